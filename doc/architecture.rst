@@ -1,0 +1,527 @@
+=====================================
+muleshoe-lsd Microarchitecture
+=====================================
+
+1 Design
+========
+
+muleshoe-lsd detects one received vector every 4 cycles at 480 MHz. A job covers
+a contiguous range of resource blocks (RBs) of one slot. The block cuts the job
+into tiles of one RB (12 subcarriers by 14 symbols, 168 vectors), gathers each
+tile from memory, decomposes the 12 channels of the tile, searches the 168
+vectors and writes their LLRs back in codeword order. Every unit works on whole
+tiles in job order, so nothing is reordered between units and the tiles of
+consecutive jobs follow each other without a gap.
+
+The units are listed in the following table.
+
+=========  ====================================================================
+Unit       Function
+=========  ====================================================================
+ms_regs    APB4 slave, ring registers, job context slots, interrupt, error log
+ms_jobq    Four rings, weighted round robin, prefetch queue, start, completions
+ms_dma     AXI4 master: tile gather, descriptor fetch, LLR, spill and
+           completion writes, 32 read tags, one burst splitter
+ms_tile    Vector and channel stores of two halves, decomposition store of
+           three parts, ownership handshakes
+ms_sqrd    Sorted MMSE QR by CORDIC Givens rotations, reciprocals, exponent
+ms_rot     y' = Q^H y, real-valued split, vector launch against credits
+ms_span    Eight real levels by 16 path lanes, Schnorr-Euchner slicing, PEDs
+ms_llr     NR Gray demapping, per-bit minima, scaling, clipping
+ms_pack    Layer reorder, run assembly into beats, output credits, statistics
+ms_top     Unit wiring, job tags, credits, kill and job-end plumbing
+=========  ====================================================================
+
+The uplink build (ms_top_uplink) and the iterative build (ms_top_iterative) are
+thin wrappers around ms_top with its ITERATIVE parameter set to 0 or 1.
+
+2 Jobs, Tags and Kill Flags
+===========================
+
+2.1 Job Context Slots
+---------------------
+
+ms_regs holds four job context slots. Starting a job copies its 16 descriptor
+words into a free slot together with the ring, the descriptor index and a
+cleared status. The slot number is the job tag. Every tile, vector and write
+carries the tag, and every unit reads the job's parameters (N, M, modulation,
+spanning vector, clip level, addresses and pitches) from the slot named by the
+tag. A slot is freed when the job's completion record has its write response,
+which is after every tile of the job has left every unit, so a tag never
+aliases two jobs in flight.
+
+2.2 Kill Flags
+--------------
+
+Each slot has a kill flag, set when the job fails (read error, write error,
+framing error) or its ring is aborted. The first failure stores its status code,
+address and response in the slot. Units test the flag as follows.
+
+=========  ====================================================================
+Unit       Point of test
+=========  ====================================================================
+ms_dma     Before issuing each read or write burst of the job
+ms_sqrd    When it takes a channel half
+ms_rot     When it takes a tile, and before each vector launch
+ms_pack    Before handing each run to the write engine
+=========  ====================================================================
+
+A killed tile still completes its ownership handshakes with the kill bit set
+in its tile record, and ms_rot sends a single tile marker through the search
+pipeline in place of its vectors. Killed data is never written to memory.
+
+2.3 Tile Record
+---------------
+
+Each handover between units carries a 16-bit tile record. Its fields are listed
+in the following table (names as in ms_defs.vh).
+
+=============  =====  =========================================================
+Field          Bits   Meaning
+=============  =====  =========================================================
+TAG            1:0    Job slot
+TILE           10:2   RB index within the job, 0 to rb_count - 1
+RELOAD         11     Tile comes from spilled context
+SPILL          12     Tile is spilled
+KILL           13     Job was killed before or during the tile
+LAST           14     Last tile of the job (job-end flag)
+EMPTY          15     Tile carries no data (invalid or aborted job)
+=============  =====  =========================================================
+
+A job that has no tile to run (INVALID, or aborted before its first read)
+sends one tile with EMPTY, KILL and LAST set. A valid job aborted before its
+first read that uses a stream sends one killed tile per RB instead, so that it
+keeps its stream frames (interface specification, section 9).
+
+3 Internal Interfaces
+=====================
+
+All handshakes are valid/ready unless the table says pulse. A pulse interface
+has no back-pressure and its receiver must always take it. Bus names below are
+given without the unit prefix of the driving unit.
+
+3.1 Slots (ms_regs to every unit)
+---------------------------------
+
+The slot table is broadcast as flat buses. A unit selects a slot with a 4:1
+multiplexer on the tag.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+regs_slot_desc         2048   Descriptor of slot s at bits 512 s + 511 : 512 s
+regs_slot_valid        4      Slot holds a started job
+regs_slot_kill         4      Kill flag per slot
+regs_slot_ring         8      Ring of each slot
+=====================  =====  ==================================================
+
+3.2 ms_jobq and ms_regs
+-----------------------
+
+ms_regs supplies the ring registers (base, size, completion base, producer
+index, enable, weight, abort pulse per ring). ms_jobq returns the fetch and
+completion indices, halted and abort-done pulses, completion pulses per ring,
+and drives the slot table: slot start (slot, ring, index, descriptor), kill by
+abort (per-slot pulse) and slot free. Failures from ms_dma and the stream input
+are written into the slot by ms_regs directly from the error interface (3.8).
+
+3.3 ms_jobq and ms_dma
+----------------------
+
+Descriptor fetches are one burst of two beats. ms_jobq allocates the prefetch
+entry at the grant and passes its number with the request, and ms_dma writes
+each returning beat straight into that entry.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+jobq_fetch_valid       1      Fetch request (valid/ready with dma_fetch_ready)
+jobq_fetch_addr        40     64-byte aligned descriptor address
+jobq_fetch_entry       2      Prefetch entry
+dma_desc_valid         1      Pulse: one returned beat
+dma_desc_entry         2      Prefetch entry of the beat
+dma_desc_beat          1      Beat 0 holds words 0 to 7
+dma_desc_data          256    Beat data
+dma_desc_resp          2      RRESP of the beat
+jobq_tile_valid        1      Tile command (valid/ready with dma_tile_ready)
+jobq_tile_info         16     Tile record
+jobq_cmpl_valid        1      Completion write (valid/ready)
+jobq_cmpl_addr         40     32-byte aligned record address
+jobq_cmpl_data         256    Record
+dma_cmpl_done          1      Pulse: completion write response returned
+dma_cmpl_resp          2      Its BRESP
+dma_end_valid          1      Pulse: both job-end copies taken by write engine
+dma_end_tag            2      Slot of that job
+dma_end_stats          96     Vectors, clipped count, missing count
+dma_wr_busy            4      Per slot: a write of the job awaits its response
+dma_rd_busy            4      Per slot: a read of the job awaits its data
+=====================  =====  ==================================================
+
+ms_jobq writes a job's completion record once dma_end_valid has been seen for
+it and dma_wr_busy and dma_rd_busy are low for its slot. The uplink build needs
+only the LLR copy of the job-end flag, because there is no spill queue.
+
+3.4 ms_dma and ms_tile
+----------------------
+
+The vector and channel stores are written bank by bank. A beat is rotated so
+that each of its words lands in bank (offset mod 8) at row (offset div 8),
+where offset is the word's position in the half.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+dma_vec_wr_en          8      Bank write enables
+dma_vec_wr_half        1      Half
+dma_vec_wr_row         64     Row per bank, 8 bits each
+dma_vec_wr_data        256    Word per bank
+dma_chn_wr_en          8      As above for the channel store
+dma_chn_wr_half        1
+dma_chn_wr_row         48     Row per bank, 6 bits each
+dma_chn_wr_data        256
+=====================  =====  ==================================================
+
+3.5 Ownership Handshakes
+------------------------
+
+Each store (vec, chn, dec) has the same five signals, named
+tile_<store>_<signal>. Parts are used in rotation, so the filler and the
+drainer each keep their own part counter, and ms_tile asserts that the part a
+filler writes or a drainer reads is the one it owns.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+fill_ready             1      The filler's next part is free
+fill_done              1      Pulse from the filler: part is full
+fill_info              16     Tile record of the fill (with fill_done)
+drain_valid            1      The drainer's next part is full
+drain_info             16     Its tile record
+drain_done             1      Pulse from the drainer: part is free
+=====================  =====  ==================================================
+
+3.6 Store Read and Write Ports
+------------------------------
+
+The store ports have one cycle of read latency. The table lists the ports and
+their owners.
+
+=====================  =====  ==================================================
+Port                   Width  Use
+=====================  =====  ==================================================
+sqrd_chn_rd_en         1      ms_sqrd reads a channel half
+sqrd_chn_rd_half       1
+sqrd_chn_rd_row        48     Row per bank
+tile_chn_rd_data       256    Word per bank
+sqrd_q_wr_en           1      ms_sqrd writes Q^H, one layer of one subcarrier
+sqrd_q_wr_part         2
+sqrd_q_wr_addr         6      4 sc + k
+sqrd_q_wr_data         256    Q^H[k][m] in word m
+sqrd_r_wr_en           1      ms_sqrd writes one R record
+sqrd_r_wr_part         2
+sqrd_r_wr_addr         4      Subcarrier
+sqrd_r_wr_data         512    R record
+rot_vec_rd_en          1      ms_rot reads a vector half
+rot_vec_rd_half        1
+rot_vec_rd_row         64
+tile_vec_rd_data       256
+rot_q_rd_en            1      ms_rot reads one layer of Q^H
+rot_q_rd_part          2
+rot_q_rd_addr          6
+tile_q_rd_data         256
+rot_r_rd_en            1      ms_rot reads one R record
+rot_r_rd_part          2
+rot_r_rd_addr          4
+tile_r_rd_data         512
+=====================  =====  ==================================================
+
+3.7 Search Pipeline
+-------------------
+
+ms_rot launches at most one vector every 4 cycles. A launch is a single-cycle
+pulse that carries the whole vector. ms_span answers with 16 leaves a cycle in
+four consecutive cycles, and ms_llr with one LLR vector a cycle after it has
+seen the last leaf group. From launch to ms_pack the latency is fixed and
+nothing stalls.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+rot_vec_valid          1      Pulse: one vector or tile marker
+rot_vec_marker         1      Tile marker, no data
+rot_vec_info           16     Tile record
+rot_vec_index          8      Vector in tile, 12 t + sc
+rot_vec_y              144    Eight 18-bit y' values, level l at 18 l
+rot_vec_r              512    R record of the subcarrier
+span_leaf_valid        1      One group of 16 leaves
+span_leaf_group        2      Group 0 to 3, slots 16 g to 16 g + 15
+span_leaf_x            640    Per leaf, per level: 5-bit odd symbol, leaf j
+                              level l at 40 j + 5 l
+span_leaf_dist         320    20-bit distance per leaf
+span_leaf_ok           16     Slot below the leaf count
+span_side              696    Vector side-band: marker, info, index, y, r
+llr_vec_valid          1      Pulse: one LLR vector or tile marker
+llr_vec_marker         1
+llr_vec_info           16
+llr_vec_index          8
+llr_vec_llr            256    LLR of position k, bit b at 8 (8 k + b)
+llr_vec_clip           32     Extrinsic value was limited by the clip level
+llr_vec_miss           32     Bit had no counter-hypothesis
+llr_vec_perm           8      Permutation from the R record
+=====================  =====  ==================================================
+
+ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
+starts at MS_PACK_SLOTS, takes a credit at every launch (markers included) and
+gets one back on each pack_credit pulse.
+
+3.8 Write Engine and Errors
+---------------------------
+
+ms_pack hands runs to the write engine as beats. A beat carries its 32-byte
+aligned address and strobes, and the job-end flag follows the job's last beat
+as an entry of its own.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+pack_wr_valid          1      Beat or job end (valid/ready)
+pack_wr_end            1      Entry is the job-end flag
+pack_wr_first          1      First beat of a run
+pack_wr_last           1      Last beat of a run
+pack_wr_tag            2
+pack_wr_addr           40     Beat address, 32-byte aligned
+pack_wr_data           256
+pack_wr_strb           32
+pack_wr_stats          96     With pack_wr_end: vectors, clipped, missing
+err_valid              1      Pulse from ms_dma: read or write error of a job
+err_code               3      Error log code
+err_tag                2
+err_addr               40     Burst address
+err_resp               2      Response
+=====================  =====  ==================================================
+
+The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
+
+4 Stores and Ownership
+======================
+
+ms_tile holds three stores. The vector store has two halves of 168 rows by 8
+banks of 32 bits. A tile's y runs (or its y' records on reload) are packed one
+after another, so the run of symbol t starts at word 12 M t and vector (t, sc)
+occupies words (12 t + sc) M to (12 t + sc) M + M - 1. On reload each y' record
+takes 8 words at word 8 (12 t + sc). The channel store has two halves of 49
+rows by 8 banks. It holds the 12 channels at word sc N M + m N + n (port m,
+layer n) and the noise word at word 384. On reload it holds the 12 R records of
+16 words at word 16 sc, and the noise word is taken from the records. The
+decomposition store has three parts. Each holds Q^H as 48 rows of 256 bits (row
+4 sc + k, complex word m) and the R records as 12 rows of 512 bits.
+
+The read engine fills the vector and channel stores, and hands a half over when
+every read of that store's queue for the tile has returned. ms_sqrd drains the
+channel store and fills the decomposition store. ms_rot drains the vector and
+decomposition stores. A part is owned by exactly one of filler and drainer or
+by neither.
+
+5 Arithmetic
+============
+
+The arithmetic below is the contract between the RTL and the reference model.
+Every value is an integer. ">>" is an arithmetic shift right (floor), "<<" a
+shift left, "rnd(v, s)" is (v + 2^(s-1)) >> s for s > 0 and v for s = 0, and
+"sat_w(v)" clamps v to the w-bit signed range. Any order of evaluation that
+gives the same integers is allowed.
+
+5.1 Input Scaling and Block Exponent
+------------------------------------
+
+Let P be the PAM size per real axis (2, 4, 8, 16) and A the modulation's
+lattice scale MS_SCALE_x, which is round(2^16 a) with a the NR normalization
+(1/sqrt 2, 1/sqrt 10, 1/sqrt 42, 1/sqrt 170). Constellation points are handled
+as odd integers x on each axis, so a·x is the unit-energy symbol.
+
+For one subcarrier, with H entries h (16-bit I and Q) and the RB's noise word
+(sigma in UQ12.4, field MS_NW_SIGMA):
+
+* p = h·A for every real and imaginary part of every H entry, and
+  ps = (sigma·A) >> 4.
+* mx = the largest of |p| over all parts and ps.
+* The block exponent is s = max(0, msb(mx) - 11), with msb(v) the index of the
+  highest set bit and s = 0 when mx = 0.
+* The normalized inputs are hn = rnd(p, s) and sn = rnd(sigma·A, s + 4).
+
+The QR works on the extended matrix [Hn; sn I]. Its entries are at most
+4,096 in magnitude per part.
+
+5.2 CORDIC Operations
+---------------------
+
+The QR datapath uses 22-bit signed words with 4 fraction bits, so a normalized
+input v enters as 16 v. Each CORDIC operation has one vectoring pair (x, y) and
+any number of rotation pairs that follow it:
+
+1. If the vectoring x is negative, every pair of the operation is negated.
+2. For i = 0 to 15: d = +1 if the vectoring y_i >= 0, else -1, and every pair
+   becomes x_{i+1} = x_i + d (y_i >> i), y_{i+1} = y_i - d (x_i >> i).
+3. Every output word is compensated: out = (v · 39797 + 2^15) >> 16.
+
+The vectoring pair's compensated y is discarded and taken as zero.
+
+5.3 Sorted QR
+-------------
+
+Column norms. For every column j of [Hn; sn I], nu_j = sum of hn_re^2 + hn_im^2
+over the M rows plus sn^2 (32-bit unsigned).
+
+Rows. A working row holds the N complex H-part entries and M complex Q-part
+entries. H row i starts as (16 hn_i, 16 e_i), where e_i is row i of the M by M
+identity scaled to 2^18. Sigma row j starts with 16 sn in column j, zeros
+elsewhere and a zero Q part.
+
+Steps. For k = 0 to N - 1:
+
+1. Pivot. c_k is the unprocessed column of smallest nu, the lowest column index
+   on a tie.
+2. Active list. At step 0 it is the H rows 0 to M - 1 in order. At step k > 0
+   it is the remainder rows of step k - 1 in the order they were made. The sigma
+   row of column c_k is appended. The list has M + 1 rows.
+3. Phase. Every row of the list gets one CORDIC operation whose vectoring pair
+   is its (re, im) entry in column c_k and whose rotation pairs are its (re, im)
+   entries in every other unprocessed column and in every Q column. The entry
+   in column c_k becomes real and non-negative.
+4. Tree. While the list has more than one row, it is cut into pairs (A, B) from
+   the front. When the list is odd, its last row has no partner. For each pair one CORDIC operation has the
+   vectoring pair (A[c_k].re, B[c_k].re) and the rotation pairs
+   (A[j].re, B[j].re) and (A[j].im, B[j].im) for every other unprocessed column
+   and every Q column. The x outputs update A and the y outputs update B.
+   B is now a remainder row (its entry in c_k is zero). The next list is the
+   updated A rows in pair order followed by the unpaired row, if any.
+5. Output. The survivor is row k of R and of Q^H. r_kk is its c_k entry and
+   r_kj (j > k) its entry in column c_j, rounded to 16 bits as
+   sat_16(rnd(v, 4)). Q^H[k][m] is its Q entry m rounded the same way (Q1.14).
+6. Downdate. For every unprocessed column j, nu_j = max(0, nu_j - re^2 - im^2)
+   with re and im the survivor's rounded 16-bit entry in column j.
+
+perm[k] = c_k is the original layer at position k. For M + 1 rows the tree has
+ceil(log2(M + 1)) rounds. Column c_j for j > k are taken in the order of their
+later selection, so r_kj is defined once all steps are done. ms_sqrd may order
+the work in any way that gives these integers.
+
+5.4 Reciprocals
+---------------
+
+For each diagonal entry r (16 bits, non-negative): rf = max(r, 16). lz is the
+number of leading zeros of rf as a 16-bit value (0 to 11), and d = rf << lz.
+The seed is T[i] with i = d[14:9] and T[i] = round(2^24 / (2^15 + 512 i + 256)),
+which runs from 508 down to 257. Then
+
+* t1 = (d·T[i]) >> 8, u1 = 2^17 - t1, x1 = (T[i]·u1) >> 9
+* t2 = (d·x1) >> 15, u2 = 2^17 - t2, x2 = min(65535, (x1·u2) >> 16)
+
+recip = x2 (about 2^31 / d) and lz are stored in the R record.
+
+5.5 R Record
+------------
+
+One R record of 512 bits describes one subcarrier. The fields are listed in the
+following table, at the bit positions of ms_defs.vh.
+
+==========  =====  ============================================================
+Field       Bits   Content
+==========  =====  ============================================================
+DIAG        64     r_kk for k = 0 to 3, 16 bits each
+OFF         192    r_01, r_02, r_03, r_12, r_13, r_23, I in 15:0, Q in 31:16
+RECIP       64     recip_k, 16 bits each
+LZ          16     lz_k, 4 bits each
+PERM        8      perm_k, 2 bits each
+EXP         5      Block exponent s
+SIG2        20     rnd(sn·sn, 6), sigma^2 in distance units with 4 fraction bits
+NOISE       32     The RB's noise word as read
+==========  =====  ============================================================
+
+Entries for layers at or above N are zero. All other bits are zero.
+
+5.6 Rotation
+------------
+
+For layer k below N, acc_k = sum over m < M of Q^H[k][m]·y_m as a complex
+product of 16-bit parts. Then y'_k = sat_18(rnd(acc_k, s - 2)) when s >= 2 and
+sat_18(acc_k << (2 - s)) otherwise, separately for the real and imaginary
+parts. Real level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Levels at or
+above 2N are zero. On a reloaded tile the levels come from the y' record.
+
+5.7 Real-Valued Search
+----------------------
+
+R~ is the 2N by 2N real form of R with rows and columns ordered by level. For
+levels u = 2k + 1 (real) and w = 2k (imaginary) and a later layer j > k with
+x_re at level 2j + 1 and x_im at level 2j:
+
+* e at level 2k + 1 = y'_{2k+1} - sum over j > k of (Re r_kj · x_{2j+1} - Im r_kj · x_{2j})
+* e at level 2k     = y'_{2k}   - sum over j > k of (Im r_kj · x_{2j+1} + Re r_kj · x_{2j})
+
+e is held in 24 bits. The search visits levels from 2N - 1 down to 0.
+
+Spanning vector. m_l is the descriptor's byte for level l. The leaf count is
+the product of m_l over l < 2N. Slot q (0 to 63) has rank
+rank_l(q) = (q div W_l) mod m_l with W_l the product of m_j over l < j < 2N,
+so the first level searched is the least significant digit. Slots at or above
+the leaf count are invalid. Slot 0 is the successive-cancellation path.
+
+Slicer. At level l with diagonal r = r_kk (k = l div 2), recip and lz:
+
+* eps = sat_16(rnd(sat_18(e)·recip, 21 - lz)), in lattice units with 10
+  fraction bits.
+* c0 = 2 (eps >> 11) + 1, clamped to [-(P - 1), P - 1].
+* sd = +1 if eps >= 1024 c0, else -1 (a tie goes to +1).
+* ns = number of points beyond c0 on the side sd, no the number on the other
+  side, mn = min(ns, no).
+* Rank 0 is c0. For rank t >= 1 with t <= 2 mn the point is c0 + 2 sd ceil(t/2)
+  for odd t and c0 - 2 sd (t/2) for even t. For t > 2 mn the point is
+  c0 + 2 sd (t - mn) if ns > no, else c0 - 2 sd (t - mn).
+
+Distance. diff = sat_16(e - r·x), term = min(2^20 - 1, (diff^2 + 512) >> 10)
+and the slot's distance becomes min(2^20 - 1, dist + term), starting from 0.
+Levels at or above 2N add nothing.
+
+5.8 LLR
+-------
+
+Bits. Layer position k carries bits b_0 to b_{Q-1} with Q = 2 log2 P. The even
+bits come from x at level 2k + 1 and the odd bits from x at level 2k, both by
+the NR Gray map: b_0 = (x < 0), and with u = |x|, b_2 = (u > P/2) for P >= 4,
+b_4 = (|u - P/2| > P/4) for P >= 8 and b_6 = (||u - 8| - 4| > 2) for P = 16.
+
+Metric. nx = sum of x^2 over the 2N levels, bias = min(2^20 - 1, rnd(SIG2·nx,
+4)) and metric = dist - bias (21-bit signed). In the iterative build the
+a-priori term is added to the metric of every leaf: for each bit with value 1
+in the leaf, La·SIG2·INVA2 >> 6 (La the 8-bit a-priori LLR in Q5.2), saturated
+to the metric width.
+
+Minima. For every bit and each value v, min_v is the smallest metric over the
+valid leaves whose bit equals v. Slot 0 is always valid, so at least one value
+is present.
+
+A-posteriori. With the noise word's mantissa mi = 2048 + field MS_NW_IMANT and
+exponent ei = field MS_NW_IEXP (1/sigma^2 = mi·2^-(ei + 8) in sample units),
+the shift is sh = ei + 28 - 2 s and the product is p = (min_1 - min_0)·mi. Then
+Ld = sat_16(rnd(p, sh)) for sh >= 0 and sat_16(p << -sh) otherwise. If one
+value is missing, Ld = +clip when only 0 is present and -clip when only 1 is.
+Positive LLRs favour bit 0.
+
+Extrinsic. Le = Ld - La (La = 0 in the uplink build), limited to
+[-clip, clip] and then to 8 bits. The clip flag is set when the limit changed
+the value, and the miss flag when the bit had no counter-hypothesis.
+
+5.9 Statistics
+--------------
+
+The completion record counts the job's vectors whose LLRs were written, the
+LLRs whose clip flag was set and the LLRs whose miss flag was set, over written
+vectors only.
+
+6 Budgets
+=========
+
+The decomposition must run at most 48 cycles per subcarrier on average, 576
+per tile, against 672 cycles of search per tile. The decomposition store's third
+part hides its latency L while 11·48 + L <= 1344.

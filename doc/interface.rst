@@ -1,0 +1,495 @@
+=====================================
+muleshoe-lsd Interface Specification
+=====================================
+
+1 Overview
+==========
+
+muleshoe-lsd is a soft-output MIMO list detector for the 5G NR uplink. Software
+posts jobs as 64-byte descriptors on four rings in memory. The block reads the
+channel estimates H, the received vectors y and the noise table over a 256-bit
+AXI4 master, detects 1 to 4 layers over N to 8 receive ports with QPSK, 16-,
+64- or 256-QAM, writes 8-bit max-log LLRs back in codeword order and writes a
+32-byte completion record per job. It is configured over APB4 and has one
+interrupt. The iterative build adds a 64-bit a-priori LLR stream input, an
+extrinsic LLR stream output and spill and reload of each tile's R and y'.
+
+The arithmetic that defines every LLR bit is given in the microarchitecture
+document (muleshoe-lsd Microarchitecture, section 5).
+
+2 Ports
+=======
+
+2.1 Common Ports
+----------------
+
+Both builds have the ports in the following table. All are synchronous to clk.
+
+=================  =====  =====  ===============================================
+Port               Dir    Width  Description
+=================  =====  =====  ===============================================
+clk                in     1      Clock, 480 MHz in the reference flow
+rst_n              in     1      Asynchronous reset, active low
+apb_psel           in     1      APB4 select
+apb_penable        in     1      APB4 enable
+apb_pwrite         in     1      APB4 write
+apb_paddr          in     12     Byte address
+apb_pwdata         in     32     Write data
+apb_pstrb          in     4      Write strobes
+apb_pprot          in     3      Protection (ignored)
+apb_prdata         out    32     Read data
+apb_pready         out    1      Ready
+apb_pslverr        out    1      Error response
+axi_awid           out    5      Write ID, always 0
+axi_awaddr         out    40     Write address
+axi_awlen          out    8      Beats minus one, at most 15
+axi_awsize         out    3      Always 5 (32 bytes)
+axi_awburst        out    2      Always INCR
+axi_awcache        out    4      Always 0011
+axi_awprot         out    3      Always 000
+axi_awvalid        out    1
+axi_awready        in     1
+axi_wdata          out    256
+axi_wstrb          out    32
+axi_wlast          out    1
+axi_wvalid         out    1
+axi_wready         in     1
+axi_bid            in     5
+axi_bresp          in     2
+axi_bvalid         in     1
+axi_bready         out    1
+axi_arid           out    5      Read tag, 0 to 31
+axi_araddr         out    40     32-byte aligned
+axi_arlen          out    8      Beats minus one, at most 15
+axi_arsize         out    3      Always 5
+axi_arburst        out    2      Always INCR
+axi_arcache        out    4      Always 0011
+axi_arprot         out    3      Always 000
+axi_arvalid        out    1
+axi_arready        in     1
+axi_rid            in     5
+axi_rdata          in     256
+axi_rresp          in     2
+axi_rlast          in     1
+axi_rvalid         in     1
+axi_rready         out    1
+irq                out    1      Interrupt, active high, level
+=================  =====  =====  ===============================================
+
+2.2 Stream Ports of the Iterative Build
+---------------------------------------
+
+The iterative build (ms_top_iterative) adds two AXI4-Streams. The uplink build
+(ms_top_uplink) has neither.
+
+=================  =====  =====  ===============================================
+Port               Dir    Width  Description
+=================  =====  =====  ===============================================
+apri_tvalid        in     1      A-priori LLR stream from the decoder
+apri_tready        out    1
+apri_tdata         in     64     Eight LLRs, first in bits 7:0
+apri_tlast         in     1      Last beat of a frame
+extr_tvalid        out    1      Extrinsic LLR stream to the decoder
+extr_tready        in     1
+extr_tdata         out    64     Eight LLRs, first in bits 7:0
+extr_tlast         out    1      Last beat of a frame
+=================  =====  =====  ===============================================
+
+3 Clock and Reset
+=================
+
+The block has one clock and one reset. Asserting rst_n low clears every
+register to the reset value given in section 4, drops every job, read tag and
+buffered LLR, and returns every ring to disabled with its indices at zero. The
+release of rst_n is synchronized inside the block over two clock edges.
+
+While the reset is asserted, and until the synchronized release, apb_pready,
+axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apri_tready and
+extr_tvalid are low and irq is low. No port accepts a transfer during that time.
+An APB access that starts in the first cycle after rst_n rises is held with
+apb_pready low until the internal release and then completes normally, reading
+reset values. The AXI interconnect and the stream peers must be reset together
+with the block, because AXI gives no way to retire a transaction whose master
+has lost its state.
+
+4 Registers
+===========
+
+4.1 Access Rules
+----------------
+
+Registers are 32 bits wide at word-aligned offsets. Every access completes with
+apb_pready high in the cycle after the setup cycle (no wait states) once reset
+has been released. apb_pslverr is asserted, and a write has no effect, for an
+address with no register, a write to a read-only register, a write with
+apb_pstrb other than 1111, and a write to a locked ring register (section 4.3).
+Reads of write-only registers return zero without an error.
+
+4.2 Global Registers
+--------------------
+
+The global registers are listed in the following table.
+
+=======  ===============  ======  ==========  ==================================
+Offset   Name             Access  Reset       Description
+=======  ===============  ======  ==========  ==================================
+0x000    ID               RO      0x4D534C44  Block identifier
+0x004    BUILD            RO      see text    15:0 version 0x0100, 16 iterative
+0x010    IRQ_STATUS       W1C     0           Interrupt status, section 4.5
+0x014    IRQ_ENABLE       RW      0           Enable per status bit
+0x020    ERR_INFO         RO      0           Error log, section 4.6
+0x024    ERR_ADDR_LO      RO      0           Address of the logged error 31:0
+0x028    ERR_ADDR_HI      RO      0           7:0 address 39:32
+0x02C    ERR_CLEAR        WO      0           Writing 1 to bit 0 clears the log
+=======  ===============  ======  ==========  ==================================
+
+4.3 Ring Registers
+------------------
+
+Ring r (0 to 3) has the registers in the following table at 0x100 + 0x40 r.
+
+=======  ===============  ======  ======  ======================================
+Offset   Name             Access  Reset   Description
+=======  ===============  ======  ======  ======================================
+0x00     BASE_LO          RW/L    0       Descriptor ring base 31:0, 64-byte
+                                          aligned (bits 5:0 read as zero)
+0x04     BASE_HI          RW/L    0       7:0 base 39:32
+0x08     SIZE             RW/L    0       3:0 log2 of the ring entries, 1 to 12
+0x0C     CMPL_LO          RW/L    0       Completion area base 31:0, 32-byte
+                                          aligned (bits 4:0 read as zero)
+0x10     CMPL_HI          RW/L    0       7:0 completion base 39:32
+0x14     PROD             RW      0       15:0 producer index (doorbell)
+0x18     FETCH            RO      0       15:0 index of the next descriptor to
+                                          fetch
+0x1C     DONE             RO      0       15:0 completion index
+0x20     CTRL             RW      0       0 enable, 1 abort (write 1), 11:8
+                                          weight
+0x24     STATUS           RO      0       0 enabled, 1 aborting, 2 halted,
+                                          3 busy
+=======  ===============  ======  ======  ======================================
+
+Indices are free-running 16-bit counters. Descriptor i of the ring lives at
+BASE + 64 (i mod 2^SIZE) and its completion record at CMPL + 32 (i mod 2^SIZE).
+The ring has work while FETCH differs from PROD. Software must keep PROD - DONE
+(mod 2^16) at or below 2^SIZE.
+
+Writing PROD is the doorbell. The new value is used from the next grant of
+the ring. Writing CTRL with bit 0 set enables the ring and clears its halted
+state. Writing 0 to bit 0 disables it: no further descriptor is fetched, and
+jobs already fetched run to completion. Writing 1 to bit 1 aborts the ring
+(section 8.2). The weight sets how many consecutive grants the ring may take in
+round robin, and 0 counts as 1. A weight change takes effect at the next grant.
+
+RW/L registers are locked while the ring is enabled or busy (STATUS bit 3: a
+fetched, started or completing job of the ring exists). A write to a locked
+register has no effect and gets apb_pslverr.
+
+4.4 Job Slot Registers
+----------------------
+
+The four job context slots can be read at 0x400 + 0x80 s for debug. Offsets 0x00
+to 0x3C hold the 16 descriptor words of the job, 0x40 holds the status (7:0
+status code so far, 8 valid, 9 killed, 11:10 ring) and 0x44 the descriptor
+index. All slot registers are read-only and reset to zero.
+
+4.5 Interrupts
+--------------
+
+IRQ_STATUS has the bits in the following table. A bit is set by its event and
+cleared by writing 1 to it. irq is high while any bit of IRQ_STATUS AND
+IRQ_ENABLE is set.
+
+=====  ==================  ====================================================
+Bit    Name                Event
+=====  ==================  ====================================================
+3:0    DONE[r]             Ring r wrote a completion of a descriptor with IRQ
+7:4    ABORT_DONE[r]       Ring r finished an abort
+11:8   HALTED[r]           Ring r halted on a descriptor fetch or completion
+                           write error
+12     ERROR               The error log recorded an error
+=====  ==================  ====================================================
+
+If an event and a clearing write to the same bit fall in one cycle, the bit
+stays set.
+
+4.6 Error Log
+-------------
+
+The log keeps the first error since it was last cleared and counts every
+error. ERR_INFO holds the fields in the following table.
+
+=====  ============  ==========================================================
+Bits   Field         Meaning
+=====  ============  ==========================================================
+2:0    CODE          0 none, 1 read, 2 write, 3 framing, 4 descriptor fetch,
+                     5 completion write
+5:4    RING          Ring of the error
+7:6    SLOT          Job slot (zero for a descriptor fetch error)
+9:8    RESP          AXI response (zero for framing)
+31:16  COUNT         Errors since the last clear, saturating at 65535
+=====  ============  ==========================================================
+
+An error that occurs in the same cycle as a clear is counted and logged after
+the clear.
+
+5 Descriptors and Completions
+=============================
+
+5.1 Descriptor
+--------------
+
+A descriptor is 16 little-endian 32-bit words, 64-byte aligned. Its fields are
+listed in the following table.
+
+=====  ======  ================================================================
+Word   Bits    Field
+=====  ======  ================================================================
+0      8:0     RB_START, first RB of the job in the carrier
+0      24:16   RB_COUNT, RBs in the job
+1      2:0     N, layers (1 to 4)
+1      7:4     M, receive ports (N to 8)
+1      9:8     MOD, 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+1      23:16   CLIP, extrinsic clip level in LLR units (1 to 127)
+1      24      IRQ, raise DONE on completion
+1      25      FENCE, wait for every earlier job to complete before reading
+1      26      SPILL, write the tile's R and y' records to the context area
+1      27      RELOAD, read R and y' records instead of H, y and noise
+1      28      APRIORI, take a-priori LLRs from the stream
+1      29      STREAM_OUT, send extrinsic LLRs on the stream
+2      31:0    SPAN[0] to SPAN[3], one byte per real level, level 0 in 7:0
+3      31:0    SPAN[4] to SPAN[7]
+4      31:0    COOKIE, copied into the completion
+5      31:0    Y_BASE 31:0
+6      31:0    LLR_BASE 31:0
+7      31:0    H_BASE 31:0
+8      31:0    NOISE_BASE 31:0
+9      31:0    CTX_BASE 31:0
+10     7:0     Y_BASE 39:32
+10     15:8    LLR_BASE 39:32
+10     23:16   H_BASE 39:32
+10     31:24   NOISE_BASE 39:32
+11     7:0     CTX_BASE 39:32
+12     31:0    Y_PITCH, bytes between the y rows of two symbols
+13     31:0    LLR_PITCH, bytes between the LLR rows of two symbols
+14-15          Reserved, ignored
+=====  ======  ================================================================
+
+Bits not listed are reserved and ignored.
+
+5.2 Validity
+------------
+
+A descriptor is checked when its job starts. It is INVALID if any of the
+following holds:
+
+* N is 0 or above 4, M is below N or above 8;
+* RB_COUNT is 0, or RB_START + RB_COUNT is above 273;
+* CLIP is 0 or above 127;
+* SPAN[l] for a level l below 2N is 0 or above the PAM size P (2, 4, 8, 16
+  for MOD 0 to 3), or the product of SPAN[l] over l below 2N is above 64;
+* Y_BASE, H_BASE, LLR_BASE, NOISE_BASE, Y_PITCH or LLR_PITCH is not a multiple
+  of 4, or CTX_BASE is not a multiple of 64 while SPILL or RELOAD is set;
+* SPILL and RELOAD are both set;
+* any of SPILL, RELOAD, APRIORI and STREAM_OUT is set in the uplink build;
+* APRIORI or STREAM_OUT is set on a ring other than ring 0.
+
+SPAN bytes of levels 2N and above are ignored. An INVALID job reads nothing,
+writes no LLR and completes in its turn with status INVALID.
+
+5.3 Completion Record
+---------------------
+
+The completion record is 8 words, 32-byte aligned, written in one beat. Its
+fields are listed in the following table.
+
+=====  ======  ================================================================
+Word   Bits    Field
+=====  ======  ================================================================
+0      31:0    COOKIE from the descriptor
+1      7:0     STATUS
+1      9:8     RING
+1      11:10   SLOT
+1      31:16   INDEX, descriptor index in the ring
+2      31:0    VECTORS, vectors whose LLRs were written
+3      31:0    CLIPPED, LLRs limited by the clip level
+4      31:0    MISSING, LLRs of bits with no counter-hypothesis
+5      31:0    ERR_ADDR 31:0 of the first error
+6      7:0     ERR_ADDR 39:32
+6      9:8     ERR_RESP, AXI response of the first error
+7      31:0    Zero
+=====  ======  ================================================================
+
+The status codes are listed in the following table.
+
+=====  ==============  ========================================================
+Code   Name            Meaning
+=====  ==============  ========================================================
+0      OK              Every LLR of the job was written
+1      INVALID         Descriptor failed the checks of section 5.2
+2      ABORTED         The ring was aborted before the job completed
+3      READ_ERROR      A read of the job returned SLVERR or DECERR
+4      WRITE_ERROR     An LLR or spill write of the job returned an error
+5      FRAMING_ERROR   An a-priori frame had TLAST on the wrong beat
+=====  ==============  ========================================================
+
+For codes 3 to 5 the record holds the first error's burst address and
+response (zero for framing). For every other code those words are zero.
+
+6 Memory Layouts
+================
+
+6.1 Samples and Channels
+------------------------
+
+A sample word is 32 bits with I in bits 15:0 and Q in bits 31:16, both signed.
+The job's RBs are numbered j = 0 to RB_COUNT - 1 and its subcarriers
+f = 12 j + sc. The layouts are given in the following table (offsets in bytes).
+
+===========  ===================================================================
+Data         Location
+===========  ===================================================================
+y            Symbol t, subcarrier f, port m at Y_BASE + t Y_PITCH + 4 (f M + m)
+H            RB j, subcarrier sc, port m, layer n at
+             H_BASE + 4 ((12 j + sc) M N + m N + n)
+Noise        RB j at NOISE_BASE + 4 j
+LLR          Symbol t, subcarrier f, layer n, bit b at
+             LLR_BASE + t LLR_PITCH + (f N + n) Q + b, one signed byte
+Context      Tile j at CTX_BASE + 6144 j: 12 R records of 64 bytes, then 168
+             y' records of 32 bytes at 768 + 32 (12 t + sc)
+===========  ===================================================================
+
+Q is the bits per symbol (2, 4, 6, 8). The noise word has sigma in bits 15:0
+(unsigned, 4 fraction bits, in sample units, with sigma^2 the complex noise
+variance per receive sample) and 1/sigma^2 in bits 31:16 as an 11-bit mantissa
+field mf in 26:16 and a 5-bit exponent field ef in 31:27, meaning
+(2048 + mf) 2^-(ef + 8). The H and noise values are those of the job's RB,
+including the unit-energy normalization of the constellation in H.
+
+6.2 Context Records
+-------------------
+
+An R record is the 512-bit record of the microarchitecture (section 5.5) in 16
+little-endian words. A y' record holds the eight 18-bit y' levels, level l
+sign-extended in word l. A spilled tile is reloaded by a job with the same N,
+M, MOD and RB_COUNT, which software must ensure.
+
+6.3 LLR Sign and Scale
+----------------------
+
+An LLR is log(P(b = 0) / P(b = 1)) in units of 1/4, limited to the job's clip
+level. A positive value favours bit 0.
+
+7 AXI4 Usage
+============
+
+All bursts are INCR of 32-byte beats. Reads are whole beats: a run that starts
+or ends inside a beat reads the whole beat. A burst never exceeds 16 beats and
+never crosses a 4 KB boundary, so a run or context block that crosses a page
+is split there. Descriptor fetches are single bursts of 2 beats.
+
+Reads use ARID 0 to 31, one per burst in flight, so at most 32 read bursts are
+in flight. Read data may return in any order across IDs and interleaved beat by
+beat. rready is high whenever the block is out of reset. Writes all use AWID 0,
+so their responses return in issue order. At most 16 write bursts await a
+response. Write strobes are set for exactly the bytes of the run, so the first
+and last beats of an LLR run can be partial. Completion records are full beats.
+The block issues the write data of a burst after its address and in order.
+
+An error response (SLVERR or DECERR) on any beat of a read, or on a write
+response, is an error of the burst (section 8.1).
+
+8 Operation
+===========
+
+8.1 Normal Flow and Errors
+--------------------------
+
+Software fills descriptors, sets BASE, SIZE and CMPL, enables the ring and
+writes PROD. The block fetches descriptors by weighted round robin over the
+enabled rings that have work, one descriptor per grant, into a four-entry
+prefetch queue shared by all rings. The head of the queue starts when one of
+the four job slots is free. Jobs complete in the order they started. A ring's
+DONE advances after the write response of its completion record, and at the
+same time DONE[r] is set in IRQ_STATUS if the descriptor has IRQ set.
+
+A read error on a job's tile, or a write error on its LLR or spill write, kills
+the job. No further read of the job is issued, no further LLR is written for it,
+and it completes in its turn with READ_ERROR or WRITE_ERROR and the first
+error's address. The error log records it. Jobs that started after the killed
+job are not affected.
+
+A descriptor fetch error (or a completion write error) cannot be reported in a
+completion. The ring halts: it is disabled, HALTED[r] and the error log are set,
+and the prefetched descriptors of that ring that are younger than the failed one
+are dropped without starting. Jobs that started earlier run to completion. FETCH
+is set back to the index of the failed descriptor, so software can repair it and
+re-enable the ring to resume there. After a completion write error, FETCH and
+DONE stay as they are and the job's slot is freed.
+
+8.2 Abort
+---------
+
+Writing 1 to CTRL bit 1 aborts a ring. From that cycle the ring gets no grant.
+Every job of the ring that is running, waiting in the prefetch queue or still
+being fetched is killed. Each completes in its turn with ABORTED, after its
+outstanding reads and writes have drained and its stream frames have been
+passed (section 9). Then ABORT_DONE[r] is set, the ring is disabled and STATUS
+bit 1 drops. An abort of a ring with no job in flight sets ABORT_DONE[r] at once.
+
+8.3 Concurrent Requests
+-----------------------
+
+The outcome where requests meet on one address or resource is given in the
+following table.
+
+=========================================  =====================================
+Case                                       Outcome
+=========================================  =====================================
+PROD write while the ring is fetched       The fetch in flight is unaffected.
+                                           Later grants see the new PROD.
+Abort while a completion of the ring is    A record already handed to the write
+being written                              engine completes with its status.
+                                           ABORT_DONE waits for its response.
+Write to a locked ring register            No effect, PSLVERR (section 4.3).
+Jobs of different rings in the pipeline    Each unit takes them in start order.
+                                           Completions are in start order, so
+                                           in order per ring.
+FENCE job                                  Starts in its turn, holds its slot
+                                           and issues its first read only after
+                                           every earlier job has completed.
+                                           Later jobs wait behind it.
+Error and abort on the same job            The event recorded first gives the
+                                           status. In the same cycle the error
+                                           wins.
+Several errors in one job                  The first gives the status and
+                                           address. All are counted in the log.
+Two rings granted in round robin           Weighted round robin in ring order
+                                           0, 1, 2, 3 over enabled rings with
+                                           work and a free prefetch entry.
+Event and W1C clear on one status bit      The bit stays set.
+=========================================  =====================================
+
+9 Streams of the Iterative Build
+================================
+
+Both streams carry LLRs in processing order, one frame per tile closed by
+TLAST. A frame holds the tile's 168 vectors symbol by symbol and subcarrier by
+subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The LLRs are packed eight to a beat, first in bits
+7:0, and the last beat of a frame is padded with zeros. A frame therefore has
+ceil(168 N Q / 8) = 21 N Q beats.
+
+Only ring 0 may carry jobs with APRIORI or STREAM_OUT, so the frame order is
+the order in which software posted those jobs. A job that starts valid owns
+exactly one frame per RB on each stream it uses, whatever happens to it:
+
+* the frames of a killed tile are taken from the a-priori stream and dropped,
+  and sent on the extrinsic stream with zero LLRs;
+* a valid stream job that is aborted before its first read still passes one
+  killed tile per RB.
+
+A-priori framing is checked on every beat. If TLAST comes before the expected
+last beat, the job fails with FRAMING_ERROR, that beat ends the tile's frame,
+and the next beat starts the next tile's frame. If TLAST is missing on the
+expected last beat, the job fails with FRAMING_ERROR and the input drops beats
+up to and including the next TLAST. A tile of a job without APRIORI takes no
+frame.

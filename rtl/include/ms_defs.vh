@@ -1,0 +1,283 @@
+// ============================================================================
+// ms_defs.vh : shared widths, fields, codes and formats
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Block sizes
+// ----------------------------------------------------------------------------
+localparam MS_MAX_LAYERS     = 4;
+localparam MS_MAX_PORTS      = 8;
+localparam MS_MAX_LEVELS     = 8;
+localparam MS_MAX_LEAVES     = 64;
+localparam MS_LANES          = 16;
+localparam MS_SUBCARRIERS    = 12;
+localparam MS_SYMBOLS        = 14;
+localparam MS_TILE_VECTORS   = 168;
+localparam MS_MAX_RB         = 273;
+localparam MS_RINGS          = 4;
+localparam MS_SLOTS          = 4;
+localparam MS_PREFETCH       = 4;
+localparam MS_READ_TAGS      = 32;
+localparam MS_BURST_BEATS    = 16;
+localparam MS_VECTOR_CYCLES  = 4;
+
+// ----------------------------------------------------------------------------
+// Port widths
+// ----------------------------------------------------------------------------
+localparam MS_APB_AW         = 12;
+localparam MS_AXI_AW         = 40;
+localparam MS_AXI_DW         = 256;
+localparam MS_AXI_SW         = 32;
+localparam MS_AXI_IDW        = 5;
+localparam MS_STREAM_DW      = 64;
+
+// AXI attributes
+localparam [3:0] MS_AXI_CACHE = 4'b0011;
+localparam [2:0] MS_AXI_PROT  = 3'b000;
+localparam [2:0] MS_AXI_SIZE  = 3'd5;
+localparam [1:0] MS_AXI_INCR  = 2'b01;
+localparam [1:0] MS_RESP_OKAY   = 2'b00;
+localparam [1:0] MS_RESP_SLVERR = 2'b10;
+localparam [1:0] MS_RESP_DECERR = 2'b11;
+localparam MS_WRITE_OUTSTANDING = 16;
+
+// ----------------------------------------------------------------------------
+// Tags and tile records
+// ----------------------------------------------------------------------------
+localparam MS_TAG_W          = 2;
+localparam MS_RING_W         = 2;
+localparam MS_RB_W           = 9;
+localparam MS_SC_W           = 4;
+localparam MS_SYM_W          = 4;
+localparam MS_VEC_IDX_W      = 8;
+
+// Tile info record carried by every handover
+localparam MS_TINFO_TAG_LSB   = 0;
+localparam MS_TINFO_TILE_LSB  = 2;
+localparam MS_TINFO_RELOAD    = 11;
+localparam MS_TINFO_SPILL     = 12;
+localparam MS_TINFO_KILL      = 13;
+localparam MS_TINFO_LAST      = 14;
+localparam MS_TINFO_EMPTY     = 15;
+localparam MS_TINFO_W         = 16;
+
+// ----------------------------------------------------------------------------
+// Descriptor (16 words of 32 bits)
+// ----------------------------------------------------------------------------
+localparam MS_DESC_WORDS     = 16;
+localparam MS_DESC_W         = 512;
+
+// word 0
+localparam MS_D_RB_START_LSB = 0;
+localparam MS_D_RB_START_W   = 9;
+localparam MS_D_RB_COUNT_LSB = 16;
+localparam MS_D_RB_COUNT_W   = 9;
+// word 1
+localparam MS_D_N_LSB        = 32 + 0;
+localparam MS_D_N_W          = 3;
+localparam MS_D_M_LSB        = 32 + 4;
+localparam MS_D_M_W          = 4;
+localparam MS_D_MOD_LSB      = 32 + 8;
+localparam MS_D_MOD_W        = 2;
+localparam MS_D_CLIP_LSB     = 32 + 16;
+localparam MS_D_CLIP_W       = 8;
+localparam MS_D_FLAG_IRQ     = 32 + 24;
+localparam MS_D_FLAG_FENCE   = 32 + 25;
+localparam MS_D_FLAG_SPILL   = 32 + 26;
+localparam MS_D_FLAG_RELOAD  = 32 + 27;
+localparam MS_D_FLAG_APRIORI = 32 + 28;
+localparam MS_D_FLAG_STREAM  = 32 + 29;
+// words 2 and 3, one byte per real level
+localparam MS_D_SPAN_LSB     = 64;
+localparam MS_D_SPAN_W       = 8;
+// word 4
+localparam MS_D_COOKIE_LSB   = 128;
+// words 5 to 9, low address words
+localparam MS_D_Y_LO_LSB     = 160;
+localparam MS_D_LLR_LO_LSB   = 192;
+localparam MS_D_H_LO_LSB     = 224;
+localparam MS_D_NOISE_LO_LSB = 256;
+localparam MS_D_CTX_LO_LSB   = 288;
+// words 10 and 11, high address bytes
+localparam MS_D_Y_HI_LSB     = 320;
+localparam MS_D_LLR_HI_LSB   = 328;
+localparam MS_D_H_HI_LSB     = 336;
+localparam MS_D_NOISE_HI_LSB = 344;
+localparam MS_D_CTX_HI_LSB   = 352;
+// words 12 and 13, pitches in bytes
+localparam MS_D_Y_PITCH_LSB  = 384;
+localparam MS_D_LLR_PITCH_LSB = 416;
+
+// Modulation codes
+localparam [1:0] MS_MOD_QPSK   = 2'd0;
+localparam [1:0] MS_MOD_QAM16  = 2'd1;
+localparam [1:0] MS_MOD_QAM64  = 2'd2;
+localparam [1:0] MS_MOD_QAM256 = 2'd3;
+
+// ----------------------------------------------------------------------------
+// Completion record (8 words of 32 bits)
+// ----------------------------------------------------------------------------
+localparam MS_CMPL_W          = 256;
+localparam MS_C_COOKIE_LSB    = 0;
+localparam MS_C_STATUS_LSB    = 32;
+localparam MS_C_RING_LSB      = 40;
+localparam MS_C_SLOT_LSB      = 42;
+localparam MS_C_INDEX_LSB     = 48;
+localparam MS_C_VECTORS_LSB   = 64;
+localparam MS_C_CLIPPED_LSB   = 96;
+localparam MS_C_MISSING_LSB   = 128;
+localparam MS_C_ERR_LO_LSB    = 160;
+localparam MS_C_ERR_HI_LSB    = 192;
+localparam MS_C_ERR_RESP_LSB  = 200;
+
+// Status codes
+localparam [7:0] MS_ST_OK       = 8'd0;
+localparam [7:0] MS_ST_INVALID  = 8'd1;
+localparam [7:0] MS_ST_ABORTED  = 8'd2;
+localparam [7:0] MS_ST_RD_ERR   = 8'd3;
+localparam [7:0] MS_ST_WR_ERR   = 8'd4;
+localparam [7:0] MS_ST_FRAME_ERR = 8'd5;
+
+// Error log codes
+localparam [2:0] MS_ERR_NONE     = 3'd0;
+localparam [2:0] MS_ERR_READ     = 3'd1;
+localparam [2:0] MS_ERR_WRITE    = 3'd2;
+localparam [2:0] MS_ERR_FRAME    = 3'd3;
+localparam [2:0] MS_ERR_FETCH    = 3'd4;
+localparam [2:0] MS_ERR_CMPL     = 3'd5;
+
+// ----------------------------------------------------------------------------
+// Register map (byte offsets)
+// ----------------------------------------------------------------------------
+localparam [11:0] MS_REG_ID          = 12'h000;
+localparam [11:0] MS_REG_BUILD       = 12'h004;
+localparam [11:0] MS_REG_IRQ_STATUS  = 12'h010;
+localparam [11:0] MS_REG_IRQ_ENABLE  = 12'h014;
+localparam [11:0] MS_REG_ERR_INFO    = 12'h020;
+localparam [11:0] MS_REG_ERR_ADDR_LO = 12'h024;
+localparam [11:0] MS_REG_ERR_ADDR_HI = 12'h028;
+localparam [11:0] MS_REG_ERR_CLEAR   = 12'h02C;
+localparam [11:0] MS_REG_RING0       = 12'h100;
+localparam [11:0] MS_REG_RING_STRIDE = 12'h040;
+localparam [11:0] MS_REG_SLOT0       = 12'h400;
+localparam [11:0] MS_REG_SLOT_STRIDE = 12'h080;
+
+// Ring register offsets
+localparam [5:0] MS_RR_BASE_LO     = 6'h00;
+localparam [5:0] MS_RR_BASE_HI     = 6'h04;
+localparam [5:0] MS_RR_SIZE        = 6'h08;
+localparam [5:0] MS_RR_CMPL_LO     = 6'h0C;
+localparam [5:0] MS_RR_CMPL_HI     = 6'h10;
+localparam [5:0] MS_RR_PROD        = 6'h14;
+localparam [5:0] MS_RR_FETCH       = 6'h18;
+localparam [5:0] MS_RR_DONE        = 6'h1C;
+localparam [5:0] MS_RR_CTRL        = 6'h20;
+localparam [5:0] MS_RR_STATUS      = 6'h24;
+
+// Ring control and status bits
+localparam MS_RC_ENABLE      = 0;
+localparam MS_RC_ABORT       = 1;
+localparam MS_RC_WEIGHT_LSB  = 8;
+localparam MS_RC_WEIGHT_W    = 4;
+localparam MS_RS_ENABLED     = 0;
+localparam MS_RS_ABORTING    = 1;
+localparam MS_RS_HALTED      = 2;
+localparam MS_RS_BUSY        = 3;
+
+// Slot register offsets (descriptor words at 0x00 to 0x3C)
+localparam [6:0] MS_SR_STATUS      = 7'h40;
+localparam [6:0] MS_SR_INDEX       = 7'h44;
+
+// Interrupt status bits
+localparam MS_IRQ_DONE_LSB   = 0;
+localparam MS_IRQ_ABORT_LSB  = 4;
+localparam MS_IRQ_HALT_LSB   = 8;
+localparam MS_IRQ_ERROR      = 12;
+localparam MS_IRQ_W          = 13;
+
+localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
+localparam [15:0] MS_VERSION    = 16'h0100;
+
+// ----------------------------------------------------------------------------
+// Arithmetic formats
+// ----------------------------------------------------------------------------
+localparam MS_SAMPLE_W       = 16;
+localparam MS_NORM_BITS      = 11;
+localparam MS_EXP_W          = 5;
+localparam MS_QR_W           = 22;
+localparam MS_QR_FRAC        = 4;
+localparam MS_CORDIC_ITER    = 16;
+localparam MS_CORDIC_KINV    = 39797;
+localparam MS_R_W            = 16;
+localparam MS_Q_W            = 16;
+localparam MS_Q_FRAC         = 14;
+localparam MS_RECIP_W        = 16;
+localparam MS_LZ_W           = 4;
+localparam MS_R_FLOOR        = 16;
+localparam MS_YP_W           = 18;
+localparam MS_E_W            = 24;
+localparam MS_EPS_W          = 16;
+localparam MS_EPS_FRAC       = 10;
+localparam MS_DIFF_W         = 16;
+localparam MS_DIST_W         = 20;
+localparam MS_DIST_SHIFT     = 10;
+localparam MS_SIG2_W         = 20;
+localparam MS_SIG2_FRAC      = 4;
+localparam MS_METRIC_W       = 21;
+localparam MS_LLR_W          = 8;
+localparam MS_LLR_FRAC       = 2;
+localparam MS_LLRD_W         = 16;
+localparam MS_SYM_X_W        = 5;
+
+// Lattice scale per modulation, round(2^16 / sqrt(2 (P^2 - 1) / 3))
+localparam [15:0] MS_SCALE_QPSK   = 16'd46341;
+localparam [15:0] MS_SCALE_QAM16  = 16'd20724;
+localparam [15:0] MS_SCALE_QAM64  = 16'd10112;
+localparam [15:0] MS_SCALE_QAM256 = 16'd5026;
+
+// Inverse squared lattice scale, for the a-priori term
+localparam [7:0] MS_INVA2_QPSK    = 8'd2;
+localparam [7:0] MS_INVA2_QAM16   = 8'd10;
+localparam [7:0] MS_INVA2_QAM64   = 8'd42;
+localparam [7:0] MS_INVA2_QAM256  = 8'd170;
+
+// ----------------------------------------------------------------------------
+// Store geometry
+// ----------------------------------------------------------------------------
+localparam MS_BANKS          = 8;
+localparam MS_BANK_DW        = 32;
+localparam MS_VEC_ROWS       = 168;
+localparam MS_VEC_ROW_W      = 8;
+localparam MS_CHN_ROWS       = 49;
+localparam MS_CHN_ROW_W      = 6;
+localparam MS_NOISE_OFFSET   = 384;
+localparam MS_DEC_PARTS      = 3;
+localparam MS_QH_ROWS        = 48;
+localparam MS_QH_W           = 256;
+localparam MS_RREC_W         = 512;
+localparam MS_RREC_WORDS     = 16;
+localparam MS_YREC_WORDS     = 8;
+localparam MS_CTX_TILE_BYTES = 6144;
+localparam MS_CTX_YREC_OFFSET = 768;
+
+// R record fields (bit positions in the 512-bit record)
+localparam MS_RR_DIAG_LSB    = 0;
+localparam MS_RR_OFF_LSB     = 64;
+localparam MS_RR_RECIP_LSB   = 256;
+localparam MS_RR_LZ_LSB      = 320;
+localparam MS_RR_PERM_LSB    = 336;
+localparam MS_RR_EXP_LSB     = 344;
+localparam MS_RR_SIG2_LSB    = 352;
+localparam MS_RR_NOISE_LSB   = 384;
+
+// Noise word fields
+localparam MS_NW_SIGMA_LSB   = 0;
+localparam MS_NW_SIGMA_W     = 16;
+localparam MS_NW_SIGMA_FRAC  = 4;
+localparam MS_NW_IMANT_LSB   = 16;
+localparam MS_NW_IMANT_W     = 11;
+localparam MS_NW_IEXP_LSB    = 27;
+localparam MS_NW_IEXP_W      = 5;
+
+// Output buffer
+localparam MS_PACK_SLOTS     = 32;
