@@ -408,7 +408,8 @@ Software fills descriptors, sets BASE, SIZE and CMPL, enables the ring and
 writes PROD. The block fetches descriptors by weighted round robin over the
 enabled rings that have work, one descriptor per grant, into a four-entry
 prefetch queue shared by all rings. The head of the queue starts when one of
-the four job slots is free. Jobs complete in the order they started. A ring's
+the four job slots is free. Jobs take the slots in rotation (0, 1, 2, 3, 0 and
+so on) in start order, and complete in the order they started. A ring's
 DONE advances after the write response of its completion record, and at the
 same time DONE[r] is set in IRQ_STATUS if the descriptor has IRQ set.
 
