@@ -1,0 +1,98 @@
+# ============================================================================
+# tools.mk : command lines of the team's EDA tools
+# ============================================================================
+
+# ----------------------------------------------------------------------------
+# Programs
+# ----------------------------------------------------------------------------
+SIM_TOOL    ?= poppy
+SYNTH_TOOL  ?= gatesyn
+ROUTER_TOOL ?= laypnr
+EQUIV_TOOL  ?= eqcheck
+
+TOOLS_CI  = $(SIM_TOOL) $(SYNTH_TOOL)
+TOOLS_ALL = $(SIM_TOOL) $(SYNTH_TOOL) $(ROUTER_TOOL) $(EQUIV_TOOL)
+
+TOOLS_VERSIONS = $(SIM_TOOL) --version; \
+                 $(SYNTH_TOOL) --version; \
+                 $(ROUTER_TOOL) -version; \
+                 $(EQUIV_TOOL) --version
+
+TOOLS_THREADS ?= $(shell nproc)
+
+# A .f list is read relative to its own folder
+tool_sources = $(foreach source,$(1),$(if $(filter %.f,$(source)),-F $(source),$(source)))
+
+# ----------------------------------------------------------------------------
+# Simulation
+# ----------------------------------------------------------------------------
+# $(call SIM_RUN,top,sources,c-files,seed,plusargs,random-start-modules)
+#
+# Compiles and runs in the current folder, which also receives the
+# simulator's own build folder. Each instance of a random-start module
+# begins in a random two-state value drawn from the seed instead of X.
+SIM_RUN = $(SIM_TOOL) sim \
+          --timescale $(SIM_TIMESCALE) \
+          $(call tool_sources,$(2)) \
+          $(foreach folder,$(sort $(dir $(3))),--c-include $(folder)) $(3) \
+          --top $(1) \
+          --seed $(4) \
+          $(if $(strip $(6)),--two-state=random:$(4)) \
+          $(foreach module,$(6),--two-state-module $(module)) \
+          $(5)
+
+# ----------------------------------------------------------------------------
+# Synthesis lint
+# ----------------------------------------------------------------------------
+# $(call ELAB_LINT,top,file-list)
+#
+# Fails on a latch, a combinational loop, or an undriven or multiply
+# driven net.
+ELAB_LINT = $(SYNTH_TOOL) lint \
+            --top $(1) \
+            --rules chip \
+            --no-latches \
+            -F $(2)
+
+# ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# $(call SYNTH,top,file-list,sdc,netlist,stages-folder)
+#
+# SYNTH_LIBS lists the Liberty files, macros last. Registers keep their
+# polarity so the netlist can be proved against the RTL.
+SYNTH = $(SYNTH_TOOL) \
+        --top $(1) \
+        $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+        --sdc $(3) \
+        --same-polarity \
+        --threads $(TOOLS_THREADS) \
+        --stages $(5) \
+        -o $(4) \
+        -F $(2)
+
+# ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+# $(call PNR,design-config,netlist)
+#
+# Runs the stock OpenROAD flow with the router in place of openroad and the
+# synthesis netlist in place of the flow's own synthesis.
+PNR = $(MAKE) -f $(FLOW_HOME)/Makefile \
+      DESIGN_CONFIG=$(1) \
+      OPENROAD_EXE=$(shell command -v $(ROUTER_TOOL)) \
+      SYNTH_NETLIST_FILES=$(2)
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+# $(call EQUIV_REF,top,file-list,reference)
+EQUIV_REF = $(SYNTH_TOOL) ref \
+            --top $(1) \
+            -o $(3) \
+            -F $(2)
+
+# $(call EQUIV,job-file)
+#
+# Exit 0 is the only pass. Exit 2 means no answer and can hide a real fault.
+EQUIV = $(EQUIV_TOOL) --config $(1)
