@@ -1,0 +1,27 @@
+// ============================================================================
+// iterative.f : source list of the iterative build
+// ============================================================================
+
++incdir+include
+
+// Primitives
+lib/ms_rst_sync.v
+lib/ms_skid.v
+lib/ms_fifo.v
+lib/ms_ram_1rw.v
+lib/ms_ram_1r1w.v
+
+// Units
+ms_regs.v
+ms_jobq.v
+ms_dma.v
+ms_tile.v
+ms_sqrd.v
+ms_rot.v
+ms_span.v
+ms_llr.v
+ms_pack.v
+ms_top.v
+
+// Build top
+ms_top_iterative.v

@@ -1,0 +1,70 @@
+// ============================================================================
+// ms_ram_1r1w.v : one-read one-write RAM wrapper
+// ============================================================================
+
+module ms_ram_1r1w #(
+    parameter DEPTH          = 256,
+    parameter WIDTH          = 32,
+    parameter MACRO_MIN_BITS = 4096
+) (
+    input  wire                     clk,
+    input  wire                     re,
+    input  wire [$clog2(DEPTH)-1:0] raddr,
+    output wire [        WIDTH-1:0] rdata,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] waddr,
+    input  wire [        WIDTH-1:0] wdata
+);
+
+  // Arrays above MACRO_MIN_BITS go to a PDK macro only in layout builds,
+  // which define MS_RAM_MACROS and supply ms_ram_1r1w_macro.
+`ifdef MS_RAM_MACROS
+  localparam MACRO_BUILD = 1;
+`else
+  localparam MACRO_BUILD = 0;
+`endif
+  localparam USE_MACRO = MACRO_BUILD && (DEPTH * WIDTH > MACRO_MIN_BITS);
+
+  generate
+    if (USE_MACRO) begin : g_macro
+
+      // ----------------------------------------------------------------------
+      // PDK macro
+      // ----------------------------------------------------------------------
+      ms_ram_1r1w_macro #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_macro (
+          .clk  (clk),
+          .re   (re),
+          .raddr(raddr),
+          .rdata(rdata),
+          .we   (we),
+          .waddr(waddr),
+          .wdata(wdata)
+      );
+
+    end else begin : g_model
+
+      // ----------------------------------------------------------------------
+      // Behavioral model
+      // ----------------------------------------------------------------------
+      reg [WIDTH-1:0] ram_array[0:DEPTH-1];
+      reg [WIDTH-1:0] ram_rdata_q;
+
+      // A read of the address being written returns the old word
+      always @(posedge clk) begin
+        if (we) begin
+          ram_array[waddr] <= wdata;
+        end
+        if (re) begin
+          ram_rdata_q <= ram_array[raddr];
+        end
+      end
+
+      assign rdata = ram_rdata_q;
+
+    end
+  endgenerate
+
+endmodule

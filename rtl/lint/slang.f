@@ -1,0 +1,9 @@
+// ============================================================================
+// slang.f : slang lint waivers
+// ============================================================================
+
+// Shared definitions
+// ms_defs.vh is included in every module body, so each module carries the
+// whole set of localparams and uses only a few of them. The file holds
+// nothing but localparams, and slang can only waive a whole file.
+--suppress-warnings ../include/ms_defs.vh
