@@ -118,12 +118,106 @@ regs_slot_ring         8      Ring of each slot
 3.2 ms_jobq and ms_regs
 -----------------------
 
-ms_regs supplies the ring registers (base, size, completion base, producer
-index, enable, weight, abort pulse per ring). ms_jobq returns the fetch and
-completion indices, halted and abort-done pulses, completion pulses per ring,
-and drives the slot table: slot start (slot, ring, index, descriptor), kill by
-abort (per-slot pulse) and slot free. Failures from ms_dma and the stream input
-are written into the slot by ms_regs directly from the error interface (3.8).
+ms_regs holds every register that software writes, the interrupt and error
+log, and the slot table. ms_jobq holds FETCH, DONE and the abort state of each
+ring, and it is the only unit that starts, kills by abort and frees a slot.
+Ring r of a per-ring bus, and slot s of a per-slot bus, sit at the r-th or s-th
+field of the flat bus. A pulse is high for one cycle.
+
+The signals from ms_regs to ms_jobq are listed in the following table. The
+slot table of 3.1 is also read by ms_jobq.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+regs_ring_base         160    Descriptor ring base, bits 5:0 zero
+regs_ring_size         16     SIZE
+regs_ring_cmpl         160    Completion area base, bits 4:0 zero
+regs_ring_prod         64     PROD
+regs_ring_enable       4      Ring enabled
+regs_ring_weight       16     CTRL weight
+regs_ring_abort        4      Pulse: abort written, in the APB access cycle
+regs_slot_index        64     Descriptor index of each slot
+regs_slot_status       32     Status code of each slot
+regs_slot_err_addr     160    First error address of each slot
+regs_slot_err_resp     8      First error response of each slot
+=====================  =====  ==================================================
+
+The signals from ms_jobq to ms_regs are listed in the following table.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+jobq_ring_fetch        64     FETCH
+jobq_ring_done         64     DONE
+jobq_ring_busy         4      STATUS busy
+jobq_ring_aborting     4      STATUS aborting
+jobq_ring_abort_done   4      Pulse: the ring finished its abort
+jobq_ring_done_irq     4      Pulse: record of a descriptor with IRQ written
+jobq_start_valid       1      Pulse: a job takes a slot
+jobq_start_slot        2      Slot
+jobq_start_ring        2      Ring of the job
+jobq_start_index       16     Descriptor index
+jobq_start_desc        512    Descriptor
+jobq_start_status      8      OK, INVALID or ABORTED
+jobq_slot_kill         4      Pulse per slot: killed by an abort
+jobq_slot_free         4      Pulse per slot: record response returned
+jobq_fetch_err_valid   1      Pulse: descriptor fetch error
+jobq_fetch_err_ring    2      Ring of the descriptor
+jobq_fetch_err_addr    40     Descriptor address
+jobq_fetch_err_resp    2      RRESP
+jobq_cmpl_err_valid    1      Pulse: completion write error
+jobq_cmpl_err_slot     2      Slot of the job
+jobq_cmpl_err_addr     40     Record address
+jobq_cmpl_err_resp     2      BRESP
+=====================  =====  ==================================================
+
+A start with a status other than OK also sets the slot's kill flag. A fetch
+error halts the ring named with it, and a completion write error halts the
+ring of the slot. The stream input reports a framing error as
+llr_frame_err_valid with the slot in llr_frame_err_tag (iterative build only).
+ms_dma reports only tile reads and LLR and spill writes on dma_err, never a
+descriptor fetch or a completion write.
+
+Every register access is sampled at the end of its setup cycle, so the access
+cycle, its write and every pulse it causes run from flops. An address with
+bits 1:0 other than zero has no register.
+
+A grant allocates the tail entry of the prefetch queue and increments FETCH,
+and the request reaches ms_dma two cycles later. The fetch sequencer holds one
+request at a time. The head entry starts two cycles after its last beat has
+landed, which covers the validity check and the record address, once the slot
+next in rotation is free. The tile sequencer issues tiles of the started jobs
+in start order, at most one every two cycles. It holds the first tile of a
+valid FENCE job until the job is the oldest one not completed. A killed job
+that uses no stream stops at its next tile, which is sent with EMPTY, KILL and
+LAST set. The completion sequencer forms the record of the oldest job in the
+cycle before jobq_cmpl_valid rises, keeps it fixed from then on, and has one
+record in flight. DONE takes the index after the job whose record was written.
+
+The outcomes where events meet in one cycle are listed in the following table.
+
+==========================================  ====================================
+Case                                        Outcome
+==========================================  ====================================
+Abort write and a grant the ring would win  No grant
+Abort write and a start of the ring's job   The job starts ABORTED
+Abort write and the forming of its record   The record waits one cycle and
+                                            carries ABORTED
+Abort write and a slot error                The error gives the status
+Fetch error on an aborted ring's fetch      The entry is dropped and the ring
+                                            halts
+Halt and a CTRL write enabling the ring     The ring halts
+CTRL enable while the ring aborts           The enable is ignored, the weight is
+                                            taken
+Errors from several sources                 Logged in the order dma, framing,
+                                            fetch, completion, and all counted
+==========================================  ====================================
+
+After a completion write error the ring halts and DONE stays at the failed
+job. FETCH is not changed and the ring's jobs already fetched still run, as on
+a disable, so DONE moves past the failed job when the next record is written.
+ERROR in IRQ_STATUS is set by every error that the log counts.
 
 3.3 ms_jobq and ms_dma
 ----------------------
@@ -344,7 +438,7 @@ For one subcarrier, with H entries h (16-bit I and Q) and the RB's noise word
 
 * p = h·A for every real and imaginary part of every H entry, and
   ps = (sigma·A) >> 4.
-* mx = the largest of |p| over all parts and ps.
+* mx = the largest of abs(p) over all parts and ps.
 * The block exponent is s = max(0, msb(mx) - 11), with msb(v) the index of the
   highest set bit and s = 0 when mx = 0.
 * The normalized inputs are hn = rnd(p, s) and sn = rnd(sigma·A, s + 4).
@@ -488,8 +582,9 @@ Levels at or above 2N add nothing.
 
 Bits. Layer position k carries bits b_0 to b_{Q-1} with Q = 2 log2 P. The even
 bits come from x at level 2k + 1 and the odd bits from x at level 2k, both by
-the NR Gray map: b_0 = (x < 0), and with u = |x|, b_2 = (u > P/2) for P >= 4,
-b_4 = (|u - P/2| > P/4) for P >= 8 and b_6 = (||u - 8| - 4| > 2) for P = 16.
+the NR Gray map: b_0 = (x < 0), and with u = abs(x), b_2 = (u > P/2) for
+P >= 4, b_4 = (abs(u - P/2) > P/4) for P >= 8 and b_6 = (abs(abs(u - 8) - 4) > 2)
+for P = 16.
 
 Metric. nx = sum of x^2 over the 2N levels, bias = min(2^20 - 1, rnd(SIG2·nx,
 4)) and metric = dist - bias (21-bit signed). In the iterative build the

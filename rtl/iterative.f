@@ -14,12 +14,20 @@ lib/ms_ram_1r1w.v
 // Units
 ms_regs.v
 ms_jobq.v
+ms_jobq_check.v
+ms_jobq_tile.v
+ms_jobq_cmpl.v
 ms_dma.v
+ms_tile_own.v
 ms_tile.v
 ms_sqrd.v
 ms_rot.v
 ms_span.v
 ms_llr.v
+ms_pack_order.v
+ms_pack_buf.v
+ms_pack_beat.v
+ms_pack_stream.v
 ms_pack.v
 ms_top.v
 

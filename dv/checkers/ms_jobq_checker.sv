@@ -1,0 +1,352 @@
+// ============================================================================
+// ms_jobq_checker.sv : ring, prefetch, slot and completion assertions
+// ============================================================================
+
+module ms_jobq_checker (
+    input logic         clk,
+    input logic         rst_n,
+    // rings
+    input logic [  3:0] regs_ring_enable,
+    input logic [  3:0] regs_ring_abort,
+    input logic [ 63:0] regs_ring_prod,
+    input logic [ 63:0] ring_fetch_q,
+    input logic [  3:0] ring_aborting_q,
+    input logic [  3:0] jobq_ring_busy,
+    input logic [  3:0] jobq_ring_abort_done,
+    input logic         grant_fire,
+    input logic [  1:0] grant_ring,
+    input logic [  3:0] halt_now,
+    // prefetch queue
+    input logic [  3:0] ent_alloc_q,
+    input logic [  3:0] ent_dropped_q,
+    input logic [  2:0] queue_count_q,
+    input logic         queue_pop,
+    input logic [  1:0] head_q,
+    input logic         jobq_fetch_valid,
+    input logic         dma_fetch_ready,
+    input logic [ 39:0] jobq_fetch_addr,
+    input logic [  1:0] jobq_fetch_entry,
+    input logic         dma_desc_valid,
+    input logic [  1:0] dma_desc_entry,
+    input logic         dma_desc_beat,
+    // slots
+    input logic [  3:0] regs_slot_valid,
+    input logic         jobq_start_valid,
+    input logic [  1:0] jobq_start_slot,
+    input logic [  3:0] jobq_slot_kill,
+    input logic [  3:0] jobq_slot_free,
+    // tiles
+    input logic         jobq_tile_valid,
+    input logic         dma_tile_ready,
+    input logic [ 15:0] jobq_tile_info,
+    // completions
+    input logic         jobq_cmpl_valid,
+    input logic         dma_cmpl_ready,
+    input logic [ 39:0] jobq_cmpl_addr,
+    input logic [255:0] jobq_cmpl_data,
+    input logic         dma_cmpl_done,
+    input logic         dma_end_valid,
+    input logic [  1:0] dma_end_tag,
+    input logic [  3:0] dma_wr_busy,
+    input logic [  3:0] dma_rd_busy
+);
+
+  localparam int SLOTS = 4;
+  localparam int ENTRIES = 4;
+  localparam int TINFO_TAG_LSB = 0;
+  localparam int TINFO_LAST = 14;
+  localparam int C_SLOT_LSB = 42;
+
+  int failures = 0;
+
+  function automatic void fail(input string name);
+    failures++;
+    $error("%s", name);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Shadow state
+  // --------------------------------------------------------------------------
+  logic [ENTRIES-1:0] fetch_issued;
+  logic [ENTRIES-1:0] beat0_seen;
+  logic [ENTRIES-1:0] beat1_seen;
+  logic [  SLOTS-1:0] end_seen;
+  logic [        1:0] start_count;
+  logic [        1:0] free_count;
+  logic [        1:0] tile_slot;
+  logic [        1:0] cmpl_outstanding;
+
+  wire                fetch_fire = jobq_fetch_valid && dma_fetch_ready;
+  wire                tile_fire = jobq_tile_valid && dma_tile_ready;
+  wire                cmpl_fire = jobq_cmpl_valid && dma_cmpl_ready;
+  wire  [        1:0] tile_tag = jobq_tile_info[TINFO_TAG_LSB+:2];
+  wire  [        1:0] cmpl_slot = jobq_cmpl_data[C_SLOT_LSB+:2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_issued     <= '0;
+      beat0_seen       <= '0;
+      beat1_seen       <= '0;
+      end_seen         <= '0;
+      start_count      <= '0;
+      free_count       <= '0;
+      tile_slot        <= '0;
+      cmpl_outstanding <= '0;
+    end else begin
+      if (fetch_fire) fetch_issued[jobq_fetch_entry] <= 1'b1;
+      if (dma_desc_valid && !dma_desc_beat) beat0_seen[dma_desc_entry] <= 1'b1;
+      if (dma_desc_valid && dma_desc_beat) beat1_seen[dma_desc_entry] <= 1'b1;
+      if (queue_pop) begin
+        fetch_issued[head_q] <= 1'b0;
+        beat0_seen[head_q]   <= 1'b0;
+        beat1_seen[head_q]   <= 1'b0;
+      end
+      if (dma_end_valid) end_seen[dma_end_tag] <= 1'b1;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (jobq_slot_free[s]) end_seen[s] <= 1'b0;
+      end
+      if (jobq_start_valid) start_count <= start_count + 2'd1;
+      if (|jobq_slot_free) free_count <= free_count + 2'd1;
+      if (tile_fire && jobq_tile_info[TINFO_LAST]) tile_slot <= tile_slot + 2'd1;
+      cmpl_outstanding <= cmpl_outstanding + 2'(cmpl_fire) - 2'(dma_cmpl_done);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Round robin and abort
+  // --------------------------------------------------------------------------
+  a_grant_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> regs_ring_enable[grant_ring])
+  else fail("a_grant_enabled");
+
+  a_no_grant_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> !ring_aborting_q[grant_ring] && !regs_ring_abort[grant_ring])
+  else fail("a_no_grant_aborting");
+
+  a_no_grant_halting :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> !halt_now[grant_ring])
+  else fail("a_no_grant_halting");
+
+  a_grant_has_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> ring_fetch_q[grant_ring*16+:16] != regs_ring_prod[grant_ring*16+:16])
+  else fail("a_grant_has_work");
+
+  a_grant_has_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> queue_count_q < 3'(ENTRIES))
+  else fail("a_grant_has_entry");
+
+  a_abort_done_when_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (jobq_ring_abort_done & ~ring_aborting_q) == 4'b0)
+  else fail("a_abort_done_when_aborting");
+
+  a_abort_done_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_ring_abort_done & jobq_ring_busy) == 4'b0)
+  else fail("a_abort_done_idle");
+
+  // --------------------------------------------------------------------------
+  // Prefetch queue
+  // --------------------------------------------------------------------------
+  a_queue_count :
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q == 3'($countones(ent_alloc_q)))
+  else fail("a_queue_count");
+
+  a_fetch_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_fetch_valid && !dma_fetch_ready |=> jobq_fetch_valid && $stable(
+      jobq_fetch_addr
+  ) && $stable(
+      jobq_fetch_entry
+  ))
+  else fail("a_fetch_held");
+
+  a_fetch_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_fetch_valid |-> jobq_fetch_addr[5:0] == 6'd0)
+  else fail("a_fetch_aligned");
+
+  a_one_fetch_per_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fetch_fire |-> ent_alloc_q[jobq_fetch_entry] && !fetch_issued[jobq_fetch_entry])
+  else fail("a_one_fetch_per_entry");
+
+  a_beat_after_fetch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_desc_valid |-> fetch_issued[dma_desc_entry] && ent_alloc_q[dma_desc_entry])
+  else fail("a_beat_after_fetch");
+
+  a_one_beat_each :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_desc_valid |-> dma_desc_beat ? !beat1_seen[dma_desc_entry] : !beat0_seen[dma_desc_entry])
+  else fail("a_one_beat_each");
+
+  a_pop_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      queue_pop |-> ent_alloc_q[head_q] && beat0_seen[head_q] && beat1_seen[head_q])
+  else fail("a_pop_landed");
+
+  a_start_not_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_start_valid |-> !ent_dropped_q[head_q])
+  else fail("a_start_not_dropped");
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+  a_start_free_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid |-> !regs_slot_valid[jobq_start_slot])
+  else fail("a_start_free_slot");
+
+  a_start_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_start_valid |-> jobq_start_slot == start_count)
+  else fail("a_start_rotation");
+
+  a_free_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(jobq_slot_free))
+  else fail("a_free_onehot");
+
+  a_free_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~regs_slot_valid) == 4'b0)
+  else fail("a_free_valid");
+
+  a_free_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      |jobq_slot_free |-> jobq_slot_free[free_count])
+  else fail("a_free_in_order");
+
+  a_kill_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~regs_slot_valid) == 4'b0)
+  else fail("a_kill_valid");
+
+  a_free_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~end_seen) == 4'b0)
+  else fail("a_free_after_end");
+
+  // --------------------------------------------------------------------------
+  // Tiles
+  // --------------------------------------------------------------------------
+  a_tile_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_tile_valid && !dma_tile_ready |=> jobq_tile_valid && $stable(
+      jobq_tile_info
+  ))
+  else fail("a_tile_held");
+
+  a_tile_started_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_tile_valid |-> regs_slot_valid[tile_tag])
+  else fail("a_tile_started_slot");
+
+  a_tile_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_tile_valid |-> tile_tag == tile_slot)
+  else fail("a_tile_in_order");
+
+  a_tile_before_end :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_tile_valid |-> !end_seen[tile_tag])
+  else fail("a_tile_before_end");
+
+  // --------------------------------------------------------------------------
+  // Completions
+  // --------------------------------------------------------------------------
+  a_end_valid_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_end_valid |-> regs_slot_valid[dma_end_tag] && !end_seen[dma_end_tag])
+  else fail("a_end_valid_slot");
+
+  a_cmpl_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_cmpl_valid && !dma_cmpl_ready |=> jobq_cmpl_valid && $stable(
+      jobq_cmpl_addr
+  ) && $stable(
+      jobq_cmpl_data
+  ))
+  else fail("a_cmpl_held");
+
+  a_cmpl_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_cmpl_valid |-> jobq_cmpl_addr[4:0] == 5'd0)
+  else fail("a_cmpl_aligned");
+
+  a_cmpl_oldest :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_cmpl_valid |-> cmpl_slot == free_count)
+  else fail("a_cmpl_oldest");
+
+  a_cmpl_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_cmpl_valid |-> end_seen[cmpl_slot] && regs_slot_valid[cmpl_slot])
+  else fail("a_cmpl_after_end");
+
+  a_cmpl_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      jobq_cmpl_valid
+  ) |-> !dma_wr_busy[cmpl_slot] && !dma_rd_busy[cmpl_slot])
+  else fail("a_cmpl_drained");
+
+  a_cmpl_one_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmpl_outstanding <= 2'd1 && !(cmpl_fire && cmpl_outstanding != 2'd0))
+  else fail("a_cmpl_one_outstanding");
+
+  a_cmpl_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_cmpl_done |-> cmpl_outstanding == 2'd1)
+  else fail("a_cmpl_done_expected");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        jobq_fetch_valid,
+        jobq_tile_valid,
+        jobq_cmpl_valid,
+        jobq_start_valid,
+        jobq_slot_kill,
+        jobq_slot_free,
+        jobq_ring_busy,
+        jobq_ring_abort_done
+      }
+  ))
+  else fail("a_known");
+
+endmodule
+
+bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_ring_enable    (regs_ring_enable),
+    .regs_ring_abort     (regs_ring_abort),
+    .regs_ring_prod      (regs_ring_prod),
+    .ring_fetch_q        (ring_fetch_q),
+    .ring_aborting_q     (ring_aborting_q),
+    .jobq_ring_busy      (jobq_ring_busy),
+    .jobq_ring_abort_done(jobq_ring_abort_done),
+    .grant_fire          (grant_fire),
+    .grant_ring          (grant_ring),
+    .halt_now            (halt_now),
+    .ent_alloc_q         (ent_alloc_q),
+    .ent_dropped_q       (ent_dropped_q),
+    .queue_count_q       (queue_count_q),
+    .queue_pop           (queue_pop),
+    .head_q              (head_q),
+    .jobq_fetch_valid    (jobq_fetch_valid),
+    .dma_fetch_ready     (dma_fetch_ready),
+    .jobq_fetch_addr     (jobq_fetch_addr),
+    .jobq_fetch_entry    (jobq_fetch_entry),
+    .dma_desc_valid      (dma_desc_valid),
+    .dma_desc_entry      (dma_desc_entry),
+    .dma_desc_beat       (dma_desc_beat),
+    .regs_slot_valid     (regs_slot_valid),
+    .jobq_start_valid    (jobq_start_valid),
+    .jobq_start_slot     (jobq_start_slot),
+    .jobq_slot_kill      (jobq_slot_kill),
+    .jobq_slot_free      (jobq_slot_free),
+    .jobq_tile_valid     (jobq_tile_valid),
+    .dma_tile_ready      (dma_tile_ready),
+    .jobq_tile_info      (jobq_tile_info),
+    .jobq_cmpl_valid     (jobq_cmpl_valid),
+    .dma_cmpl_ready      (dma_cmpl_ready),
+    .jobq_cmpl_addr      (jobq_cmpl_addr),
+    .jobq_cmpl_data      (jobq_cmpl_data),
+    .dma_cmpl_done       (dma_cmpl_done),
+    .dma_end_valid       (dma_end_valid),
+    .dma_end_tag         (dma_end_tag),
+    .dma_wr_busy         (dma_wr_busy),
+    .dma_rd_busy         (dma_rd_busy)
+);

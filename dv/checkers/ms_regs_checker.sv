@@ -1,0 +1,193 @@
+// ============================================================================
+// ms_regs_checker.sv : APB, interrupt, error log and slot assertions
+// ============================================================================
+
+module ms_regs_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pready,
+    input logic        apb_pslverr,
+    input logic        irq,
+    input logic [12:0] irq_status_q,
+    input logic [12:0] irq_enable_q,
+    input logic [12:0] irq_events,
+    input logic [ 2:0] err_code_q,
+    input logic [15:0] err_count_q,
+    input logic        err_any,
+    input logic        wr_err_clear,
+    input logic [ 3:0] ring_enable_q,
+    input logic [ 3:0] jobq_ring_aborting,
+    input logic        jobq_start_valid,
+    input logic [ 1:0] jobq_start_slot,
+    input logic [ 3:0] jobq_slot_kill,
+    input logic [ 3:0] jobq_slot_free,
+    input logic [ 3:0] slot_valid_q,
+    input logic [ 3:0] slot_kill_q,
+    input logic [31:0] slot_status_q,
+    input logic        dma_err_valid,
+    input logic [ 2:0] dma_err_code,
+    input logic [ 1:0] dma_err_tag
+);
+
+  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
+  localparam logic [2:0] ERR_READ = 3'd1;
+  localparam logic [2:0] ERR_WRITE = 3'd2;
+  localparam logic [7:0] ST_OK = 8'd0;
+
+  int failures = 0;
+
+  function automatic void fail(input string name);
+    failures++;
+    $error("%s", name);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // APB
+  // --------------------------------------------------------------------------
+  // Checked without the reset disable, because the port must stay idle
+  // through the reset. The first edge of a simulation can come before the
+  // asynchronous reset has acted, so checking starts at the second.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
+  a_pready_low_in_reset :
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !apb_pready)
+  else fail("a_pready_low_in_reset");
+
+  a_pready_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |-> apb_psel && apb_penable)
+  else fail("a_pready_in_access");
+
+  a_pslverr_with_pready :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pslverr |-> apb_pready)
+  else fail("a_pslverr_with_pready");
+
+  a_zero_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_psel && !apb_penable |=> apb_pready)
+  else fail("a_zero_wait");
+
+  // --------------------------------------------------------------------------
+  // Interrupts
+  // --------------------------------------------------------------------------
+  a_irq_level :
+  assert property (@(posedge clk) disable iff (!rst_n) irq == |(irq_status_q & irq_enable_q))
+  else fail("a_irq_level");
+
+  a_irq_set_wins :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (irq_status_q & $past(
+      irq_events
+  )) == $past(
+      irq_events
+  ))
+  else fail("a_irq_set_wins");
+
+  // --------------------------------------------------------------------------
+  // Error log
+  // --------------------------------------------------------------------------
+  a_err_count_saturates :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_count_q == COUNT_MAX && !wr_err_clear |=> err_count_q == COUNT_MAX)
+  else fail("a_err_count_saturates");
+
+  a_err_logged :
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_code_q != 3'd0)
+  else fail("a_err_logged");
+
+  a_err_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_code_q != 3'd0 && !wr_err_clear |=> $stable(
+      err_code_q
+  ))
+  else fail("a_err_kept");
+
+  a_err_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_count_q != 16'd0)
+  else fail("a_err_counted");
+
+  // --------------------------------------------------------------------------
+  // Rings
+  // --------------------------------------------------------------------------
+  a_no_enable_while_aborting :
+  assert property (@(posedge clk) disable iff (!rst_n) (ring_enable_q & jobq_ring_aborting & ~$past(
+      ring_enable_q
+  )) == 4'b0)
+  else fail("a_no_enable_while_aborting");
+
+  // --------------------------------------------------------------------------
+  // Slots
+  // --------------------------------------------------------------------------
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid |-> !slot_valid_q[jobq_start_slot] && !jobq_slot_free[jobq_start_slot])
+  else fail("a_start_free");
+
+  a_free_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~slot_valid_q) == 4'b0)
+  else fail("a_free_started");
+
+  a_kill_started :
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~slot_valid_q) == 4'b0)
+  else fail("a_kill_started");
+
+  a_dma_err_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dma_err_valid |-> slot_valid_q[dma_err_tag] &&
+      (dma_err_code == ERR_READ || dma_err_code == ERR_WRITE))
+  else fail("a_dma_err_slot");
+
+  for (genvar s = 0; s < 4; s++) begin : g_slot
+    a_failed_is_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        slot_valid_q[s] && slot_status_q[s*8+:8] != ST_OK |-> slot_kill_q[s])
+    else fail("a_failed_is_killed");
+
+    a_status_first :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(jobq_start_valid && jobq_start_slot == s) && slot_status_q[s*8+:8] != ST_OK
+        |=> $stable(
+        slot_status_q[s*8+:8]
+    ))
+    else fail("a_status_first");
+  end
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {apb_pready, apb_pslverr, irq, slot_valid_q, slot_kill_q}
+  ))
+  else fail("a_known");
+
+endmodule
+
+bind ms_regs ms_regs_checker u_ms_regs_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .apb_psel          (apb_psel),
+    .apb_penable       (apb_penable),
+    .apb_pready        (apb_pready),
+    .apb_pslverr       (apb_pslverr),
+    .irq               (irq),
+    .irq_status_q      (irq_status_q),
+    .irq_enable_q      (irq_enable_q),
+    .irq_events        (irq_events),
+    .err_code_q        (err_code_q),
+    .err_count_q       (err_count_q),
+    .err_any           (err_any),
+    .wr_err_clear      (wr_err_clear),
+    .ring_enable_q     (ring_enable_q),
+    .jobq_ring_aborting(jobq_ring_aborting),
+    .jobq_start_valid  (jobq_start_valid),
+    .jobq_start_slot   (jobq_start_slot),
+    .jobq_slot_kill    (jobq_slot_kill),
+    .jobq_slot_free    (jobq_slot_free),
+    .slot_valid_q      (slot_valid_q),
+    .slot_kill_q       (slot_kill_q),
+    .slot_status_q     (slot_status_q),
+    .dma_err_valid     (dma_err_valid),
+    .dma_err_code      (dma_err_code),
+    .dma_err_tag       (dma_err_tag)
+);

@@ -1,0 +1,656 @@
+// ============================================================================
+// ms_jobq.v : descriptor rings, prefetch queue, job start and abort
+// ============================================================================
+
+module ms_jobq #(
+    parameter ITERATIVE = 0
+) (
+    clk,
+    rst_n,
+    regs_ring_base,
+    regs_ring_size,
+    regs_ring_cmpl,
+    regs_ring_prod,
+    regs_ring_enable,
+    regs_ring_weight,
+    regs_ring_abort,
+    regs_slot_desc,
+    regs_slot_valid,
+    regs_slot_kill,
+    regs_slot_ring,
+    regs_slot_index,
+    regs_slot_status,
+    regs_slot_err_addr,
+    regs_slot_err_resp,
+    jobq_ring_fetch,
+    jobq_ring_done,
+    jobq_ring_busy,
+    jobq_ring_aborting,
+    jobq_ring_abort_done,
+    jobq_ring_done_irq,
+    jobq_start_valid,
+    jobq_start_slot,
+    jobq_start_ring,
+    jobq_start_index,
+    jobq_start_desc,
+    jobq_start_status,
+    jobq_slot_kill,
+    jobq_slot_free,
+    jobq_fetch_err_valid,
+    jobq_fetch_err_ring,
+    jobq_fetch_err_addr,
+    jobq_fetch_err_resp,
+    jobq_cmpl_err_valid,
+    jobq_cmpl_err_slot,
+    jobq_cmpl_err_addr,
+    jobq_cmpl_err_resp,
+    jobq_fetch_valid,
+    dma_fetch_ready,
+    jobq_fetch_addr,
+    jobq_fetch_entry,
+    dma_desc_valid,
+    dma_desc_entry,
+    dma_desc_beat,
+    dma_desc_data,
+    dma_desc_resp,
+    jobq_tile_valid,
+    dma_tile_ready,
+    jobq_tile_info,
+    jobq_cmpl_valid,
+    dma_cmpl_ready,
+    jobq_cmpl_addr,
+    jobq_cmpl_data,
+    dma_cmpl_done,
+    dma_cmpl_resp,
+    dma_end_valid,
+    dma_end_tag,
+    dma_end_stats,
+    dma_wr_busy,
+    dma_rd_busy
+);
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Local sizes
+  // --------------------------------------------------------------------------
+  localparam IDX_W = 16;
+  localparam ST_W = 8;
+  localparam RESP_W = 2;
+  localparam SIZE_W = 4;
+  localparam WEIGHT_W = MS_RC_WEIGHT_W;
+  localparam STATS_W = 96;
+  localparam ENT_W = 2;
+  localparam COUNT_W = 3;
+  localparam BEATS = 2;
+  localparam DESC_LSB = 6;
+  localparam DESC_BASE_W = MS_AXI_AW - DESC_LSB;
+  localparam REC_LSB = 5;
+  localparam REC_BASE_W = MS_AXI_AW - REC_LSB;
+  localparam [1:0] CHECK_STAGES = 2'd2;
+  localparam [COUNT_W-1:0] QUEUE_FULL = MS_PREFETCH;
+  localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
+
+  localparam [1:0] F_IDLE = 2'd0;
+  localparam [1:0] F_ADDR = 2'd1;
+  localparam [1:0] F_REQ = 2'd2;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // The ring bases are aligned, so their low bits are always zero
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MS_RINGS*MS_AXI_AW-1:0] regs_ring_base;
+  input wire [MS_RINGS*MS_AXI_AW-1:0] regs_ring_cmpl;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MS_RINGS*SIZE_W-1:0] regs_ring_size;
+  input wire [MS_RINGS*IDX_W-1:0] regs_ring_prod;
+  input wire [MS_RINGS-1:0] regs_ring_enable;
+  input wire [MS_RINGS*WEIGHT_W-1:0] regs_ring_weight;
+  input wire [MS_RINGS-1:0] regs_ring_abort;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire [MS_SLOTS-1:0] regs_slot_valid;
+  input wire [MS_SLOTS-1:0] regs_slot_kill;
+  input wire [MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
+  input wire [MS_SLOTS*IDX_W-1:0] regs_slot_index;
+  input wire [MS_SLOTS*ST_W-1:0] regs_slot_status;
+  input wire [MS_SLOTS*MS_AXI_AW-1:0] regs_slot_err_addr;
+  input wire [MS_SLOTS*RESP_W-1:0] regs_slot_err_resp;
+
+  output wire [MS_RINGS*IDX_W-1:0] jobq_ring_fetch;
+  output wire [MS_RINGS*IDX_W-1:0] jobq_ring_done;
+  output wire [MS_RINGS-1:0] jobq_ring_busy;
+  output wire [MS_RINGS-1:0] jobq_ring_aborting;
+  output wire [MS_RINGS-1:0] jobq_ring_abort_done;
+  output wire [MS_RINGS-1:0] jobq_ring_done_irq;
+  output wire jobq_start_valid;
+  output wire [MS_TAG_W-1:0] jobq_start_slot;
+  output wire [MS_RING_W-1:0] jobq_start_ring;
+  output wire [IDX_W-1:0] jobq_start_index;
+  output wire [MS_DESC_W-1:0] jobq_start_desc;
+  output wire [ST_W-1:0] jobq_start_status;
+  output wire [MS_SLOTS-1:0] jobq_slot_kill;
+  output wire [MS_SLOTS-1:0] jobq_slot_free;
+  output wire jobq_fetch_err_valid;
+  output wire [MS_RING_W-1:0] jobq_fetch_err_ring;
+  output wire [MS_AXI_AW-1:0] jobq_fetch_err_addr;
+  output wire [RESP_W-1:0] jobq_fetch_err_resp;
+  output wire jobq_cmpl_err_valid;
+  output wire [MS_TAG_W-1:0] jobq_cmpl_err_slot;
+  output wire [MS_AXI_AW-1:0] jobq_cmpl_err_addr;
+  output wire [RESP_W-1:0] jobq_cmpl_err_resp;
+
+  output wire jobq_fetch_valid;
+  input wire dma_fetch_ready;
+  output wire [MS_AXI_AW-1:0] jobq_fetch_addr;
+  output wire [ENT_W-1:0] jobq_fetch_entry;
+  input wire dma_desc_valid;
+  input wire [ENT_W-1:0] dma_desc_entry;
+  input wire dma_desc_beat;
+  input wire [MS_AXI_DW-1:0] dma_desc_data;
+  input wire [RESP_W-1:0] dma_desc_resp;
+  output wire jobq_tile_valid;
+  input wire dma_tile_ready;
+  output wire [MS_TINFO_W-1:0] jobq_tile_info;
+  output wire jobq_cmpl_valid;
+  input wire dma_cmpl_ready;
+  output wire [MS_AXI_AW-1:0] jobq_cmpl_addr;
+  output wire [MS_CMPL_W-1:0] jobq_cmpl_data;
+  input wire dma_cmpl_done;
+  input wire [RESP_W-1:0] dma_cmpl_resp;
+  input wire dma_end_valid;
+  input wire [MS_TAG_W-1:0] dma_end_tag;
+  input wire [STATS_W-1:0] dma_end_stats;
+  input wire [MS_SLOTS-1:0] dma_wr_busy;
+  input wire [MS_SLOTS-1:0] dma_rd_busy;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  reg  [       MS_RINGS*IDX_W-1:0] ring_fetch_q;
+  reg  [             MS_RINGS-1:0] ring_aborting_q;
+
+  reg  [            MS_RING_W-1:0] arb_ring_q;
+  reg  [             WEIGHT_W-1:0] arb_count_q;
+
+  reg  [                      1:0] fetch_state_q;
+  reg  [            MS_RING_W-1:0] fetch_ring_q;
+  reg  [                IDX_W-1:0] fetch_index_q;
+  reg  [                ENT_W-1:0] fetch_entry_q;
+  reg  [            MS_AXI_AW-1:0] fetch_addr_q;
+
+  reg  [          MS_PREFETCH-1:0] ent_alloc_q;
+  reg  [          MS_PREFETCH-1:0] ent_aborted_q;
+  reg  [          MS_PREFETCH-1:0] ent_failed_q;
+  reg  [          MS_PREFETCH-1:0] ent_dropped_q;
+  reg  [    MS_PREFETCH*BEATS-1:0] ent_beats_q;
+  reg  [MS_PREFETCH*MS_RING_W-1:0] ent_ring_q;
+  reg  [    MS_PREFETCH*IDX_W-1:0] ent_index_q;
+  reg  [MS_PREFETCH*MS_AXI_AW-1:0] ent_addr_q;
+  reg  [MS_PREFETCH*MS_DESC_W-1:0] ent_desc_q;
+  reg  [                ENT_W-1:0] head_q;
+  reg  [                ENT_W-1:0] tail_q;
+  reg  [              COUNT_W-1:0] queue_count_q;
+
+  reg                              fail_q;
+  reg  [                ENT_W-1:0] fail_entry_q;
+  reg  [               RESP_W-1:0] fail_resp_q;
+
+  reg  [                      1:0] check_age_q;
+  reg  [             MS_TAG_W-1:0] start_slot_q;
+  reg  [           REC_BASE_W-1:0] rec_base_q;
+  reg  [                IDX_W-1:0] rec_offset_q;
+  reg  [           REC_BASE_W-1:0] rec_addr_q;
+
+  wire [             MS_TAG_W-1:0] cmpl_slot;
+  wire [             MS_SLOTS-1:0] cmpl_active;
+  wire [             MS_RINGS-1:0] cmpl_halt;
+
+  // --------------------------------------------------------------------------
+  // Unpacked views
+  // --------------------------------------------------------------------------
+  wire [          DESC_BASE_W-1:0] ring_base       [   0:MS_RINGS-1];
+  wire [           REC_BASE_W-1:0] ring_cmpl       [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_mask       [   0:MS_RINGS-1];
+  wire [             WEIGHT_W-1:0] ring_weight     [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_fetch      [   0:MS_RINGS-1];
+  wire [            MS_RING_W-1:0] ent_ring        [0:MS_PREFETCH-1];
+  wire [                IDX_W-1:0] ent_index       [0:MS_PREFETCH-1];
+  wire [            MS_AXI_AW-1:0] ent_addr        [0:MS_PREFETCH-1];
+  wire [            MS_DESC_W-1:0] ent_desc        [0:MS_PREFETCH-1];
+  wire [                BEATS-1:0] ent_beats       [0:MS_PREFETCH-1];
+  wire [            MS_RING_W-1:0] slot_ring       [   0:MS_SLOTS-1];
+
+  genvar r;
+  genvar e;
+  genvar s;
+  generate
+    for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring_view
+      assign ring_base[r]   = regs_ring_base[r*MS_AXI_AW+DESC_LSB+:DESC_BASE_W];
+      assign ring_cmpl[r]   = regs_ring_cmpl[r*MS_AXI_AW+REC_LSB+:REC_BASE_W];
+      assign ring_mask[r]   = ~({IDX_W{1'b1}} << regs_ring_size[r*SIZE_W+:SIZE_W]);
+      assign ring_weight[r] = regs_ring_weight[r*WEIGHT_W+:WEIGHT_W];
+      assign ring_fetch[r]  = ring_fetch_q[r*IDX_W+:IDX_W];
+    end
+
+    for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_entry_view
+      assign ent_ring[e]  = ent_ring_q[e*MS_RING_W+:MS_RING_W];
+      assign ent_index[e] = ent_index_q[e*IDX_W+:IDX_W];
+      assign ent_addr[e]  = ent_addr_q[e*MS_AXI_AW+:MS_AXI_AW];
+      assign ent_desc[e]  = ent_desc_q[e*MS_DESC_W+:MS_DESC_W];
+      assign ent_beats[e] = ent_beats_q[e*BEATS+:BEATS];
+    end
+
+    for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_slot_view
+      assign slot_ring[s] = regs_slot_ring[s*MS_RING_W+:MS_RING_W];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Descriptor fetch error
+  // ==========================================================================
+  // A failing beat marks its entry at once so the entry never starts. The
+  // halt is taken one cycle later, against the queue order of that cycle,
+  // and is skipped if an older failure of the ring has dropped the entry.
+  wire beat_entry_live = ent_alloc_q[dma_desc_entry] & ~ent_failed_q[dma_desc_entry] &
+                         ~ent_dropped_q[dma_desc_entry];
+  wire beat_error = dma_desc_valid & (dma_desc_resp != MS_RESP_OKAY) & beat_entry_live;
+  wire fail_now = fail_q & ~ent_dropped_q[fail_entry_q];
+  wire [MS_RING_W-1:0] fail_ring = ent_ring[fail_entry_q];
+  wire [ENT_W-1:0] fail_age = fail_entry_q - head_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fail_q       <= 1'b0;
+      fail_entry_q <= {ENT_W{1'b0}};
+      fail_resp_q  <= {RESP_W{1'b0}};
+    end else begin
+      fail_q <= beat_error;
+      if (beat_error) begin
+        fail_entry_q <= dma_desc_entry;
+        fail_resp_q  <= dma_desc_resp;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ring state
+  // ==========================================================================
+  wire [MS_RINGS-1:0] halt_now;
+  wire [MS_RINGS-1:0] ring_eligible;
+  wire [MS_RINGS-1:0] ring_busy;
+  wire [MS_RINGS-1:0] abort_done;
+  wire grant_fire;
+  wire [MS_RING_W-1:0] grant_ring;
+
+  generate
+    for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring
+      wire [IDX_W-1:0] fetch_index = ring_fetch[r];
+      wire ring_work = (fetch_index != regs_ring_prod[r*IDX_W+:IDX_W]);
+      wire fail_hit = fail_now & (fail_ring == r);
+      wire grant_hit = grant_fire & (grant_ring == r);
+      wire [MS_PREFETCH-1:0] ent_hit;
+      wire [MS_SLOTS-1:0] slot_hit;
+
+      for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_ring_entry
+        assign ent_hit[e] = ent_alloc_q[e] & ~ent_dropped_q[e] & ~ent_failed_q[e] &
+                            (ent_ring[e] == r);
+      end
+
+      for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_ring_slot
+        assign slot_hit[s] = regs_slot_valid[s] & (slot_ring[s] == r);
+      end
+
+      assign halt_now[r] = fail_hit | cmpl_halt[r];
+      assign ring_busy[r] = (|ent_hit) | (|slot_hit);
+      assign ring_eligible[r] = regs_ring_enable[r] & ~ring_aborting_q[r] & ~regs_ring_abort[r] &
+                                ~halt_now[r] & ring_work;
+      assign abort_done[r] = ring_aborting_q[r] & ~ring_busy[r] & ~regs_ring_abort[r];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ring_fetch_q[r*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
+          ring_aborting_q[r]           <= 1'b0;
+        end else begin
+          if (fail_hit) begin
+            ring_fetch_q[r*IDX_W+:IDX_W] <= ent_index[fail_entry_q];
+          end else if (grant_hit) begin
+            ring_fetch_q[r*IDX_W+:IDX_W] <= fetch_index + 1'b1;
+          end
+
+          if (regs_ring_abort[r]) begin
+            ring_aborting_q[r] <= 1'b1;
+          end else if (abort_done[r]) begin
+            ring_aborting_q[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  endgenerate
+
+  assign jobq_ring_fetch      = ring_fetch_q;
+  assign jobq_ring_busy       = ring_busy;
+  assign jobq_ring_aborting   = ring_aborting_q;
+  assign jobq_ring_abort_done = abort_done;
+
+  // ==========================================================================
+  // Weighted round robin
+  // ==========================================================================
+  // The current ring keeps the grant for up to its weight in a row, then the
+  // next eligible ring after it in ring order takes over.
+  wire [WEIGHT_W-1:0] arb_weight_raw = ring_weight[arb_ring_q];
+  wire [WEIGHT_W-1:0] arb_weight = (arb_weight_raw == 0) ? WEIGHT_ONE : arb_weight_raw;
+  wire arb_stay = ring_eligible[arb_ring_q] & (arb_count_q < arb_weight);
+  wire [2*MS_RINGS-1:0] arb_double = {ring_eligible, ring_eligible};
+  wire [MS_RINGS-2:0] arb_after = arb_double[{1'b0, arb_ring_q}+3'd1+:MS_RINGS-1];
+
+  reg [MS_RING_W-1:0] arb_step;
+
+  always @* begin
+    if (arb_after[0]) begin
+      arb_step = 2'd0;
+    end else if (arb_after[1]) begin
+      arb_step = 2'd1;
+    end else if (arb_after[2]) begin
+      arb_step = 2'd2;
+    end else begin
+      arb_step = 2'd3;
+    end
+  end
+
+  assign grant_ring = arb_stay ? arb_ring_q : arb_ring_q + 2'd1 + arb_step;
+  assign grant_fire = (fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL) & (|ring_eligible);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arb_ring_q  <= {MS_RING_W{1'b0}};
+      arb_count_q <= {WEIGHT_W{1'b0}};
+    end else if (grant_fire) begin
+      arb_ring_q  <= grant_ring;
+      arb_count_q <= arb_stay ? arb_count_q + 1'b1 : WEIGHT_ONE;
+    end
+  end
+
+  // ==========================================================================
+  // Fetch request
+  // ==========================================================================
+  wire [DESC_BASE_W-1:0] fetch_base = ring_base[fetch_ring_q];
+  wire [IDX_W-1:0] fetch_offset = fetch_index_q & ring_mask[fetch_ring_q];
+  wire [DESC_BASE_W-1:0] fetch_desc_addr = fetch_base +
+                                           {{(DESC_BASE_W - IDX_W) {1'b0}}, fetch_offset};
+  wire fetch_fire = (fetch_state_q == F_REQ) & dma_fetch_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_state_q <= F_IDLE;
+      fetch_ring_q  <= {MS_RING_W{1'b0}};
+      fetch_index_q <= {IDX_W{1'b0}};
+      fetch_entry_q <= {ENT_W{1'b0}};
+      fetch_addr_q  <= {MS_AXI_AW{1'b0}};
+    end else begin
+      case (fetch_state_q)
+        F_IDLE: begin
+          if (grant_fire) begin
+            fetch_state_q <= F_ADDR;
+            fetch_ring_q  <= grant_ring;
+            fetch_index_q <= ring_fetch[grant_ring];
+            fetch_entry_q <= tail_q;
+          end
+        end
+        F_ADDR: begin
+          fetch_state_q <= F_REQ;
+          fetch_addr_q  <= {fetch_desc_addr, {DESC_LSB{1'b0}}};
+        end
+        default: begin
+          if (fetch_fire) begin
+            fetch_state_q <= F_IDLE;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign jobq_fetch_valid = (fetch_state_q == F_REQ);
+  assign jobq_fetch_addr  = fetch_addr_q;
+  assign jobq_fetch_entry = fetch_entry_q;
+
+  // ==========================================================================
+  // Prefetch queue
+  // ==========================================================================
+  wire [MS_DESC_W-1:0] head_desc = ent_desc[head_q];
+  wire [MS_RING_W-1:0] head_ring = ent_ring[head_q];
+  wire [IDX_W-1:0] head_index = ent_index[head_q];
+  wire head_full = (ent_beats[head_q] == {BEATS{1'b1}});
+  wire head_bad = ent_failed_q[head_q] | ent_dropped_q[head_q];
+  wire head_ready = ent_alloc_q[head_q] & head_full & ~head_bad;
+  wire head_discard = ent_alloc_q[head_q] & head_full & head_bad;
+  wire start_fire;
+  wire queue_pop = start_fire | head_discard;
+
+  generate
+    for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_entry
+      localparam [ENT_W-1:0] ENT_ID = e;
+      wire [ENT_W-1:0] ent_age = ENT_ID - head_q;
+      wire alloc_hit = grant_fire & (tail_q == ENT_ID);
+      wire pop_hit = queue_pop & (head_q == ENT_ID);
+      wire beat_hit = dma_desc_valid & (dma_desc_entry == ENT_ID);
+      wire beat_low = beat_hit & ~dma_desc_beat;
+      wire beat_high = beat_hit & dma_desc_beat;
+      wire drop_hit = fail_now & ent_alloc_q[e] & (ent_ring[e] == fail_ring) &
+                      (ent_age >= fail_age);
+      wire abort_hit = ent_alloc_q[e] & regs_ring_abort[ent_ring[e]];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          ent_alloc_q[e]                     <= 1'b0;
+          ent_aborted_q[e]                   <= 1'b0;
+          ent_failed_q[e]                    <= 1'b0;
+          ent_dropped_q[e]                   <= 1'b0;
+          ent_beats_q[e*BEATS+:BEATS]        <= {BEATS{1'b0}};
+          ent_ring_q[e*MS_RING_W+:MS_RING_W] <= {MS_RING_W{1'b0}};
+          ent_index_q[e*IDX_W+:IDX_W]        <= {IDX_W{1'b0}};
+          ent_addr_q[e*MS_AXI_AW+:MS_AXI_AW] <= {MS_AXI_AW{1'b0}};
+        end else if (alloc_hit) begin
+          ent_alloc_q[e]                     <= 1'b1;
+          ent_aborted_q[e]                   <= 1'b0;
+          ent_failed_q[e]                    <= 1'b0;
+          ent_dropped_q[e]                   <= 1'b0;
+          ent_beats_q[e*BEATS+:BEATS]        <= {BEATS{1'b0}};
+          ent_ring_q[e*MS_RING_W+:MS_RING_W] <= grant_ring;
+          ent_index_q[e*IDX_W+:IDX_W]        <= ring_fetch[grant_ring];
+        end else begin
+          if (pop_hit) begin
+            ent_alloc_q[e] <= 1'b0;
+          end
+          if (abort_hit) begin
+            ent_aborted_q[e] <= 1'b1;
+          end
+          if (beat_hit & beat_error) begin
+            ent_failed_q[e] <= 1'b1;
+          end
+          if (drop_hit) begin
+            ent_dropped_q[e] <= 1'b1;
+          end
+          if (beat_low) begin
+            ent_beats_q[e*BEATS] <= 1'b1;
+          end
+          if (beat_high) begin
+            ent_beats_q[e*BEATS+1] <= 1'b1;
+          end
+          if ((fetch_state_q == F_ADDR) & (fetch_entry_q == ENT_ID)) begin
+            ent_addr_q[e*MS_AXI_AW+:MS_AXI_AW] <= {fetch_desc_addr, {DESC_LSB{1'b0}}};
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (beat_low) begin
+          ent_desc_q[e*MS_DESC_W+:MS_AXI_DW] <= dma_desc_data;
+        end
+        if (beat_high) begin
+          ent_desc_q[e*MS_DESC_W+MS_AXI_DW+:MS_AXI_DW] <= dma_desc_data;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_q        <= {ENT_W{1'b0}};
+      tail_q        <= {ENT_W{1'b0}};
+      queue_count_q <= {COUNT_W{1'b0}};
+    end else begin
+      if (grant_fire) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (queue_pop) begin
+        head_q <= head_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + {{(COUNT_W - 1) {1'b0}}, grant_fire} -
+                       {{(COUNT_W - 1) {1'b0}}, queue_pop};
+    end
+  end
+
+  assign jobq_fetch_err_valid = fail_now;
+  assign jobq_fetch_err_ring  = fail_ring;
+  assign jobq_fetch_err_addr  = ent_addr[fail_entry_q];
+  assign jobq_fetch_err_resp  = fail_resp_q;
+
+  // ==========================================================================
+  // Job start
+  // ==========================================================================
+  // The check pipeline runs on the head entry all the time, and its answer
+  // belongs to the head once the head has been ready for CHECK_STAGES cycles.
+  wire check_ok;
+
+  ms_jobq_check #(
+      .ITERATIVE(ITERATIVE)
+  ) u_check (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .check_desc(head_desc),
+      .check_ring(head_ring),
+      .check_ok  (check_ok)
+  );
+
+  wire check_done = (check_age_q == CHECK_STAGES);
+  wire head_aborted = ent_aborted_q[head_q] | regs_ring_abort[head_ring];
+  wire head_stream = check_ok & (head_desc[MS_D_FLAG_APRIORI] | head_desc[MS_D_FLAG_STREAM]);
+
+  assign start_fire = head_ready & check_done & ~regs_slot_valid[start_slot_q];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      check_age_q  <= 2'd0;
+      start_slot_q <= {MS_TAG_W{1'b0}};
+    end else begin
+      if (queue_pop) begin
+        check_age_q <= 2'd0;
+      end else if (head_ready & ~check_done) begin
+        check_age_q <= check_age_q + 1'b1;
+      end
+      if (start_fire) begin
+        start_slot_q <= start_slot_q + 1'b1;
+      end
+    end
+  end
+
+  // Completion record address of the head job, over the same two cycles
+  wire [REC_BASE_W-1:0] head_cmpl_base = ring_cmpl[head_ring];
+  wire [IDX_W-1:0] head_offset = head_index & ring_mask[head_ring];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rec_base_q   <= {REC_BASE_W{1'b0}};
+      rec_offset_q <= {IDX_W{1'b0}};
+      rec_addr_q   <= {REC_BASE_W{1'b0}};
+    end else begin
+      rec_base_q   <= head_cmpl_base;
+      rec_offset_q <= head_offset;
+      rec_addr_q   <= rec_base_q + {{(REC_BASE_W - IDX_W) {1'b0}}, rec_offset_q};
+    end
+  end
+
+  assign jobq_start_valid  = start_fire;
+  assign jobq_start_slot   = start_slot_q;
+  assign jobq_start_ring   = head_ring;
+  assign jobq_start_index  = head_index;
+  assign jobq_start_desc   = head_desc;
+  assign jobq_start_status = head_aborted ? MS_ST_ABORTED : check_ok ? MS_ST_OK : MS_ST_INVALID;
+
+  // ==========================================================================
+  // Abort kill of started jobs
+  // ==========================================================================
+  // A job whose record is already formed keeps the status in that record.
+  generate
+    for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_kill
+      assign jobq_slot_kill[s] = regs_slot_valid[s] & regs_ring_abort[slot_ring[s]] &
+                                 ~cmpl_active[s];
+    end
+  endgenerate
+
+  // ==========================================================================
+  // Tile commands
+  // ==========================================================================
+  ms_jobq_tile u_tile (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .start_valid    (start_fire),
+      .start_slot     (start_slot_q),
+      .start_rb_count (head_desc[MS_D_RB_COUNT_LSB+:MS_RB_W]),
+      .start_reload   (check_ok & head_desc[MS_D_FLAG_RELOAD]),
+      .start_spill    (check_ok & head_desc[MS_D_FLAG_SPILL]),
+      .start_fence    (head_desc[MS_D_FLAG_FENCE]),
+      .start_empty    (~check_ok | (head_aborted & ~head_stream)),
+      .start_stream   (head_stream),
+      .cmpl_slot      (cmpl_slot),
+      .regs_slot_kill (regs_slot_kill),
+      .jobq_tile_valid(jobq_tile_valid),
+      .dma_tile_ready (dma_tile_ready),
+      .jobq_tile_info (jobq_tile_info)
+  );
+
+  // ==========================================================================
+  // Completions
+  // ==========================================================================
+  ms_jobq_cmpl u_cmpl (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .start_valid        (start_fire),
+      .start_slot         (start_slot_q),
+      .start_cmpl_addr    ({rec_addr_q, {REC_LSB{1'b0}}}),
+      .regs_ring_abort    (regs_ring_abort),
+      .regs_slot_desc     (regs_slot_desc),
+      .regs_slot_valid    (regs_slot_valid),
+      .regs_slot_ring     (regs_slot_ring),
+      .regs_slot_index    (regs_slot_index),
+      .regs_slot_status   (regs_slot_status),
+      .regs_slot_err_addr (regs_slot_err_addr),
+      .regs_slot_err_resp (regs_slot_err_resp),
+      .dma_end_valid      (dma_end_valid),
+      .dma_end_tag        (dma_end_tag),
+      .dma_end_stats      (dma_end_stats),
+      .dma_wr_busy        (dma_wr_busy),
+      .dma_rd_busy        (dma_rd_busy),
+      .jobq_cmpl_valid    (jobq_cmpl_valid),
+      .dma_cmpl_ready     (dma_cmpl_ready),
+      .jobq_cmpl_addr     (jobq_cmpl_addr),
+      .jobq_cmpl_data     (jobq_cmpl_data),
+      .dma_cmpl_done      (dma_cmpl_done),
+      .dma_cmpl_resp      (dma_cmpl_resp),
+      .jobq_slot_free     (jobq_slot_free),
+      .jobq_ring_done     (jobq_ring_done),
+      .jobq_ring_done_irq (jobq_ring_done_irq),
+      .jobq_cmpl_err_valid(jobq_cmpl_err_valid),
+      .jobq_cmpl_err_slot (jobq_cmpl_err_slot),
+      .jobq_cmpl_err_addr (jobq_cmpl_err_addr),
+      .jobq_cmpl_err_resp (jobq_cmpl_err_resp),
+      .cmpl_slot          (cmpl_slot),
+      .cmpl_active        (cmpl_active),
+      .cmpl_halt          (cmpl_halt)
+  );
+
+endmodule

@@ -1,0 +1,138 @@
+// ============================================================================
+// ms_jobq_check.v : descriptor validity check, two stages
+// ============================================================================
+
+module ms_jobq_check #(
+    parameter ITERATIVE = 0
+) (
+    clk,
+    rst_n,
+    check_desc,
+    check_ring,
+    check_ok
+);
+
+  `include "ms_defs.vh"
+
+  localparam LEVELS = MS_MAX_LEVELS;
+  localparam PAIRS = LEVELS / 2;
+  localparam SPAN_W = 5;
+  localparam PAIR_W = 2 * SPAN_W;
+  localparam SAT_W = 7;
+  localparam [SAT_W-1:0] LEAF_SAT = MS_MAX_LEAVES + 1;
+  localparam [PAIR_W-1:0] PAIR_MAX = MS_MAX_LEAVES;
+  localparam [2*SAT_W-1:0] QUAD_MAX = MS_MAX_LEAVES;
+  localparam [MS_RB_W:0] RB_LIMIT = MS_MAX_RB;
+  localparam [MS_D_N_W-1:0] N_MAX = MS_MAX_LAYERS;
+  localparam [MS_D_M_W-1:0] M_MAX = MS_MAX_PORTS;
+  localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_DESC_W-1:0] check_desc;
+  input wire [MS_RING_W-1:0] check_ring;
+  output wire check_ok;
+
+  // --------------------------------------------------------------------------
+  // Fields
+  // --------------------------------------------------------------------------
+  wire [MS_D_N_W-1:0] d_n = check_desc[MS_D_N_LSB+:MS_D_N_W];
+  wire [MS_D_M_W-1:0] d_m = check_desc[MS_D_M_LSB+:MS_D_M_W];
+  wire [MS_D_MOD_W-1:0] d_mod = check_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
+  wire [MS_D_CLIP_W-1:0] d_clip = check_desc[MS_D_CLIP_LSB+:MS_D_CLIP_W];
+  wire [MS_RB_W-1:0] d_rb_start = check_desc[MS_D_RB_START_LSB+:MS_D_RB_START_W];
+  wire [MS_RB_W-1:0] d_rb_count = check_desc[MS_D_RB_COUNT_LSB+:MS_D_RB_COUNT_W];
+  wire d_spill = check_desc[MS_D_FLAG_SPILL];
+  wire d_reload = check_desc[MS_D_FLAG_RELOAD];
+  wire d_apriori = check_desc[MS_D_FLAG_APRIORI];
+  wire d_stream = check_desc[MS_D_FLAG_STREAM];
+
+  // --------------------------------------------------------------------------
+  // Shape, range and flags
+  // --------------------------------------------------------------------------
+  wire [MS_D_M_W-1:0] d_n_wide = {{(MS_D_M_W - MS_D_N_W) {1'b0}}, d_n};
+  wire bad_shape = (d_n == 0) | (d_n > N_MAX) | (d_m < d_n_wide) | (d_m > M_MAX);
+  wire [MS_RB_W:0] rb_end = {1'b0, d_rb_start} + {1'b0, d_rb_count};
+  wire bad_range = (d_rb_count == 0) | (rb_end > RB_LIMIT);
+  wire bad_clip = (d_clip == 0) | (d_clip > CLIP_MAX);
+
+  wire bad_word_align = (check_desc[MS_D_Y_LO_LSB+:2] != 2'b00) |
+                        (check_desc[MS_D_H_LO_LSB+:2] != 2'b00) |
+                        (check_desc[MS_D_LLR_LO_LSB+:2] != 2'b00) |
+                        (check_desc[MS_D_NOISE_LO_LSB+:2] != 2'b00) |
+                        (check_desc[MS_D_Y_PITCH_LSB+:2] != 2'b00) |
+                        (check_desc[MS_D_LLR_PITCH_LSB+:2] != 2'b00);
+  wire bad_ctx_align = (d_spill | d_reload) & (check_desc[MS_D_CTX_LO_LSB+:6] != 6'd0);
+
+  wire iter_flags = d_spill | d_reload | d_apriori | d_stream;
+  wire bad_flags = (d_spill & d_reload) |
+                   ((ITERATIVE == 0) & iter_flags) |
+                   ((check_ring != 0) & (d_apriori | d_stream));
+
+  // --------------------------------------------------------------------------
+  // Spanning vector
+  // --------------------------------------------------------------------------
+  // Levels at or above 2N take the value 1, so they leave the product alone.
+  // A level above 16 is already invalid and its low bits only feed a product
+  // that no longer matters.
+  wire [SPAN_W-1:0] pam = {{(SPAN_W - 2) {1'b0}}, 2'b10} << d_mod;
+  wire [3:0] levels_used = {d_n, 1'b0};
+
+  wire [LEVELS-1:0] span_bad;
+  wire [LEVELS*SPAN_W-1:0] span_term;
+  wire [PAIRS*SAT_W-1:0] pair_sat;
+
+  genvar l;
+  generate
+    for (l = 0; l < LEVELS; l = l + 1) begin : g_level
+      wire [MS_D_SPAN_W-1:0] span = check_desc[MS_D_SPAN_LSB+l*MS_D_SPAN_W+:MS_D_SPAN_W];
+      wire used = (levels_used > l);
+      assign span_bad[l] = used & ((span == 0) | (span > {3'b000, pam}));
+      assign span_term[l*SPAN_W+:SPAN_W] = used ? span[SPAN_W-1:0] : {{(SPAN_W - 1) {1'b0}}, 1'b1};
+    end
+
+    for (l = 0; l < PAIRS; l = l + 1) begin : g_pair
+      wire [PAIR_W-1:0] pair = span_term[2*l*SPAN_W+:SPAN_W] * span_term[(2*l+1)*SPAN_W+:SPAN_W];
+      assign pair_sat[l*SAT_W+:SAT_W] = (pair > PAIR_MAX) ? LEAF_SAT : pair[SAT_W-1:0];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 1
+  // --------------------------------------------------------------------------
+  reg                   stage1_bad_q;
+  reg [PAIRS*SAT_W-1:0] stage1_pair_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage1_bad_q  <= 1'b1;
+      stage1_pair_q <= {(PAIRS * SAT_W) {1'b0}};
+    end else begin
+      stage1_bad_q  <= bad_shape | bad_range | bad_clip | bad_word_align | bad_ctx_align |
+                       bad_flags | (|span_bad);
+      stage1_pair_q <= pair_sat;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2
+  // --------------------------------------------------------------------------
+  wire [2*SAT_W-1:0] quad_low = stage1_pair_q[0+:SAT_W] * stage1_pair_q[SAT_W+:SAT_W];
+  wire [2*SAT_W-1:0] quad_high = stage1_pair_q[2*SAT_W+:SAT_W] * stage1_pair_q[3*SAT_W+:SAT_W];
+  wire [SAT_W-1:0] quad_low_sat = (quad_low > QUAD_MAX) ? LEAF_SAT : quad_low[SAT_W-1:0];
+  wire [SAT_W-1:0] quad_high_sat = (quad_high > QUAD_MAX) ? LEAF_SAT : quad_high[SAT_W-1:0];
+  wire [2*SAT_W-1:0] leaves = quad_low_sat * quad_high_sat;
+
+  reg stage2_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage2_ok_q <= 1'b0;
+    end else begin
+      stage2_ok_q <= ~stage1_bad_q & (leaves <= QUAD_MAX);
+    end
+  end
+
+  assign check_ok = stage2_ok_q;
+
+endmodule
