@@ -60,3 +60,11 @@ $(call sim_test, jobq_uplink,    tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 1, , $(JOBQ
 $(call sim_test, jobq_iterative, tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 2, -G ITERATIVE=1, $(JOBQ_RANDOM))
 
 VERILATOR_TESTS += jobq_uplink
+
+# ----------------------------------------------------------------------------
+# AXI master
+# ----------------------------------------------------------------------------
+$(call sim_test, dma_iterative, tb_ms_dma, dv/unit/dma/tb_ms_dma.f, , 1, , ms_dma)
+$(call sim_test, dma_uplink,    tb_ms_dma, dv/unit/dma/tb_ms_dma_uplink.f, , 2, , ms_dma)
+
+VERILATOR_TESTS += dma_iterative

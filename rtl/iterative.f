@@ -17,6 +17,15 @@ ms_jobq.v
 ms_jobq_check.v
 ms_jobq_tile.v
 ms_jobq_cmpl.v
+ms_dma_split.v
+ms_dma_arb.v
+ms_dma_cmdq.v
+ms_dma_tags.v
+ms_dma_rdq.v
+ms_dma_rret.v
+ms_dma_rd.v
+ms_dma_wq.v
+ms_dma_wr.v
 ms_dma.v
 ms_tile_own.v
 ms_tile.v

@@ -281,3 +281,116 @@ localparam MS_NW_IEXP_W      = 5;
 
 // Output buffer
 localparam MS_PACK_SLOTS     = 32;
+
+// ----------------------------------------------------------------------------
+// ms_tile: part ownership states
+// ----------------------------------------------------------------------------
+localparam MS_OWN_W                = 2;
+localparam [1:0] MS_OWN_FREE       = 2'd0;
+localparam [1:0] MS_OWN_FILLING    = 2'd1;
+localparam [1:0] MS_OWN_FULL       = 2'd2;
+localparam [1:0] MS_OWN_DRAINING   = 2'd3;
+localparam MS_PART_W               = 2;
+
+// ----------------------------------------------------------------------------
+// ms_dma
+// ----------------------------------------------------------------------------
+localparam MS_DMA_BEAT_AW      = 35;
+localparam MS_DMA_PAGE_BEAT_W  = 7;
+localparam MS_DMA_LEN_W        = 5;
+localparam MS_DMA_RUN_BEATS_W  = 8;
+localparam MS_DMA_OFS_W        = 12;
+localparam MS_DMA_STATS_W      = 96;
+localparam MS_DMA_WQ_DEPTH     = 32;
+
+// Read destinations
+localparam [1:0] MS_DMA_DEST_DESC = 2'd0;
+localparam [1:0] MS_DMA_DEST_CHN  = 2'd1;
+localparam [1:0] MS_DMA_DEST_VEC  = 2'd2;
+
+// Read tag table entry
+localparam MS_DMA_TT_ADDR_LSB  = 0;
+localparam MS_DMA_TT_LOW_LSB   = 35;
+localparam MS_DMA_TT_HIGH_LSB  = 47;
+localparam MS_DMA_TT_BASE_LSB  = 59;
+localparam MS_DMA_TT_ID_LSB    = 71;
+localparam MS_DMA_TT_HALF      = 73;
+localparam MS_DMA_TT_DEST_LSB  = 74;
+localparam MS_DMA_TT_W         = 76;
+
+// Write sources
+localparam [1:0] MS_DMA_SRC_LLR   = 2'd0;
+localparam [1:0] MS_DMA_SRC_SPILL = 2'd1;
+localparam [1:0] MS_DMA_SRC_CMPL  = 2'd2;
+
+// ----------------------------------------------------------------------------
+// ms_rot and ms_span
+// ----------------------------------------------------------------------------
+localparam MS_RR_OFF_W         = 32;
+localparam MS_RR_EXP_W         = 5;
+localparam MS_ACC_W            = 36;
+localparam MS_SPAN_GROUP_W     = 2;
+localparam MS_SPAN_SLOT_W      = 6;
+localparam MS_SPAN_RADIX_W     = 5;
+localparam MS_SPAN_RANK_W      = 4;
+localparam MS_SPAN_LATENCY     = 34;
+localparam MS_SPAN_SIDE_DEPTH  = 16;
+localparam MS_LEVEL_RANK_LAT   = 4;
+localparam MS_LEVEL_X_LAT      = 5;
+localparam MS_LEVEL_DIST_LAT   = 8;
+localparam MS_ROT_LATENCY      = 12;
+
+// ----------------------------------------------------------------------------
+// ms_sqrd
+// ----------------------------------------------------------------------------
+// Schedule: one subcarrier per interval of four step windows
+localparam MS_SQRD_WINDOW       = 12;
+localparam MS_SQRD_WINDOWS      = 4;
+localparam MS_SQRD_INTERVAL     = 48;
+localparam MS_SQRD_RES_W        = 4;
+localparam MS_SQRD_WIN_W        = 2;
+localparam MS_SQRD_OFS_W        = 6;
+localparam MS_SQRD_SLOTS        = 16;
+localparam MS_SQRD_SLOT_W       = 4;
+localparam MS_SQRD_AGES         = 7;
+localparam MS_SQRD_CORDIC_DEPTH = 19;
+localparam MS_SQRD_RECIP_DEPTH  = 9;
+
+// Subcarrier kinds
+localparam MS_SQRD_KIND_W       = 2;
+localparam [1:0] MS_SQRD_BUBBLE = 2'd0;
+localparam [1:0] MS_SQRD_NORMAL = 2'd1;
+localparam [1:0] MS_SQRD_RELOAD = 2'd2;
+localparam [1:0] MS_SQRD_MARKER = 2'd3;
+
+// Working row: H entries of 4 layers, then Q entries of 8 ports
+localparam MS_SQRD_ROW_WORDS    = 24;
+localparam MS_SQRD_ROW_W        = 528;
+localparam MS_SQRD_Q_WORD0      = 8;
+localparam MS_SQRD_Q_ONE        = 262144;
+localparam MS_SQRD_PHASE_LANES  = 12;
+localparam MS_SQRD_GIVENS_LANES = 23;
+localparam MS_SQRD_HN_W         = 13;
+localparam MS_SQRD_HN_ROWS_W    = 832;
+localparam MS_SQRD_NU_W         = 32;
+localparam MS_SQRD_NUS_W        = 128;
+localparam MS_SQRD_LIST_DEPTH   = 64;
+localparam MS_SQRD_LIST_AW      = 6;
+
+// Result buffer row: Q^H row in 255:0, R entries by column in 383:256
+localparam MS_SQRD_RBUF_DEPTH   = 64;
+localparam MS_SQRD_RBUF_AW      = 6;
+localparam MS_SQRD_RBUF_W       = 384;
+localparam MS_SQRD_RENT_LSB     = 256;
+localparam MS_SQRD_RENT_W       = 128;
+
+// Step task word
+localparam MS_SQRD_T_VALID      = 0;
+localparam MS_SQRD_T_SLOT_LSB   = 1;
+localparam MS_SQRD_T_K_LSB      = 5;
+localparam MS_SQRD_T_M_LSB      = 7;
+localparam MS_SQRD_T_C_LSB      = 11;
+localparam MS_SQRD_T_LAST       = 13;
+localparam MS_SQRD_T_PAR        = 14;
+localparam MS_SQRD_T_SIGMA_LSB  = 15;
+localparam MS_SQRD_TASK_W       = 37;
