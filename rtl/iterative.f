@@ -30,7 +30,15 @@ ms_dma.v
 ms_tile_own.v
 ms_tile.v
 ms_sqrd.v
+ms_rot_mac.v
 ms_rot.v
+ms_span_slicer.v
+ms_span_level.v
+ms_span_cancel.v
+ms_span_digit.v
+ms_span_delay.v
+ms_span_taps.v
+ms_span_ring.v
 ms_span.v
 ms_llr.v
 ms_pack_order.v

@@ -25,6 +25,14 @@ module ms_fifo_checker #(
   logic               pop_stall;
   logic [COUNT_W-1:0] count_next;
 
+  // Checks start at the first reset, because a random start state is
+  // arbitrary until then
+  logic reset_seen = 1'b0;
+  logic checks_off;
+
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
+  assign checks_off = !rst_n || !reset_seen;
+
   assign push_fire  = push_valid && push_ready;
   assign pop_fire   = pop_valid && pop_ready;
   assign pop_stall  = pop_valid && !pop_ready;
@@ -43,38 +51,38 @@ module ms_fifo_checker #(
   // Occupancy
   // --------------------------------------------------------------------------
   a_count_range :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= FULL);
+  assert property (@(posedge clk) disable iff (checks_off) count <= FULL);
 
   a_no_push_when_full :
-  assert property (@(posedge clk) disable iff (!rst_n) push_fire |-> count < FULL);
+  assert property (@(posedge clk) disable iff (checks_off) push_fire |-> count < FULL);
 
   a_no_pop_when_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> count != EMPTY);
+  assert property (@(posedge clk) disable iff (checks_off) pop_fire |-> count != EMPTY);
 
   a_full_not_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) count == FULL |-> !push_ready);
+  assert property (@(posedge clk) disable iff (checks_off) count == FULL |-> !push_ready);
 
   // push_ready rises one cycle after reset, so the check starts there
   a_push_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> push_ready == (count != FULL));
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> push_ready == (count != FULL));
 
   a_pop_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid == (count != EMPTY));
+  assert property (@(posedge clk) disable iff (checks_off) pop_valid == (count != EMPTY));
 
   a_count_step :
-  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> count == $past(count_next));
+  assert property (@(posedge clk) disable iff (checks_off) 1'b1 |=> count == $past(count_next));
 
   // --------------------------------------------------------------------------
   // Output handshake
   // --------------------------------------------------------------------------
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_stall |=> pop_valid);
+  assert property (@(posedge clk) disable iff (checks_off) pop_stall |=> pop_valid);
 
   a_pop_data_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_stall |=> $stable(pop_data));
+  assert property (@(posedge clk) disable iff (checks_off) pop_stall |=> $stable(pop_data));
 
   a_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({push_ready, pop_valid, count}));
+  assert property (@(posedge clk) disable iff (checks_off) !$isunknown({push_ready, pop_valid, count}));
 
 endmodule
 

@@ -1,0 +1,814 @@
+// ============================================================================
+// tb_ms_span.sv : slicer, one level and ms_span against the model
+// ============================================================================
+
+module tb_ms_span;
+
+  `include "ms_defs.vh"
+
+  localparam int LANES = MS_LANES;
+  localparam int LEVEL_CYCLES = 4000;
+  localparam int ERROR_LIMIT = 20;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // --------------------------------------------------------------------------
+  // Reference model
+  // --------------------------------------------------------------------------
+  import "DPI-C" function int ms_model_slice(
+    input int pam,
+    input int eps,
+    input int rank
+  );
+  import "DPI-C" function void ms_model_level(
+    input int pam,
+    input int r,
+    input int recip,
+    input int lz,
+    input int e,
+    input int rank,
+    input int unsigned dist_in,
+    output int x,
+    output int unsigned dist_out
+  );
+  import "DPI-C" function int ms_model_recip(
+    input  int r,
+    output int lz
+  );
+  import "DPI-C" function int ms_model_qr(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[64],
+    input int unsigned noise,
+    output int unsigned rrec[16],
+    output int qh[64]
+  );
+  import "DPI-C" function void ms_model_rot(
+    input int n,
+    input int m,
+    input int unsigned rrec[16],
+    input int qh[64],
+    input int y[16],
+    output int yp[8]
+  );
+  import "DPI-C" function int ms_model_search(
+    input int n,
+    input int mod,
+    input int span[8],
+    input int unsigned rrec[16],
+    input int yp[8],
+    output int x[512],
+    output int unsigned distance[64],
+    output int ok[64]
+  );
+  import "DPI-C" function int ms_model_leaves(
+    input int n,
+    input int mod,
+    input int span[8]
+  );
+  import "DPI-C" function int ms_model_invariant_errors();
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and bookkeeping
+  // --------------------------------------------------------------------------
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cycle = 0;
+  int   errors = 0;
+  int   checks = 0;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $fatal(1, "watchdog: %0d cycles", cycle);
+    end
+  end
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  function automatic int pam_of(input int mod);
+    return 2 << mod;
+  endfunction
+
+  function automatic int signed_field(input logic [31:0] value, input int width);
+    logic [31:0] shifted;
+    shifted = value << (32 - width);
+    return $signed(shifted) >>> (32 - width);
+  endfunction
+
+  // ==========================================================================
+  // Slicer
+  // ==========================================================================
+  logic [1:0] slicer_mod;
+  logic [5:0] slicer_eps_int;
+  logic [3:0] slicer_rank;
+  wire  [4:0] slicer_x;
+
+  ms_span_slicer u_slicer (
+      .mod    (slicer_mod),
+      .eps_int(slicer_eps_int),
+      .rank   (slicer_rank),
+      .x      (slicer_x)
+  );
+
+  // Every eps value of the 16-bit range, so every point, every midpoint and
+  // every value beyond the edge is met with every rank of every PAM size.
+  // The slicer only sees eps >> 10, so each of its 64 inputs is compared
+  // with the model over the 1024 eps values that share it.
+  task automatic test_slicer();
+    for (int mod = 0; mod < 4; mod++) begin
+      for (int rank = 0; rank < pam_of(mod); rank++) begin
+        for (int high = 0; high < 64; high++) begin
+          int got;
+          slicer_mod     = 2'(mod);
+          slicer_rank    = 4'(rank);
+          slicer_eps_int = 6'(high);
+          #1;
+          got = signed_field(32'(slicer_x), 5);
+          for (int low = 0; low < 1024; low++) begin
+            int eps;
+            int expect_x;
+            eps      = signed_field(32'(high * 1024 + low), 16);
+            expect_x = ms_model_slice(pam_of(mod), eps, rank);
+            checks++;
+            if (got != expect_x) begin
+              fail($sformatf(
+                   "slicer pam %0d eps %0d rank %0d: x %0d, model %0d",
+                   pam_of(
+                       mod
+                   ),
+                   eps,
+                   rank,
+                   got,
+                   expect_x
+                   ));
+              break;
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // One level
+  // ==========================================================================
+  typedef struct {
+    bit          valid;
+    int          mod;
+    int          r;
+    int          recip;
+    int          lz;
+    int          e[LANES];
+    int          rank[LANES];
+    int unsigned distance[LANES];
+    int          expect_x[LANES];
+    int unsigned expect_d[LANES];
+  } level_case_t;
+
+  level_case_t                level_case             [LEVEL_CYCLES];
+
+  logic                       level_valid = 1'b0;
+  logic                       level_active = 1'b1;
+  logic        [         1:0] level_mod = '0;
+  logic        [        15:0] level_diag = '0;
+  logic        [        15:0] level_recip = '0;
+  logic        [         3:0] level_lz = '0;
+  logic        [LANES*24-1:0] level_e = '0;
+  logic        [ LANES*4-1:0] level_rank = '0;
+  logic        [LANES*20-1:0] level_dist_first = '0;
+  logic        [LANES*20-1:0] level_dist_second = '0;
+  wire         [ LANES*5-1:0] level_x_first;
+  wire         [ LANES*5-1:0] level_x_second;
+  wire         [LANES*20-1:0] level_out_first;
+  wire         [LANES*20-1:0] level_out_second;
+
+  ms_span_level #(
+      .ACC_DELAY(0)
+  ) u_level_first (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (level_valid),
+      .in_active(level_active),
+      .in_mod   (level_mod),
+      .in_diag  (level_diag),
+      .in_recip (level_recip),
+      .in_lz    (level_lz),
+      .in_e     (level_e),
+      .in_rank  (level_rank),
+      .in_dist  (level_dist_first),
+      .out_x    (level_x_first),
+      .out_dist (level_out_first)
+  );
+
+  ms_span_level #(
+      .ACC_DELAY(1)
+  ) u_level_second (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (level_valid),
+      .in_active(level_active),
+      .in_mod   (level_mod),
+      .in_diag  (level_diag),
+      .in_recip (level_recip),
+      .in_lz    (level_lz),
+      .in_e     (level_e),
+      .in_rank  (level_rank),
+      .in_dist  (level_dist_second),
+      .out_x    (level_x_second),
+      .out_dist (level_out_second)
+  );
+
+  function automatic int random_e(input int r, input int pam);
+    int pick;
+    int target;
+    pick = $urandom_range(99);
+    if (pick < 20) begin
+      return signed_field($urandom, 24);
+    end else if (pick < 55) begin
+      return signed_field($urandom, 18);
+    end
+    target = 2 * $signed($urandom_range(pam + 2)) - pam - 1;
+    return r * target + $signed($urandom_range(2 * r + 2)) - r - 1;
+  endfunction
+
+  function automatic int unsigned random_dist();
+    int pick;
+    pick = $urandom_range(99);
+    if (pick < 50) begin
+      return $urandom_range(65535);
+    end else if (pick < 80) begin
+      return $urandom & 32'hFFFFF;
+    end
+    return 32'hFFFFF - $urandom_range(4095);
+  endfunction
+
+  task automatic make_level_case(input int index);
+    level_case_t c;
+    int pick;
+    c.valid = ($urandom_range(99) < 85);
+    c.mod   = $urandom_range(3);
+    pick    = $urandom_range(99);
+    if (pick < 10) begin
+      c.r = $urandom_range(15);
+    end else if (pick < 20) begin
+      c.r = $urandom_range(65535, 32768);
+    end else begin
+      c.r = $urandom_range(32767, 16);
+    end
+    if ($urandom_range(99) < 70) begin
+      c.recip = ms_model_recip(c.r, c.lz);
+    end else begin
+      c.recip = $urandom_range(65535);
+      c.lz    = $urandom_range(11);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      c.e[lane]    = random_e(c.r, pam_of(c.mod));
+      c.rank[lane] = $urandom_range(pam_of(c.mod) - 1);
+      c.distance[lane] = random_dist();
+      ms_model_level(pam_of(c.mod), c.r, c.recip, c.lz, c.e[lane], c.rank[lane], c.distance[lane],
+                     c.expect_x[lane], c.expect_d[lane]);
+    end
+    level_case[index] = c;
+  endtask
+
+  // Stimulus of case c is presented in cycle c, its ranks in cycle c + 4
+  // and its distances in cycle c + 8 (c + 9 for the second level).
+  // Symbols come out in cycle c + 5 and distances in c + 9 and c + 10.
+  task automatic check_level_outputs(input int now);
+    int source;
+
+    source = now - MS_LEVEL_X_LAT;
+    if (source >= 0 && source < LEVEL_CYCLES && level_case[source].valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        checks += 2;
+        if (signed_field(
+                32'(level_x_first[lane*5+:5]), 5
+            ) != level_case[source].expect_x[lane] || signed_field(
+                32'(level_x_second[lane*5+:5]), 5
+            ) != level_case[source].expect_x[lane]) begin
+          fail($sformatf(
+               "level case %0d lane %0d: x %0d/%0d, model %0d (pam %0d e %0d rank %0d)",
+               source,
+               lane,
+               signed_field(
+                   32'(level_x_first[lane*5+:5]), 5
+               ),
+               signed_field(
+                   32'(level_x_second[lane*5+:5]), 5
+               ),
+               level_case[source].expect_x[lane],
+               pam_of(
+                   level_case[source].mod
+               ),
+               level_case[source].e[lane],
+               level_case[source].rank[lane]
+               ));
+        end
+      end
+    end
+
+    for (int second = 0; second < 2; second++) begin
+      source = now - MS_LEVEL_DIST_LAT - 1 - second;
+      if (source >= 0 && source < LEVEL_CYCLES && level_case[source].valid) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          int unsigned got;
+          got = second ? level_out_second[lane*20+:20] : level_out_first[lane*20+:20];
+          checks++;
+          if (got != level_case[source].expect_d[lane]) begin
+            fail($sformatf(
+                 "level %0d case %0d lane %0d: distance %0d, model %0d",
+                 second,
+                 source,
+                 lane,
+                 got,
+                 level_case[source].expect_d[lane]
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic drive_level_inputs(input int now);
+    int rank_source;
+    int dist_source;
+
+    if (now < LEVEL_CYCLES) begin
+      level_valid <= level_case[now].valid;
+      level_mod   <= 2'(level_case[now].mod);
+      level_diag  <= 16'(level_case[now].r);
+      level_recip <= 16'(level_case[now].recip);
+      level_lz    <= 4'(level_case[now].lz);
+      for (int lane = 0; lane < LANES; lane++) begin
+        level_e[lane*24+:24] <= 24'(level_case[now].e[lane]);
+      end
+    end else begin
+      level_valid <= 1'b0;
+    end
+
+    rank_source = now - MS_LEVEL_RANK_LAT;
+    if (rank_source >= 0 && rank_source < LEVEL_CYCLES) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        level_rank[lane*4+:4] <= 4'(level_case[rank_source].rank[lane]);
+      end
+    end
+
+    dist_source = now - MS_LEVEL_DIST_LAT;
+    if (dist_source >= 0 && dist_source < LEVEL_CYCLES) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        level_dist_first[lane*20+:20] <= 20'(level_case[dist_source].distance[lane]);
+      end
+    end
+    if (dist_source - 1 >= 0 && dist_source - 1 < LEVEL_CYCLES) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        level_dist_second[lane*20+:20] <= 20'(level_case[dist_source-1].distance[lane]);
+      end
+    end
+  endtask
+
+  task automatic test_level();
+    for (int index = 0; index < LEVEL_CYCLES; index++) begin
+      make_level_case(index);
+    end
+    for (int now = 0; now < LEVEL_CYCLES + 16; now++) begin
+      @(negedge clk);
+      check_level_outputs(now);
+      drive_level_inputs(now);
+    end
+  endtask
+
+  // ==========================================================================
+  // Whole search
+  // ==========================================================================
+  typedef struct {
+    int           launch_cycle;
+    bit           marker;
+    logic [15:0]  info;
+    logic [7:0]   index;
+    logic [511:0] r;
+    int           x[512];
+    int unsigned  distance[64];
+    int           ok[64];
+  } search_case_t;
+
+  logic [2047:0] slot_desc = '0;
+  logic          vec_valid = 1'b0;
+  logic          vec_marker = 1'b0;
+  logic [  15:0] vec_info = '0;
+  logic [   7:0] vec_index = '0;
+  logic [ 143:0] vec_y = '0;
+  logic [ 511:0] vec_r = '0;
+  wire           leaf_valid;
+  wire  [   1:0] leaf_group;
+  wire  [ 639:0] leaf_x;
+  wire  [ 319:0] leaf_dist;
+  wire  [  15:0] leaf_ok;
+  wire           side_marker;
+  wire  [  15:0] side_info;
+  wire  [   7:0] side_index;
+  wire  [ 511:0] side_r;
+
+  ms_span u_span (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs_slot_desc (slot_desc),
+      .rot_vec_valid  (vec_valid),
+      .rot_vec_marker (vec_marker),
+      .rot_vec_info   (vec_info),
+      .rot_vec_index  (vec_index),
+      .rot_vec_y      (vec_y),
+      .rot_vec_r      (vec_r),
+      .span_leaf_valid(leaf_valid),
+      .span_leaf_group(leaf_group),
+      .span_leaf_x    (leaf_x),
+      .span_leaf_dist (leaf_dist),
+      .span_leaf_ok   (leaf_ok),
+      .span_vec_marker(side_marker),
+      .span_vec_info  (side_info),
+      .span_vec_index (side_index),
+      .span_vec_r     (side_r)
+  );
+
+  search_case_t search_queue        [ $];
+  search_case_t search_current;
+  int           slot_layers         [ 4];
+  int           slot_mod            [ 4];
+  int           slot_span           [ 4] [8];
+  int           expect_group = 0;
+  int           vectors_checked = 0;
+  int           markers_checked = 0;
+  int           leaf_hist           [65];
+
+  // Random valid spanning vector: levels in random order, each radix drawn
+  // from what the 64-leaf budget leaves.
+  task automatic make_slot(input int slot, input int layers, input int mod);
+    int budget;
+    int order[8];
+    int levels;
+    logic [511:0] desc;
+
+    slot_layers[slot] = layers;
+    slot_mod[slot]    = mod;
+    levels            = 2 * slot_layers[slot];
+    for (int l = 0; l < 8; l++) begin
+      order[l]           = l;
+      slot_span[slot][l] = $urandom_range(255);
+    end
+    for (int l = levels - 1; l > 0; l--) begin
+      int other;
+      int keep;
+      other        = $urandom_range(l);
+      keep         = order[l];
+      order[l]     = order[other];
+      order[other] = keep;
+    end
+    budget = ($urandom_range(3) == 0) ? $urandom_range(64, 1) : 64;
+    for (int i = 0; i < levels; i++) begin
+      int level;
+      int most;
+      level = order[i];
+      most = (budget < pam_of(slot_mod[slot])) ? budget : pam_of(slot_mod[slot]);
+      slot_span[slot][level] = ($urandom_range(2) == 0) ? most : $urandom_range(most, 1);
+      budget = budget / slot_span[slot][level];
+    end
+
+    desc                           = {16{$urandom}};
+    desc[MS_D_N_LSB+:MS_D_N_W]     = 3'(slot_layers[slot]);
+    desc[MS_D_MOD_LSB+:MS_D_MOD_W] = 2'(slot_mod[slot]);
+    for (int l = 0; l < 8; l++) begin
+      desc[MS_D_SPAN_LSB+8*l+:8] = 8'(slot_span[slot][l]);
+    end
+    slot_desc[512*slot+:512] = desc;
+  endtask
+
+  // R record and y' from a channel through the model's own decomposition
+  // and rotation, with y = H x + noise so that the transmitted leaf is near
+  function automatic void channel_vector(input int n, input int mod, output int unsigned rrec[16],
+                                         output int yp[8]);
+    int h[64];
+    int qh[64];
+    int y[16];
+    int m;
+    int amplitude;
+    int unsigned noise;
+    int scale[4];
+
+    scale     = '{46341, 20724, 10112, 5026};
+    m         = $urandom_range(8, n);
+    amplitude = 1 << $urandom_range(15, 6);
+    for (int i = 0; i < 64; i++) begin
+      h[i] = $signed($urandom_range(2 * amplitude)) - amplitude;
+      if (h[i] > 32767) h[i] = 32767;
+    end
+    if ($urandom_range(9) == 0) begin
+      int column;
+      column = $urandom_range(n - 1);
+      for (int row = 0; row < m; row++) begin
+        h[2*(row*n+column)]   = 0;
+        h[2*(row*n+column)+1] = 0;
+      end
+    end
+    noise = ($urandom & 32'hFFFF0000) |
+        $urandom_range((amplitude > 32767) ? 65535 : 2 * amplitude, 1);
+    void'(ms_model_qr(n, m, mod, h, noise, rrec, qh));
+    for (int port = 0; port < m; port++) begin
+      longint acc_re;
+      longint acc_im;
+      acc_re = $signed($urandom_range(2 * amplitude / 8 + 2)) - amplitude / 8 - 1;
+      acc_im = $signed($urandom_range(2 * amplitude / 8 + 2)) - amplitude / 8 - 1;
+      for (int layer = 0; layer < n; layer++) begin
+        int xr;
+        int xi;
+        longint hr;
+        longint hi;
+        xr = 2 * $signed($urandom_range(pam_of(mod) - 1)) - pam_of(mod) + 1;
+        xi = 2 * $signed($urandom_range(pam_of(mod) - 1)) - pam_of(mod) + 1;
+        hr = h[2*(port*n+layer)];
+        hi = h[2*(port*n+layer)+1];
+        acc_re += ((hr * xr - hi * xi) * scale[mod]) >>> 16;
+        acc_im += ((hr * xi + hi * xr) * scale[mod]) >>> 16;
+      end
+      if (acc_re > 32767) acc_re = 32767;
+      if (acc_re < -32768) acc_re = -32768;
+      if (acc_im > 32767) acc_im = 32767;
+      if (acc_im < -32768) acc_im = -32768;
+      y[2*port]   = int'(acc_re);
+      y[2*port+1] = int'(acc_im);
+    end
+    for (int port = m; port < 8; port++) begin
+      y[2*port]   = 0;
+      y[2*port+1] = 0;
+    end
+    ms_model_rot(n, m, rrec, qh, y, yp);
+  endfunction
+
+  // R record and y' with every field drawn at random, layers at or above N
+  // left as garbage to show they are ignored
+  function automatic void random_vector(input int n, output int unsigned rrec[16],
+                                        output int yp[8]);
+    logic [511:0] record;
+    record = {16{$urandom}};
+    for (int k = 0; k < 4; k++) begin
+      int r;
+      int recip;
+      int lz;
+      r = ($urandom_range(9) == 0) ? $urandom_range(15) : $urandom_range(32767);
+      recip = ms_model_recip(r, lz);
+      record[MS_RR_DIAG_LSB+16*k+:16] = 16'(r);
+      record[MS_RR_RECIP_LSB+16*k+:16] = 16'(recip);
+      record[MS_RR_LZ_LSB+4*k+:4] = 4'(lz);
+    end
+    for (int w = 0; w < 16; w++) begin
+      rrec[w] = record[32*w+:32];
+    end
+    for (int l = 0; l < 8; l++) begin
+      yp[l] = signed_field($urandom, 18);
+    end
+  endfunction
+
+  task automatic launch(input bit marker, input int slot);
+    search_case_t c;
+    int unsigned rrec[16];
+    int yp[8];
+    int span[8];
+
+    c.marker = marker;
+    c.info = 16'($urandom);
+    c.info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(slot);
+    c.index = 8'($urandom_range(167));
+    if (marker) begin
+      c.info[MS_TINFO_KILL] = 1'b1;
+      for (int w = 0; w < 16; w++) rrec[w] = $urandom;
+      for (int l = 0; l < 8; l++) yp[l] = signed_field($urandom, 18);
+    end else if ($urandom_range(1)) begin
+      channel_vector(slot_layers[slot], slot_mod[slot], rrec, yp);
+    end else begin
+      random_vector(slot_layers[slot], rrec, yp);
+    end
+    for (int w = 0; w < 16; w++) begin
+      c.r[32*w+:32] = rrec[w];
+    end
+    if (!marker) begin
+      for (int l = 0; l < 8; l++) span[l] = slot_span[slot][l];
+      leaf_hist[ms_model_leaves(slot_layers[slot], slot_mod[slot], span)]++;
+      void'(ms_model_search(
+          slot_layers[slot], slot_mod[slot], span, rrec, yp, c.x, c.distance, c.ok
+      ));
+    end
+    c.launch_cycle = cycle;
+    search_queue.push_back(c);
+
+    vec_valid  <= 1'b1;
+    vec_marker <= marker;
+    vec_info   <= c.info;
+    vec_index  <= c.index;
+    vec_r      <= c.r;
+    for (int l = 0; l < 8; l++) begin
+      vec_y[18*l+:18] <= 18'(yp[l]);
+    end
+  endtask
+
+  // Leaf groups are compared at every negative edge
+  always @(negedge clk) begin
+    if (rst_n && leaf_valid) begin
+      if (int'(leaf_group) != expect_group) begin
+        fail($sformatf("leaf group %0d, expected %0d", leaf_group, expect_group));
+      end
+      if (leaf_group == 2'd0) begin
+        if (search_queue.size() == 0) begin
+          fail("leaf group without a launch");
+        end else begin
+          search_current = search_queue.pop_front();
+          checks++;
+          if (cycle - search_current.launch_cycle != MS_SPAN_LATENCY) begin
+            fail($sformatf("latency %0d cycles", cycle - search_current.launch_cycle));
+          end
+        end
+      end
+      expect_group = (int'(leaf_group) + 1) % 4;
+      check_group();
+    end
+  end
+
+  task automatic check_group();
+    int g;
+    g = int'(leaf_group);
+    checks++;
+    if (side_marker !== search_current.marker || side_info !== search_current.info ||
+        side_index !== search_current.index || side_r !== search_current.r) begin
+      fail($sformatf("side-band of group %0d differs from its launch", g));
+    end
+    if (search_current.marker) begin
+      checks++;
+      if (leaf_ok !== 16'h0) begin
+        fail("a marker has ok leaves");
+      end
+      if (g == 3) markers_checked++;
+      return;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      int slot;
+      slot = 16 * g + lane;
+      checks++;
+      if (leaf_ok[lane] !== search_current.ok[slot][0]) begin
+        fail($sformatf("slot %0d ok %b, model %0d", slot, leaf_ok[lane], search_current.ok[slot]));
+      end
+      checks++;
+      if (leaf_dist[20*lane+:20] !== 20'(search_current.distance[slot])) begin
+        fail($sformatf(
+             "slot %0d distance %0d, model %0d",
+             slot,
+             leaf_dist[20*lane+:20],
+             search_current.distance[slot]
+             ));
+      end
+      for (int l = 0; l < 8; l++) begin
+        checks++;
+        if (signed_field(32'(leaf_x[40*lane+5*l+:5]), 5) != search_current.x[8*slot+l]) begin
+          fail($sformatf(
+               "slot %0d level %0d x %0d, model %0d",
+               slot,
+               l,
+               signed_field(
+                   32'(leaf_x[40*lane+5*l+:5]), 5
+               ),
+               search_current.x[8*slot+l]
+               ));
+        end
+      end
+    end
+    if (g == 3) vectors_checked++;
+  endtask
+
+  task automatic new_jobs(input int phase);
+    for (int slot = 0; slot < 4; slot++) begin
+      make_slot(slot, slot + 1, (slot + phase) % 4);
+    end
+  endtask
+
+  task automatic run_full_rate(input int vectors);
+    for (int v = 0; v < vectors; v++) begin
+      @(negedge clk);
+      launch($urandom_range(99) < 3, $urandom_range(3));
+      @(negedge clk);
+      vec_valid <= 1'b0;
+      repeat (2) @(negedge clk);
+    end
+  endtask
+
+  task automatic run_search(input int vectors, input int marker_percent);
+    for (int v = 0; v < vectors; v++) begin
+      int gap;
+      @(negedge clk);
+      launch($urandom_range(99) < marker_percent, $urandom_range(3));
+      @(negedge clk);
+      vec_valid <= 1'b0;
+      gap = ($urandom_range(99) < 60) ? 2 : $urandom_range(10, 2);
+      repeat (gap) @(negedge clk);
+    end
+  endtask
+
+  task automatic drain_search();
+    int waited;
+    waited = 0;
+    while (search_queue.size() != 0 && waited < 200) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (8) @(negedge clk);
+    if (search_queue.size() != 0) begin
+      fail($sformatf("%0d launches never left ms_span", search_queue.size()));
+    end
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    rst_n = 1'b0;
+    vec_valid <= 1'b0;
+    repeat (cycles) begin
+      @(negedge clk);
+      if (leaf_valid !== 1'b0) begin
+        fail("span_leaf_valid high during reset");
+      end
+    end
+    search_queue.delete();
+    expect_group = 0;
+    rst_n = 1'b1;
+  endtask
+
+  // ==========================================================================
+  // Sequence
+  // ==========================================================================
+  initial begin
+    int vectors;
+
+    if (!$value$plusargs("vectors=%d", vectors)) begin
+      vectors = 400;
+    end
+
+    test_slicer();
+    $display("tb_ms_span: slicer done, %0d checks, %0d errors", checks, errors);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    test_level();
+    $display("tb_ms_span: level done, %0d checks, %0d errors", checks, errors);
+
+    // Four jobs of different N inside the search at once. Over the four
+    // phases every N meets every modulation.
+    new_jobs(0);
+    run_search(vectors, 5);
+    drain_search();
+
+    // Reset in mid-traffic, then a launch in the first cycle after it
+    new_jobs(1);
+    run_search(20, 5);
+    @(negedge clk);
+    apply_reset(3);
+    launch(1'b0, 0);
+    @(negedge clk);
+    vec_valid <= 1'b0;
+    repeat (2) @(negedge clk);
+    run_search(vectors / 2, 10);
+    drain_search();
+
+    // Back-to-back launches at the full rate
+    new_jobs(2);
+    run_full_rate(vectors / 2);
+    drain_search();
+
+    new_jobs(3);
+    run_search(vectors / 2, 5);
+    run_full_rate(vectors / 2);
+    drain_search();
+
+    checks++;
+    if (ms_model_invariant_errors() != 0) begin
+      fail($sformatf("the model reports %0d invariant errors", ms_model_invariant_errors()));
+    end
+
+    $display("tb_ms_span: %0d vectors and %0d markers compared, %0d checks, %0d errors",
+             vectors_checked, markers_checked, checks, errors);
+    for (int count = 1; count <= 64; count++) begin
+      if (leaf_hist[count] != 0)
+        $display("tb_ms_span: %0d leaves: %0d vectors", count, leaf_hist[count]);
+    end
+    if (errors == 0 && checks > 0 && vectors_checked > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_ms_span failed");
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,354 @@
+// ============================================================================
+// ms_rot.v : vector rotation, real split and launch against credits
+// ============================================================================
+
+module ms_rot (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [2047:0] regs_slot_desc,
+    input  wire [   3:0] regs_slot_kill,
+    input  wire          tile_vec_drain_valid,
+    input  wire [  15:0] tile_vec_drain_info,
+    output wire          rot_vec_drain_done,
+    output wire          rot_vec_rd_en,
+    output wire          rot_vec_rd_half,
+    output wire [  63:0] rot_vec_rd_row,
+    input  wire [ 255:0] tile_vec_rd_data,
+    input  wire          tile_dec_drain_valid,
+    input  wire [  15:0] tile_dec_drain_info,
+    output wire          rot_dec_drain_done,
+    output wire          rot_q_rd_en,
+    output wire [   1:0] rot_q_rd_part,
+    output wire [   5:0] rot_q_rd_addr,
+    input  wire [ 255:0] tile_q_rd_data,
+    output wire          rot_r_rd_en,
+    output wire [   1:0] rot_r_rd_part,
+    output wire [   3:0] rot_r_rd_addr,
+    input  wire [ 511:0] tile_r_rd_data,
+    input  wire          pack_credit,
+    output wire          rot_vec_valid,
+    output wire          rot_vec_marker,
+    output wire [  15:0] rot_vec_info,
+    output wire [   7:0] rot_vec_index,
+    output wire [ 143:0] rot_vec_y,
+    output wire [ 511:0] rot_vec_r
+);
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Slot plan
+  // --------------------------------------------------------------------------
+  // Every launch, vector or marker, owns a slot of four cycles. In phase 0
+  // (the issue cycle) the y words and layer 0 of Q^H are read, in phases 1
+  // to 3 layers 1 to 3, and in phase 3 the R record. The launch follows the
+  // issue by MS_ROT_LATENCY cycles. The last slot of a tile frees the vector
+  // half in phase 1 and the decomposition part in phase 3, so the next tile
+  // can issue in the following cycle.
+  localparam INFO_W = MS_TINFO_W;
+  localparam INDEX_W = MS_VEC_IDX_W;
+  localparam WORD_W = 11;
+  localparam CREDIT_W = $clog2(MS_PACK_SLOTS + 1);
+  localparam LAUNCH_W = 1 + INFO_W + INDEX_W;
+  localparam [INDEX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+  localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
+  localparam [1:0] LAST_PART = MS_DEC_PARTS - 1;
+  localparam [CREDIT_W-1:0] CREDIT_RESET = MS_PACK_SLOTS;
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  reg                  rot_tile_q;
+  reg  [   INFO_W-1:0] rot_tile_info_q;
+  reg  [          3:0] rot_tile_ports_q;
+  reg  [          2:0] rot_tile_layers_q;
+  reg  [  INDEX_W-1:0] rot_index_q;
+  reg  [  MS_SC_W-1:0] rot_sc_q;
+  reg  [   WORD_W-1:0] rot_word_q;
+  reg                  rot_half_q;
+  reg  [          1:0] rot_part_q;
+  reg  [ CREDIT_W-1:0] rot_credit_q;
+  reg                  rot_slot_q;
+  reg  [          1:0] rot_phase_q;
+  reg                  rot_slot_data_q;
+  reg                  rot_slot_final_q;
+  reg  [  MS_SC_W-1:0] rot_slot_sc_q;
+  reg  [          2:0] rot_slot_shift_q;
+  reg  [          3:0] rot_slot_ports_q;
+  reg  [          2:0] rot_slot_layers_q;
+
+  // --------------------------------------------------------------------------
+  // Tile and its job
+  // --------------------------------------------------------------------------
+  // A tile is taken at its first issue. Until then its record and job come
+  // straight from the stores' drain side.
+  wire [MS_DESC_W-1:0] rot_new_desc;
+  wire [   INFO_W-1:0] rot_new_info;
+  wire [   INFO_W-1:0] rot_info;
+  wire [ MS_TAG_W-1:0] rot_tag;
+  wire [          3:0] rot_ports;
+  wire [          2:0] rot_layers;
+  wire                 rot_killed;
+  // slang lint_off unused-but-set-net
+  wire                 unused_rot_inputs;
+  // slang lint_on unused-but-set-net
+
+  assign rot_new_desc = regs_slot_desc[{
+    tile_vec_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W], 9'd0
+  }+:MS_DESC_W];
+  assign rot_new_info = tile_vec_drain_info | (tile_dec_drain_info & (16'd1 << MS_TINFO_KILL));
+  assign rot_info = rot_tile_q ? rot_tile_info_q : rot_new_info;
+  assign rot_tag = rot_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign rot_ports = rot_tile_q ? rot_tile_ports_q : rot_new_desc[MS_D_M_LSB+:MS_D_M_W];
+  assign rot_layers = rot_tile_q ? rot_tile_layers_q : rot_new_desc[MS_D_N_LSB+:MS_D_N_W];
+  assign rot_killed = rot_info[MS_TINFO_KILL] | rot_info[MS_TINFO_EMPTY] | regs_slot_kill[rot_tag];
+
+  // The decomposition record only adds its kill bit, and only N and M of
+  // the descriptor are used.
+  assign unused_rot_inputs = ^{rot_new_desc, tile_dec_drain_info};
+
+  // --------------------------------------------------------------------------
+  // Issue
+  // --------------------------------------------------------------------------
+  wire rot_issue;
+  wire rot_issue_data;
+  wire rot_issue_final;
+  wire rot_slot_end;
+  wire rot_launch;
+
+  assign rot_issue = ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid & (|rot_credit_q);
+  assign rot_issue_data = rot_issue & ~rot_killed;
+  assign rot_issue_final = rot_killed | (rot_index_q == LAST_INDEX);
+  assign rot_slot_end = rot_slot_q & (&rot_phase_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_tile_q       <= 1'b0;
+      rot_index_q      <= {INDEX_W{1'b0}};
+      rot_sc_q         <= {MS_SC_W{1'b0}};
+      rot_word_q       <= {WORD_W{1'b0}};
+      rot_slot_q       <= 1'b0;
+      rot_phase_q      <= 2'd0;
+      rot_slot_data_q  <= 1'b0;
+      rot_slot_final_q <= 1'b0;
+    end else begin
+      if (rot_issue) begin
+        rot_tile_q       <= ~rot_issue_final;
+        rot_slot_q       <= 1'b1;
+        rot_phase_q      <= 2'd1;
+        rot_slot_data_q  <= ~rot_killed;
+        rot_slot_final_q <= rot_issue_final;
+        if (rot_issue_final) begin
+          rot_index_q <= {INDEX_W{1'b0}};
+          rot_sc_q    <= {MS_SC_W{1'b0}};
+          rot_word_q  <= {WORD_W{1'b0}};
+        end else begin
+          rot_index_q <= rot_index_q + 1'b1;
+          rot_sc_q    <= (rot_sc_q == LAST_SC) ? {MS_SC_W{1'b0}} : rot_sc_q + 1'b1;
+          rot_word_q  <= rot_word_q + {{(WORD_W - 4) {1'b0}}, rot_ports};
+        end
+      end else if (rot_slot_q) begin
+        rot_phase_q <= rot_phase_q + 1'b1;
+        if (rot_slot_end) begin
+          rot_slot_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rot_issue) begin
+      rot_tile_info_q   <= rot_info;
+      rot_tile_ports_q  <= rot_ports;
+      rot_tile_layers_q <= rot_layers;
+      rot_slot_sc_q     <= rot_sc_q;
+      rot_slot_shift_q  <= rot_word_q[2:0];
+      rot_slot_ports_q  <= rot_ports;
+      rot_slot_layers_q <= rot_layers;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Parts and credits
+  // --------------------------------------------------------------------------
+  assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q & (rot_phase_q == 2'd1);
+  assign rot_dec_drain_done = rot_slot_end & rot_slot_final_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_half_q   <= 1'b0;
+      rot_part_q   <= 2'd0;
+      rot_credit_q <= CREDIT_RESET;
+    end else begin
+      if (rot_vec_drain_done) begin
+        rot_half_q <= ~rot_half_q;
+      end
+      if (rot_dec_drain_done) begin
+        rot_part_q <= (rot_part_q == LAST_PART) ? 2'd0 : rot_part_q + 1'b1;
+      end
+      rot_credit_q <= rot_credit_q - {{(CREDIT_W - 1) {1'b0}}, rot_issue}
+                                   + {{(CREDIT_W - 1) {1'b0}}, pack_credit};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Store reads
+  // --------------------------------------------------------------------------
+  // Word w of the vector lies in bank w mod 8 at row w div 8, so banks below
+  // the first word's bank read one row further on.
+  wire [         7:0] rot_row;
+  wire [         7:0] rot_row_next;
+  wire [MS_BANKS-1:0] rot_row_wrap;
+
+  assign rot_row      = rot_word_q[WORD_W-1:3];
+  assign rot_row_next = rot_row + 1'b1;
+  assign rot_row_wrap = (8'd1 << rot_word_q[2:0]) - 8'd1;
+
+  genvar bank;
+  generate
+    for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
+      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_row_wrap[bank] ? rot_row_next : rot_row;
+    end
+  endgenerate
+
+  assign rot_vec_rd_en   = rot_issue_data;
+  assign rot_vec_rd_half = rot_half_q;
+  assign rot_q_rd_en     = rot_issue_data | (rot_slot_q & rot_slot_data_q);
+  assign rot_q_rd_part   = rot_part_q;
+  assign rot_q_rd_addr   = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
+  assign rot_r_rd_en     = rot_slot_end & rot_slot_data_q;
+  assign rot_r_rd_part   = rot_part_q;
+  assign rot_r_rd_addr   = rot_slot_sc_q;
+
+  // --------------------------------------------------------------------------
+  // Rotation
+  // --------------------------------------------------------------------------
+  reg          rot_vec_read_q;
+  reg          rot_q_read_q;
+  reg          rot_r_read_q;
+  reg          rot_r_slot_q;
+  reg  [  1:0] rot_q_layer_q;
+  reg  [  2:0] rot_q_layers_q;
+  reg          rot_r_data_q;
+  wire [143:0] rot_y;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_vec_read_q <= 1'b0;
+      rot_q_read_q   <= 1'b0;
+      rot_r_read_q   <= 1'b0;
+      rot_r_slot_q   <= 1'b0;
+    end else begin
+      rot_vec_read_q <= rot_vec_rd_en;
+      rot_q_read_q   <= rot_q_rd_en;
+      rot_r_read_q   <= rot_r_rd_en;
+      rot_r_slot_q   <= rot_slot_end;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rot_q_rd_en) begin
+      rot_q_layer_q  <= rot_slot_q ? rot_phase_q : 2'd0;
+      rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
+    end
+    if (rot_slot_end) begin
+      rot_r_data_q <= rot_slot_data_q;
+    end
+  end
+
+  ms_rot_mac u_mac (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .y_load   (rot_vec_read_q),
+      .y_shift  (rot_slot_shift_q),
+      .y_ports  (rot_slot_ports_q),
+      .y_data   (tile_vec_rd_data),
+      .q_load   (rot_q_read_q),
+      .q_layer  (rot_q_layer_q),
+      .q_layers (rot_q_layers_q),
+      .q_data   (tile_q_rd_data),
+      .exp_load (rot_r_read_q),
+      .exp_value(tile_r_rd_data[MS_RR_EXP_LSB+:MS_RR_EXP_W]),
+      .out_y    (rot_y)
+  );
+
+  // --------------------------------------------------------------------------
+  // R records in flight
+  // --------------------------------------------------------------------------
+  // Each slot leaves one entry, zero for a marker, so entries and launches
+  // stay in order. The record of a vector waits at most two slots.
+  reg [MS_RREC_W-1:0] rot_record_q    [0:1];
+  reg                 rot_record_wr_q;
+  reg                 rot_record_rd_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_record_wr_q <= 1'b0;
+      rot_record_rd_q <= 1'b0;
+    end else begin
+      if (rot_r_slot_q) begin
+        rot_record_wr_q <= ~rot_record_wr_q;
+      end
+      if (rot_launch) begin
+        rot_record_rd_q <= ~rot_record_rd_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rot_r_slot_q) begin
+      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? tile_r_rd_data : {MS_RREC_W{1'b0}};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Launch
+  // --------------------------------------------------------------------------
+  reg  [MS_ROT_LATENCY-1:0] rot_launch_q;
+  wire [      LAUNCH_W-1:0] rot_launch_push;
+  wire [      LAUNCH_W-1:0] rot_launch_head;
+  wire                      rot_launch_ready;
+  wire                      rot_launch_present;
+  wire [               2:0] rot_launch_count;
+  // slang lint_off unused-but-set-net
+  wire                      unused_rot_launch;
+  // slang lint_on unused-but-set-net
+
+  assign rot_launch = rot_launch_q[MS_ROT_LATENCY-1];
+  assign rot_launch_push = {
+    rot_killed, rot_killed ? (rot_info | (16'd1 << MS_TINFO_KILL)) : rot_info, rot_index_q
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_launch_q <= {MS_ROT_LATENCY{1'b0}};
+    end else begin
+      rot_launch_q <= {rot_launch_q[MS_ROT_LATENCY-2:0], rot_issue};
+    end
+  end
+
+  // At most three slots are between issue and launch, so the FIFO of four
+  // never refuses a push. The checker asserts it.
+  ms_fifo #(
+      .DEPTH(4),
+      .WIDTH(LAUNCH_W)
+  ) u_launch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(rot_issue),
+      .push_ready(rot_launch_ready),
+      .push_data (rot_launch_push),
+      .pop_valid (rot_launch_present),
+      .pop_ready (rot_launch),
+      .pop_data  (rot_launch_head),
+      .count     (rot_launch_count)
+  );
+
+  assign unused_rot_launch = ^{rot_launch_ready, rot_launch_present, rot_launch_count};
+
+  assign rot_vec_valid = rot_launch;
+  assign {rot_vec_marker, rot_vec_info, rot_vec_index} = rot_launch_head;
+  assign rot_vec_y = rot_vec_marker ? {(8 * MS_YP_W) {1'b0}} : rot_y;
+  assign rot_vec_r = rot_record_q[rot_record_rd_q];
+
+endmodule

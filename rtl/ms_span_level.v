@@ -1,0 +1,257 @@
+// ============================================================================
+// ms_span_level.v : one real search level across the path lanes
+// ============================================================================
+
+module ms_span_level #(
+    parameter ACC_DELAY = 0
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         in_valid,
+    input  wire         in_active,
+    input  wire [  1:0] in_mod,
+    input  wire [ 15:0] in_diag,
+    input  wire [ 15:0] in_recip,
+    input  wire [  3:0] in_lz,
+    input  wire [383:0] in_e,
+    input  wire [ 63:0] in_rank,
+    input  wire [319:0] in_dist,
+    output wire [ 79:0] out_x,
+    output wire [319:0] out_dist
+);
+
+  `include "ms_defs.vh"
+
+  // in_e and the vector fields are taken at stage 0, in_rank at stage
+  // MS_LEVEL_RANK_LAT and in_dist at stage MS_LEVEL_DIST_LAT + ACC_DELAY.
+  localparam LANES = MS_LANES;
+  localparam LAST_STAGE = MS_LEVEL_DIST_LAT + ACC_DELAY + 1;
+  localparam [5:0] EPS_SHIFT = 6'd21;
+  localparam [5:0] INT_SHIFT = 6'd31;
+  localparam [MS_DIST_W-1:0] DIST_MAX = {MS_DIST_W{1'b1}};
+  localparam [31:0] TERM_ROUND = 32'd1 << (MS_DIST_SHIFT - 1);
+
+  // --------------------------------------------------------------------------
+  // Stage valids
+  // --------------------------------------------------------------------------
+  reg [LAST_STAGE-1:1] level_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_valid_q <= {(LAST_STAGE - 1) {1'b0}};
+    end else begin
+      level_valid_q <= {level_valid_q[LAST_STAGE-2:1], in_valid};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Vector fields
+  // --------------------------------------------------------------------------
+  reg        level_active_s1;
+  reg        level_active_s2;
+  reg        level_active_s3;
+  reg        level_active_s4;
+  reg        level_active_s5;
+  reg        level_active_s6;
+  reg        level_active_s7;
+  reg [ 1:0] level_mod_s1;
+  reg [ 1:0] level_mod_s2;
+  reg [ 1:0] level_mod_s3;
+  reg [ 1:0] level_mod_s4;
+  reg [15:0] level_diag_s1;
+  reg [15:0] level_diag_s2;
+  reg [15:0] level_diag_s3;
+  reg [15:0] level_diag_s4;
+  reg [15:0] level_diag_s5;
+  reg [15:0] level_recip_s1;
+  reg [ 3:0] level_lz_s1;
+  reg [ 3:0] level_lz_s2;
+  reg [ 3:0] level_lz_s3;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      level_active_s1 <= in_active;
+      level_mod_s1    <= in_mod;
+      level_diag_s1   <= in_diag;
+      level_recip_s1  <= in_recip;
+      level_lz_s1     <= in_lz;
+    end
+    if (level_valid_q[1]) begin
+      level_active_s2 <= level_active_s1;
+      level_mod_s2    <= level_mod_s1;
+      level_diag_s2   <= level_diag_s1;
+      level_lz_s2     <= level_lz_s1;
+    end
+    if (level_valid_q[2]) begin
+      level_active_s3 <= level_active_s2;
+      level_mod_s3    <= level_mod_s2;
+      level_diag_s3   <= level_diag_s2;
+      level_lz_s3     <= level_lz_s2;
+    end
+    if (level_valid_q[3]) begin
+      level_active_s4 <= level_active_s3;
+      level_mod_s4    <= level_mod_s3;
+      level_diag_s4   <= level_diag_s3;
+    end
+    if (level_valid_q[4]) begin
+      level_active_s5 <= level_active_s4;
+      level_diag_s5   <= level_diag_s4;
+    end
+    if (level_valid_q[5]) begin
+      level_active_s6 <= level_active_s5;
+    end
+    if (level_valid_q[6]) begin
+      level_active_s7 <= level_active_s6;
+    end
+  end
+
+  // Rounding point of eps and the shift to its integer part, from lz
+  wire [ 5:0] level_shift_s3;
+  wire [34:0] level_round_s2;
+
+  assign level_round_s2 = 35'd1 << (EPS_SHIFT - 6'd1 - {2'b00, level_lz_s2});
+  assign level_shift_s3 = INT_SHIFT - {2'b00, level_lz_s3};
+
+  // --------------------------------------------------------------------------
+  // Lanes
+  // --------------------------------------------------------------------------
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
+
+      wire signed [   MS_E_W-1:0] lane_e;
+      wire signed [         17:0] lane_e_low;
+      wire signed [         17:0] lane_e_sat;
+      wire signed [         34:0] lane_product;
+      wire signed [         34:0] lane_sum;
+      wire signed [         34:0] lane_shifted;
+      wire        [          5:0] lane_eps_int;
+      wire        [          4:0] lane_slice;
+      wire signed [         21:0] lane_rx;
+      wire signed [         24:0] lane_e_wide;
+      wire signed [         24:0] lane_rx_wide;
+      wire signed [         24:0] lane_diff_wide;
+      wire signed [         15:0] lane_diff_low;
+      wire signed [         15:0] lane_diff;
+      wire signed [         31:0] lane_square;
+      wire        [         31:0] lane_term_wide;
+      wire        [MS_DIST_W-1:0] lane_term;
+      wire        [MS_DIST_W-1:0] lane_term_acc;
+      wire        [  MS_DIST_W:0] lane_dist_wide;
+
+      reg signed  [   MS_E_W-1:0] lane_e_s1;
+      reg signed  [   MS_E_W-1:0] lane_e_s2;
+      reg signed  [   MS_E_W-1:0] lane_e_s3;
+      reg signed  [   MS_E_W-1:0] lane_e_s4;
+      reg signed  [   MS_E_W-1:0] lane_e_s5;
+      reg signed  [         17:0] lane_es_s1;
+      reg signed  [         34:0] lane_product_s2;
+      reg signed  [         34:0] lane_sum_s3;
+      reg         [          5:0] lane_eps_s4;
+      reg         [          4:0] lane_x_s5;
+      reg signed  [         15:0] lane_diff_s6;
+      reg         [         31:0] lane_square_s7;
+      reg         [MS_DIST_W-1:0] lane_term_s8;
+      reg         [MS_DIST_W-1:0] lane_dist_q;
+
+      assign lane_e = $signed(in_e[lane*MS_E_W+:MS_E_W]);
+
+      // sat18(e)
+      assign lane_e_low = $signed(lane_e[17:0]);
+      assign lane_e_sat = (lane_e > 24'sd131071) ? 18'sd131071 :
+                          (lane_e < -24'sd131072) ? -18'sd131072 : lane_e_low;
+
+      // eps = sat16(rnd(sat18(e) recip, 21 - lz)). Only eps >> 10 is kept,
+      // which is the clamp of the sum shifted by 31 - lz to six bits.
+      assign lane_product = lane_es_s1 * $signed({2'b00, level_recip_s1});
+      assign lane_sum = lane_product_s2 + $signed(level_round_s2);
+      assign lane_shifted = lane_sum_s3 >>> level_shift_s3;
+      assign lane_eps_int = (lane_shifted > 35'sd31) ? 6'h1f :
+                            (lane_shifted < -35'sd32) ? 6'h20 : lane_shifted[5:0];
+
+      ms_span_slicer u_slicer (
+          .mod (level_mod_s4),
+          .eps_int(lane_eps_s4),
+          .rank(in_rank[lane*MS_SPAN_RANK_W+:MS_SPAN_RANK_W]),
+          .x   (lane_slice)
+      );
+
+      // diff = sat16(e - r x). The product is 16x5 and folds into the
+      // subtract, so the stage stays shorter than one 16x16 multiply.
+      assign lane_rx = $signed({1'b0, level_diag_s5}) * $signed({{12{lane_x_s5[4]}}, lane_x_s5});
+      assign lane_e_wide = $signed({lane_e_s5[MS_E_W-1], lane_e_s5});
+      assign lane_rx_wide = $signed({{3{lane_rx[21]}}, lane_rx});
+      assign lane_diff_wide = lane_e_wide - lane_rx_wide;
+      assign lane_diff_low = $signed(lane_diff_wide[15:0]);
+      assign lane_diff = (lane_diff_wide > 25'sd32767) ? 16'sh7fff :
+                         (lane_diff_wide < -25'sd32768) ? 16'sh8000 : lane_diff_low;
+
+      // term = min(2^20 - 1, (diff^2 + 512) >> 10)
+      assign lane_square = lane_diff_s6 * lane_diff_s6;
+      assign lane_term_wide = (lane_square_s7 + TERM_ROUND) >> MS_DIST_SHIFT;
+      assign lane_term = (lane_term_wide > {12'd0, DIST_MAX}) ? DIST_MAX
+                                                              : lane_term_wide[MS_DIST_W-1:0];
+
+      always @(posedge clk) begin
+        if (in_valid) begin
+          lane_e_s1  <= lane_e;
+          lane_es_s1 <= lane_e_sat;
+        end
+        if (level_valid_q[1]) begin
+          lane_e_s2       <= lane_e_s1;
+          lane_product_s2 <= lane_product;
+        end
+        if (level_valid_q[2]) begin
+          lane_e_s3   <= lane_e_s2;
+          lane_sum_s3 <= lane_sum;
+        end
+        if (level_valid_q[3]) begin
+          lane_e_s4   <= lane_e_s3;
+          lane_eps_s4 <= lane_eps_int;
+        end
+        if (level_valid_q[4]) begin
+          lane_e_s5 <= lane_e_s4;
+          lane_x_s5 <= level_active_s4 ? lane_slice : 5'd0;
+        end
+        if (level_valid_q[5]) begin
+          lane_diff_s6 <= lane_diff;
+        end
+        if (level_valid_q[6]) begin
+          lane_square_s7 <= $unsigned(lane_square);
+        end
+        if (level_valid_q[7]) begin
+          lane_term_s8 <= level_active_s7 ? lane_term : {MS_DIST_W{1'b0}};
+        end
+      end
+
+      // Second level of a layer adds one stage after the first
+      if (ACC_DELAY > 0) begin : g_term_delay
+        reg [MS_DIST_W-1:0] lane_term_s9;
+
+        always @(posedge clk) begin
+          if (level_valid_q[8]) begin
+            lane_term_s9 <= lane_term_s8;
+          end
+        end
+
+        assign lane_term_acc = lane_term_s9;
+      end else begin : g_term_direct
+        assign lane_term_acc = lane_term_s8;
+      end
+
+      // dist = min(2^20 - 1, dist + term)
+      assign lane_dist_wide = {1'b0, in_dist[lane*MS_DIST_W+:MS_DIST_W]} + {1'b0, lane_term_acc};
+
+      always @(posedge clk) begin
+        if (level_valid_q[LAST_STAGE-1]) begin
+          lane_dist_q <= lane_dist_wide[MS_DIST_W] ? DIST_MAX : lane_dist_wide[MS_DIST_W-1:0];
+        end
+      end
+
+      assign out_x[lane*MS_SYM_X_W+:MS_SYM_X_W]  = lane_x_s5;
+      assign out_dist[lane*MS_DIST_W+:MS_DIST_W] = lane_dist_q;
+
+    end
+  endgenerate
+
+endmodule
