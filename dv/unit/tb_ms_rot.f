@@ -1,0 +1,7 @@
++incdir+../../rtl/include
+../../rtl/lib/ms_fifo.v
+../../rtl/ms_rot_mac.v
+../../rtl/ms_rot.v
+../checkers/ms_fifo_checker.sv
+../checkers/ms_rot_checker.sv
+tb_ms_rot.sv
