@@ -29,6 +29,13 @@ ms_dma_wr.v
 ms_dma.v
 ms_tile_own.v
 ms_tile.v
+ms_sqrd_input.v
+ms_sqrd_array.v
+ms_sqrd_cordic.v
+ms_sqrd_comp.v
+ms_sqrd_pivot.v
+ms_sqrd_recip.v
+ms_sqrd_output.v
 ms_sqrd.v
 ms_rot_mac.v
 ms_rot.v

@@ -1,0 +1,431 @@
+// ============================================================================
+// ms_sqrd_checker.sv : ms_sqrd handshake, order and schedule assertions
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Store ports and tile order
+// ----------------------------------------------------------------------------
+module ms_sqrd_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        tile_chn_drain_valid,
+    input logic        sqrd_chn_rd_en,
+    input logic        sqrd_chn_drain_done,
+    input logic        tile_dec_fill_ready,
+    input logic        sqrd_q_wr_en,
+    input logic [ 1:0] sqrd_q_wr_part,
+    input logic [ 5:0] sqrd_q_wr_addr,
+    input logic        sqrd_r_wr_en,
+    input logic [ 1:0] sqrd_r_wr_part,
+    input logic [ 3:0] sqrd_r_wr_addr,
+    input logic        sqrd_dec_fill_done,
+    input logic [15:0] sqrd_dec_fill_info,
+    input logic        rot_dec_drain_done,
+    input logic [ 1:0] adm_outstanding_q,
+    input logic        adm_start,
+    input logic        adm_kill,
+    input logic [ 2:0] adm_desc_n,
+    input logic [ 3:0] adm_desc_m
+);
+
+  localparam int SUBCARRIERS = 12;
+  localparam int PARTS = 3;
+  localparam int QH_ROWS = 48;
+
+  int fill_part;
+  int next_record;
+  int q_rows;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_part   <= 0;
+      next_record <= 0;
+      q_rows      <= 0;
+    end else begin
+      if (sqrd_dec_fill_done) fill_part <= (fill_part + 1) % PARTS;
+      if (sqrd_r_wr_en) begin
+        next_record <= (next_record + 1) % SUBCARRIERS;
+        q_rows      <= 0;
+      end else if (sqrd_q_wr_en) begin
+        q_rows <= q_rows + 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel store
+  // --------------------------------------------------------------------------
+  a_chn_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_chn_rd_en |-> tile_chn_drain_valid)
+  else $error("ms_sqrd: channel read without a full half");
+
+  a_chn_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_chn_drain_done |-> tile_chn_drain_valid)
+  else $error("ms_sqrd: channel drain_done without a full half");
+
+  a_chn_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_chn_drain_done |=> !sqrd_chn_drain_done)
+  else $error("ms_sqrd: channel drain_done held for two cycles");
+
+  // --------------------------------------------------------------------------
+  // Decomposition store
+  // --------------------------------------------------------------------------
+  a_q_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_q_wr_en |-> tile_dec_fill_ready && int'(sqrd_q_wr_part) == fill_part)
+  else $error("ms_sqrd: Q^H write to part %0d, which it does not own", sqrd_q_wr_part);
+
+  a_r_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_r_wr_en |-> tile_dec_fill_ready && int'(sqrd_r_wr_part) == fill_part)
+  else $error("ms_sqrd: R write to part %0d, which it does not own", sqrd_r_wr_part);
+
+  a_fill_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |-> tile_dec_fill_ready)
+  else $error("ms_sqrd: fill_done without a part");
+
+  a_fill_done_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |=> !sqrd_dec_fill_done)
+  else $error("ms_sqrd: fill_done held for two cycles");
+
+  // Records of a tile go out in subcarrier order, each after its own Q^H
+  // rows, and a part is handed over only after all twelve or none
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) == next_record)
+  else $error("ms_sqrd: R record %0d out of order, expected %0d", sqrd_r_wr_addr, next_record);
+
+  a_q_row_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_q_wr_en |-> int'(sqrd_q_wr_addr) == 4 * next_record + q_rows && q_rows < 4)
+  else $error("ms_sqrd: Q^H row %0d out of order", sqrd_q_wr_addr);
+
+  a_q_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_q_wr_en |-> int'(sqrd_q_wr_addr) < QH_ROWS)
+  else $error("ms_sqrd: Q^H row %0d beyond the part", sqrd_q_wr_addr);
+
+  a_handover_complete :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_dec_fill_done |-> next_record == 0 && !sqrd_r_wr_en && !sqrd_q_wr_en)
+  else $error("ms_sqrd: handover after %0d of 12 records", next_record);
+
+  // --------------------------------------------------------------------------
+  // Part count
+  // --------------------------------------------------------------------------
+  a_outstanding_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_start |-> int'(adm_outstanding_q) < PARTS)
+  else $error("ms_sqrd: tile started with all %0d parts held", PARTS);
+
+  a_outstanding_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_dec_drain_done |-> adm_outstanding_q != 2'd0)
+  else $error("ms_sqrd: drain_done of a part it never took");
+
+  a_descriptor_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill |-> adm_desc_n >= 3'd1 && adm_desc_n <= 3'd4 &&
+      adm_desc_m >= 4'(adm_desc_n) && adm_desc_m <= 4'd8)
+  else $error("ms_sqrd: live tile with N %0d and M %0d", adm_desc_n, adm_desc_m);
+
+  // --------------------------------------------------------------------------
+  // Known outputs
+  // --------------------------------------------------------------------------
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {sqrd_chn_rd_en, sqrd_chn_drain_done, sqrd_q_wr_en, sqrd_r_wr_en, sqrd_dec_fill_done}
+  ))
+  else $error("ms_sqrd: unknown control output");
+
+  a_info_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |-> !$isunknown(
+      sqrd_dec_fill_info
+  ))
+  else $error("ms_sqrd: unknown fill_info at handover");
+
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) (sqrd_q_wr_en |-> !$isunknown(
+      {sqrd_q_wr_part, sqrd_q_wr_addr}
+  )) and(sqrd_r_wr_en |-> !$isunknown(
+      {sqrd_r_wr_part, sqrd_r_wr_addr}
+  )))
+  else $error("ms_sqrd: unknown store write address");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Operand sources of the CORDIC arrays
+// ----------------------------------------------------------------------------
+module ms_sqrd_array_checker (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         gv_issue,
+    input logic [  2:0] gv_op,
+    input logic [  1:0] gv_lo_sel,
+    input logic [  1:0] gv_hi_sel,
+    input logic [  3:0] gv_slot,
+    input logic [  1:0] gv_k,
+    input logic [  1:0] gv_c,
+    input logic         gv_par,
+    input logic         gv_out_valid,
+    input logic [ 16:0] gv_out_tag,
+    input logic [527:0] gv_result_a,
+    input logic [527:0] gv_hold1_q,
+    input logic [527:0] gv_hold2_q,
+    input logic [527:0] gv_hold5_0_q,
+    input logic [527:0] gv_hold5_1_q,
+    input logic         ph_issue,
+    input logic         ph_step0,
+    input logic         ph_out_valid,
+    input logic [  1:0] ph_out_c,
+    input logic         lr_rd_en,
+    input logic [  5:0] lr_rd_addr,
+    input logic         lr_wr_en,
+    input logic [  5:0] lr_wr_addr
+);
+
+  localparam logic [1:0] LO_PREV = 2'd0;
+  localparam logic [1:0] LO_HOLD1 = 2'd1;
+  localparam logic [1:0] LO_HOLD2 = 2'd2;
+  localparam logic [1:0] LO_GIVENS = 2'd3;
+  localparam logic [1:0] HI_PHASE = 2'd0;
+  localparam logic [1:0] HI_GIVENS = 2'd2;
+  localparam logic [1:0] HI_HOLD5 = 2'd3;
+  localparam logic [2:0] OP_R1_0 = 3'd0;
+  localparam logic [2:0] OP_R1_1 = 3'd1;
+  localparam logic [2:0] OP_R1_2 = 3'd2;
+  localparam logic [2:0] OP_R1_3 = 3'd3;
+  localparam logic [2:0] OP_R2_0 = 3'd4;
+  localparam logic [2:0] OP_R2_1 = 3'd5;
+  localparam logic [2:0] OP_R3 = 3'd6;
+
+  // Producer and copy of each held row, and list RAM words written and not
+  // yet read
+  logic [  8:0] hold1_from;
+  logic [  8:0] hold2_from;
+  logic [  8:0] hold5_from       [2];
+  logic [527:0] hold1_copy;
+  logic [527:0] hold2_copy;
+  logic [527:0] hold5_copy       [2];
+  logic [ 63:0] list_fresh;
+  logic         prev_phase_valid;
+  logic [  1:0] prev_phase_c;
+
+  logic [  2:0] out_op;
+  logic [  5:0] out_id;
+  logic [  5:0] issue_id;
+  logic [  2:0] want_op;
+
+  assign out_op   = gv_out_tag[8:6];
+  assign out_id   = gv_out_tag[5:0];
+  assign issue_id = {gv_k, gv_slot};
+
+  always_comb begin
+    case (gv_op)
+      OP_R2_0: want_op = OP_R1_1;
+      OP_R2_1: want_op = OP_R1_3;
+      OP_R3:   want_op = OP_R2_1;
+      default: want_op = OP_R3;
+    endcase
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold1_from       <= '1;
+      hold2_from       <= '1;
+      hold5_from[0]    <= '1;
+      hold5_from[1]    <= '1;
+      list_fresh       <= '0;
+      prev_phase_valid <= 1'b0;
+      prev_phase_c     <= '0;
+    end else begin
+      prev_phase_valid <= ph_out_valid;
+      prev_phase_c     <= ph_out_c;
+      if (gv_out_valid && (out_op == OP_R1_0 || out_op == OP_R1_2)) begin
+        hold1_from <= {out_op, out_id};
+        hold1_copy <= gv_result_a;
+      end
+      if (gv_out_valid && out_op == OP_R2_0) begin
+        hold2_from <= {out_op, out_id};
+        hold2_copy <= gv_result_a;
+      end
+      if (gv_out_valid && out_op == OP_R1_2) begin
+        hold5_from[gv_out_tag[15]] <= {out_op, out_id};
+        hold5_copy[gv_out_tag[15]] <= gv_result_a;
+      end
+      if (lr_rd_en) list_fresh[lr_rd_addr] <= 1'b0;
+      if (lr_wr_en) list_fresh[lr_wr_addr] <= 1'b1;
+    end
+  end
+
+  a_hi_phase :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && gv_op <= OP_R1_3 && gv_hi_sel == HI_PHASE |-> ph_out_valid && ph_out_c == gv_c)
+  else $error("ms_sqrd: round 1 operation %0d without its phase row", gv_op);
+
+  a_lo_prev :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && gv_lo_sel == LO_PREV |-> prev_phase_valid && prev_phase_c == gv_c)
+  else $error("ms_sqrd: round 1 operation %0d without its held phase row", gv_op);
+
+  a_from_givens :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && (gv_hi_sel == HI_GIVENS || gv_lo_sel == LO_GIVENS) |->
+      gv_out_valid && out_op == want_op && out_id == issue_id)
+  else $error("ms_sqrd: operation %0d does not meet its producer at the array output", gv_op);
+
+  a_from_hold1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && gv_lo_sel == LO_HOLD1 |->
+      hold1_from == {(gv_op == OP_R2_0) ? OP_R1_0 : OP_R1_2, issue_id} && gv_hold1_q == hold1_copy)
+  else $error("ms_sqrd: hold 1 does not hold the row of operation %0d", gv_op);
+
+  a_from_hold2 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && gv_lo_sel == LO_HOLD2 |-> hold2_from == {OP_R2_0, issue_id} &&
+      gv_hold2_q == hold2_copy)
+  else $error("ms_sqrd: hold 2 does not hold the row of operation %0d", gv_op);
+
+  a_from_hold5 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      gv_issue && gv_hi_sel == HI_HOLD5 |-> hold5_from[gv_par] == {OP_R1_2, issue_id} &&
+      (gv_par ? gv_hold5_1_q : gv_hold5_0_q) == hold5_copy[gv_par])
+  else $error("ms_sqrd: the unpaired row of M = 5 is not held");
+
+  // Every remainder read by a later step was written by the step before
+  a_list_written :
+  assert property (@(posedge clk) disable iff (!rst_n) lr_rd_en |-> list_fresh[lr_rd_addr])
+  else $error("ms_sqrd: list row %0d read before it was written", lr_rd_addr);
+
+  a_list_no_clash :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lr_rd_en && lr_wr_en |-> lr_rd_addr != lr_wr_addr)
+  else $error("ms_sqrd: list row %0d read and written at once", lr_rd_addr);
+
+  a_phase_source :
+  assert property (@(posedge clk) disable iff (!rst_n) ph_issue && !ph_step0 |-> $past(lr_rd_en))
+  else $error("ms_sqrd: phase operation of a later step without its list read");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Word range of the CORDIC datapath
+// ----------------------------------------------------------------------------
+module ms_sqrd_cordic_checker #(
+    parameter int LANES  = 1,
+    parameter int WORD_W = 22
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    out_valid,
+    input logic [LANES*WORD_W-1:0] out_x,
+    input logic [LANES*WORD_W-1:0] out_y
+);
+
+  // Every compensated word stays below 2^20, so no word before compensation
+  // (1.65 times larger) reaches the 22-bit limit
+  localparam int LIMIT = 1 << 20;
+
+  function automatic logic in_range(input logic [LANES*WORD_W-1:0] words);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int value;
+      value = int'($signed(words[lane*WORD_W+:WORD_W]));
+      if (value >= LIMIT || value <= -LIMIT) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_range :
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> in_range(
+      out_x
+  ) && in_range(
+      out_y
+  ))
+  else $error("ms_sqrd: CORDIC word beyond 2^20");
+
+endmodule
+
+// ----------------------------------------------------------------------------
+// Result buffer
+// ----------------------------------------------------------------------------
+module ms_sqrd_output_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic pivot_wr_en,
+    input logic reload_wr_en
+);
+
+  a_single_writer :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pivot_wr_en && reload_wr_en))
+  else $error("ms_sqrd: pivot and reload copy write the result buffer at once");
+
+endmodule
+
+bind ms_sqrd ms_sqrd_checker u_ms_sqrd_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .tile_chn_drain_valid(tile_chn_drain_valid),
+    .sqrd_chn_rd_en      (sqrd_chn_rd_en),
+    .sqrd_chn_drain_done (sqrd_chn_drain_done),
+    .tile_dec_fill_ready (tile_dec_fill_ready),
+    .sqrd_q_wr_en        (sqrd_q_wr_en),
+    .sqrd_q_wr_part      (sqrd_q_wr_part),
+    .sqrd_q_wr_addr      (sqrd_q_wr_addr),
+    .sqrd_r_wr_en        (sqrd_r_wr_en),
+    .sqrd_r_wr_part      (sqrd_r_wr_part),
+    .sqrd_r_wr_addr      (sqrd_r_wr_addr),
+    .sqrd_dec_fill_done  (sqrd_dec_fill_done),
+    .sqrd_dec_fill_info  (sqrd_dec_fill_info),
+    .rot_dec_drain_done  (rot_dec_drain_done),
+    .adm_outstanding_q   (adm_outstanding_q),
+    .adm_start           (adm_start),
+    .adm_kill            (adm_kill),
+    .adm_desc_n          (adm_desc_n),
+    .adm_desc_m          (adm_desc_m)
+);
+
+bind ms_sqrd_array ms_sqrd_array_checker u_ms_sqrd_array_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .gv_issue    (gv_issue_q),
+    .gv_op       (gv_tag_q[8:6]),
+    .gv_lo_sel   (gv_lo_sel_q),
+    .gv_hi_sel   (gv_hi_sel_q),
+    .gv_slot     (gv_tag_q[3:0]),
+    .gv_k        (gv_tag_q[5:4]),
+    .gv_c        (gv_c),
+    .gv_par      (gv_tag_q[15]),
+    .gv_out_valid(gv_out_valid),
+    .gv_out_tag  (gv_out_tag),
+    .gv_result_a (gv_result_a),
+    .gv_hold1_q  (gv_hold1_q),
+    .gv_hold2_q  (gv_hold2_q),
+    .gv_hold5_0_q(gv_hold5_q[0]),
+    .gv_hold5_1_q(gv_hold5_q[1]),
+    .ph_issue    (ph_issue_q),
+    .ph_step0    (ph_step0_q),
+    .ph_out_valid(ph_out_valid),
+    .ph_out_c    (ph_out_c),
+    .lr_rd_en    (lr_rd_en),
+    .lr_rd_addr  (lr_rd_addr),
+    .lr_wr_en    (lr_wr_en),
+    .lr_wr_addr  (lr_wr_addr)
+);
+
+bind ms_sqrd_cordic ms_sqrd_cordic_checker #(
+    .LANES (LANES),
+    .WORD_W(WORD_W)
+) u_ms_sqrd_cordic_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .out_valid(out_valid),
+    .out_x    (out_x),
+    .out_y    (out_y)
+);
+
+bind ms_sqrd_output ms_sqrd_output_checker u_ms_sqrd_output_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .pivot_wr_en (pivot_wr_en),
+    .reload_wr_en(reload_wr_en)
+);

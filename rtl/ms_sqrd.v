@@ -1,0 +1,497 @@
+// ============================================================================
+// ms_sqrd.v : sorted MMSE QR decomposition of the tile channels
+// ============================================================================
+
+module ms_sqrd (
+    input wire clk,
+    input wire rst_n,
+
+    // Slot table
+    // Only N, M and MOD of each descriptor are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  wire [2047:0] regs_slot_desc,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  wire [   3:0] regs_slot_kill,
+
+    // Channel store drain
+    input  wire         tile_chn_drain_valid,
+    input  wire [ 15:0] tile_chn_drain_info,
+    output wire         sqrd_chn_rd_en,
+    output wire         sqrd_chn_rd_half,
+    output wire [ 47:0] sqrd_chn_rd_row,
+    input  wire [255:0] tile_chn_rd_data,
+    output wire         sqrd_chn_drain_done,
+
+    // Decomposition store fill
+    // Part ownership follows from the part count below, so the ready is
+    // read only by the bound checker
+    /* verilator lint_off UNUSEDSIGNAL */
+    // slang lint_off unused-port
+    input  wire         tile_dec_fill_ready,
+    // slang lint_on unused-port
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire         sqrd_q_wr_en,
+    output wire [  1:0] sqrd_q_wr_part,
+    output wire [  5:0] sqrd_q_wr_addr,
+    output wire [255:0] sqrd_q_wr_data,
+    output wire         sqrd_r_wr_en,
+    output wire [  1:0] sqrd_r_wr_part,
+    output wire [  3:0] sqrd_r_wr_addr,
+    output wire [511:0] sqrd_r_wr_data,
+    output wire         sqrd_dec_fill_done,
+    output wire [ 15:0] sqrd_dec_fill_info,
+    input  wire         rot_dec_drain_done
+);
+
+  `include "ms_defs.vh"
+
+  localparam RES_W = MS_SQRD_RES_W;
+  localparam OFS_W = MS_SQRD_OFS_W;
+  localparam SLOT_W = MS_SQRD_SLOT_W;
+  localparam TASK_W = MS_SQRD_TASK_W;
+  localparam AGES = MS_SQRD_AGES;
+  localparam W = MS_QR_W;
+  localparam NUS_W = MS_SQRD_NUS_W;
+  localparam KIND_W = MS_SQRD_KIND_W;
+  localparam integer RES_LAST = MS_SQRD_WINDOW - 1;
+  localparam integer RES_TASK = MS_SQRD_WINDOW - 2;
+  localparam integer OFS_LAST = MS_SQRD_INTERVAL - 1;
+  localparam integer WIN_LAST = MS_SQRD_WINDOWS - 1;
+  localparam integer SC_LAST = MS_SUBCARRIERS - 1;
+
+  // Interval offsets and the age of a subcarrier at its end
+  localparam [OFS_W-1:0] OFS_ADMIT = 6'd0;
+  localparam [OFS_W-1:0] OFS_DRAIN = 6'd6;
+  localparam [OFS_W-1:0] OFS_CONTEXT = 6'd35;
+  localparam [SLOT_W-1:0] END_BACK = 4'd10;
+
+  // ==========================================================================
+  // Schedule counters
+  // ==========================================================================
+  // Offset within the interval of one subcarrier, the step window and its
+  // residue, and the slot of the subcarrier whose step 0 runs in this
+  // interval. They run freely from reset.
+  reg [        OFS_W-1:0] sqrd_ofs_q;
+  reg [        RES_W-1:0] sqrd_res_q;
+  reg [MS_SQRD_WIN_W-1:0] sqrd_win_q;
+  reg [       SLOT_W-1:0] sqrd_slot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sqrd_ofs_q  <= {OFS_W{1'b0}};
+      sqrd_res_q  <= {RES_W{1'b0}};
+      sqrd_win_q  <= {MS_SQRD_WIN_W{1'b0}};
+      sqrd_slot_q <= {SLOT_W{1'b0}};
+    end else begin
+      sqrd_ofs_q <= (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) ? {OFS_W{1'b0}} : sqrd_ofs_q + 1'b1;
+      if (sqrd_res_q == RES_LAST[RES_W-1:0]) begin
+        sqrd_res_q <= {RES_W{1'b0}};
+        sqrd_win_q <= sqrd_win_q + 1'b1;
+        if (sqrd_win_q == WIN_LAST[MS_SQRD_WIN_W-1:0]) begin
+          sqrd_slot_q <= sqrd_slot_q + 1'b1;
+        end
+      end else begin
+        sqrd_res_q <= sqrd_res_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Admission
+  // ==========================================================================
+  // One subcarrier is admitted per interval. A tile starts only when its
+  // channel half is full and its decomposition part will be free, counting
+  // every tile taken and not yet drained by ms_rot, so that nothing in the
+  // pipeline ever waits.
+  wire [  MS_TAG_W-1:0] adm_tag;
+  wire [MS_D_MOD_W-1:0] adm_desc_mod;
+  wire [  MS_D_N_W-1:0] adm_desc_n;
+  wire [  MS_D_M_W-1:0] adm_desc_m;
+  wire [           2:0] adm_new_n;
+  wire [           3:0] adm_new_m;
+  wire                  adm_kill;
+  wire                  adm_start;
+  wire [           5:0] adm_words;
+  wire [           5:0] adm_new_words;
+  reg  [           1:0] adm_outstanding_q;
+
+  reg                   adm_active_q;
+  reg  [           3:0] adm_next_sc_q;
+  reg  [           8:0] adm_next_base_q;
+  reg  [MS_TINFO_W-1:0] adm_tile_info_q;
+  reg  [           2:0] adm_tile_n_q;
+  reg  [           3:0] adm_tile_m_q;
+  reg  [           1:0] adm_tile_mod_q;
+
+  reg  [    KIND_W-1:0] adm_kind_q;
+  reg  [           3:0] adm_sc_q;
+  reg  [           8:0] adm_base_q;
+  reg                   adm_last_q;
+  reg  [MS_TINFO_W-1:0] adm_info_q;
+  reg  [           2:0] adm_n_q;
+  reg  [           3:0] adm_m_q;
+  reg  [           1:0] adm_mod_q;
+  reg                   adm_half_q;
+  reg                   adm_drain_q;
+
+  assign adm_tag = tile_chn_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign adm_desc_n = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_N_LSB+:MS_D_N_W];
+  assign adm_desc_m = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_M_LSB+:MS_D_M_W];
+  assign adm_desc_mod = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_MOD_LSB+:MS_D_MOD_W];
+  assign adm_kill   = tile_chn_drain_info[MS_TINFO_KILL] | tile_chn_drain_info[MS_TINFO_EMPTY] |
+                      regs_slot_kill[adm_tag];
+  assign adm_start  = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid &&
+                      (adm_outstanding_q != MS_DEC_PARTS[1:0]);
+
+  // Valid jobs have 1 <= N <= 4 and N <= M <= 8. The clamps only keep a
+  // corrupt slot from driving the schedule out of range.
+  assign adm_new_n  = (adm_desc_n == 3'd0) ? 3'd1 :
+                      (adm_desc_n > MS_MAX_LAYERS[2:0]) ? MS_MAX_LAYERS[2:0] : adm_desc_n;
+  assign adm_new_m  = (adm_desc_m < {1'b0, adm_new_n}) ? {1'b0, adm_new_n} :
+                      (adm_desc_m > MS_MAX_PORTS[3:0]) ? MS_MAX_PORTS[3:0] : adm_desc_m;
+  assign adm_words = adm_tile_n_q * adm_tile_m_q;
+  assign adm_new_words = adm_new_n * adm_new_m;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_active_q      <= 1'b0;
+      adm_kind_q        <= MS_SQRD_BUBBLE;
+      adm_last_q        <= 1'b0;
+      adm_outstanding_q <= 2'd0;
+      adm_half_q        <= 1'b0;
+      adm_drain_q       <= 1'b0;
+    end else begin
+      if (sqrd_ofs_q == OFS_ADMIT) begin
+        if (adm_active_q) begin
+          adm_kind_q   <= adm_tile_info_q[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
+          adm_last_q   <= (adm_next_sc_q == SC_LAST[3:0]);
+          adm_active_q <= (adm_next_sc_q != SC_LAST[3:0]);
+        end else if (adm_start) begin
+          adm_kind_q   <= adm_kill ? MS_SQRD_MARKER :
+                          tile_chn_drain_info[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
+          adm_last_q <= adm_kill;
+          adm_active_q <= !adm_kill;
+        end else begin
+          adm_kind_q <= MS_SQRD_BUBBLE;
+          adm_last_q <= 1'b0;
+        end
+      end
+      adm_outstanding_q <= adm_outstanding_q + {1'b0, adm_start} - {1'b0, rot_dec_drain_done};
+      adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE);
+      if (adm_drain_q) begin
+        adm_half_q <= !adm_half_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (sqrd_ofs_q == OFS_ADMIT) begin
+      if (adm_active_q) begin
+        adm_sc_q        <= adm_next_sc_q;
+        adm_base_q      <= adm_next_base_q;
+        adm_info_q      <= adm_tile_info_q;
+        adm_n_q         <= adm_tile_n_q;
+        adm_m_q         <= adm_tile_m_q;
+        adm_mod_q       <= adm_tile_mod_q;
+        adm_next_sc_q   <= adm_next_sc_q + 1'b1;
+        adm_next_base_q <= adm_next_base_q + {3'd0, adm_words};
+      end else if (adm_start) begin
+        adm_sc_q <= 4'd0;
+        adm_base_q <= 9'd0;
+        adm_info_q      <= tile_chn_drain_info | ({{(MS_TINFO_W - 1) {1'b0}}, adm_kill} << MS_TINFO_KILL);
+        adm_n_q <= adm_new_n;
+        adm_m_q <= adm_new_m;
+        adm_mod_q <= adm_desc_mod;
+        adm_tile_info_q <= tile_chn_drain_info;
+        adm_tile_n_q <= adm_new_n;
+        adm_tile_m_q <= adm_new_m;
+        adm_tile_mod_q <= adm_desc_mod;
+        adm_next_sc_q <= 4'd1;
+        adm_next_base_q <= {3'd0, adm_new_words};
+      end
+    end
+  end
+
+  assign sqrd_chn_drain_done = adm_drain_q;
+
+  // ==========================================================================
+  // Subcarrier contexts
+  // ==========================================================================
+  reg     [    KIND_W-1:0] ctx_kind_q  [0:MS_SQRD_SLOTS-1];
+  reg                      ctx_last_q  [0:MS_SQRD_SLOTS-1];
+  reg     [           3:0] ctx_sc_q    [0:MS_SQRD_SLOTS-1];
+  reg     [MS_TINFO_W-1:0] ctx_info_q  [0:MS_SQRD_SLOTS-1];
+  reg     [           2:0] ctx_n_q     [0:MS_SQRD_SLOTS-1];
+  reg     [           3:0] ctx_m_q     [0:MS_SQRD_SLOTS-1];
+  reg     [  MS_EXP_W-1:0] ctx_exp_q   [0:MS_SQRD_SLOTS-1];
+  reg     [ MS_SIG2_W-1:0] ctx_sig2_q  [0:MS_SQRD_SLOTS-1];
+  reg     [MS_BANK_DW-1:0] ctx_noise_q [0:MS_SQRD_SLOTS-1];
+  reg     [         W-1:0] ctx_sigma_q [0:MS_SQRD_SLOTS-1];
+  reg     [     NUS_W-1:0] ctx_nu_q    [0:MS_SQRD_SLOTS-1];
+  reg     [           3:0] ctx_mask_q  [0:MS_SQRD_SLOTS-1];
+  reg     [           7:0] ctx_perm_q  [0:MS_SQRD_SLOTS-1];
+
+  wire    [    SLOT_W-1:0] ctx_in_slot;
+  wire                     ctx_in_en;
+  wire    [  MS_EXP_W-1:0] in_exp;
+  wire    [ MS_SIG2_W-1:0] in_sig2;
+  wire    [MS_BANK_DW-1:0] in_noise;
+  wire    [         W-1:0] in_sigma;
+  wire    [     NUS_W-1:0] in_nu;
+  wire    [           1:0] in_pivot;
+
+  wire    [    SLOT_W-1:0] pv_rd_slot;
+  wire                     pv_wr_en;
+  wire    [    SLOT_W-1:0] pv_wr_slot;
+  wire    [           1:0] pv_wr_k;
+  wire    [           1:0] pv_wr_pivot;
+  wire    [     NUS_W-1:0] pv_wr_nu;
+  wire    [           3:0] pv_wr_mask;
+
+  integer                  slot;
+
+  assign ctx_in_slot = sqrd_slot_q + 1'b1;
+  assign ctx_in_en   = (sqrd_ofs_q == OFS_CONTEXT);
+
+  // Only the kind is control state. The other fields are written before a
+  // subcarrier of any other kind can read them.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < MS_SQRD_SLOTS; slot = slot + 1) begin
+        ctx_kind_q[slot] <= MS_SQRD_BUBBLE;
+        ctx_last_q[slot] <= 1'b0;
+      end
+    end else if (ctx_in_en) begin
+      ctx_kind_q[ctx_in_slot] <= adm_kind_q;
+      ctx_last_q[ctx_in_slot] <= adm_last_q;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ctx_in_en) begin
+      ctx_sc_q[ctx_in_slot]    <= adm_sc_q;
+      ctx_info_q[ctx_in_slot]  <= adm_info_q;
+      ctx_n_q[ctx_in_slot]     <= adm_n_q;
+      ctx_m_q[ctx_in_slot]     <= adm_m_q;
+      ctx_exp_q[ctx_in_slot]   <= in_exp;
+      ctx_sig2_q[ctx_in_slot]  <= in_sig2;
+      ctx_noise_q[ctx_in_slot] <= in_noise;
+      ctx_sigma_q[ctx_in_slot] <= in_sigma;
+      ctx_nu_q[ctx_in_slot]    <= in_nu;
+      ctx_mask_q[ctx_in_slot]  <= 4'b0001 << in_pivot;
+      ctx_perm_q[ctx_in_slot]  <= {6'd0, in_pivot};
+    end
+    if (pv_wr_en) begin
+      ctx_nu_q[pv_wr_slot]                 <= pv_wr_nu;
+      ctx_mask_q[pv_wr_slot]               <= pv_wr_mask;
+      ctx_perm_q[pv_wr_slot][2*pv_wr_k+:2] <= pv_wr_pivot;
+    end
+  end
+
+  // ==========================================================================
+  // Step tasks
+  // ==========================================================================
+  // Window 0 of an interval runs step 0 of its own subcarrier, and windows
+  // 1, 2 and 3 run steps 3, 2 and 1 of the subcarriers 8, 5 and 2 intervals
+  // back. The steps of one subcarrier are thus 11 windows apart, which
+  // leaves time for the pivot of the step before. The task of the next
+  // window is looked up two cycles before it starts.
+  reg  [MS_SQRD_WIN_W-1:0] task_win;
+  reg  [       SLOT_W-1:0] task_back;
+  reg  [              1:0] task_k;
+  wire [       SLOT_W-1:0] task_slot;
+  wire [              2:0] task_n;
+  wire                     task_valid;
+  wire [       TASK_W-1:0] task_word;
+  reg  [       TASK_W-1:0] task_next_q;
+  reg  [  AGES*TASK_W-1:0] task_q;
+
+  always @(*) begin
+    task_win = sqrd_win_q + 1'b1;
+    case (task_win)
+      2'd0: begin
+        task_back = 4'd15;
+        task_k    = 2'd0;
+      end
+      2'd1: begin
+        task_back = 4'd8;
+        task_k    = 2'd3;
+      end
+      2'd2: begin
+        task_back = 4'd5;
+        task_k    = 2'd2;
+      end
+      default: begin
+        task_back = 4'd2;
+        task_k    = 2'd1;
+      end
+    endcase
+  end
+
+  // Window 0 of the next interval belongs to the slot after this one, so
+  // its back count is -1
+  assign task_slot = sqrd_slot_q - task_back;
+  assign task_n = ctx_n_q[task_slot];
+  assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) && ({1'b0, task_k} < task_n);
+  assign task_word = {
+    ctx_sigma_q[task_slot],
+    task_win[0],
+    ({1'b0, task_k} == task_n - 3'd1),
+    ctx_perm_q[task_slot][2*task_k+:2],
+    ctx_m_q[task_slot],
+    task_k,
+    task_slot,
+    task_valid
+  };
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      task_next_q <= {TASK_W{1'b0}};
+      task_q      <= {(AGES * TASK_W) {1'b0}};
+    end else begin
+      if (sqrd_res_q == RES_TASK[RES_W-1:0]) begin
+        task_next_q <= task_word;
+      end
+      if (sqrd_res_q == RES_LAST[RES_W-1:0]) begin
+        task_q <= {task_q[(AGES-1)*TASK_W-1:0], task_next_q};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Units
+  // ==========================================================================
+  wire [MS_SQRD_HN_ROWS_W-1:0] in_hn_rows;
+  wire                         in_reload_en;
+  wire                         in_reload_row;
+  wire [          MS_QH_W-1:0] in_reload_data;
+
+  ms_sqrd_input #(
+      .OFS_W    (OFS_W),
+      .HN_ROWS_W(MS_SQRD_HN_ROWS_W),
+      .NUS_W    (NUS_W),
+      .WORD_W   (W)
+  ) u_input (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ofs             (sqrd_ofs_q),
+      .adm_kind        (adm_kind_q),
+      .adm_sc          (adm_sc_q),
+      .adm_base        (adm_base_q),
+      .adm_n           (adm_n_q),
+      .adm_m           (adm_m_q),
+      .adm_mod         (adm_mod_q),
+      .adm_half        (adm_half_q),
+      .sqrd_chn_rd_en  (sqrd_chn_rd_en),
+      .sqrd_chn_rd_half(sqrd_chn_rd_half),
+      .sqrd_chn_rd_row (sqrd_chn_rd_row),
+      .tile_chn_rd_data(tile_chn_rd_data),
+      .reload_wr_en    (in_reload_en),
+      .reload_wr_row   (in_reload_row),
+      .reload_wr_data  (in_reload_data),
+      .hn_rows         (in_hn_rows),
+      .ctx_exp         (in_exp),
+      .ctx_sig2        (in_sig2),
+      .ctx_noise       (in_noise),
+      .ctx_sigma       (in_sigma),
+      .ctx_nu          (in_nu),
+      .ctx_pivot       (in_pivot)
+  );
+
+  wire                     surv_valid;
+  wire [MS_SQRD_ROW_W-1:0] surv_row;
+  wire [       SLOT_W-1:0] surv_slot;
+  wire [              1:0] surv_k;
+  wire                     surv_last;
+
+  ms_sqrd_array #(
+      .RES_W    (RES_W),
+      .TASK_W   (TASK_W),
+      .AGES     (AGES),
+      .ROW_W    (MS_SQRD_ROW_W),
+      .HN_ROWS_W(MS_SQRD_HN_ROWS_W)
+  ) u_array (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .res       (sqrd_res_q),
+      .task_next (task_next_q),
+      .tasks     (task_q),
+      .hn_rows   (in_hn_rows),
+      .surv_valid(surv_valid),
+      .surv_row  (surv_row),
+      .surv_slot (surv_slot),
+      .surv_k    (surv_k),
+      .surv_last (surv_last)
+  );
+
+  wire                       pv_rbuf_en;
+  wire [MS_SQRD_RBUF_AW-1:0] pv_rbuf_addr;
+  wire [ MS_SQRD_RBUF_W-1:0] pv_rbuf_data;
+
+  ms_sqrd_pivot #(
+      .ROW_W (MS_SQRD_ROW_W),
+      .RBUF_W(MS_SQRD_RBUF_W),
+      .NUS_W (NUS_W)
+  ) u_pivot (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .surv_valid  (surv_valid),
+      .surv_row    (surv_row),
+      .surv_slot   (surv_slot),
+      .surv_k      (surv_k),
+      .surv_last   (surv_last),
+      .rbuf_wr_en  (pv_rbuf_en),
+      .rbuf_wr_addr(pv_rbuf_addr),
+      .rbuf_wr_data(pv_rbuf_data),
+      .ctx_rd_slot (pv_rd_slot),
+      .ctx_nu      (ctx_nu_q[pv_rd_slot]),
+      .ctx_mask    (ctx_mask_q[pv_rd_slot]),
+      .ctx_n       (ctx_n_q[pv_rd_slot]),
+      .ctx_wr_en   (pv_wr_en),
+      .ctx_wr_slot (pv_wr_slot),
+      .ctx_wr_k    (pv_wr_k),
+      .ctx_wr_pivot(pv_wr_pivot),
+      .ctx_wr_nu   (pv_wr_nu),
+      .ctx_wr_mask (pv_wr_mask)
+  );
+
+  wire [SLOT_W-1:0] end_slot;
+
+  assign end_slot = sqrd_slot_q - END_BACK;
+
+  ms_sqrd_output #(
+      .OFS_W (OFS_W),
+      .RBUF_W(MS_SQRD_RBUF_W)
+  ) u_output (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ofs               (sqrd_ofs_q),
+      .end_slot          (end_slot),
+      .pivot_wr_en       (pv_rbuf_en),
+      .pivot_wr_addr     (pv_rbuf_addr),
+      .pivot_wr_data     (pv_rbuf_data),
+      .reload_wr_en      (in_reload_en),
+      .reload_wr_addr    ({ctx_in_slot, 1'b0, in_reload_row}),
+      .reload_wr_data    (in_reload_data),
+      .ctx_kind          (ctx_kind_q[end_slot]),
+      .ctx_last          (ctx_last_q[end_slot]),
+      .ctx_sc            (ctx_sc_q[end_slot]),
+      .ctx_info          (ctx_info_q[end_slot]),
+      .ctx_n             (ctx_n_q[end_slot]),
+      .ctx_perm          (ctx_perm_q[end_slot]),
+      .ctx_exp           (ctx_exp_q[end_slot]),
+      .ctx_sig2          (ctx_sig2_q[end_slot]),
+      .ctx_noise         (ctx_noise_q[end_slot]),
+      .sqrd_q_wr_en      (sqrd_q_wr_en),
+      .sqrd_q_wr_part    (sqrd_q_wr_part),
+      .sqrd_q_wr_addr    (sqrd_q_wr_addr),
+      .sqrd_q_wr_data    (sqrd_q_wr_data),
+      .sqrd_r_wr_en      (sqrd_r_wr_en),
+      .sqrd_r_wr_part    (sqrd_r_wr_part),
+      .sqrd_r_wr_addr    (sqrd_r_wr_addr),
+      .sqrd_r_wr_data    (sqrd_r_wr_data),
+      .sqrd_dec_fill_done(sqrd_dec_fill_done),
+      .sqrd_dec_fill_info(sqrd_dec_fill_info)
+  );
+
+endmodule

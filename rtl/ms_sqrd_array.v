@@ -1,0 +1,536 @@
+// ============================================================================
+// ms_sqrd_array.v : phase and Givens CORDIC arrays with their row routing
+// ============================================================================
+
+module ms_sqrd_array #(
+    parameter RES_W     = 4,
+    parameter TASK_W    = 37,
+    parameter AGES      = 7,
+    parameter ROW_W     = 528,
+    parameter HN_ROWS_W = 832
+) (
+    input  wire                   clk,
+    input  wire                   rst_n,
+    input  wire [      RES_W-1:0] res,
+    input  wire [     TASK_W-1:0] task_next,
+    input  wire [AGES*TASK_W-1:0] tasks,
+    input  wire [  HN_ROWS_W-1:0] hn_rows,
+    output wire                   surv_valid,
+    output wire [      ROW_W-1:0] surv_row,
+    output wire [            3:0] surv_slot,
+    output wire [            1:0] surv_k,
+    output wire                   surv_last
+);
+
+  `include "ms_defs.vh"
+
+  localparam W = MS_QR_W;
+  localparam HN_W = MS_SQRD_HN_W;
+  localparam Q0 = MS_SQRD_Q_WORD0;
+  localparam LAYERS = MS_MAX_LAYERS;
+  localparam PORTS = MS_MAX_PORTS;
+  localparam PH_LANES = MS_SQRD_PHASE_LANES;
+  localparam GV_LANES = MS_SQRD_GIVENS_LANES;
+  localparam HN_ROW_W = 2 * LAYERS * HN_W;
+  localparam [W-1:0] Q_ONE = MS_SQRD_Q_ONE;
+  localparam integer RES_LAST = MS_SQRD_WINDOW - 1;
+  localparam integer LAST_LIST_READ = MS_MAX_PORTS - 1;
+
+  // Givens operations of one step, in the order their remainders are made
+  localparam [2:0] OP_R1_0 = 3'd0;
+  localparam [2:0] OP_R1_1 = 3'd1;
+  localparam [2:0] OP_R1_2 = 3'd2;
+  localparam [2:0] OP_R1_3 = 3'd3;
+  localparam [2:0] OP_R2_0 = 3'd4;
+  localparam [2:0] OP_R2_1 = 3'd5;
+  localparam [2:0] OP_R3 = 3'd6;
+  localparam [2:0] OP_R4 = 3'd7;
+
+  // Operand sources
+  localparam [1:0] LO_PREV = 2'd0;
+  localparam [1:0] LO_HOLD1 = 2'd1;
+  localparam [1:0] LO_HOLD2 = 2'd2;
+  localparam [1:0] LO_GIVENS = 2'd3;
+  localparam [1:0] HI_PHASE = 2'd0;
+  localparam [1:0] HI_SIGMA = 2'd1;
+  localparam [1:0] HI_GIVENS = 2'd2;
+  localparam [1:0] HI_HOLD5 = 2'd3;
+
+  // Givens tag
+  localparam GT_SLOT = 0;
+  localparam GT_K = 4;
+  localparam GT_OP = 6;
+  localparam GT_QB = 9;
+  localparam GT_C = 12;
+  localparam GT_LAST = 14;
+  localparam GT_PAR = 15;
+  localparam GT_FINAL = 16;
+  localparam GT_W = 17;
+
+  // ==========================================================================
+  // Issue decode
+  // ==========================================================================
+  // The operation of every array in the next cycle is decoded from the
+  // residue and the step tasks as they will be then, and registered, so the
+  // operand multiplexers see settled selects.
+  localparam AGE_SLOTS = 8;
+
+  wire                   dec_wrap;
+  wire [      RES_W-1:0] dec_res;
+  wire [AGES*TASK_W-1:0] dec_tasks;
+  wire [     TASK_W-1:0] dec_task  [0:AGE_SLOTS-1];
+
+  assign dec_wrap  = (res == RES_LAST[RES_W-1:0]);
+  assign dec_res   = dec_wrap ? {RES_W{1'b0}} : res + 1'b1;
+  assign dec_tasks = dec_wrap ? {tasks[(AGES-1)*TASK_W-1:0], task_next} : tasks;
+
+  // Ages are addressed with 3 bits, and the ones past the last are idle
+  genvar age;
+
+  generate
+    for (age = 0; age < AGE_SLOTS; age = age + 1) begin : g_task
+      if (age < AGES) begin : g_live
+        assign dec_task[age] = dec_tasks[age*TASK_W+:TASK_W];
+      end else begin : g_idle
+        assign dec_task[age] = {TASK_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Phase operations
+  // --------------------------------------------------------------------------
+  wire [TASK_W-1:0] dec_ph_task;
+  wire              dec_ph_issue;
+  reg               ph_issue_q;
+  reg  [       2:0] ph_index_q;
+  reg  [       1:0] ph_c_q;
+  reg               ph_step0_q;
+
+  assign dec_ph_task = dec_task[0];
+  assign dec_ph_issue = dec_ph_task[MS_SQRD_T_VALID] && (dec_res < PORTS[RES_W-1:0]) &&
+                        ({1'b0, dec_res[2:0]} < dec_ph_task[MS_SQRD_T_M_LSB+:4]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ph_issue_q <= 1'b0;
+    end else begin
+      ph_issue_q <= dec_ph_issue;
+    end
+  end
+
+  always @(posedge clk) begin
+    ph_index_q <= dec_res[2:0];
+    ph_c_q     <= dec_ph_task[MS_SQRD_T_C_LSB+:2];
+    ph_step0_q <= (dec_ph_task[MS_SQRD_T_K_LSB+:2] == 2'd0);
+  end
+
+  // --------------------------------------------------------------------------
+  // Givens operations
+  // --------------------------------------------------------------------------
+  // Each operation runs at a fixed residue of the step window and a fixed
+  // age of its step, so that one operand always arrives from the array
+  // output in the cycle of issue and the other waits at most in one hold.
+  reg  [       2:0] dec_age;
+  reg  [       2:0] dec_op;
+  reg               dec_slot;
+  wire [TASK_W-1:0] dec_gv_task;
+  wire [       3:0] dec_m;
+  wire [       2:0] dec_round1;
+  wire [       2:0] dec_round2;
+  reg  [       1:0] dec_lo_sel;
+  reg  [       1:0] dec_hi_sel;
+  reg               dec_enough;
+  reg               dec_final;
+  reg  [       2:0] dec_qb;
+
+  reg               gv_issue_q;
+  reg  [  GT_W-1:0] gv_tag_q;
+  reg  [       1:0] gv_lo_sel_q;
+  reg  [       1:0] gv_hi_sel_q;
+  reg  [     W-1:0] gv_sigma_q;
+
+  always @(*) begin
+    dec_slot = 1'b1;
+    dec_age  = 3'd0;
+    dec_op   = OP_R1_0;
+    case (dec_res)
+      4'd8: begin
+        dec_age = 3'd1;
+        dec_op  = OP_R1_0;
+      end
+      4'd10: begin
+        dec_age = 3'd1;
+        dec_op  = OP_R1_1;
+      end
+      4'd0: begin
+        dec_age = 3'd2;
+        dec_op  = OP_R1_2;
+      end
+      4'd2: begin
+        dec_age = 3'd2;
+        dec_op  = OP_R1_3;
+      end
+      4'd5: begin
+        dec_age = 3'd3;
+        dec_op  = OP_R2_0;
+      end
+      4'd9: begin
+        dec_age = 3'd3;
+        dec_op  = OP_R2_1;
+      end
+      4'd4: begin
+        dec_age = 3'd5;
+        dec_op  = OP_R3;
+      end
+      4'd11: begin
+        dec_age = 3'd6;
+        dec_op  = OP_R4;
+      end
+      default: begin
+        dec_slot = 1'b0;
+      end
+    endcase
+  end
+
+  assign dec_gv_task = dec_task[dec_age];
+  assign dec_m       = dec_gv_task[MS_SQRD_T_M_LSB+:4];
+  assign dec_round1  = dec_m[3:1] + {2'd0, dec_m[0]};
+  assign dec_round2  = {2'd0, (dec_m >= 4'd2)} + {2'd0, (dec_m >= 4'd6)};
+
+  // Pair of list positions (A, B) of each operation and the position M of
+  // the sigma row give the operand sources, the last operation of the tree
+  // and the made order of the remainder B.
+  always @(*) begin
+    dec_lo_sel = LO_PREV;
+    dec_hi_sel = HI_SIGMA;
+    dec_enough = 1'b0;
+    dec_final  = 1'b0;
+    dec_qb     = dec_op;
+    case (dec_op)
+      OP_R1_0: begin
+        dec_enough = (dec_m >= 4'd1);
+        dec_hi_sel = (dec_m > 4'd1) ? HI_PHASE : HI_SIGMA;
+        dec_final  = (dec_m == 4'd1);
+      end
+      OP_R1_1: begin
+        dec_enough = (dec_m >= 4'd3);
+        dec_hi_sel = (dec_m > 4'd3) ? HI_PHASE : HI_SIGMA;
+      end
+      OP_R1_2: begin
+        dec_enough = (dec_m >= 4'd5);
+        dec_hi_sel = (dec_m > 4'd5) ? HI_PHASE : HI_SIGMA;
+      end
+      OP_R1_3: begin
+        dec_enough = (dec_m >= 4'd7);
+        dec_hi_sel = (dec_m > 4'd7) ? HI_PHASE : HI_SIGMA;
+      end
+      OP_R2_0: begin
+        dec_enough = (dec_m >= 4'd2);
+        dec_lo_sel = LO_HOLD1;
+        dec_hi_sel = (dec_m > 4'd2) ? HI_GIVENS : HI_SIGMA;
+        dec_final  = (dec_m <= 4'd3);
+        dec_qb     = dec_round1;
+      end
+      OP_R2_1: begin
+        dec_enough = (dec_m >= 4'd6);
+        dec_lo_sel = LO_HOLD1;
+        dec_hi_sel = (dec_m > 4'd6) ? HI_GIVENS : HI_SIGMA;
+        dec_qb     = dec_round1 + 3'd1;
+      end
+      OP_R3: begin
+        dec_enough = (dec_m >= 4'd4);
+        dec_lo_sel = LO_HOLD2;
+        dec_hi_sel = (dec_m > 4'd5) ? HI_GIVENS : (dec_m == 4'd5) ? HI_HOLD5 : HI_SIGMA;
+        dec_final  = (dec_m <= 4'd7);
+        dec_qb     = dec_round1 + dec_round2;
+      end
+      default: begin
+        dec_enough = (dec_m >= 4'd8);
+        dec_lo_sel = LO_GIVENS;
+        dec_final  = 1'b1;
+        dec_qb     = 3'd7;
+      end
+    endcase
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gv_issue_q <= 1'b0;
+    end else begin
+      gv_issue_q <= dec_slot && dec_gv_task[MS_SQRD_T_VALID] && dec_enough;
+    end
+  end
+
+  always @(posedge clk) begin
+    gv_tag_q <= {
+      dec_final,
+      dec_gv_task[MS_SQRD_T_PAR],
+      dec_gv_task[MS_SQRD_T_LAST],
+      dec_gv_task[MS_SQRD_T_C_LSB+:2],
+      dec_qb,
+      dec_op,
+      dec_gv_task[MS_SQRD_T_K_LSB+:2],
+      dec_gv_task[MS_SQRD_T_SLOT_LSB+:4]
+    };
+    gv_lo_sel_q <= dec_lo_sel;
+    gv_hi_sel_q <= dec_hi_sel;
+    gv_sigma_q <= dec_gv_task[MS_SQRD_T_SIGMA_LSB+:W];
+  end
+
+  // ==========================================================================
+  // Phase array
+  // ==========================================================================
+  reg  [     ROW_W-1:0] ph_row;
+  reg  [PH_LANES*W-1:0] ph_in_x;
+  reg  [PH_LANES*W-1:0] ph_in_y;
+  wire                  ph_out_valid;
+  wire [           1:0] ph_out_c;
+  wire [PH_LANES*W-1:0] ph_out_x;
+  wire [PH_LANES*W-1:0] ph_out_y;
+  reg  [     ROW_W-1:0] ph_result;
+  reg  [     ROW_W-1:0] ph_prev_q;
+  wire [     ROW_W-1:0] lr_rd_data;
+  wire [  HN_ROW_W-1:0] ph_hn_row;
+
+  assign ph_hn_row = hn_rows[ph_index_q*HN_ROW_W+:HN_ROW_W];
+
+  // Step 0 rows come from the normalized channel with a unit Q part, later
+  // steps from the remainders of the list RAM
+  always @(*) begin : b_phase_row
+    integer part;
+    if (ph_step0_q) begin
+      ph_row = {ROW_W{1'b0}};
+      for (part = 0; part < 2 * LAYERS; part = part + 1) begin
+        ph_row[part*W+:W] = {
+          {(W - HN_W - MS_QR_FRAC) {ph_hn_row[part*HN_W+HN_W-1]}},
+          ph_hn_row[part*HN_W+:HN_W],
+          {MS_QR_FRAC{1'b0}}
+        };
+      end
+      ph_row[(Q0+2*ph_index_q)*W+:W] = Q_ONE;
+    end else begin
+      ph_row = lr_rd_data;
+    end
+  end
+
+  // Lane 0 is the pivot column, lanes 1 to 3 the other layers in turn
+  always @(*) begin : b_phase_map
+    integer lane;
+    reg [1:0] col;
+    for (lane = 0; lane < LAYERS; lane = lane + 1) begin
+      col = ph_c_q + lane[1:0];
+      ph_in_x[lane*W+:W] = ph_row[(2*col)*W+:W];
+      ph_in_y[lane*W+:W] = ph_row[(2*col+1)*W+:W];
+    end
+    for (lane = 0; lane < PORTS; lane = lane + 1) begin
+      ph_in_x[(LAYERS+lane)*W+:W] = ph_row[(Q0+2*lane)*W+:W];
+      ph_in_y[(LAYERS+lane)*W+:W] = ph_row[(Q0+2*lane+1)*W+:W];
+    end
+  end
+
+  ms_sqrd_cordic #(
+      .LANES (PH_LANES),
+      .TAG_W (2),
+      .WORD_W(W)
+  ) u_phase (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ph_issue_q),
+      .in_tag   (ph_c_q),
+      .in_x     (ph_in_x),
+      .in_y     (ph_in_y),
+      .out_valid(ph_out_valid),
+      .out_tag  (ph_out_c),
+      .out_x    (ph_out_x),
+      .out_y    (ph_out_y)
+  );
+
+  // Lane 0 returns with a zero y, which is the imaginary part of the pivot
+  always @(*) begin : b_phase_unmap
+    integer lane;
+    reg [1:0] col;
+    for (lane = 0; lane < LAYERS; lane = lane + 1) begin
+      col = ph_out_c + lane[1:0];
+      ph_result[(2*col)*W+:W] = ph_out_x[lane*W+:W];
+      ph_result[(2*col+1)*W+:W] = ph_out_y[lane*W+:W];
+    end
+    for (lane = 0; lane < PORTS; lane = lane + 1) begin
+      ph_result[(Q0+2*lane)*W+:W]   = ph_out_x[(LAYERS+lane)*W+:W];
+      ph_result[(Q0+2*lane+1)*W+:W] = ph_out_y[(LAYERS+lane)*W+:W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (ph_out_valid) begin
+      ph_prev_q <= ph_result;
+    end
+  end
+
+  // ==========================================================================
+  // List RAM
+  // ==========================================================================
+  // Remainders of step k of a subcarrier wait here for step k + 1, at the
+  // position given by the order in which they were made.
+  wire [         TASK_W-1:0] lr_task;
+  wire                       lr_first;
+  wire                       lr_rd_en;
+  wire [                2:0] lr_rd_index;
+  wire [MS_SQRD_LIST_AW-1:0] lr_rd_addr;
+  wire                       lr_wr_en;
+  wire [MS_SQRD_LIST_AW-1:0] lr_wr_addr;
+  wire [          ROW_W-1:0] gv_result_b;
+  wire                       gv_out_valid;
+  wire [           GT_W-1:0] gv_out_tag;
+
+  assign lr_first = (res == RES_LAST[RES_W-1:0]);
+  assign lr_task = lr_first ? task_next : tasks[TASK_W-1:0];
+  assign lr_rd_index = lr_first ? 3'd0 : res[2:0] + 3'd1;
+  assign lr_rd_en    = lr_task[MS_SQRD_T_VALID] && (lr_task[MS_SQRD_T_K_LSB+:2] != 2'd0) &&
+                       (lr_first || ((res < LAST_LIST_READ[RES_W-1:0]) &&
+                                     ({1'b0, lr_rd_index} < lr_task[MS_SQRD_T_M_LSB+:4])));
+  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+:3], lr_rd_index};
+
+  assign lr_wr_en = gv_out_valid && !gv_out_tag[GT_LAST];
+  assign lr_wr_addr = {gv_out_tag[GT_SLOT+:3], gv_out_tag[GT_QB+:3]};
+
+  ms_ram_1r1w #(
+      .DEPTH(MS_SQRD_LIST_DEPTH),
+      .WIDTH(ROW_W)
+  ) u_list (
+      .clk  (clk),
+      .re   (lr_rd_en),
+      .raddr(lr_rd_addr),
+      .rdata(lr_rd_data),
+      .we   (lr_wr_en),
+      .waddr(lr_wr_addr),
+      .wdata(gv_result_b)
+  );
+
+  // ==========================================================================
+  // Givens array
+  // ==========================================================================
+  wire [           1:0] gv_c;
+  reg  [     ROW_W-1:0] gv_lo;
+  reg  [     ROW_W-1:0] gv_hi;
+  reg  [     ROW_W-1:0] gv_sigma;
+  reg  [GV_LANES*W-1:0] gv_in_x;
+  reg  [GV_LANES*W-1:0] gv_in_y;
+  wire [GV_LANES*W-1:0] gv_out_x;
+  wire [GV_LANES*W-1:0] gv_out_y;
+  reg  [     ROW_W-1:0] gv_result_a;
+  reg  [     ROW_W-1:0] gv_result_b_row;
+  reg  [     ROW_W-1:0] gv_hold1_q;
+  reg  [     ROW_W-1:0] gv_hold2_q;
+  reg  [     ROW_W-1:0] gv_hold5_q      [0:1];
+
+  assign gv_c = gv_tag_q[GT_C+:2];
+
+  // --------------------------------------------------------------------------
+  // Operands
+  // --------------------------------------------------------------------------
+  always @(*) begin
+    gv_sigma = {ROW_W{1'b0}};
+    gv_sigma[(2*gv_c)*W+:W] = gv_sigma_q;
+    case (gv_lo_sel_q)
+      LO_PREV:  gv_lo = ph_prev_q;
+      LO_HOLD1: gv_lo = gv_hold1_q;
+      LO_HOLD2: gv_lo = gv_hold2_q;
+      default:  gv_lo = gv_result_a;
+    endcase
+    case (gv_hi_sel_q)
+      HI_PHASE:  gv_hi = ph_result;
+      HI_SIGMA:  gv_hi = gv_sigma;
+      HI_GIVENS: gv_hi = gv_result_a;
+      default:   gv_hi = gv_hold5_q[gv_tag_q[GT_PAR]];
+    endcase
+  end
+
+  // Lane 0 pairs the real pivot entries, lanes 1 to 6 the real and then the
+  // imaginary parts of the other layers, lanes 7 to 22 the Q part
+  always @(*) begin : b_givens_map
+    integer lane;
+    reg [1:0] col;
+    gv_in_x[0+:W] = gv_lo[(2*gv_c)*W+:W];
+    gv_in_y[0+:W] = gv_hi[(2*gv_c)*W+:W];
+    for (lane = 1; lane < LAYERS; lane = lane + 1) begin
+      col = gv_c + lane[1:0];
+      gv_in_x[lane*W+:W] = gv_lo[(2*col)*W+:W];
+      gv_in_y[lane*W+:W] = gv_hi[(2*col)*W+:W];
+      gv_in_x[(LAYERS-1+lane)*W+:W] = gv_lo[(2*col+1)*W+:W];
+      gv_in_y[(LAYERS-1+lane)*W+:W] = gv_hi[(2*col+1)*W+:W];
+    end
+    for (lane = 0; lane < 2 * PORTS; lane = lane + 1) begin
+      gv_in_x[(2*LAYERS-1+lane)*W+:W] = gv_lo[(Q0+2*(lane%PORTS)+lane/PORTS)*W+:W];
+      gv_in_y[(2*LAYERS-1+lane)*W+:W] = gv_hi[(Q0+2*(lane%PORTS)+lane/PORTS)*W+:W];
+    end
+  end
+
+  ms_sqrd_cordic #(
+      .LANES (GV_LANES),
+      .TAG_W (GT_W),
+      .WORD_W(W)
+  ) u_givens (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (gv_issue_q),
+      .in_tag   (gv_tag_q),
+      .in_x     (gv_in_x),
+      .in_y     (gv_in_y),
+      .out_valid(gv_out_valid),
+      .out_tag  (gv_out_tag),
+      .out_x    (gv_out_x),
+      .out_y    (gv_out_y)
+  );
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  // A keeps a real pivot entry with a zero imaginary part. B is a remainder,
+  // so its pivot entry is zero.
+  always @(*) begin : b_givens_unmap
+    integer lane;
+    reg [1:0] col;
+    reg [1:0] out_c;
+    out_c = gv_out_tag[GT_C+:2];
+    gv_result_a = {ROW_W{1'b0}};
+    gv_result_b_row = {ROW_W{1'b0}};
+    gv_result_a[(2*out_c)*W+:W] = gv_out_x[0+:W];
+    for (lane = 1; lane < LAYERS; lane = lane + 1) begin
+      col                             = out_c + lane[1:0];
+      gv_result_a[(2*col)*W+:W]       = gv_out_x[lane*W+:W];
+      gv_result_b_row[(2*col)*W+:W]   = gv_out_y[lane*W+:W];
+      gv_result_a[(2*col+1)*W+:W]     = gv_out_x[(LAYERS-1+lane)*W+:W];
+      gv_result_b_row[(2*col+1)*W+:W] = gv_out_y[(LAYERS-1+lane)*W+:W];
+    end
+    for (lane = 0; lane < 2 * PORTS; lane = lane + 1) begin
+      gv_result_a[(Q0+2*(lane%PORTS)+lane/PORTS)*W+:W]     = gv_out_x[(2*LAYERS-1+lane)*W+:W];
+      gv_result_b_row[(Q0+2*(lane%PORTS)+lane/PORTS)*W+:W] = gv_out_y[(2*LAYERS-1+lane)*W+:W];
+    end
+  end
+
+  assign gv_result_b = gv_result_b_row;
+
+  always @(posedge clk) begin
+    if (gv_out_valid && ((gv_out_tag[GT_OP+:3] == OP_R1_0) ||
+                         (gv_out_tag[GT_OP+:3] == OP_R1_2))) begin
+      gv_hold1_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_tag[GT_OP+:3] == OP_R2_0)) begin
+      gv_hold2_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_tag[GT_OP+:3] == OP_R1_2)) begin
+      gv_hold5_q[gv_out_tag[GT_PAR]] <= gv_result_a;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Survivor of the step
+  // --------------------------------------------------------------------------
+  assign surv_valid = gv_out_valid && gv_out_tag[GT_FINAL];
+  assign surv_row   = gv_result_a;
+  assign surv_slot  = gv_out_tag[GT_SLOT+:4];
+  assign surv_k     = gv_out_tag[GT_K+:2];
+  assign surv_last  = gv_out_tag[GT_LAST];
+
+endmodule

@@ -1,0 +1,515 @@
+// ============================================================================
+// ms_sqrd_input.v : channel read, scaling, block exponent and norms
+// ============================================================================
+
+module ms_sqrd_input #(
+    parameter OFS_W     = 6,
+    parameter HN_ROWS_W = 832,
+    parameter NUS_W     = 128,
+    parameter WORD_W    = 22
+) (
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire [    OFS_W-1:0] ofs,
+    input  wire [          1:0] adm_kind,
+    input  wire [          3:0] adm_sc,
+    input  wire [          8:0] adm_base,
+    input  wire [          2:0] adm_n,
+    input  wire [          3:0] adm_m,
+    input  wire [          1:0] adm_mod,
+    input  wire                 adm_half,
+    output wire                 sqrd_chn_rd_en,
+    output wire                 sqrd_chn_rd_half,
+    output wire [         47:0] sqrd_chn_rd_row,
+    input  wire [        255:0] tile_chn_rd_data,
+    output wire                 reload_wr_en,
+    output wire                 reload_wr_row,
+    output wire [        255:0] reload_wr_data,
+    output wire [HN_ROWS_W-1:0] hn_rows,
+    output wire [          4:0] ctx_exp,
+    output wire [         19:0] ctx_sig2,
+    output wire [         31:0] ctx_noise,
+    output wire [   WORD_W-1:0] ctx_sigma,
+    output wire [    NUS_W-1:0] ctx_nu,
+    output wire [          1:0] ctx_pivot
+);
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Offsets within the interval
+  // --------------------------------------------------------------------------
+  localparam [OFS_W-1:0] OFS_READ_FIRST = 6'd1;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 6'd4;
+  localparam [OFS_W-1:0] OFS_READ_NOISE = 6'd5;
+  localparam [OFS_W-1:0] OFS_DATA_FIRST = 6'd3;
+  localparam [OFS_W-1:0] OFS_DATA_LAST = 6'd6;
+  localparam [OFS_W-1:0] OFS_MAX_FIRST = 6'd6;
+  localparam [OFS_W-1:0] OFS_MAX_LAST = 6'd9;
+  localparam [OFS_W-1:0] OFS_NOISE = 6'd7;
+  localparam [OFS_W-1:0] OFS_SIGMA_A = 6'd8;
+  localparam [OFS_W-1:0] OFS_HMAX_A = 6'd10;
+  localparam [OFS_W-1:0] OFS_MX = 6'd11;
+  localparam [OFS_W-1:0] OFS_EXP = 6'd12;
+  localparam [OFS_W-1:0] OFS_SN_SUM = 6'd13;
+  localparam [OFS_W-1:0] OFS_SN = 6'd14;
+  localparam [OFS_W-1:0] OFS_SN2 = 6'd15;
+  localparam [OFS_W-1:0] OFS_SIG2 = 6'd16;
+  localparam [OFS_W-1:0] OFS_ROW_FIRST = 6'd12;
+  localparam [OFS_W-1:0] OFS_HN_FIRST = 6'd15;
+  localparam [OFS_W-1:0] OFS_NU_INIT = 6'd17;
+  localparam [OFS_W-1:0] OFS_NU_FIRST = 6'd18;
+  localparam [OFS_W-1:0] OFS_NU_LAST = 6'd25;
+  localparam [OFS_W-1:0] OFS_PAIR = 6'd26;
+  localparam [OFS_W-1:0] OFS_PIVOT = 6'd27;
+  localparam [OFS_W-1:0] OFS_SIGMA_START = 6'd15;
+  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 6'd2;
+  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 6'd3;
+  localparam [OFS_W-1:0] OFS_RELOAD_DATA = 6'd4;
+  localparam [OFS_W-1:0] OFS_RELOAD_END = 6'd5;
+
+  localparam SAMPLE_W = MS_SAMPLE_W;
+  localparam HN_W = MS_SQRD_HN_W;
+  localparam NU_W = MS_SQRD_NU_W;
+  localparam PROD_W = 32;
+  localparam RAW_WORDS = MS_MAX_LAYERS * MS_MAX_PORTS;
+  localparam PARTS = 2 * MS_BANKS;
+  localparam ROW_PARTS = 2 * MS_MAX_LAYERS;
+  localparam MSB_W = 5;
+  localparam [MSB_W-1:0] NORM_MSB = MS_NORM_BITS;
+  localparam integer NOISE_ROW = MS_NOISE_OFFSET / MS_BANKS;
+  localparam SN_SUM_W = 33;
+
+  genvar part;
+
+  wire in_normal = (adm_kind == MS_SQRD_NORMAL);
+  wire in_reload = (adm_kind == MS_SQRD_RELOAD);
+  wire [5:0] in_words = adm_n * adm_m;
+
+  // --------------------------------------------------------------------------
+  // Lattice scale of the modulation
+  // --------------------------------------------------------------------------
+  reg [SAMPLE_W-1:0] in_scale;
+
+  always @(*) begin
+    case (adm_mod)
+      MS_MOD_QPSK:  in_scale = MS_SCALE_QPSK;
+      MS_MOD_QAM16: in_scale = MS_SCALE_QAM16;
+      MS_MOD_QAM64: in_scale = MS_SCALE_QAM64;
+      default:      in_scale = MS_SCALE_QAM256;
+    endcase
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel reads
+  // --------------------------------------------------------------------------
+  // Read r covers the words base + 8 r to base + 8 r + 7, one in each bank.
+  // Banks below the base's bank hold their word one row further on.
+  reg                              in_rd_en_q;
+  reg  [MS_BANKS*MS_CHN_ROW_W-1:0] in_rd_row_q;
+  reg  [MS_BANKS*MS_CHN_ROW_W-1:0] in_rd_row;
+  wire                             in_rd_h;
+  wire                             in_rd_noise;
+  wire                             in_rd_reload;
+  wire [                      1:0] in_rd_index;
+  wire [         MS_CHN_ROW_W-1:0] in_rd_base;
+  wire [                      2:0] in_base_bank;
+
+  assign in_rd_h = in_normal && (ofs >= OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
+  assign in_rd_noise = in_normal && (ofs == OFS_READ_NOISE);
+  assign in_rd_reload = in_reload && (ofs >= OFS_RELOAD_FIRST) && (ofs <= OFS_RELOAD_LAST);
+  assign in_rd_index  = in_rd_reload ? ofs[1:0] - OFS_RELOAD_FIRST[1:0] :
+                                       ofs[1:0] - OFS_READ_FIRST[1:0];
+  assign in_rd_base = adm_base[8:3] + {4'd0, in_rd_index};
+  assign in_base_bank = adm_base[2:0];
+
+  always @(*) begin : b_rd_row
+    integer index;
+    for (index = 0; index < MS_BANKS; index = index + 1) begin
+      if (in_rd_reload) begin
+        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = {1'b0, adm_sc, in_rd_index[0]};
+      end else if (in_rd_noise) begin
+        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = NOISE_ROW[MS_CHN_ROW_W-1:0];
+      end else begin
+        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] =
+            in_rd_base + {5'd0, (index[2:0] < in_base_bank)};
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_rd_en_q <= 1'b0;
+    end else begin
+      in_rd_en_q <= in_rd_h | in_rd_noise | in_rd_reload;
+    end
+  end
+
+  always @(posedge clk) begin
+    in_rd_row_q <= in_rd_row;
+  end
+
+  assign sqrd_chn_rd_en   = in_rd_en_q;
+  assign sqrd_chn_rd_half = adm_half;
+  assign sqrd_chn_rd_row  = in_rd_row_q;
+
+  // --------------------------------------------------------------------------
+  // Read data in word order
+  // --------------------------------------------------------------------------
+  reg  [MS_BANKS*MS_BANK_DW-1:0] in_words_ordered;
+  reg  [         MS_BANK_DW-1:0] in_raw_q         [0:RAW_WORDS-1];
+  wire                           in_h_data;
+  wire [                    1:0] in_data_index;
+  reg  [                    2:0] in_bank_pick;
+
+  assign in_h_data     = in_normal && (ofs >= OFS_DATA_FIRST) && (ofs <= OFS_DATA_LAST);
+  assign in_data_index = ofs[1:0] - OFS_DATA_FIRST[1:0];
+
+  always @(*) begin : b_order
+    integer index;
+    for (index = 0; index < MS_BANKS; index = index + 1) begin
+      in_bank_pick = in_base_bank + index[2:0];
+      in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW] =
+          tile_chn_rd_data[in_bank_pick*MS_BANK_DW+:MS_BANK_DW];
+    end
+  end
+
+  always @(posedge clk) begin : b_raw
+    integer index;
+    if (in_h_data) begin
+      for (index = 0; index < MS_BANKS; index = index + 1) begin
+        in_raw_q[{in_data_index, index[2:0]}] <= in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Largest magnitude
+  // --------------------------------------------------------------------------
+  reg [PARTS*SAMPLE_W-1:0] in_abs_q;
+  reg [    4*SAMPLE_W-1:0] in_max4_q;
+  reg [      SAMPLE_W-1:0] in_max1_q;
+  reg [      SAMPLE_W-1:0] in_hmax_q;
+  reg [PARTS*SAMPLE_W-1:0] in_abs;
+  reg [    8*SAMPLE_W-1:0] in_max8;
+  reg [    4*SAMPLE_W-1:0] in_max4;
+  reg [    2*SAMPLE_W-1:0] in_max2;
+  reg [      SAMPLE_W-1:0] in_sample;
+
+  always @(*) begin : b_max
+    integer index;
+    for (index = 0; index < PARTS; index = index + 1) begin
+      in_sample = in_words_ordered[index*SAMPLE_W+:SAMPLE_W];
+      if ({1'b0, in_data_index, index[3:1]} < in_words) begin
+        in_abs[index*SAMPLE_W+:SAMPLE_W] = in_sample[SAMPLE_W-1] ? -in_sample : in_sample;
+      end else begin
+        in_abs[index*SAMPLE_W+:SAMPLE_W] = {SAMPLE_W{1'b0}};
+      end
+    end
+    for (index = 0; index < 8; index = index + 1) begin
+      in_max8[index*SAMPLE_W+:SAMPLE_W] =
+          (in_abs_q[2*index*SAMPLE_W+:SAMPLE_W] > in_abs_q[(2*index+1)*SAMPLE_W+:SAMPLE_W]) ?
+          in_abs_q[2*index*SAMPLE_W+:SAMPLE_W] : in_abs_q[(2*index+1)*SAMPLE_W+:SAMPLE_W];
+    end
+    for (index = 0; index < 4; index = index + 1) begin
+      in_max4[index*SAMPLE_W+:SAMPLE_W] =
+          (in_max8[2*index*SAMPLE_W+:SAMPLE_W] > in_max8[(2*index+1)*SAMPLE_W+:SAMPLE_W]) ?
+          in_max8[2*index*SAMPLE_W+:SAMPLE_W] : in_max8[(2*index+1)*SAMPLE_W+:SAMPLE_W];
+    end
+    for (index = 0; index < 2; index = index + 1) begin
+      in_max2[index*SAMPLE_W+:SAMPLE_W] =
+          (in_max4_q[2*index*SAMPLE_W+:SAMPLE_W] > in_max4_q[(2*index+1)*SAMPLE_W+:SAMPLE_W]) ?
+          in_max4_q[2*index*SAMPLE_W+:SAMPLE_W] : in_max4_q[(2*index+1)*SAMPLE_W+:SAMPLE_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    in_abs_q <= in_abs;
+    in_max4_q <= in_max4;
+    in_max1_q <= (in_max2[0+:SAMPLE_W] > in_max2[SAMPLE_W+:SAMPLE_W]) ? in_max2[0+:SAMPLE_W] :
+                                                                       in_max2[SAMPLE_W+:SAMPLE_W];
+    if (ofs == OFS_MAX_FIRST) begin
+      in_hmax_q <= in_max1_q;
+    end else if ((ofs > OFS_MAX_FIRST) && (ofs <= OFS_MAX_LAST) && (in_max1_q > in_hmax_q)) begin
+      in_hmax_q <= in_max1_q;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Block exponent and sigma
+  // --------------------------------------------------------------------------
+  reg  [MS_BANK_DW-1:0] in_noise_q;
+  reg  [    PROD_W-1:0] in_sigma_a_q;
+  reg  [    PROD_W-1:0] in_hmax_a_q;
+  reg  [    PROD_W-1:0] in_mx_q;
+  reg  [  MS_EXP_W-1:0] in_exp_q;
+  reg  [  SN_SUM_W-1:0] in_sn_sum_q;
+  reg  [      HN_W-1:0] in_sn_q;
+  reg  [      NU_W-1:0] in_sn2_q;
+  reg  [ MS_SIG2_W-1:0] in_sig2_q;
+  reg  [     MSB_W-1:0] in_msb;
+  wire [    PROD_W-1:0] in_sigma_ps;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [  SN_SUM_W-1:0] in_sn_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin : b_msb
+    integer index;
+    in_msb = {MSB_W{1'b0}};
+    for (index = 0; index < PROD_W; index = index + 1) begin
+      if (in_mx_q[index]) begin
+        in_msb = index[MSB_W-1:0];
+      end
+    end
+  end
+
+  assign in_sigma_ps   = in_sigma_a_q >> MS_NW_SIGMA_FRAC;
+  assign in_sn_shifted = in_sn_sum_q >> (in_exp_q + MS_NW_SIGMA_FRAC);
+
+  always @(posedge clk) begin
+    if (ofs == OFS_NOISE) begin
+      in_noise_q <= tile_chn_rd_data[MS_BANK_DW-1:0];
+    end
+    if (ofs == OFS_SIGMA_A) begin
+      in_sigma_a_q <= in_noise_q[MS_NW_SIGMA_LSB+:MS_NW_SIGMA_W] * in_scale;
+    end
+    if (ofs == OFS_HMAX_A) begin
+      in_hmax_a_q <= in_hmax_q * in_scale;
+    end
+    if (ofs == OFS_MX) begin
+      in_mx_q <= (in_hmax_a_q > in_sigma_ps) ? in_hmax_a_q : in_sigma_ps;
+    end
+    if (ofs == OFS_EXP) begin
+      in_exp_q <= (in_msb > NORM_MSB) ? in_msb - NORM_MSB : {MS_EXP_W{1'b0}};
+    end
+    if (ofs == OFS_SN_SUM) begin
+      in_sn_sum_q <= {1'b0, in_sigma_a_q} + ({{(SN_SUM_W - 1) {1'b0}}, 1'b1} << (in_exp_q + 3));
+    end
+    if (ofs == OFS_SN) begin
+      in_sn_q <= in_sn_shifted[HN_W-1:0];
+    end
+    if (ofs == OFS_SN2) begin
+      in_sn2_q <= in_sn_q * in_sn_q;
+    end
+    if (ofs == OFS_SIG2) begin
+      in_sig2_q <= in_sn2_q[6+:MS_SIG2_W] + {{(MS_SIG2_W - 1) {1'b0}}, in_sn2_q[5]};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Normalized rows
+  // --------------------------------------------------------------------------
+  // Row m enters at OFS_ROW_FIRST + m: word select, product, rounding add,
+  // shift, then squares, column sums and the norm accumulators.
+  reg  [        ROW_PARTS*PROD_W-1:0] in_p_q;
+  reg  [        ROW_PARTS*PROD_W-1:0] in_pr_q;
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn_q;
+  reg  [        ROW_PARTS*PROD_W-1:0] in_sq_q;
+  reg  [      MS_MAX_LAYERS*NU_W-1:0] in_col_q;
+  reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_q;
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_MAX_PORTS-1];
+  reg  [        ROW_PARTS*PROD_W-1:0] in_p;
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn;
+  // A shifted product fits its 13 bits by the choice of the exponent
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [                  PROD_W-1:0] in_shifted;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [                  PROD_W-1:0] in_round;
+  reg  [              MS_BANK_DW-1:0] in_raw_word;
+  reg  [                         4:0] in_raw_index;
+  reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words;
+  reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words_q;
+  reg                                 in_row_sel_ok_q;
+  reg  [                         2:0] in_row_sel_q;
+  reg                                 in_row_ok_q     [             0:4];
+  reg  [                         2:0] in_row_q        [             0:2];
+  wire [                         2:0] in_row_step;
+  wire                                in_row_issue;
+
+  assign in_row_step  = ofs[2:0] - OFS_ROW_FIRST[2:0];
+  assign in_row_issue = (ofs >= OFS_ROW_FIRST) && (ofs < OFS_ROW_FIRST + MS_MAX_PORTS);
+
+  // A product of a sample and the scale needs 32 bits with its sign
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg signed [PROD_W:0] in_product_re;
+  reg signed [PROD_W:0] in_product_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(*) begin : b_row
+    integer index;
+    in_round = (in_exp_q == {MS_EXP_W{1'b0}}) ? {PROD_W{1'b0}} :
+                                                 {{(PROD_W - 1) {1'b0}}, 1'b1} << (in_exp_q - 1'b1);
+    for (index = 0; index < MS_MAX_LAYERS; index = index + 1) begin
+      in_raw_index = in_row_step * adm_n + index[4:0];
+      in_row_words[index*MS_BANK_DW+:MS_BANK_DW] = in_raw_q[in_raw_index];
+      in_raw_word = in_row_words_q[index*MS_BANK_DW+:MS_BANK_DW];
+      in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) * $signed({1'b0, in_scale});
+      in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) * $signed({1'b0, in_scale});
+      in_p[(2*index)*PROD_W+:PROD_W] = in_product_re[PROD_W-1:0];
+      in_p[(2*index+1)*PROD_W+:PROD_W] = in_product_im[PROD_W-1:0];
+    end
+    for (index = 0; index < ROW_PARTS; index = index + 1) begin
+      in_shifted = $unsigned($signed(in_pr_q[index*PROD_W+:PROD_W]) >>> in_exp_q);
+      if (in_row_ok_q[1] && ({1'b0, index[2:1]} < adm_n)) begin
+        in_hn[index*HN_W+:HN_W] = in_shifted[HN_W-1:0];
+      end else begin
+        in_hn[index*HN_W+:HN_W] = {HN_W{1'b0}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin : b_row_q
+    integer index;
+    integer column;
+    reg signed [PROD_W-1:0] in_square;
+    in_row_words_q <= in_row_words;
+    in_p_q         <= in_p;
+    for (index = 0; index < ROW_PARTS; index = index + 1) begin
+      in_pr_q[index*PROD_W+:PROD_W] <= in_p_q[index*PROD_W+:PROD_W] + in_round;
+      in_square = $signed(in_hn_q[index*HN_W+:HN_W]) * $signed(in_hn_q[index*HN_W+:HN_W]);
+      in_sq_q[index*PROD_W+:PROD_W] <= in_square[PROD_W-1:0];
+    end
+    in_hn_q <= in_hn;
+    for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
+      in_col_q[column*NU_W+:NU_W] <= in_sq_q[(2*column)*PROD_W+:PROD_W] +
+                                     in_sq_q[(2*column+1)*PROD_W+:PROD_W];
+    end
+    in_row_sel_ok_q <= in_row_issue && ({1'b0, in_row_step} < adm_m);
+    in_row_sel_q    <= in_row_step;
+    in_row_ok_q[0]  <= in_row_sel_ok_q;
+    in_row_q[0]     <= in_row_sel_q;
+    for (index = 1; index < 5; index = index + 1) begin
+      in_row_ok_q[index] <= in_row_ok_q[index-1];
+    end
+    for (index = 1; index < 3; index = index + 1) begin
+      in_row_q[index] <= in_row_q[index-1];
+    end
+    if ((ofs >= OFS_HN_FIRST) && (ofs < OFS_HN_FIRST + MS_MAX_PORTS)) begin
+      in_hn_buf_q[in_row_q[1]] <= in_hn;
+    end
+    if (ofs == OFS_NU_INIT) begin
+      for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
+        in_nu_q[column*NU_W+:NU_W] <= in_sn2_q;
+      end
+    end else if ((ofs >= OFS_NU_FIRST) && (ofs <= OFS_NU_LAST) && in_row_ok_q[4]) begin
+      for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
+        in_nu_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
+      end
+    end
+  end
+
+  generate
+    for (part = 0; part < MS_MAX_PORTS; part = part + 1) begin : g_hn_rows
+      assign hn_rows[part*ROW_PARTS*HN_W+:ROW_PARTS*HN_W] = in_hn_buf_q[part];
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // First pivot
+  // --------------------------------------------------------------------------
+  reg  [NU_W-1:0] in_pair_nu_q [0:1];
+  reg  [     1:0] in_pair_col_q[0:1];
+  reg             in_pair_ok_q;
+  reg  [     1:0] in_pivot_q;
+  wire [     3:0] in_candidate;
+
+  assign in_candidate = (adm_n == 3'd1) ? 4'b0001 :
+                        (adm_n == 3'd2) ? 4'b0011 :
+                        (adm_n == 3'd3) ? 4'b0111 : 4'b1111;
+
+  always @(posedge clk) begin : b_pivot
+    integer index;
+    if (ofs == OFS_PAIR) begin
+      for (index = 0; index < 2; index = index + 1) begin
+        if (in_candidate[2*index+1] &&
+            (in_nu_q[(2*index+1)*NU_W+:NU_W] < in_nu_q[(2*index)*NU_W+:NU_W])) begin
+          in_pair_nu_q[index]  <= in_nu_q[(2*index+1)*NU_W+:NU_W];
+          in_pair_col_q[index] <= {index[0], 1'b1};
+        end else begin
+          in_pair_nu_q[index]  <= in_nu_q[(2*index)*NU_W+:NU_W];
+          in_pair_col_q[index] <= {index[0], 1'b0};
+        end
+      end
+      in_pair_ok_q <= in_candidate[2];
+    end
+    if (ofs == OFS_PIVOT) begin
+      in_pivot_q <= (in_pair_ok_q && (in_pair_nu_q[1] < in_pair_nu_q[0])) ? in_pair_col_q[1] :
+                                                                              in_pair_col_q[0];
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sigma row after its phase rotation
+  // --------------------------------------------------------------------------
+  // The sigma row is real and has a zero Q part, so its phase operation
+  // reduces to one vectoring lane, run once per subcarrier.
+  wire [WORD_W-1:0] in_sigma_x;
+  wire              in_sigma_valid;
+  wire              in_sigma_live;
+
+  // The vectoring lane returns no y
+  /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  wire [WORD_W-1:0] in_sigma_y;
+  // slang lint_on unused-but-set-net
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [WORD_W-1:0] in_sigma_q;
+
+  ms_sqrd_cordic #(
+      .LANES (1),
+      .TAG_W (1),
+      .WORD_W(WORD_W)
+  ) u_sigma_cordic (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ofs == OFS_SIGMA_START),
+      .in_tag   (in_normal),
+      .in_x     ({{(WORD_W - HN_W - MS_QR_FRAC) {1'b0}}, in_sn_q, {MS_QR_FRAC{1'b0}}}),
+      .in_y     ({WORD_W{1'b0}}),
+      .out_valid(in_sigma_valid),
+      .out_tag  (in_sigma_live),
+      .out_x    (in_sigma_x),
+      .out_y    (in_sigma_y)
+  );
+
+  always @(posedge clk) begin
+    if (in_sigma_valid && in_sigma_live) begin
+      in_sigma_q <= in_sigma_x;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Reload records
+  // --------------------------------------------------------------------------
+  reg                           in_reload_en_q;
+  reg                           in_reload_row_q;
+  reg [MS_BANKS*MS_BANK_DW-1:0] in_reload_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_reload_en_q <= 1'b0;
+    end else begin
+      in_reload_en_q <= in_reload && (ofs >= OFS_RELOAD_DATA) && (ofs <= OFS_RELOAD_END);
+    end
+  end
+
+  always @(posedge clk) begin
+    in_reload_row_q  <= ofs[0] ^ OFS_RELOAD_DATA[0];
+    in_reload_data_q <= tile_chn_rd_data;
+  end
+
+  assign reload_wr_en   = in_reload_en_q;
+  assign reload_wr_row  = in_reload_row_q;
+  assign reload_wr_data = in_reload_data_q;
+
+  // --------------------------------------------------------------------------
+  // Context of the subcarrier
+  // --------------------------------------------------------------------------
+  assign ctx_exp   = in_exp_q;
+  assign ctx_sig2  = in_sig2_q;
+  assign ctx_noise = in_noise_q;
+  assign ctx_sigma = in_sigma_q;
+  assign ctx_nu    = in_nu_q;
+  assign ctx_pivot = in_pivot_q;
+
+endmodule

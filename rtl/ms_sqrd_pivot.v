@@ -1,0 +1,227 @@
+// ============================================================================
+// ms_sqrd_pivot.v : survivor rounding, norm downdate and next pivot
+// ============================================================================
+
+module ms_sqrd_pivot #(
+    parameter ROW_W  = 528,
+    parameter RBUF_W = 384,
+    parameter NUS_W  = 128
+) (
+    input  wire              clk,
+    input  wire              rst_n,
+    input  wire              surv_valid,
+    input  wire [ ROW_W-1:0] surv_row,
+    input  wire [       3:0] surv_slot,
+    input  wire [       1:0] surv_k,
+    input  wire              surv_last,
+    output wire              rbuf_wr_en,
+    output wire [       5:0] rbuf_wr_addr,
+    output wire [RBUF_W-1:0] rbuf_wr_data,
+    output wire [       3:0] ctx_rd_slot,
+    input  wire [ NUS_W-1:0] ctx_nu,
+    input  wire [       3:0] ctx_mask,
+    input  wire [       2:0] ctx_n,
+    output wire              ctx_wr_en,
+    output wire [       3:0] ctx_wr_slot,
+    output wire [       1:0] ctx_wr_k,
+    output wire [       1:0] ctx_wr_pivot,
+    output wire [ NUS_W-1:0] ctx_wr_nu,
+    output wire [       3:0] ctx_wr_mask
+);
+
+  `include "ms_defs.vh"
+
+  localparam W = MS_QR_W;
+  localparam R_W = MS_R_W;
+  localparam WORDS = MS_SQRD_ROW_WORDS;
+  localparam LAYERS = MS_MAX_LAYERS;
+  localparam NU_W = MS_SQRD_NU_W;
+  localparam SQ_W = 2 * R_W;
+  localparam ROUNDED_W = W - MS_QR_FRAC + 1;
+  localparam [W:0] HALF = 1 << (MS_QR_FRAC - 1);
+  localparam [ROUNDED_W-1:0] R_MAX = (1 << (R_W - 1)) - 1;
+  localparam [ROUNDED_W-1:0] R_MIN = {{(ROUNDED_W - R_W + 1) {1'b1}}, {(R_W - 1) {1'b0}}};
+  localparam STAGES = 5;
+
+  // Stage valid bits and tags, index 1 to STAGES
+  reg     [         STAGES:1] pv_valid_q;
+  reg     [              3:0] pv_slot_q     [1:STAGES];
+  reg     [              1:0] pv_k_q        [1:STAGES];
+  reg                         pv_last_q     [1:STAGES];
+
+  // Datapath
+  reg     [    WORDS*R_W-1:0] pv_round;
+  reg     [    WORDS*R_W-1:0] pv_round_q;
+  reg     [2*LAYERS*SQ_W-1:0] pv_square_q;
+  reg     [  LAYERS*NU_W-1:0] pv_sum_q;
+  reg     [  LAYERS*NU_W-1:0] pv_nu3_q;
+  reg     [  LAYERS*NU_W-1:0] pv_nu4_q;
+  reg     [  LAYERS*NU_W-1:0] pv_nu5_q;
+  reg     [              3:0] pv_cand3_q;
+  reg     [              3:0] pv_mask3_q;
+  reg     [              3:0] pv_mask4_q;
+  reg     [              3:0] pv_mask5_q;
+  reg     [              3:0] pv_cand4_q;
+  reg     [         NU_W-1:0] pv_pair_nu_q  [     0:1];
+  reg     [              1:0] pv_pair_col_q [     0:1];
+  reg     [              1:0] pv_pair_ok_q;
+  reg                         pv_wr_en_q;
+  reg     [              3:0] pv_wr_slot_q;
+  reg     [              1:0] pv_wr_k_q;
+  reg     [              1:0] pv_wr_pivot_q;
+  reg     [  LAYERS*NU_W-1:0] pv_wr_nu_q;
+  reg     [              3:0] pv_wr_mask_q;
+  wire    [              3:0] pv_layers;
+  wire    [              1:0] pv_pivot;
+
+  integer                     stage;
+
+  // --------------------------------------------------------------------------
+  // Stage 1: sat_16(rnd(v, 4)) of every word
+  // --------------------------------------------------------------------------
+  // The low bits of each sum fall below the rounding point
+  /* verilator lint_off UNUSEDSIGNAL */
+  always @(*) begin : b_round
+    integer word;
+    reg [W:0] wide;
+    reg [ROUNDED_W-1:0] sum;
+    for (word = 0; word < WORDS; word = word + 1) begin
+      wide = {surv_row[word*W+W-1], surv_row[word*W+:W]} + HALF;
+      sum  = wide[W:MS_QR_FRAC];
+      if ($signed(sum) > $signed(R_MAX)) begin
+        pv_round[word*R_W+:R_W] = R_MAX[R_W-1:0];
+      end else if ($signed(sum) < $signed(R_MIN)) begin
+        pv_round[word*R_W+:R_W] = R_MIN[R_W-1:0];
+      end else begin
+        pv_round[word*R_W+:R_W] = sum[R_W-1:0];
+      end
+    end
+  end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    pv_round_q <= pv_round;
+  end
+
+  // Result buffer row: Q^H row by port, then R entries by original column
+  genvar port;
+
+  generate
+    for (port = 0; port < MS_MAX_PORTS; port = port + 1) begin : g_qh
+      assign rbuf_wr_data[port*2*R_W+:2*R_W] = pv_round_q[(MS_SQRD_Q_WORD0+2*port)*R_W+:2*R_W];
+    end
+    for (port = 0; port < LAYERS; port = port + 1) begin : g_rent
+      assign rbuf_wr_data[MS_SQRD_RENT_LSB+port*2*R_W+:2*R_W] = pv_round_q[2*port*R_W+:2*R_W];
+    end
+  endgenerate
+
+  assign rbuf_wr_en = pv_valid_q[1];
+  assign rbuf_wr_addr = {pv_slot_q[1], pv_k_q[1]};
+
+  // --------------------------------------------------------------------------
+  // Stages 2 to 4: squares, their sums and the downdate
+  // --------------------------------------------------------------------------
+  assign ctx_rd_slot = pv_slot_q[2];
+  assign pv_layers   = (ctx_n == 3'd1) ? 4'b0001 :
+                       (ctx_n == 3'd2) ? 4'b0011 :
+                       (ctx_n == 3'd3) ? 4'b0111 : 4'b1111;
+
+  always @(posedge clk) begin : b_downdate
+    integer part;
+    integer column;
+    reg signed [SQ_W-1:0] square;
+    for (part = 0; part < 2 * LAYERS; part = part + 1) begin
+      square = $signed(pv_round_q[part*R_W+:R_W]) * $signed(pv_round_q[part*R_W+:R_W]);
+      pv_square_q[part*SQ_W+:SQ_W] <= square[SQ_W-1:0];
+    end
+    for (column = 0; column < LAYERS; column = column + 1) begin
+      pv_sum_q[column*NU_W+:NU_W] <= pv_square_q[(2*column)*SQ_W+:SQ_W] +
+                                     pv_square_q[(2*column+1)*SQ_W+:SQ_W];
+    end
+    pv_nu3_q   <= ctx_nu;
+    pv_mask3_q <= ctx_mask;
+    pv_cand3_q <= ~ctx_mask & pv_layers;
+  end
+
+  always @(posedge clk) begin : b_clamp
+    integer column;
+    for (column = 0; column < LAYERS; column = column + 1) begin
+      if (pv_nu3_q[column*NU_W+:NU_W] > pv_sum_q[column*NU_W+:NU_W]) begin
+        pv_nu4_q[column*NU_W+:NU_W] <= pv_nu3_q[column*NU_W+:NU_W] - pv_sum_q[column*NU_W+:NU_W];
+      end else begin
+        pv_nu4_q[column*NU_W+:NU_W] <= {NU_W{1'b0}};
+      end
+    end
+    pv_mask4_q <= pv_mask3_q;
+    pv_cand4_q <= pv_cand3_q;
+  end
+
+  // --------------------------------------------------------------------------
+  // Stages 5 and 6: smallest remaining norm, lowest index on a tie
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin : b_pair
+    integer pair;
+    for (pair = 0; pair < 2; pair = pair + 1) begin
+      if (pv_cand4_q[2*pair+1] && (!pv_cand4_q[2*pair] ||
+          (pv_nu4_q[(2*pair+1)*NU_W+:NU_W] < pv_nu4_q[(2*pair)*NU_W+:NU_W]))) begin
+        pv_pair_nu_q[pair]  <= pv_nu4_q[(2*pair+1)*NU_W+:NU_W];
+        pv_pair_col_q[pair] <= {pair[0], 1'b1};
+      end else begin
+        pv_pair_nu_q[pair]  <= pv_nu4_q[(2*pair)*NU_W+:NU_W];
+        pv_pair_col_q[pair] <= {pair[0], 1'b0};
+      end
+      pv_pair_ok_q[pair] <= pv_cand4_q[2*pair] | pv_cand4_q[2*pair+1];
+    end
+    pv_nu5_q   <= pv_nu4_q;
+    pv_mask5_q <= pv_mask4_q;
+  end
+
+  assign pv_pivot = (pv_pair_ok_q[1] && (!pv_pair_ok_q[0] || (pv_pair_nu_q[1] < pv_pair_nu_q[0]))) ?
+                    pv_pair_col_q[1] : pv_pair_col_q[0];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pv_wr_en_q <= 1'b0;
+    end else begin
+      pv_wr_en_q <= pv_valid_q[5] && !pv_last_q[5];
+    end
+  end
+
+  always @(posedge clk) begin
+    pv_wr_slot_q  <= pv_slot_q[5];
+    pv_wr_k_q     <= pv_k_q[5] + 2'd1;
+    pv_wr_pivot_q <= pv_pivot;
+    pv_wr_nu_q    <= pv_nu5_q;
+    pv_wr_mask_q  <= pv_mask5_q | (4'b0001 << pv_pivot);
+  end
+
+  assign ctx_wr_en    = pv_wr_en_q;
+  assign ctx_wr_slot  = pv_wr_slot_q;
+  assign ctx_wr_k     = pv_wr_k_q;
+  assign ctx_wr_pivot = pv_wr_pivot_q;
+  assign ctx_wr_nu    = pv_wr_nu_q;
+  assign ctx_wr_mask  = pv_wr_mask_q;
+
+  // --------------------------------------------------------------------------
+  // Stage valid bits and tags
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pv_valid_q <= {STAGES{1'b0}};
+    end else begin
+      pv_valid_q <= {pv_valid_q[STAGES-1:1], surv_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    pv_slot_q[1] <= surv_slot;
+    pv_k_q[1]    <= surv_k;
+    pv_last_q[1] <= surv_last;
+    for (stage = 2; stage <= STAGES; stage = stage + 1) begin
+      pv_slot_q[stage] <= pv_slot_q[stage-1];
+      pv_k_q[stage]    <= pv_k_q[stage-1];
+      pv_last_q[stage] <= pv_last_q[stage-1];
+    end
+  end
+
+endmodule
