@@ -1,0 +1,498 @@
+// ============================================================================
+// ms_tile_checker.sv : tile store ownership assertions
+// ============================================================================
+
+module ms_tile_store_checker #(
+    parameter string STORE = "vec",
+    parameter int    PARTS = 2
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               fill_ready,
+    input logic               fill_done,
+    input logic [       15:0] fill_info,
+    input logic               drain_valid,
+    input logic [       15:0] drain_info,
+    input logic               drain_done,
+    input logic [        1:0] fill_part,
+    input logic [        1:0] drain_part,
+    input logic [2*PARTS-1:0] state,
+    input logic               write_a,
+    input logic [        1:0] write_a_part,
+    input logic               write_b,
+    input logic [        1:0] write_b_part,
+    input logic               read_a,
+    input logic [        1:0] read_a_part,
+    input logic               read_b,
+    input logic [        1:0] read_b_part
+);
+
+  localparam logic [1:0] FREE = 2'd0;
+  localparam logic [1:0] FILLING = 2'd1;
+  localparam logic [1:0] FULL = 2'd2;
+  localparam logic [1:0] DRAINING = 2'd3;
+
+  logic [ 1:0] part_state     [PARTS];
+  logic [ 1:0] past_state     [PARTS];
+  int          filling_count;
+  int          draining_count;
+  int          held_count;
+
+  // Shadow rotation, kept apart from the design's counters
+  logic [15:0] shadow_info    [PARTS];
+  int          shadow_fill;
+  int          shadow_drain;
+  int          shadow_held;
+
+  always_comb begin
+    filling_count  = 0;
+    draining_count = 0;
+    held_count     = 0;
+    for (int p = 0; p < PARTS; p++) begin
+      part_state[p] = state[2*p+:2];
+      if (part_state[p] == FILLING) filling_count++;
+      if (part_state[p] == DRAINING) draining_count++;
+      if (part_state[p] == FULL || part_state[p] == DRAINING) held_count++;
+    end
+  end
+
+  // Assertions sample their arguments, so the state goes in as one
+  function automatic logic [1:0] state_of(input logic [2*PARTS-1:0] states, input logic [1:0] part);
+    return (int'(part) < PARTS) ? states[2*part+:2] : 2'bxx;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_fill  <= 0;
+      shadow_drain <= 0;
+      shadow_held  <= 0;
+      for (int p = 0; p < PARTS; p++) begin
+        past_state[p] <= (p == 0) ? FILLING : FREE;
+      end
+    end else begin
+      if (fill_done && fill_ready) begin
+        shadow_info[shadow_fill] <= fill_info;
+        shadow_fill              <= (shadow_fill + 1) % PARTS;
+      end
+      if (drain_done && drain_valid) begin
+        shadow_drain <= (shadow_drain + 1) % PARTS;
+      end
+      shadow_held <= shadow_held + int'(fill_done && fill_ready) - int'(drain_done && drain_valid);
+      for (int p = 0; p < PARTS; p++) begin
+        past_state[p] <= part_state[p];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_fill_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> fill_ready)
+  else $error("%s store: fill_done while the filler owns no part", STORE);
+
+  a_drain_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_valid)
+  else $error("%s store: drain_done while the drainer owns no part", STORE);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fill_ready, drain_valid, fill_done, drain_done, fill_part, drain_part, state}
+  ))
+  else $error("%s store: unknown handshake or state", STORE);
+
+  a_info_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
+  else $error("%s store: fill_info unknown at fill_done", STORE);
+
+  // --------------------------------------------------------------------------
+  // Accesses
+  // --------------------------------------------------------------------------
+  a_write_a_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_a |-> write_a_part == fill_part && state_of(
+      state, write_a_part
+  ) == FILLING)
+  else $error("%s store: write into part %0d, which the filler does not own", STORE, write_a_part);
+
+  a_write_b_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write_b |-> write_b_part == fill_part && state_of(
+      state, write_b_part
+  ) == FILLING)
+  else $error("%s store: write into part %0d, which the filler does not own", STORE, write_b_part);
+
+  a_read_a_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_a |-> read_a_part == drain_part && state_of(
+      state, read_a_part
+  ) == DRAINING)
+  else $error("%s store: read of part %0d, which the drainer does not own", STORE, read_a_part);
+
+  a_read_b_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_b |-> read_b_part == drain_part && state_of(
+      state, read_b_part
+  ) == DRAINING)
+  else $error("%s store: read of part %0d, which the drainer does not own", STORE, read_b_part);
+
+  // --------------------------------------------------------------------------
+  // Exclusive ownership
+  // --------------------------------------------------------------------------
+  a_one_filler :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
+  else $error("%s store: %0d parts owned by the filler", STORE, filling_count);
+
+  a_one_drainer :
+  assert property (@(posedge clk) disable iff (!rst_n) draining_count <= 1)
+  else $error("%s store: %0d parts owned by the drainer", STORE, draining_count);
+
+  a_part_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fill_part) < PARTS && int'(drain_part) < PARTS)
+  else $error("%s store: part counter out of range", STORE);
+
+  // The filler's next part is either its own or, with every part full, the
+  // drainer's. The drainer's next part is its own or, with every part
+  // empty, the filler's.
+  a_fill_part_state :
+  assert property (@(posedge clk) disable iff (!rst_n) state_of(
+      state, fill_part
+  ) == FILLING || state_of(
+      state, fill_part
+  ) == DRAINING)
+  else $error("%s store: filler's next part is in state %0d", STORE, state_of(state, fill_part));
+
+  a_drain_part_state :
+  assert property (@(posedge clk) disable iff (!rst_n) state_of(
+      state, drain_part
+  ) == DRAINING || state_of(
+      state, drain_part
+  ) == FILLING)
+  else $error("%s store: drainer's next part is in state %0d", STORE, state_of(state, drain_part));
+
+  a_ready_state :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ready == (state_of(
+      state, fill_part
+  ) == FILLING) && drain_valid == (state_of(
+      state, drain_part
+  ) == DRAINING))
+  else $error("%s store: ready or valid disagrees with the part state", STORE);
+
+  // --------------------------------------------------------------------------
+  // Rotation order
+  // --------------------------------------------------------------------------
+  a_fill_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_part) == shadow_fill)
+  else $error("%s store: fill counter %0d, expected %0d", STORE, fill_part, shadow_fill);
+
+  a_drain_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(drain_part) == shadow_drain)
+  else $error("%s store: drain counter %0d, expected %0d", STORE, drain_part, shadow_drain);
+
+  a_held_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) held_count == shadow_held)
+  else $error("%s store: %0d full parts, expected %0d", STORE, held_count, shadow_held);
+
+  a_drain_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid |-> drain_info == shadow_info[shadow_drain])
+  else $error("%s store: drain_info %h out of fill order", STORE, drain_info);
+
+  // A part leaves the filler only by its fill_done and the drainer only by
+  // its drain_done.
+  for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_fill_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] == FILLING && part_state[p] != FILLING |->
+        $past(
+        fill_done
+    ) && $past(
+        int'(fill_part)
+    ) == p)
+    else $error("%s store: part %0d left the filler without fill_done", STORE, p);
+
+    a_drain_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] == DRAINING && part_state[p] != DRAINING |->
+        $past(
+        drain_done
+    ) && $past(
+        int'(drain_part)
+    ) == p)
+    else $error("%s store: part %0d left the drainer without drain_done", STORE, p);
+
+    c_full_wait :
+    cover property (@(posedge clk) disable iff (!rst_n) part_state[p] == FULL);
+  end
+
+  c_store_full :
+  cover property (@(posedge clk) disable iff (!rst_n) held_count == PARTS);
+
+  c_fill_and_drain :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_done && fill_ready && drain_done && drain_valid);
+
+endmodule
+
+module ms_tile_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] dma_vec_wr_en,
+    input logic        dma_vec_wr_half,
+    input logic [63:0] dma_vec_wr_row,
+    input logic        tile_vec_fill_ready,
+    input logic        dma_vec_fill_done,
+    input logic [15:0] dma_vec_fill_info,
+    input logic        rot_vec_rd_en,
+    input logic        rot_vec_rd_half,
+    input logic [63:0] rot_vec_rd_row,
+    input logic        tile_vec_drain_valid,
+    input logic [15:0] tile_vec_drain_info,
+    input logic        rot_vec_drain_done,
+    input logic [ 7:0] dma_chn_wr_en,
+    input logic        dma_chn_wr_half,
+    input logic [47:0] dma_chn_wr_row,
+    input logic        tile_chn_fill_ready,
+    input logic        dma_chn_fill_done,
+    input logic [15:0] dma_chn_fill_info,
+    input logic        sqrd_chn_rd_en,
+    input logic        sqrd_chn_rd_half,
+    input logic [47:0] sqrd_chn_rd_row,
+    input logic        tile_chn_drain_valid,
+    input logic [15:0] tile_chn_drain_info,
+    input logic        sqrd_chn_drain_done,
+    input logic        sqrd_q_wr_en,
+    input logic [ 1:0] sqrd_q_wr_part,
+    input logic [ 5:0] sqrd_q_wr_addr,
+    input logic        sqrd_r_wr_en,
+    input logic [ 1:0] sqrd_r_wr_part,
+    input logic [ 3:0] sqrd_r_wr_addr,
+    input logic        tile_dec_fill_ready,
+    input logic        sqrd_dec_fill_done,
+    input logic [15:0] sqrd_dec_fill_info,
+    input logic        rot_q_rd_en,
+    input logic [ 1:0] rot_q_rd_part,
+    input logic [ 5:0] rot_q_rd_addr,
+    input logic        rot_r_rd_en,
+    input logic [ 1:0] rot_r_rd_part,
+    input logic [ 3:0] rot_r_rd_addr,
+    input logic        tile_dec_drain_valid,
+    input logic [15:0] tile_dec_drain_info,
+    input logic        rot_dec_drain_done,
+    input logic [ 3:0] tile_vec_state,
+    input logic [ 3:0] tile_chn_state,
+    input logic [ 5:0] tile_dec_state,
+    input logic [ 1:0] tile_vec_fill_part,
+    input logic [ 1:0] tile_vec_drain_part,
+    input logic [ 1:0] tile_chn_fill_part,
+    input logic [ 1:0] tile_chn_drain_part,
+    input logic [ 1:0] tile_dec_fill_part,
+    input logic [ 1:0] tile_dec_drain_part
+);
+
+  localparam int BANKS = 8;
+  localparam int VEC_ROWS = 168;
+  localparam int CHN_ROWS = 49;
+  localparam int QH_ROWS = 48;
+  localparam int RREC_ROWS = 12;
+
+  logic vec_row_bad;
+  logic vec_read_row_bad;
+  logic chn_row_bad;
+  logic chn_read_row_bad;
+
+  always_comb begin
+    vec_row_bad      = 1'b0;
+    vec_read_row_bad = 1'b0;
+    chn_row_bad      = 1'b0;
+    chn_read_row_bad = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      if (dma_vec_wr_en[b] && int'(dma_vec_wr_row[8*b+:8]) >= VEC_ROWS) vec_row_bad = 1'b1;
+      if (rot_vec_rd_en && int'(rot_vec_rd_row[8*b+:8]) >= VEC_ROWS) vec_read_row_bad = 1'b1;
+      if (dma_chn_wr_en[b] && int'(dma_chn_wr_row[6*b+:6]) >= CHN_ROWS) chn_row_bad = 1'b1;
+      if (sqrd_chn_rd_en && int'(sqrd_chn_rd_row[6*b+:6]) >= CHN_ROWS) chn_read_row_bad = 1'b1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stores
+  // --------------------------------------------------------------------------
+  ms_tile_store_checker #(
+      .STORE("vec"),
+      .PARTS(2)
+  ) u_vec (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fill_ready  (tile_vec_fill_ready),
+      .fill_done   (dma_vec_fill_done),
+      .fill_info   (dma_vec_fill_info),
+      .drain_valid (tile_vec_drain_valid),
+      .drain_info  (tile_vec_drain_info),
+      .drain_done  (rot_vec_drain_done),
+      .fill_part   (tile_vec_fill_part),
+      .drain_part  (tile_vec_drain_part),
+      .state       (tile_vec_state),
+      .write_a     (|dma_vec_wr_en),
+      .write_a_part({1'b0, dma_vec_wr_half}),
+      .write_b     (1'b0),
+      .write_b_part(2'd0),
+      .read_a      (rot_vec_rd_en),
+      .read_a_part ({1'b0, rot_vec_rd_half}),
+      .read_b      (1'b0),
+      .read_b_part (2'd0)
+  );
+
+  ms_tile_store_checker #(
+      .STORE("chn"),
+      .PARTS(2)
+  ) u_chn (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fill_ready  (tile_chn_fill_ready),
+      .fill_done   (dma_chn_fill_done),
+      .fill_info   (dma_chn_fill_info),
+      .drain_valid (tile_chn_drain_valid),
+      .drain_info  (tile_chn_drain_info),
+      .drain_done  (sqrd_chn_drain_done),
+      .fill_part   (tile_chn_fill_part),
+      .drain_part  (tile_chn_drain_part),
+      .state       (tile_chn_state),
+      .write_a     (|dma_chn_wr_en),
+      .write_a_part({1'b0, dma_chn_wr_half}),
+      .write_b     (1'b0),
+      .write_b_part(2'd0),
+      .read_a      (sqrd_chn_rd_en),
+      .read_a_part ({1'b0, sqrd_chn_rd_half}),
+      .read_b      (1'b0),
+      .read_b_part (2'd0)
+  );
+
+  ms_tile_store_checker #(
+      .STORE("dec"),
+      .PARTS(3)
+  ) u_dec (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fill_ready  (tile_dec_fill_ready),
+      .fill_done   (sqrd_dec_fill_done),
+      .fill_info   (sqrd_dec_fill_info),
+      .drain_valid (tile_dec_drain_valid),
+      .drain_info  (tile_dec_drain_info),
+      .drain_done  (rot_dec_drain_done),
+      .fill_part   (tile_dec_fill_part),
+      .drain_part  (tile_dec_drain_part),
+      .state       (tile_dec_state),
+      .write_a     (sqrd_q_wr_en),
+      .write_a_part(sqrd_q_wr_part),
+      .write_b     (sqrd_r_wr_en),
+      .write_b_part(sqrd_r_wr_part),
+      .read_a      (rot_q_rd_en),
+      .read_a_part (rot_q_rd_part),
+      .read_b      (rot_r_rd_en),
+      .read_b_part (rot_r_rd_part)
+  );
+
+  // --------------------------------------------------------------------------
+  // Addresses
+  // --------------------------------------------------------------------------
+  a_vec_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !vec_row_bad)
+  else $error("vector store write past row %0d", VEC_ROWS - 1);
+
+  a_vec_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !vec_read_row_bad)
+  else $error("vector store read past row %0d", VEC_ROWS - 1);
+
+  a_chn_write_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !chn_row_bad)
+  else $error("channel store write past row %0d", CHN_ROWS - 1);
+
+  a_chn_read_row :
+  assert property (@(posedge clk) disable iff (!rst_n) !chn_read_row_bad)
+  else $error("channel store read past row %0d", CHN_ROWS - 1);
+
+  a_q_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sqrd_q_wr_en |-> int'(sqrd_q_wr_addr) < QH_ROWS) and
+      (rot_q_rd_en |-> int'(rot_q_rd_addr) < QH_ROWS))
+  else $error("Q^H access past row %0d", QH_ROWS - 1);
+
+  a_r_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) < RREC_ROWS) and
+      (rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS))
+  else $error("R record access past row %0d", RREC_ROWS - 1);
+
+  a_write_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        dma_vec_wr_en,
+        dma_chn_wr_en,
+        sqrd_q_wr_en,
+        sqrd_r_wr_en,
+        rot_vec_rd_en,
+        sqrd_chn_rd_en,
+        rot_q_rd_en,
+        rot_r_rd_en
+      }
+  ))
+  else $error("unknown store access enable");
+
+endmodule
+
+bind ms_tile ms_tile_checker u_ms_tile_checker (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .dma_vec_wr_en       (dma_vec_wr_en),
+    .dma_vec_wr_half     (dma_vec_wr_half),
+    .dma_vec_wr_row      (dma_vec_wr_row),
+    .tile_vec_fill_ready (tile_vec_fill_ready),
+    .dma_vec_fill_done   (dma_vec_fill_done),
+    .dma_vec_fill_info   (dma_vec_fill_info),
+    .rot_vec_rd_en       (rot_vec_rd_en),
+    .rot_vec_rd_half     (rot_vec_rd_half),
+    .rot_vec_rd_row      (rot_vec_rd_row),
+    .tile_vec_drain_valid(tile_vec_drain_valid),
+    .tile_vec_drain_info (tile_vec_drain_info),
+    .rot_vec_drain_done  (rot_vec_drain_done),
+    .dma_chn_wr_en       (dma_chn_wr_en),
+    .dma_chn_wr_half     (dma_chn_wr_half),
+    .dma_chn_wr_row      (dma_chn_wr_row),
+    .tile_chn_fill_ready (tile_chn_fill_ready),
+    .dma_chn_fill_done   (dma_chn_fill_done),
+    .dma_chn_fill_info   (dma_chn_fill_info),
+    .sqrd_chn_rd_en      (sqrd_chn_rd_en),
+    .sqrd_chn_rd_half    (sqrd_chn_rd_half),
+    .sqrd_chn_rd_row     (sqrd_chn_rd_row),
+    .tile_chn_drain_valid(tile_chn_drain_valid),
+    .tile_chn_drain_info (tile_chn_drain_info),
+    .sqrd_chn_drain_done (sqrd_chn_drain_done),
+    .sqrd_q_wr_en        (sqrd_q_wr_en),
+    .sqrd_q_wr_part      (sqrd_q_wr_part),
+    .sqrd_q_wr_addr      (sqrd_q_wr_addr),
+    .sqrd_r_wr_en        (sqrd_r_wr_en),
+    .sqrd_r_wr_part      (sqrd_r_wr_part),
+    .sqrd_r_wr_addr      (sqrd_r_wr_addr),
+    .tile_dec_fill_ready (tile_dec_fill_ready),
+    .sqrd_dec_fill_done  (sqrd_dec_fill_done),
+    .sqrd_dec_fill_info  (sqrd_dec_fill_info),
+    .rot_q_rd_en         (rot_q_rd_en),
+    .rot_q_rd_part       (rot_q_rd_part),
+    .rot_q_rd_addr       (rot_q_rd_addr),
+    .rot_r_rd_en         (rot_r_rd_en),
+    .rot_r_rd_part       (rot_r_rd_part),
+    .rot_r_rd_addr       (rot_r_rd_addr),
+    .tile_dec_drain_valid(tile_dec_drain_valid),
+    .tile_dec_drain_info (tile_dec_drain_info),
+    .rot_dec_drain_done  (rot_dec_drain_done),
+    .tile_vec_state      (tile_vec_state),
+    .tile_chn_state      (tile_chn_state),
+    .tile_dec_state      (tile_dec_state),
+    .tile_vec_fill_part  (tile_vec_fill_part),
+    .tile_vec_drain_part (tile_vec_drain_part),
+    .tile_chn_fill_part  (tile_chn_fill_part),
+    .tile_chn_drain_part (tile_chn_drain_part),
+    .tile_dec_fill_part  (tile_dec_fill_part),
+    .tile_dec_drain_part (tile_dec_drain_part)
+);

@@ -1,0 +1,736 @@
+// ============================================================================
+// tb_ms_tile.sv : ownership handshakes and data of the tile stores
+// ============================================================================
+
+module tb_ms_tile;
+
+  localparam int HALVES = 2;
+  localparam int DEC_PARTS = 3;
+  localparam int BANKS = 8;
+  localparam int VEC_ROWS = 168;
+  localparam int CHN_ROWS = 49;
+  localparam int QH_ROWS = 48;
+  localparam int RREC_ROWS = 12;
+  localparam int MAX_WRITES = 24;
+  localparam int MAX_READS = 24;
+  localparam int MIN_TILES = 40;
+  localparam int ERROR_LIMIT = 20;
+  localparam int WATCHDOG_CYCLES = 400000;
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and design
+  // --------------------------------------------------------------------------
+  logic         clk = 1'b0;
+  logic         rst_n = 1'b0;
+
+  logic [  7:0] dma_vec_wr_en = '0;
+  logic         dma_vec_wr_half = 1'b0;
+  logic [ 63:0] dma_vec_wr_row = '0;
+  logic [255:0] dma_vec_wr_data = '0;
+  logic         tile_vec_fill_ready;
+  logic         dma_vec_fill_done = 1'b0;
+  logic [ 15:0] dma_vec_fill_info = '0;
+  logic         rot_vec_rd_en = 1'b0;
+  logic         rot_vec_rd_half = 1'b0;
+  logic [ 63:0] rot_vec_rd_row = '0;
+  logic [255:0] tile_vec_rd_data;
+  logic         tile_vec_drain_valid;
+  logic [ 15:0] tile_vec_drain_info;
+  logic         rot_vec_drain_done = 1'b0;
+
+  logic [  7:0] dma_chn_wr_en = '0;
+  logic         dma_chn_wr_half = 1'b0;
+  logic [ 47:0] dma_chn_wr_row = '0;
+  logic [255:0] dma_chn_wr_data = '0;
+  logic         tile_chn_fill_ready;
+  logic         dma_chn_fill_done = 1'b0;
+  logic [ 15:0] dma_chn_fill_info = '0;
+  logic         sqrd_chn_rd_en = 1'b0;
+  logic         sqrd_chn_rd_half = 1'b0;
+  logic [ 47:0] sqrd_chn_rd_row = '0;
+  logic [255:0] tile_chn_rd_data;
+  logic         tile_chn_drain_valid;
+  logic [ 15:0] tile_chn_drain_info;
+  logic         sqrd_chn_drain_done = 1'b0;
+
+  logic         sqrd_q_wr_en = 1'b0;
+  logic [  1:0] sqrd_q_wr_part = '0;
+  logic [  5:0] sqrd_q_wr_addr = '0;
+  logic [255:0] sqrd_q_wr_data = '0;
+  logic         sqrd_r_wr_en = 1'b0;
+  logic [  1:0] sqrd_r_wr_part = '0;
+  logic [  3:0] sqrd_r_wr_addr = '0;
+  logic [511:0] sqrd_r_wr_data = '0;
+  logic         tile_dec_fill_ready;
+  logic         sqrd_dec_fill_done = 1'b0;
+  logic [ 15:0] sqrd_dec_fill_info = '0;
+  logic         rot_q_rd_en = 1'b0;
+  logic [  1:0] rot_q_rd_part = '0;
+  logic [  5:0] rot_q_rd_addr = '0;
+  logic [255:0] tile_q_rd_data;
+  logic         rot_r_rd_en = 1'b0;
+  logic [  1:0] rot_r_rd_part = '0;
+  logic [  3:0] rot_r_rd_addr = '0;
+  logic [511:0] tile_r_rd_data;
+  logic         tile_dec_drain_valid;
+  logic [ 15:0] tile_dec_drain_info;
+  logic         rot_dec_drain_done = 1'b0;
+
+  always #1 clk = ~clk;
+
+  ms_tile u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .dma_vec_wr_en       (dma_vec_wr_en),
+      .dma_vec_wr_half     (dma_vec_wr_half),
+      .dma_vec_wr_row      (dma_vec_wr_row),
+      .dma_vec_wr_data     (dma_vec_wr_data),
+      .tile_vec_fill_ready (tile_vec_fill_ready),
+      .dma_vec_fill_done   (dma_vec_fill_done),
+      .dma_vec_fill_info   (dma_vec_fill_info),
+      .rot_vec_rd_en       (rot_vec_rd_en),
+      .rot_vec_rd_half     (rot_vec_rd_half),
+      .rot_vec_rd_row      (rot_vec_rd_row),
+      .tile_vec_rd_data    (tile_vec_rd_data),
+      .tile_vec_drain_valid(tile_vec_drain_valid),
+      .tile_vec_drain_info (tile_vec_drain_info),
+      .rot_vec_drain_done  (rot_vec_drain_done),
+      .dma_chn_wr_en       (dma_chn_wr_en),
+      .dma_chn_wr_half     (dma_chn_wr_half),
+      .dma_chn_wr_row      (dma_chn_wr_row),
+      .dma_chn_wr_data     (dma_chn_wr_data),
+      .tile_chn_fill_ready (tile_chn_fill_ready),
+      .dma_chn_fill_done   (dma_chn_fill_done),
+      .dma_chn_fill_info   (dma_chn_fill_info),
+      .sqrd_chn_rd_en      (sqrd_chn_rd_en),
+      .sqrd_chn_rd_half    (sqrd_chn_rd_half),
+      .sqrd_chn_rd_row     (sqrd_chn_rd_row),
+      .tile_chn_rd_data    (tile_chn_rd_data),
+      .tile_chn_drain_valid(tile_chn_drain_valid),
+      .tile_chn_drain_info (tile_chn_drain_info),
+      .sqrd_chn_drain_done (sqrd_chn_drain_done),
+      .sqrd_q_wr_en        (sqrd_q_wr_en),
+      .sqrd_q_wr_part      (sqrd_q_wr_part),
+      .sqrd_q_wr_addr      (sqrd_q_wr_addr),
+      .sqrd_q_wr_data      (sqrd_q_wr_data),
+      .sqrd_r_wr_en        (sqrd_r_wr_en),
+      .sqrd_r_wr_part      (sqrd_r_wr_part),
+      .sqrd_r_wr_addr      (sqrd_r_wr_addr),
+      .sqrd_r_wr_data      (sqrd_r_wr_data),
+      .tile_dec_fill_ready (tile_dec_fill_ready),
+      .sqrd_dec_fill_done  (sqrd_dec_fill_done),
+      .sqrd_dec_fill_info  (sqrd_dec_fill_info),
+      .rot_q_rd_en         (rot_q_rd_en),
+      .rot_q_rd_part       (rot_q_rd_part),
+      .rot_q_rd_addr       (rot_q_rd_addr),
+      .tile_q_rd_data      (tile_q_rd_data),
+      .rot_r_rd_en         (rot_r_rd_en),
+      .rot_r_rd_part       (rot_r_rd_part),
+      .rot_r_rd_addr       (rot_r_rd_addr),
+      .tile_r_rd_data      (tile_r_rd_data),
+      .tile_dec_drain_valid(tile_dec_drain_valid),
+      .tile_dec_drain_info (tile_dec_drain_info),
+      .rot_dec_drain_done  (rot_dec_drain_done)
+  );
+
+  // --------------------------------------------------------------------------
+  // Results
+  // --------------------------------------------------------------------------
+  int errors = 0;
+  int checks = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  task automatic expect_bit(input string what, input logic actual, input logic expected);
+    checks++;
+    if (actual !== expected) begin
+      fail($sformatf("%s is %b, expected %b", what, actual, expected));
+    end
+  endtask
+
+  task automatic expect_word(input string what, input logic [511:0] actual,
+                             input logic [511:0] expected);
+    checks++;
+    if (actual !== expected) begin
+      fail($sformatf("%s is %h, expected %h", what, actual, expected));
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Traffic controls
+  // --------------------------------------------------------------------------
+  // Percent chance per cycle that a side starts, writes or reads, and that a
+  // done pulse rides on the last access instead of a cycle of its own.
+  int fill_percent = 50;
+  int drain_percent = 50;
+  int merge_percent = 30;
+  int empty_percent = 5;
+
+  // Ownership model shared by the three stores: index 0 vec, 1 chn, 2 dec
+  int held               [3];
+  int tiles_filled       [3];
+  int tiles_drained      [3];
+  int wait_full          [3];
+  int wait_empty         [3];
+  int same_cycle_done    [3];
+
+  function automatic int parts_of(input int store);
+    return (store == 2) ? DEC_PARTS : HALVES;
+  endfunction
+
+  // Handshake outputs against the model. Called once per cycle per store
+  // after the previous cycle's done pulses have been counted.
+  task automatic check_handshake(input int store, input string name, input logic ready,
+                                 input logic valid);
+    expect_bit($sformatf("%s fill_ready", name), ready, held[store] < parts_of(store));
+    expect_bit($sformatf("%s drain_valid", name), valid, held[store] > 0);
+    if (!ready) wait_full[store]++;
+    if (!valid) wait_empty[store]++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Vector store
+  // --------------------------------------------------------------------------
+  logic [ 31:0] vec_mem          [HALVES] [BANKS][VEC_ROWS];
+  bit           vec_known        [HALVES] [BANKS][VEC_ROWS];
+  logic [ 15:0] vec_info_queue   [     $];
+  int           vec_fill_part;
+  int           vec_drain_part;
+  bit           vec_filling;
+  bit           vec_draining;
+  int           vec_writes_left;
+  int           vec_reads_left;
+  bit           vec_read_pending;
+  logic [255:0] vec_read_expect;
+  logic [  7:0] vec_read_mask;
+  logic [ 15:0] vec_next_info;
+
+  task automatic vec_forget();
+    foreach (vec_known[h, b, r]) vec_known[h][b][r] = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dma_vec_wr_en      <= '0;
+      dma_vec_fill_done  <= 1'b0;
+      rot_vec_rd_en      <= 1'b0;
+      rot_vec_drain_done <= 1'b0;
+      vec_info_queue.delete();
+      held[0]          = 0;
+      vec_fill_part    = 0;
+      vec_drain_part   = 0;
+      vec_filling      = 1'b0;
+      vec_draining     = 1'b0;
+      vec_read_pending = 1'b0;
+    end else begin
+      // Previous cycle
+      if (dma_vec_fill_done) begin
+        held[0]++;
+        tiles_filled[0]++;
+        if (rot_vec_drain_done) same_cycle_done[0]++;
+      end
+      if (rot_vec_drain_done) begin
+        held[0]--;
+        tiles_drained[0]++;
+      end
+      if (vec_read_pending) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (vec_read_mask[b]) begin
+            expect_word($sformatf("vec read bank %0d", b), 512'(tile_vec_rd_data[32*b+:32]),
+                        512'(vec_read_expect[32*b+:32]));
+          end
+        end
+      end
+      vec_read_pending = 1'b0;
+
+      // This cycle
+      check_handshake(0, "vec", tile_vec_fill_ready, tile_vec_drain_valid);
+      if (tile_vec_drain_valid && vec_info_queue.size() > 0) begin
+        expect_word("vec drain_info", 512'(tile_vec_drain_info), 512'(vec_info_queue[0]));
+      end
+
+      // Filler
+      dma_vec_wr_en     <= '0;
+      dma_vec_fill_done <= 1'b0;
+      if (!vec_filling && tile_vec_fill_ready && $urandom_range(99) < fill_percent) begin
+        vec_filling     = 1'b1;
+        vec_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
+      end
+      if (vec_filling) begin
+        bit finish;
+        finish = (vec_writes_left == 0);
+        if (vec_writes_left > 0 && $urandom_range(99) < fill_percent) begin
+          logic [7:0] enables;
+          enables = 8'($urandom_range(255, 1));
+          for (int b = 0; b < BANKS; b++) begin
+            int row;
+            logic [31:0] word;
+            row  = $urandom_range(VEC_ROWS - 1);
+            word = $urandom;
+            dma_vec_wr_row[8*b+:8] <= 8'(row);
+            dma_vec_wr_data[32*b+:32] <= word;
+            if (enables[b]) begin
+              vec_mem[vec_fill_part][b][row]   = word;
+              vec_known[vec_fill_part][b][row] = 1'b1;
+            end
+          end
+          dma_vec_wr_en   <= enables;
+          dma_vec_wr_half <= 1'(vec_fill_part);
+          vec_writes_left--;
+          finish = (vec_writes_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          vec_next_info = 16'($urandom);
+          vec_info_queue.push_back(vec_next_info);
+          dma_vec_fill_done <= 1'b1;
+          dma_vec_fill_info <= vec_next_info;
+          vec_filling   = 1'b0;
+          vec_fill_part = (vec_fill_part + 1) % HALVES;
+        end
+      end
+
+      // Drainer
+      rot_vec_rd_en      <= 1'b0;
+      rot_vec_drain_done <= 1'b0;
+      if (!vec_draining && tile_vec_drain_valid && $urandom_range(99) < drain_percent) begin
+        vec_draining   = 1'b1;
+        vec_reads_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_READS, 1);
+      end
+      if (vec_draining) begin
+        bit finish;
+        finish = (vec_reads_left == 0);
+        if (vec_reads_left > 0 && $urandom_range(99) < drain_percent) begin
+          vec_read_mask = '0;
+          for (int b = 0; b < BANKS; b++) begin
+            int row;
+            row = $urandom_range(VEC_ROWS - 1);
+            rot_vec_rd_row[8*b+:8] <= 8'(row);
+            vec_read_expect[32*b+:32] = vec_mem[vec_drain_part][b][row];
+            vec_read_mask[b]          = vec_known[vec_drain_part][b][row];
+          end
+          rot_vec_rd_en   <= 1'b1;
+          rot_vec_rd_half <= 1'(vec_drain_part);
+          vec_read_pending = 1'b1;
+          vec_reads_left--;
+          finish = (vec_reads_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          void'(vec_info_queue.pop_front());
+          rot_vec_drain_done <= 1'b1;
+          vec_draining   = 1'b0;
+          vec_drain_part = (vec_drain_part + 1) % HALVES;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Channel store
+  // --------------------------------------------------------------------------
+  logic [ 31:0] chn_mem          [HALVES] [BANKS][CHN_ROWS];
+  bit           chn_known        [HALVES] [BANKS][CHN_ROWS];
+  logic [ 15:0] chn_info_queue   [     $];
+  int           chn_fill_part;
+  int           chn_drain_part;
+  bit           chn_filling;
+  bit           chn_draining;
+  int           chn_writes_left;
+  int           chn_reads_left;
+  bit           chn_read_pending;
+  logic [255:0] chn_read_expect;
+  logic [  7:0] chn_read_mask;
+  logic [ 15:0] chn_next_info;
+
+  task automatic chn_forget();
+    foreach (chn_known[h, b, r]) chn_known[h][b][r] = 1'b0;
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      dma_chn_wr_en       <= '0;
+      dma_chn_fill_done   <= 1'b0;
+      sqrd_chn_rd_en      <= 1'b0;
+      sqrd_chn_drain_done <= 1'b0;
+      chn_info_queue.delete();
+      held[1]          = 0;
+      chn_fill_part    = 0;
+      chn_drain_part   = 0;
+      chn_filling      = 1'b0;
+      chn_draining     = 1'b0;
+      chn_read_pending = 1'b0;
+    end else begin
+      // Previous cycle
+      if (dma_chn_fill_done) begin
+        held[1]++;
+        tiles_filled[1]++;
+        if (sqrd_chn_drain_done) same_cycle_done[1]++;
+      end
+      if (sqrd_chn_drain_done) begin
+        held[1]--;
+        tiles_drained[1]++;
+      end
+      if (chn_read_pending) begin
+        for (int b = 0; b < BANKS; b++) begin
+          if (chn_read_mask[b]) begin
+            expect_word($sformatf("chn read bank %0d", b), 512'(tile_chn_rd_data[32*b+:32]),
+                        512'(chn_read_expect[32*b+:32]));
+          end
+        end
+      end
+      chn_read_pending = 1'b0;
+
+      // This cycle
+      check_handshake(1, "chn", tile_chn_fill_ready, tile_chn_drain_valid);
+      if (tile_chn_drain_valid && chn_info_queue.size() > 0) begin
+        expect_word("chn drain_info", 512'(tile_chn_drain_info), 512'(chn_info_queue[0]));
+      end
+
+      // Filler
+      dma_chn_wr_en     <= '0;
+      dma_chn_fill_done <= 1'b0;
+      if (!chn_filling && tile_chn_fill_ready && $urandom_range(99) < fill_percent) begin
+        chn_filling     = 1'b1;
+        chn_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
+      end
+      if (chn_filling) begin
+        bit finish;
+        finish = (chn_writes_left == 0);
+        if (chn_writes_left > 0 && $urandom_range(99) < fill_percent) begin
+          logic [7:0] enables;
+          enables = 8'($urandom_range(255, 1));
+          for (int b = 0; b < BANKS; b++) begin
+            int row;
+            logic [31:0] word;
+            row  = $urandom_range(CHN_ROWS - 1);
+            word = $urandom;
+            dma_chn_wr_row[6*b+:6]    <= 6'(row);
+            dma_chn_wr_data[32*b+:32] <= word;
+            if (enables[b]) begin
+              chn_mem[chn_fill_part][b][row]   = word;
+              chn_known[chn_fill_part][b][row] = 1'b1;
+            end
+          end
+          dma_chn_wr_en   <= enables;
+          dma_chn_wr_half <= 1'(chn_fill_part);
+          chn_writes_left--;
+          finish = (chn_writes_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          chn_next_info = 16'($urandom);
+          chn_info_queue.push_back(chn_next_info);
+          dma_chn_fill_done <= 1'b1;
+          dma_chn_fill_info <= chn_next_info;
+          chn_filling   = 1'b0;
+          chn_fill_part = (chn_fill_part + 1) % HALVES;
+        end
+      end
+
+      // Drainer
+      sqrd_chn_rd_en      <= 1'b0;
+      sqrd_chn_drain_done <= 1'b0;
+      if (!chn_draining && tile_chn_drain_valid && $urandom_range(99) < drain_percent) begin
+        chn_draining   = 1'b1;
+        chn_reads_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_READS, 1);
+      end
+      if (chn_draining) begin
+        bit finish;
+        finish = (chn_reads_left == 0);
+        if (chn_reads_left > 0 && $urandom_range(99) < drain_percent) begin
+          chn_read_mask = '0;
+          for (int b = 0; b < BANKS; b++) begin
+            int row;
+            row = $urandom_range(CHN_ROWS - 1);
+            sqrd_chn_rd_row[6*b+:6] <= 6'(row);
+            chn_read_expect[32*b+:32] = chn_mem[chn_drain_part][b][row];
+            chn_read_mask[b]          = chn_known[chn_drain_part][b][row];
+          end
+          sqrd_chn_rd_en   <= 1'b1;
+          sqrd_chn_rd_half <= 1'(chn_drain_part);
+          chn_read_pending = 1'b1;
+          chn_reads_left--;
+          finish = (chn_reads_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          void'(chn_info_queue.pop_front());
+          sqrd_chn_drain_done <= 1'b1;
+          chn_draining   = 1'b0;
+          chn_drain_part = (chn_drain_part + 1) % HALVES;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Decomposition store
+  // --------------------------------------------------------------------------
+  logic [255:0] q_mem           [DEC_PARTS] [  QH_ROWS];
+  bit           q_known         [DEC_PARTS] [  QH_ROWS];
+  logic [511:0] r_mem           [DEC_PARTS] [RREC_ROWS];
+  bit           r_known         [DEC_PARTS] [RREC_ROWS];
+  logic [ 15:0] dec_info_queue  [        $];
+  int           dec_fill_part;
+  int           dec_drain_part;
+  bit           dec_filling;
+  bit           dec_draining;
+  int           dec_writes_left;
+  int           dec_reads_left;
+  bit           q_read_pending;
+  bit           r_read_pending;
+  logic [255:0] q_read_expect;
+  logic [511:0] r_read_expect;
+  logic [ 15:0] dec_next_info;
+
+  task automatic dec_forget();
+    foreach (q_known[p, r]) q_known[p][r] = 1'b0;
+    foreach (r_known[p, r]) r_known[p][r] = 1'b0;
+  endtask
+
+  function automatic logic [511:0] random_record();
+    logic [511:0] record;
+    for (int w = 0; w < 16; w++) record[32*w+:32] = $urandom;
+    return record;
+  endfunction
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      sqrd_q_wr_en       <= 1'b0;
+      sqrd_r_wr_en       <= 1'b0;
+      sqrd_dec_fill_done <= 1'b0;
+      rot_q_rd_en        <= 1'b0;
+      rot_r_rd_en        <= 1'b0;
+      rot_dec_drain_done <= 1'b0;
+      dec_info_queue.delete();
+      held[2]        = 0;
+      dec_fill_part  = 0;
+      dec_drain_part = 0;
+      dec_filling    = 1'b0;
+      dec_draining   = 1'b0;
+      q_read_pending = 1'b0;
+      r_read_pending = 1'b0;
+    end else begin
+      // Previous cycle
+      if (sqrd_dec_fill_done) begin
+        held[2]++;
+        tiles_filled[2]++;
+        if (rot_dec_drain_done) same_cycle_done[2]++;
+      end
+      if (rot_dec_drain_done) begin
+        held[2]--;
+        tiles_drained[2]++;
+      end
+      if (q_read_pending) begin
+        expect_word("Q^H read", 512'(tile_q_rd_data), 512'(q_read_expect));
+      end
+      if (r_read_pending) begin
+        expect_word("R record read", tile_r_rd_data, r_read_expect);
+      end
+      q_read_pending = 1'b0;
+      r_read_pending = 1'b0;
+
+      // This cycle
+      check_handshake(2, "dec", tile_dec_fill_ready, tile_dec_drain_valid);
+      if (tile_dec_drain_valid && dec_info_queue.size() > 0) begin
+        expect_word("dec drain_info", 512'(tile_dec_drain_info), 512'(dec_info_queue[0]));
+      end
+
+      // Filler
+      sqrd_q_wr_en       <= 1'b0;
+      sqrd_r_wr_en       <= 1'b0;
+      sqrd_dec_fill_done <= 1'b0;
+      if (!dec_filling && tile_dec_fill_ready && $urandom_range(99) < fill_percent) begin
+        dec_filling     = 1'b1;
+        dec_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
+      end
+      if (dec_filling) begin
+        bit finish;
+        finish = (dec_writes_left == 0);
+        if (dec_writes_left > 0 && $urandom_range(99) < fill_percent) begin
+          int q_row;
+          int r_row;
+          logic [511:0] record;
+          q_row  = $urandom_range(QH_ROWS - 1);
+          r_row  = $urandom_range(RREC_ROWS - 1);
+          record = random_record();
+          // Q^H and R record writes go together or alone
+          case ($urandom_range(
+              2
+          ))
+            0: begin
+              sqrd_q_wr_en <= 1'b1;
+              q_mem[dec_fill_part][q_row]   = record[255:0];
+              q_known[dec_fill_part][q_row] = 1'b1;
+            end
+            1: begin
+              sqrd_r_wr_en <= 1'b1;
+              r_mem[dec_fill_part][r_row]   = record;
+              r_known[dec_fill_part][r_row] = 1'b1;
+            end
+            default: begin
+              sqrd_q_wr_en <= 1'b1;
+              sqrd_r_wr_en <= 1'b1;
+              q_mem[dec_fill_part][q_row]   = record[255:0];
+              q_known[dec_fill_part][q_row] = 1'b1;
+              r_mem[dec_fill_part][r_row]   = record;
+              r_known[dec_fill_part][r_row] = 1'b1;
+            end
+          endcase
+          sqrd_q_wr_part <= 2'(dec_fill_part);
+          sqrd_q_wr_addr <= 6'(q_row);
+          sqrd_q_wr_data <= record[255:0];
+          sqrd_r_wr_part <= 2'(dec_fill_part);
+          sqrd_r_wr_addr <= 4'(r_row);
+          sqrd_r_wr_data <= record;
+          dec_writes_left--;
+          finish = (dec_writes_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          dec_next_info = 16'($urandom);
+          dec_info_queue.push_back(dec_next_info);
+          sqrd_dec_fill_done <= 1'b1;
+          sqrd_dec_fill_info <= dec_next_info;
+          dec_filling   = 1'b0;
+          dec_fill_part = (dec_fill_part + 1) % DEC_PARTS;
+        end
+      end
+
+      // Drainer
+      rot_q_rd_en        <= 1'b0;
+      rot_r_rd_en        <= 1'b0;
+      rot_dec_drain_done <= 1'b0;
+      if (!dec_draining && tile_dec_drain_valid && $urandom_range(99) < drain_percent) begin
+        dec_draining   = 1'b1;
+        dec_reads_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_READS, 1);
+      end
+      if (dec_draining) begin
+        bit finish;
+        finish = (dec_reads_left == 0);
+        if (dec_reads_left > 0 && $urandom_range(99) < drain_percent) begin
+          int q_row;
+          int r_row;
+          q_row = $urandom_range(QH_ROWS - 1);
+          r_row = $urandom_range(RREC_ROWS - 1);
+          rot_q_rd_part <= 2'(dec_drain_part);
+          rot_q_rd_addr <= 6'(q_row);
+          rot_r_rd_part <= 2'(dec_drain_part);
+          rot_r_rd_addr <= 4'(r_row);
+          if ($urandom_range(3) != 0) begin
+            rot_q_rd_en <= 1'b1;
+            q_read_expect  = q_mem[dec_drain_part][q_row];
+            q_read_pending = q_known[dec_drain_part][q_row];
+          end
+          if ($urandom_range(3) != 0) begin
+            rot_r_rd_en <= 1'b1;
+            r_read_expect  = r_mem[dec_drain_part][r_row];
+            r_read_pending = r_known[dec_drain_part][r_row];
+          end
+          dec_reads_left--;
+          finish = (dec_reads_left == 0) && ($urandom_range(99) < merge_percent);
+        end
+        if (finish) begin
+          void'(dec_info_queue.pop_front());
+          rot_dec_drain_done <= 1'b1;
+          dec_draining   = 1'b0;
+          dec_drain_part = (dec_drain_part + 1) % DEC_PARTS;
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  task automatic run_phase(input string name, input int cycles, input int fill, input int drain);
+    int filled_before;
+    filled_before = tiles_drained[0] + tiles_drained[1] + tiles_drained[2];
+    fill_percent  = fill;
+    drain_percent = drain;
+    repeat (cycles) @(negedge clk);
+    $display("tb_ms_tile: phase %s drained %0d tiles", name,
+             tiles_drained[0] + tiles_drained[1] + tiles_drained[2] - filled_before);
+  endtask
+
+  // Reset falls and rises at a negative edge. Every side starts at once, so
+  // the first cycle after the release already carries writes.
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    vec_forget();
+    chn_forget();
+    dec_forget();
+    fill_percent = 100;
+    rst_n        = 1'b1;
+    #0;
+    expect_bit("vec fill_ready after reset", tile_vec_fill_ready, 1'b1);
+    expect_bit("chn fill_ready after reset", tile_chn_fill_ready, 1'b1);
+    expect_bit("dec fill_ready after reset", tile_dec_fill_ready, 1'b1);
+    expect_bit("vec drain_valid after reset", tile_vec_drain_valid, 1'b0);
+    expect_bit("chn drain_valid after reset", tile_chn_drain_valid, 1'b0);
+    expect_bit("dec drain_valid after reset", tile_dec_drain_valid, 1'b0);
+  endtask
+
+  initial begin
+    int cycles;
+
+    if (!$value$plusargs("cycles=%d", cycles)) begin
+      cycles = 6000;
+    end
+    foreach (held[s]) begin
+      tiles_filled[s]    = 0;
+      tiles_drained[s]   = 0;
+      wait_full[s]       = 0;
+      wait_empty[s]      = 0;
+      same_cycle_done[s] = 0;
+    end
+
+    apply_reset(4);
+    run_phase("balanced", cycles, 50, 50);
+    run_phase("slow drainer", cycles / 2, 90, 15);
+    run_phase("slow filler", cycles / 2, 15, 90);
+
+    // Reset with every store busy, then full speed from the first cycle
+    merge_percent = 80;
+    apply_reset(3);
+    run_phase("after reset", cycles / 2, 100, 100);
+    merge_percent = 30;
+    run_phase("random", cycles, 60, 60);
+
+    // Stop filling and let the drainers empty every store
+    fill_percent  = 0;
+    drain_percent = 100;
+    repeat (200) @(negedge clk);
+
+    foreach (held[s]) begin
+      $display("tb_ms_tile: store %0d filled %0d drained %0d, full %0d, empty %0d, same-cycle %0d",
+               s, tiles_filled[s], tiles_drained[s], wait_full[s], wait_empty[s],
+               same_cycle_done[s]);
+      if (held[s] != 0) fail($sformatf("store %0d still holds %0d parts", s, held[s]));
+      if (tiles_drained[s] < MIN_TILES)
+        fail($sformatf("store %0d passed only %0d tiles", s, tiles_drained[s]));
+      if (wait_full[s] == 0) fail($sformatf("store %0d was never full", s));
+      if (same_cycle_done[s] == 0)
+        fail($sformatf("store %0d never had both done pulses at once", s));
+    end
+
+    $display("tb_ms_tile: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    repeat (WATCHDOG_CYCLES) @(posedge clk);
+    $fatal(1, "tb_ms_tile: watchdog after %0d cycles", WATCHDOG_CYCLES);
+  end
+
+endmodule

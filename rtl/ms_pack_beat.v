@@ -1,0 +1,366 @@
+// ============================================================================
+// ms_pack_beat.v : run assembly into write beats and job statistics
+// ============================================================================
+
+module ms_pack_beat (
+    input wire       clk,
+    input wire       rst_n,
+    input wire [3:0] regs_slot_kill,
+
+    // Vector entries
+    input  wire         entry_load,
+    output wire         entry_ready,
+    input  wire         entry_marker,
+    input  wire [ 15:0] entry_info,
+    input  wire [  7:0] entry_index,
+    input  wire [  3:0] entry_subcarrier,
+    input  wire [  5:0] entry_bytes,
+    input  wire [255:0] entry_data,
+    input  wire [ 39:0] entry_addr,
+    input  wire [  5:0] entry_clipped,
+    input  wire [  5:0] entry_missing,
+
+    // Write engine
+    output wire         pack_wr_valid,
+    input  wire         dma_wr_ready,
+    output wire         pack_wr_end,
+    output wire         pack_wr_first,
+    output wire         pack_wr_last,
+    output wire [  1:0] pack_wr_tag,
+    output wire [ 39:0] pack_wr_addr,
+    output wire [255:0] pack_wr_data,
+    output wire [ 31:0] pack_wr_strb,
+    output wire [ 95:0] pack_wr_stats
+);
+
+  `include "ms_defs.vh"
+
+  localparam BEAT_BYTES = MS_AXI_SW;
+  localparam BEAT_W = MS_AXI_DW;
+  localparam OFFSET_W = 5;
+  localparam BEAT_AW = MS_AXI_AW - OFFSET_W;
+  localparam COUNT_W = 32;
+  localparam STATS_W = 3 * COUNT_W;
+  localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;
+  localparam [MS_SC_W-1:0] LAST_SUBCARRIER = MS_SUBCARRIERS - 1;
+
+  // Entry steps
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] ST_IDLE = 3'd0;
+  localparam [STATE_W-1:0] ST_CLOSE = 3'd1;
+  localparam [STATE_W-1:0] ST_MAIN = 3'd2;
+  localparam [STATE_W-1:0] ST_TAIL = 3'd3;
+  localparam [STATE_W-1:0] ST_END = 3'd4;
+
+  // Write engine entry: end, first, last, tag, beat address, data, strobes,
+  // statistics
+  localparam OUT_W = 3 + MS_TAG_W + BEAT_AW + BEAT_W + BEAT_BYTES + STATS_W;
+
+  // --------------------------------------------------------------------------
+  // Entry in work
+  // --------------------------------------------------------------------------
+  reg  [     STATE_W-1:0] beat_state_q;
+  reg                     work_marker_q;
+  reg  [  MS_TINFO_W-1:0] work_info_q;
+  reg  [MS_VEC_IDX_W-1:0] work_index_q;
+  reg  [     MS_SC_W-1:0] work_subcarrier_q;
+  reg  [     BEAT_AW-1:0] work_beat_q;
+  reg  [      BEAT_W-1:0] work_low_data_q;
+  reg  [      BEAT_W-1:0] work_high_data_q;
+  reg  [  BEAT_BYTES-1:0] work_low_strb_q;
+  reg  [  BEAT_BYTES-1:0] work_high_strb_q;
+  reg  [             5:0] work_clipped_q;
+  reg  [             5:0] work_missing_q;
+
+  // Open run
+  reg                     run_open_q;
+  reg                     run_drop_q;
+  reg                     run_first_q;
+  reg  [    MS_TAG_W-1:0] run_tag_q;
+  reg  [     MS_RB_W-1:0] run_tile_q;
+  reg  [MS_VEC_IDX_W-1:0] run_next_q;
+  reg                     acc_valid_q;
+  reg  [     BEAT_AW-1:0] acc_beat_q;
+  reg  [      BEAT_W-1:0] acc_data_q;
+  reg  [  BEAT_BYTES-1:0] acc_strb_q;
+
+  // Job statistics
+  reg  [     COUNT_W-1:0] stat_vectors_q;
+  reg  [     COUNT_W-1:0] stat_clipped_q;
+  reg  [     COUNT_W-1:0] stat_missing_q;
+
+  // Beat offered to the output register
+  reg                     out_valid;
+  reg                     out_end;
+  reg                     out_first;
+  reg                     out_last;
+  reg  [    MS_TAG_W-1:0] out_tag;
+  reg  [     BEAT_AW-1:0] out_beat;
+  reg  [      BEAT_W-1:0] out_data;
+  reg  [  BEAT_BYTES-1:0] out_strb;
+  wire                    out_ready;
+  wire [       OUT_W-1:0] out_entry;
+  wire [       OUT_W-1:0] wr_entry;
+
+  // --------------------------------------------------------------------------
+  // Placement of a new entry
+  // --------------------------------------------------------------------------
+  // The vector's bytes move to their offset in a window of two beats. Bytes
+  // past the vector are zero, so merging into a beat is an OR.
+  wire [    OFFSET_W-1:0] entry_offset;
+  wire [2*BEAT_BYTES-1:0] entry_window_strb;
+  wire [    2*BEAT_W-1:0] entry_window_data;
+  wire [  BEAT_BYTES-1:0] entry_strb;
+
+  assign entry_offset = entry_addr[OFFSET_W-1:0];
+  assign entry_strb = entry_marker ? {BEAT_BYTES{1'b0}} : ~({BEAT_BYTES{1'b1}} << entry_bytes);
+  assign entry_window_strb = {{BEAT_BYTES{1'b0}}, entry_strb} << entry_offset;
+  assign entry_window_data = {{BEAT_W{1'b0}}, entry_data} << {entry_offset, 3'b000};
+
+  // --------------------------------------------------------------------------
+  // Decisions on the entry in work
+  // --------------------------------------------------------------------------
+  wire [  MS_TAG_W-1:0] work_tag;
+  wire [   MS_RB_W-1:0] work_tile;
+  wire                  work_job_end;
+  wire                  work_run_end;
+  wire                  work_continues;
+  wire                  work_kill;
+  wire                  main_new_run;
+  wire                  main_drop;
+  wire [    BEAT_W-1:0] main_data;
+  wire [BEAT_BYTES-1:0] main_strb;
+  wire                  main_beat_full;
+  wire                  main_high_used;
+  wire                  main_emit;
+  wire                  main_tail;
+  wire                  step_done;
+
+  assign work_tag = work_info_q[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign work_tile = work_info_q[MS_TINFO_TILE_LSB+:MS_RB_W];
+  assign work_job_end   = work_info_q[MS_TINFO_LAST] & (work_marker_q | (work_index_q == LAST_VECTOR));
+  assign work_run_end = (work_subcarrier_q == LAST_SUBCARRIER);
+  assign work_continues = run_open_q & ~work_marker_q & (work_subcarrier_q != {MS_SC_W{1'b0}}) &
+                          (work_tag == run_tag_q) & (work_tile == run_tile_q) &
+                          (work_index_q == run_next_q);
+  assign work_kill = regs_slot_kill[work_tag] | work_info_q[MS_TINFO_KILL];
+
+  // The kill flag is read once per run, so a run goes out whole or not at
+  // all unless ms_rot stops launching inside it.
+  assign main_new_run = ~run_open_q;
+  assign main_drop = main_new_run ? work_kill : run_drop_q;
+  assign main_data = acc_valid_q ? (acc_data_q | work_low_data_q) : work_low_data_q;
+  assign main_strb = acc_valid_q ? (acc_strb_q | work_low_strb_q) : work_low_strb_q;
+  assign main_beat_full = work_low_strb_q[BEAT_BYTES-1];
+  assign main_high_used = |work_high_strb_q;
+  assign main_emit = ~main_drop & main_beat_full;
+  assign main_tail = ~main_drop & work_run_end & (main_high_used | ~main_beat_full);
+
+  // --------------------------------------------------------------------------
+  // Beat selection
+  // --------------------------------------------------------------------------
+  // A run cut short by a kill is closed by its partial beat, or by a beat
+  // with no strobes when the last beat already left full, so the write
+  // engine always sees a last beat.
+  always @(*) begin
+    out_valid = 1'b0;
+    out_end   = 1'b0;
+    out_first = 1'b0;
+    out_last  = 1'b0;
+    out_tag   = run_tag_q;
+    out_beat  = acc_beat_q;
+    out_data  = acc_data_q;
+    out_strb  = acc_strb_q;
+    case (beat_state_q)
+      ST_CLOSE: begin
+        out_valid = run_open_q & ~work_continues & ~run_drop_q;
+        out_first = run_first_q;
+        out_last  = 1'b1;
+        if (!acc_valid_q) begin
+          out_data = {BEAT_W{1'b0}};
+          out_strb = {BEAT_BYTES{1'b0}};
+        end
+      end
+      ST_MAIN: begin
+        out_valid = main_emit;
+        out_first = main_new_run | run_first_q;
+        out_last  = work_run_end & ~main_high_used;
+        out_tag   = work_tag;
+        out_beat  = work_beat_q;
+        out_data  = main_data;
+        out_strb  = main_strb;
+      end
+      ST_TAIL: begin
+        out_valid = 1'b1;
+        out_first = run_first_q;
+        out_last  = 1'b1;
+      end
+      ST_END: begin
+        out_valid = 1'b1;
+        out_end   = 1'b1;
+        out_tag   = work_tag;
+        out_beat  = {BEAT_AW{1'b0}};
+        out_data  = {BEAT_W{1'b0}};
+        out_strb  = {BEAT_BYTES{1'b0}};
+      end
+      default: begin
+        out_valid = 1'b0;
+      end
+    endcase
+  end
+
+  // An entry step that offers a beat completes only when the output register
+  // takes it
+  assign step_done = ~out_valid | out_ready;
+  assign entry_ready = (beat_state_q == ST_IDLE) |
+                       (step_done & (((beat_state_q == ST_CLOSE) & work_marker_q & ~work_job_end) |
+                                     ((beat_state_q == ST_MAIN) & ~main_tail & ~work_job_end) |
+                                     ((beat_state_q == ST_TAIL) & ~work_job_end) |
+                                     (beat_state_q == ST_END)));
+
+  // --------------------------------------------------------------------------
+  // Entry steps
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_state_q   <= ST_IDLE;
+      run_open_q     <= 1'b0;
+      run_drop_q     <= 1'b0;
+      run_first_q    <= 1'b0;
+      run_tag_q      <= {MS_TAG_W{1'b0}};
+      run_tile_q     <= {MS_RB_W{1'b0}};
+      run_next_q     <= {MS_VEC_IDX_W{1'b0}};
+      acc_valid_q    <= 1'b0;
+      acc_beat_q     <= {BEAT_AW{1'b0}};
+      stat_vectors_q <= {COUNT_W{1'b0}};
+      stat_clipped_q <= {COUNT_W{1'b0}};
+      stat_missing_q <= {COUNT_W{1'b0}};
+    end else begin
+      case (beat_state_q)
+        ST_CLOSE: begin
+          if (step_done) begin
+            if (run_open_q && !work_continues) begin
+              run_open_q  <= 1'b0;
+              acc_valid_q <= 1'b0;
+            end
+            if (!work_marker_q) begin
+              beat_state_q <= ST_MAIN;
+            end else if (work_job_end) begin
+              beat_state_q <= ST_END;
+            end
+          end
+        end
+
+        ST_MAIN: begin
+          if (step_done) begin
+            run_open_q <= ~work_run_end | main_tail;
+            run_next_q <= work_index_q + 1'b1;
+            if (main_new_run) begin
+              run_drop_q  <= work_kill;
+              run_first_q <= 1'b1;
+              run_tag_q   <= work_tag;
+              run_tile_q  <= work_tile;
+            end
+            if (main_emit) begin
+              run_first_q <= 1'b0;
+            end
+            if (!main_drop) begin
+              stat_vectors_q <= stat_vectors_q + 1'b1;
+              stat_clipped_q <= stat_clipped_q + {{(COUNT_W - 6) {1'b0}}, work_clipped_q};
+              stat_missing_q <= stat_missing_q + {{(COUNT_W - 6) {1'b0}}, work_missing_q};
+              acc_valid_q    <= main_beat_full ? main_high_used : 1'b1;
+              acc_beat_q     <= main_beat_full ? work_beat_q + 1'b1 : work_beat_q;
+            end
+            if (main_tail) begin
+              beat_state_q <= ST_TAIL;
+            end else if (work_job_end) begin
+              beat_state_q <= ST_END;
+            end
+          end
+        end
+
+        ST_TAIL: begin
+          if (step_done) begin
+            run_open_q  <= 1'b0;
+            acc_valid_q <= 1'b0;
+            if (work_job_end) begin
+              beat_state_q <= ST_END;
+            end
+          end
+        end
+
+        ST_END: begin
+          if (step_done) begin
+            stat_vectors_q <= {COUNT_W{1'b0}};
+            stat_clipped_q <= {COUNT_W{1'b0}};
+            stat_missing_q <= {COUNT_W{1'b0}};
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // A finished step with no successor takes the next entry or idles
+      if (entry_ready) begin
+        beat_state_q <= entry_load ? ST_CLOSE : ST_IDLE;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (entry_load) begin
+      work_marker_q     <= entry_marker;
+      work_info_q       <= entry_info;
+      work_index_q      <= entry_index;
+      work_subcarrier_q <= entry_subcarrier;
+      work_beat_q       <= entry_addr[MS_AXI_AW-1:OFFSET_W];
+      work_low_data_q   <= entry_window_data[BEAT_W-1:0];
+      work_high_data_q  <= entry_window_data[2*BEAT_W-1:BEAT_W];
+      work_low_strb_q   <= entry_window_strb[BEAT_BYTES-1:0];
+      work_high_strb_q  <= entry_window_strb[2*BEAT_BYTES-1:BEAT_BYTES];
+      work_clipped_q    <= entry_clipped;
+      work_missing_q    <= entry_missing;
+    end
+    if (beat_state_q == ST_MAIN && step_done && !main_drop) begin
+      acc_data_q <= main_beat_full ? work_high_data_q : main_data;
+      acc_strb_q <= main_beat_full ? work_high_strb_q : main_strb;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Output register
+  // --------------------------------------------------------------------------
+  assign out_entry = {
+    out_end,
+    out_first,
+    out_last,
+    out_tag,
+    out_beat,
+    out_data,
+    out_strb,
+    stat_missing_q,
+    stat_clipped_q,
+    stat_vectors_q
+  };
+
+  ms_skid #(
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (out_valid),
+      .in_ready (out_ready),
+      .in_data  (out_entry),
+      .out_valid(pack_wr_valid),
+      .out_ready(dma_wr_ready),
+      .out_data (wr_entry)
+  );
+
+  assign {pack_wr_end, pack_wr_first, pack_wr_last, pack_wr_tag} = wr_entry[OUT_W-1-:3+MS_TAG_W];
+  assign pack_wr_addr = {wr_entry[OUT_W-4-MS_TAG_W-:BEAT_AW], {OFFSET_W{1'b0}}};
+  assign pack_wr_data = wr_entry[BEAT_BYTES+STATS_W+:BEAT_W];
+  assign pack_wr_strb = wr_entry[STATS_W+:BEAT_BYTES];
+  assign pack_wr_stats = wr_entry[0+:STATS_W];
+
+endmodule

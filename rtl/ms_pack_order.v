@@ -1,0 +1,398 @@
+// ============================================================================
+// ms_pack_order.v : layer reorder, flag counts and byte address
+// ============================================================================
+
+module ms_pack_order (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [2047:0] regs_slot_desc,
+    input  wire          llr_vec_valid,
+    input  wire          llr_vec_marker,
+    input  wire [  15:0] llr_vec_info,
+    input  wire [   7:0] llr_vec_index,
+    input  wire [ 255:0] llr_vec_llr,
+    input  wire [  31:0] llr_vec_clip,
+    input  wire [  31:0] llr_vec_miss,
+    input  wire [   7:0] llr_vec_perm,
+    output wire          order_valid,
+    output wire          order_marker,
+    output wire [  15:0] order_info,
+    output wire [   7:0] order_index,
+    output wire [   3:0] order_subcarrier,
+    output wire          order_stream,
+    output wire [   5:0] order_bytes,
+    output wire [ 255:0] order_data,
+    output wire [  39:0] order_addr,
+    output wire [   5:0] order_clipped,
+    output wire [   5:0] order_missing
+);
+
+  `include "ms_defs.vh"
+
+  localparam ROW_W = 64;
+  localparam BYTES = 32;
+  localparam BYTES_W = 6;
+  localparam PITCH_W = 32;
+  localparam SUBCARRIER_W = 13;
+  localparam OFFSET_W = SUBCARRIER_W + BYTES_W;
+  // t = index div 12 for index below 168, as (index * 171) >> 11
+  localparam [7:0] SYMBOL_MUL = 8'd171;
+  localparam SYMBOL_SHIFT = 11;
+
+  genvar layer;
+  genvar byte_index;
+
+  // --------------------------------------------------------------------------
+  // Job parameters of the vector
+  // --------------------------------------------------------------------------
+  wire [           MS_TAG_W-1:0] in_tag;
+  wire [          MS_DESC_W-1:0] in_desc;
+  wire [           MS_D_N_W-1:0] in_layers;
+  wire [         MS_D_MOD_W-1:0] in_mod;
+  wire [          MS_AXI_AW-1:0] in_base;
+  wire [            PITCH_W-1:0] in_pitch;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                   14:0] in_symbol_product;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [           MS_SYM_W-1:0] in_symbol;
+  wire [                    3:0] in_bits;
+  wire [                   31:0] in_flag_mask;
+  reg  [ROW_W*MS_MAX_LAYERS-1:0] in_rows;
+
+  assign in_tag            = llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign in_desc           = regs_slot_desc[MS_DESC_W*in_tag+:MS_DESC_W];
+  assign in_layers         = in_desc[MS_D_N_LSB+:MS_D_N_W];
+  assign in_mod            = in_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
+  assign in_base           = {in_desc[MS_D_LLR_HI_LSB+:8], in_desc[MS_D_LLR_LO_LSB+:32]};
+  assign in_pitch          = in_desc[MS_D_LLR_PITCH_LSB+:PITCH_W];
+  assign in_symbol_product = llr_vec_index * SYMBOL_MUL;
+  assign in_symbol         = in_symbol_product[SYMBOL_SHIFT+:MS_SYM_W];
+
+  // Flags of bit b of position k at 8 k + b count for k < N and b < Q
+  assign in_bits           = {1'b0, in_mod, 1'b0} + 4'd2;
+
+  generate
+    for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_flag
+      localparam integer FLAG_POSITION = byte_index / 8;
+      localparam integer FLAG_BIT = byte_index % 8;
+      assign in_flag_mask[byte_index] = (FLAG_POSITION < in_layers) && (FLAG_BIT < in_bits);
+    end
+  endgenerate
+
+  // Original layer n takes the position k whose perm_k is n
+  generate
+    for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_layer
+      reg [ROW_W-1:0] row;
+      integer position;
+      always @(*) begin
+        row = {ROW_W{1'b0}};
+        for (position = 0; position < MS_MAX_LAYERS; position = position + 1) begin
+          if (position < in_layers && llr_vec_perm[2*position+:2] == layer) begin
+            row = row | llr_vec_llr[ROW_W*position+:ROW_W];
+          end
+        end
+        in_rows[ROW_W*layer+:ROW_W] = row;
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 1: reorder
+  // --------------------------------------------------------------------------
+  reg                           s1_valid;
+  reg                           s1_marker;
+  reg [         MS_TINFO_W-1:0] s1_info;
+  reg [       MS_VEC_IDX_W-1:0] s1_index;
+  reg                           s1_stream;
+  reg [           MS_D_N_W-1:0] s1_layers;
+  reg [         MS_D_MOD_W-1:0] s1_mod;
+  reg [          MS_AXI_AW-1:0] s1_base;
+  reg [            PITCH_W-1:0] s1_pitch;
+  reg [           MS_SYM_W-1:0] s1_symbol;
+  reg [ROW_W*MS_MAX_LAYERS-1:0] s1_rows;
+  reg [                   31:0] s1_clip;
+  reg [                   31:0] s1_miss;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+    end else begin
+      s1_valid <= llr_vec_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (llr_vec_valid) begin
+      s1_marker <= llr_vec_marker;
+      s1_info   <= llr_vec_info;
+      s1_index  <= llr_vec_index;
+      s1_stream <= in_desc[MS_D_FLAG_STREAM];
+      s1_layers <= in_layers;
+      s1_mod    <= in_mod;
+      s1_base   <= in_base;
+      s1_pitch  <= in_pitch;
+      s1_symbol <= in_symbol;
+      s1_rows   <= in_rows;
+      s1_clip   <= llr_vec_clip & in_flag_mask;
+      s1_miss   <= llr_vec_miss & in_flag_mask;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 2: compact to Q bytes per layer, partial products
+  // --------------------------------------------------------------------------
+  // Byte i of the vector is bit (i mod Q) of layer (i div Q), with Q from
+  // 2 to 8. Bytes at or past N Q are zero.
+  wire [     BYTES_W-1:0] s1_bytes;
+  wire [     BYTES*8-1:0] s1_packed;
+  wire [SUBCARRIER_W-1:0] s1_rb_first;
+  wire [     MS_SC_W-1:0] s1_subcarrier;
+  wire [     PITCH_W+1:0] s1_pitch_low;
+  wire [     PITCH_W+1:0] s1_pitch_high;
+  wire [             4:0] s1_symbols;
+  wire [            15:0] s1_clip_counts;
+  wire [            15:0] s1_miss_counts;
+
+  assign s1_symbols = {2'b00, s1_layers} * ({3'b000, s1_mod} + 5'd1);
+  assign s1_bytes = {s1_symbols, 1'b0};
+  assign s1_rb_first    = {s1_info[MS_TINFO_TILE_LSB+:MS_RB_W], 3'b000} +
+                          {1'b0, s1_info[MS_TINFO_TILE_LSB+:MS_RB_W], 2'b00};
+  // sc = index - 12 t, taken modulo 16
+  assign s1_subcarrier = s1_index[MS_SC_W-1:0] - ({s1_symbol[0], 3'b000} + {s1_symbol[1:0], 2'b00});
+  assign s1_pitch_low   = ({2'b00, s1_pitch} & {(PITCH_W + 2) {s1_symbol[0]}}) +
+                          ({1'b0, s1_pitch, 1'b0} & {(PITCH_W + 2) {s1_symbol[1]}});
+  assign s1_pitch_high  = ({2'b00, s1_pitch} & {(PITCH_W + 2) {s1_symbol[2]}}) +
+                          ({1'b0, s1_pitch, 1'b0} & {(PITCH_W + 2) {s1_symbol[3]}});
+
+  generate
+    for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_byte
+      localparam integer QPSK_LAYER = byte_index / 2;
+      localparam integer QPSK_BIT = byte_index % 2;
+      localparam integer QAM16_LAYER = byte_index / 4;
+      localparam integer QAM16_BIT = byte_index % 4;
+      localparam integer QAM64_LAYER = byte_index / 6;
+      localparam integer QAM64_BIT = byte_index % 6;
+      localparam integer QAM256_LAYER = byte_index / 8;
+      localparam integer QAM256_BIT = byte_index % 8;
+      reg [7:0] value;
+
+      always @(*) begin
+        case (s1_mod)
+          MS_MOD_QPSK:  value = s1_byte_of(s1_rows, QPSK_LAYER, QPSK_BIT);
+          MS_MOD_QAM16: value = s1_byte_of(s1_rows, QAM16_LAYER, QAM16_BIT);
+          MS_MOD_QAM64: value = s1_byte_of(s1_rows, QAM64_LAYER, QAM64_BIT);
+          default:      value = s1_byte_of(s1_rows, QAM256_LAYER, QAM256_BIT);
+        endcase
+      end
+
+      assign s1_packed[8*byte_index+:8] = (byte_index < s1_bytes) ? value : 8'd0;
+    end
+
+    for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin : g_count
+      assign s1_clip_counts[4*byte_index+:4] = ones8(s1_clip[8*byte_index+:8]);
+      assign s1_miss_counts[4*byte_index+:4] = ones8(s1_miss[8*byte_index+:8]);
+    end
+  endgenerate
+
+  function [7:0] s1_byte_of;
+    input [ROW_W*MS_MAX_LAYERS-1:0] rows;
+    input integer row;
+    input integer column;
+    begin
+      s1_byte_of = (row < MS_MAX_LAYERS) ? rows[ROW_W*row+8*column+:8] : 8'd0;
+    end
+  endfunction
+
+  function [3:0] ones8;
+    input [7:0] flags;
+    integer i;
+    begin
+      ones8 = 4'd0;
+      for (i = 0; i < 8; i = i + 1) begin
+        ones8 = ones8 + {3'd0, flags[i]};
+      end
+    end
+  endfunction
+
+  reg                    s2_valid;
+  reg                    s2_marker;
+  reg [  MS_TINFO_W-1:0] s2_info;
+  reg [MS_VEC_IDX_W-1:0] s2_index;
+  reg                    s2_stream;
+  reg [     BYTES_W-1:0] s2_bytes;
+  reg [     BYTES*8-1:0] s2_data;
+  reg [   MS_AXI_AW-1:0] s2_base;
+  reg [SUBCARRIER_W-1:0] s2_rb_first;
+  reg [     MS_SC_W-1:0] s2_subcarrier;
+  reg [     PITCH_W+1:0] s2_pitch_low;
+  reg [     PITCH_W+1:0] s2_pitch_high;
+  reg [            15:0] s2_clip_counts;
+  reg [            15:0] s2_miss_counts;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_valid <= 1'b0;
+    end else begin
+      s2_valid <= s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid) begin
+      s2_marker      <= s1_marker;
+      s2_info        <= s1_info;
+      s2_index       <= s1_index;
+      s2_stream      <= s1_stream;
+      s2_bytes       <= s1_bytes;
+      s2_data        <= s1_packed;
+      s2_base        <= s1_base;
+      s2_rb_first    <= s1_rb_first;
+      s2_subcarrier  <= s1_subcarrier;
+      s2_pitch_low   <= s1_pitch_low;
+      s2_pitch_high  <= s1_pitch_high;
+      s2_clip_counts <= s1_clip_counts;
+      s2_miss_counts <= s1_miss_counts;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 3: symbol offset, subcarrier and counts
+  // --------------------------------------------------------------------------
+  reg                    s3_valid;
+  reg                    s3_marker;
+  reg [  MS_TINFO_W-1:0] s3_info;
+  reg [MS_VEC_IDX_W-1:0] s3_index;
+  reg                    s3_stream;
+  reg [     BYTES_W-1:0] s3_bytes;
+  reg [     BYTES*8-1:0] s3_data;
+  reg [   MS_AXI_AW-1:0] s3_base;
+  reg [SUBCARRIER_W-1:0] s3_subcarrier;
+  reg [     MS_SC_W-1:0] s3_sc;
+  reg [     PITCH_W+3:0] s3_symbol_offset;
+  reg [     BYTES_W-1:0] s3_clipped;
+  reg [     BYTES_W-1:0] s3_missing;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s2_valid) begin
+      s3_marker        <= s2_marker;
+      s3_info          <= s2_info;
+      s3_index         <= s2_index;
+      s3_stream        <= s2_stream;
+      s3_bytes         <= s2_bytes;
+      s3_data          <= s2_data;
+      s3_base          <= s2_base;
+      s3_sc            <= s2_subcarrier;
+      s3_subcarrier    <= s2_rb_first + {{(SUBCARRIER_W - MS_SC_W) {1'b0}}, s2_subcarrier};
+      s3_symbol_offset <= {2'b00, s2_pitch_low} + {s2_pitch_high, 2'b00};
+      s3_clipped       <= sum4(s2_clip_counts);
+      s3_missing       <= sum4(s2_miss_counts);
+    end
+  end
+
+  function [BYTES_W-1:0] sum4;
+    input [15:0] counts;
+    begin
+      sum4 = {2'b00, counts[3:0]} + {2'b00, counts[7:4]} + {2'b00, counts[11:8]} +
+             {2'b00, counts[15:12]};
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Stage 4: subcarrier offset and symbol row address
+  // --------------------------------------------------------------------------
+  reg                    s4_valid;
+  reg                    s4_marker;
+  reg [  MS_TINFO_W-1:0] s4_info;
+  reg [MS_VEC_IDX_W-1:0] s4_index;
+  reg                    s4_stream;
+  reg [     BYTES_W-1:0] s4_bytes;
+  reg [     BYTES*8-1:0] s4_data;
+  reg [   MS_AXI_AW-1:0] s4_row_addr;
+  reg [    OFFSET_W-1:0] s4_offset;
+  reg [     MS_SC_W-1:0] s4_sc;
+  reg [     BYTES_W-1:0] s4_clipped;
+  reg [     BYTES_W-1:0] s4_missing;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_valid <= 1'b0;
+    end else begin
+      s4_valid <= s3_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s3_valid) begin
+      s4_marker   <= s3_marker;
+      s4_info     <= s3_info;
+      s4_index    <= s3_index;
+      s4_stream   <= s3_stream;
+      s4_bytes    <= s3_bytes;
+      s4_data     <= s3_data;
+      s4_row_addr <= s3_base + {{(MS_AXI_AW - PITCH_W - 4) {1'b0}}, s3_symbol_offset};
+      s4_offset   <= s3_subcarrier * s3_bytes;
+      s4_sc       <= s3_sc;
+      s4_clipped  <= s3_clipped;
+      s4_missing  <= s3_missing;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Stage 5: byte address of the vector
+  // --------------------------------------------------------------------------
+  reg                    s5_valid;
+  reg                    s5_marker;
+  reg [  MS_TINFO_W-1:0] s5_info;
+  reg [MS_VEC_IDX_W-1:0] s5_index;
+  reg                    s5_stream;
+  reg [     BYTES_W-1:0] s5_bytes;
+  reg [     BYTES*8-1:0] s5_data;
+  reg [   MS_AXI_AW-1:0] s5_addr;
+  reg [     MS_SC_W-1:0] s5_sc;
+  reg [     BYTES_W-1:0] s5_clipped;
+  reg [     BYTES_W-1:0] s5_missing;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_valid <= 1'b0;
+    end else begin
+      s5_valid <= s4_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s4_valid) begin
+      s5_marker  <= s4_marker;
+      s5_info    <= s4_info;
+      s5_index   <= s4_index;
+      s5_stream  <= s4_stream;
+      s5_bytes   <= s4_bytes;
+      s5_data    <= s4_data;
+      s5_sc      <= s4_sc;
+      s5_addr    <= s4_row_addr + {{(MS_AXI_AW - OFFSET_W) {1'b0}}, s4_offset};
+      s5_clipped <= s4_clipped;
+      s5_missing <= s4_missing;
+    end
+  end
+
+  assign order_valid   = s5_valid;
+  assign order_marker  = s5_marker;
+  assign order_info    = s5_info;
+  assign order_index   = s5_index;
+  assign order_subcarrier = s5_sc;
+  assign order_stream  = s5_stream;
+  assign order_bytes   = s5_bytes;
+  assign order_data    = s5_data;
+  assign order_addr    = s5_addr;
+  assign order_clipped = s5_clipped;
+  assign order_missing = s5_missing;
+
+endmodule

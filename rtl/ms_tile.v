@@ -1,0 +1,303 @@
+// ============================================================================
+// ms_tile.v : vector, channel and decomposition stores
+// ============================================================================
+
+module ms_tile (
+    input wire clk,
+    input wire rst_n,
+
+    // Vector store fill
+    input  wire [  7:0] dma_vec_wr_en,
+    input  wire         dma_vec_wr_half,
+    input  wire [ 63:0] dma_vec_wr_row,
+    input  wire [255:0] dma_vec_wr_data,
+    output wire         tile_vec_fill_ready,
+    input  wire         dma_vec_fill_done,
+    input  wire [ 15:0] dma_vec_fill_info,
+
+    // Vector store drain
+    input  wire         rot_vec_rd_en,
+    input  wire         rot_vec_rd_half,
+    input  wire [ 63:0] rot_vec_rd_row,
+    output wire [255:0] tile_vec_rd_data,
+    output wire         tile_vec_drain_valid,
+    output wire [ 15:0] tile_vec_drain_info,
+    input  wire         rot_vec_drain_done,
+
+    // Channel store fill
+    input  wire [  7:0] dma_chn_wr_en,
+    input  wire         dma_chn_wr_half,
+    input  wire [ 47:0] dma_chn_wr_row,
+    input  wire [255:0] dma_chn_wr_data,
+    output wire         tile_chn_fill_ready,
+    input  wire         dma_chn_fill_done,
+    input  wire [ 15:0] dma_chn_fill_info,
+
+    // Channel store drain
+    input  wire         sqrd_chn_rd_en,
+    input  wire         sqrd_chn_rd_half,
+    input  wire [ 47:0] sqrd_chn_rd_row,
+    output wire [255:0] tile_chn_rd_data,
+    output wire         tile_chn_drain_valid,
+    output wire [ 15:0] tile_chn_drain_info,
+    input  wire         sqrd_chn_drain_done,
+
+    // Decomposition store fill
+    input  wire         sqrd_q_wr_en,
+    input  wire [  1:0] sqrd_q_wr_part,
+    input  wire [  5:0] sqrd_q_wr_addr,
+    input  wire [255:0] sqrd_q_wr_data,
+    input  wire         sqrd_r_wr_en,
+    input  wire [  1:0] sqrd_r_wr_part,
+    input  wire [  3:0] sqrd_r_wr_addr,
+    input  wire [511:0] sqrd_r_wr_data,
+    output wire         tile_dec_fill_ready,
+    input  wire         sqrd_dec_fill_done,
+    input  wire [ 15:0] sqrd_dec_fill_info,
+
+    // Decomposition store drain
+    input  wire         rot_q_rd_en,
+    input  wire [  1:0] rot_q_rd_part,
+    input  wire [  5:0] rot_q_rd_addr,
+    output wire [255:0] tile_q_rd_data,
+    input  wire         rot_r_rd_en,
+    input  wire [  1:0] rot_r_rd_part,
+    input  wire [  3:0] rot_r_rd_addr,
+    output wire [511:0] tile_r_rd_data,
+    output wire         tile_dec_drain_valid,
+    output wire [ 15:0] tile_dec_drain_info,
+    input  wire         rot_dec_drain_done
+);
+
+  `include "ms_defs.vh"
+
+  localparam HALVES = 2;
+  localparam RREC_ROWS = MS_SUBCARRIERS;
+
+  // Part states and counters, read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MS_OWN_W*HALVES-1:0] tile_vec_state;
+  wire [MS_OWN_W*HALVES-1:0] tile_chn_state;
+  wire [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
+  wire [MS_PART_W-1:0] tile_vec_fill_part;
+  wire [MS_PART_W-1:0] tile_vec_drain_part;
+  wire [MS_PART_W-1:0] tile_chn_fill_part;
+  wire [MS_PART_W-1:0] tile_chn_drain_part;
+  wire [MS_PART_W-1:0] tile_dec_fill_part;
+  wire [MS_PART_W-1:0] tile_dec_drain_part;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read data selects
+  reg tile_vec_rd_half_q;
+  reg tile_chn_rd_half_q;
+  reg [MS_PART_W-1:0] tile_q_rd_part_q;
+  reg [MS_PART_W-1:0] tile_r_rd_part_q;
+
+  // RAM outputs, one word per half or part
+  localparam ROW_W = MS_BANKS * MS_BANK_DW;
+
+  wire [HALVES*ROW_W-1:0] tile_vec_rd_word;
+  wire [HALVES*ROW_W-1:0] tile_chn_rd_word;
+  wire [MS_DEC_PARTS*MS_QH_W-1:0] tile_q_rd_word;
+  wire [MS_DEC_PARTS*MS_RREC_W-1:0] tile_r_rd_word;
+  reg [MS_QH_W-1:0] tile_q_rd_select;
+  reg [MS_RREC_W-1:0] tile_r_rd_select;
+
+  genvar half;
+  genvar bank;
+  genvar part;
+
+  // --------------------------------------------------------------------------
+  // Ownership
+  // --------------------------------------------------------------------------
+  ms_tile_own #(
+      .PARTS(HALVES)
+  ) u_vec_own (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_done  (dma_vec_fill_done),
+      .fill_info  (dma_vec_fill_info),
+      .drain_done (rot_vec_drain_done),
+      .fill_ready (tile_vec_fill_ready),
+      .drain_valid(tile_vec_drain_valid),
+      .drain_info (tile_vec_drain_info),
+      .fill_part  (tile_vec_fill_part),
+      .drain_part (tile_vec_drain_part),
+      .own_state  (tile_vec_state)
+  );
+
+  ms_tile_own #(
+      .PARTS(HALVES)
+  ) u_chn_own (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_done  (dma_chn_fill_done),
+      .fill_info  (dma_chn_fill_info),
+      .drain_done (sqrd_chn_drain_done),
+      .fill_ready (tile_chn_fill_ready),
+      .drain_valid(tile_chn_drain_valid),
+      .drain_info (tile_chn_drain_info),
+      .fill_part  (tile_chn_fill_part),
+      .drain_part (tile_chn_drain_part),
+      .own_state  (tile_chn_state)
+  );
+
+  ms_tile_own #(
+      .PARTS(MS_DEC_PARTS)
+  ) u_dec_own (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_done  (sqrd_dec_fill_done),
+      .fill_info  (sqrd_dec_fill_info),
+      .drain_done (rot_dec_drain_done),
+      .fill_ready (tile_dec_fill_ready),
+      .drain_valid(tile_dec_drain_valid),
+      .drain_info (tile_dec_drain_info),
+      .fill_part  (tile_dec_fill_part),
+      .drain_part (tile_dec_drain_part),
+      .own_state  (tile_dec_state)
+  );
+
+  // --------------------------------------------------------------------------
+  // Vector and channel banks
+  // --------------------------------------------------------------------------
+  // Each half of each bank is a RAM of its own. The filler and the drainer
+  // never own the same half, so one port per RAM is enough. Should both hit
+  // one half, the write wins and the checker fails.
+  generate
+    for (half = 0; half < HALVES; half = half + 1) begin : g_half
+      for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
+        wire                    vec_write;
+        wire                    vec_read;
+        wire [MS_VEC_ROW_W-1:0] vec_addr;
+        wire                    chn_write;
+        wire                    chn_read;
+        wire [MS_CHN_ROW_W-1:0] chn_addr;
+
+        assign vec_write = dma_vec_wr_en[bank] & (dma_vec_wr_half == half);
+        assign vec_read = rot_vec_rd_en & (rot_vec_rd_half == half);
+        assign vec_addr  = vec_write ? dma_vec_wr_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W] :
+                                       rot_vec_rd_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W];
+
+        ms_ram_1rw #(
+            .DEPTH(MS_VEC_ROWS),
+            .WIDTH(MS_BANK_DW)
+        ) u_vec_ram (
+            .clk  (clk),
+            .en   (vec_write | vec_read),
+            .we   (vec_write),
+            .addr (vec_addr),
+            .wdata(dma_vec_wr_data[MS_BANK_DW*bank+:MS_BANK_DW]),
+            .rdata(tile_vec_rd_word[ROW_W*half+MS_BANK_DW*bank+:MS_BANK_DW])
+        );
+
+        assign chn_write = dma_chn_wr_en[bank] & (dma_chn_wr_half == half);
+        assign chn_read = sqrd_chn_rd_en & (sqrd_chn_rd_half == half);
+        assign chn_addr  = chn_write ? dma_chn_wr_row[MS_CHN_ROW_W*bank+:MS_CHN_ROW_W] :
+                                       sqrd_chn_rd_row[MS_CHN_ROW_W*bank+:MS_CHN_ROW_W];
+
+        ms_ram_1rw #(
+            .DEPTH(MS_CHN_ROWS),
+            .WIDTH(MS_BANK_DW)
+        ) u_chn_ram (
+            .clk  (clk),
+            .en   (chn_write | chn_read),
+            .we   (chn_write),
+            .addr (chn_addr),
+            .wdata(dma_chn_wr_data[MS_BANK_DW*bank+:MS_BANK_DW]),
+            .rdata(tile_chn_rd_word[ROW_W*half+MS_BANK_DW*bank+:MS_BANK_DW])
+        );
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Decomposition parts
+  // --------------------------------------------------------------------------
+  generate
+    for (part = 0; part < MS_DEC_PARTS; part = part + 1) begin : g_part
+      wire q_write;
+      wire q_read;
+      wire r_write;
+      wire r_read;
+
+      assign q_write = sqrd_q_wr_en & (sqrd_q_wr_part == part);
+      assign q_read  = rot_q_rd_en & (rot_q_rd_part == part);
+      assign r_write = sqrd_r_wr_en & (sqrd_r_wr_part == part);
+      assign r_read  = rot_r_rd_en & (rot_r_rd_part == part);
+
+      ms_ram_1rw #(
+          .DEPTH(MS_QH_ROWS),
+          .WIDTH(MS_QH_W)
+      ) u_q_ram (
+          .clk  (clk),
+          .en   (q_write | q_read),
+          .we   (q_write),
+          .addr (q_write ? sqrd_q_wr_addr : rot_q_rd_addr),
+          .wdata(sqrd_q_wr_data),
+          .rdata(tile_q_rd_word[MS_QH_W*part+:MS_QH_W])
+      );
+
+      ms_ram_1rw #(
+          .DEPTH(RREC_ROWS),
+          .WIDTH(MS_RREC_W)
+      ) u_r_ram (
+          .clk  (clk),
+          .en   (r_write | r_read),
+          .we   (r_write),
+          .addr (r_write ? sqrd_r_wr_addr : rot_r_rd_addr),
+          .wdata(sqrd_r_wr_data),
+          .rdata(tile_r_rd_word[MS_RREC_W*part+:MS_RREC_W])
+      );
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Read data
+  // --------------------------------------------------------------------------
+  // The select follows the read by one cycle and holds between reads, as
+  // the RAM output does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_vec_rd_half_q <= 1'b0;
+      tile_chn_rd_half_q <= 1'b0;
+      tile_q_rd_part_q   <= {MS_PART_W{1'b0}};
+      tile_r_rd_part_q   <= {MS_PART_W{1'b0}};
+    end else begin
+      if (rot_vec_rd_en) begin
+        tile_vec_rd_half_q <= rot_vec_rd_half;
+      end
+      if (sqrd_chn_rd_en) begin
+        tile_chn_rd_half_q <= sqrd_chn_rd_half;
+      end
+      if (rot_q_rd_en) begin
+        tile_q_rd_part_q <= rot_q_rd_part;
+      end
+      if (rot_r_rd_en) begin
+        tile_r_rd_part_q <= rot_r_rd_part;
+      end
+    end
+  end
+
+  // Part 3 does not exist and reads as the last part
+  always @(*) begin
+    case (tile_q_rd_part_q)
+      2'd0:    tile_q_rd_select = tile_q_rd_word[0*MS_QH_W+:MS_QH_W];
+      2'd1:    tile_q_rd_select = tile_q_rd_word[1*MS_QH_W+:MS_QH_W];
+      default: tile_q_rd_select = tile_q_rd_word[2*MS_QH_W+:MS_QH_W];
+    endcase
+    case (tile_r_rd_part_q)
+      2'd0:    tile_r_rd_select = tile_r_rd_word[0*MS_RREC_W+:MS_RREC_W];
+      2'd1:    tile_r_rd_select = tile_r_rd_word[1*MS_RREC_W+:MS_RREC_W];
+      default: tile_r_rd_select = tile_r_rd_word[2*MS_RREC_W+:MS_RREC_W];
+    endcase
+  end
+
+  assign tile_vec_rd_data = tile_vec_rd_half_q ? tile_vec_rd_word[ROW_W+:ROW_W] :
+                                                 tile_vec_rd_word[0+:ROW_W];
+  assign tile_chn_rd_data = tile_chn_rd_half_q ? tile_chn_rd_word[ROW_W+:ROW_W] :
+                                                 tile_chn_rd_word[0+:ROW_W];
+  assign tile_q_rd_data = tile_q_rd_select;
+  assign tile_r_rd_data = tile_r_rd_select;
+
+endmodule

@@ -1,0 +1,138 @@
+// ============================================================================
+// ms_tile_own.v : part ownership of one tile store
+// ============================================================================
+
+module ms_tile_own #(
+    parameter PARTS = 2
+) (
+    input  wire               clk,
+    input  wire               rst_n,
+    input  wire               fill_done,
+    input  wire [       15:0] fill_info,
+    input  wire               drain_done,
+    output wire               fill_ready,
+    output wire               drain_valid,
+    output wire [       15:0] drain_info,
+    output wire [        1:0] fill_part,
+    output wire [        1:0] drain_part,
+    output wire [2*PARTS-1:0] own_state
+);
+
+  `include "ms_defs.vh"
+
+  localparam [MS_PART_W-1:0] LAST_PART = PARTS - 1;
+
+  reg     [       MS_PART_W-1:0] own_fill_part_q;
+  reg     [       MS_PART_W-1:0] own_drain_part_q;
+
+  wire    [           PARTS-1:0] own_filling;
+  wire    [           PARTS-1:0] own_draining;
+  wire    [           PARTS-1:0] own_fill_here;
+  wire    [           PARTS-1:0] own_drain_here;
+  wire    [PARTS*MS_TINFO_W-1:0] own_info;
+  wire                           own_fill_fire;
+  wire                           own_drain_fire;
+  wire    [       MS_PART_W-1:0] own_fill_part_d;
+  wire    [       MS_PART_W-1:0] own_drain_part_d;
+  reg     [      MS_TINFO_W-1:0] own_drain_info;
+
+  integer                        part;
+
+  // --------------------------------------------------------------------------
+  // Handovers
+  // --------------------------------------------------------------------------
+  // A done pulse counts only while its part is owned by the pulsing side, so
+  // a protocol fault cannot hand a part to both sides. The checker flags it.
+  assign fill_ready = |(own_filling & own_fill_here);
+  assign drain_valid = |(own_draining & own_drain_here);
+  assign drain_info = own_drain_info;
+  assign fill_part = own_fill_part_q;
+  assign drain_part = own_drain_part_q;
+
+  assign own_fill_fire = fill_done & fill_ready;
+  assign own_drain_fire = drain_done & drain_valid;
+  assign own_fill_part_d  = !own_fill_fire ? own_fill_part_q :
+                            (own_fill_part_q == LAST_PART) ? {MS_PART_W{1'b0}} :
+                            own_fill_part_q + 1'b1;
+  assign own_drain_part_d = !own_drain_fire ? own_drain_part_q :
+                            (own_drain_part_q == LAST_PART) ? {MS_PART_W{1'b0}} :
+                            own_drain_part_q + 1'b1;
+
+  always @(*) begin
+    own_drain_info = {MS_TINFO_W{1'b0}};
+    for (part = 0; part < PARTS; part = part + 1) begin
+      if (own_drain_here[part]) begin
+        own_drain_info = own_info[MS_TINFO_W*part+:MS_TINFO_W];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_fill_part_q  <= {MS_PART_W{1'b0}};
+      own_drain_part_q <= {MS_PART_W{1'b0}};
+    end else begin
+      own_fill_part_q  <= own_fill_part_d;
+      own_drain_part_q <= own_drain_part_d;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Part states
+  // --------------------------------------------------------------------------
+  // A free part becomes the filler's as soon as the fill counter reaches it,
+  // and a full part the drainer's as soon as the drain counter does, so each
+  // side sees its next part in the cycle after its done pulse.
+  genvar index;
+  generate
+    for (index = 0; index < PARTS; index = index + 1) begin : g_part
+      localparam [MS_PART_W-1:0] PART_ID = index;
+      localparam [MS_OWN_W-1:0] RESET_STATE = (index == 0) ? MS_OWN_FILLING : MS_OWN_FREE;
+
+      reg  [  MS_OWN_W-1:0] state_q;
+      reg  [  MS_OWN_W-1:0] state_d;
+      reg  [MS_TINFO_W-1:0] info_q;
+      wire                  filled;
+      wire                  drained;
+
+      assign own_fill_here[index]  = (own_fill_part_q == PART_ID);
+      assign own_drain_here[index] = (own_drain_part_q == PART_ID);
+      assign own_filling[index]    = (state_q == MS_OWN_FILLING);
+      assign own_draining[index]   = (state_q == MS_OWN_DRAINING);
+      assign filled                = own_fill_fire & own_fill_here[index];
+      assign drained               = own_drain_fire & own_drain_here[index];
+
+      always @(*) begin
+        state_d = state_q;
+        if (filled) begin
+          state_d = MS_OWN_FULL;
+        end
+        if (drained) begin
+          state_d = MS_OWN_FREE;
+        end
+        if (state_d == MS_OWN_FREE && own_fill_part_d == PART_ID) begin
+          state_d = MS_OWN_FILLING;
+        end
+        if (state_d == MS_OWN_FULL && own_drain_part_d == PART_ID) begin
+          state_d = MS_OWN_DRAINING;
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          state_q <= RESET_STATE;
+          info_q  <= {MS_TINFO_W{1'b0}};
+        end else begin
+          state_q <= state_d;
+          if (filled) begin
+            info_q <= fill_info;
+          end
+        end
+      end
+
+      assign own_info[MS_TINFO_W*index+:MS_TINFO_W] = info_q;
+      assign own_state[MS_OWN_W*index+:MS_OWN_W]    = state_q;
+    end
+  endgenerate
+
+endmodule
