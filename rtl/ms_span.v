@@ -199,7 +199,8 @@ module ms_span (
       wire               unused_layer;
       // slang lint_on unused-but-set-net
 
-      assign layer_active = LAYER_INDEX < span_layers;
+      // A marker computes nothing, so every layer of it passes through
+      assign layer_active = (LAYER_INDEX < span_layers) && !rot_vec_marker;
       assign layer_radix_real = layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W]
                                              : {{(RADIX_W - 1) {1'b0}}, 1'b1};
       assign layer_radix_imag = layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W]
