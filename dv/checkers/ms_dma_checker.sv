@@ -153,8 +153,15 @@ module ms_dma_checker #(
   // --------------------------------------------------------------------------
   // Reset
   // --------------------------------------------------------------------------
+  // A reset that is already low when the simulation starts has no falling
+  // edge, so the registers clear only at the first clock edge. The check
+  // therefore starts one edge into the reset.
+  logic reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |->
+  assert property (@(posedge clk) !rst_n && reset_held |->
                    !axi_arvalid && !axi_awvalid && !axi_wvalid && !axi_bready && !axi_rready &&
                    !dma_tile_ready && !dma_fetch_ready && !dma_cmpl_ready && !dma_wr_ready &&
                    !dma_spill_ready);

@@ -26,12 +26,22 @@ module ms_fifo_checker #(
   logic [COUNT_W-1:0] count_next;
 
   // Checks start at the first reset, because a random start state is
-  // arbitrary until then
+  // arbitrary until then. They also skip the edge on which a synchronized
+  // reset releases, where sampling races the release.
   logic reset_seen = 1'b0;
+  logic settled;
   logic checks_off;
 
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_seen <= 1'b1;
-  assign checks_off = !rst_n || !reset_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+      settled    <= 1'b0;
+    end else begin
+      settled    <= 1'b1;
+    end
+  end
+
+  assign checks_off = !rst_n || !reset_seen || !settled;
 
   assign push_fire  = push_valid && push_ready;
   assign pop_fire   = pop_valid && pop_ready;
