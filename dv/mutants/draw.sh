@@ -1,0 +1,132 @@
+#!/usr/bin/env bash
+# ============================================================================
+# draw.sh : draw one-line RTL faults into the mutant table
+# ============================================================================
+set -euo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/table.rst
+count=${1:-30}
+seed=${2:-1}
+per_unit=${3:-4}
+
+# Test that should catch a fault of each unit
+unit_test() {
+  case $1 in
+    regs) echo top_apb ;;
+    jobq) echo top_b2b_rings ;;
+    dma)  echo top_pages ;;
+    tile) echo top_noise_per_rb ;;
+    sqrd) echo top_corners ;;
+    rot)  echo top_corners ;;
+    span) echo top_sweep_n2 ;;
+    llr)  echo top_corners ;;
+    pack) echo top_noise_per_rb ;;
+    *)    echo top_read_error ;;
+  esac
+}
+
+# ----------------------------------------------------------------------------
+# Candidates: file, line, operator and class of every line an operator fits
+# ----------------------------------------------------------------------------
+candidates=$(mktemp)
+trap 'rm -f "$candidates"' EXIT
+for file in "$root"/rtl/ms_*.v; do
+  # Logic of the iterative build only, which the uplink tests never run
+  case $(basename "$file") in
+    ms_top_iterative.v | ms_llr_apri.v | ms_pack_stream.v) continue ;;
+  esac
+  awk -v file="rtl/$(basename "$file")" '
+    /^[[:space:]]*(\/\/|localparam|parameter|input|output|module|genvar|`|wire[[:space:]]|reg[[:space:]])/ { next }
+    /for \(/ { next }
+    {
+      line = $0
+      sub(/[[:space:]]*\/\/.*$/, "", line)
+      if (line ~ /if \(.*\)( begin)?[[:space:]]*$/) print file "\t" NR "\tinvert\tcontrol"
+      if (line ~ / (==|!=) /)                         print file "\t" NR "\tequal\tcontrol"
+      if (line ~ / (&&|\|\|) /)                       print file "\t" NR "\tlogic\tcontrol"
+      if (line ~ / (<|>=|>) /)                        print file "\t" NR "\tcompare\tcontrol"
+      if (line ~ /<= 1'"'"'b[01];/)                   print file "\t" NR "\tflag\tcontrol"
+      if (line ~ / (\+|-) / && line ~ /=/)            print file "\t" NR "\tsign\tdata"
+      if (line ~ /[0-9]+'"'"'d[0-9]+/ && line ~ /=/)  print file "\t" NR "\tconstant\tdata"
+      if (line ~ / (&|\||\^) /)                       print file "\t" NR "\tbitwise\tdata"
+      if (line ~ /(>>|<<) [0-9]+/)                    print file "\t" NR "\tshift\tdata"
+      if (line ~ / \+ [A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])?[;)]/) print file "\t" NR "\tdrop\tdata"
+    }' "$file" >> "$candidates"
+done
+
+# ----------------------------------------------------------------------------
+# Draw: half control, half data, at most per_unit faults of a class per unit
+# ----------------------------------------------------------------------------
+next_id=1
+if [ -f "$table" ]; then
+  last=$(grep -oE '^   \* - M[0-9]+' "$table" | tail -1 | grep -oE '[0-9]+' || true)
+  next_id=$(( ${last:-0} + 1 ))
+fi
+
+rows=$(mktemp)
+declare -A taken
+half=$(( count / 2 ))
+for class in control data; do
+  want=$half
+  [ "$class" = data ] && want=$(( count - half ))
+  taken=()
+  got=0
+  while IFS=$'\t' read -r file line op cls; do
+    [ "$got" -ge "$want" ] && break
+    unit=$(basename "$file" .v | cut -d_ -f2)
+    key="$class:$unit"
+    [ "${taken[$key]:-0}" -ge "$per_unit" ] && continue
+    if [ -f "$table" ] && grep -qxF "     - $file:$line" "$table"; then continue; fi
+    old=$(sed -n "${line}p" "$root/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+    new=$("$here/mutate.pl" "$op" "$old")
+    [ "$old" = "$new" ] && continue
+    taken[$key]=$(( ${taken[$key]:-0} + 1 ))
+    got=$(( got + 1 ))
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$class" "$file:$line" "$op" "$old" "$new" \
+      "$(unit_test "$unit")" >> "$rows"
+  done < <(grep -P "\t$class\$" "$candidates" | shuf --random-source=<(yes "$seed"))
+done
+
+# ----------------------------------------------------------------------------
+# Table, appended to an existing one
+# ----------------------------------------------------------------------------
+if [ ! -f "$table" ]; then
+  cat > "$table" <<'HEAD'
+==================================================
+muleshoe-lsd Mutants, Deliberate Faults in the RTL
+==================================================
+
+1 Faults
+========
+
+Each row is a one-line fault planted on purpose in a copy of the RTL by
+dv/mutants/run.sh, with the test that must fail on it. Rows were drawn by
+dv/mutants/draw.sh, half in control logic, from every RTL file except those
+of the iterative build only. A row leaves the table only when its fault does
+not build or its line is gone, and later draws only add rows. The faults are
+listed in the following table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Unit
+     - Class
+     - Location
+     - Operator
+     - Old text
+     - New text
+     - Test
+HEAD
+fi
+
+id=$next_id
+while IFS=$'\t' read -r unit class location op old new test; do
+  printf '   * - M%02d\n     - %s\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     - %s\n' \
+    "$id" "$unit" "$class" "$location" "$op" "$old" "$new" "$test" >> "$table"
+  printf 'M%02d %-5s %-7s %-26s %-8s %s\n    -> %s\n' "$id" "$unit" "$class" "$location" "$op" "$old" "$new"
+  id=$(( id + 1 ))
+done < "$rows"
+rm -f "$rows"

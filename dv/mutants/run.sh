@@ -1,0 +1,103 @@
+#!/usr/bin/env bash
+# ============================================================================
+# run.sh : run every mutant of the table against its test
+# ============================================================================
+set -uo pipefail
+
+here=$(cd "$(dirname "$0")" && pwd)
+root=$(cd "$here/../.." && pwd)
+table=$here/table.rst
+work=${MUTANT_BUILD:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-2}
+
+# Rows of the list-table as tab-separated fields
+rows() {
+  awk '
+    /^   \* - M[0-9]+$/ { if (n == 8) print row; row = $3; n = 1; next }
+    n >= 1 && n < 8 && /^     - / {
+      field = substr($0, 8)
+      if (field ~ /^``.*``$/) field = substr(field, 3, length(field) - 4)
+      row = row "\t" field
+      n++
+    }
+    END { if (n == 8) print row }' "$table"
+}
+
+trim() {
+  sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
+}
+
+copy_repo() {
+  rm -rf "$1" && mkdir -p "$1"
+  cp -r "$root/Makefile" "$root/rtl" "$root/dv" "$root/tools" "$1/"
+  [ -d "$root/sw" ] && cp -r "$root/sw" "$1/"
+  return 0
+}
+
+run_test() {
+  make -C "$1/dv" BUILD="$1/build" "$1/build/tests/sim/$2/result" > "$1/make.log" 2>&1
+  cat "$1/build/tests/sim/$2/result" 2> /dev/null || echo "FAIL no result"
+}
+
+# A test that fails without a fault can kill nothing
+baseline() {
+  local dir=$work/baseline/$1
+  copy_repo "$dir"
+  echo "$1 $(run_test "$dir" "$1")"
+}
+
+# ----------------------------------------------------------------------------
+# One mutant: copy, apply, run, judge
+# ----------------------------------------------------------------------------
+one() {
+  local id=$1 unit class location op old new test
+  IFS=$'\t' read -r id unit class location op old new test < <(rows | awk -v id="$id" -F'\t' '$1 == id')
+  local dir=$work/$id file=${location%%:*} line=${location##*:} verdict
+  if ! grep -qx "$test PASS" "$work/baseline.txt"; then
+    echo "$id UNTESTED  $location $test (fails without the fault)"
+    return
+  fi
+  copy_repo "$dir"
+
+  # The line may have moved since the draw; an exact unique match still counts
+  if [ "$(sed -n "${line}p" "$dir/$file" | trim)" != "$old" ]; then
+    line=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' "$dir/$file")
+    if [ "$(echo "$line" | grep -c .)" != 1 ]; then
+      echo "$id GONE      $location"
+      return
+    fi
+  fi
+  awk -v n="$line" -v new="$new" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
+    "$dir/$file" > "$dir/mutant.v" && mv "$dir/mutant.v" "$dir/$file"
+
+  verdict=$(run_test "$dir" "$test")
+  if ! grep -q '^tb: start' "$dir/build/tests/sim/$test/sim.log" 2> /dev/null; then
+    echo "$id NO-BUILD  $location $test"
+  elif [ "$verdict" = PASS ]; then
+    echo "$id SURVIVED  $location $test"
+  else
+    echo "$id KILLED    $location $test ($verdict)"
+  fi
+}
+
+case "${1:-}" in
+  --one) one "$2"; exit 0 ;;
+  --baseline) baseline "$2"; exit 0 ;;
+esac
+
+# ----------------------------------------------------------------------------
+# All rows, or the IDs given
+# ----------------------------------------------------------------------------
+mkdir -p "$work"
+if [ $# -gt 0 ]; then ids=("$@"); else mapfile -t ids < <(rows | cut -f1); fi
+if [ ${#ids[@]} -eq 0 ]; then
+  echo "no mutants in $table"
+  exit 1
+fi
+rows | awk -F'\t' '{ print $8 }' | sort -u | xargs -P "$jobs" -n 1 "$0" --baseline > "$work/baseline.txt"
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$0" --one | sort | tee "$work/summary.txt"
+grep -v ' PASS$' "$work/baseline.txt" | sed 's/^/baseline failed: /'
+killed=$(grep -c ' KILLED ' "$work/summary.txt")
+survived=$(grep -c ' SURVIVED ' "$work/summary.txt")
+echo "mutants: $killed killed, $survived survived, $(( ${#ids[@]} - killed - survived )) not run"
+[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ]
