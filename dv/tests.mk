@@ -48,8 +48,9 @@ $(call top_test, top_apb,          27, apb,         apb,          +watchdog=2000
 $(call top_test, top_fetch_error,  28, fetch_error, fetch_error,  +watchdog=400000)
 $(call top_test, top_abort,        29, abort,       abort,        +watchdog=600000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
 $(call top_test, top_read_error,   30, run,         read_error,   +watchdog=400000)
+$(call top_test, top_write_error,  31, run,         write_error,  +watchdog=400000)
 
-VERILATOR_TESTS += axi_mem_model
+VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
@@ -68,3 +69,50 @@ $(call sim_test, dma_iterative, tb_ms_dma, dv/unit/dma/tb_ms_dma.f, , 1, , ms_dm
 $(call sim_test, dma_uplink,    tb_ms_dma, dv/unit/dma/tb_ms_dma_uplink.f, , 2, , ms_dma)
 
 VERILATOR_TESTS += dma_iterative
+
+# ----------------------------------------------------------------------------
+# Search
+# ----------------------------------------------------------------------------
+$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
+$(call sim_test, rot_unit,  tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
+
+VERILATOR_TESTS += span_unit
+
+# ----------------------------------------------------------------------------
+# LLR
+# ----------------------------------------------------------------------------
+LLR_MODEL  := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
+LLR_RANDOM := ms_llr ms_llr_min16 ms_llr_apri ms_ram_1r1w
+
+$(call sim_test, llr_uplink,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50, $(LLR_RANDOM))
+$(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50, $(LLR_RANDOM))
+
+VERILATOR_TESTS += llr_uplink llr_iterative
+
+# ----------------------------------------------------------------------------
+# Decomposition
+# ----------------------------------------------------------------------------
+SQRD_RANDOM := ms_sqrd ms_sqrd_array ms_sqrd_input ms_sqrd_output ms_sqrd_pivot ms_sqrd_cordic ms_sqrd_recip ms_sqrd_comp
+
+$(call sim_test, sqrd_unit, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 1, , $(SQRD_RANDOM))
+$(call sim_test, sqrd_long, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 7, +tiles=300, )
+
+VERILATOR_TESTS += sqrd_unit
+
+# ----------------------------------------------------------------------------
+# Tile stores
+# ----------------------------------------------------------------------------
+TILE_SOURCES := dv/unit/tb_ms_tile.f
+
+$(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms_tile ms_tile_own ms_ram_1rw)
+$(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_ram_1rw)
+
+VERILATOR_TESTS += tile_random
+
+# ----------------------------------------------------------------------------
+# Output packing
+# ----------------------------------------------------------------------------
+$(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERATIVE=0 +jobs=40, ms_pack)
+$(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
+
+VERILATOR_TESTS += pack_uplink

@@ -18,14 +18,20 @@ extern "C" {
  * noise  : the RB's noise word
  * rrec   : R record, 16 words of 32 bits
  * qh     : Q^H, entry (k, m) at qh[2 (8 k + m)], Q1.14 parts
+ * q2h    : sigma-row block of Q^H, entry (k, j) at q2h[2 (4 k + j)], Q1.14
  * y      : received vector, port m at y[2 m], 16-bit parts
  * yp     : eight real levels of y'
  * x      : symbol of slot q at level l in x[8 q + l] (odd integers, 0 when
  *          the level is unused)
  * dist   : 20-bit distance per slot, ok: slot below the leaf count
  * span   : SPAN bytes of levels 0 to 7
- * la     : a-priori LLRs in codeword layer and bit order of the positions
+ * la     : a-priori LLRs, codeword layer n (not position), bit b at
+ *          la[8 n + b], Q5.2; pass zeros in the uplink build
  * llr    : extrinsic LLRs of position k, bit b at llr[8 k + b]
+ * clipf  : clip flag per LLR, missf: miss flag per LLR, same index
+ *
+ * Array sizes: h 64, rrec 16, qh 64, q2h 32, y 16, yp 8, x 512, dist 64,
+ * ok 64, span 8, la 32, llr 32, clipf 32, missf 32.
  * -------------------------------------------------------------------------- */
 int  ms_model_qr(int n, int m, int mod, const int *h, unsigned int noise,
                  unsigned int *rrec, int *qh);
@@ -43,8 +49,51 @@ void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
                   const int *x, const unsigned int *dist, const int *ok,
                   const int *la, int *llr, int *clipf, int *missf);
 
+/* Slicer front end: eps of one level in lattice units, 10 fraction bits */
+int  ms_model_eps(int e, int recip, int lz);
+
+/* QR, rotation, search and LLR of one vector; llr in codeword layer order,
+ * layer n bit b at llr[8 n + b]; returns the leaf count */
+int  ms_model_detect(int n, int m, int mod, const int *span, int clip,
+                     const int *h, unsigned int noise, const int *y,
+                     const int *la, int *llr);
+
+/* Leaf count of a spanning vector, -1 when it fails the descriptor checks */
+int  ms_model_leaves(int n, int mod, const int *span);
+
+/* --------------------------------------------------------------------------
+ * Invariants and the transmitted-symbol check
+ *
+ * ms_model_set_truth gives the transmitted odd symbols of the next vectors
+ * per codeword layer n: real part at truth[2 n + 1], imaginary part at
+ * truth[2 n]. While it is set, every ms_model_search also evaluates the
+ * transmitted leaf. ms_model_truth_stats fills st[0..5]: vectors checked,
+ * vectors whose transmitted leaf saturated the distance, vectors with a
+ * saturated difference on that path, vectors with e beyond 18 bits on that
+ * path, vectors whose list holds the transmitted leaf, largest transmitted
+ * leaf distance seen.
+ * -------------------------------------------------------------------------- */
+int  ms_model_invariant_errors(void);
+void ms_model_invariant_reset(void);
+void ms_model_set_truth(const int *truth);
+void ms_model_clear_truth(void);
+void ms_model_truth_stats(unsigned int *st);
+
+/* Saturation counts since the last reset, st[0..4]: y' levels of
+ * ms_model_rot, then over every level of every slot searched: e beyond 18
+ * bits, eps beyond 16 bits, difference beyond 16 bits, distances that
+ * reached 2^20 - 1 */
+void ms_model_sat_stats(unsigned int *st);
+void ms_model_sat_reset(void);
+
 /* --------------------------------------------------------------------------
  * Whole-job model over a sparse byte memory
+ *
+ * Unwritten bytes read as zero. ms_model_read_error marks the 32-byte beat
+ * holding addr (resp 2 SLVERR, 3 DECERR, 0 clears the mark).
+ * ms_model_run_job returns the completion status, -1 when the descriptor
+ * fetch itself hits a marked beat (no record is written) and -2 when the
+ * a-priori stream runs out of beats.
  * -------------------------------------------------------------------------- */
 void ms_model_mem_reset(void);
 void ms_model_mem_write(uint64_t addr, int byte);
@@ -53,7 +102,22 @@ void ms_model_set_build(int iterative);
 void ms_model_read_error(uint64_t addr, int resp);
 int  ms_model_run_job(int ring, int slot, int index, uint64_t desc_addr,
                       uint64_t cmpl_addr);
-int  ms_model_invariant_errors(void);
+
+/* Last job: record (8 words), bytes it wrote, error bursts of its reads */
+void ms_model_job_record(unsigned int *rec);
+int  ms_model_job_wrote(uint64_t addr);
+int  ms_model_job_fail_tile(void);
+int  ms_model_job_err_count(void);
+void ms_model_job_err_burst(int i, uint64_t *addr, int *resp);
+
+/* A-priori input and extrinsic output streams of the iterative build.
+ * A beat is lo (LLRs 0 to 3), hi (LLRs 4 to 7) and TLAST. */
+void ms_model_apri_reset(void);
+void ms_model_apri_push(unsigned int lo, unsigned int hi, int last);
+int  ms_model_apri_left(void);
+void ms_model_extr_reset(void);
+int  ms_model_extr_count(void);
+int  ms_model_extr_pop(unsigned int *beat);
 
 #ifdef __cplusplus
 }

@@ -1,0 +1,128 @@
+/* ==========================================================================
+ * ms_model_int.h : helpers shared by the model sources
+ * ========================================================================== */
+#ifndef MS_MODEL_INT_H
+#define MS_MODEL_INT_H
+
+#include <stdint.h>
+
+/* --------------------------------------------------------------------------
+ * Formats
+ * -------------------------------------------------------------------------- */
+#define MS_LAYERS        4
+#define MS_PORTS         8
+#define MS_LEVELS        8
+#define MS_LEAVES        64
+#define MS_SUBCARRIERS   12
+#define MS_SYMBOLS       14
+#define MS_TILE_VECTORS  168
+#define MS_MAX_RB        273
+#define MS_DIST_MAX      ((1 << 20) - 1)
+#define MS_CORDIC_ITER   16
+#define MS_CORDIC_KINV   39797
+#define MS_QR_W          22
+#define MS_QR_FRAC       4
+#define MS_Q_ONE         (1 << 18)
+#define MS_R_FLOOR       16
+#define MS_METRIC_W      21
+
+/* R record bit positions */
+#define MS_RR_DIAG       0
+#define MS_RR_OFF        64
+#define MS_RR_RECIP      256
+#define MS_RR_LZ         320
+#define MS_RR_PERM       336
+#define MS_RR_EXP        344
+#define MS_RR_SIG2       352
+#define MS_RR_NOISE      384
+
+/* Noise word fields */
+#define MS_NW_SIGMA_MASK 0xFFFFu
+#define MS_NW_IMANT_LSB  16
+#define MS_NW_IMANT_MASK 0x7FFu
+#define MS_NW_IEXP_LSB   27
+#define MS_NW_IEXP_MASK  0x1Fu
+
+/* --------------------------------------------------------------------------
+ * Integer arithmetic of the contract
+ * -------------------------------------------------------------------------- */
+static inline int64_t ms_asr(int64_t v, int s)
+{
+    if (s <= 0)
+        return v;
+    if (s > 62)
+        return v < 0 ? -1 : 0;
+    return v >= 0 ? (v >> s) : ~((~v) >> s);
+}
+
+static inline int64_t ms_rnd(int64_t v, int s)
+{
+    if (s <= 0)
+        return v;
+    return ms_asr(v + ((int64_t)1 << (s - 1)), s);
+}
+
+static inline int64_t ms_sat(int64_t v, int w)
+{
+    int64_t hi = ((int64_t)1 << (w - 1)) - 1;
+    int64_t lo = -((int64_t)1 << (w - 1));
+    return v > hi ? hi : (v < lo ? lo : v);
+}
+
+static inline int ms_fits(int64_t v, int w)
+{
+    return ms_sat(v, w) == v;
+}
+
+static inline int ms_sext(uint32_t v, int w)
+{
+    uint32_t m = (uint32_t)1 << (w - 1);
+    v &= (w == 32) ? 0xFFFFFFFFu : ((m << 1) - 1);
+    return (int)((int64_t)(v ^ m) - (int64_t)m);
+}
+
+/* Record fields */
+static inline uint32_t ms_get(const unsigned int *rec, int lsb, int w)
+{
+    uint64_t lo = rec[lsb / 32];
+    uint64_t hi = (lsb / 32 + 1 < 16) ? rec[lsb / 32 + 1] : 0;
+    uint64_t v = ((hi << 32) | lo) >> (lsb % 32);
+    return (uint32_t)(v & ((w == 32) ? 0xFFFFFFFFull : ((1ull << w) - 1)));
+}
+
+static inline void ms_put(unsigned int *rec, int lsb, int w, uint32_t v)
+{
+    int b;
+    for (b = 0; b < w; b++) {
+        int p = lsb + b;
+        unsigned int bit = (v >> b) & 1u;
+        rec[p / 32] = (rec[p / 32] & ~(1u << (p % 32))) | (bit << (p % 32));
+    }
+}
+
+static inline int ms_pam_of(int mod)
+{
+    return 2 << (mod & 3);
+}
+
+/* --------------------------------------------------------------------------
+ * Shared model state
+ * -------------------------------------------------------------------------- */
+void ms_model_invariant_fail(const char *fmt, ...);
+
+/* Unpacked R record */
+typedef struct {
+    int diag[MS_LAYERS];
+    int off_re[MS_LAYERS][MS_LAYERS];
+    int off_im[MS_LAYERS][MS_LAYERS];
+    int recip[MS_LAYERS];
+    int lz[MS_LAYERS];
+    int perm[MS_LAYERS];
+    int exp;
+    int sig2;
+    uint32_t noise;
+} ms_rrec_t;
+
+void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r);
+
+#endif

@@ -1,0 +1,400 @@
+#!/usr/bin/env python3
+# ============================================================================
+# gen_case.py : top-level test case generator
+# ============================================================================
+
+import argparse
+import itertools
+import json
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import ms_case_image as image  # noqa: E402
+import ms_case_radio as radio  # noqa: E402
+
+MAX_LEAVES = 64
+MAX_RB = 273
+RESP_CODES = {"slverr": 2, "decerr": 3}
+
+# Keys of a job and their defaults. A list value in a group expands into one
+# job per element, crossed with the other lists of the group.
+JOB_DEFAULTS = {
+    "ring": 0,
+    "n": 1,
+    "m": 1,
+    "mod": 0,
+    "span": "random",
+    "rb_count": 1,
+    "rb_start": "random",
+    "clip": "random",
+    "channel": "iid",
+    "rho_rx": 0.5,
+    "rho_tx": 0.3,
+    "snr_db": 15.0,
+    "noise_spread_db": 0.0,
+    "gain": "random",
+    "irq": "random",
+    "fence": 0,
+    "place": "packed",
+    "zero_layer": -1,
+    "y_gain": 1.0,
+    "y_outlier": 0.0,
+    "invalid": "",
+    "role": "clean",
+    "read_error": None,
+    "write_error": None,
+    "repeat": 1,
+}
+
+RING_DEFAULTS = {"size": 6, "weight": 1}
+
+# Field breakers for INVALID jobs (interface specification, section 5.2)
+INVALID_RULES = (
+    "n_zero", "n_big", "m_below_n", "m_big", "rb_zero", "rb_past_end", "clip_zero",
+    "clip_big", "span_zero", "span_over_pam", "span_product", "y_misaligned",
+    "llr_pitch_misaligned", "spill", "reload", "apriori", "stream", "spill_reload",
+)
+
+
+# ----------------------------------------------------------------------------
+# Job expansion
+# ----------------------------------------------------------------------------
+def expand_groups(groups):
+    jobs = []
+    for group in groups:
+        unknown = set(group) - set(JOB_DEFAULTS)
+        if unknown:
+            raise ValueError("unknown job keys %s" % ", ".join(sorted(unknown)))
+        settings = dict(JOB_DEFAULTS)
+        settings.update(group)
+        keys = [k for k, v in settings.items() if isinstance(v, list)
+                and k not in ("span", "read_error", "write_error")]
+        if isinstance(settings["span"], list) and settings["span"] \
+                and isinstance(settings["span"][0], (list, str)):
+            keys.append("span")
+        for values in itertools.product(*(settings[k] for k in keys)):
+            job = dict(settings)
+            job.update(zip(keys, values))
+            if job["m"] < job["n"] and not job["invalid"]:
+                continue
+            for _ in range(job["repeat"]):
+                jobs.append(dict(job))
+    return jobs
+
+
+def spanning_vector(rng, kind, layers, mod):
+    levels = 2 * layers
+    pam = radio.PAM_SIZE[mod]
+    if isinstance(kind, list):
+        return [int(v) for v in kind] + [0] * (8 - len(kind))
+    span = [1] * levels
+    if kind == "ones":
+        pass
+    elif kind == "full":
+        product = 1
+        for level in range(levels - 1, -1, -1):
+            span[level] = min(pam, MAX_LEAVES // product)
+            product *= span[level]
+    elif kind == "random":
+        product = 1
+        for level in rng.permutation(levels):
+            span[level] = int(rng.integers(1, min(pam, MAX_LEAVES // product) + 1))
+            product *= span[level]
+    else:
+        raise ValueError("unknown spanning vector %r" % kind)
+    # Bytes above level 2N are ignored by the block, so fill them with noise
+    return span + [int(rng.integers(0, 256)) for _ in range(8 - levels)]
+
+
+def pick(rng, value, low, high):
+    if value == "random":
+        return int(rng.integers(low, high + 1))
+    return value
+
+
+# ----------------------------------------------------------------------------
+# Placement of one job
+# ----------------------------------------------------------------------------
+def place_job(rng, alloc, job):
+    n, m, rbs = job["n"], job["m"], job["rb_count"]
+    q = radio.BITS_PER_SYMBOL[job["mod"]]
+    y_run = 4 * image.SUBCARRIERS * m * rbs
+    llr_run = image.SUBCARRIERS * n * q * rbs
+    h_bytes = 4 * image.SUBCARRIERS * m * n * rbs
+
+    if job["place"] == "packed":
+        y_pitch = y_run + 4 * int(rng.integers(0, 17))
+        llr_pitch = llr_run + 4 * int(rng.integers(0, 17))
+        y_offset = 4 * int(rng.integers(0, 8))
+        llr_offset = int(rng.integers(0, 8)) * 4
+    elif job["place"] == "page_cross":
+        # A pitch one page plus a little walks every run across a boundary
+        y_pitch = image.PAGE_BYTES + 4 * int(rng.integers(1, 9))
+        llr_pitch = image.PAGE_BYTES + 4 * int(rng.integers(1, 9))
+        y_offset = image.PAGE_BYTES - y_run // 2 - 4 * int(rng.integers(0, 4))
+        llr_offset = image.PAGE_BYTES - llr_run // 2 - 4 * int(rng.integers(0, 4))
+    elif job["place"] == "page_pitch":
+        # Page-multiple pitch: every run of the job crosses at the same place
+        y_pitch = image.PAGE_BYTES * (1 + y_run // image.PAGE_BYTES)
+        llr_pitch = image.PAGE_BYTES * (1 + llr_run // image.PAGE_BYTES)
+        y_offset = image.PAGE_BYTES - 4 * (y_run // 12) - 36
+        llr_offset = image.PAGE_BYTES - 4 * (llr_run // 12) - 20
+    elif job["place"] == "cross_4g":
+        # Every area straddles a 2^32 boundary, so the upper address byte
+        # steps inside a run
+        y_pitch = y_run + 4 * int(rng.integers(0, 17))
+        llr_pitch = llr_run + 4 * int(rng.integers(0, 17))
+        job["y_pitch"] = y_pitch
+        job["llr_pitch"] = llr_pitch
+        job["y_base"] = alloc.straddle(y_pitch * image.SYMBOLS, 4 * ((y_pitch * 7 + y_run // 2) // 4))
+        job["llr_base"] = alloc.straddle(llr_pitch * image.SYMBOLS,
+                                         4 * ((llr_pitch * 7 + llr_run // 2) // 4))
+        job["h_base"] = alloc.straddle(h_bytes, 4 * (h_bytes // 8))
+        job["noise_base"] = alloc.straddle(4 * rbs, 4 * (rbs // 2))
+        job["ctx_base"] = 0
+        return
+    else:
+        raise ValueError("unknown placement %r" % job["place"])
+
+    y_offset %= image.PAGE_BYTES
+    llr_offset %= image.PAGE_BYTES
+    job["y_pitch"] = y_pitch
+    job["llr_pitch"] = llr_pitch
+    job["y_base"] = alloc.take(image.PAGE_BYTES + y_pitch * image.SYMBOLS, y_offset)
+    job["llr_base"] = alloc.take(image.PAGE_BYTES + llr_pitch * image.SYMBOLS, llr_offset)
+    job["h_base"] = alloc.take(h_bytes, 4 * int(rng.integers(0, 8)))
+    job["noise_base"] = alloc.take(4 * rbs, 4 * int(rng.integers(0, 8)))
+    job["ctx_base"] = 0
+
+
+# ----------------------------------------------------------------------------
+# Radio content of one job
+# ----------------------------------------------------------------------------
+def fill_job(rng, img, job):
+    n, m, mod, rbs = job["n"], job["m"], job["mod"], job["rb_count"]
+    if n < 1 or m < 1:
+        return None
+    q = radio.BITS_PER_SYMBOL[mod]
+    count = image.SUBCARRIERS * rbs
+    gain = float(job["gain"])
+
+    # Channel per subcarrier, unit-energy symbols
+    h = radio.channel(rng, count, m, n, job["channel"], job["rho_rx"], job["rho_tx"])
+    if 0 <= job["zero_layer"] < n:
+        h[:, :, job["zero_layer"]] = 0.0
+    h_re, h_im = radio.quantize(h, gain)
+    h_q = (h_re + 1j * h_im) / gain
+
+    bits = rng.integers(0, 2, size=(image.SYMBOLS, count, n, q))
+    x_re, x_im = radio.nr_modulate(bits, mod)
+    symbols = (x_re + 1j * x_im) / np.sqrt(radio.ENERGY[mod])
+
+    # Noise per RB, with the complex variance sigma^2 per receive sample
+    sigma = 10.0 ** (-job["snr_db"] / 20.0)
+    spread = rng.uniform(-job["noise_spread_db"], job["noise_spread_db"], size=rbs)
+    sigma_rb = sigma * 10.0 ** (spread / 20.0)
+    noise_words = [radio.noise_word(s * gain) for s in sigma_rb]
+    sigma_sc = np.repeat(sigma_rb, image.SUBCARRIERS)
+    noise = (rng.standard_normal((image.SYMBOLS, count, m))
+             + 1j * rng.standard_normal((image.SYMBOLS, count, m))) / np.sqrt(2.0)
+    noise *= sigma_sc[None, :, None]
+
+    y = np.einsum("fmn,tfn->tfm", h_q, symbols) + noise
+    y *= job["y_gain"]
+    if job["y_outlier"] > 0.0:
+        hit = rng.random(y.shape) < job["y_outlier"]
+        corner = (np.where(rng.random(y.shape) < 0.5, 1.0, -1.0)
+                  + 1j * np.where(rng.random(y.shape) < 0.5, 1.0, -1.0))
+        y = np.where(hit, corner * 40.0, y)
+    y_re, y_im = radio.quantize(y, gain)
+
+    # H: subcarrier f, port m, layer n at word (f M + m) N + n
+    img.write_words(job["h_base"], radio.sample_words(h_re, h_im).reshape(-1))
+    img.write_words(job["noise_base"], noise_words)
+    y_words = radio.sample_words(y_re, y_im).reshape(image.SYMBOLS, -1)
+    for t in range(image.SYMBOLS):
+        img.write_words(job["y_base"] + t * job["y_pitch"], y_words[t])
+    return bits
+
+
+# ----------------------------------------------------------------------------
+# Invalid descriptors
+# ----------------------------------------------------------------------------
+def break_job(job, rule):
+    flags = {"spill": image.FLAG_SPILL, "reload": image.FLAG_RELOAD,
+             "apriori": image.FLAG_APRIORI, "stream": image.FLAG_STREAM,
+             "spill_reload": image.FLAG_SPILL | image.FLAG_RELOAD}
+    if rule == "n_zero":
+        job["n"] = 0
+    elif rule == "n_big":
+        job["n"] = 5
+    elif rule == "m_below_n":
+        job["m"] = job["n"] - 1
+    elif rule == "m_big":
+        job["m"] = 9
+    elif rule == "rb_zero":
+        job["rb_count"] = 0
+    elif rule == "rb_past_end":
+        job["rb_start"] = MAX_RB - job["rb_count"] + 1
+    elif rule == "clip_zero":
+        job["clip"] = 0
+    elif rule == "clip_big":
+        job["clip"] = 128
+    elif rule == "span_zero":
+        job["span"][0] = 0
+    elif rule == "span_over_pam":
+        job["span"][2 * job["n"] - 1] = radio.PAM_SIZE[job["mod"]] + 1
+    elif rule == "span_product":
+        for level in range(2 * job["n"]):
+            job["span"][level] = radio.PAM_SIZE[job["mod"]]
+    elif rule == "y_misaligned":
+        job["y_base"] += 2
+    elif rule == "llr_pitch_misaligned":
+        job["llr_pitch"] += 1
+    elif rule in flags:
+        job["flags"] |= flags[rule]
+    else:
+        raise ValueError("unknown invalid rule %r" % rule)
+
+
+# ----------------------------------------------------------------------------
+# Read errors of a job
+# ----------------------------------------------------------------------------
+def error_beat(job, spec):
+    """Beat of an injected read error and the burst that must report it.
+
+    A y error hits the second beat of the tile's run, which no other run
+    shares. The run is at most 13 beats, so its burst starts at the run's
+    first beat, or at the page boundary when the run crosses one before the
+    error beat.
+    """
+    tile = spec.get("tile", 0)
+    if spec["what"] == "y":
+        if job["m"] < 2:
+            raise ValueError("a y read error needs M of 2 or more")
+        symbol = spec.get("symbol", 0)
+        start = (job["y_base"] + symbol * job["y_pitch"]
+                 + 4 * image.SUBCARRIERS * job["m"] * tile)
+        first = start & ~(image.BEAT_BYTES - 1)
+        beat = first + image.BEAT_BYTES
+        page = beat & ~(image.PAGE_BYTES - 1)
+        return beat, max(first, page)
+    if spec["what"] == "noise":
+        beat = (job["noise_base"] + 4 * tile) & ~(image.BEAT_BYTES - 1)
+        return beat, beat
+    raise ValueError("unknown read error kind %r" % spec["what"])
+
+
+def write_error_beat(job, spec):
+    """Beat in the middle of one tile's LLR run of one symbol."""
+    q = radio.BITS_PER_SYMBOL[job["mod"]]
+    run = image.SUBCARRIERS * job["n"] * q
+    if run < 3 * image.BEAT_BYTES:
+        raise ValueError("a write error needs an LLR run of 96 bytes or more")
+    start = (job["llr_base"] + spec.get("symbol", 0) * job["llr_pitch"]
+             + run * spec.get("tile", 0))
+    return (start + run // 2) & ~(image.BEAT_BYTES - 1)
+
+
+# ----------------------------------------------------------------------------
+# Case
+# ----------------------------------------------------------------------------
+def build(case, seed, out, truth=False):
+    rng = np.random.default_rng(seed)
+    img = image.Image()
+    alloc = image.Allocator(int(case.get("data_base", "0x3a00000000"), 0))
+    ring_alloc = image.Allocator(int(case.get("ring_base", "0x0500000000"), 0))
+    lines = ["# case %s seed %d" % (case.get("name", "unnamed"), seed)]
+
+    # Rings
+    rings = {}
+    for ring in case.get("rings", [{"ring": 0}]):
+        settings = dict(RING_DEFAULTS)
+        settings.update(ring)
+        entries = 1 << settings["size"]
+        base = ring_alloc.take(image.DESC_BYTES * entries)
+        cmpl = ring_alloc.take(image.CMPL_BYTES * entries)
+        rings[settings["ring"]] = settings
+        lines.append("ring %d %010x %d %010x %d" % (settings["ring"], base, settings["size"],
+                                                   cmpl, settings["weight"]))
+
+    sent = {}
+    jobs = expand_groups(case.get("groups", []))
+    if case.get("shuffle", False):
+        order = rng.permutation(len(jobs))
+        jobs = [jobs[i] for i in order]
+
+    for ident, job in enumerate(jobs):
+        if job["ring"] not in rings:
+            raise ValueError("job %d uses ring %d, which the case does not set up"
+                             % (ident, job["ring"]))
+        rule = job["invalid"]
+        if rule and rule not in INVALID_RULES:
+            raise ValueError("unknown invalid rule %r" % rule)
+
+        if job["mod"] == "random":
+            job["mod"] = int(rng.integers(0, 4))
+        if job["channel"] == "random":
+            job["channel"] = ("iid", "exp")[int(rng.integers(0, 2))]
+        if job["snr_db"] == "random":
+            job["snr_db"] = float(rng.uniform(0.0, 30.0))
+        job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"])
+        job["clip"] = pick(rng, job["clip"], 1, 127)
+        job["gain"] = pick(rng, job["gain"], 256, 4096)
+        irq = pick(rng, job["irq"], 0, 1)
+        job["flags"] = (image.FLAG_IRQ if irq else 0) | (image.FLAG_FENCE if job["fence"] else 0)
+        job["rb_start"] = pick(rng, job["rb_start"], 0, MAX_RB - job["rb_count"])
+        job["cookie"] = (0xC0DE0000 | ident) ^ (int(rng.integers(0, 1 << 12)) << 16)
+
+        place_job(rng, alloc, job)
+        bits = fill_job(rng, img, job)
+        if bits is not None:
+            sent["job%d" % ident] = bits
+        if rule:
+            break_job(job, rule)
+
+        words = image.descriptor_words(job)
+        lines.append("job %d %d %s %s" % (ident, job["ring"], job["role"],
+                                          " ".join("%08x" % w for w in words)))
+        errors = job["write_error"]
+        if errors:
+            for spec in errors if isinstance(errors, list) else [errors]:
+                lines.append("wrerr %d %010x %d" % (ident, write_error_beat(job, spec),
+                                                   RESP_CODES[spec.get("resp", "slverr")]))
+        errors = job["read_error"]
+        if errors:
+            for spec in errors if isinstance(errors, list) else [errors]:
+                beat, burst = error_beat(job, spec)
+                lines.append("joberr %d %010x %d %010x" % (ident, beat,
+                                                          RESP_CODES[spec.get("resp", "slverr")],
+                                                          burst))
+
+    os.makedirs(out, exist_ok=True)
+    img.save(os.path.join(out, "mem.hex"))
+    with open(os.path.join(out, "jobs.txt"), "w") as handle:
+        handle.write("\n".join(lines) + "\nend\n")
+    if truth:
+        np.savez_compressed(os.path.join(out, "truth.npz"), **sent)
+    return len(jobs)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Write the memory image and job list of a case.")
+    parser.add_argument("case", help="case definition file (JSON)")
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True, help="output folder")
+    parser.add_argument("--truth", action="store_true",
+                        help="also write the transmitted bits (truth.npz)")
+    args = parser.parse_args()
+    with open(args.case) as handle:
+        case = json.load(handle)
+    count = build(case, args.seed, args.out, args.truth)
+    print("gen_case: %s seed %d, %d jobs in %s" % (args.case, args.seed, count, args.out))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,337 @@
+// ============================================================================
+// ms_tb_axi_mem.sv : AXI4 slave memory with latency, reordering and errors
+// ============================================================================
+
+module ms_tb_axi_mem (
+    input  logic         clk,
+    input  logic         rst_n,
+    input  logic [  4:0] axi_awid,
+    input  logic [ 39:0] axi_awaddr,
+    input  logic [  7:0] axi_awlen,
+    input  logic [  2:0] axi_awsize,
+    input  logic [  1:0] axi_awburst,
+    input  logic [  3:0] axi_awcache,
+    input  logic [  2:0] axi_awprot,
+    input  logic         axi_awvalid,
+    output logic         axi_awready,
+    input  logic [255:0] axi_wdata,
+    input  logic [ 31:0] axi_wstrb,
+    input  logic         axi_wlast,
+    input  logic         axi_wvalid,
+    output logic         axi_wready,
+    output logic [  4:0] axi_bid,
+    output logic [  1:0] axi_bresp,
+    output logic         axi_bvalid,
+    input  logic         axi_bready,
+    input  logic [  4:0] axi_arid,
+    input  logic [ 39:0] axi_araddr,
+    input  logic [  7:0] axi_arlen,
+    input  logic [  2:0] axi_arsize,
+    input  logic [  1:0] axi_arburst,
+    input  logic [  3:0] axi_arcache,
+    input  logic [  2:0] axi_arprot,
+    input  logic         axi_arvalid,
+    output logic         axi_arready,
+    output logic [  4:0] axi_rid,
+    output logic [255:0] axi_rdata,
+    output logic [  1:0] axi_rresp,
+    output logic         axi_rlast,
+    output logic         axi_rvalid,
+    input  logic         axi_rready
+);
+
+  import ms_tb_pkg::*;
+
+  localparam int IDS = MS_READ_TAGS;
+  localparam int BEAT = 32;
+  localparam int PAGE = 4096;
+
+  // --------------------------------------------------------------------------
+  // Settings
+  // --------------------------------------------------------------------------
+  ms_tb_memory mem;
+
+  int          fixed_latency;
+  int          latency_min;
+  int          latency_max;
+  int          ar_ready_percent;
+  int          aw_ready_percent;
+  int          w_ready_percent;
+  int          r_valid_percent;
+  int          b_valid_percent;
+  int          b_delay_max;
+  bit          interleave;
+
+  initial begin
+    if (!$value$plusargs("axi_latency=%d", fixed_latency)) fixed_latency = 0;
+    if (!$value$plusargs("axi_latency_min=%d", latency_min)) latency_min = 1;
+    if (!$value$plusargs("axi_latency_max=%d", latency_max)) latency_max = 60;
+    if (!$value$plusargs("axi_ar_ready=%d", ar_ready_percent)) ar_ready_percent = 80;
+    if (!$value$plusargs("axi_aw_ready=%d", aw_ready_percent)) aw_ready_percent = 70;
+    if (!$value$plusargs("axi_w_ready=%d", w_ready_percent)) w_ready_percent = 75;
+    if (!$value$plusargs("axi_r_valid=%d", r_valid_percent)) r_valid_percent = 90;
+    if (!$value$plusargs("axi_b_valid=%d", b_valid_percent)) b_valid_percent = 70;
+    if (!$value$plusargs("axi_b_delay=%d", b_delay_max)) b_delay_max = 20;
+    if (!$value$plusargs("axi_interleave=%d", interleave)) interleave = 1'b1;
+  end
+
+  // --------------------------------------------------------------------------
+  // State
+  // --------------------------------------------------------------------------
+  longint unsigned       cycle;
+
+  bit                    rd_active          [IDS];
+  longint unsigned       rd_addr            [IDS];
+  int                    rd_left            [IDS];
+  longint unsigned       rd_due             [IDS];
+  longint unsigned       rd_order           [IDS];
+  longint unsigned       rd_accepted;
+  int                    rd_outstanding;
+  int                    rd_outstanding_max;
+  int                    rd_current;
+  bit                    r_busy;
+
+  longint unsigned       aw_addr_q          [  $];
+  int                    aw_len_q           [  $];
+  int                    w_beat;
+  bit              [1:0] w_resp;
+  longint unsigned       b_due_q            [  $];
+  bit              [1:0] b_resp_q           [  $];
+  longint unsigned       b_addr_q           [  $];
+  int                    b_beats_q          [  $];
+  int                    wr_outstanding;
+  int                    wr_outstanding_max;
+  longint unsigned       wr_bursts;
+  bit                    b_busy;
+
+  function automatic bit chance(int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  function automatic int latency();
+    if (fixed_latency > 0) return fixed_latency;
+    return $urandom_range(latency_max, latency_min);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Burst rules of the interface specification (section 7)
+  // --------------------------------------------------------------------------
+  function automatic void check_burst(string kind, longint unsigned addr, int len, int size,
+                                      int burst, int cache, int prot);
+    tb_check(size == 5, $sformatf("%s %010h: size %0d, expected 5", kind, addr, size));
+    tb_check(burst == 1, $sformatf("%s %010h: burst type %0d, expected INCR", kind, addr, burst));
+    tb_check(addr % BEAT == 0, $sformatf("%s %010h: not 32-byte aligned", kind, addr));
+    tb_check(len < MS_BURST_BEATS, $sformatf("%s %010h: %0d beats", kind, addr, len + 1));
+    tb_check((addr % PAGE) + (len + 1) * BEAT <= PAGE, $sformatf(
+             "%s %010h: %0d beats cross a 4 KB boundary", kind, addr, len + 1));
+    tb_check(cache == 4'b0011 && prot == 0, $sformatf(
+             "%s %010h: cache %b prot %b", kind, addr, cache[3:0], prot[2:0]));
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Read channels
+  // --------------------------------------------------------------------------
+  function automatic void accept_read();
+    int              id;
+    int              delay;
+    longint unsigned addr;
+    id   = int'(axi_arid);
+    addr = longint'(axi_araddr);
+    check_burst("read", addr, int'(axi_arlen), int'(axi_arsize), int'(axi_arburst),
+                int'(axi_arcache), int'(axi_arprot));
+    tb_check(!rd_active[id], $sformatf("ARID %0d reused while in flight (read %010h)", id, addr));
+    tb_check(rd_outstanding < IDS, $sformatf("read %010h: more than %0d reads in flight", addr, IDS
+             ));
+
+    delay = latency();
+    for (int beat = 0; beat <= int'(axi_arlen); beat++) begin
+      mem.note_read(addr + BEAT * beat, cycle);
+      if (mem.extra_delay(addr + BEAT * beat) > delay) begin
+        delay = mem.extra_delay(addr + BEAT * beat);
+      end
+    end
+    rd_active[id] = 1'b1;
+    rd_addr[id]   = addr;
+    rd_left[id]   = int'(axi_arlen) + 1;
+    rd_due[id]    = cycle + longint'(delay);
+    rd_order[id]  = rd_accepted++;
+    rd_outstanding++;
+    if (rd_outstanding > rd_outstanding_max) rd_outstanding_max = rd_outstanding;
+  endfunction
+
+  // Oldest burst first at fixed latency, otherwise any ready burst, switching
+  // bursts beat by beat when interleaving is on
+  function automatic int pick_read();
+    int ready  [$];
+    int oldest;
+    for (int id = 0; id < IDS; id++) begin
+      if (rd_active[id] && rd_due[id] <= cycle) ready.push_back(id);
+    end
+    if (ready.size() == 0) return -1;
+    if (fixed_latency > 0) begin
+      oldest = ready[0];
+      foreach (ready[i]) begin
+        if (rd_order[ready[i]] < rd_order[oldest]) oldest = ready[i];
+      end
+      return oldest;
+    end
+    if (!interleave && rd_current >= 0 && rd_active[rd_current] && rd_due[rd_current] <= cycle) begin
+      return rd_current;
+    end
+    return ready[$urandom_range(ready.size()-1)];
+  endfunction
+
+  task automatic drive_read(int id);
+    int unsigned resp;
+    resp = mem.read_response(rd_addr[id]);
+    axi_rid    <= 5'(id);
+    axi_rlast  <= rd_left[id] == 1;
+    axi_rresp  <= 2'(resp);
+    axi_rvalid <= 1'b1;
+    if (resp != 0) begin
+      axi_rdata <= {8{$urandom}};
+      mem.note_error_return(rd_addr[id], cycle);
+    end else begin
+      axi_rdata <= mem.read_beat(rd_addr[id], cycle);
+    end
+    rd_current = id;
+    r_busy     = 1'b1;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Write channels
+  // --------------------------------------------------------------------------
+  function automatic void accept_write_address();
+    longint unsigned addr;
+    addr = longint'(axi_awaddr);
+    check_burst("write", addr, int'(axi_awlen), int'(axi_awsize), int'(axi_awburst),
+                int'(axi_awcache), int'(axi_awprot));
+    tb_check(axi_awid == 0, $sformatf("write %010h: AWID %0d, expected 0", addr, axi_awid));
+    tb_check(wr_outstanding < MS_WRITE_OUTSTANDING, $sformatf(
+             "write %010h: more than %0d writes await a response", addr, MS_WRITE_OUTSTANDING));
+    aw_addr_q.push_back(addr);
+    aw_len_q.push_back(int'(axi_awlen));
+    wr_outstanding++;
+    wr_bursts++;
+    if (wr_outstanding > wr_outstanding_max) wr_outstanding_max = wr_outstanding;
+  endfunction
+
+  function automatic void accept_write_data();
+    longint unsigned addr;
+    int unsigned     resp;
+    addr = aw_addr_q[0] + longint'(BEAT * w_beat);
+    resp = mem.write_response(addr);
+    if (resp != 0) w_resp = 2'(resp);
+    tb_check(
+        axi_wlast == (w_beat == aw_len_q[0]), $sformatf(
+        "write %010h beat %0d of %0d: WLAST %0d", aw_addr_q[0], w_beat, aw_len_q[0] + 1, axi_wlast
+        ));
+    tb_check(!$isunknown(axi_wdata) && !$isunknown(axi_wstrb), $sformatf(
+             "write %010h: unknown data or strobes", addr));
+    mem.write_beat(addr, axi_wdata, axi_wstrb, 2'(resp), cycle);
+    if (w_beat == aw_len_q[0]) begin
+      b_due_q.push_back(cycle + longint'($urandom_range(b_delay_max)));
+      b_resp_q.push_back(w_resp);
+      b_addr_q.push_back(aw_addr_q[0]);
+      b_beats_q.push_back(aw_len_q[0] + 1);
+      void'(aw_addr_q.pop_front());
+      void'(aw_len_q.pop_front());
+      w_beat = 0;
+      w_resp = 2'b00;
+    end else begin
+      w_beat++;
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Cycle
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    int id;
+    if (!rst_n) begin
+      // The interconnect is reset with the block, so nothing survives
+      axi_awready <= 1'b0;
+      axi_wready  <= 1'b0;
+      axi_bvalid  <= 1'b0;
+      axi_bid     <= '0;
+      axi_bresp   <= '0;
+      axi_arready <= 1'b0;
+      axi_rvalid  <= 1'b0;
+      axi_rid     <= '0;
+      axi_rdata   <= '0;
+      axi_rresp   <= '0;
+      axi_rlast   <= 1'b0;
+      for (int i = 0; i < IDS; i++) rd_active[i] = 1'b0;
+      rd_outstanding = 0;
+      rd_current     = -1;
+      r_busy         = 1'b0;
+      aw_addr_q.delete();
+      aw_len_q.delete();
+      b_due_q.delete();
+      b_resp_q.delete();
+      b_addr_q.delete();
+      b_beats_q.delete();
+      w_beat         = 0;
+      w_resp         = 2'b00;
+      wr_outstanding = 0;
+      b_busy         = 1'b0;
+    end else begin
+      cycle++;
+
+      // Read data
+      if (r_busy && axi_rready) begin
+        id = rd_current;
+        rd_addr[id] += BEAT;
+        rd_left[id]--;
+        if (rd_left[id] == 0) begin
+          rd_active[id] = 1'b0;
+          rd_outstanding--;
+        end
+        r_busy = 1'b0;
+        axi_rvalid <= 1'b0;
+      end
+      if (axi_arvalid && axi_arready) accept_read();
+      if (!r_busy && chance(r_valid_percent)) begin
+        id = pick_read();
+        if (id >= 0) drive_read(id);
+      end
+      axi_arready <= chance(ar_ready_percent);
+
+      // Write address and data
+      if (axi_wvalid && aw_addr_q.size() == 0 && !axi_awvalid) begin
+        tb_fail("write data offered ahead of its address");
+      end
+      if (axi_awvalid && axi_awready) accept_write_address();
+      if (axi_wvalid && axi_wready) accept_write_data();
+      axi_awready <= chance(aw_ready_percent);
+      axi_wready  <= (aw_addr_q.size() != 0) && chance(w_ready_percent);
+
+      // Write responses, in issue order
+      if (b_busy && axi_bready) begin
+        b_busy = 1'b0;
+        axi_bvalid <= 1'b0;
+        wr_outstanding--;
+      end
+      if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && chance(b_valid_percent)) begin
+        void'(b_due_q.pop_front());
+        if (b_resp_q[0] != 2'b00) mem.note_write_error(b_addr_q[0], b_beats_q[0], b_resp_q[0]);
+        void'(b_addr_q.pop_front());
+        void'(b_beats_q.pop_front());
+        axi_bid    <= '0;
+        axi_bresp  <= b_resp_q.pop_front();
+        axi_bvalid <= 1'b1;
+        b_busy = 1'b1;
+      end
+    end
+  end
+
+  initial begin
+    cycle              = 0;
+    rd_accepted        = 0;
+    rd_outstanding_max = 0;
+    wr_outstanding_max = 0;
+    wr_bursts          = 0;
+    rd_current         = -1;
+  end
+
+endmodule

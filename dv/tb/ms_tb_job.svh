@@ -1,0 +1,202 @@
+// ============================================================================
+// ms_tb_job.svh : one job of a case and its progress
+// ============================================================================
+
+typedef enum int {
+  JOB_IDLE,
+  JOB_POSTED,
+  JOB_RECORDED,
+  JOB_DONE,
+  JOB_ABANDONED
+} ms_tb_job_state_e;
+
+// What the scoreboard holds the job's LLR area to
+typedef enum int {
+  CHECK_NONE,
+  CHECK_FULL,
+  CHECK_WRITTEN
+} ms_tb_check_e;
+
+class ms_tb_job;
+  int                       id;
+  int                       ring;
+  string                    role;
+  bit               [511:0] desc;
+
+  longint unsigned          err_beat     [$];
+  int                       err_resp     [$];
+  longint unsigned          err_burst    [$];
+  longint unsigned          werr_beat    [$];
+  int                       werr_resp    [$];
+
+  ms_tb_job_state_e         state;
+  int                       index;
+  int                       slot;
+  longint unsigned          desc_addr;
+  longint unsigned          cmpl_addr;
+  bit               [255:0] record;
+  ms_tb_check_e             check;
+  int                       model_status;
+
+  function new(int id, int ring, string role);
+    this.id   = id;
+    this.ring = ring;
+    this.role = role;
+    state     = JOB_IDLE;
+    index     = -1;
+    slot      = -1;
+    check     = CHECK_NONE;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Descriptor fields
+  // --------------------------------------------------------------------------
+  function bit [31:0] word(int i);
+    return desc[32*i+:32];
+  endfunction
+
+  function int layers();
+    return int'(desc[MS_D_N_LSB+:MS_D_N_W]);
+  endfunction
+
+  function int ports();
+    return int'(desc[MS_D_M_LSB+:MS_D_M_W]);
+  endfunction
+
+  function int modulation();
+    return int'(desc[MS_D_MOD_LSB+:MS_D_MOD_W]);
+  endfunction
+
+  function int bits_per_symbol();
+    return 2 * (modulation() + 1);
+  endfunction
+
+  function int pam();
+    return 2 << modulation();
+  endfunction
+
+  function int rb_start();
+    return int'(desc[MS_D_RB_START_LSB+:MS_D_RB_START_W]);
+  endfunction
+
+  function int rb_count();
+    return int'(desc[MS_D_RB_COUNT_LSB+:MS_D_RB_COUNT_W]);
+  endfunction
+
+  function int clip();
+    return int'(desc[MS_D_CLIP_LSB+:MS_D_CLIP_W]);
+  endfunction
+
+  function bit irq();
+    return desc[MS_D_FLAG_IRQ];
+  endfunction
+
+  function bit [31:0] cookie();
+    return desc[MS_D_COOKIE_LSB+:32];
+  endfunction
+
+  function int span(int level);
+    return int'(desc[MS_D_SPAN_LSB+MS_D_SPAN_W*level+:MS_D_SPAN_W]);
+  endfunction
+
+  function longint unsigned address(int lo_lsb, int hi_lsb);
+    return {24'd0, desc[hi_lsb+:8], desc[lo_lsb+:32]};
+  endfunction
+
+  function longint unsigned y_base();
+    return address(MS_D_Y_LO_LSB, MS_D_Y_HI_LSB);
+  endfunction
+
+  function longint unsigned llr_base();
+    return address(MS_D_LLR_LO_LSB, MS_D_LLR_HI_LSB);
+  endfunction
+
+  function longint unsigned h_base();
+    return address(MS_D_H_LO_LSB, MS_D_H_HI_LSB);
+  endfunction
+
+  function longint unsigned noise_base();
+    return address(MS_D_NOISE_LO_LSB, MS_D_NOISE_HI_LSB);
+  endfunction
+
+  function longint unsigned y_pitch();
+    return longint'(desc[MS_D_Y_PITCH_LSB+:32]);
+  endfunction
+
+  function longint unsigned llr_pitch();
+    return longint'(desc[MS_D_LLR_PITCH_LSB+:32]);
+  endfunction
+
+  // LLR bytes of one symbol row of the job
+  function int run_bytes();
+    return MS_SUBCARRIERS * rb_count() * layers() * bits_per_symbol();
+  endfunction
+
+  function int vector_bytes();
+    return layers() * bits_per_symbol();
+  endfunction
+
+  function int vectors();
+    return MS_TILE_VECTORS * rb_count();
+  endfunction
+
+  function longint unsigned llr_address(int symbol, int offset);
+    return llr_base() + longint'(symbol) * llr_pitch() + longint'(offset);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Validity rules of the descriptor, read straight from the interface
+  // specification so the result does not depend on the model
+  // --------------------------------------------------------------------------
+  function bit spec_invalid(bit iterative);
+    int n;
+    int m;
+    int product;
+    n = layers();
+    m = ports();
+    if (n == 0 || n > MS_MAX_LAYERS || m < n || m > MS_MAX_PORTS) return 1'b1;
+    if (rb_count() == 0 || rb_start() + rb_count() > MS_MAX_RB) return 1'b1;
+    if (clip() == 0 || clip() > 127) return 1'b1;
+    product = 1;
+    for (int level = 0; level < 2 * n; level++) begin
+      if (span(level) == 0 || span(level) > pam()) return 1'b1;
+      product *= span(level);
+    end
+    if (product > MS_MAX_LEAVES) return 1'b1;
+    if (y_base() % 4 != 0 || h_base() % 4 != 0 || llr_base() % 4 != 0) return 1'b1;
+    if (noise_base() % 4 != 0 || y_pitch() % 4 != 0 || llr_pitch() % 4 != 0) return 1'b1;
+    if ((desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) && address(
+            MS_D_CTX_LO_LSB, MS_D_CTX_HI_LSB
+        ) % 64 != 0) begin
+      return 1'b1;
+    end
+    if (desc[MS_D_FLAG_SPILL] && desc[MS_D_FLAG_RELOAD]) return 1'b1;
+    if (!iterative && (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]
+                       || desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM])) begin
+      return 1'b1;
+    end
+    if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int leaves();
+    int product;
+    product = 1;
+    for (int level = 0; level < 2 * layers(); level++) product *= span(level);
+    return product;
+  endfunction
+
+  function string describe();
+    return $sformatf(
+        "job %0d (ring %0d index %0d, N %0d M %0d MOD %0d RBs %0d)",
+        id,
+        ring,
+        index,
+        layers(),
+        ports(),
+        modulation(),
+        rb_count()
+    );
+  endfunction
+
+endclass

@@ -1,0 +1,406 @@
+// ============================================================================
+// ms_tb_scoreboard.svh : completion records and LLR memory against the model
+// ============================================================================
+
+class ms_tb_scoreboard;
+  ms_tb_memory   mem;
+  ms_tb_software sw;
+  bit            iterative;
+
+  byte unsigned  expected[longint unsigned];
+  ms_tb_job      checked                    [$];
+  ms_tb_job      sampled                    [$];
+  int            records;
+  int            report_limit;
+  int            reported;
+
+  function new(ms_tb_memory mem, ms_tb_software sw, bit iterative);
+    this.mem       = mem;
+    this.sw        = sw;
+    this.iterative = iterative;
+    records        = 0;
+    report_limit   = 10;
+    reported       = 0;
+  endfunction
+
+  task automatic run();
+    ms_tb_beat beat;
+    forever begin
+      mem.watched.get(beat);
+      take_record(beat);
+    end
+  endtask
+
+  static function string status_name(int code);
+    case (code)
+      MS_ST_OK:        return "OK";
+      MS_ST_INVALID:   return "INVALID";
+      MS_ST_ABORTED:   return "ABORTED";
+      MS_ST_RD_ERR:    return "READ_ERROR";
+      MS_ST_WR_ERR:    return "WRITE_ERROR";
+      MS_ST_FRAME_ERR: return "FRAMING_ERROR";
+      default:         return $sformatf("code %0d", code);
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Model runs
+  // --------------------------------------------------------------------------
+  function bit [255:0] model_record(longint unsigned addr);
+    bit [255:0] value;
+    for (int i = 0; i < 32; i++) value[8*i+:8] = 8'(ms_model_mem_read(addr + i));
+    return value;
+  endfunction
+
+  // The job runs once without its read errors, which gives the LLR bytes that
+  // any tile the block did write must hold, and once more with them.
+  function bit [255:0] model_job(ms_tb_job job, int slot);
+    bit [255:0] value;
+    for (int w = 0; w < MS_DESC_WORDS; w++) begin
+      for (int b = 0; b < 4; b++) begin
+        ms_model_mem_write(job.desc_addr + 4 * w + b, int'(job.word(w) >> (8 * b)) & 8'hFF);
+      end
+    end
+    void'(ms_model_run_job(job.ring, slot, job.index, job.desc_addr, job.cmpl_addr));
+    value = model_record(job.cmpl_addr);
+    job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
+    if (job.model_status == MS_ST_OK) snapshot(job);
+
+    if (job.err_beat.size() != 0) begin
+      foreach (job.err_beat[i]) ms_model_read_error(job.err_beat[i], job.err_resp[i]);
+      void'(ms_model_run_job(job.ring, slot, job.index, job.desc_addr, job.cmpl_addr));
+      value = model_record(job.cmpl_addr);
+      job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
+    end
+    return value;
+  endfunction
+
+  function void snapshot(ms_tb_job job);
+    longint unsigned addr;
+    for (int t = 0; t < MS_SYMBOLS; t++) begin
+      for (int i = 0; i < job.run_bytes(); i++) begin
+        addr = job.llr_address(t, i);
+        tb_check(!expected.exists(addr), $sformatf(
+                 "%s: LLR byte %010h belongs to two jobs of the case", job.describe(), addr));
+        expected[addr] = 8'(ms_model_mem_read(addr));
+      end
+    end
+    checked.push_back(job);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Completion records, in the order the block wrote them
+  // --------------------------------------------------------------------------
+  function void take_record(ms_tb_beat beat);
+    ms_tb_job         job;
+    bit       [255:0] dut;
+    bit       [255:0] model;
+    int               ring;
+    int               index;
+    int               slot;
+    int               status;
+
+    dut    = beat.data;
+    ring   = int'(dut[MS_C_RING_LSB+:MS_RING_W]);
+    index  = int'(dut[MS_C_INDEX_LSB+:16]);
+    slot   = int'(dut[MS_C_SLOT_LSB+:MS_TAG_W]);
+    status = int'(dut[MS_C_STATUS_LSB+:8]);
+
+    tb_check(beat.strb == '1, $sformatf(
+             "completion record at %010h written with strobes %08h", beat.addr, beat.strb));
+    if (beat.resp != 2'b00) return;
+
+    job = sw.configured[ring] ? sw.lookup(ring, index) : null;
+    if (job == null || job.state != JOB_POSTED) begin
+      tb_fail($sformatf(
+              "completion record at %010h names ring %0d index %0d, which is not waiting",
+              beat.addr,
+              ring,
+              index
+              ));
+      return;
+    end
+    tb_check(beat.addr == job.cmpl_addr, $sformatf(
+             "%s: completion record at %010h, expected at %010h",
+             job.describe(),
+             beat.addr,
+             job.cmpl_addr
+             ));
+    tb_check(slot == records % MS_SLOTS, $sformatf(
+             "%s: slot %0d, expected %0d in start order", job.describe(), slot, records % MS_SLOTS
+             ));
+    records++;
+    job.slot = slot;
+    job.record = dut;
+    job.state = JOB_RECORDED;
+
+    model = model_job(job, slot);
+    sampled.push_back(job);
+    $display("[%0t] %s: %s, model %s", $time, job.describe(), status_name(status), status_name(
+             job.model_status));
+
+    // Validity is also taken straight from the specification
+    tb_check((job.model_status == MS_ST_INVALID) == job.spec_invalid(iterative), $sformatf(
+             "%s: model status %s disagrees with the descriptor rules",
+             job.describe(),
+             status_name(
+                 job.model_status
+             )
+             ));
+
+    if (job.model_status == MS_ST_OK && status == MS_ST_OK) begin
+      compare_record(job, dut, model, 8'hFF);
+      job.check = CHECK_FULL;
+    end else if (job.model_status == MS_ST_OK && status == MS_ST_ABORTED && job.role == "abortable")
+        begin
+      compare_record(job, dut, aborted_record(job, slot), 8'hE3);
+      check_written(job);
+    end else if (job.model_status == MS_ST_RD_ERR && status == MS_ST_RD_ERR) begin
+      compare_record(job, dut, model, 8'hE3);
+      check_burst_address(job, dut);
+      check_written(job);
+    end else if (job.model_status == MS_ST_RD_ERR && status == MS_ST_ABORTED
+                 && job.role == "abortable") begin
+      compare_record(job, dut, aborted_record(job, slot), 8'hE3);
+      check_written(job);
+    end else if (job.model_status == MS_ST_OK && status == MS_ST_WR_ERR
+                 && job.werr_beat.size() != 0) begin
+      compare_record(job, dut, write_error_record(job, slot), 8'hE3);
+      check_written(job);
+    end else if (job.model_status == MS_ST_INVALID && status == MS_ST_INVALID) begin
+      compare_record(job, dut, model, 8'hFF);
+    end else begin
+      tb_fail($sformatf(
+              "%s: status %s, model %s, expectation %s",
+              job.describe(),
+              status_name(
+                  status
+              ),
+              status_name(
+                  job.model_status
+              ),
+              job.role
+              ));
+    end
+  endfunction
+
+  function bit [255:0] aborted_record(ms_tb_job job, int slot);
+    bit [255:0] value;
+    value = '0;
+    value[MS_C_COOKIE_LSB+:32] = job.cookie();
+    value[MS_C_STATUS_LSB+:8] = MS_ST_ABORTED;
+    value[MS_C_RING_LSB+:MS_RING_W] = MS_RING_W'(job.ring);
+    value[MS_C_SLOT_LSB+:MS_TAG_W] = MS_TAG_W'(slot);
+    value[MS_C_INDEX_LSB+:16] = 16'(job.index);
+    return value;
+  endfunction
+
+  // The address is the block's own burst that got the injected response
+  function bit [255:0] write_error_record(ms_tb_job job, int slot);
+    bit [255:0] value;
+    int         burst;
+    value = aborted_record(job, slot);
+    value[MS_C_STATUS_LSB+:8] = MS_ST_WR_ERR;
+    burst = mem.write_error_burst(job.werr_beat[0]);
+    if (burst < 0) begin
+      tb_fail($sformatf(
+              "%s: WRITE_ERROR, but no write of beat %010h got an error",
+              job.describe(),
+              job.werr_beat[0]
+              ));
+    end else begin
+      value[MS_C_ERR_LO_LSB+:32]  = mem.werr_addr[burst][31:0];
+      value[MS_C_ERR_HI_LSB+:8]   = mem.werr_addr[burst][39:32];
+      value[MS_C_ERR_RESP_LSB+:2] = 2'(mem.werr_resp[burst]);
+    end
+    return value;
+  endfunction
+
+  // Words whose bit is clear in the mask are timing-dependent counts
+  function void compare_record(ms_tb_job job, bit [255:0] dut, bit [255:0] model, bit [7:0] mask);
+    string names[8] = '{
+        "COOKIE",
+        "STATUS/RING/SLOT/INDEX",
+        "VECTORS",
+        "CLIPPED",
+        "MISSING",
+        "ERR_ADDR_LO",
+        "ERR_ADDR_HI/RESP",
+        "reserved"
+    };
+    for (int w = 0; w < 8; w++) begin
+      if (mask[w]) begin
+        tb_check(dut[32*w+:32] == model[32*w+:32], $sformatf(
+                 "%s: record word %0d (%s) is %08h, expected %08h",
+                 job.describe(),
+                 w,
+                 names[w],
+                 dut[32*w+:32],
+                 model[32*w+:32]
+                 ));
+      end
+    end
+  endfunction
+
+  function void check_burst_address(ms_tb_job job, bit [255:0] dut);
+    longint unsigned addr;
+    addr = {24'd0, dut[MS_C_ERR_HI_LSB+:8], dut[MS_C_ERR_LO_LSB+:32]};
+    tb_check(job.err_burst.size() != 0 && addr == job.err_burst[0], $sformatf(
+             "%s: error address %010h, the failing burst starts at %010h",
+             job.describe(),
+             addr,
+             job.err_burst.size() != 0 ? job.err_burst[0] : 0
+             ));
+    tb_check(int'(dut[MS_C_ERR_RESP_LSB+:2]) == job.err_resp[0], $sformatf(
+             "%s: error response %0d, injected %0d",
+             job.describe(),
+             dut[MS_C_ERR_RESP_LSB+:2],
+             job.err_resp[0]
+             ));
+  endfunction
+
+  // A killed job writes whole runs or nothing, and counts what it wrote
+  function void check_written(ms_tb_job job);
+    int vectors;
+    int partial;
+    int count;
+    int total;
+    vectors = 0;
+    partial = 0;
+    for (int t = 0; t < MS_SYMBOLS; t++) begin
+      for (int v = 0; v < MS_SUBCARRIERS * job.rb_count(); v++) begin
+        count = 0;
+        for (int b = 0; b < job.vector_bytes(); b++) begin
+          if (mem.written.exists(job.llr_address(t, v * job.vector_bytes() + b))) count++;
+        end
+        if (count == job.vector_bytes()) vectors++;
+        else if (count != 0) partial++;
+      end
+    end
+    // The failing beat of a write error may hold vectors the block counts
+    if (job.werr_beat.size() != 0) begin
+      vectors += partial;
+      partial = 0;
+    end
+    total = vectors * job.vector_bytes();
+    if (job.werr_beat.size() != 0)
+      total = int'(job.record[MS_C_VECTORS_LSB+:32]) * job.vector_bytes();
+    tb_check(partial == 0, $sformatf("%s: %0d vectors partly written", job.describe(), partial));
+    tb_check(
+        int'(job.record[MS_C_VECTORS_LSB+:32]) == vectors
+             || (job.werr_beat.size() != 0 && int'(job.record[MS_C_VECTORS_LSB+:32]) <= vectors
+                 + 32 * MS_BURST_BEATS / job.vector_bytes()),
+        $sformatf(
+        "%s: VECTORS %0d, but %0d vectors were written",
+        job.describe(),
+        job.record[MS_C_VECTORS_LSB+:32],
+        vectors
+        ));
+    tb_check(
+        int'(job.record[MS_C_CLIPPED_LSB+:32]) <= total
+             && int'(job.record[MS_C_MISSING_LSB+:32]) <= total,
+        $sformatf(
+        "%s: CLIPPED %0d or MISSING %0d above the %0d LLRs written",
+        job.describe(),
+        job.record[MS_C_CLIPPED_LSB+:32],
+        job.record[MS_C_MISSING_LSB+:32],
+        total
+        ));
+    job.check = CHECK_WRITTEN;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reset: jobs in flight are dropped, and whatever they wrote must still be
+  // model data
+  // --------------------------------------------------------------------------
+  function void abandon();
+    ms_tb_job job;
+    for (int r = 0; r < MS_RINGS; r++) begin
+      for (int i = 0; i < sw.waiting[r].size(); i++) begin
+        job = sw.waiting[r][i];
+        if (job.state == JOB_POSTED) begin
+          void'(model_job(job, 0));
+          job.state = JOB_ABANDONED;
+          if (job.model_status == MS_ST_OK || job.err_beat.size() != 0) job.check = CHECK_WRITTEN;
+        end
+      end
+    end
+    records = 0;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // End of test: every byte the block wrote, and every byte it had to write
+  // --------------------------------------------------------------------------
+  function void report(string kind, longint unsigned addr, int model_value, int dut_value);
+    if (reported < report_limit) begin
+      if (model_value < 0) $display("  %s at %010h: observed %02h", kind, addr, dut_value);
+      else
+        $display("  %s at %010h: expected %02h, observed %02h", kind, addr, model_value, dut_value);
+    end
+    reported++;
+  endfunction
+
+  function bit in_completion_area(longint unsigned addr);
+    for (int r = 0; r < MS_RINGS; r++) begin
+      if (sw.configured[r] && addr >= sw.cmpl[r]
+          && addr < sw.cmpl[r] + (longint'(MS_CMPL_W / 8) << sw.size[r])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function void final_check();
+    int              mismatches;
+    int              strays;
+    int              missing;
+    int              compared;
+    longint unsigned addr;
+
+    mismatches = 0;
+    strays     = 0;
+    missing    = 0;
+    compared   = 0;
+    reported   = 0;
+
+    foreach (checked[j]) begin
+      if (checked[j].check == CHECK_FULL) begin
+        for (int t = 0; t < MS_SYMBOLS; t++) begin
+          for (int i = 0; i < checked[j].run_bytes(); i++) begin
+            addr = checked[j].llr_address(t, i);
+            if (!mem.written.exists(addr)) begin
+              missing++;
+              report("LLR byte never written", addr, int'(expected[addr]), int'(mem.peek(addr)));
+            end
+          end
+        end
+      end
+    end
+
+    foreach (mem.written[a]) begin
+      if (expected.exists(a)) begin
+        compared++;
+        if (mem.data[a] != expected[a]) begin
+          mismatches++;
+          report("LLR mismatch", a, int'(expected[a]), int'(mem.data[a]));
+        end
+      end else if (!in_completion_area(a)) begin
+        strays++;
+        report("stray write", a, -1, int'(mem.data[a]));
+      end
+    end
+
+    $display(
+        "scoreboard: %0d records, %0d LLR bytes compared, %0d mismatches, %0d missing, %0d stray",
+        records, compared, mismatches, missing, strays);
+    tb_count(compared);
+    tb_check(mismatches == 0, $sformatf("%0d LLR bytes differ from the model", mismatches));
+    tb_check(missing == 0, $sformatf("%0d LLR bytes of completed jobs were never written", missing
+             ));
+    tb_check(strays == 0, $sformatf(
+             "%0d bytes written outside every LLR and completion area", strays));
+    tb_check(ms_model_invariant_errors() == 0, $sformatf(
+             "the model counted %0d invariant errors", ms_model_invariant_errors()));
+  endfunction
+
+endclass
