@@ -60,7 +60,7 @@ address and response in the slot. Units test the flag as follows.
 =========  ====================================================================
 Unit       Point of test
 =========  ====================================================================
-ms_dma     Before issuing each read or write burst of the job
+ms_dma     Before issuing each read or spill burst of the job
 ms_sqrd    When it takes a channel half
 ms_rot     When it takes a tile, and before each vector launch
 ms_pack    Before handing each run to the write engine
@@ -68,7 +68,8 @@ ms_pack    Before handing each run to the write engine
 
 A killed tile still completes its ownership handshakes with the kill bit set
 in its tile record, and ms_rot sends a single tile marker through the search
-pipeline in place of its vectors. Killed data is never written to memory.
+pipeline in place of its vectors. ms_pack decides run by run, and the write
+engine writes every LLR run it is handed, so a run is never torn by a kill.
 
 2.3 Tile Record
 ---------------
@@ -620,3 +621,47 @@ vectors only.
 The decomposition must run at most 48 cycles per subcarrier on average, 576
 per tile, against 672 cycles of search per tile. The decomposition store's third
 part hides its latency L while 11·48 + L <= 1344.
+
+7 ms_sqrd Schedule
+==================
+
+ms_sqrd admits one subcarrier every 48 cycles, so a tile takes 576 cycles at
+every N and M. The interval is split into four windows of 12 cycles, and each
+window runs one step of one subcarrier. In interval J, window 0 runs step 0 of
+subcarrier J, window 1 step 3 of subcarrier J - 8, window 2 step 2 of J - 5 and
+window 3 step 1 of J - 2. The steps of a subcarrier are thus 132 cycles apart,
+enough for the last rotation of a step, the downdate and the next pivot, and
+about 12 subcarriers are in flight.
+
+Both CORDIC arrays have a latency of 19 cycles. The phase array (12 lanes)
+takes one row per cycle and the Givens array (23 lanes) one row pair per cycle.
+Every step uses the arrays at the cycles in the following table, counted from
+the start of its window, and no two of these cycles are equal modulo 12. No
+operation ever waits for an array, and operations beyond the M of the
+subcarrier are left idle.
+
+=================  =============  ====================  ==========================
+Operation          List rows      Issue cycle           Operands
+=================  =============  ====================  ==========================
+Phase q            q < M          q                     Normalized H or list RAM
+Round 1 pair i     2i, 2i + 1     20 + 2i               Phase outputs
+Round 2            (0,2), (4,6)   41, 45                Held A row, array output
+Round 3            (0,4)          64                    Held A row, array output
+Round 4            (0,8)          83                    Array output, sigma row
+=================  =============  ====================  ==========================
+
+The sigma row after its phase rotation is one real value in the pivot column.
+It is computed once per subcarrier by a one-lane CORDIC and inserted wherever
+list position M is paired. Remainders wait for the next step in a list RAM at
+the position of the order in which they were made.
+
+A tile is admitted when its channel half is full and fewer than three tiles
+are held between admission and the drain_done of ms_rot. All Q^H rows and the
+R record of a subcarrier are written from a result buffer at its end, 10
+intervals after its step 0. The writes of two tiles therefore never overlap,
+and the part of a tile is free before its first write. Killed and EMPTY tiles
+take one interval, and RELOAD tiles one interval per subcarrier.
+
+The latency L from the first channel read of a subcarrier to its R record is
+561 cycles, so 11·48 + L = 1089 cycles, within the 1344 that three parts hide.
+The unit testbench measures an interval of 48.0 cycles and this latency.

@@ -414,9 +414,11 @@ DONE advances after the write response of its completion record, and at the
 same time DONE[r] is set in IRQ_STATUS if the descriptor has IRQ set.
 
 A read error on a job's tile, or a write error on its LLR or spill write, kills
-the job. No further read of the job is issued, no further LLR is written for it,
-and it completes in its turn with READ_ERROR or WRITE_ERROR and the first
-error's address. The error log records it. Jobs that started after the killed
+the job. No further read of the job is issued and no further LLR run of it is
+queued for writing, and it completes in its turn with READ_ERROR or WRITE_ERROR
+and the first error's address. An LLR run (one symbol of one RB) is written
+whole or not at all, and VECTORS, CLIPPED and MISSING count exactly the vectors
+of the runs written. The error log records it. Jobs that started after the killed
 job are not affected.
 
 A descriptor fetch error (or a completion write error) cannot be reported in a

@@ -344,11 +344,13 @@ module ms_dma_wr (
   // --------------------------------------------------------------------------
   // Burst arbitration
   // --------------------------------------------------------------------------
-  // A job-end entry is taken without a burst. A burst of a killed job is
-  // dropped: its beats are still popped in order but never reach the bus.
+  // A job-end entry is taken without a burst. A spill burst of a killed job
+  // is dropped: its beats are still popped in order but never reach the bus.
+  // LLR bursts are never dropped here, because ms_pack decides run by run
+  // and counts what it hands over, so a run is written whole or not at all.
   assign wr_head_valid[SRC_CMPL] = wr_cmpl_aw_q;
   assign wr_head_end[SRC_CMPL] = 1'b0;
-  assign wr_head_kill[SRC_LLR] = regs_slot_kill[wr_llr_tag];
+  assign wr_head_kill[SRC_LLR] = 1'b0;
   assign wr_head_kill[SRC_SPILL] = regs_slot_kill[wr_spill_tag];
   assign wr_head_kill[SRC_CMPL] = 1'b0;
 

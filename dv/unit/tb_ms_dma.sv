@@ -892,7 +892,9 @@ module tb_ms_dma;
       item.kind = wr_regions[index].kind;
       item.slot = wr_regions[index].slot;
     end
-    if (item.kind != K_CMPL && job[item.slot].killed && job[item.slot].kill_cycle < cycle) begin
+    // LLR bursts are never dropped, so only spill bursts stop at a kill
+    if (item.kind != K_CMPL && item.kind != K_LLR && job[item.slot].killed &&
+        job[item.slot].kill_cycle < cycle) begin
       job[item.slot].aw_after_kill++;
       check(job[item.slot].aw_after_kill <= job[item.slot].aw_allowed, $sformatf(
             "slot %0d writes after its kill", item.slot));
