@@ -9,3 +9,12 @@
 // whole set of MS_ localparams and uses only a few of them. Verilator reports
 // them against the including file, so the waiver matches the names.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MS_*'"
+
+// ms_llr
+// The slot descriptors and the R record hold fields for other units, and
+// the uplink build leaves the a-priori input unconnected inside.
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'regs_slot_desc'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'span_vec_r'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'apri_vec_llr'*"
+// Rounding the MMSE bias drops the low bits of its product.
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'bias_product'*"

@@ -1,0 +1,184 @@
+// ============================================================================
+// ms_llr_checker.sv : ms_llr group, record and output assertions
+// ============================================================================
+
+module ms_llr_checker #(
+    parameter int ITERATIVE = 0
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         span_leaf_valid,
+    input logic [  1:0] span_leaf_group,
+    input logic [ 15:0] span_leaf_ok,
+    input logic         span_vec_marker,
+    input logic         llr_vec_valid,
+    input logic         llr_vec_marker,
+    input logic [ 15:0] llr_vec_info,
+    input logic [  7:0] llr_vec_index,
+    input logic [255:0] llr_vec_llr,
+    input logic [ 31:0] llr_vec_clip,
+    input logic [ 31:0] llr_vec_miss,
+    input logic [  7:0] llr_vec_perm,
+    input logic         llr_in_start,
+    input logic         llr_fill_active,
+    input logic         llr_rec_read,
+    input logic [  3:0] llr_rec_wr_q,
+    input logic [  3:0] llr_rec_rd_q
+);
+
+  // Group 0 at the input to the output pulse: three more groups, the leaf
+  // stages (three more with the a-priori term), two tree stages, the
+  // accumulator, four final stages and the output register
+  localparam int LATENCY = (ITERATIVE != 0) ? 18 : 15;
+  localparam int REC_DEPTH = 8;
+  localparam logic [1:0] GROUP_FIRST = 2'd0;
+  localparam logic [1:0] GROUP_LAST = 2'd3;
+
+  logic               vector_group;
+  logic [        3:0] rec_used;
+  logic [        2:0] recent_start;
+  logic [LATENCY-1:0] start_line;
+  logic [LATENCY-1:0] marker_line;
+  logic               last_valid;
+  logic [        2:0] recent_valid;
+  logic [      352:0] output_fields;
+  logic [        1:0] last_group;
+
+  assign vector_group = span_leaf_valid && !span_vec_marker;
+  assign rec_used = llr_rec_wr_q - llr_rec_rd_q;
+  assign output_fields = {
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm
+  };
+
+  // Last group, recent outputs, starts and their marker flags, counted
+  // only out of reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_valid   <= 1'b0;
+      recent_valid <= '0;
+      last_group   <= GROUP_FIRST;
+      recent_start <= '0;
+      start_line   <= '0;
+      marker_line  <= '0;
+    end else begin
+      last_valid   <= span_leaf_valid;
+      recent_valid <= {recent_valid[1:0], llr_vec_valid};
+      last_group   <= span_leaf_group;
+      recent_start <= {recent_start[1:0], llr_in_start};
+      start_line   <= {start_line[LATENCY-2:0], llr_in_start};
+      marker_line  <= {marker_line[LATENCY-2:0], llr_in_start && span_vec_marker};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Leaf groups
+  // --------------------------------------------------------------------------
+  a_vector_groups_follow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_group && span_leaf_group != GROUP_LAST |=>
+      vector_group && span_leaf_group == last_group + 2'd1)
+  else $error("vector group %0d is not followed by the next group", last_group);
+
+  a_groups_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      span_leaf_valid && span_leaf_group != GROUP_FIRST |->
+      last_valid && last_group == span_leaf_group - 2'd1)
+  else $error("group %0d does not follow group %0d", span_leaf_group, span_leaf_group - 2'd1);
+
+  a_item_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> recent_start == '0)
+  else $error("two vectors or markers start within 4 cycles");
+
+  a_no_vector_in_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_fill_active |-> !vector_group)
+  else $error("a vector group arrives while a marker is padded");
+
+  a_first_slot_ok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_group && span_leaf_group == GROUP_FIRST |-> span_leaf_ok[0])
+  else $error("slot 0 of a vector is not valid");
+
+  // --------------------------------------------------------------------------
+  // Record queue
+  // --------------------------------------------------------------------------
+  a_rec_not_full :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> int'(rec_used) < REC_DEPTH)
+  else $error("record queue overflows");
+
+  a_rec_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_read |-> rec_used != 4'd0)
+  else $error("record read from an empty queue");
+
+  a_rec_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rec_used) <= REC_DEPTH)
+  else $error("record queue holds %0d entries", rec_used);
+
+  // --------------------------------------------------------------------------
+  // Output
+  // --------------------------------------------------------------------------
+  a_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> ##LATENCY llr_vec_valid)
+  else $error("no output %0d cycles after a vector started", LATENCY);
+
+  a_no_extra_output :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> start_line[LATENCY-1])
+  else $error("output without a vector %0d cycles earlier", LATENCY);
+
+  a_marker_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_vec_valid |-> llr_vec_marker == marker_line[LATENCY-1])
+  else $error("marker flag changed on the way through");
+
+  a_output_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> recent_valid == '0)
+  else $error("two outputs within 4 cycles");
+
+  a_marker_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_vec_valid && llr_vec_marker |->
+      llr_vec_llr == '0 && llr_vec_clip == '0 && llr_vec_miss == '0)
+  else $error("a marker carries LLRs or flags");
+
+  a_valid_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(llr_vec_valid))
+  else $error("llr_vec_valid is unknown");
+
+  a_output_known :
+  assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> !$isunknown(output_fields))
+  else $error("an output field is unknown");
+
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !llr_vec_valid)
+  else $error("llr_vec_valid is high in reset");
+
+endmodule
+
+bind ms_llr ms_llr_checker #(
+    .ITERATIVE(ITERATIVE)
+) u_ms_llr_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .span_leaf_valid(span_leaf_valid),
+    .span_leaf_group(span_leaf_group),
+    .span_leaf_ok   (span_leaf_ok),
+    .span_vec_marker(span_vec_marker),
+    .llr_vec_valid  (llr_vec_valid),
+    .llr_vec_marker (llr_vec_marker),
+    .llr_vec_info   (llr_vec_info),
+    .llr_vec_index  (llr_vec_index),
+    .llr_vec_llr    (llr_vec_llr),
+    .llr_vec_clip   (llr_vec_clip),
+    .llr_vec_miss   (llr_vec_miss),
+    .llr_vec_perm   (llr_vec_perm),
+    .llr_in_start   (llr_in_start),
+    .llr_fill_active(llr_fill_active),
+    .llr_rec_read   (llr_rec_read),
+    .llr_rec_wr_q   (llr_rec_wr_q),
+    .llr_rec_rd_q   (llr_rec_rd_q)
+);

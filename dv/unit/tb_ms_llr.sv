@@ -1,0 +1,702 @@
+// ============================================================================
+// tb_ms_llr.sv : ms_llr against the reference model
+// ============================================================================
+
+module tb_ms_llr #(
+    parameter int ITERATIVE = 0
+);
+
+  `include "ms_defs.vh"
+
+  localparam int LEAVES = 64;
+  localparam int LEVELS = 8;
+  localparam int GROUPS = 4;
+  localparam int GROUP_LEAVES = 16;
+  localparam int BITS = 32;
+  localparam int SLOTS = 4;
+  localparam int RREC_WORDS = 16;
+  localparam int DIST_MAX = (1 << 20) - 1;
+  localparam int ERROR_LIMIT = 20;
+  localparam int DRAIN_CYCLES = 200;
+  localparam int EXP_MAX = 19;
+
+  `include "ms_model_dpi.svh"
+
+  // --------------------------------------------------------------------------
+  // Vector or marker with its expected output
+  // --------------------------------------------------------------------------
+  class llr_item;
+    bit                 marker;
+    bit                 single_group;
+    int                 tag;
+    int                 n;
+    int                 mod;
+    int                 clip;
+    logic        [15:0] info;
+    logic        [ 7:0] index;
+    int unsigned        rrec         [   RREC_WORDS];
+    int                 x            [LEAVES*LEVELS];
+    int unsigned        distance     [       LEAVES];
+    int                 ok           [       LEAVES];
+    int                 la           [         BITS];
+    int                 gap;
+    int                 llr          [         BITS];
+    int                 clipf        [         BITS];
+    int                 missf        [         BITS];
+
+    function int groups();
+      return (marker && single_group) ? 1 : GROUPS;
+    endfunction
+
+    function logic [7:0] perm();
+      return 8'(rrec[MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
+    endfunction
+
+    // sh of the a-posteriori scaling, for messages
+    function int shift();
+      int exponent = int'(rrec[MS_RR_EXP_LSB/32] >> (MS_RR_EXP_LSB % 32)) & 31;
+      int lsb = MS_RR_NOISE_LSB + MS_NW_IEXP_LSB;
+      int iexp = int'(rrec[lsb/32] >> (lsb % 32)) & 31;
+      return iexp + 28 - 2 * exponent;
+    endfunction
+  endclass
+
+  // --------------------------------------------------------------------------
+  // Clock, reset and design
+  // --------------------------------------------------------------------------
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b1;
+
+  logic [2047:0] regs_slot_desc = '0;
+  logic          span_leaf_valid = 1'b0;
+  logic [   1:0] span_leaf_group = '0;
+  logic [ 639:0] span_leaf_x = '0;
+  logic [ 319:0] span_leaf_dist = '0;
+  logic [  15:0] span_leaf_ok = '0;
+  logic          span_vec_marker = 1'b0;
+  logic [  15:0] span_vec_info = '0;
+  logic [   7:0] span_vec_index = '0;
+  logic [ 511:0] span_vec_r = '0;
+  logic [ 255:0] apri_vec_llr = '0;
+  logic          llr_vec_valid;
+  logic          llr_vec_marker;
+  logic [  15:0] llr_vec_info;
+  logic [   7:0] llr_vec_index;
+  logic [ 255:0] llr_vec_llr;
+  logic [  31:0] llr_vec_clip;
+  logic [  31:0] llr_vec_miss;
+  logic [   7:0] llr_vec_perm;
+
+  always #1 clk = ~clk;
+
+  ms_llr #(
+      .ITERATIVE(ITERATIVE)
+  ) u_dut (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .regs_slot_desc (regs_slot_desc),
+      .span_leaf_valid(span_leaf_valid),
+      .span_leaf_group(span_leaf_group),
+      .span_leaf_x    (span_leaf_x),
+      .span_leaf_dist (span_leaf_dist),
+      .span_leaf_ok   (span_leaf_ok),
+      .span_vec_marker(span_vec_marker),
+      .span_vec_info  (span_vec_info),
+      .span_vec_index (span_vec_index),
+      .span_vec_r     (span_vec_r),
+      .apri_vec_llr   (apri_vec_llr),
+      .llr_vec_valid  (llr_vec_valid),
+      .llr_vec_marker (llr_vec_marker),
+      .llr_vec_info   (llr_vec_info),
+      .llr_vec_index  (llr_vec_index),
+      .llr_vec_llr    (llr_vec_llr),
+      .llr_vec_clip   (llr_vec_clip),
+      .llr_vec_miss   (llr_vec_miss),
+      .llr_vec_perm   (llr_vec_perm)
+  );
+
+  // --------------------------------------------------------------------------
+  // Scoreboard state
+  // --------------------------------------------------------------------------
+  llr_item item_q                [    $];
+  llr_item expect_q              [    $];
+  int      slot_n                [SLOTS];
+  int      slot_mod              [SLOTS];
+  int      slot_clip             [SLOTS];
+
+  int      errors = 0;
+  int      checks = 0;
+  int      vectors_seen = 0;
+  int      markers_seen = 0;
+  int      llr_inside = 0;
+  int      llr_clipped = 0;
+  int      llr_missing = 0;
+  int      llr_apri = 0;
+  bit      traffic_on = 1'b0;
+  bit      drive_in_reset = 1'b0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("%s", message);
+    if (errors >= ERROR_LIMIT) begin
+      $display("TEST FAILED");
+      $finish;
+    end
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Stimulus helpers
+  // --------------------------------------------------------------------------
+  function automatic int pam_of(input int mod);
+    return 2 << mod;
+  endfunction
+
+  function automatic int random_odd(input int pam);
+    return 2 * $urandom_range(pam - 1) - (pam - 1);
+  endfunction
+
+  function automatic int unsigned random_dist(input int mode);
+    case (mode)
+      0: return $urandom_range(4095);
+      1: return $urandom_range(65535);
+      2: return $urandom_range(DIST_MAX);
+      3: return ($urandom_range(3) == 0) ? DIST_MAX : $urandom_range(DIST_MAX);
+      default: return $urandom_range(255);
+    endcase
+  endfunction
+
+  function automatic void put_field(llr_item item, input int lsb, input int width,
+                                    input int unsigned value);
+    for (int i = 0; i < width; i++) begin
+      int p = lsb + i;
+      item.rrec[p/32][p%32] = value[i];
+    end
+  endfunction
+
+  // R record with random fields and a noise scale that keeps a share of the
+  // LLRs inside the clip level. Other fields are random to show that they
+  // are ignored. The block exponent stays at or below 19, the largest that
+  // 16-bit channels and the lattice scale can give.
+  function automatic void random_rrec(llr_item item, input int shift_mode);
+    int sig2_kind;
+    int sig2;
+    int exponent;
+    int iexp;
+    int sh;
+    int order[4];
+
+    for (int w = 0; w < RREC_WORDS; w++) begin
+      item.rrec[w] = $urandom;
+    end
+
+    sig2_kind = $urandom_range(5);
+    case (sig2_kind)
+      0:       sig2 = 0;
+      1:       sig2 = $urandom_range(255);
+      2:       sig2 = $urandom_range(65535);
+      3:       sig2 = DIST_MAX;
+      default: sig2 = $urandom_range(DIST_MAX);
+    endcase
+
+    case (shift_mode)
+      1: begin
+        exponent = 0;
+        iexp     = 31;
+      end
+      2: begin
+        exponent = EXP_MAX;
+        iexp     = 0;
+      end
+      3: begin
+        exponent = $urandom_range(EXP_MAX);
+        iexp     = $urandom_range(31);
+      end
+      4: begin
+        sig2     = $urandom_range(4095);
+        sh       = $urandom_range(13, 8);
+        exponent = $urandom_range(EXP_MAX, 10);
+        iexp     = sh - 28 + 2 * exponent;
+      end
+      default: begin
+        sh       = $urandom_range(40, 12);
+        exponent = $urandom_range(12);
+        iexp     = sh - 28 + 2 * exponent;
+        if (iexp < 0) iexp = 0;
+        if (iexp > 31) iexp = 31;
+      end
+    endcase
+
+    for (int k = 0; k < 4; k++) order[k] = k;
+    for (int k = item.n - 1; k > 0; k--) begin
+      int j = $urandom_range(k);
+      int t = order[k];
+      order[k] = order[j];
+      order[j] = t;
+    end
+    for (int k = 0; k < 4; k++) begin
+      put_field(item, MS_RR_PERM_LSB + 2 * k, 2, (k < item.n) ? order[k] : 0);
+    end
+
+    put_field(item, MS_RR_EXP_LSB, MS_EXP_W, exponent);
+    put_field(item, MS_RR_SIG2_LSB, MS_SIG2_W, sig2);
+    put_field(item, MS_RR_NOISE_LSB + MS_NW_IEXP_LSB, MS_NW_IEXP_W, iexp);
+  endfunction
+
+  function automatic llr_item new_item(input int tag);
+    llr_item item = new();
+    item.tag                              = tag;
+    item.n                                = slot_n[tag];
+    item.mod                              = slot_mod[tag];
+    item.clip                             = slot_clip[tag];
+    item.info                             = 16'($urandom);
+    item.info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(tag);
+    item.index                            = 8'($urandom);
+    item.gap                              = ($urandom_range(9) < 7) ? 0 : $urandom_range(6);
+    foreach (item.la[b]) item.la[b] = 0;
+    return item;
+  endfunction
+
+  // Vector kinds
+  localparam int K_RANDOM = 0;
+  localparam int K_SINGLE = 1;
+  localparam int K_COMMON = 2;
+  localparam int K_FULL = 3;
+  localparam int K_TIES = 4;
+  localparam int K_SHIFT = 5;
+  localparam int K_BIAS = 6;
+  localparam int K_FINE = 7;
+  localparam int K_KINDS = 8;
+
+  // A distance that puts the leaf metric a few units above a common base,
+  // so that every unit of the bias and its rounding reaches the LLR
+  function automatic int unsigned fine_dist(llr_item item, input int q, input int base);
+    longint limit = longint'(DIST_MAX);
+    longint nx = 0;
+    longint bias;
+    longint sig2 = longint'(item.rrec[MS_RR_SIG2_LSB/32]) >> (MS_RR_SIG2_LSB % 32) & limit;
+    for (int l = 0; l < 2 * item.n; l++) nx += longint'(item.x[LEVELS*q+l] * item.x[LEVELS*q+l]);
+    bias = (sig2 * nx + 64'sd8) >>> 4;
+    if (bias > limit) bias = limit;
+    bias += longint'(base) + longint'($urandom_range(15));
+    return int'((bias > limit) ? limit : bias);
+  endfunction
+
+  function automatic llr_item make_vector(input int tag, input int kind, input int apri_mode);
+    llr_item item = new_item(tag);
+    int      pam = pam_of(item.mod);
+    int      count;
+    int      dist_mode = $urandom_range(4);
+    int      shared;
+    int      base = $urandom_range(1 << 18);
+
+    random_rrec(item, (kind == K_SHIFT) ? $urandom_range(3, 1) : ((kind == K_FINE) ? 4 : 0));
+    if (kind == K_BIAS) begin
+      put_field(item, MS_RR_SIG2_LSB, MS_SIG2_W, DIST_MAX - $urandom_range(3));
+    end
+
+    case (kind)
+      K_SINGLE: count = 1;
+      K_FULL:   count = LEAVES;
+      default:  count = ($urandom_range(3) == 0) ? LEAVES : $urandom_range(LEAVES, 1);
+    endcase
+
+    // Levels whose symbol is the same on every leaf have bits without a
+    // counter-hypothesis
+    shared = (kind == K_COMMON) ? $urandom_range(255, 1) : 0;
+
+    for (int q = 0; q < LEAVES; q++) begin
+      item.ok[q] = (q < count) ? 1 : 0;
+      for (int l = 0; l < LEVELS; l++) begin
+        int v;
+        if (l >= 2 * item.n) begin
+          v = 0;
+        end else if (shared[l] && q > 0) begin
+          v = item.x[l];
+        end else begin
+          v = random_odd(pam);
+        end
+        item.x[LEVELS*q+l] = v;
+      end
+      if (kind == K_TIES) begin
+        item.distance[q] = (q == 0) ? random_dist(dist_mode) : item.distance[0];
+      end else if (kind == K_FINE) begin
+        item.distance[q] = fine_dist(item, q, base);
+      end else begin
+        item.distance[q] = random_dist(dist_mode);
+      end
+    end
+
+    if (ITERATIVE != 0) begin
+      for (int b = 0; b < BITS; b++) begin
+        case (apri_mode)
+          1:       item.la[b] = 100;
+          2:       item.la[b] = ($urandom_range(1) == 0) ? 127 : -128;
+          3:       item.la[b] = 0;
+          default: item.la[b] = int'($signed(8'($urandom)));
+        endcase
+      end
+    end
+
+    return item;
+  endfunction
+
+  function automatic llr_item make_marker(input int tag);
+    llr_item item = new_item(tag);
+    item.marker       = 1'b1;
+    item.single_group = $urandom_range(1) != 0;
+
+    // A marker sent as one group still takes the 4-cycle slot of a vector
+    if (item.single_group) item.gap += GROUPS - 1;
+
+    random_rrec(item, 0);
+    for (int q = 0; q < LEAVES; q++) begin
+      item.ok[q] = $urandom_range(1);
+      item.distance[q] = $urandom;
+      for (int l = 0; l < LEVELS; l++) item.x[LEVELS*q+l] = $urandom_range(31);
+    end
+    return item;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Slot table
+  // --------------------------------------------------------------------------
+  // Descriptor words other than N, MOD and CLIP are random, so that a wrong
+  // field select shows up.
+  task automatic set_slot(input int slot, input int n, input int mod, input int clip);
+    logic [MS_DESC_W-1:0] desc;
+    for (int w = 0; w < MS_DESC_WORDS; w++) desc[32*w+:32] = $urandom;
+    desc[MS_D_N_LSB+:MS_D_N_W]                = MS_D_N_W'(n);
+    desc[MS_D_MOD_LSB+:MS_D_MOD_W]            = MS_D_MOD_W'(mod);
+    desc[MS_D_CLIP_LSB+:MS_D_CLIP_W]          = MS_D_CLIP_W'(clip);
+    regs_slot_desc[MS_DESC_W*slot+:MS_DESC_W] = desc;
+    slot_n[slot]                              = n;
+    slot_mod[slot]                            = mod;
+    slot_clip[slot]                           = clip;
+  endtask
+
+  function automatic int random_clip();
+    int kind = $urandom_range(5);
+    case (kind)
+      0:       return 1;
+      1:       return 127;
+      2:       return 64;
+      default: return $urandom_range(127, 1);
+    endcase
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Driver and model
+  // --------------------------------------------------------------------------
+  // The bus always shows a group of the head of item_q. An item leaves the
+  // queue when its group 0 is taken out of reset, and the model runs then.
+  llr_item bus_item;
+  int      bus_group;
+  int      gap_left = 0;
+
+  task automatic drive_bus(input llr_item item, input int group);
+    if (item == null) begin
+      span_leaf_valid <= 1'b0;
+      span_leaf_group <= 2'($urandom);
+      span_vec_marker <= 1'($urandom);
+      span_leaf_ok    <= 16'($urandom);
+      return;
+    end
+
+    span_leaf_valid <= 1'b1;
+    span_leaf_group <= 2'(group);
+    span_vec_marker <= item.marker;
+    span_vec_info   <= item.info;
+    span_vec_index  <= item.index;
+    for (int w = 0; w < RREC_WORDS; w++) span_vec_r[32*w+:32] <= item.rrec[w];
+    for (int j = 0; j < GROUP_LEAVES; j++) begin
+      int q = GROUP_LEAVES * group + j;
+      span_leaf_ok[j] <= item.ok[q][0];
+      span_leaf_dist[20*j+:20] <= 20'(item.distance[q]);
+      for (int l = 0; l < LEVELS; l++) begin
+        span_leaf_x[40*j+5*l+:5] <= 5'(item.x[LEVELS*q+l]);
+      end
+    end
+    for (int b = 0; b < BITS; b++) apri_vec_llr[8*b+:8] <= 8'(item.la[b]);
+  endtask
+
+  function automatic void accept(llr_item item);
+    if (item.marker) begin
+      foreach (item.llr[b]) begin
+        item.llr[b]   = 0;
+        item.clipf[b] = 0;
+        item.missf[b] = 0;
+      end
+    end else begin
+      ms_model_llr(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok, item.la,
+                   item.llr, item.clipf, item.missf);
+    end
+    expect_q.push_back(item);
+  endfunction
+
+  always @(posedge clk) begin
+    llr_item next_item;
+    int      next_group;
+
+    next_item  = null;
+    next_group = 0;
+
+    if (!rst_n) begin
+      gap_left = 0;
+      if (drive_in_reset && item_q.size() > 0) next_item = item_q[0];
+    end else begin
+      if (bus_item != null) begin
+        if (bus_group == 0) begin
+          void'(item_q.pop_front());
+          accept(bus_item);
+        end
+        if (bus_group + 1 < bus_item.groups()) begin
+          next_item  = bus_item;
+          next_group = bus_group + 1;
+        end else begin
+          gap_left = bus_item.gap;
+        end
+      end
+      if (next_item == null) begin
+        if (gap_left > 0) begin
+          gap_left--;
+        end else if (traffic_on && item_q.size() > 0) begin
+          next_item = item_q[0];
+        end
+      end
+    end
+
+    bus_item  = next_item;
+    bus_group = next_group;
+    drive_bus(next_item, next_group);
+  end
+
+  // --------------------------------------------------------------------------
+  // Monitor
+  // --------------------------------------------------------------------------
+  always @(posedge clk) begin
+    if (rst_n && llr_vec_valid) begin
+      if (expect_q.size() == 0) begin
+        fail("output with nothing expected");
+      end else begin
+        check_output(expect_q.pop_front());
+      end
+    end
+  end
+
+  task automatic check_output(llr_item item);
+    int mismatches = 0;
+
+    checks++;
+    if (llr_vec_marker !== item.marker || llr_vec_info !== item.info ||
+        llr_vec_index !== item.index || llr_vec_perm !== item.perm()) begin
+      fail($sformatf(
+           "side-band: marker %b info %h index %0d perm %h, expected %b %h %0d %h",
+           llr_vec_marker,
+           llr_vec_info,
+           llr_vec_index,
+           llr_vec_perm,
+           item.marker,
+           item.info,
+           item.index,
+           item.perm()
+           ));
+    end
+
+    for (int b = 0; b < BITS; b++) begin
+      logic [7:0] want = 8'(item.llr[b]);
+      checks++;
+      if (llr_vec_llr[8*b+:8] !== want || llr_vec_clip[b] !== item.clipf[b][0] ||
+          llr_vec_miss[b] !== item.missf[b][0]) begin
+        mismatches++;
+        if (mismatches <= 4) begin
+          fail($sformatf(
+               "%s index %0d N %0d MOD %0d clip %0d sh %0d position %0d bit %0d: llr %0d clip %b miss %b, model %0d %0d %0d",
+               item.marker ? "marker" : "vector",
+               item.index,
+               item.n,
+               item.mod,
+               item.clip,
+               item.shift(),
+               b / 8,
+               b % 8,
+               $signed(
+                   llr_vec_llr[8*b+:8]
+               ),
+               llr_vec_clip[b],
+               llr_vec_miss[b],
+               item.llr[b],
+               item.clipf[b],
+               item.missf[b]
+               ));
+        end
+      end
+      if (!item.marker && (b / 8) < item.n && (b % 8) < 2 * (item.mod + 1)) begin
+        if (item.missf[b] != 0) llr_missing++;
+        else if (item.clipf[b] != 0) llr_clipped++;
+        else llr_inside++;
+        if (item.la[b] != 0) llr_apri++;
+      end
+    end
+
+    if (item.marker) markers_seen++;
+    else vectors_seen++;
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
+  task automatic wait_drained();
+    int waited = 0;
+    while ((item_q.size() != 0 || expect_q.size() != 0 || bus_item != null) &&
+           waited < DRAIN_CYCLES * 64) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (DRAIN_CYCLES) @(negedge clk);
+    if (item_q.size() != 0 || expect_q.size() != 0) begin
+      fail($sformatf(
+           "%0d items not sent and %0d outputs missing after draining",
+           item_q.size(),
+           expect_q.size()
+           ));
+      item_q.delete();
+      expect_q.delete();
+    end
+  endtask
+
+  task automatic apply_reset(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    expect_q.delete();
+    repeat (cycles) begin
+      @(negedge clk);
+      if (llr_vec_valid !== 1'b0) fail("llr_vec_valid is not low in reset");
+    end
+    rst_n = 1'b1;
+  endtask
+
+  task automatic random_slots();
+    for (int s = 0; s < SLOTS; s++) begin
+      set_slot(s, $urandom_range(4, 1), $urandom_range(3), random_clip());
+    end
+  endtask
+
+  task automatic queue_random(input int count, input int apri_mode);
+    for (int i = 0; i < count; i++) begin
+      int tag = $urandom_range(SLOTS - 1);
+      if ($urandom_range(19) == 0) item_q.push_back(make_marker(tag));
+      else item_q.push_back(make_vector(tag, $urandom_range(K_KINDS - 1), apri_mode));
+    end
+  endtask
+
+  // Every N and modulation, each with the vector kinds of a bit without a
+  // counter-hypothesis, a full list and extreme scales
+  task automatic sweep(input int apri_mode);
+    for (int n = 1; n <= 4; n++) begin
+      wait_drained();
+      for (int s = 0; s < SLOTS; s++) set_slot(s, n, s, random_clip());
+      for (int rep = 0; rep < 3; rep++) begin
+        for (int s = 0; s < SLOTS; s++) begin
+          for (int kind = 0; kind < K_KINDS; kind++) begin
+            item_q.push_back(make_vector(s, kind, apri_mode));
+          end
+          item_q.push_back(make_marker(s));
+        end
+      end
+    end
+    wait_drained();
+  endtask
+
+  // Large a-priori values against a small clip level, where clipping the
+  // a-posteriori value first would give a different result
+  task automatic large_apriori();
+    wait_drained();
+    for (int s = 0; s < SLOTS; s++) set_slot(s, $urandom_range(4, 1), s, 64);
+    for (int i = 0; i < 64; i++) begin
+      item_q.push_back(make_vector($urandom_range(SLOTS - 1), (i % 2 == 0) ? K_SINGLE : K_RANDOM, 1
+                       ));
+    end
+    for (int i = 0; i < 32; i++) begin
+      item_q.push_back(make_vector($urandom_range(SLOTS - 1), $urandom_range(K_KINDS - 1), 2));
+    end
+    wait_drained();
+  endtask
+
+  int watchdog_limit;
+
+  initial begin
+    int batches;
+    int per_batch;
+
+    if (!$value$plusargs("batches=%d", batches)) batches = 20;
+    if (!$value$plusargs("items=%d", per_batch)) per_batch = 200;
+    watchdog_limit = 40 * (batches + 20) * (per_batch + 100);
+
+    // Reset from time zero, before the first clock edge
+    rst_n = 1'b0;
+    random_slots();
+    apply_reset(4);
+    traffic_on = 1'b1;
+
+    // Directed sweep, with zero a-priori values in the iterative build too
+    sweep(3);
+    if (ITERATIVE != 0) begin
+      sweep(0);
+      large_apriori();
+    end
+
+    // Random batches, each with its own slot table
+    for (int batch = 0; batch < batches; batch++) begin
+      wait_drained();
+      random_slots();
+      queue_random(per_batch, (ITERATIVE != 0) ? $urandom_range(3) : 3);
+
+      // Reset in mid-traffic, with a vector in the first cycle after it
+      if (batch % 5 == 4) begin
+        repeat ($urandom_range(4 * per_batch, 20)) @(negedge clk);
+        drive_in_reset = 1'b1;
+        apply_reset($urandom_range(5, 1));
+        drive_in_reset = 1'b0;
+      end
+    end
+    wait_drained();
+
+    $display("tb_ms_llr: ITERATIVE %0d, %0d vectors, %0d markers, %0d checks, %0d errors",
+             ITERATIVE, vectors_seen, markers_seen, checks, errors);
+    $display(
+        "tb_ms_llr: LLRs inside the clip level %0d, clipped %0d, without counter-hypothesis %0d, with a-priori value %0d",
+        llr_inside, llr_clipped, llr_missing, llr_apri);
+
+    if (llr_inside == 0 || llr_clipped == 0 || llr_missing == 0 || markers_seen == 0) begin
+      fail("the stimulus missed a class of LLR");
+    end
+    if (ITERATIVE != 0 && llr_apri == 0) begin
+      fail("no LLR had an a-priori value");
+    end
+
+    if (errors == 0 && checks > 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  // --------------------------------------------------------------------------
+  // Watchdog
+  // --------------------------------------------------------------------------
+  initial begin
+    #1;
+    repeat (watchdog_limit) @(posedge clk);
+    $error("watchdog: no end after %0d cycles", watchdog_limit);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
+
+module tb_ms_llr_iterative;
+
+  tb_ms_llr #(.ITERATIVE(1)) u_tb ();
+
+endmodule

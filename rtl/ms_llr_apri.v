@@ -1,0 +1,283 @@
+// ============================================================================
+// ms_llr_apri.v : a-priori term of the leaf metrics
+// ============================================================================
+
+module ms_llr_apri (
+    input  wire         clk,
+    input  wire         rst_n,
+    input  wire         llr_in_start,
+    input  wire [255:0] llr_in_apri,
+    input  wire [ 31:0] llr_in_bits,
+    input  wire [  1:0] llr_in_mod,
+    input  wire [ 19:0] llr_in_sig2,
+    input  wire         llr_first_s1,
+    input  wire         llr_valid_s2,
+    input  wire [  1:0] llr_group_s2,
+    input  wire         llr_valid_s3,
+    input  wire [  1:0] llr_group_s3,
+    input  wire         llr_valid_s4,
+    input  wire [  1:0] llr_group_s4,
+    input  wire [ 15:0] llr_ok_s4,
+    input  wire [511:0] llr_bits_s4,
+    input  wire [351:0] llr_metric_s4,
+    output reg          llr_tree_valid,
+    output reg  [  1:0] llr_tree_group,
+    output reg  [ 15:0] llr_tree_ok,
+    output reg  [511:0] llr_tree_bits,
+    output reg  [351:0] llr_tree_metric
+);
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Sizes and formats
+  // --------------------------------------------------------------------------
+  localparam LEAVES = MS_LANES;
+  localparam LEVELS = MS_MAX_LEVELS;
+  localparam POS_BITS = 8;
+  localparam BITS = MS_MAX_LAYERS * POS_BITS;
+  localparam AXIS_BITS = POS_BITS / 2;
+  localparam GROUP_W = 2;
+  localparam LLR_W = MS_LLR_W;
+  localparam INVA2_W = 8;
+  localparam GAIN_W = MS_SIG2_W + INVA2_W;
+  localparam RAW_W = GAIN_W + LLR_W + 1;
+  localparam TERM_SHIFT = 6;
+  localparam TERM_W = MS_METRIC_W;
+  localparam LEVEL_SUM_W = TERM_W + 2;
+  localparam HALF_SUM_W = TERM_W + 4;
+  localparam TOTAL_W = TERM_W + 6;
+  localparam MW = MS_METRIC_W + 1;
+  localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
+
+  genvar leaf;
+  genvar level;
+  genvar gray;
+  genvar b;
+
+  function [INVA2_W-1:0] inverse_scale2;
+    input [MS_D_MOD_W-1:0] mod;
+    begin
+      case (mod)
+        MS_MOD_QPSK:  inverse_scale2 = MS_INVA2_QPSK;
+        MS_MOD_QAM16: inverse_scale2 = MS_INVA2_QAM16;
+        MS_MOD_QAM64: inverse_scale2 = MS_INVA2_QAM64;
+        default:      inverse_scale2 = MS_INVA2_QAM256;
+      endcase
+    end
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Terms of the vector, one per bit
+  // --------------------------------------------------------------------------
+  // T = sat21((La SIG2 INVA2) >> 6) for a bit that exists, else zero. Each
+  // step is taken when the vector's group 0 passes the matching leaf stage,
+  // so the terms are ready beside its first leaf metrics.
+  reg  [ BITS*LLR_W-1:0] llr_la_v1;
+  reg  [       BITS-1:0] llr_en_v1;
+  reg  [ MS_D_MOD_W-1:0] llr_mod_v1;
+  reg  [  MS_SIG2_W-1:0] llr_sig2_v1;
+  reg  [ BITS*LLR_W-1:0] llr_la_v2;
+  reg  [       BITS-1:0] llr_en_v2;
+  reg  [     GAIN_W-1:0] llr_gain_v2;
+  reg  [       BITS-1:0] llr_en_v3;
+  reg  [ BITS*RAW_W-1:0] llr_raw_v3;
+  reg  [BITS*TERM_W-1:0] llr_term_v4;
+  wire [     GAIN_W-1:0] llr_scale_v1;
+  wire                   llr_first_s2;
+  wire                   llr_first_s3;
+
+  assign llr_scale_v1 = {{MS_SIG2_W{1'b0}}, inverse_scale2(llr_mod_v1)};
+
+  assign llr_first_s2 = llr_valid_s2 && (llr_group_s2 == GROUP_FIRST);
+  assign llr_first_s3 = llr_valid_s3 && (llr_group_s3 == GROUP_FIRST);
+
+  always @(posedge clk) begin
+    if (llr_in_start) begin
+      llr_la_v1   <= llr_in_apri;
+      llr_en_v1   <= llr_in_bits;
+      llr_mod_v1  <= llr_in_mod;
+      llr_sig2_v1 <= llr_in_sig2;
+    end
+    if (llr_first_s1) begin
+      llr_la_v2   <= llr_la_v1;
+      llr_en_v2   <= llr_en_v1;
+      llr_gain_v2 <= {{INVA2_W{1'b0}}, llr_sig2_v1} * llr_scale_v1;
+    end
+    if (llr_first_s2) begin
+      llr_en_v3 <= llr_en_v2;
+    end
+  end
+
+  generate
+    for (b = 0; b < BITS; b = b + 1) begin : g_term
+      wire [RAW_W-1:0] la;
+      wire [RAW_W-1:0] gain;
+      wire [RAW_W-1:0] raw;
+      wire             fits;
+
+      assign la   = {{(RAW_W - LLR_W) {llr_la_v2[LLR_W*b+LLR_W-1]}}, llr_la_v2[LLR_W*b+:LLR_W]};
+      assign gain = {{(RAW_W - GAIN_W) {1'b0}}, llr_gain_v2};
+      assign raw  = llr_raw_v3[RAW_W*b+:RAW_W];
+      assign fits = (&raw[RAW_W-1:TERM_SHIFT+TERM_W-1]) || !(|raw[RAW_W-1:TERM_SHIFT+TERM_W-1]);
+
+      always @(posedge clk) begin
+        if (llr_first_s2) begin
+          llr_raw_v3[RAW_W*b+:RAW_W] <= $unsigned($signed(la) * $signed(gain));
+        end
+        if (llr_first_s3) begin
+          if (!llr_en_v3[b]) begin
+            llr_term_v4[TERM_W*b+:TERM_W] <= {TERM_W{1'b0}};
+          end else if (fits) begin
+            llr_term_v4[TERM_W*b+:TERM_W] <= raw[TERM_SHIFT+:TERM_W];
+          end else begin
+            llr_term_v4[TERM_W*b+:TERM_W] <= {raw[RAW_W-1], {(TERM_W - 1) {!raw[RAW_W-1]}}};
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 5: sum per level
+  // --------------------------------------------------------------------------
+  // Level l carries the even bits of position l / 2 when odd and the odd
+  // bits when even, so each level adds at most four terms.
+  reg                                 llr_valid_s5;
+  reg [                  GROUP_W-1:0] llr_group_s5;
+  reg [                   LEAVES-1:0] llr_ok_s5;
+  reg [              LEAVES*BITS-1:0] llr_bits_s5;
+  reg [                LEAVES*MW-1:0] llr_metric_s5;
+  reg [LEAVES*LEVELS*LEVEL_SUM_W-1:0] llr_level_sum_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_valid_s5 <= 1'b0;
+      llr_group_s5 <= GROUP_FIRST;
+    end else begin
+      llr_valid_s5 <= llr_valid_s4;
+      llr_group_s5 <= llr_group_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_ok_s5     <= llr_ok_s4;
+    llr_bits_s5   <= llr_bits_s4;
+    llr_metric_s5 <= llr_metric_s4;
+  end
+
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_level
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        wire [AXIS_BITS*LEVEL_SUM_W-1:0] taken;
+
+        for (gray = 0; gray < AXIS_BITS; gray = gray + 1) begin : g_gray
+          localparam INDEX = POS_BITS * (level / 2) + 2 * gray + ((level % 2 == 0) ? 1 : 0);
+
+          wire [TERM_W-1:0] term;
+
+          assign term = llr_term_v4[TERM_W*INDEX+:TERM_W];
+          assign taken[LEVEL_SUM_W*gray+:LEVEL_SUM_W] =
+              llr_bits_s4[BITS*leaf+INDEX] ? {{(LEVEL_SUM_W - TERM_W) {term[TERM_W-1]}}, term}
+                                           : {LEVEL_SUM_W{1'b0}};
+        end
+
+        always @(posedge clk) begin
+          llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*leaf+level)+:LEVEL_SUM_W] <=
+              (taken[0+:LEVEL_SUM_W] + taken[LEVEL_SUM_W+:LEVEL_SUM_W])
+              + (taken[2*LEVEL_SUM_W+:LEVEL_SUM_W] + taken[3*LEVEL_SUM_W+:LEVEL_SUM_W]);
+        end
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 6: two half sums
+  // --------------------------------------------------------------------------
+  reg                           llr_valid_s6;
+  reg [            GROUP_W-1:0] llr_group_s6;
+  reg [             LEAVES-1:0] llr_ok_s6;
+  reg [        LEAVES*BITS-1:0] llr_bits_s6;
+  reg [          LEAVES*MW-1:0] llr_metric_s6;
+  reg [LEAVES*2*HALF_SUM_W-1:0] llr_half_sum_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_valid_s6 <= 1'b0;
+      llr_group_s6 <= GROUP_FIRST;
+    end else begin
+      llr_valid_s6 <= llr_valid_s5;
+      llr_group_s6 <= llr_group_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_ok_s6     <= llr_ok_s5;
+    llr_bits_s6   <= llr_bits_s5;
+    llr_metric_s6 <= llr_metric_s5;
+  end
+
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_half
+      wire [LEVELS*HALF_SUM_W-1:0] wide;
+
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        wire [LEVEL_SUM_W-1:0] sum;
+
+        assign sum = llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*leaf+level)+:LEVEL_SUM_W];
+        assign wide[HALF_SUM_W*level+:HALF_SUM_W] = {
+          {(HALF_SUM_W - LEVEL_SUM_W) {sum[LEVEL_SUM_W-1]}}, sum
+        };
+      end
+
+      always @(posedge clk) begin
+        llr_half_sum_s6[HALF_SUM_W*(2*leaf)+:HALF_SUM_W] <=
+            (wide[0+:HALF_SUM_W] + wide[HALF_SUM_W+:HALF_SUM_W])
+            + (wide[2*HALF_SUM_W+:HALF_SUM_W] + wide[3*HALF_SUM_W+:HALF_SUM_W]);
+        llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+:HALF_SUM_W] <=
+            (wide[4*HALF_SUM_W+:HALF_SUM_W] + wide[5*HALF_SUM_W+:HALF_SUM_W])
+            + (wide[6*HALF_SUM_W+:HALF_SUM_W] + wide[7*HALF_SUM_W+:HALF_SUM_W]);
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Stage 7: metric plus a-priori term, saturated to the metric width
+  // --------------------------------------------------------------------------
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_tree_valid <= 1'b0;
+      llr_tree_group <= GROUP_FIRST;
+    end else begin
+      llr_tree_valid <= llr_valid_s6;
+      llr_tree_group <= llr_group_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_tree_ok   <= llr_ok_s6;
+    llr_tree_bits <= llr_bits_s6;
+  end
+
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_total
+      wire [     MW-1:0] metric;
+      wire [TOTAL_W-1:0] total;
+      wire               fits;
+
+      assign metric = llr_metric_s6[MW*leaf+:MW];
+      assign total  = {{(TOTAL_W - MW) {metric[MW-1]}}, metric}
+          + {{(TOTAL_W - HALF_SUM_W) {llr_half_sum_s6[HALF_SUM_W*(2*leaf)+HALF_SUM_W-1]}},
+             llr_half_sum_s6[HALF_SUM_W*(2*leaf)+:HALF_SUM_W]}
+          + {{(TOTAL_W - HALF_SUM_W) {llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+HALF_SUM_W-1]}},
+             llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+:HALF_SUM_W]};
+      assign fits = (&total[TOTAL_W-1:MS_METRIC_W-1]) || !(|total[TOTAL_W-1:MS_METRIC_W-1]);
+
+      always @(posedge clk) begin
+        llr_tree_metric[MW*leaf+:MW] <= fits ? total[MW-1:0]
+            : {{2{total[TOTAL_W-1]}}, {(MS_METRIC_W - 1) {!total[TOTAL_W-1]}}};
+      end
+    end
+  endgenerate
+
+endmodule
