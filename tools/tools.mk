@@ -71,6 +71,35 @@ SYNTH = $(SYNTH_TOOL) \
         -o $(4) \
         -F $(2)
 
+# $(call SYNTH_TIMED,top,file-list,sources,defines,sdc,out-folder,paths)
+#
+# Synthesis by tools/ms_synth.tcl with a timing report of the worst paths.
+# The tool's exit status goes into the report check, which also fails on a
+# report section that is missing. SYNTH_EFFORT is low, medium, high or max.
+SYNTH_EFFORT ?= medium
+
+SYNTH_TIMED = mkdir -p $(6) && \
+              { $(SYNTH_TOOL) tools/ms_synth.tcl \
+                  -top $(1) \
+                  -list $(2) \
+                  $(foreach source,$(3),-source $(source)) \
+                  $(foreach define,$(4),-define $(define)) \
+                  -sdc $(5) \
+                  -out $(6) \
+                  $(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
+                  $(foreach pattern,$(SYNTH_DONT_USE),-dont_use '$(pattern)') \
+                  -threads $(TOOLS_THREADS) \
+                  -effort $(SYNTH_EFFORT) \
+                  -paths $(7) \
+                  > $(6)/synth.log 2>&1; \
+                echo $$? > $(6)/synth.status; } ; \
+              $(PYTHON) tools/synth_report.py \
+                --log $(6)/synth.log \
+                --status $(6)/synth.status \
+                --paths $(7) \
+                --top $(1) \
+                --summary $(6)/summary.txt
+
 # ----------------------------------------------------------------------------
 # Place and route
 # ----------------------------------------------------------------------------
@@ -82,6 +111,16 @@ PNR = $(MAKE) -f $(FLOW_HOME)/Makefile \
       DESIGN_CONFIG=$(1) \
       OPENROAD_EXE=$(shell command -v $(ROUTER_TOOL)) \
       SYNTH_NETLIST_FILES=$(2)
+
+# $(call PNR_UNIT,unit,design-config,work-folder)
+#
+# One unit from the netlist in work-folder/synth to a routed layout, with the
+# flow's logs, reports and results below work-folder.
+PNR_UNIT = $(call PNR,$(2),$(3)/synth/$(1).v) \
+           WORK_HOME=$(3) \
+           MS_UNIT=$(1) \
+           MS_NETLIST=$(3)/synth/$(1).v \
+           NUM_CORES=$(TOOLS_THREADS)
 
 # ----------------------------------------------------------------------------
 # Equivalence
