@@ -18,7 +18,7 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 include tools/tools.mk
 
 .PHONY: all lint test test-sim elab clean tools-check tools-versions check-header
-.PHONY: synth pnr coverage formal mutants model
+.PHONY: synth synth-unit pnr check-flow-home coverage formal mutants model
 
 all: lint test elab
 
@@ -60,11 +60,88 @@ elab-%:
 	$(call ELAB_LINT,$(TOP.$*),$(call RTL_LIST,$*))
 
 # ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# Synthesis maps every RAM wrapper above 4,096 bits to an ASAP7 macro, so the
+# macro views are read beside the build's file list. UNIT names one module of
+# the uplink build for synth-unit.
+include syn/libs.mk
+
+SYN_BUILD   = $(BUILD)/syn
+SYN_SDC     = syn/ms.sdc
+SYN_LIST   ?= $(call RTL_LIST,uplink)
+SYN_SOURCES = rtl/lib/ms_ram_1rw_macro.v rtl/lib/ms_ram_1r1w_macro.v
+SYN_DEFINES = MS_RAM_MACROS
+SYN_PATHS   = 10
+
+# The high effort also builds at the default one and keeps the better, which
+# recovers the few picoseconds that a build of the whole block can miss by.
+synth: SYNTH_EFFORT = high
+synth: check-flow-home
+	$(call SYNTH_TIMED,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(TOP.uplink),$(SYN_PATHS))
+
+synth-unit: check-flow-home
+	@test -n "$(UNIT)" || { echo "make synth-unit: set UNIT, for example UNIT=ms_span"; exit 1; }
+	$(call SYNTH_TIMED,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(UNIT),$(SYN_PATHS))
+
+check-flow-home:
+	@test -n "$(FLOW_HOME)" && test -d "$(ASAP7_DIR)" || \
+	  { echo "FLOW_HOME must name OpenROAD-flow-scripts' flow folder with the asap7 platform"; exit 1; }
+
+# ----------------------------------------------------------------------------
+# Place and route
+# ----------------------------------------------------------------------------
+# Release only. Each unit is synthesized, then placed and routed by the
+# OpenROAD flow from syn/config.mk at the slow and fast corners. PNR_UNITS
+# can name a subset.
+PNR_UNITS ?= ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+PNR_BUILD  = $(BUILD)/pnr
+
+pnr: $(PNR_UNITS:%=pnr-%)
+
+pnr-%: check-flow-home
+	$(call SYNTH_TIMED,$*,$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(PNR_BUILD)/$*/synth,$(SYN_PATHS))
+	$(call PNR_UNIT,$*,$(abspath syn/config.mk),$(abspath $(PNR_BUILD)/$*))
+
+# ----------------------------------------------------------------------------
 # Flows not built yet
 # ----------------------------------------------------------------------------
-synth pnr coverage formal mutants model:
+coverage mutants model:
 	@echo "make $@: not built yet"
 	@exit 1
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# Each proof runs SymbiYosys on one .sby file of formal/ (and one task of it).
+# A proof passes only if SymbiYosys exits 0 and its status file reads PASS,
+# so a failed, undecided, crashed or timed-out proof fails the target.
+FORMAL_BUILD   = $(abspath $(BUILD))/formal
+FORMAL_TIMEOUT ?= 300
+FORMAL_PROOFS  := slicer own_halves own_parts tile cmpl
+
+FORMAL_SBY.slicer     := slicer.sby
+FORMAL_SBY.own_halves := own.sby halves
+FORMAL_SBY.own_parts  := own.sby parts
+FORMAL_SBY.tile       := tile.sby
+FORMAL_SBY.cmpl       := cmpl.sby
+
+.PHONY: $(FORMAL_PROOFS:%=formal-%)
+
+formal: $(FORMAL_PROOFS:%=formal-%)
+
+$(FORMAL_PROOFS:%=formal-%): formal-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@cd formal && timeout $(FORMAL_TIMEOUT) sby -f -d $(FORMAL_BUILD)/$* $(FORMAL_SBY.$*) \
+	  > $(FORMAL_BUILD)/$*.log 2>&1; \
+	code=$$?; \
+	status=$$(cat $(FORMAL_BUILD)/$*/status 2>/dev/null); \
+	if [ "$$code" = 0 ] && [ "$${status%% *}" = PASS ]; then \
+	  echo "PASS   formal $*"; \
+	else \
+	  echo "FAIL   formal $* (exit $$code, status $${status:-missing}), see $(FORMAL_BUILD)/$*.log"; \
+	  exit 1; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Tools
