@@ -52,13 +52,17 @@ module ms_ram_1r1w #(
       reg [WIDTH-1:0] ram_array[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rdata_q;
 
-      // A read of the address being written returns the old word
+      localparam ADDR_W = $clog2(DEPTH);
+      localparam [ADDR_W:0] LIMIT = DEPTH[ADDR_W:0];
+
+      // A read of the address being written returns the old word. An
+      // address past a depth that is not a power of two reads zero.
       always @(posedge clk) begin
         if (we) begin
           ram_array[waddr] <= wdata;
         end
         if (re) begin
-          ram_rdata_q <= ram_array[raddr];
+          ram_rdata_q <= ({1'b0, raddr} < LIMIT) ? ram_array[raddr] : {WIDTH{1'b0}};
         end
       end
 

@@ -50,13 +50,20 @@ module ms_ram_1rw #(
       reg [WIDTH-1:0] ram_array[0:DEPTH-1];
       reg [WIDTH-1:0] ram_rdata_q;
 
-      // Read data holds its last value through a write
+      localparam ADDR_W = $clog2(DEPTH);
+      localparam [ADDR_W:0] LIMIT = DEPTH[ADDR_W:0];
+
+      // Read data holds its last value through a write. An address past a
+      // depth that is not a power of two reads zero, so that simulation and
+      // netlist agree.
       always @(posedge clk) begin
         if (en) begin
           if (we) begin
             ram_array[addr] <= wdata;
-          end else begin
+          end else if ({1'b0, addr} < LIMIT) begin
             ram_rdata_q <= ram_array[addr];
+          end else begin
+            ram_rdata_q <= {WIDTH{1'b0}};
           end
         end
       end
