@@ -346,7 +346,7 @@ rot_vec_valid          1      Pulse: one vector or tile marker
 rot_vec_marker         1      Tile marker, no data
 rot_vec_info           16     Tile record
 rot_vec_index          8      Vector in tile, 12 t + sc
-rot_vec_y              144    Eight 18-bit y' values, level l at 18 l
+rot_vec_y              160    Eight 20-bit y' values, level l at 20 l
 rot_vec_r              512    R record of the subcarrier
 span_leaf_valid        1      One group of 16 leaves
 span_leaf_group        2      Group 0 to 3, slots 16 g to 16 g + 15
@@ -539,8 +539,8 @@ Entries for layers at or above N are zero. All other bits are zero.
 ------------
 
 For layer k below N, acc_k = sum over m < M of Q^H[k][m]·y_m as a complex
-product of 16-bit parts. Then y'_k = sat_18(rnd(acc_k, s - 2)) when s >= 2 and
-sat_18(acc_k << (2 - s)) otherwise, separately for the real and imaginary
+product of 16-bit parts. Then y'_k = sat_20(rnd(acc_k, s - 2)) when s >= 2 and
+sat_20(acc_k << (2 - s)) otherwise, separately for the real and imaginary
 parts. Real level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Levels at or
 above 2N are zero. On a reloaded tile the levels come from the y' record.
 
@@ -564,7 +564,7 @@ the leaf count are invalid. Slot 0 is the successive-cancellation path.
 
 Slicer. At level l with diagonal r = r_kk (k = l div 2), recip and lz:
 
-* eps = sat_16(rnd(sat_18(e)·recip, 21 - lz)), in lattice units with 10
+* eps = sat_16(rnd(sat_20(e)·recip, 21 - lz)), in lattice units with 10
   fraction bits.
 * c0 = 2 (eps >> 11) + 1, clamped to [-(P - 1), P - 1].
 * sd = +1 if eps >= 1024 c0, else -1 (a tie goes to +1).

@@ -369,7 +369,7 @@ including the unit-energy normalization of the constellation in H.
 -------------------
 
 An R record is the 512-bit record of the microarchitecture (section 5.5) in 16
-little-endian words. A y' record holds the eight 18-bit y' levels, level l
+little-endian words. A y' record holds the eight 20-bit y' levels, level l
 sign-extended in word l. A spilled tile is reloaded by a job with the same N,
 M, MOD and RB_COUNT, which software must ensure.
 

@@ -30,7 +30,7 @@ module ms_rot (
     output wire          rot_vec_marker,
     output wire [  15:0] rot_vec_info,
     output wire [   7:0] rot_vec_index,
-    output wire [ 143:0] rot_vec_y,
+    output wire [ 159:0] rot_vec_y,
     output wire [ 511:0] rot_vec_r
 );
 
@@ -230,7 +230,7 @@ module ms_rot (
   reg  [  1:0] rot_q_layer_q;
   reg  [  2:0] rot_q_layers_q;
   reg          rot_r_data_q;
-  wire [143:0] rot_y;
+  wire [159:0] rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

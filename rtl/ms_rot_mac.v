@@ -15,7 +15,7 @@ module ms_rot_mac (
     input  wire [255:0] q_data,
     input  wire         exp_load,
     input  wire [  4:0] exp_value,
-    output wire [143:0] out_y
+    output wire [159:0] out_y
 );
 
   `include "ms_defs.vh"
@@ -273,7 +273,7 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Block exponent
   // --------------------------------------------------------------------------
-  // y' = sat18(rnd(acc, s - 2)) for s >= 2, else sat18(acc << (2 - s))
+  // y' = sat20(rnd(acc, s - 2)) for s >= 2, else sat20(acc << (2 - s))
   reg signed [ROUND_W-1:0] mac_rnd_real;
   reg signed [ROUND_W-1:0] mac_rnd_imag;
   wire                     mac_exp_right;
@@ -319,7 +319,7 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Layers at or
   // above N are written as zero.
-  reg [143:0] mac_collect;
+  reg [159:0] mac_collect;
   wire [MS_YP_W-1:0] mac_y_real;
   wire [MS_YP_W-1:0] mac_y_imag;
 

@@ -10,7 +10,7 @@ module ms_span (
     input  wire          rot_vec_marker,
     input  wire [  15:0] rot_vec_info,
     input  wire [   7:0] rot_vec_index,
-    input  wire [ 143:0] rot_vec_y,
+    input  wire [ 159:0] rot_vec_y,
     input  wire [ 511:0] rot_vec_r,
     output wire          span_leaf_valid,
     output wire [   1:0] span_leaf_group,

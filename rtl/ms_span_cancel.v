@@ -10,8 +10,8 @@ module ms_span_cancel #(
     input  wire                  in_valid,
     input  wire [HIGHER*160-1:0] in_x,
     input  wire [ HIGHER*32-1:0] in_off,
-    input  wire [          17:0] in_y_real,
-    input  wire [          17:0] in_y_imag,
+    input  wire [          19:0] in_y_real,
+    input  wire [          19:0] in_y_imag,
     output wire [         383:0] out_e_real,
     output wire [         383:0] out_e_imag
 );
@@ -31,8 +31,8 @@ module ms_span_cancel #(
   // Stage valids and levels
   // --------------------------------------------------------------------------
   reg               cancel_valid_s1;
-  reg signed [17:0] cancel_y_real_s1;
-  reg signed [17:0] cancel_y_imag_s1;
+  reg signed [19:0] cancel_y_real_s1;
+  reg signed [19:0] cancel_y_imag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -111,12 +111,12 @@ module ms_span_cancel #(
         always @(posedge clk) begin
           if (cancel_valid_s1) begin
             lane_e_real_s2 <= $signed(
-                {{6{cancel_y_real_s1[17]}}, cancel_y_real_s1}
+                {{4{cancel_y_real_s1[19]}}, cancel_y_real_s1}
             ) - $signed(
                 {{3{lane_term_real_s1[0][TERM_W-1]}}, lane_term_real_s1[0]}
             );
             lane_e_imag_s2 <= $signed(
-                {{6{cancel_y_imag_s1[17]}}, cancel_y_imag_s1}
+                {{4{cancel_y_imag_s1[19]}}, cancel_y_imag_s1}
             ) - $signed(
                 {{3{lane_term_imag_s1[0][TERM_W-1]}}, lane_term_imag_s1[0]}
             );
@@ -149,12 +149,12 @@ module ms_span_cancel #(
         always @(posedge clk) begin
           if (cancel_valid_s1) begin
             lane_u_real_s2 <= $signed(
-                {{4{cancel_y_real_s1[17]}}, cancel_y_real_s1}
+                {{2{cancel_y_real_s1[19]}}, cancel_y_real_s1}
             ) - $signed(
                 {lane_term_real_s1[0][TERM_W-1], lane_term_real_s1[0]}
             );
             lane_u_imag_s2 <= $signed(
-                {{4{cancel_y_imag_s1[17]}}, cancel_y_imag_s1}
+                {{2{cancel_y_imag_s1[19]}}, cancel_y_imag_s1}
             ) - $signed(
                 {lane_term_imag_s1[0][TERM_W-1], lane_term_imag_s1[0]}
             );

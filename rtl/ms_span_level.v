@@ -107,9 +107,9 @@ module ms_span_level #(
 
   // Rounding point of eps and the shift to its integer part, from lz
   wire [ 5:0] level_shift_s3;
-  wire [34:0] level_round_s2;
+  wire [36:0] level_round_s2;
 
-  assign level_round_s2 = 35'd1 << (EPS_SHIFT - 6'd1 - {2'b00, level_lz_s2});
+  assign level_round_s2 = 37'd1 << (EPS_SHIFT - 6'd1 - {2'b00, level_lz_s2});
   assign level_shift_s3 = INT_SHIFT - {2'b00, level_lz_s3};
 
   // --------------------------------------------------------------------------
@@ -120,11 +120,11 @@ module ms_span_level #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
 
       wire signed [   MS_E_W-1:0] lane_e;
-      wire signed [         17:0] lane_e_low;
-      wire signed [         17:0] lane_e_sat;
-      wire signed [         34:0] lane_product;
-      wire signed [         34:0] lane_sum;
-      wire signed [         34:0] lane_shifted;
+      wire signed [         19:0] lane_e_low;
+      wire signed [         19:0] lane_e_sat;
+      wire signed [         36:0] lane_product;
+      wire signed [         36:0] lane_sum;
+      wire signed [         36:0] lane_shifted;
       wire        [          5:0] lane_eps_int;
       wire        [          4:0] lane_slice;
       wire signed [         21:0] lane_rx;
@@ -144,9 +144,9 @@ module ms_span_level #(
       reg signed  [   MS_E_W-1:0] lane_e_s3;
       reg signed  [   MS_E_W-1:0] lane_e_s4;
       reg signed  [   MS_E_W-1:0] lane_e_s5;
-      reg signed  [         17:0] lane_es_s1;
-      reg signed  [         34:0] lane_product_s2;
-      reg signed  [         34:0] lane_sum_s3;
+      reg signed  [         19:0] lane_es_s1;
+      reg signed  [         36:0] lane_product_s2;
+      reg signed  [         36:0] lane_sum_s3;
       reg         [          5:0] lane_eps_s4;
       reg         [          4:0] lane_x_s5;
       reg signed  [         15:0] lane_diff_s6;
@@ -156,18 +156,18 @@ module ms_span_level #(
 
       assign lane_e = $signed(in_e[lane*MS_E_W+:MS_E_W]);
 
-      // sat18(e)
-      assign lane_e_low = $signed(lane_e[17:0]);
-      assign lane_e_sat = (lane_e > 24'sd131071) ? 18'sd131071 :
-                          (lane_e < -24'sd131072) ? -18'sd131072 : lane_e_low;
+      // sat20(e)
+      assign lane_e_low = $signed(lane_e[19:0]);
+      assign lane_e_sat = (lane_e > 24'sd524287) ? 20'sd524287 :
+                          (lane_e < -24'sd524288) ? -20'sd524288 : lane_e_low;
 
-      // eps = sat16(rnd(sat18(e) recip, 21 - lz)). Only eps >> 10 is kept,
+      // eps = sat16(rnd(sat20(e) recip, 21 - lz)). Only eps >> 10 is kept,
       // which is the clamp of the sum shifted by 31 - lz to six bits.
       assign lane_product = lane_es_s1 * $signed({2'b00, level_recip_s1});
       assign lane_sum = lane_product_s2 + $signed(level_round_s2);
       assign lane_shifted = lane_sum_s3 >>> level_shift_s3;
-      assign lane_eps_int = (lane_shifted > 35'sd31) ? 6'h1f :
-                            (lane_shifted < -35'sd32) ? 6'h20 : lane_shifted[5:0];
+      assign lane_eps_int = (lane_shifted > 37'sd31) ? 6'h1f :
+                            (lane_shifted < -37'sd32) ? 6'h20 : lane_shifted[5:0];
 
       ms_span_slicer u_slicer (
           .mod (level_mod_s4),

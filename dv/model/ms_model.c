@@ -407,8 +407,8 @@ int ms_model_recip(int r, int *lz)
  * ========================================================================== */
 int ms_model_eps(int e, int recip, int lz)
 {
-    int64_t e18 = ms_sat(e, 18);
-    return (int)ms_sat(ms_rnd(e18 * (int64_t)(recip & 0xFFFF), 21 - lz), 16);
+    int64_t e20 = ms_sat(e, 20);
+    return (int)ms_sat(ms_rnd(e20 * (int64_t)(recip & 0xFFFF), 21 - lz), 16);
 }
 
 int ms_model_slice(int pam, int eps, int rank)
@@ -448,8 +448,8 @@ int ms_model_slice(int pam, int eps, int rank)
 void ms_model_level(int pam, int r, int recip, int lz, int e, int rank,
                     unsigned int dist_in, int *x, unsigned int *dist_out)
 {
-    int64_t e18 = ms_sat(e, 18);
-    int64_t eps_raw = ms_rnd(e18 * (int64_t)(recip & 0xFFFF), 21 - lz);
+    int64_t e20 = ms_sat(e, 20);
+    int64_t eps_raw = ms_rnd(e20 * (int64_t)(recip & 0xFFFF), 21 - lz);
     int eps = (int)ms_sat(eps_raw, 16);
     int xv = ms_model_slice(pam, eps, rank);
     int64_t raw = (int64_t)e - (int64_t)r * xv;
@@ -457,7 +457,7 @@ void ms_model_level(int pam, int r, int recip, int lz, int e, int rank,
     int64_t term = (diff * diff + 512) >> 10;
     int64_t sum;
 
-    sat_count[1] += e18 != e;
+    sat_count[1] += e20 != e;
     sat_count[2] += eps != eps_raw;
     sat_count[3] += diff != raw;
     if (term > MS_DIST_MAX)
@@ -532,7 +532,7 @@ void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
         for (t = 0; t < 2; t++) {
             int64_t w = (s >= 2) ? ms_rnd(v[t], s - 2)
                                  : v[t] * ((int64_t)1 << (2 - s));
-            v[t] = ms_sat(w, 18);
+            v[t] = ms_sat(w, 20);
             if (v[t] != w)
                 sat_count[0]++;
         }
@@ -638,7 +638,7 @@ static unsigned int leaf_distance(int n, const ms_rrec_t *rr, const int *yp,
         int64_t raw, diff, term;
         for (j = l + 1; j < 2 * n; j++)
             e -= rt[l][j] * xl[j];
-        if (!ms_fits(e, 18))
+        if (!ms_fits(e, 20))
             *e_sat = 1;
         raw = e - rt[l][l] * xl[l];
         diff = ms_sat(raw, 16);

@@ -69,7 +69,7 @@ int  ms_model_leaves(int n, int mod, const int *span);
  * truth[2 n]. While it is set, every ms_model_search also evaluates the
  * transmitted leaf. ms_model_truth_stats fills st[0..5]: vectors checked,
  * vectors whose transmitted leaf saturated the distance, vectors with a
- * saturated difference on that path, vectors with e beyond 18 bits on that
+ * saturated difference on that path, vectors with e beyond 20 bits on that
  * path, vectors whose list holds the transmitted leaf, largest transmitted
  * leaf distance seen.
  * -------------------------------------------------------------------------- */
@@ -80,7 +80,7 @@ void ms_model_clear_truth(void);
 void ms_model_truth_stats(unsigned int *st);
 
 /* Saturation counts since the last reset, st[0..4]: y' levels of
- * ms_model_rot, then over every level of every slot searched: e beyond 18
+ * ms_model_rot, then over every level of every slot searched: e beyond 20
  * bits, eps beyond 16 bits, difference beyond 16 bits, distances that
  * reached 2^20 - 1 */
 void ms_model_sat_stats(unsigned int *st);

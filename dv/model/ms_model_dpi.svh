@@ -11,21 +11,21 @@ import "DPI-C" function int ms_model_qr(
   input  int          n,
   input  int          m,
   input  int          modulation,
-  input  int          h[64],
+  input  int          h         [64],
   input  int unsigned noise,
-  output int unsigned rrec[16],
-  output int          qh[64]
+  output int unsigned rrec      [16],
+  output int          qh        [64]
 );
 
 import "DPI-C" function void ms_model_qr_full(
   input  int          n,
   input  int          m,
   input  int          modulation,
-  input  int          h[64],
+  input  int          h         [64],
   input  int unsigned noise,
-  output int unsigned rrec[16],
-  output int          qh[64],
-  output int          q2h[32]
+  output int unsigned rrec      [16],
+  output int          qh        [64],
+  output int          q2h       [32]
 );
 
 import "DPI-C" function int ms_model_recip(
@@ -49,9 +49,9 @@ import "DPI-C" function void ms_model_rot(
   input  int          n,
   input  int          m,
   input  int unsigned rrec[16],
-  input  int          qh[64],
-  input  int          y[16],
-  output int          yp[8]
+  input  int          qh  [64],
+  input  int          y   [16],
+  output int          yp  [ 8]
 );
 
 import "DPI-C" function void ms_model_level(
@@ -69,39 +69,39 @@ import "DPI-C" function void ms_model_level(
 import "DPI-C" function int ms_model_search(
   input  int          n,
   input  int          modulation,
-  input  int          span[8],
-  input  int unsigned rrec[16],
-  input  int          yp[8],
-  output int          x[512],
-  output int unsigned distance[64],
-  output int          ok[64]
+  input  int          span      [  8],
+  input  int unsigned rrec      [ 16],
+  input  int          yp        [  8],
+  output int          x         [512],
+  output int unsigned distance  [ 64],
+  output int          ok        [ 64]
 );
 
 import "DPI-C" function void ms_model_llr(
   input  int          n,
   input  int          modulation,
   input  int          clip,
-  input  int unsigned rrec[16],
-  input  int          x[512],
-  input  int unsigned distance[64],
-  input  int          ok[64],
-  input  int          la[32],
-  output int          llr[32],
-  output int          clipf[32],
-  output int          missf[32]
+  input  int unsigned rrec      [ 16],
+  input  int          x         [512],
+  input  int unsigned distance  [ 64],
+  input  int          ok        [ 64],
+  input  int          la        [ 32],
+  output int          llr       [ 32],
+  output int          clipf     [ 32],
+  output int          missf     [ 32]
 );
 
 import "DPI-C" function int ms_model_detect(
   input  int          n,
   input  int          m,
   input  int          modulation,
-  input  int          span[8],
+  input  int          span      [ 8],
   input  int          clip,
-  input  int          h[64],
+  input  int          h         [64],
   input  int unsigned noise,
-  input  int          y[16],
-  input  int          la[32],
-  output int          llr[32]
+  input  int          y         [16],
+  input  int          la        [32],
+  output int          llr       [32]
 );
 
 import "DPI-C" function int ms_model_leaves(

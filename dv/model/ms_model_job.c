@@ -569,7 +569,7 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
         if (d->reload) {
             for (k = 0; k < MS_LEVELS; k++)
                 yp[k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
-                                     32ull * i + 4 * k), 18);
+                                     32ull * i + 4 * k), 20);
         } else {
             int y[16];
             memset(y, 0, sizeof(y));

@@ -49,7 +49,7 @@ module tb_ms_rot;
   wire [63:0] vec_rd_row; wire [1:0] q_rd_part, r_rd_part; wire [5:0] q_rd_addr; wire [3:0] r_rd_addr;
   logic [255:0] vec_rd_data, q_rd_data; logic [511:0] r_rd_data;
   logic pack_credit = 0;
-  wire vvalid, vmarker; wire [15:0] vinfo_o; wire [7:0] vindex; wire [143:0] vy; wire [511:0] vr;
+  wire vvalid, vmarker; wire [15:0] vinfo_o; wire [7:0] vindex; wire [159:0] vy; wire [511:0] vr;
 
   ms_rot dut(.clk(clk), .rst_n(rst_n), .regs_slot_desc(desc), .regs_slot_kill(kill),
     .tile_vec_drain_valid(vec_drain_valid), .tile_vec_drain_info(vec_drain_info), .rot_vec_drain_done(vec_done),
@@ -140,7 +140,7 @@ module tb_ms_rot;
         ms_model_rot(t.n, t.m, t.rrec[sc], t.qh[sc], t.y[expect_index], yp);
         for (int l = 0; l < 8; l++) begin
           checks++;
-          if ($signed(vy[18*l+:18]) != yp[l]) fail($sformatf("tile %0d vec %0d level %0d: y' %0d model %0d", expect_tile, expect_index, l, $signed(vy[18*l+:18]), yp[l]));
+          if ($signed(vy[20*l+:20]) != yp[l]) fail($sformatf("tile %0d vec %0d level %0d: y' %0d model %0d", expect_tile, expect_index, l, $signed(vy[20*l+:20]), yp[l]));
         end
         for (int w = 0; w < 16; w++) if (vr[32*w+:32] !== t.rrec[sc][w]) begin fail("R record"); break; end
         expect_index++;

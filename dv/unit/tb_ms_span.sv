@@ -235,7 +235,7 @@ module tb_ms_span;
     if (pick < 20) begin
       return signed_field($urandom, 24);
     end else if (pick < 55) begin
-      return signed_field($urandom, 18);
+      return signed_field($urandom, 20);
     end
     target = 2 * $signed($urandom_range(pam + 2)) - pam - 1;
     return r * target + $signed($urandom_range(2 * r + 2)) - r - 1;
@@ -406,7 +406,7 @@ module tb_ms_span;
   logic          vec_marker = 1'b0;
   logic [  15:0] vec_info = '0;
   logic [   7:0] vec_index = '0;
-  logic [ 143:0] vec_y = '0;
+  logic [ 159:0] vec_y = '0;
   logic [ 511:0] vec_r = '0;
   wire           leaf_valid;
   wire  [   1:0] leaf_group;
@@ -572,7 +572,7 @@ module tb_ms_span;
       rrec[w] = record[32*w+:32];
     end
     for (int l = 0; l < 8; l++) begin
-      yp[l] = signed_field($urandom, 18);
+      yp[l] = signed_field($urandom, 20);
     end
   endfunction
 
@@ -589,7 +589,7 @@ module tb_ms_span;
     if (marker) begin
       c.info[MS_TINFO_KILL] = 1'b1;
       for (int w = 0; w < 16; w++) rrec[w] = $urandom;
-      for (int l = 0; l < 8; l++) yp[l] = signed_field($urandom, 18);
+      for (int l = 0; l < 8; l++) yp[l] = signed_field($urandom, 20);
     end else if ($urandom_range(1)) begin
       channel_vector(slot_layers[slot], slot_mod[slot], rrec, yp);
     end else begin
@@ -614,7 +614,7 @@ module tb_ms_span;
     vec_index  <= c.index;
     vec_r      <= c.r;
     for (int l = 0; l < 8; l++) begin
-      vec_y[18*l+:18] <= 18'(yp[l]);
+      vec_y[20*l+:20] <= 20'(yp[l]);
     end
   endtask
 

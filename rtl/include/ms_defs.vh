@@ -214,7 +214,7 @@ localparam MS_Q_FRAC         = 14;
 localparam MS_RECIP_W        = 16;
 localparam MS_LZ_W           = 4;
 localparam MS_R_FLOOR        = 16;
-localparam MS_YP_W           = 18;
+localparam MS_YP_W           = 20;
 localparam MS_E_W            = 24;
 localparam MS_EPS_W          = 16;
 localparam MS_EPS_FRAC       = 10;
@@ -394,3 +394,10 @@ localparam MS_SQRD_T_LAST       = 13;
 localparam MS_SQRD_T_PAR        = 14;
 localparam MS_SQRD_T_SIGMA_LSB  = 15;
 localparam MS_SQRD_TASK_W       = 37;
+
+// ----------------------------------------------------------------------------
+// ms_sqrd: normalized inputs
+// ----------------------------------------------------------------------------
+// A normalized part can round up to +4096, so it needs 14 bits with sign
+localparam MS_SQRD_HNORM_W      = 14;
+localparam MS_SQRD_HNORM_ROWS_W = 896;

@@ -1,0 +1,286 @@
+#!/usr/bin/env python3
+# =============================================================================
+# accuracy.py : BER and decomposition accuracy of the fixed-point model
+# =============================================================================
+import argparse
+import sys
+import time
+
+import numpy as np
+
+import float_ref as fr
+import ms_model as mm
+
+# -----------------------------------------------------------------------------
+# Operating points
+# -----------------------------------------------------------------------------
+CASES = [
+    dict(name="4x4 16-QAM", n=4, m=4, mod=1, span=[1, 1, 2, 2, 2, 2, 2, 2]),
+    dict(name="2x2 256-QAM", n=2, m=2, mod=3, span=[1, 1, 8, 8, 1, 1, 1, 1]),
+]
+GAIN = 2048.0
+CLIP = 127
+BER_TARGET = 1e-2
+BER_RATIO = 1.2
+RECON_DB = -45.0
+COND_MAX = 1000.0
+
+
+def log(msg):
+    print(msg, flush=True)
+
+
+# =============================================================================
+# Vectors
+# =============================================================================
+def draw(case, count, seed):
+    rng = np.random.default_rng(seed)
+    n, m, mod = case["n"], case["m"], case["mod"]
+    pts, labels = fr.constellation(mod)
+    h = fr.rayleigh(rng, count, m, n)
+    idx = rng.integers(0, len(pts), (count, n))
+    w = (rng.standard_normal((count, m)) +
+         1j * rng.standard_normal((count, m))) / np.sqrt(2.0)
+    return dict(h=h, x=pts[idx], bits=labels[idx].reshape(count, -1), w=w)
+
+
+def received(case, data, snr_db):
+    sigma = 10.0 ** (-snr_db / 20.0)
+    s = data["x"] / np.sqrt(fr.NORM[case["mod"]])
+    return np.einsum("vmn,vn->vm", data["h"], s) + sigma * data["w"], sigma
+
+
+def ml_ber(case, data, snr_db, cand):
+    y, _ = received(case, data, snr_db)
+    bits = fr.ml_detect(data["h"], y, case["mod"], xs=cand[0], bits=cand[1])
+    return float(np.mean(bits != data["bits"]))
+
+
+def find_snr(case, data, cand, lo=0.0, hi=40.0, steps=14):
+    """Bisection in SNR until the ML BER is within 2 % of the target."""
+    b_lo = ml_ber(case, data, lo, cand)
+    b_hi = ml_ber(case, data, hi, cand)
+    if not b_hi < BER_TARGET < b_lo:
+        raise RuntimeError("ML BER target not bracketed")
+    best = (hi, b_hi)
+    for _ in range(steps):
+        mid = 0.5 * (lo + hi)
+        b = ml_ber(case, data, mid, cand)
+        log("  ML bisection: %.3f dB -> BER %.5f" % (mid, b))
+        if abs(b - BER_TARGET) < abs(best[1] - BER_TARGET):
+            best = (mid, b)
+        if abs(b / BER_TARGET - 1.0) < 0.02:
+            break
+        if b > BER_TARGET:
+            lo = mid
+        else:
+            hi = mid
+    return best
+
+
+def flat_h(h_int):
+    m, n = h_int.shape
+    out = np.zeros(64, dtype=np.int32)
+    out[0:2 * m * n:2] = h_int.real.ravel()
+    out[1:2 * m * n:2] = h_int.imag.ravel()
+    return out
+
+
+def flat_y(y_int):
+    out = np.zeros(16, dtype=np.int32)
+    out[0:2 * len(y_int):2] = y_int.real
+    out[1:2 * len(y_int):2] = y_int.imag
+    return out
+
+
+def model_ber(case, data, snr_db):
+    n, m, mod = case["n"], case["m"], case["mod"]
+    q = fr.BITS[mod]
+    y, sigma = received(case, data, snr_db)
+    noise = fr.noise_word(sigma * GAIN)
+    h_int = fr.to_int16(data["h"] * GAIN)
+    y_int = fr.to_int16(y * GAIN)
+    clipped = int(np.sum(np.abs(data["h"] * GAIN) > 32767) +
+                  np.sum(np.abs(y.real * GAIN) > 32767) +
+                  np.sum(np.abs(y.imag * GAIN) > 32767))
+    mm.lib.ms_model_invariant_reset()
+    mm.sat_reset()
+    errors = 0
+    truth = np.zeros(8, dtype=np.int64)
+    start_stats = mm.truth_stats()
+    for v in range(len(y)):
+        for k in range(n):
+            truth[2 * k + 1] = int(data["x"][v, k].real)
+            truth[2 * k] = int(data["x"][v, k].imag)
+        mm.set_truth(truth)
+        llr = mm.detect(n, m, mod, case["span"], CLIP, flat_h(h_int[v]), noise,
+                        flat_y(y_int[v]))
+        hard = np.array([1 if llr[8 * k + b] < 0 else 0
+                         for k in range(n) for b in range(q)], dtype=np.int8)
+        errors += int(np.sum(hard != data["bits"][v]))
+    mm.clear_truth()
+    stats = [a - b for a, b in zip(mm.truth_stats(), start_stats)]
+    stats[5] = mm.truth_stats()[5]
+    stats += mm.sat_stats()
+    return (errors / data["bits"].size, stats, mm.invariant_errors(), clipped)
+
+
+# =============================================================================
+# Reconstruction error
+# =============================================================================
+def reconstruction(count, seed):
+    rng = np.random.default_rng(seed)
+    n, m = 4, 8
+    worst = -np.inf
+    worst_cond = 0.0
+    errs = np.zeros(count)
+    for i in range(count):
+        cond = 10.0 ** rng.uniform(0.0, np.log10(COND_MAX))
+        if i < 10:
+            cond = COND_MAX
+        mod = i % 4
+        h = fr.conditioned(rng, m, n, cond)
+        level = 2.0 ** rng.uniform(8.0, 14.5) / np.abs(h).max()
+        h_int = fr.to_int16(h * level)
+        snr_db = rng.uniform(0.0, 30.0)
+        sigma = level * np.sqrt(np.mean(np.abs(h) ** 2)) * 10 ** (-snr_db / 20)
+        noise = fr.noise_word(sigma)
+        s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, full=True)
+        rec = mm.unpack_rrec(rrec)
+        ext, _, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod, mm.SCALE)
+        perm = rec["perm"][:n]
+        q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
+        rebuilt = q_h.conj().T @ rec["r"][:n, :n]
+        err = np.linalg.norm(rebuilt - ext[:, perm]) / np.linalg.norm(ext)
+        errs[i] = 20.0 * np.log10(max(err, 1e-30))
+        if errs[i] > worst:
+            worst = errs[i]
+            worst_cond = cond
+    return errs, worst_cond
+
+
+# =============================================================================
+# y' range at 256-QAM
+# =============================================================================
+def yp_survey(count, seed, snr_db=30.0):
+    """Share of vectors with a saturated y' level, and the BER with 64 leaves."""
+    out = []
+    for n, m, span in ((2, 2, [1, 1, 8, 8, 1, 1, 1, 1]),
+                       (4, 4, [1, 1, 1, 1, 2, 2, 4, 4]),
+                       (4, 8, [1, 1, 1, 1, 2, 2, 4, 4])):
+        case = dict(n=n, m=m, mod=3, span=span)
+        data = draw(case, count, seed + n * 10 + m)
+        y, sigma = received(case, data, snr_db)
+        noise = fr.noise_word(sigma * GAIN)
+        h_int = fr.to_int16(data["h"] * GAIN)
+        y_int = fr.to_int16(y * GAIN)
+        hit = 0
+        for v in range(count):
+            before = mm.sat_stats()[0]
+            _, rrec, qh, _ = mm.qr(n, m, 3, h_int[v], noise)
+            mm.rot(n, m, rrec, qh, y_int[v])
+            hit += mm.sat_stats()[0] > before
+        ber = model_ber(case, data, snr_db)[0]
+        out.append(("%dx%d 256-QAM" % (n, m), hit, count, ber))
+    return out
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    ap = argparse.ArgumentParser()
+    ap.add_argument("--vectors", type=int, default=20000)
+    ap.add_argument("--channels", type=int, default=10000)
+    ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--skip-ber", action="store_true")
+    ap.add_argument("--skip-recon", action="store_true")
+    ap.add_argument("--survey", type=int, default=5000,
+                    help="vectors per case of the y' survey, 0 to skip")
+    args = ap.parse_args()
+
+    rows = []
+    failed = False
+
+    if not args.skip_ber:
+        for ci, case in enumerate(CASES):
+            t0 = time.time()
+            data = draw(case, args.vectors, args.seed + ci)
+            cand = fr.candidates(case["n"], case["mod"])
+            log("%s: %d vectors, %d ML candidates each"
+                % (case["name"], args.vectors, len(cand[0])))
+            snr, b_ml = find_snr(case, data, cand)
+            b_fx, st, inv, clipped = model_ber(case, data, snr)
+            ratio = b_fx / b_ml if b_ml > 0 else np.inf
+            ok = ratio <= BER_RATIO and st[1] == 0 and inv == 0
+            failed |= not ok
+            leaves = int(np.prod(case["span"][:2 * case["n"]]))
+            rows.append((case["name"], snr, b_ml, b_fx, ratio, leaves,
+                         case["span"][:2 * case["n"]], st, inv, clipped, ok))
+            log("  done in %.0f s" % (time.time() - t0))
+
+    if not args.skip_recon:
+        t0 = time.time()
+        errs, worst_cond = reconstruction(args.channels, args.seed + 100)
+        recon_ok = errs.max() <= RECON_DB and mm.invariant_errors() == 0
+        failed |= not recon_ok
+        log("reconstruction: %d channels in %.0f s"
+            % (args.channels, time.time() - t0))
+
+    # -------------------------------------------------------------------------
+    # Report
+    # -------------------------------------------------------------------------
+    log("")
+    if rows:
+        log("%-12s %9s %9s %9s %7s %6s  %-26s %s"
+            % ("case", "SNR dB", "ML BER", "model", "ratio", "leaves", "span "
+               "(level 0 first)", "result"))
+        for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
+             ok) in rows:
+            log("%-12s %9.3f %9.5f %9.5f %7.3f %6d  %-26s %s"
+                % (name, snr, b_ml, b_fx, ratio, leaves, span,
+                   "pass" if ok else "FAIL"))
+        log("")
+        log("transmitted leaf")
+        log("%-12s %10s %10s %10s %10s %10s %10s"
+            % ("case", "vectors", "dist sat", "diff sat", "e > 18 b",
+               "in list", "max dist"))
+        for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
+             ok) in rows:
+            log("%-12s %10d %10d %10d %10d %10d %10d"
+                % (name, st[0], st[1], st[2], st[3], st[4], st[5]))
+        log("")
+        log("saturation over all slots and levels")
+        log("%-12s %10s %10s %10s %10s %10s"
+            % ("case", "y' levels", "e", "eps", "diff", "dist"))
+        for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
+             ok) in rows:
+            log("%-12s %10d %10d %10d %10d %10d"
+                % (name, st[6], st[7], st[8], st[9], st[10]))
+            if inv or clipped:
+                log("  %d invariant errors, %d input samples clipped"
+                    % (inv, clipped))
+    if not args.skip_recon:
+        log("")
+        log("reconstruction error over %d channels, condition number up to "
+            "%.0f" % (args.channels, COND_MAX))
+        log("  worst %.1f dB (condition %.0f), 99.9th percentile %.1f dB, "
+            "mean %.1f dB, target %.1f dB: %s"
+            % (errs.max(), worst_cond, np.percentile(errs, 99.9), errs.mean(),
+               RECON_DB, "pass" if recon_ok else "FAIL"))
+
+    if args.survey:
+        log("")
+        log("y' saturation at 256-QAM, %d vectors each at 30 dB" % args.survey)
+        log("%-12s %10s %10s" % ("case", "saturated", "model BER"))
+        for name, hit, count, ber in yp_survey(args.survey, args.seed + 200):
+            log("%-12s %9.2f%% %10.5f" % (name, 100.0 * hit / count, ber))
+
+    if failed:
+        log("ACCURACY FAILED")
+        sys.exit(1)
+    log("ACCURACY PASSED")
+
+
+if __name__ == "__main__":
+    main()

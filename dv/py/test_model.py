@@ -1,0 +1,680 @@
+#!/usr/bin/env python3
+# =============================================================================
+# test_model.py : self-tests of the C reference model
+# =============================================================================
+import struct
+import sys
+
+import numpy as np
+
+import float_ref as fr
+import ms_model as mm
+
+CHECKS = 0
+FAILS = 0
+
+
+def check(cond, what):
+    global CHECKS, FAILS
+    CHECKS += 1
+    if not cond:
+        FAILS += 1
+        if FAILS <= 30:
+            print("FAIL:", what)
+
+
+# =============================================================================
+# Reciprocal
+# =============================================================================
+def test_recip():
+    worst = 0.0
+    for r in range(0, 32768):
+        value, lz = mm.recip(r)
+        rf = max(r, 16)
+        exp_lz = 16 - rf.bit_length()
+        d = rf << exp_lz
+        ideal = min(2.0 ** 31 / d, 65535.0)
+        err = abs(value - ideal)
+        worst = max(worst, err)
+        if lz != exp_lz or err > 2.0:
+            check(False, "recip r=%d: %d lz %d, ideal %.2f lz %d"
+                  % (r, value, lz, ideal, exp_lz))
+            return
+    check(True, "recip")
+    print("recip: worst error %.3f LSB over r = 0 to 32767" % worst)
+
+
+# =============================================================================
+# Slicer
+# =============================================================================
+def brute_order(pam, eps):
+    points = list(range(-(pam - 1), pam, 2))
+    return sorted(points, key=lambda x: (abs(eps - 1024 * x), -x))
+
+
+def test_slicer():
+    for pam in (2, 4, 8, 16):
+        lim = (pam + 3) * 1024
+        sweep = list(range(-lim, lim + 1)) + [-32768, -32767, 32766, 32767]
+        bad = 0
+        for eps in sweep:
+            want = brute_order(pam, eps)
+            got = [mm.slice_point(pam, eps, t) for t in range(pam)]
+            if got != want:
+                bad += 1
+                if bad <= 3:
+                    check(False, "slicer P=%d eps=%d: %s, want %s"
+                          % (pam, eps, got, want))
+        check(bad == 0, "slicer P=%d" % pam)
+
+    rng = np.random.default_rng(3)
+    worst = 0.0
+    for _ in range(20000):
+        r = int(rng.integers(16, 32768))
+        e = int(rng.integers(-(1 << 17), 1 << 17))
+        rc, lz = mm.recip(r)
+        got = mm.eps(e, rc, lz)
+        ideal = max(-32768.0, min(32767.0, e / r * 1024.0))
+        worst = max(worst, abs(got - ideal))
+    check(worst <= 1.0 + 1e-9, "eps within 1 LSB of 1024 e / r (%.3f)" % worst)
+    print("eps: worst error %.3f LSB over 20,000 random (e, r)" % worst)
+
+
+# =============================================================================
+# QR against numpy.linalg.qr
+# =============================================================================
+def test_qr():
+    rng = np.random.default_rng(11)
+    worst_db = -np.inf
+    worst_diag = 0.0
+    cases = 0
+    for trial in range(600):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        level = 2.0 ** rng.uniform(4, 14)
+        h = fr.rayleigh(rng, 1, m, n)[0] * level
+        if trial % 50 == 7:
+            h[:, int(rng.integers(0, n))] = 0
+        h_int = fr.to_int16(h)
+        sigma_raw = level * 10 ** (-rng.uniform(0, 30) / 20)
+        noise = fr.noise_word(sigma_raw)
+        s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, full=True)
+        rec = mm.unpack_rrec(rrec)
+        ext, s_ref, sn = fr.normalized_ext(h_int, noise & 0xFFFF, mod,
+                                           mm.SCALE)
+        check(s == s_ref and rec["exp"] == s_ref,
+              "qr block exponent %d, want %d" % (s, s_ref))
+        perm = rec["perm"][:n]
+        check(sorted(perm) == list(range(n)), "qr perm %s" % perm)
+        if sorted(perm) != list(range(n)):
+            continue
+
+        r_model = rec["r"][:n, :n]
+        q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
+        rebuilt = q_h.conj().T @ r_model
+        target = ext[:, perm]
+        err = np.linalg.norm(rebuilt - target) / np.linalg.norm(ext)
+        err_db = 20 * np.log10(max(err, 1e-300))
+        worst_db = max(worst_db, err_db)
+        check(err_db < -45.0, "qr reconstruction %.1f dB (n=%d m=%d)"
+              % (err_db, n, m))
+
+        _, r_np = np.linalg.qr(target)
+        d_np = np.abs(np.diag(r_np))
+        d_model = np.real(np.diag(r_model))
+        tol = 3.0 + 2e-4 * d_np
+        dev = np.abs(d_model - d_np)
+        worst_diag = max(worst_diag, float((dev - tol).max()))
+        check(np.all(dev <= tol), "qr |diag R| %s, numpy %s" % (d_model, d_np))
+
+        phase = np.diag(r_np) / np.where(d_np > 0, d_np, 1)
+        r_aligned = np.conj(phase)[:, None] * r_np
+        off = np.triu(np.ones((n, n), dtype=bool), 1)
+        if n > 1:
+            dev_off = np.abs(r_aligned[off] - r_model[off])
+            colnorm = np.linalg.norm(target, axis=0)
+            tol_off = 4.0 + 1e-3 * np.broadcast_to(colnorm[None, :],
+                                                   (n, n))[off]
+            check(np.all(dev_off <= tol_off), "qr off-diagonal R")
+
+        q_f, r_f, order = fr.sorted_qr(ext)
+        check(np.linalg.norm(q_f @ r_f - ext[:, order])
+              <= 1e-9 * np.linalg.norm(ext), "float sorted QR")
+        if order != perm:
+            # accept only a near tie in the float norms
+            ok = True
+            for k in range(n):
+                prev = [perm[i] for i in range(k)]
+                sub = ext[:, prev]
+                if prev:
+                    qb, _ = np.linalg.qr(sub)
+                    proj = ext - qb @ (qb.conj().T @ ext)
+                else:
+                    proj = ext
+                norms = (np.abs(proj) ** 2).sum(axis=0)
+                rest = [j for j in range(n) if j not in prev]
+                best = min(norms[j] for j in rest)
+                if norms[perm[k]] > best * 1.01 + 64:
+                    ok = False
+            check(ok, "qr column order %s, float %s" % (perm, order))
+        cases += 1
+    print("qr: %d channels, worst reconstruction %.1f dB, worst |diag| margin "
+          "%.2f" % (cases, worst_db, worst_diag))
+
+
+# =============================================================================
+# Rotation
+# =============================================================================
+def test_rot():
+    rng = np.random.default_rng(5)
+    worst = 0.0
+    for _ in range(300):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        h = fr.to_int16(fr.rayleigh(rng, 1, m, n)[0] * 3000)
+        noise = fr.noise_word(300.0)
+        s, rrec, qh, _ = mm.qr(n, m, mod, h, noise)
+        y = fr.to_int16((rng.standard_normal(m) + 1j * rng.standard_normal(m))
+                        * 4000)
+        yp = mm.rot(n, m, rrec, qh, y)
+        acc = qh[:n, :m] @ y
+        ideal = acc * 2.0 ** (2 - s)
+        for k in range(n):
+            for lvl, v in ((2 * k + 1, ideal[k].real), (2 * k, ideal[k].imag)):
+                v = max(-524288.0, min(524287.0, v))
+                worst = max(worst, abs(yp[lvl] - v))
+        check(all(v == 0 for v in yp[2 * n:]), "rot upper levels zero")
+    check(worst <= 0.5 + 1e-9, "rot within rounding (%.3f)" % worst)
+    print("rot: worst error %.3f LSB" % worst)
+
+
+# =============================================================================
+# Search and LLRs against a float max-log over the same leaf list
+# =============================================================================
+AXIS_BITS = {mod: fr.axis_bits(mod) for mod in range(4)}
+
+
+def gray_bits(mod, x_re, x_im):
+    table = AXIS_BITS[mod]
+    b_re = table[int(x_re)]
+    b_im = table[int(x_im)]
+    out = []
+    for i in range(len(b_re)):
+        out += [b_re[i], b_im[i]]
+    return out
+
+
+def random_span(rng, n, mod):
+    pam = fr.PAM[mod]
+    span = [1] * 8
+    budget = 64
+    for l in rng.permutation(2 * n):
+        span[l] = int(rng.integers(1, min(pam, budget) + 1))
+        budget //= span[l]
+    return span
+
+
+TRIALS = 1500
+
+
+def test_search_llr():
+    rng = np.random.default_rng(7)
+    worst_dist = 0.0
+    worst_llr = 0.0
+    vectors = 0
+    saturated = 0
+    mm.lib.ms_model_invariant_reset()
+    for trial in range(TRIALS):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        pam = fr.PAM[mod]
+        q = fr.BITS[mod]
+        span = random_span(rng, n, mod)
+        snr_db = rng.uniform(0, 35)
+        g = 2048.0
+        h = fr.rayleigh(rng, 1, m, n)[0]
+        pts, _ = fr.constellation(mod)
+        sym = pts[rng.integers(0, len(pts), n)]
+        sigma = 10 ** (-snr_db / 20)
+        y = h @ (sym / np.sqrt(fr.NORM[mod])) + sigma * (
+            rng.standard_normal(m) + 1j * rng.standard_normal(m)) / np.sqrt(2)
+        h_int = fr.to_int16(h * g)
+        y_int = fr.to_int16(y * g)
+        noise = fr.noise_word(sigma * g)
+        s, rrec, qh, _ = mm.qr(n, m, mod, h_int, noise)
+        rec = mm.unpack_rrec(rrec)
+        yp = mm.rot(n, m, rrec, qh, y_int)
+        leaves, x, dist, ok = mm.search(n, mod, span, rrec, yp)
+        check(leaves == int(np.prod(span[:2 * n])), "search leaf count")
+        check(bool(ok[0]), "slot 0 valid")
+
+        # real-valued R~ in float
+        r = rec["r"]
+        rt = np.zeros((2 * n, 2 * n))
+        for k in range(n):
+            rt[2 * k + 1, 2 * k + 1] = rt[2 * k, 2 * k] = r[k, k].real
+            for j in range(k + 1, n):
+                rt[2 * k + 1, 2 * j + 1] = r[k, j].real
+                rt[2 * k + 1, 2 * j] = -r[k, j].imag
+                rt[2 * k, 2 * j + 1] = r[k, j].imag
+                rt[2 * k, 2 * j] = r[k, j].real
+        ypv = np.array(yp[:2 * n], dtype=float)
+        fdist = np.array([((ypv - rt @ x[i, :2 * n]) ** 2).sum() / 1024.0
+                          for i in range(64)])
+        resid = ypv[None, :] - x[:, :2 * n] @ rt.T
+        unsat = (dist < (1 << 20) - 1) & np.all(np.abs(resid) <= 32767, axis=1)
+        if unsat.any():
+            dev = np.abs(fdist[unsat] - dist[unsat])
+            worst_dist = max(worst_dist, float(dev.max()))
+            check(np.all(dev <= 0.5 * 2 * n + 1e-9), "leaf distance vs float")
+
+        # leaf symbols must be legal lattice points
+        check(np.all(np.abs(x[:, :2 * n]) <= pam - 1)
+              and np.all(x[:, :2 * n] % 2 == 1)
+              and np.all(x[:, 2 * n:] == 0), "leaf symbols")
+
+        # a-priori on half of the vectors
+        la = np.zeros(32, dtype=np.int64)
+        if trial % 2:
+            la[:] = rng.integers(-128, 128, 32)
+        clip = int(rng.integers(1, 128))
+        llr, clipf, missf = mm.llr(n, mod, clip, rrec, x, dist, ok, la)
+
+        sig2 = rec["sig2"]
+        nw = rec["noise"]
+        mi = 2048 + ((nw >> 16) & 0x7FF)
+        ei = (nw >> 27) & 0x1F
+        scale = mi * 2.0 ** (2 * s - 28 - ei)
+        perm = rec["perm"]
+        bits = np.array([sum((gray_bits(mod, x[i, 2 * k + 1], x[i, 2 * k])
+                              for k in range(n)), []) for i in range(64)])
+        bias = sig2 * (x[:, :2 * n] ** 2).sum(axis=1) / 16.0
+        if np.any(bias[ok] >= (1 << 20) - 1):
+            saturated += 1
+            continue
+        metric = dist - bias
+        la_pos = np.array([la[8 * perm[k] + b] for k in range(n)
+                           for b in range(q)], dtype=float)
+        metric = metric + (bits * la_pos[None, :]).sum(axis=1) * sig2 * \
+            fr.NORM[mod] / 64.0
+        if (np.any(np.abs(metric) > (1 << 20) - 8) or
+                np.abs(la).max() * sig2 * fr.NORM[mod] / 64.0 >= 1 << 20):
+            continue
+        fl, p0, p1 = fr.maxlog(metric, bits, ok)
+        ld = np.clip(fl * scale, -32768, 32767)
+        ld = np.where(p0 & p1, ld, np.where(p0, clip, -clip))
+        le = ld - la_pos
+        want = np.clip(le, -clip, clip)
+        got = np.array([llr[8 * k + b] for k in range(n) for b in range(q)])
+        tol = 1.0 + 2.0 * scale * (n + 0.5 + (n * q if trial % 2 else 0))
+        dev = np.abs(got - want)
+        worst_llr = max(worst_llr, float((dev / tol).max()))
+        check(np.all(dev <= tol), "llr vs float max-log: %s vs %s (trial %d)"
+              % (got, np.round(want, 2), trial))
+        gm = np.array([missf[8 * k + b] for k in range(n) for b in range(q)])
+        check(np.array_equal(gm, ~(p0 & p1)), "miss flags")
+        vectors += 1
+    check(mm.invariant_errors() == 0,
+          "model invariants: %d errors" % mm.invariant_errors())
+    print("search/llr: %d vectors, worst distance error %.2f, worst LLR error "
+          "%.2f of tolerance, %d vectors with a saturated bias skipped"
+          % (vectors, worst_dist, worst_llr, saturated))
+
+
+# =============================================================================
+# Gray map against TS 38.211 and py3gpp
+# =============================================================================
+def test_gray():
+    try:
+        from py3gpp import nrSymbolModulate
+    except ImportError:
+        nrSymbolModulate = None
+        print("gray: py3gpp not importable, TS 38.211 formula only")
+
+    names = {0: "QPSK", 1: "16QAM", 2: "64QAM", 3: "256QAM"}
+    rrec = [0] * 16
+    # a large noise mantissa and exponent do not matter: every bit is missing
+    rrec[12] = 0x08000000
+    for mod in range(4):
+        pts, labels = fr.constellation(mod)
+        q = fr.BITS[mod]
+        if nrSymbolModulate is not None:
+            ref = np.asarray(nrSymbolModulate(labels.ravel().astype(int),
+                                              names[mod]))
+            check(np.allclose(ref * np.sqrt(fr.NORM[mod]), pts, atol=1e-6),
+                  "38.211 formula vs py3gpp for %s" % names[mod])
+        for p, lab in zip(pts, labels):
+            x = np.zeros(512, dtype=np.int64)
+            x[1] = int(p.real)
+            x[0] = int(p.imag)
+            ok = np.zeros(64, dtype=int)
+            ok[0] = 1
+            dist = np.zeros(64, dtype=np.int64)
+            llr, _, missf = mm.llr(1, mod, 100, rrec, x, dist, ok)
+            got = [0 if llr[b] > 0 else 1 for b in range(q)]
+            check(got == list(lab) and all(missf[:q]),
+                  "gray %s point %s: bits %s, want %s"
+                  % (names[mod], p, got, list(lab)))
+
+
+# =============================================================================
+# Single-layer LLR signs against py3gpp's demodulator
+# =============================================================================
+def test_single_layer():
+    try:
+        from py3gpp import nrSymbolDemodulate
+    except ImportError:
+        check(False, "py3gpp not importable for the single-layer test")
+        return
+    rng = np.random.default_rng(13)
+    names = {0: "QPSK", 1: "16QAM"}
+    compared = 0
+    for mod, span in ((0, [2, 2, 1, 1, 1, 1, 1, 1]),
+                      (1, [4, 4, 1, 1, 1, 1, 1, 1])):
+        pts, _ = fr.constellation(mod)
+        q = fr.BITS[mod]
+        for _ in range(400):
+            h = (rng.standard_normal() + 1j * rng.standard_normal()) / 1.414
+            sigma = 10 ** (-rng.uniform(0, 20) / 20)
+            sym = pts[rng.integers(0, len(pts))] / np.sqrt(fr.NORM[mod])
+            y = h * sym + sigma * (rng.standard_normal()
+                                   + 1j * rng.standard_normal()) / 1.414
+            g = 4096.0
+            h_int = fr.to_int16(np.array([[h * g]]))
+            y_int = fr.to_int16(np.array([y * g]))
+            noise = fr.noise_word(sigma * g)
+            hq = complex(h_int[0, 0]) / g
+            z = (y_int[0] / g) / hq
+            ref = np.asarray(nrSymbolDemodulate(
+                np.array([z]), names[mod], nVar=sigma ** 2 / abs(hq) ** 2))
+            llr = mm.detect(1, 1, mod, span, 127,
+                            [int(h_int[0, 0].real), int(h_int[0, 0].imag)],
+                            noise, [int(y_int[0].real), int(y_int[0].imag)])
+            for b in range(q):
+                if abs(ref[b]) > 2.0 and llr[b] != 0:
+                    compared += 1
+                    check(np.sign(ref[b]) == np.sign(llr[b]),
+                          "%s bit %d: model %d, py3gpp %.2f"
+                          % (names[mod], b, llr[b], ref[b]))
+    check(compared > 1000, "single-layer bits compared: %d" % compared)
+    print("single layer: %d LLR signs agree with py3gpp" % compared)
+
+
+# =============================================================================
+# Fast exhaustive ML against the plain distance
+# =============================================================================
+def test_ml():
+    rng = np.random.default_rng(9)
+    for n, m, mod in ((4, 4, 1), (2, 2, 3), (1, 2, 0), (3, 4, 2)):
+        pts, _ = fr.constellation(mod)
+        h = fr.rayleigh(rng, 100, m, n)
+        s = pts[rng.integers(0, len(pts), (100, n))] / np.sqrt(fr.NORM[mod])
+        y = np.einsum("vmn,vn->vm", h, s) + 0.2 * (
+            rng.standard_normal((100, m)) + 1j * rng.standard_normal((100, m)))
+        fast = fr.ml_detect(h, y, mod)
+        plain = fr.ml_detect_direct(h, y, mod)
+        check(np.array_equal(fast, plain), "ML by Gram weights, n=%d mod=%d"
+              % (n, mod))
+
+
+# =============================================================================
+# Whole job against the stage functions and the memory layout
+# =============================================================================
+def desc_words(**f):
+    w = [0] * 16
+    w[0] = f["rb_start"] | (f["rb_count"] << 16)
+    w[1] = (f["n"] | (f["m"] << 4) | (f["mod"] << 8) | (f["clip"] << 16) |
+            (f.get("flags", 0) << 24))
+    span = f["span"]
+    w[2] = span[0] | (span[1] << 8) | (span[2] << 16) | (span[3] << 24)
+    w[3] = span[4] | (span[5] << 8) | (span[6] << 16) | (span[7] << 24)
+    w[4] = f.get("cookie", 0x600D)
+    w[5] = f["y"] & 0xFFFFFFFF
+    w[6] = f["llr"] & 0xFFFFFFFF
+    w[7] = f["h"] & 0xFFFFFFFF
+    w[8] = f["noise"] & 0xFFFFFFFF
+    w[9] = f.get("ctx", 0) & 0xFFFFFFFF
+    w[10] = ((f["y"] >> 32) | ((f["llr"] >> 32) << 8) | ((f["h"] >> 32) << 16)
+             | ((f["noise"] >> 32) << 24))
+    w[11] = f.get("ctx", 0) >> 32
+    w[12] = f["y_pitch"]
+    w[13] = f["llr_pitch"]
+    return w
+
+
+def write_words(addr, words):
+    mm.mem_write_bytes(addr, struct.pack("<%dI" % len(words),
+                                         *[w & 0xFFFFFFFF for w in words]))
+
+
+def sample_word(z):
+    return (int(z.real) & 0xFFFF) | ((int(z.imag) & 0xFFFF) << 16)
+
+
+def build_job(rng, n, m, mod, rbs, snr_db=20.0):
+    base = dict(h=0x1_0000_0000, y=0x1_0010_0000, noise=0x1_0020_0000,
+                llr=0x1_0030_0004, ctx=0x1_0040_0000)
+    g = 2048.0
+    pts, _ = fr.constellation(mod)
+    sigma = 10 ** (-snr_db / 20)
+    chans = fr.to_int16(fr.rayleigh(rng, rbs * 12, m, n) * g)
+    words = [sample_word(chans[f][i, j]) for f in range(rbs * 12)
+             for i in range(m) for j in range(n)]
+    write_words(base["h"], words)
+    noises = [fr.noise_word(sigma * g * (1 + 0.1 * j)) for j in range(rbs)]
+    write_words(base["noise"], noises)
+    y_pitch = 4 * 12 * rbs * m + 36
+    ys = {}
+    for t in range(14):
+        row = []
+        for f in range(rbs * 12):
+            sym = pts[rng.integers(0, len(pts), n)] / np.sqrt(fr.NORM[mod])
+            y = chans[f] / g @ sym + sigma * (
+                rng.standard_normal(m) + 1j * rng.standard_normal(m)) / 1.414
+            yi = fr.to_int16(y * g)
+            ys[(t, f)] = yi
+            row += [sample_word(v) for v in yi]
+        write_words(base["y"] + t * y_pitch, row)
+    return base, chans, noises, ys, y_pitch
+
+
+def test_job():
+    rng = np.random.default_rng(21)
+    mm.mem_reset()
+    mm.set_build(False)
+    mm.lib.ms_model_invariant_reset()
+    n, m, mod, rbs = 2, 3, 1, 3
+    q = fr.BITS[mod]
+    span = [1, 1, 2, 4, 0, 0, 0, 0]
+    base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs)
+    llr_pitch = 12 * rbs * n * q + 8
+    desc = desc_words(rb_start=10, rb_count=rbs, n=n, m=m, mod=mod, clip=60,
+                      span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                      noise=base["noise"], y_pitch=y_pitch,
+                      llr_pitch=llr_pitch, cookie=0xC00C1E)
+    write_words(0x2000, desc)
+    status = mm.run_job(2, 3, 0x1234, 0x2000, 0x3000)
+    rec = mm.job_record()
+    check(status == 0, "job status %d" % status)
+    check(rec[0] == 0xC00C1E and rec[1] == (0 | (2 << 8) | (3 << 10)
+                                            | (0x1234 << 16)),
+          "completion words 0 and 1: %s" % [hex(v) for v in rec[:2]])
+    check(rec[2] == 168 * rbs and rec[5:] == [0, 0, 0], "completion counts")
+    got_rec = struct.unpack("<8I", mm.mem_read_bytes(0x3000, 32))
+    check(list(got_rec) == rec, "completion record in memory")
+
+    # each vector recomputed from its own inputs and placed by the layout
+    bad = 0
+    clipped = 0
+    missing = 0
+    for j in range(rbs):
+        for sc in range(12):
+            f = 12 * j + sc
+            s, rrec, qh, _ = mm.qr(n, m, mod, chans[f], noises[j])
+            for t in range(14):
+                yp = mm.rot(n, m, rrec, qh, ys[(t, f)])
+                _, x, dist, ok = mm.search(n, mod, span, rrec, yp)
+                llr, clipf, missf = mm.llr(n, mod, 60, rrec, x, dist, ok)
+                perm = mm.unpack_rrec(rrec)["perm"]
+                clipped += int(clipf.sum())
+                missing += int(missf.sum())
+                for k in range(n):
+                    for b in range(q):
+                        a = (base["llr"] + t * llr_pitch
+                             + (f * n + perm[k]) * q + b)
+                        v = mm.lib.ms_model_mem_read(a)
+                        if v != (llr[8 * k + b] & 0xFF):
+                            bad += 1
+    check(bad == 0, "job LLR bytes at the interface layout (%d wrong)" % bad)
+    check(rec[3] == clipped and rec[4] == missing, "clip and miss counts")
+    check(not mm.job_wrote(base["llr"] - 1)
+          and not mm.job_wrote(base["llr"] + 12 * rbs * n * q),
+          "no write outside the LLR rows")
+
+    # read error in tile 1: tiles 1 and up untouched
+    before = mm.mem_read_bytes(base["llr"], 14 * llr_pitch)
+    mm.mem_write_bytes(base["llr"], bytes(len(before)))
+    err_addr = base["y"] + 5 * y_pitch + 4 * (12 * 1 * m + 7)
+    mm.read_error(err_addr, 2)
+    status = mm.run_job(0, 1, 7, 0x2000, 0x3000)
+    rec = mm.job_record()
+    burst = mm.job_err_bursts()
+    check(status == 3 and mm.job_fail_tile() == 1, "read error status")
+    check(len(burst) == 1 and rec[5] == burst[0][0] & 0xFFFFFFFF
+          and rec[6] == ((burst[0][0] >> 32) | (2 << 8)),
+          "read error address %s" % [hex(v) for v in rec[5:7]])
+    check(burst[0][0] <= err_addr < burst[0][0] + 512
+          and burst[0][0] % 32 == 0, "error burst holds the beat")
+    untouched = all(not mm.job_wrote(base["llr"] + t * llr_pitch
+                                     + (12 * j * n) * q + i)
+                    for t in range(14) for j in (1, 2)
+                    for i in range(12 * n * q))
+    check(untouched, "tiles at and after the failed tile untouched")
+    check(rec[2] == 168, "vectors written before the failed tile")
+    mm.read_error(err_addr, 0)
+
+    # invalid descriptors
+    invalid = [dict(n=0), dict(n=5), dict(m=1), dict(m=9), dict(rb_count=0),
+               dict(rb_start=271), dict(clip=0), dict(clip=128),
+               dict(span=[1, 1, 5, 4, 0, 0, 0, 0]),
+               dict(span=[1, 0, 2, 4, 0, 0, 0, 0]),
+               dict(span=[4, 4, 4, 4, 0, 0, 0, 0]), dict(y=base["y"] + 2),
+               dict(llr_pitch=llr_pitch + 1), dict(flags=1 << 2)]
+    for change in invalid:
+        fields = dict(rb_start=10, rb_count=rbs, n=n, m=m, mod=mod, clip=60,
+                      span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                      noise=base["noise"], y_pitch=y_pitch,
+                      llr_pitch=llr_pitch)
+        fields.update(change)
+        write_words(0x2000, desc_words(**fields))
+        status = mm.run_job(0, 0, 0, 0x2000, 0x3000)
+        rec = mm.job_record()
+        check(status == 1 and rec[2:] == [0] * 6, "invalid %s" % change)
+
+    # spill, then reload, in the iterative build
+    mm.set_build(True)
+    fields = dict(rb_start=0, rb_count=rbs, n=n, m=m, mod=mod, clip=60,
+                  span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                  noise=base["noise"], y_pitch=y_pitch, llr_pitch=llr_pitch,
+                  ctx=base["ctx"])
+    write_words(0x2000, desc_words(flags=1 << 2, **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "spill job")
+    first = mm.mem_read_bytes(base["llr"], 14 * llr_pitch)
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    write_words(0x2000, desc_words(flags=1 << 3, **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "reload job")
+    check(mm.mem_read_bytes(base["llr"], 14 * llr_pitch) == first,
+          "reloaded LLRs equal the first pass")
+    write_words(0x2000, desc_words(flags=1 << 2, **dict(fields, ctx=32)))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 1, "misaligned context")
+
+    # stream out: one frame per RB of 21 N Q beats
+    mm.extr_reset()
+    write_words(0x2000, desc_words(flags=1 << 5, **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "stream job")
+    beats = mm.extr_pop_all()
+    check(len(beats) == rbs * 21 * n * q
+          and [b[2] for b in beats].count(1) == rbs
+          and beats[-1][2] == 1, "extrinsic frames")
+    stream = b"".join(struct.pack("<II", lo, hi) for lo, hi, _ in beats)
+    expect = bytearray()
+    for j in range(rbs):
+        for i in range(168):
+            t, sc = divmod(i, 12)
+            f = 12 * j + sc
+            expect += first[t * llr_pitch + f * n * q:
+                            t * llr_pitch + (f + 1) * n * q]
+    check(stream == bytes(expect), "extrinsic stream equals memory LLRs")
+    check(mm.run_job(1, 0, 0, 0x2000, 0x3000) == 1, "stream job on ring 1")
+
+    # a-priori of zeros changes nothing; a short frame is a framing error
+    mm.apri_reset()
+    for j in range(rbs):
+        for i in range(21 * n * q):
+            mm.apri_push(0, 0, i == 21 * n * q - 1)
+    write_words(0x2000, desc_words(flags=1 << 4, **fields))
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "a-priori job")
+    check(mm.mem_read_bytes(base["llr"], 14 * llr_pitch) == first,
+          "zero a-priori gives the same LLRs")
+    mm.apri_reset()
+    for i in range(21 * n * q):
+        mm.apri_push(0, 0, i == 21 * n * q - 1)
+    for i in range(10):
+        mm.apri_push(0, 0, i == 9)
+    for j in range(rbs - 2):
+        for i in range(21 * n * q):
+            mm.apri_push(0, 0, i == 21 * n * q - 1)
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 5
+          and mm.job_fail_tile() == 1, "early TLAST is a framing error")
+    check(mm.job_record()[2] == 168 + (10 * 8) // (n * q),
+          "vectors with complete a-priori")
+    check(mm.apri_left() == 0, "frames of killed tiles taken")
+    check(mm.invariant_errors() == 0,
+          "job invariants: %d errors" % mm.invariant_errors())
+
+
+# =============================================================================
+# Corner cases
+# =============================================================================
+def test_corners():
+    mm.lib.ms_model_invariant_reset()
+    # N = M = 1 with QPSK, including a zero channel
+    for hval in (0, 1, -1, 32767, -32768, 1000 + 2000j):
+        h = np.array([[hval]], dtype=complex)
+        s, rrec, qh, _ = mm.qr(1, 1, 0, h, fr.noise_word(10.0))
+        rec = mm.unpack_rrec(rrec)
+        check(rec["perm"][0] == 0 and rec["recip"][0] > 0, "N=M=1 qr")
+        yp = mm.rot(1, 1, rrec, qh, np.array([5000 - 3000j]))
+        leaves, x, dist, ok = mm.search(1, 0, [2, 2, 0, 0, 0, 0, 0, 0], rrec,
+                                        yp)
+        check(leaves == 4 and ok[:4].all() and not ok[4:].any(),
+              "N=M=1 search")
+    # eps far beyond the edge gives the edge point first
+    for pam in (2, 4, 8, 16):
+        check(mm.slice_point(pam, 32767, 0) == pam - 1
+              and mm.slice_point(pam, -32768, 0) == -(pam - 1)
+              and mm.slice_point(pam, 32767, pam - 1) == -(pam - 1),
+              "slicer edge P=%d" % pam)
+    check(mm.invariant_errors() == 0, "corner invariants")
+
+
+def main():
+    for test in (test_recip, test_slicer, test_qr, test_rot, test_search_llr,
+                 test_gray, test_single_layer, test_ml, test_job,
+                 test_corners):
+        before = FAILS
+        test()
+        print("%-16s %s" % (test.__name__, "ok" if FAILS == before
+                            else "FAILED"))
+    print("%d passed, %d failed" % (CHECKS - FAILS, FAILS))
+    if FAILS or CHECKS == 0:
+        sys.exit(1)
+    print("TEST PASSED")
+
+
+if __name__ == "__main__":
+    main()
