@@ -17,7 +17,7 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 
 include tools/tools.mk
 
-.PHONY: all lint test test-sim elab clean tools-check tools-versions check-header
+.PHONY: all lint test test-sim test-model elab clean tools-check tools-versions check-header
 .PHONY: synth synth-unit pnr check-flow-home coverage formal mutants model
 
 all: lint test elab
@@ -43,7 +43,11 @@ lint-slang-%:
 # ----------------------------------------------------------------------------
 # Tests
 # ----------------------------------------------------------------------------
-test: check-header test-sim
+test: check-header test-model test-sim
+
+# The model against independent NumPy and py3gpp computations
+test-model:
+	$(PYTHON) dv/py/test_model.py
 
 test-sim:
 	$(MAKE) -C dv test BUILD=$(abspath $(BUILD)) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
