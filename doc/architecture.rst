@@ -279,10 +279,19 @@ dma_chn_wr_data        256
 3.5 Ownership Handshakes
 ------------------------
 
-Each store (vec, chn, dec) has the same five signals, named
-tile_<store>_<signal>. Parts are used in rotation, so the filler and the
-drainer each keep their own part counter, and ms_tile asserts that the part a
-filler writes or a drainer reads is the one it owns.
+Each store (vec, chn, dec) has the same six signals. ms_tile drives
+tile_<store>_fill_ready, tile_<store>_drain_valid and tile_<store>_drain_info,
+the filler drives <unit>_<store>_fill_done and <unit>_<store>_fill_info, and
+the drainer drives <unit>_<store>_drain_done. Parts are used in rotation, so
+the filler and the drainer each keep their own part counter, and ms_tile
+asserts that the part a filler writes or a drainer reads is the one it owns.
+
+A part passes to the other side in the cycle after a done pulse, and
+drain_valid shows the next full part in that cycle. The tile switch of ms_rot
+is free of bubbles only because of this. ms_sqrd works up to two tiles ahead
+with one fill pointer: it writes every Q^H row and R record of a subcarrier at
+the end of that subcarrier, and it counts rot_dec_drain_done to know how many
+parts are held.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -354,7 +363,10 @@ span_leaf_x            640    Per leaf, per level: 5-bit odd symbol, leaf j
                               level l at 40 j + 5 l
 span_leaf_dist         320    20-bit distance per leaf
 span_leaf_ok           16     Slot below the leaf count
-span_side              696    Vector side-band: marker, info, index, y, r
+span_vec_marker        1      Side-band held with each group: tile marker
+span_vec_info          16     Tile record
+span_vec_index         8      Vector in tile
+span_vec_r             512    R record
 llr_vec_valid          1      Pulse: one LLR vector or tile marker
 llr_vec_marker         1
 llr_vec_info           16
@@ -366,8 +378,21 @@ llr_vec_perm           8      Permutation from the R record
 =====================  =====  ==================================================
 
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
-starts at MS_PACK_SLOTS, takes a credit at every launch (markers included) and
-gets one back on each pack_credit pulse.
+starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
+(markers included), 12 cycles before the launch, and gets one back on each
+pack_credit pulse. The credit loop must stay within 32 vector times (128
+cycles).
+
+The latencies are listed in the following table. A marker occupies four group
+cycles in ms_span with span_leaf_ok low, and ms_llr also accepts a marker of
+one group. apri_vec_llr is sampled in the cycle of group 0.
+
+=============================================  ==================================
+Interval                                       Cycles
+=============================================  ==================================
+rot_vec_valid to span_leaf_valid of group 0    34
+span_leaf_valid of group 0 to llr_vec_valid    15 (18 in the iterative build)
+=============================================  ==================================
 
 3.8 Write Engine and Errors
 ---------------------------

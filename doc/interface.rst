@@ -426,8 +426,10 @@ completion. The ring halts: it is disabled, HALTED[r] and the error log are set,
 and the prefetched descriptors of that ring that are younger than the failed one
 are dropped without starting. Jobs that started earlier run to completion. FETCH
 is set back to the index of the failed descriptor, so software can repair it and
-re-enable the ring to resume there. After a completion write error, FETCH and
-DONE stay as they are and the job's slot is freed.
+re-enable the ring to resume there. After a completion write error, no
+descriptor is dropped, the job's slot is freed and DONE does not advance for
+that record. Jobs of the ring that were already fetched still run, and DONE
+moves past the failed record when the next record is written.
 
 8.2 Abort
 ---------
