@@ -1,0 +1,821 @@
+=====================================
+muleshoe-lsd Verification
+=====================================
+
+1 Testbench
+===========
+
+The top-level testbench (module ``tb`` in dv/tb) runs the uplink build
+against behavioral models of its surroundings. Software in the testbench
+drives the APB port as a driver would, an AXI4 slave memory serves every read
+and records every write, and a scoreboard compares all that the block wrote
+with the reference model. Expected values come only from the model, from the
+interface specification (descriptor validity, burst rules, error addresses)
+or from the case generator. Nothing is taken from the RTL.
+
+1.1 Components
+--------------
+
+The testbench is plain SystemVerilog classes, tasks and mailboxes, in the
+subset that both the simulator and Verilator accept. Its parts are listed in
+the following table.
+
+=======================  ======================================================
+File                     Content
+=======================  ======================================================
+tb.sv                    Top, clock, reset, watchdog, launch monitor
+tb_tests.svh             Test sequences selected by ``+test``
+ms_tb_axi_mem.sv         AXI4 slave memory model
+ms_tb_cpu_if.sv          APB4 and interrupt signals
+ms_tb_port_checker.sv    Protocol assertions bound to ms_top_uplink
+ms_tb_pkg.sv             Verdict counters and the classes below
+ms_tb_memory.svh         Sparse byte memory, error marks, write log
+ms_tb_apb.svh            APB4 master driver
+ms_tb_software.svh       Driver software: rings, doorbells, completions
+ms_tb_scoreboard.svh     Completion records and LLR memory against the model
+ms_tb_case.svh           Case generation and loading
+ms_tb_job.svh            One job and its descriptor fields
+tb_axi_mem.sv            Self-test of the memory model
+=======================  ======================================================
+
+1.2 AXI4 Memory Model
+---------------------
+
+The memory is sparse and byte-wide. A byte never written reads as a hash of
+its address, so a result that depends on bytes outside a run differs from the
+model. Each read burst gets its own latency, bursts become ready in any order,
+and the R channel picks a ready burst at random for every beat, which
+interleaves IDs beat by beat. With a fixed latency the oldest ready burst goes
+first. Write strobes are honoured, and the B channel answers in issue order
+after a random delay. SLVERR or DECERR can be injected per 32-byte beat for
+reads and writes, and a beat can be given extra latency so that a chosen read
+returns after later ones.
+
+Every accepted burst is checked against the interface specification: INCR,
+size 5, 32-byte aligned, at most 16 beats, no 4 KB crossing, AxCACHE 0011 and
+AxPROT 000. Reads must not reuse an ARID in flight or exceed 32 in flight.
+Writes must use AWID 0, keep at most 16 bursts awaiting a response, put WLAST
+on the last beat and never offer data ahead of the address. The plusargs in
+the following table set its behaviour.
+
+=====================  ========  =============================================
+Plusarg                Default   Effect
+=====================  ========  =============================================
+axi_latency            0         Fixed read latency in cycles (0: random)
+axi_latency_min        1         Smallest random read latency
+axi_latency_max        60        Largest random read latency
+axi_interleave         1         Switch bursts beat by beat
+axi_ar_ready           80        Percent of cycles with ARREADY high
+axi_aw_ready           70        Percent of cycles with AWREADY high
+axi_w_ready            75        Percent of cycles with WREADY high
+axi_r_valid            90        Percent of cycles a ready beat is offered
+axi_b_valid            70        Percent of cycles a due response is offered
+axi_b_delay            20        Largest delay of a write response
+=====================  ========  =============================================
+
+The model is reset with the block, because the interconnect must be.
+
+1.3 Software
+------------
+
+The driver follows section 8 of the interface specification. It writes BASE,
+SIZE and CMPL of each ring and then CTRL, writes descriptors into the ring
+and rings the doorbell once per batch. It keeps PROD - DONE at or below the
+ring size and waits for DONE when a ring is full, so small rings wrap. A
+background task services completions on the interrupt or every 150 cycles.
+It reads IRQ_STATUS, clears the bits it saw by writing them back, reads the
+error log when ERROR is set and clears it, and then reads DONE of every ring.
+For each completion it checks the ring and index order, that the record was
+written before DONE advanced, and that a job with IRQ set raised DONE[r].
+
+The APB driver changes its outputs on the falling edge. It checks PSLVERR
+against the expected response, and every access must complete without wait
+states, except one that starts in the first cycle after reset.
+
+1.4 Scoreboard
+--------------
+
+The memory model logs every beat written to a completion area. The
+scoreboard takes the records in the order they were written, which is the
+order in which the jobs started, and checks that slots rotate 0, 1, 2, 3 in
+that order. For each record it writes the job's descriptor into the model's
+memory and runs the job through the model with the same ring, slot and index.
+The model's memory was loaded with the same image as the testbench's.
+
+The block's record must equal the model's for an OK or INVALID job. For a job
+killed by an injected read error, every field except the three counts must
+equal the model's, and the error address must also equal the burst start
+computed by the case generator. A job killed by an injected write error must
+report the block's own burst that received the error response. An ABORTED job must have the expected cookie,
+ring, slot and index and zero error fields. In a killed job every vector is
+written whole or not at all, and VECTORS must equal the number of vectors
+written. Vectors in the burst of an injected write error may count either
+way. INVALID is also checked against the descriptor rules of the
+interface specification, independently of the model.
+
+At the end of the test every byte the block wrote is compared with the
+model's LLR bytes. Every LLR byte of an OK job must have been written, and a
+byte written outside all LLR areas and completion areas is a stray write. The
+first ten differences are printed as address, expected and observed value.
+
+1.5 Cases
+---------
+
+dv/py/gen_case.py writes a case from a definition in dv/tests/cases and a
+seed. Channels are i.i.d. Rayleigh or exponentially correlated, symbols follow
+the NR mapping of TS 38.211 section 5.1, and the noise has its own sigma for
+every RB. H and y are quantized to 16-bit I and Q with a per-job gain, and the
+noise word carries sigma and 1/sigma^2 in the format of the interface
+specification, section 6.1. The generator writes mem.hex (one line per 32-byte
+beat: address, byte mask, data) and jobs.txt (ring setup, descriptor words,
+injected read errors with their expected burst addresses, injected write
+errors). The testbench starts the generator itself, into the run folder,
+before reset.
+
+A definition holds rings and groups of jobs. A list value in a group gives one
+job per element, crossed with the other lists of the group. The keys are
+listed in the following table.
+
+================  ==============  =============================================
+Key               Default         Meaning
+================  ==============  =============================================
+ring              0               Ring of the job
+n, m, mod         1, 1, 0         Layers, ports, modulation code
+span              random          ones, full (64 leaves or the most below),
+                                  random, or eight explicit bytes
+rb_count          1               RBs of the job
+rb_start          random          First RB
+clip              random          Clip level
+channel           iid             iid, exp or random
+rho_rx, rho_tx    0.5, 0.3        Correlation of the exponential model
+snr_db            15              SNR per layer, or random in 0 to 30 dB
+noise_spread_db   0               Random spread of sigma between RBs
+gain              random          Sample units per unit channel gain, random
+                                  in 256 to 4096
+irq, fence        random, 0       Descriptor flags
+place             packed          packed, page_cross, page_pitch or
+                                  cross_4g
+zero_layer        -1              Layer whose H column is zero
+y_gain            1               Scale of y
+y_outlier         0               Share of y samples set to 40 times the
+                                  unit amplitude
+invalid           (none)          Descriptor rule to break
+read_error        (none)          Injected read error: y or noise, tile,
+                                  symbol, slverr or decerr
+write_error       (none)          Injected write error on an LLR beat: tile,
+                                  symbol, slverr or decerr
+role              clean           clean, abortable or before_reset
+repeat            1               Copies of each job
+================  ==============  =============================================
+
+1.6 Verdict
+-----------
+
+A test prints TEST PASSED as its last line only when it made at least one
+check and none failed. Every failed check calls $error, and the thirtieth
+stops the run with TEST FAILED. The assertions of the unit checkers report
+through the simulator's exit code, which the test flow also requires to be
+zero. A cycle watchdog (``+watchdog``) ends a hung
+run with $fatal. The bound port checker asserts the reset behaviour of
+section 3 of the interface specification and the AXI4 handshake and burst
+rules. The launch monitor observes one internal net, the vector launch pulse
+of ms_rot (``rot_vec_valid`` with ``rot_vec_marker``), and only the
+throughput test uses it.
+
+1.7 Plusargs
+------------
+
+Besides those of the memory model, the top reads the plusargs in the
+following table.
+
+=============  ===========  ===================================================
+Plusarg        Default      Meaning
+=============  ===========  ===================================================
+test           run          Sequence: run, throughput, apb, reset,
+                            fetch_error or abort
+case           (none)       Case definition in dv/tests/cases, without .json
+case_seed      1            Seed of the case generator
+root           ../../../..  Repository root
+python         python3      Interpreter that runs the case generator
+watchdog       2000000      Cycle limit of the run
+report_limit   10           Differences printed at the end
+abort_reads    32           Reads in flight at which the abort test aborts
+=============  ===========  ===================================================
+
+2 Tests
+=======
+
+Each top-level test is one line of dv/tests.mk with a fixed seed, which also
+seeds its case. The tests are listed in the following table.
+
+=================  ===========  ===============================================
+Test               Sequence     Content
+=================  ===========  ===============================================
+axi_mem_model      (own top)    Random master against the memory model:
+                                data, reordering, interleaving, errors
+top_sweep_n1       run          N = 1, every M, every modulation, five
+                                spanning vectors each from all ones to
+                                64 leaves, random SNR, a ring that wraps
+top_sweep_n2       run          The same for N = 2
+top_sweep_n3       run          The same for N = 3
+top_sweep_n4       run          The same for N = 4
+top_pages          run          Multi-RB jobs whose y and LLR runs cross
+                                4 KB pages, including page-multiple pitches,
+                                and whose areas straddle a 2^32 boundary
+top_noise_per_rb   run          Multi-RB jobs with sigma spread over 12 to
+                                15 dB between RBs
+top_b2b_rings      run          Jobs on all four rings with weights 0 to 3,
+                                rings of 2 to 8 entries, N, M, modulation and
+                                spanning vector changing between jobs, FENCE
+                                jobs and INVALID descriptors
+top_corners        run          Zero H column, N = M = 1 QPSK, y far beyond
+                                the constellation edge, bits with no
+                                counter-hypothesis, clip 1 and 127, nearly
+                                singular channels, tiny and saturating gains
+top_throughput     throughput   Two 24-RB jobs, N = 4, M = 8, 256-QAM,
+                                64 leaves, 200-cycle reads: no interval
+                                between vector launches above 4 cycles
+top_reset          reset        Random start state, APB read in the first
+                                cycle after reset, reset in mid-traffic,
+                                register values after it, clean jobs
+top_apb            apb          Reset values, PSLVERR rules, W1C, interrupt
+                                pin, lock rule while enabled and while busy
+top_fetch_error    fetch_error  Fetch error on descriptor 1 returned after
+                                younger ones were prefetched, repair, resume
+top_abort          abort        Abort of ring 0 with 32 reads in flight,
+                                clean jobs on ring 1, then ring 0 resumed
+top_read_error     run          SLVERR and DECERR on y and noise reads of a
+                                tile, each followed by a clean job
+top_write_error    run          SLVERR and DECERR on an LLR write, each
+                                followed by a clean job
+=================  ===========  ===============================================
+
+Every ``run`` test also checks at the end that FETCH and DONE of every ring
+equal PROD, that no ring is busy, that the error log holds exactly the
+injected errors, and that IRQ_STATUS and irq are clear.
+
+3 Test Plan
+===========
+
+3.1 Requirements
+----------------
+
+The requirements and the tests that cover them are listed in the following
+table.
+
+=============================================  ================================
+Requirement                                    Tests
+=============================================  ================================
+Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
+spanning vectors up to 64 leaves
+One vector every 4 cycles at the acceptance    top_throughput
+job
+Read and write errors write the right record   top_read_error, top_write_error
+and the next job is bit-exact
+Abort with 32 reads in flight                  top_abort
+Zero column, N = M = 1 QPSK, eps beyond the    top_corners
+edge, bit with no counter-hypothesis
+Modulation changing between back-to-back jobs  top_b2b_rings, sweeps
+Reset in mid-traffic, access in the first      top_reset
+cycle after reset, random initial state
+Registers and their access rules               top_apb
+Descriptor fetch error with younger            top_fetch_error
+prefetched descriptors
+Bursts never cross 4 KB or exceed 16 beats     AXI model checks in every test,
+                                               top_pages
+40-bit addresses across a 2^32 boundary        top_pages
+Per-RB noise reaches the LLR scaling           top_noise_per_rb
+=============================================  ================================
+
+3.2 Cover Points
+----------------
+
+The bound port checker covers the handshakes and responses in the following
+table, and a covergroup in the top samples every completion record by N, M,
+modulation, leaf count (1, 2 to 15, 16 to 63, 64), status, ring and RB count,
+with the crosses N by M, N by modulation and modulation by leaf count.
+
+=======================  ======================================================
+Cover point              Event
+=======================  ======================================================
+c_aw_stall, c_w_stall,   A valid held against a low ready on AW, W and AR,
+c_ar_stall, c_b_stall    and BREADY waiting for a response
+c_partial_strobes        A write beat with partial strobes
+c_write_to_page_end      A write burst ending on a 4 KB boundary
+c_read_to_page_end       A read burst ending on a 4 KB boundary
+c_read_error             A read beat with SLVERR or DECERR
+c_read_error_mid_burst   An error on a beat other than the last
+c_write_error            A write response with SLVERR or DECERR
+c_irq                    A rising edge of irq
+c_apb_error              An APB access answered with PSLVERR
+=======================  ======================================================
+
+3.3 Mutants
+-----------
+
+dv/mutants/draw.sh draws one-line faults on RTL lines chosen with shuf, half
+in control logic (conditions, comparisons, flags) and half in data logic
+(signs, constants, bitwise operators, shifts, dropped terms), at most four of
+a class per unit. Each row of dv/mutants/table.rst names the test that must
+fail on it. dv/mutants/run.sh first runs every named test on an unchanged
+copy, then applies each fault to its own copy of the repository in
+build/mutants and runs that test. A failed test or a watchdog is a kill. A
+fault that does not build is not, and a row whose test already fails without
+the fault is reported as untested.
+
+3.4 Not Covered Yet
+-------------------
+
+The iterative build (streams, spill and reload, FENCE on spilled context)
+and completion write errors have no top-level test yet. Output backpressure
+comes only from the random AXI stalls.
+
+4 Reference Model
+=================
+
+The reference model is a bit-exact C99 transaction model of the block,
+written from the interface specification and section 5 of the
+microarchitecture specification. It is built as a shared library for Python
+and compiled straight into simulator runs, where the testbench imports it
+through dv/model/ms_model_dpi.svh. Every exported function takes only int,
+unsigned int, uint64_t and pointers to them, so fixed-size SystemVerilog
+arrays pass as they are. The sources are listed in the following table.
+
+=======================  ======================================================
+File                     Content
+=======================  ======================================================
+ms_model.h               Exported functions and array layouts
+ms_model.c               Stage functions, saturation counters, invariants
+ms_model_job.c           Sparse memory, read error marks, streams, whole job
+ms_model_int.h           Rounding, saturation and record field helpers
+ms_model_dpi.svh         DPI-C imports for the testbenches
+dv/py/ms_model.py        ctypes wrapper, builds the library when stale
+=======================  ======================================================
+
+The library is built with
+``gcc -std=c99 -O2 -fPIC -shared -o build/model/libms_model.so
+dv/model/ms_model.c dv/model/ms_model_job.c``. The sources also compile as
+C++, which Verilator uses for DPI-C files.
+
+4.1 Stage Functions
+-------------------
+
+Each stage function implements one subsection of the arithmetic contract, as
+listed in the following table.
+
+=====================  ============================  ==========================
+Function               Result                        Microarchitecture section
+=====================  ============================  ==========================
+ms_model_qr            R record and Q^H, block       5.1 to 5.5
+                       exponent as return value
+ms_model_qr_full       Also the sigma-row block of   5.3
+                       Q^H
+ms_model_recip         Guarded reciprocal and lz     5.4
+ms_model_rot           Eight y' levels               5.6
+ms_model_eps           eps of one level              5.7
+ms_model_slice         Point of one rank             5.7
+ms_model_level         Point and distance of one     5.7
+                       level
+ms_model_search        64 slots of symbols,          5.7
+                       distances and valid flags
+ms_model_llr           Extrinsic LLRs, clip and      5.8
+                       miss flags per position
+ms_model_detect        QR, rotation, search and      5.1 to 5.8
+                       LLRs of one vector
+=====================  ============================  ==========================
+
+ms_model_search computes every slot from its mixed-radix digits, including
+slots at or above the leaf count, which are marked invalid. Only valid slots
+should be compared with ms_span.
+
+4.2 Job Model
+-------------
+
+ms_model_run_job reads a descriptor from the model's memory, applies the
+validity rules of the interface specification (section 5.2) with the ring
+and the build set by ms_model_set_build, runs every tile and writes the LLR
+bytes, the spilled context and the completion record into the same memory.
+Bytes never written read as zero. A-priori beats are queued with
+ms_model_apri_push and extrinsic beats are taken with ms_model_extr_pop.
+After a job, ms_model_job_wrote tells whether the job wrote a byte,
+ms_model_job_fail_tile gives the first tile that is never written, and
+ms_model_job_err_burst lists every burst of the job's reads that holds a
+marked beat.
+
+The read bursts are formed as the interface specification describes them:
+each run is read as whole 32-byte beats from its first beat, cut at 16 beats
+and at every 4 KB boundary. A tile's runs are the H block, the noise word and
+the 14 y runs, or on reload the R records and the y' records. A burst's
+response is that of its first marked beat.
+
+When the timing of the block decides the outcome, the model writes every
+byte that may be written and reports the upper bound of the counts. A
+testbench can check a failed job as listed in the following table.
+
+===============  ==============================================================
+Status           What the model guarantees
+===============  ==============================================================
+OK, INVALID      Record and every written byte are exact.
+READ_ERROR       Tiles from ms_model_job_fail_tile on are never written. Every
+                 other LLR and context byte holds either the model's value or
+                 its value before the job. ERR_ADDR and ERR_RESP are one of
+                 the bursts from ms_model_job_err_burst. The model's record
+                 holds the first of them in tile order (channel reads before
+                 vector reads), which is exact when the job has one marked
+                 burst. VECTORS, CLIPPED and MISSING are at most the model's.
+FRAMING_ERROR    As for READ_ERROR. On an early TLAST the failing tile may
+                 hold the vectors whose a-priori LLRs had arrived, which the
+                 model writes. ERR_ADDR and ERR_RESP are zero.
+Any failed job   Every extrinsic LLR is the model's value or zero. Frames of
+                 killed tiles are zero, and every tile has exactly one frame.
+===============  ==============================================================
+
+ABORTED and WRITE_ERROR depend on timing alone and are not modelled. The
+outcome of a job that has both a read error and a framing error depends on
+which is seen first, so tests inject one kind per job.
+
+4.3 Readings of the Specification
+---------------------------------
+
+Where the specification leaves a choice, the model takes the readings below.
+
+* Each a-priori term La·SIG2·INVA2 >> 6 is saturated to 21 bits, the terms
+  and the metric are summed exactly, and the sum is saturated to 21 bits.
+* A STREAM_OUT job sends its LLRs on the extrinsic stream and writes none to
+  memory. VECTORS counts the vectors sent.
+* A reloaded y' level is bits 17:0 of its word, sign-extended.
+* ms_model_llr takes the a-priori LLRs by codeword layer (la[8 n + b]) and
+  returns LLRs by position (llr[8 k + b]), as ms_llr sees them.
+
+4.4 Invariants
+--------------
+
+The model checks the following on every vector, counts each failure in
+ms_model_invariant_errors and prints the first 20:
+
+* the distance of every slot never decreases from one level to the next;
+* every slot's distance equals the distance recomputed level by level from
+  the real-valued R~ and the slot's symbols, in the contract's arithmetic,
+  by code that shares no state with the search;
+* slot 0 is valid and equals the successive-cancellation point;
+* every vector sends exactly 2N·log2(P) LLRs, the permutation covers every
+  layer once, and no LLR byte of a job is written twice;
+* no CORDIC word leaves 22 bits and no e leaves 24 bits.
+
+With ms_model_set_truth the model also evaluates the transmitted leaf of
+every vector and counts, in ms_model_truth_stats, the vectors whose
+transmitted leaf saturates the distance or a difference, or is missing from
+the list. ms_model_sat_stats counts every saturation of y', e, eps, the
+difference and the distance.
+
+4.5 Self-Test
+-------------
+
+dv/py/test_model.py checks the model against independent NumPy computations
+and py3gpp, and exits nonzero on any failure. It is run with
+``python3 dv/py/test_model.py`` and takes about 40 seconds. Its checks are
+listed in the following table.
+
+=================  ============================================================
+Test               Check
+=================  ============================================================
+test_recip         Every r from 0 to 32767: lz exact, recip within 2 LSB of
+                   2^31 / d (worst 0.99 LSB)
+test_slicer        Every eps from -(P + 3) 1024 to (P + 3) 1024 and the 16-bit
+                   extremes, for P = 2 to 16: all ranks equal a sort of the
+                   PAM points by distance, the larger point first on a tie.
+                   eps within 1 LSB of 1024 e / r
+test_qr            600 channels of random N, M, modulation and level, some with
+                   a zero column: block exponent, column order against a float
+                   sorted QR (ties within 1 %), abs(diag R) and R against
+                   numpy.linalg.qr, Q^H R against H_ext below -45 dB
+test_rot           y' within 0.5 LSB of the float Q^H y
+test_search_llr    1,500 vectors of random N, M, modulation, spanning vector,
+                   SNR, clip and a-priori LLRs: leaf distances against a float
+                   ||y' - R~ x||^2, LLRs and miss flags against a float max-log
+                   over the same leaf list, no invariant error
+test_gray          Every point of every modulation: the model's bits equal the
+                   TS 38.211 section 5.1 formula, which equals py3gpp's
+                   nrSymbolModulate
+test_single_layer  LLR signs of N = M = 1 QPSK and 16-QAM with full lists equal
+                   those of py3gpp's nrSymbolDemodulate
+test_ml            The fast exhaustive ML of dv/py/float_ref.py equals the
+                   plain distance search
+test_job           A 3-RB job: every LLR byte at the interface layout equals the
+                   stage functions, completion record, read error (status,
+                   burst, untouched tiles), 14 invalid descriptors, spill then
+                   reload, extrinsic frames, a-priori of zeros, early TLAST
+test_corners       N = M = 1 QPSK with zero and full-scale channels, eps beyond
+                   the edge
+=================  ============================================================
+
+Vectors in test_search_llr whose MMSE bias reaches 2^20 - 1 are skipped
+(25 of 1,500, all at low SNR with 64- or 256-QAM), because the contract
+saturates the bias there and the float reference does not.
+
+5 Accuracy
+==========
+
+dv/py/accuracy.py measures the fixed-point model against floating-point
+exhaustive ML and against the float reconstruction of H_ext. It runs outside
+CI with ``python3 dv/py/accuracy.py`` and takes 5 to 10 minutes on 8 cores.
+A case is named by its layers and ports (N x M).
+
+5.1 Bit Error Rate
+------------------
+
+Each case has 20,000 vectors with i.i.d. Rayleigh channels of unit variance
+per entry, uniform NR symbols of unit energy and complex Gaussian noise of
+variance sigma^2 per receive sample. The SNR is 1/sigma^2. H and y are
+quantized to 16 bits at 2048 sample units per unit amplitude, and the noise
+word is formed from sigma in the same units. The SNR at which exhaustive ML
+(every one of the 65,536 candidate vectors) gives a BER of 1e-2 is found by
+bisection on the same vectors. The model then detects them at that SNR with
+clip level 127, and a bit is decided as 1 when its LLR is negative. The
+results are listed in the following table.
+
+===========  ===============  ======  =======  =======  =======  =====  ======
+Case         Spanning vector  Leaves  SNR      ML BER   Model    Ratio  Target
+             (level 0 first)          (dB)              BER
+===========  ===============  ======  =======  =======  =======  =====  ======
+4x4 16-QAM   1 1 2 2 2 2 2 2  64      12.81    0.00982  0.01068  1.087  met
+2x2 256-QAM  1 1 8 8          64      30.16    0.01003  0.01003  1.000  met
+===========  ===============  ======  =======  =======  =======  =====  ======
+
+The spanning vectors were chosen from a few candidates with 64 leaves. For
+4x4 16-QAM, 1 1 1 1 2 2 4 4 missed the target (ratio about 1.22), because a
+branch of two at every level below the top two keeps the transmitted leaf
+more often than four branches at the top layer alone.
+
+The transmitted leaf was checked on every vector with ms_model_set_truth.
+The counts are listed in the following table.
+
+============  ========  =======  ==========  ==========  ==========
+Case          Vectors   In list  Distance    Difference  Largest
+                                 saturated   saturated   distance
+============  ========  =======  ==========  ==========  ==========
+4x4 16-QAM    20,000    19,440   0           0           53,740
+2x2 256-QAM   20,000    19,483   1           1           1,048,575
+============  ========  =======  ==========  ==========  ==========
+
+The one saturated transmitted leaf makes the run report a failure although
+both BER targets are met. Section 5.3 explains it.
+
+5.2 Reconstruction Error
+------------------------
+
+10,000 channels of 8 ports and 4 layers are built as U S V^H with random
+unitary U and V and singular values spread evenly on a log scale from 1 down
+to 1/c, with c drawn log-uniformly from 1 to 1,000 (the first ten at 1,000).
+The peak sample is 2^8 to 2^14.5, the SNR 0 to 30 dB, and the modulation
+cycles through all four. ms_model_qr_full gives R and the whole Q^H, and the
+error is ||[Hn; sn I] P - Q R|| / ||[Hn; sn I]|| (Frobenius norms, P the
+model's column order) against the normalized input of the contract. The
+results are listed in the following table.
+
+========  ===========  ========  ===============  ========  ========  ======
+Channels  Condition    Worst     99.9th           Mean      Target    Result
+          numbers                percentile
+========  ===========  ========  ===============  ========  ========  ======
+10,000    1 to 1,000   -57.9 dB  -60.3 dB         -68.1 dB  -45 dB    met
+========  ===========  ========  ===============  ========  ========  ======
+
+The error is measured against the normalized input, so the quantization of H
+to 16 bits and of the normalized entries to integers is not part of it.
+
+5.3 Findings
+------------
+
+The y' levels of section 5.6 are saturated to 18 bits, which 256-QAM with
+two or more layers exceeds. The saturated 2x2 vector above had an unsaturated
+level of -177,517 against a limit of -131,072. The run also counts, over
+5,000 vectors of each case at 30 dB, the vectors with a saturated y' level
+and the model's BER with 64 leaves, as listed in the following table.
+
+============  =========  =========
+Case          Saturated  Model BER
+============  =========  =========
+2x2 256-QAM   0.04 %     0.01035
+4x4 256-QAM   2.06 %     0.00226
+4x8 256-QAM   3.16 %     0.00141
+============  =========  =========
+
+At 4x8 256-QAM, the acceptance configuration of the throughput test, the
+saturation sets a floor: over 4,000 vectors at 24, 28 and 32 dB the model's
+BER stayed between 1.7e-3 and 1.8e-3. A trial copy of the model with y'
+widened to 20 bits (sat_20 in section 5.6, and sat_20(e) in place of
+sat_18(e) in the eps formula of section 5.7, a 20 by 16 multiply) saturated
+no level in any of these runs. Its BERs in the table above were 0.01033,
+0.00112 and 0, its 2x2 ratio in section 5.1 was 0.991 with no saturated
+transmitted leaf, and its 4x8 BER was 9e-5 at 24 dB and 0 at 28 and 32 dB.
+The contract has not been changed, and this finding stands as a known issue
+until it is.
+
+6 Formal Proofs
+===============
+
+``make formal`` proves the three properties that simulation misses most
+easily: the slicer's rank order, exclusive ownership of the tile store parts
+and the order of completion records. Each proof runs SymbiYosys on a small
+harness in formal/ that drives the unit from free inputs, keeps a reference
+model of its own beside it and checks one expression per assertion. Every
+proof is unbounded (k-induction or PDR), so none of them states a depth. The
+target fails when SymbiYosys exits with anything but 0 or its status file
+does not read PASS, so a failed, undecided, crashed or timed-out proof
+(``FORMAL_TIMEOUT``, 300 s per proof) never passes.
+
+The proofs are listed in the following table, with their run times on the
+8-core build machine.
+
+==========  =========================  ====================  ==========
+Proof       Design under proof         Engine                Time
+==========  =========================  ====================  ==========
+slicer      ms_span_slicer             smtbmc bitwuzla, k=1  2 s
+own_halves  ms_tile_own, 2 parts       abc pdr               1 s
+own_parts   ms_tile_own, 3 parts       abc pdr               1 s
+tile        ms_tile, RAMs black boxes  abc pdr               2 s
+cmpl        ms_jobq_cmpl               smtbmc bitwuzla, k=2  31 s
+==========  =========================  ====================  ==========
+
+All five took 34 s in series and 28 s with ``make -j5 formal``.
+
+6.1 Slicer
+----------
+
+Two slicer instances share one eps and get two ranks t < t' below the PAM
+size P. The modulation, all 16 bits of eps and both ranks are free, so the
+proof is exhaustive over every PAM size, every eps value and every pair of
+ranks. Distances are taken on the full eps with its 10 fraction bits, as
+abs(eps - 1024 x). The assertions are listed in the following table.
+
+===============  ==============================================================
+Assertion        Holds for every t < t' < P
+===============  ==============================================================
+a_inside         Both points are odd and within [-(P - 1), P - 1]
+a_distinct       The points of t and t' differ
+a_nondecreasing  The point of t is no farther from eps than the point of t'
+a_contract       The point of t equals the Schnorr-Euchner rule of the
+                 microarchitecture specification, section 5.7
+===============  ==============================================================
+
+The P ranks therefore give the P points of the axis in nondecreasing
+distance, so the first m ranks are the m closest points. The proof leaves
+out the forming of eps from e, the reciprocal and lz in ms_span_level,
+which the ms_span unit test compares with the reference model.
+
+6.2 Tile Ownership
+------------------
+
+The filler and the drainer of ms_tile_own pulse fill_done and drain_done at
+will, including pulses that the protocol forbids, which the store must
+ignore. fill_info is free, and reset can be asserted in any cycle. A
+reference rotation counts accepted handovers and keeps the tile records in
+fill order. The assertions are listed in the following table.
+
+================  =============================================================
+Assertion         Property
+================  =============================================================
+a_exclusive       The part offered to the filler is never the part offered to
+                  the drainer
+a_one_filler      At most one part is FILLING
+a_one_drainer     At most one part is DRAINING
+a_fill_owned      fill_ready only while the filler's part is FILLING
+a_drain_owned     drain_valid only while the drainer's part is DRAINING
+a_fill_rotation   The filler's part is the next one in rotation
+a_drain_rotation  The drainer's part is the next one in rotation
+a_held            FULL and DRAINING parts equal fills minus drains
+a_fill_ready      fill_ready exactly while fewer than all parts are held
+a_drain_valid     drain_valid exactly while a part is held
+a_drain_info      drain_info is the record of the oldest fill not drained,
+                  so no tile is lost, duplicated or reordered
+================  =============================================================
+
+The tile proof takes ms_tile whole, with its RAM wrappers as black boxes,
+and checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all
+three stores, and the internal part counters against each store's rotation.
+It leaves out the RAM contents and the read data selects. Whether a filler
+writes only the part it owns is decided outside ms_tile, and the bound
+checker of ms_tile checks it in simulation.
+
+6.3 Completion Order
+--------------------
+
+ms_jobq_cmpl is proved alone, because ms_jobq around it holds the prefetch
+queue, the descriptor check and four 512-bit descriptors. The harness models
+the slot table as ms_regs keeps it, and all other inputs are free, among them
+dma_end_valid and its tag, dma_wr_busy, dma_rd_busy, ring aborts, slot
+status, dma_cmpl_ready and dma_cmpl_resp. Its assumptions are listed in the
+following table.
+
+===================  ==========================================================
+Assumption           Content
+===================  ==========================================================
+a_start_slot         A job starts into the next slot in rotation, and only if
+                     that slot is free
+a_start_index        The jobs of a ring start with consecutive descriptor
+                     indices
+a_end_once           dma_end_valid names a started job, once
+a_done_after_write   dma_cmpl_done follows an accepted record, once
+===================  ==========================================================
+
+The assertions are listed in the following table.
+
+===================  ==========================================================
+Assertion            Property
+===================  ==========================================================
+a_record_job         A record is offered only while a started job is pending
+a_record_slot        The record carries the slot of the oldest pending job
+a_record_ring        It carries that job's ring
+a_record_index       It carries that job's descriptor index
+a_record_after_end   It is offered only after that job's end was seen
+a_one_record         No record is offered while one awaits its response
+a_slot_free          jobq_slot_free names exactly the oldest job's slot, in
+                     the cycle of its response
+a_done_step          DONE changes only on a good response of its own ring, to
+                     the record's index plus one
+a_done_by_one        After a good response, with the ring's earlier records
+                     all written, DONE has advanced by exactly one
+===================  ==========================================================
+
+Because a record is always the oldest pending job's and the job is retired
+by its response, every started job gets exactly one record, in start order.
+Eight further assertions (a_pending_valid, a_end_valid, a_slot_oldest,
+a_end_mirror, a_state_legal, a_record_held, a_index_chain and a_clean_chain)
+tie the design's state to the harness's and make the set inductive at depth
+2. They are proved like the others.
+
+The proof leaves out the rest of ms_jobq: arbitration, the prefetch queue,
+descriptor fetch errors and the start itself. Slot rotation and consecutive
+indices enter as assumptions here and are checked in simulation by the
+ms_jobq checker and by the checker of section 6.4. The record fields other
+than slot, ring and index are not checked.
+
+6.4 The Same Properties in Simulation
+-------------------------------------
+
+Each property is also a concurrent assertion that runs in every top-level
+test. Those not already covered by a unit's own checker are in
+dv/checkers/ms_formal_checker.sv, which is bound into ms_span_level,
+ms_tile_own and ms_jobq. The mapping is listed in the following table.
+
+=====================  ========================================================
+Proof property         Simulation assertion
+=====================  ========================================================
+Slicer a_inside        a_slicer_inside (ms_formal_checker)
+Slicer order, repeats  a_slicer_order: the point of rank t has exactly t points
+                       closer to the middle of its eps step (ms_formal_checker)
+Slicer a_contract      Slicer sweep of the ms_span unit test against the model
+a_exclusive            a_own_exclusive (ms_formal_checker)
+Other ownership        a_one_filler, a_one_drainer, a_ready_state,
+                       a_fill_rotation, a_drain_rotation, a_held_parts,
+                       a_drain_info (ms_tile checker)
+a_record_slot          a_cmpl_oldest, a_free_in_order (ms_jobq checker)
+a_record_ring, index   a_record_job (ms_formal_checker)
+a_record_after_end     a_cmpl_after_end (ms_jobq checker)
+a_one_record           a_cmpl_one_outstanding (ms_jobq checker)
+a_done_step            a_done_step (ms_formal_checker)
+a_done_by_one          a_done_by_one (ms_formal_checker)
+=====================  ========================================================
+
+In simulation the slicer only sees eps >> 10, and the order of the points
+does not change inside one such step, so its check at the middle of the
+step, where no two points tie, is exact.
+
+6.5 Planted Faults
+------------------
+
+Each proof was shown to fail on a one-line fault planted in a scratch copy
+of the RTL outside the repository. These are test faults only and no
+option of the design. For the listing below each copy ran as a bounded
+check with every failing assertion reported (depth 1 for the slicer, 8 for
+ownership and 16 for completions). The faults and the failed assertions,
+without the strengthening ones, are listed in the following table.
+
+=============  ===================================  ===========================
+File           Fault                                Failed assertions
+=============  ===================================  ===========================
+ms_span_       slicer_up takes ~eps_int[0], so a    a_nondecreasing,
+slicer.v       tie and its side are swapped         a_contract
+ms_span_       slicer_step = rank >> 1 in the       a_distinct,
+slicer.v       zigzag                               a_nondecreasing,
+                                                    a_contract
+ms_tile_       fill_ready = |own_fill_here,         a_exclusive, a_fill_owned,
+own.v          ignoring the part state              a_held, a_fill_ready
+ms_tile_       own_fill_fire = fill_done, taking    a_fill_rotation,
+own.v          unowned pulses                       a_fill_ready, a_drain_info
+ms_tile.v      Channel store drained by             a_drain_valid,
+               rot_vec_drain_done                   a_drain_info, a_fill_ready,
+                                                    a_chn_parts
+ms_jobq_       slot_q - 1 after a response          a_record_slot,
+cmpl.v                                              a_record_ring,
+                                                    a_record_index,
+                                                    a_record_after_end,
+                                                    a_slot_free
+ms_jobq_       done_next = index_q + 2              a_done_step,
+cmpl.v                                              a_done_by_one
+ms_jobq_       job_ready without end_seen_q         a_record_after_end
+cmpl.v
+=============  ===================================  ===========================
+
+The tie, fill_ready and DONE faults were also run in top_corners, where
+a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
