@@ -539,7 +539,7 @@ Case         Spanning vector  Leaves  SNR      ML BER   Model    Ratio  Target
              (level 0 first)          (dB)              BER
 ===========  ===============  ======  =======  =======  =======  =====  ======
 4x4 16-QAM   1 1 2 2 2 2 2 2  64      12.81    0.00982  0.01068  1.087  met
-2x2 256-QAM  1 1 8 8          64      30.16    0.01003  0.01003  1.000  met
+2x2 256-QAM  1 1 8 8          64      30.16    0.01003  0.00994  0.991  met
 ===========  ===============  ======  =======  =======  =======  =====  ======
 
 The spanning vectors were chosen from a few candidates with 64 leaves. For
@@ -555,11 +555,11 @@ Case          Vectors   In list  Distance    Difference  Largest
                                  saturated   saturated   distance
 ============  ========  =======  ==========  ==========  ==========
 4x4 16-QAM    20,000    19,440   0           0           53,740
-2x2 256-QAM   20,000    19,483   1           1           1,048,575
+2x2 256-QAM   20,000    19,511   0           0           87,721
 ============  ========  =======  ==========  ==========  ==========
 
-The one saturated transmitted leaf makes the run report a failure although
-both BER targets are met. Section 5.3 explains it.
+No transmitted leaf saturates its distance, so the distance format of section
+5.7 of the microarchitecture holds at both operating points.
 
 5.2 Reconstruction Error
 ------------------------
@@ -583,33 +583,23 @@ Channels  Condition    Worst     99.9th           Mean      Target    Result
 The error is measured against the normalized input, so the quantization of H
 to 16 bits and of the normalized entries to integers is not part of it.
 
-5.3 Findings
-------------
+5.3 y' Width at 256-QAM
+-----------------------
 
-The y' levels of section 5.6 are saturated to 18 bits, which 256-QAM with
-two or more layers exceeds. The saturated 2x2 vector above had an unsaturated
-level of -177,517 against a limit of -131,072. The run also counts, over
-5,000 vectors of each case at 30 dB, the vectors with a saturated y' level
-and the model's BER with 64 leaves, as listed in the following table.
+An earlier contract saturated y' to 18 bits, which 256-QAM with two or more
+layers exceeds (3 % of the vectors at 4x8 and 30 dB, with a BER floor of
+about 1.7e-3). y' is now 20 bits wide (sections 5.6 and 5.7 of the
+microarchitecture). The run counts, over 5,000 vectors of each case at 30 dB,
+the vectors with a saturated y' level and the model's BER with 64 leaves, as
+listed in the following table.
 
 ============  =========  =========
 Case          Saturated  Model BER
 ============  =========  =========
-2x2 256-QAM   0.04 %     0.01035
-4x4 256-QAM   2.06 %     0.00226
-4x8 256-QAM   3.16 %     0.00141
+2x2 256-QAM   0.00 %     0.01033
+4x4 256-QAM   0.00 %     0.00112
+4x8 256-QAM   0.00 %     0.00000
 ============  =========  =========
-
-At 4x8 256-QAM, the acceptance configuration of the throughput test, the
-saturation sets a floor: over 4,000 vectors at 24, 28 and 32 dB the model's
-BER stayed between 1.7e-3 and 1.8e-3. A trial copy of the model with y'
-widened to 20 bits (sat_20 in section 5.6, and sat_20(e) in place of
-sat_18(e) in the eps formula of section 5.7, a 20 by 16 multiply) saturated
-no level in any of these runs. Its BERs in the table above were 0.01033,
-0.00112 and 0, its 2x2 ratio in section 5.1 was 0.991 with no saturated
-transmitted leaf, and its 4x8 BER was 9e-5 at 24 dB and 0 at 28 and 32 dB.
-The contract has not been changed, and this finding stands as a known issue
-until it is.
 
 6 Formal Proofs
 ===============

@@ -243,7 +243,7 @@ def main():
         log("")
         log("transmitted leaf")
         log("%-12s %10s %10s %10s %10s %10s %10s"
-            % ("case", "vectors", "dist sat", "diff sat", "e > 18 b",
+            % ("case", "vectors", "dist sat", "diff sat", "e > 20 b",
                "in list", "max dist"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
              ok) in rows:
