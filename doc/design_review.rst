@@ -8,51 +8,84 @@ muleshoe-lsd Design Review Record
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added rows 11
 to 14. The findings, their severity, the change made and the test or run that
-covers each are listed in the following table. A covering test named as
-planned has not been run yet, and section 2 says which.
+covers each are listed in the following table.
 
-===  =============================================  ========  ==========================================  ==============================
-Row  Failing case                                   Severity  Fix or reason                               Covered by
-===  =============================================  ========  ==========================================  ==============================
-1    At the acceptance job the last decomposition   High      Channel read queue that runs ahead, channel  top_throughput
-     of the next tile lands after its first vector            handover on its own reads, a decomposition
-     is due, so the rate falls to 5 to 8 cycles               store of three parts, L in the budget
-2    A completion wins the write channel ahead of   High      A second job-end copy travels through the    Iterative tests (not built)
-     the last spill bursts, so a FENCE reload pass            spill queue, and the completion waits for
-     reads unwritten records                                  both copies and every write response
-3    An aborted ring keeps fetching, and jobs       High      The abort write stops grants in the same     top_abort
-     posted after the abort run                               cycle, a fetch in flight lands as an
-                                                              aborted job, abort done waits for all
-4    A killed tile leaves its a-priori frame, and   High      A valid job owns one frame per RB on every   Iterative tests (not built)
-     the next job uses it                                     stream it uses, and killed tiles consume or
-                                                              emit their frames
-5    Streams are not in codeword order across a     High as   No change. Codeword order across a job       Interface specification,
-     job                                            raised    would need the job's LLRs on chip. The       section 9
-                                                              stream order is specified instead
-6    Runs and context blocks cross 4 KB pages       Medium    One splitter for every stream, at 16 beats   AXI model assertions,
-                                                              and at every 4 KB boundary                   top_pages, tb_ms_dma
-7    The a-posteriori value is clipped before the   Medium    Only the extrinsic value is clipped, and a   tb_ms_llr, model self-test
-     a-priori value is subtracted                             bit without counter-hypothesis takes the
-                                                              clip value before the subtraction
-8    The noise never reaches ms_llr                 Medium    Every R record carries sigma^2 and           top_noise_per_rb
-                                                              1/sigma^2
-9    The reconstruction-error run lacks the         Medium    The model's decomposition can also rotate    Accuracy run
-     sigma-row block of Q                                     the last N identity columns
-10   The squared term of the correct leaf           Medium    The term is rounded into a distance format   Accuracy run, model check
-     saturates the 20-bit distance                            with 10 fraction bits dropped
-11   Stream frames carry no job identity, and the   High      APRIORI and STREAM_OUT are accepted on       top_stream_ring (planned)
-     hardware picks the job order across rings                ring 0 only, others complete as INVALID
-12   An early TLAST makes the input drop the next   High      An early TLAST ends the tile's frame at      Iterative tests (not built)
-     good frame and misaligns later jobs                      once. Only a missing TLAST drops up to
-                                                              the next TLAST
-13   A stream job aborted before its first read     High      Such a job passes one killed tile per RB     Iterative tests (not built)
-     sends one tile but owns a frame per RB
-14   A descriptor fetch error halts the ring but    High      Younger fetched descriptors of the ring are  top_fetch_error
-     younger prefetched jobs still run                        dropped, FETCH rewinds to the failed one
-===  =============================================  ========  ==========================================  ==============================
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
 
-2 Status of the Covering Tests
-==============================
-
-The status of every covering test is kept in the known-issues list of the
-README.
+   * - Row
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - At the acceptance job the last decomposition of the next tile lands after its first vector is due, so the rate falls to 5 to 8 cycles per vector.
+     - High
+     - A channel read queue that runs ahead, channel handover on its own reads, a decomposition store of three parts and L in the budget.
+     - top_throughput (4.000 cycles per vector), sqrd_unit (L = 561)
+   * - 2
+     - A completion wins the write channel ahead of the last spill bursts, so a FENCE reload pass reads unwritten records.
+     - High
+     - A second job-end copy travels through the spill queue, and the completion waits for both copies and every write response.
+     - dma_iterative for the two copies. The spill path of ms_rot is not built, so the top-level test is planned.
+   * - 3
+     - An aborted ring keeps fetching, and jobs posted after the abort run.
+     - High
+     - The abort write stops grants in the same cycle, a fetch in flight lands as an aborted job, and abort done waits for all of them.
+     - top_abort, jobq_uplink
+   * - 4
+     - A killed tile leaves its a-priori frame, and the next job uses it.
+     - High
+     - A valid job owns one frame per RB on every stream it uses, and killed tiles consume or emit their frames.
+     - pack_iterative for the extrinsic side. The a-priori input is not built, so the top-level test is planned.
+   * - 5
+     - Streams are not in codeword order across a job.
+     - High as raised
+     - No change. Codeword order across a job would need the job's LLRs on chip, so the stream order is specified instead.
+     - Interface specification, section 9
+   * - 6
+     - Runs and context blocks cross 4 KB pages.
+     - Medium
+     - One splitter for every stream, at 16 beats and at every 4 KB boundary.
+     - AXI model assertions, top_pages, dma_uplink
+   * - 7
+     - The a-posteriori value is clipped before the a-priori value is subtracted.
+     - Medium
+     - Only the extrinsic value is clipped, and a bit without counter-hypothesis takes the clip value before the subtraction.
+     - llr_iterative (large a-priori values against the model)
+   * - 8
+     - The noise never reaches ms_llr.
+     - Medium
+     - Every R record carries sigma^2 and 1/sigma^2.
+     - top_noise_per_rb
+   * - 9
+     - The reconstruction-error run lacks the sigma-row block of Q.
+     - Medium
+     - The model's decomposition can also rotate the last N identity columns.
+     - Accuracy run (verification document, section 5.2)
+   * - 10
+     - The squared term of the correct leaf saturates the 20-bit distance.
+     - Medium
+     - The term is rounded into a distance format with 10 fraction bits dropped, and y' is 20 bits wide.
+     - Accuracy run, transmitted-leaf check
+   * - 11
+     - Stream frames carry no job identity, and the hardware picks the job order across rings.
+     - High
+     - APRIORI and STREAM_OUT are accepted on ring 0 only, and such jobs on other rings complete as INVALID.
+     - jobq_iterative
+   * - 12
+     - An early TLAST makes the input drop the next good frame and misaligns later jobs.
+     - High
+     - An early TLAST ends the tile's frame at once. Only a missing TLAST drops beats up to the next TLAST.
+     - Not built. Planned as an iterative top-level test with an early and a missing TLAST followed by a bit-exact job.
+   * - 13
+     - A stream job aborted before its first read sends one tile but owns a frame per RB.
+     - High
+     - Such a job passes one killed tile per RB.
+     - jobq_iterative
+   * - 14
+     - A descriptor fetch error halts the ring but younger prefetched jobs still run.
+     - High
+     - Younger fetched descriptors of the ring are dropped, and FETCH rewinds to the failed one.
+     - top_fetch_error

@@ -781,31 +781,30 @@ check with every failing assertion reported (depth 1 for the slicer, 8 for
 ownership and 16 for completions). The faults and the failed assertions,
 without the strengthening ones, are listed in the following table.
 
-=============  ===================================  ===========================
-File           Fault                                Failed assertions
-=============  ===================================  ===========================
-ms_span_       slicer_up takes ~eps_int[0], so a    a_nondecreasing,
-slicer.v       tie and its side are swapped         a_contract
-ms_span_       slicer_step = rank >> 1 in the       a_distinct,
-slicer.v       zigzag                               a_nondecreasing,
-                                                    a_contract
-ms_tile_       fill_ready = |own_fill_here,         a_exclusive, a_fill_owned,
-own.v          ignoring the part state              a_held, a_fill_ready
-ms_tile_       own_fill_fire = fill_done, taking    a_fill_rotation,
-own.v          unowned pulses                       a_fill_ready, a_drain_info
-ms_tile.v      Channel store drained by             a_drain_valid,
-               rot_vec_drain_done                   a_drain_info, a_fill_ready,
-                                                    a_chn_parts
-ms_jobq_       slot_q - 1 after a response          a_record_slot,
-cmpl.v                                              a_record_ring,
-                                                    a_record_index,
-                                                    a_record_after_end,
-                                                    a_slot_free
-ms_jobq_       done_next = index_q + 2              a_done_step,
-cmpl.v                                              a_done_by_one
-ms_jobq_       job_ready without end_seen_q         a_record_after_end
-cmpl.v
-=============  ===================================  ===========================
+==================  ===================================  ===========================
+File                Fault                                Failed assertions
+==================  ===================================  ===========================
+ms_span_slicer.v    slicer_up takes ~eps_int[0], so a    a_nondecreasing,
+                    tie and its side are swapped         a_contract
+ms_span_slicer.v    slicer_step = rank >> 1 in the       a_distinct,
+                    zigzag                               a_nondecreasing,
+                                                         a_contract
+ms_tile_own.v       fill_ready = OR of own_fill_here,    a_exclusive, a_fill_owned,
+                    ignoring the part state              a_held, a_fill_ready
+ms_tile_own.v       own_fill_fire = fill_done, taking    a_fill_rotation,
+                    unowned pulses                       a_fill_ready, a_drain_info
+ms_tile.v           Channel store drained by             a_drain_valid,
+                    rot_vec_drain_done                   a_drain_info, a_fill_ready,
+                                                         a_chn_parts
+ms_jobq_cmpl.v      slot_q - 1 after a response          a_record_slot,
+                                                         a_record_ring,
+                                                         a_record_index,
+                                                         a_record_after_end,
+                                                         a_slot_free
+ms_jobq_cmpl.v      done_next = index_q + 2              a_done_step,
+                                                         a_done_by_one
+ms_jobq_cmpl.v      job_ready without end_seen_q         a_record_after_end
+==================  ===================================  ===========================
 
 The tie, fill_ready and DONE faults were also run in top_corners, where
 a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
