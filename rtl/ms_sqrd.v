@@ -361,14 +361,14 @@ module ms_sqrd (
   // ==========================================================================
   // Units
   // ==========================================================================
-  wire [MS_SQRD_HN_ROWS_W-1:0] in_hn_rows;
-  wire                         in_reload_en;
-  wire                         in_reload_row;
-  wire [          MS_QH_W-1:0] in_reload_data;
+  wire [MS_SQRD_HNORM_ROWS_W-1:0] in_hn_rows;
+  wire                            in_reload_en;
+  wire                            in_reload_row;
+  wire [             MS_QH_W-1:0] in_reload_data;
 
   ms_sqrd_input #(
       .OFS_W    (OFS_W),
-      .HN_ROWS_W(MS_SQRD_HN_ROWS_W),
+      .HN_ROWS_W(MS_SQRD_HNORM_ROWS_W),
       .NUS_W    (NUS_W),
       .WORD_W   (W)
   ) u_input (
@@ -409,7 +409,7 @@ module ms_sqrd (
       .TASK_W   (TASK_W),
       .AGES     (AGES),
       .ROW_W    (MS_SQRD_ROW_W),
-      .HN_ROWS_W(MS_SQRD_HN_ROWS_W)
+      .HN_ROWS_W(MS_SQRD_HNORM_ROWS_W)
   ) u_array (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -7,7 +7,7 @@ module ms_sqrd_array #(
     parameter TASK_W    = 37,
     parameter AGES      = 7,
     parameter ROW_W     = 528,
-    parameter HN_ROWS_W = 832
+    parameter HN_ROWS_W = 896
 ) (
     input  wire                   clk,
     input  wire                   rst_n,
@@ -25,7 +25,7 @@ module ms_sqrd_array #(
   `include "ms_defs.vh"
 
   localparam W = MS_QR_W;
-  localparam HN_W = MS_SQRD_HN_W;
+  localparam HN_W = MS_SQRD_HNORM_W;
   localparam Q0 = MS_SQRD_Q_WORD0;
   localparam LAYERS = MS_MAX_LAYERS;
   localparam PORTS = MS_MAX_PORTS;

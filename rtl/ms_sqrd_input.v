@@ -4,7 +4,7 @@
 
 module ms_sqrd_input #(
     parameter OFS_W     = 6,
-    parameter HN_ROWS_W = 832,
+    parameter HN_ROWS_W = 896,
     parameter NUS_W     = 128,
     parameter WORD_W    = 22
 ) (
@@ -69,7 +69,7 @@ module ms_sqrd_input #(
   localparam [OFS_W-1:0] OFS_RELOAD_END = 6'd5;
 
   localparam SAMPLE_W = MS_SAMPLE_W;
-  localparam HN_W = MS_SQRD_HN_W;
+  localparam HN_W = MS_SQRD_HNORM_W;
   localparam NU_W = MS_SQRD_NU_W;
   localparam PROD_W = 32;
   localparam RAW_WORDS = MS_MAX_LAYERS * MS_MAX_PORTS;
@@ -310,7 +310,7 @@ module ms_sqrd_input #(
   reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_MAX_PORTS-1];
   reg  [        ROW_PARTS*PROD_W-1:0] in_p;
   reg  [          ROW_PARTS*HN_W-1:0] in_hn;
-  // A shifted product fits its 13 bits by the choice of the exponent
+  // The exponent keeps a shifted product within +-4096, which takes 14 bits
   /* verilator lint_off UNUSEDSIGNAL */
   reg  [                  PROD_W-1:0] in_shifted;
   /* verilator lint_on UNUSEDSIGNAL */

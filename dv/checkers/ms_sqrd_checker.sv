@@ -346,6 +346,56 @@ module ms_sqrd_cordic_checker #(
 endmodule
 
 // ----------------------------------------------------------------------------
+// Normalized inputs
+// ----------------------------------------------------------------------------
+module ms_sqrd_input_checker #(
+    parameter int HN_W = 14
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              row_ok,
+    input logic [       2:0] adm_n,
+    input logic [       4:0] exp_value,
+    input logic [     255:0] rounded,
+    input logic [8*HN_W-1:0] hn,
+    input logic              sn_load,
+    input logic [      32:0] sn_shifted,
+    input logic [  HN_W-1:0] sn
+);
+
+  localparam int PARTS = 8;
+  localparam int LIMIT = 4096;
+
+  // Every part of a row holds its shifted product exactly, and the exponent
+  // keeps it within +-4096
+  function automatic logic row_exact(input logic [255:0] sums, input logic [4:0] shift,
+                                     input logic [PARTS*HN_W-1:0] words, input logic [2:0] layers);
+    for (int part = 0; part < PARTS; part++) begin
+      longint full;
+      full = longint'($signed(sums[32*part+:32])) >>> shift;
+      if (part / 2 < int'(layers)) begin
+        if (full > LIMIT || full < -LIMIT) return 1'b0;
+        if (full != longint'($signed(words[HN_W*part+:HN_W]))) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_row_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) row_ok |=> row_exact(
+      $past(rounded), $past(exp_value), hn, $past(adm_n)
+  ))
+  else $error("ms_sqrd: normalized channel entry out of range or cut");
+
+  a_sigma_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) sn_load |=> longint'(sn) == longint'($past(
+      sn_shifted
+  )) && int'(sn) <= LIMIT)
+  else $error("ms_sqrd: normalized sigma %0d out of range or cut", $past(sn_shifted));
+
+endmodule
+
+// ----------------------------------------------------------------------------
 // Result buffer
 // ----------------------------------------------------------------------------
 module ms_sqrd_output_checker (
@@ -421,6 +471,21 @@ bind ms_sqrd_cordic ms_sqrd_cordic_checker #(
     .out_valid(out_valid),
     .out_x    (out_x),
     .out_y    (out_y)
+);
+
+bind ms_sqrd_input ms_sqrd_input_checker #(
+    .HN_W(HN_W)
+) u_ms_sqrd_input_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .row_ok    (in_row_ok_q[1] && in_normal),
+    .adm_n     (adm_n),
+    .exp_value (in_exp_q),
+    .rounded   (in_pr_q),
+    .hn        (in_hn_q),
+    .sn_load   (in_normal && (ofs == OFS_SN)),
+    .sn_shifted(in_sn_shifted),
+    .sn        (in_sn_q)
 );
 
 bind ms_sqrd_output ms_sqrd_output_checker u_ms_sqrd_output_checker (

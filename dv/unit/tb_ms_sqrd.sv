@@ -47,6 +47,8 @@ module tb_ms_sqrd;
     CHAN_FULL_SCALE,
     CHAN_TINY,
     CHAN_ZERO,
+    CHAN_EDGE,
+    CHAN_SIGMA_EDGE,
     CHAN_KINDS
   } chan_e;
 
@@ -379,6 +381,107 @@ module tb_ms_sqrd;
     endcase
   endfunction
 
+  // --------------------------------------------------------------------------
+  // Rounding edge of the normalized inputs
+  // --------------------------------------------------------------------------
+  function automatic int lattice_scale(input int mod);
+    case (mod)
+      0: return 46341;
+      1: return 20724;
+      2: return 10112;
+      default: return 5026;
+    endcase
+  endfunction
+
+  // A sample whose product with the scale is the largest of the channel and
+  // lies just below 2^(s + 12) normalizes to exactly +4096 at exponent s.
+  // The sigma edge is the same four bits further up. One magnitude is
+  // picked at random among the exponents that have one.
+  function automatic int edge_magnitude(input int scale, input bit on_sigma, input int limit);
+    int     found [$];
+    int     extra;
+    longint top;
+    longint low;
+    longint value;
+    extra = on_sigma ? 4 : 0;
+    for (int s = 1; s < 20; s++) begin
+      top   = longint'(1) << (s + 12 + extra);
+      low   = top - (longint'(1) << (s - 1 + extra));
+      value = (low + scale - 1) / scale;
+      if (value * scale < top && value <= limit) found.push_back(int'(value));
+    end
+    if (found.size() == 0) return -1;
+    return found[$urandom()%found.size()];
+  endfunction
+
+  function automatic int bounded_sample(input int bound);
+    int value;
+    value = quantize(gauss() * real'(bound) / 3.0);
+    if (value > bound) value = bound;
+    if (value < -bound) value = -bound;
+    return value;
+  endfunction
+
+  // Every subcarrier puts its largest part (or sigma) on the edge, at a
+  // random entry and mostly with a positive sign
+  function automatic void edge_tile(input tile_c t, input bit on_sigma);
+    int          hw        [64];
+    int unsigned rrec      [16];
+    int          qh        [64];
+    int          scale;
+    int          magnitude;
+    int          bound;
+    int          sigma;
+    int          row;
+    int          column;
+    int          part;
+    int unsigned noise;
+    int          status;
+
+    scale = lattice_scale(t.mod);
+    magnitude = edge_magnitude(scale, on_sigma, on_sigma ? 65535 : 32767);
+    if (magnitude < 0) begin
+      fail($sformatf("no rounding magnitude for scale %0d", scale));
+      return;
+    end
+    if (on_sigma) begin
+      sigma = magnitude;
+      bound = ((magnitude * longint'(scale)) >> 4) / scale;
+    end else begin
+      sigma = ($urandom() % 4 == 0) ? 0 :
+          pick(0, (16 * magnitude > 65535) ? 65535 : 16 * magnitude);
+      bound = magnitude;
+    end
+    noise = $urandom();
+    noise[15:0] = sigma[15:0];
+    t.words[NOISE_WORD] = noise;
+
+    for (int sc = 0; sc < SUBCARRIERS; sc++) begin
+      for (int i = 0; i < 64; i++) hw[i] = 0;
+      for (int r = 0; r < t.m; r++) begin
+        for (int c = 0; c < t.n; c++) begin
+          hw[2*(r*t.n+c)]   = bounded_sample(bound);
+          hw[2*(r*t.n+c)+1] = bounded_sample(bound);
+        end
+      end
+      if (!on_sigma) begin
+        row    = pick(0, t.m - 1);
+        column = pick(0, t.n - 1);
+        part   = pick(0, 1);
+        hw[2*(row*t.n+column)+part] = ($urandom() % 4 == 0) ? -magnitude : magnitude;
+      end
+      for (int r = 0; r < t.m; r++) begin
+        for (int c = 0; c < t.n; c++) begin
+          t.words[sc*t.n*t.m+r*t.n+c] = {hw[2*(r*t.n+c)+1][15:0], hw[2*(r*t.n+c)][15:0]};
+        end
+      end
+      status = ms_model_qr(t.n, t.m, t.mod, hw, noise, rrec, qh);
+      if (status < 0) fail($sformatf("model refused n %0d m %0d", t.n, t.m));
+      for (int w = 0; w < RREC_WORDS; w++) t.rrec[sc][w] = rrec[w];
+      for (int i = 0; i < 64; i++) t.qh[sc][i] = qh[i];
+    end
+  endfunction
+
   // Builds a tile and its expected results from the model
   function automatic tile_c make_tile(input kind_e kind, input chan_e chan, input int n,
                                       input int m, input int mod, input bit no_noise = 1'b0);
@@ -427,7 +530,9 @@ module tb_ms_sqrd;
     t.expect_info = t.info;
     if (kind == KIND_SLOT_KILL) t.expect_info[TI_KILL] = 1'b1;
 
-    if (kind == KIND_NORMAL) begin
+    if (kind == KIND_NORMAL && (chan == CHAN_EDGE || chan == CHAN_SIGMA_EDGE)) begin
+      edge_tile(t, chan == CHAN_SIGMA_EDGE);
+    end else if (kind == KIND_NORMAL) begin
       // One noise word per tile, sigma in UQ12.4 from zero up to several
       // times the channel level
       case (chan)
@@ -630,6 +735,7 @@ module tb_ms_sqrd;
   endfunction
 
   int random_count = 16;
+  int sweep_ports[] = '{2, 6, 1, 6, 3, 8, 1, 7, 4, 2, 5, 1};
   int measured_first = -1;
   int measured_last = -1;
 
@@ -662,6 +768,18 @@ module tb_ms_sqrd;
     add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 3, 2), 1'b0, 0, 0);
     add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 8, 0), 1'b0, 0, 0);
     add(make_tile(KIND_NORMAL, CHAN_TINY, 3, 7, 1), 1'b0, 0, 0);
+
+    // Inputs that normalize to +4096, with N and M changing from tile to
+    // tile as in a job sweep
+    foreach (sweep_ports[i]) begin
+      add(make_tile(KIND_NORMAL, CHAN_EDGE, 1, sweep_ports[i], i % 4), 1'b0, 0, 0);
+    end
+    for (n = 1; n <= LAYERS; n++) begin
+      for (m = n; m <= PORTS; m++) begin
+        add(make_tile(KIND_NORMAL, (m % 3 == 0) ? CHAN_SIGMA_EDGE : CHAN_EDGE, n, m, (n + 2 * m) % 4
+            ), 1'b0, 0, 0);
+      end
+    end
 
     // Passed-on tiles between decompositions
     add(make_tile(KIND_KILLED, CHAN_IID, 2, 4, 1), 1'b0, 0, 0);
