@@ -101,7 +101,11 @@ module ms_pack #(
   wire                    head_pop;
   wire [     ENTRY_W-1:0] head_entry;
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  // slang lint_off unused-net
   wire [     COUNT_W-1:0] pack_buffered;
+  // slang lint_on unused-net
+  // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
   wire                    head_marker;
   wire [  MS_TINFO_W-1:0] head_info;
@@ -208,8 +212,12 @@ module ms_pack #(
       );
     end else begin : g_no_stream
       /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  // slang lint_off unused-net
       wire stream_unused = extr_tready | head_stream;
-      /* verilator lint_on UNUSEDSIGNAL */
+      // slang lint_on unused-net
+  // slang lint_on unused-but-set-net
+  /* verilator lint_on UNUSEDSIGNAL */
 
       assign stream_ready = 1'b1;
       assign extr_tvalid  = 1'b0;

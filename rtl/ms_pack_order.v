@@ -75,7 +75,7 @@ module ms_pack_order (
     for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_flag
       localparam integer FLAG_POSITION = byte_index / 8;
       localparam integer FLAG_BIT = byte_index % 8;
-      assign in_flag_mask[byte_index] = (FLAG_POSITION < in_layers) && (FLAG_BIT < in_bits);
+      assign in_flag_mask[byte_index] = (FLAG_POSITION[2:0] < in_layers) && (FLAG_BIT[3:0] < in_bits);
     end
   endgenerate
 
@@ -87,7 +87,7 @@ module ms_pack_order (
       always @(*) begin
         row = {ROW_W{1'b0}};
         for (position = 0; position < MS_MAX_LAYERS; position = position + 1) begin
-          if (position < in_layers && llr_vec_perm[2*position+:2] == layer) begin
+          if (position[2:0] < in_layers && llr_vec_perm[2*position+:2] == layer) begin
             row = row | llr_vec_llr[ROW_W*position+:ROW_W];
           end
         end

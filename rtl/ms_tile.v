@@ -76,6 +76,8 @@ module ms_tile (
 
   // Part states and counters, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  // slang lint_off unused-net
   wire [MS_OWN_W*HALVES-1:0] tile_vec_state;
   wire [MS_OWN_W*HALVES-1:0] tile_chn_state;
   wire [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
@@ -85,6 +87,8 @@ module ms_tile (
   wire [MS_PART_W-1:0] tile_chn_drain_part;
   wire [MS_PART_W-1:0] tile_dec_fill_part;
   wire [MS_PART_W-1:0] tile_dec_drain_part;
+  // slang lint_on unused-net
+  // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Read data selects

@@ -289,7 +289,11 @@ module ms_top #(
   assign llr_frame_err_tag   = {MS_TAG_W{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  // slang lint_off unused-net
   wire top_unread = apri_tvalid | apri_tlast | (|apri_tdata) | dma_spill_ready;
+  // slang lint_on unused-net
+  // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------

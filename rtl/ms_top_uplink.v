@@ -60,10 +60,14 @@ module ms_top_uplink (
 
   // The stream ports of ms_top stay idle in this build
   /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-but-set-net
+  // slang lint_off unused-net
   wire        apri_tready;
   wire        extr_tvalid;
   wire [63:0] extr_tdata;
   wire        extr_tlast;
+  // slang lint_on unused-net
+  // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
 
   ms_top #(
