@@ -165,6 +165,8 @@
 #define MS_RR_EXP_LSB            344
 #define MS_RR_SIG2_LSB           352
 #define MS_RR_NOISE_LSB          384
+#define MS_RR_OFF_W              32
+#define MS_RR_EXP_W              5
 
 /* -------------------------------------------------------------------------- */
 /* Noise word fields                                                          */
