@@ -328,7 +328,25 @@ the fault is reported as untested.
 
 The iterative build (streams, spill and reload, FENCE on spilled context)
 and completion write errors have no top-level test yet. Output backpressure
-comes only from the random AXI stalls.
+comes only from the random AXI stalls. The planned iterative tests are listed
+in the following table.
+
+==========================  ==================================================
+Planned test                Content
+==========================  ==================================================
+iter_spill_reload           A SPILL pass with the write channel held off at
+                            its end, then a FENCE RELOAD pass, bit-exact
+iter_frames_killed          A read error and an abort in an APRIORI and
+                            STREAM_OUT job followed by another such job,
+                            bit-exact, with frame counts on both streams
+iter_tlast_early            A frame with TLAST before its last beat, then a
+                            frame missing its TLAST, each followed by a job
+                            that must be bit-exact
+iter_stream_ring            APRIORI and STREAM_OUT jobs on rings 1 to 3 must
+                            complete INVALID and take no frame
+iter_decoder_stalls         Random TREADY and TVALID stalls by the decoder
+                            model, extrinsic LLRs against the model
+==========================  ==================================================
 
 4 Reference Model
 =================
