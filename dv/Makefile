@@ -15,10 +15,13 @@ CC            ?= cc
 C_FLAGS       := -O2
 VLT_JOBS      ?= 2
 VLT_ROOT      := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+# The C++ of a Verilator model is compiled without optimization, because the
+# build of the whole block takes far longer than its runs.
 VLT_FLAGS     := --binary --timing --assert \
                  --timescale $(SIM_TIMESCALE) \
                  --x-initial unique --x-assign unique \
-                 -Wno-fatal
+                 -Wno-fatal \
+                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
 VLT_RUN_FLAGS := +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
