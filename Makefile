@@ -110,9 +110,17 @@ pnr-%: check-flow-home
 # ----------------------------------------------------------------------------
 # Flows not built yet
 # ----------------------------------------------------------------------------
-coverage mutants model:
+coverage:
 	@echo "make $@: not built yet"
 	@exit 1
+
+# ----------------------------------------------------------------------------
+# Mutants
+# ----------------------------------------------------------------------------
+# Fails on a survivor that is not waived, a test that fails without its
+# fault, a fault that does not build and a row whose line is gone.
+mutants:
+	MUTANT_JOBS=$(JOBS) MUTANT_BUILD=$(abspath $(BUILD))/mutants bash dv/mutants/run.sh
 
 # ----------------------------------------------------------------------------
 # Formal proofs

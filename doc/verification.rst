@@ -316,12 +316,58 @@ c_apb_error              An APB access answered with PSLVERR
 dv/mutants/draw.sh draws one-line faults on RTL lines chosen with shuf, half
 in control logic (conditions, comparisons, flags) and half in data logic
 (signs, constants, bitwise operators, shifts, dropped terms), at most four of
-a class per unit. Each row of dv/mutants/table.rst names the test that must
-fail on it. dv/mutants/run.sh first runs every named test on an unchanged
-copy, then applies each fault to its own copy of the repository in
-build/mutants and runs that test. A failed test or a watchdog is a kill. A
-fault that does not build is not, and a row whose test already fails without
-the fault is reported as untested.
+a class per unit. A later draw only appends rows, and takes only lines whose
+text is unique in their file and not yet in the table, because the runner
+finds a moved line by its text. Each row of dv/mutants/table.rst names the
+test that must fail on the fault, or reads waived. At most two rows may be
+waived, each with a reason in the table.
+
+dv/mutants/run.sh first runs every named test on an unchanged copy. It then
+applies each fault to its own copy of the repository, elaborates the build
+that holds the file and runs the named test. A failed test or a watchdog is a
+kill. ``make mutants`` runs every row with one job per core and fails on a
+survivor that is not waived, a test that fails without its fault, a fault that
+does not elaborate, a row whose line is gone and more than two waivers.
+
+The table holds 30 rows, 15 of them in control logic. The first draw gave
+M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and a
+second draw added M31 to M34. The result of ``make mutants`` on the 8-core
+build machine (1 minute 53 seconds) is given in the following table.
+
+=======  =====  ===============================================================
+Outcome  Rows   Faults
+=======  =====  ===============================================================
+Killed   28     Every row not listed below
+Waived   2      M10, M34
+=======  =====  ===============================================================
+
+Six faults survived the tests first named for them. Their resolutions are
+listed in the following table.
+
+=====  ======================  ================================================
+Fault  Change                  Resolution
+=====  ======================  ================================================
+M02    dma_wr_busy inverted    Killed by top_b2b_rings. An INVALID job writes
+                               no LLR, so the inverted flag holds its
+                               completion until the watchdog fires. The jobs
+                               of top_pages always have writes in flight when
+                               they end.
+M11    Arbiter state taken     Killed by jobq_uplink, which checks the ring of
+       without a grant         48 grants against weighted round robin. The
+                               top-level tests do not check the grant order.
+M18    Marker runs two groups  Killed by llr_uplink, whose checker requires
+       instead of four         every output 15 cycles after its group 0.
+M19    Layer 0 enables all     Killed by llr_uplink, which compares all 32
+       eight bits              bits of a vector with the model, unused bits
+                               included. ms_pack masks those bits, so no
+                               top-level test sees them.
+M10    ent_aborted_q reset     Waived. Every entry is written on allocation
+       to 1                    before it is read, so the reset value is never
+                               seen.
+M34    Reset value of          Waived. The narrower zero is extended to the
+       llr_rec_rd_q 2 bits     same value, so the elaborated logic is equal.
+       wide                    eqy did not finish on ms_llr in 5 minutes.
+=====  ======================  ================================================
 
 3.4 Not Covered Yet
 -------------------

@@ -80,6 +80,11 @@ for class in control data; do
     [ "${taken[$key]:-0}" -ge "$per_unit" ] && continue
     if [ -f "$table" ] && grep -qxF "     - $file:$line" "$table"; then continue; fi
     old=$(sed -n "${line}p" "$root/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
+
+    # The runner finds a moved line by its text, so the text must be unique
+    # in its file and not already in the table
+    [ "$(grep -cxF -- "$old" <(sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//' "$root/$file"))" = 1 ] || continue
+    if [ -f "$table" ] && grep -qF -- "     - \`\`$old\`\`" "$table"; then continue; fi
     new=$("$here/mutate.pl" "$op" "$old")
     [ "$old" = "$new" ] && continue
     taken[$key]=$(( ${taken[$key]:-0} + 1 ))

@@ -6,11 +6,12 @@ set -uo pipefail
 
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
-table=$here/table.rst
+table=${MUTANT_TABLE:-$here/table.rst}
 work=${MUTANT_BUILD:-$root/build/mutants}
 jobs=${MUTANT_JOBS:-2}
+waiver_limit=2
 
-# Rows of the list-table as tab-separated fields
+# Rows of the fault list-table as tab-separated fields
 rows() {
   awk '
     /^   \* - M[0-9]+$/ { if (n == 8) print row; row = $3; n = 1; next }
@@ -23,6 +24,13 @@ rows() {
     END { if (n == 8) print row }' "$table"
 }
 
+# IDs listed in the waiver table, each with a reason
+waivers() {
+  awk '
+    /^2 Waivers/ { on = 1 }
+    on && /^M[0-9]+ +[^ ]/ { print $1 }' "$table"
+}
+
 trim() {
   sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//'
 }
@@ -32,6 +40,17 @@ copy_repo() {
   cp -r "$root/Makefile" "$root/rtl" "$root/dv" "$root/tools" "$1/"
   [ -d "$root/sw" ] && cp -r "$root/sw" "$1/"
   return 0
+}
+
+# Elaborates the build that holds the file, so that a fault that does not
+# build is told apart from a kill
+builds() {
+  local build=uplink top=ms_top_uplink
+  if ! grep -qx "${2#rtl/}" "$1/rtl/uplink.f"; then
+    build=iterative
+    top=ms_top_iterative
+  fi
+  (cd "$1" && slang --quiet --top "$top" -F "rtl/$build.f") > "$1/elab.log" 2>&1
 }
 
 run_test() {
@@ -47,36 +66,48 @@ baseline() {
 }
 
 # ----------------------------------------------------------------------------
-# One mutant: copy, apply, run, judge
+# One mutant: copy, apply, build, run, judge
 # ----------------------------------------------------------------------------
 one() {
   local id=$1 unit class location op old new test
   IFS=$'\t' read -r id unit class location op old new test < <(rows | awk -v id="$id" -F'\t' '$1 == id')
   local dir=$work/$id file=${location%%:*} line=${location##*:} verdict
-  if ! grep -qx "$test PASS" "$work/baseline.txt"; then
-    echo "$id UNTESTED  $location $test (fails without the fault)"
-    return
-  fi
-  copy_repo "$dir"
 
-  # The line may have moved since the draw; an exact unique match still counts
-  if [ "$(sed -n "${line}p" "$dir/$file" | trim)" != "$old" ]; then
-    line=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' "$dir/$file")
+  # The line may have moved since the draw, and an exact unique match still counts
+  if [ "$(sed -n "${line}p" "$root/$file" | trim)" != "$old" ]; then
+    line=$(awk -v old="$old" '{ t = $0; gsub(/^[ \t]+|[ \t]+$/, "", t) } t == old { print NR }' "$root/$file")
     if [ "$(echo "$line" | grep -c .)" != 1 ]; then
-      echo "$id GONE      $location"
+      echo "$id GONE       $location"
       return
     fi
   fi
+
+  if [ "$test" = waived ]; then
+    if waivers | grep -qx "$id"; then
+      echo "$id WAIVED     $location"
+    else
+      echo "$id SURVIVED   $location (waived without a reason)"
+    fi
+    return
+  fi
+  if ! grep -qx "$test PASS" "$work/baseline.txt"; then
+    echo "$id UNTESTED   $location $test (fails without the fault)"
+    return
+  fi
+
+  copy_repo "$dir"
   awk -v n="$line" -v new="$new" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
     "$dir/$file" > "$dir/mutant.v" && mv "$dir/mutant.v" "$dir/$file"
+  if ! builds "$dir" "$file"; then
+    echo "$id NO-BUILD   $location"
+    return
+  fi
 
   verdict=$(run_test "$dir" "$test")
-  if ! grep -q '^tb: start' "$dir/build/tests/sim/$test/sim.log" 2> /dev/null; then
-    echo "$id NO-BUILD  $location $test"
-  elif [ "$verdict" = PASS ]; then
-    echo "$id SURVIVED  $location $test"
+  if [ "$verdict" = PASS ]; then
+    echo "$id SURVIVED   $location $test"
   else
-    echo "$id KILLED    $location $test ($verdict)"
+    echo "$id KILLED     $location $test ($verdict)"
   fi
 }
 
@@ -94,10 +125,20 @@ if [ ${#ids[@]} -eq 0 ]; then
   echo "no mutants in $table"
   exit 1
 fi
-rows | awk -F'\t' '{ print $8 }' | sort -u | xargs -P "$jobs" -n 1 "$0" --baseline > "$work/baseline.txt"
+export MUTANT_TABLE=$table MUTANT_BUILD=$work
+rows | awk -F'\t' '$8 != "waived" { print $8 }' | sort -u | xargs -r -P "$jobs" -n 1 "$0" --baseline > "$work/baseline.txt"
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$0" --one | sort | tee "$work/summary.txt"
 grep -v ' PASS$' "$work/baseline.txt" | sed 's/^/baseline failed: /'
-killed=$(grep -c ' KILLED ' "$work/summary.txt")
-survived=$(grep -c ' SURVIVED ' "$work/summary.txt")
-echo "mutants: $killed killed, $survived survived, $(( ${#ids[@]} - killed - survived )) not run"
-[ "$survived" -eq 0 ] && [ "$killed" -gt 0 ]
+
+count() {
+  grep -c " $1 " "$work/summary.txt"
+}
+killed=$(count KILLED)
+waived=$(count WAIVED)
+control=$(rows | awk -F'\t' '$3 == "control"' | wc -l)
+echo "mutants: ${#ids[@]} run of $(rows | wc -l) rows ($control control), $killed killed, $waived waived," \
+  "$(count SURVIVED) survived, $(count UNTESTED) untested, $(count NO-BUILD) not built, $(count GONE) gone"
+if [ $(( killed + waived )) -ne ${#ids[@]} ] || [ "$waived" -gt "$waiver_limit" ]; then
+  [ "$waived" -gt "$waiver_limit" ] && echo "more than $waiver_limit waivers"
+  exit 1
+fi
