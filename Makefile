@@ -18,7 +18,7 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 include tools/tools.mk
 
 .PHONY: all lint test test-sim test-model elab clean tools-check tools-versions check-header
-.PHONY: synth synth-unit pnr check-flow-home coverage formal mutants model
+.PHONY: synth synth-unit pnr check-flow-home coverage formal mutants
 
 all: lint test elab
 
