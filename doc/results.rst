@@ -29,25 +29,28 @@ unit.
 The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs at the high effort,
 which also builds at the default one and keeps the better, and
-``make synth-unit`` at the default effort.
+``make synth-unit`` at the default effort. The rows of the uplink build,
+ms_sqrd, ms_span, ms_llr and ms_pack were re-run on the current RTL. The rows
+of the other units were not re-run and come from an earlier revision of the
+RTL.
 
 =================================  =======  =======  =========  =========  ======
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +18      -439.8   158,501.7  912,156    59
+synth (ms_top_uplink)              +8       -330.1   159,940.2  920,705    59
 synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
 synth-unit UNIT=ms_jobq            +11      -120.3   2,067.5    13,928     0
 synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
 synth-unit UNIT=ms_tile            +83      +222.2   34,307.9   102,494    25
-synth-unit UNIT=ms_sqrd            +19      -211.7   34,021.4   190,576    15
+synth-unit UNIT=ms_sqrd            +23      -147.7   34,072.6   190,231    15
 synth-unit UNIT=ms_rot             +10      -136.5   4,122.5    28,448     0
-synth-unit UNIT=ms_span            +0       -195.4   56,002.7   391,002    12
-synth-unit UNIT=ms_llr             +2       -160.2   20,034.4   161,908    0
-synth-unit UNIT=ms_pack            +1       -83.9    3,329.5    18,276     8
+synth-unit UNIT=ms_span            +4       -171.2   56,657.8   391,516    12
+synth-unit UNIT=ms_llr             +22      -112.6   20,244.0   163,419    0
+synth-unit UNIT=ms_pack            +10      -54.9    3,325.3    18,215     8
 =================================  =======  =======  =========  =========  ======
 
-The uplink build has 173,269 registers. Its macros are 16 fakeram7_256x32
+The uplink build has 174,984 registers. Its macros are 16 fakeram7_256x32
 (vector store banks), 9 fakeram7_64x256 (Q^H and R records of the
 decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
 channel store is built from flip-flops, because each of its 16 bank halves
@@ -58,30 +61,38 @@ holds 1,568 bits.
 
 The paths with the least slack by the estimate are listed in the following
 table, with the construct that forms each. The ms_span path is also the
-worst of the uplink build, at +18 ps.
+worst of the uplink build, at +8 ps.
 
 =======  ====================================  =======  =======================
 Unit     Path                                  Slack    Construct
                                                (ps)
 =======  ====================================  =======  =======================
-ms_span  u_level_real.level_recip_s1 to        +0       16x18 product, the
+ms_span  u_level_imag.level_recip_s1 to        +4       16x18 product, the
          lane_product_s2                                reciprocal fanning out
                                                         to 16 lanes
-ms_pack  u_order.s3_symbol_offset to           +1       40-bit address add in
-         s4_row_addr                                    one stage
-ms_llr   llr_metric_s4 to g_tree.u_min         +2       Candidate select and
-         .llr_quad_q                                    two compare levels
+ms_pack  u_order.s1_symbol to s2_pitch_low     +10      Symbol index times
+                                                        the LLR pitch
 ms_rot   u_mac.mac_sum_a3 to mac_acc_real      +10      36-bit add
 ms_jobq  u_check.stage1_pair_q to              +11      Two chained products
          stage2_ok_q                                    of spanning entries
+ms_llr   llr_mant_f1 to llr_prod_f2            +22      Minimum difference
+                                                        times the 1/sigma^2
+                                                        mantissa
 =======  ====================================  =======  =======================
 
-The netlist slack of the uplink build is set by ms_sqrd (sqrd_res_q to
-u_array.gv_tag_q, -439.8 ps), where the decode of the schedule counter and
-the task fields that it selects share one stage, and by ms_span (u_fields.ring_rd_q to
-u_cancel.lane_term_imag_s1, -329.2 ps), where the ring read feeds the
-interference products of 16 lanes. Both are paths through high-fan-out nets
-that layout buffers, and the estimate counts them as met.
+The netlist slack of the uplink build is set by ms_span
+(u_line.taps_data_q to u_cancel.lane_term_real_s1, -330.1 ps), where the
+symbols of the layers above feed the interference products of 16 lanes, and
+by ms_llr (llr_ok_s4 to g_tree.u_min.llr_quad_q, -247.9 ps), where the leaf
+flags select the candidates of every bit. Both are paths through high-fan-out
+nets that layout buffers, and the estimate counts them as met.
+
+In the unit runs the worst netlist path of ms_span runs from the chosen
+symbol to the distance difference (lane_x_s5 to lane_diff_s6). In ms_sqrd it
+is the product of the lattice scale in the input stage (in_scale_q to
+in_hmax_a_q), in ms_llr the product with the 1/sigma^2 mantissa
+(llr_delta_f1 to llr_prod_f2), and in ms_pack the product of the symbol
+index and the pitch (s1_symbol to s2_pitch_low).
 
 2 Place and Route
 =================

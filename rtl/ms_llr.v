@@ -326,13 +326,13 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   // Stage 2: Gray bits and symbol energy
   // --------------------------------------------------------------------------
-  reg                     llr_valid_s2;
-  reg [      GROUP_W-1:0] llr_group_s2;
-  reg [       LEAVES-1:0] llr_ok_s2;
-  reg [  LEAVES*BITS-1:0] llr_bits_s2;
-  reg [  LEAVES*NX_W-1:0] llr_nx_s2;
-  reg [LEAVES*DIST_W-1:0] llr_dist_s2;
-  reg [    MS_SIG2_W-1:0] llr_sig2_v2;
+  reg                        llr_valid_s2;
+  reg [         GROUP_W-1:0] llr_group_s2;
+  reg [          LEAVES-1:0] llr_ok_s2;
+  reg [     LEAVES*BITS-1:0] llr_bits_s2;
+  reg [     LEAVES*NX_W-1:0] llr_nx_s2;
+  reg [   LEAVES*DIST_W-1:0] llr_dist_s2;
+  reg [LEAVES*MS_SIG2_W-1:0] llr_sig2_v2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -347,10 +347,21 @@ module ms_llr #(
   always @(posedge clk) begin
     llr_ok_s2   <= llr_ok_s1;
     llr_dist_s2 <= llr_dist_s1;
-    if (llr_first_s1) begin
-      llr_sig2_v2 <= llr_sig2_v1;
-    end
   end
+
+  // Every leaf's bias product reads a copy of sigma^2 of its own, because
+  // one register driving all 16 multipliers misses the clock. The keep
+  // attribute stops synthesis from joining the copies again.
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_sig2
+      (* keep *)
+      always @(posedge clk) begin
+        if (llr_first_s1) begin
+          llr_sig2_v2[MS_SIG2_W*leaf+:MS_SIG2_W] <= llr_sig2_v1;
+        end
+      end
+    end
+  endgenerate
 
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_bits
@@ -412,11 +423,13 @@ module ms_llr #(
 
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_bias
+      wire [BP_W-1:0] sig2;
       wire [BP_W-1:0] energy;
       wire [BP_W-1:0] bias_product;
 
+      assign sig2         = {{NX_W{1'b0}}, llr_sig2_v2[MS_SIG2_W*leaf+:MS_SIG2_W]};
       assign energy       = {{MS_SIG2_W{1'b0}}, llr_nx_s2[NX_W*leaf+:NX_W]};
-      assign bias_product = ({{NX_W{1'b0}}, llr_sig2_v2} * energy) + BP_ROUND;
+      assign bias_product = (sig2 * energy) + BP_ROUND;
 
       always @(posedge clk) begin
         llr_bias_s3[BIAS_W*leaf+:BIAS_W] <= bias_product[BP_W-1:BIAS_LSB];

@@ -35,6 +35,8 @@ module ms_pack_order (
   localparam PITCH_W = 32;
   localparam SUBCARRIER_W = 13;
   localparam OFFSET_W = SUBCARRIER_W + BYTES_W;
+  localparam ROW_SPLIT = 20;
+  localparam ROW_HIGH_W = MS_AXI_AW - ROW_SPLIT;
   // t = index div 12 for index below 168, as (index * 171) >> 11
   localparam [7:0] SYMBOL_MUL = 8'd171;
   localparam SYMBOL_SHIFT = 11;
@@ -308,18 +310,30 @@ module ms_pack_order (
   // --------------------------------------------------------------------------
   // Stage 4: subcarrier offset and symbol row address
   // --------------------------------------------------------------------------
-  reg                    s4_valid;
-  reg                    s4_marker;
-  reg [  MS_TINFO_W-1:0] s4_info;
-  reg [MS_VEC_IDX_W-1:0] s4_index;
-  reg                    s4_stream;
-  reg [     BYTES_W-1:0] s4_bytes;
-  reg [     BYTES*8-1:0] s4_data;
-  reg [   MS_AXI_AW-1:0] s4_row_addr;
-  reg [    OFFSET_W-1:0] s4_offset;
-  reg [     MS_SC_W-1:0] s4_sc;
-  reg [     BYTES_W-1:0] s4_clipped;
-  reg [     BYTES_W-1:0] s4_missing;
+  reg                     s4_valid;
+  reg                     s4_marker;
+  reg  [  MS_TINFO_W-1:0] s4_info;
+  reg  [MS_VEC_IDX_W-1:0] s4_index;
+  reg                     s4_stream;
+  reg  [     BYTES_W-1:0] s4_bytes;
+  reg  [     BYTES*8-1:0] s4_data;
+  reg  [     ROW_SPLIT:0] s4_row_low;
+  reg  [  ROW_HIGH_W-1:0] s4_row_high;
+  reg  [    OFFSET_W-1:0] s4_offset;
+  reg  [     MS_SC_W-1:0] s4_sc;
+  reg  [     BYTES_W-1:0] s4_clipped;
+  reg  [     BYTES_W-1:0] s4_missing;
+
+  // The row address is added in two halves, and the carry of the low half
+  // goes in with the subcarrier offset in stage 5, so that no stage holds the
+  // whole 40-bit add.
+  wire [     ROW_SPLIT:0] s3_row_low;
+  wire [  ROW_HIGH_W-1:0] s3_row_high;
+
+  assign s3_row_low = {1'b0, s3_base[ROW_SPLIT-1:0]} + {1'b0, s3_symbol_offset[ROW_SPLIT-1:0]};
+  assign s3_row_high = s3_base[MS_AXI_AW-1:ROW_SPLIT] + {
+    {(MS_AXI_AW - PITCH_W - 4) {1'b0}}, s3_symbol_offset[PITCH_W+3:ROW_SPLIT]
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -337,7 +351,8 @@ module ms_pack_order (
       s4_stream   <= s3_stream;
       s4_bytes    <= s3_bytes;
       s4_data     <= s3_data;
-      s4_row_addr <= s3_base + {{(MS_AXI_AW - PITCH_W - 4) {1'b0}}, s3_symbol_offset};
+      s4_row_low  <= s3_row_low;
+      s4_row_high <= s3_row_high;
       s4_offset   <= s3_subcarrier * s3_bytes;
       s4_sc       <= s3_sc;
       s4_clipped  <= s3_clipped;
@@ -348,17 +363,22 @@ module ms_pack_order (
   // --------------------------------------------------------------------------
   // Stage 5: byte address of the vector
   // --------------------------------------------------------------------------
-  reg                    s5_valid;
-  reg                    s5_marker;
-  reg [  MS_TINFO_W-1:0] s5_info;
-  reg [MS_VEC_IDX_W-1:0] s5_index;
-  reg                    s5_stream;
-  reg [     BYTES_W-1:0] s5_bytes;
-  reg [     BYTES*8-1:0] s5_data;
-  reg [   MS_AXI_AW-1:0] s5_addr;
-  reg [     MS_SC_W-1:0] s5_sc;
-  reg [     BYTES_W-1:0] s5_clipped;
-  reg [     BYTES_W-1:0] s5_missing;
+  reg                     s5_valid;
+  reg                     s5_marker;
+  reg  [  MS_TINFO_W-1:0] s5_info;
+  reg  [MS_VEC_IDX_W-1:0] s5_index;
+  reg                     s5_stream;
+  reg  [     BYTES_W-1:0] s5_bytes;
+  reg  [     BYTES*8-1:0] s5_data;
+  reg  [   MS_AXI_AW-1:0] s5_addr;
+  reg  [     MS_SC_W-1:0] s5_sc;
+  reg  [     BYTES_W-1:0] s5_clipped;
+  reg  [     BYTES_W-1:0] s5_missing;
+
+  wire [   MS_AXI_AW-1:0] s4_addr;
+
+  assign s4_addr = {s4_row_high, {ROW_SPLIT{1'b0}}} + {{(ROW_HIGH_W - 1) {1'b0}}, s4_row_low} +
+      {{(MS_AXI_AW - OFFSET_W) {1'b0}}, s4_offset};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +397,7 @@ module ms_pack_order (
       s5_bytes   <= s4_bytes;
       s5_data    <= s4_data;
       s5_sc      <= s4_sc;
-      s5_addr    <= s4_row_addr + {{(MS_AXI_AW - OFFSET_W) {1'b0}}, s4_offset};
+      s5_addr    <= s4_addr;
       s5_clipped <= s4_clipped;
       s5_missing <= s4_missing;
     end

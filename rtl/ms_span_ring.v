@@ -21,10 +21,14 @@ module ms_span_ring #(
   // asserts.
   localparam ADDR_W = $clog2(DEPTH);
 
-  reg [ADDR_W-1:0] ring_wr_q;
-  reg [ADDR_W-1:0] ring_rd_q;
-  reg [  ADDR_W:0] ring_count_q;
-  reg [ WIDTH-1:0] ring_data_q  [0:DEPTH-1];
+  reg  [ADDR_W-1:0] ring_wr_q;
+  reg  [ADDR_W-1:0] ring_rd_q;
+  reg  [  ADDR_W:0] ring_count_q;
+  reg  [ WIDTH-1:0] ring_data_q  [0:DEPTH-1];
+  reg  [ WIDTH-1:0] ring_head_q;
+  wire [ADDR_W-1:0] ring_rd_next;
+
+  assign ring_rd_next = pop ? ring_rd_q + 1'b1 : ring_rd_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -48,7 +52,18 @@ module ms_span_ring #(
     end
   end
 
+  // The head is selected a cycle early, with a push written through when it
+  // lands on the next read slot, so that the ring multiplexer stays out of
+  // the cancellation products that head_data feeds.
+  always @(posedge clk) begin
+    if (push && (ring_wr_q == ring_rd_next)) begin
+      ring_head_q <= push_data;
+    end else begin
+      ring_head_q <= ring_data_q[ring_rd_next];
+    end
+  end
+
   assign head_valid = |ring_count_q;
-  assign head_data  = ring_data_q[ring_rd_q];
+  assign head_data  = ring_head_q;
 
 endmodule

@@ -74,15 +74,32 @@ module ms_sqrd_array #(
   // residue and the step tasks as they will be then, and registered, so the
   // operand multiplexers see settled selects.
   localparam AGE_SLOTS = 8;
+  localparam [RES_W-1:0] RES_AFTER_RESET = 1;
 
-  wire                   dec_wrap;
-  wire [      RES_W-1:0] dec_res;
+  wire [      RES_W-1:0] next_res;
+  wire [      RES_W-1:0] ahead_res;
+  reg                    dec_wrap_q;
+  reg  [      RES_W-1:0] dec_res_q;
   wire [AGES*TASK_W-1:0] dec_tasks;
-  wire [     TASK_W-1:0] dec_task  [0:AGE_SLOTS-1];
+  wire [     TASK_W-1:0] dec_task   [0:AGE_SLOTS-1];
 
-  assign dec_wrap  = (res == RES_LAST[RES_W-1:0]);
-  assign dec_res   = dec_wrap ? {RES_W{1'b0}} : res + 1'b1;
-  assign dec_tasks = dec_wrap ? {tasks[(AGES-1)*TASK_W-1:0], task_next} : tasks;
+  // The residue runs freely from reset, so the one of the next cycle is
+  // registered here a cycle early. This keeps the residue compare out of the
+  // task selection below.
+  assign next_res  = (res == RES_LAST[RES_W-1:0]) ? {RES_W{1'b0}} : res + 1'b1;
+  assign ahead_res = (next_res == RES_LAST[RES_W-1:0]) ? {RES_W{1'b0}} : next_res + 1'b1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_wrap_q <= 1'b0;
+      dec_res_q  <= RES_AFTER_RESET;
+    end else begin
+      dec_wrap_q <= (next_res == RES_LAST[RES_W-1:0]);
+      dec_res_q  <= ahead_res;
+    end
+  end
+
+  assign dec_tasks = dec_wrap_q ? {tasks[(AGES-1)*TASK_W-1:0], task_next} : tasks;
 
   // Ages are addressed with 3 bits, and the ones past the last are idle
   genvar age;
@@ -108,8 +125,8 @@ module ms_sqrd_array #(
   reg               ph_step0_q;
 
   assign dec_ph_task = dec_task[0];
-  assign dec_ph_issue = dec_ph_task[MS_SQRD_T_VALID] && (dec_res < PORTS[RES_W-1:0]) &&
-                        ({1'b0, dec_res[2:0]} < dec_ph_task[MS_SQRD_T_M_LSB+:4]);
+  assign dec_ph_issue = dec_ph_task[MS_SQRD_T_VALID] && (dec_res_q < PORTS[RES_W-1:0]) &&
+                        ({1'b0, dec_res_q[2:0]} < dec_ph_task[MS_SQRD_T_M_LSB+:4]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +137,7 @@ module ms_sqrd_array #(
   end
 
   always @(posedge clk) begin
-    ph_index_q <= dec_res[2:0];
+    ph_index_q <= dec_res_q[2:0];
     ph_c_q     <= dec_ph_task[MS_SQRD_T_C_LSB+:2];
     ph_step0_q <= (dec_ph_task[MS_SQRD_T_K_LSB+:2] == 2'd0);
   end
@@ -131,9 +148,12 @@ module ms_sqrd_array #(
   // Each operation runs at a fixed residue of the step window and a fixed
   // age of its step, so that one operand always arrives from the array
   // output in the cycle of issue and the other waits at most in one hold.
-  reg  [       2:0] dec_age;
-  reg  [       2:0] dec_op;
-  reg               dec_slot;
+  reg  [       2:0] ahead_age;
+  reg  [       2:0] ahead_op;
+  reg               ahead_slot;
+  reg  [       2:0] dec_age_q;
+  reg  [       2:0] dec_op_q;
+  reg               dec_slot_q;
   wire [TASK_W-1:0] dec_gv_task;
   wire [       3:0] dec_m;
   wire [       2:0] dec_round1;
@@ -151,49 +171,61 @@ module ms_sqrd_array #(
   reg  [     W-1:0] gv_sigma_q;
 
   always @(*) begin
-    dec_slot = 1'b1;
-    dec_age  = 3'd0;
-    dec_op   = OP_R1_0;
-    case (dec_res)
+    ahead_slot = 1'b1;
+    ahead_age  = 3'd0;
+    ahead_op   = OP_R1_0;
+    case (ahead_res)
       4'd8: begin
-        dec_age = 3'd1;
-        dec_op  = OP_R1_0;
+        ahead_age = 3'd1;
+        ahead_op  = OP_R1_0;
       end
       4'd10: begin
-        dec_age = 3'd1;
-        dec_op  = OP_R1_1;
+        ahead_age = 3'd1;
+        ahead_op  = OP_R1_1;
       end
       4'd0: begin
-        dec_age = 3'd2;
-        dec_op  = OP_R1_2;
+        ahead_age = 3'd2;
+        ahead_op  = OP_R1_2;
       end
       4'd2: begin
-        dec_age = 3'd2;
-        dec_op  = OP_R1_3;
+        ahead_age = 3'd2;
+        ahead_op  = OP_R1_3;
       end
       4'd5: begin
-        dec_age = 3'd3;
-        dec_op  = OP_R2_0;
+        ahead_age = 3'd3;
+        ahead_op  = OP_R2_0;
       end
       4'd9: begin
-        dec_age = 3'd3;
-        dec_op  = OP_R2_1;
+        ahead_age = 3'd3;
+        ahead_op  = OP_R2_1;
       end
       4'd4: begin
-        dec_age = 3'd5;
-        dec_op  = OP_R3;
+        ahead_age = 3'd5;
+        ahead_op  = OP_R3;
       end
       4'd11: begin
-        dec_age = 3'd6;
-        dec_op  = OP_R4;
+        ahead_age = 3'd6;
+        ahead_op  = OP_R4;
       end
       default: begin
-        dec_slot = 1'b0;
+        ahead_slot = 1'b0;
       end
     endcase
   end
 
-  assign dec_gv_task = dec_task[dec_age];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dec_slot_q <= 1'b0;
+      dec_age_q  <= 3'd0;
+      dec_op_q   <= OP_R1_0;
+    end else begin
+      dec_slot_q <= ahead_slot;
+      dec_age_q  <= ahead_age;
+      dec_op_q   <= ahead_op;
+    end
+  end
+
+  assign dec_gv_task = dec_task[dec_age_q];
   assign dec_m       = dec_gv_task[MS_SQRD_T_M_LSB+:4];
   assign dec_round1  = dec_m[3:1] + {2'd0, dec_m[0]};
   assign dec_round2  = {2'd0, (dec_m >= 4'd2)} + {2'd0, (dec_m >= 4'd6)};
@@ -206,8 +238,8 @@ module ms_sqrd_array #(
     dec_hi_sel = HI_SIGMA;
     dec_enough = 1'b0;
     dec_final  = 1'b0;
-    dec_qb     = dec_op;
-    case (dec_op)
+    dec_qb     = dec_op_q;
+    case (dec_op_q)
       OP_R1_0: begin
         dec_enough = (dec_m >= 4'd1);
         dec_hi_sel = (dec_m > 4'd1) ? HI_PHASE : HI_SIGMA;
@@ -258,7 +290,7 @@ module ms_sqrd_array #(
     if (!rst_n) begin
       gv_issue_q <= 1'b0;
     end else begin
-      gv_issue_q <= dec_slot && dec_gv_task[MS_SQRD_T_VALID] && dec_enough;
+      gv_issue_q <= dec_slot_q && dec_gv_task[MS_SQRD_T_VALID] && dec_enough;
     end
   end
 
@@ -269,7 +301,7 @@ module ms_sqrd_array #(
       dec_gv_task[MS_SQRD_T_LAST],
       dec_gv_task[MS_SQRD_T_C_LSB+:2],
       dec_qb,
-      dec_op,
+      dec_op_q,
       dec_gv_task[MS_SQRD_T_K_LSB+:2],
       dec_gv_task[MS_SQRD_T_SLOT_LSB+:4]
     };

@@ -89,14 +89,18 @@ module ms_sqrd_input #(
   // --------------------------------------------------------------------------
   // Lattice scale of the modulation
   // --------------------------------------------------------------------------
-  reg [SAMPLE_W-1:0] in_scale;
+  // The scale is decoded into a register, which lags adm_mod by a cycle.
+  // adm_mod changes only at the admission offset and the scale is first read
+  // at OFS_SIGMA_A, so the lag is never seen, and the decode stays out of
+  // the eight sample products.
+  reg [SAMPLE_W-1:0] in_scale_q;
 
-  always @(*) begin
+  always @(posedge clk) begin
     case (adm_mod)
-      MS_MOD_QPSK:  in_scale = MS_SCALE_QPSK;
-      MS_MOD_QAM16: in_scale = MS_SCALE_QAM16;
-      MS_MOD_QAM64: in_scale = MS_SCALE_QAM64;
-      default:      in_scale = MS_SCALE_QAM256;
+      MS_MOD_QPSK:  in_scale_q <= MS_SCALE_QPSK;
+      MS_MOD_QAM16: in_scale_q <= MS_SCALE_QAM16;
+      MS_MOD_QAM64: in_scale_q <= MS_SCALE_QAM64;
+      default:      in_scale_q <= MS_SCALE_QAM256;
     endcase
   end
 
@@ -271,10 +275,10 @@ module ms_sqrd_input #(
       in_noise_q <= tile_chn_rd_data[MS_BANK_DW-1:0];
     end
     if (ofs == OFS_SIGMA_A) begin
-      in_sigma_a_q <= in_noise_q[MS_NW_SIGMA_LSB+:MS_NW_SIGMA_W] * in_scale;
+      in_sigma_a_q <= in_noise_q[MS_NW_SIGMA_LSB+:MS_NW_SIGMA_W] * in_scale_q;
     end
     if (ofs == OFS_HMAX_A) begin
-      in_hmax_a_q <= in_hmax_q * in_scale;
+      in_hmax_a_q <= in_hmax_q * in_scale_q;
     end
     if (ofs == OFS_MX) begin
       in_mx_q <= (in_hmax_a_q > in_sigma_ps) ? in_hmax_a_q : in_sigma_ps;
@@ -343,8 +347,8 @@ module ms_sqrd_input #(
       in_raw_index = in_row_step * adm_n + index[4:0];
       in_row_words[index*MS_BANK_DW+:MS_BANK_DW] = in_raw_q[in_raw_index];
       in_raw_word = in_row_words_q[index*MS_BANK_DW+:MS_BANK_DW];
-      in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) * $signed({1'b0, in_scale});
-      in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) * $signed({1'b0, in_scale});
+      in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) * $signed({1'b0, in_scale_q});
+      in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) * $signed({1'b0, in_scale_q});
       in_p[(2*index)*PROD_W+:PROD_W] = in_product_re[PROD_W-1:0];
       in_p[(2*index+1)*PROD_W+:PROD_W] = in_product_im[PROD_W-1:0];
     end
