@@ -160,7 +160,7 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 # ----------------------------------------------------------------------------
 tools-check:
 	@missing=0; \
-	for tool in make $(CC) $(PYTHON) verilator slang timeout $(TOOLS_CI); do \
+	for tool in make $(CC) $(PYTHON) verilator slang sby yosys timeout $(TOOLS_CI); do \
 	  if command -v $$tool > /dev/null; then echo "found $$tool"; \
 	  else echo "missing tool: $$tool"; missing=1; fi; \
 	done; \
