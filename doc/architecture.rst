@@ -391,7 +391,7 @@ one group. apri_vec_llr is sampled in the cycle of group 0.
 Interval                                       Cycles
 =============================================  ==================================
 rot_vec_valid to span_leaf_valid of group 0    34
-span_leaf_valid of group 0 to llr_vec_valid    15 (18 in the iterative build)
+span_leaf_valid of group 0 to llr_vec_valid    16 (19 in the iterative build)
 =============================================  ==================================
 
 3.8 Write Engine and Errors

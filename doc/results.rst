@@ -30,7 +30,9 @@ The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs at the high effort,
 which also builds at the default one and keeps the better, and
 ``make synth-unit`` at the default effort. The rows of the uplink build,
-ms_sqrd, ms_span, ms_llr and ms_pack were re-run on the current RTL. The rows
+ms_sqrd, ms_span and ms_pack were re-run on the current RTL, and the ms_llr
+row after its mantissa product was split in two stages (the uplink build row
+predates that split). The rows
 of the other units were not re-run and come from an earlier revision of the
 RTL.
 
@@ -46,7 +48,7 @@ synth-unit UNIT=ms_tile            +83      +222.2   34,307.9   102,494    25
 synth-unit UNIT=ms_sqrd            +23      -147.7   34,072.6   190,231    15
 synth-unit UNIT=ms_rot             +10      -136.5   4,122.5    28,448     0
 synth-unit UNIT=ms_span            +4       -171.2   56,657.8   391,516    12
-synth-unit UNIT=ms_llr             +22      -112.6   20,244.0   163,419    0
+synth-unit UNIT=ms_llr             +12      -177.6   20,833.6   165,510    0
 synth-unit UNIT=ms_pack            +10      -54.9    3,325.3    18,215     8
 =================================  =======  =======  =========  =========  ======
 
@@ -75,7 +77,7 @@ ms_pack  u_order.s1_symbol to s2_pitch_low     +10      Symbol index times
 ms_rot   u_mac.mac_sum_a3 to mac_acc_real      +10      36-bit add
 ms_jobq  u_check.stage1_pair_q to              +11      Two chained products
          stage2_ok_q                                    of spanning entries
-ms_llr   llr_mant_f1 to llr_prod_f2            +22      Minimum difference
+ms_llr   record RAM output to llr_low_p    +12      Half of the difference
                                                         times the 1/sigma^2
                                                         mantissa
 =======  ====================================  =======  =======================
@@ -90,8 +92,8 @@ nets that layout buffers, and the estimate counts them as met.
 In the unit runs the worst netlist path of ms_span runs from the chosen
 symbol to the distance difference (lane_x_s5 to lane_diff_s6). In ms_sqrd it
 is the product of the lattice scale in the input stage (in_scale_q to
-in_hmax_a_q), in ms_llr the product with the 1/sigma^2 mantissa
-(llr_delta_f1 to llr_prod_f2), and in ms_pack the product of the symbol
+in_hmax_a_q), in ms_llr the 20 by 11 bias product of sigma^2 and the symbol
+energy (llr_nx_s2 to llr_bias_s3), and in ms_pack the product of the symbol
 index and the pitch (s1_symbol to s2_pitch_low).
 
 2 Place and Route

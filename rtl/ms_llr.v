@@ -53,6 +53,9 @@ module ms_llr #(
   localparam MW = MS_METRIC_W + 1;
   localparam MANT_W = MS_NW_IMANT_W + 1;
   localparam PROD_W = MW + MANT_W;
+  localparam LOW_W = MW / 2;
+  localparam HIGH_W = MW - LOW_W;
+  localparam PART_W = HIGH_W + MANT_W;
   localparam SHIFT_BIAS = 18;
   localparam WIDE_W = PROD_W + 1 + SHIFT_BIAS;
   localparam AMOUNT_W = 6;
@@ -230,9 +233,10 @@ module ms_llr #(
   // Vector records
   // --------------------------------------------------------------------------
   // Each vector or marker writes its record at group 0. The record is read
-  // as its last group enters the accumulator and the read word is held for
-  // the four final-stage cycles that use it. Items are at least 4 cycles
-  // apart and at most 5 are in flight, so the queue never fills.
+  // in the cycle after its last group enters the accumulator, and the read
+  // word is held for the four cycles from the partial products to final
+  // stage 4 that use it. Items are at least 4 cycles apart and at most 5
+  // are in flight, so the queue never fills.
   wire [REC_W-1:0] llr_rec_in;
   wire             llr_rec_read;
   wire [REC_W-1:0] llr_rec_head;
@@ -601,18 +605,20 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   wire                     llr_group_valid;
   wire                     llr_group_first;
+  wire                     llr_group_last;
   reg                      llr_valid_a;
   reg  [CANDIDATES*MW-1:0] llr_min_a;
 
   assign llr_group_valid = llr_valid_t[TREE_STAGES-1];
   assign llr_group_first = llr_group_t[TREE_STAGES-1] == GROUP_FIRST;
-  assign llr_rec_read    = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST);
+  assign llr_group_last  = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST);
+  assign llr_rec_read    = llr_valid_a;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_valid_a <= 1'b0;
     end else begin
-      llr_valid_a <= llr_rec_read;
+      llr_valid_a <= llr_group_last;
     end
   end
 
@@ -634,40 +640,18 @@ module ms_llr #(
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Final stage 1: difference of the minima and the shift amount
+  // Final stage 1: difference of the minima
   // --------------------------------------------------------------------------
-  reg                     llr_valid_f1;
-  reg  [        BITS-1:0] llr_has0_f1;
-  reg  [        BITS-1:0] llr_has1_f1;
-  reg  [     BITS*MW-1:0] llr_delta_f1;
-  reg  [    AMOUNT_W-1:0] llr_amount_f1;
-  reg  [      MANT_W-1:0] llr_mant_f1;
-  wire [        SH_W-1:0] llr_sh_biased;
-  wire [    MS_EXP_W-1:0] llr_head_exp;
-  wire [MS_NW_IEXP_W-1:0] llr_head_iexp;
-
-  assign llr_head_exp  = llr_rec_head[REC_EXP_LSB+:MS_EXP_W];
-  assign llr_head_iexp = llr_rec_head[REC_IEXP_LSB+:MS_NW_IEXP_W];
-
-  // sh + 18 = iexp + 28 - 2 s + 18
-  assign llr_sh_biased = ({3'd0, llr_head_iexp} + SH_OFFSET) - {2'd0, llr_head_exp, 1'b0};
+  reg               llr_valid_f1;
+  reg [   BITS-1:0] llr_has0_f1;
+  reg [   BITS-1:0] llr_has1_f1;
+  reg [BITS*MW-1:0] llr_delta_f1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_valid_f1 <= 1'b0;
     end else begin
       llr_valid_f1 <= llr_valid_a;
-    end
-  end
-
-  always @(posedge clk) begin
-    llr_mant_f1 <= llr_rec_head[REC_MANT_LSB+:MANT_W];
-    if (llr_sh_biased[SH_W-1]) begin
-      llr_amount_f1 <= {AMOUNT_W{1'b0}};
-    end else if (llr_sh_biased > {2'd0, AMOUNT_MAX}) begin
-      llr_amount_f1 <= AMOUNT_MAX;
-    end else begin
-      llr_amount_f1 <= llr_sh_biased[AMOUNT_W-1:0];
     end
   end
 
@@ -688,7 +672,69 @@ module ms_llr #(
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Final stage 2: scale by the 1/sigma^2 mantissa
+  // Partial products with the 1/sigma^2 mantissa, and the shift amount
+  // --------------------------------------------------------------------------
+  // The difference is cut into a signed high half and an unsigned low half
+  // of 11 bits, so each product stays within a 16x16 multiply.
+  reg                     llr_valid_p;
+  reg  [        BITS-1:0] llr_has0_p;
+  reg  [        BITS-1:0] llr_has1_p;
+  reg  [ BITS*PART_W-1:0] llr_high_p;
+  reg  [ BITS*PART_W-1:0] llr_low_p;
+  reg  [    AMOUNT_W-1:0] llr_amount_p;
+  wire [      MANT_W-1:0] llr_head_mant;
+  wire [        SH_W-1:0] llr_sh_biased;
+  wire [    MS_EXP_W-1:0] llr_head_exp;
+  wire [MS_NW_IEXP_W-1:0] llr_head_iexp;
+
+  assign llr_head_mant = llr_rec_head[REC_MANT_LSB+:MANT_W];
+  assign llr_head_exp  = llr_rec_head[REC_EXP_LSB+:MS_EXP_W];
+  assign llr_head_iexp = llr_rec_head[REC_IEXP_LSB+:MS_NW_IEXP_W];
+
+  // sh + 18 = iexp + 28 - 2 s + 18
+  assign llr_sh_biased = ({3'd0, llr_head_iexp} + SH_OFFSET) - {2'd0, llr_head_exp, 1'b0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_valid_p <= 1'b0;
+    end else begin
+      llr_valid_p <= llr_valid_f1;
+    end
+  end
+
+  always @(posedge clk) begin
+    llr_has0_p <= llr_has0_f1;
+    llr_has1_p <= llr_has1_f1;
+    if (llr_sh_biased[SH_W-1]) begin
+      llr_amount_p <= {AMOUNT_W{1'b0}};
+    end else if (llr_sh_biased > {2'd0, AMOUNT_MAX}) begin
+      llr_amount_p <= AMOUNT_MAX;
+    end else begin
+      llr_amount_p <= llr_sh_biased[AMOUNT_W-1:0];
+    end
+  end
+
+  generate
+    for (b = 0; b < BITS; b = b + 1) begin : g_part
+      wire [PART_W-1:0] high;
+      wire [PART_W-1:0] low;
+      wire [PART_W-1:0] mant;
+
+      assign high = {
+        {(PART_W - HIGH_W) {llr_delta_f1[MW*b+MW-1]}}, llr_delta_f1[MW*b+LOW_W+:HIGH_W]
+      };
+      assign low = {{(PART_W - LOW_W) {1'b0}}, llr_delta_f1[MW*b+:LOW_W]};
+      assign mant = {{(PART_W - MANT_W) {1'b0}}, llr_head_mant};
+
+      always @(posedge clk) begin
+        llr_high_p[PART_W*b+:PART_W] <= $unsigned($signed(high) * $signed(mant));
+        llr_low_p[PART_W*b+:PART_W]  <= low * mant;
+      end
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Final stage 2: product as the sum of the partial products
   // --------------------------------------------------------------------------
   reg                   llr_valid_f2;
   reg [       BITS-1:0] llr_has0_f2;
@@ -700,26 +746,29 @@ module ms_llr #(
     if (!rst_n) begin
       llr_valid_f2 <= 1'b0;
     end else begin
-      llr_valid_f2 <= llr_valid_f1;
+      llr_valid_f2 <= llr_valid_p;
     end
   end
 
   always @(posedge clk) begin
-    llr_has0_f2   <= llr_has0_f1;
-    llr_has1_f2   <= llr_has1_f1;
-    llr_amount_f2 <= llr_amount_f1;
+    llr_has0_f2   <= llr_has0_p;
+    llr_has1_f2   <= llr_has1_p;
+    llr_amount_f2 <= llr_amount_p;
   end
 
+  // Bits below LOW_W come from the low product alone
   generate
     for (b = 0; b < BITS; b = b + 1) begin : g_prod
-      wire [PROD_W-1:0] delta;
-      wire [PROD_W-1:0] mant;
+      wire [PART_W-1:0] high;
+      wire [PART_W-1:0] low;
 
-      assign delta = {{(PROD_W - MW) {llr_delta_f1[MW*b+MW-1]}}, llr_delta_f1[MW*b+:MW]};
-      assign mant  = {{(PROD_W - MANT_W) {1'b0}}, llr_mant_f1};
+      assign high = llr_high_p[PART_W*b+:PART_W];
+      assign low  = llr_low_p[PART_W*b+:PART_W];
 
       always @(posedge clk) begin
-        llr_prod_f2[PROD_W*b+:PROD_W] <= $unsigned($signed(delta) * $signed(mant));
+        llr_prod_f2[PROD_W*b+:PROD_W] <= {
+          high + {{LOW_W{1'b0}}, low[PART_W-1:LOW_W]}, low[LOW_W-1:0]
+        };
       end
     end
   endgenerate

@@ -28,8 +28,8 @@ module ms_llr_checker #(
 
   // Group 0 at the input to the output pulse: three more groups, the leaf
   // stages (three more with the a-priori term), two tree stages, the
-  // accumulator, four final stages and the output register
-  localparam int LATENCY = (ITERATIVE != 0) ? 18 : 15;
+  // accumulator, five final stages and the output register
+  localparam int LATENCY = (ITERATIVE != 0) ? 19 : 16;
   localparam int REC_DEPTH = 8;
   localparam logic [1:0] GROUP_FIRST = 2'd0;
   localparam logic [1:0] GROUP_LAST = 2'd3;

@@ -191,14 +191,17 @@ endmodule
 // Vector field queue
 // ----------------------------------------------------------------------------
 module ms_span_ring_checker #(
-    parameter int DEPTH = 4
+    parameter int DEPTH = 4,
+    parameter int WIDTH = 32
 ) (
     input logic                   clk,
     input logic                   rst_n,
     input logic                   push,
     input logic                   pop,
     input logic                   head_valid,
-    input logic [$clog2(DEPTH):0] count
+    input logic [$clog2(DEPTH):0] count,
+    input logic [      WIDTH-1:0] head_data,
+    input logic [      WIDTH-1:0] read_data
 );
 
   a_count_range :
@@ -211,6 +214,12 @@ module ms_span_ring_checker #(
 
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid);
+
+  // The registered head is chosen a cycle early and must match the entry
+  // at the read pointer
+  a_head_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) head_valid |-> head_data === read_data)
+  else $error("ms_span_ring: registered head differs from the entry at the read pointer");
 
 endmodule
 
@@ -245,12 +254,15 @@ bind ms_span_level ms_span_level_checker u_ms_span_level_checker (
 );
 
 bind ms_span_ring ms_span_ring_checker #(
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .WIDTH(WIDTH)
 ) u_ms_span_ring_checker (
     .clk       (clk),
     .rst_n     (rst_n),
     .push      (push),
     .pop       (pop),
     .head_valid(head_valid),
-    .count     (ring_count_q)
+    .count     (ring_count_q),
+    .head_data (ring_head_q),
+    .read_data (ring_data_q[ring_rd_q])
 );

@@ -156,32 +156,43 @@ endmodule
 // ----------------------------------------------------------------------------
 // Operand sources of the CORDIC arrays
 // ----------------------------------------------------------------------------
-module ms_sqrd_array_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         gv_issue,
-    input logic [  2:0] gv_op,
-    input logic [  1:0] gv_lo_sel,
-    input logic [  1:0] gv_hi_sel,
-    input logic [  3:0] gv_slot,
-    input logic [  1:0] gv_k,
-    input logic [  1:0] gv_c,
-    input logic         gv_par,
-    input logic         gv_out_valid,
-    input logic [ 16:0] gv_out_tag,
-    input logic [527:0] gv_result_a,
-    input logic [527:0] gv_hold1_q,
-    input logic [527:0] gv_hold2_q,
-    input logic [527:0] gv_hold5_0_q,
-    input logic [527:0] gv_hold5_1_q,
-    input logic         ph_issue,
-    input logic         ph_step0,
-    input logic         ph_out_valid,
-    input logic [  1:0] ph_out_c,
-    input logic         lr_rd_en,
-    input logic [  5:0] lr_rd_addr,
-    input logic         lr_wr_en,
-    input logic [  5:0] lr_wr_addr
+module ms_sqrd_array_checker #(
+    parameter int TASK_W = 37,
+    parameter int AGES   = 7
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [            3:0] res,
+    input logic [            3:0] dec_res,
+    input logic                   dec_wrap,
+    input logic                   dec_slot,
+    input logic [            2:0] dec_age,
+    input logic [            2:0] dec_op,
+    input logic [AGES*TASK_W-1:0] tasks,
+    input logic [AGES*TASK_W-1:0] dec_tasks,
+    input logic                   gv_issue,
+    input logic [            2:0] gv_op,
+    input logic [            1:0] gv_lo_sel,
+    input logic [            1:0] gv_hi_sel,
+    input logic [            3:0] gv_slot,
+    input logic [            1:0] gv_k,
+    input logic [            1:0] gv_c,
+    input logic                   gv_par,
+    input logic                   gv_out_valid,
+    input logic [           16:0] gv_out_tag,
+    input logic [          527:0] gv_result_a,
+    input logic [          527:0] gv_hold1_q,
+    input logic [          527:0] gv_hold2_q,
+    input logic [          527:0] gv_hold5_0_q,
+    input logic [          527:0] gv_hold5_1_q,
+    input logic                   ph_issue,
+    input logic                   ph_step0,
+    input logic                   ph_out_valid,
+    input logic [            1:0] ph_out_c,
+    input logic                   lr_rd_en,
+    input logic [            5:0] lr_rd_addr,
+    input logic                   lr_wr_en,
+    input logic [            5:0] lr_wr_addr
 );
 
   localparam logic [1:0] LO_PREV = 2'd0;
@@ -305,6 +316,65 @@ module ms_sqrd_array_checker (
   a_phase_source :
   assert property (@(posedge clk) disable iff (!rst_n) ph_issue && !ph_step0 |-> $past(lr_rd_en))
   else $error("ms_sqrd: phase operation of a later step without its list read");
+
+  // --------------------------------------------------------------------------
+  // Issue decode a cycle ahead
+  // --------------------------------------------------------------------------
+  // Givens issue cycles of a step counted from its window, by operation
+  localparam int WINDOW = 12;
+  localparam int OPS = 8;
+  localparam int ISSUE_CYCLE[OPS] = '{20, 22, 24, 26, 41, 45, 64, 83};
+
+  logic       out_of_reset;
+  logic [3:0] res_next;
+  logic       table_slot;
+  logic [2:0] table_age;
+  logic [2:0] table_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_of_reset <= 1'b0;
+    end else begin
+      out_of_reset <= 1'b1;
+    end
+  end
+
+  assign res_next = (res == 4'(WINDOW - 1)) ? 4'd0 : res + 4'd1;
+
+  always_comb begin
+    table_slot = 1'b0;
+    table_age  = '0;
+    table_op   = '0;
+    for (int op = 0; op < OPS; op++) begin
+      if (int'(dec_res) == ISSUE_CYCLE[op] % WINDOW) begin
+        table_slot = 1'b1;
+        table_age  = 3'(ISSUE_CYCLE[op] / WINDOW);
+        table_op   = 3'(op);
+      end
+    end
+  end
+
+  a_dec_res_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_res == res_next)
+  else $error("ms_sqrd: decode residue %0d is not the one after %0d", dec_res, res);
+
+  a_dec_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_wrap == (res == 4'(WINDOW - 1)))
+  else $error("ms_sqrd: decode wrap flag %0b at residue %0d", dec_wrap, res);
+
+  a_dec_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_slot == table_slot)
+  else $error("ms_sqrd: Givens slot flag %0b at decode residue %0d", dec_slot, dec_res);
+
+  a_dec_age_op :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dec_slot |-> dec_age == table_age && dec_op == table_op)
+  else $error("ms_sqrd: age %0d and operation %0d at decode residue %0d", dec_age, dec_op, dec_res);
+
+  // The task words chosen a cycle early are the ones in place a cycle later
+  a_dec_tasks :
+  assert property (@(posedge clk) disable iff (!rst_n) out_of_reset |-> tasks === $past(dec_tasks))
+  else $error("ms_sqrd: step tasks decoded a cycle early differ from the tasks in place");
 
 endmodule
 
@@ -434,9 +504,20 @@ bind ms_sqrd ms_sqrd_checker u_ms_sqrd_checker (
     .adm_desc_m          (adm_desc_m)
 );
 
-bind ms_sqrd_array ms_sqrd_array_checker u_ms_sqrd_array_checker (
+bind ms_sqrd_array ms_sqrd_array_checker #(
+    .TASK_W(TASK_W),
+    .AGES  (AGES)
+) u_ms_sqrd_array_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .res         (res),
+    .dec_res     (dec_res_q),
+    .dec_wrap    (dec_wrap_q),
+    .dec_slot    (dec_slot_q),
+    .dec_age     (dec_age_q),
+    .dec_op      (dec_op_q),
+    .tasks       (tasks),
+    .dec_tasks   (dec_tasks),
     .gv_issue    (gv_issue_q),
     .gv_op       (gv_tag_q[8:6]),
     .gv_lo_sel   (gv_lo_sel_q),
