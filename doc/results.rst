@@ -77,7 +77,7 @@ ms_pack  u_order.s1_symbol to s2_pitch_low     +10      Symbol index times
 ms_rot   u_mac.mac_sum_a3 to mac_acc_real      +10      36-bit add
 ms_jobq  u_check.stage1_pair_q to              +11      Two chained products
          stage2_ok_q                                    of spanning entries
-ms_llr   record RAM output to llr_low_p    +12      Half of the difference
+ms_llr   record RAM output to llr_low_p        +12      Half of the difference
                                                         times the 1/sigma^2
                                                         mantissa
 =======  ====================================  =======  =======================
