@@ -69,7 +69,7 @@ worst of the uplink build, at +8 ps.
 Unit     Path                                  Slack    Construct
                                                (ps)
 =======  ====================================  =======  =======================
-ms_span  u_level_imag.level_recip_s1 to        +4       16x18 product, the
+ms_span  u_level_imag.level_recip_s1 to        +4       20x17 eps product, the
          lane_product_s2                                reciprocal fanning out
                                                         to 16 lanes
 ms_pack  u_order.s1_symbol to s2_pitch_low     +10      Symbol index times
