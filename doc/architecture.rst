@@ -421,6 +421,9 @@ err_resp               2      Response
 =====================  =====  ==================================================
 
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
+In the iterative build ms_pack holds a job's job-end entry until the
+extrinsic stream has passed every frame of the job, so that a job completes
+only after its frames.
 
 4 Stores and Ownership
 ======================

@@ -119,6 +119,7 @@ module ms_pack #(
   wire [     BYTES_W-1:0] head_missing;
   wire                    beat_ready;
   wire                    stream_ready;
+  wire                    stream_idle;
 
   ms_pack_buf #(
       .DEPTH(MS_PACK_SLOTS),
@@ -177,6 +178,7 @@ module ms_pack #(
       .entry_addr      (head_addr),
       .entry_clipped   (head_clipped),
       .entry_missing   (head_missing),
+      .end_ready       (stream_idle),
       .pack_wr_valid   (pack_wr_valid),
       .dma_wr_ready    (dma_wr_ready),
       .pack_wr_end     (pack_wr_end),
@@ -200,7 +202,7 @@ module ms_pack #(
           .entry_load  (head_pop),
           .entry_ready (stream_ready),
           .entry_marker(head_marker),
-          .entry_info  (head_info),
+          .entry_empty (head_info[MS_TINFO_EMPTY]),
           .entry_index (head_index),
           .entry_stream(head_stream),
           .entry_bytes (head_bytes),
@@ -208,7 +210,8 @@ module ms_pack #(
           .extr_tvalid (extr_tvalid),
           .extr_tready (extr_tready),
           .extr_tdata  (extr_tdata),
-          .extr_tlast  (extr_tlast)
+          .extr_tlast  (extr_tlast),
+          .stream_idle (stream_idle)
       );
     end else begin : g_no_stream
       /* verilator lint_off UNUSEDSIGNAL */
@@ -220,6 +223,7 @@ module ms_pack #(
   /* verilator lint_on UNUSEDSIGNAL */
 
       assign stream_ready = 1'b1;
+      assign stream_idle  = 1'b1;
       assign extr_tvalid  = 1'b0;
       assign extr_tdata   = {MS_STREAM_DW{1'b0}};
       assign extr_tlast   = 1'b0;

@@ -19,6 +19,7 @@ module ms_pack_beat (
     input  wire [ 39:0] entry_addr,
     input  wire [  5:0] entry_clipped,
     input  wire [  5:0] entry_missing,
+    input  wire         end_ready,
 
     // Write engine
     output wire         pack_wr_valid,
@@ -134,6 +135,7 @@ module ms_pack_beat (
   wire                  main_high_used;
   wire                  main_emit;
   wire                  main_tail;
+  wire                  end_wait;
   wire                  step_done;
 
   assign work_tag = work_info_q[MS_TINFO_TAG_LSB+:MS_TAG_W];
@@ -196,7 +198,7 @@ module ms_pack_beat (
         out_last  = 1'b1;
       end
       ST_END: begin
-        out_valid = 1'b1;
+        out_valid = end_ready;
         out_end   = 1'b1;
         out_tag   = work_tag;
         out_beat  = {BEAT_AW{1'b0}};
@@ -210,8 +212,11 @@ module ms_pack_beat (
   end
 
   // An entry step that offers a beat completes only when the output register
-  // takes it
-  assign step_done = ~out_valid | out_ready;
+  // takes it. The job end also waits for end_ready, which is low until the
+  // extrinsic stream has passed the job's frames, because the completion of
+  // an aborted job must follow them and the job end is what releases it.
+  assign end_wait  = (beat_state_q == ST_END) & ~end_ready;
+  assign step_done = (~out_valid | out_ready) & ~end_wait;
   assign entry_ready = (beat_state_q == ST_IDLE) |
                        (step_done & (((beat_state_q == ST_CLOSE) & work_marker_q & ~work_job_end) |
                                      ((beat_state_q == ST_MAIN) & ~main_tail & ~work_job_end) |

@@ -10,7 +10,7 @@ module ms_pack_stream (
     input  wire         entry_load,
     output wire         entry_ready,
     input  wire         entry_marker,
-    input  wire [ 15:0] entry_info,
+    input  wire         entry_empty,
     input  wire [  7:0] entry_index,
     input  wire         entry_stream,
     input  wire [  5:0] entry_bytes,
@@ -20,7 +20,10 @@ module ms_pack_stream (
     output wire        extr_tvalid,
     input  wire        extr_tready,
     output wire [63:0] extr_tdata,
-    output wire        extr_tlast
+    output wire        extr_tlast,
+
+    // Every frame taken so far has been passed
+    output wire        stream_idle
 );
 
   `include "ms_defs.vh"
@@ -36,18 +39,13 @@ module ms_pack_stream (
   // Entry in work
   reg                       work_valid_q;
   reg                       work_marker_q;
-  reg  [      MS_TAG_W-1:0] work_tag_q;
-  reg  [       MS_RB_W-1:0] work_tile_q;
   reg  [  MS_VEC_IDX_W-1:0] work_index_q;
   reg  [       COUNT_W-1:0] work_bytes_q;
   reg  [VECTOR_BYTES*8-1:0] work_data_q;
 
-  // Frame in progress and the last frame closed
+  // Frame in progress
   reg  [  MS_VEC_IDX_W-1:0] frame_next_q;
   reg                       frame_closing_q;
-  reg                       frame_done_valid_q;
-  reg  [      MS_TAG_W-1:0] frame_done_tag_q;
-  reg  [       MS_RB_W-1:0] frame_done_tile_q;
 
   // Byte queue, oldest byte in bits 7:0
   reg  [   BUF_BYTES*8-1:0] stream_buf_q;
@@ -63,7 +61,6 @@ module ms_pack_stream (
   wire                      append_frame_end;
   wire [   BUF_BYTES*8-1:0] append_window;
   wire                      entry_takes_frame;
-  wire                      entry_frame_done;
 
   // --------------------------------------------------------------------------
   // Beats out
@@ -88,23 +85,19 @@ module ms_pack_stream (
   assign append_window    = work_marker_q ? {(BUF_BYTES * 8) {1'b0}} :
                             ({{(BEAT_BYTES * 8) {1'b0}}, work_data_q} << {count_after, 3'b000});
 
-  assign entry_frame_done  = frame_done_valid_q &
-                             (entry_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == frame_done_tag_q) &
-                             (entry_info[MS_TINFO_TILE_LSB+:MS_RB_W] == frame_done_tile_q);
-  assign entry_takes_frame = entry_stream & ~(entry_marker & (entry_info[MS_TINFO_EMPTY] |
-                                                              entry_frame_done));
+  // A marker replaces the remaining vectors of its own tile and never follows
+  // the tile's last vector, so every marker of a stream job except an EMPTY
+  // one closes a frame.
+  assign entry_takes_frame = entry_stream & ~(entry_marker & entry_empty);
   assign entry_ready = ~work_valid_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      work_valid_q       <= 1'b0;
-      frame_next_q       <= {MS_VEC_IDX_W{1'b0}};
-      frame_closing_q    <= 1'b0;
-      frame_done_valid_q <= 1'b0;
-      frame_done_tag_q   <= {MS_TAG_W{1'b0}};
-      frame_done_tile_q  <= {MS_RB_W{1'b0}};
-      stream_count_q     <= {COUNT_W{1'b0}};
-      stream_buf_q       <= {(BUF_BYTES * 8) {1'b0}};
+      work_valid_q    <= 1'b0;
+      frame_next_q    <= {MS_VEC_IDX_W{1'b0}};
+      frame_closing_q <= 1'b0;
+      stream_count_q  <= {COUNT_W{1'b0}};
+      stream_buf_q    <= {(BUF_BYTES * 8) {1'b0}};
     end else begin
       if (entry_load) begin
         work_valid_q <= entry_takes_frame;
@@ -117,10 +110,7 @@ module ms_pack_stream (
       end
 
       if (append && append_frame_end) begin
-        frame_closing_q    <= 1'b1;
-        frame_done_valid_q <= 1'b1;
-        frame_done_tag_q   <= work_tag_q;
-        frame_done_tile_q  <= work_tile_q;
+        frame_closing_q <= 1'b1;
       end else if (emit && emit_last) begin
         frame_closing_q <= 1'b0;
       end
@@ -133,8 +123,6 @@ module ms_pack_stream (
   always @(posedge clk) begin
     if (entry_load) begin
       work_marker_q <= entry_marker;
-      work_tag_q    <= entry_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
-      work_tile_q   <= entry_info[MS_TINFO_TILE_LSB+:MS_RB_W];
       work_index_q  <= entry_index;
       work_bytes_q  <= entry_bytes;
       work_data_q   <= entry_data;
@@ -144,6 +132,10 @@ module ms_pack_stream (
   // --------------------------------------------------------------------------
   // Output register
   // --------------------------------------------------------------------------
+  // The skid holds a second beat only while its output is valid, so a low
+  // extr_tvalid means that it is empty.
+  assign stream_idle = ~work_valid_q & (stream_count_q == {COUNT_W{1'b0}}) & ~extr_tvalid;
+
   ms_skid #(
       .WIDTH(MS_STREAM_DW + 1)
   ) u_out (

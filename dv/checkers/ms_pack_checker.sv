@@ -69,13 +69,11 @@ module ms_pack_checker #(
         run_beats     <= pack_wr_first ? 1 : run_beats + 1;
       end
       if (llr_vec_valid) begin
-        vector_seen <= !llr_vec_marker && (llr_vec_index != 8'(VECTORS - 1));
-        vector_tile <= {llr_vec_info[10:2], llr_vec_info[1:0]};
-        vector_next <= llr_vec_index + 1'b1;
-        if (!llr_vec_marker && llr_vec_index == 8'(VECTORS - 1)) begin
-          complete_seen <= 1'b1;
-          complete_tile <= {llr_vec_info[10:2], llr_vec_info[1:0]};
-        end
+        vector_seen   <= !llr_vec_marker && (llr_vec_index != 8'(VECTORS - 1));
+        vector_tile   <= {llr_vec_info[10:2], llr_vec_info[1:0]};
+        vector_next   <= llr_vec_index + 1'b1;
+        complete_seen <= !llr_vec_marker && llr_vec_index == 8'(VECTORS - 1);
+        complete_tile <= {llr_vec_info[10:2], llr_vec_info[1:0]};
       end
     end
   end
@@ -99,7 +97,8 @@ module ms_pack_checker #(
   // LLR vectors in
   // --------------------------------------------------------------------------
   // Vectors of a tile arrive in index order from 0. A marker may cut a tile
-  // short but never follows its vector 167.
+  // short but never directly follows its vector 167. A later job on the same
+  // slot reuses the tag and tile number, so only the next launch is compared.
   a_vector_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_vec_valid && !llr_vec_marker |->

@@ -123,6 +123,7 @@ module tb_ms_pack;
     bit          killed;
     int          kill_at;       // launches of the job before the kill
     longint      kill_cycle;    // cycle the kill flag rose
+    int          frames_through; // stream frames up to this job's last
   } job_t;
 
   // One run: the launched vectors of symbol t of tile j
@@ -230,6 +231,7 @@ module tb_ms_pack;
     bit     kill_now;
 
     job_index = jobs.size();
+    job.frames_through = stream_frames_expected + ((job.stream && !job.empty) ? job.rb_count : 0);
     jobs.push_back(job);
     set_slot(job);
     slot_busy[job.tag] = 1;
@@ -452,6 +454,15 @@ module tb_ms_pack;
           fail($sformatf("job %0d tile %0d symbol %0d launched after the kill was written",
                          job_index, runs[r].tile, runs[r].symbol));
         end
+      end
+    end
+    // A kill may be an abort, and an aborted job completes only after its
+    // stream frames have been passed
+    if (jobs[job_index].stream && jobs[job_index].killed) begin
+      checks++;
+      if (stream_frames_seen < jobs[job_index].frames_through) begin
+        fail($sformatf("job %0d ended with %0d stream frames passed of %0d", job_index,
+                       stream_frames_seen, jobs[job_index].frames_through));
       end
     end
     expect_int("VECTORS", stats[31:0], vectors);
