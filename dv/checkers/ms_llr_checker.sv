@@ -153,8 +153,15 @@ module ms_llr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> !$isunknown(output_fields))
   else $error("an output field is unknown");
 
+  // A reset already low when the simulation starts has no falling edge, so
+  // the registers clear only at the first clock edge. The check therefore
+  // starts one edge into the reset.
+  logic reset_held = 1'b0;
+
+  always @(posedge clk) reset_held <= !rst_n;
+
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !llr_vec_valid)
+  assert property (@(posedge clk) !rst_n && reset_held |-> !llr_vec_valid)
   else $error("llr_vec_valid is high in reset");
 
 endmodule
