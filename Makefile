@@ -108,11 +108,13 @@ pnr-%: check-flow-home
 	$(call PNR_UNIT,$*,$(abspath syn/config.mk),$(abspath $(PNR_BUILD)/$*))
 
 # ----------------------------------------------------------------------------
-# Flows not built yet
+# Coverage
 # ----------------------------------------------------------------------------
+# Line and branch coverage of the RTL from every top-level and unit test
+# under Verilator. Fails on a failed run, a run without coverage data, a
+# stale exclusion, and a line or branch total of the uplink build below 90%.
 coverage:
-	@echo "make $@: not built yet"
-	@exit 1
+	$(MAKE) -C dv/coverage coverage BUILD=$(abspath $(BUILD)) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
 # ----------------------------------------------------------------------------
 # Mutants

@@ -872,3 +872,138 @@ ms_jobq_cmpl.v      job_ready without end_seen_q         a_record_after_end
 
 The tie, fill_ready and DONE faults were also run in top_corners, where
 a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
+
+7 Coverage
+==========
+
+``make coverage`` builds every top-level test of the uplink build and every
+unit test of dv/tests.mk under Verilator with line and user coverage, runs
+each on its own seed and plusargs, and merges the coverage data of the
+passing runs with verilator_coverage. axi_mem_model is left out because it
+exercises no RTL. dv/coverage/report.py then prints line and branch figures
+for every file of rtl/, the cover properties and the covergroup bins. Tests
+with the same top, sources and parameters share one build, and a
+``-G NAME=VALUE`` plusarg of dv/tests.mk is applied when the model is built.
+Everything is written below build/coverage, and the points never reached
+are listed in build/coverage/missed.txt.
+
+The target fails on a failed build or run, a run that writes no coverage
+data, an exclusion that matches no line or no coverage point, and a line or
+branch total of the uplink build below 90 %. A failed run that
+dv/known_issues.txt lists does not fail the target, but its data is left
+out of the merge.
+
+7.1 Measurement
+---------------
+
+Only points in files below rtl/ are counted. The testbench and the bound
+checkers are instrumented too, but are filtered out of the figures. A
+point reached by any instance in any passing run counts as hit, so the
+instances and parameter sets of a module are merged.
+
+A line is a source line of a statement block or of a decision arm, as
+Verilator records them. Continuous assignments carry no coverage point in
+Verilator, so logic written as ``assign`` is not measured, and files made
+only of assignments and instances (ms_top.v, ms_top_uplink.v) have no
+points. A branch is one arm of a decision: the true and the false arm of
+every ``if`` (an absent ``else`` included), the two arms of every ``?:``,
+and every case item including ``default``. Toggle and expression coverage
+are not measured.
+
+The uplink figures count the points that the top-level testbench
+elaborates, reached by any run. Points that only an iterative
+configuration elaborates (ITERATIVE = 1 in the unit tests), and every point
+of ms_llr_apri.v, ms_pack_stream.v and ms_top_iterative.v, are reported
+apart as iterative-only and do not enter the 90 % check.
+
+7.2 Exclusions
+--------------
+
+dv/coverage/exclusions.txt holds one waiver a line as file, text of the
+line and reason. The text must match exactly one line of the file, and
+every point that starts on that line is left out. The waivers are listed
+in the following table.
+
+=================  ===========================================================
+File               Reason
+=================  ===========================================================
+ms_dma_rdq.v       Default arm of the queue state. The state register is
+                   reset and only ever loaded with named states.
+ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
+                   value of the 6-bit index.
+=================  ===========================================================
+
+7.3 Results
+-----------
+
+The full run took 4 minutes 18 seconds on the 8-core build machine. Three
+top-level tests failed under Verilator in the first clock cycle, where
+a_reset_quiet of the ms_llr checker saw llr_vec_valid high while rst_n was
+low: top_sweep_n3, top_sweep_n4 and top_noise_per_rb. With random initial
+state and rst_n low from time zero, no reset edge occurs, so Verilator
+keeps the random value of the register until the first clock edge.
+top_noise_per_rb passes when rerun with an all-zero initial state, and the
+two sweeps were not rerun to the end. pack_iterative failed as
+its known issue states. The figures below are from the 27 passing runs and
+the two exclusions, and the target therefore failed on the three runs.
+
+The uplink figures per unit are listed in the following table.
+
+=========  ================  ========  ================  ========
+Unit       Lines             %         Branches          %
+=========  ================  ========  ================  ========
+rtl/lib    53 / 53           100.0     30 / 31           96.8
+ms_regs    222 / 223         99.6      97 / 98           99.0
+ms_jobq    254 / 254         100.0     121 / 121         100.0
+ms_dma     419 / 419         100.0     209 / 209         100.0
+ms_tile    68 / 68           100.0     48 / 48           100.0
+ms_sqrd    777 / 777         100.0     329 / 329         100.0
+ms_rot     199 / 201         99.0      103 / 104         99.0
+ms_span    247 / 247         100.0     142 / 142         100.0
+ms_llr     250 / 250         100.0     101 / 101         100.0
+ms_pack    265 / 265         100.0     104 / 105         99.0
+Total      2754 / 2757       99.9      1284 / 1288       99.7
+=========  ================  ========  ================  ========
+
+The iterative-only code measured 105 of 105 lines and 41 of 41 branches,
+from ms_llr_apri.v and the iterative parts of ms_dma_wr.v and ms_llr.v.
+ms_pack_stream.v has no figure because pack_iterative, its only test,
+fails, and ms_top_iterative.v has none because the iterative build has no
+top-level test.
+
+The points never reached are listed in the following table.
+
+==================  ====  ===================================================
+File                Line  Arm
+==================  ====  ===================================================
+ms_ram_1r1w.v       65    ``?:`` false arm, the zero read of an address past
+                          a depth that is not a power of two
+ms_regs.v           477   ``default`` of the ring register write decode, a
+                          write to a ring offset that holds no writable
+                          register
+ms_rot_mac.v        302   ``else`` of the exponent shift, a block exponent
+                          below 2 that shifts left
+ms_pack_beat.v      241   ``else`` of a condition that every run takes
+==================  ====  ===================================================
+
+The ms_pack_beat.v line was measured on a revision of the file that has
+changed since.
+
+7.4 Cover Points
+----------------
+
+Every cover property of the bound checkers and of the port checker was hit
+in the merged data, 28 of 28: c_tags_full, c_ar_stall, c_writes_full,
+c_read_error and c_write_error of ms_dma, c_partial_close and c_wr_stall of
+ms_pack, c_tile_switch_full_rate, c_marker_mid_tile and c_no_credit of
+ms_rot, c_marker, c_full_list and c_back_to_back of ms_span, c_full_wait,
+c_store_full and c_fill_and_drain of ms_tile, and the twelve of the port
+checker listed in section 3.2. c_stream_stall of ms_pack sits in the
+iterative part of its checker and was not measured, because pack_iterative
+fails. c_partial_close and c_marker_mid_tile were hit only 1 and 5 times.
+
+Every bin of the seven coverpoints of cg_job was hit, and so was every bin
+of the crosses N by modulation and modulation by leaf count. The cross N by
+M hit 22 of 32 bins. Six of the missing bins have M below N, which no valid
+job has. The other four (N = 3 with M = 7, and N = 4 with M = 5, 6 and 7)
+belong to the sweeps that failed.

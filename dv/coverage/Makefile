@@ -1,0 +1,175 @@
+# ============================================================================
+# Makefile : line and branch coverage of the RTL under Verilator
+# ============================================================================
+
+ROOT           := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))../..)
+BUILD          ?= $(ROOT)/build
+COVERAGE_BUILD := $(abspath $(BUILD))/coverage
+KNOWN_ISSUES   := $(ROOT)/dv/known_issues.txt
+EXCLUSIONS     := $(ROOT)/dv/coverage/exclusions.txt
+PYTHON         ?= python3
+
+SIM_TIMESCALE  := 1ns/1ps
+TEST_TIMEOUT   ?= 600
+BUILD_TIMEOUT  ?= 600
+LINE_GOAL      ?= 90
+BRANCH_GOAL    ?= 90
+
+CC             ?= cc
+C_FLAGS        := -O2
+VLT_JOBS       ?= 2
+VLT_ROOT       := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+VLT_FLAGS      := --binary --timing --assert \
+                  --timescale $(SIM_TIMESCALE) \
+                  --x-initial unique --x-assign unique \
+                  --coverage-line --coverage-user \
+                  -Wno-fatal \
+                  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+VLT_RUN_FLAGS  := +verilator+rand+reset+2
+
+.PHONY: coverage report FORCE
+
+# ----------------------------------------------------------------------------
+# Test list
+# ----------------------------------------------------------------------------
+# The declarations of dv/tests.mk are read as they are. axi_mem_model is left
+# out because it exercises the memory model and no RTL.
+TESTS           :=
+VERILATOR_TESTS :=
+
+root_paths = $(addprefix $(ROOT)/,$(1))
+
+define sim_test_rules
+TESTS += $(1)
+TEST_TOP.$(1)     := $(2)
+TEST_SOURCES.$(1) := $(call root_paths,$(3))
+TEST_C.$(1)       := $(call root_paths,$(4))
+TEST_SEED.$(1)    := $(5)
+TEST_ARGS.$(1)    := $(6)
+endef
+
+sim_test = $(eval $(call sim_test_rules,$(strip $(1)),$(strip $(2)),$(3),$(4),$(strip $(5)),$(6)))
+
+include $(ROOT)/dv/tests.mk
+
+COVERAGE_SKIP  := axi_mem_model
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(TESTS))
+TOP_TESTS      := $(filter top_%,$(COVERAGE_TESTS))
+UNIT_TESTS     := $(filter-out $(TOP_TESTS),$(COVERAGE_TESTS))
+
+# ----------------------------------------------------------------------------
+# Builds
+# ----------------------------------------------------------------------------
+# A parameter given as "-G NAME=VALUE" among the plusargs is set when the
+# model is built. Tests with the same top, sources and parameters share the
+# build of the first of them.
+empty :=
+space := $(empty) $(empty)
+
+test_params   = $(filter -G%,$(subst -G$(space),-G,$(strip $(TEST_ARGS.$(1)))))
+test_plusargs = $(filter-out -G%,$(subst -G$(space),-G,$(strip $(TEST_ARGS.$(1)))))
+test_key      = $(subst $(space),|,$(strip $(TEST_TOP.$(1)) $(TEST_SOURCES.$(1)) $(TEST_C.$(1)) $(call test_params,$(1))))
+
+$(foreach test,$(COVERAGE_TESTS),$(eval KEY.$(test) := $(call test_key,$(test))))
+$(foreach test,$(COVERAGE_TESTS),$(eval BUILD_OF.$(test) := $(firstword $(foreach other,$(COVERAGE_TESTS),$(if $(filter $(KEY.$(other)),$(KEY.$(test))),$(other))))))
+
+BUILDS := $(sort $(foreach test,$(COVERAGE_TESTS),$(BUILD_OF.$(test))))
+
+tool_sources = $(foreach source,$(1),$(if $(filter %.f,$(source)),-F $(source),$(source)))
+
+# C files are compiled as C, not C++, so the DPI names stay unmangled.
+define build_rules
+$(COVERAGE_BUILD)/build/$(1)/status: FORCE
+	@rm -rf $$(@D) && mkdir -p $$(@D)/obj
+	@cd $$(@D) && ( \
+	  for source in $(TEST_C.$(1)); do \
+	    $(CC) $(C_FLAGS) -I$(VLT_ROOT)/include/vltstd -c $$$$source \
+	      -o obj/$$$$(basename $$$$source .c).o || exit 1; \
+	  done; \
+	  timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
+	    -Mdir obj --top-module $(TEST_TOP.$(1)) -o simv \
+	    $(call test_params,$(1)) \
+	    $(call tool_sources,$(TEST_SOURCES.$(1))) \
+	    $(foreach source,$(notdir $(TEST_C.$(1):.c=.o)),$$(@D)/obj/$(source)) \
+	) > build.log 2>&1; echo $$$$? > $$@
+	@if [ "$$$$(cat $$@)" != 0 ]; then echo "FAIL   build $(1), see $$(@D)/build.log"; fi
+endef
+
+$(foreach build,$(BUILDS),$(eval $(call build_rules,$(build))))
+
+# ----------------------------------------------------------------------------
+# Runs
+# ----------------------------------------------------------------------------
+# A run passes only if its build did, the model exited 0, the log holds
+# exactly one TEST PASSED and no TEST FAILED, and coverage data was written.
+define run_rules
+$(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/status
+	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@cd $$(@D) && if [ "$$$$(cat $$<)" = 0 ]; then \
+	  timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
+	    +verilator+seed+$(TEST_SEED.$(1)) $(VLT_RUN_FLAGS) \
+	    +verilator+coverage+file+coverage.dat \
+	    $(call test_plusargs,$(1)) \
+	    > sim.log 2>&1; echo $$$$? > exit_code; fi
+	@dir=$$(@D); \
+	code=$$$$(cat $$$$dir/exit_code 2>/dev/null); \
+	if [ "$$$$(cat $$<)" != 0 ]; then verdict="FAIL build"; \
+	elif [ -z "$$$$code" ]; then verdict="FAIL did not run"; \
+	elif [ "$$$$code" = 124 ] || [ "$$$$code" = 137 ]; then verdict="FAIL time-out"; \
+	elif [ "$$$$code" != 0 ]; then verdict="FAIL exit $$$$code"; \
+	elif grep -q 'TEST FAILED' $$$$dir/sim.log; then verdict="FAIL TEST FAILED"; \
+	elif [ "$$$$(grep -c -x 'TEST PASSED' $$$$dir/sim.log)" != 1 ]; then verdict="FAIL TEST PASSED missing or repeated"; \
+	elif [ ! -s $$$$dir/coverage.dat ]; then verdict="FAIL no coverage data"; \
+	else verdict=PASS; fi; \
+	echo "$$$$verdict" > $$@; \
+	printf '%-6s %s\n' "$$$${verdict%% *}" "$(1)"
+endef
+
+$(foreach test,$(COVERAGE_TESTS),$(eval $(call run_rules,$(test))))
+
+# ----------------------------------------------------------------------------
+# Merge and report
+# ----------------------------------------------------------------------------
+# A failed run that dv/known_issues.txt lists does not fail the target, and
+# its data is left out of the merge like that of any failed run.
+RESULTS := $(TOP_TESTS:%=$(COVERAGE_BUILD)/run/%/result) \
+           $(UNIT_TESTS:%=$(COVERAGE_BUILD)/run/%/result)
+
+coverage: $(RESULTS)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) report
+
+report:
+	@status=0; top_data=; unit_data=; \
+	echo; echo "Coverage runs"; \
+	for test in $(COVERAGE_TESTS); do \
+	  result=$(COVERAGE_BUILD)/run/$$test/result; \
+	  verdict=$$(cat $$result 2>/dev/null || echo "FAIL no result"); \
+	  known=$$(awk -v n="$$test" '$$1 == n' $(KNOWN_ISSUES) 2>/dev/null); \
+	  if [ "$$verdict" = PASS ]; then \
+	    label=PASS; \
+	    case " $(TOP_TESTS) " in \
+	      *" $$test "*) top_data="$$top_data $(COVERAGE_BUILD)/run/$$test/coverage.dat" ;; \
+	      *)            unit_data="$$unit_data $(COVERAGE_BUILD)/run/$$test/coverage.dat" ;; \
+	    esac; \
+	  elif [ -n "$$known" ]; then label=KNOWN-FAIL; \
+	  else label=FAIL; status=1; fi; \
+	  printf '  %-10s %-18s %s\n' "$$label" "$$test" "$${verdict#PASS}"; \
+	done; \
+	if [ -z "$$top_data" ]; then echo "no top-level run produced coverage data"; exit 1; fi; \
+	verilator_coverage --write $(COVERAGE_BUILD)/top.dat $$top_data > /dev/null || exit 1; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$top_data $$unit_data > /dev/null || exit 1; \
+	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat > /dev/null || exit 1; \
+	$(PYTHON) $(ROOT)/dv/coverage/report.py \
+	  --root $(ROOT) \
+	  --uplink $(COVERAGE_BUILD)/top.dat \
+	  --merged $(COVERAGE_BUILD)/merged.dat \
+	  --exclusions $(EXCLUSIONS) \
+	  --iterative-only rtl/ms_top_iterative.v,rtl/ms_llr_apri.v,rtl/ms_pack_stream.v \
+	  --line-goal $(LINE_GOAL) \
+	  --branch-goal $(BRANCH_GOAL) \
+	  --missed $(COVERAGE_BUILD)/missed.txt \
+	  || status=1; \
+	if [ $$status != 0 ]; then echo "coverage: FAIL"; else echo "coverage: PASS"; fi; \
+	exit $$status
+
+FORCE:
