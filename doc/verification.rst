@@ -936,16 +936,9 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The full run took 4 minutes 18 seconds on the 8-core build machine. Three
-top-level tests failed under Verilator in the first clock cycle, where
-a_reset_quiet of the ms_llr checker saw llr_vec_valid high while rst_n was
-low: top_sweep_n3, top_sweep_n4 and top_noise_per_rb. With random initial
-state and rst_n low from time zero, no reset edge occurs, so Verilator
-keeps the random value of the register until the first clock edge.
-top_noise_per_rb passes when rerun with an all-zero initial state, and the
-two sweeps were not rerun to the end. pack_iterative failed as
-its known issue states. The figures below are from the 27 passing runs and
-the two exclusions, and the target therefore failed on the three runs.
+The full run took 3 minutes 34 seconds on the 8-core build machine, and
+every test passed under Verilator. The figures below are from that run with
+the two exclusions.
 
 The uplink figures per unit are listed in the following table.
 
@@ -960,16 +953,15 @@ ms_tile    68 / 68           100.0     48 / 48           100.0
 ms_sqrd    777 / 777         100.0     329 / 329         100.0
 ms_rot     199 / 201         99.0      103 / 104         99.0
 ms_span    247 / 247         100.0     142 / 142         100.0
-ms_llr     250 / 250         100.0     101 / 101         100.0
+ms_llr     260 / 260         100.0     103 / 103         100.0
 ms_pack    265 / 265         100.0     104 / 105         99.0
-Total      2754 / 2757       99.9      1284 / 1288       99.7
+Total      2764 / 2767       99.9      1286 / 1290       99.7
 =========  ================  ========  ================  ========
 
-The iterative-only code measured 105 of 105 lines and 41 of 41 branches,
-from ms_llr_apri.v and the iterative parts of ms_dma_wr.v and ms_llr.v.
-ms_pack_stream.v has no figure because pack_iterative, its only test,
-fails, and ms_top_iterative.v has none because the iterative build has no
-top-level test.
+The iterative-only code measured 136 of 136 lines and 63 of 63 branches,
+from ms_llr_apri.v, ms_pack_stream.v and the iterative parts of ms_dma_wr.v
+and ms_llr.v. ms_top_iterative.v has no figure because the iterative build
+has no top-level test.
 
 The points never reached are listed in the following table.
 
@@ -983,27 +975,21 @@ ms_regs.v           477   ``default`` of the ring register write decode, a
                           register
 ms_rot_mac.v        302   ``else`` of the exponent shift, a block exponent
                           below 2 that shifts left
-ms_pack_beat.v      241   ``else`` of a condition that every run takes
+ms_pack_beat.v      246   ``else`` of a condition that every run takes
 ==================  ====  ===================================================
-
-The ms_pack_beat.v line was measured on a revision of the file that has
-changed since.
 
 7.4 Cover Points
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data, 28 of 28: c_tags_full, c_ar_stall, c_writes_full,
-c_read_error and c_write_error of ms_dma, c_partial_close and c_wr_stall of
-ms_pack, c_tile_switch_full_rate, c_marker_mid_tile and c_no_credit of
-ms_rot, c_marker, c_full_list and c_back_to_back of ms_span, c_full_wait,
-c_store_full and c_fill_and_drain of ms_tile, and the twelve of the port
-checker listed in section 3.2. c_stream_stall of ms_pack sits in the
-iterative part of its checker and was not measured, because pack_iterative
-fails. c_partial_close and c_marker_mid_tile were hit only 1 and 5 times.
+in the merged data, 29 of 29, among them c_tags_full, c_ar_stall,
+c_writes_full, c_read_error and c_write_error of ms_dma, c_partial_close,
+c_wr_stall and c_stream_stall of ms_pack, c_tile_switch_full_rate,
+c_marker_mid_tile and c_no_credit of ms_rot, c_marker, c_full_list and
+c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
+ms_tile, and the port checker's points listed in section 3.2.
 
 Every bin of the seven coverpoints of cg_job was hit, and so was every bin
 of the crosses N by modulation and modulation by leaf count. The cross N by
-M hit 22 of 32 bins. Six of the missing bins have M below N, which no valid
-job has. The other four (N = 3 with M = 7, and N = 4 with M = 5, 6 and 7)
-belong to the sweeps that failed.
+M hit 26 of 32 bins. The six missing bins have M below N, which no valid
+job has.
