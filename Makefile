@@ -17,7 +17,7 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 
 include tools/tools.mk
 
-.PHONY: all lint test test-sim test-model elab clean tools-check tools-versions check-header
+.PHONY: all lint lint-macros test test-sim test-model elab clean tools-check tools-versions check-header
 .PHONY: synth synth-unit pnr check-flow-home coverage formal mutants
 
 all: lint test elab
@@ -26,7 +26,7 @@ all: lint test elab
 # Lint
 # ----------------------------------------------------------------------------
 # Files ending in .v are read as Verilog-2005, the language of the RTL.
-lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) lint-macros
 
 lint-verilator-%:
 	verilator --lint-only -Wall +1364-2005ext+.v \
@@ -39,6 +39,14 @@ lint-slang-%:
 	  --top $(TOP.$*) \
 	  -F $(SLANG_WAIVERS) \
 	  -F $(call RTL_LIST,$*)
+
+# The uplink build as synthesis reads it, with its RAMs on the macros'
+# simulation models
+MACRO_LINT = -DMS_RAM_MACROS -F $(call RTL_LIST,uplink) $(SYN_SOURCES) dv/unit/asap7_macros.v
+
+lint-macros:
+	verilator --lint-only -Wall +1364-2005ext+.v --top-module $(TOP.uplink) $(VERILATOR_WAIVERS) $(MACRO_LINT)
+	slang --quiet -Weverything -Werror --top $(TOP.uplink) -F $(SLANG_WAIVERS) $(MACRO_LINT)
 
 # ----------------------------------------------------------------------------
 # Tests
@@ -74,7 +82,7 @@ include syn/libs.mk
 SYN_BUILD   = $(BUILD)/syn
 SYN_SDC     = syn/ms.sdc
 SYN_LIST   ?= $(call RTL_LIST,uplink)
-SYN_SOURCES = rtl/lib/ms_ram_1rw_macro.v rtl/lib/ms_ram_1r1w_macro.v
+SYN_SOURCES = rtl/lib/ms_ram_1rw_macro.v rtl/lib/ms_ram_1r1w_macro.v rtl/lib/ms_ram_macro_read.v
 SYN_DEFINES = MS_RAM_MACROS
 SYN_PATHS   = 10
 

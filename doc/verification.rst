@@ -254,6 +254,16 @@ Every ``run`` test also checks at the end that FETCH and DONE of every ring
 equal PROD, that no ring is busy, that the error log holds exactly the
 injected errors, and that IRQ_STATUS and irq are clear.
 
+The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
+the block, because the simulated builds use the behavioral RAMs. The test
+ram_macro (dv/unit/tb_ms_ram_macro.sv) runs both wrappers on simulation
+models of the macros (dv/unit/asap7_macros.v) against the behavioral
+wrappers, with random reads and writes over the tilings of the block and
+over tilings of several rows and padded columns. The models return X after
+a cycle without a read. A read of the word being written in the same cycle
+returns the old word in the models, as in the behavioral wrapper, and this
+has not been checked against the macros' own timing views.
+
 3 Test Plan
 ===========
 

@@ -17,6 +17,9 @@ $(call sim_test, fifo_long,   tb_ms_fifo, $(FIFO_SOURCES), , 7, +cycles=40000, m
 
 VERILATOR_TESTS += fifo_random
 
+# RAM wrappers of the layout builds, on simulation models of the macros
+$(call sim_test, ram_macro, tb_ms_ram_macro, dv/unit/tb_ms_ram_macro.f, , 5, +cycles=20000, )
+
 # ----------------------------------------------------------------------------
 # Top level, uplink build
 # ----------------------------------------------------------------------------

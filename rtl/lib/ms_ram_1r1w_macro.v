@@ -62,37 +62,7 @@ module ms_ram_1r1w_macro #(
     end
   endfunction
 
-  function integer tiling_cost;
-    input integer kind;
-    begin
-      tiling_cost = ((DEPTH + macro_depth(kind) - 1) / macro_depth(kind)) *
-          ((WIDTH + macro_width(kind) - 1) / macro_width(kind)) * macro_cost(kind);
-    end
-  endfunction
-
-  function integer cheapest_macro;
-    input integer first_kind;
-    integer kind;
-    begin
-      cheapest_macro = first_kind;
-      for (kind = first_kind + 1; kind < MACRO_KINDS; kind = kind + 1) begin
-        if (tiling_cost(kind) < tiling_cost(cheapest_macro)) begin
-          cheapest_macro = kind;
-        end
-      end
-    end
-  endfunction
-
-  localparam MACRO = cheapest_macro(0);
-  localparam MACRO_DEPTH = macro_depth(MACRO);
-  localparam MACRO_WIDTH = macro_width(MACRO);
-  localparam MACRO_AW = $clog2(MACRO_DEPTH);
-  localparam ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
-  localparam COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
-  localparam AW = $clog2(DEPTH);
-  localparam ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
-  localparam PADDED_W = COLUMNS * MACRO_WIDTH;
-  localparam ROW_SLOTS = 1 << ROW_W;
+  `include "ms_ram_tiling.vh"
 
   // --------------------------------------------------------------------------
   // Address split
@@ -204,47 +174,17 @@ module ms_ram_1r1w_macro #(
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  // The macro output is undefined after a cycle without a read, while the
-  // wrapper's read data holds until the next read. A holding register keeps
-  // the last word read and takes over whenever the last cycle was no read.
-  reg                 ram_read_q;
-  reg  [   WIDTH-1:0] ram_hold_q;
-  reg  [   ROW_W-1:0] ram_row_q;
-
-  // Padding bits of the macro word are never read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PADDED_W-1:0] ram_row_select;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [   WIDTH-1:0] ram_read_word;
-
-  always @(posedge clk) begin
-    ram_read_q <= re;
-    if (re) begin
-      ram_row_q <= ram_read_row;
-    end
-    if (ram_read_q) begin
-      ram_hold_q <= ram_read_word;
-    end
-  end
-
-  // Rows past the last read as zero, so no select runs off the array
-  wire [PADDED_W-1:0] ram_row_word[0:ROW_SLOTS-1];
-
-  genvar slot;
-
-  generate
-    for (slot = 0; slot < ROW_SLOTS; slot = slot + 1) begin : g_slot
-      if (slot < ROWS) begin : g_used
-        assign ram_row_word[slot] = ram_row_rdata[PADDED_W*slot+:PADDED_W];
-      end else begin : g_unused
-        assign ram_row_word[slot] = {PADDED_W{1'b0}};
-      end
-    end
-  endgenerate
-
-  assign ram_row_select = ram_row_word[ram_row_q];
-
-  assign ram_read_word  = ram_row_select[WIDTH-1:0];
-  assign rdata          = ram_read_q ? ram_read_word : ram_hold_q;
+  ms_ram_macro_read #(
+      .WIDTH   (WIDTH),
+      .ROWS    (ROWS),
+      .ROW_W   (ROW_W),
+      .PADDED_W(PADDED_W)
+  ) u_read (
+      .clk      (clk),
+      .read     (re),
+      .row      (ram_read_row),
+      .row_rdata(ram_row_rdata),
+      .rdata    (rdata)
+  );
 
 endmodule

@@ -18,3 +18,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'span_vec_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'apri_vec_llr'*"
 // Rounding the MMSE bias drops the low bits of its product.
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'bias_product'*"
+
+// Macro models
+// The simulation models of the ASAP7 macros hold one module per macro name
+// in one file, and are read only by the lint of the macro-mapped build.
+lint_off -rule DECLFILENAME -file "*/asap7_macros.v"
