@@ -46,9 +46,14 @@ module ms_llr #(
   localparam LEAF_X_W = LEVELS * X_W;
   localparam DIST_W = MS_DIST_W;
   localparam SQ_W = 2 * MAG_W;
+  localparam LAYER_SQ_W = SQ_W + 1;
   localparam NX_W = 11;
+  localparam SIG2_LOW_W = MS_SIG2_W / 2;
+  localparam SIG2_HIGH_W = MS_SIG2_W - SIG2_LOW_W;
   localparam BP_W = MS_SIG2_W + NX_W;
+  localparam BP_PART_W = SIG2_HIGH_W + NX_W;
   localparam BIAS_LSB = MS_SIG2_FRAC;
+  localparam BP_LOW_W = BP_PART_W - BIAS_LSB;
   localparam BIAS_W = BP_W - BIAS_LSB;
   localparam MW = MS_METRIC_W + 1;
   localparam MANT_W = MS_NW_IMANT_W + 1;
@@ -76,7 +81,9 @@ module ms_llr #(
   localparam [X_W-1:0] GRAY_INNER = 5'd2;
   localparam [MW-1:0] SENTINEL = {2'b01, {(MW - 2) {1'b0}}};
   localparam [DIST_W-1:0] DIST_MAX = {DIST_W{1'b1}};
-  localparam [BP_W-1:0] BP_ROUND = {{(BP_W - BIAS_LSB) {1'b0}}, 1'b1, {(BIAS_LSB - 1) {1'b0}}};
+  localparam [BP_PART_W-1:0] BP_ROUND = {
+    {(BP_PART_W - BIAS_LSB) {1'b0}}, 1'b1, {(BIAS_LSB - 1) {1'b0}}
+  };
   localparam [SH_W-1:0] SH_OFFSET = 8'd46;
   localparam [AMOUNT_W-1:0] AMOUNT_MAX = WIDE_W;
   localparam [LLR_W-1:0] LLR_MAX = 8'd127;
@@ -285,18 +292,17 @@ module ms_llr #(
   );
 
   // --------------------------------------------------------------------------
-  // Stage 1: leaf group
+  // Stage 1: leaf group and symbol energy
   // --------------------------------------------------------------------------
-  reg                        llr_valid_s1;
-  reg  [        GROUP_W-1:0] llr_group_s1;
-  reg  [         LEAVES-1:0] llr_ok_s1;
-  reg  [LEAVES*LEAF_X_W-1:0] llr_x_s1;
-  reg  [  LEAVES*DIST_W-1:0] llr_dist_s1;
-  reg  [     MS_D_MOD_W-1:0] llr_mod_v1;
-  reg  [         LEVELS-1:0] llr_levels_v1;
-  reg  [      MS_SIG2_W-1:0] llr_sig2_v1;
-  wire                       llr_first_s1;
-  wire [         LAYERS-1:0] llr_in_layers;
+  reg                         llr_valid_s1;
+  reg  [         GROUP_W-1:0] llr_group_s1;
+  reg  [          LEAVES-1:0] llr_ok_s1;
+  reg  [ LEAVES*LEAF_X_W-1:0] llr_x_s1;
+  reg  [   LEAVES*DIST_W-1:0] llr_dist_s1;
+  reg  [     LEAVES*NX_W-1:0] llr_nx_s1;
+  reg  [      MS_D_MOD_W-1:0] llr_mod_v1;
+  reg  [LEAVES*MS_SIG2_W-1:0] llr_sig2_v1;
+  wire [          LAYERS-1:0] llr_in_layers;
 
   assign llr_in_layers = layer_mask(llr_in_n);
 
@@ -318,25 +324,67 @@ module ms_llr #(
     end
     if (llr_in_start) begin
       llr_mod_v1 <= llr_in_mod;
-      llr_levels_v1 <= {
-        {2{llr_in_layers[3]}}, {2{llr_in_layers[2]}}, {2{llr_in_layers[1]}}, {2{llr_in_layers[0]}}
-      };
-      llr_sig2_v1 <= llr_in_sig2;
     end
   end
 
-  assign llr_first_s1 = llr_valid_s1 && (llr_group_s1 == GROUP_FIRST);
+  // Every leaf's bias products read a copy of sigma^2 of its own, because
+  // one register driving all 16 leaves misses the clock. The keep attribute
+  // stops synthesis from joining the copies again.
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_sig2
+      (* keep *)
+      always @(posedge clk) begin
+        if (llr_in_start) begin
+          llr_sig2_v1[MS_SIG2_W*leaf+:MS_SIG2_W] <= llr_in_sig2;
+        end
+      end
+    end
+  endgenerate
+
+  // Eight 4x4 squares and their sum form one array of 128 partial-product
+  // bits, smaller than a 16x16 multiply, so the energy is taken here. The
+  // layer mask arrives late through the job slot multiplexer, so it is
+  // applied to the layer sums rather than to the squares.
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_energy
+      wire [LEVELS*SQ_W-1:0] square;
+      wire [LAYERS*LAYER_SQ_W-1:0] energy;
+
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        wire [  X_W-1:0] x;
+        wire [MAG_W-1:0] mag;
+
+        assign x = span_leaf_x[LEAF_X_W*leaf+X_W*level+:X_W];
+        assign mag = x[X_W-1] ? (~x[MAG_W-1:0] + 4'd1) : x[MAG_W-1:0];
+        assign square[SQ_W*level+:SQ_W] = {4'd0, mag} * {4'd0, mag};
+      end
+
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
+        assign energy[LAYER_SQ_W*layer+:LAYER_SQ_W] = llr_in_layers[layer] ?
+            ({1'b0, square[SQ_W*(2*layer)+:SQ_W]} + {1'b0, square[SQ_W*(2*layer+1)+:SQ_W]})
+            : {LAYER_SQ_W{1'b0}};
+      end
+
+      always @(posedge clk) begin
+        if (llr_in_vector) begin
+          llr_nx_s1[NX_W*leaf+:NX_W] <= ({2'd0, energy[0+:LAYER_SQ_W]}
+              + {2'd0, energy[LAYER_SQ_W+:LAYER_SQ_W]})
+              + ({2'd0, energy[2*LAYER_SQ_W+:LAYER_SQ_W]} + {2'd0, energy[3*LAYER_SQ_W+:LAYER_SQ_W]});
+        end
+      end
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 2: Gray bits and symbol energy
+  // Stage 2: Gray bits and bias partial products
   // --------------------------------------------------------------------------
   reg                        llr_valid_s2;
   reg [         GROUP_W-1:0] llr_group_s2;
   reg [          LEAVES-1:0] llr_ok_s2;
   reg [     LEAVES*BITS-1:0] llr_bits_s2;
-  reg [     LEAVES*NX_W-1:0] llr_nx_s2;
   reg [   LEAVES*DIST_W-1:0] llr_dist_s2;
-  reg [LEAVES*MS_SIG2_W-1:0] llr_sig2_v2;
+  reg [LEAVES*BP_PART_W-1:0] llr_bias_high_s2;
+  reg [ LEAVES*BP_LOW_W-1:0] llr_bias_low_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -353,35 +401,14 @@ module ms_llr #(
     llr_dist_s2 <= llr_dist_s1;
   end
 
-  // Every leaf's bias product reads a copy of sigma^2 of its own, because
-  // one register driving all 16 multipliers misses the clock. The keep
-  // attribute stops synthesis from joining the copies again.
-  generate
-    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_sig2
-      (* keep *)
-      always @(posedge clk) begin
-        if (llr_first_s1) begin
-          llr_sig2_v2[MS_SIG2_W*leaf+:MS_SIG2_W] <= llr_sig2_v1;
-        end
-      end
-    end
-  endgenerate
-
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_bits
-      wire [LEVELS*SQ_W-1:0] square;
-      wire [       BITS-1:0] bits;
+      wire [BITS-1:0] bits;
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-        wire [   X_W-1:0] x;
-        wire [ MAG_W-1:0] mag;
         wire [GRAY_W-1:0] axis;
 
-        assign x = llr_x_s1[LEAF_X_W*leaf+X_W*level+:X_W];
-        assign mag = x[X_W-1] ? (~x[MAG_W-1:0] + 4'd1) : x[MAG_W-1:0];
-        assign axis = gray_bits(x, llr_mod_v1);
-        assign square[SQ_W*level+:SQ_W] =
-            llr_levels_v1[level] ? ({4'd0, mag} * {4'd0, mag}) : {SQ_W{1'b0}};
+        assign axis = gray_bits(llr_x_s1[LEAF_X_W*leaf+X_W*level+:X_W], llr_mod_v1);
 
         // Even bits come from the real level 2k + 1, odd bits from 2k
         for (gray = 0; gray < GRAY_W; gray = gray + 1) begin : g_gray
@@ -391,16 +418,38 @@ module ms_llr #(
 
       always @(posedge clk) begin
         llr_bits_s2[BITS*leaf+:BITS] <= bits;
-        llr_nx_s2[NX_W*leaf+:NX_W] <= ({3'd0, square[0+:SQ_W]} + {3'd0, square[SQ_W+:SQ_W]})
-            + ({3'd0, square[2*SQ_W+:SQ_W]} + {3'd0, square[3*SQ_W+:SQ_W]})
-            + ({3'd0, square[4*SQ_W+:SQ_W]} + {3'd0, square[5*SQ_W+:SQ_W]})
-            + ({3'd0, square[6*SQ_W+:SQ_W]} + {3'd0, square[7*SQ_W+:SQ_W]});
+      end
+    end
+  endgenerate
+
+  // sigma^2 is cut into two 10-bit halves, so each product with the 11-bit
+  // energy stays within a 16x16 multiply. The rounding constant of the bias
+  // is folded into the low product.
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_part
+      wire [BP_PART_W-1:0] sig2_high;
+      wire [BP_PART_W-1:0] sig2_low;
+      wire [BP_PART_W-1:0] energy;
+      wire [BP_PART_W-1:0] bias_product;
+
+      assign sig2_high = {
+        {(BP_PART_W - SIG2_HIGH_W) {1'b0}}, llr_sig2_v1[MS_SIG2_W*leaf+SIG2_LOW_W+:SIG2_HIGH_W]
+      };
+      assign sig2_low = {
+        {(BP_PART_W - SIG2_LOW_W) {1'b0}}, llr_sig2_v1[MS_SIG2_W*leaf+:SIG2_LOW_W]
+      };
+      assign energy = {{(BP_PART_W - NX_W) {1'b0}}, llr_nx_s1[NX_W*leaf+:NX_W]};
+      assign bias_product = (sig2_low * energy) + BP_ROUND;
+
+      always @(posedge clk) begin
+        llr_bias_high_s2[BP_PART_W*leaf+:BP_PART_W] <= sig2_high * energy;
+        llr_bias_low_s2[BP_LOW_W*leaf+:BP_LOW_W]    <= bias_product[BP_PART_W-1:BIAS_LSB];
       end
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 3: MMSE bias product
+  // Stage 3: MMSE bias
   // --------------------------------------------------------------------------
   reg                     llr_valid_s3;
   reg [      GROUP_W-1:0] llr_group_s3;
@@ -425,18 +474,19 @@ module ms_llr #(
     llr_dist_s3 <= llr_dist_s2;
   end
 
+  // Low product bits below SIG2_LOW_W pass beside the add
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_bias
-      wire [BP_W-1:0] sig2;
-      wire [BP_W-1:0] energy;
-      wire [BP_W-1:0] bias_product;
+      wire [BP_PART_W-1:0] high;
+      wire [ BP_LOW_W-1:0] low;
+      wire [BP_PART_W-1:0] upper;
 
-      assign sig2         = {{NX_W{1'b0}}, llr_sig2_v2[MS_SIG2_W*leaf+:MS_SIG2_W]};
-      assign energy       = {{MS_SIG2_W{1'b0}}, llr_nx_s2[NX_W*leaf+:NX_W]};
-      assign bias_product = (sig2 * energy) + BP_ROUND;
+      assign high  = llr_bias_high_s2[BP_PART_W*leaf+:BP_PART_W];
+      assign low   = llr_bias_low_s2[BP_LOW_W*leaf+:BP_LOW_W];
+      assign upper = high + {{SIG2_LOW_W{1'b0}}, low[BP_LOW_W-1:SIG2_LOW_W-BIAS_LSB]};
 
       always @(posedge clk) begin
-        llr_bias_s3[BIAS_W*leaf+:BIAS_W] <= bias_product[BP_W-1:BIAS_LSB];
+        llr_bias_s3[BIAS_W*leaf+:BIAS_W] <= {upper, low[SIG2_LOW_W-BIAS_LSB-1:0]};
       end
     end
   endgenerate
@@ -529,7 +579,8 @@ module ms_llr #(
           .llr_in_bits    (llr_in_bits),
           .llr_in_mod     (llr_in_mod),
           .llr_in_sig2    (llr_in_sig2),
-          .llr_first_s1   (llr_first_s1),
+          .llr_valid_s1   (llr_valid_s1),
+          .llr_group_s1   (llr_group_s1),
           .llr_valid_s2   (llr_valid_s2),
           .llr_group_s2   (llr_group_s2),
           .llr_valid_s3   (llr_valid_s3),

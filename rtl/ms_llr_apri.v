@@ -10,7 +10,8 @@ module ms_llr_apri (
     input  wire [ 31:0] llr_in_bits,
     input  wire [  1:0] llr_in_mod,
     input  wire [ 19:0] llr_in_sig2,
-    input  wire         llr_first_s1,
+    input  wire         llr_valid_s1,
+    input  wire [  1:0] llr_group_s1,
     input  wire         llr_valid_s2,
     input  wire [  1:0] llr_group_s2,
     input  wire         llr_valid_s3,
@@ -40,13 +41,20 @@ module ms_llr_apri (
   localparam GROUP_W = 2;
   localparam LLR_W = MS_LLR_W;
   localparam INVA2_W = 8;
+  localparam SIG2_LOW_W = MS_SIG2_W / 2;
+  localparam SIG2_HIGH_W = MS_SIG2_W - SIG2_LOW_W;
+  localparam GAIN_PART_W = SIG2_HIGH_W + INVA2_W;
   localparam GAIN_W = MS_SIG2_W + INVA2_W;
+  localparam GAIN_LOW_W = GAIN_W / 2;
+  localparam GAIN_HIGH_W = GAIN_W - GAIN_LOW_W;
+  localparam RAW_PART_W = GAIN_HIGH_W + LLR_W;
   localparam RAW_W = GAIN_W + LLR_W + 1;
+  localparam UPPER_W = RAW_W - GAIN_LOW_W;
   localparam TERM_SHIFT = 6;
   localparam TERM_W = MS_METRIC_W;
   localparam LEVEL_SUM_W = TERM_W + 2;
-  localparam HALF_SUM_W = TERM_W + 4;
   localparam TOTAL_W = TERM_W + 6;
+  localparam OPERANDS = LEVELS + 1;
   localparam MW = MS_METRIC_W + 1;
   localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
 
@@ -67,42 +75,67 @@ module ms_llr_apri (
     end
   endfunction
 
+  // 3:2 compressor, the carry word in the upper half. Bits shifted out at the
+  // top are dropped, because the total always fits TOTAL_W bits.
+  function [2*TOTAL_W-1:0] compress;
+    input [TOTAL_W-1:0] x;
+    input [TOTAL_W-1:0] y;
+    input [TOTAL_W-1:0] z;
+    begin
+      compress = {((x & y) | (x & z) | (y & z)) << 1, x ^ y ^ z};
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Terms of the vector, one per bit
   // --------------------------------------------------------------------------
   // T = sat21((La SIG2 INVA2) >> 6) for a bit that exists, else zero. Each
   // step is taken when the vector's group 0 passes the matching leaf stage,
-  // so the terms are ready beside its first leaf metrics.
-  reg  [ BITS*LLR_W-1:0] llr_la_v1;
-  reg  [       BITS-1:0] llr_en_v1;
-  reg  [ MS_D_MOD_W-1:0] llr_mod_v1;
-  reg  [  MS_SIG2_W-1:0] llr_sig2_v1;
-  reg  [ BITS*LLR_W-1:0] llr_la_v2;
-  reg  [       BITS-1:0] llr_en_v2;
-  reg  [     GAIN_W-1:0] llr_gain_v2;
-  reg  [       BITS-1:0] llr_en_v3;
-  reg  [ BITS*RAW_W-1:0] llr_raw_v3;
-  reg  [BITS*TERM_W-1:0] llr_term_v4;
-  wire [     GAIN_W-1:0] llr_scale_v1;
-  wire                   llr_first_s2;
-  wire                   llr_first_s3;
+  // so the terms are ready beside its first leaf metrics. Both products are
+  // split in halves, each within a 16x16 multiply, and the halves are summed
+  // in the following step.
+  reg  [     BITS*LLR_W-1:0] llr_la_v1;
+  reg  [           BITS-1:0] llr_en_v1;
+  reg  [    GAIN_PART_W-1:0] llr_gain_high_v1;
+  reg  [    GAIN_PART_W-1:0] llr_gain_low_v1;
+  reg  [     BITS*LLR_W-1:0] llr_la_v2;
+  reg  [           BITS-1:0] llr_en_v2;
+  reg  [         GAIN_W-1:0] llr_gain_v2;
+  reg  [           BITS-1:0] llr_en_v3;
+  reg  [BITS*RAW_PART_W-1:0] llr_raw_high_v3;
+  reg  [BITS*RAW_PART_W-1:0] llr_raw_low_v3;
+  reg  [    BITS*TERM_W-1:0] llr_term_v4;
+  wire [    GAIN_PART_W-1:0] llr_in_scale;
+  wire [    GAIN_PART_W-1:0] llr_in_sig2_high;
+  wire [    GAIN_PART_W-1:0] llr_in_sig2_low;
+  wire [    GAIN_PART_W-1:0] llr_gain_upper;
+  wire                       llr_first_s1;
+  wire                       llr_first_s2;
+  wire                       llr_first_s3;
 
-  assign llr_scale_v1 = {{MS_SIG2_W{1'b0}}, inverse_scale2(llr_mod_v1)};
+  assign llr_in_scale = {{(GAIN_PART_W - INVA2_W) {1'b0}}, inverse_scale2(llr_in_mod)};
+  assign llr_in_sig2_high = {
+    {(GAIN_PART_W - SIG2_HIGH_W) {1'b0}}, llr_in_sig2[SIG2_LOW_W+:SIG2_HIGH_W]
+  };
+  assign llr_in_sig2_low = {{(GAIN_PART_W - SIG2_LOW_W) {1'b0}}, llr_in_sig2[0+:SIG2_LOW_W]};
+  assign llr_gain_upper = llr_gain_high_v1
+      + {{SIG2_LOW_W{1'b0}}, llr_gain_low_v1[GAIN_PART_W-1:SIG2_LOW_W]};
 
+  assign llr_first_s1 = llr_valid_s1 && (llr_group_s1 == GROUP_FIRST);
   assign llr_first_s2 = llr_valid_s2 && (llr_group_s2 == GROUP_FIRST);
   assign llr_first_s3 = llr_valid_s3 && (llr_group_s3 == GROUP_FIRST);
 
   always @(posedge clk) begin
     if (llr_in_start) begin
-      llr_la_v1   <= llr_in_apri;
-      llr_en_v1   <= llr_in_bits;
-      llr_mod_v1  <= llr_in_mod;
-      llr_sig2_v1 <= llr_in_sig2;
+      llr_la_v1        <= llr_in_apri;
+      llr_en_v1        <= llr_in_bits;
+      llr_gain_high_v1 <= llr_in_sig2_high * llr_in_scale;
+      llr_gain_low_v1  <= llr_in_sig2_low * llr_in_scale;
     end
     if (llr_first_s1) begin
       llr_la_v2   <= llr_la_v1;
       llr_en_v2   <= llr_en_v1;
-      llr_gain_v2 <= {{INVA2_W{1'b0}}, llr_sig2_v1} * llr_scale_v1;
+      llr_gain_v2 <= {llr_gain_upper, llr_gain_low_v1[SIG2_LOW_W-1:0]};
     end
     if (llr_first_s2) begin
       llr_en_v3 <= llr_en_v2;
@@ -111,20 +144,39 @@ module ms_llr_apri (
 
   generate
     for (b = 0; b < BITS; b = b + 1) begin : g_term
-      wire [RAW_W-1:0] la;
-      wire [RAW_W-1:0] gain;
-      wire [RAW_W-1:0] raw;
-      wire             fits;
+      wire [RAW_PART_W-1:0] la;
+      wire [RAW_PART_W-1:0] gain_high;
+      wire [RAW_PART_W-1:0] gain_low;
+      wire [RAW_PART_W-1:0] raw_high;
+      wire [RAW_PART_W-1:0] raw_low;
+      wire [   UPPER_W-1:0] upper;
+      wire [     RAW_W-1:0] raw;
+      wire                  fits;
 
-      assign la   = {{(RAW_W - LLR_W) {llr_la_v2[LLR_W*b+LLR_W-1]}}, llr_la_v2[LLR_W*b+:LLR_W]};
-      assign gain = {{(RAW_W - GAIN_W) {1'b0}}, llr_gain_v2};
-      assign raw  = llr_raw_v3[RAW_W*b+:RAW_W];
-      assign fits = (&raw[RAW_W-1:TERM_SHIFT+TERM_W-1]) || !(|raw[RAW_W-1:TERM_SHIFT+TERM_W-1]);
+      assign la = {{(RAW_PART_W - LLR_W) {llr_la_v2[LLR_W*b+LLR_W-1]}}, llr_la_v2[LLR_W*b+:LLR_W]};
+      assign gain_high = {
+        {(RAW_PART_W - GAIN_HIGH_W) {1'b0}}, llr_gain_v2[GAIN_LOW_W+:GAIN_HIGH_W]
+      };
+      assign gain_low = {{(RAW_PART_W - GAIN_LOW_W) {1'b0}}, llr_gain_v2[0+:GAIN_LOW_W]};
 
       always @(posedge clk) begin
         if (llr_first_s2) begin
-          llr_raw_v3[RAW_W*b+:RAW_W] <= $unsigned($signed(la) * $signed(gain));
+          llr_raw_high_v3[RAW_PART_W*b+:RAW_PART_W] <= $unsigned($signed(la) * $signed(gain_high));
+          llr_raw_low_v3[RAW_PART_W*b+:RAW_PART_W]  <= $unsigned($signed(la) * $signed(gain_low));
         end
+      end
+
+      // Low product bits below GAIN_LOW_W pass through
+      assign raw_high = llr_raw_high_v3[RAW_PART_W*b+:RAW_PART_W];
+      assign raw_low = llr_raw_low_v3[RAW_PART_W*b+:RAW_PART_W];
+      assign upper = {{(UPPER_W - RAW_PART_W) {raw_high[RAW_PART_W-1]}}, raw_high} + {
+        {(UPPER_W - RAW_PART_W + GAIN_LOW_W) {raw_low[RAW_PART_W-1]}},
+        raw_low[RAW_PART_W-1:GAIN_LOW_W]
+      };
+      assign raw = {upper, raw_low[GAIN_LOW_W-1:0]};
+      assign fits = (&raw[RAW_W-1:TERM_SHIFT+TERM_W-1]) || !(|raw[RAW_W-1:TERM_SHIFT+TERM_W-1]);
+
+      always @(posedge clk) begin
         if (llr_first_s3) begin
           if (!llr_en_v3[b]) begin
             llr_term_v4[TERM_W*b+:TERM_W] <= {TERM_W{1'b0}};
@@ -192,14 +244,17 @@ module ms_llr_apri (
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Stage 6: two half sums
+  // Stage 6: carry-save sum of the metric and the level sums
   // --------------------------------------------------------------------------
-  reg                           llr_valid_s6;
-  reg [            GROUP_W-1:0] llr_group_s6;
-  reg [             LEAVES-1:0] llr_ok_s6;
-  reg [        LEAVES*BITS-1:0] llr_bits_s6;
-  reg [          LEAVES*MW-1:0] llr_metric_s6;
-  reg [LEAVES*2*HALF_SUM_W-1:0] llr_half_sum_s6;
+  // Four levels of 3:2 compressors take the nine operands to a sum word and
+  // a carry word. No carry propagates here, so the one add of the total is
+  // left to stage 7.
+  reg                      llr_valid_s6;
+  reg [       GROUP_W-1:0] llr_group_s6;
+  reg [        LEAVES-1:0] llr_ok_s6;
+  reg [   LEAVES*BITS-1:0] llr_bits_s6;
+  reg [LEAVES*TOTAL_W-1:0] llr_sum_s6;
+  reg [LEAVES*TOTAL_W-1:0] llr_carry_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -212,31 +267,59 @@ module ms_llr_apri (
   end
 
   always @(posedge clk) begin
-    llr_ok_s6     <= llr_ok_s5;
-    llr_bits_s6   <= llr_bits_s5;
-    llr_metric_s6 <= llr_metric_s5;
+    llr_ok_s6   <= llr_ok_s5;
+    llr_bits_s6 <= llr_bits_s5;
   end
 
   generate
-    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_half
-      wire [LEVELS*HALF_SUM_W-1:0] wide;
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_save
+      wire [OPERANDS*TOTAL_W-1:0] operand;
+      wire [       2*TOTAL_W-1:0] first_a;
+      wire [       2*TOTAL_W-1:0] first_b;
+      wire [       2*TOTAL_W-1:0] first_c;
+      wire [       2*TOTAL_W-1:0] second_a;
+      wire [       2*TOTAL_W-1:0] second_b;
+      wire [       2*TOTAL_W-1:0] third;
+      wire [       2*TOTAL_W-1:0] fourth;
+      wire [              MW-1:0] metric;
+
+      assign metric = llr_metric_s5[MW*leaf+:MW];
+      assign operand[0+:TOTAL_W] = {{(TOTAL_W - MW) {metric[MW-1]}}, metric};
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         wire [LEVEL_SUM_W-1:0] sum;
 
         assign sum = llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*leaf+level)+:LEVEL_SUM_W];
-        assign wide[HALF_SUM_W*level+:HALF_SUM_W] = {
-          {(HALF_SUM_W - LEVEL_SUM_W) {sum[LEVEL_SUM_W-1]}}, sum
+        assign operand[TOTAL_W*(level+1)+:TOTAL_W] = {
+          {(TOTAL_W - LEVEL_SUM_W) {sum[LEVEL_SUM_W-1]}}, sum
         };
       end
 
+      assign first_a = compress(
+          operand[0+:TOTAL_W], operand[TOTAL_W+:TOTAL_W], operand[2*TOTAL_W+:TOTAL_W]
+      );
+      assign first_b = compress(
+          operand[3*TOTAL_W+:TOTAL_W], operand[4*TOTAL_W+:TOTAL_W], operand[5*TOTAL_W+:TOTAL_W]
+      );
+      assign first_c = compress(
+          operand[6*TOTAL_W+:TOTAL_W], operand[7*TOTAL_W+:TOTAL_W], operand[8*TOTAL_W+:TOTAL_W]
+      );
+      assign second_a = compress(
+          first_a[0+:TOTAL_W], first_a[TOTAL_W+:TOTAL_W], first_b[0+:TOTAL_W]
+      );
+      assign second_b = compress(
+          first_b[TOTAL_W+:TOTAL_W], first_c[0+:TOTAL_W], first_c[TOTAL_W+:TOTAL_W]
+      );
+      assign third = compress(
+          second_a[0+:TOTAL_W], second_a[TOTAL_W+:TOTAL_W], second_b[0+:TOTAL_W]
+      );
+      assign fourth = compress(
+          third[0+:TOTAL_W], third[TOTAL_W+:TOTAL_W], second_b[TOTAL_W+:TOTAL_W]
+      );
+
       always @(posedge clk) begin
-        llr_half_sum_s6[HALF_SUM_W*(2*leaf)+:HALF_SUM_W] <=
-            (wide[0+:HALF_SUM_W] + wide[HALF_SUM_W+:HALF_SUM_W])
-            + (wide[2*HALF_SUM_W+:HALF_SUM_W] + wide[3*HALF_SUM_W+:HALF_SUM_W]);
-        llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+:HALF_SUM_W] <=
-            (wide[4*HALF_SUM_W+:HALF_SUM_W] + wide[5*HALF_SUM_W+:HALF_SUM_W])
-            + (wide[6*HALF_SUM_W+:HALF_SUM_W] + wide[7*HALF_SUM_W+:HALF_SUM_W]);
+        llr_sum_s6[TOTAL_W*leaf+:TOTAL_W]   <= fourth[0+:TOTAL_W];
+        llr_carry_s6[TOTAL_W*leaf+:TOTAL_W] <= fourth[TOTAL_W+:TOTAL_W];
       end
     end
   endgenerate
@@ -261,17 +344,11 @@ module ms_llr_apri (
 
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_total
-      wire [     MW-1:0] metric;
       wire [TOTAL_W-1:0] total;
       wire               fits;
 
-      assign metric = llr_metric_s6[MW*leaf+:MW];
-      assign total  = {{(TOTAL_W - MW) {metric[MW-1]}}, metric}
-          + {{(TOTAL_W - HALF_SUM_W) {llr_half_sum_s6[HALF_SUM_W*(2*leaf)+HALF_SUM_W-1]}},
-             llr_half_sum_s6[HALF_SUM_W*(2*leaf)+:HALF_SUM_W]}
-          + {{(TOTAL_W - HALF_SUM_W) {llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+HALF_SUM_W-1]}},
-             llr_half_sum_s6[HALF_SUM_W*(2*leaf+1)+:HALF_SUM_W]};
-      assign fits = (&total[TOTAL_W-1:MS_METRIC_W-1]) || !(|total[TOTAL_W-1:MS_METRIC_W-1]);
+      assign total = llr_sum_s6[TOTAL_W*leaf+:TOTAL_W] + llr_carry_s6[TOTAL_W*leaf+:TOTAL_W];
+      assign fits  = (&total[TOTAL_W-1:MS_METRIC_W-1]) || !(|total[TOTAL_W-1:MS_METRIC_W-1]);
 
       always @(posedge clk) begin
         llr_tree_metric[MW*leaf+:MW] <= fits ? total[MW-1:0]

@@ -10,51 +10,63 @@ module ms_llr_min16 #(
     output wire [   WIDTH-1:0] dout
 );
 
-  // Two compare levels per stage. A level is a WIDTH-bit compare and select,
-  // about a third of a 32-bit add.
   localparam QUADS = 4;
 
   genvar quad;
 
-  function [WIDTH-1:0] smaller;
-    input [WIDTH-1:0] a;
-    input [WIDTH-1:0] b;
+  // Minimum of four by all six compares side by side and a one-hot pick, so
+  // a stage holds a single compare. A tie goes to the lower index, which
+  // keeps the pick one-hot.
+  function [WIDTH-1:0] smallest;
+    input [4*WIDTH-1:0] values;
+    reg [WIDTH-1:0] a;
+    reg [WIDTH-1:0] b;
+    reg [WIDTH-1:0] c;
+    reg [WIDTH-1:0] d;
+    reg             b_below_a;
+    reg             c_below_a;
+    reg             d_below_a;
+    reg             c_below_b;
+    reg             d_below_b;
+    reg             d_below_c;
     begin
-      smaller = ($signed(b) < $signed(a)) ? b : a;
+      a = values[0+:WIDTH];
+      b = values[WIDTH+:WIDTH];
+      c = values[2*WIDTH+:WIDTH];
+      d = values[3*WIDTH+:WIDTH];
+      b_below_a = $signed(b) < $signed(a);
+      c_below_a = $signed(c) < $signed(a);
+      d_below_a = $signed(d) < $signed(a);
+      c_below_b = $signed(c) < $signed(b);
+      d_below_b = $signed(d) < $signed(b);
+      d_below_c = $signed(d) < $signed(c);
+      smallest = ({WIDTH{!b_below_a && !c_below_a && !d_below_a}} & a)
+          | ({WIDTH{b_below_a && !c_below_b && !d_below_b}} & b)
+          | ({WIDTH{c_below_a && c_below_b && !d_below_c}} & c)
+          | ({WIDTH{d_below_a && d_below_b && d_below_c}} & d);
     end
   endfunction
 
   // --------------------------------------------------------------------------
-  // Levels 1 and 2
+  // Quad minima
   // --------------------------------------------------------------------------
   reg [QUADS*WIDTH-1:0] llr_quad_q;
 
   generate
     for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
-      wire [WIDTH-1:0] pair_low;
-      wire [WIDTH-1:0] pair_high;
-
-      assign pair_low  = smaller(din[WIDTH*(4*quad)+:WIDTH], din[WIDTH*(4*quad+1)+:WIDTH]);
-      assign pair_high = smaller(din[WIDTH*(4*quad+2)+:WIDTH], din[WIDTH*(4*quad+3)+:WIDTH]);
-
       always @(posedge clk) begin
-        llr_quad_q[WIDTH*quad+:WIDTH] <= smaller(pair_low, pair_high);
+        llr_quad_q[WIDTH*quad+:WIDTH] <= smallest(din[4*WIDTH*quad+:4*WIDTH]);
       end
     end
   endgenerate
 
   // --------------------------------------------------------------------------
-  // Levels 3 and 4
+  // Minimum of the quads
   // --------------------------------------------------------------------------
-  reg  [WIDTH-1:0] llr_min_q;
-  wire [WIDTH-1:0] llr_half_low;
-  wire [WIDTH-1:0] llr_half_high;
-
-  assign llr_half_low  = smaller(llr_quad_q[0+:WIDTH], llr_quad_q[WIDTH+:WIDTH]);
-  assign llr_half_high = smaller(llr_quad_q[2*WIDTH+:WIDTH], llr_quad_q[3*WIDTH+:WIDTH]);
+  reg [WIDTH-1:0] llr_min_q;
 
   always @(posedge clk) begin
-    llr_min_q <= smaller(llr_half_low, llr_half_high);
+    llr_min_q <= smallest(llr_quad_q);
   end
 
   assign dout = llr_min_q;
