@@ -71,7 +71,24 @@ axi_w_ready            75        Percent of cycles with WREADY high
 axi_r_valid            90        Percent of cycles a ready beat is offered
 axi_b_valid            70        Percent of cycles a due response is offered
 axi_b_delay            20        Largest delay of a write response
+axi_aw_hold            0         Longest stretch with AWREADY held low
+                                 (0: none)
+axi_w_hold             0         Longest stretch with WREADY held low
+                                 (0: none)
+axi_b_hold             0         Longest stretch in which no due write
+                                 response is offered (0: none)
+axi_hold_gap           4000      Longest gap between two stretches of a
+                                 channel
 =====================  ========  =============================================
+
+A write channel with a hold length is held off in stretches that last from
+half the hold length to the full length, with a random gap of 1 to
+axi_hold_gap cycles before the next one. Each channel draws its own
+stretches. For every channel the model records the first cycle of each
+stretch in which a transfer was waiting (AWVALID or WVALID high, or a
+response due) and the longest run of cycles that a transfer waited on a
+stretch. A channel without a hold length draws no random numbers for it, so
+runs without holds keep their random sequence.
 
 The model is reset with the block, because the interconnect must be.
 
@@ -87,6 +104,10 @@ It reads IRQ_STATUS, clears the bits it saw by writing them back, reads the
 error log when ERROR is set and clears it, and then reads DONE of every ring.
 For each completion it checks the ring and index order, that the record was
 written before DONE advanced, and that a job with IRQ set raised DONE[r].
+A record that received an error response is never compared with memory and
+is not owed a DONE[r] bit. Its job must be retired together with the next
+job of the ring, because DONE passes a failed record only when the next
+record has been written.
 
 The APB driver changes its outputs on the falling edge. It checks PSLVERR
 against the expected response, and every access must complete without wait
@@ -102,16 +123,18 @@ that order. For each record it writes the job's descriptor into the model's
 memory and runs the job through the model with the same ring, slot and index.
 The model's memory was loaded with the same image as the testbench's.
 
+A record beat that received an injected error response is checked like any
+other, because the block sent it whole, although memory keeps its old bytes.
 The block's record must equal the model's for an OK or INVALID job. For a job
 killed by an injected read error, every field except the three counts must
 equal the model's, and the error address must also equal the burst start
 computed by the case generator. A job killed by an injected write error must
-report the block's own burst that received the error response. An ABORTED job must have the expected cookie,
-ring, slot and index and zero error fields. In a killed job every vector is
-written whole or not at all, and VECTORS must equal the number of vectors
-written. Vectors in the burst of an injected write error may count either
-way. INVALID is also checked against the descriptor rules of the
-interface specification, independently of the model.
+report the block's own burst that received the error response. An ABORTED job
+must have the expected cookie, ring, slot and index and zero error fields. In
+a killed job every vector is written whole or not at all, and VECTORS must
+equal the number of vectors written. Vectors in the burst of an injected write
+error may count either way. INVALID is also checked against the descriptor
+rules of the interface specification, independently of the model.
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -164,7 +187,9 @@ read_error        (none)          Injected read error: y or noise, tile,
                                   symbol, slverr or decerr
 write_error       (none)          Injected write error on an LLR beat: tile,
                                   symbol, slverr or decerr
-role              clean           clean, abortable or before_reset
+role              clean           Group by which a sequence selects the
+                                  job (clean, abortable, before_reset, or
+                                  the groups of cmpl_error)
 repeat            1               Copies of each job
 ================  ==============  =============================================
 
@@ -192,7 +217,8 @@ following table.
 Plusarg        Default      Meaning
 =============  ===========  ===================================================
 test           run          Sequence: run, throughput, apb, reset,
-                            fetch_error or abort
+                            fetch_error, abort, cmpl_error or
+                            backpressure
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -208,51 +234,64 @@ abort_reads    32           Reads in flight at which the abort test aborts
 Each top-level test is one line of dv/tests.mk with a fixed seed, which also
 seeds its case. The tests are listed in the following table.
 
-=================  ===========  ===============================================
-Test               Sequence     Content
-=================  ===========  ===============================================
-axi_mem_model      (own top)    Random master against the memory model:
-                                data, reordering, interleaving, errors
-top_sweep_n1       run          N = 1, every M, every modulation, five
-                                spanning vectors each from all ones to
-                                64 leaves, random SNR, a ring that wraps
-top_sweep_n2       run          The same for N = 2
-top_sweep_n3       run          The same for N = 3
-top_sweep_n4       run          The same for N = 4
-top_pages          run          Multi-RB jobs whose y and LLR runs cross
-                                4 KB pages, including page-multiple pitches,
-                                and whose areas straddle a 2^32 boundary
-top_noise_per_rb   run          Multi-RB jobs with sigma spread over 12 to
-                                15 dB between RBs
-top_b2b_rings      run          Jobs on all four rings with weights 0 to 3,
-                                rings of 2 to 8 entries, N, M, modulation and
-                                spanning vector changing between jobs, FENCE
-                                jobs and INVALID descriptors
-top_corners        run          Zero H column, N = M = 1 QPSK, y far beyond
-                                the constellation edge, bits with no
-                                counter-hypothesis, clip 1 and 127, nearly
-                                singular channels, tiny and saturating gains
-top_throughput     throughput   Two 24-RB jobs, N = 4, M = 8, 256-QAM,
-                                64 leaves, 200-cycle reads: no interval
-                                between vector launches above 4 cycles
-top_reset          reset        Random start state, APB read in the first
-                                cycle after reset, reset in mid-traffic,
-                                register values after it, clean jobs
-top_apb            apb          Reset values, PSLVERR rules, W1C, interrupt
-                                pin, lock rule while enabled and while busy
-top_fetch_error    fetch_error  Fetch error on descriptor 1 returned after
-                                younger ones were prefetched, repair, resume
-top_abort          abort        Abort of ring 0 with 32 reads in flight,
-                                clean jobs on ring 1, then ring 0 resumed
-top_read_error     run          SLVERR and DECERR on y and noise reads of a
-                                tile, each followed by a clean job
-top_write_error    run          SLVERR and DECERR on an LLR write, each
-                                followed by a clean job
-=================  ===========  ===============================================
+=================  ============  ===============================================
+Test               Sequence      Content
+=================  ============  ===============================================
+axi_mem_model      (own top)     Random master against the memory model:
+                                 data, reordering, interleaving, errors
+top_sweep_n1       run           N = 1, every M, every modulation, five
+                                 spanning vectors each from all ones to
+                                 64 leaves, random SNR, a ring that wraps
+top_sweep_n2       run           The same for N = 2
+top_sweep_n3       run           The same for N = 3
+top_sweep_n4       run           The same for N = 4
+top_pages          run           Multi-RB jobs whose y and LLR runs cross
+                                 4 KB pages, including page-multiple pitches,
+                                 and whose areas straddle a 2^32 boundary
+top_noise_per_rb   run           Multi-RB jobs with sigma spread over 12 to
+                                 15 dB between RBs
+top_b2b_rings      run           Jobs on all four rings with weights 0 to 3,
+                                 rings of 2 to 8 entries, N, M, modulation and
+                                 spanning vector changing between jobs, FENCE
+                                 jobs and INVALID descriptors
+top_corners        run           Zero H column, N = M = 1 QPSK, y far beyond
+                                 the constellation edge, bits with no
+                                 counter-hypothesis, clip 1 and 127, nearly
+                                 singular channels, tiny and saturating gains
+top_throughput     throughput    Two 24-RB jobs, N = 4, M = 8, 256-QAM,
+                                 64 leaves, 200-cycle reads: no interval
+                                 between vector launches above 4 cycles
+top_reset          reset         Random start state, APB read in the first
+                                 cycle after reset, reset in mid-traffic,
+                                 register values after it, clean jobs
+top_apb            apb           Reset values, PSLVERR rules, W1C, interrupt
+                                 pin, lock rule while enabled and while busy
+top_fetch_error    fetch_error   Fetch error on descriptor 1 returned after
+                                 younger ones were prefetched, repair, resume
+top_abort          abort         Abort of ring 0 with 32 reads in flight,
+                                 clean jobs on ring 1, then ring 0 resumed
+top_read_error     run           SLVERR and DECERR on y and noise reads of a
+                                 tile, each followed by a clean job
+top_write_error    run           SLVERR and DECERR on an LLR write, each
+                                 followed by a clean job
+top_cmpl_error     cmpl_error    SLVERR on the last record posted to ring 0
+                                 and DECERR on a record of ring 1 with
+                                 younger jobs fetched: halt, HALTED, error
+                                 log, FETCH kept, fetched jobs completed,
+                                 DONE held on the failed record or moved past
+                                 it with the next one, ring 2 running
+                                 meanwhile, then both rings enabled again
+top_backpressure   backpressure  Multi-RB jobs on three rings with AW and W
+                                 held off for 2,000 to 4,000 cycles at a time
+                                 and write responses held back, a read error
+                                 in one job. Every OK job waits on three or
+                                 more AW and W stretches and one B stretch
+=================  ============  ===============================================
 
-Every ``run`` test also checks at the end that FETCH and DONE of every ring
-equal PROD, that no ring is busy, that the error log holds exactly the
-injected errors, and that IRQ_STATUS and irq are clear.
+Every ``run``, ``cmpl_error`` and ``backpressure`` test also checks at the
+end that FETCH and DONE of every ring equal PROD, that no ring is busy, that
+the error log holds exactly the injected errors, and that IRQ_STATUS and irq
+are clear.
 
 The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
 the block, because the simulated builds use the behavioral RAMs. The test
@@ -282,6 +321,10 @@ One vector every 4 cycles at the acceptance    top_throughput
 job
 Read and write errors write the right record   top_read_error, top_write_error
 and the next job is bit-exact
+Completion write errors halt the ring, and     top_cmpl_error
+the next jobs are bit-exact
+Long output backpressure with a read error,    top_backpressure
+no hang, every LLR bit-exact
 Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners
 edge, bit with no counter-hypothesis
@@ -383,9 +426,12 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 -------------------
 
 The iterative build (streams, spill and reload, FENCE on spilled context)
-and completion write errors have no top-level test yet. Output backpressure
-comes only from the random AXI stalls. The planned iterative tests are listed
-in the following table.
+has no top-level test yet. Long hold-off stretches apply to the write
+channels only, so read data is delayed only by its random latency and by
+the random gaps of the R channel. A completion write error that hits the
+last job a ring will ever run is not tested, because the driver retires a
+failed record only together with the next one. The planned iterative tests
+are listed in the following table.
 
 ==========================  ==================================================
 Planned test                Content

@@ -30,6 +30,8 @@ TOP_SOURCES  := rtl/uplink.f $(TOP_CHECKERS) dv/tb/tb.f
 TOP_MODEL    := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 TOP_AXI_FAST := +axi_latency=200 +axi_ar_ready=100 +axi_aw_ready=100 +axi_w_ready=100 \
                 +axi_r_valid=100 +axi_b_valid=100 +axi_b_delay=0
+TOP_AXI_HOLD := +axi_aw_hold=4000 +axi_w_hold=4000 +axi_b_hold=2500 +axi_hold_gap=3000 \
+                +axi_b_delay=200
 
 # $(call top_test,name,seed,sequence,case,plusargs,random-start-modules)
 top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
@@ -37,21 +39,23 @@ top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
 
 $(call sim_test, axi_mem_model, tb_axi_mem, dv/tb/tb_axi_mem.f, $(TOP_MODEL), 3, +bursts=400)
 
-$(call top_test, top_sweep_n1,     11, run,         sweep_n1,     +watchdog=1000000)
-$(call top_test, top_sweep_n2,     12, run,         sweep_n2,     +watchdog=1000000)
-$(call top_test, top_sweep_n3,     13, run,         sweep_n3,     +watchdog=1000000)
-$(call top_test, top_sweep_n4,     14, run,         sweep_n4,     +watchdog=1000000)
-$(call top_test, top_pages,        21, run,         pages,        +watchdog=400000)
-$(call top_test, top_noise_per_rb, 22, run,         noise_per_rb, +watchdog=400000)
-$(call top_test, top_b2b_rings,    23, run,         b2b_rings,    +watchdog=600000)
-$(call top_test, top_corners,      24, run,         corners,      +watchdog=600000)
-$(call top_test, top_throughput,   25, throughput,  throughput,   +watchdog=200000 $(TOP_AXI_FAST))
-$(call top_test, top_reset,        26, reset,       reset,        +watchdog=400000, ms_top_uplink)
-$(call top_test, top_apb,          27, apb,         apb,          +watchdog=200000, ms_top_uplink)
-$(call top_test, top_fetch_error,  28, fetch_error, fetch_error,  +watchdog=400000)
-$(call top_test, top_abort,        29, abort,       abort,        +watchdog=600000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
-$(call top_test, top_read_error,   30, run,         read_error,   +watchdog=400000)
-$(call top_test, top_write_error,  31, run,         write_error,  +watchdog=400000)
+$(call top_test, top_sweep_n1,     11, run,          sweep_n1,     +watchdog=1000000)
+$(call top_test, top_sweep_n2,     12, run,          sweep_n2,     +watchdog=1000000)
+$(call top_test, top_sweep_n3,     13, run,          sweep_n3,     +watchdog=1000000)
+$(call top_test, top_sweep_n4,     14, run,          sweep_n4,     +watchdog=1000000)
+$(call top_test, top_pages,        21, run,          pages,        +watchdog=400000)
+$(call top_test, top_noise_per_rb, 22, run,          noise_per_rb, +watchdog=400000)
+$(call top_test, top_b2b_rings,    23, run,          b2b_rings,    +watchdog=600000)
+$(call top_test, top_corners,      24, run,          corners,      +watchdog=600000)
+$(call top_test, top_throughput,   25, throughput,   throughput,   +watchdog=200000 $(TOP_AXI_FAST))
+$(call top_test, top_reset,        26, reset,        reset,        +watchdog=400000, ms_top_uplink)
+$(call top_test, top_apb,          27, apb,          apb,          +watchdog=200000, ms_top_uplink)
+$(call top_test, top_fetch_error,  28, fetch_error,  fetch_error,  +watchdog=400000)
+$(call top_test, top_abort,        29, abort,        abort,        +watchdog=600000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
+$(call top_test, top_read_error,   30, run,          read_error,   +watchdog=400000)
+$(call top_test, top_write_error,  31, run,          write_error,  +watchdog=400000)
+$(call top_test, top_cmpl_error,   32, cmpl_error,   cmpl_error,   +watchdog=400000)
+$(call top_test, top_backpressure, 33, backpressure, backpressure, +watchdog=300000 $(TOP_AXI_HOLD))
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -46,6 +46,11 @@ module ms_tb_axi_mem (
   localparam int BEAT = 32;
   localparam int PAGE = 4096;
 
+  localparam int HOLD_AW = 0;
+  localparam int HOLD_W = 1;
+  localparam int HOLD_B = 2;
+  localparam int HOLDS = 3;
+
   // --------------------------------------------------------------------------
   // Settings
   // --------------------------------------------------------------------------
@@ -61,6 +66,8 @@ module ms_tb_axi_mem (
   int          b_valid_percent;
   int          b_delay_max;
   bit          interleave;
+  int          hold_max         [HOLDS];
+  int          hold_gap_max;
 
   initial begin
     if (!$value$plusargs("axi_latency=%d", fixed_latency)) fixed_latency = 0;
@@ -73,6 +80,10 @@ module ms_tb_axi_mem (
     if (!$value$plusargs("axi_b_valid=%d", b_valid_percent)) b_valid_percent = 70;
     if (!$value$plusargs("axi_b_delay=%d", b_delay_max)) b_delay_max = 20;
     if (!$value$plusargs("axi_interleave=%d", interleave)) interleave = 1'b1;
+    if (!$value$plusargs("axi_aw_hold=%d", hold_max[HOLD_AW])) hold_max[HOLD_AW] = 0;
+    if (!$value$plusargs("axi_w_hold=%d", hold_max[HOLD_W])) hold_max[HOLD_W] = 0;
+    if (!$value$plusargs("axi_b_hold=%d", hold_max[HOLD_B])) hold_max[HOLD_B] = 0;
+    if (!$value$plusargs("axi_hold_gap=%d", hold_gap_max)) hold_gap_max = 4000;
   end
 
   // --------------------------------------------------------------------------
@@ -104,8 +115,61 @@ module ms_tb_axi_mem (
   longint unsigned       wr_bursts;
   bit                    b_busy;
 
+  // Hold-off stretches and the stalls they caused
+  longint unsigned       hold_end           [HOLDS];
+  longint unsigned       hold_next          [HOLDS];
+  bit                    hold_stalled       [HOLDS];
+  bit                    aw_forced;
+  bit                    w_forced;
+  longint unsigned       stall_run          [HOLDS];
+  longint unsigned       stall_longest      [HOLDS];
+  longint unsigned       stall_start        [HOLDS] [$];
+
   function automatic bit chance(int percent);
     return $urandom_range(99) < percent;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Hold-off stretches
+  // --------------------------------------------------------------------------
+  // A disabled channel draws no random numbers, so runs without holds keep
+  // the random sequence they always had.
+  function automatic void schedule_hold(int channel, longint unsigned from);
+    hold_end[channel] = from + longint'($urandom_range(hold_max[channel], hold_max[channel] / 2));
+    hold_next[channel] = hold_end[channel] + longint'($urandom_range(hold_gap_max, 1));
+    hold_stalled[channel] = 1'b0;
+  endfunction
+
+  function automatic void step_holds();
+    for (int channel = 0; channel < HOLDS; channel++) begin
+      if (hold_max[channel] > 0 && cycle >= hold_next[channel]) schedule_hold(channel, cycle);
+    end
+  endfunction
+
+  function automatic bit held(int channel);
+    return hold_max[channel] > 0 && cycle < hold_end[channel];
+  endfunction
+
+  function automatic void note_stall(int channel, bit stalled);
+    if (stalled) begin
+      if (!hold_stalled[channel]) stall_start[channel].push_back(cycle);
+      hold_stalled[channel] = 1'b1;
+      stall_run[channel]++;
+      if (stall_run[channel] > stall_longest[channel]) stall_longest[channel] = stall_run[channel];
+    end else begin
+      stall_run[channel] = 0;
+    end
+  endfunction
+
+  // Stretches of a channel that stalled a transfer between two cycles
+  function automatic int stalls_between(int channel, longint unsigned first,
+                                        longint unsigned last);
+    int count;
+    count = 0;
+    for (int i = 0; i < stall_start[channel].size(); i++) begin
+      if (stall_start[channel][i] >= first && stall_start[channel][i] <= last) count++;
+    end
+    return count;
   endfunction
 
   function automatic int latency();
@@ -275,8 +339,19 @@ module ms_tb_axi_mem (
       w_resp         = 2'b00;
       wr_outstanding = 0;
       b_busy         = 1'b0;
+      aw_forced      = 1'b0;
+      w_forced       = 1'b0;
+      for (int channel = 0; channel < HOLDS; channel++) begin
+        hold_end[channel]  = 0;
+        hold_next[channel] = 0;
+        stall_run[channel] = 0;
+        if (hold_max[channel] > 0) begin
+          hold_next[channel] = cycle + longint'($urandom_range(hold_gap_max, 1));
+        end
+      end
     end else begin
       cycle++;
+      step_holds();
 
       // Read data
       if (r_busy && axi_rready) begin
@@ -301,10 +376,16 @@ module ms_tb_axi_mem (
       if (axi_wvalid && aw_addr_q.size() == 0 && !axi_awvalid) begin
         tb_fail("write data offered ahead of its address");
       end
+      note_stall(HOLD_AW, axi_awvalid && !axi_awready && aw_forced);
+      note_stall(HOLD_W, axi_wvalid && !axi_wready && w_forced && aw_addr_q.size() != 0);
       if (axi_awvalid && axi_awready) accept_write_address();
       if (axi_wvalid && axi_wready) accept_write_data();
-      axi_awready <= chance(aw_ready_percent);
-      axi_wready  <= (aw_addr_q.size() != 0) && chance(w_ready_percent);
+      aw_forced = held(HOLD_AW);
+      w_forced  = held(HOLD_W);
+      if (aw_forced) axi_awready <= 1'b0;
+      else axi_awready <= chance(aw_ready_percent);
+      if (w_forced) axi_wready <= 1'b0;
+      else axi_wready <= (aw_addr_q.size() != 0) && chance(w_ready_percent);
 
       // Write responses, in issue order
       if (b_busy && axi_bready) begin
@@ -312,7 +393,9 @@ module ms_tb_axi_mem (
         axi_bvalid <= 1'b0;
         wr_outstanding--;
       end
-      if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && chance(b_valid_percent)) begin
+      note_stall(HOLD_B, !b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && held(HOLD_B));
+      if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && !held(HOLD_B)
+          && chance(b_valid_percent)) begin
         void'(b_due_q.pop_front());
         if (b_resp_q[0] != 2'b00) mem.note_write_error(b_addr_q[0], b_beats_q[0], b_resp_q[0]);
         void'(b_addr_q.pop_front());
@@ -332,6 +415,7 @@ module ms_tb_axi_mem (
     wr_outstanding_max = 0;
     wr_bursts          = 0;
     rd_current         = -1;
+    for (int channel = 0; channel < HOLDS; channel++) stall_longest[channel] = 0;
   end
 
 endmodule

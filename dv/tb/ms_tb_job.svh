@@ -35,6 +35,8 @@ class ms_tb_job;
   longint unsigned          desc_addr;
   longint unsigned          cmpl_addr;
   bit               [255:0] record;
+  bit                       record_failed;
+  longint unsigned          record_cycle;
   ms_tb_check_e             check;
   int                       model_status;
 

@@ -108,7 +108,6 @@ class ms_tb_scoreboard;
 
     tb_check(beat.strb == '1, $sformatf(
              "completion record at %010h written with strobes %08h", beat.addr, beat.strb));
-    if (beat.resp != 2'b00) return;
 
     job = sw.configured[ring] ? sw.lookup(ring, index) : null;
     if (job == null || job.state != JOB_POSTED) begin
@@ -133,11 +132,13 @@ class ms_tb_scoreboard;
     job.slot = slot;
     job.record = dut;
     job.state = JOB_RECORDED;
+    job.record_failed = beat.resp != 2'b00;
+    job.record_cycle = beat.cycle;
 
     model = model_job(job, slot);
     sampled.push_back(job);
-    $display("[%0t] %s: %s, model %s", $time, job.describe(), status_name(status), status_name(
-             job.model_status));
+    $display("[%0t] %s: %s, model %s%s", $time, job.describe(), status_name(status), status_name(
+             job.model_status), job.record_failed ? ", record write failed" : "");
 
     // Validity is also taken straight from the specification
     tb_check((job.model_status == MS_ST_INVALID) == job.spec_invalid(iterative), $sformatf(

@@ -227,12 +227,19 @@ class ms_tb_software;
                "ring %0d completed index %0d while %0d was oldest", ring, done[ring], job.index));
       tb_check(job.state == JOB_RECORDED, $sformatf(
                "%s: DONE advanced before its completion record was written", job.describe()));
-      tb_check(mem.peek_beat(job.cmpl_addr) == job.record, $sformatf(
-               "%s: completion record changed after it was written", job.describe()));
+      // DONE passes a record that failed to write only together with the
+      // next record of the ring
+      if (job.record_failed) begin
+        tb_check(i + 1 < count, $sformatf(
+                 "%s: DONE moved past its failed completion record alone", job.describe()));
+      end else begin
+        tb_check(mem.peek_beat(job.cmpl_addr) == job.record, $sformatf(
+                 "%s: completion record changed after it was written", job.describe()));
+      end
       job.state = JOB_DONE;
       if (job.irq()) begin
         irq_jobs[ring]++;
-        if (!bit_seen) owed[ring] = 1'b1;
+        if (!bit_seen && !job.record_failed) owed[ring] = 1'b1;
       end
       done[ring] = (done[ring] + 1) & 16'hFFFF;
       completions++;

@@ -355,12 +355,13 @@ module tb;
     end
   endtask
 
-  // Errors the case injected must be in the log, and nothing else
-  task automatic check_error_log(int fetch_errors);
+  // Errors the case injected must be in the log, and nothing else. Errors
+  // that the sequence injected itself come in as extra_errors.
+  task automatic check_error_log(int extra_errors);
     int expected;
     int logged;
     bit found;
-    expected = fetch_errors;
+    expected = extra_errors;
     foreach (tc.jobs[i]) begin
       if (tc.jobs[i].err_beat.size() != 0 && tc.jobs[i].model_status == MS_ST_RD_ERR) begin
         expected++;
@@ -488,13 +489,15 @@ module tb;
     repeat (4) @(posedge clk);
 
     case (test_name)
-      "run":         test_run();
-      "throughput":  test_throughput();
-      "apb":         test_apb();
-      "reset":       test_reset();
-      "fetch_error": test_fetch_error();
-      "abort":       test_abort();
-      default:       tb_fail($sformatf("unknown test %s", test_name));
+      "run":          test_run();
+      "throughput":   test_throughput();
+      "apb":          test_apb();
+      "reset":        test_reset();
+      "fetch_error":  test_fetch_error();
+      "abort":        test_abort();
+      "cmpl_error":   test_cmpl_error();
+      "backpressure": test_backpressure();
+      default:        tb_fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();
   end

@@ -15,10 +15,10 @@ task automatic run_case_jobs(string role);
   wait_jobs(JOB_CYCLES);
 endtask
 
-task automatic closing_checks(int fetch_errors);
+task automatic closing_checks(int extra_errors);
   sw.pause();
   check_rings_idle();
-  check_error_log(fetch_errors);
+  check_error_log(extra_errors);
   check_interrupts_quiet();
 endtask
 
@@ -473,4 +473,232 @@ task automatic test_abort();
   sw.enable_ring(0);
   wait_jobs(JOB_CYCLES);
   closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Completion write errors, halt with fetched jobs running, then resume
+// ----------------------------------------------------------------------------
+function automatic bit all_on_ring(ms_tb_job jobs[$], int ring);
+  foreach (jobs[i]) if (jobs[i].ring != ring) return 1'b0;
+  return jobs.size() != 0;
+endfunction
+
+// Every job fetched before the halt completes and nothing more is fetched.
+// DONE stays on the failed record until a later record of the ring is
+// written, which happens only when jobs were fetched behind it.
+task automatic check_cmpl_halt(ms_tb_job failed, output int fetch);
+  ms_tb_job               job;
+  bit              [31:0] value;
+  int                     ring;
+  int                     posted;
+  int                     behind;
+  int                     pending;
+  longint unsigned        waited;
+
+  ring = failed.ring;
+
+  // A grant taken just before the halt may still be fetching
+  repeat (200) @(posedge clk);
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED], $sformatf(
+           "ring %0d STATUS %08h after its completion write error", ring, value));
+  tb_check(failed.state != JOB_POSTED && failed.record_failed, $sformatf(
+           "%s: the ring halted, but not on this record", failed.describe()));
+  read_ring(ring, MS_RR_FETCH, value);
+  fetch  = int'(value[15:0]);
+  behind = int'((fetch - failed.index) & 16'hFFFF);
+  posted = int'((sw.prod[ring] - failed.index) & 16'hFFFF);
+  tb_check(behind >= 1 && behind <= posted, $sformatf(
+           "ring %0d FETCH %0d after the failed record of index %0d, PROD %0d",
+           ring, fetch, failed.index, sw.prod[ring]));
+  if (behind < 1 || behind > posted) behind = 1;
+
+  // Fetched jobs still run
+  waited = 0;
+  do begin
+    pending = 0;
+    for (int i = 1; i < behind; i++) begin
+      job = sw.lookup(ring, failed.index + i);
+      if (job == null || job.state == JOB_POSTED) pending++;
+    end
+    if (pending != 0) @(posedge clk);
+    waited++;
+  end while (pending != 0 && waited < JOB_CYCLES);
+  tb_check(pending == 0, $sformatf(
+           "ring %0d: %0d jobs fetched before the halt never completed", ring, pending));
+
+  repeat (2000) @(posedge clk);
+  read_ring(ring, MS_RR_FETCH, value);
+  tb_check(int'(value[15:0]) == fetch, $sformatf(
+           "ring %0d FETCH moved from %0d to %0d while halted", ring, fetch, value[15:0]));
+  read_ring(ring, MS_RR_DONE, value);
+  tb_check(int'(value[15:0]) == (behind > 1 ? fetch : failed.index), $sformatf(
+           "ring %0d DONE %0d with FETCH %0d after the failed record of index %0d",
+           ring, value[15:0], fetch, failed.index));
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED] && !value[MS_RS_BUSY], $sformatf(
+           "ring %0d STATUS %08h once its fetched jobs completed", ring, value));
+  $display("[%0t] ring %0d halted on the record of index %0d with FETCH %0d", $time, ring,
+           failed.index, fetch);
+endtask
+
+task automatic check_cmpl_log(ms_tb_job failed, int resp, longint unsigned addr);
+  int found;
+  found = 0;
+  foreach (sw.err_info_seen[k]) begin
+    if (sw.err_info_seen[k][2:0] == MS_ERR_CMPL && int'(sw.err_info_seen[k][5:4]) == failed.ring)
+        begin
+      found++;
+      tb_check(
+          int'(sw.err_info_seen[k][7:6]) == failed.slot
+               && int'(sw.err_info_seen[k][9:8]) == resp && sw.err_addr_seen[k] == addr,
+          $sformatf(
+          "completion write error logged as %08h at %010h, expected slot %0d resp %0d at %010h",
+          sw.err_info_seen[k],
+          sw.err_addr_seen[k],
+          failed.slot,
+          resp,
+          addr
+          ));
+    end
+  end
+  tb_check(found == 1, $sformatf(
+           "%0d completion write errors of ring %0d logged, expected 1", found, failed.ring));
+endtask
+
+task automatic test_cmpl_error();
+  ms_tb_job               first  [$];
+  ms_tb_job               second [$];
+  ms_tb_job               ring1  [$];
+  ms_tb_job               late   [$];
+  ms_tb_job               steady [$];
+  ms_tb_job               closing[$];
+  ms_tb_job               failed [2];
+  int                     resp   [2];
+  longint unsigned        bad    [2];
+  int                     fetch  [2];
+  longint unsigned        waited;
+  bit                     seen;
+  bit              [31:0] value;
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  select_jobs("first", first);
+  select_jobs("second", second);
+  select_jobs("ring1", ring1);
+  select_jobs("late", late);
+  select_jobs("steady", steady);
+  select_jobs("closing", closing);
+  tb_check(first.size() >= 2 && all_on_ring(first, 0) && all_on_ring(second, 0)
+           && ring1.size() >= 3 && all_on_ring(ring1, 1) && all_on_ring(late, 1)
+           && all_on_ring(steady, 2) && all_on_ring(closing, 2),
+           {"the case needs first and second on ring 0, ring1 and late on ring 1, ",
+            "steady and closing on ring 2"});
+
+  // SLVERR on the last record of ring 0's first batch, nothing fetched behind it
+  failed[0] = first[first.size()-1];
+  resp[0]   = MS_RESP_SLVERR;
+  bad[0]    = sw.entry_addr(sw.cmpl[0], 0, sw.prod[0] + first.size() - 1, MS_CMPL_W / 8);
+  memory.write_error[bad[0]] = resp[0];
+  sw.post(steady, JOB_CYCLES);
+  sw.post(first, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 0, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 0 did not halt on its completion write error");
+  memory.write_error.delete(bad[0]);
+  check_cmpl_halt(failed[0], fetch[0]);
+  sw.post(second, JOB_CYCLES);
+
+  // DECERR on ring 1's second record, with younger jobs of the ring fetched
+  failed[1] = ring1[1];
+  resp[1]   = MS_RESP_DECERR;
+  bad[1]    = sw.entry_addr(sw.cmpl[1], 1, sw.prod[1] + 1, MS_CMPL_W / 8);
+  memory.write_error[bad[1]] = resp[1];
+  sw.post(ring1, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 1, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 1 did not halt on its completion write error");
+  memory.write_error.delete(bad[1]);
+  check_cmpl_halt(failed[1], fetch[1]);
+  tb_check(int'((fetch[1] - failed[1].index) & 16'hFFFF) >= 2,
+           "no job of ring 1 was fetched behind its failed record");
+  sw.post(late, JOB_CYCLES);
+
+  // Ring 2 carries on while both others are halted
+  sw.post(closing, JOB_CYCLES);
+  for (waited = 0; waited < JOB_CYCLES && sw.waiting[2].size() != 0; waited++) @(posedge clk);
+  tb_check(sw.waiting[2].size() == 0,
+           "ring 2 did not finish its jobs while rings 0 and 1 were halted");
+  read_ring(2, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_ENABLED] && !value[MS_RS_HALTED], $sformatf(
+           "ring 2 STATUS %08h with rings 0 and 1 halted", value));
+  for (int r = 0; r < 2; r++) begin
+    read_ring(r, MS_RR_FETCH, value);
+    tb_check(int'(value[15:0]) == fetch[r], $sformatf(
+             "ring %0d FETCH moved from %0d to %0d while halted", r, fetch[r], value[15:0]));
+  end
+  foreach (second[i]) begin
+    tb_check(second[i].state == JOB_POSTED, $sformatf(
+             "%s ran while its ring was halted", second[i].describe()));
+  end
+  foreach (late[i]) begin
+    tb_check(late[i].state == JOB_POSTED, $sformatf(
+             "%s ran while its ring was halted", late[i].describe()));
+  end
+  tb_check(sw.status_seen[MS_IRQ_HALT_LSB+:MS_RINGS] == 4'b0011, $sformatf(
+           "HALTED bits %04b seen, expected rings 0 and 1",
+           sw.status_seen[MS_IRQ_HALT_LSB+:MS_RINGS]));
+
+  // Re-enable clears the halt and both rings resume where they stopped
+  for (int r = 0; r < 2; r++) begin
+    sw.enable_ring(r);
+    read_ring(r, MS_RR_STATUS, value);
+    tb_check(value[MS_RS_ENABLED] && !value[MS_RS_HALTED], $sformatf(
+             "ring %0d STATUS %08h after it was enabled again", r, value));
+  end
+  wait_jobs(JOB_CYCLES);
+  for (int k = 0; k < 2; k++) check_cmpl_log(failed[k], resp[k], bad[k]);
+  closing_checks(2);
+endtask
+
+// ----------------------------------------------------------------------------
+// Long write backpressure across multi-RB jobs, with a read error
+// ----------------------------------------------------------------------------
+localparam int HOLD_STALLS_PER_JOB = 3;
+localparam longint unsigned HOLD_LONGEST_CYCLES = 1000;
+
+task automatic test_backpressure();
+  string           names  [3] = '{"AW", "W", "B"};
+  int              least  [3] = '{HOLD_STALLS_PER_JOB, HOLD_STALLS_PER_JOB, 1};
+  int              fewest [3] = '{-1, -1, -1};
+  ms_tb_job        job;
+  longint unsigned fetched;
+  int              stalls;
+
+  test_run();
+
+  for (int channel = 0; channel < 3; channel++) begin
+    $display("backpressure: %s held off %0d times with a transfer waiting, longest wait %0d cycles",
+             names[channel], u_axi.stall_start[channel].size(), u_axi.stall_longest[channel]);
+    tb_check(u_axi.stall_longest[channel] >= HOLD_LONGEST_CYCLES, $sformatf(
+             "%s never held a transfer for %0d cycles", names[channel], HOLD_LONGEST_CYCLES));
+  end
+
+  // Stalls between the descriptor fetch and the completion record of a job
+  foreach (tc.jobs[i]) begin
+    job = tc.jobs[i];
+    if (job.state != JOB_DONE || job.record[MS_C_STATUS_LSB+:8] != MS_ST_OK) continue;
+    tb_check(memory.read_seen.exists(job.desc_addr), $sformatf(
+             "%s completed without a descriptor fetch", job.describe()));
+    fetched = memory.read_seen[job.desc_addr];
+    for (int channel = 0; channel < 3; channel++) begin
+      stalls = u_axi.stalls_between(channel, fetched, job.record_cycle);
+      if (fewest[channel] < 0 || stalls < fewest[channel]) fewest[channel] = stalls;
+      tb_check(stalls >= least[channel], $sformatf(
+               "%s: %s held off %0d times while it ran, expected %0d or more",
+               job.describe(), names[channel], stalls, least[channel]));
+    end
+  end
+  $display("backpressure: fewest stalls seen by a job: AW %0d, W %0d, B %0d", fewest[0],
+           fewest[1], fewest[2]);
 endtask
