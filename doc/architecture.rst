@@ -186,7 +186,7 @@ bits 1:0 other than zero has no register.
 
 A grant allocates the tail entry of the prefetch queue and increments FETCH,
 and the request reaches ms_dma two cycles later. The fetch sequencer holds one
-request at a time. The head entry starts two cycles after its last beat has
+request at a time. The head entry starts three cycles after its last beat has
 landed, which covers the validity check and the record address, once the slot
 next in rotation is free. The tile sequencer issues tiles of the started jobs
 in start order, at most one every two cycles. It holds the first tile of a
@@ -540,7 +540,10 @@ which runs from 508 down to 257. Then
 * t1 = (d·T[i]) >> 8, u1 = 2^17 - t1, x1 = (T[i]·u1) >> 9
 * t2 = (d·x1) >> 15, u2 = 2^17 - t2, x2 = min(65535, (x1·u2) >> 16)
 
-recip = x2 (about 2^31 / d) and lz are stored in the R record.
+recip = x2 (about 2^31 / d) and lz are stored in the R record. Over all
+32,768 values of d, t1 - 2^16 lies in [-546, 524] and 2^16 - t2 in [0, 6].
+The RTL relies on both ranges to keep its products within 9 by 11 and 16 by 3
+bits.
 
 5.5 R Record
 ------------

@@ -87,7 +87,7 @@ module ms_jobq #(
   localparam DESC_BASE_W = MS_AXI_AW - DESC_LSB;
   localparam REC_LSB = 5;
   localparam REC_BASE_W = MS_AXI_AW - REC_LSB;
-  localparam [1:0] CHECK_STAGES = 2'd2;
+  localparam [1:0] CHECK_STAGES = 2'd3;
   localparam [COUNT_W-1:0] QUEUE_FULL = MS_PREFETCH;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
 
@@ -558,7 +558,7 @@ module ms_jobq #(
     end
   end
 
-  // Completion record address of the head job, over the same two cycles
+  // Completion record address of the head job, ready within the check cycles
   wire [REC_BASE_W-1:0] head_cmpl_base = ring_cmpl[head_ring];
   wire [IDX_W-1:0] head_offset = head_index & ring_mask[head_ring];
 

@@ -1,5 +1,5 @@
 // ============================================================================
-// ms_jobq_check.v : descriptor validity check, two stages
+// ms_jobq_check.v : descriptor validity check, three stages
 // ============================================================================
 
 module ms_jobq_check #(
@@ -121,18 +121,35 @@ module ms_jobq_check #(
   wire [2*SAT_W-1:0] quad_high = stage1_pair_q[2*SAT_W+:SAT_W] * stage1_pair_q[3*SAT_W+:SAT_W];
   wire [SAT_W-1:0] quad_low_sat = (quad_low > QUAD_MAX) ? LEAF_SAT : quad_low[SAT_W-1:0];
   wire [SAT_W-1:0] quad_high_sat = (quad_high > QUAD_MAX) ? LEAF_SAT : quad_high[SAT_W-1:0];
-  wire [2*SAT_W-1:0] leaves = quad_low_sat * quad_high_sat;
 
-  reg stage2_ok_q;
+  reg               stage2_bad_q;
+  reg [2*SAT_W-1:0] stage2_quad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage2_ok_q <= 1'b0;
+      stage2_bad_q  <= 1'b1;
+      stage2_quad_q <= {(2 * SAT_W) {1'b0}};
     end else begin
-      stage2_ok_q <= ~stage1_bad_q & (leaves <= QUAD_MAX);
+      stage2_bad_q  <= stage1_bad_q;
+      stage2_quad_q <= {quad_high_sat, quad_low_sat};
     end
   end
 
-  assign check_ok = stage2_ok_q;
+  // --------------------------------------------------------------------------
+  // Stage 3
+  // --------------------------------------------------------------------------
+  wire [2*SAT_W-1:0] leaves = stage2_quad_q[0+:SAT_W] * stage2_quad_q[SAT_W+:SAT_W];
+
+  reg stage3_ok_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage3_ok_q <= 1'b0;
+    end else begin
+      stage3_ok_q <= ~stage2_bad_q & (leaves <= QUAD_MAX);
+    end
+  end
+
+  assign check_ok = stage3_ok_q;
 
 endmodule

@@ -34,9 +34,13 @@ module ms_pack_order (
   localparam BYTES_W = 6;
   localparam PITCH_W = 32;
   localparam SUBCARRIER_W = 13;
-  localparam OFFSET_W = SUBCARRIER_W + BYTES_W;
-  localparam ROW_SPLIT = 20;
-  localparam ROW_HIGH_W = MS_AXI_AW - ROW_SPLIT;
+  localparam RB_OFFSET_W = SUBCARRIER_W + BYTES_W;
+  localparam SC_OFFSET_W = MS_SC_W + BYTES_W;
+  localparam HALF_W = 16;
+  localparam PITCH_PART_W = HALF_W + MS_SYM_W;
+  localparam CARRY_W = 5;
+  localparam ADDR_LOW_W = HALF_W + CARRY_W;
+  localparam ADDR_HIGH_W = MS_AXI_AW - HALF_W;
   // t = index div 12 for index below 168, as (index * 171) >> 11
   localparam [7:0] SYMBOL_MUL = 8'd171;
   localparam SYMBOL_SHIFT = 11;
@@ -149,8 +153,8 @@ module ms_pack_order (
   wire [     BYTES*8-1:0] s1_packed;
   wire [SUBCARRIER_W-1:0] s1_rb_first;
   wire [     MS_SC_W-1:0] s1_subcarrier;
-  wire [     PITCH_W+1:0] s1_pitch_low;
-  wire [     PITCH_W+1:0] s1_pitch_high;
+  wire [PITCH_PART_W-1:0] s1_pitch_low;
+  wire [PITCH_PART_W-1:0] s1_pitch_high;
   wire [             4:0] s1_symbols;
   wire [            15:0] s1_clip_counts;
   wire [            15:0] s1_miss_counts;
@@ -161,10 +165,8 @@ module ms_pack_order (
                           {1'b0, s1_info[MS_TINFO_TILE_LSB+:MS_RB_W], 2'b00};
   // sc = index - 12 t, taken modulo 16
   assign s1_subcarrier = s1_index[MS_SC_W-1:0] - ({s1_symbol[0], 3'b000} + {s1_symbol[1:0], 2'b00});
-  assign s1_pitch_low   = ({2'b00, s1_pitch} & {(PITCH_W + 2) {s1_symbol[0]}}) +
-                          ({1'b0, s1_pitch, 1'b0} & {(PITCH_W + 2) {s1_symbol[1]}});
-  assign s1_pitch_high  = ({2'b00, s1_pitch} & {(PITCH_W + 2) {s1_symbol[2]}}) +
-                          ({1'b0, s1_pitch, 1'b0} & {(PITCH_W + 2) {s1_symbol[3]}});
+  assign s1_pitch_low   = s1_pitch[HALF_W-1:0] * s1_symbol;
+  assign s1_pitch_high  = s1_pitch[PITCH_W-1:HALF_W] * s1_symbol;
 
   generate
     for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_byte
@@ -226,8 +228,8 @@ module ms_pack_order (
   reg [   MS_AXI_AW-1:0] s2_base;
   reg [SUBCARRIER_W-1:0] s2_rb_first;
   reg [     MS_SC_W-1:0] s2_subcarrier;
-  reg [     PITCH_W+1:0] s2_pitch_low;
-  reg [     PITCH_W+1:0] s2_pitch_high;
+  reg [PITCH_PART_W-1:0] s2_pitch_low;
+  reg [PITCH_PART_W-1:0] s2_pitch_high;
   reg [            15:0] s2_clip_counts;
   reg [            15:0] s2_miss_counts;
 
@@ -258,8 +260,11 @@ module ms_pack_order (
   end
 
   // --------------------------------------------------------------------------
-  // Stage 3: symbol offset, subcarrier and counts
+  // Stage 3: address halves, subcarrier offsets and counts
   // --------------------------------------------------------------------------
+  // The byte address is formed in two halves split at bit 16. The low half
+  // collects the symbol and subcarrier offsets, and its carry reaches the
+  // high half in stage 5, so that no add is wider than 24 bits.
   reg                    s3_valid;
   reg                    s3_marker;
   reg [  MS_TINFO_W-1:0] s3_info;
@@ -267,10 +272,11 @@ module ms_pack_order (
   reg                    s3_stream;
   reg [     BYTES_W-1:0] s3_bytes;
   reg [     BYTES*8-1:0] s3_data;
-  reg [   MS_AXI_AW-1:0] s3_base;
-  reg [SUBCARRIER_W-1:0] s3_subcarrier;
+  reg [  ADDR_LOW_W-1:0] s3_addr_low;
+  reg [ ADDR_HIGH_W-1:0] s3_addr_high;
+  reg [ RB_OFFSET_W-1:0] s3_rb_offset;
+  reg [ SC_OFFSET_W-1:0] s3_sc_offset;
   reg [     MS_SC_W-1:0] s3_sc;
-  reg [     PITCH_W+3:0] s3_symbol_offset;
   reg [     BYTES_W-1:0] s3_clipped;
   reg [     BYTES_W-1:0] s3_missing;
 
@@ -284,18 +290,21 @@ module ms_pack_order (
 
   always @(posedge clk) begin
     if (s2_valid) begin
-      s3_marker        <= s2_marker;
-      s3_info          <= s2_info;
-      s3_index         <= s2_index;
-      s3_stream        <= s2_stream;
-      s3_bytes         <= s2_bytes;
-      s3_data          <= s2_data;
-      s3_base          <= s2_base;
-      s3_sc            <= s2_subcarrier;
-      s3_subcarrier    <= s2_rb_first + {{(SUBCARRIER_W - MS_SC_W) {1'b0}}, s2_subcarrier};
-      s3_symbol_offset <= {2'b00, s2_pitch_low} + {s2_pitch_high, 2'b00};
-      s3_clipped       <= sum4(s2_clip_counts);
-      s3_missing       <= sum4(s2_miss_counts);
+      s3_marker    <= s2_marker;
+      s3_info      <= s2_info;
+      s3_index     <= s2_index;
+      s3_stream    <= s2_stream;
+      s3_bytes     <= s2_bytes;
+      s3_data      <= s2_data;
+      s3_sc        <= s2_subcarrier;
+      s3_addr_low  <= {{(ADDR_LOW_W - HALF_W) {1'b0}}, s2_base[HALF_W-1:0]} +
+                      {{(ADDR_LOW_W - PITCH_PART_W) {1'b0}}, s2_pitch_low};
+      s3_addr_high <= s2_base[MS_AXI_AW-1:HALF_W] +
+                      {{(ADDR_HIGH_W - PITCH_PART_W) {1'b0}}, s2_pitch_high};
+      s3_rb_offset <= s2_rb_first * s2_bytes;
+      s3_sc_offset <= s2_subcarrier * s2_bytes;
+      s3_clipped   <= sum4(s2_clip_counts);
+      s3_missing   <= sum4(s2_miss_counts);
     end
   end
 
@@ -308,32 +317,20 @@ module ms_pack_order (
   endfunction
 
   // --------------------------------------------------------------------------
-  // Stage 4: subcarrier offset and symbol row address
+  // Stage 4: low half of the address
   // --------------------------------------------------------------------------
-  reg                     s4_valid;
-  reg                     s4_marker;
-  reg  [  MS_TINFO_W-1:0] s4_info;
-  reg  [MS_VEC_IDX_W-1:0] s4_index;
-  reg                     s4_stream;
-  reg  [     BYTES_W-1:0] s4_bytes;
-  reg  [     BYTES*8-1:0] s4_data;
-  reg  [     ROW_SPLIT:0] s4_row_low;
-  reg  [  ROW_HIGH_W-1:0] s4_row_high;
-  reg  [    OFFSET_W-1:0] s4_offset;
-  reg  [     MS_SC_W-1:0] s4_sc;
-  reg  [     BYTES_W-1:0] s4_clipped;
-  reg  [     BYTES_W-1:0] s4_missing;
-
-  // The row address is added in two halves, and the carry of the low half
-  // goes in with the subcarrier offset in stage 5, so that no stage holds the
-  // whole 40-bit add.
-  wire [     ROW_SPLIT:0] s3_row_low;
-  wire [  ROW_HIGH_W-1:0] s3_row_high;
-
-  assign s3_row_low = {1'b0, s3_base[ROW_SPLIT-1:0]} + {1'b0, s3_symbol_offset[ROW_SPLIT-1:0]};
-  assign s3_row_high = s3_base[MS_AXI_AW-1:ROW_SPLIT] + {
-    {(MS_AXI_AW - PITCH_W - 4) {1'b0}}, s3_symbol_offset[PITCH_W+3:ROW_SPLIT]
-  };
+  reg                    s4_valid;
+  reg                    s4_marker;
+  reg [  MS_TINFO_W-1:0] s4_info;
+  reg [MS_VEC_IDX_W-1:0] s4_index;
+  reg                    s4_stream;
+  reg [     BYTES_W-1:0] s4_bytes;
+  reg [     BYTES*8-1:0] s4_data;
+  reg [  ADDR_LOW_W-1:0] s4_addr_low;
+  reg [ ADDR_HIGH_W-1:0] s4_addr_high;
+  reg [     MS_SC_W-1:0] s4_sc;
+  reg [     BYTES_W-1:0] s4_clipped;
+  reg [     BYTES_W-1:0] s4_missing;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,18 +342,18 @@ module ms_pack_order (
 
   always @(posedge clk) begin
     if (s3_valid) begin
-      s4_marker   <= s3_marker;
-      s4_info     <= s3_info;
-      s4_index    <= s3_index;
-      s4_stream   <= s3_stream;
-      s4_bytes    <= s3_bytes;
-      s4_data     <= s3_data;
-      s4_row_low  <= s3_row_low;
-      s4_row_high <= s3_row_high;
-      s4_offset   <= s3_subcarrier * s3_bytes;
-      s4_sc       <= s3_sc;
-      s4_clipped  <= s3_clipped;
-      s4_missing  <= s3_missing;
+      s4_marker    <= s3_marker;
+      s4_info      <= s3_info;
+      s4_index     <= s3_index;
+      s4_stream    <= s3_stream;
+      s4_bytes     <= s3_bytes;
+      s4_data      <= s3_data;
+      s4_addr_low  <= s3_addr_low + {{(ADDR_LOW_W - RB_OFFSET_W) {1'b0}}, s3_rb_offset} +
+                      {{(ADDR_LOW_W - SC_OFFSET_W) {1'b0}}, s3_sc_offset};
+      s4_addr_high <= s3_addr_high;
+      s4_sc        <= s3_sc;
+      s4_clipped   <= s3_clipped;
+      s4_missing   <= s3_missing;
     end
   end
 
@@ -375,10 +372,11 @@ module ms_pack_order (
   reg  [     BYTES_W-1:0] s5_clipped;
   reg  [     BYTES_W-1:0] s5_missing;
 
+  wire [ ADDR_HIGH_W-1:0] s4_carry;
   wire [   MS_AXI_AW-1:0] s4_addr;
 
-  assign s4_addr = {s4_row_high, {ROW_SPLIT{1'b0}}} + {{(ROW_HIGH_W - 1) {1'b0}}, s4_row_low} +
-      {{(MS_AXI_AW - OFFSET_W) {1'b0}}, s4_offset};
+  assign s4_carry = {{(ADDR_HIGH_W - CARRY_W) {1'b0}}, s4_addr_low[ADDR_LOW_W-1:HALF_W]};
+  assign s4_addr  = {s4_addr_high + s4_carry, s4_addr_low[HALF_W-1:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

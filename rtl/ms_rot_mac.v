@@ -28,12 +28,17 @@ module ms_rot_mac (
   localparam WORD_W = MS_BANK_DW;
   localparam PART_W = MS_SAMPLE_W;
   localparam PROD_W = 2 * PART_W;
-  localparam SUM1_W = PROD_W + 1;
-  localparam SUM2_W = PROD_W + 2;
-  localparam SUM3_W = PROD_W + 3;
   localparam ACC_W = MS_ACC_W;
   localparam ROUND_W = ACC_W + 1;
   localparam SHIFT_W = ACC_W + 2;
+  localparam LOW1_W = PART_W + 2;
+  localparam LOW2_W = PART_W + 3;
+  localparam LOW3_W = PART_W + 4;
+  localparam LOW_ACC_W = PART_W + 6;
+  localparam HIGH1_W = PART_W + 1;
+  localparam HIGH2_W = PART_W + 2;
+  localparam HIGH3_W = PART_W + 3;
+  localparam HIGH_ACC_W = ROUND_W - PART_W;
   localparam signed [SHIFT_W-1:0] YP_MAX = (1 << (MS_YP_W - 1)) - 1;
   localparam signed [SHIFT_W-1:0] YP_MIN = -(1 << (MS_YP_W - 1));
 
@@ -156,13 +161,23 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Products and adder tree
   // --------------------------------------------------------------------------
-  reg        [        255:0] mac_q_q;
-  reg        [32*PROD_W-1:0] mac_prod_p;
-  reg        [16*SUM1_W-1:0] mac_sum_a1;
-  reg        [ 8*SUM2_W-1:0] mac_sum_a2;
-  reg        [ 4*SUM3_W-1:0] mac_sum_a3;
-  reg signed [    ACC_W-1:0] mac_acc_real;
-  reg signed [    ACC_W-1:0] mac_acc_imag;
+  // Each product is split at bit 16 into an unsigned low half and a signed
+  // high half, and the halves are summed in two trees, so that no add is
+  // wider than 22 bits. The rounding term joins the last level and the
+  // halves are joined in the rnd stage, which gives acc + round exactly.
+  reg [         255:0] mac_q_q;
+  reg [ 32*PROD_W-1:0] mac_prod_p;
+  reg [ 16*LOW1_W-1:0] mac_low_a1;
+  reg [16*HIGH1_W-1:0] mac_high_a1;
+  reg [  8*LOW2_W-1:0] mac_low_a2;
+  reg [ 8*HIGH2_W-1:0] mac_high_a2;
+  reg [  4*LOW3_W-1:0] mac_low_a3;
+  reg [ 4*HIGH3_W-1:0] mac_high_a3;
+  reg [   ROUND_W-1:0] mac_round_a3;
+  reg [ LOW_ACC_W-1:0] mac_real_low_acc;
+  reg [ LOW_ACC_W-1:0] mac_imag_low_acc;
+  reg [HIGH_ACC_W-1:0] mac_real_high_acc;
+  reg [HIGH_ACC_W-1:0] mac_imag_high_acc;
 
   always @(posedge clk) begin
     if (q_load) begin
@@ -171,6 +186,7 @@ module ms_rot_mac (
   end
 
   genvar index;
+  genvar part;
   generate
     for (index = 0; index < MS_MAX_PORTS; index = index + 1) begin : g_port
       wire signed [PART_W-1:0] q_real;
@@ -202,93 +218,138 @@ module ms_rot_mac (
         end
       end
 
-      // Complex product: re = rr - ii, im = ri + ir
-      wire signed [PROD_W-1:0] p_rr = $signed(mac_prod_p[(4*index+0)*PROD_W+:PROD_W]);
-      wire signed [PROD_W-1:0] p_ii = $signed(mac_prod_p[(4*index+1)*PROD_W+:PROD_W]);
-      wire signed [PROD_W-1:0] p_ri = $signed(mac_prod_p[(4*index+2)*PROD_W+:PROD_W]);
-      wire signed [PROD_W-1:0] p_ir = $signed(mac_prod_p[(4*index+3)*PROD_W+:PROD_W]);
+      // Complex product: re = rr - ii, im = ri + ir, per half
+      wire [PART_W-1:0] rr_low = mac_prod_p[(4*index+0)*PROD_W+:PART_W];
+      wire [PART_W-1:0] ii_low = mac_prod_p[(4*index+1)*PROD_W+:PART_W];
+      wire [PART_W-1:0] ri_low = mac_prod_p[(4*index+2)*PROD_W+:PART_W];
+      wire [PART_W-1:0] ir_low = mac_prod_p[(4*index+3)*PROD_W+:PART_W];
+      wire [PART_W-1:0] rr_high = mac_prod_p[(4*index+0)*PROD_W+PART_W+:PART_W];
+      wire [PART_W-1:0] ii_high = mac_prod_p[(4*index+1)*PROD_W+PART_W+:PART_W];
+      wire [PART_W-1:0] ri_high = mac_prod_p[(4*index+2)*PROD_W+PART_W+:PART_W];
+      wire [PART_W-1:0] ir_high = mac_prod_p[(4*index+3)*PROD_W+PART_W+:PART_W];
 
       always @(posedge clk) begin
         if (mac_valid_p) begin
-          mac_sum_a1[(2*index+0)*SUM1_W+:SUM1_W] <= {p_rr[PROD_W-1], p_rr} - {p_ii[PROD_W-1], p_ii};
-          mac_sum_a1[(2*index+1)*SUM1_W+:SUM1_W] <= {p_ri[PROD_W-1], p_ri} + {p_ir[PROD_W-1], p_ir};
+          mac_low_a1[(2*index+0)*LOW1_W+:LOW1_W] <= {2'b00, rr_low} - {2'b00, ii_low};
+          mac_low_a1[(2*index+1)*LOW1_W+:LOW1_W] <= {2'b00, ri_low} + {2'b00, ir_low};
+          mac_high_a1[(2*index+0)*HIGH1_W+:HIGH1_W] <= {rr_high[PART_W-1], rr_high} -
+                                                       {ii_high[PART_W-1], ii_high};
+          mac_high_a1[(2*index+1)*HIGH1_W+:HIGH1_W] <= {ri_high[PART_W-1], ri_high} +
+                                                       {ir_high[PART_W-1], ir_high};
         end
       end
     end
 
-    // Pairs of ports, real and imaginary kept apart
+    // Pairs of ports, part 0 real and part 1 imaginary
     for (index = 0; index < 4; index = index + 1) begin : g_pair
-      wire signed [SUM1_W-1:0] real_even = $signed(mac_sum_a1[(4*index+0)*SUM1_W+:SUM1_W]);
-      wire signed [SUM1_W-1:0] imag_even = $signed(mac_sum_a1[(4*index+1)*SUM1_W+:SUM1_W]);
-      wire signed [SUM1_W-1:0] real_odd = $signed(mac_sum_a1[(4*index+2)*SUM1_W+:SUM1_W]);
-      wire signed [SUM1_W-1:0] imag_odd = $signed(mac_sum_a1[(4*index+3)*SUM1_W+:SUM1_W]);
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        wire [ LOW1_W-1:0] low_even = mac_low_a1[(4*index+part)*LOW1_W+:LOW1_W];
+        wire [ LOW1_W-1:0] low_odd = mac_low_a1[(4*index+2+part)*LOW1_W+:LOW1_W];
+        wire [HIGH1_W-1:0] high_even = mac_high_a1[(4*index+part)*HIGH1_W+:HIGH1_W];
+        wire [HIGH1_W-1:0] high_odd = mac_high_a1[(4*index+2+part)*HIGH1_W+:HIGH1_W];
 
-      always @(posedge clk) begin
-        if (mac_valid_a1) begin
-          mac_sum_a2[(2*index+0)*SUM2_W+:SUM2_W] <= {real_even[SUM1_W-1], real_even}
-                                                   + {real_odd[SUM1_W-1], real_odd};
-          mac_sum_a2[(2*index+1)*SUM2_W+:SUM2_W] <= {imag_even[SUM1_W-1], imag_even}
-                                                   + {imag_odd[SUM1_W-1], imag_odd};
+        always @(posedge clk) begin
+          if (mac_valid_a1) begin
+            mac_low_a2[(2*index+part)*LOW2_W+:LOW2_W] <= {low_even[LOW1_W-1], low_even} +
+                                                         {low_odd[LOW1_W-1], low_odd};
+            mac_high_a2[(2*index+part)*HIGH2_W+:HIGH2_W] <= {high_even[HIGH1_W-1], high_even} +
+                                                            {high_odd[HIGH1_W-1], high_odd};
+          end
         end
       end
     end
 
     for (index = 0; index < 2; index = index + 1) begin : g_quad
-      wire signed [SUM2_W-1:0] real_even = $signed(mac_sum_a2[(4*index+0)*SUM2_W+:SUM2_W]);
-      wire signed [SUM2_W-1:0] imag_even = $signed(mac_sum_a2[(4*index+1)*SUM2_W+:SUM2_W]);
-      wire signed [SUM2_W-1:0] real_odd = $signed(mac_sum_a2[(4*index+2)*SUM2_W+:SUM2_W]);
-      wire signed [SUM2_W-1:0] imag_odd = $signed(mac_sum_a2[(4*index+3)*SUM2_W+:SUM2_W]);
+      for (part = 0; part < 2; part = part + 1) begin : g_part
+        wire [ LOW2_W-1:0] low_even = mac_low_a2[(4*index+part)*LOW2_W+:LOW2_W];
+        wire [ LOW2_W-1:0] low_odd = mac_low_a2[(4*index+2+part)*LOW2_W+:LOW2_W];
+        wire [HIGH2_W-1:0] high_even = mac_high_a2[(4*index+part)*HIGH2_W+:HIGH2_W];
+        wire [HIGH2_W-1:0] high_odd = mac_high_a2[(4*index+2+part)*HIGH2_W+:HIGH2_W];
 
-      always @(posedge clk) begin
-        if (mac_valid_a2) begin
-          mac_sum_a3[(2*index+0)*SUM3_W+:SUM3_W] <= {real_even[SUM2_W-1], real_even}
-                                                   + {real_odd[SUM2_W-1], real_odd};
-          mac_sum_a3[(2*index+1)*SUM3_W+:SUM3_W] <= {imag_even[SUM2_W-1], imag_even}
-                                                   + {imag_odd[SUM2_W-1], imag_odd};
+        always @(posedge clk) begin
+          if (mac_valid_a2) begin
+            mac_low_a3[(2*index+part)*LOW3_W+:LOW3_W] <= {low_even[LOW2_W-1], low_even} +
+                                                         {low_odd[LOW2_W-1], low_odd};
+            mac_high_a3[(2*index+part)*HIGH3_W+:HIGH3_W] <= {high_even[HIGH2_W-1], high_even} +
+                                                            {high_odd[HIGH2_W-1], high_odd};
+          end
         end
       end
     end
   endgenerate
 
-  wire signed [SUM3_W-1:0] mac_real_low = $signed(mac_sum_a3[0*SUM3_W+:SUM3_W]);
-  wire signed [SUM3_W-1:0] mac_imag_low = $signed(mac_sum_a3[1*SUM3_W+:SUM3_W]);
-  wire signed [SUM3_W-1:0] mac_real_high = $signed(mac_sum_a3[2*SUM3_W+:SUM3_W]);
-  wire signed [SUM3_W-1:0] mac_imag_high = $signed(mac_sum_a3[3*SUM3_W+:SUM3_W]);
+  // Rounding term of rnd(acc, s - 2), taken with the a3 sums
+  wire               mac_exp_right;
+  wire [        4:0] mac_exp_shift;
+  wire [ROUND_W-1:0] mac_round;
+
+  assign mac_exp_right = mac_exp_q >= 5'd2;
+  assign mac_exp_shift = mac_exp_q - 5'd2;
+  assign mac_round = (mac_exp_right && mac_exp_shift != 5'd0) ?
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mac_exp_shift - 5'd1)) : {ROUND_W{1'b0}};
+
+  always @(posedge clk) begin
+    if (mac_valid_a2) begin
+      mac_round_a3 <= mac_round;
+    end
+  end
+
+  // Last level, with the rounding term split over the two halves
+  function [LOW_ACC_W-1:0] mac_low_extend;
+    input [LOW3_W-1:0] value;
+    begin
+      mac_low_extend = {{(LOW_ACC_W - LOW3_W) {value[LOW3_W-1]}}, value};
+    end
+  endfunction
+
+  function [HIGH_ACC_W-1:0] mac_high_extend;
+    input [HIGH3_W-1:0] value;
+    begin
+      mac_high_extend = {{(HIGH_ACC_W - HIGH3_W) {value[HIGH3_W-1]}}, value};
+    end
+  endfunction
+
+  wire [ LOW_ACC_W-1:0] mac_real_low_0 = mac_low_extend(mac_low_a3[0*LOW3_W+:LOW3_W]);
+  wire [ LOW_ACC_W-1:0] mac_imag_low_0 = mac_low_extend(mac_low_a3[1*LOW3_W+:LOW3_W]);
+  wire [ LOW_ACC_W-1:0] mac_real_low_1 = mac_low_extend(mac_low_a3[2*LOW3_W+:LOW3_W]);
+  wire [ LOW_ACC_W-1:0] mac_imag_low_1 = mac_low_extend(mac_low_a3[3*LOW3_W+:LOW3_W]);
+  wire [HIGH_ACC_W-1:0] mac_real_high_0 = mac_high_extend(mac_high_a3[0*HIGH3_W+:HIGH3_W]);
+  wire [HIGH_ACC_W-1:0] mac_imag_high_0 = mac_high_extend(mac_high_a3[1*HIGH3_W+:HIGH3_W]);
+  wire [HIGH_ACC_W-1:0] mac_real_high_1 = mac_high_extend(mac_high_a3[2*HIGH3_W+:HIGH3_W]);
+  wire [HIGH_ACC_W-1:0] mac_imag_high_1 = mac_high_extend(mac_high_a3[3*HIGH3_W+:HIGH3_W]);
+  wire [ LOW_ACC_W-1:0] mac_round_low = {{(LOW_ACC_W - PART_W) {1'b0}}, mac_round_a3[PART_W-1:0]};
+  wire [HIGH_ACC_W-1:0] mac_round_high = mac_round_a3[ROUND_W-1:PART_W];
 
   always @(posedge clk) begin
     if (mac_valid_a3) begin
-      mac_acc_real <= $signed(
-          {mac_real_low[SUM3_W-1], mac_real_low}
-      ) + $signed(
-          {mac_real_high[SUM3_W-1], mac_real_high}
-      );
-      mac_acc_imag <= $signed(
-          {mac_imag_low[SUM3_W-1], mac_imag_low}
-      ) + $signed(
-          {mac_imag_high[SUM3_W-1], mac_imag_high}
-      );
+      mac_real_low_acc  <= mac_real_low_0 + mac_real_low_1 + mac_round_low;
+      mac_imag_low_acc  <= mac_imag_low_0 + mac_imag_low_1 + mac_round_low;
+      mac_real_high_acc <= mac_real_high_0 + mac_real_high_1 + mac_round_high;
+      mac_imag_high_acc <= mac_imag_high_0 + mac_imag_high_1 + mac_round_high;
     end
   end
 
   // --------------------------------------------------------------------------
   // Block exponent
   // --------------------------------------------------------------------------
-  // y' = sat20(rnd(acc, s - 2)) for s >= 2, else sat20(acc << (2 - s))
+  // y' = sat20(rnd(acc, s - 2)) for s >= 2, else sat20(acc << (2 - s)). The
+  // carry of the low half goes into the high half here.
   reg signed [ROUND_W-1:0] mac_rnd_real;
   reg signed [ROUND_W-1:0] mac_rnd_imag;
-  wire                     mac_exp_right;
-  wire       [        4:0] mac_exp_shift;
-  wire       [ROUND_W-1:0] mac_round;
 
-  assign mac_exp_right = mac_exp_acc >= 5'd2;
-  assign mac_exp_shift = mac_exp_acc - 5'd2;
-  assign mac_round = (mac_exp_right && mac_exp_shift != 5'd0) ?
-      ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mac_exp_shift - 5'd1)) : {ROUND_W{1'b0}};
+  wire [HIGH_ACC_W-1:0] mac_real_carry = {
+    {(HIGH_ACC_W - LOW_ACC_W + PART_W) {mac_real_low_acc[LOW_ACC_W-1]}},
+    mac_real_low_acc[LOW_ACC_W-1:PART_W]
+  };
+  wire [HIGH_ACC_W-1:0] mac_imag_carry = {
+    {(HIGH_ACC_W - LOW_ACC_W + PART_W) {mac_imag_low_acc[LOW_ACC_W-1]}},
+    mac_imag_low_acc[LOW_ACC_W-1:PART_W]
+  };
 
   always @(posedge clk) begin
     if (mac_valid_acc) begin
-      mac_rnd_real <= $signed({mac_acc_real[ACC_W-1], mac_acc_real}) + $signed(mac_round);
-      mac_rnd_imag <= $signed({mac_acc_imag[ACC_W-1], mac_acc_imag}) + $signed(mac_round);
+      mac_rnd_real <= $signed({mac_real_high_acc + mac_real_carry, mac_real_low_acc[PART_W-1:0]});
+      mac_rnd_imag <= $signed({mac_imag_high_acc + mac_imag_carry, mac_imag_low_acc[PART_W-1:0]});
     end
   end
 

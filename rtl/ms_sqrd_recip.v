@@ -22,61 +22,61 @@ module ms_sqrd_recip #(
   localparam SEED_W = 9;
   localparam SEED_INDEX_LSB = 9;
   localparam SEED_INDEX_W = 6;
-  localparam STEP_W = 17;
-  localparam WIDE_W = 18;
-  localparam PROD_W = R_W + WIDE_W + 1;
-  localparam [WIDE_W-1:0] TWO_17 = 18'h20000;
-  localparam [WIDE_W-1:0] TWO_16 = 18'h10000;
+  localparam OFFSET_W = 11;
+  localparam TW_W = SEED_W + 1 + OFFSET_W;
+  localparam TU_W = SEED_W + R_W;
+  localparam DELTA_W = 3;
+  localparam PROD_W = R_W + DELTA_W;
   localparam [R_W-1:0] FLOOR = MS_R_FLOOR;
   localparam [R_W-1:0] RECIP_MAX = {R_W{1'b1}};
 
-  integer                               bit_index;
+  integer                              bit_index;
 
   // Normalize
-  reg         [                R_W-1:0] recip_floor;
-  reg         [            MS_LZ_W-1:0] recip_lz;
-  reg         [                R_W-1:0] recip_d1_q;
-  reg         [            MS_LZ_W-1:0] recip_lz1_q;
+  reg        [                R_W-1:0] recip_floor;
+  reg        [            MS_LZ_W-1:0] recip_lz;
+  reg        [                R_W-1:0] recip_d1_q;
+  reg        [            MS_LZ_W-1:0] recip_lz1_q;
 
   // Seed
-  reg         [             SEED_W-1:0] recip_seed;
-  reg         [             SEED_W-1:0] recip_seed2_q;
-  reg         [                R_W-1:0] recip_d2_q;
-  reg         [            MS_LZ_W-1:0] recip_lz2_q;
+  reg        [             SEED_W-1:0] recip_seed;
+  reg        [             SEED_W-1:0] recip_seed2_q;
+  reg        [                R_W-1:0] recip_d2_q;
+  reg        [            MS_LZ_W-1:0] recip_lz2_q;
 
   // Products keep only the bits the steps shift in
   /* verilator lint_off UNUSEDSIGNAL */
-  wire        [         R_W+SEED_W-1:0] recip_dt;
-  wire        [      SEED_W+WIDE_W-1:0] recip_tu;
-  wire        [              2*R_W-1:0] recip_dx;
+  wire       [         R_W+SEED_W-1:0] recip_dt;
+  wire       [               TU_W-1:0] recip_tu;
+  wire       [              2*R_W-1:0] recip_dx;
+  wire       [             PROD_W-1:0] recip_product;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // First Newton-Raphson step
-  reg         [             STEP_W-1:0] recip_t1_q;
-  reg         [             WIDE_W-1:0] recip_u1_q;
-  reg         [                R_W-1:0] recip_x1_q;
-  reg         [                R_W-1:0] recip_d3_q;
-  reg         [                R_W-1:0] recip_d4_q;
-  reg         [             SEED_W-1:0] recip_seed3_q;
-  reg         [             SEED_W-1:0] recip_seed4_q;
+  reg        [           OFFSET_W-1:0] recip_t1_q;
+  reg signed [               TW_W-1:0] recip_tw_q;
+  reg        [                R_W-1:0] recip_x1_q;
+  reg        [                R_W-1:0] recip_d3_q;
+  reg        [                R_W-1:0] recip_d4_q;
+  reg        [             SEED_W-1:0] recip_seed3_q;
+  reg        [             SEED_W-1:0] recip_seed4_q;
 
   // Second Newton-Raphson step
-  wire signed [             PROD_W-1:0] recip_product;
-  wire signed [             PROD_W-1:0] recip_sum;
-  reg         [             STEP_W-1:0] recip_t2_q;
-  reg signed  [             WIDE_W-1:0] recip_delta_q;
-  reg signed  [             PROD_W-1:0] recip_product_q;
-  reg         [                R_W-1:0] recip_x1b_q;
-  reg         [                R_W-1:0] recip_x1c_q;
-  reg         [                R_W-1:0] recip_x1d_q;
-  reg         [                R_W-1:0] recip_d5_q;
-  reg         [                R_W-1:0] recip_out_q;
+  wire       [                  R_W:0] recip_sum;
+  reg        [            DELTA_W-1:0] recip_t2_q;
+  reg        [            DELTA_W-1:0] recip_delta_q;
+  reg        [            DELTA_W-1:0] recip_correction_q;
+  reg        [                R_W-1:0] recip_x1b_q;
+  reg        [                R_W-1:0] recip_x1c_q;
+  reg        [                R_W-1:0] recip_x1d_q;
+  reg        [                R_W-1:0] recip_d5_q;
+  reg        [                R_W-1:0] recip_out_q;
 
-  reg         [            MS_LZ_W-1:0] recip_lz_pipe_q [2:MS_SQRD_RECIP_DEPTH-1];
-  reg         [MS_SQRD_RECIP_DEPTH-1:0] recip_valid_q;
-  reg         [              TAG_W-1:0] recip_tag_q     [0:MS_SQRD_RECIP_DEPTH-1];
+  reg        [            MS_LZ_W-1:0] recip_lz_pipe_q    [2:MS_SQRD_RECIP_DEPTH-1];
+  reg        [MS_SQRD_RECIP_DEPTH-1:0] recip_valid_q;
+  reg        [              TAG_W-1:0] recip_tag_q        [0:MS_SQRD_RECIP_DEPTH-1];
 
-  integer                               stage;
+  integer                              stage;
 
   // --------------------------------------------------------------------------
   // Floor and normalize
@@ -178,21 +178,26 @@ module ms_sqrd_recip #(
   // --------------------------------------------------------------------------
   // x1 = T (2^17 - d T / 2^8) / 2^9
   // --------------------------------------------------------------------------
+  // t1 lies within 546 of 2^16 for every d, so its low 11 bits, taken as
+  // signed, are t1 - 2^16. T u1 is then formed as T 2^16 - T (t1 - 2^16),
+  // which keeps the product at 9 by 11 bits and leaves the subtraction to
+  // the next stage.
   assign recip_dt = recip_d2_q * recip_seed2_q;
 
   always @(posedge clk) begin
-    recip_t1_q    <= recip_dt[8+:STEP_W];
+    recip_t1_q    <= recip_dt[8+:OFFSET_W];
     recip_d3_q    <= recip_d2_q;
     recip_seed3_q <= recip_seed2_q;
   end
 
   always @(posedge clk) begin
-    recip_u1_q    <= TWO_17 - {1'b0, recip_t1_q};
+    recip_tw_q    <= $signed({1'b0, recip_seed3_q}) * $signed(recip_t1_q);
     recip_d4_q    <= recip_d3_q;
     recip_seed4_q <= recip_seed3_q;
   end
 
-  assign recip_tu = recip_seed4_q * recip_u1_q;
+  assign recip_tu = {recip_seed4_q, {R_W{1'b0}}} -
+                    {{(TU_W - TW_W) {recip_tw_q[TW_W-1]}}, recip_tw_q};
 
   always @(posedge clk) begin
     recip_x1_q <= recip_tu[9+:R_W];
@@ -201,8 +206,8 @@ module ms_sqrd_recip #(
   // --------------------------------------------------------------------------
   // x2 = x1 (2^17 - d x1 / 2^15) / 2^16
   // --------------------------------------------------------------------------
-  // The factor is split as 2^16 + delta. Delta stays within a few units, so
-  // the last product is far smaller than 16x16 and x2 = x1 + x1 delta / 2^16.
+  // The factor is split as 2^16 + delta, so x2 = x1 + x1 delta / 2^16. Delta
+  // is 0 to 6 for every d and is held in 3 bits, the low bits of -t2.
   always @(posedge clk) begin
     recip_d5_q <= recip_d4_q;
   end
@@ -210,31 +215,26 @@ module ms_sqrd_recip #(
   assign recip_dx = recip_d5_q * recip_x1_q;
 
   always @(posedge clk) begin
-    recip_t2_q  <= recip_dx[15+:STEP_W];
+    recip_t2_q  <= recip_dx[15+:DELTA_W];
     recip_x1b_q <= recip_x1_q;
   end
 
   always @(posedge clk) begin
-    recip_delta_q <= $signed(TWO_16 - {1'b0, recip_t2_q});
+    recip_delta_q <= {DELTA_W{1'b0}} - recip_t2_q;
     recip_x1c_q   <= recip_x1b_q;
   end
 
-  assign recip_product = $signed(
-      {{(PROD_W - R_W) {1'b0}}, recip_x1c_q}
-  ) * $signed(
-      {{(PROD_W - WIDE_W) {recip_delta_q[WIDE_W-1]}}, recip_delta_q}
-  );
+  assign recip_product = recip_x1c_q * recip_delta_q;
 
   always @(posedge clk) begin
-    recip_product_q <= recip_product;
-    recip_x1d_q     <= recip_x1c_q;
+    recip_correction_q <= recip_product[R_W+:DELTA_W];
+    recip_x1d_q        <= recip_x1c_q;
   end
 
-  assign recip_sum = $signed({{(PROD_W - R_W) {1'b0}}, recip_x1d_q}) + (recip_product_q >>> 16);
+  assign recip_sum = {1'b0, recip_x1d_q} + {{(R_W + 1 - DELTA_W) {1'b0}}, recip_correction_q};
 
   always @(posedge clk) begin
-    recip_out_q <= (recip_sum > $signed({{(PROD_W - R_W) {1'b0}}, RECIP_MAX})) ? RECIP_MAX :
-        recip_sum[R_W-1:0];
+    recip_out_q <= recip_sum[R_W] ? RECIP_MAX : recip_sum[R_W-1:0];
   end
 
   // --------------------------------------------------------------------------
