@@ -609,6 +609,14 @@ Distance. diff = sat_16(e - r·x), term = min(2^20 - 1, (diff^2 + 512) >> 10)
 and the slot's distance becomes min(2^20 - 1, dist + term), starting from 0.
 Levels at or above 2N add nothing.
 
+The RTL evaluates three of these steps in another form. sat_20(e)·recip is
+formed as two products of recip, with the signed bits 19:10 and the unsigned
+bits 9:0 of sat_20(e), and the rounding constant joins the low one. e reaches
+the distance stage as sat_22(e), which leaves diff unchanged because abs(r·x)
+is below 2^20 for any 16-bit r and 5-bit x. The new distance is formed in one
+add as min(2^20 - 1, (2 dist + 1 + (diff^2 >> 9)) >> 1), which equals the rule
+above because dist is never negative.
+
 5.8 LLR
 -------
 

@@ -29,7 +29,7 @@ module ms_span_level #(
   localparam [5:0] EPS_SHIFT = 6'd21;
   localparam [5:0] INT_SHIFT = 6'd31;
   localparam [MS_DIST_W-1:0] DIST_MAX = {MS_DIST_W{1'b1}};
-  localparam [31:0] TERM_ROUND = 32'd1 << (MS_DIST_SHIFT - 1);
+  localparam LOW_W = 10;
 
   // --------------------------------------------------------------------------
   // Stage valids
@@ -107,9 +107,9 @@ module ms_span_level #(
 
   // Rounding point of eps and the shift to its integer part, from lz
   wire [ 5:0] level_shift_s3;
-  wire [36:0] level_round_s2;
+  wire [26:0] level_round_s1;
 
-  assign level_round_s2 = 37'd1 << (EPS_SHIFT - 6'd1 - {2'b00, level_lz_s2});
+  assign level_round_s1 = 27'd1 << (EPS_SHIFT - 6'd1 - {2'b00, level_lz_s1});
   assign level_shift_s3 = INT_SHIFT - {2'b00, level_lz_s3};
 
   // --------------------------------------------------------------------------
@@ -119,53 +119,71 @@ module ms_span_level #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
 
+      // diff saturates for every r and x once e leaves 22 bits, so e is
+      // carried to the distance stage as sat22(e)
+      localparam E_CARRY_W = 22;
+
+      // Bits below the rounding point of eps and of the term are not read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire        [         26:0] lane_low;
+      wire signed [         31:0] lane_square;
+      /* verilator lint_on UNUSEDSIGNAL */
       wire signed [   MS_E_W-1:0] lane_e;
       wire signed [         19:0] lane_e_low;
       wire signed [         19:0] lane_e_sat;
-      wire signed [         36:0] lane_product;
-      wire signed [         36:0] lane_sum;
+      wire signed [E_CARRY_W-1:0] lane_e_mid;
+      wire signed [E_CARRY_W-1:0] lane_e_carry;
+      wire signed [         25:0] lane_high;
+      wire signed [         26:0] lane_sum;
       wire signed [         36:0] lane_shifted;
       wire        [          5:0] lane_eps_int;
       wire        [          4:0] lane_slice;
       wire signed [         21:0] lane_rx;
-      wire signed [         24:0] lane_e_wide;
-      wire signed [         24:0] lane_rx_wide;
-      wire signed [         24:0] lane_diff_wide;
+      wire signed [         22:0] lane_e_wide;
+      wire signed [         22:0] lane_rx_wide;
+      wire signed [         22:0] lane_diff_wide;
       wire signed [         15:0] lane_diff_low;
       wire signed [         15:0] lane_diff;
-      wire signed [         31:0] lane_square;
-      wire        [         31:0] lane_term_wide;
-      wire        [MS_DIST_W-1:0] lane_term;
-      wire        [MS_DIST_W-1:0] lane_term_acc;
-      wire        [  MS_DIST_W:0] lane_dist_wide;
+      wire        [MS_DIST_W+1:0] lane_square_acc;
+      wire        [MS_DIST_W+1:0] lane_dist_wide;
 
-      reg signed  [   MS_E_W-1:0] lane_e_s1;
-      reg signed  [   MS_E_W-1:0] lane_e_s2;
-      reg signed  [   MS_E_W-1:0] lane_e_s3;
-      reg signed  [   MS_E_W-1:0] lane_e_s4;
-      reg signed  [   MS_E_W-1:0] lane_e_s5;
+      reg signed  [E_CARRY_W-1:0] lane_e_s1;
+      reg signed  [E_CARRY_W-1:0] lane_e_s2;
+      reg signed  [E_CARRY_W-1:0] lane_e_s3;
+      reg signed  [E_CARRY_W-1:0] lane_e_s4;
+      reg signed  [E_CARRY_W-1:0] lane_e_s5;
+      reg signed  [E_CARRY_W-1:0] lane_e_s6;
       reg signed  [         19:0] lane_es_s1;
-      reg signed  [         36:0] lane_product_s2;
-      reg signed  [         36:0] lane_sum_s3;
+      reg signed  [         25:0] lane_high_s2;
+      reg         [   26-LOW_W:0] lane_low_s2;
+      reg signed  [         26:0] lane_sum_s3;
       reg         [          5:0] lane_eps_s4;
       reg         [          4:0] lane_x_s5;
-      reg signed  [         15:0] lane_diff_s6;
-      reg         [         31:0] lane_square_s7;
-      reg         [MS_DIST_W-1:0] lane_term_s8;
+      reg signed  [         21:0] lane_rx_s6;
+      reg signed  [         15:0] lane_diff_s7;
+      reg         [MS_DIST_W+1:0] lane_square_s8;
       reg         [MS_DIST_W-1:0] lane_dist_q;
 
       assign lane_e = $signed(in_e[lane*MS_E_W+:MS_E_W]);
 
-      // sat20(e)
+      // sat20(e) for eps and sat22(e) for diff
       assign lane_e_low = $signed(lane_e[19:0]);
+      assign lane_e_mid = $signed(lane_e[E_CARRY_W-1:0]);
       assign lane_e_sat = (lane_e > 24'sd524287) ? 20'sd524287 :
                           (lane_e < -24'sd524288) ? -20'sd524288 : lane_e_low;
+      assign lane_e_carry = (lane_e > 24'sd2097151) ? 22'sd2097151 :
+                            (lane_e < -24'sd2097152) ? -22'sd2097152 : lane_e_mid;
 
-      // eps = sat16(rnd(sat20(e) recip, 21 - lz)). Only eps >> 10 is kept,
-      // which is the clamp of the sum shifted by 31 - lz to six bits.
-      assign lane_product = lane_es_s1 * $signed({2'b00, level_recip_s1});
-      assign lane_sum = lane_product_s2 + $signed(level_round_s2);
-      assign lane_shifted = lane_sum_s3 >>> level_shift_s3;
+      // eps = sat16(rnd(sat20(e) recip, 21 - lz)). sat20(e) is cut into a
+      // signed high part and LOW_W low bits, so that each product is at
+      // most 16x16, and the rounding bit joins the low product. The sum
+      // drops its low LOW_W bits, which lie below every shift.
+      assign lane_high = $signed(lane_es_s1[19:LOW_W]) * $signed({1'b0, level_recip_s1});
+      assign lane_low = lane_es_s1[LOW_W-1:0] * level_recip_s1 + level_round_s1;
+
+      // Only eps >> 10 is kept, the clamp of the sum shifted by 31 - lz
+      assign lane_sum = $signed({lane_high_s2[25], lane_high_s2}) + $signed({10'd0, lane_low_s2});
+      assign lane_shifted = $signed({lane_sum_s3, {LOW_W{1'b0}}}) >>> level_shift_s3;
       assign lane_eps_int = (lane_shifted > 37'sd31) ? 6'h1f :
                             (lane_shifted < -37'sd32) ? 6'h20 : lane_shifted[5:0];
 
@@ -176,30 +194,29 @@ module ms_span_level #(
           .x   (lane_slice)
       );
 
-      // diff = sat16(e - r x). The product is 16x5 and folds into the
-      // subtract, so the stage stays shorter than one 16x16 multiply.
-      assign lane_rx = $signed({1'b0, level_diag_s5}) * $signed({{12{lane_x_s5[4]}}, lane_x_s5});
-      assign lane_e_wide = $signed({lane_e_s5[MS_E_W-1], lane_e_s5});
-      assign lane_rx_wide = $signed({{3{lane_rx[21]}}, lane_rx});
+      // diff = sat16(e - r x), product and subtraction in separate stages
+      assign lane_rx = $signed({1'b0, level_diag_s5}) * $signed(lane_x_s5);
+      assign lane_e_wide = $signed({lane_e_s6[E_CARRY_W-1], lane_e_s6});
+      assign lane_rx_wide = $signed({lane_rx_s6[21], lane_rx_s6});
       assign lane_diff_wide = lane_e_wide - lane_rx_wide;
       assign lane_diff_low = $signed(lane_diff_wide[15:0]);
-      assign lane_diff = (lane_diff_wide > 25'sd32767) ? 16'sh7fff :
-                         (lane_diff_wide < -25'sd32768) ? 16'sh8000 : lane_diff_low;
+      assign lane_diff = (lane_diff_wide > 23'sd32767) ? 16'sh7fff :
+                         (lane_diff_wide < -23'sd32768) ? 16'sh8000 : lane_diff_low;
 
-      // term = min(2^20 - 1, (diff^2 + 512) >> 10)
-      assign lane_square = lane_diff_s6 * lane_diff_s6;
-      assign lane_term_wide = (lane_square_s7 + TERM_ROUND) >> MS_DIST_SHIFT;
-      assign lane_term = (lane_term_wide > {12'd0, DIST_MAX}) ? DIST_MAX
-                                                              : lane_term_wide[MS_DIST_W-1:0];
+      // The term and the accumulation fold into one add on diff^2 >> 9,
+      // min(2^20 - 1, (2 dist + 1 + (diff^2 >> 9)) >> 1), which equals the
+      // distance rule because dist is never negative.
+      assign lane_square = lane_diff_s7 * lane_diff_s7;
 
       always @(posedge clk) begin
         if (in_valid) begin
-          lane_e_s1  <= lane_e;
+          lane_e_s1  <= lane_e_carry;
           lane_es_s1 <= lane_e_sat;
         end
         if (level_valid_q[1]) begin
-          lane_e_s2       <= lane_e_s1;
-          lane_product_s2 <= lane_product;
+          lane_e_s2    <= lane_e_s1;
+          lane_high_s2 <= lane_high;
+          lane_low_s2  <= lane_low[26:LOW_W];
         end
         if (level_valid_q[2]) begin
           lane_e_s3   <= lane_e_s2;
@@ -214,37 +231,38 @@ module ms_span_level #(
           lane_x_s5 <= level_active_s4 ? lane_slice : 5'd0;
         end
         if (level_valid_q[5]) begin
-          lane_diff_s6 <= lane_diff;
+          lane_e_s6  <= lane_e_s5;
+          lane_rx_s6 <= lane_rx;
         end
         if (level_valid_q[6]) begin
-          lane_square_s7 <= $unsigned(lane_square);
+          lane_diff_s7 <= lane_diff;
         end
         if (level_valid_q[7]) begin
-          lane_term_s8 <= level_active_s7 ? lane_term : {MS_DIST_W{1'b0}};
+          lane_square_s8 <= level_active_s7 ?
+              $unsigned(lane_square[30:MS_DIST_SHIFT-1]) : {(MS_DIST_W + 2) {1'b0}};
         end
       end
 
       // Second level of a layer adds one stage after the first
       if (ACC_DELAY > 0) begin : g_term_delay
-        reg [MS_DIST_W-1:0] lane_term_s9;
+        reg [MS_DIST_W+1:0] lane_square_s9;
 
         always @(posedge clk) begin
           if (level_valid_q[8]) begin
-            lane_term_s9 <= lane_term_s8;
+            lane_square_s9 <= lane_square_s8;
           end
         end
 
-        assign lane_term_acc = lane_term_s9;
+        assign lane_square_acc = lane_square_s9;
       end else begin : g_term_direct
-        assign lane_term_acc = lane_term_s8;
+        assign lane_square_acc = lane_square_s8;
       end
 
-      // dist = min(2^20 - 1, dist + term)
-      assign lane_dist_wide = {1'b0, in_dist[lane*MS_DIST_W+:MS_DIST_W]} + {1'b0, lane_term_acc};
+      assign lane_dist_wide = {1'b0, in_dist[lane*MS_DIST_W+:MS_DIST_W], 1'b1} + lane_square_acc;
 
       always @(posedge clk) begin
         if (level_valid_q[LAST_STAGE-1]) begin
-          lane_dist_q <= lane_dist_wide[MS_DIST_W] ? DIST_MAX : lane_dist_wide[MS_DIST_W-1:0];
+          lane_dist_q <= lane_dist_wide[MS_DIST_W+1] ? DIST_MAX : lane_dist_wide[MS_DIST_W:1];
         end
       end
 
