@@ -30,29 +30,28 @@ The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs at the high effort,
 which also builds at the default one and keeps the better, and
 ``make synth-unit`` at the default effort. The rows of the uplink build,
-ms_sqrd, ms_span and ms_pack were re-run on the current RTL, and the ms_llr
-row after its mantissa product was split in two stages (the uplink build row
-predates that split). The rows
-of the other units were not re-run and come from an earlier revision of the
-RTL.
+ms_jobq, ms_sqrd, ms_rot, ms_span, ms_llr and ms_pack were run on the
+current RTL. The rows of ms_regs, ms_dma and ms_tile were not re-run and come
+from an earlier revision of their RTL. The synthesis tool gives up any slack
+beyond the constraint for area, so a met run shows only a few picoseconds.
 
 =================================  =======  =======  =========  =========  ======
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +8       -330.1   159,940.2  920,705    59
+synth (ms_top_uplink)              +1       -288.3   164,217.2  949,802    59
 synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
-synth-unit UNIT=ms_jobq            +11      -120.3   2,067.5    13,928     0
+synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
 synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
 synth-unit UNIT=ms_tile            +83      +222.2   34,307.9   102,494    25
-synth-unit UNIT=ms_sqrd            +23      -147.7   34,072.6   190,231    15
-synth-unit UNIT=ms_rot             +10      -136.5   4,122.5    28,448     0
-synth-unit UNIT=ms_span            +4       -171.2   56,657.8   391,516    12
-synth-unit UNIT=ms_llr             +12      -177.6   20,833.6   165,510    0
-synth-unit UNIT=ms_pack            +10      -54.9    3,325.3    18,215     8
+synth-unit UNIT=ms_sqrd            +2       -264.2   33,873.9   188,631    15
+synth-unit UNIT=ms_rot             +1       -100.2   4,154.6    28,747     0
+synth-unit UNIT=ms_span            +1       -238.7   57,638.9   398,730    12
+synth-unit UNIT=ms_llr             +0.3     -168.6   23,646.9   186,546    0
+synth-unit UNIT=ms_pack            +1       +159.7   3,303.8    17,872     8
 =================================  =======  =======  =========  =========  ======
 
-The uplink build has 174,984 registers. Its macros are 16 fakeram7_256x32
+The uplink build has 180,201 registers. Its macros are 16 fakeram7_256x32
 (vector store banks), 9 fakeram7_64x256 (Q^H and R records of the
 decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
 channel store is built from flip-flops, because each of its 16 bank halves
@@ -61,40 +60,46 @@ holds 1,568 bits.
 1.3 Paths at the Limit
 ----------------------
 
-The paths with the least slack by the estimate are listed in the following
-table, with the construct that forms each. The ms_span path is also the
-worst of the uplink build, at +8 ps.
+The paths with the least slack by the estimate in the uplink build are listed
+in the following table, with the construct that forms each. Every product in
+the RTL has operands of at most 16 bits. The stages of every unit but ms_regs
+and ms_tile, which hold no product, were checked against the rule of one
+16x16 multiply or one 32-bit add per stage. The address sums of ms_jobq of up
+to 35 bits add a 16-bit offset, and are counted as one add and an
+incrementer.
 
 =======  ====================================  =======  =======================
 Unit     Path                                  Slack    Construct
                                                (ps)
 =======  ====================================  =======  =======================
-ms_span  u_level_imag.level_recip_s1 to        +4       20x17 eps product, the
-         lane_product_s2                                reciprocal fanning out
-                                                        to 16 lanes
-ms_pack  u_order.s1_symbol to s2_pitch_low     +10      Symbol index times
-                                                        the LLR pitch
-ms_rot   u_mac.mac_sum_a3 to mac_acc_real      +10      36-bit add
-ms_jobq  u_check.stage1_pair_q to              +11      Two chained products
-         stage2_ok_q                                    of spanning entries
-ms_llr   record RAM output to llr_low_p        +12      Half of the difference
-                                                        times the 1/sigma^2
-                                                        mantissa
+ms_span  u_level_real.level_recip_s1 to        +0.9     High half of epsilon
+         u_level_imag.lane_high_s2                      times the reciprocal,
+                                                        which fans out to 16
+                                                        lanes
+ms_rot   u_mac.mac_q_q to mac_prod_p           +2.4     16x16 product of Q^H
+                                                        and y
+ms_span  u_level_imag.level_diag_s5 to         +11.2    Diagonal entry of R
+         lane_rx_s6                                     times the symbol
+ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +105.5   Write data multiplexer
+         axi_wdata                                      to the port
 =======  ====================================  =======  =======================
 
 The netlist slack of the uplink build is set by ms_span
-(u_line.taps_data_q to u_cancel.lane_term_real_s1, -330.1 ps), where the
-symbols of the layers above feed the interference products of 16 lanes, and
-by ms_llr (llr_ok_s4 to g_tree.u_min.llr_quad_q, -247.9 ps), where the leaf
-flags select the candidates of every bit. Both are paths through high-fan-out
-nets that layout buffers, and the estimate counts them as met.
+(u_line.taps_data_q to u_cancel.lane_term_real_s1, -288.3 ps), where the
+symbols of the layers above feed the interference products of 16 lanes.
+Register copies of the taps were tried in a unit run and did not remove it,
+because the remaining fan-out lies inside each 16 by 5 product. It is a path
+through high-fan-out nets that layout buffers, and the estimate counts it as
+met.
 
-In the unit runs the worst netlist path of ms_span runs from the chosen
-symbol to the distance difference (lane_x_s5 to lane_diff_s6). In ms_sqrd it
-is the product of the lattice scale in the input stage (in_scale_q to
-in_hmax_a_q), in ms_llr the 20 by 11 bias product of sigma^2 and the symbol
-energy (llr_nx_s2 to llr_bias_s3), and in ms_pack the product of the symbol
-index and the pitch (s1_symbol to s2_pitch_low).
+In the unit runs the worst netlist path of ms_span runs inside the epsilon
+product (lane_es_s1 to lane_high_s2). In ms_sqrd it runs from the lattice
+scale register to the scaled inputs (in_scale_q to in_p_q), in ms_llr from
+the job slot input to the symbol energy (span_vec_info to llr_nx_s1), in
+ms_jobq from the ring size input to the entry address (regs_ring_size to
+ent_addr_q) and in ms_rot from Q^H to its product (mac_q_q to mac_prod_p).
+Paths that start at a unit's input carry the 30% input delay of the unit run,
+which ms_top does not add.
 
 2 Place and Route
 =================
