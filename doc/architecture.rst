@@ -248,12 +248,17 @@ dma_cmpl_resp          2      Its BRESP
 dma_end_valid          1      Pulse: both job-end copies taken by write engine
 dma_end_tag            2      Slot of that job
 dma_end_stats          96     Vectors, clipped count, missing count
-dma_wr_busy            4      Per slot: a write of the job awaits its response
-dma_rd_busy            4      Per slot: a read of the job awaits its data
+dma_wr_busy            4      Per slot: a write of the job awaits its response,
+                              or an error of the job is on its way to ms_regs
+dma_rd_busy            4      Per slot: a read of the job awaits its data, or
+                              an error of the job is on its way to ms_regs
 =====================  =====  ==================================================
 
 ms_jobq writes a job's completion record once dma_end_valid has been seen for
-it and dma_wr_busy and dma_rd_busy are low for its slot. The uplink build needs
+it and dma_wr_busy and dma_rd_busy are low for its slot. Both stay high until
+an error of the slot has reached its status in ms_regs, which takes one cycle
+after the response, or two when a read error takes the error port first, so
+that the record of a job whose last response failed carries the error. The uplink build needs
 only the LLR copy of the job-end flag, because there is no spill queue.
 
 3.4 ms_dma and ms_tile

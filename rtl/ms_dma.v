@@ -240,6 +240,10 @@ module ms_dma (
   wire [MS_AXI_AW-1:0] dma_wr_err_addr;
   wire [          1:0] dma_wr_err_resp;
 
+  wire [ MS_SLOTS-1:0] dma_rd_busy_count;
+  wire [ MS_SLOTS-1:0] dma_wr_busy_count;
+  wire [ MS_SLOTS-1:0] dma_err_pending;
+
   reg                  dma_hold_q;
   reg  [ MS_TAG_W-1:0] dma_hold_tag_q;
   reg  [MS_AXI_AW-1:0] dma_hold_addr_q;
@@ -310,7 +314,7 @@ module ms_dma (
       .dma_desc_beat      (dma_desc_beat),
       .dma_desc_data      (dma_desc_data),
       .dma_desc_resp      (dma_desc_resp),
-      .dma_rd_busy        (dma_rd_busy),
+      .dma_rd_busy        (dma_rd_busy_count),
       .rd_err_valid       (dma_rd_err_valid),
       .rd_err_tag         (dma_rd_err_tag),
       .rd_err_addr        (dma_rd_err_addr),
@@ -354,7 +358,7 @@ module ms_dma (
       .dma_end_valid  (dma_end_valid),
       .dma_end_tag    (dma_end_tag),
       .dma_end_stats  (dma_end_stats),
-      .dma_wr_busy    (dma_wr_busy),
+      .dma_wr_busy    (dma_wr_busy_count),
       .regs_slot_kill (regs_slot_kill),
       .axi_awaddr     (axi_awaddr),
       .axi_awlen      (axi_awlen),
@@ -423,5 +427,24 @@ module ms_dma (
   assign dma_err_tag   = dma_err_tag_q;
   assign dma_err_addr  = dma_err_addr_q;
   assign dma_err_resp  = dma_err_resp_q;
+
+  // --------------------------------------------------------------------------
+  // Busy per slot
+  // --------------------------------------------------------------------------
+  // A slot stays busy while its error is still on the way to the slot status,
+  // so the completion record of a job whose last response failed is taken
+  // after the status has turned to the error.
+  genvar slot;
+  generate
+    for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_pending
+      localparam [MS_TAG_W-1:0] SLOT_ID = slot;
+
+      assign dma_err_pending[slot] = (dma_err_valid_q & (dma_err_tag_q == SLOT_ID)) |
+                                     (dma_hold_q & (dma_hold_tag_q == SLOT_ID));
+    end
+  endgenerate
+
+  assign dma_rd_busy = dma_rd_busy_count | dma_err_pending;
+  assign dma_wr_busy = dma_wr_busy_count | dma_err_pending;
 
 endmodule
