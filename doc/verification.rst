@@ -130,16 +130,20 @@ killed by an injected read error, every field except the three counts must
 equal the model's, and the error address must also equal the burst start
 computed by the case generator. A job killed by an injected write error must
 report the block's own burst that received the error response. An ABORTED job
-must have the expected cookie, ring, slot and index and zero error fields. In
-a killed job every vector is written whole or not at all, and VECTORS must
-equal the number of vectors written. Vectors in the burst of an injected write
-error may count either way. INVALID is also checked against the descriptor
-rules of the interface specification, independently of the model.
+must have the expected cookie, ring, slot and index and zero error fields. An
+INVALID descriptor that an abort kills before it starts may complete ABORTED,
+and its counts must then be zero as well. In a killed job every vector is
+written whole or not at all, and VECTORS must equal the number of vectors
+written. Vectors in the burst of an injected write error may count either way.
+INVALID is also checked against the descriptor rules of the interface
+specification, independently of the model.
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
 byte written outside all LLR areas and completion areas is a stray write. The
-first ten differences are printed as address, expected and observed value.
+first ten differences are printed as address, expected and observed value. An
+OK record also fails if one of the job's own LLR bursts received an injected
+error response.
 
 1.5 Cases
 ---------
@@ -234,64 +238,73 @@ abort_reads    32           Reads in flight at which the abort test aborts
 Each top-level test is one line of dv/tests.mk with a fixed seed, which also
 seeds its case. The tests are listed in the following table.
 
-=================  ============  ===============================================
-Test               Sequence      Content
-=================  ============  ===============================================
-axi_mem_model      (own top)     Random master against the memory model:
-                                 data, reordering, interleaving, errors
-top_sweep_n1       run           N = 1, every M, every modulation, five
-                                 spanning vectors each from all ones to
-                                 64 leaves, random SNR, a ring that wraps
-top_sweep_n2       run           The same for N = 2
-top_sweep_n3       run           The same for N = 3
-top_sweep_n4       run           The same for N = 4
-top_pages          run           Multi-RB jobs whose y and LLR runs cross
-                                 4 KB pages, including page-multiple pitches,
-                                 and whose areas straddle a 2^32 boundary
-top_noise_per_rb   run           Multi-RB jobs with sigma spread over 12 to
-                                 15 dB between RBs
-top_b2b_rings      run           Jobs on all four rings with weights 0 to 3,
-                                 rings of 2 to 8 entries, N, M, modulation and
-                                 spanning vector changing between jobs, FENCE
-                                 jobs and INVALID descriptors
-top_corners        run           Zero H column, N = M = 1 QPSK, y far beyond
-                                 the constellation edge, bits with no
-                                 counter-hypothesis, clip 1 and 127, nearly
-                                 singular channels, tiny and saturating gains
-top_throughput     throughput    Two 24-RB jobs, N = 4, M = 8, 256-QAM,
-                                 64 leaves, 200-cycle reads: no interval
-                                 between vector launches above 4 cycles
-top_reset          reset         Random start state, APB read in the first
-                                 cycle after reset, reset in mid-traffic,
-                                 register values after it, clean jobs
-top_apb            apb           Reset values, PSLVERR rules, W1C, interrupt
-                                 pin, lock rule while enabled and while busy
-top_fetch_error    fetch_error   Fetch error on descriptor 1 returned after
-                                 younger ones were prefetched, repair, resume
-top_abort          abort         Abort of ring 0 with 32 reads in flight,
-                                 clean jobs on ring 1, then ring 0 resumed
-top_read_error     run           SLVERR and DECERR on y and noise reads of a
-                                 tile, each followed by a clean job
-top_write_error    run           SLVERR and DECERR on an LLR write, each
-                                 followed by a clean job
-top_cmpl_error     cmpl_error    SLVERR on the last record posted to ring 0
-                                 and DECERR on a record of ring 1 with
-                                 younger jobs fetched: halt, HALTED, error
-                                 log, FETCH kept, fetched jobs completed,
-                                 DONE held on the failed record or moved past
-                                 it with the next one, ring 2 running
-                                 meanwhile, then both rings enabled again
-top_backpressure   backpressure  Multi-RB jobs on three rings with AW and W
-                                 held off for 2,000 to 4,000 cycles at a time
-                                 and write responses held back, a read error
-                                 in one job. Every OK job waits on three or
-                                 more AW and W stretches and one B stretch
-=================  ============  ===============================================
+====================  ============  ===============================================
+Test                  Sequence      Content
+====================  ============  ===============================================
+axi_mem_model         (own top)     Random master against the memory model:
+                                    data, reordering, interleaving, errors
+top_sweep_n1          run           N = 1, every M, every modulation, five
+                                    spanning vectors each from all ones to
+                                    64 leaves, random SNR, a ring that wraps
+top_sweep_n2          run           The same for N = 2
+top_sweep_n3          run           The same for N = 3
+top_sweep_n4          run           The same for N = 4
+top_pages             run           Multi-RB jobs whose y and LLR runs cross
+                                    4 KB pages, including page-multiple pitches,
+                                    and whose areas straddle a 2^32 boundary
+top_noise_per_rb      run           Multi-RB jobs with sigma spread over 12 to
+                                    15 dB between RBs
+top_b2b_rings         run           Jobs on all four rings with weights 0 to 3,
+                                    rings of 2 to 8 entries, N, M, modulation and
+                                    spanning vector changing between jobs, FENCE
+                                    jobs and INVALID descriptors
+top_corners           run           Zero H column, N = M = 1 QPSK, y far beyond
+                                    the constellation edge, bits with no
+                                    counter-hypothesis, clip 1 and 127, nearly
+                                    singular channels, tiny and saturating gains
+top_throughput        throughput    Two 24-RB jobs, N = 4, M = 8, 256-QAM,
+                                    64 leaves, 200-cycle reads: no interval
+                                    between vector launches above 4 cycles
+top_reset             reset         Random start state, APB read in the first
+                                    cycle after reset, reset in mid-traffic,
+                                    register values after it, clean jobs
+top_apb               apb           Reset values, PSLVERR rules, W1C, interrupt
+                                    pin, lock rule while enabled and while busy
+top_fetch_error       fetch_error   Fetch error on descriptor 1 returned after
+                                    younger ones were prefetched, repair, resume
+top_abort             abort         Abort of ring 0 with 32 reads in flight,
+                                    clean jobs on ring 1, then ring 0 resumed
+top_read_error        run           SLVERR and DECERR on y and noise reads of a
+                                    tile, each followed by a clean job
+top_write_error       run           SLVERR and DECERR on an LLR write, each
+                                    followed by a clean job
+top_cmpl_error        cmpl_error    SLVERR on the last record posted to ring 0
+                                    and DECERR on a record of ring 1 with
+                                    younger jobs fetched: halt, HALTED, error
+                                    log, FETCH kept, fetched jobs completed,
+                                    DONE held on the failed record or moved past
+                                    it with the next one, ring 2 running
+                                    meanwhile, then both rings enabled again
+top_backpressure      backpressure  Multi-RB jobs on three rings with AW and W
+                                    held off for 2,000 to 4,000 cycles at a time
+                                    and write responses held back, a read error
+                                    in one job. Every OK job waits on three or
+                                    more AW and W stretches and one B stretch
+top_errors_mixed      run           Shuffled jobs on three rings with read errors
+                                    on the first and last y runs and on noise,
+                                    write errors on the first and last LLR runs,
+                                    an INVALID and a FENCE job
+top_write_error_last  run           A write error on the last LLR run of a job,
+                                    followed by a clean job
+====================  ============  ===============================================
 
 Every ``run``, ``cmpl_error`` and ``backpressure`` test also checks at the
 end that FETCH and DONE of every ring equal PROD, that no ring is busy, that
 the error log holds exactly the injected errors, and that IRQ_STATUS and irq
-are clear.
+are clear. An injected error is expected in the log when its job completed
+with it. It is also expected for an ABORTED job if the memory still returned
+the error response, and never for a job dropped by a reset, because the reset
+clears the log.
 
 The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
 the block, because the simulated builds use the behavioral RAMs. The test
@@ -319,8 +332,9 @@ Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
 spanning vectors up to 64 leaves
 One vector every 4 cycles at the acceptance    top_throughput
 job
-Read and write errors write the right record   top_read_error, top_write_error
-and the next job is bit-exact
+Read and write errors write the right record   top_read_error, top_write_error,
+and the next job is bit-exact                  top_write_error_last,
+                                               top_errors_mixed
 Completion write errors halt the ring, and     top_cmpl_error
 the next jobs are bit-exact
 Long output backpressure with a read error,    top_backpressure

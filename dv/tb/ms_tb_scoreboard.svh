@@ -170,6 +170,10 @@ class ms_tb_scoreboard;
       check_written(job);
     end else if (job.model_status == MS_ST_INVALID && status == MS_ST_INVALID) begin
       compare_record(job, dut, model, 8'hFF);
+    end else if (job.model_status == MS_ST_INVALID && status == MS_ST_ABORTED
+                 && job.role == "abortable") begin
+      // Killed before it started and was checked, so it has written nothing
+      compare_record(job, dut, aborted_record(job, slot), 8'hFF);
     end else begin
       tb_fail($sformatf(
               "%s: status %s, model %s, expectation %s",
@@ -356,6 +360,7 @@ class ms_tb_scoreboard;
     int              strays;
     int              missing;
     int              compared;
+    int              burst;
     longint unsigned addr;
 
     mismatches = 0;
@@ -363,6 +368,20 @@ class ms_tb_scoreboard;
     missing    = 0;
     compared   = 0;
     reported   = 0;
+
+    // An OK record whose own LLR burst got an error response
+    foreach (checked[j]) begin
+      if (checked[j].check != CHECK_FULL) continue;
+      foreach (checked[j].werr_beat[i]) begin
+        burst = mem.write_error_burst(checked[j].werr_beat[i]);
+        tb_check(burst < 0, $sformatf(
+                 "%s: status OK, but its write burst at %010h got response %0d",
+                 checked[j].describe(),
+                 burst < 0 ? 0 : mem.werr_addr[burst],
+                 burst < 0 ? 0 : mem.werr_resp[burst]
+                 ));
+      end
+    end
 
     foreach (checked[j]) begin
       if (checked[j].check == CHECK_FULL) begin

@@ -355,15 +355,46 @@ module tb;
     end
   endtask
 
+  // A job dropped by reset owes nothing, because the reset also cleared the
+  // log. An aborted job owes the errors of the bursts that still returned one.
+  function automatic bit read_error_owed(ms_tb_job job);
+    if (job.state == JOB_ABANDONED || job.err_beat.size() == 0) return 1'b0;
+    if (job.model_status != MS_ST_RD_ERR) return 1'b0;
+    if (job.state inside {JOB_RECORDED, JOB_DONE}
+        && job.record[MS_C_STATUS_LSB+:8] == MS_ST_ABORTED) begin
+      return memory.error_seen.exists(job.err_beat[0]);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit write_error_owed(ms_tb_job job, output longint unsigned addr);
+    int burst;
+    addr = 0;
+    if (!(job.state inside {JOB_RECORDED, JOB_DONE}) || job.werr_beat.size() == 0) return 1'b0;
+    case (int'(job.record[MS_C_STATUS_LSB+:8]))
+      MS_ST_WR_ERR: begin
+        addr = {job.record[MS_C_ERR_HI_LSB+:8], job.record[MS_C_ERR_LO_LSB+:32]};
+        return 1'b1;
+      end
+      MS_ST_ABORTED: begin
+        burst = memory.write_error_burst(job.werr_beat[0]);
+        if (burst >= 0) addr = memory.werr_addr[burst];
+        return burst >= 0;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Errors the case injected must be in the log, and nothing else. Errors
   // that the sequence injected itself come in as extra_errors.
   task automatic check_error_log(int extra_errors);
-    int expected;
-    int logged;
-    bit found;
+    int              expected;
+    int              logged;
+    bit              found;
+    longint unsigned burst_addr;
     expected = extra_errors;
     foreach (tc.jobs[i]) begin
-      if (tc.jobs[i].err_beat.size() != 0 && tc.jobs[i].model_status == MS_ST_RD_ERR) begin
+      if (read_error_owed(tc.jobs[i])) begin
         expected++;
         found = 1'b0;
         foreach (sw.err_addr_seen[k]) begin
@@ -380,13 +411,11 @@ module tb;
       end
     end
     foreach (tc.jobs[i]) begin
-      if (tc.jobs[i].werr_beat.size() != 0 && tc.jobs[i].state inside {JOB_RECORDED, JOB_DONE}
-          && tc.jobs[i].record[MS_C_STATUS_LSB+:8] == MS_ST_WR_ERR) begin
+      if (write_error_owed(tc.jobs[i], burst_addr)) begin
         expected++;
         found = 1'b0;
         foreach (sw.err_addr_seen[k]) begin
-          if (sw.err_addr_seen[k] == {tc.jobs[i].record[MS_C_ERR_HI_LSB+:8],
-                                      tc.jobs[i].record[MS_C_ERR_LO_LSB+:32]}
+          if (sw.err_addr_seen[k] == burst_addr
               && sw.err_info_seen[k][2:0] == MS_ERR_WRITE
               && int'(sw.err_info_seen[k][5:4]) == tc.jobs[i].ring
               && int'(sw.err_info_seen[k][7:6]) == tc.jobs[i].slot) begin
