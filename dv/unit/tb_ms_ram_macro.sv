@@ -53,6 +53,17 @@ module tb_ram_1rw_pair #(
     done   = 1'b0;
     errors = 0;
     wait (cycles > 0);
+
+    // Every word is written first, because a two-state simulator fills the
+    // two arrays with different values
+    for (int word = 0; word < DEPTH; word++) begin
+      @(posedge clk);
+      en    <= 1'b1;
+      we    <= 1'b1;
+      addr  <= AW'(word);
+      wdata <= {(WIDTH + 31) / 32{$urandom}};
+    end
+
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(posedge clk);
       if (read_seen && macro_rdata !== model_rdata) begin
@@ -129,6 +140,14 @@ module tb_ram_1r1w_pair #(
     done   = 1'b0;
     errors = 0;
     wait (cycles > 0);
+
+    for (int word = 0; word < DEPTH; word++) begin
+      @(posedge clk);
+      we    <= 1'b1;
+      waddr <= AW'(word);
+      wdata <= {(WIDTH + 31) / 32{$urandom}};
+    end
+
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(posedge clk);
       if (read_seen && macro_rdata !== model_rdata) begin
@@ -226,7 +245,7 @@ module tb_ms_ram_macro;
   // Watchdog
   initial begin
     wait (cycles > 0);
-    repeat (cycles + 1000) @(posedge clk);
+    repeat (cycles + 5000) @(posedge clk);
     $display("TEST FAILED");
     $fatal(1, "watchdog");
   end
