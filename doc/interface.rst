@@ -461,11 +461,16 @@ Jobs of different rings in the pipeline    Each unit takes them in start order.
                                            in order per ring.
 FENCE job                                  Starts in its turn, holds its slot
                                            and issues its first read only after
-                                           every earlier job has completed.
-                                           Later jobs wait behind it.
-Error and abort on the same job            The event recorded first gives the
-                                           status. In the same cycle the error
-                                           wins.
+                                           the write response of every earlier
+                                           job's record has returned. Later
+                                           jobs wait behind it.
+Error and abort on the same job            The event that reaches the slot
+                                           status first gives the status. In
+                                           the same cycle the error wins. At
+                                           the ports the order is free when the
+                                           abort's APB write and the failed
+                                           response lie within 8 cycles of each
+                                           other.
 Several errors in one job                  The first gives the status and
                                            address. All are counted in the log.
 Two rings granted in round robin           Weighted round robin in ring order
