@@ -49,7 +49,11 @@ interleaves IDs beat by beat. With a fixed latency the oldest ready burst goes
 first. Write strobes are honoured, and the B channel answers in issue order
 after a random delay. SLVERR or DECERR can be injected per 32-byte beat for
 reads and writes, and a beat can be given extra latency so that a chosen read
-returns after later ones.
+returns after later ones. A sequence can also gate a beat, which holds every
+read burst that contains it until the gate is removed, and gate a write burst
+by its address, which holds its response, and so every later one, in the
+same way. Gates are set and removed between clock edges, so a sequence can
+place a read return or a write response on a cycle of its choice.
 
 Every accepted burst is checked against the interface specification: INCR,
 size 5, 32-byte aligned, at most 16 beats, no 4 KB crossing, AxCACHE 0011 and
@@ -221,8 +225,8 @@ following table.
 Plusarg        Default      Meaning
 =============  ===========  ===================================================
 test           run          Sequence: run, throughput, apb, reset,
-                            fetch_error, abort, cmpl_error or
-                            backpressure
+                            fetch_error, abort, cmpl_error,
+                            backpressure or concurrent
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -296,6 +300,10 @@ top_errors_mixed      run           Shuffled jobs on three rings with read error
                                     an INVALID and a FENCE job
 top_write_error_last  run           A write error on the last LLR run of a job,
                                     followed by a clean job
+top_concurrent        concurrent    The concurrent requests of section 8.3 of
+                                    the interface specification that no other
+                                    test aims at, each swept across the cycle
+                                    where the two requests meet (section 2.1)
 ====================  ============  ===============================================
 
 Every ``run``, ``cmpl_error`` and ``backpressure`` test also checks at the
@@ -305,6 +313,97 @@ are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
 the error response, and never for a job dropped by a reset, because the reset
 clears the log.
+
+2.1 Concurrent Requests
+-----------------------
+
+top_concurrent places each pair of requests of the concurrent request table
+of the interface specification (section 8.3) against each other with the
+memory gates of section 1.2. A small monitor in the testbench records, in
+testbench cycles, every AR, the last and the first error beat of every read
+burst, the last W beat and the response of every write burst, every APB
+write and, while a sweep runs, the irq pin. The outcome of every try is
+checked as given below, and a try hits its case when the monitored cycles
+show that the two requests met. The test fails if a case is never hit. The
+cases are listed in the following table.
+
+=====================  ========================================================
+Case                   Method and check
+=====================  ========================================================
+PROD during a fetch    A descriptor fetch of ring 1 is gated and PROD is
+                       written for a second job, with the data released 40
+                       cycles later down to one cycle after the write. Both
+                       jobs must end OK in order and FETCH must equal PROD.
+Abort during a record  The response of a ring 0 record is gated and the ring
+                       is aborted. Twice the response is held for 600 cycles,
+                       during which ABORT_DONE[0] must stay clear, STATUS must
+                       read aborting and busy and DONE must not move. Three
+                       tries release it one to three cycles after the abort
+                       write starts. The record must keep status OK, and
+                       ABORT_DONE[0] must follow its response.
+Error and abort        A read of ring 2 that returns SLVERR is gated and
+                       released from 100 cycles after the abort write to 100
+                       cycles before it. An abort 8 or more cycles before the
+                       error response must give ABORTED and an abort 8 or
+                       more cycles after it must give READ_ERROR, because
+                       the interface specification leaves the order free in
+                       between. The scoreboard checks either record and the
+                       log.
+Two errors in one job  Two y reads of ring 3 with SLVERR and DECERR are gated
+                       and released 30 cycles apart, in address order in one
+                       job and against it in the other. The record and the log
+                       must hold the first response's burst and code, and the
+                       log must count 2.
+Event and W1C clear    The response of a ring 3 record with IRQ is released
+                       from 10 cycles before to 13 cycles after the start of
+                       a W1C write of DONE[3], with IRQ_ENABLE holding DONE[3]
+                       alone. From the irq pin every try is found to set the
+                       bit before, in or after the clear cycle. The bit must
+                       read set in the last two, and an event may never be
+                       lost.
+FENCE job              A 3-RB job of ring 0 is kept running by a gated H read
+                       while a FENCE job of ring 1 and a job of ring 2 are
+                       posted. No data read of either may come while it is
+                       held, the FENCE job's first read must follow the
+                       earlier job's record and the later job's first read
+                       must not precede the FENCE job's.
+=====================  ========================================================
+
+The irq pin gives the cycle of the DONE[3] event. A bit that is set and
+later cleared raises irq up to a fixed number of cycles after the clear,
+and that number, measured on the tries where the event came first, places
+the event of the other tries.
+
+The tries of seed 34 are counted in the following table.
+
+=====================  =====  ================================================
+Case                   Tries  Hits
+=====================  =====  ================================================
+PROD during a fetch    6      5 with PROD written while the fetch was in
+                              flight, 3 of them within 2 cycles of its data
+Abort during a record  5      4 with the record response outstanding, 2 of
+                              them within 2 cycles of the response
+Error and abort        18     7 aborts before the error response (all
+                              ABORTED), 1 in its cycle, 10 after it. Aborts up
+                              to 5 cycles after the response gave ABORTED,
+                              from 6 cycles on READ_ERROR
+Two errors in one job  2      2 with both errors returned
+Event and W1C clear    24     10 events before the clear, 1 in its cycle,
+                              13 after it (irq lag 0 cycles)
+FENCE job              1      1 with the FENCE job fetched while the earlier
+                              job ran
+=====================  =====  ================================================
+
+The other rows of the table are covered elsewhere. top_apb writes every
+locked ring register while the ring is enabled and while it is disabled but
+busy. top_b2b_rings and top_errors_mixed run jobs of several rings together,
+and the scoreboard and the driver check the slot rotation and the order per
+ring. jobq_uplink checks 48 grants against weighted round robin.
+
+Each check of top_concurrent was shown to fail by reversing its expectation
+in a copy of the testbench outside the repository, all in one run with the
+error limit raised. Every one of the 30 reversed checks, the hit counts
+included, reported failures.
 
 The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
 the block, because the simulated builds use the behavioral RAMs. The test
@@ -352,6 +451,13 @@ Bursts never cross 4 KB or exceed 16 beats     AXI model checks in every test,
                                                top_pages
 40-bit addresses across a 2^32 boundary        top_pages
 Per-RB noise reaches the LLR scaling           top_noise_per_rb
+PROD write during a fetch, abort during a      top_concurrent
+record write, error and abort on one job,
+several errors in one job, event and W1C
+clear in one cycle, FENCE job
+Write to a locked ring register                top_apb
+Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
+Weighted round robin                           jobq_uplink
 =============================================  ================================
 
 3.2 Cover Points
@@ -444,7 +550,16 @@ has no top-level test yet. Long hold-off stretches apply to the write
 channels only, so read data is delayed only by its random latency and by
 the random gaps of the R channel. A completion write error that hits the
 last job a ring will ever run is not tested, because the driver retires a
-failed record only together with the next one. The planned iterative tests
+failed record only together with the next one.
+
+The rule that an error wins over an abort in the same cycle holds at the
+slot status inside the block and cannot be checked at the ports, where the
+order is free within 8 cycles. top_concurrent takes a job as completed for
+FENCE once its record is written, although the specification waits for the
+record's response, so it checks a weaker order. The W1C rule is checked for DONE[r] only,
+an abort is not placed while a record's W beat is held, and an error in the
+cycle of an ERR_CLEAR write is not tested. The grant order is checked in the
+unit test only. The planned iterative tests
 are listed in the following table.
 
 ==========================  ==================================================

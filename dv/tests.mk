@@ -58,6 +58,7 @@ $(call top_test, top_cmpl_error,       32,  cmpl_error,   cmpl_error,       +wat
 $(call top_test, top_backpressure,     33,  backpressure, backpressure,     +watchdog=300000 $(TOP_AXI_HOLD))
 $(call top_test, top_errors_mixed,     303, run,          errors_mixed,     +watchdog=3000000)
 $(call top_test, top_write_error_last, 401, run,          write_error_last, +watchdog=600000)
+$(call top_test, top_concurrent,       34,  concurrent,   concurrent,       +watchdog=1500000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -96,6 +96,8 @@ module ms_tb_axi_mem (
   int                    rd_left            [IDS];
   longint unsigned       rd_due             [IDS];
   longint unsigned       rd_order           [IDS];
+  bit                    rd_gated           [IDS];
+  longint unsigned       rd_gate_beat       [IDS];
   longint unsigned       rd_accepted;
   int                    rd_outstanding;
   int                    rd_outstanding_max;
@@ -208,8 +210,13 @@ module ms_tb_axi_mem (
              ));
 
     delay = latency();
+    rd_gated[id] = 1'b0;
     for (int beat = 0; beat <= int'(axi_arlen); beat++) begin
       mem.note_read(addr + BEAT * beat, cycle);
+      if (mem.read_gated(addr + BEAT * beat)) begin
+        rd_gated[id]     = 1'b1;
+        rd_gate_beat[id] = addr + BEAT * beat;
+      end
       if (mem.extra_delay(addr + BEAT * beat) > delay) begin
         delay = mem.extra_delay(addr + BEAT * beat);
       end
@@ -229,7 +236,8 @@ module ms_tb_axi_mem (
     int ready  [$];
     int oldest;
     for (int id = 0; id < IDS; id++) begin
-      if (rd_active[id] && rd_due[id] <= cycle) ready.push_back(id);
+      if (rd_gated[id] && !mem.read_gated(rd_gate_beat[id])) rd_gated[id] = 1'b0;
+      if (rd_active[id] && rd_due[id] <= cycle && !rd_gated[id]) ready.push_back(id);
     end
     if (ready.size() == 0) return -1;
     if (fixed_latency > 0) begin
@@ -239,7 +247,8 @@ module ms_tb_axi_mem (
       end
       return oldest;
     end
-    if (!interleave && rd_current >= 0 && rd_active[rd_current] && rd_due[rd_current] <= cycle) begin
+    if (!interleave && rd_current >= 0 && rd_active[rd_current] && rd_due[rd_current] <= cycle
+        && !rd_gated[rd_current]) begin
       return rd_current;
     end
     return ready[$urandom_range(ready.size()-1)];
@@ -325,7 +334,10 @@ module ms_tb_axi_mem (
       axi_rdata   <= '0;
       axi_rresp   <= '0;
       axi_rlast   <= 1'b0;
-      for (int i = 0; i < IDS; i++) rd_active[i] = 1'b0;
+      for (int i = 0; i < IDS; i++) begin
+        rd_active[i] = 1'b0;
+        rd_gated[i]  = 1'b0;
+      end
       rd_outstanding = 0;
       rd_current     = -1;
       r_busy         = 1'b0;
@@ -395,7 +407,7 @@ module ms_tb_axi_mem (
       end
       note_stall(HOLD_B, !b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && held(HOLD_B));
       if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && !held(HOLD_B)
-          && chance(b_valid_percent)) begin
+          && !mem.response_gated(b_addr_q[0]) && chance(b_valid_percent)) begin
         void'(b_due_q.pop_front());
         if (b_resp_q[0] != 2'b00) mem.note_write_error(b_addr_q[0], b_beats_q[0], b_resp_q[0]);
         void'(b_addr_q.pop_front());

@@ -17,6 +17,8 @@ class ms_tb_memory;
   int unsigned          read_error[longint unsigned];
   int unsigned          write_error[longint unsigned];
   int unsigned          read_delay[longint unsigned];
+  bit                   read_gate[longint unsigned];
+  bit                   response_gate[longint unsigned];
   longint unsigned      read_seen[longint unsigned];
   longint unsigned      error_seen[longint unsigned];
 
@@ -150,6 +152,16 @@ class ms_tb_memory;
 
   function int unsigned extra_delay(longint unsigned addr);
     return read_delay.exists(addr) ? read_delay[addr] : 0;
+  endfunction
+
+  // A read burst that holds a gated beat, or a write burst whose address is
+  // gated, waits until the test removes the gate
+  function bit read_gated(longint unsigned addr);
+    return read_gate.exists(addr);
+  endfunction
+
+  function bit response_gated(longint unsigned addr);
+    return response_gate.exists(addr);
   endfunction
 
   // --------------------------------------------------------------------------

@@ -526,6 +526,7 @@ module tb;
       "abort":        test_abort();
       "cmpl_error":   test_cmpl_error();
       "backpressure": test_backpressure();
+      "concurrent":   test_concurrent();
       default:        tb_fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -702,3 +702,702 @@ task automatic test_backpressure();
   $display("backpressure: fewest stalls seen by a job: AW %0d, W %0d, B %0d", fewest[0],
            fewest[1], fewest[2]);
 endtask
+
+// ----------------------------------------------------------------------------
+// Port events, in testbench cycles
+// ----------------------------------------------------------------------------
+// Entries are keyed by burst address and overwritten by a later burst at the
+// same address, so a sequence deletes the entries it waits for first.
+longint unsigned port_ar         [longint unsigned];
+longint unsigned port_r_last     [longint unsigned];
+longint unsigned port_r_error    [longint unsigned];
+longint unsigned port_w_last     [longint unsigned];
+longint unsigned port_b          [longint unsigned];
+longint unsigned port_apb_write  [bit [11:0]];
+bit              port_irq        [longint unsigned];
+bit              port_irq_watch = 1'b0;
+
+longint unsigned port_ar_addr    [$];
+int              port_ar_beats   [$];
+longint unsigned port_ar_cycle   [$];
+longint unsigned port_burst_of_id[MS_READ_TAGS];
+longint unsigned port_aw_open    [$];
+longint unsigned port_b_open     [$];
+
+always @(posedge clk) begin
+  longint unsigned burst;
+  if (rst_n) begin
+    if (axi_arvalid && axi_arready) begin
+      port_ar[axi_araddr] = cycle;
+      port_burst_of_id[axi_arid] = axi_araddr;
+      port_ar_addr.push_back(axi_araddr);
+      port_ar_beats.push_back(int'(axi_arlen) + 1);
+      port_ar_cycle.push_back(cycle);
+    end
+    if (axi_rvalid && axi_rready) begin
+      burst = port_burst_of_id[axi_rid];
+      if (axi_rresp != 2'b00 && !port_r_error.exists(burst)) port_r_error[burst] = cycle;
+      if (axi_rlast) port_r_last[burst] = cycle;
+    end
+    if (axi_awvalid && axi_awready) port_aw_open.push_back(axi_awaddr);
+    if (axi_wvalid && axi_wready && axi_wlast && port_aw_open.size() != 0) begin
+      port_w_last[port_aw_open[0]] = cycle;
+      port_b_open.push_back(port_aw_open.pop_front());
+    end
+    if (axi_bvalid && axi_bready && port_b_open.size() != 0) begin
+      port_b[port_b_open.pop_front()] = cycle;
+    end
+    if (cpu.psel && cpu.penable && cpu.pready && cpu.pwrite) port_apb_write[cpu.paddr] = cycle;
+    if (port_irq_watch) port_irq[cycle] = cpu.irq;
+  end
+end
+
+// ----------------------------------------------------------------------------
+// Requests that meet on one ring, job or status bit
+// ----------------------------------------------------------------------------
+localparam longint unsigned STEP_CYCLES = 20_000;
+// The interface specification leaves the order free within this many cycles
+localparam longint unsigned ORDER_FREE_CYCLES = 8;
+
+task automatic pick_jobs(string role, int ring, output ms_tb_job jobs[$]);
+  ms_tb_job all[$];
+  select_jobs(role, all);
+  jobs.delete();
+  foreach (all[i]) if (all[i].ring == ring) jobs.push_back(all[i]);
+endtask
+
+task automatic wait_port(ref longint unsigned events[longint unsigned], input longint unsigned key,
+                         input string what, output bit seen);
+  longint unsigned waited;
+  for (waited = 0; !events.exists(key) && waited < STEP_CYCLES; waited++) @(posedge clk);
+  seen = events.exists(key);
+  tb_check(seen, $sformatf("%s at %010h not seen in %0d cycles", what, key, STEP_CYCLES));
+endtask
+
+task automatic wait_recorded(ms_tb_job job);
+  longint unsigned waited;
+  for (waited = 0; job.state == JOB_POSTED && waited < STEP_CYCLES; waited++) @(posedge clk);
+  tb_check(job.state != JOB_POSTED, $sformatf("%s wrote no completion record", job.describe()));
+endtask
+
+task automatic wait_retired(ms_tb_job job);
+  longint unsigned waited;
+  for (waited = 0; job.state != JOB_DONE && waited < STEP_CYCLES; waited++) @(posedge clk);
+  tb_check(job.state == JOB_DONE, $sformatf("%s was never retired", job.describe()));
+endtask
+
+// Service with the background loop held off, so the log and the status bits
+// are read in a known order
+task automatic service_now();
+  sw.pause();
+  sw.service();
+  sw.resume();
+endtask
+
+function automatic bit [11:0] ctrl_reg(int ring);
+  return ms_tb_software::ring_reg(ring, MS_RR_CTRL);
+endfunction
+
+task automatic abort_ring(int ring);
+  apb.write(ctrl_reg(ring), (32'(sw.weight[ring]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
+endtask
+
+// Release a read or a response gate and start a register write a number of
+// cycles apart. A positive lead starts the write that many cycles after the
+// release.
+task automatic release_and_write(bit response, longint unsigned key, int lead,
+                                 bit [11:0] reg_addr, bit [31:0] value);
+  @(negedge clk);
+  fork
+    begin
+      repeat (lead < 0 ? -lead : 0) @(negedge clk);
+      if (response) memory.response_gate.delete(key);
+      else memory.read_gate.delete(key);
+    end
+    begin
+      repeat (lead > 0 ? lead : 0) @(negedge clk);
+      apb.write(reg_addr, value);
+    end
+  join
+endtask
+
+function automatic int status_of(ms_tb_job job);
+  return int'(job.record[MS_C_STATUS_LSB+:8]);
+endfunction
+
+function automatic longint unsigned y_burst(ms_tb_job job, int symbol);
+  longint unsigned first;
+  longint unsigned page;
+  first = (job.y_base() + longint'(symbol) * job.y_pitch()) & ~longint'(31);
+  page  = (first + 32) & ~longint'(4095);
+  return first > page ? first : page;
+endfunction
+
+// ----------------------------------------------------------------------------
+// PROD written while a descriptor fetch of the ring is in flight
+// ----------------------------------------------------------------------------
+task automatic concurrent_prod(output int hits, output int close);
+  ms_tb_job               jobs    [$];
+  int                     leads   [6] = '{-40, -3, -2, -1, 0, 1};
+  ms_tb_job               first;
+  ms_tb_job               second;
+  longint unsigned        desc;
+  longint unsigned        written;
+  bit              [11:0] prod_reg;
+  bit                     seen;
+  bit              [31:0] value;
+
+  pick_jobs("prod", 1, jobs);
+  tb_check(jobs.size() >= 2 * $size(leads), "the case needs 12 prod jobs on ring 1");
+  prod_reg = ms_tb_software::ring_reg(1, MS_RR_PROD);
+  hits     = 0;
+  close    = 0;
+
+  foreach (leads[k]) begin
+    first  = jobs[2*k];
+    second = jobs[2*k+1];
+    sw.place(first);
+    desc = first.desc_addr;
+    memory.read_gate[desc] = 1'b1;
+    port_ar.delete(desc);
+    port_r_last.delete(desc);
+    sw.doorbell(1);
+    wait_port(port_ar, desc, "descriptor fetch", seen);
+
+    // The second descriptor is posted with the first one's data held back
+    // past its random latency
+    sw.place(second);
+    repeat (100) @(posedge clk);
+    sw.pause();
+    release_and_write(1'b0, desc, leads[k], prod_reg, sw.prod[1]);
+    sw.resume();
+    written = port_apb_write[prod_reg];
+    wait_port(port_r_last, desc, "descriptor data", seen);
+    if (seen && written > port_ar[desc] && written <= port_r_last[desc]) begin
+      hits++;
+      if (port_r_last[desc] - written <= 2) close++;
+    end
+
+    wait_retired(first);
+    wait_retired(second);
+    tb_check(first.state == JOB_DONE && status_of(first) == MS_ST_OK && status_of(second)
+             == MS_ST_OK, $sformatf("%s and the job posted during its fetch did not both end OK",
+                                   first.describe()));
+    read_ring(1, MS_RR_FETCH, value);
+    tb_check(value[15:0] == sw.prod[1][15:0], $sformatf(
+             "ring 1 FETCH %0d after the PROD write during a fetch, PROD %0d", value[15:0],
+             sw.prod[1]));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort while the ring's completion record awaits its write response
+// ----------------------------------------------------------------------------
+task automatic concurrent_abort_record(output int hits, output int close);
+  ms_tb_job               single  [$];
+  ms_tb_job               wide  [$];
+  ms_tb_job               all    [$];
+  ms_tb_job               job;
+  ms_tb_job               behind;
+  int                     leads  [5] = '{0, 0, -1, -2, -3};
+  bit                     hold   [5] = '{1, 1, 0, 0, 0};
+  longint unsigned        record;
+  longint unsigned        aborted;
+  longint unsigned        finished;
+  longint unsigned        waited;
+  bit                     seen;
+  bit              [31:0] value;
+
+  select_jobs("abortable", all);
+  foreach (all[i]) begin
+    if (all[i].ring == 0 && all[i].rb_count() == 1) single.push_back(all[i]);
+    if (all[i].ring == 0 && all[i].rb_count() > 1) wide.push_back(all[i]);
+  end
+  tb_check(single.size() >= 5 && wide.size() >= 1,
+           "the case needs five 1-RB jobs and one 4-RB job on ring 0");
+  hits  = 0;
+  close = 0;
+
+  foreach (leads[k]) begin
+    job    = single[k];
+    behind = k == 1 ? wide[0] : null;
+    sw.place(job);
+    if (behind != null) sw.place(behind);
+    record = job.cmpl_addr;
+    memory.response_gate[record] = 1'b1;
+    port_w_last.delete(record);
+    port_b.delete(record);
+    port_apb_write.delete(ctrl_reg(0));
+    sw.doorbell(0);
+    wait_port(port_w_last, record, "completion record", seen);
+    repeat (60) @(posedge clk);
+    sw.pause();
+
+    if (hold[k]) begin
+      // Held response: the abort must wait for it
+      abort_ring(0);
+      for (waited = 0; waited < 600; waited += 20) begin
+        apb.read(MS_REG_IRQ_STATUS, value);
+        tb_check(value[MS_IRQ_ABORT_LSB+0] == 1'b0, $sformatf(
+                 "ABORT_DONE[0] set with the completion record of %s awaiting its response",
+                 job.describe()));
+        read_ring(0, MS_RR_STATUS, value);
+        tb_check(value[MS_RS_ABORTING] && value[MS_RS_BUSY] && !value[MS_RS_ENABLED], $sformatf(
+                 "ring 0 STATUS %08h during an abort with a record in flight", value));
+        read_ring(0, MS_RR_DONE, value);
+        tb_check(int'(value[15:0]) == job.index, $sformatf(
+                 "ring 0 DONE %0d before the response of the record of index %0d", value[15:0],
+                 job.index));
+        repeat (14) @(posedge clk);
+      end
+      @(negedge clk);
+      memory.response_gate.delete(record);
+    end else begin
+      release_and_write(1'b1, record, leads[k], ctrl_reg(0),
+                        (32'(sw.weight[0]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
+    end
+
+    // ABORT_DONE only after the record's response
+    finished = 0;
+    for (waited = 0; waited < STEP_CYCLES && finished == 0; waited++) begin
+      apb.read(MS_REG_IRQ_STATUS, value);
+      if (value[MS_IRQ_ABORT_LSB+0]) finished = cycle;
+    end
+    sw.resume();
+    aborted = port_apb_write.exists(ctrl_reg(0)) ? port_apb_write[ctrl_reg(0)] : 0;
+    wait_port(port_b, record, "record response", seen);
+    tb_check(finished != 0 && seen && finished > port_b[record], $sformatf(
+             "ABORT_DONE[0] seen in cycle %0d, record response of %s in cycle %0d", finished,
+             job.describe(), seen ? port_b[record] : 0));
+    if (seen && aborted >= port_w_last[record] && aborted < port_b[record]) begin
+      hits++;
+      if (port_b[record] - aborted <= 2) close++;
+    end
+
+    wait_retired(job);
+    if (behind != null) wait_retired(behind);
+    tb_check(status_of(job) == MS_ST_OK, $sformatf(
+             "%s: record handed over before the abort has status %0d", job.describe(),
+             status_of(job)));
+    read_ring(0, MS_RR_STATUS, value);
+    tb_check(value[3:0] == 4'b0000, $sformatf("ring 0 STATUS %08h after ABORT_DONE", value));
+    sw.enable_ring(0);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Read error and abort on the same job, swept across each other
+// ----------------------------------------------------------------------------
+task automatic concurrent_error_abort(output int abort_first, output int same_cycle,
+                                      output int error_first, output int error_won,
+                                      output int abort_won);
+  ms_tb_job               jobs     [$];
+  int                     leads    [18] = '{
+      -100, -8, -6, -4, -3, -2, -1, 0, 1, 2, 3, 4, 5, 6, 8, 12, 30, 100
+  };
+  ms_tb_job               job;
+  longint unsigned        burst;
+  longint signed          apart;
+  longint signed          latest_abort;
+  longint signed          earliest_error;
+  bit                     seen;
+  bit              [31:0] value;
+
+  pick_jobs("abortable", 2, jobs);
+  tb_check(jobs.size() >= $size(leads), "the case needs 18 jobs with read errors on ring 2");
+  abort_first    = 0;
+  same_cycle     = 0;
+  error_first    = 0;
+  error_won      = 0;
+  abort_won      = 0;
+  latest_abort   = -1_000_000;
+  earliest_error = 1_000_000;
+
+  foreach (leads[k]) begin
+    job   = jobs[k];
+    burst = job.err_burst[0];
+    memory.read_gate[job.err_beat[0]] = 1'b1;
+    port_ar.delete(burst);
+    port_r_error.delete(burst);
+    port_apb_write.delete(ctrl_reg(2));
+    sw.status_seen[MS_IRQ_ABORT_LSB+2] = 1'b0;
+    sw.place(job);
+    sw.doorbell(2);
+    wait_port(port_ar, burst, "read of the failing burst", seen);
+    repeat (150) @(posedge clk);
+
+    sw.pause();
+    release_and_write(1'b0, job.err_beat[0], leads[k], ctrl_reg(2),
+                      (32'(sw.weight[2]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
+    sw.resume();
+    wait_status(MS_IRQ_ABORT_LSB + 2, STEP_CYCLES, seen);
+    tb_check(seen, $sformatf("ABORT_DONE[2] not set after the abort of %s", job.describe()));
+    wait_port(port_r_error, burst, "error response", seen);
+    wait_retired(job);
+    service_now();
+
+    apart = longint'(port_apb_write[ctrl_reg(2)]) - longint'(port_r_error[burst]);
+    if (apart < 0) abort_first++;
+    else if (apart == 0) same_cycle++;
+    else error_first++;
+    if (status_of(job) == MS_ST_RD_ERR) begin
+      error_won++;
+      if (apart < earliest_error) earliest_error = apart;
+    end else begin
+      abort_won++;
+      if (apart > latest_abort) latest_abort = apart;
+    end
+    $display("[%0t] error and abort: abort %0d cycles after the error response, %s", $time, apart,
+             ms_tb_scoreboard::status_name(status_of(job)));
+
+    tb_check(status_of(job) inside {MS_ST_RD_ERR, MS_ST_ABORTED}, $sformatf(
+             "%s: status %0d with a read error and an abort", job.describe(), status_of(job)));
+    tb_check(apart > -longint'(ORDER_FREE_CYCLES) || status_of(job) == MS_ST_ABORTED, $sformatf(
+             "%s: READ_ERROR although the abort came %0d cycles before the error response",
+             job.describe(), -apart));
+    tb_check(apart < longint'(ORDER_FREE_CYCLES) || status_of(job) == MS_ST_RD_ERR, $sformatf(
+             "%s: ABORTED although the error response came %0d cycles before the abort",
+             job.describe(), apart));
+    read_ring(2, MS_RR_STATUS, value);
+    tb_check(value[3:0] == 4'b0000, $sformatf("ring 2 STATUS %08h after ABORT_DONE", value));
+    sw.enable_ring(2);
+  end
+  $display("error and abort: latest abort win %0d cycles after the error, earliest error win %0d",
+           latest_abort, earliest_error);
+endtask
+
+// ----------------------------------------------------------------------------
+// Two read errors in one job, returned in the opposite order to their
+// addresses in the second job
+// ----------------------------------------------------------------------------
+task automatic concurrent_two_errors(output int hits, output int extra_errors);
+  ms_tb_job               jobs   [$];
+  int                     symbol [2] = '{10, 3};
+  ms_tb_job               job;
+  longint unsigned        first;
+  longint unsigned        second;
+  longint unsigned        second_beat;
+  int                     second_resp;
+  bit                     seen;
+  bit              [31:0] info;
+  bit              [31:0] lo;
+  bit              [31:0] hi;
+
+  pick_jobs("multi", 3, jobs);
+  tb_check(jobs.size() == 2, "the case needs two multi jobs on ring 3");
+  hits         = 0;
+  extra_errors = 0;
+
+  foreach (jobs[k]) begin
+    job         = jobs[k];
+    first       = job.err_burst[0];
+    second      = y_burst(job, symbol[k]);
+    second_beat = (job.y_base() + longint'(symbol[k]) * job.y_pitch()) & ~longint'(31);
+    second_beat += 32;
+    second_resp = job.err_resp[0] == MS_RESP_SLVERR ? MS_RESP_DECERR : MS_RESP_SLVERR;
+    memory.read_error[second_beat] = second_resp;
+    memory.read_gate[job.err_beat[0]] = 1'b1;
+    memory.read_gate[second_beat] = 1'b1;
+    port_ar.delete(first);
+    port_ar.delete(second);
+    port_r_error.delete(first);
+    port_r_error.delete(second);
+
+    sw.place(job);
+    sw.doorbell(3);
+    wait_port(port_ar, first, "read of the first failing burst", seen);
+    wait_port(port_ar, second, "read of the second failing burst", seen);
+
+    // The log is read only once both errors are in
+    sw.pause();
+    @(negedge clk);
+    memory.read_gate.delete(job.err_beat[0]);
+    wait_port(port_r_error, first, "first error response", seen);
+    repeat (30) @(posedge clk);
+    @(negedge clk);
+    memory.read_gate.delete(second_beat);
+    wait_port(port_r_error, second, "second error response", seen);
+    if (port_r_error.exists(first) && port_r_error.exists(second)
+        && port_r_error[first] < port_r_error[second]) begin
+      hits++;
+    end
+    wait_recorded(job);
+    repeat (100) @(posedge clk);
+
+    apb.read(MS_REG_ERR_INFO, info);
+    apb.read(MS_REG_ERR_ADDR_LO, lo);
+    apb.read(MS_REG_ERR_ADDR_HI, hi);
+    tb_check(info[2:0] == MS_ERR_READ && int'(info[5:4]) == 3 && int'(info[7:6]) == job.slot
+             && int'(info[9:8]) == job.err_resp[0] && {hi[7:0], lo} == first[39:0], $sformatf(
+             "%s: log holds %08h at %010h, expected the first error at %010h",
+             job.describe(), info, {hi[7:0], lo}, first));
+    tb_check(info[31:16] == 2, $sformatf("%s: log counted %0d errors, expected 2",
+                                         job.describe(), info[31:16]));
+    tb_check(status_of(job) == MS_ST_RD_ERR, $sformatf("%s: status %0d with two read errors",
+                                                       job.describe(), status_of(job)));
+    sw.resume();
+    service_now();
+    wait_retired(job);
+    memory.read_error.delete(second_beat);
+    extra_errors++;
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// DONE[3] event and its W1C clear swept across each other. The irq pin,
+// enabled for DONE[3] alone, shows when the bit was set and cleared.
+// ----------------------------------------------------------------------------
+task automatic concurrent_w1c(output int event_first, output int same_cycle,
+                              output int clear_first);
+  ms_tb_job               jobs    [$];
+  ms_tb_job               job;
+  int                     done_bit;
+  int                     lag;
+  int                     lead;
+  longint unsigned        record;
+  longint unsigned        written;
+  longint signed          high_first;
+  longint signed          high_last;
+  longint signed          set_at     [$];
+  longint unsigned        write_at   [$];
+  bit                     stays      [$];
+  bit                     seen;
+  bit              [31:0] value;
+
+  pick_jobs("w1c", 3, jobs);
+  tb_check(jobs.size() >= 24, "the case needs 24 w1c jobs on ring 3");
+  done_bit = MS_IRQ_DONE_LSB + 3;
+  lag      = -1;
+  sw.pause();
+  sw.enable_interrupts(32'h1 << done_bit);
+
+  for (int k = 0; k < 24; k++) begin
+    job  = jobs[k];
+    lead = k - 10;
+    sw.place(job);
+    record = job.cmpl_addr;
+    memory.response_gate[record] = 1'b1;
+    port_w_last.delete(record);
+    port_apb_write.delete(MS_REG_IRQ_STATUS);
+    sw.doorbell(3);
+    wait_port(port_w_last, record, "completion record", seen);
+    apb.read(MS_REG_IRQ_STATUS, value);
+    tb_check(value[done_bit] == 1'b0, $sformatf("DONE[3] set before its event, IRQ_STATUS %08h",
+                                                value));
+    repeat (30) @(posedge clk);
+
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    release_and_write(1'b1, record, -lead, MS_REG_IRQ_STATUS, 32'h1 << done_bit);
+    repeat (40) @(posedge clk);
+    port_irq_watch = 1'b0;
+    written = port_apb_write[MS_REG_IRQ_STATUS];
+    apb.read(MS_REG_IRQ_STATUS, value);
+
+    high_first = -1;
+    high_last  = -1;
+    foreach (port_irq[c]) begin
+      if (port_irq[c] === 1'b1) begin
+        if (high_first < 0) high_first = longint'(c);
+        high_last = longint'(c);
+      end
+    end
+    tb_check(high_first >= 0 || value[done_bit], $sformatf(
+             "%s: DONE[3] event lost against the W1C write of cycle %0d", job.describe(),
+             written));
+    tb_check(value[done_bit] == (cpu.irq === 1'b1), $sformatf(
+             "IRQ_STATUS %08h with irq %b", value, cpu.irq));
+    if (high_first >= 0 && !value[done_bit]) begin
+      if (lag < 0) lag = int'(high_last - longint'(written));
+      tb_check(high_last - longint'(written) == longint'(lag), $sformatf(
+               "irq fell %0d cycles after the W1C write, earlier %0d", high_last
+               - longint'(written), lag));
+    end
+    set_at.push_back(high_first);
+    write_at.push_back(written);
+    stays.push_back(value[done_bit]);
+
+    if (value[done_bit]) apb.write(MS_REG_IRQ_STATUS, 32'h1 << done_bit);
+    sw.service();
+    sw.owed[3] = 1'b0;
+    read_ring(3, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == ((job.index + 1) & 16'hFFFF), $sformatf(
+             "ring 3 DONE %0d after the record of index %0d", value[15:0], job.index));
+    tb_check(job.state == JOB_DONE, $sformatf("%s not retired", job.describe()));
+  end
+
+  // The bit is set in the cycle before irq is first sampled high, less the
+  // irq lag measured on the tries where the clear came later
+  event_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  tb_check(lag >= 0, "no try set DONE[3] ahead of its clear, so the irq lag is unknown");
+  foreach (stays[k]) begin
+    if (!stays[k]) event_first++;
+    else if (lag >= 0 && set_at[k] - 1 - lag == longint'(write_at[k])) same_cycle++;
+    else if (lag >= 0 && set_at[k] - 1 - lag > longint'(write_at[k])) clear_first++;
+    else begin
+      tb_fail($sformatf("try %0d: DONE[3] stayed set, but was set in cycle %0d before its W1C",
+                        k, set_at[k] - 1 - lag));
+    end
+  end
+  $display("w1c: irq follows IRQ_STATUS after %0d cycles", lag);
+  sw.enable_interrupts(32'h1FFF);
+  sw.resume();
+endtask
+
+// ----------------------------------------------------------------------------
+// FENCE job behind a running job of another ring, and a job behind it
+// ----------------------------------------------------------------------------
+function automatic bit in_areas(ms_tb_job job, longint unsigned addr, int beats);
+  longint unsigned last;
+  longint unsigned y_run;
+  longint unsigned start;
+  last  = addr + 32 * longint'(beats);
+  y_run = 4 * MS_SUBCARRIERS * job.ports() * job.rb_count();
+  if (addr < job.h_base() + 48 * job.ports() * job.layers() * job.rb_count()
+      && last > job.h_base()) return 1'b1;
+  if (addr < job.noise_base() + 4 * job.rb_count() && last > job.noise_base()) return 1'b1;
+  for (int t = 0; t < MS_SYMBOLS; t++) begin
+    start = job.y_base() + longint'(t) * job.y_pitch();
+    if (addr < start + y_run && last > start) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+// First read of a job from one index of the read log on, skipping bursts
+// whose beats it shares with another job of the group
+function automatic longint signed first_read(ms_tb_job job, ms_tb_job others[$], int from);
+  bit shared;
+  for (int i = from; i < port_ar_addr.size(); i++) begin
+    if (!in_areas(job, port_ar_addr[i], port_ar_beats[i])) continue;
+    shared = 1'b0;
+    foreach (others[k]) begin
+      if (others[k] != job && in_areas(others[k], port_ar_addr[i], port_ar_beats[i])) shared = 1'b1;
+    end
+    if (!shared) return longint'(port_ar_cycle[i]);
+  end
+  return -1;
+endfunction
+
+task automatic concurrent_fence(output int hits);
+  ms_tb_job               ahead  [$];
+  ms_tb_job               fenced [$];
+  ms_tb_job               trailing[$];
+  ms_tb_job               group  [$];
+  longint unsigned        gate;
+  longint signed          start_before;
+  longint signed          start_fenced;
+  longint signed          start_after;
+  longint unsigned        record;
+  int                     from;
+  bit                     seen;
+
+  pick_jobs("fence_before", 0, ahead);
+  pick_jobs("fence", 1, fenced);
+  pick_jobs("fence_after", 2, trailing);
+  tb_check(ahead.size() == 1 && fenced.size() == 1 && trailing.size() == 1,
+           "the case needs one fence_before, fence and fence_after job");
+  group = '{ahead[0], fenced[0], trailing[0]};
+  hits  = 0;
+  from  = port_ar_addr.size();
+
+  // The earlier job stays alive on a held H read of its last RB
+  gate = (ahead[0].h_base() + 96 * ahead[0].ports() * ahead[0].layers()) & ~longint'(31);
+  memory.read_gate[gate] = 1'b1;
+  sw.place(ahead[0]);
+  record = ahead[0].cmpl_addr;
+  port_w_last.delete(record);
+  port_b.delete(record);
+  sw.doorbell(0);
+  for (int waited = 0; waited < STEP_CYCLES; waited++) begin
+    if (first_read(ahead[0], group, from) >= 0) break;
+    @(posedge clk);
+  end
+  sw.place(fenced[0]);
+  port_ar.delete(fenced[0].desc_addr);
+  sw.doorbell(1);
+  sw.place(trailing[0]);
+  sw.doorbell(2);
+
+  repeat (3000) @(posedge clk);
+  tb_check(first_read(fenced[0], group, from) < 0 && first_read(trailing[0], group, from) < 0,
+           "a job behind the running job read its data before that job completed");
+  @(negedge clk);
+  memory.read_gate.delete(gate);
+  wait_retired(ahead[0]);
+  wait_retired(fenced[0]);
+  wait_retired(trailing[0]);
+  wait_port(port_w_last, record, "completion record", seen);
+
+  start_before = first_read(ahead[0], group, from);
+  start_fenced = first_read(fenced[0], group, from);
+  start_after  = first_read(trailing[0], group, from);
+  if (port_ar.exists(fenced[0].desc_addr) && seen
+      && port_ar[fenced[0].desc_addr] < port_w_last[record]) begin
+    hits++;
+  end
+  $display("fence: earlier job read from %0d, record written %0d, response %0d", start_before,
+           port_w_last[record], port_b.exists(record) ? port_b[record] : 0);
+  $display("fence: FENCE job read from %0d, later job from %0d", start_fenced, start_after);
+  tb_check(seen && start_fenced > longint'(port_w_last[record]), $sformatf(
+           "FENCE job read in cycle %0d, before the earlier job's record in %0d", start_fenced,
+           seen ? port_w_last[record] : 0));
+  tb_check(start_after >= start_fenced, $sformatf(
+           "job behind the FENCE job read in cycle %0d, the FENCE job in %0d", start_after,
+           start_fenced));
+endtask
+
+task automatic test_concurrent();
+  int prod_hits;
+  int prod_close;
+  int record_hits;
+  int record_close;
+  int abort_first;
+  int same_port_cycle;
+  int error_first;
+  int error_won;
+  int abort_won;
+  int double_hits;
+  int extra_errors;
+  int event_first;
+  int same_cycle;
+  int clear_first;
+  int fence_hits;
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  concurrent_prod(prod_hits, prod_close);
+  concurrent_abort_record(record_hits, record_close);
+  concurrent_error_abort(abort_first, same_port_cycle, error_first, error_won, abort_won);
+  concurrent_two_errors(double_hits, extra_errors);
+  concurrent_w1c(event_first, same_cycle, clear_first);
+  concurrent_fence(fence_hits);
+
+  $display("concurrent: PROD during a fetch %0d (within 2 cycles of its data %0d)", prod_hits,
+           prod_close);
+  $display("concurrent: abort with a record response outstanding %0d (within 2 cycles %0d)",
+           record_hits, record_close);
+  $display("concurrent: abort before the error %0d, in its cycle %0d, after it %0d", abort_first,
+           same_port_cycle, error_first);
+  $display("concurrent: error and abort gave READ_ERROR %0d, ABORTED %0d", error_won, abort_won);
+  $display("concurrent: two errors in one job %0d", double_hits);
+  $display("concurrent: DONE event before its clear %0d, same cycle %0d, after %0d", event_first,
+           same_cycle, clear_first);
+  $display("concurrent: FENCE job fetched while an earlier job ran %0d", fence_hits);
+
+  tb_check(prod_hits > 0, "no PROD write landed during a descriptor fetch");
+  tb_check(record_hits > 0, "no abort landed with a completion response outstanding");
+  tb_check(abort_first > 0 && error_first > 0 && error_won > 0 && abort_won > 0,
+           "the error and abort sweep did not reach both orders and both outcomes");
+  tb_check(double_hits == 2, "a job did not see both of its read errors");
+  tb_check(event_first > 0 && same_cycle > 0 && clear_first > 0,
+           "the W1C sweep missed the event before, in or after the clear cycle");
+  tb_check(fence_hits > 0, "the FENCE job was not fetched while the earlier job ran");
+
+  wait_jobs(JOB_CYCLES);
+  closing_checks(extra_errors);
+endtask
