@@ -1121,7 +1121,7 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The full run took 3 minutes 34 seconds on the 8-core build machine, and
+The full run took 4 minutes 3 seconds on the 8-core build machine, and
 every test passed under Verilator. The figures below are from that run with
 the two exclusions.
 
@@ -1132,21 +1132,24 @@ Unit       Lines             %         Branches          %
 =========  ================  ========  ================  ========
 rtl/lib    53 / 53           100.0     30 / 31           96.8
 ms_regs    222 / 223         99.6      97 / 98           99.0
-ms_jobq    254 / 254         100.0     121 / 121         100.0
+ms_jobq    261 / 261         100.0     123 / 123         100.0
 ms_dma     419 / 419         100.0     209 / 209         100.0
 ms_tile    68 / 68           100.0     48 / 48           100.0
-ms_sqrd    777 / 777         100.0     329 / 329         100.0
-ms_rot     199 / 201         99.0      103 / 104         99.0
-ms_span    247 / 247         100.0     142 / 142         100.0
-ms_llr     260 / 260         100.0     103 / 103         100.0
-ms_pack    265 / 265         100.0     104 / 105         99.0
-Total      2764 / 2767       99.9      1286 / 1290       99.7
+ms_sqrd    776 / 776         100.0     328 / 329         99.7
+ms_rot     208 / 210         99.0      105 / 106         99.1
+ms_span    250 / 250         100.0     144 / 144         100.0
+ms_llr     284 / 284         100.0     103 / 103         100.0
+ms_pack    268 / 268         100.0     104 / 105         99.0
+Total      2809 / 2812       99.9      1291 / 1296       99.6
 =========  ================  ========  ================  ========
 
-The iterative-only code measured 136 of 136 lines and 63 of 63 branches,
-from ms_llr_apri.v, ms_pack_stream.v and the iterative parts of ms_dma_wr.v
-and ms_llr.v. ms_top_iterative.v has no figure because the iterative build
-has no top-level test.
+The code outside the uplink build is reported apart. The iterative-only code
+(ms_llr_apri.v, ms_pack_stream.v and the iterative parts of ms_dma_wr.v and
+ms_llr.v) measured 136 of 136 lines and 63 of 63 branches. The macro-mapped
+RAM wrappers, which only the test ram_macro runs, show their macro choice
+functions as never reached, because those run at elaboration.
+ms_top_iterative.v has no figure because the iterative build has no
+top-level test.
 
 The points never reached are listed in the following table.
 
@@ -1158,9 +1161,11 @@ ms_ram_1r1w.v       65    ``?:`` false arm, the zero read of an address past
 ms_regs.v           477   ``default`` of the ring register write decode, a
                           write to a ring offset that holds no writable
                           register
-ms_rot_mac.v        302   ``else`` of the exponent shift, a block exponent
+ms_rot_mac.v        363   ``else`` of the exponent shift, a block exponent
                           below 2 that shifts left
 ms_pack_beat.v      246   ``else`` of a condition that every run takes
+ms_sqrd_recip.v     237   ``?:`` true arm, the saturation of the reciprocal
+                          at 65,535, which no test reaches
 ==================  ====  ===================================================
 
 7.4 Cover Points

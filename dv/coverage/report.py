@@ -221,7 +221,7 @@ def main():
     line_total, branch_total = print_table("Uplink build (points elaborated in the top-level testbench)",
                                            tally(uplink))
     if iterative:
-        print_table("Iterative-only code (not elaborated in the uplink build)", tally(iterative))
+        print_table("Code outside the uplink build (iterative-only, and the macro-mapped RAM wrappers)", tally(iterative))
     measured = {key[0] for key in merged}
     for path in sorted(iterative_files - measured):
         print(f"  {os.path.basename(path):<28} no passing run elaborates it")
