@@ -229,7 +229,8 @@ Bits   Field         Meaning
 31:16  COUNT         Errors since the last clear, saturating at 65535
 =====  ============  ==========================================================
 
-An error that occurs in the same cycle as a clear is counted and logged after
+ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. An
+error that occurs in the same cycle as a clear is counted and logged after
 the clear.
 
 5 Descriptors and Completions
@@ -407,7 +408,8 @@ response, is an error of the burst (section 8.1).
 Software fills descriptors, sets BASE, SIZE and CMPL, enables the ring and
 writes PROD. The block fetches descriptors by weighted round robin over the
 enabled rings that have work, one descriptor per grant, into a four-entry
-prefetch queue shared by all rings. The head of the queue starts when one of
+prefetch queue shared by all rings. Descriptor reads leave the AXI port in
+grant order. The head of the queue starts when one of
 the four job slots is free. Jobs take the slots in rotation (0, 1, 2, 3, 0 and
 so on) in start order, and complete in the order they started. A ring's
 DONE advances after the write response of its completion record, and at the
