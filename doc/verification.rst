@@ -53,7 +53,9 @@ returns after later ones. A sequence can also gate a beat, which holds every
 read burst that contains it until the gate is removed, and gate a write burst
 by its address, which holds its response, and so every later one, in the
 same way. Gates are set and removed between clock edges, so a sequence can
-place a read return or a write response on a cycle of its choice.
+place a read return or a write response on a cycle of its choice. A data gate
+on a write burst's address holds WREADY low while that burst is next to take
+data, so its W beats and every later burst wait.
 
 Every accepted burst is checked against the interface specification: INCR,
 size 5, 32-byte aligned, at most 16 beats, no 4 KB crossing, AxCACHE 0011 and
@@ -81,17 +83,21 @@ axi_w_hold             0         Longest stretch with WREADY held low
                                  (0: none)
 axi_b_hold             0         Longest stretch in which no due write
                                  response is offered (0: none)
+axi_ar_hold            0         Longest stretch with ARREADY held low
+                                 (0: none)
+axi_r_hold             0         Longest stretch in which no read beat is
+                                 offered (0: none)
 axi_hold_gap           4000      Longest gap between two stretches of a
                                  channel
 =====================  ========  =============================================
 
-A write channel with a hold length is held off in stretches that last from
-half the hold length to the full length, with a random gap of 1 to
-axi_hold_gap cycles before the next one. Each channel draws its own
-stretches. For every channel the model records the first cycle of each
-stretch in which a transfer was waiting (AWVALID or WVALID high, or a
-response due) and the longest run of cycles that a transfer waited on a
-stretch. A channel without a hold length draws no random numbers for it, so
+A channel with a hold length is held off in stretches that last from half
+the hold length to the full length, with a random gap of 1 to axi_hold_gap
+cycles before the next one. Each channel draws its own stretches. For every
+channel the model records the first cycle of each stretch in which a
+transfer was waiting (AWVALID, WVALID or ARVALID high, or a write response
+or a read beat due) and the longest run of cycles that a transfer waited on
+a stretch. A channel without a hold length draws no random numbers for it, so
 runs without holds keep their random sequence.
 
 The model is reset with the block, because the interconnect must be.
@@ -226,7 +232,8 @@ Plusarg        Default      Meaning
 =============  ===========  ===================================================
 test           run          Sequence: run, throughput, apb, reset,
                             fetch_error, abort, cmpl_error,
-                            backpressure or concurrent
+                            backpressure, concurrent, read_hold,
+                            races or wrr
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -304,10 +311,23 @@ top_concurrent        concurrent    The concurrent requests of section 8.3 of
                                     the interface specification that no other
                                     test aims at, each swept across the cycle
                                     where the two requests meet (section 2.1)
+top_read_hold         read_hold     Multi-RB jobs on three rings with ARREADY
+                                    held low for 1,500 to 3,000 cycles and the R
+                                    channel for 2,000 to 4,000 cycles at a time,
+                                    a read error in one job. Every OK job waits
+                                    on an AR and an R stretch, and stretches
+                                    hold reads of two jobs
+top_races             races         Abort with a record's W beat held, event
+                                    against W1C clear on ABORT_DONE[0],
+                                    HALTED[1] and ERROR, descriptor fetch error
+                                    against ERR_CLEAR (section 2.1)
+top_wrr               wrr           Descriptor fetch order under three weight
+                                    settings against weighted round robin
+                                    (section 2.2)
 ====================  ============  ===============================================
 
-Every ``run``, ``cmpl_error`` and ``backpressure`` test also checks at the
-end that FETCH and DONE of every ring equal PROD, that no ring is busy, that
+Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``
+and ``wrr`` test also checks at the end that FETCH and DONE of every ring equal PROD, that no ring is busy, that
 the error log holds exactly the injected errors, and that IRQ_STATUS and irq
 are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
@@ -398,12 +418,72 @@ The other rows of the table are covered elsewhere. top_apb writes every
 locked ring register while the ring is enabled and while it is disabled but
 busy. top_b2b_rings and top_errors_mixed run jobs of several rings together,
 and the scoreboard and the driver check the slot rotation and the order per
-ring. jobq_uplink checks 48 grants against weighted round robin.
+ring. top_wrr checks the grant order (section 2.2).
 
 Each check of top_concurrent was shown to fail by reversing its expectation
 in a copy of the testbench outside the repository, all in one run with the
 error limit raised. Every one of the 30 reversed checks, the hit counts
 included, reported failures.
+
+top_races places the status and log updates of sections 4.5 and 4.6 of the
+interface specification against the writes that clear them, and an abort
+against a held record beat, with the same gates and monitor. The cases are
+listed in the following table.
+
+=====================  ========================================================
+Case                   Method and check
+=====================  ========================================================
+Abort during a record  The W beat of a ring 0 record is held by a data gate
+W beat                 once its AW has been accepted, and the ring is aborted.
+                       Twice the beat is held for 600 cycles, during which
+                       WVALID must stay high, ABORT_DONE[0] must stay clear,
+                       STATUS must read aborting and busy and DONE must not
+                       move. Four tries release it from 3 cycles before to
+                       1 cycle after the abort write. The record must keep
+                       status OK, and ABORT_DONE[0] must follow its response.
+ABORT_DONE and W1C     The response of a ring 0 record is held under an abort
+clear                  of the ring and released from 12 cycles before to 5
+                       cycles after a W1C write of ABORT_DONE[0].
+HALTED, ERROR and W1C  A descriptor fetch of ring 1 that returns SLVERR is held
+clear                  and released from 16 cycles before to 1 cycle after a
+                       W1C write of HALTED[1] or of ERROR. Every try must halt
+                       ring 1 with FETCH at the failed index, and the same
+                       descriptor is fetched again once the ring is enabled.
+Error and ERR_CLEAR    The same fetch error against a write of ERR_CLEAR over
+                       the same offsets. An error logged before the clear must
+                       leave ERR_INFO and the address at zero. An error logged
+                       in the clear cycle or later must be in the log with
+                       code 4, ring 1, slot 0, SLVERR, the descriptor address
+                       and COUNT 1.
+=====================  ========================================================
+
+Every offset is tried twice, because the event lands a cycle or two late
+now and then. The W1C sweeps are checked as the DONE[3] sweep of
+top_concurrent, with IRQ_ENABLE holding the swept bit alone. The ERR_CLEAR
+sweep takes the cycle in which the log took the error from the ERROR bit
+and the irq lag of the ERROR sweep. This relies on ERROR being set in the
+cycle in which the log counts the error, which the specification implies
+but does not state. The log is read and cleared after every try whatever
+ERROR shows, and the closing check expects every error it counted. The
+failed descriptor is repaired at the end and runs OK.
+
+The tries of seed 36 are counted in the following table.
+
+=====================  =====  ================================================
+Case                   Tries  Hits
+=====================  =====  ================================================
+Abort during a record  6      4 with the W beat held at the abort, 1 of them
+W beat                        within 2 cycles of the beat
+ABORT_DONE and W1C     36     22 events before the clear, 2 in its cycle,
+clear                         12 after it (irq lag 0 cycles)
+HALTED and W1C clear   36     18 before, 3 in its cycle, 15 after (lag 0)
+ERROR and W1C clear    36     17 before, 1 in its cycle, 18 after (lag 0)
+Error and ERR_CLEAR    36     20 errors before the clear (log empty), 2 in
+                              its cycle and 14 after it (error logged)
+=====================  =====  ================================================
+
+Each check of top_races, top_read_hold and top_wrr was shown to fail in the
+same way, 31 reversed checks in two runs, the hit counts included.
 
 The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
 the block, because the simulated builds use the behavioral RAMs. The test
@@ -414,6 +494,61 @@ over tilings of several rows and padded columns. The models return X after
 a cycle without a read. A read of the word being written in the same cycle
 returns the old word in the models, as in the behavioral wrapper, and this
 has not been checked against the macros' own timing views.
+
+2.2 Grant Order
+---------------
+
+top_wrr reads the grant order from the descriptor fetches at the AR port,
+taking the order of the fetches as the order of the grants, because each
+grant fetches one descriptor and the fetch sequencer holds one request at a
+time. For each weight setting the test posts every job of the setting at
+once and counts the fetches of each ring. The check window opens 10 cycles
+after the last PROD write and closes with the fetch that takes a ring's last
+posted job, so every ring in it has work. In the window the runs of grants
+must follow ring order 0, 1, 2, 3 over the rings that are enabled and have
+work. Every run but the first and the last must be exactly the ring's
+weight long (0 counts as 1), and those two no longer. A ring that is
+disabled or has no work must not be fetched at all during its setting, and
+every setting must show three or more full rounds. Most jobs are INVALID
+descriptors, which complete without reading data. The settings of seed 37
+are listed in the following table.
+
+=======  ===========  ======================  ============  ======  ======
+Setting  Weights      Rings                   Jobs posted   Grants  Rounds
+=======  ===========  ======================  ============  ======  ======
+0        1, 1, 1, 1   All enabled             6, 6, 6, 6    17      3
+1        2, 0, 3, 1   All enabled             12, 6, 18, 6  29      3
+2        3, 2, 4, 1   Ring 1 disabled, ring   18, 2, 24, 0  34      4
+                      3 enabled without work
+=======  ===========  ======================  ============  ======  ======
+
+The jobs of ring 1 in setting 2 are fetched once the ring is enabled after
+the check.
+
+2.3 Read Hold-Offs
+------------------
+
+top_read_hold runs 17 multi-RB jobs of 1 to 4 layers on three rings with
+``axi_ar_hold`` 3000, ``axi_r_hold`` 4000, ``axi_hold_gap`` 3000 and read
+latencies of 20 to 200 cycles. One job has a DECERR on a y read. A monitor
+samples every stretch that stalled a transfer at its start and every 64
+cycles after, and counts the jobs that own a read burst in flight or the
+address waiting on AR. The test requires a wait of 2,000 cycles or more on
+each channel, at least one stretch of each channel with reads of two jobs,
+and at least one AR and one R stretch between the descriptor fetch and the
+record of every OK job. The results of seed 35 are listed in the following
+table.
+
+=======  ==========  ============  ==================  ===============
+Channel  Stalling    Longest wait  Stretches with two  Fewest per job
+         stretches   (cycles)      jobs reading
+=======  ==========  ============  ==================  ===============
+AR       19          2,699         4                   2
+R        19          3,989         12                  2
+=======  ==========  ============  ==================  ===============
+
+At most 21 reads were in flight. The tile stores hold two tiles, so no
+stretch held reads of more than two jobs.
 
 3 Test Plan
 ===========
@@ -438,6 +573,8 @@ Completion write errors halt the ring, and     top_cmpl_error
 the next jobs are bit-exact
 Long output backpressure with a read error,    top_backpressure
 no hang, every LLR bit-exact
+Long read hold-offs with reads of several      top_read_hold
+jobs in flight, no hang, every LLR bit-exact
 Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners
 edge, bit with no counter-hypothesis
@@ -455,9 +592,12 @@ PROD write during a fetch, abort during a      top_concurrent
 record write, error and abort on one job,
 several errors in one job, event and W1C
 clear in one cycle, FENCE job
+Abort with a record W beat held, event and     top_races
+W1C clear on ABORT_DONE, HALTED and ERROR,
+error and ERR_CLEAR in one cycle
 Write to a locked ring register                top_apb
 Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
-Weighted round robin                           jobq_uplink
+Weighted round robin                           jobq_uplink, top_wrr
 =============================================  ================================
 
 3.2 Cover Points
@@ -526,8 +666,9 @@ M02    dma_wr_busy inverted    Killed by top_b2b_rings. An INVALID job writes
                                of top_pages always have writes in flight when
                                they end.
 M11    Arbiter state taken     Killed by jobq_uplink, which checks the ring of
-       without a grant         48 grants against weighted round robin. The
-                               top-level tests do not check the grant order.
+       without a grant         48 grants against weighted round robin.
+                               top_wrr, added later, checks the grant order
+                               too and was not run against this fault.
 M18    Marker runs two groups  Killed by llr_uplink, whose checker requires
        instead of four         every output 15 cycles after its group 0.
 M19    Layer 0 enables all     Killed by llr_uplink, which compares all 32
@@ -546,9 +687,7 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 -------------------
 
 The iterative build (streams, spill and reload, FENCE on spilled context)
-has no top-level test yet. Long hold-off stretches apply to the write
-channels only, so read data is delayed only by its random latency and by
-the random gaps of the R channel. A completion write error that hits the
+has no top-level test yet. A completion write error that hits the
 last job a ring will ever run is not tested, because the driver retires a
 failed record only together with the next one.
 
@@ -556,11 +695,11 @@ The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, although the specification waits for the
-record's response, so it checks a weaker order. The W1C rule is checked for DONE[r] only,
-an abort is not placed while a record's W beat is held, and an error in the
-cycle of an ERR_CLEAR write is not tested. The grant order is checked in the
-unit test only. The planned iterative tests
-are listed in the following table.
+record's response, so it checks a weaker order. The error against
+ERR_CLEAR is tried with descriptor fetch errors only. top_wrr checks the
+grant order only while every ring in the window has work, so a ring that
+gains work in mid-round and a weight change between two grants are not
+tested. The planned iterative tests are listed in the following table.
 
 ==========================  ==================================================
 Planned test                Content

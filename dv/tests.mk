@@ -32,6 +32,8 @@ TOP_AXI_FAST := +axi_latency=200 +axi_ar_ready=100 +axi_aw_ready=100 +axi_w_read
                 +axi_r_valid=100 +axi_b_valid=100 +axi_b_delay=0
 TOP_AXI_HOLD := +axi_aw_hold=4000 +axi_w_hold=4000 +axi_b_hold=2500 +axi_hold_gap=3000 \
                 +axi_b_delay=200
+TOP_AXI_READ_HOLD := +axi_ar_hold=3000 +axi_r_hold=4000 +axi_hold_gap=3000 \
+                     +axi_latency_min=20 +axi_latency_max=200
 
 # $(call top_test,name,seed,sequence,case,plusargs,random-start-modules)
 top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
@@ -59,6 +61,9 @@ $(call top_test, top_backpressure,     33,  backpressure, backpressure,     +wat
 $(call top_test, top_errors_mixed,     303, run,          errors_mixed,     +watchdog=3000000)
 $(call top_test, top_write_error_last, 401, run,          write_error_last, +watchdog=600000)
 $(call top_test, top_concurrent,       34,  concurrent,   concurrent,       +watchdog=1500000)
+$(call top_test, top_read_hold,        35,  read_hold,    read_hold,        +watchdog=600000 $(TOP_AXI_READ_HOLD))
+$(call top_test, top_races,            36,  races,        races,            +watchdog=1500000)
+$(call top_test, top_wrr,              37,  wrr,          wrr,              +watchdog=1500000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

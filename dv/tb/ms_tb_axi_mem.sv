@@ -49,7 +49,9 @@ module ms_tb_axi_mem (
   localparam int HOLD_AW = 0;
   localparam int HOLD_W = 1;
   localparam int HOLD_B = 2;
-  localparam int HOLDS = 3;
+  localparam int HOLD_AR = 3;
+  localparam int HOLD_R = 4;
+  localparam int HOLDS = 5;
 
   // --------------------------------------------------------------------------
   // Settings
@@ -83,6 +85,8 @@ module ms_tb_axi_mem (
     if (!$value$plusargs("axi_aw_hold=%d", hold_max[HOLD_AW])) hold_max[HOLD_AW] = 0;
     if (!$value$plusargs("axi_w_hold=%d", hold_max[HOLD_W])) hold_max[HOLD_W] = 0;
     if (!$value$plusargs("axi_b_hold=%d", hold_max[HOLD_B])) hold_max[HOLD_B] = 0;
+    if (!$value$plusargs("axi_ar_hold=%d", hold_max[HOLD_AR])) hold_max[HOLD_AR] = 0;
+    if (!$value$plusargs("axi_r_hold=%d", hold_max[HOLD_R])) hold_max[HOLD_R] = 0;
     if (!$value$plusargs("axi_hold_gap=%d", hold_gap_max)) hold_gap_max = 4000;
   end
 
@@ -92,6 +96,7 @@ module ms_tb_axi_mem (
   longint unsigned       cycle;
 
   bit                    rd_active          [IDS];
+  longint unsigned       rd_start           [IDS];
   longint unsigned       rd_addr            [IDS];
   int                    rd_left            [IDS];
   longint unsigned       rd_due             [IDS];
@@ -123,6 +128,7 @@ module ms_tb_axi_mem (
   bit                    hold_stalled       [HOLDS];
   bit                    aw_forced;
   bit                    w_forced;
+  bit                    ar_forced;
   longint unsigned       stall_run          [HOLDS];
   longint unsigned       stall_longest      [HOLDS];
   longint unsigned       stall_start        [HOLDS] [$];
@@ -222,6 +228,7 @@ module ms_tb_axi_mem (
       end
     end
     rd_active[id] = 1'b1;
+    rd_start[id]  = addr;
     rd_addr[id]   = addr;
     rd_left[id]   = int'(axi_arlen) + 1;
     rd_due[id]    = cycle + longint'(delay);
@@ -252,6 +259,16 @@ module ms_tb_axi_mem (
       return rd_current;
     end
     return ready[$urandom_range(ready.size()-1)];
+  endfunction
+
+  function automatic bit read_waiting();
+    for (int id = 0; id < IDS; id++) begin
+      if (rd_active[id] && rd_due[id] <= cycle
+          && !(rd_gated[id] && mem.read_gated(rd_gate_beat[id]))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   task automatic drive_read(int id);
@@ -353,6 +370,7 @@ module ms_tb_axi_mem (
       b_busy         = 1'b0;
       aw_forced      = 1'b0;
       w_forced       = 1'b0;
+      ar_forced      = 1'b0;
       for (int channel = 0; channel < HOLDS; channel++) begin
         hold_end[channel]  = 0;
         hold_next[channel] = 0;
@@ -377,12 +395,20 @@ module ms_tb_axi_mem (
         r_busy = 1'b0;
         axi_rvalid <= 1'b0;
       end
+      note_stall(HOLD_AR, axi_arvalid && !axi_arready && ar_forced);
       if (axi_arvalid && axi_arready) accept_read();
-      if (!r_busy && chance(r_valid_percent)) begin
-        id = pick_read();
-        if (id >= 0) drive_read(id);
+      if (held(HOLD_R)) begin
+        note_stall(HOLD_R, !r_busy && read_waiting());
+      end else begin
+        note_stall(HOLD_R, 1'b0);
+        if (!r_busy && chance(r_valid_percent)) begin
+          id = pick_read();
+          if (id >= 0) drive_read(id);
+        end
       end
-      axi_arready <= chance(ar_ready_percent);
+      ar_forced = held(HOLD_AR);
+      if (ar_forced) axi_arready <= 1'b0;
+      else axi_arready <= chance(ar_ready_percent);
 
       // Write address and data
       if (axi_wvalid && aw_addr_q.size() == 0 && !axi_awvalid) begin
@@ -397,6 +423,7 @@ module ms_tb_axi_mem (
       if (aw_forced) axi_awready <= 1'b0;
       else axi_awready <= chance(aw_ready_percent);
       if (w_forced) axi_wready <= 1'b0;
+      else if (aw_addr_q.size() != 0 && mem.data_gated(aw_addr_q[0])) axi_wready <= 1'b0;
       else axi_wready <= (aw_addr_q.size() != 0) && chance(w_ready_percent);
 
       // Write responses, in issue order

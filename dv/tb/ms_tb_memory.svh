@@ -19,6 +19,7 @@ class ms_tb_memory;
   int unsigned          read_delay[longint unsigned];
   bit                   read_gate[longint unsigned];
   bit                   response_gate[longint unsigned];
+  bit                   data_gate[longint unsigned];
   longint unsigned      read_seen[longint unsigned];
   longint unsigned      error_seen[longint unsigned];
 
@@ -154,14 +155,19 @@ class ms_tb_memory;
     return read_delay.exists(addr) ? read_delay[addr] : 0;
   endfunction
 
-  // A read burst that holds a gated beat, or a write burst whose address is
-  // gated, waits until the test removes the gate
+  // A read burst that holds a gated beat waits until the test removes the
+  // gate. A write burst whose address is gated waits for its response, or
+  // with a data gate for WREADY, in the same way.
   function bit read_gated(longint unsigned addr);
     return read_gate.exists(addr);
   endfunction
 
   function bit response_gated(longint unsigned addr);
     return response_gate.exists(addr);
+  endfunction
+
+  function bit data_gated(longint unsigned addr);
+    return data_gate.exists(addr);
   endfunction
 
   // --------------------------------------------------------------------------

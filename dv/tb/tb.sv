@@ -527,6 +527,9 @@ module tb;
       "cmpl_error":   test_cmpl_error();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
+      "read_hold":    test_read_hold();
+      "races":        test_races();
+      "wrr":          test_wrr();
       default:        tb_fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

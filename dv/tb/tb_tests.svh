@@ -711,6 +711,7 @@ endtask
 longint unsigned port_ar         [longint unsigned];
 longint unsigned port_r_last     [longint unsigned];
 longint unsigned port_r_error    [longint unsigned];
+longint unsigned port_aw         [longint unsigned];
 longint unsigned port_w_last     [longint unsigned];
 longint unsigned port_b          [longint unsigned];
 longint unsigned port_apb_write  [bit [11:0]];
@@ -739,7 +740,10 @@ always @(posedge clk) begin
       if (axi_rresp != 2'b00 && !port_r_error.exists(burst)) port_r_error[burst] = cycle;
       if (axi_rlast) port_r_last[burst] = cycle;
     end
-    if (axi_awvalid && axi_awready) port_aw_open.push_back(axi_awaddr);
+    if (axi_awvalid && axi_awready) begin
+      port_aw[axi_awaddr] = cycle;
+      port_aw_open.push_back(axi_awaddr);
+    end
     if (axi_wvalid && axi_wready && axi_wlast && port_aw_open.size() != 0) begin
       port_w_last[port_aw_open[0]] = cycle;
       port_b_open.push_back(port_aw_open.pop_front());
@@ -802,17 +806,24 @@ task automatic abort_ring(int ring);
   apb.write(ctrl_reg(ring), (32'(sw.weight[ring]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
 endtask
 
-// Release a read or a response gate and start a register write a number of
-// cycles apart. A positive lead starts the write that many cycles after the
-// release.
-task automatic release_and_write(bit response, longint unsigned key, int lead,
+localparam int GATE_READ = 0;
+localparam int GATE_RESPONSE = 1;
+localparam int GATE_DATA = 2;
+
+// Release a read, response or write data gate and start a register write a
+// number of cycles apart. A positive lead starts the write that many cycles
+// after the release.
+task automatic release_and_write(int gate, longint unsigned key, int lead,
                                  bit [11:0] reg_addr, bit [31:0] value);
   @(negedge clk);
   fork
     begin
       repeat (lead < 0 ? -lead : 0) @(negedge clk);
-      if (response) memory.response_gate.delete(key);
-      else memory.read_gate.delete(key);
+      case (gate)
+        GATE_RESPONSE: memory.response_gate.delete(key);
+        GATE_DATA:     memory.data_gate.delete(key);
+        default:       memory.read_gate.delete(key);
+      endcase
     end
     begin
       repeat (lead > 0 ? lead : 0) @(negedge clk);
@@ -869,7 +880,7 @@ task automatic concurrent_prod(output int hits, output int close);
     sw.place(second);
     repeat (100) @(posedge clk);
     sw.pause();
-    release_and_write(1'b0, desc, leads[k], prod_reg, sw.prod[1]);
+    release_and_write(GATE_READ, desc, leads[k], prod_reg, sw.prod[1]);
     sw.resume();
     written = port_apb_write[prod_reg];
     wait_port(port_r_last, desc, "descriptor data", seen);
@@ -953,7 +964,7 @@ task automatic concurrent_abort_record(output int hits, output int close);
       @(negedge clk);
       memory.response_gate.delete(record);
     end else begin
-      release_and_write(1'b1, record, leads[k], ctrl_reg(0),
+      release_and_write(GATE_RESPONSE, record, leads[k], ctrl_reg(0),
                         (32'(sw.weight[0]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
     end
 
@@ -1027,7 +1038,7 @@ task automatic concurrent_error_abort(output int abort_first, output int same_cy
     repeat (150) @(posedge clk);
 
     sw.pause();
-    release_and_write(1'b0, job.err_beat[0], leads[k], ctrl_reg(2),
+    release_and_write(GATE_READ, job.err_beat[0], leads[k], ctrl_reg(2),
                       (32'(sw.weight[2]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
     sw.resume();
     wait_status(MS_IRQ_ABORT_LSB + 2, STEP_CYCLES, seen);
@@ -1188,7 +1199,7 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
 
     port_irq.delete();
     port_irq_watch = 1'b1;
-    release_and_write(1'b1, record, -lead, MS_REG_IRQ_STATUS, 32'h1 << done_bit);
+    release_and_write(GATE_RESPONSE, record, -lead, MS_REG_IRQ_STATUS, 32'h1 << done_bit);
     repeat (40) @(posedge clk);
     port_irq_watch = 1'b0;
     written = port_apb_write[MS_REG_IRQ_STATUS];
@@ -1400,4 +1411,628 @@ task automatic test_concurrent();
 
   wait_jobs(JOB_CYCLES);
   closing_checks(extra_errors);
+endtask
+
+// ----------------------------------------------------------------------------
+// Read channels held off for thousands of cycles
+// ----------------------------------------------------------------------------
+localparam int HOLD_CHANNEL_AR = 3;
+localparam int HOLD_CHANNEL_R = 4;
+localparam longint unsigned READ_HOLD_CYCLES = 2000;
+
+bit read_hold_watch = 1'b0;
+int read_hold_seen      [2];
+bit read_hold_marked    [2];
+int read_hold_shared    [2];
+int read_hold_most_jobs [2];
+int read_hold_most_reads[2];
+
+// Jobs that own a read burst in flight, or the address waiting on AR
+function automatic int jobs_reading(bit with_ar);
+  int count;
+  bit reading;
+  count = 0;
+  foreach (tc.jobs[i]) begin
+    if (tc.jobs[i].state != JOB_POSTED) continue;
+    reading = with_ar && axi_arvalid && in_areas(tc.jobs[i], axi_araddr, 1);
+    for (int id = 0; id < MS_READ_TAGS && !reading; id++) begin
+      if (u_axi.rd_active[id] && in_areas(tc.jobs[i], u_axi.rd_start[id], 1)) reading = 1'b1;
+    end
+    if (reading) count++;
+  end
+  return count;
+endfunction
+
+// Reads in flight during every AR and R stretch that stalled, sampled at its
+// start and every 64 cycles after
+always @(posedge clk) begin
+  int channel;
+  int jobs;
+  if (read_hold_watch) begin
+    for (int k = 0; k < 2; k++) begin
+      channel = k == 0 ? HOLD_CHANNEL_AR : HOLD_CHANNEL_R;
+      if (u_axi.stall_start[channel].size() > read_hold_seen[k]) begin
+        read_hold_seen[k]   = u_axi.stall_start[channel].size();
+        read_hold_marked[k] = 1'b0;
+      end
+      if (u_axi.stall_run[channel] != 0 && u_axi.stall_run[channel] % 64 == 1) begin
+        jobs = jobs_reading(k == 0);
+        if (jobs >= 2 && !read_hold_marked[k]) begin
+          read_hold_shared[k]++;
+          read_hold_marked[k] = 1'b1;
+        end
+        if (jobs > read_hold_most_jobs[k]) read_hold_most_jobs[k] = jobs;
+        if (u_axi.rd_outstanding > read_hold_most_reads[k]) begin
+          read_hold_most_reads[k] = u_axi.rd_outstanding;
+        end
+      end
+    end
+  end
+end
+
+task automatic test_read_hold();
+  string           names   [2] = '{"AR", "R"};
+  int              fewest  [2] = '{-1, -1};
+  int              channel;
+  int              stalls;
+  longint unsigned fetched;
+  ms_tb_job        job;
+
+  read_hold_watch = 1'b1;
+  test_run();
+  read_hold_watch = 1'b0;
+
+  for (int k = 0; k < 2; k++) begin
+    channel = k == 0 ? HOLD_CHANNEL_AR : HOLD_CHANNEL_R;
+    $display("read hold: %s held off %0d times with a transfer waiting, longest wait %0d cycles",
+             names[k], u_axi.stall_start[channel].size(), u_axi.stall_longest[channel]);
+    $display("read hold: %s stretches with reads of two jobs %0d, most jobs %0d, most reads %0d",
+             names[k], read_hold_shared[k], read_hold_most_jobs[k], read_hold_most_reads[k]);
+    tb_check(u_axi.stall_longest[channel] >= READ_HOLD_CYCLES, $sformatf(
+             "%s never held a transfer for %0d cycles", names[k], READ_HOLD_CYCLES));
+    tb_check(read_hold_shared[k] > 0, $sformatf(
+             "no %s stretch held reads of two jobs", names[k]));
+  end
+
+  // Every OK job waits on both channels while it runs
+  foreach (tc.jobs[i]) begin
+    job = tc.jobs[i];
+    if (job.state != JOB_DONE || job.record[MS_C_STATUS_LSB+:8] != MS_ST_OK) continue;
+    tb_check(memory.read_seen.exists(job.desc_addr), $sformatf(
+             "%s completed without a descriptor fetch", job.describe()));
+    fetched = memory.read_seen[job.desc_addr];
+    for (int k = 0; k < 2; k++) begin
+      channel = k == 0 ? HOLD_CHANNEL_AR : HOLD_CHANNEL_R;
+      stalls  = u_axi.stalls_between(channel, fetched, job.record_cycle);
+      if (fewest[k] < 0 || stalls < fewest[k]) fewest[k] = stalls;
+      tb_check(stalls >= 1, $sformatf("%s: %s never held off while it ran", job.describe(),
+                                      names[k]));
+    end
+  end
+  $display("read hold: fewest stalls seen by a job: AR %0d, R %0d", fewest[0], fewest[1]);
+endtask
+
+// ----------------------------------------------------------------------------
+// Status and log updates that meet a clearing write
+// ----------------------------------------------------------------------------
+localparam int EVENT_ABORT = 0;
+localparam int EVENT_FETCH = 1;
+
+// The fetch error sweeps refetch one descriptor of ring 1, which stays
+// posted until the end and then runs clean
+ms_tb_job        race_fetch_job;
+bit              race_fetch_posted = 1'b0;
+
+// Arm one event: a held record response under an abort of ring 0, or a held
+// descriptor fetch of ring 1 that returns SLVERR
+task automatic arm_event(int kind, ms_tb_job job, output int gate, output longint unsigned key);
+  bit seen;
+  if (kind == EVENT_ABORT) begin
+    sw.place(job);
+    key = job.cmpl_addr;
+    gate = GATE_RESPONSE;
+    memory.response_gate[key] = 1'b1;
+    port_w_last.delete(key);
+    port_b.delete(key);
+    sw.doorbell(0);
+    wait_port(port_w_last, key, "completion record", seen);
+    repeat (20) @(posedge clk);
+    abort_ring(0);
+  end else begin
+    if (!race_fetch_posted) sw.place(race_fetch_job);
+    key  = race_fetch_job.desc_addr;
+    gate = GATE_READ;
+    memory.read_error[key] = MS_RESP_SLVERR;
+    memory.read_gate[key]  = 1'b1;
+    port_ar.delete(key);
+    if (!race_fetch_posted) begin
+      sw.doorbell(1);
+      race_fetch_posted = 1'b1;
+    end else begin
+      sw.enable_ring(1);
+    end
+    wait_port(port_ar, key, "descriptor fetch", seen);
+    repeat (30) @(posedge clk);
+  end
+endtask
+
+// Outcome of the event, once its bit has been cleared or read
+task automatic settle_event(int kind, ms_tb_job job, inout int extra_errors);
+  bit [31:0] value;
+  if (kind == EVENT_ABORT) begin
+    sw.service();
+    wait_retired(job);
+    tb_check(status_of(job) == MS_ST_OK, $sformatf(
+             "%s: record handed over before the abort has status %0d", job.describe(),
+             status_of(job)));
+    read_ring(0, MS_RR_STATUS, value);
+    tb_check(value[3:0] == 4'b0000, $sformatf("ring 0 STATUS %08h after ABORT_DONE", value));
+    sw.enable_ring(0);
+  end else begin
+    read_ring(1, MS_RR_STATUS, value);
+    tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED] && !value[MS_RS_BUSY], $sformatf(
+             "ring 1 STATUS %08h after its descriptor fetch error", value));
+    read_ring(1, MS_RR_FETCH, value);
+    tb_check(int'(value[15:0]) == race_fetch_job.index, $sformatf(
+             "ring 1 FETCH %0d after the fetch error of index %0d", value[15:0],
+             race_fetch_job.index));
+    // The log is read here because a cleared ERROR bit hides it from the
+    // service routine
+    sw.log_error();
+    extra_errors += int'(sw.err_info_seen[$][31:16]);
+    sw.service();
+    tb_check(race_fetch_job.state == JOB_POSTED, $sformatf(
+             "%s ran although every fetch of it failed", race_fetch_job.describe()));
+  end
+endtask
+
+// The first cycle in which irq was sampled high during a try, or -1, and the
+// last such cycle
+function automatic void irq_span(output longint signed first, output longint signed last);
+  first = -1;
+  last  = -1;
+  foreach (port_irq[c]) begin
+    if (port_irq[c] === 1'b1) begin
+      if (first < 0) first = longint'(c);
+      last = longint'(c);
+    end
+  end
+endfunction
+
+// An event on one IRQ_STATUS bit against a W1C write of that bit, with
+// IRQ_ENABLE holding the bit alone. The bit must stay set unless the event
+// came first, and no event may be lost. Each lead is tried twice, because
+// the event lands a cycle or two late now and then.
+task automatic sweep_w1c(int kind, int bit_index, int first_lead, int tries, ms_tb_job jobs[$],
+                         inout int extra_errors, output int event_first, output int same_cycle,
+                         output int clear_first, output int lag);
+  ms_tb_job               job;
+  int                     gate;
+  longint unsigned        key;
+  longint unsigned        written;
+  longint signed          high_first;
+  longint signed          high_last;
+  longint signed          set_at     [$];
+  longint unsigned        write_at   [$];
+  bit                     stays      [$];
+  bit              [31:0] value;
+
+  lag = -1;
+  sw.pause();
+  sw.enable_interrupts(32'h1 << bit_index);
+
+  for (int k = 0; k < tries; k++) begin
+    job = kind == EVENT_ABORT ? jobs[k] : race_fetch_job;
+    port_apb_write.delete(MS_REG_IRQ_STATUS);
+    arm_event(kind, job, gate, key);
+    apb.read(MS_REG_IRQ_STATUS, value);
+    tb_check(value[bit_index] == 1'b0, $sformatf(
+             "IRQ_STATUS bit %0d set before its event, IRQ_STATUS %08h", bit_index, value));
+
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    release_and_write(gate, key, -(first_lead + k / 2), MS_REG_IRQ_STATUS, 32'h1 << bit_index);
+    repeat (40) @(posedge clk);
+    port_irq_watch = 1'b0;
+    written = port_apb_write[MS_REG_IRQ_STATUS];
+    apb.read(MS_REG_IRQ_STATUS, value);
+    irq_span(high_first, high_last);
+
+    tb_check(high_first >= 0 || value[bit_index], $sformatf(
+             "IRQ_STATUS bit %0d: event lost against the W1C write of cycle %0d", bit_index,
+             written));
+    tb_check(value[bit_index] == (cpu.irq === 1'b1), $sformatf(
+             "IRQ_STATUS %08h with irq %b", value, cpu.irq));
+    if (high_first >= 0 && !value[bit_index]) begin
+      if (lag < 0) lag = int'(high_last - longint'(written));
+      tb_check(high_last - longint'(written) == longint'(lag), $sformatf(
+               "irq fell %0d cycles after the W1C write, earlier %0d",
+               high_last - longint'(written), lag));
+    end
+    set_at.push_back(high_first);
+    write_at.push_back(written);
+    stays.push_back(value[bit_index]);
+    settle_event(kind, job, extra_errors);
+  end
+
+  event_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  tb_check(lag >= 0, $sformatf(
+           "no try set IRQ_STATUS bit %0d ahead of its clear, so the irq lag is unknown",
+           bit_index));
+  foreach (stays[k]) begin
+    if (!stays[k]) event_first++;
+    else if (lag >= 0 && set_at[k] - 1 - lag == longint'(write_at[k])) same_cycle++;
+    else if (lag >= 0 && set_at[k] - 1 - lag > longint'(write_at[k])) clear_first++;
+    else begin
+      tb_fail($sformatf("bit %0d try %0d: stayed set, but was set in cycle %0d before its W1C",
+                        bit_index, k, set_at[k] - 1 - lag));
+    end
+  end
+  sw.enable_interrupts(32'h1FFF);
+  sw.resume();
+endtask
+
+// A descriptor fetch error against an ERR_CLEAR write. The ERROR bit, alone
+// in IRQ_ENABLE, gives the cycle in which the log took the error. An error
+// before the clear is wiped, one in the clear cycle or later is kept.
+task automatic sweep_err_clear(int first_lead, int tries, int lag, inout int extra_errors,
+                               output int error_first, output int same_cycle,
+                               output int clear_first);
+  int                     gate;
+  longint unsigned        key;
+  longint unsigned        written;
+  longint signed          high_first;
+  longint signed          high_last;
+  longint signed          logged_at;
+  bit              [31:0] value;
+  bit              [31:0] info;
+  bit              [31:0] lo;
+  bit              [31:0] hi;
+
+  error_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  sw.pause();
+  sw.enable_interrupts(32'h1 << MS_IRQ_ERROR);
+
+  for (int k = 0; k < tries; k++) begin
+    port_apb_write.delete(MS_REG_ERR_CLEAR);
+    arm_event(EVENT_FETCH, race_fetch_job, gate, key);
+    apb.read(MS_REG_ERR_INFO, info);
+    tb_check(info == 0, $sformatf("ERR_INFO %08h before the try", info));
+
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    release_and_write(gate, key, -(first_lead + k / 2), MS_REG_ERR_CLEAR, 32'h1);
+    repeat (40) @(posedge clk);
+    port_irq_watch = 1'b0;
+    written = port_apb_write[MS_REG_ERR_CLEAR];
+    irq_span(high_first, high_last);
+    apb.read(MS_REG_ERR_INFO, info);
+    apb.read(MS_REG_ERR_ADDR_LO, lo);
+    apb.read(MS_REG_ERR_ADDR_HI, hi);
+
+    tb_check(high_first >= 0, "the fetch error set no ERROR bit");
+    logged_at = high_first - 1 - lag;
+    if (logged_at < longint'(written)) begin
+      error_first++;
+      tb_check(info == 0 && {hi[7:0], lo} == 0, $sformatf(
+               "ERR_INFO %08h at %010h after a clear that followed the error", info,
+               {hi[7:0], lo}));
+    end else begin
+      if (logged_at == longint'(written)) same_cycle++;
+      else clear_first++;
+      tb_check(info[2:0] == MS_ERR_FETCH && info[5:4] == 2'd1 && info[7:6] == 2'd0
+               && info[9:8] == MS_RESP_SLVERR && info[31:16] == 1 && {hi[7:0], lo} == key[39:0],
+               $sformatf({"ERR_INFO %08h at %010h with the error %0d cycles after the clear, ",
+                          "expected the fetch error at %010h counted once"},
+                         info, {hi[7:0], lo}, logged_at - longint'(written), key));
+    end
+    $display("[%0t] error and clear: error %0d cycles after the clear, ERR_INFO %08h", $time,
+             logged_at - longint'(written), info);
+
+    apb.read(MS_REG_IRQ_STATUS, value);
+    tb_check(value[MS_IRQ_ERROR], $sformatf("ERROR not set after a fetch error, IRQ_STATUS %08h",
+                                            value));
+    settle_event(EVENT_FETCH, race_fetch_job, extra_errors);
+  end
+  sw.enable_interrupts(32'h1FFF);
+  sw.resume();
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort while the W beat of the ring's completion record is held
+// ----------------------------------------------------------------------------
+task automatic abort_data_held(ms_tb_job single[$], ms_tb_job wide, output int hits,
+                               output int close);
+  int                     leads  [6] = '{0, 0, -1, -2, -3, 1};
+  bit                     hold   [6] = '{1, 1, 0, 0, 0, 0};
+  ms_tb_job               job;
+  ms_tb_job               behind;
+  longint unsigned        record;
+  longint unsigned        aborted;
+  longint unsigned        finished;
+  longint unsigned        waited;
+  bit                     seen;
+  bit              [31:0] value;
+
+  hits  = 0;
+  close = 0;
+  foreach (leads[k]) begin
+    job    = single[k];
+    behind = k == 1 ? wide : null;
+    sw.place(job);
+    if (behind != null) sw.place(behind);
+    record = job.cmpl_addr;
+    memory.data_gate[record] = 1'b1;
+    port_aw.delete(record);
+    port_w_last.delete(record);
+    port_b.delete(record);
+    port_apb_write.delete(ctrl_reg(0));
+    sw.doorbell(0);
+    wait_port(port_aw, record, "completion record address", seen);
+    repeat (60) @(posedge clk);
+    sw.pause();
+
+    if (hold[k]) begin
+      abort_ring(0);
+      for (waited = 0; waited < 600; waited += 20) begin
+        tb_check(axi_wvalid === 1'b1 && !port_w_last.exists(record), $sformatf(
+                 "the W beat of the record of %s was dropped during the abort", job.describe()));
+        apb.read(MS_REG_IRQ_STATUS, value);
+        tb_check(value[MS_IRQ_ABORT_LSB+0] == 1'b0, $sformatf(
+                 "ABORT_DONE[0] set with the W beat of the record of %s held", job.describe()));
+        read_ring(0, MS_RR_STATUS, value);
+        tb_check(value[MS_RS_ABORTING] && value[MS_RS_BUSY] && !value[MS_RS_ENABLED], $sformatf(
+                 "ring 0 STATUS %08h during an abort with a record W beat held", value));
+        read_ring(0, MS_RR_DONE, value);
+        tb_check(int'(value[15:0]) == job.index, $sformatf(
+                 "ring 0 DONE %0d before the record of index %0d was written", value[15:0],
+                 job.index));
+        repeat (14) @(posedge clk);
+      end
+      @(negedge clk);
+      memory.data_gate.delete(record);
+    end else begin
+      release_and_write(GATE_DATA, record, leads[k], ctrl_reg(0),
+                        (32'(sw.weight[0]) << MS_RC_WEIGHT_LSB) | (32'h1 << MS_RC_ABORT));
+    end
+
+    finished = 0;
+    for (waited = 0; waited < STEP_CYCLES && finished == 0; waited++) begin
+      apb.read(MS_REG_IRQ_STATUS, value);
+      if (value[MS_IRQ_ABORT_LSB+0]) finished = cycle;
+    end
+    sw.resume();
+    aborted = port_apb_write.exists(ctrl_reg(0)) ? port_apb_write[ctrl_reg(0)] : 0;
+    wait_port(port_b, record, "record response", seen);
+    tb_check(finished != 0 && seen && finished > port_b[record], $sformatf(
+             "ABORT_DONE[0] seen in cycle %0d, record response of %s in cycle %0d", finished,
+             job.describe(), seen ? port_b[record] : 0));
+    if (seen && port_w_last.exists(record) && aborted >= port_aw[record]
+        && aborted < port_w_last[record]) begin
+      hits++;
+      if (port_w_last[record] - aborted <= 2) close++;
+    end
+
+    wait_retired(job);
+    if (behind != null) wait_retired(behind);
+    tb_check(status_of(job) == MS_ST_OK, $sformatf(
+             "%s: record with its W beat held at the abort has status %0d", job.describe(),
+             status_of(job)));
+    read_ring(0, MS_RR_STATUS, value);
+    tb_check(value[3:0] == 4'b0000, $sformatf("ring 0 STATUS %08h after ABORT_DONE", value));
+    sw.enable_ring(0);
+  end
+endtask
+
+task automatic test_races();
+  ms_tb_job all       [$];
+  ms_tb_job single    [$];
+  ms_tb_job wide      [$];
+  ms_tb_job abortable [$];
+  ms_tb_job fetching  [$];
+  string    names     [3] = '{"ABORT_DONE[0]", "HALTED[1]", "ERROR"};
+  int       counts    [3][3];
+  int       lags      [3];
+  int       data_hits;
+  int       data_close;
+  int       error_first;
+  int       same_cycle;
+  int       clear_first;
+  int       extra_errors;
+
+  select_jobs("abortable", all);
+  foreach (all[i]) begin
+    if (all[i].ring == 0 && all[i].rb_count() == 1) single.push_back(all[i]);
+    if (all[i].ring == 0 && all[i].rb_count() > 1) wide.push_back(all[i]);
+  end
+  pick_jobs("w1c", 0, abortable);
+  pick_jobs("fetch", 1, fetching);
+  tb_check(single.size() >= 6 && wide.size() >= 1 && abortable.size() >= 36
+           && fetching.size() == 1,
+           {"the case needs six 1-RB and one 4-RB abortable jobs and 36 w1c jobs on ring 0, ",
+            "one fetch job on ring 1"});
+  race_fetch_job = fetching[0];
+  extra_errors   = 0;
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  abort_data_held(single, wide[0], data_hits, data_close);
+  sweep_w1c(EVENT_ABORT, MS_IRQ_ABORT_LSB + 0, -12, 36, abortable, extra_errors, counts[0][0],
+            counts[0][1], counts[0][2], lags[0]);
+  sweep_w1c(EVENT_FETCH, MS_IRQ_HALT_LSB + 1, -16, 36, abortable, extra_errors, counts[1][0],
+            counts[1][1], counts[1][2], lags[1]);
+  sweep_w1c(EVENT_FETCH, MS_IRQ_ERROR, -16, 36, abortable, extra_errors, counts[2][0],
+            counts[2][1], counts[2][2], lags[2]);
+  sweep_err_clear(-16, 36, lags[2], extra_errors, error_first, same_cycle, clear_first);
+
+  // The descriptor that failed every fetch now runs clean
+  memory.read_error.delete(race_fetch_job.desc_addr);
+  sw.enable_ring(1);
+
+  $display("races: abort with the record W beat held %0d (within 2 cycles of the beat %0d)",
+           data_hits, data_close);
+  for (int b = 0; b < 3; b++) begin
+    $display("races: %s event before its clear %0d, same cycle %0d, after %0d (irq lag %0d)",
+             names[b], counts[b][0], counts[b][1], counts[b][2], lags[b]);
+    tb_check(counts[b][0] > 0 && counts[b][1] > 0 && counts[b][2] > 0, $sformatf(
+             "the %s sweep missed the event before, in or after the clear cycle", names[b]));
+  end
+  $display("races: error before ERR_CLEAR %0d, same cycle %0d, after %0d", error_first,
+           same_cycle, clear_first);
+  tb_check(data_hits > 0, "no abort landed with the record W beat held");
+  tb_check(error_first > 0 && same_cycle > 0 && clear_first > 0,
+           "the ERR_CLEAR sweep missed the error before, in or after the clear cycle");
+
+  wait_jobs(JOB_CYCLES);
+  closing_checks(extra_errors);
+endtask
+
+// ----------------------------------------------------------------------------
+// Grant order of the weighted round robin, from the descriptor fetches
+// ----------------------------------------------------------------------------
+localparam int WRR_SETTINGS = 3;
+// Grants are counted from this many cycles after the last doorbell, so that
+// every ring's PROD has reached the arbiter
+localparam longint unsigned WRR_SETTLE_CYCLES = 10;
+
+function automatic int ring_of_fetch(longint unsigned addr);
+  for (int r = 0; r < MS_RINGS; r++) begin
+    if (sw.configured[r] && addr >= sw.base[r]
+        && addr < sw.base[r] + (longint'(MS_DESC_W / 8) << sw.size[r])) return r;
+  end
+  return -1;
+endfunction
+
+// Rings in the window take runs of exactly their weight (0 counts as 1) in
+// ring order. The first run may have begun before the window, and the window
+// ends at the grant that takes a ring's last posted job.
+task automatic check_grants(int setting, int weights[MS_RINGS], bit enabled[MS_RINGS],
+                            int posted[MS_RINGS], int from, longint unsigned opened,
+                            output int rounds);
+  int            fetched [MS_RINGS];
+  int            grants  [$];
+  int            run_ring[$];
+  int            run_size[$];
+  bit            active  [MS_RINGS];
+  int            ring;
+  int            next;
+  int            weight;
+  bit            closed;
+
+  foreach (fetched[r]) fetched[r] = 0;
+  foreach (active[r]) active[r] = enabled[r] && posted[r] > 0;
+  closed = 1'b0;
+  for (int i = from; i < port_ar_addr.size(); i++) begin
+    ring = ring_of_fetch(port_ar_addr[i]);
+    if (ring < 0) continue;
+    tb_check(active[ring], $sformatf(
+             "setting %0d: grant to ring %0d, which is disabled or has no work", setting, ring));
+    fetched[ring]++;
+    if (port_ar_cycle[i] > opened && !closed) grants.push_back(ring);
+    if (active[ring] && fetched[ring] == posted[ring]) closed = 1'b1;
+  end
+
+  foreach (grants[i]) begin
+    if (i == 0 || grants[i] != grants[i-1]) begin
+      run_ring.push_back(grants[i]);
+      run_size.push_back(1);
+    end else begin
+      run_size[run_size.size()-1]++;
+    end
+  end
+
+  rounds = 0;
+  foreach (run_ring[k]) begin
+    ring   = run_ring[k];
+    weight = weights[ring] == 0 ? 1 : weights[ring];
+    if (k > 0 && k < run_ring.size() - 1) begin
+      tb_check(run_size[k] == weight, $sformatf(
+               "setting %0d: ring %0d took %0d grants in a row, weight %0d", setting, ring,
+               run_size[k], weights[ring]));
+    end else begin
+      tb_check(run_size[k] <= weight, $sformatf(
+               "setting %0d: ring %0d took %0d grants in a row, weight %0d", setting, ring,
+               run_size[k], weights[ring]));
+    end
+    if (k > 0) begin
+      next = (run_ring[k-1] + 1) % MS_RINGS;
+      while (!active[next]) next = (next + 1) % MS_RINGS;
+      tb_check(ring == next, $sformatf("setting %0d: ring %0d granted after ring %0d, expected %0d",
+                                       setting, ring, run_ring[k-1], next));
+      if (ring == run_ring[0] && k < run_ring.size() - 1) rounds++;
+    end
+  end
+  $display("wrr: setting %0d weights %0d %0d %0d %0d, %0d grants in the window, %0d full rounds",
+           setting, weights[0], weights[1], weights[2], weights[3], grants.size(), rounds);
+endtask
+
+task automatic test_wrr();
+  int              weights [WRR_SETTINGS][MS_RINGS] = '{
+      '{1, 1, 1, 1}, '{2, 0, 3, 1}, '{3, 2, 4, 1}
+  };
+  bit              enabled [WRR_SETTINGS][MS_RINGS] = '{
+      '{1, 1, 1, 1}, '{1, 1, 1, 1}, '{1, 0, 1, 1}
+  };
+  ms_tb_job        jobs    [$];
+  int              posted  [MS_RINGS];
+  int              rounds;
+  int              from;
+  longint unsigned opened;
+  bit [11:0]       prod_reg;
+  bit              busy;
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  for (int s = 0; s < WRR_SETTINGS; s++) begin
+    for (int r = 0; r < MS_RINGS; r++) begin
+      sw.weight[r] = weights[s][r];
+      if (enabled[s][r]) sw.enable_ring(r);
+      else apb.write(ctrl_reg(r), 32'(weights[s][r]) << MS_RC_WEIGHT_LSB);
+    end
+    select_jobs($sformatf("wrr%0d", s), jobs);
+    foreach (posted[r]) posted[r] = 0;
+    foreach (jobs[i]) posted[jobs[i].ring]++;
+    for (int r = 0; r < MS_RINGS; r++) begin
+      tb_check(posted[r] <= sw.space(r), $sformatf("setting %0d: ring %0d cannot hold %0d jobs",
+                                                   s, r, posted[r]));
+      port_apb_write.delete(ms_tb_software::ring_reg(r, MS_RR_PROD));
+    end
+
+    from = port_ar_addr.size();
+    sw.post(jobs, JOB_CYCLES);
+    opened = 0;
+    for (int r = 0; r < MS_RINGS; r++) begin
+      prod_reg = ms_tb_software::ring_reg(r, MS_RR_PROD);
+      if (port_apb_write.exists(prod_reg) && port_apb_write[prod_reg] > opened) begin
+        opened = port_apb_write[prod_reg];
+      end
+    end
+    opened += WRR_SETTLE_CYCLES;
+
+    // A disabled ring's jobs wait until the others are fetched
+    for (longint unsigned waited = 0; waited < JOB_CYCLES; waited++) begin
+      busy = 1'b0;
+      for (int r = 0; r < MS_RINGS; r++) begin
+        if (enabled[s][r] && sw.waiting[r].size() != 0) busy = 1'b1;
+      end
+      if (!busy) break;
+      @(posedge clk);
+    end
+    check_grants(s, weights[s], enabled[s], posted, from, opened, rounds);
+    tb_check(rounds >= 3, $sformatf("setting %0d: %0d full rounds checked, expected 3 or more",
+                                    s, rounds));
+    for (int r = 0; r < MS_RINGS; r++) if (!enabled[s][r]) sw.enable_ring(r);
+    wait_jobs(JOB_CYCLES);
+  end
+  closing_checks(0);
 endtask
