@@ -462,8 +462,8 @@ now and then. The W1C sweeps are checked as the DONE[3] sweep of
 top_concurrent, with IRQ_ENABLE holding the swept bit alone. The ERR_CLEAR
 sweep takes the cycle in which the log took the error from the ERROR bit
 and the irq lag of the ERROR sweep. This relies on ERROR being set in the
-cycle in which the log counts the error, which the specification implies
-but does not state. The log is read and cleared after every try whatever
+cycle in which the log counts the error (interface specification, section
+4.6). The log is read and cleared after every try whatever
 ERROR shows, and the closing check expects every error it counted. The
 failed descriptor is repaired at the end and runs OK.
 
@@ -499,9 +499,7 @@ has not been checked against the macros' own timing views.
 ---------------
 
 top_wrr reads the grant order from the descriptor fetches at the AR port,
-taking the order of the fetches as the order of the grants, because each
-grant fetches one descriptor and the fetch sequencer holds one request at a
-time. For each weight setting the test posts every job of the setting at
+which leave in grant order (interface specification, section 8.1). For each weight setting the test posts every job of the setting at
 once and counts the fetches of each ring. The check window opens 10 cycles
 after the last PROD write and closes with the fetch that takes a ring's last
 posted job, so every ring in it has work. In the window the runs of grants
