@@ -202,8 +202,8 @@ read_error        (none)          Injected read error: y or noise, tile,
 write_error       (none)          Injected write error on an LLR beat: tile,
                                   symbol, slverr or decerr
 role              clean           Group by which a sequence selects the
-                                  job (clean, abortable, before_reset, or
-                                  the groups of cmpl_error)
+                                  job (clean, abortable, before_reset,
+                                  point, or the groups of cmpl_error)
 repeat            1               Copies of each job
 ================  ==============  =============================================
 
@@ -231,9 +231,9 @@ following table.
 Plusarg        Default      Meaning
 =============  ===========  ===================================================
 test           run          Sequence: run, throughput, apb, reset,
-                            fetch_error, abort, cmpl_error,
-                            backpressure, concurrent, read_hold,
-                            races or wrr
+                            reset_points, fetch_error, abort,
+                            cmpl_error, backpressure, concurrent,
+                            read_hold, races or wrr
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -241,6 +241,8 @@ python         python3      Interpreter that runs the case generator
 watchdog       2000000      Cycle limit of the run
 report_limit   10           Differences printed at the end
 abort_reads    32           Reads in flight at which the abort test aborts
+reset_points   see 2.4      Reset points in order, separated by colons
+reset_cycles   5            Cycles of rst_n low at each reset point
 =============  ===========  ===================================================
 
 2 Tests
@@ -279,6 +281,11 @@ top_throughput        throughput    Two 24-RB jobs, N = 4, M = 8, 256-QAM,
 top_reset             reset         Random start state, APB read in the first
                                     cycle after reset, reset in mid-traffic,
                                     register values after it, clean jobs
+top_reset_points      reset_points  Random start state, a reset at each point
+                                    of section 2.4 with AW, W and B held off
+                                    in short stretches, each followed by a
+                                    first-cycle access, the reset values and
+                                    clean jobs
 top_apb               apb           Reset values, PSLVERR rules, W1C, interrupt
                                     pin, lock rule while enabled and while busy
 top_fetch_error       fetch_error   Fetch error on descriptor 1 returned after
@@ -327,8 +334,9 @@ top_wrr               wrr           Descriptor fetch order under three weight
 ====================  ============  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``
-and ``wrr`` test also checks at the end that FETCH and DONE of every ring equal PROD, that no ring is busy, that
-the error log holds exactly the injected errors, and that IRQ_STATUS and irq
+and ``wrr`` test also checks at the end that FETCH and DONE of every ring
+equal PROD, that no ring is busy, that the error log holds exactly the
+injected errors, and that IRQ_STATUS and irq
 are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
 the error response, and never for a job dropped by a reset, because the reset
@@ -388,6 +396,10 @@ FENCE job              A 3-RB job of ring 0 is kept running by a gated H read
                        earlier job's record and the later job's first read
                        must not precede the FENCE job's.
 =====================  ========================================================
+
+During this sweep the memory offers a response in the first cycle after its
+gate opens. With the usual random BVALID the event drifted against the lead
+and skipped the clear cycle on seeds 501 and 503.
 
 The irq pin gives the cycle of the DONE[3] event. A bit that is set and
 later cleared raises irq up to a fixed number of cycles after the clear,
@@ -548,6 +560,98 @@ R        19          3,989         12                  2
 At most 21 reads were in flight. The tile stores hold two tiles, so no
 stretch held reads of more than two jobs.
 
+2.4 Reset Points
+----------------
+
+The reset_points sequence places a reset at chosen points of a job's life.
+For each point it posts two jobs of ring 0 and one of ring 2 (2 RBs each,
+N = 2 to 4, M = 8) and holds the driver's completion service off, so that
+no APB access falls between the trigger and the falling rst_n. A trigger is
+sampled on the falling edge, so a handshake that it sees has taken place
+when rst_n falls. Jobs still in flight are dropped, and every byte they
+wrote must still equal the model's.
+
+The first access after each reset starts in the first cycle after rst_n
+rises. It is a read of ID at even points and a write of IRQ_ENABLE at odd
+ones. Every global, ring and job slot register must then read its reset
+value and irq must be low, and one clean job on each ring must complete
+bit-exact. The points are listed in the following table.
+
+=================  ============================================================
+Point              Reset placed
+=================  ============================================================
+fetch_held         1 to 40 cycles after the AR of a gated descriptor fetch
+fetch_beat         After the first beat of a descriptor fetch
+reads_interleaved  After a beat that left another burst unfinished, with 8 or
+                   more reads in flight
+w_half             After a W beat other than the last of an LLR burst
+aw_accepted        After the AW of an LLR burst, before its first W beat
+record_aw          After the AW of a completion record, before its W beat
+record_b           1 to 20 cycles after the W beat of a record whose
+                   response is gated
+abort_drain        0 to 6 cycles after an abort of ring 0 that STATUS shows
+                   still draining, with 8 or more reads in flight
+fetch_halt         5 to 200 cycles after a SLVERR on the second descriptor
+                   fetch of ring 0, with the ring halted
+cmpl_halt          5 to 200 cycles after a SLVERR on a completion record,
+                   with ring 0 halted
+aw_held            After AWVALID has waited 16 cycles on a hold-off stretch
+w_held             After WVALID has waited 16 cycles on a hold-off stretch
+b_held             After a due response has waited 16 cycles on a hold-off
+                   stretch
+back_to_back       With reads and writes in flight, followed by three resets
+                   of 1 to 4 cycles, each 0 to 3 cycles after the first-cycle
+                   read of ID that ended the last one
+sync_window        With reads and writes in flight, followed by releases of
+                   1 and then 2 cycles, inside the synchronized release
+short              As w_half, with rst_n low for one cycle
+=================  ============================================================
+
+Without ``+reset_points`` the sequence runs every point except aw_held,
+w_held and b_held, which need the hold plusargs of the memory model.
+reads_interleaved is never reached with a fixed read latency, because the
+memory then returns the oldest burst first.
+
+2.5 Runs Outside the Suite
+--------------------------
+
+The runs in the following table were made once from a make file outside
+the repository that adds test lines to dv/tests.mk. All passed, top_concurrent
+with the change of section 2.1.
+
+=======================  =============  =======================================
+Runs                     Seeds          Settings
+=======================  =============  =======================================
+reset_points             601 to 605     Default points
+reset_points             611, 612,      Default points, rst_n low for 1 or
+                         621, 622       2 cycles
+reset_points             631 to 633     Default points, reads of 200 to 400
+                                        cycles
+reset_points             641 to 643     Hold-off points with w_half, record_b,
+                                        cmpl_halt and short, short stretches
+reset_points             651, 652       back_to_back, sync_window and short,
+                                        eight points
+reset_points             661 to 663     Default points, random start state
+reset_points             671            As 641, random start state
+reset_points             682, 683       Default points but reads_interleaved,
+                                        fixed 200-cycle reads
+reset_points             691 to 697     As top_reset_points, rst_n low for one
+                                        cycle from 696 on
+reset_points             701, 702       Every point, with the hold-off
+                                        stretches of top_backpressure
+reset_points             711 to 720     As top_reset_points, rst_n low for 1
+                                        to 4 cycles
+reset_points             721 to 723     As top_reset_points, reads of 200 to
+                                        400 cycles
+top_concurrent           501 to 504     As in the suite
+top_backpressure         511 to 514     As in the suite
+top_cmpl_error           521 to 524     As in the suite
+top_errors_mixed         531 to 534     As in the suite
+top_write_error_last     541 to 544     As in the suite
+Every other top test     Its own        Random start state of ms_top_uplink
+ram_macro, sqrd_long     Their own      Random start state of their units
+=======================  =============  =======================================
+
 3 Test Plan
 ===========
 
@@ -577,7 +681,7 @@ Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners
 edge, bit with no counter-hypothesis
 Modulation changing between back-to-back jobs  top_b2b_rings, sweeps
-Reset in mid-traffic, access in the first      top_reset
+Reset in mid-traffic, access in the first      top_reset, top_reset_points
 cycle after reset, random initial state
 Registers and their access rules               top_apb
 Descriptor fetch error with younger            top_fetch_error
@@ -687,7 +791,8 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 The iterative build (streams, spill and reload, FENCE on spilled context)
 has no top-level test yet. A completion write error that hits the
 last job a ring will ever run is not tested, because the driver retires a
-failed record only together with the next one.
+failed record only together with the next one. No reset is placed inside an
+APB access or on a stream transfer of the iterative build.
 
 The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the

@@ -34,6 +34,11 @@ TOP_AXI_HOLD := +axi_aw_hold=4000 +axi_w_hold=4000 +axi_b_hold=2500 +axi_hold_ga
                 +axi_b_delay=200
 TOP_AXI_READ_HOLD := +axi_ar_hold=3000 +axi_r_hold=4000 +axi_hold_gap=3000 \
                      +axi_latency_min=20 +axi_latency_max=200
+# The reset point list is one plusarg, so its lines are joined without spaces
+TOP_RESET_AT := +reset_points=fetch_held:fetch_beat:reads_interleaved:w_half:aw_accepted:$\
+                record_aw:record_b:abort_drain:fetch_halt:cmpl_halt:aw_held:w_held:b_held:$\
+                back_to_back:sync_window:short \
+                +axi_aw_hold=400 +axi_w_hold=400 +axi_b_hold=300 +axi_hold_gap=600 +axi_b_delay=100
 
 # $(call top_test,name,seed,sequence,case,plusargs,random-start-modules)
 top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
@@ -64,6 +69,7 @@ $(call top_test, top_concurrent,       34,  concurrent,   concurrent,       +wat
 $(call top_test, top_read_hold,        35,  read_hold,    read_hold,        +watchdog=600000 $(TOP_AXI_READ_HOLD))
 $(call top_test, top_races,            36,  races,        races,            +watchdog=1500000)
 $(call top_test, top_wrr,              37,  wrr,          wrr,              +watchdog=1500000)
+$(call top_test, top_reset_points,     38,  reset_points, reset_points,     +watchdog=1500000 $(TOP_RESET_AT), ms_top_uplink)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -530,6 +530,7 @@ module tb;
       "read_hold":    test_read_hold();
       "races":        test_races();
       "wrr":          test_wrr();
+      "reset_points": test_reset_points();
       default:        tb_fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1165,6 +1165,7 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
   int                     done_bit;
   int                     lag;
   int                     lead;
+  int                     b_valid_percent;
   longint unsigned        record;
   longint unsigned        written;
   longint signed          high_first;
@@ -1181,6 +1182,12 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
   lag      = -1;
   sw.pause();
   sw.enable_interrupts(32'h1 << done_bit);
+
+  // A response is offered in the first cycle after its gate opens. With a
+  // random BVALID the event drifts against the lead and can skip the clear
+  // cycle on some seeds.
+  b_valid_percent       = u_axi.b_valid_percent;
+  u_axi.b_valid_percent = 100;
 
   for (int k = 0; k < 24; k++) begin
     job  = jobs[k];
@@ -1253,6 +1260,7 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
     end
   end
   $display("w1c: irq follows IRQ_STATUS after %0d cycles", lag);
+  u_axi.b_valid_percent = b_valid_percent;
   sw.enable_interrupts(32'h1FFF);
   sw.resume();
 endtask
@@ -2034,5 +2042,314 @@ task automatic test_wrr();
     for (int r = 0; r < MS_RINGS; r++) if (!enabled[s][r]) sw.enable_ring(r);
     wait_jobs(JOB_CYCLES);
   end
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset at chosen points of a job's life
+// ----------------------------------------------------------------------------
+localparam longint unsigned POINT_CYCLES = 60_000;
+localparam int POINT_HELD_CYCLES = 16;
+
+ms_tb_job point_queue[MS_RINGS][$];
+ms_tb_job clean_queue[MS_RINGS][$];
+
+task automatic take_jobs(ref ms_tb_job queue[MS_RINGS][$], input int ring, input int count,
+                         inout ms_tb_job jobs[$]);
+  tb_check(queue[ring].size() >= count, $sformatf("the case ran out of jobs on ring %0d", ring));
+  for (int i = 0; i < count && queue[ring].size() != 0; i++) jobs.push_back(queue[ring].pop_front());
+endtask
+
+// The first access after the release is a read of ID or a write of
+// IRQ_ENABLE, and both are held until the internal release
+task automatic release_with_access(bit write);
+  bit [31:0] value;
+  apb.allow_waits = 1'b1;
+  fork
+    begin
+      @(negedge clk);
+      rst_n = 1'b1;
+    end
+    if (write) apb.write(MS_REG_IRQ_ENABLE, 32'h0000_0A5A);
+    else apb.read(MS_REG_ID, value);
+  join
+  apb.allow_waits = 1'b0;
+  if (write) apb.read_expect(MS_REG_IRQ_ENABLE, 32'h0000_0A5A);
+  else tb_check(value == MS_ID_VALUE, $sformatf("ID read in the first cycle after reset is %08h",
+                                                value));
+endtask
+
+task automatic check_reset_state(bit enable_written);
+  bit [31:0] value;
+  apb.read_expect(MS_REG_IRQ_STATUS, 0);
+  apb.read_expect(MS_REG_IRQ_ENABLE, enable_written ? 32'h0000_0A5A : 0);
+  apb.read_expect(MS_REG_ERR_INFO, 0);
+  apb.read_expect(MS_REG_ERR_ADDR_LO, 0);
+  apb.read_expect(MS_REG_ERR_ADDR_HI, 0);
+  tb_check(cpu.irq === 1'b0, "irq high after reset");
+  for (int r = 0; r < MS_RINGS; r++) begin
+    for (int offset = 0; offset <= int'(MS_RR_STATUS); offset += 4) begin
+      read_ring(r, 6'(offset), value);
+      tb_check(value == 0, $sformatf("ring %0d register %02h reads %08h after reset", r, offset,
+                                     value));
+    end
+  end
+  for (int s = 0; s < MS_SLOTS; s++) begin
+    for (int offset = 0; offset <= 'h44; offset += 4) begin
+      apb.read_expect(MS_REG_SLOT0 + MS_REG_SLOT_STRIDE * 12'(s) + 12'(offset), 0);
+    end
+  end
+endtask
+
+// Holds the driver and the APB port, so nothing runs between the trigger and
+// the falling rst_n
+task automatic reset_here(int cycles);
+  apb.lock.get();
+  apply_reset(cycles);
+  sb.abandon();
+  sw.forget();
+  port_aw_open.delete();
+  port_b_open.delete();
+  apb.lock.put();
+endtask
+
+// Each trigger is sampled on the falling edge, so a handshake it sees takes
+// place on the next rising edge, before rst_n falls
+task automatic wait_point(string point, ms_tb_job jobs[$], output bit reached);
+  longint unsigned waited;
+  int              id;
+  int              last_id;
+  bit              last_open;
+  int              run;
+  int              write_errors;
+  bit [31:0]       value;
+
+  reached      = 1'b0;
+  write_errors = memory.werr_addr.size();
+  id           = -1;
+  last_id      = -1;
+  last_open    = 1'b0;
+  run          = 0;
+  case (point)
+    "fetch_held": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = axi_arvalid && axi_arready && axi_araddr == jobs[0].desc_addr;
+      end
+      repeat ($urandom_range(40, 1)) @(negedge clk);
+    end
+
+    "fetch_beat": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        if (axi_arvalid && axi_arready && axi_araddr == jobs[1].desc_addr) id = int'(axi_arid);
+        reached = id >= 0 && axi_rvalid && axi_rready && int'(axi_rid) == id && !axi_rlast;
+      end
+    end
+
+    "reads_interleaved": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        if (axi_rvalid && axi_rready) begin
+          reached = !axi_rlast && last_open && int'(axi_rid) != last_id
+                    && u_axi.rd_outstanding >= 8;
+          last_id   = int'(axi_rid);
+          last_open = !axi_rlast;
+        end
+      end
+    end
+
+    "w_half", "short": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = axi_wvalid && axi_wready && !axi_wlast && u_axi.rd_outstanding >= 2;
+      end
+    end
+
+    "aw_accepted": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = axi_awvalid && axi_awready && !(axi_wvalid && axi_wready)
+                  && !sb.in_completion_area(axi_awaddr);
+      end
+    end
+
+    "record_aw": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = axi_awvalid && axi_awready && !(axi_wvalid && axi_wready)
+                  && sb.in_completion_area(axi_awaddr);
+      end
+    end
+
+    "record_b": begin
+      for (waited = 0; jobs[0].state == JOB_POSTED && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+      end
+      reached = jobs[0].state == JOB_RECORDED;
+      repeat ($urandom_range(20, 1)) @(negedge clk);
+    end
+
+    "abort_drain": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = u_axi.rd_outstanding >= 8;
+      end
+      foreach (jobs[i]) if (jobs[i].ring == 0) jobs[i].role = "abortable";
+      abort_ring(0);
+      read_ring(0, MS_RR_STATUS, value);
+      $display("[%0t] reset_points: ring 0 STATUS %08h after its abort, %0d reads in flight", $time,
+               value, u_axi.rd_outstanding);
+      reached = reached && value[MS_RS_ABORTING];
+      repeat ($urandom_range(6, 0)) @(negedge clk);
+    end
+
+    "fetch_halt", "cmpl_halt": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = point == "fetch_halt" ? memory.error_seen.exists(jobs[1].desc_addr)
+                                        : memory.werr_addr.size() > write_errors;
+      end
+      repeat ($urandom_range(200, 5)) @(negedge clk);
+      read_ring(0, MS_RR_STATUS, value);
+      tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED], $sformatf(
+               "ring 0 STATUS %08h before the reset of point %s", value, point));
+    end
+
+    "aw_held", "w_held", "b_held": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        case (point)
+          "aw_held": run = axi_awvalid && !axi_awready && u_axi.aw_forced ? run + 1 : 0;
+          "w_held":  run = axi_wvalid && !axi_wready && u_axi.w_forced ? run + 1 : 0;
+          // Channel 2 of the memory model is B
+          default:   run = u_axi.stall_run[2] != 0 ? run + 1 : 0;
+        endcase
+        reached = run >= POINT_HELD_CYCLES;
+      end
+    end
+
+    "back_to_back", "sync_window": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = memory.write_beats >= 4 && u_axi.rd_outstanding >= 4;
+      end
+    end
+
+    default: tb_fail($sformatf("unknown reset point %s", point));
+  endcase
+endtask
+
+task automatic reset_point(string point, int number, int reset_cycles);
+  ms_tb_job        jobs        [$];
+  ms_tb_job        clean       [$];
+  bit              reached;
+  bit              write_first;
+  int              gap;
+  longint unsigned marked;
+
+  write_first = number % 2 == 1;
+  sw.pause();
+  take_jobs(point_queue, 0, 2, jobs);
+  take_jobs(point_queue, 2, 1, jobs);
+
+  // Gates and errors on addresses of the jobs about to be posted
+  marked = 0;
+  case (point)
+    "fetch_held": begin
+      marked = sw.entry_addr(sw.base[0], 0, sw.prod[0], MS_DESC_W / 8);
+      memory.read_gate[marked] = 1'b1;
+    end
+    "fetch_halt": begin
+      marked = sw.entry_addr(sw.base[0], 0, sw.prod[0] + 1, MS_DESC_W / 8);
+      memory.read_error[marked] = MS_RESP_SLVERR;
+      memory.error_seen.delete(marked);
+    end
+    "record_b": begin
+      marked = sw.entry_addr(sw.cmpl[0], 0, sw.prod[0], MS_CMPL_W / 8);
+      memory.response_gate[marked] = 1'b1;
+    end
+    "cmpl_halt": begin
+      marked = sw.entry_addr(sw.cmpl[0], 0, sw.prod[0], MS_CMPL_W / 8);
+      memory.write_error[marked] = MS_RESP_SLVERR;
+    end
+    default: ;
+  endcase
+
+  sw.post(jobs, JOB_CYCLES);
+  wait_point(point, jobs, reached);
+  tb_check(reached, $sformatf("reset point %s was not reached", point));
+  $display("[%0t] reset_points: %s, %0d reads in flight, %0d write beats so far", $time, point,
+           u_axi.rd_outstanding, memory.write_beats);
+
+  reset_here(point == "short" ? 1 : reset_cycles);
+  if (marked != 0) begin
+    memory.read_gate.delete(marked);
+    memory.read_error.delete(marked);
+    memory.response_gate.delete(marked);
+    memory.write_error.delete(marked);
+  end
+
+  // Further resets while the block comes out of the last one
+  if (point == "back_to_back") begin
+    for (int k = 0; k < 3; k++) begin
+      release_with_access(1'b0);
+      gap = $urandom_range(3, 0);
+      repeat (gap) @(negedge clk);
+      reset_here($urandom_range(4, 1));
+    end
+  end else if (point == "sync_window") begin
+    for (int high = 1; high <= 2; high++) begin
+      @(negedge clk);
+      rst_n = 1'b1;
+      repeat (high) @(negedge clk);
+      rst_n = 1'b0;
+      repeat (2) @(negedge clk);
+    end
+  end
+
+  release_with_access(write_first);
+  check_reset_state(write_first);
+
+  sw.resume();
+  setup_rings();
+  take_jobs(clean_queue, 0, 1, clean);
+  take_jobs(clean_queue, 2, 1, clean);
+  sw.post(clean, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+endtask
+
+task automatic test_reset_points();
+  string    list;
+  string    points [$];
+  int       reset_cycles;
+  int       start;
+  ms_tb_job all    [$];
+
+  if (!$value$plusargs("reset_points=%s", list)) begin
+    list = {"fetch_held:fetch_beat:reads_interleaved:w_half:aw_accepted:record_aw:record_b:",
+            "abort_drain:fetch_halt:cmpl_halt:back_to_back:sync_window:short"};
+  end
+  if (!$value$plusargs("reset_cycles=%d", reset_cycles)) reset_cycles = 5;
+  start = 0;
+  for (int i = 0; i <= list.len(); i++) begin
+    if (i == list.len() || list[i] == ":") begin
+      if (i > start) points.push_back(list.substr(start, i - 1));
+      start = i + 1;
+    end
+  end
+
+  for (int r = 0; r < MS_RINGS; r++) begin
+    pick_jobs("point", r, all);
+    point_queue[r] = all;
+    pick_jobs("clean", r, all);
+    clean_queue[r] = all;
+  end
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  foreach (points[i]) reset_point(points[i], i, reset_cycles);
   closing_checks(0);
 endtask
