@@ -1363,7 +1363,7 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The full run took 4 minutes 3 seconds on the 8-core build machine, and
+The full run took 4 minutes 29 seconds on the 8-core build machine, and
 every test passed under Verilator. The figures below are from that run with
 the two exclusions.
 
