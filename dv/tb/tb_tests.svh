@@ -1158,6 +1158,40 @@ endtask
 // DONE[3] event and its W1C clear swept across each other. The irq pin,
 // enabled for DONE[3] alone, shows when the bit was set and cleared.
 // ----------------------------------------------------------------------------
+function automatic void irq_span(output longint signed first, output longint signed last);
+  first = -1;
+  last  = -1;
+  foreach (port_irq[c]) begin
+    if (port_irq[c] === 1'b1) begin
+      if (first < 0) first = longint'(c);
+      last = longint'(c);
+    end
+  end
+endfunction
+
+// Places each try of a W1C sweep before, in or after the clear cycle. The
+// bit is set in the cycle before irq is first sampled high, less the irq lag
+// measured on the tries where the clear came later.
+function automatic void classify_w1c(string name, int lag, longint signed set_at[$],
+                                     longint unsigned write_at[$], bit stays[$],
+                                     output int event_first, output int same_cycle,
+                                     output int clear_first);
+  event_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  tb_check(lag >= 0, $sformatf("no try set %s ahead of its clear, so the irq lag is unknown",
+                               name));
+  foreach (stays[k]) begin
+    if (!stays[k]) event_first++;
+    else if (lag >= 0 && set_at[k] - 1 - lag == longint'(write_at[k])) same_cycle++;
+    else if (lag >= 0 && set_at[k] - 1 - lag > longint'(write_at[k])) clear_first++;
+    else begin
+      tb_fail($sformatf("%s try %0d: stayed set, but was set in cycle %0d before its W1C", name,
+                        k, set_at[k] - 1 - lag));
+    end
+  end
+endfunction
+
 task automatic concurrent_w1c(output int event_first, output int same_cycle,
                               output int clear_first);
   ms_tb_job               jobs    [$];
@@ -1212,14 +1246,7 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
     written = port_apb_write[MS_REG_IRQ_STATUS];
     apb.read(MS_REG_IRQ_STATUS, value);
 
-    high_first = -1;
-    high_last  = -1;
-    foreach (port_irq[c]) begin
-      if (port_irq[c] === 1'b1) begin
-        if (high_first < 0) high_first = longint'(c);
-        high_last = longint'(c);
-      end
-    end
+    irq_span(high_first, high_last);
     tb_check(high_first >= 0 || value[done_bit], $sformatf(
              "%s: DONE[3] event lost against the W1C write of cycle %0d", job.describe(),
              written));
@@ -1244,21 +1271,7 @@ task automatic concurrent_w1c(output int event_first, output int same_cycle,
     tb_check(job.state == JOB_DONE, $sformatf("%s not retired", job.describe()));
   end
 
-  // The bit is set in the cycle before irq is first sampled high, less the
-  // irq lag measured on the tries where the clear came later
-  event_first = 0;
-  same_cycle  = 0;
-  clear_first = 0;
-  tb_check(lag >= 0, "no try set DONE[3] ahead of its clear, so the irq lag is unknown");
-  foreach (stays[k]) begin
-    if (!stays[k]) event_first++;
-    else if (lag >= 0 && set_at[k] - 1 - lag == longint'(write_at[k])) same_cycle++;
-    else if (lag >= 0 && set_at[k] - 1 - lag > longint'(write_at[k])) clear_first++;
-    else begin
-      tb_fail($sformatf("try %0d: DONE[3] stayed set, but was set in cycle %0d before its W1C",
-                        k, set_at[k] - 1 - lag));
-    end
-  end
+  classify_w1c("DONE[3]", lag, set_at, write_at, stays, event_first, same_cycle, clear_first);
   $display("w1c: irq follows IRQ_STATUS after %0d cycles", lag);
   u_axi.b_valid_percent = b_valid_percent;
   sw.enable_interrupts(32'h1FFF);
@@ -1596,17 +1609,6 @@ endtask
 
 // The first cycle in which irq was sampled high during a try, or -1, and the
 // last such cycle
-function automatic void irq_span(output longint signed first, output longint signed last);
-  first = -1;
-  last  = -1;
-  foreach (port_irq[c]) begin
-    if (port_irq[c] === 1'b1) begin
-      if (first < 0) first = longint'(c);
-      last = longint'(c);
-    end
-  end
-endfunction
-
 // An event on one IRQ_STATUS bit against a W1C write of that bit, with
 // IRQ_ENABLE holding the bit alone. The bit must stay set unless the event
 // came first, and no event may be lost. Each lead is tried twice, because
@@ -1663,21 +1665,8 @@ task automatic sweep_w1c(int kind, int bit_index, int first_lead, int tries, ms_
     settle_event(kind, job, extra_errors);
   end
 
-  event_first = 0;
-  same_cycle  = 0;
-  clear_first = 0;
-  tb_check(lag >= 0, $sformatf(
-           "no try set IRQ_STATUS bit %0d ahead of its clear, so the irq lag is unknown",
-           bit_index));
-  foreach (stays[k]) begin
-    if (!stays[k]) event_first++;
-    else if (lag >= 0 && set_at[k] - 1 - lag == longint'(write_at[k])) same_cycle++;
-    else if (lag >= 0 && set_at[k] - 1 - lag > longint'(write_at[k])) clear_first++;
-    else begin
-      tb_fail($sformatf("bit %0d try %0d: stayed set, but was set in cycle %0d before its W1C",
-                        bit_index, k, set_at[k] - 1 - lag));
-    end
-  end
+  classify_w1c($sformatf("IRQ_STATUS bit %0d", bit_index), lag, set_at, write_at, stays,
+               event_first, same_cycle, clear_first);
   sw.enable_interrupts(32'h1FFF);
   sw.resume();
 endtask
