@@ -430,6 +430,84 @@ In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.
 
+3.9 Spill, Reload and A-Priori Input
+------------------------------------
+
+In the iterative build ms_rot is the source of the spill queue. For a tile of
+a SPILL job that is not killed, it writes the tile's 12 R records as runs of
+2 beats at CTX_BASE + 6144 j + 64 sc, and each vector's y' record as one beat
+at CTX_BASE + 6144 j + 768 + 32 (12 t + sc). The y' records of one symbol
+form one run of 12 beats. The R record of subcarrier sc is queued with the
+vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry for
+every job, SPILL or not, after the job's last spill beat, so that ms_dma can
+pair it with the LLR copy. An issue that would queue a spill run waits until
+the spill buffer of ms_rot has room for it, as a vector waits for an output
+credit.
+
+On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
+into the decomposition part, one per interval. ms_rot reads no Q^H and takes
+y' from the vector half, where the y' record of vector 12 t + sc is row
+12 t + sc of the eight banks (level l in bank l). The launch latency does not
+change.
+
+The a-priori input (ms_llr_apri_in, part of ms_llr) takes the a-priori stream
+and unpacks each frame into one 256-bit word per vector, layer n bit b at bit
+8 (8 n + b), in a buffer of two frames. It learns the order of frames from the
+tile commands that ms_jobq hands to ms_dma. Every tile of an APRIORI job that
+is not EMPTY owns one frame, of 21 N Q beats. ms_rot issues a vector of such a
+tile only when its a-priori word is on chip, and a killed tile's marker needs
+none. The input reads the word of every launched vector of such a tile so that
+it is on apri_vec_llr in the cycle of the vector's group 0, and it drives zero
+for every other vector. A frame's buffer is freed when the frame has been taken
+from the stream and the tile's last launch has been read. The frame of a tile
+that ms_rot ended as killed is still taken from the stream, and its words are
+never read.
+
+The signals of the a-priori input are listed in the following table.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+jobq_tile_valid        1      Tile commands, taken when dma_tile_ready is high
+jobq_tile_info         16     Their tile records
+rot_vec_valid          1      Launches, as sent to ms_span (section 3.7)
+rot_vec_marker         1
+rot_vec_info           16
+rot_vec_index          8
+rot_apri_next          1      Pulse from ms_rot: the final issue (vector 167
+                              or a marker) of a tile that owns a frame
+llr_apri_avail         8      Vectors of the head frame on chip, 0 to 168.
+                              The head frame is the oldest one whose tile
+                              ms_rot has not finished issuing. The count
+                              reflects rot_apri_next from the second cycle
+                              after it.
+apri_vec_llr           256    A-priori word of the vector in its group 0 cycle
+llr_frame_err_valid    1      Pulse: framing error of the job in the next field
+llr_frame_err_tag      2
+=====================  =====  ==================================================
+
+ms_rot issues vector i of a tile that owns a frame only when i is below
+llr_apri_avail. The signals added to ms_rot for the iterative build are
+listed in the following table. In the uplink build the spill outputs are idle
+and the a-priori inputs are ignored.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+rot_spill_valid        1      Spill queue entry (valid/ready with
+                              dma_spill_ready), format of the LLR queue
+rot_spill_end          1      Entry is the job-end flag
+rot_spill_first        1      First beat of a run
+rot_spill_last         1      Last beat of a run
+rot_spill_tag          2
+rot_spill_addr         40
+rot_spill_data         256
+rot_spill_strb         32     All ones for a beat, zero for the job end
+rot_spill_stats        96     Zero
+llr_apri_avail         8      From the a-priori input
+rot_apri_next          1      To the a-priori input
+=====================  =====  ==================================================
+
 4 Stores and Ownership
 ======================
 

@@ -505,3 +505,10 @@ and the next beat starts the next tile's frame. If TLAST is missing on the
 expected last beat, the job fails with FRAMING_ERROR and the input drops beats
 up to and including the next TLAST. A tile of a job without APRIORI takes no
 frame.
+
+A reset ends both streams at once. The a-priori input drops the beats of a
+frame it has taken and takes no further beat until the internal release, and
+the extrinsic output drops a frame in progress without sending its TLAST.
+After the release both streams start at a frame boundary, with the first frame
+of the first stream job started after the reset, so the decoder must be reset
+together with the block (section 3).
