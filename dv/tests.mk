@@ -70,6 +70,7 @@ $(call top_test, top_read_hold,        35,  read_hold,    read_hold,        +wat
 $(call top_test, top_races,            36,  races,        races,            +watchdog=1500000)
 $(call top_test, top_wrr,              37,  wrr,          wrr,              +watchdog=1500000)
 $(call top_test, top_reset_points,     38,  reset_points, reset_points,     +watchdog=1500000 $(TOP_RESET_AT), ms_top_uplink)
+$(call top_test, top_cmpl_last,        39,  cmpl_last,    cmpl_last,        +watchdog=600000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -17,6 +17,7 @@ class ms_tb_software;
   // Software view of the indices, 16-bit free-running
   int unsigned                prod          [MS_RINGS];
   int unsigned                done          [MS_RINGS];
+  int                         ahead         [MS_RINGS];
   ms_tb_job                   by_index      [MS_RINGS][int];
   ms_tb_job                   waiting       [MS_RINGS]      [$];
 
@@ -50,6 +51,7 @@ class ms_tb_software;
       configured[r] = 1'b0;
       prod[r]       = 0;
       done[r]       = 0;
+      ahead[r]      = 0;
       owed[r]       = 1'b0;
       by_index[r].delete();
       waiting[r].delete();
@@ -168,6 +170,7 @@ class ms_tb_software;
     bit [31:0] status;
     bit [31:0] clear;
     bit [31:0] value;
+    int        logged;
 
     apb.read(MS_REG_IRQ_STATUS, status);
     status_seen |= status;
@@ -181,6 +184,7 @@ class ms_tb_software;
     end
 
     clear = status & 32'((1 << MS_IRQ_W) - 1);
+    logged = err_info_seen.size();
     if (handle_errors && status[MS_IRQ_ERROR]) begin
       log_error();
     end
@@ -192,7 +196,37 @@ class ms_tb_software;
         retire(r, value[15:0], status[MS_IRQ_DONE_LSB+r]);
       end
     end
+
+    for (int k = logged; k < err_info_seen.size(); k++) begin
+      if (err_info_seen[k][2:0] == MS_ERR_CMPL) begin
+        repair(int'(err_info_seen[k][5:4]), err_addr_seen[k]);
+      end
+    end
   endtask
+
+  // A record lost to a completion write error is retired here, as DONE will
+  // not pass it before the ring writes another record, which may never come.
+  // DONE is read first, so a record that it has already passed is gone.
+  function void repair(int ring, longint unsigned addr);
+    ms_tb_job job;
+    if (!configured[ring]) return;
+    foreach (waiting[ring][i]) begin
+      if (waiting[ring][i].cmpl_addr == addr && waiting[ring][i].record_failed) begin
+        job = waiting[ring][i];
+        tb_check(i == 0, $sformatf(
+                 "%s: completion write error logged with %0d older jobs of the ring waiting",
+                 job.describe(), i));
+        if (i != 0) return;
+        void'(waiting[ring].pop_front());
+        job.state = JOB_DONE;
+        ahead[ring]++;
+        completions++;
+        $display("[%0t] %s: record lost to a completion write error, retired by software",
+                 $time, job.describe());
+        return;
+      end
+    end
+  endfunction
 
   task automatic log_error();
     bit [31:0] info;
@@ -210,17 +244,28 @@ class ms_tb_software;
 
   // A DONE bit that software clears may hide a completion that landed between
   // the read and the clear, so the bit is owed only when it was seen clear.
+  // Records that software retired ahead of DONE are passed over first.
   function void retire(int ring, bit [15:0] new_done, bit bit_seen);
     ms_tb_job job;
     int       count;
+    int       skipped;
     count = int'((new_done - done[ring][15:0]) & 16'hFFFF);
-    tb_check(count <= waiting[ring].size(), $sformatf(
+    tb_check(count <= waiting[ring].size() + ahead[ring], $sformatf(
              "ring %0d DONE moved from %0d to %0d with %0d jobs posted",
              ring,
              done[ring],
              new_done,
-             waiting[ring].size()
+             waiting[ring].size() + ahead[ring]
              ));
+    if (count != 0 && ahead[ring] != 0) begin
+      skipped = count < ahead[ring] ? count : ahead[ring];
+      tb_check(count > ahead[ring], $sformatf(
+               "ring %0d DONE moved from %0d to %0d past a lost record alone",
+               ring, done[ring], new_done));
+      ahead[ring] -= skipped;
+      count       -= skipped;
+      done[ring]   = (done[ring] + skipped) & 16'hFFFF;
+    end
     for (int i = 0; i < count && waiting[ring].size() != 0; i++) begin
       job = waiting[ring].pop_front();
       tb_check(job.index == int'(done[ring]), $sformatf(

@@ -525,6 +525,7 @@ module tb;
       "fetch_error":  test_fetch_error();
       "abort":        test_abort();
       "cmpl_error":   test_cmpl_error();
+      "cmpl_last":    test_cmpl_last();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

@@ -662,6 +662,115 @@ task automatic test_cmpl_error();
 endtask
 
 // ----------------------------------------------------------------------------
+// Completion write error on the last job a ring runs
+// ----------------------------------------------------------------------------
+// The driver retires the lost record from the error log, while DONE holds on
+// it until the ring writes another record
+task automatic check_lost_record(ms_tb_job failed, int resp, longint unsigned bad);
+  bit [31:0] value;
+  int        ring;
+
+  ring = failed.ring;
+  wait_retired(failed);
+  tb_check(failed.record_failed && sw.ahead[ring] == 1, $sformatf(
+           "%s: retired with record failed %0d and %0d records retired ahead of DONE",
+           failed.describe(), failed.record_failed, sw.ahead[ring]));
+  check_cmpl_log(failed, resp, bad);
+
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED] && !value[MS_RS_BUSY], $sformatf(
+           "ring %0d STATUS %08h after the record of its last job failed", ring, value));
+  read_ring(ring, MS_RR_FETCH, value);
+  tb_check(int'(value[15:0]) == sw.prod[ring], $sformatf(
+           "ring %0d FETCH %0d after its last record failed, PROD %0d", ring, value[15:0],
+           sw.prod[ring]));
+  for (int k = 0; k < 10; k++) begin
+    read_ring(ring, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == failed.index, $sformatf(
+             "ring %0d DONE %0d with its last record, of index %0d, lost", ring, value[15:0],
+             failed.index));
+    repeat (200) @(posedge clk);
+  end
+endtask
+
+task automatic test_cmpl_last();
+  ms_tb_job               batch  [$];
+  ms_tb_job               after  [$];
+  ms_tb_job               lone   [$];
+  ms_tb_job               steady [$];
+  ms_tb_job               failed [2];
+  int                     resp   [2];
+  longint unsigned        bad    [2];
+  bit                     seen;
+  bit              [31:0] value;
+
+  select_jobs("batch", batch);
+  select_jobs("after", after);
+  select_jobs("lone", lone);
+  select_jobs("steady", steady);
+  tb_check(batch.size() >= 2 && all_on_ring(batch, 0) && after.size() >= 4
+           && all_on_ring(after, 0) && lone.size() == 1 && all_on_ring(lone, 1)
+           && all_on_ring(steady, 2),
+           "the case needs batch and after on ring 0, one lone job on ring 1, steady on ring 2");
+  tb_check(lone[0].irq(), "the lone job must ask for DONE[1]");
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  sw.post(steady, JOB_CYCLES);
+
+  // SLVERR on the record of the last job of ring 0's batch
+  failed[0] = batch[batch.size()-1];
+  resp[0]   = MS_RESP_SLVERR;
+  bad[0]    = sw.entry_addr(sw.cmpl[0], 0, sw.prod[0] + batch.size() - 1, MS_CMPL_W / 8);
+  memory.write_error[bad[0]] = resp[0];
+  sw.post(batch, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 0, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 0 did not halt on its completion write error");
+  memory.write_error.delete(bad[0]);
+  check_lost_record(failed[0], resp[0], bad[0]);
+
+  // DECERR on the record of ring 1's only job
+  failed[1] = lone[0];
+  resp[1]   = MS_RESP_DECERR;
+  bad[1]    = sw.entry_addr(sw.cmpl[1], 1, sw.prod[1], MS_CMPL_W / 8);
+  memory.write_error[bad[1]] = resp[1];
+  sw.post(lone, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 1, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 1 did not halt on its completion write error");
+  memory.write_error.delete(bad[1]);
+  check_lost_record(failed[1], resp[1], bad[1]);
+
+  // Enabled again with nothing to run, DONE stays on the lost records
+  for (int r = 0; r < 2; r++) begin
+    sw.enable_ring(r);
+    read_ring(r, MS_RR_STATUS, value);
+    tb_check(value[MS_RS_ENABLED] && !value[MS_RS_HALTED], $sformatf(
+             "ring %0d STATUS %08h after it was enabled again", r, value));
+  end
+  repeat (2000) @(posedge clk);
+  for (int r = 0; r < 2; r++) begin
+    read_ring(r, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == failed[r].index, $sformatf(
+             "ring %0d DONE %0d once enabled again with no work, its lost record has index %0d",
+             r, value[15:0], failed[r].index));
+  end
+
+  // More work on ring 0. DONE passes the lost record with the next one, and
+  // the ring holds one entry less until then.
+  sw.post(after, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  read_ring(0, MS_RR_DONE, value);
+  tb_check(int'(value[15:0]) == sw.prod[0] && sw.ahead[0] == 0, $sformatf(
+           "ring 0 DONE %0d with PROD %0d, %0d records retired ahead of it", value[15:0],
+           sw.prod[0], sw.ahead[0]));
+  tb_check(sw.ahead[1] == 1, "ring 1's lost record is no longer ahead of DONE");
+  tb_check(!sw.status_seen[MS_IRQ_DONE_LSB+1], "DONE[1] set although ring 1's DONE never moved");
+  closing_checks(2);
+endtask
+
+// ----------------------------------------------------------------------------
 // Long write backpressure across multi-RB jobs, with a read error
 // ----------------------------------------------------------------------------
 localparam int HOLD_STALLS_PER_JOB = 3;
