@@ -526,6 +526,7 @@ module tb;
       "abort":        test_abort();
       "cmpl_error":   test_cmpl_error();
       "cmpl_last":    test_cmpl_last();
+      "fence":        test_fence();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

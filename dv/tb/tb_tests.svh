@@ -2451,3 +2451,139 @@ task automatic test_reset_points();
   foreach (points[i]) reset_point(points[i], i, reset_cycles);
   closing_checks(0);
 endtask
+
+// ----------------------------------------------------------------------------
+// FENCE against the write response of an earlier record
+// ----------------------------------------------------------------------------
+localparam longint unsigned FENCE_HOLD_CYCLES = 1500;
+
+function automatic bit slot_holds(ms_tb_job job, bit [31:0] status[MS_SLOTS],
+                                  bit [31:0] index[MS_SLOTS]);
+  for (int s = 0; s < MS_SLOTS; s++) begin
+    if (status[s][8] && int'(status[s][11:10]) == job.ring && int'(index[s][15:0]) == job.index)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic post_one(ms_tb_job job, longint unsigned gated);
+  sw.place(job);
+  if (job.cmpl_addr == gated) memory.response_gate[gated] = 1'b1;
+  sw.doorbell(job.ring);
+endtask
+
+// The record of one earlier job has its response held while the FENCE job is
+// posted, either behind the earlier jobs or once the held record is written
+task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job fenced,
+                         ms_tb_job later, bit early, output bit hit);
+  ms_tb_job               group     [$];
+  bit              [31:0] status    [MS_SLOTS];
+  bit              [31:0] index     [MS_SLOTS];
+  longint unsigned        record;
+  longint signed          start_fenced;
+  longint signed          start_later;
+  int                     from;
+  bit                     seen;
+
+  group = earlier;
+  group.push_back(fenced);
+  group.push_back(later);
+  from = port_ar_addr.size();
+  hit  = 1'b0;
+
+  // Earlier jobs start in posting order
+  foreach (earlier[i]) begin
+    sw.place(earlier[i]);
+    if (i == held) begin
+      record = earlier[i].cmpl_addr;
+      memory.response_gate[record] = 1'b1;
+      port_w_last.delete(record);
+      port_b.delete(record);
+    end
+    sw.doorbell(earlier[i].ring);
+    for (int waited = 0; waited < STEP_CYCLES; waited++) begin
+      if (first_read(earlier[i], group, from) >= 0) break;
+      @(posedge clk);
+    end
+  end
+  if (early) begin
+    post_one(fenced, 0);
+    post_one(later, 0);
+  end
+  wait_port(port_w_last, record, "held completion record", seen);
+  if (!early) begin
+    post_one(fenced, 0);
+    post_one(later, 0);
+  end
+
+  // Response held: the FENCE job has its slot and reads nothing
+  repeat (FENCE_HOLD_CYCLES) @(posedge clk);
+  for (int s = 0; s < MS_SLOTS; s++) begin
+    apb.read(MS_REG_SLOT0 + MS_REG_SLOT_STRIDE * 12'(s) + 12'h40, status[s]);
+    apb.read(MS_REG_SLOT0 + MS_REG_SLOT_STRIDE * 12'(s) + 12'h44, index[s]);
+  end
+  tb_check(slot_holds(fenced, status, index), $sformatf(
+           "fence try %0d: %s holds no slot while an earlier record response is held", number,
+           fenced.describe()));
+  tb_check(first_read(fenced, group, from) < 0 && first_read(later, group, from) < 0, $sformatf(
+           "fence try %0d: the FENCE job or the job behind it read while an earlier record's response was held",
+           number));
+  hit = seen && !port_b.exists(record) && slot_holds(fenced, status, index);
+
+  @(negedge clk);
+  memory.response_gate.delete(record);
+  foreach (group[i]) wait_retired(group[i]);
+  wait_port(port_b, record, "held record response", seen);
+
+  start_fenced = first_read(fenced, group, from);
+  start_later  = first_read(later, group, from);
+  $display("fence try %0d: record written %0d, response %0d, FENCE job read from %0d, later job from %0d",
+           number, port_w_last[record], seen ? port_b[record] : 0, start_fenced, start_later);
+  tb_check(seen && start_fenced > longint'(port_b[record]), $sformatf(
+           "fence try %0d: FENCE job read in cycle %0d, the earlier record's response came in %0d",
+           number, start_fenced, seen ? port_b[record] : 0));
+  tb_check(start_later > start_fenced, $sformatf(
+           "fence try %0d: job behind the FENCE job read in cycle %0d, the FENCE job in %0d",
+           number, start_later, start_fenced));
+endtask
+
+task automatic test_fence();
+  ms_tb_job ring0   [$];
+  ms_tb_job ring2   [$];
+  ms_tb_job fence1  [$];
+  ms_tb_job fence0  [$];
+  ms_tb_job later   [$];
+  bit       hit;
+  int       hits;
+
+  pick_jobs("earlier", 0, ring0);
+  pick_jobs("earlier", 2, ring2);
+  pick_jobs("fenced", 1, fence1);
+  pick_jobs("fenced", 0, fence0);
+  pick_jobs("later", 3, later);
+  tb_check(ring0.size() == 4 && ring2.size() == 2 && fence1.size() == 3 && fence0.size() == 2
+           && later.size() == 5, "the case needs 4 + 2 earlier, 3 + 2 fenced and 5 later jobs");
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  hits = 0;
+  fence_try(0, '{ring0[0]}, 0, fence1[0], later[0], 1'b0, hit);
+  hits += int'(hit);
+  fence_try(1, '{ring0[1]}, 0, fence1[1], later[1], 1'b1, hit);
+  hits += int'(hit);
+  fence_try(2, '{ring0[2], ring2[0]}, 1, fence1[2], later[2], 1'b0, hit);
+  hits += int'(hit);
+  fence_try(3, '{ring2[1]}, 0, fence0[0], later[3], 1'b1, hit);
+  hits += int'(hit);
+  fence_try(4, '{ring0[3]}, 0, fence0[1], later[4], 1'b0, hit);
+  hits += int'(hit);
+  $display("fence: %0d of 5 tries held a FENCE job in its slot behind a held record response",
+           hits);
+  tb_check(hits == 5, "a FENCE try did not hold the FENCE job behind a held record response");
+
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
