@@ -72,6 +72,7 @@ $(call top_test, top_wrr,              37,  wrr,          wrr,              +wat
 $(call top_test, top_reset_points,     38,  reset_points, reset_points,     +watchdog=1500000 $(TOP_RESET_AT), ms_top_uplink)
 $(call top_test, top_cmpl_last,        39,  cmpl_last,    cmpl_last,        +watchdog=600000)
 $(call top_test, top_fence,            40,  fence,        fence,            +watchdog=600000)
+$(call top_test, top_stats,            41,  stats,        stats,            +watchdog=600000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -107,6 +107,9 @@ int  ms_model_run_job(int ring, int slot, int index, uint64_t desc_addr,
 void ms_model_job_record(unsigned int *rec);
 int  ms_model_job_wrote(uint64_t addr);
 int  ms_model_job_fail_tile(void);
+/* Clip and miss counts of one vector of the last job; 0 when not run */
+int  ms_model_job_vector_counts(int tile, int vector, int *clipped,
+                                int *missing);
 int  ms_model_job_err_count(void);
 void ms_model_job_err_burst(int i, uint64_t *addr, int *resp);
 

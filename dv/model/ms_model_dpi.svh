@@ -151,6 +151,13 @@ import "DPI-C" function int ms_model_run_job(
 import "DPI-C" function void ms_model_job_record(output int unsigned rec[8]);
 import "DPI-C" function int ms_model_job_wrote(input longint unsigned addr);
 import "DPI-C" function int ms_model_job_fail_tile();
+
+import "DPI-C" function int ms_model_job_vector_counts(
+  input  int tile,
+  input  int vector,
+  output int clipped,
+  output int missing
+);
 import "DPI-C" function int ms_model_job_err_count();
 
 import "DPI-C" function void ms_model_job_err_burst(

@@ -281,6 +281,10 @@ static uint64_t err_addr[MAX_ERR_BURSTS];
 static int err_resp[MAX_ERR_BURSTS];
 static int err_count;
 
+/* Clip and miss counts of every vector of the last job, -1 when not run */
+static signed char vec_clipped[MS_MAX_RB * MS_TILE_VECTORS];
+static signed char vec_missing[MS_MAX_RB * MS_TILE_VECTORS];
+
 void ms_model_set_build(int it)
 {
     iterative = it != 0;
@@ -289,6 +293,17 @@ void ms_model_set_build(int it)
 void ms_model_job_record(unsigned int *rec)
 {
     memcpy(rec, last_rec, sizeof(last_rec));
+}
+
+int ms_model_job_vector_counts(int tile, int vector, int *clipped, int *missing)
+{
+    int v = MS_TILE_VECTORS * tile + vector;
+    if (tile < 0 || tile >= MS_MAX_RB || vector < 0 || vector >= MS_TILE_VECTORS ||
+        vec_clipped[v] < 0)
+        return 0;
+    *clipped = vec_clipped[v];
+    *missing = vec_missing[v];
+    return 1;
 }
 
 int ms_model_job_fail_tile(void)
@@ -559,6 +574,8 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
         int missf[32];
         int seen[MS_LAYERS];
         int sent = 0;
+        unsigned int clipped = st->clipped;
+        unsigned int missing = st->missing;
         ms_rrec_t rr;
         uint64_t f;
 
@@ -629,6 +646,8 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
             ms_model_invariant_fail("job: tile %d vector %d sent %d LLRs, "
                                     "not %d", j, i, sent, nq);
         st->vectors++;
+        vec_clipped[MS_TILE_VECTORS * j + i] = (signed char)(st->clipped - clipped);
+        vec_missing[MS_TILE_VECTORS * j + i] = (signed char)(st->missing - missing);
     }
 }
 
@@ -651,6 +670,8 @@ int ms_model_run_job(int ring, int slot, int index, uint64_t desc_addr,
     err_count = 0;
     last_fail_tile = -1;
     memset(last_rec, 0, sizeof(last_rec));
+    memset(vec_clipped, -1, sizeof(vec_clipped));
+    memset(vec_missing, -1, sizeof(vec_missing));
     memset(&st, 0, sizeof(st));
 
     /* Descriptor fetch */

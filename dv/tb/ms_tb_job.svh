@@ -40,6 +40,11 @@ class ms_tb_job;
   ms_tb_check_e             check;
   int                       model_status;
 
+  // Clip and miss counts of each vector in the model's clean run, by tile
+  // and vector of the tile
+  byte                      vector_clipped[];
+  byte                      vector_missing[];
+
   function new(int id, int ring, string role);
     this.id   = id;
     this.ring = ring;

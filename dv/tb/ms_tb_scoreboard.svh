@@ -64,7 +64,10 @@ class ms_tb_scoreboard;
     void'(ms_model_run_job(job.ring, slot, job.index, job.desc_addr, job.cmpl_addr));
     value = model_record(job.cmpl_addr);
     job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
-    if (job.model_status == MS_ST_OK) snapshot(job);
+    if (job.model_status == MS_ST_OK) begin
+      snapshot(job);
+      vector_counts(job);
+    end
 
     if (job.err_beat.size() != 0) begin
       foreach (job.err_beat[i]) ms_model_read_error(job.err_beat[i], job.err_resp[i]);
@@ -86,6 +89,22 @@ class ms_tb_scoreboard;
       end
     end
     checked.push_back(job);
+  endfunction
+
+  function void vector_counts(ms_tb_job job);
+    int clipped;
+    int missing;
+    job.vector_clipped = new[job.vectors()];
+    job.vector_missing = new[job.vectors()];
+    for (int v = 0; v < job.vectors(); v++) begin
+      if (ms_model_job_vector_counts(v / MS_TILE_VECTORS, v % MS_TILE_VECTORS, clipped, missing))
+          begin
+        job.vector_clipped[v] = 8'(clipped);
+        job.vector_missing[v] = 8'(missing);
+      end else begin
+        tb_fail($sformatf("%s: the model did not run vector %0d", job.describe(), v));
+      end
+    end
   endfunction
 
   // --------------------------------------------------------------------------
@@ -264,53 +283,84 @@ class ms_tb_scoreboard;
              ));
   endfunction
 
-  // A killed job writes whole runs or nothing, and counts what it wrote
+  // A killed job writes whole runs or nothing, and counts what it wrote. A
+  // run that met an injected write error response, or shares a beat with
+  // one, may count either way, because the block handed the run over whole.
   function void check_written(ms_tb_job job);
     int vectors;
     int partial;
     int count;
-    int total;
-    vectors = 0;
+    int index;
+    int written;
+    bit failed;
+    bit found;
+    int run[3];
+    int sums[3];
+    int trial[3];
+    int record[3];
+    int unsure[$][3];
     partial = 0;
+    sums    = '{0, 0, 0};
     for (int t = 0; t < MS_SYMBOLS; t++) begin
-      for (int v = 0; v < MS_SUBCARRIERS * job.rb_count(); v++) begin
-        count = 0;
-        for (int b = 0; b < job.vector_bytes(); b++) begin
-          if (mem.written.exists(job.llr_address(t, v * job.vector_bytes() + b))) count++;
+      for (int j = 0; j < job.rb_count(); j++) begin
+        run     = '{0, 0, 0};
+        written = 0;
+        failed  = 1'b0;
+        for (int sc = 0; sc < MS_SUBCARRIERS; sc++) begin
+          vectors = MS_SUBCARRIERS * j + sc;
+          count   = 0;
+          for (int b = 0; b < job.vector_bytes(); b++) begin
+            if (mem.written.exists(job.llr_address(t, vectors * job.vector_bytes() + b))) count++;
+            if (mem.write_error_burst(job.llr_address(t, vectors * job.vector_bytes() + b)) >= 0)
+              failed = 1'b1;
+          end
+          if (count == job.vector_bytes()) written++;
+          else if (count != 0 && job.werr_beat.size() == 0) partial++;
+          index = MS_TILE_VECTORS * j + MS_SUBCARRIERS * t + sc;
+          run[0]++;
+          if (job.vector_clipped.size() != 0) begin
+            run[1] += int'(job.vector_clipped[index]);
+            run[2] += int'(job.vector_missing[index]);
+          end
         end
-        if (count == job.vector_bytes()) vectors++;
-        else if (count != 0) partial++;
+        if (written == MS_SUBCARRIERS) begin
+          foreach (sums[k]) sums[k] += run[k];
+        end else if (job.werr_beat.size() != 0 && (written != 0 || failed)) begin
+          unsure.push_back(run);
+        end else if (written != 0) begin
+          partial++;
+        end
       end
     end
-    // The failing beat of a write error may hold vectors the block counts
-    if (job.werr_beat.size() != 0) begin
-      vectors += partial;
-      partial = 0;
+    record[0] = int'(job.record[MS_C_VECTORS_LSB+:32]);
+    record[1] = int'(job.record[MS_C_CLIPPED_LSB+:32]);
+    record[2] = int'(job.record[MS_C_MISSING_LSB+:32]);
+    tb_check(partial == 0, $sformatf("%s: %0d vectors or runs partly written", job.describe(),
+                                     partial));
+    tb_check(unsure.size() <= 8, $sformatf("%s: %0d runs meet a failed write burst",
+                                           job.describe(), unsure.size()));
+
+    // Jobs whose LLRs leave on the stream are bounded by their vector count
+    if (job.vector_clipped.size() == 0 || job.desc[MS_D_FLAG_STREAM]) begin
+      tb_check(record[0] <= job.vectors() && record[1] <= record[0] * job.vector_bytes()
+               && record[2] <= record[0] * job.vector_bytes(), $sformatf(
+               "%s: VECTORS %0d, CLIPPED %0d, MISSING %0d out of range", job.describe(),
+               record[0], record[1], record[2]));
+    end else begin
+      found = 1'b0;
+      for (int pick = 0; pick < (1 << unsure.size()) && unsure.size() <= 8 && !found; pick++) begin
+        trial = sums;
+        foreach (unsure[u]) begin
+          if (pick[u]) foreach (trial[k]) trial[k] += unsure[u][k];
+        end
+        found = trial == record;
+      end
+      tb_check(found, $sformatf(
+               {"%s: VECTORS, CLIPPED, MISSING %0d, %0d, %0d, the model gives %0d, %0d, %0d ",
+                "over the runs written, with %0d more runs that met a failed write burst"},
+               job.describe(), record[0], record[1], record[2], sums[0], sums[1], sums[2],
+               unsure.size()));
     end
-    total = vectors * job.vector_bytes();
-    if (job.werr_beat.size() != 0)
-      total = int'(job.record[MS_C_VECTORS_LSB+:32]) * job.vector_bytes();
-    tb_check(partial == 0, $sformatf("%s: %0d vectors partly written", job.describe(), partial));
-    tb_check(
-        int'(job.record[MS_C_VECTORS_LSB+:32]) == vectors
-             || (job.werr_beat.size() != 0 && int'(job.record[MS_C_VECTORS_LSB+:32]) <= vectors
-                 + 32 * MS_BURST_BEATS / job.vector_bytes()),
-        $sformatf(
-        "%s: VECTORS %0d, but %0d vectors were written",
-        job.describe(),
-        job.record[MS_C_VECTORS_LSB+:32],
-        vectors
-        ));
-    tb_check(
-        int'(job.record[MS_C_CLIPPED_LSB+:32]) <= total
-             && int'(job.record[MS_C_MISSING_LSB+:32]) <= total,
-        $sformatf(
-        "%s: CLIPPED %0d or MISSING %0d above the %0d LLRs written",
-        job.describe(),
-        job.record[MS_C_CLIPPED_LSB+:32],
-        job.record[MS_C_MISSING_LSB+:32],
-        total
-        ));
     job.check = CHECK_WRITTEN;
   endfunction
 

@@ -527,6 +527,7 @@ module tb;
       "cmpl_error":   test_cmpl_error();
       "cmpl_last":    test_cmpl_last();
       "fence":        test_fence();
+      "stats":        test_stats();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

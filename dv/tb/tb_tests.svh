@@ -2587,3 +2587,75 @@ task automatic test_fence();
   wait_jobs(JOB_CYCLES);
   closing_checks(0);
 endtask
+
+// ----------------------------------------------------------------------------
+// Record statistics of jobs built to clip and to miss counter-hypotheses
+// ----------------------------------------------------------------------------
+function automatic int record_word(ms_tb_job job, int lsb);
+  return int'(job.record[lsb+:32]);
+endfunction
+
+task automatic test_stats();
+  ms_tb_job jobs[$];
+  int       llrs;
+  int       vectors;
+  int       clipped;
+  int       missing;
+  int       status;
+  int       roles;
+
+  test_run();
+
+  roles = 0;
+  foreach (tc.jobs[i]) begin
+    jobs.push_back(tc.jobs[i]);
+  end
+  foreach (jobs[i]) begin
+    vectors = record_word(jobs[i], MS_C_VECTORS_LSB);
+    clipped = record_word(jobs[i], MS_C_CLIPPED_LSB);
+    missing = record_word(jobs[i], MS_C_MISSING_LSB);
+    status  = status_of(jobs[i]);
+    llrs    = jobs[i].vectors() * jobs[i].vector_bytes();
+    $display("stats: %s %s: VECTORS %0d CLIPPED %0d MISSING %0d of %0d LLRs", jobs[i].describe(),
+             jobs[i].role, vectors, clipped, missing, llrs);
+    case (jobs[i].role)
+      "clipped": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && clipped >= llrs / 2,
+                 $sformatf("%s: fewer than half its LLRs clipped", jobs[i].describe()));
+        roles |= 1;
+      end
+      "sparse": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && clipped >= llrs / 5
+                 && missing >= llrs / 2, $sformatf(
+                 "%s: CLIPPED %0d or MISSING %0d low with a small spanning vector",
+                 jobs[i].describe(), clipped, missing));
+        roles |= 64;
+      end
+      // One leaf: no bit has a counter-hypothesis
+      "missing", "single_ones": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && missing == llrs,
+                 $sformatf("%s: MISSING %0d with one leaf and %0d LLRs", jobs[i].describe(),
+                           missing, llrs));
+        roles |= jobs[i].role == "missing" ? 2 : 4;
+      end
+      // Every QPSK point is a leaf, so every bit has a counter-hypothesis
+      "single_full": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && missing == 0
+                 && clipped >= llrs / 4, $sformatf(
+                 "%s: MISSING %0d or CLIPPED %0d with all four QPSK points in the list",
+                 jobs[i].describe(), missing, clipped));
+        roles |= 8;
+      end
+      "killed": begin
+        tb_check(status inside {MS_ST_RD_ERR, MS_ST_WR_ERR} && vectors > 0
+                 && vectors < jobs[i].vectors() && clipped > 0, $sformatf(
+                 "%s: killed job with status %0d, VECTORS %0d, CLIPPED %0d", jobs[i].describe(),
+                 status, vectors, clipped));
+        roles |= status == MS_ST_RD_ERR ? 16 : 32;
+      end
+      default: tb_fail($sformatf("%s: no expectation for role %s", jobs[i].describe(),
+                                 jobs[i].role));
+    endcase
+  end
+  tb_check(roles == 127, $sformatf("the case did not hold every kind of job (%02h)", roles));
+endtask
