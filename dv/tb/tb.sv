@@ -528,6 +528,7 @@ module tb;
       "cmpl_last":    test_cmpl_last();
       "fence":        test_fence();
       "stats":        test_stats();
+      "err_clear":    test_err_clear();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

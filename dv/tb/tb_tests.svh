@@ -2659,3 +2659,210 @@ task automatic test_stats();
   end
   tb_check(roles == 127, $sformatf("the case did not hold every kind of job (%02h)", roles));
 endtask
+
+// ----------------------------------------------------------------------------
+// ERR_CLEAR against a read error and a write error
+// ----------------------------------------------------------------------------
+localparam int LOG_READ = 0;
+localparam int LOG_WRITE = 1;
+// Offsets of the error from the clear cycle, swept from the last to the first
+localparam int LOG_OFFSET_LAST = 5;
+localparam int LOG_OFFSETS = 11;
+localparam int LOG_TRIES = 1 + 2 * LOG_OFFSETS;
+
+// The LLR burst that holds a job's injected write error beat. A run of one
+// RB is at most 13 beats, so it is split only at a page boundary.
+function automatic longint unsigned write_error_start(ms_tb_job job, int symbol);
+  longint unsigned first;
+  longint unsigned page;
+  first = job.llr_address(symbol, 0) & ~longint'(31);
+  page  = job.werr_beat[0] & ~longint'(4095);
+  return first > page ? first : page;
+endfunction
+
+// Posts the job and holds the response that carries its error
+task automatic arm_log_error(int kind, ms_tb_job job, int symbol, output int gate,
+                             output longint unsigned key, output longint unsigned burst);
+  bit seen;
+  sw.place(job);
+  if (kind == LOG_READ) begin
+    gate  = GATE_READ;
+    key   = job.err_beat[0];
+    burst = job.err_burst[0];
+    memory.read_gate[key] = 1'b1;
+    port_ar.delete(burst);
+    sw.doorbell(job.ring);
+    wait_port(port_ar, burst, "read burst with an error", seen);
+  end else begin
+    gate  = GATE_RESPONSE;
+    burst = write_error_start(job, symbol);
+    key   = burst;
+    memory.response_gate[key] = 1'b1;
+    port_w_last.delete(burst);
+    sw.doorbell(job.ring);
+    wait_port(port_w_last, burst, "LLR burst with an error", seen);
+  end
+  // Every other read of the job has returned by now
+  repeat (300) @(posedge clk);
+endtask
+
+task automatic retire_now(ms_tb_job job);
+  for (int waited = 0; waited < STEP_CYCLES && job.state != JOB_DONE; waited += 50) begin
+    sw.service();
+    if (job.state != JOB_DONE) repeat (50) @(posedge clk);
+  end
+  tb_check(job.state == JOB_DONE, $sformatf("%s was never retired", job.describe()));
+endtask
+
+// The ERROR bit, alone in IRQ_ENABLE, gives the cycle in which the log counted
+// the error. A W1C of ERROR after every try gives the irq lag. The first try
+// is far from the clear and places the others from 5 cycles after the clear
+// to 5 cycles before it, each offset twice.
+task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output int error_first,
+                               output int same_cycle, output int clear_first);
+  string                  name;
+  ms_tb_job               job;
+  int                     gate;
+  int                     lead;
+  int                     lag;
+  int                     first_lag;
+  int                     offset;
+  longint unsigned        key;
+  longint unsigned        burst;
+  longint unsigned        written;
+  longint signed          high_first;
+  longint signed          high_last;
+  longint signed          logged_at;
+  longint signed          calibration;
+  bit              [31:0] value;
+  bit              [31:0] info;
+  bit              [31:0] lo;
+  bit              [31:0] hi;
+  bit              [ 2:0] code;
+  int                     r_valid_percent;
+  int                     b_valid_percent;
+
+  name        = kind == LOG_READ ? "read error" : "write error";
+  code        = kind == LOG_READ ? MS_ERR_READ : MS_ERR_WRITE;
+  error_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  first_lag   = -1;
+  calibration = 0;
+  tb_check(jobs.size() >= LOG_TRIES, $sformatf("the case needs %0d %s jobs", LOG_TRIES, name));
+
+  // The memory offers a beat or a response as soon as its gate opens, so
+  // the error keeps its place against the lead
+  r_valid_percent       = u_axi.r_valid_percent;
+  b_valid_percent       = u_axi.b_valid_percent;
+  u_axi.r_valid_percent = 100;
+  u_axi.b_valid_percent = 100;
+  sw.pause();
+  sw.handle_errors = 1'b0;
+  sw.enable_interrupts(32'h1 << MS_IRQ_ERROR);
+
+  for (int k = 0; k < LOG_TRIES && k < jobs.size(); k++) begin
+    job = jobs[k];
+    arm_log_error(kind, job, symbol, gate, key, burst);
+    apb.read(MS_REG_ERR_INFO, info);
+    tb_check(info == 0, $sformatf("ERR_INFO %08h before the %s try", info, name));
+
+    if (k == 0) lead = 30;
+    else lead = 30 + int'(calibration) - (LOG_OFFSET_LAST - (k - 1) / 2);
+    port_apb_write.delete(MS_REG_ERR_CLEAR);
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    release_and_write(gate, key, lead, MS_REG_ERR_CLEAR, 32'h1);
+    repeat (40) @(posedge clk);
+    port_irq_watch = 1'b0;
+    written = port_apb_write[MS_REG_ERR_CLEAR];
+    irq_span(high_first, high_last);
+    apb.read(MS_REG_ERR_INFO, info);
+    apb.read(MS_REG_ERR_ADDR_LO, lo);
+    apb.read(MS_REG_ERR_ADDR_HI, hi);
+    apb.read(MS_REG_IRQ_STATUS, value);
+    tb_check(high_first >= 0 && value[MS_IRQ_ERROR], $sformatf(
+             "%s try %0d: no ERROR bit, IRQ_STATUS %08h", name, k, value));
+
+    // irq lag from a W1C of ERROR
+    port_apb_write.delete(MS_REG_IRQ_STATUS);
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    apb.write(MS_REG_IRQ_STATUS, 32'h1 << MS_IRQ_ERROR);
+    repeat (10) @(posedge clk);
+    port_irq_watch = 1'b0;
+    begin
+      longint signed cleared_first;
+      longint signed cleared_last;
+      irq_span(cleared_first, cleared_last);
+      lag = int'(cleared_last - longint'(port_apb_write[MS_REG_IRQ_STATUS]));
+    end
+    if (first_lag < 0) first_lag = lag;
+    tb_check(lag == first_lag && lag >= 0, $sformatf(
+             "%s try %0d: irq fell %0d cycles after the W1C of ERROR, earlier %0d", name, k, lag,
+             first_lag));
+    apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    retire_now(job);
+
+    logged_at = high_first - 1 - longint'(lag);
+    offset    = int'(logged_at - longint'(written));
+    if (k == 0) begin
+      calibration = logged_at - longint'(written);
+      tb_check(offset < 0, $sformatf("%s try 0: error %0d cycles after the clear", name, offset));
+    end
+    if (offset < 0) begin
+      error_first++;
+      tb_check(info == 0 && {hi[7:0], lo} == 0, $sformatf(
+               "%s try %0d: ERR_INFO %08h at %010h after a clear %0d cycles after the error",
+               name, k, info, {hi[7:0], lo}, -offset));
+    end else begin
+      if (offset == 0) same_cycle++;
+      else clear_first++;
+      tb_check(info[2:0] == code && int'(info[5:4]) == job.ring && int'(info[7:6]) == job.slot
+               && int'(info[9:8]) == (kind == LOG_READ ? job.err_resp[0] : job.werr_resp[0])
+               && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0], $sformatf(
+               {"%s try %0d: ERR_INFO %08h at %010h with the error %0d cycles after the ",
+                "clear, expected code %0d, ring %0d, slot %0d at %010h counted once"},
+               name, k, info, {hi[7:0], lo}, offset, code, job.ring, job.slot, burst));
+    end
+    $display("[%0t] %s try %0d: lead %0d, error %0d cycles after the clear, ERR_INFO %08h", $time,
+             name, k, lead, offset, info);
+  end
+
+  u_axi.r_valid_percent = r_valid_percent;
+  u_axi.b_valid_percent = b_valid_percent;
+  sw.handle_errors = 1'b1;
+  sw.enable_interrupts(32'h1FFF);
+  sw.resume();
+endtask
+
+task automatic test_err_clear();
+  ms_tb_job reads [$];
+  ms_tb_job writes[$];
+  ms_tb_job kept  [$];
+  int       counts[2][3];
+  string    names [2] = '{"read error", "write error"};
+
+  select_jobs("read", reads);
+  select_jobs("write", writes);
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  sweep_log_clear(LOG_READ, reads, 7, counts[0][0], counts[0][1], counts[0][2]);
+  sweep_log_clear(LOG_WRITE, writes, 4, counts[1][0], counts[1][1], counts[1][2]);
+  for (int i = 0; i < 2; i++) begin
+    $display("err_clear: %s before ERR_CLEAR %0d, same cycle %0d, after %0d", names[i],
+             counts[i][0], counts[i][1], counts[i][2]);
+    tb_check(counts[i][0] > 0 && counts[i][1] > 0 && counts[i][2] > 0, $sformatf(
+             "the %s sweep missed the error before, in or after the clear cycle", names[i]));
+  end
+
+  // The sweeps checked the log of their own jobs
+  foreach (tc.jobs[i]) if (tc.jobs[i].role != "read" && tc.jobs[i].role != "write")
+    kept.push_back(tc.jobs[i]);
+  tc.jobs = kept;
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
