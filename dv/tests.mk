@@ -74,6 +74,7 @@ $(call top_test, top_cmpl_last,        39,  cmpl_last,    cmpl_last,        +wat
 $(call top_test, top_fence,            40,  fence,        fence,            +watchdog=600000)
 $(call top_test, top_stats,            41,  stats,        stats,            +watchdog=600000)
 $(call top_test, top_err_clear,        42,  err_clear,    err_clear,        +watchdog=1500000)
+$(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +watchdog=1500000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -529,6 +529,7 @@ module tb;
       "fence":        test_fence();
       "stats":        test_stats();
       "err_clear":    test_err_clear();
+      "wrr_change":   test_wrr_change();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

@@ -2866,3 +2866,251 @@ task automatic test_err_clear();
   wait_jobs(JOB_CYCLES);
   closing_checks(0);
 endtask
+
+// ----------------------------------------------------------------------------
+// Weighted round robin with work arriving and weights changing mid-round
+// ----------------------------------------------------------------------------
+// A ring takes up to its weight of consecutive grants (0 counts as 1), then
+// the next ring in order 0, 1, 2, 3 that is enabled and has work
+function automatic int wrr_grant(inout int ring, inout int run, input int weights[MS_RINGS],
+                                 input int remaining[MS_RINGS]);
+  int limit;
+  limit = weights[ring] == 0 ? 1 : weights[ring];
+  if (remaining[ring] > 0 && run < limit) begin
+    run++;
+    return ring;
+  end
+  for (int step = 1; step <= MS_RINGS; step++) begin
+    if (remaining[(ring+step)%MS_RINGS] > 0) begin
+      ring = (ring + step) % MS_RINGS;
+      run  = 1;
+      return ring;
+    end
+  end
+  return -1;
+endfunction
+
+localparam int WRR_CHANGE_PROD = 0;
+localparam int WRR_CHANGE_WEIGHT = 1;
+
+// Expected rings of grants after the sync grant. A change applies from grant
+// change_at on.
+function automatic void wrr_expect(int grants[$], int sync, int posted[MS_RINGS],
+                                   int weights[MS_RINGS], int change_at, int change_ring,
+                                   int added, int new_weight, int count, output int order[$],
+                                   output int ring, output int run);
+  int remaining[MS_RINGS];
+  int weight   [MS_RINGS];
+  order.delete();
+  remaining = posted;
+  weight    = weights;
+  for (int n = 0; n <= sync; n++) remaining[grants[n]]--;
+  ring = grants[sync];
+  run  = 1;
+  for (int n = sync + 1; n < count; n++) begin
+    if (n == change_at) begin
+      remaining[change_ring] += added;
+      if (new_weight >= 0) weight[change_ring] = new_weight;
+    end
+    order.push_back(wrr_grant(ring, run, weight, remaining));
+    if (order[$] >= 0) remaining[order[$]]--;
+  end
+endfunction
+
+function automatic void fetch_order(int from, output int grants[$], output longint unsigned at[$]);
+  grants.delete();
+  at.delete();
+  for (int i = from; i < port_ar_addr.size(); i++) begin
+    if (ring_of_fetch(port_ar_addr[i]) >= 0) begin
+      grants.push_back(ring_of_fetch(port_ar_addr[i]));
+      at.push_back(port_ar_cycle[i]);
+    end
+  end
+endfunction
+
+task automatic read_fetch(output int fetch[MS_RINGS]);
+  bit [31:0] value;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    read_ring(r, MS_RR_FETCH, value);
+    fetch[r] = int'(value[15:0]);
+  end
+endtask
+
+// Grants stop once the descriptor fetch of the stop job is held and the
+// prefetch queue behind it is full. The change is made there, so the grant
+// that follows it is known.
+task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], int stop_ring,
+                       int stop_at, int kind, int target, int value, ref ms_tb_job queue[MS_RINGS][$],
+                       output bit hit);
+  ms_tb_job               jobs     [$];
+  ms_tb_job               added    [$];
+  ms_tb_job               stop;
+  int                     grants   [$];
+  longint unsigned        at       [$];
+  int                     order    [$];
+  int                     unchanged[$];
+  int                     start    [MS_RINGS];
+  int                     frozen   [MS_RINGS];
+  int                     again    [MS_RINGS];
+  int                     counted  [MS_RINGS];
+  int                     total    [MS_RINGS];
+  int                     from;
+  int                     sync;
+  int                     change_at;
+  int                     change_ring;
+  int                     new_weight;
+  int                     more;
+  int                     ring;
+  int                     run;
+  int                     limit;
+  longint unsigned        opened;
+  bit [11:0]              prod_reg;
+  bit                     seen;
+
+  hit = 1'b0;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    sw.weight[r] = weights[r];
+    sw.enable_ring(r);
+    port_apb_write.delete(ms_tb_software::ring_reg(r, MS_RR_PROD));
+  end
+  read_fetch(start);
+  jobs.delete();
+  for (int r = 0; r < MS_RINGS; r++) take_jobs(queue, r, posted[r], jobs);
+  more = kind == WRR_CHANGE_PROD ? value : 0;
+  if (more != 0) take_jobs(queue, target, more, added);
+  foreach (jobs[i]) if (jobs[i].ring == stop_ring) begin
+    if (stop_at == 0) stop = jobs[i];
+    stop_at--;
+  end
+  from = port_ar_addr.size();
+
+  // Posted with the stop job's fetch held
+  foreach (jobs[i]) sw.place(jobs[i]);
+  memory.read_gate[stop.desc_addr] = 1'b1;
+  port_ar.delete(stop.desc_addr);
+  for (int r = 0; r < MS_RINGS; r++) if (posted[r] != 0) sw.doorbell(r);
+  opened = 0;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    prod_reg = ms_tb_software::ring_reg(r, MS_RR_PROD);
+    if (port_apb_write.exists(prod_reg) && port_apb_write[prod_reg] > opened) begin
+      opened = port_apb_write[prod_reg];
+    end
+  end
+  opened += WRR_SETTLE_CYCLES;
+  wait_port(port_ar, stop.desc_addr, "held descriptor fetch", seen);
+  read_fetch(frozen);
+  do begin
+    again = frozen;
+    repeat (50) @(posedge clk);
+    read_fetch(frozen);
+  end while (frozen != again);
+
+  // Grants so far, and the arbiter state they leave by the rule
+  fetch_order(from, grants, at);
+  change_at = 0;
+  foreach (frozen[r]) change_at += (frozen[r] - start[r]) & 16'hFFFF;
+  sync = -1;
+  foreach (grants[i]) begin
+    if (sync < 0 && i > 0 && at[i] > opened && grants[i] != grants[i-1]) sync = i;
+  end
+  tb_check(sync >= 0 && sync < change_at - 4, $sformatf(
+           "wrr try %0d: %0d grants before the hold, the rule is synchronized at %0d", number,
+           change_at, sync));
+  if (sync < 0) sync = 0;
+  wrr_expect(grants, sync, posted, weights, change_at, 0, 0, -1, change_at, order, ring, run);
+  limit = weights[ring] == 0 ? 1 : weights[ring];
+
+  // The change
+  change_ring = target;
+  new_weight  = -1;
+  if (kind == WRR_CHANGE_PROD) begin
+    foreach (added[i]) sw.place(added[i]);
+    sw.doorbell(target);
+    hit = ring != target && run < limit;
+  end else begin
+    if (target < 0) change_ring = ring;
+    else change_ring = (ring + target) % MS_RINGS;
+    new_weight = value < 0 ? run : value;
+    sw.weight[change_ring] = new_weight;
+    sw.enable_ring(change_ring);
+  end
+  read_fetch(again);
+  tb_check(again == frozen, $sformatf("wrr try %0d: a grant was made while the queue was full",
+                                      number));
+  @(negedge clk);
+  memory.read_gate.delete(stop.desc_addr);
+  wait_jobs(JOB_CYCLES);
+
+  // Whole order against the rule
+  fetch_order(from, grants, at);
+  foreach (total[r]) total[r] = posted[r] + (r == target ? more : 0);
+  foreach (counted[r]) counted[r] = 0;
+  foreach (grants[i]) counted[grants[i]]++;
+  tb_check(counted == total, $sformatf("wrr try %0d: fetches per ring %p, posted %p", number,
+                                       counted, total));
+  wrr_expect(grants, sync, total, weights, change_at, change_ring,
+             kind == WRR_CHANGE_PROD ? -more : 0, -1, grants.size(), unchanged, ring, run);
+  for (int r = 0; r < MS_RINGS; r++) total[r] = posted[r];
+  wrr_expect(grants, sync, total, weights, change_at, change_ring, more, new_weight,
+             grants.size(), order, ring, run);
+  foreach (order[k]) begin
+    if (order[k] != grants[sync+1+k]) begin
+      tb_fail($sformatf("wrr try %0d: grant %0d went to ring %0d, the rule gives ring %0d",
+                        number, sync + 1 + k, grants[sync+1+k], order[k]));
+      break;
+    end
+  end
+  if (kind == WRR_CHANGE_WEIGHT) hit = order != unchanged;
+  $display("wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants (%s ring %0d, %0d), %s",
+           number, grants.size(), sync, change_at, kind == WRR_CHANGE_PROD ? "work on" : "weight of",
+           change_ring, kind == WRR_CHANGE_PROD ? more : new_weight,
+           hit ? "hit" : "no hit");
+  $display("wrr try %0d: order %p", number, grants);
+endtask
+
+task automatic test_wrr_change();
+  ms_tb_job all     [$];
+  ms_tb_job clean   [$];
+  ms_tb_job queue   [MS_RINGS][$];
+  bit       hit;
+  int       hits    [2];
+
+  select_jobs("wrr", all);
+  foreach (all[i]) queue[all[i].ring].push_back(all[i]);
+  select_jobs("clean", clean);
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  hits = '{0, 0};
+  // Work arrives on an idle ring
+  wrr_try(0, '{4, 2, 4, 1}, '{12, 10, 12, 0}, 0, 5, WRR_CHANGE_PROD, 3, 6, queue, hit);
+  hits[0] += int'(hit);
+  wrr_try(1, '{2, 3, 1, 4}, '{10, 0, 6, 14}, 3, 5, WRR_CHANGE_PROD, 1, 6, queue, hit);
+  hits[0] += int'(hit);
+  wrr_try(2, '{4, 4, 4, 4}, '{14, 14, 0, 14}, 1, 5, WRR_CHANGE_PROD, 2, 8, queue, hit);
+  hits[0] += int'(hit);
+
+  // Weight of the ring being served, or of the one after it, changed
+  wrr_try(3, '{3, 3, 3, 3}, '{12, 12, 12, 12}, 1, 4, WRR_CHANGE_WEIGHT, -1, -1, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(4, '{4, 2, 4, 2}, '{14, 8, 14, 8}, 2, 6, WRR_CHANGE_WEIGHT, -1, 6, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(5, '{2, 2, 2, 2}, '{10, 10, 10, 10}, 0, 4, WRR_CHANGE_WEIGHT, 1, 4, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(6, '{1, 4, 1, 4}, '{6, 14, 6, 14}, 3, 5, WRR_CHANGE_WEIGHT, -1, 0, queue, hit);
+  hits[1] += int'(hit);
+
+  $display("wrr: work arriving mid-round %0d of 3 tries, weight changes that alter the order %0d of 4",
+           hits[0], hits[1]);
+  tb_check(hits[0] > 0 && hits[1] > 0,
+           "no try placed work arriving mid-round or a weight change that alters the order");
+  for (int r = 0; r < MS_RINGS; r++) begin
+    sw.weight[r] = tc.ring_weight[r];
+    sw.enable_ring(r);
+  end
+  sw.post(clean, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
