@@ -75,6 +75,7 @@ $(call top_test, top_fence,            40,  fence,        fence,            +wat
 $(call top_test, top_stats,            41,  stats,        stats,            +watchdog=600000)
 $(call top_test, top_err_clear,        42,  err_clear,    err_clear,        +watchdog=1500000)
 $(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +watchdog=1500000)
+$(call top_test, top_apb_reset,        44,  apb_reset,    apb_reset,        +watchdog=600000, ms_top_uplink)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 

@@ -530,6 +530,7 @@ module tb;
       "stats":        test_stats();
       "err_clear":    test_err_clear();
       "wrr_change":   test_wrr_change();
+      "apb_reset":    test_apb_reset();
       "backpressure": test_backpressure();
       "concurrent":   test_concurrent();
       "read_hold":    test_read_hold();

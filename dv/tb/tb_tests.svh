@@ -2466,9 +2466,8 @@ function automatic bit slot_holds(ms_tb_job job, bit [31:0] status[MS_SLOTS],
   return 1'b0;
 endfunction
 
-task automatic post_one(ms_tb_job job, longint unsigned gated);
+task automatic post_one(ms_tb_job job);
   sw.place(job);
-  if (job.cmpl_addr == gated) memory.response_gate[gated] = 1'b1;
   sw.doorbell(job.ring);
 endtask
 
@@ -2507,13 +2506,13 @@ task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job f
     end
   end
   if (early) begin
-    post_one(fenced, 0);
-    post_one(later, 0);
+    post_one(fenced);
+    post_one(later);
   end
   wait_port(port_w_last, record, "held completion record", seen);
   if (!early) begin
-    post_one(fenced, 0);
-    post_one(later, 0);
+    post_one(fenced);
+    post_one(later);
   end
 
   // Response held: the FENCE job has its slot and reads nothing
@@ -3112,5 +3111,121 @@ task automatic test_wrr_change();
   end
   sw.post(clean, JOB_CYCLES);
   wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset inside an APB access
+// ----------------------------------------------------------------------------
+localparam int APB_SETUP = 0;
+localparam int APB_ACCESS = 1;
+
+bit apb_reset_watch = 1'b0;
+int apb_reset_ready = 0;
+
+// PREADY must stay low while rst_n is low, from its first edge on
+always @(posedge clk) begin
+  if (apb_reset_watch && !rst_n && cpu.pready !== 1'b0) apb_reset_ready++;
+end
+
+// Drives an access up to its setup or access phase and pulls rst_n low a
+// fraction of a cycle later, before the edge that would sample the phase
+task automatic cut_access(int phase, bit write, bit [11:0] addr, bit [31:0] value, real delay,
+                          int cycles);
+  apb.lock.get();
+  @(negedge clk);
+  cpu.psel    = 1'b1;
+  cpu.penable = 1'b0;
+  cpu.pwrite  = write;
+  cpu.paddr   = addr;
+  cpu.pwdata  = write ? value : 32'h0;
+  cpu.pstrb   = write ? 4'b1111 : 4'b0000;
+  if (phase == APB_ACCESS) begin
+    @(posedge clk);
+    tb_check(cpu.pready === 1'b0, $sformatf("PREADY high in the setup phase of an access to %03h",
+                                            addr));
+    @(negedge clk);
+    cpu.penable = 1'b1;
+  end
+  #(delay);
+  rst_n = 1'b0;
+  apb_reset_ready = 0;
+  apb_reset_watch = 1'b1;
+  #0.1;
+  tb_check(cpu.pready === 1'b0, $sformatf("PREADY %b just after rst_n fell in an access to %03h",
+                                          cpu.pready, addr));
+  @(posedge clk);
+  @(negedge clk);
+  apb.idle();
+  repeat (cycles) @(negedge clk);
+  sb.abandon();
+  sw.forget();
+  port_aw_open.delete();
+  port_b_open.delete();
+  apb.lock.put();
+endtask
+
+task automatic test_apb_reset();
+  int        phases [8] = '{APB_SETUP, APB_SETUP, APB_ACCESS, APB_ACCESS, APB_SETUP,
+                            APB_ACCESS, APB_ACCESS, APB_SETUP};
+  bit        writes [8] = '{1, 1, 1, 1, 0, 0, 1, 1};
+  bit [11:0] targets[8];
+  bit [31:0] values [8];
+  real       delays [8] = '{0.25, 0.75, 0.25, 0.75, 0.25, 0.75, 0.5, 0.5};
+  bit        traffic[8] = '{1, 0, 1, 1, 0, 1, 1, 0};
+  ms_tb_job  all    [$];
+  ms_tb_job  jobs   [$];
+  ms_tb_job  traffic_queue[MS_RINGS][$];
+  ms_tb_job  clean_jobs   [MS_RINGS][$];
+  bit        write_first;
+
+  targets = '{MS_REG_IRQ_ENABLE, ctrl_reg(2), ms_tb_software::ring_reg(1, MS_RR_BASE_LO),
+              ms_tb_software::ring_reg(0, MS_RR_PROD), MS_REG_ID, MS_REG_IRQ_STATUS,
+              ctrl_reg(3), MS_REG_ERR_CLEAR};
+  values  = '{32'h0000_1FFF, 32'h0000_0301, 32'h0123_4540, 32'h0000_0005, 32'h0, 32'h0,
+              32'h0000_0201, 32'h0000_0001};
+  for (int r = 0; r < MS_RINGS; r++) begin
+    pick_jobs("traffic", r, all);
+    traffic_queue[r] = all;
+    pick_jobs("clean", r, all);
+    clean_jobs[r] = all;
+  end
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  foreach (phases[v]) begin
+    write_first = v % 2 == 1;
+    if (traffic[v]) begin
+      jobs.delete();
+      take_jobs(traffic_queue, v % MS_RINGS, 1, jobs);
+      sw.post(jobs, JOB_CYCLES);
+      for (int waited = 0; waited < STEP_CYCLES && u_axi.rd_outstanding < 4; waited++)
+        @(posedge clk);
+      tb_check(u_axi.rd_outstanding >= 4, "no reads in flight before the reset");
+    end
+    sw.pause();
+    $display("[%0t] apb_reset: %s %s of %03h, rst_n falls %0.2f cycles into the phase", $time,
+             phases[v] == APB_SETUP ? "setup phase" : "access phase", writes[v] ? "write" : "read",
+             targets[v], delays[v] / 2.0);
+    cut_access(phases[v], writes[v], targets[v], values[v], delays[v], 4);
+
+    // First access in the first cycle after the release
+    release_with_access(write_first);
+    apb_reset_watch = 1'b0;
+    tb_check(apb_reset_ready == 0, $sformatf(
+             "PREADY sampled high in %0d cycles between rst_n falling and the release",
+             apb_reset_ready));
+    check_reset_state(write_first);
+
+    sw.resume();
+    setup_rings();
+    jobs.delete();
+    take_jobs(clean_jobs, v % MS_RINGS, 1, jobs);
+    sw.post(jobs, JOB_CYCLES);
+    wait_jobs(JOB_CYCLES);
+  end
   closing_checks(0);
 endtask
