@@ -115,9 +115,14 @@ error log when ERROR is set and clears it, and then reads DONE of every ring.
 For each completion it checks the ring and index order, that the record was
 written before DONE advanced, and that a job with IRQ set raised DONE[r].
 A record that received an error response is never compared with memory and
-is not owed a DONE[r] bit. Its job must be retired together with the next
-job of the ring, because DONE passes a failed record only when the next
-record has been written.
+is not owed a DONE[r] bit. When the error log names a completion write error,
+the driver retires that record itself after reading DONE, as the ring's DONE
+stays on it until the ring writes another record (interface specification,
+section 8.1). The record must then be the oldest job of its ring. The driver
+keeps DONE as the block reports it, so PROD - DONE stays within the ring
+size while a lost record holds DONE back, and a later move of DONE must pass
+the lost records together with at least one more. A failed record that DONE
+passed before the driver saw the log is retired with the next job.
 
 The APB driver changes its outputs on the falling edge. It checks PSLVERR
 against the expected response, and every access must complete without wait
@@ -142,11 +147,18 @@ computed by the case generator. A job killed by an injected write error must
 report the block's own burst that received the error response. An ABORTED job
 must have the expected cookie, ring, slot and index and zero error fields. An
 INVALID descriptor that an abort kills before it starts may complete ABORTED,
-and its counts must then be zero as well. In a killed job every vector is
-written whole or not at all, and VECTORS must equal the number of vectors
-written. Vectors in the burst of an injected write error may count either way.
-INVALID is also checked against the descriptor rules of the interface
-specification, independently of the model.
+and its counts must then be zero as well. INVALID is also checked against the
+descriptor rules of the interface specification, independently of the model.
+
+VECTORS, CLIPPED and MISSING are compared with the model for every job. An
+OK job's record is compared whole. For a killed job the model's clean run
+gives the clip and miss counts of every vector, and the scoreboard sums them
+over the LLR runs (one symbol of one RB) found in memory. Every run must be
+written whole or not at all, and the three counts must equal the sums. A
+run that met an injected write error response, or shares a beat with such a
+burst, may be counted or not, but only as a whole run. Jobs that send their
+LLRs on the extrinsic stream are only held to counts within their vector
+count, because memory does not show which of their runs were sent.
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -233,7 +245,9 @@ Plusarg        Default      Meaning
 test           run          Sequence: run, throughput, apb, reset,
                             reset_points, fetch_error, abort,
                             cmpl_error, backpressure, concurrent,
-                            read_hold, races or wrr
+                            read_hold, races, wrr, cmpl_last,
+                            fence, stats, err_clear, wrr_change or
+                            apb_reset
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -331,10 +345,25 @@ top_races             races         Abort with a record's W beat held, event
 top_wrr               wrr           Descriptor fetch order under three weight
                                     settings against weighted round robin
                                     (section 2.2)
+top_cmpl_last         cmpl_last     Completion write error on the last job of
+                                    a ring, and on a ring's only job, retired
+                                    by the driver (section 2.5)
+top_fence             fence         FENCE jobs behind a held record response
+                                    (section 2.6)
+top_stats             stats         Record counts of jobs built to clip and to
+                                    miss counter-hypotheses, N = M = 1 QPSK
+                                    and killed jobs (section 2.7)
+top_err_clear         err_clear     Read and write errors swept across an
+                                    ERR_CLEAR write (section 2.8)
+top_wrr_change        wrr_change    Work arriving mid-round and weight
+                                    changes between two grants (section 2.9)
+top_apb_reset         apb_reset     Reset inside the setup and access phases
+                                    of APB accesses (section 2.10)
 ====================  ============  ===============================================
 
-Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``
-and ``wrr`` test also checks at the end that FETCH and DONE of every ring
+Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
+``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``
+and ``apb_reset`` test also checks at the end that FETCH and DONE of every ring
 equal PROD, that no ring is busy, that the error log holds exactly the
 injected errors, and that IRQ_STATUS and irq
 are clear. An injected error is expected in the log when its job completed
@@ -612,8 +641,171 @@ w_held and b_held, which need the hold plusargs of the memory model.
 reads_interleaved is never reached with a fixed read latency, because the
 memory then returns the oldest burst first.
 
-2.5 Runs Outside the Suite
---------------------------
+2.5 Lost Completion Records
+---------------------------
+
+top_cmpl_last fails the record of the last job that a ring runs. Ring 0
+posts three jobs and the third record gets SLVERR, and ring 1 posts a single
+job whose record gets DECERR, while ring 2 runs four 2-RB jobs. For each
+failed record the test requires that the driver retired it from the error
+log alone, that the log holds code 5 with the ring, slot, response and record
+address, and that the ring reads halted, disabled and idle with FETCH equal
+to PROD. DONE must stay on the lost record over 2,000 cycles, and again
+after both rings are enabled with no work. Ring 0 then gets five more jobs in
+its four entries, so the driver must wait for DONE while the lost record
+holds it back. DONE must pass the lost record with the first of them and end
+equal to PROD. Ring 1 ends with DONE on its lost record, and DONE[1] must
+never have been set, because DONE of ring 1 never moved.
+
+2.6 FENCE and the Record Response
+---------------------------------
+
+top_fence holds the write response of an earlier job's completion record
+with a response gate and posts a FENCE job on another ring, or on the same
+ring, followed by a job of ring 3. After 1,500 cycles with the response held
+the FENCE job must occupy a job slot (slot status valid with its ring and
+index), and neither it nor the job behind it may have read. Once the gate
+opens, the FENCE job's first data read must come after the cycle of the held
+response, and the next job's first read after the FENCE job's. The tries are
+listed in the following table. In every try the FENCE job was found in its
+slot while the response was held, and with seed 40 it read 13 cycles after
+the response each time.
+
+=====  ==========================  ===============  =========================
+Try    Earlier jobs                Held record      FENCE job posted
+=====  ==========================  ===============  =========================
+0      One job of ring 0           Its own          On ring 1, after the
+                                                    held record was written
+1      One job of ring 0           Its own          On ring 1, behind it
+2      Ring 0, then ring 2         Ring 2's         On ring 1, after the
+                                                    held record was written
+3      One job of ring 2           Its own          On ring 0, behind it
+4      One job of ring 0           Its own          On ring 0, after the
+                                                    held record was written
+=====  ==========================  ===============  =========================
+
+2.7 Record Statistics
+---------------------
+
+top_stats runs jobs at 30 dB SNR with low clip levels and checks their
+counts against both the model and the rule that produced them. Its jobs and
+the counts of seed 41 are listed in the following table.
+
+=============  ============================  ==============  ===============
+Job            Setting                       Check           Seed 41
+=============  ============================  ==============  ===============
+sparse         2x4 16-QAM, 2 RBs, spanning   CLIPPED at      672 clipped,
+               vector 2 2 1 1, clip 2        least 1/5 and   2,016 missing
+                                             MISSING at      of 2,688
+                                             least 1/2
+clipped        2x4 16-QAM, 64 leaves,        CLIPPED at      1,008 of 1,344
+               clip 2                        least 1/2
+missing        4x4 256-QAM, one leaf         MISSING all     5,376 of 5,376
+single_full    1x1 QPSK, four leaves,        MISSING zero,   336 clipped,
+               clip 2                        CLIPPED at      0 missing
+                                             least 1/4
+single_ones    1x1 QPSK, one leaf            MISSING all     336 of 336
+killed         3 RBs, read error on tile 1   Exact counts    12 vectors
+killed         2 RBs, write error on tile 1  Exact counts    252 vectors
+=============  ============================  ==============  ===============
+
+One leaf leaves every bit without a counter-hypothesis, and four leaves hold
+every QPSK point, so those two rules follow from the interface specification
+alone. The two killed jobs are held to the vectors found in memory (section
+1.4).
+
+2.8 Error Log Against ERR_CLEAR
+-------------------------------
+
+top_err_clear sweeps a read error and a write error across a write of
+ERR_CLEAR, as top_races does with a descriptor fetch error. The read error
+is a SLVERR on a y beat whose read is held by a read gate, and the write
+error a DECERR on an LLR burst whose response is held. Each try posts a
+fresh 1-RB job, waits until every other read of it has returned and then
+opens the gate a set number of cycles from the ERR_CLEAR write. The memory
+offers the held beat or response in the first cycle after the gate opens.
+The ERROR bit, alone in IRQ_ENABLE, gives the cycle in which the log counted
+the error, and a W1C of ERROR after each try gives the irq lag, which must be
+the same in every try. The first try places the error far ahead of the clear
+and calibrates the lead, and the next 22 place it from 5 cycles after the
+clear to 5 cycles before it, each offset twice. An error counted before the
+clear cycle must leave ERR_INFO and the address at zero. An error counted in
+the clear cycle or later must be in the log with its code, ring, slot,
+response and burst address, counted once. Every sweep must reach all three
+orders. The sweeps read and clear the log themselves, so their jobs are left
+out of the closing log check. The tries of seed 42 are counted in the
+following table.
+
+===========  =====  ======================================================
+Error        Tries  Hits
+===========  =====  ======================================================
+Read         23     11 before the clear (log empty), 2 in its cycle, 10
+                    after it (error logged)
+Write        23     11 before the clear, 2 in its cycle, 10 after it
+===========  =====  ======================================================
+
+2.9 Grant Order Under Change
+----------------------------
+
+top_wrr_change checks the grant order against a model of the rule in the
+testbench, written from the interface specification (sections 4.3 and 8.3).
+A ring takes up to its weight of consecutive grants, with 0 counted as 1,
+and the next grant goes to the next ring in order 0, 1, 2, 3 that is
+enabled and has work. Each try posts INVALID descriptors on every ring with
+work and holds the descriptor fetch of one job with a read gate. Grants stop
+behind it, and once FETCH of all rings has been steady for 50 cycles the
+change is made, either the doorbell of an idle ring or a CTRL write of a new
+weight. FETCH must not move during the change, so the number of grants
+before it is known. The fetches at the AR port give the order. The model is
+synchronized at the first change of ring after every doorbell has landed
+and must then predict every later grant, with the change applied from the
+next grant on. A try hits when the idle ring gained work while the ring
+being served had grants left, or when the weight change gives a different
+order than the unchanged weight would. Each kind must hit at least once.
+The tries of seed 43 are listed in the following table, and all hit.
+
+=====  ==============  ==================  ======  ===============================
+Try    Weights         Jobs per ring       Grants  Change after the held fetch
+=====  ==============  ==================  ======  ===============================
+0      4, 2, 4, 1      12, 10, 12, 0       40      6 jobs on ring 3 (12 grants)
+1      2, 3, 1, 4      10, 0, 6, 14        36      6 jobs on ring 1 (12 grants)
+2      4, 4, 4, 4      14, 14, 0, 14       50      8 jobs on ring 2 (18 grants)
+3      3, 3, 3, 3      12 each             48      Weight of the ring being
+                                                   served set to its run so far
+4      4, 2, 4, 2      14, 8, 14, 8        44      Weight of the ring being
+                                                   served raised to 6
+5      2, 2, 2, 2      10 each             40      Weight of the next ring
+                                                   raised to 4
+6      1, 4, 1, 4      6, 14, 6, 14        40      Weight of the ring being
+                                                   served set to 0
+=====  ==============  ==================  ======  ===============================
+
+2.10 Reset Inside an APB Access
+-------------------------------
+
+top_apb_reset pulls rst_n low inside an APB access while the driver holds
+the bus, a quarter, a half or three quarters of the way from the falling edge
+that starts the setup or access phase to the rising edge that would sample
+it. Six of the eight accesses are writes (IRQ_ENABLE, CTRL of
+rings 2 and 3, BASE_LO of ring 1, PROD of ring 0 and ERR_CLEAR) and two are
+reads (ID and IRQ_STATUS). Five resets fall with four or more reads of a
+2-RB job in flight. PREADY must be low just after rst_n falls and at every
+edge while it is low. The first access after each reset starts in the first
+cycle after rst_n rises, a read of ID and a write of IRQ_ENABLE in turn,
+and every register must then read its reset value, so no cut write took
+effect. One clean job then runs after each reset.
+
+Each check added for sections 1.3, 1.4 and 2.5 to 2.10 was shown to fail by
+reversing its expectation in a copy of the testbench outside the repository,
+all in one run of the six tests, top_cmpl_error and top_write_error with the
+error limit raised. 51 of the 53 reversed checks reported failures. The
+bound on the counts of stream jobs is reached only in the iterative build,
+and the check that DONE passes a failed record only with the next one was
+not reached, because the driver now retires such a record from the log
+first.
+
+2.11 Runs Outside the Suite
+---------------------------
 
 The runs in the following table were made once from a make file outside
 the repository that adds test lines to dv/tests.mk. All passed, top_concurrent
@@ -673,16 +865,21 @@ and the next job is bit-exact                  top_write_error_last,
                                                top_errors_mixed
 Completion write errors halt the ring, and     top_cmpl_error
 the next jobs are bit-exact
+A completion write error on the last job of a  top_cmpl_last
+ring, DONE held through a re-enable
 Long output backpressure with a read error,    top_backpressure
 no hang, every LLR bit-exact
 Long read hold-offs with reads of several      top_read_hold
 jobs in flight, no hang, every LLR bit-exact
 Abort with 32 reads in flight                  top_abort
-Zero column, N = M = 1 QPSK, eps beyond the    top_corners
+Zero column, N = M = 1 QPSK, eps beyond the    top_corners, top_stats
 edge, bit with no counter-hypothesis
+VECTORS, CLIPPED and MISSING of every job,     Scoreboard in every test,
+killed jobs included                           top_stats
 Modulation changing between back-to-back jobs  top_b2b_rings, sweeps
-Reset in mid-traffic, access in the first      top_reset, top_reset_points
-cycle after reset, random initial state
+Reset in mid-traffic, access in the first      top_reset, top_reset_points,
+cycle after reset, random initial state        top_apb_reset
+Reset inside an APB setup or access phase      top_apb_reset
 Registers and their access rules               top_apb
 Descriptor fetch error with younger            top_fetch_error
 prefetched descriptors
@@ -697,9 +894,15 @@ clear in one cycle, FENCE job
 Abort with a record W beat held, event and     top_races
 W1C clear on ABORT_DONE, HALTED and ERROR,
 error and ERR_CLEAR in one cycle
+Read and write errors and ERR_CLEAR in one     top_err_clear
+cycle and one cycle either side
+FENCE waits for the write response of every    top_fence
+earlier record
 Write to a locked ring register                top_apb
 Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
 Weighted round robin                           jobq_uplink, top_wrr
+Work arriving mid-round, weight change         top_wrr_change
+between two grants
 =============================================  ================================
 
 3.2 Cover Points
@@ -789,20 +992,17 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 -------------------
 
 The iterative build (streams, spill and reload, FENCE on spilled context)
-has no top-level test yet. A completion write error that hits the
-last job a ring will ever run is not tested, because the driver retires a
-failed record only together with the next one. No reset is placed inside an
-APB access or on a stream transfer of the iterative build.
+has no top-level test yet, so a framing error against ERR_CLEAR is not
+tried. No reset is placed on a stream transfer of the iterative build.
 
 The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
-FENCE once its record is written, although the specification waits for the
-record's response, so it checks a weaker order. The error against
-ERR_CLEAR is tried with descriptor fetch errors only. top_wrr checks the
-grant order only while every ring in the window has work, so a ring that
-gains work in mid-round and a weight change between two grants are not
-tested. The planned iterative tests are listed in the following table.
+FENCE once its record is written, and top_fence checks the record's write
+response. The exact counts of a killed job whose LLRs leave on the
+extrinsic stream are not checked (section 1.4).
+
+The planned iterative tests are listed in the following table.
 
 ==========================  ==================================================
 Planned test                Content
