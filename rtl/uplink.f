@@ -49,6 +49,8 @@ ms_span_taps.v
 ms_span.v
 ms_llr_apri.v
 ms_llr_min16.v
+ms_llr_metric.v
+ms_llr_final.v
 ms_llr.v
 ms_pack_beat.v
 ms_pack_buf.v

@@ -16,8 +16,11 @@ lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MS_*'"
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'regs_slot_desc'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'span_vec_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'apri_vec_llr'*"
+// Only the a-priori term of the iterative build follows the leaf stages.
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'llr_valid_s*'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'llr_group_s*'*"
 // Rounding the MMSE bias drops the low bits of its product.
-lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'bias_product'*"
+lint_off -rule UNUSEDSIGNAL -file "*/ms_llr_metric.v" -match "*'bias_product'*"
 
 // Macro models
 // The simulation models of the ASAP7 macros hold one module per macro name
