@@ -261,6 +261,12 @@ after the response, or two when a read error takes the error port first, so
 that the record of a job whose last response failed carries the error. The uplink build needs
 only the LLR copy of the job-end flag, because there is no spill queue.
 
+In the iterative build the record also waits until llr_apri_busy is low for
+the slot. The a-priori input holds it high while a tile of the job still owes
+a frame that has not been taken from the stream. The killed tiles of an
+aborted job pass ms_rot without their frames, so without this wait the slot
+could be reused while the input still owes frames to the old job.
+
 3.4 ms_dma and ms_tile
 ----------------------
 
@@ -484,6 +490,8 @@ llr_apri_avail         8      Vectors of the head frame on chip, 0 to 168.
 apri_vec_llr           256    A-priori word of the vector in its group 0 cycle
 llr_frame_err_valid    1      Pulse: framing error of the job in the next field
 llr_frame_err_tag      2
+llr_apri_busy          4      Per slot: a tile of the job owes a frame that has
+                              not been taken from the stream (to ms_jobq)
 =====================  =====  ==================================================
 
 ms_rot issues vector i of a tile that owns a frame only when i is below

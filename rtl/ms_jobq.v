@@ -66,7 +66,8 @@ module ms_jobq #(
     dma_end_tag,
     dma_end_stats,
     dma_wr_busy,
-    dma_rd_busy
+    dma_rd_busy,
+    llr_apri_busy
 );
 
   `include "ms_defs.vh"
@@ -166,6 +167,7 @@ module ms_jobq #(
   input wire [STATS_W-1:0] dma_end_stats;
   input wire [MS_SLOTS-1:0] dma_wr_busy;
   input wire [MS_SLOTS-1:0] dma_rd_busy;
+  input wire [MS_SLOTS-1:0] llr_apri_busy;
 
   // --------------------------------------------------------------------------
   // State
@@ -635,6 +637,7 @@ module ms_jobq #(
       .dma_end_stats      (dma_end_stats),
       .dma_wr_busy        (dma_wr_busy),
       .dma_rd_busy        (dma_rd_busy),
+      .llr_apri_busy      (llr_apri_busy),
       .jobq_cmpl_valid    (jobq_cmpl_valid),
       .dma_cmpl_ready     (dma_cmpl_ready),
       .jobq_cmpl_addr     (jobq_cmpl_addr),

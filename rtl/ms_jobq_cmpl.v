@@ -21,6 +21,7 @@ module ms_jobq_cmpl (
     dma_end_stats,
     dma_wr_busy,
     dma_rd_busy,
+    llr_apri_busy,
     jobq_cmpl_valid,
     dma_cmpl_ready,
     jobq_cmpl_addr,
@@ -70,6 +71,7 @@ module ms_jobq_cmpl (
   input wire [STATS_W-1:0] dma_end_stats;
   input wire [MS_SLOTS-1:0] dma_wr_busy;
   input wire [MS_SLOTS-1:0] dma_rd_busy;
+  input wire [MS_SLOTS-1:0] llr_apri_busy;
   output wire jobq_cmpl_valid;
   input wire dma_cmpl_ready;
   output wire [MS_AXI_AW-1:0] jobq_cmpl_addr;
@@ -178,9 +180,11 @@ module ms_jobq_cmpl (
   wire [MS_AXI_AW-1:0] job_rec_addr = slot_rec_addr[slot_q];
 
   // An abort of the job's ring in this cycle holds the record back one cycle,
-  // so the record carries the ABORTED status that the kill writes.
+  // so the record carries the ABORTED status that the kill writes. A job that
+  // still owes a-priori frames waits for them, because its killed tiles pass
+  // ms_rot without them.
   wire job_ready = regs_slot_valid[slot_q] & end_seen_q[slot_q] & ~dma_wr_busy[slot_q] &
-                   ~dma_rd_busy[slot_q] & ~regs_ring_abort[job_ring];
+                   ~dma_rd_busy[slot_q] & ~llr_apri_busy[slot_q] & ~regs_ring_abort[job_ring];
 
   reg [MS_CMPL_W-1:0] job_record;
 

@@ -255,6 +255,7 @@ module ms_top #(
   wire                                         llr_frame_err_valid;
   wire [                         MS_TAG_W-1:0] llr_frame_err_tag;
   wire [                                255:0] apri_vec_llr;
+  wire [                         MS_SLOTS-1:0] llr_apri_busy;
 
   // ms_pack
   wire                                         pack_credit;
@@ -287,6 +288,7 @@ module ms_top #(
   assign apri_tready         = 1'b0;
   assign llr_frame_err_valid = 1'b0;
   assign llr_frame_err_tag   = {MS_TAG_W{1'b0}};
+  assign llr_apri_busy       = {MS_SLOTS{1'b0}};
 
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
@@ -428,7 +430,8 @@ module ms_top #(
       .dma_end_tag         (dma_end_tag),
       .dma_end_stats       (dma_end_stats),
       .dma_wr_busy         (dma_wr_busy),
-      .dma_rd_busy         (dma_rd_busy)
+      .dma_rd_busy         (dma_rd_busy),
+      .llr_apri_busy       (llr_apri_busy)
   );
 
   // --------------------------------------------------------------------------

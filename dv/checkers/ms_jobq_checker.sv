@@ -48,7 +48,8 @@ module ms_jobq_checker (
     input logic         dma_end_valid,
     input logic [  1:0] dma_end_tag,
     input logic [  3:0] dma_wr_busy,
-    input logic [  3:0] dma_rd_busy
+    input logic [  3:0] dma_rd_busy,
+    input logic [  3:0] llr_apri_busy
 );
 
   localparam int SLOTS = 4;
@@ -278,7 +279,7 @@ module ms_jobq_checker (
   a_cmpl_drained :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(
       jobq_cmpl_valid
-  ) |-> !dma_wr_busy[cmpl_slot] && !dma_rd_busy[cmpl_slot])
+  ) |-> !dma_wr_busy[cmpl_slot] && !dma_rd_busy[cmpl_slot] && !llr_apri_busy[cmpl_slot])
   else fail("a_cmpl_drained");
 
   a_cmpl_one_outstanding :
@@ -348,5 +349,6 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .dma_end_valid       (dma_end_valid),
     .dma_end_tag         (dma_end_tag),
     .dma_wr_busy         (dma_wr_busy),
-    .dma_rd_busy         (dma_rd_busy)
+    .dma_rd_busy         (dma_rd_busy),
+    .llr_apri_busy       (llr_apri_busy)
 );

@@ -164,6 +164,7 @@ module tb_ms_jobq;
   logic [   1:0] dma_err_resp = '0;
   logic          llr_frame_err_valid = 1'b0;
   logic [   1:0] llr_frame_err_tag = '0;
+  logic [   3:0] llr_apri_busy = '0;
 
   ms_regs #(
       .ITERATIVE(ITERATIVE)
@@ -291,7 +292,8 @@ module tb_ms_jobq;
       .dma_end_tag         (dma_end_tag),
       .dma_end_stats       (dma_end_stats),
       .dma_wr_busy         (dma_wr_busy),
-      .dma_rd_busy         (dma_rd_busy)
+      .dma_rd_busy         (dma_rd_busy),
+      .llr_apri_busy       (llr_apri_busy)
   );
 
   // ==========================================================================
@@ -581,6 +583,7 @@ module tb_ms_jobq;
   err_t   err_queue    [    $];
   longint last_end_due;
   longint wr_clear_due [SLOTS];
+  longint apri_clear_due[SLOTS];
   bit     slot_ended   [SLOTS];
   bit     race_hold;
   bit     cmpl_auto;
@@ -666,6 +669,8 @@ module tb_ms_jobq;
       dma_rd_busy[slot]  = 1'b1;
       dma_wr_busy[slot]  = 1'b1;
       wr_clear_due[slot] = NEVER;
+      apri_clear_due[slot] = NEVER;
+      if (ITERATIVE != 0) llr_apri_busy[slot] = 1'b1;
       if (jobs[k].valid && jobs[k].err_plan > 0) begin
         for (int e = 0; e < jobs[k].err_plan; e++) begin
           err_queue.push_back('{slot, cycle + $urandom_range(1, 4)});
@@ -773,7 +778,8 @@ module tb_ms_jobq;
           automatic int k = start_order[presented];
           automatic int slot = presented % SLOTS;
           jobs[k].present_edge = cycle;
-          check(!dma_wr_busy[slot] && !dma_rd_busy[slot] && jobs[k].last_seen, $sformatf(
+          check(!dma_wr_busy[slot] && !dma_rd_busy[slot] && !llr_apri_busy[slot] &&
+                jobs[k].last_seen, $sformatf(
                 "record of job %0h presented while it still had traffic", k));
         end
       end
@@ -848,6 +854,7 @@ module tb_ms_jobq;
       dma_cmpl_ready  = 1'b0;
       dma_rd_busy     = '0;
       dma_wr_busy     = '0;
+      llr_apri_busy   = '0;
     end else begin
       if (!race_hold) dma_fetch_ready = chance(fetch_ready_pct);
       dma_tile_ready = chance(tile_ready_pct);
@@ -884,11 +891,16 @@ module tb_ms_jobq;
         slot_ended[slot] = 1'b1;
         dma_rd_busy[slot] = 1'b0;
         wr_clear_due[slot] = cycle + $urandom_range(0, 20);
+        if (llr_apri_busy[slot]) apri_clear_due[slot] = cycle + $urandom_range(0, 40);
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (wr_clear_due[s] <= cycle) begin
           dma_wr_busy[s]  = 1'b0;
           wr_clear_due[s] = NEVER;
+        end
+        if (apri_clear_due[s] <= cycle) begin
+          llr_apri_busy[s]  = 1'b0;
+          apri_clear_due[s] = NEVER;
         end
       end
 
@@ -943,6 +955,7 @@ module tb_ms_jobq;
     for (int s = 0; s < SLOTS; s++) begin
       slot_job[s]     = -1;
       wr_clear_due[s] = NEVER;
+      apri_clear_due[s] = NEVER;
       slot_ended[s]   = 1'b1;
     end
     for (int r = 0; r < RINGS; r++) begin
