@@ -38,6 +38,7 @@ ms_sqrd_pivot.v
 ms_sqrd_recip.v
 ms_sqrd.v
 ms_rot_mac.v
+ms_rot_spill.v
 ms_rot.v
 ms_span_cancel.v
 ms_span_delay.v

@@ -2,7 +2,9 @@
 // ms_rot.v : vector rotation, real split and launch against credits
 // ============================================================================
 
-module ms_rot (
+module ms_rot #(
+    parameter ITERATIVE = 0
+) (
     input  wire          clk,
     input  wire          rst_n,
     input  wire [2047:0] regs_slot_desc,
@@ -31,7 +33,19 @@ module ms_rot (
     output wire [  15:0] rot_vec_info,
     output wire [   7:0] rot_vec_index,
     output wire [ 159:0] rot_vec_y,
-    output wire [ 511:0] rot_vec_r
+    output wire [ 511:0] rot_vec_r,
+    output wire          rot_spill_valid,
+    input  wire          dma_spill_ready,
+    output wire          rot_spill_end,
+    output wire          rot_spill_first,
+    output wire          rot_spill_last,
+    output wire [   1:0] rot_spill_tag,
+    output wire [  39:0] rot_spill_addr,
+    output wire [ 255:0] rot_spill_data,
+    output wire [  31:0] rot_spill_strb,
+    output wire [  95:0] rot_spill_stats,
+    input  wire [   7:0] llr_apri_avail,
+    output wire          rot_apri_next
 );
 
   `include "ms_defs.vh"
@@ -44,13 +58,16 @@ module ms_rot (
   // to 3 layers 1 to 3, and in phase 3 the R record. The launch follows the
   // issue by MS_ROT_LATENCY cycles. The last slot of a tile frees the vector
   // half in phase 1 and the decomposition part in phase 3, so the next tile
-  // can issue in the following cycle.
+  // can issue in the following cycle. A reloaded vector reads no Q^H and
+  // takes its y' record from the vector half in phase 3, together with the
+  // R record, so its half is freed in phase 3.
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
   localparam WORD_W = 11;
   localparam CREDIT_W = $clog2(MS_PACK_SLOTS + 1);
-  localparam LAUNCH_W = 1 + INFO_W + INDEX_W;
+  localparam LAUNCH_W = 1 + INFO_W + INDEX_W + MS_SC_W;
   localparam [INDEX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+  localparam [INDEX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
   localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
   localparam [1:0] LAST_PART = MS_DEC_PARTS - 1;
   localparam [CREDIT_W-1:0] CREDIT_RESET = MS_PACK_SLOTS;
@@ -62,6 +79,7 @@ module ms_rot (
   reg  [   INFO_W-1:0] rot_tile_info_q;
   reg  [          3:0] rot_tile_ports_q;
   reg  [          2:0] rot_tile_layers_q;
+  reg                  rot_tile_apri_q;
   reg  [  INDEX_W-1:0] rot_index_q;
   reg  [  MS_SC_W-1:0] rot_sc_q;
   reg  [   WORD_W-1:0] rot_word_q;
@@ -71,8 +89,10 @@ module ms_rot (
   reg                  rot_slot_q;
   reg  [          1:0] rot_phase_q;
   reg                  rot_slot_data_q;
+  reg                  rot_slot_reload_q;
   reg                  rot_slot_final_q;
   reg  [  MS_SC_W-1:0] rot_slot_sc_q;
+  reg  [  INDEX_W-1:0] rot_slot_index_q;
   reg  [          2:0] rot_slot_shift_q;
   reg  [          3:0] rot_slot_ports_q;
   reg  [          2:0] rot_slot_layers_q;
@@ -88,7 +108,9 @@ module ms_rot (
   wire [ MS_TAG_W-1:0] rot_tag;
   wire [          3:0] rot_ports;
   wire [          2:0] rot_layers;
+  wire                 rot_apri;
   wire                 rot_killed;
+  wire                 rot_reload;
   // slang lint_off unused-but-set-net
   wire                 unused_rot_inputs;
   // slang lint_on unused-but-set-net
@@ -103,8 +125,13 @@ module ms_rot (
   assign rot_layers = rot_tile_q ? rot_tile_layers_q : rot_new_desc[MS_D_N_LSB+:MS_D_N_W];
   assign rot_killed = rot_info[MS_TINFO_KILL] | rot_info[MS_TINFO_EMPTY] | regs_slot_kill[rot_tag];
 
-  // The decomposition record only adds its kill bit, and only N and M of
-  // the descriptor are used.
+  // A tile owns an a-priori frame when its job has APRIORI and it is not EMPTY
+  assign rot_apri = (ITERATIVE != 0) & (rot_tile_q ? rot_tile_apri_q :
+                    rot_new_desc[MS_D_FLAG_APRIORI] & ~rot_new_info[MS_TINFO_EMPTY]);
+  assign rot_reload = (ITERATIVE != 0) & rot_info[MS_TINFO_RELOAD];
+
+  // The decomposition record only adds its kill bit, and only N, M and the
+  // APRIORI flag of the descriptor are used.
   assign unused_rot_inputs = ^{rot_new_desc, tile_dec_drain_info};
 
   // --------------------------------------------------------------------------
@@ -113,31 +140,50 @@ module ms_rot (
   wire rot_issue;
   wire rot_issue_data;
   wire rot_issue_final;
+  wire rot_issue_apri;
+  wire rot_spill_room;
+  wire rot_need_y;
+  wire rot_need_r;
+  wire rot_need_order;
   wire rot_slot_end;
   wire rot_launch;
 
-  assign rot_issue = ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid & (|rot_credit_q);
+  // A vector of a tile that owns a frame waits for its a-priori word. A
+  // marker needs none.
+  assign rot_issue_apri = ~rot_apri | rot_killed | (rot_index_q < llr_apri_avail);
+
+  assign rot_issue = ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid & (|rot_credit_q) &
+                     rot_issue_apri & rot_spill_room;
   assign rot_issue_data = rot_issue & ~rot_killed;
   assign rot_issue_final = rot_killed | (rot_index_q == LAST_INDEX);
   assign rot_slot_end = rot_slot_q & (&rot_phase_q);
 
+  // Spill room taken by the issue: a y' record, the R record on the first
+  // symbol, and a queue entry for each run that ends and for the job end
+  assign rot_need_y = rot_info[MS_TINFO_SPILL] & ~rot_killed;
+  assign rot_need_r = rot_need_y & (rot_index_q < FIRST_SYMBOL_END);
+  assign rot_need_order = (rot_need_y & ((rot_index_q < FIRST_SYMBOL_END) | (rot_sc_q == LAST_SC))) |
+                          (rot_issue_final & rot_info[MS_TINFO_LAST]);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_tile_q       <= 1'b0;
-      rot_index_q      <= {INDEX_W{1'b0}};
-      rot_sc_q         <= {MS_SC_W{1'b0}};
-      rot_word_q       <= {WORD_W{1'b0}};
-      rot_slot_q       <= 1'b0;
-      rot_phase_q      <= 2'd0;
-      rot_slot_data_q  <= 1'b0;
-      rot_slot_final_q <= 1'b0;
+      rot_tile_q        <= 1'b0;
+      rot_index_q       <= {INDEX_W{1'b0}};
+      rot_sc_q          <= {MS_SC_W{1'b0}};
+      rot_word_q        <= {WORD_W{1'b0}};
+      rot_slot_q        <= 1'b0;
+      rot_phase_q       <= 2'd0;
+      rot_slot_data_q   <= 1'b0;
+      rot_slot_reload_q <= 1'b0;
+      rot_slot_final_q  <= 1'b0;
     end else begin
       if (rot_issue) begin
-        rot_tile_q       <= ~rot_issue_final;
-        rot_slot_q       <= 1'b1;
-        rot_phase_q      <= 2'd1;
-        rot_slot_data_q  <= ~rot_killed;
-        rot_slot_final_q <= rot_issue_final;
+        rot_tile_q        <= ~rot_issue_final;
+        rot_slot_q        <= 1'b1;
+        rot_phase_q       <= 2'd1;
+        rot_slot_data_q   <= ~rot_killed;
+        rot_slot_reload_q <= rot_reload & ~rot_killed;
+        rot_slot_final_q  <= rot_issue_final;
         if (rot_issue_final) begin
           rot_index_q <= {INDEX_W{1'b0}};
           rot_sc_q    <= {MS_SC_W{1'b0}};
@@ -161,17 +207,24 @@ module ms_rot (
       rot_tile_info_q   <= rot_info;
       rot_tile_ports_q  <= rot_ports;
       rot_tile_layers_q <= rot_layers;
+      rot_tile_apri_q   <= rot_apri;
       rot_slot_sc_q     <= rot_sc_q;
+      rot_slot_index_q  <= rot_index_q;
       rot_slot_shift_q  <= rot_word_q[2:0];
       rot_slot_ports_q  <= rot_ports;
       rot_slot_layers_q <= rot_layers;
     end
   end
 
+  // The a-priori input moves to the next frame on the final issue of a tile
+  // that owns one.
+  assign rot_apri_next = rot_issue & rot_issue_final & rot_apri;
+
   // --------------------------------------------------------------------------
   // Parts and credits
   // --------------------------------------------------------------------------
-  assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q & (rot_phase_q == 2'd1);
+  assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q &
+                              (rot_slot_reload_q ? (&rot_phase_q) : (rot_phase_q == 2'd1));
   assign rot_dec_drain_done = rot_slot_end & rot_slot_final_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -195,25 +248,30 @@ module ms_rot (
   // Store reads
   // --------------------------------------------------------------------------
   // Word w of the vector lies in bank w mod 8 at row w div 8, so banks below
-  // the first word's bank read one row further on.
+  // the first word's bank read one row further on. The y' record of a
+  // reloaded vector fills one row of the eight banks.
   wire [         7:0] rot_row;
   wire [         7:0] rot_row_next;
   wire [MS_BANKS-1:0] rot_row_wrap;
+  wire                rot_reload_read;
 
-  assign rot_row      = rot_word_q[WORD_W-1:3];
-  assign rot_row_next = rot_row + 1'b1;
-  assign rot_row_wrap = (8'd1 << rot_word_q[2:0]) - 8'd1;
+  assign rot_row         = rot_word_q[WORD_W-1:3];
+  assign rot_row_next    = rot_row + 1'b1;
+  assign rot_row_wrap    = (8'd1 << rot_word_q[2:0]) - 8'd1;
+  assign rot_reload_read = rot_slot_end & rot_slot_data_q & rot_slot_reload_q;
 
   genvar bank;
   generate
     for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
-      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_row_wrap[bank] ? rot_row_next : rot_row;
+      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_reload_read ? rot_slot_index_q :
+                                                               rot_row_wrap[bank] ? rot_row_next : rot_row;
     end
   endgenerate
 
-  assign rot_vec_rd_en   = rot_issue_data;
+  assign rot_vec_rd_en   = (rot_issue_data & ~rot_reload) | rot_reload_read;
   assign rot_vec_rd_half = rot_half_q;
-  assign rot_q_rd_en     = rot_issue_data | (rot_slot_q & rot_slot_data_q);
+  assign rot_q_rd_en     = (rot_issue_data & ~rot_reload) |
+                           (rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q);
   assign rot_q_rd_part   = rot_part_q;
   assign rot_q_rd_addr   = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
   assign rot_r_rd_en     = rot_slot_end & rot_slot_data_q;
@@ -230,6 +288,7 @@ module ms_rot (
   reg  [  1:0] rot_q_layer_q;
   reg  [  2:0] rot_q_layers_q;
   reg          rot_r_data_q;
+  reg          rot_r_reload_q;
   wire [159:0] rot_y;
 
   always @(posedge clk or negedge rst_n) begin
@@ -239,7 +298,7 @@ module ms_rot (
       rot_r_read_q   <= 1'b0;
       rot_r_slot_q   <= 1'b0;
     end else begin
-      rot_vec_read_q <= rot_vec_rd_en;
+      rot_vec_read_q <= rot_vec_rd_en & ~rot_reload_read;
       rot_q_read_q   <= rot_q_rd_en;
       rot_r_read_q   <= rot_r_rd_en;
       rot_r_slot_q   <= rot_slot_end;
@@ -252,7 +311,8 @@ module ms_rot (
       rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
     end
     if (rot_slot_end) begin
-      rot_r_data_q <= rot_slot_data_q;
+      rot_r_data_q   <= rot_slot_data_q;
+      rot_r_reload_q <= rot_slot_data_q & rot_slot_reload_q;
     end
   end
 
@@ -276,18 +336,32 @@ module ms_rot (
   // R records in flight
   // --------------------------------------------------------------------------
   // Each slot leaves one entry, zero for a marker, so entries and launches
-  // stay in order. The record of a vector waits at most two slots.
+  // stay in order. The record of a vector waits at most two slots. A
+  // reloaded vector's y' levels, the low 20 bits of each bank word, wait in
+  // the same entry.
   reg [MS_RREC_W-1:0] rot_record_q    [0:1];
+  reg [        159:0] rot_direct_q    [0:1];
+  reg [          1:0] rot_direct_flag_q;
   reg                 rot_record_wr_q;
   reg                 rot_record_rd_q;
+  wire [       159:0] rot_direct_y;
+
+  genvar level;
+  generate
+    for (level = 0; level < MS_MAX_LEVELS; level = level + 1) begin : g_direct
+      assign rot_direct_y[level*MS_YP_W+:MS_YP_W] = tile_vec_rd_data[level*MS_BANK_DW+:MS_YP_W];
+    end
+  endgenerate
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_record_wr_q <= 1'b0;
-      rot_record_rd_q <= 1'b0;
+      rot_record_wr_q   <= 1'b0;
+      rot_record_rd_q   <= 1'b0;
+      rot_direct_flag_q <= 2'b00;
     end else begin
       if (rot_r_slot_q) begin
-        rot_record_wr_q <= ~rot_record_wr_q;
+        rot_record_wr_q                    <= ~rot_record_wr_q;
+        rot_direct_flag_q[rot_record_wr_q] <= rot_r_reload_q;
       end
       if (rot_launch) begin
         rot_record_rd_q <= ~rot_record_rd_q;
@@ -298,6 +372,9 @@ module ms_rot (
   always @(posedge clk) begin
     if (rot_r_slot_q) begin
       rot_record_q[rot_record_wr_q] <= rot_r_data_q ? tile_r_rd_data : {MS_RREC_W{1'b0}};
+    end
+    if (rot_r_slot_q && rot_r_reload_q) begin
+      rot_direct_q[rot_record_wr_q] <= rot_direct_y;
     end
   end
 
@@ -310,13 +387,14 @@ module ms_rot (
   wire                      rot_launch_ready;
   wire                      rot_launch_present;
   wire [               2:0] rot_launch_count;
+  wire [       MS_SC_W-1:0] rot_launch_sc;
   // slang lint_off unused-but-set-net
   wire                      unused_rot_launch;
   // slang lint_on unused-but-set-net
 
   assign rot_launch = rot_launch_q[MS_ROT_LATENCY-1];
   assign rot_launch_push = {
-    rot_killed, rot_killed ? (rot_info | (16'd1 << MS_TINFO_KILL)) : rot_info, rot_index_q
+    rot_killed, rot_killed ? (rot_info | (16'd1 << MS_TINFO_KILL)) : rot_info, rot_index_q, rot_sc_q
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -347,8 +425,62 @@ module ms_rot (
   assign unused_rot_launch = ^{rot_launch_ready, rot_launch_present, rot_launch_count};
 
   assign rot_vec_valid = rot_launch;
-  assign {rot_vec_marker, rot_vec_info, rot_vec_index} = rot_launch_head;
-  assign rot_vec_y = rot_vec_marker ? {(8 * MS_YP_W) {1'b0}} : rot_y;
+  assign {rot_vec_marker, rot_vec_info, rot_vec_index, rot_launch_sc} = rot_launch_head;
+  assign rot_vec_y = rot_vec_marker ? {(8 * MS_YP_W) {1'b0}} :
+                     rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
   assign rot_vec_r = rot_record_q[rot_record_rd_q];
+
+  // --------------------------------------------------------------------------
+  // Spill queue
+  // --------------------------------------------------------------------------
+  generate
+    if (ITERATIVE != 0) begin : g_spill
+      ms_rot_spill u_spill (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .regs_slot_desc (regs_slot_desc),
+          .take_valid     (rot_issue),
+          .take_y         (rot_need_y),
+          .take_r         (rot_need_r),
+          .take_order     (rot_need_order),
+          .take_room      (rot_spill_room),
+          .launch_valid   (rot_launch),
+          .launch_marker  (rot_vec_marker),
+          .launch_info    (rot_vec_info),
+          .launch_index   (rot_vec_index),
+          .launch_sc      (rot_launch_sc),
+          .launch_y       (rot_vec_y),
+          .launch_r       (rot_vec_r),
+          .rot_spill_valid(rot_spill_valid),
+          .dma_spill_ready(dma_spill_ready),
+          .rot_spill_end  (rot_spill_end),
+          .rot_spill_first(rot_spill_first),
+          .rot_spill_last (rot_spill_last),
+          .rot_spill_tag  (rot_spill_tag),
+          .rot_spill_addr (rot_spill_addr),
+          .rot_spill_data (rot_spill_data),
+          .rot_spill_strb (rot_spill_strb),
+          .rot_spill_stats(rot_spill_stats)
+      );
+    end else begin : g_no_spill
+      // The uplink build has no spill queue and no a-priori input
+      // slang lint_off unused-but-set-net
+      wire unused_rot_iterative;
+      // slang lint_on unused-but-set-net
+
+      assign unused_rot_iterative = ^{dma_spill_ready, llr_apri_avail, rot_need_y, rot_need_r,
+                                      rot_need_order, rot_launch_sc};
+      assign rot_spill_room  = 1'b1;
+      assign rot_spill_valid = 1'b0;
+      assign rot_spill_end   = 1'b0;
+      assign rot_spill_first = 1'b0;
+      assign rot_spill_last  = 1'b0;
+      assign rot_spill_tag   = {MS_TAG_W{1'b0}};
+      assign rot_spill_addr  = {MS_AXI_AW{1'b0}};
+      assign rot_spill_data  = {MS_AXI_DW{1'b0}};
+      assign rot_spill_strb  = {MS_AXI_SW{1'b0}};
+      assign rot_spill_stats = {MS_DMA_STATS_W{1'b0}};
+    end
+  endgenerate
 
 endmodule

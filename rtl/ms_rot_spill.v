@@ -1,0 +1,450 @@
+// ============================================================================
+// ms_rot_spill.v : spill buffer and spill queue source
+// ============================================================================
+
+module ms_rot_spill (
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [2047:0] regs_slot_desc,
+    input  wire          take_valid,
+    input  wire          take_y,
+    input  wire          take_r,
+    input  wire          take_order,
+    output wire          take_room,
+    input  wire          launch_valid,
+    input  wire          launch_marker,
+    input  wire [  15:0] launch_info,
+    input  wire [   7:0] launch_index,
+    input  wire [   3:0] launch_sc,
+    input  wire [ 159:0] launch_y,
+    input  wire [ 511:0] launch_r,
+    output wire          rot_spill_valid,
+    input  wire          dma_spill_ready,
+    output wire          rot_spill_end,
+    output wire          rot_spill_first,
+    output wire          rot_spill_last,
+    output wire [   1:0] rot_spill_tag,
+    output wire [  39:0] rot_spill_addr,
+    output wire [ 255:0] rot_spill_data,
+    output wire [  31:0] rot_spill_strb,
+    output wire [  95:0] rot_spill_stats
+);
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Sizes
+  // --------------------------------------------------------------------------
+  // Room is taken at issue and returned when a record leaves for the queue,
+  // so the buffers never overflow. The y' buffer holds the run being built,
+  // the run being sent and the vectors between issue and launch.
+  localparam Y_DEPTH = 32;
+  localparam Y_PTR_W = 5;
+  localparam Y_CREDIT_W = 6;
+  localparam R_DEPTH = 8;
+  localparam R_PTR_W = 3;
+  localparam R_CREDIT_W = 4;
+  localparam ORDER_DEPTH = 8;
+  localparam ORDER_CREDIT_W = 4;
+  localparam OUT_DEPTH = 4;
+  localparam OUT_COUNT_W = 3;
+  localparam BEAT_AW = MS_DMA_BEAT_AW;
+  localparam YREC_W = MS_MAX_LEVELS * MS_YP_W;
+  localparam ORDER_W = MS_TAG_W + 2 * BEAT_AW + 3;
+  localparam OUT_W = 3 + MS_TAG_W + BEAT_AW + MS_AXI_DW;
+  localparam TILE3_W = MS_RB_W + 2;
+
+  localparam [Y_CREDIT_W-1:0] Y_CREDIT_RESET = Y_DEPTH;
+  localparam [R_CREDIT_W-1:0] R_CREDIT_RESET = R_DEPTH;
+  localparam [ORDER_CREDIT_W-1:0] ORDER_CREDIT_RESET = ORDER_DEPTH;
+  localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH;
+  localparam [7:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+  localparam [7:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
+  localparam [3:0] LAST_SC = MS_SUBCARRIERS - 1;
+
+  // The y' run of symbol t starts at beat 24 + 12 t of the tile, which is
+  // the index of its last vector plus 13.
+  localparam Y_RUN_OFFSET = MS_CTX_YREC_OFFSET / 32 - (MS_SUBCARRIERS - 1);
+
+  // Beat steps of one queue entry: the two R beats, the twelve y' beats of a
+  // run and the job end
+  localparam [3:0] STEP_R_FIRST = 4'd0;
+  localparam [3:0] STEP_R_LAST = 4'd1;
+  localparam [3:0] STEP_Y_FIRST = 4'd2;
+  localparam [3:0] STEP_Y_LAST = 4'd13;
+  localparam [3:0] STEP_END = 4'd14;
+
+  // --------------------------------------------------------------------------
+  // Room
+  // --------------------------------------------------------------------------
+  reg  [    Y_CREDIT_W-1:0] spill_y_credit_q;
+  reg  [    R_CREDIT_W-1:0] spill_r_credit_q;
+  reg  [ORDER_CREDIT_W-1:0] spill_order_credit_q;
+
+  assign take_room = (~take_y | (spill_y_credit_q != {Y_CREDIT_W{1'b0}})) &
+                     (~take_r | (spill_r_credit_q != {R_CREDIT_W{1'b0}})) &
+                     (~take_order | (spill_order_credit_q != {ORDER_CREDIT_W{1'b0}}));
+
+  // --------------------------------------------------------------------------
+  // Launch
+  // --------------------------------------------------------------------------
+  // A data vector of a SPILL tile leaves its y' record, and on the first
+  // symbol its R record. The run of a tile killed part way through is
+  // dropped at the tile's marker by moving the write pointer back to the
+  // last whole run.
+  wire               spill_vec;
+  wire               spill_first_symbol;
+  wire               spill_run_end;
+  wire               spill_job_end;
+  wire               spill_entry;
+  wire               spill_rollback;
+  wire [MS_TAG_W-1:0] spill_launch_tag;
+  wire [ MS_RB_W-1:0] spill_launch_tile;
+
+  reg  [ Y_PTR_W-1:0] spill_y_wr_ptr_q;
+  reg  [ Y_PTR_W-1:0] spill_y_commit_q;
+  reg  [ R_PTR_W-1:0] spill_r_wr_ptr_q;
+  wire [ Y_PTR_W-1:0] spill_y_dropped;
+
+  assign spill_vec          = launch_valid & ~launch_marker & launch_info[MS_TINFO_SPILL];
+  assign spill_first_symbol = launch_index < FIRST_SYMBOL_END;
+  assign spill_run_end      = launch_sc == LAST_SC;
+  assign spill_job_end      = launch_valid & launch_info[MS_TINFO_LAST] &
+                              (launch_marker | (launch_index == LAST_INDEX));
+  assign spill_entry        = (spill_vec & (spill_first_symbol | spill_run_end)) | spill_job_end;
+  assign spill_rollback     = launch_valid & launch_marker;
+  assign spill_y_dropped    = spill_rollback ? spill_y_wr_ptr_q - spill_y_commit_q : {Y_PTR_W{1'b0}};
+  assign spill_launch_tag   = launch_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign spill_launch_tile  = launch_info[MS_TINFO_TILE_LSB+:MS_RB_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_y_wr_ptr_q <= {Y_PTR_W{1'b0}};
+      spill_y_commit_q <= {Y_PTR_W{1'b0}};
+      spill_r_wr_ptr_q <= {R_PTR_W{1'b0}};
+    end else begin
+      if (spill_vec) begin
+        spill_y_wr_ptr_q <= spill_y_wr_ptr_q + 1'b1;
+        if (spill_run_end) begin
+          spill_y_commit_q <= spill_y_wr_ptr_q + 1'b1;
+        end
+        if (spill_first_symbol) begin
+          spill_r_wr_ptr_q <= spill_r_wr_ptr_q + 1'b1;
+        end
+      end else if (spill_rollback) begin
+        spill_y_wr_ptr_q <= spill_y_commit_q;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Run addresses
+  // --------------------------------------------------------------------------
+  // Tile j starts at beat 192 j of the context area. The tile term and the
+  // base are added in separate stages, then each run start in a third.
+  reg                  spill_s1_valid;
+  reg  [ MS_TAG_W-1:0] spill_s1_tag;
+  reg  [  TILE3_W-1:0] spill_s1_tile3;
+  reg  [  BEAT_AW-1:0] spill_s1_ctx;
+  reg  [          2:0] spill_s1_flags;
+  reg  [          4:0] spill_s1_r_offset;
+  reg  [          7:0] spill_s1_y_offset;
+  reg                  spill_s2_valid;
+  reg  [ MS_TAG_W-1:0] spill_s2_tag;
+  reg  [  BEAT_AW-1:0] spill_s2_base;
+  reg  [          2:0] spill_s2_flags;
+  reg  [          4:0] spill_s2_r_offset;
+  reg  [          7:0] spill_s2_y_offset;
+  wire [MS_DESC_W-1:0] spill_desc;
+  wire [  BEAT_AW-1:0] spill_ctx;
+  wire [  BEAT_AW-1:0] spill_r_addr;
+  wire [  BEAT_AW-1:0] spill_y_addr;
+  // Only CTX_BASE of the descriptor is used
+  // slang lint_off unused-but-set-net
+  wire                 unused_spill_desc;
+  // slang lint_on unused-but-set-net
+
+  assign spill_desc = regs_slot_desc[{spill_launch_tag, 9'd0}+:MS_DESC_W];
+  assign spill_ctx = {spill_desc[MS_D_CTX_HI_LSB+:8], spill_desc[MS_D_CTX_LO_LSB+5+:27]};
+  assign unused_spill_desc = ^spill_desc;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_s1_valid <= 1'b0;
+      spill_s2_valid <= 1'b0;
+    end else begin
+      spill_s1_valid <= spill_entry;
+      spill_s2_valid <= spill_s1_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spill_entry) begin
+      spill_s1_tag      <= spill_launch_tag;
+      spill_s1_tile3    <= {2'b00, spill_launch_tile} + {1'b0, spill_launch_tile, 1'b0};
+      spill_s1_ctx      <= spill_ctx;
+      spill_s1_flags    <= {spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end};
+      spill_s1_r_offset <= {launch_index[3:0], 1'b0};
+      spill_s1_y_offset <= launch_index + Y_RUN_OFFSET[7:0];
+    end
+    if (spill_s1_valid) begin
+      spill_s2_tag      <= spill_s1_tag;
+      spill_s2_base     <= spill_s1_ctx + {{(BEAT_AW - TILE3_W - 6) {1'b0}}, spill_s1_tile3, 6'd0};
+      spill_s2_flags    <= spill_s1_flags;
+      spill_s2_r_offset <= spill_s1_r_offset;
+      spill_s2_y_offset <= spill_s1_y_offset;
+    end
+  end
+
+  assign spill_r_addr = spill_s2_base + {{(BEAT_AW - 5) {1'b0}}, spill_s2_r_offset};
+  assign spill_y_addr = spill_s2_base + {{(BEAT_AW - 8) {1'b0}}, spill_s2_y_offset};
+
+  // --------------------------------------------------------------------------
+  // Queue entries
+  // --------------------------------------------------------------------------
+  wire                spill_order_ready;
+  wire                spill_order_valid;
+  wire [ ORDER_W-1:0] spill_order_head;
+  wire                spill_order_pop;
+  wire [MS_TAG_W-1:0] spill_head_tag;
+  wire [ BEAT_AW-1:0] spill_head_r_addr;
+  wire [ BEAT_AW-1:0] spill_head_y_addr;
+  wire                spill_head_r;
+  wire                spill_head_y;
+  wire                spill_head_end;
+  // Room is counted by the order credit, so only the handshakes are used
+  // slang lint_off unused-but-set-net
+  wire [         3:0] unused_spill_order_count;
+  wire                unused_spill_order_ready;
+  // slang lint_on unused-but-set-net
+
+  ms_fifo #(
+      .DEPTH(ORDER_DEPTH),
+      .WIDTH(ORDER_W)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(spill_s2_valid),
+      .push_ready(spill_order_ready),
+      .push_data ({spill_s2_tag, spill_r_addr, spill_y_addr, spill_s2_flags}),
+      .pop_valid (spill_order_valid),
+      .pop_ready (spill_order_pop),
+      .pop_data  (spill_order_head),
+      .count     (unused_spill_order_count)
+  );
+
+  assign unused_spill_order_ready = spill_order_ready;
+  assign {spill_head_tag, spill_head_r_addr, spill_head_y_addr, spill_head_r, spill_head_y,
+          spill_head_end} = spill_order_head;
+
+  // --------------------------------------------------------------------------
+  // Beat sequencer
+  // --------------------------------------------------------------------------
+  reg                spill_started_q;
+  reg  [        3:0] spill_step_q;
+  wire [        3:0] spill_first_step;
+  wire [        3:0] spill_step;
+  wire [        3:0] spill_next_step;
+  wire               spill_step_r;
+  wire               spill_step_end;
+  wire               spill_step_y;
+  wire               spill_step_done;
+  wire               spill_go;
+  wire [        3:0] spill_beat;
+  wire [BEAT_AW-1:0] spill_beat_addr;
+  wire [OUT_COUNT_W-1:0] spill_out_count;
+  reg                spill_d_valid;
+
+  assign spill_first_step = spill_head_r ? STEP_R_FIRST : spill_head_y ? STEP_Y_FIRST : STEP_END;
+  assign spill_step       = spill_started_q ? spill_step_q : spill_first_step;
+  assign spill_step_r     = spill_step <= STEP_R_LAST;
+  assign spill_step_end   = spill_step == STEP_END;
+  assign spill_step_y     = ~spill_step_r & ~spill_step_end;
+  assign spill_step_done  = spill_step_end |
+                            ((spill_step == STEP_R_LAST) & ~spill_head_y & ~spill_head_end) |
+                            ((spill_step == STEP_Y_LAST) & ~spill_head_end);
+  assign spill_next_step  = (spill_step == STEP_R_LAST) ? (spill_head_y ? STEP_Y_FIRST : STEP_END) :
+                            (spill_step == STEP_Y_LAST) ? STEP_END : spill_step + 4'd1;
+
+  // A beat is read only while the output FIFO holds room for it and for the
+  // beat already on its way from the buffers.
+  assign spill_go = spill_order_valid &
+                    ({1'b0, spill_out_count} + {{OUT_COUNT_W{1'b0}}, spill_d_valid} <
+                     {1'b0, OUT_LIMIT});
+  assign spill_order_pop = spill_go & spill_step_done;
+
+  assign spill_beat = spill_step_r ? spill_step : spill_step - STEP_Y_FIRST;
+  assign spill_beat_addr = (spill_step_r ? spill_head_r_addr : spill_head_y_addr) +
+                           {{(BEAT_AW - 4) {1'b0}}, spill_beat};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_started_q <= 1'b0;
+      spill_step_q    <= STEP_R_FIRST;
+    end else if (spill_go) begin
+      spill_started_q <= ~spill_step_done;
+      spill_step_q    <= spill_next_step;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Record buffers
+  // --------------------------------------------------------------------------
+  reg  [ Y_PTR_W-1:0] spill_y_rd_ptr_q;
+  reg  [ R_PTR_W-1:0] spill_r_rd_ptr_q;
+  wire                spill_y_read;
+  wire                spill_r_read;
+  wire                spill_r_free;
+  wire [  YREC_W-1:0] spill_y_data;
+  wire [MS_RREC_W-1:0] spill_r_data;
+
+  assign spill_y_read = spill_go & spill_step_y;
+  assign spill_r_read = spill_go & spill_step_r;
+  assign spill_r_free = spill_go & (spill_step == STEP_R_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_y_rd_ptr_q <= {Y_PTR_W{1'b0}};
+      spill_r_rd_ptr_q <= {R_PTR_W{1'b0}};
+    end else begin
+      if (spill_y_read) begin
+        spill_y_rd_ptr_q <= spill_y_rd_ptr_q + 1'b1;
+      end
+      if (spill_r_free) begin
+        spill_r_rd_ptr_q <= spill_r_rd_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  ms_ram_1r1w #(
+      .DEPTH(Y_DEPTH),
+      .WIDTH(YREC_W)
+  ) u_y_buffer (
+      .clk  (clk),
+      .re   (spill_y_read),
+      .raddr(spill_y_rd_ptr_q),
+      .rdata(spill_y_data),
+      .we   (spill_vec),
+      .waddr(spill_y_wr_ptr_q),
+      .wdata(launch_y)
+  );
+
+  ms_ram_1r1w #(
+      .DEPTH(R_DEPTH),
+      .WIDTH(MS_RREC_W)
+  ) u_r_buffer (
+      .clk  (clk),
+      .re   (spill_r_read),
+      .raddr(spill_r_rd_ptr_q),
+      .rdata(spill_r_data),
+      .we   (spill_vec & spill_first_symbol),
+      .waddr(spill_r_wr_ptr_q),
+      .wdata(launch_r)
+  );
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  wire take_y_used = take_valid & take_y;
+  wire take_r_used = take_valid & take_r;
+  wire take_order_used = take_valid & take_order;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_y_credit_q     <= Y_CREDIT_RESET;
+      spill_r_credit_q     <= R_CREDIT_RESET;
+      spill_order_credit_q <= ORDER_CREDIT_RESET;
+    end else begin
+      spill_y_credit_q <= spill_y_credit_q - {{(Y_CREDIT_W - 1) {1'b0}}, take_y_used}
+                                           + {{(Y_CREDIT_W - 1) {1'b0}}, spill_y_read}
+                                           + {1'b0, spill_y_dropped};
+      spill_r_credit_q <= spill_r_credit_q - {{(R_CREDIT_W - 1) {1'b0}}, take_r_used}
+                                           + {{(R_CREDIT_W - 1) {1'b0}}, spill_r_free};
+      spill_order_credit_q <= spill_order_credit_q
+                              - {{(ORDER_CREDIT_W - 1) {1'b0}}, take_order_used}
+                              + {{(ORDER_CREDIT_W - 1) {1'b0}}, spill_order_pop};
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Beat assembly
+  // --------------------------------------------------------------------------
+  reg                 spill_d_r;
+  reg                 spill_d_half;
+  reg                 spill_d_end;
+  reg                 spill_d_first;
+  reg                 spill_d_last;
+  reg  [MS_TAG_W-1:0] spill_d_tag;
+  reg  [ BEAT_AW-1:0] spill_d_addr;
+  wire [MS_AXI_DW-1:0] spill_d_y_beat;
+  wire [MS_AXI_DW-1:0] spill_d_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_d_valid <= 1'b0;
+    end else begin
+      spill_d_valid <= spill_go;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spill_go) begin
+      spill_d_r     <= spill_step_r;
+      spill_d_half  <= spill_step[0];
+      spill_d_end   <= spill_step_end;
+      spill_d_first <= (spill_step == STEP_R_FIRST) | (spill_step == STEP_Y_FIRST);
+      spill_d_last  <= (spill_step == STEP_R_LAST) | (spill_step == STEP_Y_LAST);
+      spill_d_tag   <= spill_head_tag;
+      spill_d_addr  <= spill_step_end ? {BEAT_AW{1'b0}} : spill_beat_addr;
+    end
+  end
+
+  // Level l of a y' record goes to word l, sign-extended
+  genvar level;
+  generate
+    for (level = 0; level < MS_MAX_LEVELS; level = level + 1) begin : g_level
+      assign spill_d_y_beat[level*MS_BANK_DW+:MS_BANK_DW] = {
+        {(MS_BANK_DW - MS_YP_W) {spill_y_data[level*MS_YP_W+MS_YP_W-1]}},
+        spill_y_data[level*MS_YP_W+:MS_YP_W]
+      };
+    end
+  endgenerate
+
+  assign spill_d_data = spill_d_end ? {MS_AXI_DW{1'b0}} :
+                        ~spill_d_r ? spill_d_y_beat :
+                        spill_d_half ? spill_r_data[MS_RREC_W-1:MS_AXI_DW] :
+                        spill_r_data[MS_AXI_DW-1:0];
+
+  // --------------------------------------------------------------------------
+  // Output queue
+  // --------------------------------------------------------------------------
+  wire [OUT_W-1:0] spill_out_head;
+  wire [BEAT_AW-1:0] spill_out_addr;
+  // The sequencer counts the room, so a push is never refused
+  // slang lint_off unused-but-set-net
+  wire unused_spill_out_ready;
+  // slang lint_on unused-but-set-net
+
+  ms_fifo #(
+      .DEPTH(OUT_DEPTH),
+      .WIDTH(OUT_W)
+  ) u_out (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(spill_d_valid),
+      .push_ready(unused_spill_out_ready),
+      .push_data ({spill_d_end, spill_d_first, spill_d_last, spill_d_tag, spill_d_addr,
+                   spill_d_data}),
+      .pop_valid (rot_spill_valid),
+      .pop_ready (dma_spill_ready),
+      .pop_data  (spill_out_head),
+      .count     (spill_out_count)
+  );
+
+  assign {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag, spill_out_addr,
+          rot_spill_data} = spill_out_head;
+  assign rot_spill_addr  = {spill_out_addr, 5'd0};
+  assign rot_spill_strb  = {MS_AXI_SW{~rot_spill_end}};
+  assign rot_spill_stats = {MS_DMA_STATS_W{1'b0}};
+
+endmodule
