@@ -1,10 +1,11 @@
 // ============================================================================
-// ms_rot_checker.sv : ms_rot ownership, credit and launch assertions
+// ms_rot_checker.sv : ms_rot ownership, credit, launch and spill assertions
 // ============================================================================
 
 module ms_rot_checker #(
     parameter int SLOTS = 32,
-    parameter int CREDIT_W = 6
+    parameter int CREDIT_W = 6,
+    parameter int ITERATIVE = 0
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -26,7 +27,22 @@ module ms_rot_checker #(
     input logic                issue,
     input logic                tile_taken,
     input logic                launch_ready,
-    input logic                launch_present
+    input logic                launch_present,
+    input logic                killed,
+    input logic                apri_tile,
+    input logic [         7:0] index,
+    input logic [         7:0] llr_apri_avail,
+    input logic                rot_apri_next,
+    input logic                rot_spill_valid,
+    input logic                dma_spill_ready,
+    input logic                rot_spill_end,
+    input logic                rot_spill_first,
+    input logic                rot_spill_last,
+    input logic [         1:0] rot_spill_tag,
+    input logic [        39:0] rot_spill_addr,
+    input logic [       255:0] rot_spill_data,
+    input logic [        31:0] rot_spill_strb,
+    input logic [        95:0] rot_spill_stats
 );
 
   localparam logic [15:0] KILL = 16'h2000;
@@ -148,6 +164,84 @@ module ms_rot_checker #(
   cover property (@(posedge clk) disable iff (!rst_n)
     rot_vec_valid && rot_vec_marker && rot_vec_index != 8'd0);
 
+  // --------------------------------------------------------------------------
+  // A-priori gating
+  // --------------------------------------------------------------------------
+  a_apri_word_on_chip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && apri_tile && !killed |-> index < llr_apri_avail);
+
+  // The count shows the next frame only from the second cycle after the
+  // pulse, which the slot of four cycles covers
+  a_apri_next_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && since_reset >= 8'd3 |->
+      !$past(rot_apri_next, 1) && !$past(rot_apri_next, 2) && !$past(rot_apri_next, 3));
+
+  // --------------------------------------------------------------------------
+  // Spill queue
+  // --------------------------------------------------------------------------
+  logic        spill_in_run;
+  logic [39:0] spill_next_addr;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_in_run    <= 1'b0;
+      spill_next_addr <= '0;
+    end else if (rot_spill_valid && dma_spill_ready && !rot_spill_end) begin
+      spill_in_run    <= !rot_spill_last;
+      spill_next_addr <= rot_spill_addr + 40'd32;
+    end
+  end
+
+  a_spill_uplink_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ITERATIVE == 0 |-> !rot_spill_valid && !rot_apri_next);
+
+  a_spill_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      rot_spill_valid
+  ) && (!rot_spill_valid || !$isunknown(
+      {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag, rot_spill_addr, rot_spill_strb}
+  )));
+
+  a_spill_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    since_reset >= 8'd1 && $past(rot_spill_valid && !dma_spill_ready) |->
+      rot_spill_valid && $stable({rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag,
+                                  rot_spill_addr, rot_spill_data, rot_spill_strb}));
+
+  a_spill_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_spill_valid |-> rot_spill_strb == (rot_spill_end ? 32'd0 : '1) && rot_spill_stats == '0);
+
+  a_spill_beat_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_spill_valid && !rot_spill_end |-> rot_spill_addr[4:0] == 5'd0);
+
+  // Runs are whole: a beat that does not open a run follows the previous
+  // beat of the run, and a job end never cuts a run
+  a_spill_run_open :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_spill_valid && !rot_spill_end && rot_spill_first |-> !spill_in_run);
+
+  a_spill_run_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_spill_valid && !rot_spill_end && !rot_spill_first |->
+      spill_in_run && rot_spill_addr == spill_next_addr);
+
+  a_spill_end_between_runs :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_spill_valid && rot_spill_end |-> !spill_in_run);
+
+  c_spill_stall :
+  cover property (@(posedge clk) disable iff (!rst_n) rot_spill_valid && !dma_spill_ready);
+
+  c_apri_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    apri_tile && !killed && !issue && !rot_apri_next && index >= llr_apri_avail &&
+    tile_vec_drain_valid && tile_dec_drain_valid && credit != '0);
+
   c_no_credit :
   cover property (@(posedge clk) disable iff (!rst_n)
     credit == '0 && tile_vec_drain_valid && tile_dec_drain_valid);
@@ -155,8 +249,9 @@ module ms_rot_checker #(
 endmodule
 
 bind ms_rot ms_rot_checker #(
-    .SLOTS   (MS_PACK_SLOTS),
-    .CREDIT_W(CREDIT_W)
+    .SLOTS    (MS_PACK_SLOTS),
+    .CREDIT_W (CREDIT_W),
+    .ITERATIVE(ITERATIVE)
 ) u_ms_rot_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
@@ -178,5 +273,20 @@ bind ms_rot ms_rot_checker #(
     .issue               (rot_issue),
     .tile_taken          (rot_tile_q),
     .launch_ready        (rot_launch_ready),
-    .launch_present      (rot_launch_present)
+    .launch_present      (rot_launch_present),
+    .killed              (rot_killed),
+    .apri_tile           (rot_apri),
+    .index               (rot_index_q),
+    .llr_apri_avail      (llr_apri_avail),
+    .rot_apri_next       (rot_apri_next),
+    .rot_spill_valid     (rot_spill_valid),
+    .dma_spill_ready     (dma_spill_ready),
+    .rot_spill_end       (rot_spill_end),
+    .rot_spill_first     (rot_spill_first),
+    .rot_spill_last      (rot_spill_last),
+    .rot_spill_tag       (rot_spill_tag),
+    .rot_spill_addr      (rot_spill_addr),
+    .rot_spill_data      (rot_spill_data),
+    .rot_spill_strb      (rot_spill_strb),
+    .rot_spill_stats     (rot_spill_stats)
 );

@@ -1,0 +1,82 @@
+// ============================================================================
+// ms_rot_spill_checker.sv : spill buffer room and queue assertions
+// ============================================================================
+
+module ms_rot_spill_checker #(
+    parameter int Y_DEPTH = 32,
+    parameter int R_DEPTH = 8,
+    parameter int ORDER_DEPTH = 8
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [5:0] y_credit,
+    input logic [3:0] r_credit,
+    input logic [3:0] order_credit,
+    input logic       launch_valid,
+    input logic       launch_marker,
+    input logic [4:0] y_wr_ptr,
+    input logic [4:0] y_commit,
+    input logic [4:0] y_dropped,
+    input logic       order_push,
+    input logic       order_ready,
+    input logic       out_push,
+    input logic       out_ready
+);
+
+  // --------------------------------------------------------------------------
+  // Room
+  // --------------------------------------------------------------------------
+  a_y_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) y_credit <= 6'(Y_DEPTH));
+
+  a_r_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) r_credit <= 4'(R_DEPTH));
+
+  a_order_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) order_credit <= 4'(ORDER_DEPTH));
+
+  // --------------------------------------------------------------------------
+  // Buffers
+  // --------------------------------------------------------------------------
+  // The run being built lies between the commit and the write pointer
+  a_y_partial_run :
+  assert property (@(posedge clk) disable iff (!rst_n) 5'(y_wr_ptr - y_commit) < 5'd12);
+
+  a_y_drop_marker :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    y_dropped != 5'd0 |-> launch_valid && launch_marker);
+
+  a_order_push :
+  assert property (@(posedge clk) disable iff (!rst_n) order_push |-> order_ready);
+
+  a_out_push :
+  assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
+
+  c_y_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) y_dropped != 5'd0);
+
+  c_y_no_room :
+  cover property (@(posedge clk) disable iff (!rst_n) y_credit == 6'd0);
+
+endmodule
+
+bind ms_rot_spill ms_rot_spill_checker #(
+    .Y_DEPTH    (Y_DEPTH),
+    .R_DEPTH    (R_DEPTH),
+    .ORDER_DEPTH(ORDER_DEPTH)
+) u_ms_rot_spill_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .y_credit    (spill_y_credit_q),
+    .r_credit    (spill_r_credit_q),
+    .order_credit(spill_order_credit_q),
+    .launch_valid(launch_valid),
+    .launch_marker(launch_marker),
+    .y_wr_ptr    (spill_y_wr_ptr_q),
+    .y_commit    (spill_y_commit_q),
+    .y_dropped   (spill_y_dropped),
+    .order_push  (spill_s2_valid),
+    .order_ready (spill_order_ready),
+    .out_push    (spill_d_valid),
+    .out_ready   (unused_spill_out_ready)
+);
