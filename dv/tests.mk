@@ -95,7 +95,8 @@ VERILATOR_TESTS += dma_iterative
 # Search
 # ----------------------------------------------------------------------------
 $(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, rot_unit,  tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
+$(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
+$(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_spill)
 
 VERILATOR_TESTS += span_unit
 

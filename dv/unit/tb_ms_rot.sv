@@ -3,6 +3,7 @@
 // ============================================================================
 
 module tb_ms_rot;
+  parameter int ITERATIVE = 0;
   `include "ms_defs.vh"
   import "DPI-C" function int ms_model_qr(input int n, input int m, input int mod, input int h[64],
       input int unsigned noise, output int unsigned rrec[16], output int qh[64]);
@@ -28,6 +29,7 @@ module tb_ms_rot;
     int unsigned rrec[12][16];
     int qh[12][64];
     int y[168][16];
+    int yrec[168][8];
   } tile_t;
   tile_t tiles[$];
   int vec_fill = 0, dec_fill = 0;   // next tile index to fill
@@ -50,15 +52,22 @@ module tb_ms_rot;
   logic [255:0] vec_rd_data, q_rd_data; logic [511:0] r_rd_data;
   logic pack_credit = 0;
   wire vvalid, vmarker; wire [15:0] vinfo_o; wire [7:0] vindex; wire [159:0] vy; wire [511:0] vr;
+  wire spill_valid, spill_end, spill_first, spill_last; wire [1:0] spill_tag; wire [39:0] spill_addr;
+  wire [255:0] spill_data; wire [31:0] spill_strb; wire [95:0] spill_stats; wire apri_next;
+  logic spill_ready = 1; logic [7:0] apri_avail = 0;
 
-  ms_rot dut(.clk(clk), .rst_n(rst_n), .regs_slot_desc(desc), .regs_slot_kill(kill),
+  ms_rot #(.ITERATIVE(ITERATIVE)) dut(.clk(clk), .rst_n(rst_n), .regs_slot_desc(desc), .regs_slot_kill(kill),
     .tile_vec_drain_valid(vec_drain_valid), .tile_vec_drain_info(vec_drain_info), .rot_vec_drain_done(vec_done),
     .rot_vec_rd_en(vec_rd_en), .rot_vec_rd_half(vec_rd_half), .rot_vec_rd_row(vec_rd_row), .tile_vec_rd_data(vec_rd_data),
     .tile_dec_drain_valid(dec_drain_valid), .tile_dec_drain_info(dec_drain_info), .rot_dec_drain_done(dec_done),
     .rot_q_rd_en(q_rd_en), .rot_q_rd_part(q_rd_part), .rot_q_rd_addr(q_rd_addr), .tile_q_rd_data(q_rd_data),
     .rot_r_rd_en(r_rd_en), .rot_r_rd_part(r_rd_part), .rot_r_rd_addr(r_rd_addr), .tile_r_rd_data(r_rd_data),
     .pack_credit(pack_credit), .rot_vec_valid(vvalid), .rot_vec_marker(vmarker), .rot_vec_info(vinfo_o),
-    .rot_vec_index(vindex), .rot_vec_y(vy), .rot_vec_r(vr));
+    .rot_vec_index(vindex), .rot_vec_y(vy), .rot_vec_r(vr),
+    .rot_spill_valid(spill_valid), .dma_spill_ready(spill_ready), .rot_spill_end(spill_end),
+    .rot_spill_first(spill_first), .rot_spill_last(spill_last), .rot_spill_tag(spill_tag),
+    .rot_spill_addr(spill_addr), .rot_spill_data(spill_data), .rot_spill_strb(spill_strb),
+    .rot_spill_stats(spill_stats), .llr_apri_avail(apri_avail), .rot_apri_next(apri_next));
 
   // reads (one cycle latency) and ownership
   always @(posedge clk) begin
@@ -68,6 +77,7 @@ module tb_ms_rot;
     end
     if (q_rd_en) begin
       if (rst_n && (!dfull[q_rd_part] || q_rd_part != ddp)) fail("q read of a part not owned");
+      if (rst_n && dinfo[q_rd_part][11]) fail("Q^H read on a reloaded tile");
       q_rd_data <= qmem[q_rd_part][q_rd_addr];
     end
     if (r_rd_en) begin
@@ -83,9 +93,13 @@ module tb_ms_rot;
       if (dec_done) begin if (!dfull[ddp]) fail("dec done on empty"); dfull[ddp] <= 0; ddp <= (ddp + 1) % 3; end
       if (!vfull[vfp] && !(vdp == vfp && vec_done && 0) && vec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
         tile_t t; t = tiles[vec_fill];
-        for (int v = 0; v < 168; v++) for (int m = 0; m < t.m; m++) begin
-          int w; w = v * t.m + m;
-          vmem[vfp][w % 8][w / 8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
+        if (t.info[11]) begin
+          for (int v = 0; v < 168; v++) for (int l = 0; l < 8; l++) vmem[vfp][l][v] = t.yrec[v][l];
+        end else begin
+          for (int v = 0; v < 168; v++) for (int m = 0; m < t.m; m++) begin
+            int w; w = v * t.m + m;
+            vmem[vfp][w % 8][w / 8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
+          end
         end
         vfull[vfp] <= 1; vinfo[vfp] <= t.info; vfp <= 1 - vfp; vec_fill++;
       end
@@ -93,7 +107,8 @@ module tb_ms_rot;
         tile_t t; t = tiles[dec_fill];
         for (int sc = 0; sc < 12; sc++) begin
           for (int k = 0; k < 4; k++) for (int m = 0; m < 8; m++)
-            qmem[dfp][4*sc+k][32*m+:32] = {t.qh[sc][2*(8*k+m)+1][15:0], t.qh[sc][2*(8*k+m)][15:0]};
+            qmem[dfp][4*sc+k][32*m+:32] = t.info[11] ? 32'hxxxxxxxx :
+                {t.qh[sc][2*(8*k+m)+1][15:0], t.qh[sc][2*(8*k+m)][15:0]};
           for (int w = 0; w < 16; w++) rmem[dfp][sc][32*w+:32] = t.rrec[sc][w];
         end
         dfull[dfp] <= 1; dinfo[dfp] <= t.info; dfp <= (dfp + 1) % 3; dec_fill++;
@@ -112,12 +127,12 @@ module tb_ms_rot;
   end
 
   // launch checks
-  int last_launch = -100, gaps_bad = 0, launches = 0, steady = 0, markers = 0, data = 0;
+  int last_launch = -100, gaps_bad = 0, launches = 0, phase_launches = 0, steady = 0, markers = 0, data = 0, reloads = 0;
   int kill_cycle[4] = '{default: 1 << 30};
   always @(negedge clk) begin
     if (rst_n && vvalid) begin
       tile_t t;
-      launches++;
+      launches++; phase_launches++;
       credit_due.push_back(cycle + credit_delay + $urandom_range(credit_delay));
       if (steady && last_launch >= 0 && cycle - last_launch != 4) begin gaps_bad++; $display("gap %0d at %0d (tile %0d index %0d)", cycle - last_launch, cycle, expect_tile, vindex); end
       if (cycle - last_launch < 4) fail("launches closer than 4 cycles");
@@ -125,6 +140,7 @@ module tb_ms_rot;
       t = tiles[expect_tile];
       checks++;
       if (vindex != expect_index) fail($sformatf("index %0d expected %0d (tile %0d)", vindex, expect_index, expect_tile));
+      if (ITERATIVE) note_launch(t);
       if (vmarker) begin
         markers++;
         if (vinfo_o !== (t.info | 16'h2000)) fail($sformatf("marker info %h tile %h", vinfo_o, t.info));
@@ -137,21 +153,162 @@ module tb_ms_rot;
         if (kill_cycle[t.info[1:0]] + 14 < cycle) fail("data long after kill");
         if (vinfo_o !== t.info) fail("data info");
         tt = expect_index / 12; sc = expect_index % 12;
-        ms_model_rot(t.n, t.m, t.rrec[sc], t.qh[sc], t.y[expect_index], yp);
+        if (t.info[11]) begin
+          for (int l = 0; l < 8; l++) yp[l] = t.yrec[expect_index][l];
+          reloads++;
+        end else begin
+          ms_model_rot(t.n, t.m, t.rrec[sc], t.qh[sc], t.y[expect_index], yp);
+        end
+        if (ITERATIVE && t.info[12]) expect_spill(t, expect_index, yp);
         for (int l = 0; l < 8; l++) begin
           checks++;
           if ($signed(vy[20*l+:20]) != yp[l]) fail($sformatf("tile %0d vec %0d level %0d: y' %0d model %0d", expect_tile, expect_index, l, $signed(vy[20*l+:20]), yp[l]));
         end
         for (int w = 0; w < 16; w++) if (vr[32*w+:32] !== t.rrec[sc][w]) begin fail("R record"); break; end
+        if (ITERATIVE && expect_index == 167 && t.info[14]) expect_end(t.info[1:0]);
         expect_index++;
         if (expect_index == 168) begin expect_tile++; expect_index = 0; end
       end
     end
   end
 
-  function automatic void make_tile(int tag, logic [15:0] flags, int tile_no);
+  // --------------------------------------------------------------------------
+  // Spill queue: expected entries from the launches, layout of the context
+  // --------------------------------------------------------------------------
+  typedef struct {
+    bit is_end, first, last;
+    logic [1:0] tag;
+    logic [39:0] addr;
+    logic [255:0] data;
+  } beat_t;
+  beat_t spill_expect[$];
+  beat_t run_pending[$];
+  logic [39:0] slot_ctx[4];
+  bit slot_spill[4], slot_apri[4];
+  int spill_beats = 0, spill_ends = 0, spill_ready_pct = 100, spill_hold = 0, last_tiles = 0;
+  int tile_frame[$];     // frame of each tile, -1 for none
+  int frame_words[$];    // words of each frame on chip
+  bit frame_hold[$];     // words never arrive (frame of a tile killed early)
+  int head_frame = 0, apri_pct = 0, apri_pulses = 0;
+  bit apri_switch = 0;
+
+  function automatic logic [39:0] tile_base(tile_t t);
+    return slot_ctx[t.info[1:0]] + 40'd6144 * t.info[10:2];
+  endfunction
+
+  function automatic void expect_spill(tile_t t, int index, int yp[8]);
+    beat_t b; int sc; sc = index % 12;
+    b.is_end = 0; b.tag = t.info[1:0];
+    if (index < 12) for (int half = 0; half < 2; half++) begin
+      b.first = (half == 0); b.last = (half == 1);
+      b.addr = tile_base(t) + 64 * sc + 32 * half;
+      for (int w = 0; w < 8; w++) b.data[32*w+:32] = t.rrec[sc][8*half+w];
+      spill_expect.push_back(b);
+    end
+    b.first = (sc == 0); b.last = (sc == 11);
+    b.addr = tile_base(t) + 768 + 32 * index;
+    for (int l = 0; l < 8; l++) b.data[32*l+:32] = yp[l];
+    run_pending.push_back(b);
+    if (sc == 11) begin
+      while (run_pending.size() > 0) spill_expect.push_back(run_pending.pop_front());
+    end
+  endfunction
+
+  function automatic void expect_end(logic [1:0] tag);
+    beat_t b;
+    b.is_end = 1; b.first = 0; b.last = 0; b.tag = tag; b.addr = '0; b.data = '0;
+    spill_expect.push_back(b);
+  endfunction
+
+  // A tile killed part way through queues no partial y' run. The frame of
+  // a tile that owns one must have had the vector's word at issue, which
+  // is MS_ROT_LATENCY cycles before the launch.
+  int hist_frame[64], hist_avail[64];
+  task automatic note_launch(tile_t t);
+    int c; c = (cycle - MS_ROT_LATENCY) % 64;
+    if (vmarker) begin
+      run_pending.delete();
+      if (t.info[14]) expect_end(t.info[1:0]);
+    end else if (tile_frame[expect_tile] >= 0) begin
+      checks++;
+      if (hist_frame[c] != tile_frame[expect_tile] || vindex >= hist_avail[c])
+        fail($sformatf("vector %0d of frame %0d issued with frame %0d avail %0d", vindex,
+                       tile_frame[expect_tile], hist_frame[c], hist_avail[c]));
+    end
+  endtask
+
+  logic spill_held = 0;
+  beat_t held;
+  always @(posedge clk) begin
+    if (spill_hold > 0) begin spill_ready <= 0; spill_hold--; end
+    else if (ITERATIVE && spill_ready_pct < 100 && $urandom_range(999) == 0) spill_hold = $urandom_range(300, 40);
+    else spill_ready <= ($urandom_range(99) < spill_ready_pct);
+    if (rst_n) begin
+      if (!ITERATIVE && (spill_valid || apri_next)) fail("spill queue or a-priori activity in the uplink build");
+      // valid is held with its entry until taken
+      if (spill_held && (!spill_valid || spill_end !== held.is_end || spill_addr !== held.addr ||
+                         spill_data !== held.data || spill_tag !== held.tag))
+        fail("spill entry changed before it was taken");
+      spill_held <= spill_valid && !spill_ready;
+      held.is_end = spill_end; held.addr = spill_addr; held.data = spill_data; held.tag = spill_tag;
+      if (spill_valid && spill_ready) begin
+        beat_t e;
+        spill_beats++;
+        checks++;
+        if (spill_expect.size() == 0) fail($sformatf("spill entry not expected: end %0d addr %h", spill_end, spill_addr));
+        else begin
+          e = spill_expect.pop_front();
+          if (spill_end !== e.is_end || spill_tag !== e.tag)
+            fail($sformatf("spill entry end %0d tag %0d, expected end %0d tag %0d", spill_end, spill_tag, e.is_end, e.tag));
+          else if (e.is_end) begin
+            spill_ends++;
+            if (spill_strb !== '0) fail("job end with strobes");
+          end else begin
+            if (spill_addr !== e.addr) fail($sformatf("spill address %h expected %h", spill_addr, e.addr));
+            if (spill_data !== e.data) fail($sformatf("spill data at %h: %h expected %h", spill_addr, spill_data, e.data));
+            if (spill_first !== e.first || spill_last !== e.last) fail($sformatf("spill run flags at %h", spill_addr));
+            if (spill_strb !== '1) fail("spill beat strobes");
+          end
+          if (spill_stats !== '0) fail("spill statistics not zero");
+        end
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // A-priori input: frames in tile order, words arriving at random
+  // --------------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    hist_frame[cycle % 64] <= apri_switch ? -1 : head_frame;
+    hist_avail[cycle % 64] <= apri_avail;
+    if (rst_n) begin
+      for (int f = head_frame; f < head_frame + 2 && f < frame_words.size(); f++)
+        if (!frame_hold[f] && frame_words[f] < 168 && $urandom_range(99) < apri_pct)
+          frame_words[f] = (frame_words[f] + $urandom_range(8, 1) > 168) ? 168 : frame_words[f] + $urandom_range(8, 1);
+      // The count shows the next frame from the second cycle after the pulse
+      if (apri_next) begin
+        apri_pulses++;
+        if (head_frame >= frame_words.size()) fail("a-priori pulse with no frame");
+        apri_switch <= 1;
+      end else if (apri_switch) begin
+        apri_switch <= 0;
+        head_frame <= head_frame + 1;
+        apri_avail <= (head_frame + 1 < frame_words.size()) ? frame_words[head_frame + 1] : 0;
+      end else begin
+        apri_avail <= (head_frame < frame_words.size()) ? frame_words[head_frame] : 0;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Tiles and jobs
+  // --------------------------------------------------------------------------
+  function automatic void make_tile(int tag, logic [15:0] flags, int tile_no, bit hold = 0);
     tile_t t; int h[64]; int amp;
     t.info = flags; t.info[1:0] = tag; t.info[10:2] = tile_no;
+    if (ITERATIVE && slot_spill[tag]) t.info[12] = 1;
+    if (flags[14]) last_tiles++;
     t.n = slot_n[tag]; t.m = slot_m[tag]; t.mod = desc[512*tag + 40 +: 2];
     for (int sc = 0; sc < 12; sc++) begin
       amp = 1 << $urandom_range(15, 4);
@@ -159,41 +316,105 @@ module tb_ms_rot;
       void'(ms_model_qr(t.n, t.m, t.mod, h, ($urandom & 32'hFFFF0000) | $urandom_range(4000, 1), t.rrec[sc], t.qh[sc]));
     end
     for (int v = 0; v < 168; v++) for (int i = 0; i < 16; i++) t.y[v][i] = $signed($urandom_range(65535)) - 32768;
+    // y' records: 20-bit levels, sign-extended, zero above 2N
+    for (int v = 0; v < 168; v++) for (int l = 0; l < 8; l++)
+      t.yrec[v][l] = (l < 2 * t.n) ? $signed($urandom_range((1 << 20) - 1)) - (1 << 19) : 0;
+    if (ITERATIVE && slot_apri[tag] && !flags[15]) begin
+      tile_frame.push_back(frame_words.size());
+      frame_words.push_back(0);
+      frame_hold.push_back(hold);
+    end else tile_frame.push_back(-1);
     tiles.push_back(t);
   endfunction
 
-  task automatic set_slot(int s);
+  task automatic set_slot(int s, bit spill = 0, bit apri = 0);
     slot_n[s] = $urandom_range(4, 1); slot_m[s] = $urandom_range(8, slot_n[s]);
     desc[512*s+:512] = {16{$urandom}};
     desc[512*s + MS_D_N_LSB +: 3] = slot_n[s];
     desc[512*s + MS_D_M_LSB +: 4] = slot_m[s];
+    if (ITERATIVE) begin
+      // CTX_BASE is 64-byte aligned, at times just below a 4 KB page
+      slot_ctx[s] = {$urandom, $urandom} & 40'hFF_FFFF_FFC0;
+      if ($urandom_range(1)) slot_ctx[s][11:6] = 6'h3F;
+      desc[512*s + MS_D_CTX_LO_LSB +: 32] = slot_ctx[s][31:0];
+      desc[512*s + MS_D_CTX_HI_LSB +: 8] = slot_ctx[s][39:32];
+      desc[512*s + MS_D_FLAG_SPILL] = spill;
+      desc[512*s + MS_D_FLAG_RELOAD] = 0;
+      desc[512*s + MS_D_FLAG_APRIORI] = apri;
+      slot_spill[s] = spill; slot_apri[s] = apri;
+    end
   endtask
 
+  task automatic wait_tiles(int count, int limit);
+    for (int w = 0; w < limit && expect_tile != count; w++) @(negedge clk);
+    if (expect_tile != count) fail($sformatf("stalled at tile %0d index %0d", expect_tile, expect_index));
+  endtask
+
+  task automatic check_gaps(string phase);
+    $display("%s: %0d launches, %0d bad gaps", phase, phase_launches, gaps_bad);
+    if (gaps_bad != 0) fail($sformatf("launch gaps at full rate in %s", phase));
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Sequence
+  // --------------------------------------------------------------------------
   initial begin
-    for (int s = 0; s < 4; s++) set_slot(s);
+    for (int s = 0; s < 4; s++) set_slot(s, s != 1, 0);
     // phase 1: full rate, mixed jobs, no kills
-    for (int i = 0; i < 6; i++) make_tile($urandom_range(3), (i == 5) ? 16'h4000 : 16'h0000, i);
+    for (int i = 0; i < 6; i++) make_tile($urandom_range(3), (i == 5 || (ITERATIVE && i == 2)) ? 16'h4000 : 16'h0000, i);
     fill_delay = 100;
     repeat (3) @(negedge clk); rst_n = 1;
     wait (vvalid); @(negedge clk); steady = 1;
     wait (expect_tile == 6);
     steady = 0;
-    $display("phase 1: %0d launches, %0d bad gaps", launches, gaps_bad);
-    if (gaps_bad != 0) fail("launch gaps at full rate");
-    // phase 2: killed and empty tiles, slow fills, scarce credits, kill mid tile
-    credit_delay = 200; fill_delay = 3;
+    check_gaps("phase 1");
+    // phase 2: killed and empty tiles, slow fills, scarce credits, kill mid
+    // tile, spill queue stalls
+    credit_delay = 200; fill_delay = 3; spill_ready_pct = 30;
     make_tile(0, 16'h2000, 0);
     make_tile(1, 16'hE000, 0);
     make_tile(2, 16'h0000, 1);
     make_tile(3, 16'h0000, 2);
-    make_tile(3, 16'h0000, 3);
+    make_tile(3, 16'h4000, 3);
     make_tile(0, 16'h0000, 4);
     wait (expect_tile == 8 && expect_index == 20);
     kill[3] = 1; kill_cycle[3] = cycle; kill[2] = 1; kill_cycle[2] = cycle;
     wait (expect_tile == 11);
-    kill = 0;
-    for (int w = 0; w < 20000 && expect_tile != 12; w++) @(negedge clk);
-    if (expect_tile != 12) fail($sformatf("stalled at tile %0d index %0d", expect_tile, expect_index));
+    kill = 0; kill_cycle = '{default: 1 << 30};
+    wait_tiles(12, 20000);
+    if (ITERATIVE) begin
+      // phase 3: reloaded tiles between computed ones at full rate
+      credit_delay = 30; fill_delay = 100; spill_ready_pct = 100;
+      for (int w = 0; w < 20000 && (spill_expect.size() != 0 || credit_due.size() != 0); w++) @(negedge clk);
+      make_tile(1, 16'h0800, 5);
+      make_tile(1, 16'h0800, 6);
+      make_tile(0, 16'h0000, 7);
+      make_tile(1, 16'h4800, 8);
+      make_tile(2, 16'h4000, 9);
+      phase_launches = 0; gaps_bad = 0; last_launch = -100;
+      wait (vvalid); @(negedge clk); steady = 1;
+      wait_tiles(17, 20000);
+      steady = 0;
+      check_gaps("phase 3");
+      if (reloads != 3 * 168) fail($sformatf("%0d reloaded vectors", reloads));
+      // phase 4: a-priori words arriving at random, a killed frame tile
+      // whose words never arrive, an EMPTY tile, spill stalls
+      set_slot(1, 0, 1); set_slot(3, 0, 1);
+      apri_pct = 12; spill_ready_pct = 60; fill_delay = 50;
+      make_tile(1, 16'h0000, 0);
+      make_tile(3, 16'h0000, 0);
+      make_tile(1, 16'h2000, 1, 1);
+      make_tile(0, 16'h0000, 2);
+      make_tile(1, 16'h0800, 3);
+      make_tile(3, 16'hE000, 0);
+      make_tile(1, 16'h4000, 4);
+      wait_tiles(24, 60000);
+      for (int w = 0; w < 20000 && spill_expect.size() != 0; w++) @(negedge clk);
+      if (spill_expect.size() != 0) fail($sformatf("%0d spill entries never sent", spill_expect.size()));
+      if (apri_pulses != 5) fail($sformatf("%0d a-priori pulses for 5 frames", apri_pulses));
+      if (spill_ends != last_tiles) fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
+      $display("spill: %0d entries, %0d job ends; a-priori: %0d frames", spill_beats, spill_ends, apri_pulses);
+    end
     $display("tb_ms_rot: %0d launches (%0d data, %0d markers), %0d checks, %0d errors", launches, data, markers, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED"); else $display("TEST FAILED");
     $finish;
