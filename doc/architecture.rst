@@ -444,11 +444,25 @@ pair it with the LLR copy. An issue that would queue a spill run waits until
 the spill buffer of ms_rot has room for it, as a vector waits for an output
 credit.
 
+ms_rot forms the entries at the launch of each vector, from the y' and R
+record that it sends to ms_span. The entries of a tile leave in launch order,
+so R records 0 to 11 come first and the R record of subcarrier 11 precedes the
+y' run of symbol 0. The job-end entry follows the final launch (vector 167 or
+a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
+part way through still queues the whole runs of the vectors launched before
+the kill, which the write engine drops because the job is killed, but never
+part of a y' run. The spill buffer holds 32 y' records, 8 R records and 8
+entries of runs and job ends. Its room is taken at the issue, 12 cycles before
+the launch, and returned as each record leaves, so while dma_spill_ready stays
+high the buffer never holds back an issue.
+
 On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
 into the decomposition part, one per interval. ms_rot reads no Q^H and takes
 y' from the vector half, where the y' record of vector 12 t + sc is row
-12 t + sc of the eight banks (level l in bank l). The launch latency does not
-change.
+12 t + sc of the eight banks (level l in bank l). The row is read in phase 3
+of the vector's slot together with the R record, so the vector half of a
+reloaded tile is freed in phase 3 of its last slot rather than in phase 1. The
+launch latency does not change.
 
 The a-priori input (ms_llr_apri_in, part of ms_llr) takes the a-priori stream
 and unpacks each frame into one 256-bit word per vector, layer n bit b at bit
