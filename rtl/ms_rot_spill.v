@@ -251,7 +251,6 @@ module ms_rot_spill (
   wire               spill_step_done;
   wire               spill_go;
   wire [        3:0] spill_beat;
-  wire [BEAT_AW-1:0] spill_beat_addr;
   wire [OUT_COUNT_W-1:0] spill_out_count;
   reg                spill_d_valid;
 
@@ -274,8 +273,6 @@ module ms_rot_spill (
   assign spill_order_pop = spill_go & spill_step_done;
 
   assign spill_beat = spill_step_r ? spill_step : spill_step - STEP_Y_FIRST;
-  assign spill_beat_addr = (spill_step_r ? spill_head_r_addr : spill_head_y_addr) +
-                           {{(BEAT_AW - 4) {1'b0}}, spill_beat};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -375,7 +372,9 @@ module ms_rot_spill (
   reg                 spill_d_first;
   reg                 spill_d_last;
   reg  [MS_TAG_W-1:0] spill_d_tag;
-  reg  [ BEAT_AW-1:0] spill_d_addr;
+  reg  [ BEAT_AW-1:0] spill_d_start;
+  reg  [         3:0] spill_d_beat;
+  wire [ BEAT_AW-1:0] spill_d_addr;
   wire [MS_AXI_DW-1:0] spill_d_y_beat;
   wire [MS_AXI_DW-1:0] spill_d_data;
 
@@ -395,9 +394,14 @@ module ms_rot_spill (
       spill_d_first <= (spill_step == STEP_R_FIRST) | (spill_step == STEP_Y_FIRST);
       spill_d_last  <= (spill_step == STEP_R_LAST) | (spill_step == STEP_Y_LAST);
       spill_d_tag   <= spill_head_tag;
-      spill_d_addr  <= spill_step_end ? {BEAT_AW{1'b0}} : spill_beat_addr;
+      spill_d_start <= spill_step_end ? {BEAT_AW{1'b0}} :
+                       spill_step_r ? spill_head_r_addr : spill_head_y_addr;
+      spill_d_beat  <= spill_step_end ? 4'd0 : spill_beat;
     end
   end
+
+  // The beat's place in its run is added a stage after the run is chosen
+  assign spill_d_addr = spill_d_start + {{(BEAT_AW - 4) {1'b0}}, spill_d_beat};
 
   // Level l of a y' record goes to word l, sign-extended
   genvar level;
