@@ -75,6 +75,7 @@ module ms_rot #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
+  reg                  rot_run_q;
   reg                  rot_tile_q;
   reg  [   INFO_W-1:0] rot_tile_info_q;
   reg  [          3:0] rot_tile_ports_q;
@@ -152,8 +153,9 @@ module ms_rot #(
   // marker needs none.
   assign rot_issue_apri = ~rot_apri | rot_killed | (rot_index_q < llr_apri_avail);
 
-  assign rot_issue = ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid & (|rot_credit_q) &
-                     rot_issue_apri & rot_spill_room;
+  // rot_run_q keeps the issue closed while rst_n is asserted
+  assign rot_issue = rot_run_q & ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid &
+                     (|rot_credit_q) & rot_issue_apri & rot_spill_room;
   assign rot_issue_data = rot_issue & ~rot_killed;
   assign rot_issue_final = rot_killed | (rot_index_q == LAST_INDEX);
   assign rot_slot_end = rot_slot_q & (&rot_phase_q);
@@ -167,6 +169,7 @@ module ms_rot #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rot_run_q         <= 1'b0;
       rot_tile_q        <= 1'b0;
       rot_index_q       <= {INDEX_W{1'b0}};
       rot_sc_q          <= {MS_SC_W{1'b0}};
@@ -177,6 +180,7 @@ module ms_rot #(
       rot_slot_reload_q <= 1'b0;
       rot_slot_final_q  <= 1'b0;
     end else begin
+      rot_run_q <= 1'b1;
       if (rot_issue) begin
         rot_tile_q        <= ~rot_issue_final;
         rot_slot_q        <= 1'b1;

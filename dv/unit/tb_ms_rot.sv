@@ -355,6 +355,24 @@ module tb_ms_rot;
     if (gaps_bad != 0) fail($sformatf("launch gaps at full rate in %s", phase));
   endtask
 
+  // Every output is idle while rst_n is low, and the testbench drops its own
+  // state with the block's
+  task automatic reset_block(int cycles);
+    @(negedge clk); rst_n = 0;
+    repeat (cycles) begin
+      @(negedge clk);
+      checks++;
+      if (vvalid || spill_valid || apri_next || vec_done || dec_done || vec_rd_en || q_rd_en || r_rd_en)
+        fail("output active in reset");
+    end
+    tiles.delete(); tile_frame.delete(); frame_words.delete(); frame_hold.delete();
+    vec_fill = 0; dec_fill = 0; expect_tile = 0; expect_index = 0;
+    vfull = '{default: 0}; dfull = '{default: 0}; vfp = 0; vdp = 0; dfp = 0; ddp = 0;
+    spill_expect.delete(); run_pending.delete(); credit_due.delete();
+    head_frame = 0; apri_switch = 0; apri_avail = 0; spill_held = 0; last_launch = -100;
+    kill = 0; spill_ends = 0; last_tiles = 0; apri_pulses = 0;
+  endtask
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -414,6 +432,27 @@ module tb_ms_rot;
       if (apri_pulses != 5) fail($sformatf("%0d a-priori pulses for 5 frames", apri_pulses));
       if (spill_ends != last_tiles) fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
       $display("spill: %0d entries, %0d job ends; a-priori: %0d frames", spill_beats, spill_ends, apri_pulses);
+      // phase 5: reset with launches and spill entries in flight, and tiles
+      // waiting in the stores from the first cycle after the release
+      set_slot(0, 1, 0); set_slot(1, 0, 1);
+      spill_ready_pct = 10; fill_delay = 100; apri_pct = 30;
+      make_tile(0, 16'h0000, 10);
+      make_tile(0, 16'h0000, 11);
+      make_tile(1, 16'h4000, 12);
+      wait (expect_tile == 25 && expect_index == 30);
+      if (spill_expect.size() == 0) fail("no spill entry in flight at the reset");
+      reset_block(3);
+      make_tile(0, 16'h0000, 0);
+      make_tile(1, 16'h0800, 1);
+      make_tile(1, 16'h4000, 2);
+      make_tile(0, 16'h4000, 3);
+      @(negedge clk); rst_n = 1;
+      spill_ready_pct = 60;
+      wait_tiles(4, 20000);
+      for (int w = 0; w < 20000 && spill_expect.size() != 0; w++) @(negedge clk);
+      if (spill_expect.size() != 0) fail($sformatf("%0d spill entries never sent after the reset", spill_expect.size()));
+      if (apri_pulses != 2) fail($sformatf("%0d a-priori pulses for 2 frames after the reset", apri_pulses));
+      if (spill_ends != last_tiles) fail($sformatf("%0d job ends after the reset, %0d expected", spill_ends, last_tiles));
     end
     $display("tb_ms_rot: %0d launches (%0d data, %0d markers), %0d checks, %0d errors", launches, data, markers, checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED"); else $display("TEST FAILED");
