@@ -108,7 +108,11 @@ LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_
 $(call sim_test, llr_uplink,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50, $(LLR_RANDOM))
 $(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50, $(LLR_RANDOM))
 
-VERILATOR_TESTS += llr_uplink llr_iterative
+LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
+
+$(call sim_test, llr_apri_in, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 4, +epochs=6 +jobs=10, $(LLR_APRI_RANDOM))
+
+VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
 
 # ----------------------------------------------------------------------------
 # Decomposition
