@@ -450,18 +450,41 @@ y' from the vector half, where the y' record of vector 12 t + sc is row
 12 t + sc of the eight banks (level l in bank l). The launch latency does not
 change.
 
-The a-priori input (ms_llr_apri_in, part of ms_llr) takes the a-priori stream
-and unpacks each frame into one 256-bit word per vector, layer n bit b at bit
-8 (8 n + b), in a buffer of two frames. It learns the order of frames from the
-tile commands that ms_jobq hands to ms_dma. Every tile of an APRIORI job that
-is not EMPTY owns one frame, of 21 N Q beats. ms_rot issues a vector of such a
-tile only when its a-priori word is on chip, and a killed tile's marker needs
-none. The input reads the word of every launched vector of such a tile so that
-it is on apri_vec_llr in the cycle of the vector's group 0, and it drives zero
-for every other vector. A frame's buffer is freed when the frame has been taken
-from the stream and the tile's last launch has been read. The frame of a tile
-that ms_rot ended as killed is still taken from the stream, and its words are
-never read.
+The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
+takes the a-priori stream and unpacks each frame into one 256-bit word per
+vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
+words behind the one-read one-write RAM wrapper, written whole). It learns
+the order of frames from the tile commands that ms_jobq hands to ms_dma.
+Every tile of an APRIORI job that is not EMPTY owns one frame, of 21 N Q
+beats. The first tile of such a job queues the job's frame format, and each
+owning tile adds one to the frames owed to its slot. The queue holds one
+entry per slot.
+
+A frame is taken in the buffer entry of its sequence number modulo 2, and
+it may start only when the tile two frames back has had its last launch
+read. The beats of a frame go through a two-entry queue to the unpacker,
+which completes at most one vector word per cycle. At N Q of 8 or more a beat
+is taken every cycle, so apri_tready stays high within a frame at the full
+rate of 4 beats per vector. At N Q below 8 a beat that holds more than one
+vector is kept for one cycle per vector.
+
+ms_rot issues a vector of an owning tile only when its a-priori word is on
+chip, and a killed tile's marker needs none. The input reads the word of
+every launched vector of such a tile MS_SPAN_LATENCY - 2 cycles after the
+launch, so that it is on apri_vec_llr in the cycle of the vector's group 0,
+and it drives zero for every other vector. A frame's buffer is freed when the
+frame has been taken from the stream and the tile's last launch (vector 167
+or its marker) has been read. The frame of a tile that ms_rot ended as killed
+is still taken from the stream, and its words are never read. The vectors of
+a frame cut short by an early TLAST that were not received are never counted
+in llr_apri_avail, so ms_rot waits until the kill reaches it and ends the tile
+with a marker.
+
+llr_apri_busy is high for a slot while a frame owed to its job has not been
+taken whole. ms_jobq holds the job's completion record while it is high, as
+for dma_rd_busy, so that an aborted job completes only after its frames have
+been passed (interface specification, section 8.2) and a slot is never reused
+while frames of its previous job are owed.
 
 The signals of the a-priori input are listed in the following table.
 
@@ -484,6 +507,7 @@ llr_apri_avail         8      Vectors of the head frame on chip, 0 to 168.
 apri_vec_llr           256    A-priori word of the vector in its group 0 cycle
 llr_frame_err_valid    1      Pulse: framing error of the job in the next field
 llr_frame_err_tag      2
+llr_apri_busy          4      Per slot: a frame owed to the job is not yet taken
 =====================  =====  ==================================================
 
 ms_rot issues vector i of a tile that owns a frame only when i is below
