@@ -166,10 +166,13 @@ module ms_llr_apri_in (
   reg  [     MS_SLOTS*OWED_W-1:0] llr_owed_q;
   reg  [            MS_SLOTS-1:0] llr_last_seen_q;
   reg  [            MS_SLOTS-1:0] llr_pending_q;
-  reg  [              OWED_W-1:0] llr_head_owed;
+  reg  [            MS_SLOTS-1:0] llr_owes_q;
   wire                            llr_can_open;
   wire                            llr_open;
   wire                            llr_room;
+  reg                             llr_room_q;
+  reg                             llr_room_next_q;
+  reg                             llr_ended_q;
   reg  [               SEQ_W-1:0] llr_intake_seq_q;
   reg  [               SEQ_W-1:0] llr_read_seq_q;
   wire [               SEQ_W-1:0] llr_ahead;
@@ -192,23 +195,26 @@ module ms_llr_apri_in (
       .count     (llr_job_count)
   );
 
-  always @(*) begin
-    case (llr_head_tag)
-      2'd0:    llr_head_owed = llr_owed_q[0+:OWED_W];
-      2'd1:    llr_head_owed = llr_owed_q[OWED_W+:OWED_W];
-      2'd2:    llr_head_owed = llr_owed_q[2*OWED_W+:OWED_W];
-      default: llr_head_owed = llr_owed_q[3*OWED_W+:OWED_W];
-    endcase
-  end
 
-  // The frame after next may start only once the frame two back has had
-  // its last launch read. A killed tile can finish reading before its
-  // frame arrives, so the difference may be negative.
+  // A frame may start only once the frame two back has had its last launch
+  // read. A killed tile can finish reading before its frame arrives, so the
+  // difference may be negative. The test is registered for the frame to
+  // open and for the one after it, to keep the subtraction off the path to
+  // apri_tready. A read seen one cycle late only delays a start.
   assign llr_ahead = llr_intake_seq_q - llr_read_seq_q;
-  assign llr_room = llr_ahead[SEQ_W-1] || (llr_ahead <= SEQ_ONE);
-  assign llr_can_open = llr_job_valid && (llr_head_owed != {OWED_W{1'b0}}) && llr_room;
-  assign llr_job_pop = llr_job_valid && (llr_head_owed == {OWED_W{1'b0}})
-      && llr_last_seen_q[llr_head_tag];
+  assign llr_room = llr_ended_q ? llr_room_next_q : llr_room_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_room_q      <= 1'b0;
+      llr_room_next_q <= 1'b0;
+    end else begin
+      llr_room_q      <= llr_ahead[SEQ_W-1] || (llr_ahead <= SEQ_ONE);
+      llr_room_next_q <= llr_ahead[SEQ_W-1] || (llr_ahead == {SEQ_W{1'b0}});
+    end
+  end
+  assign llr_can_open = llr_job_valid && llr_owes_q[llr_head_tag] && llr_room;
+  assign llr_job_pop = llr_job_valid && !llr_owes_q[llr_head_tag] && llr_last_seen_q[llr_head_tag];
 
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_owed
@@ -216,20 +222,25 @@ module ms_llr_apri_in (
       wire               take;
       wire               done;
       wire [OWED_W-1:0] owed;
+      wire [OWED_W-1:0] owed_next;
 
-      assign add  = llr_tile_valid_q && (llr_tile_tag_q == slot);
-      assign take = llr_open && (llr_head_tag == slot);
-      assign done = llr_job_pop && (llr_head_tag == slot);
-      assign owed = llr_owed_q[OWED_W*slot+:OWED_W];
+      assign add       = llr_tile_valid_q && (llr_tile_tag_q == slot);
+      assign take      = llr_open && (llr_head_tag == slot);
+      assign done      = llr_job_pop && (llr_head_tag == slot);
+      assign owed      = llr_owed_q[OWED_W*slot+:OWED_W];
+      assign owed_next = owed + {{(OWED_W - 1) {1'b0}}, add} - {{(OWED_W - 1) {1'b0}}, take};
 
+      // The nonzero flag is kept as a flop of its own, so the frame start
+      // test reads one bit per slot
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           llr_owed_q[OWED_W*slot+:OWED_W] <= {OWED_W{1'b0}};
+          llr_owes_q[slot]                <= 1'b0;
           llr_last_seen_q[slot]           <= 1'b0;
           llr_pending_q[slot]             <= 1'b0;
         end else begin
-          llr_owed_q[OWED_W*slot+:OWED_W] <= owed + {{(OWED_W - 1) {1'b0}}, add}
-              - {{(OWED_W - 1) {1'b0}}, take};
+          llr_owed_q[OWED_W*slot+:OWED_W] <= owed_next;
+          llr_owes_q[slot]                <= owed_next != {OWED_W{1'b0}};
           if (add && llr_tile_last_q) begin
             llr_last_seen_q[slot] <= 1'b1;
           end else if (done) begin
@@ -298,8 +309,10 @@ module ms_llr_apri_in (
       llr_intake_seq_q    <= {SEQ_W{1'b0}};
       llr_frame_err_valid <= 1'b0;
       llr_frame_err_tag   <= {MS_TAG_W{1'b0}};
+      llr_ended_q         <= 1'b0;
     end else begin
       llr_frame_err_valid <= llr_push && (apri_tlast != llr_at_last);
+      llr_ended_q         <= llr_push && llr_beat_end;
       if (llr_push) begin
         llr_frame_active_q <= !llr_beat_end;
         llr_frame_beat_q   <= llr_beat_index + 1'b1;
