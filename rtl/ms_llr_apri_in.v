@@ -92,18 +92,18 @@ module ms_llr_apri_in (
   // A tile of an APRIORI job that is not EMPTY owns the next frame. The
   // first tile of a job queues the job's frame format, and every owning
   // tile adds one to the frames its slot is owed.
-  wire [    MS_SLOTS-1:0] llr_slot_apriori;
-  wire [    MS_TAG_W-1:0] llr_cmd_tag;
-  wire                    llr_cmd_owns;
-  reg                     llr_tile_valid_q;
-  reg  [    MS_TAG_W-1:0] llr_tile_tag_q;
-  reg                     llr_tile_first_q;
-  reg                     llr_tile_last_q;
-  reg  [    MS_D_N_W-1:0] llr_tile_n;
-  reg  [  MS_D_MOD_W-1:0] llr_tile_mod;
-  wire [      NQ_W-2:0] llr_tile_pairs;
-  wire [        NQ_W-1:0] llr_tile_nq;
-  wire [      BEAT_W-1:0] llr_tile_beats;
+  wire [           MS_SLOTS-1:0] llr_slot_apriori;
+  wire [           MS_TAG_W-1:0] llr_cmd_tag;
+  wire                           llr_cmd_owns;
+  reg                            llr_tile_valid_q;
+  reg  [           MS_TAG_W-1:0] llr_tile_tag_q;
+  reg                            llr_tile_first_q;
+  reg                            llr_tile_last_q;
+  reg  [           MS_D_N_W-1:0] llr_tile_n;
+  reg  [         MS_D_MOD_W-1:0] llr_tile_mod;
+  wire [               NQ_W-2:0] llr_tile_pairs;
+  wire [               NQ_W-1:0] llr_tile_nq;
+  wire [             BEAT_W-1:0] llr_tile_beats;
 
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_slot_flag
@@ -158,24 +158,24 @@ module ms_llr_apri_in (
   // --------------------------------------------------------------------------
   // Job queue and owed frames
   // --------------------------------------------------------------------------
-  wire                            llr_job_push;
-  wire                            llr_job_valid;
-  wire                            llr_job_pop;
-  wire [               JOB_W-1:0] llr_job_head;
-  wire [            MS_TAG_W-1:0] llr_head_tag;
-  reg  [     MS_SLOTS*OWED_W-1:0] llr_owed_q;
-  reg  [            MS_SLOTS-1:0] llr_last_seen_q;
-  reg  [            MS_SLOTS-1:0] llr_pending_q;
-  reg  [            MS_SLOTS-1:0] llr_owes_q;
-  wire                            llr_can_open;
-  wire                            llr_open;
-  wire                            llr_room;
-  reg                             llr_room_q;
-  reg                             llr_room_next_q;
-  reg                             llr_ended_q;
-  reg  [               SEQ_W-1:0] llr_intake_seq_q;
-  reg  [               SEQ_W-1:0] llr_read_seq_q;
-  wire [               SEQ_W-1:0] llr_ahead;
+  wire                       llr_job_push;
+  wire                       llr_job_valid;
+  wire                       llr_job_pop;
+  wire [          JOB_W-1:0] llr_job_head;
+  wire [       MS_TAG_W-1:0] llr_head_tag;
+  reg  [MS_SLOTS*OWED_W-1:0] llr_owed_q;
+  reg  [       MS_SLOTS-1:0] llr_last_seen_q;
+  reg  [       MS_SLOTS-1:0] llr_pending_q;
+  reg  [       MS_SLOTS-1:0] llr_owes_q;
+  wire                       llr_can_open;
+  wire                       llr_open;
+  wire                       llr_room;
+  reg                        llr_room_q;
+  reg                        llr_room_next_q;
+  reg                        llr_ended_q;
+  reg  [          SEQ_W-1:0] llr_intake_seq_q;
+  reg  [          SEQ_W-1:0] llr_read_seq_q;
+  wire [          SEQ_W-1:0] llr_ahead;
 
   assign llr_job_push = llr_tile_valid_q && llr_tile_first_q;
   assign llr_head_tag = llr_job_head[JOB_TAG_LSB+:MS_TAG_W];
@@ -202,7 +202,7 @@ module ms_llr_apri_in (
   // open and for the one after it, to keep the subtraction off the path to
   // apri_tready. A read seen one cycle late only delays a start.
   assign llr_ahead = llr_intake_seq_q - llr_read_seq_q;
-  assign llr_room = llr_ended_q ? llr_room_next_q : llr_room_q;
+  assign llr_room  = llr_ended_q ? llr_room_next_q : llr_room_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -214,13 +214,13 @@ module ms_llr_apri_in (
     end
   end
   assign llr_can_open = llr_job_valid && llr_owes_q[llr_head_tag] && llr_room;
-  assign llr_job_pop = llr_job_valid && !llr_owes_q[llr_head_tag] && llr_last_seen_q[llr_head_tag];
+  assign llr_job_pop  = llr_job_valid && !llr_owes_q[llr_head_tag] && llr_last_seen_q[llr_head_tag];
 
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_owed
-      wire               add;
-      wire               take;
-      wire               done;
+      wire              add;
+      wire              take;
+      wire              done;
       wire [OWED_W-1:0] owed;
       wire [OWED_W-1:0] owed_next;
 
@@ -262,38 +262,38 @@ module ms_llr_apri_in (
   // Beats of the frame are counted as they are accepted. An early TLAST
   // ends the frame at its beat. A missing TLAST ends it at the expected
   // last beat and drops what follows, up to and including the next TLAST.
-  reg                     llr_frame_active_q;
-  reg  [      BEAT_W-1:0] llr_frame_beat_q;
-  reg  [      BEAT_W-1:0] llr_frame_last_q;
-  reg  [    MS_TAG_W-1:0] llr_frame_tag_q;
-  reg  [    MS_D_N_W-1:0] llr_frame_n_q;
-  reg  [  MS_D_MOD_W-1:0] llr_frame_mod_q;
-  reg  [        NQ_W-1:0] llr_frame_nq_q;
-  reg                     llr_drop_q;
-  wire                    llr_beat_push_ready;
-  wire                    llr_accept;
-  wire                    llr_push;
-  wire [      BEAT_W-1:0] llr_beat_index;
-  wire [      BEAT_W-1:0] llr_sel_last;
-  wire [    MS_TAG_W-1:0] llr_sel_tag;
-  wire [    MS_D_N_W-1:0] llr_sel_n;
-  wire [  MS_D_MOD_W-1:0] llr_sel_mod;
-  wire [        NQ_W-1:0] llr_sel_nq;
-  wire                    llr_at_last;
-  wire                    llr_beat_end;
+  reg                   llr_frame_active_q;
+  reg  [    BEAT_W-1:0] llr_frame_beat_q;
+  reg  [    BEAT_W-1:0] llr_frame_last_q;
+  reg  [  MS_TAG_W-1:0] llr_frame_tag_q;
+  reg  [  MS_D_N_W-1:0] llr_frame_n_q;
+  reg  [MS_D_MOD_W-1:0] llr_frame_mod_q;
+  reg  [      NQ_W-1:0] llr_frame_nq_q;
+  reg                   llr_drop_q;
+  wire                  llr_beat_push_ready;
+  wire                  llr_accept;
+  wire                  llr_push;
+  wire [    BEAT_W-1:0] llr_beat_index;
+  wire [    BEAT_W-1:0] llr_sel_last;
+  wire [  MS_TAG_W-1:0] llr_sel_tag;
+  wire [  MS_D_N_W-1:0] llr_sel_n;
+  wire [MS_D_MOD_W-1:0] llr_sel_mod;
+  wire [      NQ_W-1:0] llr_sel_nq;
+  wire                  llr_at_last;
+  wire                  llr_beat_end;
 
   assign apri_tready = llr_drop_q || (llr_beat_push_ready && (llr_frame_active_q || llr_can_open));
-  assign llr_accept  = apri_tvalid && apri_tready;
-  assign llr_push    = llr_accept && !llr_drop_q;
-  assign llr_open    = llr_push && !llr_frame_active_q;
+  assign llr_accept = apri_tvalid && apri_tready;
+  assign llr_push = llr_accept && !llr_drop_q;
+  assign llr_open = llr_push && !llr_frame_active_q;
 
   assign llr_beat_index = llr_frame_active_q ? llr_frame_beat_q : {BEAT_W{1'b0}};
   assign llr_sel_last = llr_frame_active_q ? llr_frame_last_q : llr_job_head[JOB_LAST_LSB+:BEAT_W];
-  assign llr_sel_tag  = llr_frame_active_q ? llr_frame_tag_q : llr_head_tag;
-  assign llr_sel_n    = llr_frame_active_q ? llr_frame_n_q : llr_job_head[JOB_N_LSB+:MS_D_N_W];
-  assign llr_sel_mod  = llr_frame_active_q ? llr_frame_mod_q : llr_job_head[JOB_MOD_LSB+:MS_D_MOD_W];
-  assign llr_sel_nq   = llr_frame_active_q ? llr_frame_nq_q : llr_job_head[JOB_NQ_LSB+:NQ_W];
-  assign llr_at_last  = llr_beat_index == llr_sel_last;
+  assign llr_sel_tag = llr_frame_active_q ? llr_frame_tag_q : llr_head_tag;
+  assign llr_sel_n = llr_frame_active_q ? llr_frame_n_q : llr_job_head[JOB_N_LSB+:MS_D_N_W];
+  assign llr_sel_mod = llr_frame_active_q ? llr_frame_mod_q : llr_job_head[JOB_MOD_LSB+:MS_D_MOD_W];
+  assign llr_sel_nq = llr_frame_active_q ? llr_frame_nq_q : llr_job_head[JOB_NQ_LSB+:NQ_W];
+  assign llr_at_last = llr_beat_index == llr_sel_last;
   assign llr_beat_end = apri_tlast || llr_at_last;
 
   always @(posedge clk or negedge rst_n) begin
@@ -361,23 +361,17 @@ module ms_llr_apri_in (
       .DEPTH(2),
       .WIDTH(BEAT_ENTRY_W)
   ) u_beat_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(llr_push),
       .push_ready(llr_beat_push_ready),
-      .push_data ({
-        apri_tdata,
-        llr_open,
-        llr_beat_end,
-        llr_intake_seq_q[0],
-        llr_sel_n,
-        llr_sel_mod,
-        llr_sel_nq
+      .push_data({
+        apri_tdata, llr_open, llr_beat_end, llr_intake_seq_q[0], llr_sel_n, llr_sel_mod, llr_sel_nq
       }),
-      .pop_valid (llr_beat_valid),
-      .pop_ready (llr_beat_ready),
-      .pop_data  (llr_beat_head),
-      .count     (llr_beat_count)
+      .pop_valid(llr_beat_valid),
+      .pop_ready(llr_beat_ready),
+      .pop_data(llr_beat_head),
+      .count(llr_beat_count)
   );
 
   ms_llr_apri_unpack u_unpack (
@@ -410,8 +404,7 @@ module ms_llr_apri_in (
   wire [      BUF_AW-1:0] llr_wr_addr;
   wire [MS_VEC_IDX_W-1:0] llr_rd_index;
 
-  assign llr_wr_addr = llr_wr_entry ? ({1'b0, llr_wr_index} + SECOND_FRAME)
-                                    : {1'b0, llr_wr_index};
+  assign llr_wr_addr = llr_wr_entry ? ({1'b0, llr_wr_index} + SECOND_FRAME) : {1'b0, llr_wr_index};
   assign llr_rd_addr = llr_read_seq_q[0] ? ({1'b0, llr_rd_index} + SECOND_FRAME)
                                          : {1'b0, llr_rd_index};
 
@@ -487,13 +480,13 @@ module ms_llr_apri_in (
   // A launch is read READ_TAP cycles later, so its word is registered into
   // apri_vec_llr in the cycle of its group 0. Launches are 4 cycles apart,
   // so at most 8 wait in the queue.
-  wire                    llr_launch_owns;
-  wire                    llr_launch_read;
-  wire                    llr_launch_finish;
-  reg  [    READ_TAP-1:0] llr_launch_line_q;
-  wire [    LAUNCH_W-1:0] llr_launch_head;
-  wire                    llr_launch_due;
-  reg                     llr_rd_valid_q;
+  wire                llr_launch_owns;
+  wire                llr_launch_read;
+  wire                llr_launch_finish;
+  reg  [READ_TAP-1:0] llr_launch_line_q;
+  wire [LAUNCH_W-1:0] llr_launch_head;
+  wire                llr_launch_due;
+  reg                 llr_rd_valid_q;
 
   assign llr_launch_owns = llr_slot_apriori[rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]]
       && !rot_vec_info[MS_TINFO_EMPTY];

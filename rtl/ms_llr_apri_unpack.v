@@ -54,37 +54,37 @@ module ms_llr_apri_unpack (
   reg  [MS_VEC_IDX_W-1:0] llr_vec_q;
   reg  [      WORD_W-1:0] llr_asm_q;
 
-  wire [          NQ_W-1:0] llr_have;
-  wire [          NQ_W-1:0] llr_need;
-  wire [          NQ_W-1:0] llr_rest;
-  wire [        FILL_W-1:0] llr_fill_more;
-  wire                      llr_complete;
-  wire                      llr_stay;
-  wire                      llr_take;
-  wire                      llr_close;
-  wire [         POS_W-1:0] llr_turn;
-  wire [         POS_W-1:0] llr_turn_next;
+  wire [        NQ_W-1:0] llr_have;
+  wire [        NQ_W-1:0] llr_need;
+  wire [        NQ_W-1:0] llr_rest;
+  wire [      FILL_W-1:0] llr_fill_more;
+  wire                    llr_complete;
+  wire                    llr_stay;
+  wire                    llr_take;
+  wire                    llr_close;
+  wire [       POS_W-1:0] llr_turn;
+  wire [       POS_W-1:0] llr_turn_next;
   wire [MS_STREAM_DW-1:0] llr_rotated;
   wire [MS_STREAM_DW-1:0] llr_rotated_next;
-  wire [        WORD_W-1:0] llr_merged;
-  wire [        WORD_W-1:0] llr_asm_next;
+  wire [      WORD_W-1:0] llr_merged;
+  wire [      WORD_W-1:0] llr_asm_next;
 
-  assign llr_have       = BEAT_SIZE - {3'd0, llr_pos_q};
-  assign llr_need       = beat_nq - {1'b0, llr_fill_q};
-  assign llr_complete   = llr_have >= llr_need;
-  assign llr_rest       = llr_have - llr_need;
-  assign llr_stay       = llr_complete && (llr_rest >= beat_nq);
-  assign llr_fill_more  = llr_fill_q + llr_have[FILL_W-1:0];
-  assign beat_ready     = !llr_stay;
-  assign llr_take       = beat_valid && !llr_stay;
-  assign llr_close      = llr_take && beat_end;
+  assign llr_have         = BEAT_SIZE - {3'd0, llr_pos_q};
+  assign llr_need         = beat_nq - {1'b0, llr_fill_q};
+  assign llr_complete     = llr_have >= llr_need;
+  assign llr_rest         = llr_have - llr_need;
+  assign llr_stay         = llr_complete && (llr_rest >= beat_nq);
+  assign llr_fill_more    = llr_fill_q + llr_have[FILL_W-1:0];
+  assign beat_ready       = !llr_stay;
+  assign llr_take         = beat_valid && !llr_stay;
+  assign llr_close        = llr_take && beat_end;
 
   // Byte j of a rotated beat is beat byte j + turn (mod 8). The first turn
   // lines the beat up with the vector being filled, the second with the
   // vector that starts inside it.
-  assign llr_turn       = llr_pos_q - llr_fill_q[POS_W-1:0];
-  assign llr_turn_next  = llr_turn + beat_nq[POS_W-1:0];
-  assign llr_rotated    = rotate(beat_data, llr_turn);
+  assign llr_turn         = llr_pos_q - llr_fill_q[POS_W-1:0];
+  assign llr_turn_next    = llr_turn + beat_nq[POS_W-1:0];
+  assign llr_rotated      = rotate(beat_data, llr_turn);
   assign llr_rotated_next = rotate(beat_data, llr_turn_next);
 
   function [MS_STREAM_DW-1:0] rotate;
@@ -104,7 +104,7 @@ module ms_llr_apri_unpack (
       wire            in_window;
 
       // Bytes below fill wrap to offsets above any beat
-      assign offset    = INDEX - {1'b0, llr_fill_q};
+      assign offset = INDEX - {1'b0, llr_fill_q};
       assign in_window = offset < llr_have;
       assign llr_merged[BYTE_W*i+:BYTE_W] = in_window ?
           llr_rotated[BYTE_W*(i%BEAT_BYTES)+:BYTE_W] : llr_asm_q[BYTE_W*i+:BYTE_W];
@@ -150,9 +150,9 @@ module ms_llr_apri_unpack (
   // --------------------------------------------------------------------------
   // Write stage
   // --------------------------------------------------------------------------
-  reg [         WORD_W-1:0] llr_packed_w;
-  reg [       MS_D_N_W-1:0] llr_n_w;
-  reg [     MS_D_MOD_W-1:0] llr_mod_w;
+  reg [    WORD_W-1:0] llr_packed_w;
+  reg [  MS_D_N_W-1:0] llr_n_w;
+  reg [MS_D_MOD_W-1:0] llr_mod_w;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -97,13 +97,13 @@ module ms_llr_final (
   // --------------------------------------------------------------------------
   // The difference is cut into a signed high half and an unsigned low half
   // of 11 bits, so each product stays within a 16x16 multiply.
-  reg                     llr_valid_p;
-  reg  [        BITS-1:0] llr_has0_p;
-  reg  [        BITS-1:0] llr_has1_p;
-  reg  [ BITS*PART_W-1:0] llr_high_p;
-  reg  [ BITS*PART_W-1:0] llr_low_p;
-  reg  [    AMOUNT_W-1:0] llr_amount_p;
-  wire [        SH_W-1:0] llr_sh_biased;
+  reg                    llr_valid_p;
+  reg  [       BITS-1:0] llr_has0_p;
+  reg  [       BITS-1:0] llr_has1_p;
+  reg  [BITS*PART_W-1:0] llr_high_p;
+  reg  [BITS*PART_W-1:0] llr_low_p;
+  reg  [   AMOUNT_W-1:0] llr_amount_p;
+  wire [       SH_W-1:0] llr_sh_biased;
 
   // sh + 18 = iexp + 28 - 2 s + 18
   assign llr_sh_biased = ({3'd0, llr_head_iexp} + SH_OFFSET) - {2'd0, llr_head_exp, 1'b0};
@@ -249,8 +249,8 @@ module ms_llr_final (
 
   // The limits are the clip level and the 8-bit range. A clip level above
   // 128 cannot be negated in 8 bits, and -128 has the bit pattern of 128.
-  assign llr_head_high   = (llr_head_clip > LLR_MAX) ? LLR_MAX : llr_head_clip;
-  assign llr_head_low    = (llr_head_clip > LLR_MIN) ? LLR_MIN : (~llr_head_clip + 8'd1);
+  assign llr_head_high = (llr_head_clip > LLR_MAX) ? LLR_MAX : llr_head_clip;
+  assign llr_head_low  = (llr_head_clip > LLR_MIN) ? LLR_MIN : (~llr_head_clip + 8'd1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

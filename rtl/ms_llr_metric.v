@@ -91,12 +91,12 @@ module ms_llr_metric (
   // --------------------------------------------------------------------------
   // Stage 1: leaf group and symbol energy
   // --------------------------------------------------------------------------
-  reg  [          LEAVES-1:0] llr_ok_s1;
-  reg  [ LEAVES*LEAF_X_W-1:0] llr_x_s1;
-  reg  [   LEAVES*DIST_W-1:0] llr_dist_s1;
-  reg  [     LEAVES*NX_W-1:0] llr_nx_s1;
-  reg  [      MS_D_MOD_W-1:0] llr_mod_v1;
-  reg  [LEAVES*MS_SIG2_W-1:0] llr_sig2_v1;
+  reg [          LEAVES-1:0] llr_ok_s1;
+  reg [ LEAVES*LEAF_X_W-1:0] llr_x_s1;
+  reg [   LEAVES*DIST_W-1:0] llr_dist_s1;
+  reg [     LEAVES*NX_W-1:0] llr_nx_s1;
+  reg [      MS_D_MOD_W-1:0] llr_mod_v1;
+  reg [LEAVES*MS_SIG2_W-1:0] llr_sig2_v1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

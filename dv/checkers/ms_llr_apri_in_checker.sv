@@ -58,7 +58,11 @@ module ms_llr_apri_in_checker (
   a_stream_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
       apri_tvalid && !apri_tready |=>
-      apri_tvalid && $stable(apri_tdata) && $stable(apri_tlast))
+      apri_tvalid && $stable(
+      apri_tdata
+  ) && $stable(
+      apri_tlast
+  ))
   else $error("the a-priori source dropped or changed a beat before it was taken");
 
   a_drop_ready :
@@ -106,8 +110,7 @@ module ms_llr_apri_in_checker (
   // Frame buffer
   // --------------------------------------------------------------------------
   a_write_entry_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      llr_wr_valid |-> write_lead <= 12'sd1)
+  assert property (@(posedge clk) disable iff (!rst_n) llr_wr_valid |-> write_lead <= 12'sd1)
   else $error("a frame is written over a frame still read");
 
   a_write_index :

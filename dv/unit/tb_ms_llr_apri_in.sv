@@ -8,10 +8,10 @@ module tb_ms_llr_apri_in;
 
   localparam int VECTORS = MS_TILE_VECTORS;
   localparam int SLOTS = MS_SLOTS;
-  localparam int ISSUE_TO_LAUNCH = 12;
-  localparam int LAUNCH_TO_GROUP = MS_SPAN_LATENCY;
+  localparam longint ISSUE_TO_LAUNCH = 12;
+  localparam longint LAUNCH_TO_GROUP = MS_SPAN_LATENCY;
   localparam int ERROR_LIMIT = 20;
-  localparam int EPOCH_CYCLES = 600000;
+  localparam longint EPOCH_CYCLES = 600000;
 
   localparam int FRAME_OK = 0;
   localparam int FRAME_EARLY = 1;
@@ -20,26 +20,26 @@ module tb_ms_llr_apri_in;
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
-  logic           clk = 1'b0;
-  logic           rst_n = 1'b0;
-  logic [2047:0]  regs_slot_desc = '0;
-  logic           apri_tvalid = 1'b0;
-  logic           apri_tready;
-  logic [  63:0]  apri_tdata = '0;
-  logic           apri_tlast = 1'b0;
-  logic           jobq_tile_valid = 1'b0;
-  logic           dma_tile_ready = 1'b0;
-  logic [  15:0]  jobq_tile_info = '0;
-  logic           rot_vec_valid = 1'b0;
-  logic           rot_vec_marker = 1'b0;
-  logic [  15:0]  rot_vec_info = '0;
-  logic [   7:0]  rot_vec_index = '0;
-  logic           rot_apri_next = 1'b0;
-  logic [   7:0]  llr_apri_avail;
-  logic [ 255:0]  apri_vec_llr;
-  logic           llr_frame_err_valid;
-  logic [   1:0]  llr_frame_err_tag;
-  logic [   3:0]  llr_apri_busy;
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b0;
+  logic [2047:0] regs_slot_desc = '0;
+  logic          apri_tvalid = 1'b0;
+  logic          apri_tready;
+  logic [  63:0] apri_tdata = '0;
+  logic          apri_tlast = 1'b0;
+  logic          jobq_tile_valid = 1'b0;
+  logic          dma_tile_ready = 1'b0;
+  logic [  15:0] jobq_tile_info = '0;
+  logic          rot_vec_valid = 1'b0;
+  logic          rot_vec_marker = 1'b0;
+  logic [  15:0] rot_vec_info = '0;
+  logic [   7:0] rot_vec_index = '0;
+  logic          rot_apri_next = 1'b0;
+  logic [   7:0] llr_apri_avail;
+  logic [ 255:0] apri_vec_llr;
+  logic          llr_frame_err_valid;
+  logic [   1:0] llr_frame_err_tag;
+  logic [   3:0] llr_apri_busy;
 
   always #1 clk = ~clk;
 
@@ -101,70 +101,70 @@ module tb_ms_llr_apri_in;
   // Epoch state
   // --------------------------------------------------------------------------
   // Jobs
-  int          job_tag     [$];
-  int          job_n       [$];
-  int          job_mod     [$];
-  int          job_rbs     [$];
-  bit          job_apri    [$];
-  bit          job_empty   [$];
-  bit          job_aborted [$];
-  bit          job_killed  [$];
-  int          job_launched[$];
-  int          job_first_frame[$];
+  int                   job_tag           [    $];
+  int                   job_n             [    $];
+  int                   job_mod           [    $];
+  int                   job_rbs           [    $];
+  bit                   job_apri          [    $];
+  bit                   job_empty         [    $];
+  bit                   job_aborted       [    $];
+  bit                   job_killed        [    $];
+  int                   job_launched      [    $];
+  int                   job_first_frame   [    $];
 
   // Frames, one per owning tile in order, bytes in one flat queue
-  byte unsigned frame_data [$];
-  int          frame_base  [$];
-  int          frame_job   [$];
-  int          frame_nq    [$];
-  int          frame_beats [$];
-  int          frame_kind  [$];
-  int          frame_cut   [$];
-  int          frame_taken [$];
+  byte unsigned         frame_data        [    $];
+  int                   frame_base        [    $];
+  int                   frame_job         [    $];
+  int                   frame_nq          [    $];
+  int                   frame_beats       [    $];
+  int                   frame_kind        [    $];
+  int                   frame_cut         [    $];
+  int                   frame_taken       [    $];
 
   // Tiles in command order, with the cycle at which ms_rot may take them
-  int          tile_job    [$];
-  int          tile_rb     [$];
-  int          tile_frame  [$];
-  int          rot_tile_q  [$];
-  longint      rot_ready_q [$];
+  int                   tile_job          [    $];
+  int                   tile_rb           [    $];
+  int                   tile_frame        [    $];
+  int                   rot_tile_q        [    $];
+  longint               rot_ready_q       [    $];
 
   // Launches and expected words
-  longint      launch_time [$];
-  logic [15:0] launch_info [$];
-  logic [ 7:0] launch_index[$];
-  bit          launch_marker[$];
-  longint      expect_time [$];
-  logic [255:0] expect_word[$];
-  int          expect_err  [$];
+  longint               launch_time       [    $];
+  logic         [ 15:0] launch_info       [    $];
+  logic         [  7:0] launch_index      [    $];
+  bit                   launch_marker     [    $];
+  longint               expect_time       [    $];
+  logic         [255:0] expect_word       [    $];
+  int                   expect_err        [    $];
 
   // Progress
-  longint      cycle;
-  int          next_job;
-  int          slot_job    [SLOTS];
-  longint      slot_since  [SLOTS];
-  int          cmd_q       [$];
-  int          rot_vec;
-  longint      rot_last_issue;
-  int          rot_gap;
-  int          src_frame;
-  int          src_beat;
-  int          src_junk;
-  bit          src_taken;
-  int          apri_next_seen[$];
-  longint      apri_next_time[$];
+  longint               cycle;
+  int                   next_job;
+  int                   slot_job          [SLOTS];
+  longint               slot_since        [SLOTS];
+  int                   cmd_q             [    $];
+  int                   rot_vec;
+  longint               rot_last_issue;
+  longint               rot_gap;
+  int                   src_frame;
+  int                   src_beat;
+  int                   src_junk;
+  bit                   src_taken;
+  int                   apri_next_seen    [    $];
+  longint               apri_next_time    [    $];
 
   // Knobs of the epoch
-  int          stall_percent;
-  int          ready_percent;
-  int          gap_extra;
-  int          kill_permille;
-  bit          full_rate;
-  bit          traffic_on = 1'b0;
-  longint      rate_first;
-  longint      rate_last;
-  int          rate_vectors;
-  int          frame_stalls;
+  int                   stall_percent;
+  int                   ready_percent;
+  int                   gap_extra;
+  int                   kill_permille;
+  bit                   full_rate;
+  bit                   traffic_on = 1'b0;
+  longint               rate_first;
+  longint               rate_last;
+  longint               rate_vectors;
+  int                   frame_stalls;
 
   // --------------------------------------------------------------------------
   // Stimulus construction
@@ -174,16 +174,39 @@ module tb_ms_llr_apri_in;
   endfunction
 
   function automatic void clear_epoch();
-    job_tag.delete(); job_n.delete(); job_mod.delete(); job_rbs.delete();
-    job_apri.delete(); job_empty.delete(); job_aborted.delete(); job_killed.delete();
-    job_launched.delete(); job_first_frame.delete();
-    frame_data.delete(); frame_base.delete(); frame_job.delete(); frame_nq.delete();
-    frame_beats.delete(); frame_kind.delete(); frame_cut.delete(); frame_taken.delete();
-    tile_job.delete(); tile_rb.delete(); tile_frame.delete();
-    rot_tile_q.delete(); rot_ready_q.delete();
-    launch_time.delete(); launch_info.delete(); launch_index.delete(); launch_marker.delete();
-    expect_time.delete(); expect_word.delete(); expect_err.delete();
-    cmd_q.delete(); apri_next_seen.delete(); apri_next_time.delete();
+    job_tag.delete();
+    job_n.delete();
+    job_mod.delete();
+    job_rbs.delete();
+    job_apri.delete();
+    job_empty.delete();
+    job_aborted.delete();
+    job_killed.delete();
+    job_launched.delete();
+    job_first_frame.delete();
+    frame_data.delete();
+    frame_base.delete();
+    frame_job.delete();
+    frame_nq.delete();
+    frame_beats.delete();
+    frame_kind.delete();
+    frame_cut.delete();
+    frame_taken.delete();
+    tile_job.delete();
+    tile_rb.delete();
+    tile_frame.delete();
+    rot_tile_q.delete();
+    rot_ready_q.delete();
+    launch_time.delete();
+    launch_info.delete();
+    launch_index.delete();
+    launch_marker.delete();
+    expect_time.delete();
+    expect_word.delete();
+    expect_err.delete();
+    cmd_q.delete();
+    apri_next_seen.delete();
+    apri_next_time.delete();
     next_job = 0;
     for (int s = 0; s < SLOTS; s++) slot_job[s] = -1;
     rot_vec = 0;
@@ -250,7 +273,7 @@ module tb_ms_llr_apri_in;
     int q = bits_per_symbol(job_mod[job]);
     for (int layer = 0; layer < job_n[job]; layer++) begin
       for (int b = 0; b < q; b++) begin
-        word[8*(8*layer+b)+:8] = frame_data[frame_base[f] + v * frame_nq[f] + layer * q + b];
+        word[8*(8*layer+b)+:8] = frame_data[frame_base[f]+v*frame_nq[f]+layer*q+b];
       end
     end
     return word;
@@ -300,8 +323,9 @@ module tb_ms_llr_apri_in;
         if (slot_job[s] >= 0) begin
           int old = slot_job[s];
           for (int f = job_first_frame[old]; f < frame_job.size() && frame_job[f] == old; f++) begin
-            check(frame_taken[f] == ((frame_kind[f] == FRAME_EARLY) ? frame_cut[f] + 1 : frame_beats[f]),
-                  $sformatf("slot %0d reported free before frame %0d was taken", s, f));
+            check(
+                frame_taken[f] == ((frame_kind[f] == FRAME_EARLY) ? frame_cut[f] + 1 : frame_beats[f]),
+                $sformatf("slot %0d reported free before frame %0d was taken", s, f));
           end
         end
         slot_job[s] = next_job;
@@ -321,11 +345,11 @@ module tb_ms_llr_apri_in;
     if (jobq_tile_valid && dma_tile_ready) begin
       int tile = cmd_q.pop_front();
       rot_tile_q.push_back(tile);
-      rot_ready_q.push_back(cycle + $urandom_range(full_rate ? 2 : 40, 2));
+      rot_ready_q.push_back(cycle + longint'($urandom_range(full_rate ? 2 : 40, 2)));
     end
     jobq_tile_valid = cmd_q.size() > 0;
-    jobq_tile_info = (cmd_q.size() > 0) ? tile_info(cmd_q[0]) : '0;
-    dma_tile_ready = $urandom_range(99) < ready_percent;
+    jobq_tile_info  = (cmd_q.size() > 0) ? tile_info(cmd_q[0]) : '0;
+    dma_tile_ready  = $urandom_range(99) < ready_percent;
   endfunction
 
   // ms_rot rules: vector i of a tile that owns a frame is issued only when
@@ -349,7 +373,7 @@ module tb_ms_llr_apri_in;
       apri_next_time.push_back(cycle);
     end
     rot_last_issue = cycle;
-    rot_gap = 4 + $urandom_range(gap_extra);
+    rot_gap = 4 + longint'($urandom_range(gap_extra));
   endfunction
 
   function automatic void step_rot();
@@ -391,13 +415,13 @@ module tb_ms_llr_apri_in;
   endfunction
 
   function automatic void step_launch();
-    rot_vec_valid = 1'b0;
+    rot_vec_valid  = 1'b0;
     rot_vec_marker = 1'b0;
     if (launch_time.size() > 0 && launch_time[0] == cycle) begin
-      rot_vec_valid = 1'b1;
+      rot_vec_valid  = 1'b1;
       rot_vec_marker = launch_marker.pop_front();
-      rot_vec_info = launch_info.pop_front();
-      rot_vec_index = launch_index.pop_front();
+      rot_vec_info   = launch_info.pop_front();
+      rot_vec_index  = launch_index.pop_front();
       void'(launch_time.pop_front());
     end
   endfunction
@@ -419,8 +443,8 @@ module tb_ms_llr_apri_in;
     int frame;
     foreach (apri_next_time[i]) if (apri_next_time[i] <= cycle - 2) head++;
     frame = (head < frame_job.size()) ? head : -1;
-    check(int'(llr_apri_avail) <= ((frame >= 0) ? vectors_taken(frame) : 0),
-          $sformatf("llr_apri_avail %0d is ahead of the stream for frame %0d", llr_apri_avail, frame));
+    check(int'(llr_apri_avail) <= ((frame >= 0) ? vectors_taken(frame) : 0), $sformatf(
+          "llr_apri_avail %0d is ahead of the stream for frame %0d", llr_apri_avail, frame));
   endfunction
 
   // Framing errors arrive in stream order and kill their job
@@ -430,8 +454,8 @@ module tb_ms_llr_apri_in;
         check(1'b0, "framing error without a bad frame");
       end else begin
         int job = expect_err.pop_front();
-        check(llr_frame_err_tag == 2'(job_tag[job]),
-              $sformatf("framing error for slot %0d, expected slot %0d", llr_frame_err_tag, job_tag[job]));
+        check(llr_frame_err_tag == 2'(job_tag[job]), $sformatf(
+              "framing error for slot %0d, expected slot %0d", llr_frame_err_tag, job_tag[job]));
         job_killed[job] = 1'b1;
       end
     end
@@ -476,12 +500,12 @@ module tb_ms_llr_apri_in;
       apri_tvalid = 1'b0;
     end else if (src_junk > 0) begin
       apri_tvalid = 1'b1;
-      apri_tdata = {$urandom, $urandom};
-      apri_tlast = src_junk == 1;
+      apri_tdata  = {$urandom, $urandom};
+      apri_tlast  = src_junk == 1;
     end else begin
       int f = src_frame;
       apri_tvalid = 1'b1;
-      for (int i = 0; i < 8; i++) apri_tdata[8*i+:8] = frame_data[frame_base[f] + 8 * src_beat + i];
+      for (int i = 0; i < 8; i++) apri_tdata[8*i+:8] = frame_data[frame_base[f]+8*src_beat+i];
       apri_tlast = (frame_kind[f] == FRAME_EARLY) ? (src_beat == frame_cut[f])
                  : (frame_kind[f] == FRAME_OK && src_beat == frame_beats[f] - 1);
     end
@@ -542,14 +566,26 @@ module tb_ms_llr_apri_in;
 
   task automatic run_epoch(input string name, input bit cut_mid_frame);
     longint start = cycle;
-    longint cut_at = cycle + $urandom_range(6000, 500);
+    longint cut_at = cycle + longint'($urandom_range(6000, 500));
     traffic_on = 1'b1;
     while (!epoch_done()) begin
       @(posedge clk);
       if (cycle - start > EPOCH_CYCLES) begin
-        fail($sformatf("epoch %s did not finish in %0d cycles: job %0d of %0d, %0d commands, %0d tiles at ms_rot (vector %0d), frame %0d of %0d beat %0d, avail %0d, busy %b",
-                       name, EPOCH_CYCLES, next_job, job_tag.size(), cmd_q.size(), rot_tile_q.size(), rot_vec,
-                       src_frame, frame_job.size(), src_beat, llr_apri_avail, llr_apri_busy));
+        fail($sformatf(
+             "epoch %s did not finish in %0d cycles: job %0d of %0d, %0d commands, %0d tiles at ms_rot (vector %0d), frame %0d of %0d beat %0d, avail %0d, busy %b",
+             name,
+             EPOCH_CYCLES,
+             next_job,
+             job_tag.size(),
+             cmd_q.size(),
+             rot_tile_q.size(),
+             rot_vec,
+             src_frame,
+             frame_job.size(),
+             src_beat,
+             llr_apri_avail,
+             llr_apri_busy
+             ));
         break;
       end
       if (cut_mid_frame && cycle > cut_at && src_beat > 1 && src_junk == 0
@@ -558,7 +594,8 @@ module tb_ms_llr_apri_in;
         break;
       end
     end
-    check(cut_mid_frame || expect_err.size() == 0, $sformatf("epoch %s: %0d framing errors missing", name, expect_err.size()));
+    check(cut_mid_frame || expect_err.size() == 0, $sformatf(
+          "epoch %s: %0d framing errors missing", name, expect_err.size()));
     foreach (frame_kind[f]) begin
       if (f < src_frame) begin
         frames_sent++;
@@ -566,8 +603,9 @@ module tb_ms_llr_apri_in;
         if (frame_kind[f] == FRAME_MISSING) missing_sent++;
       end
     end
-    $display("tb_ms_llr_apri_in: epoch %s, %0d jobs, %0d frames, %0d cycles%s", name, job_tag.size(),
-             frame_job.size(), cycle - start, cut_mid_frame ? ", reset in a frame" : "");
+    $display("tb_ms_llr_apri_in: epoch %s, %0d jobs, %0d frames, %0d cycles%s", name,
+             job_tag.size(), frame_job.size(), cycle - start,
+             cut_mid_frame ? ", reset in a frame" : "");
   endtask
 
   function automatic void random_jobs(input int jobs, input int error_percent);
@@ -630,10 +668,12 @@ module tb_ms_llr_apri_in;
     end
 
     traffic_on = 1'b0;
-    $display("tb_ms_llr_apri_in: %0d frames (%0d early TLAST, %0d missing TLAST, %0d small), %0d markers",
-             frames_sent, early_sent, missing_sent, small_frames, markers_sent);
-    $display("tb_ms_llr_apri_in: %0d words and %0d zero words checked, %0d resets in a frame, %0d checks, %0d errors",
-             words_checked, zero_checked, resets_mid_frame, checks, errors);
+    $display(
+        "tb_ms_llr_apri_in: %0d frames (%0d early TLAST, %0d missing TLAST, %0d small), %0d markers",
+        frames_sent, early_sent, missing_sent, small_frames, markers_sent);
+    $display(
+        "tb_ms_llr_apri_in: %0d words and %0d zero words checked, %0d resets in a frame, %0d checks, %0d errors",
+        words_checked, zero_checked, resets_mid_frame, checks, errors);
     if (early_sent == 0 || missing_sent == 0 || resets_mid_frame == 0 || zero_checked == 0
         || markers_sent == 0 || small_frames == 0) begin
       fail("the stimulus missed a case");
