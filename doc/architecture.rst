@@ -27,7 +27,8 @@ ms_tile    Vector and channel stores of two halves, decomposition store of
 ms_sqrd    Sorted MMSE QR by CORDIC Givens rotations, reciprocals, exponent
 ms_rot     y' = Q^H y, real-valued split, vector launch against credits
 ms_span    Eight real levels by 16 path lanes, Schnorr-Euchner slicing, PEDs
-ms_llr     NR Gray demapping, per-bit minima, scaling, clipping
+ms_llr     NR Gray demapping, per-bit minima, scaling, clipping, and the
+           a-priori stream input of the iterative build
 ms_pack    Layer reorder, run assembly into beats, output credits, statistics
 ms_top     Unit wiring, job tags, credits, kill and job-end plumbing
 =========  ====================================================================
