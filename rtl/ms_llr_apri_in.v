@@ -195,7 +195,6 @@ module ms_llr_apri_in (
       .count     (llr_job_count)
   );
 
-
   // A frame may start only once the frame two back has had its last launch
   // read. A killed tile can finish reading before its frame arrives, so the
   // difference may be negative. The test is registered for the frame to
@@ -213,6 +212,7 @@ module ms_llr_apri_in (
       llr_room_next_q <= llr_ahead[SEQ_W-1] || (llr_ahead == {SEQ_W{1'b0}});
     end
   end
+
   assign llr_can_open = llr_job_valid && llr_owes_q[llr_head_tag] && llr_room;
   assign llr_job_pop  = llr_job_valid && !llr_owes_q[llr_head_tag] && llr_last_seen_q[llr_head_tag];
 
