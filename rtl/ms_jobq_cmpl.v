@@ -183,8 +183,9 @@ module ms_jobq_cmpl (
   // so the record carries the ABORTED status that the kill writes. A job that
   // still owes a-priori frames waits for them, because its killed tiles pass
   // ms_rot without them.
-  wire job_ready = regs_slot_valid[slot_q] & end_seen_q[slot_q] & ~dma_wr_busy[slot_q] &
-                   ~dma_rd_busy[slot_q] & ~llr_apri_busy[slot_q] & ~regs_ring_abort[job_ring];
+  wire job_drained = ~dma_wr_busy[slot_q] & ~llr_apri_busy[slot_q];
+  wire job_ready = regs_slot_valid[slot_q] & end_seen_q[slot_q] & job_drained &
+                   ~dma_rd_busy[slot_q] & ~regs_ring_abort[job_ring];
 
   reg [MS_CMPL_W-1:0] job_record;
 
