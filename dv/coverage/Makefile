@@ -164,7 +164,7 @@ report:
 	  --uplink $(COVERAGE_BUILD)/top.dat \
 	  --merged $(COVERAGE_BUILD)/merged.dat \
 	  --exclusions $(EXCLUSIONS) \
-	  --iterative-only rtl/ms_top_iterative.v,rtl/ms_llr_apri.v,rtl/ms_pack_stream.v \
+	  --iterative-only rtl/ms_top_iterative.v,rtl/ms_llr_apri.v,rtl/ms_llr_apri_in.v,rtl/ms_llr_apri_unpack.v,rtl/ms_rot_spill.v,rtl/ms_pack_stream.v \
 	  --line-goal $(LINE_GOAL) \
 	  --branch-goal $(BRANCH_GOAL) \
 	  --missed $(COVERAGE_BUILD)/missed.txt \

@@ -35,7 +35,8 @@ trap 'rm -f "$candidates"' EXIT
 for file in "$root"/rtl/ms_*.v; do
   # Logic of the iterative build only, which the uplink tests never run
   case $(basename "$file") in
-    ms_top_iterative.v | ms_llr_apri.v | ms_pack_stream.v) continue ;;
+    ms_top_iterative.v | ms_llr_apri.v | ms_llr_apri_in.v | ms_llr_apri_unpack.v | \
+      ms_rot_spill.v | ms_pack_stream.v) continue ;;
   esac
   awk -v file="rtl/$(basename "$file")" '
     /^[[:space:]]*(\/\/|localparam|parameter|input|output|module|genvar|`|wire[[:space:]]|reg[[:space:]])/ { next }
