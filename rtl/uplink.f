@@ -38,6 +38,7 @@ ms_sqrd_pivot.v
 ms_sqrd_recip.v
 ms_sqrd.v
 ms_rot_mac.v
+ms_rot_spill.v
 ms_rot.v
 ms_span_cancel.v
 ms_span_delay.v
@@ -48,7 +49,11 @@ ms_span_slicer.v
 ms_span_taps.v
 ms_span.v
 ms_llr_apri.v
+ms_llr_apri_unpack.v
+ms_llr_apri_in.v
 ms_llr_min16.v
+ms_llr_metric.v
+ms_llr_final.v
 ms_llr.v
 ms_pack_beat.v
 ms_pack_buf.v
