@@ -137,3 +137,18 @@ $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERA
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
+
+# ----------------------------------------------------------------------------
+# Top level, iterative build
+# ----------------------------------------------------------------------------
+ITER_SOURCES := rtl/iterative.f $(TOP_CHECKERS) dv/tb/tb_iterative.f
+
+# $(call iter_test,name,seed,sequence,case,plusargs,random-start-modules)
+iter_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
+            +test=$(strip $(3)) +case=$(strip $(4)) +case_seed=$(strip $(2)) +root=$(ROOT) $(5),$(6))
+
+# The uplink sweeps with no stream flags
+$(call iter_test, iter_sweep_n1, 111, run, sweep_n1, +watchdog=1000000)
+$(call iter_test, iter_sweep_n2, 112, run, sweep_n2, +watchdog=1000000)
+$(call iter_test, iter_sweep_n3, 113, run, sweep_n3, +watchdog=1000000)
+$(call iter_test, iter_sweep_n4, 114, run, sweep_n4, +watchdog=1000000)

@@ -111,10 +111,14 @@ int  ms_model_job_err_count(void);
 void ms_model_job_err_burst(int i, uint64_t *addr, int *resp);
 
 /* A-priori input and extrinsic output streams of the iterative build.
- * A beat is lo (LLRs 0 to 3), hi (LLRs 4 to 7) and TLAST. */
+ * A beat is lo (LLRs 0 to 3), hi (LLRs 4 to 7) and TLAST. ms_model_apri_tell
+ * gives the position of the next beat a job takes, and ms_model_apri_seek
+ * returns there, so a job can run again on the same frames. */
 void ms_model_apri_reset(void);
 void ms_model_apri_push(unsigned int lo, unsigned int hi, int last);
 int  ms_model_apri_left(void);
+int  ms_model_apri_tell(void);
+void ms_model_apri_seek(int position);
 void ms_model_extr_reset(void);
 int  ms_model_extr_count(void);
 int  ms_model_extr_pop(unsigned int *beat);

@@ -171,6 +171,8 @@ import "DPI-C" function void ms_model_apri_push(
 );
 
 import "DPI-C" function int ms_model_apri_left();
+import "DPI-C" function int ms_model_apri_tell();
+import "DPI-C" function void ms_model_apri_seek(input int position);
 import "DPI-C" function void ms_model_extr_reset();
 import "DPI-C" function int ms_model_extr_count();
 import "DPI-C" function int ms_model_extr_pop(output int unsigned beat[3]);

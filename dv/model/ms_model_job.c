@@ -248,6 +248,17 @@ int ms_model_apri_left(void)
     return (int)(apri.count - apri.head);
 }
 
+int ms_model_apri_tell(void)
+{
+    return (int)apri.head;
+}
+
+void ms_model_apri_seek(int position)
+{
+    if (position >= 0 && (size_t)position <= apri.count)
+        apri.head = (size_t)position;
+}
+
 void ms_model_extr_reset(void)
 {
     stream_clear(&extr);

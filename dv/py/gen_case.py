@@ -18,6 +18,8 @@ import ms_case_radio as radio  # noqa: E402
 
 MAX_LEAVES = 64
 MAX_RB = 273
+CONTEXT_TILE_BYTES = 6144
+CONTEXT_R_BYTES = 768
 RESP_CODES = {"slverr": 2, "decerr": 3}
 
 # Keys of a job and their defaults. A list value in a group expands into one
@@ -48,6 +50,11 @@ JOB_DEFAULTS = {
     "read_error": None,
     "write_error": None,
     "repeat": 1,
+    "spill": 0,
+    "reload": 0,
+    "apriori": 0,
+    "stream": 0,
+    "context": "",
 }
 
 RING_DEFAULTS = {"size": 6, "weight": 1}
@@ -286,11 +293,36 @@ def error_beat(job, spec):
     if spec["what"] == "noise":
         beat = (job["noise_base"] + 4 * tile) & ~(image.BEAT_BYTES - 1)
         return beat, beat
+    if spec["what"] in ("ctx_r", "ctx_y"):
+        # The R block of a tile is 24 beats and its y' block 168, read in
+        # bursts of 16 beats that restart at every page
+        if not job["reload"]:
+            raise ValueError("a context read error needs a RELOAD job")
+        tile_base = job["ctx_base"] + CONTEXT_TILE_BYTES * tile
+        if spec["what"] == "ctx_r":
+            block, offset = tile_base, 64 * spec.get("subcarrier", 0)
+        else:
+            block = tile_base + CONTEXT_R_BYTES
+            offset = 32 * (image.SUBCARRIERS * spec.get("symbol", 0) + spec.get("subcarrier", 0))
+        beat = (block + offset) & ~(image.BEAT_BYTES - 1)
+        burst = block
+        while True:
+            page_end = (burst | (image.PAGE_BYTES - 1)) + 1
+            stop = min(burst + 16 * image.BEAT_BYTES, page_end)
+            if beat < stop:
+                return beat, burst
+            burst = stop
     raise ValueError("unknown read error kind %r" % spec["what"])
 
 
 def write_error_beat(job, spec):
-    """Beat in the middle of one tile's LLR run of one symbol."""
+    """Beat in the middle of one tile's LLR run of one symbol, or of the
+    tile's y' records of one symbol for a spill."""
+    if spec.get("what", "llr") == "spill":
+        if not job["spill"]:
+            raise ValueError("a spill write error needs a SPILL job")
+        return (job["ctx_base"] + CONTEXT_TILE_BYTES * spec.get("tile", 0) + CONTEXT_R_BYTES
+                + 32 * (image.SUBCARRIERS * spec.get("symbol", 0) + 6))
     q = radio.BITS_PER_SYMBOL[job["mod"]]
     run = image.SUBCARRIERS * job["n"] * q
     if run < 3 * image.BEAT_BYTES:
@@ -323,6 +355,7 @@ def build(case, seed, out, truth=False):
                                                    cmpl, settings["weight"]))
 
     sent = {}
+    contexts = {}
     jobs = expand_groups(case.get("groups", []))
     if case.get("shuffle", False):
         order = rng.permutation(len(jobs))
@@ -336,6 +369,15 @@ def build(case, seed, out, truth=False):
         if rule and rule not in INVALID_RULES:
             raise ValueError("unknown invalid rule %r" % rule)
 
+        # A reload takes the shape of the job that spilled its context
+        label = job["context"]
+        if job["reload"] and label:
+            if label not in contexts:
+                raise ValueError("job %d reloads context %r before it is spilled"
+                                 % (ident, label))
+            for key in ("n", "m", "mod", "rb_count"):
+                job[key] = contexts[label][key]
+
         if job["mod"] == "random":
             job["mod"] = int(rng.integers(0, 4))
         if job["channel"] == "random":
@@ -347,10 +389,22 @@ def build(case, seed, out, truth=False):
         job["gain"] = pick(rng, job["gain"], 256, 4096)
         irq = pick(rng, job["irq"], 0, 1)
         job["flags"] = (image.FLAG_IRQ if irq else 0) | (image.FLAG_FENCE if job["fence"] else 0)
+        for key, flag in (("spill", image.FLAG_SPILL), ("reload", image.FLAG_RELOAD),
+                          ("apriori", image.FLAG_APRIORI), ("stream", image.FLAG_STREAM)):
+            if job[key]:
+                job["flags"] |= flag
         job["rb_start"] = pick(rng, job["rb_start"], 0, MAX_RB - job["rb_count"])
         job["cookie"] = (0xC0DE0000 | ident) ^ (int(rng.integers(0, 1 << 12)) << 16)
 
         place_job(rng, alloc, job)
+        if job["spill"] or job["reload"]:
+            if label and label in contexts:
+                job["ctx_base"] = contexts[label]["ctx_base"]
+            else:
+                job["ctx_base"] = alloc.take(CONTEXT_TILE_BYTES * job["rb_count"],
+                                             64 * int(rng.integers(0, 64)))
+                if label:
+                    contexts[label] = dict(job)
         bits = fill_job(rng, img, job)
         if bits is not None:
             sent["job%d" % ident] = bits

@@ -80,6 +80,8 @@ _SIGNATURES = {
     "ms_model_apri_reset": (None, []),
     "ms_model_apri_push": (None, [ctypes.c_uint, ctypes.c_uint, ctypes.c_int]),
     "ms_model_apri_left": (ctypes.c_int, []),
+    "ms_model_apri_tell": (ctypes.c_int, []),
+    "ms_model_apri_seek": (None, [ctypes.c_int]),
     "ms_model_extr_reset": (None, []),
     "ms_model_extr_count": (ctypes.c_int, []),
     "ms_model_extr_pop": (ctypes.c_int, [_uint_p]),
@@ -338,6 +340,14 @@ def apri_push(lo, hi, last):
 
 def apri_left():
     return _lib.ms_model_apri_left()
+
+
+def apri_tell():
+    return _lib.ms_model_apri_tell()
+
+
+def apri_seek(position):
+    _lib.ms_model_apri_seek(position)
 
 
 def extr_reset():

@@ -38,6 +38,8 @@ package ms_tb_pkg;
   `include "ms_tb_apb.svh"
   `include "ms_tb_software.svh"
   `include "ms_tb_scoreboard.svh"
+  `include "ms_tb_frames.svh"
+  `include "ms_tb_iter_scoreboard.svh"
   `include "ms_tb_case.svh"
 
 endpackage

@@ -199,7 +199,11 @@ module ms_tb_port_checker (
 
 endmodule
 
+`ifdef MS_TB_ITERATIVE
+bind ms_top_iterative ms_tb_port_checker u_port_checker (
+`else
 bind ms_top_uplink ms_tb_port_checker u_port_checker (
+`endif
     .clk        (clk),
     .rst_n      (rst_n),
     .apb_psel   (apb_psel),

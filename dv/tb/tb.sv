@@ -1,6 +1,8 @@
 // ============================================================================
-// tb.sv : top-level testbench of the uplink build
+// tb.sv : top-level testbench of both builds
 // ============================================================================
+
+// MS_TB_ITERATIVE selects the iterative build, its streams and decoder model
 
 // The one internal net the testbench observes: vector launches of ms_rot
 `define TB_LAUNCH_SCOPE tb.dut.u_top
@@ -11,6 +13,11 @@ module tb;
 
   localparam int RESET_CYCLES = 8;
   localparam int VECTOR_INTERVAL = MS_VECTOR_CYCLES;
+`ifdef MS_TB_ITERATIVE
+  localparam bit ITERATIVE = 1'b1;
+`else
+  localparam bit ITERATIVE = 1'b0;
+`endif
 
   // --------------------------------------------------------------------------
   // Clock, reset and ports
@@ -52,11 +59,24 @@ module tb;
   logic         axi_rvalid;
   logic         axi_rready;
 
+  logic         apri_tvalid;
+  logic         apri_tready;
+  logic [ 63:0] apri_tdata;
+  logic         apri_tlast;
+  logic         extr_tvalid;
+  logic         extr_tready;
+  logic [ 63:0] extr_tdata;
+  logic         extr_tlast;
+
   always #1 clk = ~clk;
 
   ms_tb_cpu_if cpu (.clk(clk));
 
+`ifdef MS_TB_ITERATIVE
+  ms_top_iterative dut (
+`else
   ms_top_uplink dut (
+`endif
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_psel   (cpu.psel),
@@ -102,8 +122,42 @@ module tb;
       .axi_rlast  (axi_rlast),
       .axi_rvalid (axi_rvalid),
       .axi_rready (axi_rready),
+`ifdef MS_TB_ITERATIVE
+      .apri_tvalid(apri_tvalid),
+      .apri_tready(apri_tready),
+      .apri_tdata (apri_tdata),
+      .apri_tlast (apri_tlast),
+      .extr_tvalid(extr_tvalid),
+      .extr_tready(extr_tready),
+      .extr_tdata (extr_tdata),
+      .extr_tlast (extr_tlast),
+`endif
       .irq        (cpu.irq)
   );
+
+`ifdef MS_TB_ITERATIVE
+  ms_tb_decoder u_decoder (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apri_tvalid(apri_tvalid),
+      .apri_tready(apri_tready),
+      .apri_tdata (apri_tdata),
+      .apri_tlast (apri_tlast),
+      .extr_tvalid(extr_tvalid),
+      .extr_tready(extr_tready),
+      .extr_tdata (extr_tdata),
+      .extr_tlast (extr_tlast)
+  );
+`else
+  assign apri_tready = 1'b0;
+  assign extr_tvalid = 1'b0;
+  assign extr_tdata  = '0;
+  assign extr_tlast  = 1'b0;
+  assign apri_tvalid = 1'b0;
+  assign apri_tdata  = '0;
+  assign apri_tlast  = 1'b0;
+  assign extr_tready = 1'b0;
+`endif
 
   ms_tb_axi_mem u_axi (
       .clk        (clk),
@@ -151,6 +205,8 @@ module tb;
   ms_tb_software   sw;
   ms_tb_scoreboard sb;
   ms_tb_case       tc;
+  ms_tb_iter_scoreboard isb;
+  ms_tb_frames     frames;
 
   string           test_name;
   longint unsigned cycle = 0;
@@ -197,6 +253,11 @@ module tb;
   assert property (@(posedge clk) rst_n && release_edges <= 1 |->
     !(cpu.pready || axi_awvalid || axi_wvalid || axi_arvalid || cpu.irq))
   else tb_fail("outputs active before the synchronized release");
+
+  a_streams_quiet_in_reset :
+  assert property (@(posedge clk) (!rst_n && reset_edges >= 1) || (rst_n && release_edges <= 1)
+    |-> !(apri_tready || extr_tvalid))
+  else tb_fail("a stream port active in reset or before the synchronized release");
 
   a_rready_high :
   assert property (@(posedge clk) rst_n && release_edges >= 3 |-> axi_rready)
@@ -448,7 +509,8 @@ module tb;
 
   task automatic finish_test();
     repeat (200) @(posedge clk);
-    sb.final_check();
+    if (isb != null) isb.final_check();
+    else sb.final_check();
     $display("axi: %0d read beats, %0d write beats, %0d reads in flight at most",
              memory.read_beats, memory.write_beats, u_axi.rd_outstanding_max);
     $display("job coverage %0.1f%%", job_coverage.get_coverage());
@@ -465,6 +527,9 @@ module tb;
   // Tests
   // --------------------------------------------------------------------------
   `include "tb_tests.svh"
+`ifdef MS_TB_ITERATIVE
+  `include "tb_iter_tests.svh"
+`endif
 
   initial begin
     string root;
@@ -480,10 +545,19 @@ module tb;
     memory    = new();
     u_axi.mem = memory;
     sw        = new(apb, memory, cpu);
-    sb        = new(memory, sw, 1'b0);
     tc        = new();
+    if (ITERATIVE) begin
+      frames = new();
+      isb    = new(memory, sw, frames);
+      sb     = isb;
+`ifdef MS_TB_ITERATIVE
+      u_decoder.frames = frames;
+`endif
+    end else begin
+      sb = new(memory, sw, 1'b0);
+    end
     ms_model_mem_reset();
-    ms_model_set_build(0);
+    ms_model_set_build(int'(ITERATIVE));
 
     $display("tb: start");
     if (!$value$plusargs("test=%s", test_name)) test_name = "run";
@@ -510,7 +584,8 @@ module tb;
 
     #0.5 rst_n = 1'b0;
     fork
-      sb.run();
+      if (isb != null) isb.run();
+      else sb.run();
     join_none
 
     apply_reset(RESET_CYCLES);
@@ -531,7 +606,11 @@ module tb;
       "races":        test_races();
       "wrr":          test_wrr();
       "reset_points": test_reset_points();
+`ifdef MS_TB_ITERATIVE
+      default:        iter_test(test_name);
+`else
       default:        tb_fail($sformatf("unknown test %s", test_name));
+`endif
     endcase
     finish_test();
   end
