@@ -152,3 +152,19 @@ $(call iter_test, iter_sweep_n1, 111, run, sweep_n1, +watchdog=1000000)
 $(call iter_test, iter_sweep_n2, 112, run, sweep_n2, +watchdog=1000000)
 $(call iter_test, iter_sweep_n3, 113, run, sweep_n3, +watchdog=1000000)
 $(call iter_test, iter_sweep_n4, 114, run, sweep_n4, +watchdog=1000000)
+
+ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
+
+$(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
+$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls,    +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_tlast_early,       123, tlast_early,       iter_tlast_early,       +watchdog=600000)
+$(call iter_test, iter_frames_killed,     124, frames_killed,     iter_frames_killed,     +watchdog=600000)
+$(call iter_test, iter_stream_ring,       125, stream_ring,       iter_stream_ring,       +watchdog=600000)
+$(call iter_test, iter_throughput,        126, iter_throughput,   iter_throughput,        +watchdog=400000 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_reload_read_error, 127, iter_faults,       iter_reload_read_error, +watchdog=600000)
+$(call iter_test, iter_spill_write_error, 128, iter_faults,       iter_spill_write_error, +watchdog=600000)
+$(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpressure,      +watchdog=1500000 $(TOP_AXI_HOLD))
+$(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
+$(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
+
+VERILATOR_TESTS += iter_decoder_stalls iter_sweep_n2

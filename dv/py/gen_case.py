@@ -55,7 +55,12 @@ JOB_DEFAULTS = {
     "apriori": 0,
     "stream": 0,
     "context": "",
+    "same_search": 0,
+    "streams": "",
 }
+
+# Stream flags by name, so that one list key can sweep them
+STREAM_SETS = {"": (0, 0), "apriori": (1, 0), "stream": (0, 1), "both": (1, 1)}
 
 RING_DEFAULTS = {"size": 6, "weight": 1}
 
@@ -386,6 +391,14 @@ def build(case, seed, out, truth=False):
             job["snr_db"] = float(rng.uniform(0.0, 30.0))
         job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"])
         job["clip"] = pick(rng, job["clip"], 1, 127)
+        if job["reload"] and label and job["same_search"]:
+            job["span"] = list(contexts[label]["span"])
+            job["clip"] = contexts[label]["clip"]
+        if job["streams"] not in STREAM_SETS:
+            raise ValueError("unknown stream set %r" % job["streams"])
+        apriori, stream = STREAM_SETS[job["streams"]]
+        job["apriori"] = job["apriori"] or apriori
+        job["stream"] = job["stream"] or stream
         job["gain"] = pick(rng, job["gain"], 256, 4096)
         irq = pick(rng, job["irq"], 0, 1)
         job["flags"] = (image.FLAG_IRQ if irq else 0) | (image.FLAG_FENCE if job["fence"] else 0)

@@ -27,8 +27,8 @@ module ms_tb_decoder (
 
   // The first cycle after a reset offers a beat and takes one
   bit              first_after_reset;
-  longint unsigned apri_first_cycle;
-  longint unsigned extr_first_cycle;
+  bit              apri_offered_at_release;
+  bit              extr_ready_at_release;
   longint unsigned cycle;
 
   initial begin
@@ -37,8 +37,8 @@ module ms_tb_decoder (
     extr_held         = 1'b0;
     apri_held         = 1'b0;
     first_after_reset = 1'b0;
-    apri_first_cycle  = 0;
-    extr_first_cycle  = 0;
+    apri_offered_at_release = 1'b0;
+    extr_ready_at_release   = 1'b0;
     cycle             = 0;
     apri_tvalid       = 1'b0;
     apri_tdata        = '0;
@@ -60,6 +60,8 @@ module ms_tb_decoder (
       apri_tlast  <= 1'b0;
       extr_tready <= 1'b0;
       first_after_reset = 1'b1;
+      apri_offered_at_release = 1'b0;
+      extr_ready_at_release   = 1'b0;
     end else begin
       cycle++;
 
@@ -69,7 +71,6 @@ module ms_tb_decoder (
           frames.take_apri({apri_tlast, apri_tdata});
           void'(frames.apri_plan.pop_front());
         end
-        if (apri_first_cycle == 0) apri_first_cycle = cycle;
         apri_tvalid <= 1'b0;
       end
       if (!(apri_tvalid && !apri_tready) && frames != null) begin
@@ -77,6 +78,7 @@ module ms_tb_decoder (
             && (first_after_reset || chance(apri_valid_percent))) begin
           apri_tvalid <= 1'b1;
           {apri_tlast, apri_tdata} <= frames.apri_plan[0];
+          if (first_after_reset) apri_offered_at_release = 1'b1;
         end else begin
           apri_tvalid <= 1'b0;
         end
@@ -85,9 +87,9 @@ module ms_tb_decoder (
       // Extrinsic beat taken
       if (extr_tvalid && extr_tready) begin
         if (frames != null) frames.take_extr({extr_tlast, extr_tdata});
-        if (extr_first_cycle == 0) extr_first_cycle = cycle;
       end
       extr_tready <= !extr_held && (first_after_reset || chance(extr_ready_percent));
+      if (first_after_reset) extr_ready_at_release = !extr_held;
       first_after_reset = 1'b0;
     end
   end
