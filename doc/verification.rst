@@ -20,23 +20,27 @@ The testbench is plain SystemVerilog classes, tasks and mailboxes, in the
 subset that both the simulator and Verilator accept. Its parts are listed in
 the following table.
 
-=======================  ======================================================
-File                     Content
-=======================  ======================================================
-tb.sv                    Top, clock, reset, watchdog, launch monitor
-tb_tests.svh             Test sequences selected by ``+test``
-ms_tb_axi_mem.sv         AXI4 slave memory model
-ms_tb_cpu_if.sv          APB4 and interrupt signals
-ms_tb_port_checker.sv    Protocol assertions bound to ms_top_uplink
-ms_tb_pkg.sv             Verdict counters and the classes below
-ms_tb_memory.svh         Sparse byte memory, error marks, write log
-ms_tb_apb.svh            APB4 master driver
-ms_tb_software.svh       Driver software: rings, doorbells, completions
-ms_tb_scoreboard.svh     Completion records and LLR memory against the model
-ms_tb_case.svh           Case generation and loading
-ms_tb_job.svh            One job and its descriptor fields
-tb_axi_mem.sv            Self-test of the memory model
-=======================  ======================================================
+==========================  ======================================================
+File                        Content
+==========================  ======================================================
+tb.sv                       Top, clock, reset, watchdog, launch monitor
+tb_tests.svh                Test sequences selected by ``+test``
+ms_tb_axi_mem.sv            AXI4 slave memory model
+ms_tb_cpu_if.sv             APB4 and interrupt signals
+ms_tb_port_checker.sv       Protocol assertions bound to the top of the build
+ms_tb_decoder.sv            Decoder model on the streams (iterative build)
+tb_iter_tests.svh           Test sequences of the iterative build
+ms_tb_pkg.sv                Verdict counters and the classes below
+ms_tb_memory.svh            Sparse byte memory, error marks, write log
+ms_tb_apb.svh               APB4 master driver
+ms_tb_software.svh          Driver software: rings, doorbells, completions
+ms_tb_scoreboard.svh        Completion records and LLR memory against the model
+ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
+ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+ms_tb_case.svh              Case generation and loading
+ms_tb_job.svh               One job and its descriptor fields
+tb_axi_mem.sv               Self-test of the memory model
+==========================  ======================================================
 
 1.2 AXI4 Memory Model
 ---------------------
@@ -652,6 +656,111 @@ Every other top test     Its own        Random start state of ms_top_uplink
 ram_macro, sqrd_long     Their own      Random start state of their units
 =======================  =============  =======================================
 
+2.6 Iterative Build
+-------------------
+
+The same testbench runs the iterative build when it is compiled with
+dv/tb/tb_iterative.f, which defines MS_TB_ITERATIVE. The top then
+instantiates ms_top_iterative, binds the port checker to it and connects a
+behavioral decoder (ms_tb_decoder.sv) to the two streams. The uplink tests
+are unchanged, and the iterative tests are selected by the same ``+test``
+plusarg.
+
+The decoder offers a-priori beats from a frame plan and takes extrinsic
+beats, each with TVALID or TREADY drawn per cycle. It is reset with the
+block, drops what it was offering, and offers a beat and TREADY in the first
+cycle after the release. For each valid job with APRIORI the sequence plans
+one frame per RB of 21 N Q beats with random LLRs (mostly small values, with
+-128, 127 and zero drawn often). A frame can also be planned short (TLAST
+early) or long (TLAST missing, then extra beats up to a TLAST). Every beat
+the block takes is queued in the model with ms_model_apri_push, so the model
+reads exactly the frames that the block took.
+
+The scoreboard of the iterative build extends that of the uplink build. A
+job with a stream flag is run in the model at its record, and the model's
+extrinsic beats are queued for comparison with the beats at the port, in
+order and TLAST included. For a job that failed, an LLR at the port may also
+be zero (section 4.2). A job with read errors runs once without them for its
+LLR bytes and once with them for its record, with the a-priori stream
+rewound by ms_model_apri_seek between the runs. A job that completes before
+the block took its a-priori frames fails. The spilled context of every SPILL
+job is expected byte for byte as the model wrote it, and every context byte
+of a job that completed OK must be written. At the end, every planned
+a-priori beat must have been taken and used by a job, and no extrinsic beat
+may be missing or left over.
+
+The plusargs of the decoder are listed in the following table.
+
+=============  ===========  ===================================================
+Plusarg        Default      Meaning
+=============  ===========  ===================================================
+apri_valid     70           Percent of cycles in which a beat is offered
+extr_ready     70           Percent of cycles with TREADY high
+spill_hold     3000         Cycles the last spill burst is held (spill_reload)
+extr_stall     4000         Cycles of each TREADY stall (iter_backpressure)
+extr_gap       1500         Longest gap between those stalls
+=============  ===========  ===================================================
+
+The iterative tests are listed in the following table.
+
+======================  =================  =====================================
+Test                    Sequence           Content
+======================  =================  =====================================
+iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
+                                           stream flags
+iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the
+                                           last spill burst held for 3,000
+                                           cycles, then four FENCE RELOAD jobs
+                                           posted during the hold: no record of
+                                           the spill and no context read until
+                                           the release, context image and every
+                                           LLR bit-exact, and a reload with the
+                                           spill's search equal to the spill
+iter_decoder_stalls     iter_run           153 shuffled jobs over every N, M
+                                           and modulation with APRIORI,
+                                           STREAM_OUT or both, spanning vectors
+                                           up to 64 leaves, TVALID 45% and
+                                           TREADY 40%
+iter_tlast_early        tlast_early        A frame with TLAST in mid-frame, one
+                                           with TLAST missing, one with TLAST
+                                           on its first beat, each followed by
+                                           a bit-exact job: FRAMING_ERROR,
+                                           framing errors in the log, frames
+                                           counted
+iter_frames_killed      frames_killed      SLVERR on y and DECERR on noise in
+                                           stream jobs, an abort in the middle
+                                           of a stream job with a FENCE stream
+                                           job behind it, then bit-exact stream
+                                           jobs: one frame per RB on each
+                                           stream for every valid job
+iter_stream_ring        stream_ring        Stream jobs on rings 1 to 3 with
+                                           nothing offered on the a-priori
+                                           stream complete INVALID, then mixed
+                                           with ring 0 stream jobs
+iter_throughput         iter_throughput    A 24-RB SPILL pass and a 24-RB
+                                           RELOAD, APRIORI and STREAM_OUT pass,
+                                           N = 4, M = 8, 256-QAM, 64 leaves,
+                                           200-cycle reads, decoder never
+                                           stalls: no launch interval above 4
+                                           cycles in either pass
+iter_reload_read_error  iter_faults        SLVERR on a y' record and DECERR on
+                                           an R record of RELOAD jobs, then
+                                           clean reloads
+iter_spill_write_error  iter_faults        SLVERR on a spill burst, then a
+                                           clean spill and its reload
+iter_backpressure       iter_backpressure  TREADY held low for 4,000 cycles at a
+                                           time with AW, W and B held off as
+                                           in top_backpressure, stream, spill
+                                           and uplink jobs on two rings
+iter_reset              iter_reset         Random start state, two resets in the
+                                           middle of a frame on both streams,
+                                           each followed by a beat and TREADY
+                                           in the first cycle and a bit-exact
+                                           stream job
+iter_modulation         iter_run           Back-to-back stream jobs with the
+                                           modulation and N changing
+======================  =================  =====================================
+
 3 Test Plan
 ===========
 
@@ -680,7 +789,17 @@ jobs in flight, no hang, every LLR bit-exact
 Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners
 edge, bit with no counter-hypothesis
-Modulation changing between back-to-back jobs  top_b2b_rings, sweeps
+Modulation changing between back-to-back jobs  top_b2b_rings, sweeps,
+                                               iter_modulation
+Second pass from spilled context bit-exact     iter_spill_reload,
+                                               iter_reload_read_error
+Extrinsic LLRs match the model under random    iter_decoder_stalls
+decoder stalls
+Stream frames kept by killed and INVALID       iter_frames_killed,
+jobs, a-priori framing errors                  iter_tlast_early,
+                                               iter_stream_ring
+One vector every 4 cycles in both passes of    iter_throughput
+the iterative build
 Reset in mid-traffic, access in the first      top_reset, top_reset_points
 cycle after reset, random initial state
 Registers and their access rules               top_apb
@@ -788,11 +907,10 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 3.4 Not Covered Yet
 -------------------
 
-The iterative build (streams, spill and reload, FENCE on spilled context)
-has no top-level test yet. A completion write error that hits the
+A completion write error that hits the
 last job a ring will ever run is not tested, because the driver retires a
 failed record only together with the next one. No reset is placed inside an
-APB access or on a stream transfer of the iterative build.
+APB access.
 
 The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
@@ -802,24 +920,12 @@ record's response, so it checks a weaker order. The error against
 ERR_CLEAR is tried with descriptor fetch errors only. top_wrr checks the
 grant order only while every ring in the window has work, so a ring that
 gains work in mid-round and a weight change between two grants are not
-tested. The planned iterative tests are listed in the following table.
+tested.
 
-==========================  ==================================================
-Planned test                Content
-==========================  ==================================================
-iter_spill_reload           A SPILL pass with the write channel held off at
-                            its end, then a FENCE RELOAD pass, bit-exact
-iter_frames_killed          A read error and an abort in an APRIORI and
-                            STREAM_OUT job followed by another such job,
-                            bit-exact, with frame counts on both streams
-iter_tlast_early            A frame with TLAST before its last beat, then a
-                            frame missing its TLAST, each followed by a job
-                            that must be bit-exact
-iter_stream_ring            APRIORI and STREAM_OUT jobs on rings 1 to 3 must
-                            complete INVALID and take no frame
-iter_decoder_stalls         Random TREADY and TVALID stalls by the decoder
-                            model, extrinsic LLRs against the model
-==========================  ==================================================
+The iterative tests of section 2.6 are in the known-issues list while the
+iterative build completes no job. Their checks have not yet been seen to
+pass against the RTL, and the iterative build is not run under Verilator
+beyond iter_sweep_n2 and iter_decoder_stalls.
 
 4 Reference Model
 =================
@@ -934,7 +1040,7 @@ Where the specification leaves a choice, the model takes the readings below.
   and the metric are summed exactly, and the sum is saturated to 21 bits.
 * A STREAM_OUT job sends its LLRs on the extrinsic stream and writes none to
   memory. VECTORS counts the vectors sent.
-* A reloaded y' level is bits 17:0 of its word, sign-extended.
+* A reloaded y' level is bits 19:0 of its word, sign-extended.
 * ms_model_llr takes the a-priori LLRs by codeword layer (la[8 n + b]) and
   returns LLRs by position (llr[8 k + b]), as ms_llr sees them.
 

@@ -41,11 +41,10 @@ function automatic int stream_frames(ms_tb_job jobs[$], int flag);
   return count;
 endfunction
 
-task automatic wait_cycles_for(ref longint unsigned counter, input longint unsigned target,
-                               input longint unsigned limit, output bit reached);
+task automatic wait_extr_beats(longint unsigned target, output bit reached);
   longint unsigned waited;
-  for (waited = 0; counter < target && waited < limit; waited++) @(posedge clk);
-  reached = counter >= target;
+  for (waited = 0; frames.extr_beats < target && waited < JOB_CYCLES; waited++) @(posedge clk);
+  reached = frames.extr_beats >= target;
 endtask
 
 // Frame counts of both streams against the jobs that own frames
@@ -264,12 +263,10 @@ task automatic iter_tlast_early();
   closing_checks(framing);
 endtask
 
-// A short frame is still one frame; a long one adds the frame of its extra
-// beats, which the input drops
+// A short frame and a long one each carry one TLAST
 task automatic check_frame_counts_framing(ms_tb_job jobs[$]);
   int apri_expected;
   apri_expected = stream_frames(jobs, MS_D_FLAG_APRIORI);
-  foreach (jobs[i]) if (jobs[i].role == "long") apri_expected++;
   tb_check(frames.apri_frames == longint'(apri_expected), $sformatf(
            "the block took %0d a-priori frames, %0d were sent", frames.apri_frames, apri_expected));
   tb_check(frames.extr_frames == longint'(stream_frames(jobs, MS_D_FLAG_STREAM)), $sformatf(
@@ -306,7 +303,7 @@ task automatic iter_frames_killed();
   // that holds its slot and has not read
   target = frames.extr_beats + longint'(ms_tb_frames::frame_beats(killed[0]) + 3);
   post_with_frames(killed);
-  wait_cycles_for(frames.extr_beats, target, JOB_CYCLES, reached);
+  wait_extr_beats(target, reached);
   tb_check(reached, "the aborted job never sent its second extrinsic frame");
   abort_ring(0);
   $display("[%0t] abort of ring 0 after %0d extrinsic beats", $time, frames.extr_beats);
@@ -531,6 +528,7 @@ task automatic iter_reset();
   select_jobs("before_reset", doomed);
   select_jobs("after_reset", after);
   for (int round = 0; round < after.size(); round++) begin
+    frames.clear_counts();
     post_with_frames(doomed);
     iter_reset_here(doomed, reached);
     tb_check(reached, "the streams never reached the middle of a frame");
@@ -540,6 +538,7 @@ task automatic iter_reset();
     apply_reset(5);
     isb.abandon();
     sw.forget();
+    frames.clear_counts();
 
     // The next job's first beat is offered in the first cycle after the
     // release, and TREADY is high there
@@ -557,7 +556,6 @@ task automatic iter_reset();
     tb_check(recorded_status(after[round]) == MS_ST_OK, $sformatf(
              "%s after the reset is not OK", after[round].describe()));
     check_frame_counts(single);
-    frames.clear_counts();
   end
   closing_checks(0);
 endtask
