@@ -633,6 +633,33 @@ def test_job():
     check(mm.job_record()[2] == 168 + (10 * 8) // (n * q),
           "vectors with complete a-priori")
     check(mm.apri_left() == 0, "frames of killed tiles taken")
+
+    # a job run again from the same a-priori position takes the same frames,
+    # and a missing TLAST drops the beats up to the next one
+    mm.apri_reset()
+    for j in range(rbs):
+        for i in range(21 * n * q):
+            mm.apri_push(0x01020304 * (j + 1), 0, i == 21 * n * q - 1)
+    start = mm.apri_tell()
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0 and mm.apri_left() == 0,
+          "a-priori job takes its frames")
+    again = mm.mem_read_bytes(base["llr"], 14 * llr_pitch)
+    mm.apri_seek(start)
+    check(mm.apri_left() == rbs * 21 * n * q, "a-priori stream rewound")
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0
+          and mm.mem_read_bytes(base["llr"], 14 * llr_pitch) == again,
+          "rewound job repeats its LLRs")
+    mm.apri_reset()
+    for i in range(21 * n * q):
+        mm.apri_push(0, 0, 0)
+    for i in range(3):
+        mm.apri_push(0, 0, i == 2)
+    for j in range(rbs - 1):
+        for i in range(21 * n * q):
+            mm.apri_push(0, 0, i == 21 * n * q - 1)
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 5
+          and mm.job_fail_tile() == 0 and mm.apri_left() == 0,
+          "missing TLAST is a framing error and drops to the next TLAST")
     check(mm.invariant_errors() == 0,
           "job invariants: %d errors" % mm.invariant_errors())
 
