@@ -23,27 +23,23 @@ module ms_tb_decoder (
   int              apri_valid_percent;
   int              extr_ready_percent;
   bit              extr_held;
-  bit              apri_held;
 
   // The first cycle after a reset offers a beat and takes one
   bit              first_after_reset;
   bit              apri_offered_at_release;
   bit              extr_ready_at_release;
-  longint unsigned cycle;
 
   initial begin
     if (!$value$plusargs("apri_valid=%d", apri_valid_percent)) apri_valid_percent = 70;
     if (!$value$plusargs("extr_ready=%d", extr_ready_percent)) extr_ready_percent = 70;
-    extr_held         = 1'b0;
-    apri_held         = 1'b0;
-    first_after_reset = 1'b0;
+    extr_held               = 1'b0;
+    first_after_reset       = 1'b0;
     apri_offered_at_release = 1'b0;
     extr_ready_at_release   = 1'b0;
-    cycle             = 0;
-    apri_tvalid       = 1'b0;
-    apri_tdata        = '0;
-    apri_tlast        = 1'b0;
-    extr_tready       = 1'b0;
+    apri_tvalid             = 1'b0;
+    apri_tdata              = '0;
+    apri_tlast              = 1'b0;
+    extr_tready             = 1'b0;
   end
 
   function automatic bit chance(int percent);
@@ -59,12 +55,10 @@ module ms_tb_decoder (
       apri_tvalid <= 1'b0;
       apri_tlast  <= 1'b0;
       extr_tready <= 1'b0;
-      first_after_reset = 1'b1;
+      first_after_reset       = 1'b1;
       apri_offered_at_release = 1'b0;
       extr_ready_at_release   = 1'b0;
     end else begin
-      cycle++;
-
       // A-priori beat taken, next one offered
       if (apri_tvalid && apri_tready) begin
         if (frames != null) begin
@@ -74,7 +68,7 @@ module ms_tb_decoder (
         apri_tvalid <= 1'b0;
       end
       if (!(apri_tvalid && !apri_tready) && frames != null) begin
-        if (frames.apri_plan.size() != 0 && !apri_held
+        if (frames.apri_plan.size() != 0
             && (first_after_reset || chance(apri_valid_percent))) begin
           apri_tvalid <= 1'b1;
           {apri_tlast, apri_tdata} <= frames.apri_plan[0];
