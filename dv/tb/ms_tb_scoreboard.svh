@@ -64,10 +64,7 @@ class ms_tb_scoreboard;
     void'(ms_model_run_job(job.ring, slot, job.index, job.desc_addr, job.cmpl_addr));
     value = model_record(job.cmpl_addr);
     job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
-    if (job.model_status == MS_ST_OK) begin
-      snapshot(job);
-      vector_counts(job);
-    end
+    if (job.model_status == MS_ST_OK) snapshot(job);
 
     if (job.err_beat.size() != 0) begin
       foreach (job.err_beat[i]) ms_model_read_error(job.err_beat[i], job.err_resp[i]);
@@ -89,6 +86,7 @@ class ms_tb_scoreboard;
       end
     end
     checked.push_back(job);
+    vector_counts(job);
   endfunction
 
   function void vector_counts(ms_tb_job job);
