@@ -177,5 +177,6 @@ $(call iter_test, iter_spill_write_error, 128, iter_faults,       iter_spill_wri
 $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpressure,      +watchdog=1500000 $(TOP_AXI_HOLD))
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
+$(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
 
 VERILATOR_TESTS += iter_decoder_stalls iter_sweep_n2

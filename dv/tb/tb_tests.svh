@@ -2664,6 +2664,7 @@ endtask
 // ----------------------------------------------------------------------------
 localparam int LOG_READ = 0;
 localparam int LOG_WRITE = 1;
+localparam int LOG_FRAME = 2;
 // Offsets of the error from the clear cycle, swept from the last to the first
 localparam int LOG_OFFSET_LAST = 5;
 localparam int LOG_OFFSETS = 11;
@@ -2679,11 +2680,20 @@ function automatic longint unsigned write_error_start(ms_tb_job job, int symbol)
   return first > page ? first : page;
 endfunction
 
-// Posts the job and holds the response that carries its error
+// Posts the job and holds the response that carries its error. A framing
+// error is held by planning no a-priori frame until the release.
 task automatic arm_log_error(int kind, ms_tb_job job, int symbol, output int gate,
                              output longint unsigned key, output longint unsigned burst);
   bit seen;
   sw.place(job);
+  if (kind == LOG_FRAME) begin
+    gate  = -1;
+    key   = 0;
+    burst = 0;
+    sw.doorbell(job.ring);
+    repeat (3000) @(posedge clk);
+    return;
+  end
   if (kind == LOG_READ) begin
     gate  = GATE_READ;
     key   = job.err_beat[0];
@@ -2703,6 +2713,26 @@ task automatic arm_log_error(int kind, ms_tb_job job, int symbol, output int gat
   end
   // Every other read of the job has returned by now
   repeat (300) @(posedge clk);
+endtask
+
+// The frame of the job's only tile, closed by TLAST on its first beat, is
+// handed to the decoder model, which offers it in the next cycle
+task automatic release_frame(ms_tb_job job, int lead);
+`ifdef MS_TB_ITERATIVE
+  @(negedge clk);
+  fork
+    begin
+      repeat (lead < 0 ? -lead : 0) @(negedge clk);
+      frames.plan_frame(job, "short", 0);
+    end
+    begin
+      repeat (lead > 0 ? lead : 0) @(negedge clk);
+      apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    end
+  join
+`else
+  tb_fail("a framing error needs the iterative build");
+`endif
 endtask
 
 task automatic retire_now(ms_tb_job job);
@@ -2740,9 +2770,11 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
   bit              [ 2:0] code;
   int                     r_valid_percent;
   int                     b_valid_percent;
+  int                     apri_valid_percent;
+  int                     resp;
 
-  name        = kind == LOG_READ ? "read error" : "write error";
-  code        = kind == LOG_READ ? MS_ERR_READ : MS_ERR_WRITE;
+  name        = kind == LOG_READ ? "read error" : kind == LOG_WRITE ? "write error" : "framing error";
+  code        = kind == LOG_READ ? MS_ERR_READ : kind == LOG_WRITE ? MS_ERR_WRITE : MS_ERR_FRAME;
   error_first = 0;
   same_cycle  = 0;
   clear_first = 0;
@@ -2756,6 +2788,10 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
   b_valid_percent       = u_axi.b_valid_percent;
   u_axi.r_valid_percent = 100;
   u_axi.b_valid_percent = 100;
+`ifdef MS_TB_ITERATIVE
+  apri_valid_percent = u_decoder.apri_valid_percent;
+  u_decoder.apri_valid_percent = 100;
+`endif
   sw.pause();
   sw.handle_errors = 1'b0;
   sw.enable_interrupts(32'h1 << MS_IRQ_ERROR);
@@ -2771,7 +2807,8 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
     port_apb_write.delete(MS_REG_ERR_CLEAR);
     port_irq.delete();
     port_irq_watch = 1'b1;
-    release_and_write(gate, key, lead, MS_REG_ERR_CLEAR, 32'h1);
+    if (kind == LOG_FRAME) release_frame(job, lead);
+    else release_and_write(gate, key, lead, MS_REG_ERR_CLEAR, 32'h1);
     repeat (40) @(posedge clk);
     port_irq_watch = 1'b0;
     written = port_apb_write[MS_REG_ERR_CLEAR];
@@ -2817,9 +2854,9 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
     end else begin
       if (offset == 0) same_cycle++;
       else clear_first++;
+      resp = kind == LOG_READ ? job.err_resp[0] : kind == LOG_WRITE ? job.werr_resp[0] : 0;
       tb_check(info[2:0] == code && int'(info[5:4]) == job.ring && int'(info[7:6]) == job.slot
-               && int'(info[9:8]) == (kind == LOG_READ ? job.err_resp[0] : job.werr_resp[0])
-               && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0], $sformatf(
+               && int'(info[9:8]) == resp && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0], $sformatf(
                {"%s try %0d: ERR_INFO %08h at %010h with the error %0d cycles after the ",
                 "clear, expected code %0d, ring %0d, slot %0d at %010h counted once"},
                name, k, info, {hi[7:0], lo}, offset, code, job.ring, job.slot, burst));
@@ -2830,20 +2867,26 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
 
   u_axi.r_valid_percent = r_valid_percent;
   u_axi.b_valid_percent = b_valid_percent;
+`ifdef MS_TB_ITERATIVE
+  u_decoder.apri_valid_percent = apri_valid_percent;
+`endif
   sw.handle_errors = 1'b1;
   sw.enable_interrupts(32'h1FFF);
   sw.resume();
 endtask
 
 task automatic test_err_clear();
-  ms_tb_job reads [$];
-  ms_tb_job writes[$];
-  ms_tb_job kept  [$];
-  int       counts[2][3];
-  string    names [2] = '{"read error", "write error"};
+  ms_tb_job reads  [$];
+  ms_tb_job writes [$];
+  ms_tb_job framed [$];
+  ms_tb_job kept   [$];
+  int       counts [3][3];
+  int       kinds;
+  string    names  [3] = '{"read error", "write error", "framing error"};
 
   select_jobs("read", reads);
   select_jobs("write", writes);
+  select_jobs("framing", framed);
   setup_rings();
   fork
     sw.service_loop();
@@ -2851,7 +2894,12 @@ task automatic test_err_clear();
 
   sweep_log_clear(LOG_READ, reads, 7, counts[0][0], counts[0][1], counts[0][2]);
   sweep_log_clear(LOG_WRITE, writes, 4, counts[1][0], counts[1][1], counts[1][2]);
-  for (int i = 0; i < 2; i++) begin
+  kinds = 2;
+`ifdef MS_TB_ITERATIVE
+  sweep_log_clear(LOG_FRAME, framed, 0, counts[2][0], counts[2][1], counts[2][2]);
+  kinds = 3;
+`endif
+  for (int i = 0; i < kinds; i++) begin
     $display("err_clear: %s before ERR_CLEAR %0d, same cycle %0d, after %0d", names[i],
              counts[i][0], counts[i][1], counts[i][2]);
     tb_check(counts[i][0] > 0 && counts[i][1] > 0 && counts[i][2] > 0, $sformatf(
@@ -2859,8 +2907,9 @@ task automatic test_err_clear();
   end
 
   // The sweeps checked the log of their own jobs
-  foreach (tc.jobs[i]) if (tc.jobs[i].role != "read" && tc.jobs[i].role != "write")
-    kept.push_back(tc.jobs[i]);
+  foreach (tc.jobs[i]) begin
+    if (!(tc.jobs[i].role inside {"read", "write", "framing"})) kept.push_back(tc.jobs[i]);
+  end
   tc.jobs = kept;
   wait_jobs(JOB_CYCLES);
   closing_checks(0);
