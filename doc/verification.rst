@@ -160,9 +160,10 @@ gives the clip and miss counts of every vector, and the scoreboard sums them
 over the LLR runs (one symbol of one RB) found in memory. Every run must be
 written whole or not at all, and the three counts must equal the sums. A
 run that met an injected write error response, or shares a beat with such a
-burst, may be counted or not, but only as a whole run. Jobs that send their
-LLRs on the extrinsic stream are only held to counts within their vector
-count, because memory does not show which of their runs were sent.
+burst, may be counted or not, but only as a whole run. A job of the
+iterative build that sends its LLRs on the extrinsic stream, or that failed
+a framing check, is only held to bounds, because memory does not show which
+of its runs were sent and the model's run of it stops at the failed frame.
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -722,9 +723,13 @@ alone. The two killed jobs are held to the vectors found in memory (section
 -------------------------------
 
 top_err_clear sweeps a read error and a write error across a write of
-ERR_CLEAR, as top_races does with a descriptor fetch error. The read error
-is a SLVERR on a y beat whose read is held by a read gate, and the write
-error a DECERR on an LLR burst whose response is held. Each try posts a
+ERR_CLEAR, as top_races does with a descriptor fetch error, and
+iter_err_clear runs the same sweeps in the iterative build and then a
+framing error. The read error is a SLVERR on a y beat whose read is held by
+a read gate, and the write error a DECERR on an LLR burst whose response is
+held. The framing error comes from an APRIORI job whose only frame is
+handed to the decoder model at the swept cycle, with TLAST on its first
+beat and the decoder offering a beat in every cycle. Each try posts a
 fresh 1-RB job, waits until every other read of it has returned and then
 opens the gate a set number of cycles from the ERR_CLEAR write. The memory
 offers the held beat or response in the first cycle after the gate opens.
@@ -735,18 +740,20 @@ and calibrates the lead, and the next 22 place it from 5 cycles after the
 clear to 5 cycles before it, each offset twice. An error counted before the
 clear cycle must leave ERR_INFO and the address at zero. An error counted in
 the clear cycle or later must be in the log with its code, ring, slot,
-response and burst address, counted once. Every sweep must reach all three
-orders. The sweeps read and clear the log themselves, so their jobs are left
-out of the closing log check. The tries of seed 42 are counted in the
-following table.
+response and burst address, counted once (a framing error has response and
+address zero). Every sweep must reach all three orders. The sweeps read and
+clear the log themselves, so their jobs are left out of the closing log
+check. The tries of seed 42 (top_err_clear) and seed 132 (iter_err_clear)
+are counted in the following table.
 
-===========  =====  ======================================================
-Error        Tries  Hits
-===========  =====  ======================================================
-Read         23     11 before the clear (log empty), 2 in its cycle, 10
-                    after it (error logged)
-Write        23     11 before the clear, 2 in its cycle, 10 after it
-===========  =====  ======================================================
+=========  ===========  =====  ==============================================
+Error      Build        Tries  Hits
+=========  ===========  =====  ==============================================
+Read       Both         23     11 before the clear (log empty), 2 in its
+                               cycle, 10 after it (error logged)
+Write      Both         23     11 before the clear, 2 in its cycle, 10 after
+Framing    Iterative    23     11 before the clear, 2 in its cycle, 10 after
+=========  ===========  =====  ==============================================
 
 2.9 Grant Order Under Change
 ----------------------------
@@ -951,6 +958,9 @@ iter_reset              iter_reset         Random start state, two resets in the
                                            stream job
 iter_modulation         iter_run           Back-to-back stream jobs with the
                                            modulation and N changing
+iter_err_clear          err_clear          Read, write and framing errors swept
+                                           across an ERR_CLEAR write (section
+                                           2.8)
 ======================  =================  =====================================
 
 3 Test Plan
@@ -1013,8 +1023,8 @@ clear in one cycle, FENCE job
 Abort with a record W beat held, event and     top_races
 W1C clear on ABORT_DONE, HALTED and ERROR,
 error and ERR_CLEAR in one cycle
-Read and write errors and ERR_CLEAR in one     top_err_clear
-cycle and one cycle either side
+Read, write and framing errors and ERR_CLEAR   top_err_clear,
+in one cycle and one cycle either side         iter_err_clear
 FENCE waits for the write response of every    top_fence
 earlier record
 Write to a locked ring register                top_apb
@@ -1110,14 +1120,12 @@ M34    Reset value of          Waived. The narrower zero is extended to the
 3.4 Not Covered Yet
 -------------------
 
-A framing error against ERR_CLEAR is not tried yet.
-
 The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
-response. The exact counts of a killed job whose LLRs leave on the
-extrinsic stream are not checked (section 1.4).
+response. The exact counts of a killed stream job, and of a job that failed
+a framing check, are not checked (section 1.4).
 
 The iterative tests of section 2.12 are in the known-issues list while the
 iterative build completes no job. Their checks have not yet been seen to
