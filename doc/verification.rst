@@ -710,14 +710,16 @@ single_full    1x1 QPSK, four leaves,        MISSING zero,   336 clipped,
                clip 2                        CLIPPED at      0 missing
                                              least 1/4
 single_ones    1x1 QPSK, one leaf            MISSING all     336 of 336
-killed         3 RBs, read error on tile 1   Exact counts    12 vectors
+killed         3 RBs, read error on tile 1   Exact counts    24 vectors
 killed         2 RBs, write error on tile 1  Exact counts    252 vectors
 =============  ============================  ==============  ===============
 
 One leaf leaves every bit without a counter-hypothesis, and four leaves hold
 every QPSK point, so those two rules follow from the interface specification
 alone. The two killed jobs are held to the vectors found in memory (section
-1.4).
+1.4) and must have written some but not all of their vectors. The read that
+fails the first of them is held by a read gate until its first LLR byte is
+written, because with seed 903 the job was killed before it wrote any.
 
 2.8 Error Log Against ERR_CLEAR
 -------------------------------

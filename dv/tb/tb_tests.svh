@@ -2594,6 +2594,25 @@ function automatic int record_word(ms_tb_job job, int lsb);
   return int'(job.record[lsb+:32]);
 endfunction
 
+// The read that fails a job is held until the job's first run is written,
+// so the job is killed with some of its vectors counted
+task automatic hold_error_until_written(ms_tb_job job);
+  longint unsigned waited;
+  memory.read_gate[job.err_beat[0]] = 1'b1;
+  fork
+    begin
+      for (waited = 0; waited < JOB_CYCLES && !memory.written.exists(job.llr_address(0, 0));
+           waited++) begin
+        @(posedge clk);
+      end
+      tb_check(memory.written.exists(job.llr_address(0, 0)), $sformatf(
+               "%s wrote no LLR with its failing read held", job.describe()));
+      @(negedge clk);
+      memory.read_gate.delete(job.err_beat[0]);
+    end
+  join_none
+endtask
+
 task automatic test_stats();
   ms_tb_job jobs[$];
   int       llrs;
@@ -2603,12 +2622,17 @@ task automatic test_stats();
   int       status;
   int       roles;
 
-  test_run();
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  select_jobs("", jobs);
+  foreach (jobs[i]) if (jobs[i].err_beat.size() != 0) hold_error_until_written(jobs[i]);
+  sw.post(jobs, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
 
   roles = 0;
-  foreach (tc.jobs[i]) begin
-    jobs.push_back(tc.jobs[i]);
-  end
   foreach (jobs[i]) begin
     vectors = record_word(jobs[i], MS_C_VECTORS_LSB);
     clipped = record_word(jobs[i], MS_C_CLIPPED_LSB);
