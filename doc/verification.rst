@@ -822,7 +822,7 @@ first.
 
 The runs in the following table were made once from a make file outside
 the repository that adds test lines to dv/tests.mk. All passed, top_concurrent
-with the change of section 2.1.
+with the change of section 2.1 and top_stats with that of section 2.7.
 
 =======================  =============  =======================================
 Runs                     Seeds          Settings
@@ -853,6 +853,11 @@ top_backpressure         511 to 514     As in the suite
 top_cmpl_error           521 to 524     As in the suite
 top_errors_mixed         531 to 534     As in the suite
 top_write_error_last     541 to 544     As in the suite
+top_cmpl_last,           901 to 903     As in the suite
+top_fence, top_stats,
+top_err_clear,
+top_wrr_change,
+top_apb_reset
 Every other top test     Its own        Random start state of ms_top_uplink
 ram_macro, sqrd_long     Their own      Random start state of their units
 =======================  =============  =======================================
