@@ -112,6 +112,7 @@ module ms_pack #(
   wire [MS_VEC_IDX_W-1:0] head_index;
   wire [     MS_SC_W-1:0] head_subcarrier;
   wire                    head_stream;
+  wire                    head_stream_out;
   wire [     BYTES_W-1:0] head_bytes;
   wire [      DATA_W-1:0] head_data;
   wire [   MS_AXI_AW-1:0] head_addr;
@@ -152,6 +153,9 @@ module ms_pack #(
   // Both consumers take the head in the same cycle
   assign head_pop = head_valid & beat_ready & stream_ready;
 
+  // The uplink build rejects stream jobs as INVALID, so none reaches here
+  assign head_stream_out = (ITERATIVE != 0) & head_stream;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pack_credit <= 1'b0;
@@ -170,6 +174,7 @@ module ms_pack #(
       .entry_load      (head_pop),
       .entry_ready     (beat_ready),
       .entry_marker    (head_marker),
+      .entry_stream    (head_stream_out),
       .entry_info      (head_info),
       .entry_index     (head_index),
       .entry_subcarrier(head_subcarrier),
@@ -217,7 +222,7 @@ module ms_pack #(
       /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
   // slang lint_off unused-net
-      wire stream_unused = extr_tready | head_stream;
+      wire stream_unused = extr_tready;
       // slang lint_on unused-net
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */

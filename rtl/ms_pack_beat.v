@@ -11,6 +11,7 @@ module ms_pack_beat (
     input  wire         entry_load,
     output wire         entry_ready,
     input  wire         entry_marker,
+    input  wire         entry_stream,
     input  wire [ 15:0] entry_info,
     input  wire [  7:0] entry_index,
     input  wire [  3:0] entry_subcarrier,
@@ -62,6 +63,7 @@ module ms_pack_beat (
   // --------------------------------------------------------------------------
   reg  [     STATE_W-1:0] beat_state_q;
   reg                     work_marker_q;
+  reg                     work_stream_q;
   reg  [  MS_TINFO_W-1:0] work_info_q;
   reg  [MS_VEC_IDX_W-1:0] work_index_q;
   reg  [     MS_SC_W-1:0] work_subcarrier_q;
@@ -129,6 +131,7 @@ module ms_pack_beat (
   wire                  work_kill;
   wire                  main_new_run;
   wire                  main_drop;
+  wire                  main_count;
   wire [    BEAT_W-1:0] main_data;
   wire [BEAT_BYTES-1:0] main_strb;
   wire                  main_beat_full;
@@ -148,9 +151,12 @@ module ms_pack_beat (
   assign work_kill = regs_slot_kill[work_tag] | work_info_q[MS_TINFO_KILL];
 
   // The kill flag is read once per run, so a run goes out whole or not at
-  // all unless ms_rot stops launching inside it.
+  // all unless ms_rot stops launching inside it. The LLRs of a stream job
+  // leave on the extrinsic stream only, so its runs are never written but
+  // its vectors are counted.
   assign main_new_run = ~run_open_q;
-  assign main_drop = main_new_run ? work_kill : run_drop_q;
+  assign main_drop = work_stream_q | (main_new_run ? work_kill : run_drop_q);
+  assign main_count = work_stream_q | ~main_drop;
   assign main_data = acc_valid_q ? (acc_data_q | work_low_data_q) : work_low_data_q;
   assign main_strb = acc_valid_q ? (acc_strb_q | work_low_strb_q) : work_low_strb_q;
   assign main_beat_full = work_low_strb_q[BEAT_BYTES-1];
@@ -261,7 +267,7 @@ module ms_pack_beat (
             run_open_q <= ~work_run_end | main_tail;
             run_next_q <= work_index_q + 1'b1;
             if (main_new_run) begin
-              run_drop_q  <= work_kill;
+              run_drop_q  <= work_kill | work_stream_q;
               run_first_q <= 1'b1;
               run_tag_q   <= work_tag;
               run_tile_q  <= work_tile;
@@ -269,12 +275,14 @@ module ms_pack_beat (
             if (main_emit) begin
               run_first_q <= 1'b0;
             end
-            if (!main_drop) begin
+            if (main_count) begin
               stat_vectors_q <= stat_vectors_q + 1'b1;
               stat_clipped_q <= stat_clipped_q + {{(COUNT_W - 6) {1'b0}}, work_clipped_q};
               stat_missing_q <= stat_missing_q + {{(COUNT_W - 6) {1'b0}}, work_missing_q};
-              acc_valid_q    <= main_beat_full ? main_high_used : 1'b1;
-              acc_beat_q     <= main_beat_full ? work_beat_q + 1'b1 : work_beat_q;
+            end
+            if (!main_drop) begin
+              acc_valid_q <= main_beat_full ? main_high_used : 1'b1;
+              acc_beat_q  <= main_beat_full ? work_beat_q + 1'b1 : work_beat_q;
             end
             if (main_tail) begin
               beat_state_q <= ST_TAIL;
@@ -316,6 +324,7 @@ module ms_pack_beat (
   always @(posedge clk) begin
     if (entry_load) begin
       work_marker_q     <= entry_marker;
+      work_stream_q     <= entry_stream;
       work_info_q       <= entry_info;
       work_index_q      <= entry_index;
       work_subcarrier_q <= entry_subcarrier;

@@ -137,6 +137,7 @@ module tb_ms_pack;
     int     total;
     int     present;
     int     wrong;
+    bit     stream;         // LLRs leave on the stream, none in memory
     longint first_arrival;
   } run_t;
 
@@ -307,6 +308,7 @@ module tb_ms_pack;
             run.total = 0;
             run.present = 0;
             run.wrong = 0;
+            run.stream = job.stream;
             runs.push_back(run);
           end
           run_index = runs.size() - 1;
@@ -315,8 +317,10 @@ module tb_ms_pack;
               int n;
               n = perm[2*k+:2];
               addr = job.base + symbol * job.pitch + (f * job.layers + n) * job.bits + b;
-              expect_byte[addr] = llr[8*(8*k+b)+:8];
-              byte_run[addr] = run_index;
+              if (!job.stream) begin
+                expect_byte[addr] = llr[8*(8*k+b)+:8];
+                byte_run[addr] = run_index;
+              end
               runs[run_index].total++;
               clipped += clip[8*k+b];
               missing += miss[8*k+b];
@@ -431,6 +435,14 @@ module tb_ms_pack;
         wrong   = runs[r].wrong;
         total   = runs[r].total;
         checks++;
+        if (runs[r].stream) begin
+          // Every launched vector of a stream job is counted, and none of
+          // its bytes may reach the write engine
+          vectors += runs[r].launched;
+          clipped += runs[r].clipped;
+          missing += runs[r].missing;
+          continue;
+        end
         if (wrong != 0) fail($sformatf("job %0d tile %0d symbol %0d: %0d wrong bytes", job_index,
                                        runs[r].tile, runs[r].symbol, wrong));
         if (present != 0 && present != total) begin
@@ -456,9 +468,9 @@ module tb_ms_pack;
         end
       end
     end
-    // A kill may be an abort, and an aborted job completes only after its
-    // stream frames have been passed
-    if (jobs[job_index].stream && jobs[job_index].killed) begin
+    // Every stream job, aborted or not, completes only after its stream
+    // frames have been passed
+    if (jobs[job_index].stream) begin
       checks++;
       if (stream_frames_seen < jobs[job_index].frames_through) begin
         fail($sformatf("job %0d ended with %0d stream frames passed of %0d", job_index,
