@@ -79,6 +79,7 @@ module tb_ms_llr_apri_in;
   int markers_sent = 0;
   int resets_mid_frame = 0;
   int small_frames = 0;
+  int first_cycle_offers = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -101,49 +102,49 @@ module tb_ms_llr_apri_in;
   // Epoch state
   // --------------------------------------------------------------------------
   // Jobs
-  int                   job_tag           [    $];
-  int                   job_n             [    $];
-  int                   job_mod           [    $];
-  int                   job_rbs           [    $];
-  bit                   job_apri          [    $];
-  bit                   job_empty         [    $];
-  bit                   job_aborted       [    $];
-  bit                   job_killed        [    $];
-  int                   job_launched      [    $];
-  int                   job_first_frame   [    $];
+  int                   job_tag            [    $];
+  int                   job_n              [    $];
+  int                   job_mod            [    $];
+  int                   job_rbs            [    $];
+  bit                   job_apri           [    $];
+  bit                   job_empty          [    $];
+  bit                   job_aborted        [    $];
+  bit                   job_killed         [    $];
+  int                   job_launched       [    $];
+  int                   job_first_frame    [    $];
 
   // Frames, one per owning tile in order, bytes in one flat queue
-  byte unsigned         frame_data        [    $];
-  int                   frame_base        [    $];
-  int                   frame_job         [    $];
-  int                   frame_nq          [    $];
-  int                   frame_beats       [    $];
-  int                   frame_kind        [    $];
-  int                   frame_cut         [    $];
-  int                   frame_taken       [    $];
+  byte unsigned         frame_data         [    $];
+  int                   frame_base         [    $];
+  int                   frame_job          [    $];
+  int                   frame_nq           [    $];
+  int                   frame_beats        [    $];
+  int                   frame_kind         [    $];
+  int                   frame_cut          [    $];
+  int                   frame_taken        [    $];
 
   // Tiles in command order, with the cycle at which ms_rot may take them
-  int                   tile_job          [    $];
-  int                   tile_rb           [    $];
-  int                   tile_frame        [    $];
-  int                   rot_tile_q        [    $];
-  longint               rot_ready_q       [    $];
+  int                   tile_job           [    $];
+  int                   tile_rb            [    $];
+  int                   tile_frame         [    $];
+  int                   rot_tile_q         [    $];
+  longint               rot_ready_q        [    $];
 
   // Launches and expected words
-  longint               launch_time       [    $];
-  logic         [ 15:0] launch_info       [    $];
-  logic         [  7:0] launch_index      [    $];
-  bit                   launch_marker     [    $];
-  longint               expect_time       [    $];
-  logic         [255:0] expect_word       [    $];
-  int                   expect_err        [    $];
+  longint               launch_time        [    $];
+  logic         [ 15:0] launch_info        [    $];
+  logic         [  7:0] launch_index       [    $];
+  bit                   launch_marker      [    $];
+  longint               expect_time        [    $];
+  logic         [255:0] expect_word        [    $];
+  int                   expect_err         [    $];
 
   // Progress
   longint               cycle;
   int                   next_job;
-  int                   slot_job          [SLOTS];
-  longint               slot_since        [SLOTS];
-  int                   cmd_q             [    $];
+  int                   slot_job           [SLOTS];
+  longint               slot_since         [SLOTS];
+  int                   cmd_q              [    $];
   int                   rot_vec;
   longint               rot_last_issue;
   longint               rot_gap;
@@ -151,8 +152,8 @@ module tb_ms_llr_apri_in;
   int                   src_beat;
   int                   src_junk;
   bit                   src_taken;
-  int                   apri_next_seen    [    $];
-  longint               apri_next_time    [    $];
+  int                   apri_next_seen     [    $];
+  longint               apri_next_time     [    $];
 
   // Knobs of the epoch
   int                   stall_percent;
@@ -161,6 +162,8 @@ module tb_ms_llr_apri_in;
   int                   kill_permille;
   bit                   full_rate;
   bit                   traffic_on = 1'b0;
+  bit                   first_offer = 1'b0;
+  realtime              cycle_time = -1.0;
   longint               rate_first;
   longint               rate_last;
   longint               rate_vectors;
@@ -496,7 +499,7 @@ module tb_ms_llr_apri_in;
   function automatic void offer_beat();
     if (src_frame >= frame_job.size()) begin
       apri_tvalid = 1'b0;
-    end else if ($urandom_range(99) < stall_percent) begin
+    end else if (!first_offer && $urandom_range(99) < stall_percent) begin
       apri_tvalid = 1'b0;
     end else if (src_junk > 0) begin
       apri_tvalid = 1'b1;
@@ -514,23 +517,30 @@ module tb_ms_llr_apri_in;
   // A beat on offer is held until it is taken
   function automatic void source_drive();
     if (!apri_tvalid || src_taken) offer_beat();
+    first_offer = 1'b0;
     if (full_rate && apri_tvalid && !apri_tready && src_beat > 0 && src_junk == 0) frame_stalls++;
     src_taken = apri_tvalid && apri_tready;
   endfunction
 
+  // One step per falling edge, whether the edge wakes the reset task or
+  // this block first
+  function automatic void traffic_step();
+    if (cycle_time == $realtime) return;
+    cycle_time = $realtime;
+    source_advance();
+    step_errors();
+    step_words();
+    step_avail();
+    step_jobs();
+    step_commands();
+    step_rot();
+    step_launch();
+    source_drive();
+    cycle++;
+  endfunction
+
   always @(negedge clk) begin
-    if (traffic_on) begin
-      source_advance();
-      step_errors();
-      step_words();
-      step_avail();
-      step_jobs();
-      step_commands();
-      step_rot();
-      step_launch();
-      source_drive();
-      cycle++;
-    end
+    if (traffic_on) traffic_step();
   end
 
   function automatic bit epoch_done();
@@ -562,6 +572,10 @@ module tb_ms_llr_apri_in;
     repeat (hold) @(negedge clk);
     check(apri_tready === 1'b0, "apri_tready is high in reset");
     rst_n = 1'b1;
+    first_offer = 1'b1;
+    traffic_on = 1'b1;
+    traffic_step();
+    if (apri_tvalid && jobq_tile_valid) first_cycle_offers++;
   endtask
 
   task automatic run_epoch(input string name, input bit cut_mid_frame);
@@ -674,8 +688,11 @@ module tb_ms_llr_apri_in;
     $display(
         "tb_ms_llr_apri_in: %0d words and %0d zero words checked, %0d resets in a frame, %0d checks, %0d errors",
         words_checked, zero_checked, resets_mid_frame, checks, errors);
+    $display(
+        "tb_ms_llr_apri_in: %0d resets followed by a beat and a tile command in their first cycle",
+        first_cycle_offers);
     if (early_sent == 0 || missing_sent == 0 || resets_mid_frame == 0 || zero_checked == 0
-        || markers_sent == 0 || small_frames == 0) begin
+        || markers_sent == 0 || small_frames == 0 || first_cycle_offers == 0) begin
       fail("the stimulus missed a case");
     end
     if (errors == 0 && words_checked > 0) begin
