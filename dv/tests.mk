@@ -110,7 +110,8 @@ $(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_
 
 LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
 
-$(call sim_test, llr_apri_in, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 4, +epochs=6 +jobs=10, $(LLR_APRI_RANDOM))
+$(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 4, +epochs=6 +jobs=10,  $(LLR_APRI_RANDOM))
+$(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
 VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
 
