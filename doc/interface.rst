@@ -256,7 +256,8 @@ Word   Bits    Field
 1      26      SPILL, write the tile's R and y' records to the context area
 1      27      RELOAD, read R and y' records instead of H, y and noise
 1      28      APRIORI, take a-priori LLRs from the stream
-1      29      STREAM_OUT, send extrinsic LLRs on the stream
+1      29      STREAM_OUT, send extrinsic LLRs on the stream instead of
+               writing them to memory
 2      31:0    SPAN[0] to SPAN[3], one byte per real level, level 0 in 7:0
 3      31:0    SPAN[4] to SPAN[7]
 4      31:0    COOKIE, copied into the completion
@@ -311,7 +312,7 @@ Word   Bits    Field
 1      9:8     RING
 1      11:10   SLOT
 1      31:16   INDEX, descriptor index in the ring
-2      31:0    VECTORS, vectors whose LLRs were written
+2      31:0    VECTORS, vectors whose LLRs were written or sent
 3      31:0    CLIPPED, LLRs limited by the clip level
 4      31:0    MISSING, LLRs of bits with no counter-hypothesis
 5      31:0    ERR_ADDR 31:0 of the first error
@@ -498,6 +499,12 @@ exactly one frame per RB on each stream it uses, whatever happens to it:
   and sent on the extrinsic stream with zero LLRs;
 * a valid stream job that is aborted before its first read still passes one
   killed tile per RB.
+
+A STREAM_OUT job writes no LLR to memory. LLR_BASE and LLR_PITCH are still
+checked (section 5.2) but not used. Its VECTORS, CLIPPED and MISSING count the
+vectors sent on the stream with their own LLRs, so the zero LLRs of a killed
+tile are not counted. A job with APRIORI alone writes its LLRs to memory as in
+the uplink build.
 
 A-priori framing is checked on every beat. If TLAST comes before the expected
 last beat, the job fails with FRAMING_ERROR, that beat ends the tile's frame,
