@@ -434,10 +434,9 @@ In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.
 
-The LLRs of a STREAM_OUT job leave on the extrinsic stream only. ms_pack hands
-none of its runs to the write engine, and VECTORS, CLIPPED and MISSING count
-every vector of the job that was sent on the stream with its own LLRs. The
-zero vectors that stand in for a killed tile are not counted.
+ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
+counts the job's vectors as they enter the stream, as the interface
+specification defines (section 9).
 
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
