@@ -434,6 +434,10 @@ In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.
 
+ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
+counts the job's vectors as they enter the stream, as the interface
+specification defines (section 9).
+
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
 
