@@ -37,6 +37,7 @@ ms_tb_software.svh          Driver software: rings, doorbells, completions
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
 ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+tb_decoder.sv               Self-test of the decoder model and frame check
 ms_tb_case.svh              Case generation and loading
 ms_tb_job.svh               One job and its descriptor fields
 tb_axi_mem.sv               Self-test of the memory model
@@ -706,6 +707,12 @@ The iterative tests are listed in the following table.
 ======================  =================  =====================================
 Test                    Sequence           Content
 ======================  =================  =====================================
+decoder_model           (own top)          The decoder model against a stream
+                                           sink and source driven from the
+                                           model, 25 jobs with planted faults
+                                           (a changed LLR, zeros where they may
+                                           and may not stand, a moved TLAST):
+                                           every fault counted once
 iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
                                            stream flags
 iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the

@@ -147,6 +147,8 @@ ITER_SOURCES := rtl/iterative.f $(TOP_CHECKERS) dv/tb/tb_iterative.f
 iter_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
             +test=$(strip $(3)) +case=$(strip $(4)) +case_seed=$(strip $(2)) +root=$(ROOT) $(5),$(6))
 
+$(call sim_test, decoder_model, tb_decoder, dv/tb/tb_decoder.f, $(TOP_MODEL), 4, +jobs=25)
+
 # The uplink sweeps with no stream flags
 $(call iter_test, iter_sweep_n1, 111, run, sweep_n1, +watchdog=1000000)
 $(call iter_test, iter_sweep_n2, 112, run, sweep_n2, +watchdog=1000000)
@@ -167,4 +169,4 @@ $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpress
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
 
-VERILATOR_TESTS += iter_decoder_stalls iter_sweep_n2
+VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2

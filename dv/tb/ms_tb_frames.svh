@@ -26,8 +26,12 @@ class ms_tb_frames;
   int               frames_of_job   [int];
   int               report_limit;
 
+  // The self-test of the decoder model counts mismatches it injected itself
+  bit               quiet;
+
   function new();
     report_limit = 10;
+    quiet        = 1'b0;
     clear_counts();
   endfunction
 
@@ -144,6 +148,8 @@ class ms_tb_frames;
         if (dut[8*k+:8] != model[8*k+:8] && !(loose && dut[8*k+:8] == 8'h00)) good = 1'b0;
       end
       extr_compared++;
+      if (!good) extr_mismatches++;
+      if (quiet) continue;
       tb_check(good, $sformatf(
                "job %0d: extrinsic beat %0d is %0d/%016h, expected %0d/%016h%s",
                owner,
@@ -154,7 +160,6 @@ class ms_tb_frames;
                model[63:0],
                loose ? " or zero LLRs" : ""
                ));
-      if (!good) extr_mismatches++;
     end
   endfunction
 
