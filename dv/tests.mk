@@ -95,7 +95,8 @@ VERILATOR_TESTS += dma_iterative
 # Search
 # ----------------------------------------------------------------------------
 $(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, rot_unit,  tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
+$(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
+$(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_spill)
 
 VERILATOR_TESTS += span_unit
 
@@ -108,7 +109,12 @@ LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_
 $(call sim_test, llr_uplink,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50, $(LLR_RANDOM))
 $(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50, $(LLR_RANDOM))
 
-VERILATOR_TESTS += llr_uplink llr_iterative
+LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
+
+$(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 4, +epochs=6 +jobs=10,  $(LLR_APRI_RANDOM))
+$(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
+
+VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
 
 # ----------------------------------------------------------------------------
 # Decomposition

@@ -231,6 +231,7 @@ module ms_top #(
   wire [                        MS_AXI_DW-1:0] rot_spill_data;
   wire [                        MS_AXI_SW-1:0] rot_spill_strb;
   wire [                   MS_DMA_STATS_W-1:0] rot_spill_stats;
+  wire                                         rot_apri_next;
 
   // ms_span
   wire                                         span_leaf_valid;
@@ -256,6 +257,7 @@ module ms_top #(
   wire [                         MS_TAG_W-1:0] llr_frame_err_tag;
   wire [                                255:0] apri_vec_llr;
   wire [                         MS_SLOTS-1:0] llr_apri_busy;
+  wire [                     MS_VEC_IDX_W-1:0] llr_apri_avail;
 
   // ms_pack
   wire                                         pack_credit;
@@ -268,35 +270,6 @@ module ms_top #(
   wire [                        MS_AXI_DW-1:0] pack_wr_data;
   wire [                        MS_AXI_SW-1:0] pack_wr_strb;
   wire [                   MS_DMA_STATS_W-1:0] pack_wr_stats;
-
-  // --------------------------------------------------------------------------
-  // Paths not yet driven
-  // --------------------------------------------------------------------------
-  // ms_rot has no spill queue, no unit takes the a-priori stream and ms_llr
-  // reports no framing error, so these nets hold their idle values. The
-  // uplink build needs none of them.
-  assign rot_spill_valid     = 1'b0;
-  assign rot_spill_end       = 1'b0;
-  assign rot_spill_first     = 1'b0;
-  assign rot_spill_last      = 1'b0;
-  assign rot_spill_tag       = {MS_TAG_W{1'b0}};
-  assign rot_spill_addr      = {MS_AXI_AW{1'b0}};
-  assign rot_spill_data      = {MS_AXI_DW{1'b0}};
-  assign rot_spill_strb      = {MS_AXI_SW{1'b0}};
-  assign rot_spill_stats     = {MS_DMA_STATS_W{1'b0}};
-  assign apri_vec_llr        = 256'd0;
-  assign apri_tready         = 1'b0;
-  assign llr_frame_err_valid = 1'b0;
-  assign llr_frame_err_tag   = {MS_TAG_W{1'b0}};
-  assign llr_apri_busy       = {MS_SLOTS{1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  // slang lint_off unused-but-set-net
-  // slang lint_off unused-net
-  wire top_unread = apri_tvalid | apri_tlast | (|apri_tdata) | dma_spill_ready;
-  // slang lint_on unused-net
-  // slang lint_on unused-but-set-net
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // --------------------------------------------------------------------------
   // Registers and job slots
@@ -631,7 +604,9 @@ module ms_top #(
   // --------------------------------------------------------------------------
   // Rotation and launch
   // --------------------------------------------------------------------------
-  ms_rot u_rot (
+  ms_rot #(
+      .ITERATIVE(ITERATIVE)
+  ) u_rot (
       .clk                 (clk),
       .rst_n               (top_rst_n),
       .regs_slot_desc      (regs_slot_desc),
@@ -660,7 +635,19 @@ module ms_top #(
       .rot_vec_info        (rot_vec_info),
       .rot_vec_index       (rot_vec_index),
       .rot_vec_y           (rot_vec_y),
-      .rot_vec_r           (rot_vec_r)
+      .rot_vec_r           (rot_vec_r),
+      .rot_spill_valid     (rot_spill_valid),
+      .dma_spill_ready     (dma_spill_ready),
+      .rot_spill_end       (rot_spill_end),
+      .rot_spill_first     (rot_spill_first),
+      .rot_spill_last      (rot_spill_last),
+      .rot_spill_tag       (rot_spill_tag),
+      .rot_spill_addr      (rot_spill_addr),
+      .rot_spill_data      (rot_spill_data),
+      .rot_spill_strb      (rot_spill_strb),
+      .rot_spill_stats     (rot_spill_stats),
+      .llr_apri_avail      (llr_apri_avail),
+      .rot_apri_next       (rot_apri_next)
   );
 
   // --------------------------------------------------------------------------
@@ -686,6 +673,53 @@ module ms_top #(
       .span_vec_index (span_vec_index),
       .span_vec_r     (span_vec_r)
   );
+
+  // --------------------------------------------------------------------------
+  // A-priori stream input
+  // --------------------------------------------------------------------------
+  generate
+    if (ITERATIVE != 0) begin : g_apri
+      ms_llr_apri_in u_apri_in (
+          .clk                (clk),
+          .rst_n              (top_rst_n),
+          .regs_slot_desc     (regs_slot_desc),
+          .apri_tvalid        (apri_tvalid),
+          .apri_tready        (apri_tready),
+          .apri_tdata         (apri_tdata),
+          .apri_tlast         (apri_tlast),
+          .jobq_tile_valid    (jobq_tile_valid),
+          .dma_tile_ready     (dma_tile_ready),
+          .jobq_tile_info     (jobq_tile_info),
+          .rot_vec_valid      (rot_vec_valid),
+          .rot_vec_marker     (rot_vec_marker),
+          .rot_vec_info       (rot_vec_info),
+          .rot_vec_index      (rot_vec_index),
+          .rot_apri_next      (rot_apri_next),
+          .llr_apri_avail     (llr_apri_avail),
+          .apri_vec_llr       (apri_vec_llr),
+          .llr_frame_err_valid(llr_frame_err_valid),
+          .llr_frame_err_tag  (llr_frame_err_tag),
+          .llr_apri_busy      (llr_apri_busy)
+      );
+    end else begin : g_no_apri
+      // The uplink build has no a-priori input, and its wrapper ties the
+      // stream inputs low
+      /* verilator lint_off UNUSEDSIGNAL */
+      // slang lint_off unused-but-set-net
+      // slang lint_off unused-net
+      wire apri_unused = apri_tvalid | apri_tlast | (|apri_tdata) | rot_apri_next;
+      // slang lint_on unused-net
+      // slang lint_on unused-but-set-net
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign apri_tready         = 1'b0;
+      assign llr_apri_avail      = {MS_VEC_IDX_W{1'b0}};
+      assign apri_vec_llr        = 256'd0;
+      assign llr_frame_err_valid = 1'b0;
+      assign llr_frame_err_tag   = {MS_TAG_W{1'b0}};
+      assign llr_apri_busy       = {MS_SLOTS{1'b0}};
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // LLRs
