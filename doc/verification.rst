@@ -929,10 +929,9 @@ grant order only while every ring in the window has work, so a ring that
 gains work in mid-round and a weight change between two grants are not
 tested.
 
-The iterative tests of section 2.6 are in the known-issues list while the
-iterative build completes no job. Their checks have not yet been seen to
-pass against the RTL, and the iterative build is not run under Verilator
-beyond iter_sweep_n2 and iter_decoder_stalls.
+The iterative tests of section 2.6 assume that the decoder is reset with the
+block, as the specification requires, so a reset of the block alone with the
+decoder still in a frame is not tried.
 
 4 Reference Model
 =================
