@@ -1,5 +1,5 @@
 // ============================================================================
-// ms_tb_decoder.sv : behavioural decoder on the two LLR streams
+// ms_tb_decoder.sv : behavioral decoder on the two LLR streams
 // ============================================================================
 
 module ms_tb_decoder (
