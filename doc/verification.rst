@@ -37,6 +37,7 @@ ms_tb_software.svh          Driver software: rings, doorbells, completions
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
 ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+tb_decoder.sv               Self-test of the decoder model and frame check
 ms_tb_case.svh              Case generation and loading
 ms_tb_job.svh               One job and its descriptor fields
 tb_axi_mem.sv               Self-test of the memory model
@@ -911,6 +912,12 @@ The iterative tests are listed in the following table.
 ======================  =================  =====================================
 Test                    Sequence           Content
 ======================  =================  =====================================
+decoder_model           (own top)          The decoder model against a stream
+                                           sink and source driven from the
+                                           model, 25 jobs with planted faults
+                                           (a changed LLR, zeros where they may
+                                           and may not stand, a moved TLAST):
+                                           every fault counted once
 iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
                                            stream flags
 iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the
@@ -1133,10 +1140,9 @@ FENCE once its record is written, and top_fence checks the record's write
 response. The exact counts of a killed stream job, and of a job that failed
 a framing check, are not checked (section 1.4).
 
-The iterative tests of section 2.12 are in the known-issues list while the
-iterative build completes no job. Their checks have not yet been seen to
-pass against the RTL, and the iterative build is not run under Verilator
-beyond iter_sweep_n2 and iter_decoder_stalls.
+The iterative tests of section 2.12 assume that the decoder is reset with the
+block, as the specification requires, so a reset of the block alone with the
+decoder still in a frame is not tried.
 
 4 Reference Model
 =================
