@@ -161,10 +161,12 @@ gives the clip and miss counts of every vector, and the scoreboard sums them
 over the LLR runs (one symbol of one RB) found in memory. Every run must be
 written whole or not at all, and the three counts must equal the sums. A
 run that met an injected write error response, or shares a beat with such a
-burst, may be counted or not, but only as a whole run. A job of the
-iterative build that sends its LLRs on the extrinsic stream, or that failed
-a framing check, is only held to bounds, because memory does not show which
-of its runs were sent and the model's run of it stops at the failed frame.
+burst, may be counted or not, but only as a whole run. A job that failed a
+framing check takes its counts from the model's run of it, which stops at
+the failed frame, and no run it wrote may hold a vector beyond that point.
+A job that sends its LLRs on the extrinsic stream is only held to the
+model's counts as upper bounds, because memory does not show which of its
+runs were sent.
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -1137,8 +1139,8 @@ The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
-response. The exact counts of a killed stream job, and of a job that failed
-a framing check, are not checked (section 1.4).
+response. The exact counts of a killed STREAM_OUT job are not checked
+(section 1.4).
 
 The iterative tests of section 2.12 assume that the decoder is reset with the
 block, as the specification requires, so a reset of the block alone with the

@@ -86,10 +86,12 @@ class ms_tb_scoreboard;
       end
     end
     checked.push_back(job);
-    vector_counts(job);
+    vector_counts(job, 1'b1);
   endfunction
 
-  function void vector_counts(ms_tb_job job);
+  // Counts of the model's last job. A vector that a complete run of the job
+  // left out is an error, and one that a failed run left out is marked -1.
+  function void vector_counts(ms_tb_job job, bit complete);
     int clipped;
     int missing;
     job.vector_clipped = new[job.vectors()];
@@ -100,7 +102,9 @@ class ms_tb_scoreboard;
         job.vector_clipped[v] = 8'(clipped);
         job.vector_missing[v] = 8'(missing);
       end else begin
-        tb_fail($sformatf("%s: the model did not run vector %0d", job.describe(), v));
+        job.vector_clipped[v] = -1;
+        job.vector_missing[v] = -1;
+        if (complete) tb_fail($sformatf("%s: the model did not run vector %0d", job.describe(), v));
       end
     end
   endfunction
@@ -284,6 +288,8 @@ class ms_tb_scoreboard;
   // A killed job writes whole runs or nothing, and counts what it wrote. A
   // run that met an injected write error response, or shares a beat with
   // one, may count either way, because the block handed the run over whole.
+  // A job that the model ran only up to its failure, as on a framing error,
+  // takes its counts from that run, which is the model's last one here.
   function void check_written(ms_tb_job job);
     int vectors;
     int partial;
@@ -297,8 +303,11 @@ class ms_tb_scoreboard;
     int trial[3];
     int record[3];
     int unsure[$][3];
+    int unrun;
     partial = 0;
+    unrun   = 0;
     sums    = '{0, 0, 0};
+    if (job.vector_clipped.size() == 0 && !job.desc[MS_D_FLAG_STREAM]) vector_counts(job, 1'b0);
     for (int t = 0; t < MS_SYMBOLS; t++) begin
       for (int j = 0; j < job.rb_count(); j++) begin
         run     = '{0, 0, 0};
@@ -316,7 +325,9 @@ class ms_tb_scoreboard;
           else if (count != 0 && job.werr_beat.size() == 0) partial++;
           index = MS_TILE_VECTORS * j + MS_SUBCARRIERS * t + sc;
           run[0]++;
-          if (job.vector_clipped.size() != 0) begin
+          if (job.vector_clipped.size() != 0 && job.vector_clipped[index] < 0) begin
+            if (count != 0) unrun++;
+          end else if (job.vector_clipped.size() != 0) begin
             run[1] += int'(job.vector_clipped[index]);
             run[2] += int'(job.vector_missing[index]);
           end
@@ -335,6 +346,8 @@ class ms_tb_scoreboard;
     record[2] = int'(job.record[MS_C_MISSING_LSB+:32]);
     tb_check(partial == 0, $sformatf("%s: %0d vectors or runs partly written", job.describe(),
                                      partial));
+    tb_check(unrun == 0, $sformatf("%s: %0d vectors written that the model's run left out",
+                                   job.describe(), unrun));
     tb_check(unsure.size() <= 8, $sformatf("%s: %0d runs meet a failed write burst",
                                            job.describe(), unsure.size()));
 
