@@ -291,7 +291,7 @@ class ms_tb_scoreboard;
   // A job that the model ran only up to its failure, as on a framing error,
   // takes its counts from that run, which is the model's last one here.
   function void check_written(ms_tb_job job);
-    int vectors;
+    int vector;
     int partial;
     int count;
     int index;
@@ -307,27 +307,27 @@ class ms_tb_scoreboard;
     partial = 0;
     unrun   = 0;
     sums    = '{0, 0, 0};
-    if (job.vector_clipped.size() == 0 && !job.desc[MS_D_FLAG_STREAM]) vector_counts(job, 1'b0);
+    if (job.vector_clipped.size() == 0) vector_counts(job, 1'b0);
     for (int t = 0; t < MS_SYMBOLS; t++) begin
       for (int j = 0; j < job.rb_count(); j++) begin
         run     = '{0, 0, 0};
         written = 0;
         failed  = 1'b0;
         for (int sc = 0; sc < MS_SUBCARRIERS; sc++) begin
-          vectors = MS_SUBCARRIERS * j + sc;
+          vector  = MS_SUBCARRIERS * j + sc;
           count   = 0;
           for (int b = 0; b < job.vector_bytes(); b++) begin
-            if (mem.written.exists(job.llr_address(t, vectors * job.vector_bytes() + b))) count++;
-            if (mem.write_error_burst(job.llr_address(t, vectors * job.vector_bytes() + b)) >= 0)
+            if (mem.written.exists(job.llr_address(t, vector * job.vector_bytes() + b))) count++;
+            if (mem.write_error_burst(job.llr_address(t, vector * job.vector_bytes() + b)) >= 0)
               failed = 1'b1;
           end
           if (count == job.vector_bytes()) written++;
           else if (count != 0 && job.werr_beat.size() == 0) partial++;
           index = MS_TILE_VECTORS * j + MS_SUBCARRIERS * t + sc;
           run[0]++;
-          if (job.vector_clipped.size() != 0 && job.vector_clipped[index] < 0) begin
+          if (job.vector_clipped[index] < 0) begin
             if (count != 0) unrun++;
-          end else if (job.vector_clipped.size() != 0) begin
+          end else begin
             run[1] += int'(job.vector_clipped[index]);
             run[2] += int'(job.vector_missing[index]);
           end
@@ -351,27 +351,19 @@ class ms_tb_scoreboard;
     tb_check(unsure.size() <= 8, $sformatf("%s: %0d runs meet a failed write burst",
                                            job.describe(), unsure.size()));
 
-    // Jobs whose LLRs leave on the stream are bounded by their vector count
-    if (job.vector_clipped.size() == 0 || job.desc[MS_D_FLAG_STREAM]) begin
-      tb_check(record[0] <= job.vectors() && record[1] <= record[0] * job.vector_bytes()
-               && record[2] <= record[0] * job.vector_bytes(), $sformatf(
-               "%s: VECTORS %0d, CLIPPED %0d, MISSING %0d out of range", job.describe(),
-               record[0], record[1], record[2]));
-    end else begin
-      found = 1'b0;
-      for (int pick = 0; pick < (1 << unsure.size()) && unsure.size() <= 8 && !found; pick++) begin
-        trial = sums;
-        foreach (unsure[u]) begin
-          if (pick[u]) foreach (trial[k]) trial[k] += unsure[u][k];
-        end
-        found = trial == record;
+    found = 1'b0;
+    for (int pick = 0; pick < (1 << unsure.size()) && unsure.size() <= 8 && !found; pick++) begin
+      trial = sums;
+      foreach (unsure[u]) begin
+        if (pick[u]) foreach (trial[k]) trial[k] += unsure[u][k];
       end
-      tb_check(found, $sformatf(
-               {"%s: VECTORS, CLIPPED, MISSING %0d, %0d, %0d, the model gives %0d, %0d, %0d ",
-                "over the runs written, with %0d more runs that met a failed write burst"},
-               job.describe(), record[0], record[1], record[2], sums[0], sums[1], sums[2],
-               unsure.size()));
+      found = trial == record;
     end
+    tb_check(found, $sformatf(
+             {"%s: VECTORS, CLIPPED, MISSING %0d, %0d, %0d, the model gives %0d, %0d, %0d ",
+              "over the runs written, with %0d more runs that met a failed write burst"},
+             job.describe(), record[0], record[1], record[2], sums[0], sums[1], sums[2],
+             unsure.size()));
     job.check = CHECK_WRITTEN;
   endfunction
 
