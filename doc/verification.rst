@@ -813,11 +813,11 @@ effect. One clean job then runs after each reset.
 
 Each check added for sections 1.3, 1.4 and 2.5 to 2.10 was shown to fail by
 reversing its expectation in a copy of the testbench outside the repository,
-all in one run of the six tests, iter_err_clear, top_cmpl_error and
-top_write_error with the error limit raised. 55 of the 56 reversed checks
-reported failures. The check that DONE passes a failed record only with the
-next one was not reached, because the driver now retires such a record from
-the log first.
+all in one run of the six tests, iter_err_clear, iter_tlast_early,
+top_cmpl_error and top_write_error with the error limit raised. 55 of the 56
+reversed checks reported failures. The check that DONE passes a failed
+record only with the next one was not reached, because the driver now
+retires such a record from the log first.
 
 2.11 Runs Outside the Suite
 ---------------------------
