@@ -2525,7 +2525,8 @@ task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job f
            "fence try %0d: %s holds no slot while an earlier record response is held", number,
            fenced.describe()));
   tb_check(first_read(fenced, group, from) < 0 && first_read(later, group, from) < 0, $sformatf(
-           "fence try %0d: the FENCE job or the job behind it read while an earlier record's response was held",
+           {"fence try %0d: the FENCE job or the job behind it read while an earlier ",
+            "record's response was held"},
            number));
   hit = seen && !port_b.exists(record) && slot_holds(fenced, status, index);
 
@@ -2536,7 +2537,8 @@ task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job f
 
   start_fenced = first_read(fenced, group, from);
   start_later  = first_read(later, group, from);
-  $display("fence try %0d: record written %0d, response %0d, FENCE job read from %0d, later job from %0d",
+  $display({"fence try %0d: record written %0d, response %0d, FENCE job read from %0d, ",
+            "later job from %0d"},
            number, port_w_last[record], seen ? port_b[record] : 0, start_fenced, start_later);
   tb_check(seen && start_fenced > longint'(port_b[record]), $sformatf(
            "fence try %0d: FENCE job read in cycle %0d, the earlier record's response came in %0d",
@@ -2684,7 +2686,7 @@ task automatic test_stats();
 endtask
 
 // ----------------------------------------------------------------------------
-// ERR_CLEAR against a read error and a write error
+// ERR_CLEAR against read, write and framing errors
 // ----------------------------------------------------------------------------
 localparam int LOG_READ = 0;
 localparam int LOG_WRITE = 1;
@@ -2797,7 +2799,8 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
   int                     apri_valid_percent;
   int                     resp;
 
-  name        = kind == LOG_READ ? "read error" : kind == LOG_WRITE ? "write error" : "framing error";
+  name        = kind == LOG_READ ? "read error"
+              : kind == LOG_WRITE ? "write error" : "framing error";
   code        = kind == LOG_READ ? MS_ERR_READ : kind == LOG_WRITE ? MS_ERR_WRITE : MS_ERR_FRAME;
   error_first = 0;
   same_cycle  = 0;
@@ -2880,7 +2883,8 @@ task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output i
       else clear_first++;
       resp = kind == LOG_READ ? job.err_resp[0] : kind == LOG_WRITE ? job.werr_resp[0] : 0;
       tb_check(info[2:0] == code && int'(info[5:4]) == job.ring && int'(info[7:6]) == job.slot
-               && int'(info[9:8]) == resp && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0], $sformatf(
+               && int'(info[9:8]) == resp && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0],
+               $sformatf(
                {"%s try %0d: ERR_INFO %08h at %010h with the error %0d cycles after the ",
                 "clear, expected code %0d, ring %0d, slot %0d at %010h counted once"},
                name, k, info, {hi[7:0], lo}, offset, code, job.ring, job.slot, burst));
@@ -3008,12 +3012,12 @@ task automatic read_fetch(output int fetch[MS_RINGS]);
   end
 endtask
 
-// Grants stop once the descriptor fetch of the stop job is held and the
-// prefetch queue behind it is full. The change is made there, so the grant
-// that follows it is known.
+// Grants stop soon after the descriptor fetch of the stop job is held. The
+// change is made once FETCH has been steady, so the grant that follows it is
+// known.
 task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], int stop_ring,
-                       int stop_at, int kind, int target, int value, ref ms_tb_job queue[MS_RINGS][$],
-                       output bit hit);
+                       int stop_at, int kind, int target, int value,
+                       ref ms_tb_job queue[MS_RINGS][$], output bit hit);
   ms_tb_job               jobs     [$];
   ms_tb_job               added    [$];
   ms_tb_job               stop;
@@ -3133,8 +3137,10 @@ task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], 
     end
   end
   if (kind == WRR_CHANGE_WEIGHT) hit = order != unchanged;
-  $display("wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants (%s ring %0d, %0d), %s",
-           number, grants.size(), sync, change_at, kind == WRR_CHANGE_PROD ? "work on" : "weight of",
+  $display({"wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants ",
+            "(%s ring %0d, %0d), %s"},
+           number, grants.size(), sync, change_at,
+           kind == WRR_CHANGE_PROD ? "work on" : "weight of",
            change_ring, kind == WRR_CHANGE_PROD ? more : new_weight,
            hit ? "hit" : "no hit");
   $display("wrr try %0d: order %p", number, grants);
@@ -3174,7 +3180,8 @@ task automatic test_wrr_change();
   wrr_try(6, '{1, 4, 1, 4}, '{6, 14, 6, 14}, 3, 5, WRR_CHANGE_WEIGHT, -1, 0, queue, hit);
   hits[1] += int'(hit);
 
-  $display("wrr: work arriving mid-round %0d of 3 tries, weight changes that alter the order %0d of 4",
+  $display({"wrr: work arriving mid-round %0d of 3 tries, weight changes that alter ",
+            "the order %0d of 4"},
            hits[0], hits[1]);
   tb_check(hits[0] > 0 && hits[1] > 0,
            "no try placed work arriving mid-round or a weight change that alters the order");
