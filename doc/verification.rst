@@ -1214,9 +1214,10 @@ bytes, the spilled context and the completion record into the same memory.
 Bytes never written read as zero. A-priori beats are queued with
 ms_model_apri_push and extrinsic beats are taken with ms_model_extr_pop.
 After a job, ms_model_job_wrote tells whether the job wrote a byte,
-ms_model_job_fail_tile gives the first tile that is never written, and
+ms_model_job_fail_tile gives the first tile that is never written,
 ms_model_job_err_burst lists every burst of the job's reads that holds a
-marked beat.
+marked beat, and ms_model_job_vector_counts gives the clip and miss counts
+of one vector of the job, or reports that the job did not run it.
 
 The read bursts are formed as the interface specification describes them:
 each run is read as whole 32-byte beats from its first beat, cut at 16 beats
