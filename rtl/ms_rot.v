@@ -164,7 +164,7 @@ module ms_rot #(
   // symbol, and a queue entry for each run that ends and for the job end
   assign rot_need_y = rot_info[MS_TINFO_SPILL] & ~rot_killed;
   assign rot_need_r = rot_need_y & (rot_index_q < FIRST_SYMBOL_END);
-  assign rot_need_order = (rot_need_y & ((rot_index_q < FIRST_SYMBOL_END) | (rot_sc_q == LAST_SC))) |
+  assign rot_need_order = (rot_need_r | (rot_need_y & (rot_sc_q == LAST_SC))) |
                           (rot_issue_final & rot_info[MS_TINFO_LAST]);
 
   always @(posedge clk or negedge rst_n) begin
@@ -267,20 +267,24 @@ module ms_rot #(
   genvar bank;
   generate
     for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
-      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_reload_read ? rot_slot_index_q :
-                                                               rot_row_wrap[bank] ? rot_row_next : rot_row;
+      wire [MS_VEC_ROW_W-1:0] row;
+
+      assign row = rot_reload_read ? rot_slot_index_q : rot_row_wrap[bank] ? rot_row_next : rot_row;
+      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = row;
     end
   endgenerate
 
-  assign rot_vec_rd_en   = (rot_issue_data & ~rot_reload) | rot_reload_read;
+  assign rot_vec_rd_en = (rot_issue_data & ~rot_reload) | rot_reload_read;
   assign rot_vec_rd_half = rot_half_q;
-  assign rot_q_rd_en     = (rot_issue_data & ~rot_reload) |
-                           (rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q);
-  assign rot_q_rd_part   = rot_part_q;
-  assign rot_q_rd_addr   = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
-  assign rot_r_rd_en     = rot_slot_end & rot_slot_data_q;
-  assign rot_r_rd_part   = rot_part_q;
-  assign rot_r_rd_addr   = rot_slot_sc_q;
+  assign rot_r_rd_en = rot_slot_end & rot_slot_data_q;
+  assign rot_r_rd_part = rot_part_q;
+  assign rot_r_rd_addr = rot_slot_sc_q;
+  assign rot_q_rd_part = rot_part_q;
+  assign rot_q_rd_addr = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
+
+  // A reloaded vector reads no Q^H
+  assign rot_q_rd_en = (rot_issue_data & ~rot_reload) |
+                       (rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q);
 
   // --------------------------------------------------------------------------
   // Rotation
@@ -343,12 +347,12 @@ module ms_rot #(
   // stay in order. The record of a vector waits at most two slots. A
   // reloaded vector's y' levels, the low 20 bits of each bank word, wait in
   // the same entry.
-  reg [MS_RREC_W-1:0] rot_record_q    [0:1];
-  reg [        159:0] rot_direct_q    [0:1];
-  reg [          1:0] rot_direct_flag_q;
-  reg                 rot_record_wr_q;
-  reg                 rot_record_rd_q;
-  wire [       159:0] rot_direct_y;
+  reg  [MS_RREC_W-1:0] rot_record_q      [0:1];
+  reg  [        159:0] rot_direct_q      [0:1];
+  reg  [          1:0] rot_direct_flag_q;
+  reg                  rot_record_wr_q;
+  reg                  rot_record_rd_q;
+  wire [        159:0] rot_direct_y;
 
   genvar level;
   generate
@@ -474,15 +478,16 @@ module ms_rot #(
 
       assign unused_rot_iterative = ^{dma_spill_ready, llr_apri_avail, rot_need_y, rot_need_r,
                                       rot_need_order, rot_launch_sc};
-      assign rot_spill_room  = 1'b1;
+
+      assign rot_spill_room = 1'b1;
       assign rot_spill_valid = 1'b0;
-      assign rot_spill_end   = 1'b0;
+      assign rot_spill_end = 1'b0;
       assign rot_spill_first = 1'b0;
-      assign rot_spill_last  = 1'b0;
-      assign rot_spill_tag   = {MS_TAG_W{1'b0}};
-      assign rot_spill_addr  = {MS_AXI_AW{1'b0}};
-      assign rot_spill_data  = {MS_AXI_DW{1'b0}};
-      assign rot_spill_strb  = {MS_AXI_SW{1'b0}};
+      assign rot_spill_last = 1'b0;
+      assign rot_spill_tag = {MS_TAG_W{1'b0}};
+      assign rot_spill_addr = {MS_AXI_AW{1'b0}};
+      assign rot_spill_data = {MS_AXI_DW{1'b0}};
+      assign rot_spill_strb = {MS_AXI_SW{1'b0}};
       assign rot_spill_stats = {MS_DMA_STATS_W{1'b0}};
     end
   endgenerate

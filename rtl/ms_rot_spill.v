@@ -77,9 +77,9 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Room
   // --------------------------------------------------------------------------
-  reg  [    Y_CREDIT_W-1:0] spill_y_credit_q;
-  reg  [    R_CREDIT_W-1:0] spill_r_credit_q;
-  reg  [ORDER_CREDIT_W-1:0] spill_order_credit_q;
+  reg [    Y_CREDIT_W-1:0] spill_y_credit_q;
+  reg [    R_CREDIT_W-1:0] spill_r_credit_q;
+  reg [ORDER_CREDIT_W-1:0] spill_order_credit_q;
 
   assign take_room = (~take_y | (spill_y_credit_q != {Y_CREDIT_W{1'b0}})) &
                      (~take_r | (spill_r_credit_q != {R_CREDIT_W{1'b0}})) &
@@ -92,12 +92,12 @@ module ms_rot_spill (
   // symbol its R record. The run of a tile killed part way through is
   // dropped at the tile's marker by moving the write pointer back to the
   // last whole run.
-  wire               spill_vec;
-  wire               spill_first_symbol;
-  wire               spill_run_end;
-  wire               spill_job_end;
-  wire               spill_entry;
-  wire               spill_rollback;
+  wire                spill_vec;
+  wire                spill_first_symbol;
+  wire                spill_run_end;
+  wire                spill_job_end;
+  wire                spill_entry;
+  wire                spill_rollback;
   wire [MS_TAG_W-1:0] spill_launch_tag;
   wire [ MS_RB_W-1:0] spill_launch_tile;
 
@@ -106,16 +106,16 @@ module ms_rot_spill (
   reg  [ R_PTR_W-1:0] spill_r_wr_ptr_q;
   wire [ Y_PTR_W-1:0] spill_y_dropped;
 
-  assign spill_vec          = launch_valid & ~launch_marker & launch_info[MS_TINFO_SPILL];
+  assign spill_vec = launch_valid & ~launch_marker & launch_info[MS_TINFO_SPILL];
   assign spill_first_symbol = launch_index < FIRST_SYMBOL_END;
-  assign spill_run_end      = launch_sc == LAST_SC;
+  assign spill_run_end = launch_sc == LAST_SC;
   assign spill_job_end      = launch_valid & launch_info[MS_TINFO_LAST] &
                               (launch_marker | (launch_index == LAST_INDEX));
-  assign spill_entry        = (spill_vec & (spill_first_symbol | spill_run_end)) | spill_job_end;
-  assign spill_rollback     = launch_valid & launch_marker;
-  assign spill_y_dropped    = spill_rollback ? spill_y_wr_ptr_q - spill_y_commit_q : {Y_PTR_W{1'b0}};
-  assign spill_launch_tag   = launch_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
-  assign spill_launch_tile  = launch_info[MS_TINFO_TILE_LSB+:MS_RB_W];
+  assign spill_entry = (spill_vec & (spill_first_symbol | spill_run_end)) | spill_job_end;
+  assign spill_rollback = launch_valid & launch_marker;
+  assign spill_y_dropped = spill_rollback ? spill_y_wr_ptr_q - spill_y_commit_q : {Y_PTR_W{1'b0}};
+  assign spill_launch_tag = launch_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign spill_launch_tile = launch_info[MS_TINFO_TILE_LSB+:MS_RB_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,10 +180,10 @@ module ms_rot_spill (
 
   always @(posedge clk) begin
     if (spill_entry) begin
-      spill_s1_tag      <= spill_launch_tag;
-      spill_s1_tile3    <= {2'b00, spill_launch_tile} + {1'b0, spill_launch_tile, 1'b0};
-      spill_s1_ctx      <= spill_ctx;
-      spill_s1_flags    <= {spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end};
+      spill_s1_tag <= spill_launch_tag;
+      spill_s1_tile3 <= {2'b00, spill_launch_tile} + {1'b0, spill_launch_tile, 1'b0};
+      spill_s1_ctx <= spill_ctx;
+      spill_s1_flags <= {spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end};
       spill_s1_r_offset <= {launch_index[3:0], 1'b0};
       spill_s1_y_offset <= launch_index + Y_RUN_OFFSET[7:0];
     end
@@ -240,25 +240,25 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Beat sequencer
   // --------------------------------------------------------------------------
-  reg                spill_started_q;
-  reg  [        3:0] spill_step_q;
-  wire [        3:0] spill_first_step;
-  wire [        3:0] spill_step;
-  wire [        3:0] spill_next_step;
-  wire               spill_step_r;
-  wire               spill_step_end;
-  wire               spill_step_y;
-  wire               spill_step_done;
-  wire               spill_go;
-  wire [        3:0] spill_beat;
+  reg                    spill_started_q;
+  reg  [            3:0] spill_step_q;
+  wire [            3:0] spill_first_step;
+  wire [            3:0] spill_step;
+  wire [            3:0] spill_next_step;
+  wire                   spill_step_r;
+  wire                   spill_step_end;
+  wire                   spill_step_y;
+  wire                   spill_step_done;
+  wire                   spill_go;
+  wire [            3:0] spill_beat;
   wire [OUT_COUNT_W-1:0] spill_out_count;
-  reg                spill_d_valid;
+  reg                    spill_d_valid;
 
   assign spill_first_step = spill_head_r ? STEP_R_FIRST : spill_head_y ? STEP_Y_FIRST : STEP_END;
-  assign spill_step       = spill_started_q ? spill_step_q : spill_first_step;
-  assign spill_step_r     = spill_step <= STEP_R_LAST;
-  assign spill_step_end   = spill_step == STEP_END;
-  assign spill_step_y     = ~spill_step_r & ~spill_step_end;
+  assign spill_step = spill_started_q ? spill_step_q : spill_first_step;
+  assign spill_step_r = spill_step <= STEP_R_LAST;
+  assign spill_step_end = spill_step == STEP_END;
+  assign spill_step_y = ~spill_step_r & ~spill_step_end;
   assign spill_step_done  = spill_step_end |
                             ((spill_step == STEP_R_LAST) & ~spill_head_y & ~spill_head_end) |
                             ((spill_step == STEP_Y_LAST) & ~spill_head_end);
@@ -287,12 +287,12 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Record buffers
   // --------------------------------------------------------------------------
-  reg  [ Y_PTR_W-1:0] spill_y_rd_ptr_q;
-  reg  [ R_PTR_W-1:0] spill_r_rd_ptr_q;
-  wire                spill_y_read;
-  wire                spill_r_read;
-  wire                spill_r_free;
-  wire [  YREC_W-1:0] spill_y_data;
+  reg  [  Y_PTR_W-1:0] spill_y_rd_ptr_q;
+  reg  [  R_PTR_W-1:0] spill_r_rd_ptr_q;
+  wire                 spill_y_read;
+  wire                 spill_r_read;
+  wire                 spill_r_free;
+  wire [   YREC_W-1:0] spill_y_data;
   wire [MS_RREC_W-1:0] spill_r_data;
 
   assign spill_y_read = spill_go & spill_step_y;
@@ -366,15 +366,15 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Beat assembly
   // --------------------------------------------------------------------------
-  reg                 spill_d_r;
-  reg                 spill_d_half;
-  reg                 spill_d_end;
-  reg                 spill_d_first;
-  reg                 spill_d_last;
-  reg  [MS_TAG_W-1:0] spill_d_tag;
-  reg  [ BEAT_AW-1:0] spill_d_start;
-  reg  [         3:0] spill_d_beat;
-  wire [ BEAT_AW-1:0] spill_d_addr;
+  reg                  spill_d_r;
+  reg                  spill_d_half;
+  reg                  spill_d_end;
+  reg                  spill_d_first;
+  reg                  spill_d_last;
+  reg  [ MS_TAG_W-1:0] spill_d_tag;
+  reg  [  BEAT_AW-1:0] spill_d_start;
+  reg  [          3:0] spill_d_beat;
+  wire [  BEAT_AW-1:0] spill_d_addr;
   wire [MS_AXI_DW-1:0] spill_d_y_beat;
   wire [MS_AXI_DW-1:0] spill_d_data;
 
@@ -388,15 +388,15 @@ module ms_rot_spill (
 
   always @(posedge clk) begin
     if (spill_go) begin
-      spill_d_r     <= spill_step_r;
-      spill_d_half  <= spill_step[0];
-      spill_d_end   <= spill_step_end;
+      spill_d_r <= spill_step_r;
+      spill_d_half <= spill_step[0];
+      spill_d_end <= spill_step_end;
       spill_d_first <= (spill_step == STEP_R_FIRST) | (spill_step == STEP_Y_FIRST);
-      spill_d_last  <= (spill_step == STEP_R_LAST) | (spill_step == STEP_Y_LAST);
-      spill_d_tag   <= spill_head_tag;
+      spill_d_last <= (spill_step == STEP_R_LAST) | (spill_step == STEP_Y_LAST);
+      spill_d_tag <= spill_head_tag;
       spill_d_start <= spill_step_end ? {BEAT_AW{1'b0}} :
                        spill_step_r ? spill_head_r_addr : spill_head_y_addr;
-      spill_d_beat  <= spill_step_end ? 4'd0 : spill_beat;
+      spill_d_beat <= spill_step_end ? 4'd0 : spill_beat;
     end
   end
 
@@ -433,22 +433,23 @@ module ms_rot_spill (
       .DEPTH(OUT_DEPTH),
       .WIDTH(OUT_W)
   ) u_out (
-      .clk       (clk),
-      .rst_n     (rst_n),
+      .clk(clk),
+      .rst_n(rst_n),
       .push_valid(spill_d_valid),
       .push_ready(unused_spill_out_ready),
-      .push_data ({spill_d_end, spill_d_first, spill_d_last, spill_d_tag, spill_d_addr,
-                   spill_d_data}),
-      .pop_valid (rot_spill_valid),
-      .pop_ready (dma_spill_ready),
-      .pop_data  (spill_out_head),
-      .count     (spill_out_count)
+      .push_data({
+        spill_d_end, spill_d_first, spill_d_last, spill_d_tag, spill_d_addr, spill_d_data
+      }),
+      .pop_valid(rot_spill_valid),
+      .pop_ready(dma_spill_ready),
+      .pop_data(spill_out_head),
+      .count(spill_out_count)
   );
 
   assign {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag, spill_out_addr,
           rot_spill_data} = spill_out_head;
-  assign rot_spill_addr  = {spill_out_addr, 5'd0};
-  assign rot_spill_strb  = {MS_AXI_SW{~rot_spill_end}};
+  assign rot_spill_addr = {spill_out_addr, 5'd0};
+  assign rot_spill_strb = {MS_AXI_SW{~rot_spill_end}};
   assign rot_spill_stats = {MS_DMA_STATS_W{1'b0}};
 
 endmodule

@@ -174,9 +174,13 @@ module ms_rot_checker #(
   // The count shows the next frame only from the second cycle after the
   // pulse, which the slot of four cycles covers
   a_apri_next_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue && since_reset >= 8'd3 |->
-      !$past(rot_apri_next, 1) && !$past(rot_apri_next, 2) && !$past(rot_apri_next, 3));
+  assert property (@(posedge clk) disable iff (!rst_n) issue && since_reset >= 8'd3 |-> !$past(
+      rot_apri_next, 1
+  ) && !$past(
+      rot_apri_next, 2
+  ) && !$past(
+      rot_apri_next, 3
+  ));
 
   // --------------------------------------------------------------------------
   // Spill queue
@@ -206,10 +210,12 @@ module ms_rot_checker #(
   )));
 
   a_spill_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    since_reset >= 8'd1 && $past(rot_spill_valid && !dma_spill_ready) |->
-      rot_spill_valid && $stable({rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag,
-                                  rot_spill_addr, rot_spill_data, rot_spill_strb}));
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 8'd1 && $past(
+      rot_spill_valid && !dma_spill_ready
+  ) |-> rot_spill_valid && $stable(
+      {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag,
+                                  rot_spill_addr, rot_spill_data, rot_spill_strb}
+  ));
 
   a_spill_strobes :
   assert property (@(posedge clk) disable iff (!rst_n)

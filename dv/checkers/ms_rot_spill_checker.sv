@@ -65,18 +65,18 @@ bind ms_rot_spill ms_rot_spill_checker #(
     .R_DEPTH    (R_DEPTH),
     .ORDER_DEPTH(ORDER_DEPTH)
 ) u_ms_rot_spill_checker (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .y_credit    (spill_y_credit_q),
-    .r_credit    (spill_r_credit_q),
-    .order_credit(spill_order_credit_q),
-    .launch_valid(launch_valid),
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .y_credit     (spill_y_credit_q),
+    .r_credit     (spill_r_credit_q),
+    .order_credit (spill_order_credit_q),
+    .launch_valid (launch_valid),
     .launch_marker(launch_marker),
-    .y_wr_ptr    (spill_y_wr_ptr_q),
-    .y_commit    (spill_y_commit_q),
-    .y_dropped   (spill_y_dropped),
-    .order_push  (spill_s2_valid),
-    .order_ready (spill_order_ready),
-    .out_push    (spill_d_valid),
-    .out_ready   (unused_spill_out_ready)
+    .y_wr_ptr     (spill_y_wr_ptr_q),
+    .y_commit     (spill_y_commit_q),
+    .y_dropped    (spill_y_dropped),
+    .order_push   (spill_s2_valid),
+    .order_ready  (spill_order_ready),
+    .out_push     (spill_d_valid),
+    .out_ready    (unused_spill_out_ready)
 );
