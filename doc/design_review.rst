@@ -28,7 +28,7 @@ covers each are listed in the following table.
      - A completion wins the write channel ahead of the last spill bursts, so a FENCE reload pass reads unwritten records.
      - High
      - A second job-end copy travels through the spill queue, and the completion waits for both copies and every write response.
-     - dma_iterative for the two copies. The spill path of ms_rot is not built, so the top-level test is planned.
+     - iter_spill_reload (SPILL pass with the write channel held at its end, then a FENCE RELOAD pass), dma_iterative and rot_iterative for the two copies
    * - 3
      - An aborted ring keeps fetching, and jobs posted after the abort run.
      - High
@@ -38,7 +38,7 @@ covers each are listed in the following table.
      - A killed tile leaves its a-priori frame, and the next job uses it.
      - High
      - A valid job owns one frame per RB on every stream it uses, and killed tiles consume or emit their frames.
-     - pack_iterative for the extrinsic side. The a-priori input is not built, so the top-level test is planned.
+     - iter_frames_killed (frame counts on both streams after a read error and an abort), llr_apri_in, pack_iterative
    * - 5
      - Streams are not in codeword order across a job.
      - High as raised
@@ -73,17 +73,17 @@ covers each are listed in the following table.
      - Stream frames carry no job identity, and the hardware picks the job order across rings.
      - High
      - APRIORI and STREAM_OUT are accepted on ring 0 only, and such jobs on other rings complete as INVALID.
-     - jobq_iterative
+     - iter_stream_ring, jobq_iterative
    * - 12
      - An early TLAST makes the input drop the next good frame and misaligns later jobs.
      - High
      - An early TLAST ends the tile's frame at once. Only a missing TLAST drops beats up to the next TLAST.
-     - Not built. Planned as an iterative top-level test with an early and a missing TLAST followed by a bit-exact job.
+     - iter_tlast_early (an early and a missing TLAST, each followed by a bit-exact job), llr_apri_in
    * - 13
      - A stream job aborted before its first read sends one tile but owns a frame per RB.
      - High
-     - Such a job passes one killed tile per RB.
-     - jobq_iterative
+     - Such a job passes one killed tile per RB, and its completion waits until its a-priori frames have been taken.
+     - iter_frames_killed, jobq_iterative
    * - 14
      - A descriptor fetch error halts the ring but younger prefetched jobs still run.
      - High
