@@ -768,6 +768,12 @@ iter_modulation         iter_run           Back-to-back stream jobs with the
                                            modulation and N changing
 ======================  =================  =====================================
 
+Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
+iter_frames_killed, iter_stream_ring, iter_reload_read_error,
+iter_backpressure and iter_reset each passed once more on seeds 221 to 234.
+Every check of these tests was also run once with its expectation reversed,
+and each then failed.
+
 3 Test Plan
 ===========
 
