@@ -978,6 +978,12 @@ iter_err_clear          err_clear          Read, write and framing errors swept
                                            2.8)
 ======================  =================  =====================================
 
+Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
+iter_frames_killed, iter_stream_ring, iter_reload_read_error,
+iter_backpressure and iter_reset each passed once more on seeds 221 to 234.
+Every check of these tests was also run once with its expectation reversed,
+and each then failed.
+
 3 Test Plan
 ===========
 
