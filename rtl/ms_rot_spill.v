@@ -429,6 +429,10 @@ module ms_rot_spill (
   wire unused_spill_out_ready;
   // slang lint_on unused-but-set-net
 
+  wire spill_out_valid;
+  wire spill_out_ready;
+  wire [OUT_W-1:0] spill_fifo_head;
+
   ms_fifo #(
       .DEPTH(OUT_DEPTH),
       .WIDTH(OUT_W)
@@ -440,10 +444,25 @@ module ms_rot_spill (
       .push_data({
         spill_d_end, spill_d_first, spill_d_last, spill_d_tag, spill_d_addr, spill_d_data
       }),
-      .pop_valid(rot_spill_valid),
-      .pop_ready(dma_spill_ready),
-      .pop_data(spill_out_head),
+      .pop_valid(spill_out_valid),
+      .pop_ready(spill_out_ready),
+      .pop_data(spill_fifo_head),
       .count(spill_out_count)
+  );
+
+  // The queue entry leaves from flops, because the write engine splits the
+  // burst at its address in the cycle it takes the entry.
+  ms_skid #(
+      .WIDTH(OUT_W)
+  ) u_out_reg (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (spill_out_valid),
+      .in_ready (spill_out_ready),
+      .in_data  (spill_fifo_head),
+      .out_valid(rot_spill_valid),
+      .out_ready(dma_spill_ready),
+      .out_data (spill_out_head)
   );
 
   assign {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag, spill_out_addr,

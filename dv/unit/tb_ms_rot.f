@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 ../../rtl/lib/ms_fifo.v
+../../rtl/lib/ms_skid.v
 ../../rtl/ms_rot_mac.v
 ../../rtl/lib/ms_ram_1r1w.v
 ../../rtl/ms_rot_spill.v
