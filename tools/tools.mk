@@ -135,3 +135,30 @@ EQUIV_REF = $(SYNTH_TOOL) ref \
 #
 # Exit 0 is the only pass. Exit 2 means no answer and can hide a real fault.
 EQUIV = $(EQUIV_TOOL) --config $(1)
+
+# ----------------------------------------------------------------------------
+# Equivalence runs
+# ----------------------------------------------------------------------------
+# $(call EQUIV_UNIT,top,file-list,sources,defines,netlist,stages,folder,label)
+#
+# Writes the reference of top from the RTL and proves the netlist against it
+# by tools/ms_equiv.py, with the stages of the synthesis run behind the
+# netlist as hints. Exit 0 of the checker is the only pass.
+EQUIV_BUDGET ?= 3600
+EQUIV_CLOCKS ?= clk
+
+EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
+             --top $(1) \
+             --list $(2) \
+             $(foreach source,$(3),--source $(source)) \
+             $(foreach define,$(4),--define $(define)) \
+             $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+             $(foreach clock,$(EQUIV_CLOCKS),--clock $(clock)) \
+             $(foreach cell,$(EQUIV_IGNORED_CELLS),--ignore-cell '$(cell)') \
+             --netlist $(5) \
+             --stages $(6) \
+             --work $(7) \
+             --label $(8) \
+             --budget $(EQUIV_BUDGET) \
+             --synth-tool $(SYNTH_TOOL) \
+             --equiv-tool $(EQUIV_TOOL)
