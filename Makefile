@@ -183,3 +183,32 @@ tools-versions:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+# eqcheck proves the netlist of synth-unit against the RTL of UNIT, and
+# eqcheck-routed the routed netlist of pnr-UNIT, with the stages of the
+# synthesis run behind each netlist. eqcheck-units proves EQUIV_UNITS one
+# after the other and fails if any proof does.
+EQUIV_BUILD    = $(BUILD)/eqcheck
+EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
+ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+
+.PHONY: eqcheck eqcheck-routed eqcheck-units check-unit
+
+check-unit:
+	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
+
+eqcheck: check-unit synth-unit
+	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(UNIT)/$(UNIT).v,$(SYN_BUILD)/$(UNIT)/stages,$(EQUIV_BUILD)/$(UNIT)/synthesized,synthesized)
+
+eqcheck-routed: check-unit check-flow-home
+	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
+
+eqcheck-units:
+	@status=0; \
+	for unit in $(EQUIV_UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
