@@ -70,7 +70,7 @@ def main():
         line = "%s %s, %s, %.0f s" % (verdict, name, reason, seconds)
         if work.is_dir():
             (work / "result").write_text(line + "\n")
-        print("%-6s eqcheck %s (%s, %.0f s), see %s" % (verdict, name, reason, seconds, work))
+        print("%-6s equiv %s (%s, %.0f s), see %s" % (verdict, name, reason, seconds, work))
         sys.exit(0 if passed else 1)
 
     # Inputs

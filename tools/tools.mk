@@ -162,3 +162,10 @@ EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
              --budget $(EQUIV_BUDGET) \
              --synth-tool $(SYNTH_TOOL) \
              --equiv-tool $(EQUIV_TOOL)
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# Added to SIM_RUN's plusargs for a netlist, which runs on the cell models
+# with their specify blocks off
+SIM_GATE = -nospecify
