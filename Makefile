@@ -187,28 +187,62 @@ clean:
 # ----------------------------------------------------------------------------
 # Equivalence
 # ----------------------------------------------------------------------------
-# eqcheck proves the netlist of synth-unit against the RTL of UNIT, and
-# eqcheck-routed the routed netlist of pnr-UNIT, with the stages of the
-# synthesis run behind each netlist. eqcheck-units proves EQUIV_UNITS one
+# equiv proves the netlist of synth-unit against the RTL of UNIT, and
+# equiv-routed the routed netlist of pnr-UNIT, with the stages of the
+# synthesis run behind each netlist. equiv-units proves EQUIV_UNITS one
 # after the other and fails if any proof does.
-EQUIV_BUILD    = $(BUILD)/eqcheck
+EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
 ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
-.PHONY: eqcheck eqcheck-routed eqcheck-units check-unit
+.PHONY: equiv equiv-routed equiv-units check-unit
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
 
-eqcheck: check-unit synth-unit
+equiv: check-unit synth-unit
 	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(UNIT)/$(UNIT).v,$(SYN_BUILD)/$(UNIT)/stages,$(EQUIV_BUILD)/$(UNIT)/synthesized,synthesized)
 
-eqcheck-routed: check-unit check-flow-home
+equiv-routed: check-unit check-flow-home
 	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
 
-eqcheck-units:
+equiv-units:
 	@status=0; \
 	for unit in $(EQUIV_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck UNIT=$$unit || status=1; \
+	  $(MAKE) --no-print-directory equiv UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# Release only, outside CI, and after make synth. gate-test runs the
+# top-level test gate_short on the netlist of the uplink build, and
+# gate-reset checks that the netlist and the RTL, started from X, leave
+# reset with every control output known. The netlist runs on the ASAP7 cell
+# models without timing and on the macro models of dv/unit/asap7_macros.v.
+GATE_NETLIST ?= $(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v
+GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+                $(wildcard $(ASAP7_DIR)/verilog/stdcell/empty.v)
+GATE_TIMEOUT ?= 7200
+GATE_RESULTS  = $(abspath $(BUILD))/tests/sim
+
+.PHONY: gate-test gate-reset
+
+gate-test:  GATE_RUNS = gate_short
+gate-reset: GATE_RUNS = gate_reset_netlist gate_reset_rtl
+
+gate-test gate-reset: check-flow-home
+	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(filter-out %empty.v,$(GATE_CELLS))" && test -n "$(filter %empty.v,$(GATE_CELLS))" || \
+	  { echo "ASAP7 cell models missing under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	$(MAKE) -C dv $(GATE_RUNS:%=$(GATE_RESULTS)/%/result) \
+	  BUILD=$(abspath $(BUILD)) \
+	  GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+	  GATE_CELLS="$(GATE_CELLS)" \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT)
+	@status=0; \
+	for run in $(GATE_RUNS); do \
+	  test "$$(cat $(GATE_RESULTS)/$$run/result 2>/dev/null)" = PASS || status=1; \
 	done; \
 	exit $$status

@@ -137,3 +137,22 @@ $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERA
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
+
+# ----------------------------------------------------------------------------
+# Gate level, uplink build
+# ----------------------------------------------------------------------------
+# Declared only when the top Makefile's gate-test and gate-reset targets pass
+# the netlist of make synth and the cell models, which lie outside the
+# repository. gate_reset_rtl runs the same reset check on the RTL, so that an
+# unknown output can be traced to the RTL or to synthesis.
+ifneq ($(strip $(GATE_NETLIST)),)
+GATE_MODELS := $(GATE_CELLS) $(GATE_NETLIST)
+
+$(call sim_test, gate_short,         tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 11, \
+       +test=run +case=gate_short +case_seed=11 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
+$(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/tb_gate_reset.sv, , 1, $(SIM_GATE), )
+$(call sim_test, gate_reset_rtl,     tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+
+TEST_SOURCES.gate_short         += $(GATE_MODELS)
+TEST_SOURCES.gate_reset_netlist += $(GATE_MODELS)
+endif

@@ -2,8 +2,11 @@
 // tb.sv : top-level testbench of the uplink build
 // ============================================================================
 
-// The one internal net the testbench observes: vector launches of ms_rot
+// The one internal net the testbench observes: vector launches of ms_rot.
+// A netlist has no u_top, so its testbench defines the scope itself.
+`ifndef TB_LAUNCH_SCOPE
 `define TB_LAUNCH_SCOPE tb.dut.u_top
+`endif
 
 module tb;
 
