@@ -30,6 +30,7 @@ def parse_arguments():
     parser.add_argument("--list", required=True)
     parser.add_argument("--source", action="append", default=[])
     parser.add_argument("--define", action="append", default=[])
+    parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--lib", action="append", default=[])
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--stages", required=True)
@@ -99,6 +100,8 @@ def main():
     command = [args.synth_tool, "ref", "--top", args.top]
     for define in args.define:
         command += ["-D", define]
+    for parameter in args.param:
+        command += ["-G", parameter]
     for library in args.lib:
         command += ["--lib", library]
     command += ["--findings", "in/ref.findings", "-o", "in/ref.v", "-F", Path(args.list).resolve()]

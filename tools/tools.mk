@@ -143,7 +143,9 @@ EQUIV = $(EQUIV_TOOL) --config $(1)
 #
 # Writes the reference of top from the RTL and proves the netlist against it
 # by tools/ms_equiv.py, with the stages of the synthesis run behind the
-# netlist as hints. Exit 0 of the checker is the only pass.
+# netlist as hints. EQUIV_PARAMS gives the parameters of the top that the
+# netlist was built with, as NAME=VALUE words. Exit 0 of the checker is the
+# only pass.
 EQUIV_BUDGET ?= 3600
 EQUIV_CLOCKS ?= clk
 
@@ -152,6 +154,7 @@ EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
              --list $(2) \
              $(foreach source,$(3),--source $(source)) \
              $(foreach define,$(4),--define $(define)) \
+             $(foreach param,$(EQUIV_PARAMS),--param $(param)) \
              $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
              $(foreach clock,$(EQUIV_CLOCKS),--clock $(clock)) \
              $(foreach cell,$(EQUIV_IGNORED_CELLS),--ignore-cell '$(cell)') \
