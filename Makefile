@@ -189,7 +189,8 @@ clean:
 # ----------------------------------------------------------------------------
 # equiv proves the netlist of synth-unit against the RTL of UNIT, and
 # equiv-routed the routed netlist of pnr-UNIT, with the stages of the
-# synthesis run behind each netlist. equiv-units proves EQUIV_UNITS one
+# synthesis run behind each netlist. The reference takes the top parameters
+# of that run, which pnr sets per unit. equiv-units proves EQUIV_UNITS one
 # after the other and fails if any proof does.
 EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
@@ -199,6 +200,9 @@ ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
+
+equiv:        EQUIV_PARAMS = $(SYNTH_PARAMS)
+equiv-routed: EQUIV_PARAMS = $(PNR_PARAMS.$(UNIT))
 
 equiv: check-unit synth-unit
 	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(UNIT)/$(UNIT).v,$(SYN_BUILD)/$(UNIT)/stages,$(EQUIV_BUILD)/$(UNIT)/synthesized,synthesized)
