@@ -38,6 +38,7 @@ def parse_arguments():
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--ignore-cell", action="append", default=[])
     parser.add_argument("--budget", type=int, default=3600)
+    parser.add_argument("--memory", type=int, default=0)
     parser.add_argument("--label", default="netlist")
     parser.add_argument("--synth-tool", default="gatesyn")
     parser.add_argument("--equiv-tool", default="eqcheck")
@@ -139,6 +140,8 @@ def main():
         "report_json: report.json",
         "log_file: eqcheck.log",
     ]
+    if args.memory:
+        job.append("budget_rss_gb: %d" % args.memory)
     if args.ignore_cell:
         job.append("ignored_cells: %s" % quoted(args.ignore_cell))
     (work / "job.yaml").write_text("\n".join(job) + "\n")

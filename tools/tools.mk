@@ -144,9 +144,11 @@ EQUIV = $(EQUIV_TOOL) --config $(1)
 # Writes the reference of top from the RTL and proves the netlist against it
 # by tools/ms_equiv.py, with the stages of the synthesis run behind the
 # netlist as hints. EQUIV_PARAMS gives the parameters of the top that the
-# netlist was built with, as NAME=VALUE words. Exit 0 of the checker is the
-# only pass.
+# netlist was built with, as NAME=VALUE words. EQUIV_MEMORY caps the
+# checker's memory in GB (0 leaves it to the checker). Exit 0 of the checker
+# is the only pass.
 EQUIV_BUDGET ?= 3600
+EQUIV_MEMORY ?= 0
 EQUIV_CLOCKS ?= clk
 
 EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
@@ -163,6 +165,7 @@ EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
              --work $(7) \
              --label $(8) \
              --budget $(EQUIV_BUDGET) \
+             --memory $(EQUIV_MEMORY) \
              --synth-tool $(SYNTH_TOOL) \
              --equiv-tool $(EQUIV_TOOL)
 
