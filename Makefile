@@ -191,12 +191,13 @@ clean:
 # equiv-routed the routed netlist of pnr-UNIT, with the stages of the
 # synthesis run behind each netlist. The reference takes the top parameters
 # of that run, which pnr sets per unit. equiv-units proves EQUIV_UNITS one
-# after the other and fails if any proof does.
+# after the other and fails if any proof does. equiv-synth proves the
+# netlist of make synth as a whole.
 EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
 ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
-.PHONY: equiv equiv-routed equiv-units check-unit
+.PHONY: equiv equiv-routed equiv-units equiv-synth check-unit
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
@@ -209,6 +210,9 @@ equiv: check-unit synth-unit
 
 equiv-routed: check-unit check-flow-home
 	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
+
+equiv-synth:
+	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v,$(SYN_BUILD)/$(TOP.uplink)/stages,$(EQUIV_BUILD)/$(TOP.uplink)/synthesized,synthesized)
 
 equiv-units:
 	@status=0; \
