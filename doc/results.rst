@@ -125,3 +125,82 @@ The routed setup slack of ms_regs (+162.6 ps) lies between its netlist slack
 (+109.2 ps) and its synthesis estimate (+213 ps). The routed layout reached
 GDS. No other unit has been placed, and no routed netlist has yet been proved
 against its RTL or simulated.
+
+3 Equivalence and Gate-Level Simulation
+=======================================
+
+3.1 Equivalence
+---------------
+
+Each netlist is proved equal to a reference that synthesis writes from the
+RTL, with the inner stages of the synthesis run behind the netlist as hints.
+The proof lets the netlist start in any state and requires that each of its
+start states behave as some start state of the RTL does, from then on and at
+every output. Where the RTL leaves a value unknown, the netlist must match it
+whatever that value is. The RAM macros are compared at their pins. A proof
+passes only when it completes with a verdict of equivalence, so an
+undecided proof, a time-out or a refused input fails the target. A copy of
+the ms_regs netlist with one AND gate changed to an OR gate was shown to
+fail.
+
+The results are listed in the following table. ``make equiv`` synthesizes
+the unit as ``make synth-unit`` does and proves that netlist, and
+``make equiv-routed`` proves the netlist that ``make pnr`` routed, against
+the RTL at the top parameters of that run. The time is that of the make
+target, synthesis included.
+
+==========================================  ==============  =======  ======  ==========  ========
+Target                                      Netlist         Cells    Macros  Result      Time (s)
+==========================================  ==============  =======  ======  ==========  ========
+equiv UNIT=ms_regs                          synthesized     10,516   0       equivalent  5
+equiv UNIT=ms_jobq                          synthesized     13,917   0       equivalent  7
+equiv UNIT=ms_pack                          synthesized     17,872   8       equivalent  9
+equiv UNIT=ms_rot                           synthesized     28,747   0       equivalent  33
+equiv UNIT=ms_dma                           synthesized     28,308   7       equivalent  29
+equiv UNIT=ms_tile                          synthesized     101,678  25      equivalent  82
+equiv UNIT=ms_llr                           synthesized     186,546  0       equivalent  240
+equiv UNIT=ms_sqrd                          synthesized     188,631  15      equivalent  218
+equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
+equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  27
+==========================================  ==============  =======  ======  ==========  ========
+
+The routed ms_span_cancel netlist was laid out with HIGHER=3, as the largest
+of its instances in ms_span. Its cell count includes the buffers and clock
+tree that layout added.
+
+3.2 Gate-Level Simulation
+-------------------------
+
+The netlist of the uplink build from ``make synth`` (956,984 cells and 59 RAM
+macros) runs in the simulator on the ASAP7 cell models without timing, with
+the macro models of dv/unit/asap7_macros.v. Every register and macro word
+starts at X. Both targets need ``make synth`` first, which took 465 s, and
+so they stay outside CI.
+
+The runs are listed in the following table.
+
+===============  =================================================  ======  ========
+Target           Check                                              Result  Time (s)
+===============  =================================================  ======  ========
+gate-test        Case gate_short on the top-level testbench and     pass    90
+                 the reference model: six jobs with N of 1 and 2,
+                 M of 1 and 2, every modulation and one or two
+                 resource blocks
+gate-reset       From X, every control output known under reset     fail    20
+                 and for 64 cycles after it, on the netlist and
+                 on the RTL
+===============  =================================================  ======  ========
+
+In gate-test every LLR was bit-exact with the model (10,080 bytes, no
+mismatch, none missing or stray), and the run took 7,013 cycles, exactly as
+the same case on the RTL. The launch monitor of the testbench sees no vector
+launches on a netlist, because synthesis keeps no net for them, so the
+throughput sequence cannot run there.
+
+In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_bready,
+axi_arvalid, axi_rready and irq are known and low under reset and known
+after it, on both the netlist and the RTL. axi_wlast is X throughout on both,
+because it is a data bit of the write output FIFO of ms_dma_wr, whose storage
+has no reset. The AXI protocol reads WLAST only with WVALID, so no transfer
+is affected, but the sign-off rule is missed. Gating axi_wlast with
+axi_wvalid was tried on a copy of the RTL and passed the check.
