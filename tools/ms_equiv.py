@@ -32,6 +32,7 @@ def parse_arguments():
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--param", action="append", default=[])
     parser.add_argument("--lib", action="append", default=[])
+    parser.add_argument("--blackbox", action="append", default=[])
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--stages", required=True)
     parser.add_argument("--work", required=True)
@@ -105,6 +106,10 @@ def main():
         command += ["-G", parameter]
     for library in args.lib:
         command += ["--lib", library]
+    if args.blackbox:
+        command += ["--boxes-by-parameters"]
+    for module in args.blackbox:
+        command += ["--blackbox", module]
     command += ["--findings", "in/ref.findings", "-o", "in/ref.v", "-F", Path(args.list).resolve()]
     command += [Path(source).resolve() for source in args.source]
     code = run_logged(command, work, "ref.log", 1800)

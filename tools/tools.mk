@@ -144,9 +144,9 @@ EQUIV = $(EQUIV_TOOL) --config $(1)
 # Writes the reference of top from the RTL and proves the netlist against it
 # by tools/ms_equiv.py, with the stages of the synthesis run behind the
 # netlist as hints. EQUIV_PARAMS gives the parameters of the top that the
-# netlist was built with, as NAME=VALUE words. EQUIV_MEMORY caps the
-# checker's memory in GB (0 leaves it to the checker). Exit 0 of the checker
-# is the only pass.
+# netlist was built with, as NAME=VALUE words, and EQUIV_BOXES the modules
+# that it keeps as black boxes. EQUIV_MEMORY caps the checker's memory in GB
+# (0 leaves it to the checker). Exit 0 of the checker is the only pass.
 EQUIV_BUDGET ?= 3600
 EQUIV_MEMORY ?= 0
 EQUIV_CLOCKS ?= clk
@@ -157,6 +157,7 @@ EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
              $(foreach source,$(3),--source $(source)) \
              $(foreach define,$(4),--define $(define)) \
              $(foreach param,$(EQUIV_PARAMS),--param $(param)) \
+             $(foreach box,$(EQUIV_BOXES),--blackbox $(box)) \
              $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
              $(foreach clock,$(EQUIV_CLOCKS),--clock $(clock)) \
              $(foreach cell,$(EQUIV_IGNORED_CELLS),--ignore-cell '$(cell)') \
@@ -168,6 +169,28 @@ EQUIV_UNIT = $(PYTHON) tools/ms_equiv.py \
              --memory $(EQUIV_MEMORY) \
              --synth-tool $(SYNTH_TOOL) \
              --equiv-tool $(EQUIV_TOOL)
+
+# $(call SYNTH_BOXED,top,file-list,sources,defines,sdc,out-folder,boxes)
+#
+# Synthesis of top with the modules in boxes kept as black boxes, for a
+# proof of the logic around them. Boxes are named by their parameters, as
+# the reference names them.
+SYNTH_BOXED = mkdir -p $(6) && \
+              $(SYNTH_TOOL) \
+                --top $(1) \
+                $(foreach lib,$(SYNTH_LIBS),--lib $(lib)) \
+                $(foreach pattern,$(SYNTH_DONT_USE),--dont-use '$(pattern)') \
+                --sdc $(5) \
+                --same-polarity \
+                --threads $(TOOLS_THREADS) \
+                --stages $(6)/stages \
+                --boxes-by-parameters \
+                $(foreach box,$(7),--blackbox $(box)) \
+                $(foreach define,$(4),-D $(define)) \
+                -o $(6)/$(1).v \
+                -F $(2) $(3) \
+                > $(6)/synth.log 2>&1 || \
+              { echo "synthesis of $(1) failed, see $(6)/synth.log"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Gate-level simulation
