@@ -192,12 +192,13 @@ clean:
 # synthesis run behind each netlist. The reference takes the top parameters
 # of that run, which pnr sets per unit. equiv-units proves EQUIV_UNITS one
 # after the other and fails if any proof does. equiv-synth proves the
-# netlist of make synth as a whole.
+# netlist of make synth as a whole, and equiv-top the logic of the uplink
+# build around its units, which stay black boxes.
 EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
 ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
-.PHONY: equiv equiv-routed equiv-units equiv-synth check-unit
+.PHONY: equiv equiv-routed equiv-units equiv-synth equiv-top check-unit
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
@@ -213,6 +214,13 @@ equiv-routed: check-unit check-flow-home
 
 equiv-synth:
 	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v,$(SYN_BUILD)/$(TOP.uplink)/stages,$(EQUIV_BUILD)/$(TOP.uplink)/synthesized,synthesized)
+
+EQUIV_TOP_BOXES = ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+
+equiv-top: EQUIV_BOXES = $(EQUIV_TOP_BOXES)
+equiv-top: check-flow-home
+	$(call SYNTH_BOXED,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(EQUIV_BUILD)/$(TOP.uplink)/boxed,$(EQUIV_TOP_BOXES))
+	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(EQUIV_BUILD)/$(TOP.uplink)/boxed/$(TOP.uplink).v,$(EQUIV_BUILD)/$(TOP.uplink)/boxed/stages,$(EQUIV_BUILD)/$(TOP.uplink)/around-units,around-units)
 
 equiv-units:
 	@status=0; \
