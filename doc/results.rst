@@ -161,12 +161,28 @@ equiv UNIT=ms_tile                          synthesized     101,678  25      equ
 equiv UNIT=ms_llr                           synthesized     186,546  0       equivalent  240
 equiv UNIT=ms_sqrd                          synthesized     188,631  15      equivalent  218
 equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
-equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  27
+equiv-routed UNIT=ms_jobq                   routed          19,411   0       equivalent  6
+equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
+equiv-top                                   around units    6        0       equivalent  5
+equiv-synth                                 synthesized     956,984  59      no answer   8
 ==========================================  ==============  =======  ======  ==========  ========
 
 The routed ms_span_cancel netlist was laid out with HIGHER=3, as the largest
-of its instances in ms_span. Its cell count includes the buffers and clock
-tree that layout added.
+of its instances in ms_span. The cell counts of routed netlists include the
+buffers and clock tree that layout added, but not the tap, fill and decap
+cells.
+
+``make equiv-top`` synthesizes the uplink build with its nine units kept as
+black boxes and proves the logic around them (the reset synchronizer and the
+connections between units). Every unit is instantiated there at its default
+parameters, which are those proved by ``make equiv``, so the two together
+prove the uplink build unit by unit.
+
+``make equiv-synth`` takes the flat netlist of the whole uplink build from
+``make synth`` and ends without an answer, so it fails. Synthesis removed 8
+of the 12 fakeregfile_32x46 macros of the ms_span side-band record
+(u_span.u_side), because no output of the uplink build depends on their read
+data, and the reference written from the RTL still holds them.
 
 3.2 Gate-Level Simulation
 -------------------------
