@@ -233,7 +233,8 @@ equiv-units:
 # Gate-level simulation
 # ----------------------------------------------------------------------------
 # Release only, outside CI, and after make synth. gate-test runs the
-# top-level test gate_short on the netlist of the uplink build, and
+# top-level test gate_short on the netlist of the uplink build, gate-sweep
+# the case of top_sweep_n1 with the same seed, and
 # gate-reset checks that the netlist and the RTL, started from X, leave
 # reset with every control output known. The netlist runs on the ASAP7 cell
 # models without timing and on the macro models of dv/unit/asap7_macros.v.
@@ -243,12 +244,13 @@ GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT
 GATE_TIMEOUT ?= 7200
 GATE_RESULTS  = $(abspath $(BUILD))/tests/sim
 
-.PHONY: gate-test gate-reset
+.PHONY: gate-test gate-sweep gate-reset
 
 gate-test:  GATE_RUNS = gate_short
+gate-sweep: GATE_RUNS = gate_sweep_n1
 gate-reset: GATE_RUNS = gate_reset_netlist gate_reset_rtl
 
-gate-test gate-reset: check-flow-home
+gate-test gate-sweep gate-reset: check-flow-home
 	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST), run make synth first"; exit 1; }
 	@test -n "$(filter-out %empty.v,$(GATE_CELLS))" && test -n "$(filter %empty.v,$(GATE_CELLS))" || \
 	  { echo "ASAP7 cell models missing under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }

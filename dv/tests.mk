@@ -150,9 +150,12 @@ GATE_MODELS := $(GATE_CELLS) $(GATE_NETLIST)
 
 $(call sim_test, gate_short,         tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 11, \
        +test=run +case=gate_short +case_seed=11 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
+$(call sim_test, gate_sweep_n1,      tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 11, \
+       +test=run +case=sweep_n1 +case_seed=11 +root=$(ROOT) +watchdog=1000000 $(SIM_GATE), )
 $(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/tb_gate_reset.sv, , 1, $(SIM_GATE), )
 $(call sim_test, gate_reset_rtl,     tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
 
 TEST_SOURCES.gate_short         += $(GATE_MODELS)
+TEST_SOURCES.gate_sweep_n1      += $(GATE_MODELS)
 TEST_SOURCES.gate_reset_netlist += $(GATE_MODELS)
 endif
