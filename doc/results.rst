@@ -190,7 +190,7 @@ data, and the reference written from the RTL still holds them.
 The netlist of the uplink build from ``make synth`` (956,984 cells and 59 RAM
 macros) runs in the simulator on the ASAP7 cell models without timing, with
 the macro models of dv/unit/asap7_macros.v. Every register and macro word
-starts at X. Both targets need ``make synth`` first, which took 465 s, and
+starts at X. Every target needs ``make synth`` first, which took 465 s, and
 so they stay outside CI.
 
 The runs are listed in the following table.
@@ -202,6 +202,9 @@ gate-test        Case gate_short on the top-level testbench and     pass    90
                  the reference model: six jobs with N of 1 and 2,
                  M of 1 and 2, every modulation and one or two
                  resource blocks
+gate-sweep       Case of top_sweep_n1 with its seed: 160 jobs with  pass    1,096
+                 N of 1, every M and modulation and five spanning
+                 vectors each
 gate-reset       From X, every control output known under reset     fail    20
                  and for 64 cycles after it, on the netlist and
                  on the RTL
@@ -209,7 +212,8 @@ gate-reset       From X, every control output known under reset     fail    20
 
 In gate-test every LLR was bit-exact with the model (10,080 bytes, no
 mismatch, none missing or stray), and the run took 7,013 cycles, exactly as
-the same case on the RTL. The launch monitor of the testbench sees no vector
+the same case on the RTL. gate-sweep compared 134,400 LLR bytes without a
+mismatch in 109,209 cycles, as many as top_sweep_n1 takes on the RTL. The launch monitor of the testbench sees no vector
 launches on a netlist, because synthesis keeps no net for them, so the
 throughput sequence cannot run there.
 
