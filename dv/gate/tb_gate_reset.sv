@@ -97,7 +97,7 @@ module tb_gate_reset;
   // --------------------------------------------------------------------------
   // Control outputs
   // --------------------------------------------------------------------------
-  wire   [CONTROLS-1:0] control = {
+  wire [CONTROLS-1:0] control = {
     apb_pready,
     apb_pslverr,
     axi_awvalid,
@@ -110,11 +110,11 @@ module tb_gate_reset;
   };
 
   // Outputs that stay low while rst_n is low
-  wire   [         6:0] active = {
+  wire [6:0] active = {
     apb_pready, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, irq
   };
 
-  string                control_name      [CONTROLS] = '{
+  string control_name[CONTROLS] = '{
       "irq",
       "axi_rready",
       "axi_arvalid",
