@@ -163,6 +163,7 @@ equiv UNIT=ms_sqrd                          synthesized     188,631  15      equ
 equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
 equiv-routed UNIT=ms_jobq                   routed          19,411   0       equivalent  6
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
+equiv-routed UNIT=ms_span                   routed          457,938  12      equivalent  283
 equiv-top                                   around units    6        0       equivalent  5
 equiv-synth                                 synthesized     956,984  59      no answer   8
 ==========================================  ==============  =======  ======  ==========  ========
