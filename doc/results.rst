@@ -164,11 +164,15 @@ equiv UNIT=ms_span                          synthesized     398,730  12      equ
 equiv-routed UNIT=ms_jobq                   routed          19,411   0       equivalent  6
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          457,938  12      equivalent  283
+equiv-routed UNIT=ms_sqrd                   routed          211,123  15      equivalent  398
 equiv-top                                   around units    6        0       equivalent  5
 equiv-synth                                 synthesized     956,984  59      no answer   8
 ==========================================  ==============  =======  ======  ==========  ========
 
-The routed ms_span_cancel netlist was laid out with HIGHER=3, as the largest
+Each routed netlist was proved against the RTL that its layout run was
+built from, which for ms_sqrd includes the later changes to ms_sqrd_pivot
+(the clamped norm downdate) and ms_sqrd_input. The routed ms_span_cancel
+netlist was laid out with HIGHER=3, as the largest
 of its instances in ms_span. The cell counts of routed netlists include the
 buffers and clock tree that layout added, but not the tap, fill and decap
 cells.
