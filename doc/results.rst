@@ -161,7 +161,9 @@ equiv UNIT=ms_tile                          synthesized     101,678  25      equ
 equiv UNIT=ms_llr                           synthesized     186,546  0       equivalent  240
 equiv UNIT=ms_sqrd                          synthesized     188,631  15      equivalent  218
 equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
-equiv-routed UNIT=ms_jobq                   routed          19,411   0       equivalent  6
+equiv-routed UNIT=ms_regs                   routed          20,879   0       equivalent  4
+equiv-routed UNIT=ms_jobq                   routed          19,472   0       equivalent  5
+equiv-routed UNIT=ms_tile                   routed          155,708  25      equivalent  30
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          457,938  12      equivalent  283
 equiv-routed UNIT=ms_sqrd                   routed          211,123  15      equivalent  398
