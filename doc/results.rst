@@ -174,10 +174,9 @@ equiv-synth                                 synthesized     956,984  59      no 
 Each routed netlist was proved against the RTL that its layout run was
 built from, which for ms_sqrd includes the later changes to ms_sqrd_pivot
 (the clamped norm downdate) and ms_sqrd_input. The routed ms_span_cancel
-netlist was laid out with HIGHER=3, as the largest
-of its instances in ms_span. The cell counts of routed netlists include the
-buffers and clock tree that layout added, but not the tap, fill and decap
-cells.
+netlist was laid out with HIGHER=3, as the largest of its instances in
+ms_span. The cell counts of routed netlists include the buffers and clock
+tree that layout added, but not the tap, fill and decap cells.
 
 ``make equiv-top`` synthesizes the uplink build with its nine units kept as
 black boxes and proves the logic around them (the reset synchronizer and the
@@ -220,13 +219,14 @@ gate-reset       From X, every control output known under reset     fail    20
 In gate-test every LLR was bit-exact with the model (10,080 bytes, no
 mismatch, none missing or stray), and the run took 7,013 cycles, exactly as
 the same case on the RTL. gate-sweep compared 134,400 LLR bytes without a
-mismatch in 109,209 cycles, as many as top_sweep_n1 takes on the RTL. The launch monitor of the testbench sees no vector
-launches on a netlist, because synthesis keeps no net for them, so the
-throughput sequence cannot run there.
+mismatch in 109,209 cycles, as many as top_sweep_n1 takes on the RTL. The
+launch monitor of the testbench sees no vector launches on a netlist,
+because synthesis keeps no net for them, so the throughput sequence cannot
+run there.
 
 In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_bready,
-axi_arvalid, axi_rready and irq are known and low under reset and known
-after it, on both the netlist and the RTL. axi_wlast is X throughout on both,
+axi_arvalid, axi_rready and irq are known under reset and after it, on both
+the netlist and the RTL, and all but apb_pslverr are low under reset. axi_wlast is X throughout on both,
 because it is a data bit of the write output FIFO of ms_dma_wr, whose storage
 has no reset. The AXI protocol reads WLAST only with WVALID, so no transfer
 is affected, but the sign-off rule is missed. Gating axi_wlast with
