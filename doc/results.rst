@@ -163,6 +163,9 @@ equiv UNIT=ms_sqrd                          synthesized     188,631  15      equ
 equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
 equiv-routed UNIT=ms_regs                   routed          20,879   0       equivalent  4
 equiv-routed UNIT=ms_jobq                   routed          19,472   0       equivalent  5
+equiv-routed UNIT=ms_pack                   routed          23,752   8       equivalent  10
+equiv-routed UNIT=ms_rot                    routed          35,688   0       equivalent  20
+equiv-routed UNIT=ms_dma                    routed          45,089   7       equivalent  11
 equiv-routed UNIT=ms_tile                   routed          155,708  25      equivalent  30
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          454,657  12      equivalent  433
