@@ -169,7 +169,7 @@ equiv-routed UNIT=ms_dma                    routed          45,089   7       equ
 equiv-routed UNIT=ms_tile                   routed          155,708  25      equivalent  30
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          454,657  12      equivalent  433
-equiv-routed UNIT=ms_sqrd                   routed          211,123  15      equivalent  398
+equiv-routed UNIT=ms_sqrd                   routed          211,858  15      equivalent  204
 equiv-top                                   around units    6        0       equivalent  5
 equiv-synth                                 synthesized     956,984  59      no answer   8
 ==========================================  ==============  =======  ======  ==========  ========
