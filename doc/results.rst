@@ -167,6 +167,7 @@ equiv-routed UNIT=ms_pack                   routed          23,752   8       equ
 equiv-routed UNIT=ms_rot                    routed          35,688   0       equivalent  20
 equiv-routed UNIT=ms_dma                    routed          45,089   7       equivalent  11
 equiv-routed UNIT=ms_tile                   routed          155,708  25      equivalent  30
+equiv-routed UNIT=ms_llr                    routed          204,601  0       equivalent  108
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          454,657  12      equivalent  433
 equiv-routed UNIT=ms_sqrd                   routed          211,858  15      equivalent  204
@@ -175,8 +176,10 @@ equiv-synth                                 synthesized     956,984  59      no 
 ==========================================  ==============  =======  ======  ==========  ========
 
 Each routed netlist was proved against the RTL that its layout run was
-built from, which for ms_sqrd includes the later changes to ms_sqrd_pivot
-(the clamped norm downdate) and ms_sqrd_input. The routed ms_span_cancel
+built from, which for ms_sqrd holds the clamped norm downdate of
+ms_sqrd_pivot and the kept accumulator copy of ms_sqrd_input. The
+synthesized ms_sqrd row, equiv-top, equiv-synth and the gate-level runs of
+section 3.2 used the RTL before these two changes. The routed ms_span_cancel
 netlist was laid out with HIGHER=3, as the largest of its instances in
 ms_span. The cell counts of routed netlists include the buffers and clock
 tree that layout added, but not the tap, fill and decap cells.
