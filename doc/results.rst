@@ -159,7 +159,7 @@ equiv UNIT=ms_rot                           synthesized     28,747   0       equ
 equiv UNIT=ms_dma                           synthesized     28,308   7       equivalent  29
 equiv UNIT=ms_tile                          synthesized     101,678  25      equivalent  82
 equiv UNIT=ms_llr                           synthesized     186,546  0       equivalent  240
-equiv UNIT=ms_sqrd                          synthesized     188,631  15      equivalent  218
+equiv UNIT=ms_sqrd                          synthesized     189,668  15      equivalent  317
 equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
 equiv-routed UNIT=ms_regs                   routed          20,879   0       equivalent  4
 equiv-routed UNIT=ms_jobq                   routed          19,472   0       equivalent  5
@@ -178,10 +178,10 @@ equiv-synth                                 synthesized     956,984  59      no 
 Each routed netlist was proved against the RTL that its layout run was
 built from, which for ms_sqrd holds the clamped norm downdate of
 ms_sqrd_pivot and the kept accumulator copy of ms_sqrd_input. The
-synthesized ms_sqrd row, equiv-top, equiv-synth and the gate-level runs of
-section 3.2 used the RTL before these two changes. The routed ms_span_cancel
-netlist was laid out with HIGHER=3, as the largest of its instances in
-ms_span. The cell counts of routed netlists include the buffers and clock
+synthesized ms_sqrd row, equiv-top, gate-test and gate-reset were also run
+with these changes, and equiv-synth and gate-sweep before them. The routed
+ms_span_cancel netlist was laid out with HIGHER=3, as the largest of its
+instances in ms_span. The cell counts of routed netlists include the buffers and clock
 tree that layout added, but not the tap, fill and decap cells.
 
 ``make equiv-top`` synthesizes the uplink build with its nine units kept as
@@ -199,10 +199,11 @@ data, and the reference written from the RTL still holds them.
 3.2 Gate-Level Simulation
 -------------------------
 
-The netlist of the uplink build from ``make synth`` (956,984 cells and 59 RAM
-macros) runs in the simulator on the ASAP7 cell models without timing, with
+The netlist of the uplink build from ``make synth`` (955,100 cells and 59 RAM
+macros, or 956,984 cells before the ms_sqrd stage changes for gate-sweep)
+runs in the simulator on the ASAP7 cell models without timing, with
 the macro models of dv/unit/asap7_macros.v. Every register and macro word
-starts at X. Every target needs ``make synth`` first, which took 465 s, and
+starts at X. Every target needs ``make synth`` first, which took 435 s, and
 so they stay outside CI.
 
 The runs are listed in the following table.
@@ -210,7 +211,7 @@ The runs are listed in the following table.
 ===============  =================================================  ======  ========
 Target           Check                                              Result  Time (s)
 ===============  =================================================  ======  ========
-gate-test        Case gate_short on the top-level testbench and     pass    90
+gate-test        Case gate_short on the top-level testbench and     pass    67
                  the reference model: six jobs with N of 1 and 2,
                  M of 1 and 2, every modulation and one or two
                  resource blocks
