@@ -183,3 +183,84 @@ tools-versions:
 
 clean:
 	rm -rf $(BUILD)
+
+# ----------------------------------------------------------------------------
+# Equivalence
+# ----------------------------------------------------------------------------
+# equiv proves the netlist of synth-unit against the RTL of UNIT, and
+# equiv-routed the routed netlist of pnr-UNIT, with the stages of the
+# synthesis run behind each netlist. The reference takes the top parameters
+# of that run, which pnr sets per unit. equiv-units proves EQUIV_UNITS one
+# after the other and fails if any proof does. equiv-synth proves the
+# netlist of make synth as a whole, and equiv-top the logic of the uplink
+# build around its units, which stay black boxes.
+EQUIV_BUILD    = $(BUILD)/equiv
+EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
+ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+
+.PHONY: equiv equiv-routed equiv-units equiv-synth equiv-top check-unit
+
+check-unit:
+	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
+
+equiv:        EQUIV_PARAMS = $(SYNTH_PARAMS)
+equiv-routed: EQUIV_PARAMS = $(PNR_PARAMS.$(UNIT))
+
+equiv: check-unit synth-unit
+	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(UNIT)/$(UNIT).v,$(SYN_BUILD)/$(UNIT)/stages,$(EQUIV_BUILD)/$(UNIT)/synthesized,synthesized)
+
+equiv-routed: check-unit check-flow-home
+	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
+
+equiv-synth:
+	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v,$(SYN_BUILD)/$(TOP.uplink)/stages,$(EQUIV_BUILD)/$(TOP.uplink)/synthesized,synthesized)
+
+EQUIV_TOP_BOXES = ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+
+equiv-top: EQUIV_BOXES = $(EQUIV_TOP_BOXES)
+equiv-top: check-flow-home
+	$(call SYNTH_BOXED,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(EQUIV_BUILD)/$(TOP.uplink)/boxed,$(EQUIV_TOP_BOXES))
+	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(EQUIV_BUILD)/$(TOP.uplink)/boxed/$(TOP.uplink).v,$(EQUIV_BUILD)/$(TOP.uplink)/boxed/stages,$(EQUIV_BUILD)/$(TOP.uplink)/around-units,around-units)
+
+equiv-units:
+	@status=0; \
+	for unit in $(EQUIV_UNITS); do \
+	  $(MAKE) --no-print-directory equiv UNIT=$$unit || status=1; \
+	done; \
+	exit $$status
+
+# ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# Release only, outside CI, and after make synth. gate-test runs the
+# top-level test gate_short on the netlist of the uplink build, gate-sweep
+# the case of top_sweep_n1 with the same seed, and
+# gate-reset checks that the netlist and the RTL, started from X, leave
+# reset with every control output known. The netlist runs on the ASAP7 cell
+# models without timing and on the macro models of dv/unit/asap7_macros.v.
+GATE_NETLIST ?= $(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v
+GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+                $(wildcard $(ASAP7_DIR)/verilog/stdcell/empty.v)
+GATE_TIMEOUT ?= 7200
+GATE_RESULTS  = $(abspath $(BUILD))/tests/sim
+
+.PHONY: gate-test gate-sweep gate-reset
+
+gate-test:  GATE_RUNS = gate_short
+gate-sweep: GATE_RUNS = gate_sweep_n1
+gate-reset: GATE_RUNS = gate_reset_netlist gate_reset_rtl
+
+gate-test gate-sweep gate-reset: check-flow-home
+	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(filter-out %empty.v,$(GATE_CELLS))" && test -n "$(filter %empty.v,$(GATE_CELLS))" || \
+	  { echo "ASAP7 cell models missing under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
+	$(MAKE) -C dv $(GATE_RUNS:%=$(GATE_RESULTS)/%/result) \
+	  BUILD=$(abspath $(BUILD)) \
+	  GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+	  GATE_CELLS="$(GATE_CELLS)" \
+	  TEST_TIMEOUT=$(GATE_TIMEOUT)
+	@status=0; \
+	for run in $(GATE_RUNS); do \
+	  test "$$(cat $(GATE_RESULTS)/$$run/result 2>/dev/null)" = PASS || status=1; \
+	done; \
+	exit $$status

@@ -125,3 +125,116 @@ The routed setup slack of ms_regs (+162.6 ps) lies between its netlist slack
 (+109.2 ps) and its synthesis estimate (+213 ps). The routed layout reached
 GDS. No other unit has been placed, and no routed netlist has yet been proved
 against its RTL or simulated.
+
+3 Equivalence and Gate-Level Simulation
+=======================================
+
+3.1 Equivalence
+---------------
+
+Each netlist is proved equal to a reference that synthesis writes from the
+RTL, with the inner stages of the synthesis run behind the netlist as hints.
+The proof lets the netlist start in any state and requires that each of its
+start states behave as some start state of the RTL does, from then on and at
+every output. Where the RTL leaves a value unknown, the netlist must match it
+whatever that value is. The RAM macros are compared at their pins. A proof
+passes only when it completes with a verdict of equivalence, so an
+undecided proof, a time-out or a refused input fails the target. A copy of
+the ms_regs netlist with one AND gate changed to an OR gate was shown to
+fail.
+
+The results are listed in the following table. ``make equiv`` synthesizes
+the unit as ``make synth-unit`` does and proves that netlist, and
+``make equiv-routed`` proves the netlist that ``make pnr`` routed, against
+the RTL at the top parameters of that run. The time is that of the make
+target, synthesis included.
+
+==========================================  ==============  =======  ======  ==========  ========
+Target                                      Netlist         Cells    Macros  Result      Time (s)
+==========================================  ==============  =======  ======  ==========  ========
+equiv UNIT=ms_regs                          synthesized     10,516   0       equivalent  5
+equiv UNIT=ms_jobq                          synthesized     13,917   0       equivalent  7
+equiv UNIT=ms_pack                          synthesized     17,872   8       equivalent  9
+equiv UNIT=ms_rot                           synthesized     28,747   0       equivalent  33
+equiv UNIT=ms_dma                           synthesized     28,308   7       equivalent  29
+equiv UNIT=ms_tile                          synthesized     101,678  25      equivalent  82
+equiv UNIT=ms_llr                           synthesized     186,546  0       equivalent  240
+equiv UNIT=ms_sqrd                          synthesized     189,668  15      equivalent  317
+equiv UNIT=ms_span                          synthesized     398,730  12      equivalent  422
+equiv-routed UNIT=ms_regs                   routed          20,879   0       equivalent  4
+equiv-routed UNIT=ms_jobq                   routed          19,472   0       equivalent  5
+equiv-routed UNIT=ms_pack                   routed          23,752   8       equivalent  10
+equiv-routed UNIT=ms_rot                    routed          35,688   0       equivalent  20
+equiv-routed UNIT=ms_dma                    routed          45,089   7       equivalent  11
+equiv-routed UNIT=ms_tile                   routed          155,708  25      equivalent  30
+equiv-routed UNIT=ms_llr                    routed          204,601  0       equivalent  108
+equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
+equiv-routed UNIT=ms_span                   routed          454,657  12      equivalent  433
+equiv-routed UNIT=ms_sqrd                   routed          211,858  15      equivalent  204
+equiv-top                                   around units    6        0       equivalent  5
+equiv-synth                                 synthesized     956,984  59      no answer   8
+==========================================  ==============  =======  ======  ==========  ========
+
+Each routed netlist was proved against the RTL that its layout run was
+built from, which for ms_sqrd holds the clamped norm downdate of
+ms_sqrd_pivot and the kept accumulator copy of ms_sqrd_input. The
+synthesized ms_sqrd row, equiv-top, gate-test and gate-reset were also run
+with these changes, and equiv-synth and gate-sweep before them. The routed
+ms_span_cancel netlist was laid out with HIGHER=3, as the largest of its
+instances in ms_span. The cell counts of routed netlists include the buffers and clock
+tree that layout added, but not the tap, fill and decap cells.
+
+``make equiv-top`` synthesizes the uplink build with its nine units kept as
+black boxes and proves the logic around them (the reset synchronizer and the
+connections between units). Every unit is instantiated there at its default
+parameters, which are those proved by ``make equiv``, so the two together
+prove the uplink build unit by unit.
+
+``make equiv-synth`` takes the flat netlist of the whole uplink build from
+``make synth`` and ends without an answer, so it fails. Synthesis removed 8
+of the 12 fakeregfile_32x46 macros of the ms_span side-band record
+(u_span.u_side), because no output of the uplink build depends on their read
+data, and the reference written from the RTL still holds them.
+
+3.2 Gate-Level Simulation
+-------------------------
+
+The netlist of the uplink build from ``make synth`` (955,100 cells and 59 RAM
+macros, or 956,984 cells before the ms_sqrd stage changes for gate-sweep)
+runs in the simulator on the ASAP7 cell models without timing, with
+the macro models of dv/unit/asap7_macros.v. Every register and macro word
+starts at X. Every target needs ``make synth`` first, which took 435 s, and
+so they stay outside CI.
+
+The runs are listed in the following table.
+
+===============  =================================================  ======  ========
+Target           Check                                              Result  Time (s)
+===============  =================================================  ======  ========
+gate-test        Case gate_short on the top-level testbench and     pass    67
+                 the reference model: six jobs with N of 1 and 2,
+                 M of 1 and 2, every modulation and one or two
+                 resource blocks
+gate-sweep       Case of top_sweep_n1 with its seed: 160 jobs with  pass    1,096
+                 N of 1, every M and modulation and five spanning
+                 vectors each
+gate-reset       From X, every control output known under reset     fail    20
+                 and for 64 cycles after it, on the netlist and
+                 on the RTL
+===============  =================================================  ======  ========
+
+In gate-test every LLR was bit-exact with the model (10,080 bytes, no
+mismatch, none missing or stray), and the run took 7,013 cycles, exactly as
+the same case on the RTL. gate-sweep compared 134,400 LLR bytes without a
+mismatch in 109,209 cycles, as many as top_sweep_n1 takes on the RTL. The
+launch monitor of the testbench sees no vector launches on a netlist,
+because synthesis keeps no net for them, so the throughput sequence cannot
+run there.
+
+In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_bready,
+axi_arvalid, axi_rready and irq are known under reset and after it, on both
+the netlist and the RTL, and all but apb_pslverr are low under reset. axi_wlast is X throughout on both,
+because it is a data bit of the write output FIFO of ms_dma_wr, whose storage
+has no reset. The AXI protocol reads WLAST only with WVALID, so no transfer
+is affected, but the sign-off rule is missed. Gating axi_wlast with
+axi_wvalid was tried on a copy of the RTL and passed the check.

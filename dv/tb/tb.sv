@@ -4,8 +4,11 @@
 
 // MS_TB_ITERATIVE selects the iterative build, its streams and decoder model
 
-// The one internal net the testbench observes: vector launches of ms_rot
+// The one internal net the testbench observes: vector launches of ms_rot.
+// A netlist has no u_top, so its testbench defines the scope itself.
+`ifndef TB_LAUNCH_SCOPE
 `define TB_LAUNCH_SCOPE tb.dut.u_top
+`endif
 
 module tb;
 
