@@ -515,7 +515,9 @@ module ms_dma_wr (
       .count     (wr_out_count)
   );
 
-  assign axi_wlast = wr_out_data[OUT_W-1];
+  // The FIFO array has no reset, so WLAST is gated with WVALID to be known
+  // from reset on
+  assign axi_wlast = axi_wvalid & wr_out_data[OUT_W-1];
   assign axi_wstrb = wr_out_data[MS_AXI_DW+:MS_AXI_SW];
   assign axi_wdata = wr_out_data[MS_AXI_DW-1:0];
 
