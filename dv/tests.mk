@@ -187,10 +187,13 @@ VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 # ----------------------------------------------------------------------------
 # Gate level, uplink build
 # ----------------------------------------------------------------------------
-# Declared only when the top Makefile's gate-test and gate-reset targets pass
+# gate_reset_rtl runs the reset check of the netlist on the RTL, so that an
+# unknown output can be traced to the RTL or to synthesis. The others are
+# declared only when the top Makefile's gate-test and gate-reset targets pass
 # the netlist of make synth and the cell models, which lie outside the
-# repository. gate_reset_rtl runs the same reset check on the RTL, so that an
-# unknown output can be traced to the RTL or to synthesis.
+# repository.
+$(call sim_test, gate_reset_rtl, tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+
 ifneq ($(strip $(GATE_NETLIST)),)
 GATE_MODELS := $(GATE_CELLS) $(GATE_NETLIST)
 
@@ -199,7 +202,6 @@ $(call sim_test, gate_short,         tb,            dv/gate/gate_tb.f dv/tb/tb.f
 $(call sim_test, gate_sweep_n1,      tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 11, \
        +test=run +case=sweep_n1 +case_seed=11 +root=$(ROOT) +watchdog=1000000 $(SIM_GATE), )
 $(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/tb_gate_reset.sv, , 1, $(SIM_GATE), )
-$(call sim_test, gate_reset_rtl,     tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
 
 TEST_SOURCES.gate_short         += $(GATE_MODELS)
 TEST_SOURCES.gate_sweep_n1      += $(GATE_MODELS)
