@@ -10,6 +10,7 @@ set libraries {}
 set defines   {}
 set sources   {}
 set dont_use  {}
+set parameters {}
 
 if {[llength $argv] % 2 != 0} {
   error "ms_synth.tcl: arguments come in pairs: $argv"
@@ -20,6 +21,7 @@ foreach {name value} $argv {
     -define   {lappend defines $value}
     -source   {lappend sources $value}
     -dont_use {lappend dont_use $value}
+    -param    {lappend parameters $value}
     -top - -list - -sdc - -out - -threads - -effort - -paths {set option($name) $value}
     default   {error "ms_synth.tcl: unknown argument $name"}
   }
@@ -80,6 +82,9 @@ foreach include $includes {
 }
 foreach define $defines {
   lappend read_command -define $define
+}
+foreach parameter $parameters {
+  lappend read_command -parameter $parameter
 }
 {*}$read_command {*}$files
 

@@ -76,7 +76,9 @@ SYNTH = $(SYNTH_TOOL) \
 # Synthesis by tools/ms_synth.tcl with a timing report of the worst paths.
 # The tool's exit status goes into the report check, which also fails on a
 # report section that is missing. SYNTH_EFFORT is low, medium, high or max.
+# SYNTH_PARAMS gives parameters of the top as NAME=VALUE words.
 SYNTH_EFFORT ?= medium
+SYNTH_PARAMS ?=
 
 SYNTH_TIMED = mkdir -p $(6) && \
               { $(SYNTH_TOOL) tools/ms_synth.tcl \
@@ -84,6 +86,7 @@ SYNTH_TIMED = mkdir -p $(6) && \
                   -list $(2) \
                   $(foreach source,$(3),-source $(source)) \
                   $(foreach define,$(4),-define $(define)) \
+                  $(foreach param,$(SYNTH_PARAMS),-param $(param)) \
                   -sdc $(5) \
                   -out $(6) \
                   $(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
@@ -121,6 +124,16 @@ PNR_UNIT = $(call PNR,$(2),$(3)/synth/$(1).v) \
            MS_UNIT=$(1) \
            MS_NETLIST=$(3)/synth/$(1).v \
            NUM_CORES=$(TOOLS_THREADS)
+
+# $(call PNR_REPORT,unit,work-folder)
+#
+# Fails on a negative setup or hold slack at either corner, a router DRC
+# violation, an unrouted net, and a report section or line it cannot read.
+PNR_REPORT = $(PYTHON) tools/layout_report.py \
+             --unit $(1) \
+             --reports $(2)/reports/asap7/$(1)/base \
+             --logs $(2)/logs/asap7/$(1)/base \
+             --summary $(2)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Equivalence
