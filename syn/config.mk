@@ -46,3 +46,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
+
+# ----------------------------------------------------------------------------
+# Reports
+# ----------------------------------------------------------------------------
+export POST_FINAL_REPORT_TCL = $(abspath $(MS_SYN_DIR)signoff.tcl)
