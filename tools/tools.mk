@@ -109,11 +109,14 @@ SYNTH_TIMED = mkdir -p $(6) && \
 # $(call PNR,design-config,netlist)
 #
 # Runs the stock OpenROAD flow with the router in place of openroad and the
-# synthesis netlist in place of the flow's own synthesis.
+# synthesis netlist in place of the flow's own synthesis. A floorplan hook
+# has the router give the virtual clock of the port delays the arrival of
+# the clock tree at the registers, at every later step.
 PNR = $(MAKE) -f $(FLOW_HOME)/Makefile \
       DESIGN_CONFIG=$(1) \
       OPENROAD_EXE=$(shell command -v $(ROUTER_TOOL)) \
-      SYNTH_NETLIST_FILES=$(2)
+      SYNTH_NETLIST_FILES=$(2) \
+      POST_FLOORPLAN_TCL=$(abspath tools/align_port_clocks.tcl)
 
 # $(call PNR_UNIT,unit,design-config,work-folder)
 #
