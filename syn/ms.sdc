@@ -13,24 +13,31 @@ set setup_uncertainty 50
 set hold_uncertainty  10
 
 create_clock -name clk -period $clock_period [get_ports clk]
-set_clock_uncertainty -setup $setup_uncertainty [get_clocks clk]
-set_clock_uncertainty -hold $hold_uncertainty [get_clocks clk]
+
+# The neighbours of the block and of each unit are registered logic on the
+# same clock tree. Port delays count from a virtual clock of the same period,
+# which layout sets to the tree's arrival at the registers once the tree is
+# built. Against the ideal clock every input would need hold buffers as long
+# as the tree, and these then cost setup at the slow corner.
+create_clock -name clk_ports -period $clock_period
+
+set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
+set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
 # ----------------------------------------------------------------------------
 # Ports
 # ----------------------------------------------------------------------------
-# The neighbours of the block and of each unit are registered logic on the
-# same clock. They get 30% of the period on each side.
+# The neighbours get 30% of the period on each side
 set input_delay_max  [expr {0.30 * $clock_period}]
 set input_delay_min  0
 set output_delay_max [expr {0.30 * $clock_period}]
 set output_delay_min 0
 set port_load        2.0
 
-set_input_delay  -clock clk -max $input_delay_max  [all_inputs -no_clocks]
-set_input_delay  -clock clk -min $input_delay_min  [all_inputs -no_clocks]
-set_output_delay -clock clk -max $output_delay_max [all_outputs]
-set_output_delay -clock clk -min $output_delay_min [all_outputs]
+set_input_delay  -clock clk_ports -max $input_delay_max  [all_inputs -no_clocks]
+set_input_delay  -clock clk_ports -min $input_delay_min  [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
+set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
