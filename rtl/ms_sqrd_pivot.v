@@ -143,13 +143,17 @@ module ms_sqrd_pivot #(
     pv_cand3_q <= ~ctx_mask & pv_layers;
   end
 
+  // The borrow of the one subtraction decides the clamp, so that the stage
+  // holds a single 32-bit add and no separate compare
   always @(posedge clk) begin : b_clamp
     integer column;
+    reg [NU_W:0] remainder;
     for (column = 0; column < LAYERS; column = column + 1) begin
-      if (pv_nu3_q[column*NU_W+:NU_W] > pv_sum_q[column*NU_W+:NU_W]) begin
-        pv_nu4_q[column*NU_W+:NU_W] <= pv_nu3_q[column*NU_W+:NU_W] - pv_sum_q[column*NU_W+:NU_W];
-      end else begin
+      remainder = {1'b0, pv_nu3_q[column*NU_W+:NU_W]} - {1'b0, pv_sum_q[column*NU_W+:NU_W]};
+      if (remainder[NU_W]) begin
         pv_nu4_q[column*NU_W+:NU_W] <= {NU_W{1'b0}};
+      end else begin
+        pv_nu4_q[column*NU_W+:NU_W] <= remainder[NU_W-1:0];
       end
     end
     pv_mask4_q <= pv_mask3_q;
