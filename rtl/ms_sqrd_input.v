@@ -93,15 +93,25 @@ module ms_sqrd_input #(
   // adm_mod changes only at the admission offset and the scale is first read
   // at OFS_SIGMA_A, so the lag is never seen, and the decode stays out of
   // the eight sample products.
+  reg [SAMPLE_W-1:0] in_scale;
   reg [SAMPLE_W-1:0] in_scale_q;
 
-  always @(posedge clk) begin
+  always @(*) begin
     case (adm_mod)
-      MS_MOD_QPSK:  in_scale_q <= MS_SCALE_QPSK;
-      MS_MOD_QAM16: in_scale_q <= MS_SCALE_QAM16;
-      MS_MOD_QAM64: in_scale_q <= MS_SCALE_QAM64;
-      default:      in_scale_q <= MS_SCALE_QAM256;
+      MS_MOD_QPSK:  in_scale = MS_SCALE_QPSK;
+      MS_MOD_QAM16: in_scale = MS_SCALE_QAM16;
+      MS_MOD_QAM64: in_scale = MS_SCALE_QAM64;
+      default:      in_scale = MS_SCALE_QAM256;
     endcase
+  end
+
+  // Each layer's two sample products read a copy of their own, so that no
+  // scale bit drives all eight. keep stops synthesis from joining the copies.
+  (* keep *) reg [MS_MAX_LAYERS*SAMPLE_W-1:0] in_scale_layer_q;
+
+  always @(posedge clk) begin
+    in_scale_q       <= in_scale;
+    in_scale_layer_q <= {MS_MAX_LAYERS{in_scale}};
   end
 
   // --------------------------------------------------------------------------
@@ -347,8 +357,10 @@ module ms_sqrd_input #(
       in_raw_index = in_row_step * adm_n + index[4:0];
       in_row_words[index*MS_BANK_DW+:MS_BANK_DW] = in_raw_q[in_raw_index];
       in_raw_word = in_row_words_q[index*MS_BANK_DW+:MS_BANK_DW];
-      in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) * $signed({1'b0, in_scale_q});
-      in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) * $signed({1'b0, in_scale_q});
+      in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) *
+                      $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
+      in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) *
+                      $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
       in_p[(2*index)*PROD_W+:PROD_W] = in_product_re[PROD_W-1:0];
       in_p[(2*index+1)*PROD_W+:PROD_W] = in_product_im[PROD_W-1:0];
     end
