@@ -105,8 +105,8 @@ check-flow-home:
 # ----------------------------------------------------------------------------
 # Release only. Each unit is synthesized, then placed and routed by the
 # OpenROAD flow from syn/config.mk at the slow and fast corners. PNR_UNITS
-# can name a subset. Units past 40,000 cells are laid out as their largest
-# submodules, with the parameters of their largest instance.
+# can name a subset, and a submodule can be named too, with the parameters
+# of its largest instance. Synthesis runs at the high effort of make synth.
 PNR_UNITS ?= ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
 PNR_BUILD  = $(BUILD)/pnr
 
@@ -115,6 +115,7 @@ PNR_PARAMS.ms_span_cancel := HIGHER=3
 pnr: $(PNR_UNITS:%=pnr-%)
 
 pnr-%: SYNTH_PARAMS = $(PNR_PARAMS.$*)
+pnr-%: SYNTH_EFFORT = high
 pnr-%: check-flow-home
 	rm -rf $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/results
 	$(call SYNTH_TIMED,$*,$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(PNR_BUILD)/$*/synth,$(SYN_PATHS))
