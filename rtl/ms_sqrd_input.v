@@ -321,6 +321,8 @@ module ms_sqrd_input #(
   reg  [        ROW_PARTS*PROD_W-1:0] in_sq_q;
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_col_q;
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_q;
+  (* keep *)
+  reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_copy_q;
   reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_MAX_PORTS-1];
   reg  [        ROW_PARTS*PROD_W-1:0] in_p;
   reg  [          ROW_PARTS*HN_W-1:0] in_hn;
@@ -403,13 +405,18 @@ module ms_sqrd_input #(
     if ((ofs >= OFS_HN_FIRST) && (ofs < OFS_HN_FIRST + MS_MAX_PORTS)) begin
       in_hn_buf_q[in_row_q[1]] <= in_hn;
     end
+    // The norm accumulators feed only their own adds. The pivot search and
+    // the context port read a kept copy, so that their loads stay off the
+    // accumulating path.
     if (ofs == OFS_NU_INIT) begin
       for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
-        in_nu_q[column*NU_W+:NU_W] <= in_sn2_q;
+        in_nu_q[column*NU_W+:NU_W]      <= in_sn2_q;
+        in_nu_copy_q[column*NU_W+:NU_W] <= in_sn2_q;
       end
     end else if ((ofs >= OFS_NU_FIRST) && (ofs <= OFS_NU_LAST) && in_row_ok_q[4]) begin
       for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
-        in_nu_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
+        in_nu_q[column*NU_W+:NU_W]      <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
+        in_nu_copy_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
       end
     end
   end
@@ -438,11 +445,11 @@ module ms_sqrd_input #(
     if (ofs == OFS_PAIR) begin
       for (index = 0; index < 2; index = index + 1) begin
         if (in_candidate[2*index+1] &&
-            (in_nu_q[(2*index+1)*NU_W+:NU_W] < in_nu_q[(2*index)*NU_W+:NU_W])) begin
-          in_pair_nu_q[index]  <= in_nu_q[(2*index+1)*NU_W+:NU_W];
+            (in_nu_copy_q[(2*index+1)*NU_W+:NU_W] < in_nu_copy_q[(2*index)*NU_W+:NU_W])) begin
+          in_pair_nu_q[index]  <= in_nu_copy_q[(2*index+1)*NU_W+:NU_W];
           in_pair_col_q[index] <= {index[0], 1'b1};
         end else begin
-          in_pair_nu_q[index]  <= in_nu_q[(2*index)*NU_W+:NU_W];
+          in_pair_nu_q[index]  <= in_nu_copy_q[(2*index)*NU_W+:NU_W];
           in_pair_col_q[index] <= {index[0], 1'b0};
         end
       end
@@ -525,7 +532,7 @@ module ms_sqrd_input #(
   assign ctx_sig2  = in_sig2_q;
   assign ctx_noise = in_noise_q;
   assign ctx_sigma = in_sigma_q;
-  assign ctx_nu    = in_nu_q;
+  assign ctx_nu    = in_nu_copy_q;
   assign ctx_pivot = in_pivot_q;
 
 endmodule
