@@ -12,7 +12,8 @@ Every figure below comes from synthesis at the ASAP7 slow corner (RVT, SS,
 NLDM) with the RAM macros' Liberty files read after the cells, against the
 constraints in syn/ms.sdc: one clock of 2,083 ps (480 MHz), 50 ps of setup
 uncertainty, and 30% of the period as the maximum delay at every input and
-output. RAM wrappers above 4,096 bits are built from fakeram7 macros
+output. The port delays count from a virtual clock of the same period, which
+is ideal in synthesis (section 2.1). RAM wrappers above 4,096 bits are built from fakeram7 macros
 (single-port) and fakeregfile macros (one read and one write port), and
 smaller ones from flip-flops. Areas include the macros.
 
@@ -29,17 +30,18 @@ unit.
 The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs at the high effort,
 which also builds at the default one and keeps the better, and
-``make synth-unit`` at the default effort. The rows of the uplink build,
-ms_jobq, ms_sqrd, ms_rot, ms_span, ms_llr and ms_pack were run on the
-current RTL. The rows of ms_regs, ms_dma and ms_tile were not re-run and come
-from an earlier revision of their RTL. The synthesis tool gives up any slack
+``make synth-unit`` at the default effort. The rows of the uplink build and
+ms_sqrd were run on the current RTL and constraints. The other rows were
+measured before the port delays moved to the virtual clock, those of ms_jobq,
+ms_rot, ms_span, ms_llr and ms_pack on the current RTL, and those of ms_regs,
+ms_dma and ms_tile on an earlier revision of it. The synthesis tool gives up any slack
 beyond the constraint for area, so a met run shows only a few picoseconds.
 
 =================================  =======  =======  =========  =========  ======
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +1       -288.3   164,217.2  949,802    59
+synth (ms_top_uplink)              +4       -380.4   164,256.3  950,763    59
 synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
 synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
 synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
@@ -51,7 +53,7 @@ synth-unit UNIT=ms_llr             +0.3     -168.6   23,646.9   186,546    0
 synth-unit UNIT=ms_pack            +1       +159.7   3,303.8    17,872     8
 =================================  =======  =======  =========  =========  ======
 
-The uplink build has 180,201 registers. Its macros are 16 fakeram7_256x32
+The uplink build has 180,393 registers. Its macros are 16 fakeram7_256x32
 (vector store banks), 9 fakeram7_64x256 (Q^H and R records of the
 decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
 channel store is built from flip-flops, because each of its 16 bank halves
@@ -72,25 +74,27 @@ incrementer.
 Unit     Path                                  Slack    Construct
                                                (ps)
 =======  ====================================  =======  =======================
-ms_span  u_level_real.level_recip_s1 to        +0.9     High half of epsilon
-         u_level_imag.lane_high_s2                      times the reciprocal,
+ms_span  u_level_real.lane_x_s5 to            +4.4     Diagonal entry of R
+         lane_rx_s6                                     times the symbol
+ms_rot   u_mac.mac_q_q to mac_prod_p           +9.0     16x16 product of Q^H
+                                                        and y
+ms_span  u_level_real.level_recip_s1 to        +15.4    Low half of epsilon
+         u_level_imag.lane_low_s2                       times the reciprocal,
                                                         which fans out to 16
                                                         lanes
-ms_rot   u_mac.mac_q_q to mac_prod_p           +2.4     16x16 product of Q^H
-                                                        and y
-ms_span  u_level_imag.level_diag_s5 to         +11.2    Diagonal entry of R
-         lane_rx_s6                                     times the symbol
-ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +105.5   Write data multiplexer
+ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +210.5   Write data multiplexer
          axi_wdata                                      to the port
 =======  ====================================  =======  =======================
 
-The netlist slack of the uplink build is set by ms_span
-(u_line.taps_data_q to u_cancel.lane_term_real_s1, -288.3 ps), where the
-symbols of the layers above feed the interference products of 16 lanes.
-Register copies of the taps were tried in a unit run and did not remove it,
-because the remaining fan-out lies inside each 16 by 5 product. It is a path
-through high-fan-out nets that layout buffers, and the estimate counts it as
-met.
+The netlist slack of the uplink build is set by ms_rot (u_mac.mac_y_q to
+mac_prod_p, -380.4 ps), where the register of y feeds the products of
+Q^H and y, and next by ms_span (u_line.taps_data_q to
+u_cancel.lane_term_real_s1, -332.9 ps), where the symbols of the layers above
+feed the interference products of 16 lanes. Register copies of the taps were
+tried in a unit run and did not remove the second, because the remaining
+fan-out lies inside each 16 by 5 product. Both are paths through
+high-fan-out nets that layout buffers, and the estimate counts them as met.
+Section 2.3 gives the routed slack of the cancellation products.
 
 In the unit runs the worst netlist path of ms_span runs inside the epsilon
 product (lane_es_s1 to lane_high_s2). In ms_sqrd it runs from the lattice
@@ -104,24 +108,89 @@ which ms_top does not add.
 2 Place and Route
 =================
 
-``make pnr`` synthesizes each unit and then places and routes it with the
-OpenROAD flow from syn/config.mk and syn/ms.sdc, at the slow (WC) and fast
-(BC) corners. Only ms_regs has been run (``make pnr PNR_UNITS=ms_regs``),
-with the results in the following table.
+2.1 Setup
+---------
 
-=========================  ==============
-Quantity                   ms_regs
-=========================  ==============
-Setup slack, worst corner  +162.6 ps
-Setup TNS                  0
-Hold slack, worst corner   +20.1 ps
-Router DRC violations      0
-Antenna violations         0
-Instances (with fill)      35,161
-Cell area                  2,657.9 um^2
-=========================  ==============
+``make pnr`` synthesizes each unit at the high effort of ``make synth`` and
+then places and routes it with the stock OpenROAD flow from syn/config.mk and
+syn/ms.sdc. Timing is signed off at the slow (WC) and fast (BC) corners on
+the parasitics extracted from the routed layout. Every input and output has a
+maximum delay of 30% of the period and a minimum delay of 0, counted from a
+virtual clock of the same period. From the floorplan on, layout gives that
+clock the arrival of the clock tree at the registers, because the neighbours
+of a unit are registered on the same tree. Against the ideal clock, the first
+run of ms_span needed hold buffers on its inputs as long as the tree (about
+500 ps), which then missed setup at the slow corner by 30.9 ps.
 
-The routed setup slack of ms_regs (+162.6 ps) lies between its netlist slack
-(+109.2 ps) and its synthesis estimate (+213 ps). The routed layout reached
-GDS. No other unit has been placed, and no routed netlist has yet been proved
-against its RTL or simulated.
+A unit passes only if every net is routed, the router reports no DRC
+violation, and no setup or hold slack is negative at either corner. The
+report check of ``make pnr`` fails on a missing report section or a line
+that it cannot read.
+
+2.2 Units
+---------
+
+The routed units are listed in the following table. Each column was
+measured by the make target above it, and every unit was laid out whole at
+its full size. Cells count the logic, buffers and clock tree, and leave out
+taps, fillers and decaps. The utilization is that of the core.
+
+=====================  ============  ============  ============  ============  ============
+Quantity               ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
+=====================  ============  ============  ============  ============  ============
+Target                 make pnr      make pnr      make pnr      make pnr      make pnr
+                       PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
+                       ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
+Setup slack, WC (ps)   +155.8        +149.0        +16.4         +172.8        +555.8
+Setup slack, BC (ps)   +625.7        +729.9        +540.2        +498.3        +934.4
+Hold slack, WC (ps)    +39.1         +40.9         -11.0         +26.7         +25.6
+Hold slack, BC (ps)    +16.3         +9.2          -80.7         +8.0          +9.6
+Router DRC violations  0             0             0             0             0
+Unrouted nets          0 of 512,993  0 of 246,735  0 of 160,113  0 of 20,790   0 of 21,765
+Cells                  457,938       211,123       155,708       19,472        20,879
+Cell area (um^2)       63,259        36,309        39,655        2,546         2,668
+Utilization            49%           48%           51%           56%           67%
+Result                 met           met           missed        met           met
+=====================  ============  ============  ============  ============  ============
+
+2.3 Paths after Layout
+----------------------
+
+The netlist of the uplink build misses the clock by 288.3 ps before
+buffering, in the cancellation products of ms_span, whose symbols and
+entries of R fan out to 16 lanes. In the routed ms_span the worst of these
+products (u_cancel.lane_term_imag_s1 of layer 0) meets the clock with
+193.1 ps to spare at the slow corner, so the buffering of layout closes that
+path and its stage needs no change. The worst path of the routed ms_span is
+the low half of the epsilon product (lane_es_s1 to lane_low_s2, +155.8 ps).
+Both figures come from the layout of ``make pnr PNR_UNITS=ms_span``.
+
+Three stages of ms_sqrd were changed, because their synthesis estimate
+missed the clock, which stops ``make pnr`` before layout and ``make synth``.
+The remaining norm of the pivot search was clamped by a compare beside its
+subtraction, and now takes the borrow of the one subtraction (-26 ps
+before). The lattice scale drove all eight sample products of
+ms_sqrd_input, and each layer's pair now reads a copy of its own (-1 ps
+before). The norm accumulators of ms_sqrd_input also fed the pivot search
+and the context port, which now read a copy, so that each accumulating add
+drives only itself (-0.8 ps before, in the uplink build). Synthesis keeps
+the copies. All three changes are bit-exact and keep every latency. The
+ms_sqrd unit tests (sqrd_unit, sqrd_long), top_sweep_n2 and top_throughput
+pass after them.
+
+2.4 Known Misses
+----------------
+
+ms_tile misses hold at both corners, by 80.7 ps at BC and 11.0 ps at WC,
+with 16.4 ps of setup slack at WC left (``make pnr PNR_UNITS=ms_tile``). The
+clock tree reaches the 25 RAM macros up to 300 ps after the earliest
+registers (303 to 486 ps at WC against 173 ps), and the port clock has one
+latency for both corners. The read data leaves the unit straight from the
+macros and fails hold at 1,254 output ports against the latest arrival. The
+fill data enters the macros and the 25,088 flip-flops of the channel store
+straight from the input ports, and its hold buffers reached the repair's
+limit. A tree that balances the macros with the registers, or a port clock
+for each corner, is the next step. One layout was run.
+
+No routed netlist has yet been proved against its RTL or simulated.
+ms_dma, ms_rot, ms_llr and ms_pack have not been laid out.
