@@ -46,7 +46,7 @@ synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
 synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
 synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
 synth-unit UNIT=ms_tile            +83      +222.2   34,307.9   102,494    25
-synth-unit UNIT=ms_sqrd            +2       -264.2   33,873.9   188,631    15
+synth-unit UNIT=ms_sqrd            +7       -199.1   33,990.0   189,169    15
 synth-unit UNIT=ms_rot             +1       -100.2   4,154.6    28,747     0
 synth-unit UNIT=ms_span            +1       -238.7   57,638.9   398,730    12
 synth-unit UNIT=ms_llr             +0.3     -168.6   23,646.9   186,546    0
@@ -87,19 +87,19 @@ ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +210.5   Write data multiplexer
 =======  ====================================  =======  =======================
 
 The netlist slack of the uplink build is set by ms_rot (u_mac.mac_y_q to
-mac_prod_p, -380.4 ps), where the register of y feeds the products of
-Q^H and y, and next by ms_span (u_line.taps_data_q to
-u_cancel.lane_term_real_s1, -332.9 ps), where the symbols of the layers above
-feed the interference products of 16 lanes. Register copies of the taps were
-tried in a unit run and did not remove the second, because the remaining
-fan-out lies inside each 16 by 5 product. Both are paths through
-high-fan-out nets that layout buffers, and the estimate counts them as met.
-Section 2.3 gives the routed slack of the cancellation products.
+mac_prod_p, -380.4 ps), where the register of y feeds the products of Q^H and
+y, and next by ms_span (u_line.taps_data_q to u_cancel.lane_term_real_s1,
+-332.9 ps), where the symbols of the layers above feed the interference
+products of 16 lanes. Register copies of the taps were tried in a unit run
+and did not remove the second, because the remaining fan-out lies inside each
+16 by 5 product. Both are paths through high-fan-out nets that layout
+buffers, and the estimate counts them as met. Section 2.3 gives the routed
+slack of the cancellation products.
 
 In the unit runs the worst netlist path of ms_span runs inside the epsilon
 product (lane_es_s1 to lane_high_s2). In ms_sqrd it runs from the lattice
-scale register to the scaled inputs (in_scale_q to in_p_q), in ms_llr from
-the job slot input to the symbol energy (span_vec_info to llr_nx_s1), in
+scale register to the scaled noise (in_scale_q to in_sigma_a_q), in ms_llr
+from the job slot input to the symbol energy (span_vec_info to llr_nx_s1), in
 ms_jobq from the ring size input to the entry address (regs_ring_size to
 ent_addr_q) and in ms_rot from Q^H to its product (mac_q_q to mac_prod_p).
 Paths that start at a unit's input carry the 30% input delay of the unit run,
