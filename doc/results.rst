@@ -118,9 +118,9 @@ the parasitics extracted from the routed layout. Every input and output has a
 maximum delay of 30% of the period and a minimum delay of 0, counted from a
 virtual clock of the same period. From the floorplan on, layout gives that
 clock the arrival of the clock tree at the registers, because the neighbours
-of a unit are registered on the same tree. Against the ideal clock, the first
-run of ms_span needed hold buffers on its inputs as long as the tree (about
-500 ps), which then missed setup at the slow corner by 30.9 ps.
+of a unit are registered on the same tree. Against the ideal clock, ``make
+pnr PNR_UNITS=ms_span`` needed hold buffers on the inputs as long as the tree
+(about 500 ps), which then missed setup at the slow corner by 30.9 ps.
 
 A unit passes only if every net is routed, the router reports no DRC
 violation, and no setup or hold slack is negative at either corner. The
@@ -141,15 +141,15 @@ Quantity               ms_span       ms_sqrd       ms_tile       ms_jobq       m
 Target                 make pnr      make pnr      make pnr      make pnr      make pnr
                        PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
                        ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
-Setup slack, WC (ps)   +155.8        +149.0        +16.4         +172.8        +555.8
-Setup slack, BC (ps)   +625.7        +729.9        +540.2        +498.3        +934.4
-Hold slack, WC (ps)    +39.1         +40.9         -11.0         +26.7         +25.6
-Hold slack, BC (ps)    +16.3         +9.2          -80.7         +8.0          +9.6
+Setup slack, WC (ps)   +195.8        +157.3        +16.4         +172.8        +555.8
+Setup slack, BC (ps)   +625.7        +674.8        +540.2        +498.3        +934.4
+Hold slack, WC (ps)    +44.9         +40.6         -11.0         +26.7         +25.6
+Hold slack, BC (ps)    +16.7         +11.1         -80.7         +8.0          +9.6
 Router DRC violations  0             0             0             0             0
-Unrouted nets          0 of 512,993  0 of 246,735  0 of 160,113  0 of 20,790   0 of 21,765
-Cells                  457,938       211,123       155,708       19,472        20,879
-Cell area (um^2)       63,259        36,309        39,655        2,546         2,668
-Utilization            49%           48%           51%           56%           67%
+Unrouted nets          0 of 509,505  0 of 247,437  0 of 160,113  0 of 20,790   0 of 21,765
+Cells                  454,657       211,858       155,708       19,472        20,879
+Cell area (um^2)       63,450        36,371        39,655        2,546         2,668
+Utilization            50%           48%           51%           56%           67%
 Result                 met           met           missed        met           met
 =====================  ============  ============  ============  ============  ============
 
@@ -159,10 +159,10 @@ Result                 met           met           missed        met           m
 The netlist of the uplink build misses the clock by 288.3 ps before
 buffering, in the cancellation products of ms_span, whose symbols and
 entries of R fan out to 16 lanes. In the routed ms_span the worst of these
-products (u_cancel.lane_term_imag_s1 of layer 0) meets the clock with
-193.1 ps to spare at the slow corner, so the buffering of layout closes that
+products (u_cancel.lane_term_imag_s1 of layer 2) meets the clock with
+207.7 ps to spare at the slow corner, so the buffering of layout closes that
 path and its stage needs no change. The worst path of the routed ms_span is
-the low half of the epsilon product (lane_es_s1 to lane_low_s2, +155.8 ps).
+the low half of the epsilon product (lane_es_s1 to lane_low_s2, +195.8 ps).
 Both figures come from the layout of ``make pnr PNR_UNITS=ms_span``.
 
 Three stages of ms_sqrd were changed, because their synthesis estimate
