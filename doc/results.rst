@@ -153,6 +153,28 @@ Utilization            50%           48%           51%           56%           6
 Result                 met           met           missed        met           met
 =====================  ============  ============  ============  ============  ============
 
+The units that the iterative build still changes were laid out from the
+current RTL too, with the results in the following table.
+
+=====================  ============  ============  ============  ============
+Quantity               ms_dma        ms_rot        ms_llr        ms_pack
+=====================  ============  ============  ============  ============
+Target                 make pnr      make pnr      make pnr      make pnr
+                       PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
+                       ms_dma        ms_rot        ms_llr        ms_pack
+Setup slack, WC (ps)   +190.3        +176.2        +130.5        +542.4
+Setup slack, BC (ps)   +737.3        +464.7        +662.5        +911.3
+Hold slack, WC (ps)    +26.3         +32.8         +37.0         +43.8
+Hold slack, BC (ps)    +8.2          +13.2         -19.1         +11.0
+Router DRC violations  0             0             0             0
+Unrouted nets          0 of 47,274   0 of 41,492   0 of 214,231  0 of 25,005
+Cells                  45,089        35,688        204,601       23,752
+Cell area (um^2)       6,486         4,830         25,336        3,995
+Utilization            58%           53%           49%           52%
+Result                 met           met           missed        met
+=====================  ============  ============  ============  ============
+
+
 2.3 Paths after Layout
 ----------------------
 
@@ -192,5 +214,10 @@ straight from the input ports, and its hold buffers reached the repair's
 limit. A tree that balances the macros with the registers, or a port clock
 for each corner, is the next step. One layout was run.
 
+ms_llr misses hold at BC by 19.1 ps (``make pnr PNR_UNITS=ms_llr``). Every
+path between registers meets, and only outputs driven straight from a
+register fail. The port clock has one latency for both corners, which at
+BC lies about 115 ps after the registers' clock. One layout was run. A port
+clock latency for each corner is the fix, and the RTL needs no change.
+
 No routed netlist has yet been proved against its RTL or simulated.
-ms_dma, ms_rot, ms_llr and ms_pack have not been laid out.
