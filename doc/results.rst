@@ -74,7 +74,7 @@ incrementer.
 Unit     Path                                  Slack    Construct
                                                (ps)
 =======  ====================================  =======  =======================
-ms_span  u_level_real.lane_x_s5 to            +4.4     Diagonal entry of R
+ms_span  u_level_real.lane_x_s5 to             +4.4     Diagonal entry of R
          lane_rx_s6                                     times the symbol
 ms_rot   u_mac.mac_q_q to mac_prod_p           +9.0     16x16 product of Q^H
                                                         and y
