@@ -154,7 +154,9 @@ Result                 met           met           missed        met           m
 =====================  ============  ============  ============  ============  ============
 
 The units that the iterative build still changes were laid out from the
-current RTL too, with the results in the following table.
+current RTL too, with the results in the following table. ms_llr was laid
+out with the hold margin of section 2.4, and the other units of both tables
+before it was added.
 
 =====================  ============  ============  ============  ============
 Quantity               ms_dma        ms_rot        ms_llr        ms_pack
@@ -162,18 +164,17 @@ Quantity               ms_dma        ms_rot        ms_llr        ms_pack
 Target                 make pnr      make pnr      make pnr      make pnr
                        PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
                        ms_dma        ms_rot        ms_llr        ms_pack
-Setup slack, WC (ps)   +190.3        +176.2        +130.5        +542.4
-Setup slack, BC (ps)   +737.3        +464.7        +662.5        +911.3
-Hold slack, WC (ps)    +26.3         +32.8         +37.0         +43.8
-Hold slack, BC (ps)    +8.2          +13.2         -19.1         +11.0
+Setup slack, WC (ps)   +190.3        +176.2        +125.7        +542.4
+Setup slack, BC (ps)   +737.3        +464.7        +675.2        +911.3
+Hold slack, WC (ps)    +26.3         +32.8         +35.2         +43.8
+Hold slack, BC (ps)    +8.2          +13.2         +17.1         +11.0
 Router DRC violations  0             0             0             0
-Unrouted nets          0 of 47,274   0 of 41,492   0 of 214,231  0 of 25,005
-Cells                  45,089        35,688        204,601       23,752
-Cell area (um^2)       6,486         4,830         25,336        3,995
+Unrouted nets          0 of 47,274   0 of 41,492   0 of 217,115  0 of 25,005
+Cells                  45,089        35,688        207,485       23,752
+Cell area (um^2)       6,486         4,830         25,565        3,995
 Utilization            58%           53%           49%           52%
-Result                 met           met           missed        met
+Result                 met           met           met           met
 =====================  ============  ============  ============  ============
-
 
 2.3 Paths after Layout
 ----------------------
@@ -214,10 +215,12 @@ straight from the input ports, and its hold buffers reached the repair's
 limit. A tree that balances the macros with the registers, or a port clock
 for each corner, is the next step. One layout was run.
 
-ms_llr misses hold at BC by 19.1 ps (``make pnr PNR_UNITS=ms_llr``). Every
-path between registers meets, and only outputs driven straight from a
-register fail. The port clock has one latency for both corners, which at
-BC lies about 115 ps after the registers' clock. One layout was run. A port
-clock latency for each corner is the fix, and the RTL needs no change.
+ms_llr first missed hold at BC by 19.1 ps. Every path between registers met,
+and only outputs driven straight from a register failed. The port clock has
+one latency for both corners, which at BC lies about 115 ps after the
+registers' clock. Hold repair now aims 25 ps past zero (HOLD_SLACK_MARGIN in
+syn/config.mk), and with it ms_llr meets at both corners, as the table of
+section 2.2 shows. A port clock latency for each corner would make the margin
+unnecessary.
 
 No routed netlist has yet been proved against its RTL or simulated.
