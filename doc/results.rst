@@ -141,22 +141,22 @@ Quantity               ms_span       ms_sqrd       ms_tile       ms_jobq       m
 Target                 make pnr      make pnr      make pnr      make pnr      make pnr
                        PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
                        ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
-Setup slack, WC (ps)   +195.8        +157.3        +16.4         +172.8        +555.8
-Setup slack, BC (ps)   +625.7        +674.8        +540.2        +498.3        +934.4
-Hold slack, WC (ps)    +44.9         +40.6         -11.0         +26.7         +25.6
-Hold slack, BC (ps)    +16.7         +11.1         -80.7         +8.0          +9.6
+Setup slack, WC (ps)   +195.8        +157.3        -1.2          +172.8        +555.8
+Setup slack, BC (ps)   +625.7        +674.8        +657.2        +498.3        +934.4
+Hold slack, WC (ps)    +44.9         +40.6         +14.0         +26.7         +25.6
+Hold slack, BC (ps)    +16.7         +11.1         +24.7         +8.0          +9.6
 Router DRC violations  0             0             0             0             0
-Unrouted nets          0 of 509,505  0 of 247,437  0 of 160,113  0 of 20,790   0 of 21,765
-Cells                  454,657       211,858       155,708       19,472        20,879
-Cell area (um^2)       63,450        36,371        39,655        2,546         2,668
-Utilization            50%           48%           51%           56%           67%
+Unrouted nets          0 of 509,505  0 of 247,437  0 of 165,058  0 of 20,790   0 of 21,765
+Cells                  454,657       211,858       160,653       19,472        20,879
+Cell area (um^2)       63,450        36,371        40,471        2,546         2,668
+Utilization            50%           48%           53%           56%           67%
 Result                 met           met           missed        met           met
 =====================  ============  ============  ============  ============  ============
 
 The units that the iterative build still changes were laid out from the
-current RTL too, with the results in the following table. ms_llr was laid
-out with the hold margin of section 2.4, and the other units of both tables
-before it was added.
+current RTL too, with the results in the following table. ms_tile and
+ms_llr were laid out with the hold margin of section 2.4, and the other units
+of both tables before it was added.
 
 =====================  ============  ============  ============  ============
 Quantity               ms_dma        ms_rot        ms_llr        ms_pack
@@ -204,16 +204,19 @@ pass after them.
 2.4 Known Misses
 ----------------
 
-ms_tile misses hold at both corners, by 80.7 ps at BC and 11.0 ps at WC,
-with 16.4 ps of setup slack at WC left (``make pnr PNR_UNITS=ms_tile``). The
-clock tree reaches the 25 RAM macros up to 300 ps after the earliest
-registers (303 to 486 ps at WC against 173 ps), and the port clock has one
-latency for both corners. The read data leaves the unit straight from the
-macros and fails hold at 1,254 output ports against the latest arrival. The
-fill data enters the macros and the 25,088 flip-flops of the channel store
-straight from the input ports, and its hold buffers reached the repair's
-limit. A tree that balances the macros with the registers, or a port clock
-for each corner, is the next step. One layout was run.
+ms_tile misses setup at WC by 1.2 ps at its output ports, and meets hold at
+both corners (+14.0 ps at WC, +24.7 ps at BC) and setup between registers
+(+231.7 ps), by ``make pnr PNR_UNITS=ms_tile`` with the hold margin below.
+Its first layout, without the margin, missed hold by 80.7 ps at BC and 11.0
+ps at WC. The clock tree reaches the 25 RAM macros up to 300 ps after the
+earliest registers (303 to 486 ps at WC against 173 ps), and the port clock
+has one latency for both corners. The read data leaves the unit straight from
+the macros, so its output paths carry the late macro clock, and the hold
+buffers that the single port latency asks for at BC leave them 1.2 ps short
+at WC. The fill data enters the macros and the 25,088 flip-flops of the
+channel store straight from the input ports. A tree that balances the macros
+with the registers, or a port clock for each corner, is the next step. Two
+layouts were run.
 
 ms_llr first missed hold at BC by 19.1 ps. Every path between registers met,
 and only outputs driven straight from a register failed. The port clock has
