@@ -76,7 +76,9 @@ SYNTH = $(SYNTH_TOOL) \
 # Synthesis by tools/ms_synth.tcl with a timing report of the worst paths.
 # The tool's exit status goes into the report check, which also fails on a
 # report section that is missing. SYNTH_EFFORT is low, medium, high or max.
+# SYNTH_PARAMS gives parameters of the top as NAME=VALUE words.
 SYNTH_EFFORT ?= medium
+SYNTH_PARAMS ?=
 
 SYNTH_TIMED = mkdir -p $(6) && \
               { $(SYNTH_TOOL) tools/ms_synth.tcl \
@@ -84,6 +86,7 @@ SYNTH_TIMED = mkdir -p $(6) && \
                   -list $(2) \
                   $(foreach source,$(3),-source $(source)) \
                   $(foreach define,$(4),-define $(define)) \
+                  $(foreach param,$(SYNTH_PARAMS),-param $(param)) \
                   -sdc $(5) \
                   -out $(6) \
                   $(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
@@ -106,11 +109,14 @@ SYNTH_TIMED = mkdir -p $(6) && \
 # $(call PNR,design-config,netlist)
 #
 # Runs the stock OpenROAD flow with the router in place of openroad and the
-# synthesis netlist in place of the flow's own synthesis.
+# synthesis netlist in place of the flow's own synthesis. A floorplan hook
+# has the router give the virtual clock of the port delays the arrival of
+# the clock tree at the registers, at every later step.
 PNR = $(MAKE) -f $(FLOW_HOME)/Makefile \
       DESIGN_CONFIG=$(1) \
       OPENROAD_EXE=$(shell command -v $(ROUTER_TOOL)) \
-      SYNTH_NETLIST_FILES=$(2)
+      SYNTH_NETLIST_FILES=$(2) \
+      POST_FLOORPLAN_TCL=$(abspath tools/align_port_clocks.tcl)
 
 # $(call PNR_UNIT,unit,design-config,work-folder)
 #
@@ -121,6 +127,16 @@ PNR_UNIT = $(call PNR,$(2),$(3)/synth/$(1).v) \
            MS_UNIT=$(1) \
            MS_NETLIST=$(3)/synth/$(1).v \
            NUM_CORES=$(TOOLS_THREADS)
+
+# $(call PNR_REPORT,unit,work-folder)
+#
+# Fails on a negative setup or hold slack at either corner, a router DRC
+# violation, an unrouted net, and a report section or line it cannot read.
+PNR_REPORT = $(PYTHON) tools/layout_report.py \
+             --unit $(1) \
+             --reports $(2)/reports/asap7/$(1)/base \
+             --logs $(2)/logs/asap7/$(1)/base \
+             --summary $(2)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Equivalence
