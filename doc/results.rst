@@ -226,7 +226,6 @@ syn/config.mk), and with it ms_llr meets at both corners, as the table of
 section 2.2 shows. A port clock latency for each corner would make the margin
 unnecessary.
 
-
 3 Equivalence and Gate-Level Simulation
 =======================================
 
