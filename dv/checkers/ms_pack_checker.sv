@@ -232,6 +232,17 @@ module ms_pack_checker #(
     ))
     else $error("unknown stream beat");
 
+    // The port offers nothing while ms_pack is in reset. The check starts at
+    // the second edge in reset, because a reset held from time zero has no
+    // falling edge and reaches the flops only at the first clock.
+    logic reset_held_q = 1'b0;
+
+    always @(posedge clk) reset_held_q <= !rst_n;
+
+    a_stream_reset_idle :
+    assert property (@(posedge clk) !rst_n && reset_held_q |-> !extr_tvalid)
+    else $error("extr_tvalid while in reset");
+
     c_stream_stall :
     cover property (@(posedge clk) disable iff (!rst_n) extr_tvalid && !extr_tready);
   end else begin : g_no_stream
