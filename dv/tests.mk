@@ -70,6 +70,12 @@ $(call top_test, top_read_hold,        35,  read_hold,    read_hold,        +wat
 $(call top_test, top_races,            36,  races,        races,            +watchdog=1500000)
 $(call top_test, top_wrr,              37,  wrr,          wrr,              +watchdog=1500000)
 $(call top_test, top_reset_points,     38,  reset_points, reset_points,     +watchdog=1500000 $(TOP_RESET_AT), ms_top_uplink)
+$(call top_test, top_cmpl_last,        39,  cmpl_last,    cmpl_last,        +watchdog=600000)
+$(call top_test, top_fence,            40,  fence,        fence,            +watchdog=600000)
+$(call top_test, top_stats,            41,  stats,        stats,            +watchdog=600000)
+$(call top_test, top_err_clear,        42,  err_clear,    err_clear,        +watchdog=1500000)
+$(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +watchdog=1500000)
+$(call top_test, top_apb_reset,        44,  apb_reset,    apb_reset,        +watchdog=600000, ms_top_uplink)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
@@ -143,3 +149,37 @@ $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERA
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
+
+# ----------------------------------------------------------------------------
+# Top level, iterative build
+# ----------------------------------------------------------------------------
+ITER_SOURCES := rtl/iterative.f $(TOP_CHECKERS) dv/tb/tb_iterative.f
+
+# $(call iter_test,name,seed,sequence,case,plusargs,random-start-modules)
+iter_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
+            +test=$(strip $(3)) +case=$(strip $(4)) +case_seed=$(strip $(2)) +root=$(ROOT) $(5),$(6))
+
+$(call sim_test, decoder_model, tb_decoder, dv/tb/tb_decoder.f, $(TOP_MODEL), 4, +jobs=25)
+
+# The uplink sweeps with no stream flags
+$(call iter_test, iter_sweep_n1, 111, run, sweep_n1, +watchdog=1000000)
+$(call iter_test, iter_sweep_n2, 112, run, sweep_n2, +watchdog=1000000)
+$(call iter_test, iter_sweep_n3, 113, run, sweep_n3, +watchdog=1000000)
+$(call iter_test, iter_sweep_n4, 114, run, sweep_n4, +watchdog=1000000)
+
+ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
+
+$(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
+$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls,    +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_tlast_early,       123, tlast_early,       iter_tlast_early,       +watchdog=600000)
+$(call iter_test, iter_frames_killed,     124, frames_killed,     iter_frames_killed,     +watchdog=600000)
+$(call iter_test, iter_stream_ring,       125, stream_ring,       iter_stream_ring,       +watchdog=600000)
+$(call iter_test, iter_throughput,        126, iter_throughput,   iter_throughput,        +watchdog=400000 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_reload_read_error, 127, iter_faults,       iter_reload_read_error, +watchdog=600000)
+$(call iter_test, iter_spill_write_error, 128, iter_faults,       iter_spill_write_error, +watchdog=600000)
+$(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpressure,      +watchdog=1500000 $(TOP_AXI_HOLD))
+$(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
+$(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
+$(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
+
+VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2

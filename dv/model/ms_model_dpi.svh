@@ -151,6 +151,13 @@ import "DPI-C" function int ms_model_run_job(
 import "DPI-C" function void ms_model_job_record(output int unsigned rec[8]);
 import "DPI-C" function int ms_model_job_wrote(input longint unsigned addr);
 import "DPI-C" function int ms_model_job_fail_tile();
+
+import "DPI-C" function int ms_model_job_vector_counts(
+  input  int tile,
+  input  int vector,
+  output int clipped,
+  output int missing
+);
 import "DPI-C" function int ms_model_job_err_count();
 
 import "DPI-C" function void ms_model_job_err_burst(
@@ -171,6 +178,8 @@ import "DPI-C" function void ms_model_apri_push(
 );
 
 import "DPI-C" function int ms_model_apri_left();
+import "DPI-C" function int ms_model_apri_tell();
+import "DPI-C" function void ms_model_apri_seek(input int position);
 import "DPI-C" function void ms_model_extr_reset();
 import "DPI-C" function int ms_model_extr_count();
 import "DPI-C" function int ms_model_extr_pop(output int unsigned beat[3]);

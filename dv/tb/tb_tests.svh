@@ -662,6 +662,115 @@ task automatic test_cmpl_error();
 endtask
 
 // ----------------------------------------------------------------------------
+// Completion write error on the last job a ring runs
+// ----------------------------------------------------------------------------
+// The driver retires the lost record from the error log, while DONE holds on
+// it until the ring writes another record
+task automatic check_lost_record(ms_tb_job failed, int resp, longint unsigned bad);
+  bit [31:0] value;
+  int        ring;
+
+  ring = failed.ring;
+  wait_retired(failed);
+  tb_check(failed.record_failed && sw.ahead[ring] == 1, $sformatf(
+           "%s: retired with record failed %0d and %0d records retired ahead of DONE",
+           failed.describe(), failed.record_failed, sw.ahead[ring]));
+  check_cmpl_log(failed, resp, bad);
+
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED] && !value[MS_RS_BUSY], $sformatf(
+           "ring %0d STATUS %08h after the record of its last job failed", ring, value));
+  read_ring(ring, MS_RR_FETCH, value);
+  tb_check(int'(value[15:0]) == sw.prod[ring], $sformatf(
+           "ring %0d FETCH %0d after its last record failed, PROD %0d", ring, value[15:0],
+           sw.prod[ring]));
+  for (int k = 0; k < 10; k++) begin
+    read_ring(ring, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == failed.index, $sformatf(
+             "ring %0d DONE %0d with its last record, of index %0d, lost", ring, value[15:0],
+             failed.index));
+    repeat (200) @(posedge clk);
+  end
+endtask
+
+task automatic test_cmpl_last();
+  ms_tb_job               batch  [$];
+  ms_tb_job               after  [$];
+  ms_tb_job               lone   [$];
+  ms_tb_job               steady [$];
+  ms_tb_job               failed [2];
+  int                     resp   [2];
+  longint unsigned        bad    [2];
+  bit                     seen;
+  bit              [31:0] value;
+
+  select_jobs("batch", batch);
+  select_jobs("after", after);
+  select_jobs("lone", lone);
+  select_jobs("steady", steady);
+  tb_check(batch.size() >= 2 && all_on_ring(batch, 0) && after.size() >= 4
+           && all_on_ring(after, 0) && lone.size() == 1 && all_on_ring(lone, 1)
+           && all_on_ring(steady, 2),
+           "the case needs batch and after on ring 0, one lone job on ring 1, steady on ring 2");
+  tb_check(lone[0].irq(), "the lone job must ask for DONE[1]");
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  sw.post(steady, JOB_CYCLES);
+
+  // SLVERR on the record of the last job of ring 0's batch
+  failed[0] = batch[batch.size()-1];
+  resp[0]   = MS_RESP_SLVERR;
+  bad[0]    = sw.entry_addr(sw.cmpl[0], 0, sw.prod[0] + batch.size() - 1, MS_CMPL_W / 8);
+  memory.write_error[bad[0]] = resp[0];
+  sw.post(batch, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 0, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 0 did not halt on its completion write error");
+  memory.write_error.delete(bad[0]);
+  check_lost_record(failed[0], resp[0], bad[0]);
+
+  // DECERR on the record of ring 1's only job
+  failed[1] = lone[0];
+  resp[1]   = MS_RESP_DECERR;
+  bad[1]    = sw.entry_addr(sw.cmpl[1], 1, sw.prod[1], MS_CMPL_W / 8);
+  memory.write_error[bad[1]] = resp[1];
+  sw.post(lone, JOB_CYCLES);
+  wait_status(MS_IRQ_HALT_LSB + 1, EVENT_CYCLES, seen);
+  tb_check(seen, "ring 1 did not halt on its completion write error");
+  memory.write_error.delete(bad[1]);
+  check_lost_record(failed[1], resp[1], bad[1]);
+
+  // Enabled again with nothing to run, DONE stays on the lost records
+  for (int r = 0; r < 2; r++) begin
+    sw.enable_ring(r);
+    read_ring(r, MS_RR_STATUS, value);
+    tb_check(value[MS_RS_ENABLED] && !value[MS_RS_HALTED], $sformatf(
+             "ring %0d STATUS %08h after it was enabled again", r, value));
+  end
+  repeat (2000) @(posedge clk);
+  for (int r = 0; r < 2; r++) begin
+    read_ring(r, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == failed[r].index, $sformatf(
+             "ring %0d DONE %0d once enabled again with no work, its lost record has index %0d",
+             r, value[15:0], failed[r].index));
+  end
+
+  // More work on ring 0. DONE passes the lost record with the next one, and
+  // the ring holds one entry less until then.
+  sw.post(after, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  read_ring(0, MS_RR_DONE, value);
+  tb_check(int'(value[15:0]) == sw.prod[0] && sw.ahead[0] == 0, $sformatf(
+           "ring 0 DONE %0d with PROD %0d, %0d records retired ahead of it", value[15:0],
+           sw.prod[0], sw.ahead[0]));
+  tb_check(sw.ahead[1] == 1, "ring 1's lost record is no longer ahead of DONE");
+  tb_check(!sw.status_seen[MS_IRQ_DONE_LSB+1], "DONE[1] set although ring 1's DONE never moved");
+  closing_checks(2);
+endtask
+
+// ----------------------------------------------------------------------------
 // Long write backpressure across multi-RB jobs, with a read error
 // ----------------------------------------------------------------------------
 localparam int HOLD_STALLS_PER_JOB = 3;
@@ -2340,5 +2449,863 @@ task automatic test_reset_points();
     sw.service_loop();
   join_none
   foreach (points[i]) reset_point(points[i], i, reset_cycles);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// FENCE against the write response of an earlier record
+// ----------------------------------------------------------------------------
+localparam longint unsigned FENCE_HOLD_CYCLES = 1500;
+
+function automatic bit slot_holds(ms_tb_job job, bit [31:0] status[MS_SLOTS],
+                                  bit [31:0] index[MS_SLOTS]);
+  for (int s = 0; s < MS_SLOTS; s++) begin
+    if (status[s][8] && int'(status[s][11:10]) == job.ring && int'(index[s][15:0]) == job.index)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic post_one(ms_tb_job job);
+  sw.place(job);
+  sw.doorbell(job.ring);
+endtask
+
+// The record of one earlier job has its response held while the FENCE job is
+// posted, either behind the earlier jobs or once the held record is written
+task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job fenced,
+                         ms_tb_job later, bit early, output bit hit);
+  ms_tb_job               group     [$];
+  bit              [31:0] status    [MS_SLOTS];
+  bit              [31:0] index     [MS_SLOTS];
+  longint unsigned        record;
+  longint signed          start_fenced;
+  longint signed          start_later;
+  int                     from;
+  bit                     seen;
+
+  group = earlier;
+  group.push_back(fenced);
+  group.push_back(later);
+  from = port_ar_addr.size();
+  hit  = 1'b0;
+
+  // Earlier jobs start in posting order
+  foreach (earlier[i]) begin
+    sw.place(earlier[i]);
+    if (i == held) begin
+      record = earlier[i].cmpl_addr;
+      memory.response_gate[record] = 1'b1;
+      port_w_last.delete(record);
+      port_b.delete(record);
+    end
+    sw.doorbell(earlier[i].ring);
+    for (int waited = 0; waited < STEP_CYCLES; waited++) begin
+      if (first_read(earlier[i], group, from) >= 0) break;
+      @(posedge clk);
+    end
+  end
+  if (early) begin
+    post_one(fenced);
+    post_one(later);
+  end
+  wait_port(port_w_last, record, "held completion record", seen);
+  if (!early) begin
+    post_one(fenced);
+    post_one(later);
+  end
+
+  // Response held: the FENCE job has its slot and reads nothing
+  repeat (FENCE_HOLD_CYCLES) @(posedge clk);
+  for (int s = 0; s < MS_SLOTS; s++) begin
+    apb.read(MS_REG_SLOT0 + MS_REG_SLOT_STRIDE * 12'(s) + 12'h40, status[s]);
+    apb.read(MS_REG_SLOT0 + MS_REG_SLOT_STRIDE * 12'(s) + 12'h44, index[s]);
+  end
+  tb_check(slot_holds(fenced, status, index), $sformatf(
+           "fence try %0d: %s holds no slot while an earlier record response is held", number,
+           fenced.describe()));
+  tb_check(first_read(fenced, group, from) < 0 && first_read(later, group, from) < 0, $sformatf(
+           {"fence try %0d: the FENCE job or the job behind it read while an earlier ",
+            "record's response was held"},
+           number));
+  hit = seen && !port_b.exists(record) && slot_holds(fenced, status, index);
+
+  @(negedge clk);
+  memory.response_gate.delete(record);
+  foreach (group[i]) wait_retired(group[i]);
+  wait_port(port_b, record, "held record response", seen);
+
+  start_fenced = first_read(fenced, group, from);
+  start_later  = first_read(later, group, from);
+  $display({"fence try %0d: record written %0d, response %0d, FENCE job read from %0d, ",
+            "later job from %0d"},
+           number, port_w_last[record], seen ? port_b[record] : 0, start_fenced, start_later);
+  tb_check(seen && start_fenced > longint'(port_b[record]), $sformatf(
+           "fence try %0d: FENCE job read in cycle %0d, the earlier record's response came in %0d",
+           number, start_fenced, seen ? port_b[record] : 0));
+  tb_check(start_later > start_fenced, $sformatf(
+           "fence try %0d: job behind the FENCE job read in cycle %0d, the FENCE job in %0d",
+           number, start_later, start_fenced));
+endtask
+
+task automatic test_fence();
+  ms_tb_job ring0   [$];
+  ms_tb_job ring2   [$];
+  ms_tb_job fence1  [$];
+  ms_tb_job fence0  [$];
+  ms_tb_job later   [$];
+  bit       hit;
+  int       hits;
+
+  pick_jobs("earlier", 0, ring0);
+  pick_jobs("earlier", 2, ring2);
+  pick_jobs("fenced", 1, fence1);
+  pick_jobs("fenced", 0, fence0);
+  pick_jobs("later", 3, later);
+  tb_check(ring0.size() == 4 && ring2.size() == 2 && fence1.size() == 3 && fence0.size() == 2
+           && later.size() == 5, "the case needs 4 + 2 earlier, 3 + 2 fenced and 5 later jobs");
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  hits = 0;
+  fence_try(0, '{ring0[0]}, 0, fence1[0], later[0], 1'b0, hit);
+  hits += int'(hit);
+  fence_try(1, '{ring0[1]}, 0, fence1[1], later[1], 1'b1, hit);
+  hits += int'(hit);
+  fence_try(2, '{ring0[2], ring2[0]}, 1, fence1[2], later[2], 1'b0, hit);
+  hits += int'(hit);
+  fence_try(3, '{ring2[1]}, 0, fence0[0], later[3], 1'b1, hit);
+  hits += int'(hit);
+  fence_try(4, '{ring0[3]}, 0, fence0[1], later[4], 1'b0, hit);
+  hits += int'(hit);
+  $display("fence: %0d of 5 tries held a FENCE job in its slot behind a held record response",
+           hits);
+  tb_check(hits == 5, "a FENCE try did not hold the FENCE job behind a held record response");
+
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Record statistics of jobs built to clip and to miss counter-hypotheses
+// ----------------------------------------------------------------------------
+function automatic int record_word(ms_tb_job job, int lsb);
+  return int'(job.record[lsb+:32]);
+endfunction
+
+// The read that fails a job is held until the job's first run is written,
+// so the job is killed with some of its vectors counted
+task automatic hold_error_until_written(ms_tb_job job);
+  longint unsigned waited;
+  memory.read_gate[job.err_beat[0]] = 1'b1;
+  fork
+    begin
+      for (waited = 0; waited < JOB_CYCLES && !memory.written.exists(job.llr_address(0, 0));
+           waited++) begin
+        @(posedge clk);
+      end
+      tb_check(memory.written.exists(job.llr_address(0, 0)), $sformatf(
+               "%s wrote no LLR with its failing read held", job.describe()));
+      @(negedge clk);
+      memory.read_gate.delete(job.err_beat[0]);
+    end
+  join_none
+endtask
+
+task automatic test_stats();
+  ms_tb_job jobs[$];
+  int       llrs;
+  int       vectors;
+  int       clipped;
+  int       missing;
+  int       status;
+  int       roles;
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+  select_jobs("", jobs);
+  foreach (jobs[i]) if (jobs[i].err_beat.size() != 0) hold_error_until_written(jobs[i]);
+  sw.post(jobs, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+
+  roles = 0;
+  foreach (jobs[i]) begin
+    vectors = record_word(jobs[i], MS_C_VECTORS_LSB);
+    clipped = record_word(jobs[i], MS_C_CLIPPED_LSB);
+    missing = record_word(jobs[i], MS_C_MISSING_LSB);
+    status  = status_of(jobs[i]);
+    llrs    = jobs[i].vectors() * jobs[i].vector_bytes();
+    $display("stats: %s %s: VECTORS %0d CLIPPED %0d MISSING %0d of %0d LLRs", jobs[i].describe(),
+             jobs[i].role, vectors, clipped, missing, llrs);
+    case (jobs[i].role)
+      "clipped": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && clipped >= llrs / 2,
+                 $sformatf("%s: fewer than half its LLRs clipped", jobs[i].describe()));
+        roles |= 1;
+      end
+      "sparse": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && clipped >= llrs / 5
+                 && missing >= llrs / 2, $sformatf(
+                 "%s: CLIPPED %0d or MISSING %0d low with a small spanning vector",
+                 jobs[i].describe(), clipped, missing));
+        roles |= 64;
+      end
+      // One leaf: no bit has a counter-hypothesis
+      "missing", "single_ones": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && missing == llrs,
+                 $sformatf("%s: MISSING %0d with one leaf and %0d LLRs", jobs[i].describe(),
+                           missing, llrs));
+        roles |= jobs[i].role == "missing" ? 2 : 4;
+      end
+      // Every QPSK point is a leaf, so every bit has a counter-hypothesis
+      "single_full": begin
+        tb_check(status == MS_ST_OK && vectors == jobs[i].vectors() && missing == 0
+                 && clipped >= llrs / 4, $sformatf(
+                 "%s: MISSING %0d or CLIPPED %0d with all four QPSK points in the list",
+                 jobs[i].describe(), missing, clipped));
+        roles |= 8;
+      end
+      "killed": begin
+        tb_check(status inside {MS_ST_RD_ERR, MS_ST_WR_ERR} && vectors > 0
+                 && vectors < jobs[i].vectors() && clipped > 0, $sformatf(
+                 "%s: killed job with status %0d, VECTORS %0d, CLIPPED %0d", jobs[i].describe(),
+                 status, vectors, clipped));
+        roles |= status == MS_ST_RD_ERR ? 16 : 32;
+      end
+      default: tb_fail($sformatf("%s: no expectation for role %s", jobs[i].describe(),
+                                 jobs[i].role));
+    endcase
+  end
+  tb_check(roles == 127, $sformatf("the case did not hold every kind of job (%02h)", roles));
+endtask
+
+// ----------------------------------------------------------------------------
+// ERR_CLEAR against read, write and framing errors
+// ----------------------------------------------------------------------------
+localparam int LOG_READ = 0;
+localparam int LOG_WRITE = 1;
+localparam int LOG_FRAME = 2;
+// Offsets of the error from the clear cycle, swept from the last to the first
+localparam int LOG_OFFSET_LAST = 5;
+localparam int LOG_OFFSETS = 11;
+localparam int LOG_TRIES = 1 + 2 * LOG_OFFSETS;
+
+// The LLR burst that holds a job's injected write error beat. A run of one
+// RB is at most 13 beats, so it is split only at a page boundary.
+function automatic longint unsigned write_error_start(ms_tb_job job, int symbol);
+  longint unsigned first;
+  longint unsigned page;
+  first = job.llr_address(symbol, 0) & ~longint'(31);
+  page  = job.werr_beat[0] & ~longint'(4095);
+  return first > page ? first : page;
+endfunction
+
+// Posts the job and holds the response that carries its error. A framing
+// error is held by planning no a-priori frame until the release.
+task automatic arm_log_error(int kind, ms_tb_job job, int symbol, output int gate,
+                             output longint unsigned key, output longint unsigned burst);
+  bit seen;
+  sw.place(job);
+  if (kind == LOG_FRAME) begin
+    gate  = -1;
+    key   = 0;
+    burst = 0;
+    sw.doorbell(job.ring);
+    repeat (3000) @(posedge clk);
+    return;
+  end
+  if (kind == LOG_READ) begin
+    gate  = GATE_READ;
+    key   = job.err_beat[0];
+    burst = job.err_burst[0];
+    memory.read_gate[key] = 1'b1;
+    port_ar.delete(burst);
+    sw.doorbell(job.ring);
+    wait_port(port_ar, burst, "read burst with an error", seen);
+  end else begin
+    gate  = GATE_RESPONSE;
+    burst = write_error_start(job, symbol);
+    key   = burst;
+    memory.response_gate[key] = 1'b1;
+    port_w_last.delete(burst);
+    sw.doorbell(job.ring);
+    wait_port(port_w_last, burst, "LLR burst with an error", seen);
+  end
+  // Every other read of the job has returned by now
+  repeat (300) @(posedge clk);
+endtask
+
+// The frame of the job's only tile, closed by TLAST on its first beat, is
+// handed to the decoder model, which offers it in the next cycle
+task automatic release_frame(ms_tb_job job, int lead);
+`ifdef MS_TB_ITERATIVE
+  @(negedge clk);
+  fork
+    begin
+      repeat (lead < 0 ? -lead : 0) @(negedge clk);
+      frames.plan_frame(job, "short", 0);
+    end
+    begin
+      repeat (lead > 0 ? lead : 0) @(negedge clk);
+      apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    end
+  join
+`else
+  tb_fail("a framing error needs the iterative build");
+`endif
+endtask
+
+task automatic retire_now(ms_tb_job job);
+  for (int waited = 0; waited < STEP_CYCLES && job.state != JOB_DONE; waited += 50) begin
+    sw.service();
+    if (job.state != JOB_DONE) repeat (50) @(posedge clk);
+  end
+  tb_check(job.state == JOB_DONE, $sformatf("%s was never retired", job.describe()));
+endtask
+
+// The ERROR bit, alone in IRQ_ENABLE, gives the cycle in which the log counted
+// the error. A W1C of ERROR after every try gives the irq lag. The first try
+// is far from the clear and places the others from 5 cycles after the clear
+// to 5 cycles before it, each offset twice.
+task automatic sweep_log_clear(int kind, ms_tb_job jobs[$], int symbol, output int error_first,
+                               output int same_cycle, output int clear_first);
+  string                  name;
+  ms_tb_job               job;
+  int                     gate;
+  int                     lead;
+  int                     lag;
+  int                     first_lag;
+  int                     offset;
+  longint unsigned        key;
+  longint unsigned        burst;
+  longint unsigned        written;
+  longint signed          high_first;
+  longint signed          high_last;
+  longint signed          logged_at;
+  longint signed          calibration;
+  bit              [31:0] value;
+  bit              [31:0] info;
+  bit              [31:0] lo;
+  bit              [31:0] hi;
+  bit              [ 2:0] code;
+  int                     r_valid_percent;
+  int                     b_valid_percent;
+  int                     apri_valid_percent;
+  int                     resp;
+
+  name        = kind == LOG_READ ? "read error"
+              : kind == LOG_WRITE ? "write error" : "framing error";
+  code        = kind == LOG_READ ? MS_ERR_READ : kind == LOG_WRITE ? MS_ERR_WRITE : MS_ERR_FRAME;
+  error_first = 0;
+  same_cycle  = 0;
+  clear_first = 0;
+  first_lag   = -1;
+  calibration = 0;
+  tb_check(jobs.size() >= LOG_TRIES, $sformatf("the case needs %0d %s jobs", LOG_TRIES, name));
+
+  // The memory offers a beat or a response as soon as its gate opens, so
+  // the error keeps its place against the lead
+  r_valid_percent       = u_axi.r_valid_percent;
+  b_valid_percent       = u_axi.b_valid_percent;
+  u_axi.r_valid_percent = 100;
+  u_axi.b_valid_percent = 100;
+`ifdef MS_TB_ITERATIVE
+  apri_valid_percent = u_decoder.apri_valid_percent;
+  u_decoder.apri_valid_percent = 100;
+`endif
+  sw.pause();
+  sw.handle_errors = 1'b0;
+  sw.enable_interrupts(32'h1 << MS_IRQ_ERROR);
+
+  for (int k = 0; k < LOG_TRIES && k < jobs.size(); k++) begin
+    job = jobs[k];
+    arm_log_error(kind, job, symbol, gate, key, burst);
+    apb.read(MS_REG_ERR_INFO, info);
+    tb_check(info == 0, $sformatf("ERR_INFO %08h before the %s try", info, name));
+
+    if (k == 0) lead = 30;
+    else lead = 30 + int'(calibration) - (LOG_OFFSET_LAST - (k - 1) / 2);
+    port_apb_write.delete(MS_REG_ERR_CLEAR);
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    if (kind == LOG_FRAME) release_frame(job, lead);
+    else release_and_write(gate, key, lead, MS_REG_ERR_CLEAR, 32'h1);
+    repeat (40) @(posedge clk);
+    port_irq_watch = 1'b0;
+    written = port_apb_write[MS_REG_ERR_CLEAR];
+    irq_span(high_first, high_last);
+    apb.read(MS_REG_ERR_INFO, info);
+    apb.read(MS_REG_ERR_ADDR_LO, lo);
+    apb.read(MS_REG_ERR_ADDR_HI, hi);
+    apb.read(MS_REG_IRQ_STATUS, value);
+    tb_check(high_first >= 0 && value[MS_IRQ_ERROR], $sformatf(
+             "%s try %0d: no ERROR bit, IRQ_STATUS %08h", name, k, value));
+
+    // irq lag from a W1C of ERROR
+    port_apb_write.delete(MS_REG_IRQ_STATUS);
+    port_irq.delete();
+    port_irq_watch = 1'b1;
+    apb.write(MS_REG_IRQ_STATUS, 32'h1 << MS_IRQ_ERROR);
+    repeat (10) @(posedge clk);
+    port_irq_watch = 1'b0;
+    begin
+      longint signed cleared_first;
+      longint signed cleared_last;
+      irq_span(cleared_first, cleared_last);
+      lag = int'(cleared_last - longint'(port_apb_write[MS_REG_IRQ_STATUS]));
+    end
+    if (first_lag < 0) first_lag = lag;
+    tb_check(lag == first_lag && lag >= 0, $sformatf(
+             "%s try %0d: irq fell %0d cycles after the W1C of ERROR, earlier %0d", name, k, lag,
+             first_lag));
+    apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    retire_now(job);
+
+    logged_at = high_first - 1 - longint'(lag);
+    offset    = int'(logged_at - longint'(written));
+    if (k == 0) begin
+      calibration = logged_at - longint'(written);
+      tb_check(offset < 0, $sformatf("%s try 0: error %0d cycles after the clear", name, offset));
+    end
+    if (offset < 0) begin
+      error_first++;
+      tb_check(info == 0 && {hi[7:0], lo} == 0, $sformatf(
+               "%s try %0d: ERR_INFO %08h at %010h after a clear %0d cycles after the error",
+               name, k, info, {hi[7:0], lo}, -offset));
+    end else begin
+      if (offset == 0) same_cycle++;
+      else clear_first++;
+      resp = kind == LOG_READ ? job.err_resp[0] : kind == LOG_WRITE ? job.werr_resp[0] : 0;
+      tb_check(info[2:0] == code && int'(info[5:4]) == job.ring && int'(info[7:6]) == job.slot
+               && int'(info[9:8]) == resp && info[31:16] == 1 && {hi[7:0], lo} == burst[39:0],
+               $sformatf(
+               {"%s try %0d: ERR_INFO %08h at %010h with the error %0d cycles after the ",
+                "clear, expected code %0d, ring %0d, slot %0d at %010h counted once"},
+               name, k, info, {hi[7:0], lo}, offset, code, job.ring, job.slot, burst));
+    end
+    $display("[%0t] %s try %0d: lead %0d, error %0d cycles after the clear, ERR_INFO %08h", $time,
+             name, k, lead, offset, info);
+  end
+
+  u_axi.r_valid_percent = r_valid_percent;
+  u_axi.b_valid_percent = b_valid_percent;
+`ifdef MS_TB_ITERATIVE
+  u_decoder.apri_valid_percent = apri_valid_percent;
+`endif
+  sw.handle_errors = 1'b1;
+  sw.enable_interrupts(32'h1FFF);
+  sw.resume();
+endtask
+
+task automatic test_err_clear();
+  ms_tb_job reads  [$];
+  ms_tb_job writes [$];
+  ms_tb_job framed [$];
+  ms_tb_job kept   [$];
+  int       counts [3][3];
+  int       kinds;
+  string    names  [3] = '{"read error", "write error", "framing error"};
+
+  select_jobs("read", reads);
+  select_jobs("write", writes);
+  select_jobs("framing", framed);
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  sweep_log_clear(LOG_READ, reads, 7, counts[0][0], counts[0][1], counts[0][2]);
+  sweep_log_clear(LOG_WRITE, writes, 4, counts[1][0], counts[1][1], counts[1][2]);
+  kinds = 2;
+`ifdef MS_TB_ITERATIVE
+  sweep_log_clear(LOG_FRAME, framed, 0, counts[2][0], counts[2][1], counts[2][2]);
+  kinds = 3;
+`endif
+  for (int i = 0; i < kinds; i++) begin
+    $display("err_clear: %s before ERR_CLEAR %0d, same cycle %0d, after %0d", names[i],
+             counts[i][0], counts[i][1], counts[i][2]);
+    tb_check(counts[i][0] > 0 && counts[i][1] > 0 && counts[i][2] > 0, $sformatf(
+             "the %s sweep missed the error before, in or after the clear cycle", names[i]));
+  end
+
+  // The sweeps checked the log of their own jobs
+  foreach (tc.jobs[i]) begin
+    if (!(tc.jobs[i].role inside {"read", "write", "framing"})) kept.push_back(tc.jobs[i]);
+  end
+  tc.jobs = kept;
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Weighted round robin with work arriving and weights changing mid-round
+// ----------------------------------------------------------------------------
+// A ring takes up to its weight of consecutive grants (0 counts as 1), then
+// the next ring in order 0, 1, 2, 3 that is enabled and has work
+function automatic int wrr_grant(inout int ring, inout int run, input int weights[MS_RINGS],
+                                 input int remaining[MS_RINGS]);
+  int limit;
+  limit = weights[ring] == 0 ? 1 : weights[ring];
+  if (remaining[ring] > 0 && run < limit) begin
+    run++;
+    return ring;
+  end
+  for (int step = 1; step <= MS_RINGS; step++) begin
+    if (remaining[(ring+step)%MS_RINGS] > 0) begin
+      ring = (ring + step) % MS_RINGS;
+      run  = 1;
+      return ring;
+    end
+  end
+  return -1;
+endfunction
+
+localparam int WRR_CHANGE_PROD = 0;
+localparam int WRR_CHANGE_WEIGHT = 1;
+
+// Expected rings of grants after the sync grant. A change applies from grant
+// change_at on.
+function automatic void wrr_expect(int grants[$], int sync, int posted[MS_RINGS],
+                                   int weights[MS_RINGS], int change_at, int change_ring,
+                                   int added, int new_weight, int count, output int order[$],
+                                   output int ring, output int run);
+  int remaining[MS_RINGS];
+  int weight   [MS_RINGS];
+  order.delete();
+  remaining = posted;
+  weight    = weights;
+  for (int n = 0; n <= sync; n++) remaining[grants[n]]--;
+  ring = grants[sync];
+  run  = 1;
+  for (int n = sync + 1; n < count; n++) begin
+    if (n == change_at) begin
+      remaining[change_ring] += added;
+      if (new_weight >= 0) weight[change_ring] = new_weight;
+    end
+    order.push_back(wrr_grant(ring, run, weight, remaining));
+    if (order[$] >= 0) remaining[order[$]]--;
+  end
+endfunction
+
+function automatic void fetch_order(int from, output int grants[$], output longint unsigned at[$]);
+  grants.delete();
+  at.delete();
+  for (int i = from; i < port_ar_addr.size(); i++) begin
+    if (ring_of_fetch(port_ar_addr[i]) >= 0) begin
+      grants.push_back(ring_of_fetch(port_ar_addr[i]));
+      at.push_back(port_ar_cycle[i]);
+    end
+  end
+endfunction
+
+task automatic read_fetch(output int fetch[MS_RINGS]);
+  bit [31:0] value;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    read_ring(r, MS_RR_FETCH, value);
+    fetch[r] = int'(value[15:0]);
+  end
+endtask
+
+// Grants stop soon after the descriptor fetch of the stop job is held. The
+// change is made once FETCH has been steady, so the grant that follows it is
+// known.
+task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], int stop_ring,
+                       int stop_at, int kind, int target, int value,
+                       ref ms_tb_job queue[MS_RINGS][$], output bit hit);
+  ms_tb_job               jobs     [$];
+  ms_tb_job               added    [$];
+  ms_tb_job               stop;
+  int                     grants   [$];
+  longint unsigned        at       [$];
+  int                     order    [$];
+  int                     unchanged[$];
+  int                     start    [MS_RINGS];
+  int                     frozen   [MS_RINGS];
+  int                     again    [MS_RINGS];
+  int                     counted  [MS_RINGS];
+  int                     total    [MS_RINGS];
+  int                     from;
+  int                     sync;
+  int                     change_at;
+  int                     change_ring;
+  int                     new_weight;
+  int                     more;
+  int                     ring;
+  int                     run;
+  int                     limit;
+  longint unsigned        opened;
+  bit [11:0]              prod_reg;
+  bit                     seen;
+
+  hit = 1'b0;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    sw.weight[r] = weights[r];
+    sw.enable_ring(r);
+    port_apb_write.delete(ms_tb_software::ring_reg(r, MS_RR_PROD));
+  end
+  read_fetch(start);
+  jobs.delete();
+  for (int r = 0; r < MS_RINGS; r++) take_jobs(queue, r, posted[r], jobs);
+  more = kind == WRR_CHANGE_PROD ? value : 0;
+  if (more != 0) take_jobs(queue, target, more, added);
+  foreach (jobs[i]) if (jobs[i].ring == stop_ring) begin
+    if (stop_at == 0) stop = jobs[i];
+    stop_at--;
+  end
+  from = port_ar_addr.size();
+
+  // Posted with the stop job's fetch held
+  foreach (jobs[i]) sw.place(jobs[i]);
+  memory.read_gate[stop.desc_addr] = 1'b1;
+  port_ar.delete(stop.desc_addr);
+  for (int r = 0; r < MS_RINGS; r++) if (posted[r] != 0) sw.doorbell(r);
+  opened = 0;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    prod_reg = ms_tb_software::ring_reg(r, MS_RR_PROD);
+    if (port_apb_write.exists(prod_reg) && port_apb_write[prod_reg] > opened) begin
+      opened = port_apb_write[prod_reg];
+    end
+  end
+  opened += WRR_SETTLE_CYCLES;
+  wait_port(port_ar, stop.desc_addr, "held descriptor fetch", seen);
+  read_fetch(frozen);
+  do begin
+    again = frozen;
+    repeat (50) @(posedge clk);
+    read_fetch(frozen);
+  end while (frozen != again);
+
+  // Grants so far, and the arbiter state they leave by the rule
+  fetch_order(from, grants, at);
+  change_at = 0;
+  foreach (frozen[r]) change_at += (frozen[r] - start[r]) & 16'hFFFF;
+  sync = -1;
+  foreach (grants[i]) begin
+    if (sync < 0 && i > 0 && at[i] > opened && grants[i] != grants[i-1]) sync = i;
+  end
+  tb_check(sync >= 0 && sync < change_at - 4, $sformatf(
+           "wrr try %0d: %0d grants before the hold, the rule is synchronized at %0d", number,
+           change_at, sync));
+  if (sync < 0) sync = 0;
+  wrr_expect(grants, sync, posted, weights, change_at, 0, 0, -1, change_at, order, ring, run);
+  limit = weights[ring] == 0 ? 1 : weights[ring];
+
+  // The change
+  change_ring = target;
+  new_weight  = -1;
+  if (kind == WRR_CHANGE_PROD) begin
+    foreach (added[i]) sw.place(added[i]);
+    sw.doorbell(target);
+    hit = ring != target && run < limit;
+  end else begin
+    if (target < 0) change_ring = ring;
+    else change_ring = (ring + target) % MS_RINGS;
+    new_weight = value < 0 ? run : value;
+    sw.weight[change_ring] = new_weight;
+    sw.enable_ring(change_ring);
+  end
+  read_fetch(again);
+  tb_check(again == frozen, $sformatf("wrr try %0d: a grant was made while the queue was full",
+                                      number));
+  @(negedge clk);
+  memory.read_gate.delete(stop.desc_addr);
+  wait_jobs(JOB_CYCLES);
+
+  // Whole order against the rule
+  fetch_order(from, grants, at);
+  foreach (total[r]) total[r] = posted[r] + (r == target ? more : 0);
+  foreach (counted[r]) counted[r] = 0;
+  foreach (grants[i]) counted[grants[i]]++;
+  tb_check(counted == total, $sformatf("wrr try %0d: fetches per ring %p, posted %p", number,
+                                       counted, total));
+  wrr_expect(grants, sync, total, weights, change_at, change_ring,
+             kind == WRR_CHANGE_PROD ? -more : 0, -1, grants.size(), unchanged, ring, run);
+  for (int r = 0; r < MS_RINGS; r++) total[r] = posted[r];
+  wrr_expect(grants, sync, total, weights, change_at, change_ring, more, new_weight,
+             grants.size(), order, ring, run);
+  foreach (order[k]) begin
+    if (order[k] != grants[sync+1+k]) begin
+      tb_fail($sformatf("wrr try %0d: grant %0d went to ring %0d, the rule gives ring %0d",
+                        number, sync + 1 + k, grants[sync+1+k], order[k]));
+      break;
+    end
+  end
+  if (kind == WRR_CHANGE_WEIGHT) hit = order != unchanged;
+  $display({"wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants ",
+            "(%s ring %0d, %0d), %s"},
+           number, grants.size(), sync, change_at,
+           kind == WRR_CHANGE_PROD ? "work on" : "weight of",
+           change_ring, kind == WRR_CHANGE_PROD ? more : new_weight,
+           hit ? "hit" : "no hit");
+  $display("wrr try %0d: order %p", number, grants);
+endtask
+
+task automatic test_wrr_change();
+  ms_tb_job all     [$];
+  ms_tb_job clean   [$];
+  ms_tb_job queue   [MS_RINGS][$];
+  bit       hit;
+  int       hits    [2];
+
+  select_jobs("wrr", all);
+  foreach (all[i]) queue[all[i].ring].push_back(all[i]);
+  select_jobs("clean", clean);
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  hits = '{0, 0};
+  // Work arrives on an idle ring
+  wrr_try(0, '{4, 2, 4, 1}, '{12, 10, 12, 0}, 0, 5, WRR_CHANGE_PROD, 3, 6, queue, hit);
+  hits[0] += int'(hit);
+  wrr_try(1, '{2, 3, 1, 4}, '{10, 0, 6, 14}, 3, 5, WRR_CHANGE_PROD, 1, 6, queue, hit);
+  hits[0] += int'(hit);
+  wrr_try(2, '{4, 4, 4, 4}, '{14, 14, 0, 14}, 1, 5, WRR_CHANGE_PROD, 2, 8, queue, hit);
+  hits[0] += int'(hit);
+
+  // Weight of the ring being served, or of the one after it, changed
+  wrr_try(3, '{3, 3, 3, 3}, '{12, 12, 12, 12}, 1, 4, WRR_CHANGE_WEIGHT, -1, -1, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(4, '{4, 2, 4, 2}, '{14, 8, 14, 8}, 2, 6, WRR_CHANGE_WEIGHT, -1, 6, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(5, '{2, 2, 2, 2}, '{10, 10, 10, 10}, 0, 4, WRR_CHANGE_WEIGHT, 1, 4, queue, hit);
+  hits[1] += int'(hit);
+  wrr_try(6, '{1, 4, 1, 4}, '{6, 14, 6, 14}, 3, 5, WRR_CHANGE_WEIGHT, -1, 0, queue, hit);
+  hits[1] += int'(hit);
+
+  $display({"wrr: work arriving mid-round %0d of 3 tries, weight changes that alter ",
+            "the order %0d of 4"},
+           hits[0], hits[1]);
+  tb_check(hits[0] > 0 && hits[1] > 0,
+           "no try placed work arriving mid-round or a weight change that alters the order");
+  for (int r = 0; r < MS_RINGS; r++) begin
+    sw.weight[r] = tc.ring_weight[r];
+    sw.enable_ring(r);
+  end
+  sw.post(clean, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Reset inside an APB access
+// ----------------------------------------------------------------------------
+localparam int APB_SETUP = 0;
+localparam int APB_ACCESS = 1;
+
+bit apb_reset_watch = 1'b0;
+int apb_reset_ready = 0;
+
+// PREADY must stay low while rst_n is low, from its first edge on
+always @(posedge clk) begin
+  if (apb_reset_watch && !rst_n && cpu.pready !== 1'b0) apb_reset_ready++;
+end
+
+// Drives an access up to its setup or access phase and pulls rst_n low a
+// fraction of a cycle later, before the edge that would sample the phase
+task automatic cut_access(int phase, bit write, bit [11:0] addr, bit [31:0] value, real delay,
+                          int cycles);
+  apb.lock.get();
+  @(negedge clk);
+  cpu.psel    = 1'b1;
+  cpu.penable = 1'b0;
+  cpu.pwrite  = write;
+  cpu.paddr   = addr;
+  cpu.pwdata  = write ? value : 32'h0;
+  cpu.pstrb   = write ? 4'b1111 : 4'b0000;
+  if (phase == APB_ACCESS) begin
+    @(posedge clk);
+    tb_check(cpu.pready === 1'b0, $sformatf("PREADY high in the setup phase of an access to %03h",
+                                            addr));
+    @(negedge clk);
+    cpu.penable = 1'b1;
+  end
+  #(delay);
+  rst_n = 1'b0;
+  apb_reset_ready = 0;
+  apb_reset_watch = 1'b1;
+  #0.1;
+  tb_check(cpu.pready === 1'b0, $sformatf("PREADY %b just after rst_n fell in an access to %03h",
+                                          cpu.pready, addr));
+  @(posedge clk);
+  @(negedge clk);
+  apb.idle();
+  repeat (cycles) @(negedge clk);
+  sb.abandon();
+  sw.forget();
+  port_aw_open.delete();
+  port_b_open.delete();
+  apb.lock.put();
+endtask
+
+task automatic test_apb_reset();
+  int        phases [8] = '{APB_SETUP, APB_SETUP, APB_ACCESS, APB_ACCESS, APB_SETUP,
+                            APB_ACCESS, APB_ACCESS, APB_SETUP};
+  bit        writes [8] = '{1, 1, 1, 1, 0, 0, 1, 1};
+  bit [11:0] targets[8];
+  bit [31:0] values [8];
+  real       delays [8] = '{0.25, 0.75, 0.25, 0.75, 0.25, 0.75, 0.5, 0.5};
+  bit        traffic[8] = '{1, 0, 1, 1, 0, 1, 1, 0};
+  ms_tb_job  all    [$];
+  ms_tb_job  jobs   [$];
+  ms_tb_job  traffic_queue[MS_RINGS][$];
+  ms_tb_job  clean_jobs   [MS_RINGS][$];
+  bit        write_first;
+
+  targets = '{MS_REG_IRQ_ENABLE, ctrl_reg(2), ms_tb_software::ring_reg(1, MS_RR_BASE_LO),
+              ms_tb_software::ring_reg(0, MS_RR_PROD), MS_REG_ID, MS_REG_IRQ_STATUS,
+              ctrl_reg(3), MS_REG_ERR_CLEAR};
+  values  = '{32'h0000_1FFF, 32'h0000_0301, 32'h0123_4540, 32'h0000_0005, 32'h0, 32'h0,
+              32'h0000_0201, 32'h0000_0001};
+  for (int r = 0; r < MS_RINGS; r++) begin
+    pick_jobs("traffic", r, all);
+    traffic_queue[r] = all;
+    pick_jobs("clean", r, all);
+    clean_jobs[r] = all;
+  end
+
+  setup_rings();
+  fork
+    sw.service_loop();
+  join_none
+
+  foreach (phases[v]) begin
+    write_first = v % 2 == 1;
+    if (traffic[v]) begin
+      jobs.delete();
+      take_jobs(traffic_queue, v % MS_RINGS, 1, jobs);
+      sw.post(jobs, JOB_CYCLES);
+      for (int waited = 0; waited < STEP_CYCLES && u_axi.rd_outstanding < 4; waited++)
+        @(posedge clk);
+      tb_check(u_axi.rd_outstanding >= 4, "no reads in flight before the reset");
+    end
+    sw.pause();
+    $display("[%0t] apb_reset: %s %s of %03h, rst_n falls %0.2f cycles into the phase", $time,
+             phases[v] == APB_SETUP ? "setup phase" : "access phase", writes[v] ? "write" : "read",
+             targets[v], delays[v] / 2.0);
+    cut_access(phases[v], writes[v], targets[v], values[v], delays[v], 4);
+
+    // First access in the first cycle after the release
+    release_with_access(write_first);
+    apb_reset_watch = 1'b0;
+    tb_check(apb_reset_ready == 0, $sformatf(
+             "PREADY sampled high in %0d cycles between rst_n falling and the release",
+             apb_reset_ready));
+    check_reset_state(write_first);
+
+    sw.resume();
+    setup_rings();
+    jobs.delete();
+    take_jobs(clean_jobs, v % MS_RINGS, 1, jobs);
+    sw.post(jobs, JOB_CYCLES);
+    wait_jobs(JOB_CYCLES);
+  end
   closing_checks(0);
 endtask
