@@ -7,12 +7,33 @@ set -euo pipefail
 here=$(cd "$(dirname "$0")" && pwd)
 root=$(cd "$here/../.." && pwd)
 table=$here/table.rst
+
+# The uplink draw takes every file except the iterative-only ones. With
+# --iterative it takes exactly the logic of the iterative build: the
+# iterative-only files whole, and the lines of the shared files that only
+# the iterative build runs.
+mode=uplink
+if [ "${1:-}" = --iterative ]; then
+  mode=iterative
+  shift
+fi
 count=${1:-30}
 seed=${2:-1}
 per_unit=${3:-4}
 
+iterative_only="ms_top_iterative.v ms_llr_apri.v ms_llr_apri_in.v ms_llr_apri_unpack.v
+                ms_rot_spill.v ms_pack_stream.v"
+iterative_parts="ms_rot.v ms_dma_wr.v"
+
 # Test that should catch a fault of each unit
 unit_test() {
+  if [ "$mode" = iterative ]; then
+    case $1 in
+      rot | dma) echo iter_spill_reload ;;
+      *)         echo iter_decoder_stalls ;;
+    esac
+    return
+  fi
   case $1 in
     regs) echo top_apb ;;
     jobq) echo top_b2b_rings ;;
@@ -33,12 +54,44 @@ unit_test() {
 candidates=$(mktemp)
 trap 'rm -f "$candidates"' EXIT
 for file in "$root"/rtl/ms_*.v; do
-  # Logic of the iterative build only, which the uplink tests never run
-  case $(basename "$file") in
-    ms_top_iterative.v | ms_llr_apri.v | ms_llr_apri_in.v | ms_llr_apri_unpack.v | \
-      ms_rot_spill.v | ms_pack_stream.v) continue ;;
-  esac
-  awk -v file="rtl/$(basename "$file")" '
+  name=$(basename "$file")
+  take=all
+  if [[ " $(echo $iterative_only) " == *" $name "* ]]; then
+    [ "$mode" = uplink ] && continue
+  elif [ "$mode" = iterative ]; then
+    [[ " $iterative_parts " == *" $name "* ]] || continue
+    take=parts
+  fi
+
+  # In a shared file, a line belongs to the iterative build when it sits in
+  # an ITERATIVE generate block, names the spill, reload or a-priori logic,
+  # or continues a statement that does. The else arm of such a block is the
+  # uplink build's and is left out.
+  awk -v file="rtl/$name" -v take="$take" '
+    BEGIN { block = -1 }
+    take == "parts" {
+      code = $0
+      sub(/[[:space:]]*\/\/.*$/, "", code)
+      match($0, /^[ \t]*/)
+      inside = continued
+      if (block >= 0) {
+        if (RLENGTH == block && code ~ /^[ \t]*end/) {
+          block = -1
+          uplink = code ~ /else begin/
+          if (uplink) block = RLENGTH
+          next
+        }
+        if (uplink) next
+        inside = 1
+      } else if (code ~ /^[ \t]*if \(ITERATIVE != 0\) begin/) {
+        block = RLENGTH
+        uplink = 0
+        next
+      }
+      if (tolower(code) ~ /iterative|apri|reload|spill/) inside = 1
+      continued = inside && code ~ /[-+&|^?:,(=~<>][ \t]*$/
+      if (!inside) next
+    }
     /^[[:space:]]*(\/\/|localparam|parameter|input|output|module|genvar|`|wire[[:space:]]|reg[[:space:]])/ { next }
     /for \(/ { next }
     {
@@ -67,7 +120,7 @@ if [ -f "$table" ]; then
 fi
 
 rows=$(mktemp)
-declare -A taken
+declare -A taken drawn
 half=$(( count / 2 ))
 for class in control data; do
   want=$half
@@ -79,6 +132,7 @@ for class in control data; do
     unit=$(basename "$file" .v | cut -d_ -f2)
     key="$class:$unit"
     [ "${taken[$key]:-0}" -ge "$per_unit" ] && continue
+    [ -n "${drawn[$file:$line]:-}" ] && continue
     if [ -f "$table" ] && grep -qxF "     - $file:$line" "$table"; then continue; fi
     old=$(sed -n "${line}p" "$root/$file" | sed -e 's/^[[:space:]]*//' -e 's/[[:space:]]*$//')
 
@@ -89,6 +143,7 @@ for class in control data; do
     new=$("$here/mutate.pl" "$op" "$old")
     [ "$old" = "$new" ] && continue
     taken[$key]=$(( ${taken[$key]:-0} + 1 ))
+    drawn[$file:$line]=1
     got=$(( got + 1 ))
     printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$class" "$file:$line" "$op" "$old" "$new" \
       "$(unit_test "$unit")" >> "$rows"
@@ -108,11 +163,11 @@ muleshoe-lsd Mutants, Deliberate Faults in the RTL
 ========
 
 Each row is a one-line fault planted on purpose in a copy of the RTL by
-dv/mutants/run.sh, with the test that must fail on it. Rows were drawn by
-dv/mutants/draw.sh, half in control logic, from every RTL file except those
-of the iterative build only. A row leaves the table only when its fault does
-not build or its line is gone, and later draws only add rows. The faults are
-listed in the following table.
+dv/mutants/run.sh, with the test that must fail on it. These are deliberate
+test bugs and never part of the product. Rows were drawn by
+dv/mutants/draw.sh, half in control logic. A row leaves the table only when
+its fault does not build or its line is gone, and later draws only add rows.
+The faults are listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -128,11 +183,20 @@ listed in the following table.
 HEAD
 fi
 
+# New rows go after the last row of the list-table, ahead of the waivers
+formatted=$(mktemp)
 id=$next_id
 while IFS=$'\t' read -r unit class location op old new test; do
   printf '   * - M%02d\n     - %s\n     - %s\n     - %s\n     - %s\n     - ``%s``\n     - ``%s``\n     - %s\n' \
-    "$id" "$unit" "$class" "$location" "$op" "$old" "$new" "$test" >> "$table"
+    "$id" "$unit" "$class" "$location" "$op" "$old" "$new" "$test" >> "$formatted"
   printf 'M%02d %-5s %-7s %-26s %-8s %s\n    -> %s\n' "$id" "$unit" "$class" "$location" "$op" "$old" "$new"
   id=$(( id + 1 ))
 done < "$rows"
-rm -f "$rows"
+
+last=$(grep -n '^     - ' "$table" | tail -1 | cut -d: -f1)
+awk -v last="${last:-0}" -v rows="$formatted" '
+  { print }
+  NR == last { while ((getline row < rows) > 0) print row }
+  END { if (last == 0) while ((getline row < rows) > 0) print row }' "$table" > "$table.new"
+mv "$table.new" "$table"
+rm -f "$rows" "$formatted"

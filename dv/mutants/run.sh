@@ -42,20 +42,31 @@ copy_repo() {
   return 0
 }
 
-# Elaborates the build that holds the file, so that a fault that does not
-# build is told apart from a kill
+# Elaborates every build whose list holds the file, so that a fault that
+# does not build is told apart from a kill. A shared file is elaborated in
+# both builds, because its iterative parts are generated only in one.
 builds() {
-  local build=uplink top=ms_top_uplink
-  if ! grep -qx "${2#rtl/}" "$1/rtl/uplink.f"; then
-    build=iterative
-    top=ms_top_iterative
-  fi
-  (cd "$1" && slang --quiet --top "$top" -F "rtl/$build.f") > "$1/elab.log" 2>&1
+  local build listed=0
+  for build in uplink iterative; do
+    grep -qx "${2#rtl/}" "$1/rtl/$build.f" || continue
+    listed=1
+    (cd "$1" && slang --quiet --top "ms_top_$build" -F "rtl/$build.f") >> "$1/elab.log" 2>&1 || return 1
+  done
+  [ "$listed" = 1 ]
 }
 
 run_test() {
   make -C "$1/dv" BUILD="$1/build" "$1/build/tests/sim/$2/result" > "$1/make.log" 2>&1
   cat "$1/build/tests/sim/$2/result" 2> /dev/null || echo "FAIL no result"
+}
+
+# A run counts only if the testbench started, which is told by the first
+# line that its unchanged run printed. A simulator build error prints no
+# testbench line.
+started() {
+  local first
+  first=$(head -n 1 "$work/baseline/$2/build/tests/sim/$2/sim.log" 2> /dev/null)
+  [ -n "$first" ] && grep -qxF -- "$first" "$1/build/tests/sim/$2/sim.log" 2> /dev/null
 }
 
 # A test that fails without a fault can kill nothing
@@ -103,9 +114,14 @@ one() {
     return
   fi
 
+  # A wall-clock time-out is no kill, but the testbench's cycle watchdog is
   verdict=$(run_test "$dir" "$test")
   if [ "$verdict" = PASS ]; then
     echo "$id SURVIVED   $location $test"
+  elif [ "$verdict" = "FAIL time-out" ]; then
+    echo "$id TIMED-OUT  $location $test"
+  elif ! started "$dir" "$test"; then
+    echo "$id NO-BUILD   $location $test (the test did not start)"
   else
     echo "$id KILLED     $location $test ($verdict)"
   fi
@@ -137,7 +153,8 @@ killed=$(count KILLED)
 waived=$(count WAIVED)
 control=$(rows | awk -F'\t' '$3 == "control"' | wc -l)
 echo "mutants: ${#ids[@]} run of $(rows | wc -l) rows ($control control), $killed killed, $waived waived," \
-  "$(count SURVIVED) survived, $(count UNTESTED) untested, $(count NO-BUILD) not built, $(count GONE) gone"
+  "$(count SURVIVED) survived, $(count TIMED-OUT) timed out, $(count UNTESTED) untested, $(count NO-BUILD) not built," \
+  "$(count GONE) gone"
 if [ $(( killed + waived )) -ne ${#ids[@]} ] || [ "$waived" -gt "$waiver_limit" ]; then
   [ "$waived" -gt "$waiver_limit" ] && echo "more than $waiver_limit waivers"
   exit 1
