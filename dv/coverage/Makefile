@@ -32,8 +32,11 @@ VLT_RUN_FLAGS  := +verilator+rand+reset+2
 # ----------------------------------------------------------------------------
 # Test list
 # ----------------------------------------------------------------------------
-# The declarations of dv/tests.mk are read as they are. axi_mem_model is left
-# out because it exercises the memory model and no RTL.
+# The declarations of dv/tests.mk are read as they are. axi_mem_model and
+# decoder_model are left out because they exercise the behavioral models and
+# no RTL. The top-level tests
+# of the uplink build (top_*) and of the iterative build (iter_*) each tell
+# which points their build elaborates.
 TESTS           :=
 VERILATOR_TESTS :=
 
@@ -52,10 +55,11 @@ sim_test = $(eval $(call sim_test_rules,$(strip $(1)),$(strip $(2)),$(3),$(4),$(
 
 include $(ROOT)/dv/tests.mk
 
-COVERAGE_SKIP  := axi_mem_model
+COVERAGE_SKIP  := axi_mem_model decoder_model
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(TESTS))
 TOP_TESTS      := $(filter top_%,$(COVERAGE_TESTS))
-UNIT_TESTS     := $(filter-out $(TOP_TESTS),$(COVERAGE_TESTS))
+ITER_TESTS     := $(filter iter_%,$(COVERAGE_TESTS))
+UNIT_TESTS     := $(filter-out $(TOP_TESTS) $(ITER_TESTS),$(COVERAGE_TESTS))
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -133,13 +137,14 @@ $(foreach test,$(COVERAGE_TESTS),$(eval $(call run_rules,$(test))))
 # A failed run that dv/known_issues.txt lists does not fail the target, and
 # its data is left out of the merge like that of any failed run.
 RESULTS := $(TOP_TESTS:%=$(COVERAGE_BUILD)/run/%/result) \
+           $(ITER_TESTS:%=$(COVERAGE_BUILD)/run/%/result) \
            $(UNIT_TESTS:%=$(COVERAGE_BUILD)/run/%/result)
 
 coverage: $(RESULTS)
 	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) report
 
 report:
-	@status=0; top_data=; unit_data=; \
+	@status=0; top_data=; iter_data=; unit_data=; \
 	echo; echo "Coverage runs"; \
 	for test in $(COVERAGE_TESTS); do \
 	  result=$(COVERAGE_BUILD)/run/$$test/result; \
@@ -147,24 +152,26 @@ report:
 	  known=$$(awk -v n="$$test" '$$1 == n' $(KNOWN_ISSUES) 2>/dev/null); \
 	  if [ "$$verdict" = PASS ]; then \
 	    label=PASS; \
-	    case " $(TOP_TESTS) " in \
-	      *" $$test "*) top_data="$$top_data $(COVERAGE_BUILD)/run/$$test/coverage.dat" ;; \
-	      *)            unit_data="$$unit_data $(COVERAGE_BUILD)/run/$$test/coverage.dat" ;; \
-	    esac; \
+	    data=$(COVERAGE_BUILD)/run/$$test/coverage.dat; \
+	    case " $(TOP_TESTS) " in *" $$test "*) top_data="$$top_data $$data" ;; esac; \
+	    case " $(ITER_TESTS) " in *" $$test "*) iter_data="$$iter_data $$data" ;; esac; \
+	    case " $(UNIT_TESTS) " in *" $$test "*) unit_data="$$unit_data $$data" ;; esac; \
 	  elif [ -n "$$known" ]; then label=KNOWN-FAIL; \
 	  else label=FAIL; status=1; fi; \
-	  printf '  %-10s %-18s %s\n' "$$label" "$$test" "$${verdict#PASS}"; \
+	  printf '  %-10s %-24s %s\n' "$$label" "$$test" "$${verdict#PASS}"; \
 	done; \
-	if [ -z "$$top_data" ]; then echo "no top-level run produced coverage data"; exit 1; fi; \
+	if [ -z "$$top_data" ]; then echo "no top-level run of the uplink build produced coverage data"; exit 1; fi; \
+	if [ -z "$$iter_data" ]; then echo "no top-level run of the iterative build produced coverage data"; exit 1; fi; \
 	verilator_coverage --write $(COVERAGE_BUILD)/top.dat $$top_data > /dev/null || exit 1; \
-	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$top_data $$unit_data > /dev/null || exit 1; \
+	verilator_coverage --write $(COVERAGE_BUILD)/iter.dat $$iter_data > /dev/null || exit 1; \
+	verilator_coverage --write $(COVERAGE_BUILD)/merged.dat $$top_data $$iter_data $$unit_data > /dev/null || exit 1; \
 	verilator_coverage --write-info $(COVERAGE_BUILD)/merged.info $(COVERAGE_BUILD)/merged.dat > /dev/null || exit 1; \
 	$(PYTHON) $(ROOT)/dv/coverage/report.py \
 	  --root $(ROOT) \
 	  --uplink $(COVERAGE_BUILD)/top.dat \
+	  --iterative $(COVERAGE_BUILD)/iter.dat \
 	  --merged $(COVERAGE_BUILD)/merged.dat \
 	  --exclusions $(EXCLUSIONS) \
-	  --iterative-only rtl/ms_top_iterative.v,rtl/ms_llr_apri.v,rtl/ms_llr_apri_in.v,rtl/ms_llr_apri_unpack.v,rtl/ms_rot_spill.v,rtl/ms_pack_stream.v \
 	  --line-goal $(LINE_GOAL) \
 	  --branch-goal $(BRANCH_GOAL) \
 	  --missed $(COVERAGE_BUILD)/missed.txt \

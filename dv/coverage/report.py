@@ -172,13 +172,24 @@ def print_covergroups(points):
               + (f" missed: {' '.join(missed)}" if missed else ""))
 
 
+def check_goal(name, line_total, branch_total, args):
+    status = 0
+    if line_total < args.line_goal:
+        print(f"{name}: line coverage {line_total:.1f}% is below {args.line_goal:g}%")
+        status = 1
+    if branch_total < args.branch_goal:
+        print(f"{name}: branch coverage {branch_total:.1f}% is below {args.branch_goal:g}%")
+        status = 1
+    return status
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--root", required=True)
-    parser.add_argument("--uplink", required=True, help="merged data of the top-level runs")
+    parser.add_argument("--uplink", required=True, help="merged data of the uplink top-level runs")
+    parser.add_argument("--iterative", required=True, help="merged data of the iterative top-level runs")
     parser.add_argument("--merged", required=True, help="merged data of every run")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--iterative-only", default="")
     parser.add_argument("--line-goal", type=float, default=90.0)
     parser.add_argument("--branch-goal", type=float, default=90.0)
     parser.add_argument("--missed", required=True)
@@ -187,6 +198,7 @@ def main():
 
     try:
         uplink_keys = set(code_points(root, read_points(args.uplink)))
+        iterative_keys = set(code_points(root, read_points(args.iterative)))
         merged_points = read_points(args.merged)
         merged = code_points(root, merged_points)
         waived = read_exclusions(root, args.exclusions)
@@ -206,29 +218,27 @@ def main():
             print(f"coverage report: exclusion on line {number} matches no coverage point")
             status = 1
 
-    # Uplink build and iterative-only code
-    iterative_files = {path for path in args.iterative_only.split(",") if path}
-    missing = [path for path in iterative_files if not os.path.exists(os.path.join(root, path))]
-    if missing:
-        print(f"coverage report: no such file {' '.join(missing)}")
-        return 1
-    uplink = {k: v for k, v in merged.items() if k in uplink_keys and k[0] not in iterative_files}
-    iterative = {k: v for k, v in merged.items() if k not in uplink}
-    if not uplink:
-        print("coverage report: no RTL point of the uplink build")
-        return 1
+    # Each build counts the points that its top-level testbench elaborates,
+    # reached by any run. A point of both builds is in both figures.
+    uplink = {k: v for k, v in merged.items() if k in uplink_keys}
+    iterative = {k: v for k, v in merged.items() if k in iterative_keys}
+    other = {k: v for k, v in merged.items() if k not in uplink_keys and k not in iterative_keys}
+    for name, points in (("uplink", uplink), ("iterative", iterative)):
+        if not points:
+            print(f"coverage report: no RTL point of the {name} build")
+            return 1
 
-    line_total, branch_total = print_table("Uplink build (points elaborated in the top-level testbench)",
-                                           tally(uplink))
-    if iterative:
-        print_table("Code outside the uplink build (iterative-only, and the macro-mapped RAM wrappers)", tally(iterative))
-    measured = {key[0] for key in merged}
-    for path in sorted(iterative_files - measured):
-        print(f"  {os.path.basename(path):<28} no passing run elaborates it")
+    uplink_lines, uplink_branches = print_table(
+        "Uplink build (points elaborated in the uplink top-level testbench)", tally(uplink))
+    iterative_lines, iterative_branches = print_table(
+        "Iterative build (points elaborated in the iterative top-level testbench)", tally(iterative))
+    if other:
+        print_table("Code that neither top level elaborates (unit test configurations, macro-mapped RAM wrappers)",
+                    tally(other))
     print(f"\n  {len(waived)} exclusions from {os.path.relpath(args.exclusions, root)}")
 
     with open(args.missed, "w", encoding="utf-8") as missed:
-        for section, points in (("uplink", uplink), ("iterative", iterative)):
+        for section, points in (("uplink", uplink), ("iterative", iterative), ("other", other)):
             for (path, line, column, kind, arm), entry in sorted(points.items()):
                 if entry["count"] == 0:
                     missed.write(f"{section:<9} {path}:{line}:{column} {kind} {arm}\n")
@@ -239,12 +249,8 @@ def main():
     print_covergroups(merged_points)
 
     print()
-    if line_total < args.line_goal:
-        print(f"line coverage {line_total:.1f}% is below {args.line_goal:g}%")
-        status = 1
-    if branch_total < args.branch_goal:
-        print(f"branch coverage {branch_total:.1f}% is below {args.branch_goal:g}%")
-        status = 1
+    status |= check_goal("uplink build", uplink_lines, uplink_branches, args)
+    status |= check_goal("iterative build", iterative_lines, iterative_branches, args)
     return status
 
 
