@@ -70,6 +70,12 @@ $(call top_test, top_read_hold,        35,  read_hold,    read_hold,        +wat
 $(call top_test, top_races,            36,  races,        races,            +watchdog=1500000)
 $(call top_test, top_wrr,              37,  wrr,          wrr,              +watchdog=1500000)
 $(call top_test, top_reset_points,     38,  reset_points, reset_points,     +watchdog=1500000 $(TOP_RESET_AT), ms_top_uplink)
+$(call top_test, top_cmpl_last,        39,  cmpl_last,    cmpl_last,        +watchdog=600000)
+$(call top_test, top_fence,            40,  fence,        fence,            +watchdog=600000)
+$(call top_test, top_stats,            41,  stats,        stats,            +watchdog=600000)
+$(call top_test, top_err_clear,        42,  err_clear,    err_clear,        +watchdog=1500000)
+$(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +watchdog=1500000)
+$(call top_test, top_apb_reset,        44,  apb_reset,    apb_reset,        +watchdog=600000, ms_top_uplink)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
@@ -174,5 +180,6 @@ $(call iter_test, iter_spill_write_error, 128, iter_faults,       iter_spill_wri
 $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpressure,      +watchdog=1500000 $(TOP_AXI_HOLD))
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
+$(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
