@@ -60,13 +60,12 @@ run_test() {
   cat "$1/build/tests/sim/$2/result" 2> /dev/null || echo "FAIL no result"
 }
 
-# A run counts only if the testbench started, which is told by the first
-# line that its unchanged run printed. A simulator build error prints no
-# testbench line.
+# A run counts only if the testbench started, which shows as a line of
+# its own output. A simulator build error prints only diagnostics of the
+# form "file:line: error: ..." or "tool: note: ...".
 started() {
-  local first
-  first=$(head -n 1 "$work/baseline/$2/build/tests/sim/$2/sim.log" 2> /dev/null)
-  [ -n "$first" ] && grep -qxF -- "$first" "$1/build/tests/sim/$2/sim.log" 2> /dev/null
+  grep -v -E '^[^[:space:]]+: (error|warning|note)[: ]' "$1/build/tests/sim/$2/sim.log" 2> /dev/null |
+    grep -q -E '^[^[:space:]]'
 }
 
 # A test that fails without a fault can kill nothing
