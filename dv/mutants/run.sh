@@ -64,8 +64,8 @@ run_test() {
 # its own output. A simulator build error prints only diagnostics of the
 # form "file:line: error: ..." or "tool: note: ...".
 started() {
-  grep -v -E '^[^[:space:]]+: (error|warning|note)[: ]' "$1/build/tests/sim/$2/sim.log" 2> /dev/null |
-    grep -q -E '^[^[:space:]]'
+  awk '/^[^[:space:]]/ && !/^[^[:space:]]+: (error|warning|note)[: ]/ { found = 1 }
+       END { exit !found }' "$1/build/tests/sim/$2/sim.log" 2> /dev/null
 }
 
 # A test that fails without a fault can kill nothing
