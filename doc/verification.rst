@@ -1083,33 +1083,85 @@ c_apb_error              An APB access answered with PSLVERR
 
 dv/mutants/draw.sh draws one-line faults on RTL lines chosen with shuf, half
 in control logic (conditions, comparisons, flags) and half in data logic
-(signs, constants, bitwise operators, shifts, dropped terms), at most four of
-a class per unit. A later draw only appends rows, and takes only lines whose
-text is unique in their file and not yet in the table, because the runner
-finds a moved line by its text. Each row of dv/mutants/table.rst names the
-test that must fail on the fault, or reads waived. At most two rows may be
-waived, each with a reason in the table.
+(signs, constants, bitwise operators, shifts, dropped terms), with a limit on
+the faults of a class per unit. A later draw only adds rows, and takes only
+lines whose text is unique in their file and not yet in the table, because
+the runner finds a moved line by its text. Each row of dv/mutants/table.rst
+names the test that must fail on the fault, or reads waived. At most two
+rows may be waived, each with a reason in the table. The faults are
+deliberate test bugs, applied to copies and never to the product.
+
+A default draw takes every RTL file except those of the iterative build
+only. ``draw.sh --iterative`` takes exactly the logic of the iterative build:
+the files that only that build holds (ms_top_iterative.v, ms_llr_apri.v,
+ms_llr_apri_in.v, ms_llr_apri_unpack.v, ms_rot_spill.v, ms_pack_stream.v),
+and in ms_rot.v and ms_dma_wr.v the lines of the ``ITERATIVE != 0``
+generate blocks, the lines that name the spill, reload or a-priori logic,
+and the lines that continue such a statement. Its faults in ms_rot and
+ms_dma are given iter_spill_reload, and the others iter_decoder_stalls.
 
 dv/mutants/run.sh first runs every named test on an unchanged copy. It then
-applies each fault to its own copy of the repository, elaborates the build
-that holds the file and runs the named test. A failed test or a watchdog is a
-kill. ``make mutants`` runs every row with one job per core and fails on a
-survivor that is not waived, a test that fails without its fault, a fault that
-does not elaborate, a row whose line is gone and more than two waivers.
+applies each fault to its own copy of the repository, elaborates every build
+whose file list holds the file, so that a line generated only with
+ITERATIVE = 1 is elaborated too, and runs the named test. A failed test, a
+failed assertion or the cycle watchdog is a kill. A wall-clock time-out is
+not, and neither is a run whose testbench never printed its first line,
+which is how a build error of the simulator shows. ``make mutants`` runs
+every row with one job per core and fails on a survivor that is not waived,
+a test that fails without its fault, a time-out, a fault that does not
+build, a row whose line is gone and more than two waivers.
 
-The table holds 30 rows, 15 of them in control logic. The first draw gave
-M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and a
-second draw added M31 to M34. The result of ``make mutants`` on the 8-core
-build machine (1 minute 53 seconds) is given in the following table.
+The table holds 40 rows, 20 of them in control logic. The first draw gave
+M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
+a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
+seed 3, at most two faults of a class per unit) added M35 to M44 from the
+iterative build, five of them in control logic, as listed in the following
+table.
 
-=======  =====  ===============================================================
-Outcome  Rows   Faults
-=======  =====  ===============================================================
-Killed   28     Every row not listed below
-Waived   2      M10, M34
-=======  =====  ===============================================================
+=====  =====================  ======================  =====================
+Fault  Location               Change                  Test
+=====  =====================  ======================  =====================
+M35    ms_llr_apri_in.v       Frame-done slot match   iter_decoder_stalls
+                              inverted
+M36    ms_llr_apri.v          Group-0 stage-1 enable  iter_decoder_stalls
+                              taken on any valid
+M37    ms_dma_wr.v            Spill source pick       iter_spill_reload
+                              inverted
+M38    ms_dma_wr.v            Spill end of the job    iter_spill_reload
+                              pair inverted
+M39    ms_pack_stream.v       TLAST beat count test   iter_decoder_stalls
+                              inverted
+M40    ms_pack_stream.v       Emitted beat added to   iter_decoder_stalls
+                              the byte count
+M41    ms_llr_apri.v          Saturated term loses    iter_decoder_stalls
+                              its sign bit
+M42    ms_pack_stream.v       Room test subtracts     iter_decoder_stalls
+                              the vector bytes
+M43    ms_llr_apri.v          Level sum drops its     iter_decoder_stalls
+                              fourth term
+M44    ms_rot.v               APRIORI flag ORed with  iter_spill_reload
+                              the not-EMPTY term
+=====  =====================  ======================  =====================
 
-Six faults survived the tests first named for them. Their resolutions are
+The result of ``make mutants JOBS=1`` on the 8-core build machine, run with
+one job because the machine was shared, is given in the following table.
+The run took 8 minutes 41 seconds.
+
+========  =====  ==============================================================
+Outcome   Rows   Faults
+========  =====  ==============================================================
+Killed    37     Every row not listed below
+Waived    2      M10, M34
+Survived  1      M36
+========  =====  ==============================================================
+
+Every fault of the third draw except M36 was killed by the test drawn for
+it. M35 and M42 stop the a-priori frames or the extrinsic beats, so the ring
+stays full until the testbench check fires, M37, M38 and M44 break the
+spilled context or the job end, and the others change an extrinsic beat or a
+CLIPPED count that the scoreboard compares with the model.
+
+Seven faults survived the tests first named for them. Their resolutions are
 listed in the following table.
 
 =====  ======================  ================================================
@@ -1136,6 +1188,19 @@ M10    ent_aborted_q reset     Waived. Every entry is written on allocation
 M34    Reset value of          Waived. The narrower zero is extended to the
        llr_rec_rd_q 2 bits     same value, so the elaborated logic is equal.
        wide                    eqy did not finish on ms_llr in 5 minutes.
+M36    Group-0 stage-1 enable  Open, and make mutants fails on it. The three
+       of the a-priori terms   registers it loads are read only in the cycle
+       taken on any valid      after a group-0 stage-1 cycle, which loads
+                               them in both versions, so the extra loads are
+                               never seen and the fault is believed
+                               equivalent. No proof finished: eqy did not
+                               finish partitioning ms_llr_apri behind the
+                               stage registers of ms_llr_metric in 11
+                               minutes, and a k-induction of depth 3 on the
+                               Yosys equivalence miter, with the three
+                               registers left unmatched, did not finish in 15
+                               minutes. The two waivers are used, so the row
+                               can only close by a proof.
 =====  ======================  ================================================
 
 3.4 Not Covered Yet
@@ -1635,22 +1700,24 @@ a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
 7 Coverage
 ==========
 
-``make coverage`` builds every top-level test of the uplink build and every
-unit test of dv/tests.mk under Verilator with line and user coverage, runs
-each on its own seed and plusargs, and merges the coverage data of the
-passing runs with verilator_coverage. axi_mem_model is left out because it
-exercises no RTL. dv/coverage/report.py then prints line and branch figures
-for every file of rtl/, the cover properties and the covergroup bins. Tests
-with the same top, sources and parameters share one build, and a
-``-G NAME=VALUE`` plusarg of dv/tests.mk is applied when the model is built.
-Everything is written below build/coverage, and the points never reached
-are listed in build/coverage/missed.txt.
+``make coverage`` builds every top-level test of both builds (top_* for the
+uplink build, iter_* for the iterative build) and every unit test of
+dv/tests.mk under Verilator with line and user coverage, runs each on its
+own seed and plusargs, and merges the coverage data of the passing runs with
+verilator_coverage. axi_mem_model and decoder_model are left out because
+they exercise the behavioral models and no RTL. dv/coverage/report.py then
+prints line and branch figures for every file of rtl/ in each build, the
+cover properties and the covergroup bins. Tests with the same top, sources
+and parameters share one build, so the iterative tests share one model, and
+a ``-G NAME=VALUE`` plusarg of dv/tests.mk is applied when the model is
+built. Everything is written below build/coverage, and the points never
+reached are listed in build/coverage/missed.txt.
 
 The target fails on a failed build or run, a run that writes no coverage
-data, an exclusion that matches no line or no coverage point, and a line or
-branch total of the uplink build below 90 %. A failed run that
-dv/known_issues.txt lists does not fail the target, but its data is left
-out of the merge.
+data, a build without a passing top-level run, an exclusion that matches no
+line or no coverage point, and a line or branch total below 90 % in either
+build. A failed run that dv/known_issues.txt lists does not fail the target,
+but its data is left out of the merge.
 
 7.1 Measurement
 ---------------
@@ -1663,17 +1730,20 @@ instances and parameter sets of a module are merged.
 A line is a source line of a statement block or of a decision arm, as
 Verilator records them. Continuous assignments carry no coverage point in
 Verilator, so logic written as ``assign`` is not measured, and files made
-only of assignments and instances (ms_top.v, ms_top_uplink.v) have no
-points. A branch is one arm of a decision: the true and the false arm of
-every ``if`` (an absent ``else`` included), the two arms of every ``?:``,
-and every case item including ``default``. Toggle and expression coverage
-are not measured.
+only of assignments and instances (ms_top.v, ms_top_uplink.v,
+ms_top_iterative.v) have no points. A branch is one arm of a decision: the
+true and the false arm of every ``if`` (an absent ``else`` included), the two
+arms of every ``?:``, and every case item including ``default``. Toggle and
+expression coverage are not measured.
 
-The uplink figures count the points that the top-level testbench
-elaborates, reached by any run. Points that only an iterative
-configuration elaborates (ITERATIVE = 1 in the unit tests), and every point
-of ms_llr_apri.v, ms_pack_stream.v and ms_top_iterative.v, are reported
-apart as iterative-only and do not enter the 90 % check.
+Each build counts the points that its own top-level testbench elaborates,
+reached by any passing run. The uplink figures therefore hold the
+``ITERATIVE == 0`` arms of the shared files, and the iterative figures hold
+the ``ITERATIVE != 0`` arms and the files of the iterative build only
+(ms_llr_apri.v, ms_llr_apri_in.v, ms_llr_apri_unpack.v, ms_rot_spill.v,
+ms_pack_stream.v). A point of a shared file is counted in both builds.
+Points that neither top level elaborates (unit test configurations and the
+macro-mapped RAM wrappers) are reported apart and do not enter the checks.
 
 7.2 Exclusions
 --------------
