@@ -1765,49 +1765,64 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The full run took 4 minutes 29 seconds on the 8-core build machine, and
-every test passed under Verilator. The figures below are from that run with
-the two exclusions.
+``make coverage JOBS=2`` took 35 minutes 10 seconds on the 8-core build
+machine, which other work was loading at the time, and every test passed
+under Verilator. The iterative tests share one model, and the slowest of
+them ran for 142 seconds (iter_err_clear) and 131 seconds
+(iter_decoder_stalls), so all 16 are kept. The figures below are from that
+run with the two exclusions, and no exclusion was added for the iterative
+build.
 
 The uplink figures per unit are listed in the following table.
 
 =========  ================  ========  ================  ========
 Unit       Lines             %         Branches          %
 =========  ================  ========  ================  ========
-rtl/lib    53 / 53           100.0     30 / 31           96.8
+rtl/lib    53 / 53           100.0     31 / 31           100.0
 ms_regs    222 / 223         99.6      97 / 98           99.0
 ms_jobq    261 / 261         100.0     123 / 123         100.0
 ms_dma     419 / 419         100.0     209 / 209         100.0
 ms_tile    68 / 68           100.0     48 / 48           100.0
 ms_sqrd    776 / 776         100.0     328 / 329         99.7
-ms_rot     208 / 210         99.0      105 / 106         99.1
+ms_rot     222 / 222         100.0     112 / 112         100.0
 ms_span    250 / 250         100.0     144 / 144         100.0
-ms_llr     284 / 284         100.0     103 / 103         100.0
-ms_pack    268 / 268         100.0     104 / 105         99.0
-Total      2809 / 2812       99.9      1291 / 1296       99.6
+ms_llr     283 / 283         100.0     103 / 103         100.0
+ms_pack    269 / 269         100.0     104 / 105         99.0
+Total      2823 / 2824       99.96     1299 / 1302       99.77
 =========  ================  ========  ================  ========
 
-The code outside the uplink build is reported apart. The iterative-only code
-(ms_llr_apri.v, ms_pack_stream.v and the iterative parts of ms_dma_wr.v and
-ms_llr.v) measured 136 of 136 lines and 63 of 63 branches. The macro-mapped
-RAM wrappers, which only the test ram_macro runs, show their macro choice
-functions as never reached, because those run at elaboration.
-ms_top_iterative.v has no figure because the iterative build has no
-top-level test.
+The iterative figures per unit are listed in the following table.
 
-The points never reached are listed in the following table.
+=========  ================  ========  ================  ========
+Unit       Lines             %         Branches          %
+=========  ================  ========  ================  ========
+rtl/lib    53 / 53           100.0     31 / 31           100.0
+ms_regs    222 / 223         99.6      97 / 98           99.0
+ms_jobq    261 / 261         100.0     123 / 123         100.0
+ms_dma     430 / 430         100.0     213 / 213         100.0
+ms_tile    68 / 68           100.0     48 / 48           100.0
+ms_sqrd    776 / 776         100.0     328 / 329         99.7
+ms_rot     313 / 313         100.0     170 / 170         100.0
+ms_span    250 / 250         100.0     144 / 144         100.0
+ms_llr     558 / 558         100.0     233 / 233         100.0
+ms_pack    300 / 300         100.0     126 / 127         99.2
+Total      3231 / 3232       99.97     1513 / 1516       99.80
+=========  ================  ========  ================  ========
+
+The macro-mapped RAM wrappers, which only the test ram_macro runs, are
+reported apart and show their macro choice functions as never reached,
+because those run at elaboration.
+
+The points never reached are the same three in both builds, as listed in
+the following table.
 
 ==================  ====  ===================================================
 File                Line  Arm
 ==================  ====  ===================================================
-ms_ram_1r1w.v       65    ``?:`` false arm, the zero read of an address past
-                          a depth that is not a power of two
 ms_regs.v           477   ``default`` of the ring register write decode, a
                           write to a ring offset that holds no writable
                           register
-ms_rot_mac.v        363   ``else`` of the exponent shift, a block exponent
-                          below 2 that shifts left
-ms_pack_beat.v      246   ``else`` of a condition that every run takes
+ms_pack_beat.v      252   ``else`` of a condition that every run takes
 ms_sqrd_recip.v     237   ``?:`` true arm, the saturation of the reciprocal
                           at 65,535, which no test reaches
 ==================  ====  ===================================================
@@ -1816,10 +1831,11 @@ ms_sqrd_recip.v     237   ``?:`` true arm, the saturation of the reciprocal
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data, 29 of 29, among them c_tags_full, c_ar_stall,
+in the merged data, 33 of 33, among them c_tags_full, c_ar_stall,
 c_writes_full, c_read_error and c_write_error of ms_dma, c_partial_close,
 c_wr_stall and c_stream_stall of ms_pack, c_tile_switch_full_rate,
-c_marker_mid_tile and c_no_credit of ms_rot, c_marker, c_full_list and
+c_marker_mid_tile, c_no_credit, c_apri_wait and c_spill_stall of ms_rot,
+c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
 c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
 ms_tile, and the port checker's points listed in section 3.2.
 
