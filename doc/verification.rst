@@ -1145,7 +1145,10 @@ M44    ms_rot.v               APRIORI flag ORed with  iter_spill_reload
 
 The result of ``make mutants JOBS=1`` on the 8-core build machine, run with
 one job because the machine was shared, is given in the following table.
-The run took 8 minutes 41 seconds.
+The run took 8 minutes 41 seconds. After a later change to ms_rot_spill.v
+(the skid register on the spill queue output), the rows drawn for
+iter_spill_reload (M37, M38, M44) were run again with dv/mutants/run.sh and
+were killed. The other rows were not run again.
 
 ========  =====  ==============================================================
 Outcome   Rows   Faults
@@ -1771,7 +1774,8 @@ under Verilator. The iterative tests share one model, and the slowest of
 them ran for 142 seconds (iter_err_clear) and 131 seconds
 (iter_decoder_stalls), so all 16 are kept. The figures below are from that
 run with the two exclusions, and no exclusion was added for the iterative
-build.
+build. The run predates the skid register on the spill queue output of
+ms_rot_spill.v, and coverage was not measured again after that change.
 
 The uplink figures per unit are listed in the following table.
 
