@@ -1087,8 +1087,9 @@ in control logic (conditions, comparisons, flags) and half in data logic
 the faults of a class per unit. A later draw only adds rows, and takes only
 lines whose text is unique in their file and not yet in the table, because
 the runner finds a moved line by its text. Each row of dv/mutants/table.rst
-names the test that must fail on the fault, or reads waived. At most two
-rows may be waived, each with a reason in the table. The faults are
+names the test that must fail on the fault, reads eqy for a fault proved
+equivalent by an eqy script in dv/mutants/proofs, or reads waived. At most
+two rows may be waived, each with a reason in the table. The faults are
 deliberate test bugs, applied to copies and never to the product.
 
 A default draw takes every RTL file except those of the iterative build
@@ -1106,7 +1107,9 @@ whose file list holds the file, so that a line generated only with
 ITERATIVE = 1 is elaborated too, and runs the named test. A failed test, a
 failed assertion or the cycle watchdog is a kill. A wall-clock time-out is
 not, and neither is a run whose testbench never printed its first line,
-which is how a build error of the simulator shows. ``make mutants`` runs
+which is how a build error of the simulator shows. A row that reads eqy is
+proved instead: its script compares the faulty copy with the unchanged RTL,
+and only a completed proof of equivalence counts. ``make mutants`` runs
 every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
@@ -1143,19 +1146,20 @@ M44    ms_rot.v               APRIORI flag ORed with  iter_spill_reload
                               the not-EMPTY term
 =====  =====================  ======================  =====================
 
-The result of ``make mutants JOBS=1`` on the 8-core build machine, run with
-one job because the machine was shared, is given in the following table.
-The run took 8 minutes 41 seconds. After a later change to ms_rot_spill.v
-(the skid register on the spill queue output), the rows drawn for
-iter_spill_reload (M37, M38, M44) were run again with dv/mutants/run.sh and
-were killed. The other rows were not run again.
+The third draw was first run with ``make mutants JOBS=1`` on the shared
+build machine, in 8 minutes 41 seconds: 37 rows were killed, M10 and M34
+were waived and M36 survived. M34 was then proved equivalent by
+dv/mutants/proofs/M34.eqy (about three minutes with four jobs), which
+freed a waiver for M36. The same proof with the pointer reset to one instead
+fails. The outcome of the table as it stands is given in the following
+table, and the CI run of ``make mutants`` repeats it.
 
 ========  =====  ==============================================================
 Outcome   Rows   Faults
 ========  =====  ==============================================================
 Killed    37     Every row not listed below
-Waived    2      M10, M34
-Survived  1      M36
+Proved    1      M34
+Waived    2      M10, M36
 ========  =====  ==============================================================
 
 Every fault of the third draw except M36 was killed by the test drawn for
@@ -1188,22 +1192,19 @@ M19    Layer 0 enables all     Killed by llr_uplink, which compares all 32
 M10    ent_aborted_q reset     Waived. Every entry is written on allocation
        to 1                    before it is read, so the reset value is never
                                seen.
-M34    Reset value of          Waived. The narrower zero is extended to the
-       llr_rec_rd_q 2 bits     same value, so the elaborated logic is equal.
-       wide                    eqy did not finish on ms_llr in 5 minutes.
-M36    Group-0 stage-1 enable  Open, and make mutants fails on it. The three
-       of the a-priori terms   registers it loads are read only in the cycle
-       taken on any valid      after a group-0 stage-1 cycle, which loads
-                               them in both versions, so the extra loads are
-                               never seen and the fault is believed
-                               equivalent. No proof finished: eqy did not
-                               finish partitioning ms_llr_apri behind the
-                               stage registers of ms_llr_metric in 11
-                               minutes, and a k-induction of depth 3 on the
-                               Yosys equivalence miter, with the three
-                               registers left unmatched, did not finish in 15
-                               minutes. The two waivers are used, so the row
-                               can only close by a proof.
+M34    Reset value of          Proved equivalent by eqy, with the submodules
+       llr_rec_rd_q 2 bits     of ms_llr as black boxes. The narrower zero is
+       wide                    extended to the same value.
+M36    Group-0 stage-1 enable  Waived. The three registers it loads are read
+       of the a-priori terms   only in the cycle after a group-0 stage-1
+       taken on any valid      cycle, which loads them in both versions, so
+                               the extra loads are never seen. No proof
+                               finished: eqy did not finish partitioning
+                               ms_llr_apri behind the stage registers of
+                               ms_llr_metric in 11 minutes, and a
+                               k-induction of depth 3 on the Yosys
+                               equivalence miter did not finish in 15
+                               minutes.
 =====  ======================  ================================================
 
 3.4 Not Covered Yet

@@ -76,6 +76,29 @@ baseline() {
 }
 
 # ----------------------------------------------------------------------------
+# Equivalence proof of one fault
+# ----------------------------------------------------------------------------
+# proofs/<id>.eqy reads the unchanged RTL from gold/ and the faulty copy from
+# gate/ of its run folder.
+prove() {
+  local id=$1 dir=$2 location=$3 config=$here/proofs/$1.eqy proof=$2/proof
+  if [ ! -f "$config" ]; then
+    echo "$id SURVIVED   $location (no proof script)"
+    return
+  fi
+  rm -rf "$proof" && mkdir -p "$proof/gold" "$proof/gate"
+  cp -r "$root/rtl" "$proof/gold/" && cp -r "$dir/rtl" "$proof/gate/"
+  cp "$config" "$proof/$id.eqy"
+  (cd "$proof" && timeout --kill-after=10 "${MUTANT_PROOF_TIMEOUT:-1200}" \
+     eqy -j "${MUTANT_PROOF_JOBS:-2}" -f "$id.eqy" > eqy.log 2>&1)
+  if [ $? = 0 ] && grep -q 'Successfully proved designs equivalent' "$proof/eqy.log"; then
+    echo "$id PROVED     $location (eqy)"
+  else
+    echo "$id SURVIVED   $location (no proof of equivalence, see $proof/eqy.log)"
+  fi
+}
+
+# ----------------------------------------------------------------------------
 # One mutant: copy, apply, build, run, judge
 # ----------------------------------------------------------------------------
 one() {
@@ -100,7 +123,7 @@ one() {
     fi
     return
   fi
-  if ! grep -qx "$test PASS" "$work/baseline.txt"; then
+  if [ "$test" != eqy ] && ! grep -qx "$test PASS" "$work/baseline.txt"; then
     echo "$id UNTESTED   $location $test (fails without the fault)"
     return
   fi
@@ -108,6 +131,13 @@ one() {
   copy_repo "$dir"
   awk -v n="$line" -v new="$new" 'NR == n { match($0, /^[ \t]*/); $0 = substr($0, 1, RLENGTH) new } { print }' \
     "$dir/$file" > "$dir/mutant.v" && mv "$dir/mutant.v" "$dir/$file"
+
+  # An equivalent fault is proved by eqy against the unchanged RTL, and only
+  # a completed proof of equivalence counts
+  if [ "$test" = eqy ]; then
+    prove "$id" "$dir" "$location"
+    return
+  fi
   if ! builds "$dir" "$file"; then
     echo "$id NO-BUILD   $location"
     return
@@ -141,7 +171,7 @@ if [ ${#ids[@]} -eq 0 ]; then
   exit 1
 fi
 export MUTANT_TABLE=$table MUTANT_BUILD=$work
-rows | awk -F'\t' '$8 != "waived" { print $8 }' | sort -u | xargs -r -P "$jobs" -n 1 "$0" --baseline > "$work/baseline.txt"
+rows | awk -F'\t' '$8 != "waived" && $8 != "eqy" { print $8 }' | sort -u | xargs -r -P "$jobs" -n 1 "$0" --baseline > "$work/baseline.txt"
 printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -n 1 "$0" --one | sort | tee "$work/summary.txt"
 grep -v ' PASS$' "$work/baseline.txt" | sed 's/^/baseline failed: /'
 
@@ -150,11 +180,12 @@ count() {
 }
 killed=$(count KILLED)
 waived=$(count WAIVED)
+proved=$(count PROVED)
 control=$(rows | awk -F'\t' '$3 == "control"' | wc -l)
-echo "mutants: ${#ids[@]} run of $(rows | wc -l) rows ($control control), $killed killed, $waived waived," \
+echo "mutants: ${#ids[@]} run of $(rows | wc -l) rows ($control control), $killed killed, $proved proved equivalent, $waived waived," \
   "$(count SURVIVED) survived, $(count TIMED-OUT) timed out, $(count UNTESTED) untested, $(count NO-BUILD) not built," \
   "$(count GONE) gone"
-if [ $(( killed + waived )) -ne ${#ids[@]} ] || [ "$waived" -gt "$waiver_limit" ]; then
+if [ $(( killed + proved + waived )) -ne ${#ids[@]} ] || [ "$waived" -gt "$waiver_limit" ]; then
   [ "$waived" -gt "$waiver_limit" ] && echo "more than $waiver_limit waivers"
   exit 1
 fi
