@@ -18,7 +18,7 @@ SLANG_WAIVERS     := rtl/lint/slang.f
 include tools/tools.mk
 
 .PHONY: all lint lint-macros test test-sim test-model elab clean tools-check tools-versions check-header
-.PHONY: synth synth-unit pnr check-flow-home coverage formal mutants
+.PHONY: synth synth-uplink synth-iterative synth-unit pnr check-flow-home coverage formal mutants
 
 all: lint test elab
 
@@ -86,11 +86,17 @@ SYN_SOURCES = rtl/lib/ms_ram_1rw_macro.v rtl/lib/ms_ram_1r1w_macro.v rtl/lib/ms_
 SYN_DEFINES = MS_RAM_MACROS
 SYN_PATHS   = 10
 
-# The high effort also builds at the default one and keeps the better, which
-# recovers the few picoseconds that a build of the whole block can miss by.
-synth: SYNTH_EFFORT = high
-synth: check-flow-home
-	$(call SYNTH_TIMED,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(TOP.uplink),$(SYN_PATHS))
+# make synth times both builds, one after the other because each needs about
+# half of the machine's memory. The high effort also builds at the default
+# one and keeps the better, which recovers the few picoseconds that a build
+# of the whole block can miss by.
+synth: synth-uplink synth-iterative
+
+synth-uplink synth-iterative: SYNTH_EFFORT = high
+synth-uplink synth-iterative: synth-%: check-flow-home
+	$(call SYNTH_TIMED,$(TOP.$*),$(call RTL_LIST,$*),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(TOP.$*),$(SYN_PATHS))
+
+synth-iterative: | synth-uplink
 
 synth-unit: check-flow-home
 	@test -n "$(UNIT)" || { echo "make synth-unit: set UNIT, for example UNIT=ms_span"; exit 1; }
@@ -177,7 +183,7 @@ $(FORMAL_PROOFS:%=formal-%): formal-%:
 # ----------------------------------------------------------------------------
 tools-check:
 	@missing=0; \
-	for tool in make $(CC) $(PYTHON) verilator slang sby yosys timeout $(TOOLS_CI); do \
+	for tool in make $(CC) $(PYTHON) verilator slang sby eqy yosys timeout $(TOOLS_CI); do \
 	  if command -v $$tool > /dev/null; then echo "found $$tool"; \
 	  else echo "missing tool: $$tool"; missing=1; fi; \
 	done; \
