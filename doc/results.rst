@@ -24,14 +24,16 @@ buffers, so it is lower wherever one register drives many loads. Only the
 estimate decides whether a run passes. Section 2 compares both with a routed
 unit.
 
-1.2 Uplink Build and Units
---------------------------
+1.2 Builds and Units
+--------------------
 
 The results are listed in the following table. Each row was measured by the
-make target in its first column. ``make synth`` runs at the high effort,
-which also builds at the default one and keeps the better, and
-``make synth-unit`` at the default effort. The rows of the uplink build and
-ms_sqrd were run on the current RTL and constraints. The other rows were
+make target in its first column. ``make synth`` runs both builds at the
+high effort, which also builds at the default one and keeps the better, and
+``make synth-unit`` at the default effort. The row of the iterative build
+was run on the current RTL, that of the uplink build on the RTL before WLAST
+was gated with WVALID, and both with the current constraints, as was the row
+of ms_sqrd. The other rows were
 measured before the port delays moved to the virtual clock, those of ms_jobq,
 ms_rot, ms_span, ms_llr and ms_pack on the current RTL, and those of ms_regs,
 ms_dma and ms_tile on an earlier revision of it. The synthesis tool gives up any slack
@@ -42,6 +44,7 @@ Target                             Slack    Netlist  Area       Cells      Macro
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
 synth (ms_top_uplink)              +4       -380.4   164,256.3  950,763    59
+synth (ms_top_iterative)           +3       -962.6   185,081.8  1,063,136  82
 synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
 synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
 synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
@@ -58,6 +61,13 @@ The uplink build has 180,393 registers. Its macros are 16 fakeram7_256x32
 decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
 channel store is built from flip-flops, because each of its 16 bank halves
 holds 1,568 bits.
+
+The iterative build has 203,588 registers and 82 macros, those of the uplink
+build plus 11 fakeregfile_32x46 and 12 fakeregfile_128x64 for the stores of
+the iterative logic. Its netlist slack is set by the spill queue entry of
+ms_rot (the job-end bit of its output register) through the spill queue
+control of ms_dma (to wq_room_q), whose nets fan out widely before
+buffering. The synthesis estimate of the placed design meets it.
 
 1.3 Paths at the Limit
 ----------------------
