@@ -30,10 +30,8 @@ unit.
 The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs both builds at the
 high effort, which also builds at the default one and keeps the better, and
-``make synth-unit`` at the default effort. The row of the iterative build
-was run on the current RTL, that of the uplink build on the RTL before WLAST
-was gated with WVALID, and both with the current constraints, as was the row
-of ms_sqrd. The other rows were
+``make synth-unit`` at the default effort. The rows of both builds were run
+on the current RTL and constraints, as was the row of ms_sqrd. The other rows were
 measured before the port delays moved to the virtual clock, those of ms_jobq,
 ms_rot, ms_span, ms_llr and ms_pack on the current RTL, and those of ms_regs,
 ms_dma and ms_tile on an earlier revision of it. The synthesis tool gives up any slack
@@ -43,7 +41,7 @@ beyond the constraint for area, so a met run shows only a few picoseconds.
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +4       -380.4   164,256.3  950,763    59
+synth (ms_top_uplink)              +5       -305.6   163,777.3  946,051    59
 synth (ms_top_iterative)           +3       -962.6   185,081.8  1,063,136  82
 synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
 synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
@@ -56,7 +54,7 @@ synth-unit UNIT=ms_llr             +0.3     -168.6   23,646.9   186,546    0
 synth-unit UNIT=ms_pack            +1       +159.7   3,303.8    17,872     8
 =================================  =======  =======  =========  =========  ======
 
-The uplink build has 180,393 registers. Its macros are 16 fakeram7_256x32
+The uplink build has 180,395 registers. Its macros are 16 fakeram7_256x32
 (vector store banks), 9 fakeram7_64x256 (Q^H and R records of the
 decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
 channel store is built from flip-flops, because each of its 16 bank halves
@@ -96,15 +94,17 @@ ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +210.5   Write data multiplexer
          axi_wdata                                      to the port
 =======  ====================================  =======  =======================
 
-The netlist slack of the uplink build is set by ms_rot (u_mac.mac_y_q to
-mac_prod_p, -380.4 ps), where the register of y feeds the products of Q^H and
-y, and next by ms_span (u_line.taps_data_q to u_cancel.lane_term_real_s1,
--332.9 ps), where the symbols of the layers above feed the interference
-products of 16 lanes. Register copies of the taps were tried in a unit run
-and did not remove the second, because the remaining fan-out lies inside each
-16 by 5 product. Both are paths through high-fan-out nets that layout
-buffers, and the estimate counts them as met. Section 2.3 gives the routed
-slack of the cancellation products.
+The netlist slack of the uplink build is set by ms_span, inside the epsilon
+product of a level (lane_e_s1 to lane_high_s2, -305.6 ps). An earlier run of
+the same build was set by ms_rot (u_mac.mac_y_q to mac_prod_p, -380.4 ps),
+where the register of y feeds the products of Q^H and y, and by the ms_span
+cancellation products (u_line.taps_data_q to u_cancel.lane_term_real_s1,
+-332.9 ps), where the symbols of the layers above feed 16 lanes. Register
+copies of the taps were tried in a unit run and did not remove the last,
+because the remaining fan-out lies inside each 16 by 5 product. These are
+paths through high-fan-out nets that layout buffers, and the estimate counts
+them as met. Section 2.3 gives the routed slack of the cancellation and
+epsilon products.
 
 In the unit runs the worst netlist path of ms_span runs inside the epsilon
 product (lane_es_s1 to lane_high_s2). In ms_sqrd it runs from the lattice
@@ -309,12 +309,12 @@ data, and the reference written from the RTL still holds them.
 3.2 Gate-Level Simulation
 -------------------------
 
-The netlist of the uplink build from ``make synth`` (955,100 cells and 59 RAM
-macros, or 956,984 cells before the ms_sqrd stage changes for gate-sweep)
-runs in the simulator on the ASAP7 cell models without timing, with
-the macro models of dv/unit/asap7_macros.v. Every register and macro word
-starts at X. Every target needs ``make synth`` first, which took 435 s, and
-so they stay outside CI.
+The netlist of the uplink build from ``make synth`` (946,051 cells and 59 RAM
+macros, or 956,984 cells before the ms_sqrd stage changes and the WLAST gate
+for gate-sweep) runs in the simulator on the ASAP7 cell models without
+timing, with the macro models of dv/unit/asap7_macros.v. Every register and
+macro word starts at X. Every target needs ``make synth`` first, which took
+about 7 minutes for the uplink build, and so they stay outside CI.
 
 The runs are listed in the following table.
 
@@ -328,7 +328,7 @@ gate-test        Case gate_short on the top-level testbench and     pass    67
 gate-sweep       Case of top_sweep_n1 with its seed: 160 jobs with  pass    1,096
                  N of 1, every M and modulation and five spanning
                  vectors each
-gate-reset       From X, every control output known under reset     fail    20
+gate-reset       From X, every control output known under reset     pass    20
                  and for 64 cycles after it, on the netlist and
                  on the RTL
 ===============  =================================================  ======  ========
@@ -341,13 +341,11 @@ launch monitor of the testbench sees no vector launches on a netlist,
 because synthesis keeps no net for them, so the throughput sequence cannot
 run there.
 
-In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_bready,
-axi_arvalid, axi_rready and irq are known under reset and after it, on both
-the netlist and the RTL, and all but apb_pslverr are low under reset.
-axi_wlast was X throughout on both, because it was a data bit of the write
-output FIFO of ms_dma_wr, whose storage has no reset. The AXI protocol reads
-WLAST only with WVALID, so no transfer was affected, but the sign-off rule
-was missed. axi_wlast is now gated with axi_wvalid in the RTL, and the same
-check on the RTL passes (``make test``, gate_reset_rtl). The netlist was not
-synthesized again after that change, so gate-reset has not been repeated on
-it.
+In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_wlast,
+axi_bready, axi_arvalid, axi_rready and irq are known under reset and after
+it, on both the netlist and the RTL, and all but apb_pslverr are low under
+reset. A first run failed on axi_wlast, which was then a data bit of the
+write output FIFO of ms_dma_wr, whose storage has no reset. axi_wlast is now
+gated with axi_wvalid, and gate-reset and gate-test were run again on the
+netlist synthesized after that change. The same check on the RTL also runs
+in ``make test`` (gate_reset_rtl).
