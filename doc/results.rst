@@ -186,6 +186,35 @@ Utilization            58%           53%           49%           52%
 Result                 met           met           met           met
 =====================  ============  ============  ============  ============
 
+These four units were laid out at the uplink build's parameters and before
+their iterative changes. The iterative logic was laid out afterwards in two
+runs from the iterative file list, with the results in the following table.
+ms_rot with ITERATIVE = 1 holds its spill source and met. The a-priori input
+(ms_llr_apri_in, with its twelve fakeregfile_128x64 macros in a core of
+4,698 um^2) did not close in the router, which left 1,863 violations at the
+macros' pins and obstructions, and its extraction then stopped on 72 shorts.
+It was run once, and a floorplan with room around the macros is the next
+step. ms_dma, ms_llr and ms_pack were not laid out with ITERATIVE = 1.
+
+=====================  ==========================  ==========================
+Quantity               ms_rot, ITERATIVE = 1       ms_llr_apri_in
+=====================  ==========================  ==========================
+Target                 make pnr-ms_rot             make pnr-ms_llr_apri_in
+                       PNR_PARAMS.ms_rot=          SYN_LIST=rtl/iterative.f
+                       ITERATIVE=1
+                       SYN_LIST=rtl/iterative.f
+Setup slack, WC (ps)   +22.8                       not reached
+Setup slack, BC (ps)   +365.6                      not reached
+Hold slack, WC (ps)    +29.9                       not reached
+Hold slack, BC (ps)    +23.3                       not reached
+Router DRC violations  0                           1,863
+Unrouted nets          0 of 75,309                 not reported
+Cells                  69,104                      not reported
+Cell area (um^2)       9,898                       not reported
+Utilization            52%                         48%
+Result                 met                         failed
+=====================  ==========================  ==========================
+
 2.3 Paths after Layout
 ----------------------
 
