@@ -1777,9 +1777,9 @@ them ran for 142 seconds (iter_err_clear) and 131 seconds
 run with the two exclusions, and no exclusion was added for the iterative
 build. The per-unit tables below come from that run, which predates the skid
 register on the spill queue output of ms_rot_spill.v. The CI run of
-``make coverage`` after that change (on an otherwise idle machine, inside a
-whole CI run of 24 minutes 48 seconds) gave 2,832 of 2,833 lines and 1,299 of
-1,302 branches of the uplink RTL, 3,240 of 3,241 lines and 1,513 of 1,516
+``make coverage`` after that change, inside a whole CI run of 24 minutes 48
+seconds, gave 2,832 of 2,833 lines and 1,299 of 1,302 branches of the uplink
+RTL, 3,240 of 3,241 lines and 1,513 of 1,516
 branches of the iterative RTL, the same three points never reached, and 33
 of 33 cover properties.
 
