@@ -191,10 +191,13 @@ their iterative changes. The iterative logic was laid out afterwards in two
 runs from the iterative file list, with the results in the following table.
 ms_rot with ITERATIVE = 1 holds its spill source and met. The a-priori input
 (ms_llr_apri_in, with its twelve fakeregfile_128x64 macros in a core of
-4,698 um^2) did not close in the router, which left 1,863 violations at the
-macros' pins and obstructions, and its extraction then stopped on 72 shorts.
-It was run once, and a floorplan with room around the macros is the next
-step. ms_dma, ms_llr and ms_pack were not laid out with ITERATIVE = 1.
+4,698 um^2) did not close in the router, which left 1,863 violations, and
+its extraction then stopped on 72 shorts. A second run at 25 % utilization
+with a macro halo of 5 um (CORE_UTILIZATION and MACRO_PLACE_HALO on the make
+command line) left 1,890, mostly metal spacing and end-of-line spacing on M4
+against the supply straps beside the macros. The power grid around these
+macros is the next thing to change. ms_dma, ms_llr and ms_pack were not laid
+out with ITERATIVE = 1.
 
 =====================  ==========================  ==========================
 Quantity               ms_rot, ITERATIVE = 1       ms_llr_apri_in
