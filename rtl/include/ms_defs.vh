@@ -279,6 +279,16 @@ localparam MS_NW_IMANT_W     = 11;
 localparam MS_NW_IEXP_LSB    = 27;
 localparam MS_NW_IEXP_W      = 5;
 
+// Side record of a vector from ms_span to ms_llr, the fields of the R record
+// that the LLR stage reads
+localparam MS_VSIDE_SIG2_LSB  = 0;
+localparam MS_VSIDE_IMANT_LSB = MS_VSIDE_SIG2_LSB + MS_SIG2_W;
+localparam MS_VSIDE_IEXP_LSB  = MS_VSIDE_IMANT_LSB + MS_NW_IMANT_W;
+localparam MS_VSIDE_EXP_LSB   = MS_VSIDE_IEXP_LSB + MS_NW_IEXP_W;
+localparam MS_VSIDE_PERM_LSB  = MS_VSIDE_EXP_LSB + MS_EXP_W;
+localparam MS_VSIDE_PERM_W    = 2 * MS_MAX_LAYERS;
+localparam MS_VSIDE_W         = MS_VSIDE_PERM_LSB + MS_VSIDE_PERM_W;
+
 // Output buffer
 localparam MS_PACK_SLOTS     = 32;
 
