@@ -25,19 +25,87 @@ set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
 # ----------------------------------------------------------------------------
-# Ports
+# Port budgets
 # ----------------------------------------------------------------------------
-# The neighbours get 30% of the period on each side
-set input_delay_max  [expr {0.30 * $clock_period}]
-set input_delay_min  0
-set output_delay_max [expr {0.30 * $clock_period}]
-set output_delay_min 0
-set port_load        2.0
+# A net between two units leaves the driver at its output budget and must
+# reach the receiver's registers within the receiver's input budget, with a
+# wire allowance between them. The driver's output delay and the receiver's
+# input delay therefore add up to the period plus the wire allowance, so two
+# units that meet alone also meet when joined. A unit output normally leaves
+# a register or a RAM macro and keeps 20% of the period inside its unit. An
+# output formed by logic is listed below with its own output fraction, and
+# the unit that receives it takes the remainder as its input fraction.
+set wire_fraction        0.10
+set unit_output_fraction 0.80
+set unit_input_fraction  [expr {1.0 + $wire_fraction - $unit_output_fraction}]
 
-set_input_delay  -clock clk_ports -max $input_delay_max  [all_inputs -no_clocks]
-set_input_delay  -clock clk_ports -min $input_delay_min  [all_inputs -no_clocks]
-set_output_delay -clock clk_ports -max $output_delay_max [all_outputs]
-set_output_delay -clock clk_ports -min $output_delay_min [all_outputs]
+# Outputs formed by logic: port name and output fraction. Each name is the
+# same port on the driving and the receiving unit.
+set logic_output_fraction {
+  regs_slot_valid      0.85
+  regs_slot_ring       0.85
+  jobq_ring_busy       0.55
+  jobq_ring_abort_done 0.55
+  jobq_fetch_err_valid 0.70
+  jobq_start_desc      0.70
+  tile_vec_drain_info  0.90
+  rot_vec_rd_en        0.55
+  rot_q_rd_en          0.55
+  rot_r_rd_en          0.55
+  rot_apri_next        0.55
+  rot_vec_y            0.70
+}
+
+# The block's own ports face the SoC's AXI4 interconnect, its APB bridge, the
+# decoder and the interrupt controller, which register their side. Each side
+# gets 30% of the period and the top-level route the remaining 40%.
+set block_port_patterns {apb_* axi_* apri_t* extr_t* irq}
+set block_port_fraction 0.30
+
+set port_load 2.0
+
+proc ms_port_delays {ports fraction_in fraction_out} {
+  global clock_period
+  set inputs  {}
+  set outputs {}
+  foreach port $ports {
+    if {[string match in* [get_property $port direction]]} {
+      lappend inputs $port
+    } else {
+      lappend outputs $port
+    }
+  }
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock clk_ports -max [expr {$fraction_in * $clock_period}] $inputs
+    set_input_delay -clock clk_ports -min 0 $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -clock clk_ports -max [expr {$fraction_out * $clock_period}] $outputs
+    set_output_delay -clock clk_ports -min 0 $outputs
+  }
+}
+
+# Unit default
+set_input_delay  -clock clk_ports -max [expr {$unit_input_fraction * $clock_period}] [all_inputs -no_clocks]
+set_input_delay  -clock clk_ports -min 0 [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -max [expr {$unit_output_fraction * $clock_period}] [all_outputs]
+set_output_delay -clock clk_ports -min 0 [all_outputs]
+
+# Outputs formed by logic, on both sides of the net
+foreach {name fraction} $logic_output_fraction {
+  set ports [get_ports -quiet $name]
+  if {[llength $ports] > 0} {
+    ms_port_delays $ports [expr {1.0 + $wire_fraction - $fraction}] $fraction
+  }
+}
+
+# Block ports
+foreach pattern $block_port_patterns {
+  set ports [get_ports -quiet $pattern]
+  if {[llength $ports] > 0} {
+    ms_port_delays $ports $block_port_fraction $block_port_fraction
+  }
+}
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load $port_load [all_outputs]
