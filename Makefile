@@ -63,6 +63,28 @@ test-sim:
 check-header:
 	$(PYTHON) dv/py/check_header.py rtl/include/ms_defs.vh sw/ms_regs.h
 
+# The mixed random test of the iterative build over more seeds, outside CI.
+# Fails if any seed fails or gives no result.
+SEEDS        ?= 1 2 3 4 5 6 7 8 9 10
+REGRESS_RUNS  = $(abspath $(BUILD))/tests/sim
+
+.PHONY: regress-iter
+regress-iter:
+	-$(MAKE) -C dv BUILD=$(abspath $(BUILD)) ITER_RANDOM_SEEDS="$(SEEDS)" \
+	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) \
+	  $(foreach seed,$(SEEDS),$(REGRESS_RUNS)/iter_random_seed_$(seed)/result)
+	@status=0; passed=0; \
+	printf '%-8s %-6s %s\n' seed jobs result; \
+	for seed in $(SEEDS); do \
+	  dir=$(REGRESS_RUNS)/iter_random_seed_$$seed; \
+	  verdict=$$(cat $$dir/result 2>/dev/null || echo "FAIL no result"); \
+	  jobs=$$(sed -n 's/^iter_random: seed [0-9]*, \([0-9]*\) jobs.*/\1/p' $$dir/sim.log 2>/dev/null); \
+	  printf '%-8s %-6s %s\n' $$seed "$${jobs:--}" "$$verdict"; \
+	  if [ "$$verdict" = PASS ]; then passed=$$((passed + 1)); else status=1; fi; \
+	done; \
+	echo "seeds: $$passed of $(words $(SEEDS)) passed"; \
+	exit $$status
+
 # ----------------------------------------------------------------------------
 # Elaboration by synthesis
 # ----------------------------------------------------------------------------

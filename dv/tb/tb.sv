@@ -532,6 +532,7 @@ module tb;
   `include "tb_tests.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
+  `include "tb_iter_random.svh"
 `endif
 
   initial begin

@@ -574,6 +574,7 @@ task automatic iter_test(string name);
     "iter_faults":       iter_faults();
     "iter_backpressure": iter_backpressure();
     "iter_reset":        iter_reset();
+    "iter_random":       iter_random();
     default:             tb_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,715 @@
+// ============================================================================
+// tb_iter_random.svh : mixed random test of the iterative build
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Job draw
+// ----------------------------------------------------------------------------
+typedef enum int {
+  FAULT_NONE,
+  FAULT_READ_Y,
+  FAULT_READ_NOISE,
+  FAULT_READ_CTX_R,
+  FAULT_READ_CTX_Y,
+  FAULT_WRITE_LLR,
+  FAULT_WRITE_SPILL,
+  FAULT_FRAME_SHORT,
+  FAULT_FRAME_LONG,
+  FAULT_FRAME_FIRST,
+  FAULT_INVALID
+} random_fault_e;
+
+typedef struct {
+  int            round;
+  int            ring;
+  int            layers;
+  int            ports;
+  int            modulation;
+  int            rb_count;
+  string         span;
+  string         streams;
+  bit            fence;
+  bit            spill;
+  bit            reload;
+  int            context_index;
+  random_fault_e fault;
+  int            tile;
+  int            symbol;
+  int            subcarrier;
+  int            resp;
+  string         invalid;
+  bit            in_abort;
+} random_job_t;
+
+// A spilled context may be reloaded while it is whole. A spill that met a
+// fault burns it, because it leaves the context part written. A read error
+// on a context is marked in memory from the start, so it is drawn only for
+// the first reload of the context, which also burns it.
+typedef struct {
+  int spill;
+  int round;
+  int ring;
+  int reloads;
+  bit burned;
+} random_context_t;
+
+random_job_t     random_jobs      [$];
+random_context_t random_contexts  [$];
+int              random_rounds;
+int              random_ring_size [MS_RINGS];
+int              random_ring_weight[MS_RINGS];
+int              random_abort_at  [$];
+int              random_cmpl_at   [$];
+int              random_cmpl_resp [$];
+int              random_abort_fetch[$];
+bit              random_stalls;
+
+localparam string RANDOM_INVALID_RULES[14] = '{
+    "n_zero",
+    "n_big",
+    "m_below_n",
+    "m_big",
+    "rb_zero",
+    "rb_past_end",
+    "clip_zero",
+    "clip_big",
+    "span_zero",
+    "span_over_pam",
+    "span_product",
+    "y_misaligned",
+    "llr_pitch_misaligned",
+    "spill_reload"
+};
+
+function automatic bit random_chance(int percent);
+  return int'($urandom_range(99)) < percent;
+endfunction
+
+function automatic bit random_apriori(random_job_t job);
+  return job.streams == "apriori" || job.streams == "both";
+endfunction
+
+function automatic bit random_stream_out(random_job_t job);
+  return job.streams == "stream" || job.streams == "both";
+endfunction
+
+function automatic random_job_t random_blank(int round, int ring, bit in_abort);
+  random_job_t job;
+  job.round         = round;
+  job.ring          = ring;
+  job.layers        = $urandom_range(4, 1);
+  job.ports         = $urandom_range(8, job.layers);
+  job.modulation    = $urandom_range(3, 0);
+  job.rb_count      = $urandom_range(3, 1);
+  case ($urandom_range(99) / 20)
+    0, 1, 2: job.span = "random";
+    3:       job.span = "full";
+    default: job.span = "ones";
+  endcase
+  job.streams       = "";
+  job.fence         = random_chance(10);
+  job.spill         = 1'b0;
+  job.reload        = 1'b0;
+  job.context_index = -1;
+  job.fault         = FAULT_NONE;
+  job.tile          = 0;
+  job.symbol        = $urandom_range(13, 0);
+  job.subcarrier    = $urandom_range(11, 0);
+  job.resp          = $urandom_range(3, 2);
+  job.invalid       = "";
+  job.in_abort      = in_abort;
+  return job;
+endfunction
+
+// Faults that the job's kind allows, one drawn
+function automatic void random_fault(inout random_job_t job);
+  random_fault_e kinds[$];
+  if (!job.spill && !job.reload && job.ports >= 2) kinds.push_back(FAULT_READ_Y);
+  if (!job.spill && !job.reload) kinds.push_back(FAULT_READ_NOISE);
+  if (!random_stream_out(job) && job.layers * 2 * (job.modulation + 1) >= 8) begin
+    kinds.push_back(FAULT_WRITE_LLR);
+  end
+  if (job.spill) kinds.push_back(FAULT_WRITE_SPILL);
+  if (random_apriori(job) && !job.in_abort) begin
+    kinds.push_back(FAULT_FRAME_SHORT);
+    kinds.push_back(FAULT_FRAME_LONG);
+    kinds.push_back(FAULT_FRAME_FIRST);
+  end
+  if (job.reload && random_contexts[job.context_index].reloads == 0) begin
+    kinds.push_back(FAULT_READ_CTX_R);
+    kinds.push_back(FAULT_READ_CTX_Y);
+  end
+  if (kinds.size() == 0) return;
+  job.fault = kinds[$urandom_range(kinds.size() - 1)];
+  job.tile  = $urandom_range(job.rb_count - 1);
+endfunction
+
+function automatic random_job_t random_draw_job(int round, int ring, bit in_abort);
+  random_job_t job;
+  int          usable[$];
+  int          pick;
+  string       sets  [3] = '{"apriori", "stream", "both"};
+
+  job = random_blank(round, ring, in_abort);
+
+  // INVALID: a broken field, or stream flags off ring 0. A stream job that an
+  // abort kills before its check is left out, as its frames would be in doubt.
+  if (random_chance(8)) begin
+    job.fault = FAULT_INVALID;
+    if (ring != 0 && !in_abort && random_chance(30)) begin
+      job.streams = sets[$urandom_range(2)];
+    end else begin
+      job.invalid = RANDOM_INVALID_RULES[$urandom_range(13)];
+      if (job.invalid == "span_product") begin
+        if (job.layers < 2) job.layers = 2;
+        if (job.ports < job.layers) job.ports = job.layers;
+        if (job.modulation == 0) job.modulation = 1;
+      end
+    end
+    return job;
+  end
+
+  if (ring == 0 && random_chance(70)) job.streams = sets[$urandom_range(2)];
+
+  // A reload of a whole context, spilled in an earlier round or earlier on
+  // this ring, behind a FENCE
+  foreach (random_contexts[c]) begin
+    if (!random_contexts[c].burned && (random_contexts[c].round < round
+        || random_contexts[c].ring == ring)) begin
+      usable.push_back(c);
+    end
+  end
+  if (usable.size() != 0 && random_chance(30)) begin
+    pick              = usable[$urandom_range(usable.size() - 1)];
+    job.reload        = 1'b1;
+    job.fence         = 1'b1;
+    job.context_index = pick;
+    job.layers        = random_jobs[random_contexts[pick].spill].layers;
+    job.ports         = random_jobs[random_contexts[pick].spill].ports;
+    job.modulation    = random_jobs[random_contexts[pick].spill].modulation;
+    job.rb_count      = random_jobs[random_contexts[pick].spill].rb_count;
+  end else if (!in_abort && random_chance(25)) begin
+    job.spill         = 1'b1;
+    job.context_index = random_contexts.size();
+  end
+
+  if (random_chance(30)) random_fault(job);
+  if (job.reload) random_contexts[job.context_index].reloads++;
+  if (job.fault inside {FAULT_READ_CTX_R, FAULT_READ_CTX_Y}) begin
+    random_contexts[job.context_index].burned = 1'b1;
+  end
+  return job;
+endfunction
+
+task automatic random_draw(int seed);
+  random_job_t job;
+  int          count;
+  int          ring;
+  int          abort_ring;
+  int          cmpl_ring;
+  int          candidates[$];
+  int          on_ring   [MS_RINGS];
+
+  process::self().srandom(seed);
+  for (int r = 0; r < MS_RINGS; r++) begin
+    random_ring_size[r]   = $urandom_range(4, 1);
+    random_ring_weight[r] = $urandom_range(4, 0);
+  end
+  random_rounds = $urandom_range(7, 5);
+  for (int round = 0; round < random_rounds; round++) begin
+    abort_ring = random_chance(40) ? $urandom_range(3, 0) : -1;
+    cmpl_ring  = random_chance(40) ? $urandom_range(3, 0) : -1;
+    if (cmpl_ring >= 0 && cmpl_ring == abort_ring) cmpl_ring = (cmpl_ring + 1) % MS_RINGS;
+    count = $urandom_range(9, 5);
+    candidates.delete();
+    on_ring = '{0, 0, 0, 0};
+    for (int k = 0; k < count; k++) begin
+      ring = $urandom_range(9, 0);
+      ring = ring < 4 ? 0 : (ring - 1) / 3;
+      job  = random_draw_job(round, ring, ring == abort_ring);
+      if (job.spill) begin
+        random_contexts.push_back('{random_jobs.size(), round, ring, 0, job.fault != FAULT_NONE});
+      end
+      // The lost record must be the first of its ring entry in the round
+      if (ring == cmpl_ring && on_ring[ring] < (1 << random_ring_size[ring])) begin
+        candidates.push_back(random_jobs.size());
+      end
+      on_ring[ring]++;
+      random_jobs.push_back(job);
+    end
+    random_abort_at.push_back(abort_ring);
+    random_cmpl_at.push_back(candidates.size() != 0 ?
+                                 candidates[$urandom_range(candidates.size() - 1)] : -1);
+    random_cmpl_resp.push_back($urandom_range(3, 2));
+    random_abort_fetch.push_back(-1);
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Case definition for the generator
+// ----------------------------------------------------------------------------
+function automatic string random_resp_name(int resp);
+  return resp == 3 ? "decerr" : "slverr";
+endfunction
+
+function automatic string random_group(random_job_t job);
+  string text;
+  text = $sformatf(
+      {"    {\"ring\": %0d, \"n\": %0d, \"m\": %0d, \"mod\": %0d, \"rb_count\": %0d, ",
+       "\"span\": \"%s\", \"snr_db\": \"random\", \"channel\": \"random\", \"fence\": %0d, ",
+       "\"role\": \"%s\""},
+      job.ring, job.layers, job.ports, job.modulation, job.rb_count, job.span, job.fence,
+      job.in_abort ? "abortable" : "clean");
+  if (job.streams != "") text = {text, $sformatf(", \"streams\": \"%s\"", job.streams)};
+  if (job.spill) begin
+    text = {text, $sformatf(", \"spill\": 1, \"context\": \"c%0d\"", job.context_index)};
+  end
+  if (job.reload) begin
+    text = {text, $sformatf(", \"reload\": 1, \"context\": \"c%0d\"", job.context_index)};
+  end
+  if (job.invalid != "") text = {text, $sformatf(", \"invalid\": \"%s\"", job.invalid)};
+  case (job.fault)
+    FAULT_READ_Y:
+    text = {text, $sformatf(
+        ", \"read_error\": {\"what\": \"y\", \"tile\": %0d, \"symbol\": %0d, \"resp\": \"%s\"}",
+        job.tile, job.symbol, random_resp_name(job.resp))};
+    FAULT_READ_NOISE:
+    text = {text, $sformatf(
+        ", \"read_error\": {\"what\": \"noise\", \"tile\": %0d, \"resp\": \"%s\"}",
+        job.tile, random_resp_name(job.resp))};
+    FAULT_READ_CTX_R:
+    text = {text, $sformatf(
+        {", \"read_error\": {\"what\": \"ctx_r\", \"tile\": %0d, \"subcarrier\": %0d, ",
+         "\"resp\": \"%s\"}"},
+        job.tile, job.subcarrier, random_resp_name(job.resp))};
+    FAULT_READ_CTX_Y:
+    text = {text, $sformatf(
+        {", \"read_error\": {\"what\": \"ctx_y\", \"tile\": %0d, \"symbol\": %0d, ",
+         "\"subcarrier\": %0d, \"resp\": \"%s\"}"},
+        job.tile, job.symbol, job.subcarrier, random_resp_name(job.resp))};
+    FAULT_WRITE_LLR:
+    text = {text, $sformatf(
+        ", \"write_error\": {\"tile\": %0d, \"symbol\": %0d, \"resp\": \"%s\"}",
+        job.tile, job.symbol, random_resp_name(job.resp))};
+    FAULT_WRITE_SPILL:
+    text = {text, $sformatf(
+        {", \"write_error\": {\"what\": \"spill\", \"tile\": %0d, \"symbol\": %0d, ",
+         "\"resp\": \"%s\"}"},
+        job.tile, job.symbol, random_resp_name(job.resp))};
+    default: ;
+  endcase
+  return {text, "}"};
+endfunction
+
+function automatic bit random_write_case(string path, int seed);
+  int fd;
+  fd = $fopen(path, "w");
+  if (fd == 0) return 1'b0;
+  $fdisplay(fd, "{");
+  $fdisplay(fd, "  \"name\": \"iter_random_%0d\",", seed);
+  $fdisplay(fd, "  \"rings\": [");
+  for (int r = 0; r < MS_RINGS; r++) begin
+    $fdisplay(fd, "    {\"ring\": %0d, \"size\": %0d, \"weight\": %0d}%s", r, random_ring_size[r],
+              random_ring_weight[r], r + 1 < MS_RINGS ? "," : "");
+  end
+  $fdisplay(fd, "  ],");
+  $fdisplay(fd, "  \"groups\": [");
+  foreach (random_jobs[i]) begin
+    $fdisplay(fd, "%s%s", random_group(random_jobs[i]), i + 1 < random_jobs.size() ? "," : "");
+  end
+  $fdisplay(fd, "  ]");
+  $fdisplay(fd, "}");
+  $fclose(fd);
+  return 1'b1;
+endfunction
+
+// ----------------------------------------------------------------------------
+// Memory and decoder behaviour
+// ----------------------------------------------------------------------------
+task automatic random_axi();
+  u_axi.latency_max      = $urandom_range(300, 8);
+  u_axi.latency_min      = $urandom_range(u_axi.latency_max / 2, 1);
+  u_axi.ar_ready_percent = $urandom_range(100, 40);
+  u_axi.aw_ready_percent = $urandom_range(100, 40);
+  u_axi.w_ready_percent  = $urandom_range(100, 40);
+  u_axi.r_valid_percent  = $urandom_range(100, 50);
+  u_axi.b_valid_percent  = $urandom_range(100, 40);
+  u_axi.b_delay_max      = $urandom_range(150, 0);
+  u_axi.interleave       = random_chance(75);
+  $display("[%0t] axi: latency %0d to %0d, AR %0d%%, AW %0d%%, W %0d%%, R %0d%%, B %0d%%",
+           $time, u_axi.latency_min, u_axi.latency_max, u_axi.ar_ready_percent,
+           u_axi.aw_ready_percent, u_axi.w_ready_percent, u_axi.r_valid_percent,
+           u_axi.b_valid_percent);
+endtask
+
+// Stretches with TREADY low, with no a-priori beat offered, or both
+task automatic random_stall_loop(int apri_percent);
+  int length;
+  int kind;
+  while (random_stalls) begin
+    for (int i = $urandom_range(5000, 300); i > 0 && random_stalls; i--) @(posedge clk);
+    kind   = $urandom_range(2);
+    length = $urandom_range(3000, 100);
+    if (kind != 1) u_decoder.extr_held = 1'b1;
+    if (kind != 0) u_decoder.apri_valid_percent = 0;
+    for (int i = length; i > 0 && random_stalls; i--) @(posedge clk);
+    u_decoder.extr_held          = 1'b0;
+    u_decoder.apri_valid_percent = apri_percent;
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// A-priori frames, with the drawn framing fault on its tile
+// ----------------------------------------------------------------------------
+task automatic random_plan_frames(ms_tb_job jobs[$]);
+  random_job_t draw;
+  int          beats;
+  foreach (jobs[i]) begin
+    draw = random_jobs[jobs[i].id];
+    if (jobs[i].spec_invalid(1'b1) || !jobs[i].desc[MS_D_FLAG_APRIORI]) continue;
+    beats = ms_tb_frames::frame_beats(jobs[i]);
+    for (int j = 0; j < jobs[i].rb_count(); j++) begin
+      if (j != draw.tile) frames.plan_frame(jobs[i]);
+      else begin
+        case (draw.fault)
+          FAULT_FRAME_SHORT: frames.plan_frame(jobs[i], "short", $urandom_range(beats - 2, 1));
+          FAULT_FRAME_FIRST: frames.plan_frame(jobs[i], "short", 0);
+          FAULT_FRAME_LONG:  frames.plan_frame(jobs[i], "long", $urandom_range(8, 1));
+          default:           frames.plan_frame(jobs[i]);
+        endcase
+      end
+    end
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Abort of one ring in the middle of its round
+// ----------------------------------------------------------------------------
+task automatic random_abort(int round, int ring, ms_tb_job jobs[$]);
+  bit              [31:0] value;
+  bit                     seen;
+  int                     target;
+  int                     recorded;
+  int                     fetch;
+  longint unsigned        waited;
+
+  target = $urandom_range(jobs.size() - 1, 0);
+  for (waited = 0; waited < JOB_CYCLES; waited++) begin
+    recorded = 0;
+    foreach (jobs[i]) if (jobs[i].state != JOB_POSTED && jobs[i].state != JOB_IDLE) recorded++;
+    if (recorded >= target) break;
+    @(posedge clk);
+  end
+  repeat ($urandom_range(1500, 0)) @(posedge clk);
+
+  sw.status_seen[MS_IRQ_ABORT_LSB+ring] = 1'b0;
+  abort_ring(ring);
+  $display("[%0t] round %0d: abort of ring %0d after %0d of its %0d jobs completed", $time, round,
+           ring, recorded, jobs.size());
+  wait_status(MS_IRQ_ABORT_LSB + ring, EVENT_CYCLES, seen);
+  tb_check(seen, $sformatf("round %0d: ABORT_DONE[%0d] never set", round, ring));
+
+  recorded = 0;
+  foreach (jobs[i]) if (jobs[i].state inside {JOB_RECORDED, JOB_DONE}) recorded++;
+  repeat (3000) @(posedge clk);
+  foreach (jobs[i]) if (jobs[i].state inside {JOB_RECORDED, JOB_DONE}) recorded--;
+  tb_check(recorded == 0, $sformatf(
+           "round %0d: a job of ring %0d completed after ABORT_DONE", round, ring));
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_ENABLED] == 0 && value[MS_RS_ABORTING] == 0 && value[MS_RS_BUSY] == 0,
+           $sformatf("round %0d: ring %0d STATUS %08h after ABORT_DONE", round, ring, value));
+
+  // Every fetched job has completed, and the rest run once the ring is
+  // enabled again
+  read_ring(ring, MS_RR_FETCH, value);
+  fetch = int'(value[15:0]);
+  random_abort_fetch[round] = fetch;
+  foreach (jobs[i]) begin
+    if (jobs[i].index >= 0 && jobs[i].index < fetch) begin
+      tb_check(jobs[i].state != JOB_POSTED, $sformatf(
+               "%s was fetched before the abort but has no completion", jobs[i].describe()));
+    end else begin
+      jobs[i].role = "clean";
+    end
+  end
+  repeat ($urandom_range(500, 0)) @(posedge clk);
+  sw.enable_ring(ring);
+endtask
+
+// ----------------------------------------------------------------------------
+// Completion write error: the ring halts, and is enabled again
+// ----------------------------------------------------------------------------
+task automatic random_cmpl_watch(int round, ms_tb_job job, longint unsigned bad);
+  bit              [31:0] value;
+  longint unsigned        waited;
+  int                     ring;
+
+  ring = job.ring;
+  for (waited = 0; job.state inside {JOB_IDLE, JOB_POSTED} && waited < JOB_CYCLES; waited++) begin
+    @(posedge clk);
+  end
+  memory.write_error.delete(bad);
+  tb_check(job.state != JOB_POSTED && job.record_failed && job.cmpl_addr == bad, $sformatf(
+           "round %0d: %s did not meet the completion write error at %010h", round,
+           job.describe(), bad));
+
+  for (waited = 0; waited < EVENT_CYCLES; waited += 20) begin
+    read_ring(ring, MS_RR_STATUS, value);
+    if (value[MS_RS_HALTED]) break;
+    repeat (20) @(posedge clk);
+  end
+  tb_check(value[MS_RS_HALTED] && !value[MS_RS_ENABLED], $sformatf(
+           "round %0d: ring %0d STATUS %08h after its completion write error", round, ring,
+           value));
+
+  repeat ($urandom_range(2000, 0)) @(posedge clk);
+  sw.enable_ring(ring);
+  read_ring(ring, MS_RR_STATUS, value);
+  tb_check(value[MS_RS_ENABLED] && !value[MS_RS_HALTED], $sformatf(
+           "round %0d: ring %0d STATUS %08h after it was enabled again", round, ring, value));
+endtask
+
+// ----------------------------------------------------------------------------
+// Status and counts of each job against its draw
+// ----------------------------------------------------------------------------
+function automatic int random_expected_status(random_job_t draw);
+  case (draw.fault)
+    FAULT_READ_Y, FAULT_READ_NOISE, FAULT_READ_CTX_R, FAULT_READ_CTX_Y: return MS_ST_RD_ERR;
+    FAULT_WRITE_LLR, FAULT_WRITE_SPILL:                                  return MS_ST_WR_ERR;
+    FAULT_FRAME_SHORT, FAULT_FRAME_LONG, FAULT_FRAME_FIRST:              return MS_ST_FRAME_ERR;
+    FAULT_INVALID:                                                       return MS_ST_INVALID;
+    default:                                                             return MS_ST_OK;
+  endcase
+endfunction
+
+// Count rules that follow from the interface specification alone
+function automatic void random_check_counts(ms_tb_job job, int status);
+  int vectors;
+  int clipped;
+  int missing;
+  int llrs;
+  int all_points;
+
+  vectors = int'(job.record[MS_C_VECTORS_LSB+:32]);
+  clipped = int'(job.record[MS_C_CLIPPED_LSB+:32]);
+  missing = int'(job.record[MS_C_MISSING_LSB+:32]);
+  if (status == MS_ST_INVALID) begin
+    tb_check(vectors == 0 && clipped == 0 && missing == 0, $sformatf(
+             "%s: INVALID with counts %0d, %0d, %0d", job.describe(), vectors, clipped, missing));
+    return;
+  end
+
+  llrs = vectors * job.vector_bytes();
+  tb_check(vectors <= job.vectors() && clipped <= llrs && missing <= llrs, $sformatf(
+           "%s: VECTORS %0d, CLIPPED %0d, MISSING %0d for %0d vectors of %0d LLRs",
+           job.describe(), vectors, clipped, missing, job.vectors(), job.vector_bytes()));
+  if (!job.desc[MS_D_FLAG_STREAM]) begin
+    tb_check(vectors % MS_SUBCARRIERS == 0, $sformatf(
+             "%s: VECTORS %0d is not a number of whole LLR runs", job.describe(), vectors));
+  end
+  if (status != MS_ST_OK) return;
+
+  tb_check(vectors == job.vectors(), $sformatf(
+           "%s: OK with VECTORS %0d of %0d", job.describe(), vectors, job.vectors()));
+  all_points = 1;
+  for (int level = 0; level < 2 * job.layers(); level++) all_points *= job.pam();
+  if (job.leaves() == 1) begin
+    tb_check(missing == llrs, $sformatf(
+             "%s: one leaf, MISSING %0d of %0d LLRs", job.describe(), missing, llrs));
+  end
+  if (job.leaves() == all_points) begin
+    tb_check(missing == 0, $sformatf(
+             "%s: every point in the list, MISSING %0d", job.describe(), missing));
+  end
+endfunction
+
+task automatic random_check_round(int round, ms_tb_job jobs[$]);
+  random_job_t draw;
+  int          expected;
+  int          status;
+  bit          may_abort;
+  foreach (jobs[i]) begin
+    draw      = random_jobs[jobs[i].id];
+    expected  = random_expected_status(draw);
+    status    = recorded_status(jobs[i]);
+    may_abort = draw.in_abort && random_abort_fetch[round] >= 0
+                && jobs[i].index < random_abort_fetch[round];
+    tb_check(status == expected || (may_abort && status == MS_ST_ABORTED), $sformatf(
+             "round %0d: %s: status %s, the draw gives %s%s", round, jobs[i].describe(),
+             recorded_name(jobs[i]), ms_tb_scoreboard::status_name(expected),
+             may_abort ? " or ABORTED" : ""));
+    if (status >= 0) random_check_counts(jobs[i], status);
+  end
+endtask
+
+function automatic int random_cmpl_logged(int round, int from, ms_tb_job job,
+                                          longint unsigned bad);
+  int found;
+  found = 0;
+  for (int k = from; k < sw.err_info_seen.size(); k++) begin
+    if (sw.err_info_seen[k][2:0] == MS_ERR_CMPL && int'(sw.err_info_seen[k][5:4]) == job.ring
+        && int'(sw.err_info_seen[k][7:6]) == job.slot
+        && int'(sw.err_info_seen[k][9:8]) == random_cmpl_resp[round]
+        && sw.err_addr_seen[k] == bad) begin
+      found++;
+    end
+  end
+  return found;
+endfunction
+
+// ----------------------------------------------------------------------------
+// One round: jobs on every ring, an abort and a lost record at most
+// ----------------------------------------------------------------------------
+task automatic random_round(int round, inout int cmpl_errors);
+  ms_tb_job        jobs       [$];
+  ms_tb_job        abort_jobs [$];
+  ms_tb_job        failed;
+  longint unsigned bad;
+  int              abort_ring;
+  int              cmpl;
+  int              index;
+  int              logged_from;
+  int              ring;
+
+  foreach (tc.jobs[i]) if (random_jobs[i].round == round) jobs.push_back(tc.jobs[i]);
+  abort_ring  = random_abort_at[round];
+  cmpl        = random_cmpl_at[round];
+  logged_from = sw.err_info_seen.size();
+
+  // New weight on one ring between rounds
+  if (round != 0 && random_chance(40)) begin
+    ring            = $urandom_range(3, 0);
+    sw.weight[ring] = $urandom_range(4, 0);
+    sw.enable_ring(ring);
+  end
+  random_axi();
+
+  foreach (jobs[i]) if (jobs[i].ring == abort_ring) abort_jobs.push_back(jobs[i]);
+  if (cmpl >= 0) begin
+    failed = tc.jobs[cmpl];
+    index  = int'(sw.prod[failed.ring]);
+    foreach (jobs[i]) if (jobs[i].ring == failed.ring && jobs[i].id < cmpl) index++;
+    bad = sw.entry_addr(sw.cmpl[failed.ring], failed.ring, index, MS_CMPL_W / 8);
+    memory.write_error[bad] = random_cmpl_resp[round];
+  end
+
+  $display("[%0t] round %0d: %0d jobs, abort of ring %0d, completion write error on job %0d",
+           $time, round, jobs.size(), abort_ring, cmpl);
+  random_plan_frames(jobs);
+  fork
+    sw.post(jobs, JOB_CYCLES);
+    if (abort_jobs.size() != 0) random_abort(round, abort_ring, abort_jobs);
+    if (cmpl >= 0) random_cmpl_watch(round, failed, bad);
+  join
+  wait_jobs(JOB_CYCLES);
+
+  random_check_round(round, jobs);
+  if (cmpl >= 0) begin
+    cmpl_errors++;
+    tb_check(random_cmpl_logged(round, logged_from, failed, bad) == 1, $sformatf(
+             "round %0d: the completion write error of %s at %010h is not in the error log",
+             round, failed.describe(), bad));
+  end
+endtask
+
+// ----------------------------------------------------------------------------
+// Test
+// ----------------------------------------------------------------------------
+function automatic void random_tally(ref int counts[string], input string name);
+  if (!counts.exists(name)) counts[name] = 0;
+  counts[name]++;
+endfunction
+
+task automatic random_summary(int seed);
+  int kinds  [string];
+  int results[string];
+  random_job_t draw;
+  string       line;
+  foreach (tc.jobs[i]) begin
+    draw = random_jobs[i];
+    if (draw.fault == FAULT_INVALID) random_tally(kinds, "invalid");
+    else if (draw.spill) random_tally(kinds, "spill");
+    else if (draw.reload) random_tally(kinds, "reload");
+    else random_tally(kinds, "plain");
+    if (draw.streams != "" && draw.fault != FAULT_INVALID) begin
+      random_tally(kinds, {"stream ", draw.streams});
+    end
+    if (random_expected_status(draw) == MS_ST_RD_ERR) random_tally(kinds, "read error");
+    if (random_expected_status(draw) == MS_ST_WR_ERR) random_tally(kinds, "write error");
+    if (random_expected_status(draw) == MS_ST_FRAME_ERR) random_tally(kinds, "framing error");
+    if (draw.fence) random_tally(kinds, "fence");
+    random_tally(results, recorded_name(tc.jobs[i]));
+  end
+  foreach (random_abort_at[round]) if (random_abort_at[round] >= 0) random_tally(kinds, "abort");
+  foreach (random_cmpl_at[round]) begin
+    if (random_cmpl_at[round] >= 0) random_tally(kinds, "completion write error");
+  end
+  line = "";
+  foreach (kinds[name]) line = {line, $sformatf(", %0d %s", kinds[name], name)};
+  $display("iter_random: seed %0d, %0d jobs in %0d rounds%s", seed, tc.jobs.size(), random_rounds,
+           line);
+  line = "";
+  foreach (results[name]) line = {line, $sformatf(", %0d %s", results[name], name)};
+  $display("iter_random: statuses%s", line);
+endtask
+
+task automatic iter_random();
+  string    root;
+  string    python;
+  int       seed;
+  int       cmpl_errors;
+  int       framing;
+  int       apri_percent;
+  int       extr_percent;
+  ms_tb_job all[$];
+
+  if (!$value$plusargs("case_seed=%d", seed)) seed = 1;
+  if (!$value$plusargs("root=%s", root)) root = "../../../..";
+  if (!$value$plusargs("python=%s", python)) python = "python3";
+
+  random_draw(seed);
+  $display("iter_random: seed %0d drew %0d jobs in %0d rounds", seed, random_jobs.size(),
+           random_rounds);
+  if (!random_write_case("random_case.json", seed)) begin
+    tb_fail("cannot write random_case.json");
+    return;
+  end
+  if (!tc.make({python, " ", root, "/dv/py/gen_case.py"}, "random_case.json", seed, "case")) return;
+  if (!tc.load("case", memory)) return;
+  tb_check(tc.jobs.size() == random_jobs.size(), $sformatf(
+           "the case holds %0d jobs, %0d were drawn", tc.jobs.size(), random_jobs.size()));
+  if (tc.jobs.size() != random_jobs.size()) return;
+  foreach (tc.jobs[i]) begin
+    tb_check(tc.jobs[i].spec_invalid(1'b1) == (random_jobs[i].fault == FAULT_INVALID), $sformatf(
+             "%s: drawn %s, the descriptor rules say %s", tc.jobs[i].describe(),
+             random_jobs[i].fault == FAULT_INVALID ? "INVALID" : "valid",
+             tc.jobs[i].spec_invalid(1'b1) ? "INVALID" : "valid"));
+  end
+
+  // Decoder stalls from the seed
+  apri_percent                 = $urandom_range(100, 30);
+  extr_percent                 = $urandom_range(100, 30);
+  u_decoder.apri_valid_percent = apri_percent;
+  u_decoder.extr_ready_percent = extr_percent;
+  $display("[%0t] decoder: TVALID %0d%%, TREADY %0d%%", $time, apri_percent, extr_percent);
+
+  iter_start();
+  random_stalls = 1'b1;
+  fork
+    random_stall_loop(apri_percent);
+  join_none
+
+  cmpl_errors = 0;
+  for (int round = 0; round < random_rounds; round++) random_round(round, cmpl_errors);
+  random_stalls = 1'b0;
+  wait_jobs(JOB_CYCLES);
+
+  framing = 0;
+  foreach (random_jobs[i]) begin
+    if (random_expected_status(random_jobs[i]) == MS_ST_FRAME_ERR) framing++;
+  end
+  select_jobs("", all);
+  check_frame_counts(all);
+  random_summary(seed);
+  closing_checks(framing + cmpl_errors);
+endtask
