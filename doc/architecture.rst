@@ -375,7 +375,7 @@ span_leaf_ok           16     Slot below the leaf count
 span_vec_marker        1      Side-band held with each group: tile marker
 span_vec_info          16     Tile record
 span_vec_index         8      Vector in tile
-span_vec_r             512    R record
+span_vec_side          49     R record fields of ms_llr (table below)
 llr_vec_valid          1      Pulse: one LLR vector or tile marker
 llr_vec_marker         1
 llr_vec_info           16
@@ -385,6 +385,20 @@ llr_vec_clip           32     Extrinsic value was limited by the clip level
 llr_vec_miss           32     Bit had no counter-hypothesis
 llr_vec_perm           8      Permutation from the R record
 =====================  =====  ==================================================
+
+ms_span keeps the side band of each launch in a 16-entry queue and holds it
+on its outputs for the four groups. Of the R record only the fields that ms_llr
+reads are kept, packed into span_vec_side as listed in the following table.
+
+=====  =====  =====  ==========================================================
+Field  LSB    Bits   Source in the R record (section 5.5)
+=====  =====  =====  ==========================================================
+SIG2   0      20     SIG2
+IMANT  20     11     NOISE field MS_NW_IMANT, mantissa of 1/sigma^2
+IEXP   31     5      NOISE field MS_NW_IEXP, exponent of 1/sigma^2
+EXP    36     5      EXP, block exponent s
+PERM   41     8      PERM
+=====  =====  =====  ==========================================================
 
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector

@@ -16,7 +16,7 @@ module ms_llr #(
     input  wire          span_vec_marker,
     input  wire [  15:0] span_vec_info,
     input  wire [   7:0] span_vec_index,
-    input  wire [ 511:0] span_vec_r,
+    input  wire [  48:0] span_vec_side,
     input  wire [ 255:0] apri_vec_llr,
     output wire          llr_vec_valid,
     output wire          llr_vec_marker,
@@ -176,7 +176,7 @@ module ms_llr #(
 
   assign llr_in_tag = span_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign {llr_in_clip, llr_in_mod, llr_in_n} = llr_in_job;
-  assign llr_in_sig2 = span_vec_r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+  assign llr_in_sig2 = span_vec_side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W];
 
   // --------------------------------------------------------------------------
   // Vector records
@@ -194,13 +194,13 @@ module ms_llr #(
 
   assign llr_rec_in[REC_LA_LSB-1:0] = {
     1'b1,
-    span_vec_r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W],
-    span_vec_r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W],
-    span_vec_r[MS_RR_EXP_LSB+:MS_EXP_W],
+    span_vec_side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W],
+    span_vec_side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W],
+    span_vec_side[MS_VSIDE_EXP_LSB+:MS_EXP_W],
     llr_in_mod,
     llr_in_n,
     llr_in_clip,
-    span_vec_r[MS_RR_PERM_LSB+:PERM_W],
+    span_vec_side[MS_VSIDE_PERM_LSB+:PERM_W],
     span_vec_index,
     span_vec_info,
     span_vec_marker
@@ -298,7 +298,7 @@ module ms_llr #(
         wire [         1:0] source;
         reg  [APRI_W/4-1:0] chosen;
 
-        assign source = span_vec_r[MS_RR_PERM_LSB+2*layer+:2];
+        assign source = span_vec_side[MS_VSIDE_PERM_LSB+2*layer+:2];
 
         always @(*) begin
           case (source)

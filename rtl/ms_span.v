@@ -20,7 +20,7 @@ module ms_span (
     output wire          span_vec_marker,
     output wire [  15:0] span_vec_info,
     output wire [   7:0] span_vec_index,
-    output wire [ 511:0] span_vec_r
+    output wire [  48:0] span_vec_side
 );
 
   `include "ms_defs.vh"
@@ -45,7 +45,7 @@ module ms_span (
   localparam QUOT_BUS_W = LANES * SLOT_W;
   localparam RANK_BUS_W = LANES * RANK_W;
   localparam LEVEL_W = 1 + 2 + MS_R_W + MS_RECIP_W + MS_LZ_W;
-  localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_RREC_W;
+  localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_VSIDE_W;
   localparam SIDE_AW = $clog2(MS_SPAN_SIDE_DEPTH);
 
   function integer cancel_depth;
@@ -524,12 +524,23 @@ module ms_span (
   // --------------------------------------------------------------------------
   // Side-band record
   // --------------------------------------------------------------------------
-  reg  [SIDE_AW-1:0] span_side_wr_q;
-  reg  [SIDE_AW-1:0] span_side_rd_q;
-  reg  [ SIDE_W-1:0] span_side_q;
-  wire [ SIDE_W-1:0] span_side_rdata;
-  wire               span_side_read;
-  wire               span_side_load;
+  reg  [   SIDE_AW-1:0] span_side_wr_q;
+  reg  [   SIDE_AW-1:0] span_side_rd_q;
+  reg  [    SIDE_W-1:0] span_side_q;
+  wire [    SIDE_W-1:0] span_side_rdata;
+  wire [MS_VSIDE_W-1:0] span_side_fields;
+  wire                  span_side_read;
+  wire                  span_side_load;
+
+  // R record fields for ms_llr
+  assign span_side_fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = rot_vec_r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+  assign span_side_fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] =
+      rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+  assign span_side_fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] =
+      rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+  assign span_side_fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = rot_vec_r[MS_RR_EXP_LSB+:MS_EXP_W];
+  assign span_side_fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] =
+      rot_vec_r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
 
   assign span_side_read = span_valid[SIDE_READ_STAGE] & ~|span_group[SIDE_READ_STAGE];
   assign span_side_load = span_valid[SIDE_READ_STAGE+1] & ~|span_group[SIDE_READ_STAGE+1];
@@ -558,7 +569,7 @@ module ms_span (
       .rdata(span_side_rdata),
       .we   (rot_vec_valid),
       .waddr(span_side_wr_q),
-      .wdata({rot_vec_marker, rot_vec_info, rot_vec_index, rot_vec_r})
+      .wdata({rot_vec_marker, rot_vec_info, rot_vec_index, span_side_fields})
   );
 
   always @(posedge clk) begin
@@ -567,6 +578,6 @@ module ms_span (
     end
   end
 
-  assign {span_vec_marker, span_vec_info, span_vec_index, span_vec_r} = span_side_q;
+  assign {span_vec_marker, span_vec_info, span_vec_index, span_vec_side} = span_side_q;
 
 endmodule

@@ -242,7 +242,7 @@ module ms_top #(
   wire                                         span_vec_marker;
   wire [                       MS_TINFO_W-1:0] span_vec_info;
   wire [                     MS_VEC_IDX_W-1:0] span_vec_index;
-  wire [                        MS_RREC_W-1:0] span_vec_r;
+  wire [                       MS_VSIDE_W-1:0] span_vec_side;
 
   // ms_llr
   wire                                         llr_vec_valid;
@@ -671,7 +671,7 @@ module ms_top #(
       .span_vec_marker(span_vec_marker),
       .span_vec_info  (span_vec_info),
       .span_vec_index (span_vec_index),
-      .span_vec_r     (span_vec_r)
+      .span_vec_side  (span_vec_side)
   );
 
   // --------------------------------------------------------------------------
@@ -738,7 +738,7 @@ module ms_top #(
       .span_vec_marker(span_vec_marker),
       .span_vec_info  (span_vec_info),
       .span_vec_index (span_vec_index),
-      .span_vec_r     (span_vec_r),
+      .span_vec_side  (span_vec_side),
       .apri_vec_llr   (apri_vec_llr),
       .llr_vec_valid  (llr_vec_valid),
       .llr_vec_marker (llr_vec_marker),

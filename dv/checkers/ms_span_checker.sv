@@ -9,18 +9,18 @@ module ms_span_checker #(
     parameter int LATENCY   = 34,
     parameter int SIDE_READ = 31
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         rot_vec_valid,
-    input logic         rot_vec_marker,
-    input logic         span_leaf_valid,
-    input logic [  1:0] span_leaf_group,
-    input logic [ 15:0] span_leaf_ok,
-    input logic         span_vec_marker,
-    input logic [ 15:0] span_vec_info,
-    input logic [  7:0] span_vec_index,
-    input logic [511:0] span_vec_r,
-    input logic         span_side_read
+    input logic        clk,
+    input logic        rst_n,
+    input logic        rot_vec_valid,
+    input logic        rot_vec_marker,
+    input logic        span_leaf_valid,
+    input logic [ 1:0] span_leaf_group,
+    input logic [15:0] span_leaf_ok,
+    input logic        span_vec_marker,
+    input logic [15:0] span_vec_info,
+    input logic [ 7:0] span_vec_index,
+    input logic [48:0] span_vec_side,
+    input logic        span_side_read
 );
 
   logic [7:0] since_reset;
@@ -99,7 +99,7 @@ module ms_span_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     span_leaf_valid && span_leaf_group != 2'd0 |->
       $stable(
-      {span_vec_marker, span_vec_info, span_vec_index, span_vec_r}
+      {span_vec_marker, span_vec_info, span_vec_index, span_vec_side}
   ));
 
   // --------------------------------------------------------------------------
@@ -237,7 +237,7 @@ bind ms_span ms_span_checker #(
     .span_vec_marker(span_vec_marker),
     .span_vec_info  (span_vec_info),
     .span_vec_index (span_vec_index),
-    .span_vec_r     (span_vec_r),
+    .span_vec_side  (span_vec_side),
     .span_side_read (span_side_read)
 );
 

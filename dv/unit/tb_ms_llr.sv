@@ -52,6 +52,19 @@ module tb_ms_llr #(
       return 8'(rrec[MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
     endfunction
 
+    // Fields of the R record that ms_span passes on
+    function logic [MS_VSIDE_W-1:0] side();
+      logic [ MS_RREC_W-1:0] r;
+      logic [MS_VSIDE_W-1:0] fields;
+      for (int w = 0; w < RREC_WORDS; w++) r[32*w+:32] = rrec[w];
+      fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+      fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+      fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+      fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = r[MS_RR_EXP_LSB+:MS_EXP_W];
+      fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+      return fields;
+    endfunction
+
     // sh of the a-posteriori scaling, for messages
     function int shift();
       int exponent = int'(rrec[MS_RR_EXP_LSB/32] >> (MS_RR_EXP_LSB % 32)) & 31;
@@ -76,7 +89,7 @@ module tb_ms_llr #(
   logic          span_vec_marker = 1'b0;
   logic [  15:0] span_vec_info = '0;
   logic [   7:0] span_vec_index = '0;
-  logic [ 511:0] span_vec_r = '0;
+  logic [  48:0] span_vec_side = '0;
   logic [ 255:0] apri_vec_llr = '0;
   logic          llr_vec_valid;
   logic          llr_vec_marker;
@@ -103,7 +116,7 @@ module tb_ms_llr #(
       .span_vec_marker(span_vec_marker),
       .span_vec_info  (span_vec_info),
       .span_vec_index (span_vec_index),
-      .span_vec_r     (span_vec_r),
+      .span_vec_side  (span_vec_side),
       .apri_vec_llr   (apri_vec_llr),
       .llr_vec_valid  (llr_vec_valid),
       .llr_vec_marker (llr_vec_marker),
@@ -407,7 +420,7 @@ module tb_ms_llr #(
     span_vec_marker <= item.marker;
     span_vec_info   <= item.info;
     span_vec_index  <= item.index;
-    for (int w = 0; w < RREC_WORDS; w++) span_vec_r[32*w+:32] <= item.rrec[w];
+    span_vec_side   <= item.side();
     for (int j = 0; j < GROUP_LEAVES; j++) begin
       int q = GROUP_LEAVES * group + j;
       span_leaf_ok[j] <= item.ok[q][0];

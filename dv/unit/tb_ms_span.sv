@@ -416,7 +416,7 @@ module tb_ms_span;
   wire           side_marker;
   wire  [  15:0] side_info;
   wire  [   7:0] side_index;
-  wire  [ 511:0] side_r;
+  wire  [  48:0] side_fields;
 
   ms_span u_span (
       .clk            (clk),
@@ -436,7 +436,7 @@ module tb_ms_span;
       .span_vec_marker(side_marker),
       .span_vec_info  (side_info),
       .span_vec_index (side_index),
-      .span_vec_r     (side_r)
+      .span_vec_side  (side_fields)
   );
 
   search_case_t search_queue        [ $];
@@ -640,12 +640,25 @@ module tb_ms_span;
     end
   end
 
+  // Fields of the R record that the side band carries to ms_llr
+  function automatic logic [MS_VSIDE_W-1:0] side_record(input logic [511:0] r);
+    logic [MS_VSIDE_W-1:0] side;
+    side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W]       = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+    side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W]  = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+    side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W]    = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+    side[MS_VSIDE_EXP_LSB+:MS_EXP_W]         = r[MS_RR_EXP_LSB+:MS_EXP_W];
+    side[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+    return side;
+  endfunction
+
   task automatic check_group();
     int g;
+    logic [MS_VSIDE_W-1:0] expect_side;
     g = int'(leaf_group);
+    expect_side = side_record(search_current.r);
     checks++;
     if (side_marker !== search_current.marker || side_info !== search_current.info ||
-        side_index !== search_current.index || side_r !== search_current.r) begin
+        side_index !== search_current.index || side_fields !== expect_side) begin
       fail($sformatf("side-band of group %0d differs from its launch", g));
     end
     if (search_current.marker) begin

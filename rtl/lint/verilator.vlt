@@ -10,11 +10,16 @@
 // them against the including file, so the waiver matches the names.
 lint_off -rule UNUSEDPARAM -file "*" -match "Parameter is not used: 'MS_*'"
 
+// ms_span
+// The search reads the diagonal, off-diagonal, reciprocal and shift fields
+// of the R record and passes on only the fields of ms_llr, so the noise
+// word's sigma and the spare bits go unread.
+lint_off -rule UNUSEDSIGNAL -file "*/ms_span.v" -match "*'rot_vec_r'*"
+
 // ms_llr
-// The slot descriptors and the R record hold fields for other units, and
-// the uplink build leaves the a-priori input unconnected inside.
+// The slot descriptors hold fields for other units, and the uplink build
+// leaves the a-priori input unconnected inside.
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'regs_slot_desc'*"
-lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'span_vec_r'*"
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'apri_vec_llr'*"
 // Only the a-priori term of the iterative build follows the leaf stages.
 lint_off -rule UNUSEDSIGNAL -file "*/ms_llr.v" -match "*'llr_valid_s*'*"
