@@ -245,31 +245,50 @@ equiv-units:
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
-# Release only, outside CI, and after make synth. gate-test runs the
-# top-level test gate_short on the netlist of the uplink build, gate-sweep
-# the case of top_sweep_n1 with the same seed, and
-# gate-reset checks that the netlist and the RTL, started from X, leave
-# reset with every control output known. The netlist runs on the ASAP7 cell
-# models without timing and on the macro models of dv/unit/asap7_macros.v.
-GATE_NETLIST ?= $(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v
-GATE_CELLS    = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
-                $(wildcard $(ASAP7_DIR)/verilog/stdcell/empty.v)
-GATE_TIMEOUT ?= 7200
-GATE_RESULTS  = $(abspath $(BUILD))/tests/sim
+# Release only, outside CI, and after make synth. gate-test runs one
+# top-level test on the netlist of each build in GATE_BUILDS: gate_short on
+# the uplink build, and gate_iter_reload, which spills a job's context and
+# reloads it with both streams on the decoder model, on the iterative build.
+# gate-sweep runs the case of top_sweep_n1 with the same seed on the uplink
+# netlist. gate-reset checks that the netlist and the RTL of each build,
+# started from X, leave reset with every control output known. The netlists
+# run on the ASAP7 cell models without timing and on the macro models of
+# dv/unit/asap7_macros.v.
+GATE_BUILDS            ?= $(BUILDS)
+GATE_NETLIST           ?= $(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v
+GATE_NETLIST_ITERATIVE ?= $(SYN_BUILD)/$(TOP.iterative)/$(TOP.iterative).v
+GATE_CELLS              = $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_*.v)) \
+                          $(wildcard $(ASAP7_DIR)/verilog/stdcell/empty.v)
+GATE_TIMEOUT           ?= 7200
+GATE_RESULTS            = $(abspath $(BUILD))/tests/sim
+
+GATE_NETLIST.uplink     = $(GATE_NETLIST)
+GATE_NETLIST.iterative  = $(GATE_NETLIST_ITERATIVE)
+GATE_TEST.uplink       := gate_short
+GATE_TEST.iterative    := gate_iter_reload
+GATE_RESET.uplink      := gate_reset_netlist gate_reset_rtl
+GATE_RESET.iterative   := gate_reset_iterative_netlist gate_reset_iterative_rtl
 
 .PHONY: gate-test gate-sweep gate-reset
 
-gate-test:  GATE_RUNS = gate_short
+gate-test:  GATE_USED = $(GATE_BUILDS)
+gate-test:  GATE_RUNS = $(foreach build,$(GATE_BUILDS),$(GATE_TEST.$(build)))
+gate-sweep: GATE_USED = uplink
 gate-sweep: GATE_RUNS = gate_sweep_n1
-gate-reset: GATE_RUNS = gate_reset_netlist gate_reset_rtl
+gate-reset: GATE_USED = $(GATE_BUILDS)
+gate-reset: GATE_RUNS = $(foreach build,$(GATE_BUILDS),$(GATE_RESET.$(build)))
 
 gate-test gate-sweep gate-reset: check-flow-home
-	@test -f $(GATE_NETLIST) || { echo "missing netlist $(GATE_NETLIST), run make synth first"; exit 1; }
+	@test -n "$(strip $(GATE_USED))" && test -z "$(filter-out $(BUILDS),$(GATE_USED))" || \
+	  { echo "GATE_BUILDS must name builds of: $(BUILDS)"; exit 1; }
+	@$(foreach build,$(GATE_USED),test -f $(GATE_NETLIST.$(build)) || \
+	  { echo "missing netlist $(GATE_NETLIST.$(build)), run make synth first"; exit 1; };)
 	@test -n "$(filter-out %empty.v,$(GATE_CELLS))" && test -n "$(filter %empty.v,$(GATE_CELLS))" || \
 	  { echo "ASAP7 cell models missing under $(ASAP7_DIR)/verilog/stdcell"; exit 1; }
 	$(MAKE) -C dv $(GATE_RUNS:%=$(GATE_RESULTS)/%/result) \
 	  BUILD=$(abspath $(BUILD)) \
-	  GATE_NETLIST=$(abspath $(GATE_NETLIST)) \
+	  $(if $(filter uplink,$(GATE_USED)),GATE_NETLIST=$(abspath $(GATE_NETLIST))) \
+	  $(if $(filter iterative,$(GATE_USED)),GATE_NETLIST_ITERATIVE=$(abspath $(GATE_NETLIST_ITERATIVE))) \
 	  GATE_CELLS="$(GATE_CELLS)" \
 	  TEST_TIMEOUT=$(GATE_TIMEOUT)
 	@status=0; \

@@ -185,14 +185,14 @@ $(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 
 # ----------------------------------------------------------------------------
-# Gate level, uplink build
+# Gate level
 # ----------------------------------------------------------------------------
-# gate_reset_rtl runs the reset check of the netlist on the RTL, so that an
-# unknown output can be traced to the RTL or to synthesis. The others are
-# declared only when the top Makefile's gate-test and gate-reset targets pass
-# the netlist of make synth and the cell models, which lie outside the
-# repository.
-$(call sim_test, gate_reset_rtl, tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+# The RTL runs of the reset check let an unknown output be traced to the RTL
+# or to synthesis. The netlist runs are declared only when the top
+# Makefile's gate targets pass the netlists of make synth and the cell
+# models, which lie outside the repository.
+$(call sim_test, gate_reset_rtl,           tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+$(call sim_test, gate_reset_iterative_rtl, tb_gate_reset, rtl/iterative.f dv/gate/gate_reset_iterative.f, , 1, , )
 
 ifneq ($(strip $(GATE_NETLIST)),)
 GATE_MODELS := $(GATE_CELLS) $(GATE_NETLIST)
@@ -206,4 +206,17 @@ $(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/ga
 TEST_SOURCES.gate_short         += $(GATE_MODELS)
 TEST_SOURCES.gate_sweep_n1      += $(GATE_MODELS)
 TEST_SOURCES.gate_reset_netlist += $(GATE_MODELS)
+endif
+
+# A spill job, then a reload of its context with both streams on the
+# decoder model, which stalls them at random
+ifneq ($(strip $(GATE_NETLIST_ITERATIVE)),)
+GATE_MODELS_ITERATIVE := $(GATE_CELLS) $(GATE_NETLIST_ITERATIVE)
+
+$(call sim_test, gate_iter_reload,             tb,            dv/gate/gate_tb.f dv/tb/tb_iterative.f, $(TOP_MODEL), 21, \
+       +test=spill_reload +case=gate_iter_reload +case_seed=21 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
+$(call sim_test, gate_reset_iterative_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/gate_reset_iterative.f, , 1, $(SIM_GATE), )
+
+TEST_SOURCES.gate_iter_reload             += $(GATE_MODELS_ITERATIVE)
+TEST_SOURCES.gate_reset_iterative_netlist += $(GATE_MODELS_ITERATIVE)
 endif

@@ -1,5 +1,5 @@
 // ============================================================================
-// gate_tb.f : testbench additions for the uplink netlist
+// gate_tb.f : testbench additions for a netlist
 // ============================================================================
 
 +define+TB_LAUNCH_SCOPE=tb.u_gate_launch

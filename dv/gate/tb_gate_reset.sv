@@ -2,11 +2,19 @@
 // tb_gate_reset.sv : netlist control outputs through reset from X
 // ============================================================================
 
+// MS_TB_ITERATIVE selects the iterative build and adds its stream ports
+
 module tb_gate_reset;
 
   localparam int RESET_CYCLES = 8;
   localparam int RUN_CYCLES = 64;
+`ifdef MS_TB_ITERATIVE
+  localparam int CONTROLS = 12;
+  localparam int ACTIVES = 9;
+`else
   localparam int CONTROLS = 9;
+  localparam int ACTIVES = 7;
+`endif
 
   // --------------------------------------------------------------------------
   // Clock, reset and ports
@@ -40,11 +48,73 @@ module tb_gate_reset;
   logic         axi_arvalid;
   logic         axi_rready;
   logic         irq;
+  logic         apri_tready;
+  logic         extr_tvalid;
+  logic [ 63:0] extr_tdata;
+  logic         extr_tlast;
 
   always #1 clk = ~clk;
 
   // Every input is held idle and known, so an unknown output can only come
   // from the netlist's own start state.
+`ifdef MS_TB_ITERATIVE
+  ms_top_iterative dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (1'b0),
+      .apb_penable(1'b0),
+      .apb_pwrite (1'b0),
+      .apb_paddr  (12'd0),
+      .apb_pwdata (32'd0),
+      .apb_pstrb  (4'd0),
+      .apb_pprot  (3'd0),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .axi_awid   (axi_awid),
+      .axi_awaddr (axi_awaddr),
+      .axi_awlen  (axi_awlen),
+      .axi_awsize (axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awcache(axi_awcache),
+      .axi_awprot (axi_awprot),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(1'b0),
+      .axi_wdata  (axi_wdata),
+      .axi_wstrb  (axi_wstrb),
+      .axi_wlast  (axi_wlast),
+      .axi_wvalid (axi_wvalid),
+      .axi_wready (1'b0),
+      .axi_bid    (5'd0),
+      .axi_bresp  (2'd0),
+      .axi_bvalid (1'b0),
+      .axi_bready (axi_bready),
+      .axi_arid   (axi_arid),
+      .axi_araddr (axi_araddr),
+      .axi_arlen  (axi_arlen),
+      .axi_arsize (axi_arsize),
+      .axi_arburst(axi_arburst),
+      .axi_arcache(axi_arcache),
+      .axi_arprot (axi_arprot),
+      .axi_arvalid(axi_arvalid),
+      .axi_arready(1'b0),
+      .axi_rid    (5'd0),
+      .axi_rdata  (256'd0),
+      .axi_rresp  (2'd0),
+      .axi_rlast  (1'b0),
+      .axi_rvalid (1'b0),
+      .axi_rready (axi_rready),
+      .apri_tvalid(1'b0),
+      .apri_tready(apri_tready),
+      .apri_tdata (64'd0),
+      .apri_tlast (1'b0),
+      .extr_tvalid(extr_tvalid),
+      .extr_tready(1'b0),
+      .extr_tdata (extr_tdata),
+      .extr_tlast (extr_tlast),
+      .irq        (irq)
+  );
+`else
   ms_top_uplink dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -93,11 +163,12 @@ module tb_gate_reset;
       .axi_rready (axi_rready),
       .irq        (irq)
   );
+`endif
 
   // --------------------------------------------------------------------------
   // Control outputs
   // --------------------------------------------------------------------------
-  wire [CONTROLS-1:0] control = {
+  wire [8:0] block_control = {
     apb_pready,
     apb_pslverr,
     axi_awvalid,
@@ -110,11 +181,19 @@ module tb_gate_reset;
   };
 
   // Outputs that stay low while rst_n is low
-  wire [6:0] active = {
+  wire [6:0] block_active = {
     apb_pready, axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, irq
   };
 
-  string control_name[CONTROLS] = '{
+`ifdef MS_TB_ITERATIVE
+  wire [CONTROLS-1:0] control = {extr_tlast, extr_tvalid, apri_tready, block_control};
+  wire [ ACTIVES-1:0] active = {extr_tvalid, apri_tready, block_active};
+`else
+  wire [CONTROLS-1:0] control = block_control;
+  wire [ ACTIVES-1:0] active = block_active;
+`endif
+
+  string control_name[12] = '{
       "irq",
       "axi_rready",
       "axi_arvalid",
@@ -123,7 +202,10 @@ module tb_gate_reset;
       "axi_wvalid",
       "axi_awvalid",
       "apb_pslverr",
-      "apb_pready"
+      "apb_pready",
+      "apri_tready",
+      "extr_tvalid",
+      "extr_tlast"
   };
 
   int checks = 0;
