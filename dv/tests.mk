@@ -188,7 +188,7 @@ VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
 # $(call iter_random_test,name,seed)
 iter_random_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
-                   +test=iter_random +case_seed=$(strip $(2)) +root=$(ROOT) +watchdog=3000000)
+                   +test=iter_random +case_seed=$(strip $(2)) +root=$(ROOT) +watchdog=1000000)
 
 $(call iter_random_test, iter_random_1, 141)
 $(call iter_random_test, iter_random_2, 142)

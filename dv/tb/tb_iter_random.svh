@@ -225,7 +225,7 @@ task automatic random_draw(int seed);
     on_ring = '{0, 0, 0, 0};
     for (int k = 0; k < count; k++) begin
       ring = $urandom_range(9, 0);
-      ring = ring < 4 ? 0 : (ring - 1) / 3;
+      ring = ring < 4 ? 0 : (ring - 2) / 2;
       job  = random_draw_job(round, ring, ring == abort_ring);
       if (job.spill) begin
         random_contexts.push_back('{random_jobs.size(), round, ring, 0, job.fault != FAULT_NONE});
