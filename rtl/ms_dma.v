@@ -127,7 +127,7 @@ module ms_dma (
   output wire [MS_TAG_W-1:0] dma_desc_entry;
   output wire dma_desc_beat;
   output wire [MS_AXI_DW-1:0] dma_desc_data;
-  output wire [1:0] dma_desc_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_desc_resp;
   input wire jobq_tile_valid;
   output wire dma_tile_ready;
   input wire [MS_TINFO_W-1:0] jobq_tile_info;
@@ -136,7 +136,7 @@ module ms_dma (
   input wire [MS_AXI_AW-1:0] jobq_cmpl_addr;
   input wire [MS_CMPL_W-1:0] jobq_cmpl_data;
   output wire dma_cmpl_done;
-  output wire [1:0] dma_cmpl_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_cmpl_resp;
   output wire dma_end_valid;
   output wire [MS_TAG_W-1:0] dma_end_tag;
   output wire [MS_DMA_STATS_W-1:0] dma_end_stats;
@@ -183,19 +183,19 @@ module ms_dma (
 
   // Errors
   output wire dma_err_valid;
-  output wire [2:0] dma_err_code;
+  output wire [MS_DMA_ERR_CODE_W-1:0] dma_err_code;
   output wire [MS_TAG_W-1:0] dma_err_tag;
   output wire [MS_AXI_AW-1:0] dma_err_addr;
-  output wire [1:0] dma_err_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_err_resp;
 
   // AXI4 master
   output wire [MS_AXI_IDW-1:0] axi_awid;
   output wire [MS_AXI_AW-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
-  output wire [2:0] axi_awsize;
-  output wire [1:0] axi_awburst;
-  output wire [3:0] axi_awcache;
-  output wire [2:0] axi_awprot;
+  output wire [MS_DMA_AXLEN_W-1:0] axi_awlen;
+  output wire [MS_DMA_AXSIZE_W-1:0] axi_awsize;
+  output wire [MS_DMA_AXBURST_W-1:0] axi_awburst;
+  output wire [MS_DMA_AXCACHE_W-1:0] axi_awcache;
+  output wire [MS_DMA_AXPROT_W-1:0] axi_awprot;
   output wire axi_awvalid;
   input wire axi_awready;
   output wire [MS_AXI_DW-1:0] axi_wdata;
@@ -209,21 +209,21 @@ module ms_dma (
   input wire [MS_AXI_IDW-1:0] axi_bid;
   // slang lint_on unused-port
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [1:0] axi_bresp;
+  input wire [MS_DMA_RESP_W-1:0] axi_bresp;
   input wire axi_bvalid;
   output wire axi_bready;
   output wire [MS_AXI_IDW-1:0] axi_arid;
   output wire [MS_AXI_AW-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
-  output wire [2:0] axi_arsize;
-  output wire [1:0] axi_arburst;
-  output wire [3:0] axi_arcache;
-  output wire [2:0] axi_arprot;
+  output wire [MS_DMA_AXLEN_W-1:0] axi_arlen;
+  output wire [MS_DMA_AXSIZE_W-1:0] axi_arsize;
+  output wire [MS_DMA_AXBURST_W-1:0] axi_arburst;
+  output wire [MS_DMA_AXCACHE_W-1:0] axi_arcache;
+  output wire [MS_DMA_AXPROT_W-1:0] axi_arprot;
   output wire axi_arvalid;
   input wire axi_arready;
   input wire [MS_AXI_IDW-1:0] axi_rid;
   input wire [MS_AXI_DW-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [MS_DMA_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -231,28 +231,28 @@ module ms_dma (
   // --------------------------------------------------------------------------
   // Nets
   // --------------------------------------------------------------------------
-  wire                 dma_rd_err_valid;
-  wire [ MS_TAG_W-1:0] dma_rd_err_tag;
-  wire [MS_AXI_AW-1:0] dma_rd_err_addr;
-  wire [          1:0] dma_rd_err_resp;
-  wire                 dma_wr_err_valid;
-  wire [ MS_TAG_W-1:0] dma_wr_err_tag;
-  wire [MS_AXI_AW-1:0] dma_wr_err_addr;
-  wire [          1:0] dma_wr_err_resp;
+  wire                         dma_rd_err_valid;
+  wire [         MS_TAG_W-1:0] dma_rd_err_tag;
+  wire [        MS_AXI_AW-1:0] dma_rd_err_addr;
+  wire [    MS_DMA_RESP_W-1:0] dma_rd_err_resp;
+  wire                         dma_wr_err_valid;
+  wire [         MS_TAG_W-1:0] dma_wr_err_tag;
+  wire [        MS_AXI_AW-1:0] dma_wr_err_addr;
+  wire [    MS_DMA_RESP_W-1:0] dma_wr_err_resp;
 
-  wire [ MS_SLOTS-1:0] dma_rd_busy_count;
-  wire [ MS_SLOTS-1:0] dma_wr_busy_count;
-  wire [ MS_SLOTS-1:0] dma_err_pending;
+  wire [         MS_SLOTS-1:0] dma_rd_busy_count;
+  wire [         MS_SLOTS-1:0] dma_wr_busy_count;
+  wire [         MS_SLOTS-1:0] dma_err_pending;
 
-  reg                  dma_hold_q;
-  reg  [ MS_TAG_W-1:0] dma_hold_tag_q;
-  reg  [MS_AXI_AW-1:0] dma_hold_addr_q;
-  reg  [          1:0] dma_hold_resp_q;
-  reg                  dma_err_valid_q;
-  reg  [          2:0] dma_err_code_q;
-  reg  [ MS_TAG_W-1:0] dma_err_tag_q;
-  reg  [MS_AXI_AW-1:0] dma_err_addr_q;
-  reg  [          1:0] dma_err_resp_q;
+  reg                          dma_hold_q;
+  reg  [         MS_TAG_W-1:0] dma_hold_tag_q;
+  reg  [        MS_AXI_AW-1:0] dma_hold_addr_q;
+  reg  [    MS_DMA_RESP_W-1:0] dma_hold_resp_q;
+  reg                          dma_err_valid_q;
+  reg  [MS_DMA_ERR_CODE_W-1:0] dma_err_code_q;
+  reg  [         MS_TAG_W-1:0] dma_err_tag_q;
+  reg  [        MS_AXI_AW-1:0] dma_err_addr_q;
+  reg  [    MS_DMA_RESP_W-1:0] dma_err_resp_q;
 
   // --------------------------------------------------------------------------
   // Fixed AXI attributes

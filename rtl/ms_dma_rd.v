@@ -62,11 +62,12 @@ module ms_dma_rd (
   localparam SRC_VEC = 2;
   localparam PEND_W = 4;
   localparam FETCH_W = MS_DMA_BEAT_AW + MS_TAG_W;
-  localparam AR_W = TAG_W + MS_DMA_BEAT_AW + 4;
+  localparam AR_W = TAG_W + MS_DMA_BEAT_AW + MS_DMA_BURST_W;
 
   localparam [MS_DMA_RUN_BEATS_W-1:0] FETCH_BEATS = 2;
   localparam [MS_DMA_OFS_W-1:0] FETCH_HIGH = MS_DESC_WORDS;
   localparam [PEND_W-1:0] PEND_TWO = 2;
+  localparam [MS_DMA_BURST_W-1:0] BURST_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -93,12 +94,12 @@ module ms_dma_rd (
   output wire [MS_TINFO_W-1:0] dma_vec_fill_info;
   output wire [TAG_W-1:0] axi_arid;
   output wire [MS_AXI_AW-1:0] axi_araddr;
-  output wire [7:0] axi_arlen;
+  output wire [MS_DMA_AXLEN_W-1:0] axi_arlen;
   output wire axi_arvalid;
   input wire axi_arready;
   input wire [TAG_W-1:0] axi_rid;
   input wire [MS_AXI_DW-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [MS_DMA_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -114,12 +115,12 @@ module ms_dma_rd (
   output wire [MS_TAG_W-1:0] dma_desc_entry;
   output wire dma_desc_beat;
   output wire [MS_AXI_DW-1:0] dma_desc_data;
-  output wire [1:0] dma_desc_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_desc_resp;
   output wire [MS_SLOTS-1:0] dma_rd_busy;
   output wire rd_err_valid;
   output wire [MS_TAG_W-1:0] rd_err_tag;
   output wire [MS_AXI_AW-1:0] rd_err_addr;
-  output wire [1:0] rd_err_resp;
+  output wire [MS_DMA_RESP_W-1:0] rd_err_resp;
 
   // --------------------------------------------------------------------------
   // Nets
@@ -158,14 +159,14 @@ module ms_dma_rd (
 
   reg  [    MS_DMA_BEAT_AW-1:0] rd_sel_addr;
   reg  [MS_DMA_RUN_BEATS_W-1:0] rd_sel_remaining;
-  reg  [                   1:0] rd_sel_dest;
+  reg  [     MS_DMA_DEST_W-1:0] rd_sel_dest;
   reg                           rd_sel_half;
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_base;
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_low;
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_high;
   reg  [          MS_TAG_W-1:0] rd_sel_id;
   wire [      MS_DMA_LEN_W-1:0] rd_len;
-  wire [                   3:0] rd_arlen;
+  wire [    MS_DMA_BURST_W-1:0] rd_arlen;
   wire [       MS_DMA_TT_W-1:0] rd_entry;
 
   wire                          rd_tag_ready;
@@ -239,7 +240,7 @@ module ms_dma_rd (
       .rst_n    (rst_n),
       .in_valid (jobq_fetch_valid),
       .in_ready (dma_fetch_ready),
-      .in_data  ({jobq_fetch_entry, jobq_fetch_addr[MS_AXI_AW-1:5]}),
+      .in_data  ({jobq_fetch_entry, jobq_fetch_addr[MS_AXI_AW-1:MS_DMA_BYTE_W]}),
       .out_valid(rd_fetch_valid),
       .out_ready(rd_grant[SRC_DESC]),
       .out_data (rd_fetch_data)
@@ -360,7 +361,7 @@ module ms_dma_rd (
       .split_len      (rd_len)
   );
 
-  assign rd_arlen = rd_len[3:0] - 4'd1;
+  assign rd_arlen = rd_len[MS_DMA_BURST_W-1:0] - BURST_ONE;
   assign rd_entry = {
     rd_sel_dest, rd_sel_half, rd_sel_id, rd_sel_base, rd_sel_high, rd_sel_low, rd_sel_addr
   };
@@ -400,9 +401,9 @@ module ms_dma_rd (
       .out_data (rd_ar_out)
   );
 
-  assign axi_arid   = rd_ar_out[4+MS_DMA_BEAT_AW+:TAG_W];
-  assign axi_araddr = {rd_ar_out[4+:MS_DMA_BEAT_AW], 5'd0};
-  assign axi_arlen  = {4'd0, rd_ar_out[3:0]};
+  assign axi_arid   = rd_ar_out[MS_DMA_BURST_W+MS_DMA_BEAT_AW+:TAG_W];
+  assign axi_araddr = {rd_ar_out[MS_DMA_BURST_W+:MS_DMA_BEAT_AW], {MS_DMA_BYTE_W{1'b0}}};
+  assign axi_arlen  = {{(MS_DMA_AXLEN_W - MS_DMA_BURST_W) {1'b0}}, rd_ar_out[MS_DMA_BURST_W-1:0]};
 
   // --------------------------------------------------------------------------
   // Read data

@@ -81,13 +81,15 @@ module ms_dma_rdq (
 
   localparam ADDR_LO_W = 32;
   localparam ADDR_HI_W = MS_AXI_AW - ADDR_LO_W;
-  localparam PAGE_W = MS_AXI_AW - 12;
+  localparam PAGE_W = MS_AXI_AW - MS_DMA_PAGE_W;
+  localparam WORD_SEL_W = $clog2(MS_BANKS);
   localparam WORDS_W = 11;
   localparam PROD_W = 16;
   localparam MN_W = MS_D_M_W + MS_D_N_W;
   localparam PEND_W = 6;
-  localparam RUN_INDEX_W = 4;
+  localparam RUN_INDEX_W = MS_SYM_W;
   localparam SUM_W = WORDS_W;
+  localparam GRANT_PAD_W = MS_DMA_OFS_W - MS_DMA_LEN_W - WORD_SEL_W;
 
   localparam [WORDS_W-1:0] CHN_RELOAD_WORDS = MS_SUBCARRIERS * MS_RREC_WORDS;
   localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_TILE_VECTORS * MS_YREC_WORDS;
@@ -95,6 +97,7 @@ module ms_dma_rdq (
   localparam [MS_DMA_OFS_W-1:0] NOISE_OFFSET = MS_NOISE_OFFSET;
   localparam [RUN_INDEX_W-1:0] LAST_SYMBOL = MS_SYMBOLS - 1;
   localparam [PEND_W-1:0] PEND_ONE = 1;
+  localparam [SUM_W-1:0] BEAT_ROUND = MS_BANKS - 1;
 
   // Descriptor fields of the tile's slot
   localparam BASE_LO_LSB = VECTOR ? MS_D_Y_LO_LSB : MS_D_H_LO_LSB;
@@ -161,7 +164,7 @@ module ms_dma_rdq (
   wire [         ADDR_LO_W-1:0] rdq_slot_noise_lo   [0:MS_SLOTS-1];
   wire [         ADDR_HI_W-1:0] rdq_slot_noise_hi   [0:MS_SLOTS-1];
   wire [         ADDR_LO_W-1:0] rdq_slot_pitch      [0:MS_SLOTS-1];
-  wire [                   2:0] rdq_word0;
+  wire [        WORD_SEL_W-1:0] rdq_word0;
   // Only the beat count above bit 3 of the word sum is used
   /* verilator lint_off UNUSEDSIGNAL */
   wire [             SUM_W-1:0] rdq_beats_sum;
@@ -216,7 +219,7 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   assign rdq_tile_x2048 = {{(ADDR_LO_W - MS_RB_W - 11) {1'b0}}, rdq_tile, 11'd0};
   assign rdq_tile_x4096 = {{(ADDR_LO_W - MS_RB_W - 12) {1'b0}}, rdq_tile, 12'd0};
-  assign rdq_grant_words = {{(MS_DMA_OFS_W - MS_DMA_LEN_W - 3) {1'b0}}, grant_len, 3'd0};
+  assign rdq_grant_words = {{GRANT_PAD_W{1'b0}}, grant_len, {WORD_SEL_W{1'b0}}};
   assign rdq_tile_x2048_ctx = VECTOR ? (rdq_tile_x2048 | YREC_OFFSET) : rdq_tile_x2048;
   assign rdq_prod_x16 = {{(ADDR_LO_W - PROD_W - 4) {1'b0}}, rdq_prod_q, 4'd0};
   assign rdq_prod_x32 = {{(ADDR_LO_W - PROD_W - 5) {1'b0}}, rdq_prod_q, 5'd0};
@@ -225,8 +228,8 @@ module ms_dma_rdq (
   assign rdq_mn_wide = {{(PROD_W - MN_W) {1'b0}}, rdq_mn_q};
   assign rdq_tile_wide = {{(PROD_W - MS_RB_W) {1'b0}}, rdq_tile};
 
-  assign rdq_word0 = rdq_run_lo_q[4:2];
-  assign rdq_beats_sum = {{(SUM_W - 3) {1'b0}}, rdq_word0} + rdq_words_q + 11'd7;
+  assign rdq_word0 = rdq_run_lo_q[MS_DMA_BYTE_W-1-:WORD_SEL_W];
+  assign rdq_beats_sum = {{(SUM_W - WORD_SEL_W) {1'b0}}, rdq_word0} + rdq_words_q + BEAT_ROUND;
   assign rdq_beat_sum  = {1'b0, rdq_beat_q} +
                          {{(MS_DMA_PAGE_BEAT_W + 1 - MS_DMA_LEN_W) {1'b0}}, grant_len};
 
@@ -270,7 +273,7 @@ module ms_dma_rdq (
         end
         ST_ADD_HI:  rdq_state_q <= ST_RUN;
         ST_RUN: begin
-          rdq_left_q  <= rdq_beats_sum[3+:MS_DMA_RUN_BEATS_W];
+          rdq_left_q  <= rdq_beats_sum[WORD_SEL_W+:MS_DMA_RUN_BEATS_W];
           rdq_state_q <= rdq_owned_q ? ST_ISSUE : ST_OWN;
         end
         // The part is free for the whole tile once fill_ready is seen, and
@@ -406,9 +409,9 @@ module ms_dma_rdq (
   // ends exactly on the page end.
   always @(posedge clk) begin
     if (rdq_state_q == ST_RUN) begin
-      rdq_page_q     <= {rdq_run_hi_q, rdq_run_lo_q[ADDR_LO_W-1:12]};
-      rdq_beat_q     <= rdq_run_lo_q[11:5];
-      rdq_cur_base_q <= rdq_run_ofs_q - {{(MS_DMA_OFS_W - 3) {1'b0}}, rdq_word0};
+      rdq_page_q     <= {rdq_run_hi_q, rdq_run_lo_q[ADDR_LO_W-1:MS_DMA_PAGE_W]};
+      rdq_beat_q     <= rdq_run_lo_q[MS_DMA_PAGE_W-1:MS_DMA_BYTE_W];
+      rdq_cur_base_q <= rdq_run_ofs_q - {{(MS_DMA_OFS_W - WORD_SEL_W) {1'b0}}, rdq_word0};
       rdq_cur_low_q  <= rdq_run_ofs_q;
       rdq_cur_high_q <= rdq_run_ofs_q + {{(MS_DMA_OFS_W - WORDS_W) {1'b0}}, rdq_words_q};
     end else if (grant) begin

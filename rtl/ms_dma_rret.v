@@ -41,9 +41,9 @@ module ms_dma_rret (
   `include "ms_defs.vh"
 
   localparam TAG_W = MS_AXI_IDW;
-  localparam COUNT_W = 4;
-  localparam ROW_W = MS_DMA_OFS_W - 3;
-  localparam BANK_SEL_W = 3;
+  localparam COUNT_W = MS_DMA_BURST_W;
+  localparam BANK_SEL_W = $clog2(MS_BANKS);
+  localparam ROW_W = MS_DMA_OFS_W - BANK_SEL_W;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -52,7 +52,7 @@ module ms_dma_rret (
   input wire rst_n;
   input wire [TAG_W-1:0] axi_rid;
   input wire [MS_AXI_DW-1:0] axi_rdata;
-  input wire [1:0] axi_rresp;
+  input wire [MS_DMA_RESP_W-1:0] axi_rresp;
   input wire axi_rlast;
   input wire axi_rvalid;
   output wire axi_rready;
@@ -76,11 +76,11 @@ module ms_dma_rret (
   output wire [MS_TAG_W-1:0] dma_desc_entry;
   output wire dma_desc_beat;
   output wire [MS_AXI_DW-1:0] dma_desc_data;
-  output wire [1:0] dma_desc_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_desc_resp;
   output wire rd_err_valid;
   output wire [MS_TAG_W-1:0] rd_err_tag;
   output wire [MS_AXI_AW-1:0] rd_err_addr;
-  output wire [1:0] rd_err_resp;
+  output wire [MS_DMA_RESP_W-1:0] rd_err_resp;
 
   // --------------------------------------------------------------------------
   // Stage registers
@@ -90,18 +90,18 @@ module ms_dma_rret (
   reg                              ret_valid_s0;
   reg  [                TAG_W-1:0] ret_id_s0;
   reg  [            MS_AXI_DW-1:0] ret_data_s0;
-  reg  [                      1:0] ret_resp_s0;
+  reg  [        MS_DMA_RESP_W-1:0] ret_resp_s0;
   reg                              ret_last_s0;
 
   reg                              ret_valid_s1;
   reg  [            MS_AXI_DW-1:0] ret_data_s1;
   reg                              ret_beat_error_s1;
-  reg  [                      1:0] ret_resp_s1;
+  reg  [        MS_DMA_RESP_W-1:0] ret_resp_s1;
   reg                              ret_last_s1;
   reg  [                TAG_W-1:0] ret_id_s1;
   reg  [              COUNT_W-1:0] ret_count_s1;
   reg                              ret_any_error_s1;
-  reg  [                      1:0] ret_error_resp_s1;
+  reg  [        MS_DMA_RESP_W-1:0] ret_error_resp_s1;
 
   reg  [             MS_BANKS-1:0] ret_vec_en_s2;
   reg  [             MS_BANKS-1:0] ret_chn_en_s2;
@@ -112,7 +112,7 @@ module ms_dma_rret (
   reg                              ret_desc_valid_s2;
   reg  [             MS_TAG_W-1:0] ret_owner_s2;
   reg                              ret_desc_beat_s2;
-  reg  [                      1:0] ret_resp_s2;
+  reg  [        MS_DMA_RESP_W-1:0] ret_resp_s2;
   reg                              ret_free_s2;
   reg  [                TAG_W-1:0] ret_id_s2;
   reg                              ret_chn_done_s2;
@@ -120,20 +120,20 @@ module ms_dma_rret (
   reg                              ret_burst_error_s2;
   reg                              ret_err_valid_s2;
   reg  [       MS_DMA_BEAT_AW-1:0] ret_addr_s2;
-  reg  [                      1:0] ret_error_resp_s2;
+  reg  [        MS_DMA_RESP_W-1:0] ret_error_resp_s2;
 
   // Per-tag beat count and first error
   wire [              COUNT_W-1:0] ret_count          [0:MS_READ_TAGS-1];
   wire                             ret_error          [0:MS_READ_TAGS-1];
-  wire [                      1:0] ret_error_resp     [0:MS_READ_TAGS-1];
+  wire [        MS_DMA_RESP_W-1:0] ret_error_resp     [0:MS_READ_TAGS-1];
   wire [           MS_BANK_DW-1:0] ret_word_s1        [    0:MS_BANKS-1];
 
   wire [              COUNT_W-1:0] ret_count_s0;
   wire                             ret_prior_error_s0;
-  wire [                      1:0] ret_prior_resp_s0;
+  wire [        MS_DMA_RESP_W-1:0] ret_prior_resp_s0;
   wire                             ret_beat_error_s0;
 
-  wire [                      1:0] ret_dest_s1;
+  wire [        MS_DMA_DEST_W-1:0] ret_dest_s1;
   wire                             ret_half_s1;
   wire [             MS_TAG_W-1:0] ret_owner_s1;
   wire [       MS_DMA_BEAT_AW-1:0] ret_addr_s1;
@@ -189,16 +189,16 @@ module ms_dma_rret (
   generate
     for (tag = 0; tag < MS_READ_TAGS; tag = tag + 1) begin : g_tag
       localparam [TAG_W-1:0] TAG_ID = tag;
-      wire               hit = ret_valid_s0 & (ret_id_s0 == TAG_ID);
-      reg  [COUNT_W-1:0] count_q;
-      reg                error_q;
-      reg  [        1:0] error_resp_q;
+      wire                     hit = ret_valid_s0 & (ret_id_s0 == TAG_ID);
+      reg  [      COUNT_W-1:0] count_q;
+      reg                      error_q;
+      reg  [MS_DMA_RESP_W-1:0] error_resp_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           count_q      <= {COUNT_W{1'b0}};
           error_q      <= 1'b0;
-          error_resp_q <= 2'b00;
+          error_resp_q <= {MS_DMA_RESP_W{1'b0}};
         end else if (hit) begin
           if (ret_last_s0) begin
             count_q <= {COUNT_W{1'b0}};
@@ -247,14 +247,17 @@ module ms_dma_rret (
   // so bank b takes word (b - base) mod 8. Banks below the rotation hold the
   // words that wrapped into the next row. Descriptor beats have a base of
   // zero, so they pass unrotated.
-  assign ret_dest_s1 = lookup_entry[MS_DMA_TT_DEST_LSB+:2];
+  assign ret_dest_s1 = lookup_entry[MS_DMA_TT_DEST_LSB+:MS_DMA_DEST_W];
   assign ret_half_s1 = lookup_entry[MS_DMA_TT_HALF];
   assign ret_owner_s1 = lookup_entry[MS_DMA_TT_ID_LSB+:MS_TAG_W];
   assign ret_addr_s1 = lookup_entry[MS_DMA_TT_ADDR_LSB+:MS_DMA_BEAT_AW];
   assign ret_low_s1 = lookup_entry[MS_DMA_TT_LOW_LSB+:MS_DMA_OFS_W];
   assign ret_high_s1 = lookup_entry[MS_DMA_TT_HIGH_LSB+:MS_DMA_OFS_W];
-  assign ret_base_s1  = lookup_entry[MS_DMA_TT_BASE_LSB+:MS_DMA_OFS_W] +
-                        {{(MS_DMA_OFS_W - COUNT_W - 3) {1'b0}}, ret_count_s1, 3'd0};
+  assign ret_base_s1  = lookup_entry[MS_DMA_TT_BASE_LSB+:MS_DMA_OFS_W] + {
+                          {(MS_DMA_OFS_W - COUNT_W - BANK_SEL_W) {1'b0}},
+                          ret_count_s1,
+                          {BANK_SEL_W{1'b0}}
+                        };
 
   assign ret_rotate_s1 = ret_base_s1[BANK_SEL_W-1:0];
   assign ret_row_s1 = ret_base_s1[MS_DMA_OFS_W-1:BANK_SEL_W];
@@ -361,7 +364,7 @@ module ms_dma_rret (
 
   assign rd_err_valid    = ret_err_valid_s2;
   assign rd_err_tag      = ret_owner_s2;
-  assign rd_err_addr     = {ret_addr_s2, 5'd0};
+  assign rd_err_addr     = {ret_addr_s2, {MS_DMA_BYTE_W{1'b0}}};
   assign rd_err_resp     = ret_error_resp_s2;
 
 endmodule

@@ -30,15 +30,18 @@ module ms_dma_wq (
   `include "ms_defs.vh"
 
   localparam DEPTH = MS_DMA_WQ_DEPTH;
-  localparam PTR_W = 5;
+  localparam PTR_W = $clog2(DEPTH);
   localparam COUNT_W = PTR_W + 1;
   localparam ENTRY_W = MS_AXI_SW + MS_AXI_DW;
   localparam BURST_DEPTH = 8;
-  localparam BURST_W = 1 + MS_TAG_W + MS_DMA_BEAT_AW + 4;
+  localparam BURST_W = 1 + MS_TAG_W + MS_DMA_BEAT_AW + MS_DMA_BURST_W;
+  localparam BURST_COUNT_W = $clog2(BURST_DEPTH + 1);
   localparam STATS_DEPTH = 2;
+  localparam STATS_COUNT_W = $clog2(STATS_DEPTH + 1);
 
   localparam [COUNT_W-1:0] FULL = DEPTH;
   localparam [MS_DMA_RUN_BEATS_W-1:0] BURST_MAX = MS_BURST_BEATS;
+  localparam [MS_DMA_BURST_W-1:0] BURST_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -62,7 +65,7 @@ module ms_dma_wq (
   output wire head_end;
   output wire [MS_TAG_W-1:0] head_tag;
   output wire [MS_DMA_BEAT_AW-1:0] head_addr;
-  output wire [3:0] head_len;
+  output wire [MS_DMA_BURST_W-1:0] head_len;
   output wire [MS_DMA_STATS_W-1:0] head_stats;
   input wire head_pop;
   input wire data_pop;
@@ -89,7 +92,7 @@ module ms_dma_wq (
   wire [MS_DMA_BEAT_AW-1:0] wq_start;
   wire [  MS_DMA_LEN_W-1:0] wq_max;
   wire                      wq_close;
-  wire [               3:0] wq_len;
+  wire [MS_DMA_BURST_W-1:0] wq_len;
   wire                      wq_burst_push;
   wire                      wq_burst_ready;
   wire [       BURST_W-1:0] wq_burst_in;
@@ -100,8 +103,8 @@ module ms_dma_wq (
   // Occupancy of the record FIFOs is not needed, their ready flags are
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
-  wire [               3:0] wq_burst_count;
-  wire [               1:0] wq_stats_count;
+  wire [ BURST_COUNT_W-1:0] wq_burst_count;
+  wire [ STATS_COUNT_W-1:0] wq_stats_count;
   wire                      wq_stats_valid;
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
@@ -115,13 +118,13 @@ module ms_dma_wq (
   assign wq_beat      = wq_fire & ~in_end;
   assign wq_new_burst = in_first | ~wq_open_q;
   assign wq_count     = wq_new_burst ? {{(MS_DMA_LEN_W - 1) {1'b0}}, 1'b1} : wq_count_q + 1'b1;
-  assign wq_start     = wq_new_burst ? in_addr[MS_AXI_AW-1:5] : wq_start_q;
+  assign wq_start     = wq_new_burst ? in_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] : wq_start_q;
   assign wq_max       = wq_new_burst ? wq_page_len : wq_max_q;
   assign wq_close     = in_last | (wq_count == wq_max);
-  assign wq_len       = wq_count[3:0] - 4'd1;
+  assign wq_len       = wq_count[MS_DMA_BURST_W-1:0] - BURST_ONE;
 
   ms_dma_split u_split (
-      .split_page_beat(in_addr[11:5]),
+      .split_page_beat(in_addr[MS_DMA_PAGE_W-1:MS_DMA_BYTE_W]),
       .split_remaining(BURST_MAX),
       .split_len      (wq_page_len)
   );
@@ -143,7 +146,7 @@ module ms_dma_wq (
   end
 
   assign wq_burst_push = (wq_beat & wq_close) | (wq_fire & in_end);
-  assign wq_burst_in   = in_end ? {1'b1, in_tag, {(MS_DMA_BEAT_AW + 4) {1'b0}}} :
+  assign wq_burst_in   = in_end ? {1'b1, in_tag, {(MS_DMA_BEAT_AW + MS_DMA_BURST_W) {1'b0}}} :
                                   {1'b0, in_tag, wq_start, wq_len};
 
   ms_fifo #(
@@ -177,9 +180,9 @@ module ms_dma_wq (
   );
 
   assign head_end = wq_burst_out[BURST_W-1];
-  assign head_tag = wq_burst_out[MS_DMA_BEAT_AW+4+:MS_TAG_W];
-  assign head_addr = wq_burst_out[4+:MS_DMA_BEAT_AW];
-  assign head_len = wq_burst_out[3:0];
+  assign head_tag = wq_burst_out[MS_DMA_BEAT_AW+MS_DMA_BURST_W+:MS_TAG_W];
+  assign head_addr = wq_burst_out[MS_DMA_BURST_W+:MS_DMA_BEAT_AW];
+  assign head_len = wq_burst_out[MS_DMA_BURST_W-1:0];
 
   // --------------------------------------------------------------------------
   // Beat storage

@@ -65,17 +65,20 @@ module ms_dma_wr (
   localparam SRC_CMPL = 2;
   localparam ENTRY_W = MS_AXI_SW + MS_AXI_DW;
   localparam ORDER_DEPTH = 16;
-  localparam ORDER_W = 2 + 4 + 1;
+  localparam ORDER_W = MS_DMA_SRC_W + MS_DMA_BURST_W + 1;
+  localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam RESP_DEPTH = MS_WRITE_OUTSTANDING;
-  localparam RESP_W = 2 + MS_TAG_W + MS_DMA_BEAT_AW;
+  localparam RESP_W = MS_DMA_SRC_W + MS_TAG_W + MS_DMA_BEAT_AW;
+  localparam RESP_COUNT_W = $clog2(RESP_DEPTH + 1);
   localparam OUT_DEPTH = 4;
-  localparam OUT_COUNT_W = 3;
+  localparam OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
   localparam OUT_W = 1 + ENTRY_W;
-  localparam AW_W = MS_DMA_BEAT_AW + 4;
-  localparam COUNT_W = 5;
+  localparam AW_W = MS_DMA_BEAT_AW + MS_DMA_BURST_W;
+  localparam COUNT_W = $clog2(MS_WRITE_OUTSTANDING + 1);
   localparam [COUNT_W-1:0] OUTSTANDING_MAX = MS_WRITE_OUTSTANDING;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
   localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH - 1;
+  localparam [MS_DMA_BURST_W-1:0] BEAT_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -113,14 +116,14 @@ module ms_dma_wr (
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [MS_AXI_DW-1:0] jobq_cmpl_data;
   output wire dma_cmpl_done;
-  output wire [1:0] dma_cmpl_resp;
+  output wire [MS_DMA_RESP_W-1:0] dma_cmpl_resp;
   output wire dma_end_valid;
   output wire [MS_TAG_W-1:0] dma_end_tag;
   output wire [MS_DMA_STATS_W-1:0] dma_end_stats;
   output wire [MS_SLOTS-1:0] dma_wr_busy;
   input wire [MS_SLOTS-1:0] regs_slot_kill;
   output wire [MS_AXI_AW-1:0] axi_awaddr;
-  output wire [7:0] axi_awlen;
+  output wire [MS_DMA_AXLEN_W-1:0] axi_awlen;
   output wire axi_awvalid;
   input wire axi_awready;
   output wire [MS_AXI_DW-1:0] axi_wdata;
@@ -128,14 +131,14 @@ module ms_dma_wr (
   output wire axi_wlast;
   output wire axi_wvalid;
   input wire axi_wready;
-  input wire [1:0] axi_bresp;
+  input wire [MS_DMA_RESP_W-1:0] axi_bresp;
   input wire axi_bvalid;
   output wire axi_bready;
   input wire err_hold;
   output wire wr_err_valid;
   output wire [MS_TAG_W-1:0] wr_err_tag;
   output wire [MS_AXI_AW-1:0] wr_err_addr;
-  output wire [1:0] wr_err_resp;
+  output wire [MS_DMA_RESP_W-1:0] wr_err_resp;
 
   // --------------------------------------------------------------------------
   // Nets
@@ -149,8 +152,8 @@ module ms_dma_wr (
   wire [      MS_TAG_W-1:0] wr_spill_tag;
   wire [MS_DMA_BEAT_AW-1:0] wr_llr_addr;
   wire [MS_DMA_BEAT_AW-1:0] wr_spill_addr;
-  wire [               3:0] wr_llr_len;
-  wire [               3:0] wr_spill_len;
+  wire [MS_DMA_BURST_W-1:0] wr_llr_len;
+  wire [MS_DMA_BURST_W-1:0] wr_spill_len;
   wire [MS_DMA_STATS_W-1:0] wr_llr_stats;
   // The spill copy of a job end carries no statistics
   /* verilator lint_off UNUSEDSIGNAL */
@@ -168,10 +171,10 @@ module ms_dma_wr (
   wire                      wr_spill_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  reg  [               1:0] wr_sel_src;
+  reg  [  MS_DMA_SRC_W-1:0] wr_sel_src;
   reg  [      MS_TAG_W-1:0] wr_sel_tag;
   reg  [MS_DMA_BEAT_AW-1:0] wr_sel_addr;
-  reg  [               3:0] wr_sel_len;
+  reg  [MS_DMA_BURST_W-1:0] wr_sel_len;
   wire                      wr_take_end;
   wire                      wr_take_drop;
   wire                      wr_take_issue;
@@ -189,15 +192,15 @@ module ms_dma_wr (
   wire                      wr_order_ready;
   wire                      wr_order_valid;
   wire [       ORDER_W-1:0] wr_order_out;
-  wire [               1:0] wr_order_src;
-  wire [               3:0] wr_order_len;
+  wire [  MS_DMA_SRC_W-1:0] wr_order_src;
+  wire [MS_DMA_BURST_W-1:0] wr_order_len;
   wire                      wr_order_drop;
   wire                      wr_start;
 
   reg                       wr_active_q;
-  reg  [               1:0] wr_active_src_q;
-  reg  [               3:0] wr_active_len_q;
-  reg  [               3:0] wr_active_beat_q;
+  reg  [  MS_DMA_SRC_W-1:0] wr_active_src_q;
+  reg  [MS_DMA_BURST_W-1:0] wr_active_len_q;
+  reg  [MS_DMA_BURST_W-1:0] wr_active_beat_q;
   reg                       wr_active_drop_q;
   reg  [       COUNT_W-1:0] wr_aw_credit_q;
   wire                      wr_room;
@@ -206,7 +209,7 @@ module ms_dma_wr (
   wire                      wr_step_send;
 
   reg                       wr_flight_q;
-  reg  [               1:0] wr_flight_src_q;
+  reg  [  MS_DMA_SRC_W-1:0] wr_flight_src_q;
   reg                       wr_flight_last_q;
   reg  [       ENTRY_W-1:0] wr_flight_entry;
   wire [         OUT_W-1:0] wr_out_data;
@@ -215,13 +218,13 @@ module ms_dma_wr (
   reg  [       COUNT_W-1:0] wr_outstanding_q;
   wire                      wr_resp_ready;
   wire [        RESP_W-1:0] wr_resp_out;
-  wire [               1:0] wr_resp_src;
+  wire [  MS_DMA_SRC_W-1:0] wr_resp_src;
   wire [      MS_TAG_W-1:0] wr_resp_tag;
   wire [MS_DMA_BEAT_AW-1:0] wr_resp_addr;
   reg                       wr_run_q;
   wire                      wr_b_fire;
   reg                       wr_cmpl_done_q;
-  reg  [               1:0] wr_cmpl_resp_q;
+  reg  [ MS_DMA_RESP_W-1:0] wr_cmpl_resp_q;
 
   reg                       wr_end_valid_q;
   reg  [      MS_TAG_W-1:0] wr_end_tag_q;
@@ -231,8 +234,8 @@ module ms_dma_wr (
   // beat FIFO is sized by its count, so its ready flag is never low on push.
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
-  wire [               4:0] wr_order_count;
-  wire [               4:0] wr_resp_count;
+  wire [ ORDER_COUNT_W-1:0] wr_order_count;
+  wire [  RESP_COUNT_W-1:0] wr_resp_count;
   wire                      wr_out_ready;
   wire                      wr_resp_valid;
   // slang lint_on unused-but-set-net
@@ -301,7 +304,7 @@ module ms_dma_wr (
       assign wr_head_end[SRC_SPILL]   = 1'b0;
       assign wr_spill_tag             = {MS_TAG_W{1'b0}};
       assign wr_spill_addr            = {MS_DMA_BEAT_AW{1'b0}};
-      assign wr_spill_len             = 4'd0;
+      assign wr_spill_len             = {MS_DMA_BURST_W{1'b0}};
       assign wr_spill_stats           = {MS_DMA_STATS_W{1'b0}};
       assign wr_spill_data            = {ENTRY_W{1'b0}};
     end
@@ -336,7 +339,7 @@ module ms_dma_wr (
 
   always @(posedge clk) begin
     if (wr_cmpl_accept) begin
-      wr_cmpl_addr_q <= jobq_cmpl_addr[MS_AXI_AW-1:5];
+      wr_cmpl_addr_q <= jobq_cmpl_addr[MS_AXI_AW-1:MS_DMA_BYTE_W];
       wr_cmpl_data_q <= jobq_cmpl_data;
     end
   end
@@ -378,7 +381,7 @@ module ms_dma_wr (
     wr_sel_src  = MS_DMA_SRC_CMPL;
     wr_sel_tag  = {MS_TAG_W{1'b0}};
     wr_sel_addr = wr_cmpl_addr_q;
-    wr_sel_len  = 4'd0;
+    wr_sel_len  = {MS_DMA_BURST_W{1'b0}};
     if (wr_pick[SRC_LLR]) begin
       wr_sel_src  = MS_DMA_SRC_LLR;
       wr_sel_tag  = wr_llr_tag;
@@ -413,8 +416,8 @@ module ms_dma_wr (
       .out_data (wr_aw_out)
   );
 
-  assign axi_awaddr = {wr_aw_out[4+:MS_DMA_BEAT_AW], 5'd0};
-  assign axi_awlen  = {4'd0, wr_aw_out[3:0]};
+  assign axi_awaddr = {wr_aw_out[MS_DMA_BURST_W+:MS_DMA_BEAT_AW], {MS_DMA_BYTE_W{1'b0}}};
+  assign axi_awlen  = {{(MS_DMA_AXLEN_W - MS_DMA_BURST_W) {1'b0}}, wr_aw_out[MS_DMA_BURST_W-1:0]};
   assign wr_aw_fire = axi_awvalid & axi_awready;
 
   // --------------------------------------------------------------------------
@@ -435,8 +438,8 @@ module ms_dma_wr (
       .count     (wr_order_count)
   );
 
-  assign wr_order_src = wr_order_out[6:5];
-  assign wr_order_len = wr_order_out[4:1];
+  assign wr_order_src = wr_order_out[ORDER_W-1-:MS_DMA_SRC_W];
+  assign wr_order_len = wr_order_out[1+:MS_DMA_BURST_W];
   assign wr_order_drop = wr_order_out[0];
 
   // --------------------------------------------------------------------------
@@ -460,23 +463,23 @@ module ms_dma_wr (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_active_q      <= 1'b0;
-      wr_active_src_q  <= 2'd0;
-      wr_active_len_q  <= 4'd0;
-      wr_active_beat_q <= 4'd0;
+      wr_active_src_q  <= {MS_DMA_SRC_W{1'b0}};
+      wr_active_len_q  <= {MS_DMA_BURST_W{1'b0}};
+      wr_active_beat_q <= {MS_DMA_BURST_W{1'b0}};
       wr_active_drop_q <= 1'b0;
       wr_aw_credit_q   <= {COUNT_W{1'b0}};
       wr_flight_q      <= 1'b0;
-      wr_flight_src_q  <= 2'd0;
+      wr_flight_src_q  <= {MS_DMA_SRC_W{1'b0}};
       wr_flight_last_q <= 1'b0;
     end else begin
       if (wr_start) begin
         wr_active_q      <= 1'b1;
         wr_active_src_q  <= wr_order_src;
         wr_active_len_q  <= wr_order_len;
-        wr_active_beat_q <= 4'd0;
+        wr_active_beat_q <= {MS_DMA_BURST_W{1'b0}};
         wr_active_drop_q <= wr_order_drop;
       end else if (wr_step) begin
-        wr_active_beat_q <= wr_active_beat_q + 4'd1;
+        wr_active_beat_q <= wr_active_beat_q + BEAT_ONE;
         if (wr_step_last) begin
           wr_active_q <= 1'b0;
         end
@@ -541,7 +544,7 @@ module ms_dma_wr (
       .count     (wr_resp_count)
   );
 
-  assign wr_resp_src  = wr_resp_out[RESP_W-1-:2];
+  assign wr_resp_src  = wr_resp_out[RESP_W-1-:MS_DMA_SRC_W];
   assign wr_resp_tag  = wr_resp_out[MS_DMA_BEAT_AW+:MS_TAG_W];
   assign wr_resp_addr = wr_resp_out[MS_DMA_BEAT_AW-1:0];
   assign axi_bready   = wr_run_q & ~err_hold;
@@ -552,7 +555,7 @@ module ms_dma_wr (
       wr_run_q         <= 1'b0;
       wr_outstanding_q <= {COUNT_W{1'b0}};
       wr_cmpl_done_q   <= 1'b0;
-      wr_cmpl_resp_q   <= 2'b00;
+      wr_cmpl_resp_q   <= {MS_DMA_RESP_W{1'b0}};
     end else begin
       wr_run_q    <= 1'b1;
       wr_cmpl_done_q <= wr_b_fire & (wr_resp_src == MS_DMA_SRC_CMPL);
@@ -568,7 +571,7 @@ module ms_dma_wr (
 
   assign wr_err_valid  = wr_b_fire & (wr_resp_src != MS_DMA_SRC_CMPL) & axi_bresp[1];
   assign wr_err_tag    = wr_resp_tag;
-  assign wr_err_addr   = {wr_resp_addr, 5'd0};
+  assign wr_err_addr   = {wr_resp_addr, {MS_DMA_BYTE_W{1'b0}}};
   assign wr_err_resp   = axi_bresp;
   assign dma_cmpl_done = wr_cmpl_done_q;
   assign dma_cmpl_resp = wr_cmpl_resp_q;

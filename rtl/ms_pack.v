@@ -2,50 +2,81 @@
 // ms_pack.v : LLR reorder, output buffer, write beats and streams
 // ============================================================================
 
-module ms_pack #(
-    parameter ITERATIVE = 0
-) (
-    input wire clk,
-    input wire rst_n,
-
-    // Job slots
-    input  wire [2047:0] regs_slot_desc,
-    input  wire [   3:0] regs_slot_kill,
-
-    // LLR vectors
-    input  wire         llr_vec_valid,
-    input  wire         llr_vec_marker,
-    input  wire [ 15:0] llr_vec_info,
-    input  wire [  7:0] llr_vec_index,
-    input  wire [255:0] llr_vec_llr,
-    input  wire [ 31:0] llr_vec_clip,
-    input  wire [ 31:0] llr_vec_miss,
-    input  wire [  7:0] llr_vec_perm,
-    output reg          pack_credit,
-
-    // Write engine
-    output wire         pack_wr_valid,
-    input  wire         dma_wr_ready,
-    output wire         pack_wr_end,
-    output wire         pack_wr_first,
-    output wire         pack_wr_last,
-    output wire [  1:0] pack_wr_tag,
-    output wire [ 39:0] pack_wr_addr,
-    output wire [255:0] pack_wr_data,
-    output wire [ 31:0] pack_wr_strb,
-    output wire [ 95:0] pack_wr_stats,
-
-    // Extrinsic stream, iterative build only
-    output wire        extr_tvalid,
-    input  wire        extr_tready,
-    output wire [63:0] extr_tdata,
-    output wire        extr_tlast
+module ms_pack (
+    clk,
+    rst_n,
+    regs_slot_desc,
+    regs_slot_kill,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm,
+    pack_credit,
+    pack_wr_valid,
+    dma_wr_ready,
+    pack_wr_end,
+    pack_wr_first,
+    pack_wr_last,
+    pack_wr_tag,
+    pack_wr_addr,
+    pack_wr_data,
+    pack_wr_strb,
+    pack_wr_stats,
+    extr_tvalid,
+    extr_tready,
+    extr_tdata,
+    extr_tlast
 );
 
   `include "ms_defs.vh"
 
-  localparam BYTES_W = 6;
-  localparam DATA_W = 256;
+  parameter ITERATIVE = 0;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // Job slots
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire [MS_SLOTS-1:0] regs_slot_kill;
+
+  // LLR vectors
+  input wire llr_vec_valid;
+  input wire llr_vec_marker;
+  input wire [MS_TINFO_W-1:0] llr_vec_info;
+  input wire [MS_VEC_IDX_W-1:0] llr_vec_index;
+  input wire [MS_PACK_LLR_W-1:0] llr_vec_llr;
+  input wire [MS_PACK_BITS-1:0] llr_vec_clip;
+  input wire [MS_PACK_BITS-1:0] llr_vec_miss;
+  input wire [MS_VSIDE_PERM_W-1:0] llr_vec_perm;
+  output reg pack_credit;
+
+  // Write engine
+  output wire pack_wr_valid;
+  input wire dma_wr_ready;
+  output wire pack_wr_end;
+  output wire pack_wr_first;
+  output wire pack_wr_last;
+  output wire [MS_TAG_W-1:0] pack_wr_tag;
+  output wire [MS_AXI_AW-1:0] pack_wr_addr;
+  output wire [MS_AXI_DW-1:0] pack_wr_data;
+  output wire [MS_AXI_SW-1:0] pack_wr_strb;
+  output wire [MS_DMA_STATS_W-1:0] pack_wr_stats;
+
+  // Extrinsic stream, iterative build only
+  output wire extr_tvalid;
+  input wire extr_tready;
+  output wire [MS_STREAM_DW-1:0] extr_tdata;
+  output wire extr_tlast;
+
+  localparam BYTES_W = MS_PACK_BYTES_W;
+  localparam DATA_W = MS_PACK_LLR_W;
   // Entry: marker, info, index, subcarrier, stream, bytes, data, address,
   // clipped and missing counts
   localparam ENTRY_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_SC_W + 1 + BYTES_W + DATA_W +
@@ -220,12 +251,12 @@ module ms_pack #(
       );
     end else begin : g_no_stream
       /* verilator lint_off UNUSEDSIGNAL */
-  // slang lint_off unused-but-set-net
-  // slang lint_off unused-net
+      // slang lint_off unused-but-set-net
+      // slang lint_off unused-net
       wire stream_unused = extr_tready;
       // slang lint_on unused-net
-  // slang lint_on unused-but-set-net
-  /* verilator lint_on UNUSEDSIGNAL */
+      // slang lint_on unused-but-set-net
+      /* verilator lint_on UNUSEDSIGNAL */
 
       assign stream_ready = 1'b1;
       assign stream_idle  = 1'b1;

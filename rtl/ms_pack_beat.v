@@ -3,46 +3,77 @@
 // ============================================================================
 
 module ms_pack_beat (
-    input wire       clk,
-    input wire       rst_n,
-    input wire [3:0] regs_slot_kill,
-
-    // Vector entries
-    input  wire         entry_load,
-    output wire         entry_ready,
-    input  wire         entry_marker,
-    input  wire         entry_stream,
-    input  wire [ 15:0] entry_info,
-    input  wire [  7:0] entry_index,
-    input  wire [  3:0] entry_subcarrier,
-    input  wire [  5:0] entry_bytes,
-    input  wire [255:0] entry_data,
-    input  wire [ 39:0] entry_addr,
-    input  wire [  5:0] entry_clipped,
-    input  wire [  5:0] entry_missing,
-    input  wire         end_ready,
-
-    // Write engine
-    output wire         pack_wr_valid,
-    input  wire         dma_wr_ready,
-    output wire         pack_wr_end,
-    output wire         pack_wr_first,
-    output wire         pack_wr_last,
-    output wire [  1:0] pack_wr_tag,
-    output wire [ 39:0] pack_wr_addr,
-    output wire [255:0] pack_wr_data,
-    output wire [ 31:0] pack_wr_strb,
-    output wire [ 95:0] pack_wr_stats
+    clk,
+    rst_n,
+    regs_slot_kill,
+    entry_load,
+    entry_ready,
+    entry_marker,
+    entry_stream,
+    entry_info,
+    entry_index,
+    entry_subcarrier,
+    entry_bytes,
+    entry_data,
+    entry_addr,
+    entry_clipped,
+    entry_missing,
+    end_ready,
+    pack_wr_valid,
+    dma_wr_ready,
+    pack_wr_end,
+    pack_wr_first,
+    pack_wr_last,
+    pack_wr_tag,
+    pack_wr_addr,
+    pack_wr_data,
+    pack_wr_strb,
+    pack_wr_stats
 );
 
   `include "ms_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS-1:0] regs_slot_kill;
+
+  // Vector entries
+  input wire entry_load;
+  output wire entry_ready;
+  input wire entry_marker;
+  input wire entry_stream;
+  input wire [MS_TINFO_W-1:0] entry_info;
+  input wire [MS_VEC_IDX_W-1:0] entry_index;
+  input wire [MS_SC_W-1:0] entry_subcarrier;
+  input wire [MS_PACK_BYTES_W-1:0] entry_bytes;
+  input wire [MS_PACK_LLR_W-1:0] entry_data;
+  input wire [MS_AXI_AW-1:0] entry_addr;
+  input wire [MS_PACK_BYTES_W-1:0] entry_clipped;
+  input wire [MS_PACK_BYTES_W-1:0] entry_missing;
+  input wire end_ready;
+
+  // Write engine
+  output wire pack_wr_valid;
+  input wire dma_wr_ready;
+  output wire pack_wr_end;
+  output wire pack_wr_first;
+  output wire pack_wr_last;
+  output wire [MS_TAG_W-1:0] pack_wr_tag;
+  output wire [MS_AXI_AW-1:0] pack_wr_addr;
+  output wire [MS_AXI_DW-1:0] pack_wr_data;
+  output wire [MS_AXI_SW-1:0] pack_wr_strb;
+  output wire [MS_DMA_STATS_W-1:0] pack_wr_stats;
+
   localparam BEAT_BYTES = MS_AXI_SW;
   localparam BEAT_W = MS_AXI_DW;
-  localparam OFFSET_W = 5;
+  localparam OFFSET_W = $clog2(MS_AXI_SW);
   localparam BEAT_AW = MS_AXI_AW - OFFSET_W;
-  localparam COUNT_W = 32;
-  localparam STATS_W = 3 * COUNT_W;
+  localparam COUNT_W = MS_PACK_COUNT_W;
+  localparam STATS_W = MS_DMA_STATS_W;
+  localparam FLAGS_W = MS_PACK_BYTES_W;
   localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;
   localparam [MS_SC_W-1:0] LAST_SUBCARRIER = MS_SUBCARRIERS - 1;
 
@@ -72,8 +103,8 @@ module ms_pack_beat (
   reg  [      BEAT_W-1:0] work_high_data_q;
   reg  [  BEAT_BYTES-1:0] work_low_strb_q;
   reg  [  BEAT_BYTES-1:0] work_high_strb_q;
-  reg  [             5:0] work_clipped_q;
-  reg  [             5:0] work_missing_q;
+  reg  [     FLAGS_W-1:0] work_clipped_q;
+  reg  [     FLAGS_W-1:0] work_missing_q;
 
   // Open run
   reg                     run_open_q;
@@ -277,8 +308,8 @@ module ms_pack_beat (
             end
             if (main_count) begin
               stat_vectors_q <= stat_vectors_q + 1'b1;
-              stat_clipped_q <= stat_clipped_q + {{(COUNT_W - 6) {1'b0}}, work_clipped_q};
-              stat_missing_q <= stat_missing_q + {{(COUNT_W - 6) {1'b0}}, work_missing_q};
+              stat_clipped_q <= stat_clipped_q + {{(COUNT_W - FLAGS_W) {1'b0}}, work_clipped_q};
+              stat_missing_q <= stat_missing_q + {{(COUNT_W - FLAGS_W) {1'b0}}, work_missing_q};
             end
             if (!main_drop) begin
               acc_valid_q <= main_beat_full ? main_high_used : 1'b1;

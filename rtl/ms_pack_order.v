@@ -3,36 +3,68 @@
 // ============================================================================
 
 module ms_pack_order (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire          llr_vec_valid,
-    input  wire          llr_vec_marker,
-    input  wire [  15:0] llr_vec_info,
-    input  wire [   7:0] llr_vec_index,
-    input  wire [ 255:0] llr_vec_llr,
-    input  wire [  31:0] llr_vec_clip,
-    input  wire [  31:0] llr_vec_miss,
-    input  wire [   7:0] llr_vec_perm,
-    output wire          order_valid,
-    output wire          order_marker,
-    output wire [  15:0] order_info,
-    output wire [   7:0] order_index,
-    output wire [   3:0] order_subcarrier,
-    output wire          order_stream,
-    output wire [   5:0] order_bytes,
-    output wire [ 255:0] order_data,
-    output wire [  39:0] order_addr,
-    output wire [   5:0] order_clipped,
-    output wire [   5:0] order_missing
+    clk,
+    rst_n,
+    regs_slot_desc,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm,
+    order_valid,
+    order_marker,
+    order_info,
+    order_index,
+    order_subcarrier,
+    order_stream,
+    order_bytes,
+    order_data,
+    order_addr,
+    order_clipped,
+    order_missing
 );
 
   `include "ms_defs.vh"
 
-  localparam ROW_W = 64;
-  localparam BYTES = 32;
-  localparam BYTES_W = 6;
-  localparam PITCH_W = 32;
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire llr_vec_valid;
+  input wire llr_vec_marker;
+  input wire [MS_TINFO_W-1:0] llr_vec_info;
+  input wire [MS_VEC_IDX_W-1:0] llr_vec_index;
+  input wire [MS_PACK_LLR_W-1:0] llr_vec_llr;
+  input wire [MS_PACK_BITS-1:0] llr_vec_clip;
+  input wire [MS_PACK_BITS-1:0] llr_vec_miss;
+  input wire [MS_VSIDE_PERM_W-1:0] llr_vec_perm;
+  output wire order_valid;
+  output wire order_marker;
+  output wire [MS_TINFO_W-1:0] order_info;
+  output wire [MS_VEC_IDX_W-1:0] order_index;
+  output wire [MS_SC_W-1:0] order_subcarrier;
+  output wire order_stream;
+  output wire [MS_PACK_BYTES_W-1:0] order_bytes;
+  output wire [MS_PACK_LLR_W-1:0] order_data;
+  output wire [MS_AXI_AW-1:0] order_addr;
+  output wire [MS_PACK_BYTES_W-1:0] order_clipped;
+  output wire [MS_PACK_BYTES_W-1:0] order_missing;
+
+  localparam ROW_W = MS_PACK_SYMBOL_BITS * MS_LLR_W;
+  localparam BYTES = MS_PACK_BITS;
+  localparam BYTES_W = MS_PACK_BYTES_W;
+  localparam DATA_W = MS_PACK_LLR_W;
+  localparam PITCH_W = MS_PACK_PITCH_W;
+  localparam LAYER_W = $clog2(MS_MAX_LAYERS);
+  localparam BITS_W = $clog2(MS_PACK_SYMBOL_BITS + 1);
+  localparam SYMBOLS_W = BYTES_W - 1;
+  localparam GROUPS = BYTES / MS_PACK_SYMBOL_BITS;
+  localparam GROUP_COUNT_W = BITS_W;
   localparam SUBCARRIER_W = 13;
   localparam RB_OFFSET_W = SUBCARRIER_W + BYTES_W;
   localparam SC_OFFSET_W = MS_SC_W + BYTES_W;
@@ -42,8 +74,11 @@ module ms_pack_order (
   localparam ADDR_LOW_W = HALF_W + CARRY_W;
   localparam ADDR_HIGH_W = MS_AXI_AW - HALF_W;
   // t = index div 12 for index below 168, as (index * 171) >> 11
-  localparam [7:0] SYMBOL_MUL = 8'd171;
   localparam SYMBOL_SHIFT = 11;
+  localparam SYMBOL_PRODUCT_W = SYMBOL_SHIFT + MS_SYM_W;
+  localparam [MS_VEC_IDX_W-1:0] SYMBOL_MUL = 171;
+  localparam [BITS_W-1:0] BITS_QPSK = 2;
+  localparam [SYMBOLS_W-1:0] SYMBOLS_ONE = 1;
 
   genvar layer;
   genvar byte_index;
@@ -58,30 +93,33 @@ module ms_pack_order (
   wire [          MS_AXI_AW-1:0] in_base;
   wire [            PITCH_W-1:0] in_pitch;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                   14:0] in_symbol_product;
+  wire [   SYMBOL_PRODUCT_W-1:0] in_symbol_product;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [           MS_SYM_W-1:0] in_symbol;
-  wire [                    3:0] in_bits;
-  wire [                   31:0] in_flag_mask;
+  wire [             BITS_W-1:0] in_bits;
+  wire [              BYTES-1:0] in_flag_mask;
   reg  [ROW_W*MS_MAX_LAYERS-1:0] in_rows;
 
   assign in_tag            = llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign in_desc           = regs_slot_desc[MS_DESC_W*in_tag+:MS_DESC_W];
   assign in_layers         = in_desc[MS_D_N_LSB+:MS_D_N_W];
   assign in_mod            = in_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
-  assign in_base           = {in_desc[MS_D_LLR_HI_LSB+:8], in_desc[MS_D_LLR_LO_LSB+:32]};
+  assign in_base           = {
+    in_desc[MS_D_LLR_HI_LSB+:MS_AXI_AW-PITCH_W], in_desc[MS_D_LLR_LO_LSB+:PITCH_W]
+  };
   assign in_pitch          = in_desc[MS_D_LLR_PITCH_LSB+:PITCH_W];
   assign in_symbol_product = llr_vec_index * SYMBOL_MUL;
   assign in_symbol         = in_symbol_product[SYMBOL_SHIFT+:MS_SYM_W];
 
   // Flags of bit b of position k at 8 k + b count for k < N and b < Q
-  assign in_bits           = {1'b0, in_mod, 1'b0} + 4'd2;
+  assign in_bits           = {1'b0, in_mod, 1'b0} + BITS_QPSK;
 
   generate
     for (byte_index = 0; byte_index < BYTES; byte_index = byte_index + 1) begin : g_flag
       localparam integer FLAG_POSITION = byte_index / 8;
       localparam integer FLAG_BIT = byte_index % 8;
-      assign in_flag_mask[byte_index] = (FLAG_POSITION[2:0] < in_layers) && (FLAG_BIT[3:0] < in_bits);
+      assign in_flag_mask[byte_index] = (FLAG_POSITION[MS_D_N_W-1:0] < in_layers) &&
+                                        (FLAG_BIT[BITS_W-1:0] < in_bits);
     end
   endgenerate
 
@@ -93,7 +131,8 @@ module ms_pack_order (
       always @(*) begin
         row = {ROW_W{1'b0}};
         for (position = 0; position < MS_MAX_LAYERS; position = position + 1) begin
-          if (position[2:0] < in_layers && llr_vec_perm[2*position+:2] == layer) begin
+          if (position[MS_D_N_W-1:0] < in_layers &&
+              llr_vec_perm[LAYER_W*position+:LAYER_W] == layer) begin
             row = row | llr_vec_llr[ROW_W*position+:ROW_W];
           end
         end
@@ -116,8 +155,8 @@ module ms_pack_order (
   reg [            PITCH_W-1:0] s1_pitch;
   reg [           MS_SYM_W-1:0] s1_symbol;
   reg [ROW_W*MS_MAX_LAYERS-1:0] s1_rows;
-  reg [                   31:0] s1_clip;
-  reg [                   31:0] s1_miss;
+  reg [              BYTES-1:0] s1_clip;
+  reg [              BYTES-1:0] s1_miss;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -149,17 +188,18 @@ module ms_pack_order (
   // --------------------------------------------------------------------------
   // Byte i of the vector is bit (i mod Q) of layer (i div Q), with Q from
   // 2 to 8. Bytes at or past N Q are zero.
-  wire [     BYTES_W-1:0] s1_bytes;
-  wire [     BYTES*8-1:0] s1_packed;
-  wire [SUBCARRIER_W-1:0] s1_rb_first;
-  wire [     MS_SC_W-1:0] s1_subcarrier;
-  wire [PITCH_PART_W-1:0] s1_pitch_low;
-  wire [PITCH_PART_W-1:0] s1_pitch_high;
-  wire [             4:0] s1_symbols;
-  wire [            15:0] s1_clip_counts;
-  wire [            15:0] s1_miss_counts;
+  wire [             BYTES_W-1:0] s1_bytes;
+  wire [              DATA_W-1:0] s1_packed;
+  wire [        SUBCARRIER_W-1:0] s1_rb_first;
+  wire [             MS_SC_W-1:0] s1_subcarrier;
+  wire [        PITCH_PART_W-1:0] s1_pitch_low;
+  wire [        PITCH_PART_W-1:0] s1_pitch_high;
+  wire [           SYMBOLS_W-1:0] s1_symbols;
+  wire [GROUPS*GROUP_COUNT_W-1:0] s1_clip_counts;
+  wire [GROUPS*GROUP_COUNT_W-1:0] s1_miss_counts;
 
-  assign s1_symbols = {2'b00, s1_layers} * ({3'b000, s1_mod} + 5'd1);
+  assign s1_symbols = {{(SYMBOLS_W - MS_D_N_W) {1'b0}}, s1_layers} *
+                      ({{(SYMBOLS_W - MS_D_MOD_W) {1'b0}}, s1_mod} + SYMBOLS_ONE);
   assign s1_bytes = {s1_symbols, 1'b0};
   assign s1_rb_first    = {s1_info[MS_TINFO_TILE_LSB+:MS_RB_W], 3'b000} +
                           {1'b0, s1_info[MS_TINFO_TILE_LSB+:MS_RB_W], 2'b00};
@@ -178,7 +218,7 @@ module ms_pack_order (
       localparam integer QAM64_BIT = byte_index % 6;
       localparam integer QAM256_LAYER = byte_index / 8;
       localparam integer QAM256_BIT = byte_index % 8;
-      reg [7:0] value;
+      reg [MS_LLR_W-1:0] value;
 
       always @(*) begin
         case (s1_mod)
@@ -189,49 +229,58 @@ module ms_pack_order (
         endcase
       end
 
-      assign s1_packed[8*byte_index+:8] = (byte_index < s1_bytes) ? value : 8'd0;
+      assign s1_packed[MS_LLR_W*byte_index+:MS_LLR_W] = (byte_index < s1_bytes) ? value :
+                                                          {MS_LLR_W{1'b0}};
     end
 
-    for (byte_index = 0; byte_index < 4; byte_index = byte_index + 1) begin : g_count
-      assign s1_clip_counts[4*byte_index+:4] = ones8(s1_clip[8*byte_index+:8]);
-      assign s1_miss_counts[4*byte_index+:4] = ones8(s1_miss[8*byte_index+:8]);
+    for (byte_index = 0; byte_index < GROUPS; byte_index = byte_index + 1) begin : g_count
+      localparam integer FLAG_LSB = MS_PACK_SYMBOL_BITS * byte_index;
+      localparam integer COUNT_LSB = GROUP_COUNT_W * byte_index;
+
+      assign s1_clip_counts[COUNT_LSB+:GROUP_COUNT_W] = ones8(
+          s1_clip[FLAG_LSB+:MS_PACK_SYMBOL_BITS]
+      );
+      assign s1_miss_counts[COUNT_LSB+:GROUP_COUNT_W] = ones8(
+          s1_miss[FLAG_LSB+:MS_PACK_SYMBOL_BITS]
+      );
     end
   endgenerate
 
-  function [7:0] s1_byte_of;
+  function [MS_LLR_W-1:0] s1_byte_of;
     input [ROW_W*MS_MAX_LAYERS-1:0] rows;
     input integer row;
     input integer column;
     begin
-      s1_byte_of = (row < MS_MAX_LAYERS) ? rows[ROW_W*row+8*column+:8] : 8'd0;
+      s1_byte_of = (row < MS_MAX_LAYERS) ? rows[ROW_W*row+MS_LLR_W*column+:MS_LLR_W] :
+                                           {MS_LLR_W{1'b0}};
     end
   endfunction
 
-  function [3:0] ones8;
-    input [7:0] flags;
+  function [GROUP_COUNT_W-1:0] ones8;
+    input [MS_PACK_SYMBOL_BITS-1:0] flags;
     integer i;
     begin
-      ones8 = 4'd0;
-      for (i = 0; i < 8; i = i + 1) begin
-        ones8 = ones8 + {3'd0, flags[i]};
+      ones8 = {GROUP_COUNT_W{1'b0}};
+      for (i = 0; i < MS_PACK_SYMBOL_BITS; i = i + 1) begin
+        ones8 = ones8 + {{(GROUP_COUNT_W - 1) {1'b0}}, flags[i]};
       end
     end
   endfunction
 
-  reg                    s2_valid;
-  reg                    s2_marker;
-  reg [  MS_TINFO_W-1:0] s2_info;
-  reg [MS_VEC_IDX_W-1:0] s2_index;
-  reg                    s2_stream;
-  reg [     BYTES_W-1:0] s2_bytes;
-  reg [     BYTES*8-1:0] s2_data;
-  reg [   MS_AXI_AW-1:0] s2_base;
-  reg [SUBCARRIER_W-1:0] s2_rb_first;
-  reg [     MS_SC_W-1:0] s2_subcarrier;
-  reg [PITCH_PART_W-1:0] s2_pitch_low;
-  reg [PITCH_PART_W-1:0] s2_pitch_high;
-  reg [            15:0] s2_clip_counts;
-  reg [            15:0] s2_miss_counts;
+  reg                            s2_valid;
+  reg                            s2_marker;
+  reg [          MS_TINFO_W-1:0] s2_info;
+  reg [        MS_VEC_IDX_W-1:0] s2_index;
+  reg                            s2_stream;
+  reg [             BYTES_W-1:0] s2_bytes;
+  reg [              DATA_W-1:0] s2_data;
+  reg [           MS_AXI_AW-1:0] s2_base;
+  reg [        SUBCARRIER_W-1:0] s2_rb_first;
+  reg [             MS_SC_W-1:0] s2_subcarrier;
+  reg [        PITCH_PART_W-1:0] s2_pitch_low;
+  reg [        PITCH_PART_W-1:0] s2_pitch_high;
+  reg [GROUPS*GROUP_COUNT_W-1:0] s2_clip_counts;
+  reg [GROUPS*GROUP_COUNT_W-1:0] s2_miss_counts;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,7 +320,7 @@ module ms_pack_order (
   reg [MS_VEC_IDX_W-1:0] s3_index;
   reg                    s3_stream;
   reg [     BYTES_W-1:0] s3_bytes;
-  reg [     BYTES*8-1:0] s3_data;
+  reg [      DATA_W-1:0] s3_data;
   reg [  ADDR_LOW_W-1:0] s3_addr_low;
   reg [ ADDR_HIGH_W-1:0] s3_addr_high;
   reg [ RB_OFFSET_W-1:0] s3_rb_offset;
@@ -309,10 +358,13 @@ module ms_pack_order (
   end
 
   function [BYTES_W-1:0] sum4;
-    input [15:0] counts;
+    input [GROUPS*GROUP_COUNT_W-1:0] counts;
+    integer i;
     begin
-      sum4 = {2'b00, counts[3:0]} + {2'b00, counts[7:4]} + {2'b00, counts[11:8]} +
-             {2'b00, counts[15:12]};
+      sum4 = {BYTES_W{1'b0}};
+      for (i = 0; i < GROUPS; i = i + 1) begin
+        sum4 = sum4 + {{(BYTES_W - GROUP_COUNT_W) {1'b0}}, counts[GROUP_COUNT_W*i+:GROUP_COUNT_W]};
+      end
     end
   endfunction
 
@@ -325,7 +377,7 @@ module ms_pack_order (
   reg [MS_VEC_IDX_W-1:0] s4_index;
   reg                    s4_stream;
   reg [     BYTES_W-1:0] s4_bytes;
-  reg [     BYTES*8-1:0] s4_data;
+  reg [      DATA_W-1:0] s4_data;
   reg [  ADDR_LOW_W-1:0] s4_addr_low;
   reg [ ADDR_HIGH_W-1:0] s4_addr_high;
   reg [     MS_SC_W-1:0] s4_sc;
@@ -366,7 +418,7 @@ module ms_pack_order (
   reg  [MS_VEC_IDX_W-1:0] s5_index;
   reg                     s5_stream;
   reg  [     BYTES_W-1:0] s5_bytes;
-  reg  [     BYTES*8-1:0] s5_data;
+  reg  [      DATA_W-1:0] s5_data;
   reg  [   MS_AXI_AW-1:0] s5_addr;
   reg  [     MS_SC_W-1:0] s5_sc;
   reg  [     BYTES_W-1:0] s5_clipped;

@@ -3,35 +3,54 @@
 // ============================================================================
 
 module ms_pack_stream (
-    input wire clk,
-    input wire rst_n,
-
-    // Vector entries
-    input  wire         entry_load,
-    output wire         entry_ready,
-    input  wire         entry_marker,
-    input  wire         entry_empty,
-    input  wire [  7:0] entry_index,
-    input  wire         entry_stream,
-    input  wire [  5:0] entry_bytes,
-    input  wire [255:0] entry_data,
-
-    // Extrinsic stream
-    output wire        extr_tvalid,
-    input  wire        extr_tready,
-    output wire [63:0] extr_tdata,
-    output wire        extr_tlast,
-
-    // Every frame taken so far has been passed
-    output wire        stream_idle
+    clk,
+    rst_n,
+    entry_load,
+    entry_ready,
+    entry_marker,
+    entry_empty,
+    entry_index,
+    entry_stream,
+    entry_bytes,
+    entry_data,
+    extr_tvalid,
+    extr_tready,
+    extr_tdata,
+    extr_tlast,
+    stream_idle
 );
 
   `include "ms_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // Vector entries
+  input wire entry_load;
+  output wire entry_ready;
+  input wire entry_marker;
+  input wire entry_empty;
+  input wire [MS_VEC_IDX_W-1:0] entry_index;
+  input wire entry_stream;
+  input wire [MS_PACK_BYTES_W-1:0] entry_bytes;
+  input wire [MS_PACK_LLR_W-1:0] entry_data;
+
+  // Extrinsic stream
+  output wire extr_tvalid;
+  input wire extr_tready;
+  output wire [MS_STREAM_DW-1:0] extr_tdata;
+  output wire extr_tlast;
+
+  // Every frame taken so far has been passed
+  output wire stream_idle;
+
   localparam integer BEAT_BYTES = MS_STREAM_DW / 8;
-  localparam integer VECTOR_BYTES = 32;
+  localparam integer VECTOR_BYTES = MS_PACK_BITS;
   localparam integer BUF_BYTES = VECTOR_BYTES + BEAT_BYTES;
-  localparam COUNT_W = 6;
+  localparam COUNT_W = $clog2(BUF_BYTES + 1);
   localparam [COUNT_W-1:0] BEAT_COUNT = BEAT_BYTES[COUNT_W-1:0];
   localparam [COUNT_W:0] BUF_LIMIT = BUF_BYTES[COUNT_W:0];
   localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;

@@ -90,9 +90,9 @@ module ms_top #(
   // --------------------------------------------------------------------------
   // ms_regs
   wire [               MS_RINGS*MS_AXI_AW-1:0] regs_ring_base;
-  wire [                       MS_RINGS*4-1:0] regs_ring_size;
+  wire [      MS_RINGS*MS_TOP_RING_SIZE_W-1:0] regs_ring_size;
   wire [               MS_RINGS*MS_AXI_AW-1:0] regs_ring_cmpl;
-  wire [                      MS_RINGS*16-1:0] regs_ring_prod;
+  wire [       MS_RINGS*MS_TOP_RING_IDX_W-1:0] regs_ring_prod;
   wire [                         MS_RINGS-1:0] regs_ring_enable;
   wire [          MS_RINGS*MS_RC_WEIGHT_W-1:0] regs_ring_weight;
   wire [                         MS_RINGS-1:0] regs_ring_abort;
@@ -100,14 +100,14 @@ module ms_top #(
   wire [                         MS_SLOTS-1:0] regs_slot_valid;
   wire [                         MS_SLOTS-1:0] regs_slot_kill;
   wire [               MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
-  wire [                      MS_SLOTS*16-1:0] regs_slot_index;
-  wire [                       MS_SLOTS*8-1:0] regs_slot_status;
+  wire [       MS_SLOTS*MS_TOP_RING_IDX_W-1:0] regs_slot_index;
+  wire [         MS_SLOTS*MS_TOP_STATUS_W-1:0] regs_slot_status;
   wire [               MS_SLOTS*MS_AXI_AW-1:0] regs_slot_err_addr;
-  wire [                       MS_SLOTS*2-1:0] regs_slot_err_resp;
+  wire [           MS_SLOTS*MS_DMA_RESP_W-1:0] regs_slot_err_resp;
 
   // ms_jobq
-  wire [                      MS_RINGS*16-1:0] jobq_ring_fetch;
-  wire [                      MS_RINGS*16-1:0] jobq_ring_done;
+  wire [       MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_fetch;
+  wire [       MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_done;
   wire [                         MS_RINGS-1:0] jobq_ring_busy;
   wire [                         MS_RINGS-1:0] jobq_ring_aborting;
   wire [                         MS_RINGS-1:0] jobq_ring_abort_done;
@@ -115,22 +115,22 @@ module ms_top #(
   wire                                         jobq_start_valid;
   wire [                         MS_TAG_W-1:0] jobq_start_slot;
   wire [                        MS_RING_W-1:0] jobq_start_ring;
-  wire [                                 15:0] jobq_start_index;
+  wire [                MS_TOP_RING_IDX_W-1:0] jobq_start_index;
   wire [                        MS_DESC_W-1:0] jobq_start_desc;
-  wire [                                  7:0] jobq_start_status;
+  wire [                  MS_TOP_STATUS_W-1:0] jobq_start_status;
   wire [                         MS_SLOTS-1:0] jobq_slot_kill;
   wire [                         MS_SLOTS-1:0] jobq_slot_free;
   wire                                         jobq_fetch_err_valid;
   wire [                        MS_RING_W-1:0] jobq_fetch_err_ring;
   wire [                        MS_AXI_AW-1:0] jobq_fetch_err_addr;
-  wire [                                  1:0] jobq_fetch_err_resp;
+  wire [                    MS_DMA_RESP_W-1:0] jobq_fetch_err_resp;
   wire                                         jobq_cmpl_err_valid;
   wire [                         MS_TAG_W-1:0] jobq_cmpl_err_slot;
   wire [                        MS_AXI_AW-1:0] jobq_cmpl_err_addr;
-  wire [                                  1:0] jobq_cmpl_err_resp;
+  wire [                    MS_DMA_RESP_W-1:0] jobq_cmpl_err_resp;
   wire                                         jobq_fetch_valid;
   wire [                        MS_AXI_AW-1:0] jobq_fetch_addr;
-  wire [                                  1:0] jobq_fetch_entry;
+  wire [                         MS_TAG_W-1:0] jobq_fetch_entry;
   wire                                         jobq_tile_valid;
   wire [                       MS_TINFO_W-1:0] jobq_tile_info;
   wire                                         jobq_cmpl_valid;
@@ -140,14 +140,14 @@ module ms_top #(
   // ms_dma
   wire                                         dma_fetch_ready;
   wire                                         dma_desc_valid;
-  wire [                                  1:0] dma_desc_entry;
+  wire [                         MS_TAG_W-1:0] dma_desc_entry;
   wire                                         dma_desc_beat;
   wire [                        MS_AXI_DW-1:0] dma_desc_data;
-  wire [                                  1:0] dma_desc_resp;
+  wire [                    MS_DMA_RESP_W-1:0] dma_desc_resp;
   wire                                         dma_tile_ready;
   wire                                         dma_cmpl_ready;
   wire                                         dma_cmpl_done;
-  wire [                                  1:0] dma_cmpl_resp;
+  wire [                    MS_DMA_RESP_W-1:0] dma_cmpl_resp;
   wire                                         dma_end_valid;
   wire [                         MS_TAG_W-1:0] dma_end_tag;
   wire [                   MS_DMA_STATS_W-1:0] dma_end_stats;
@@ -168,10 +168,10 @@ module ms_top #(
   wire                                         dma_wr_ready;
   wire                                         dma_spill_ready;
   wire                                         dma_err_valid;
-  wire [                                  2:0] dma_err_code;
+  wire [                MS_DMA_ERR_CODE_W-1:0] dma_err_code;
   wire [                         MS_TAG_W-1:0] dma_err_tag;
   wire [                        MS_AXI_AW-1:0] dma_err_addr;
-  wire [                                  1:0] dma_err_resp;
+  wire [                    MS_DMA_RESP_W-1:0] dma_err_resp;
 
   // ms_tile
   wire                                         tile_vec_fill_ready;
@@ -195,11 +195,11 @@ module ms_top #(
   wire                                         sqrd_chn_drain_done;
   wire                                         sqrd_q_wr_en;
   wire [                        MS_PART_W-1:0] sqrd_q_wr_part;
-  wire [                                  5:0] sqrd_q_wr_addr;
+  wire [               $clog2(MS_QH_ROWS)-1:0] sqrd_q_wr_addr;
   wire [                          MS_QH_W-1:0] sqrd_q_wr_data;
   wire                                         sqrd_r_wr_en;
   wire [                        MS_PART_W-1:0] sqrd_r_wr_part;
-  wire [                                  3:0] sqrd_r_wr_addr;
+  wire [           $clog2(MS_SUBCARRIERS)-1:0] sqrd_r_wr_addr;
   wire [                        MS_RREC_W-1:0] sqrd_r_wr_data;
   wire                                         sqrd_dec_fill_done;
   wire [                       MS_TINFO_W-1:0] sqrd_dec_fill_info;
@@ -212,10 +212,10 @@ module ms_top #(
   wire                                         rot_dec_drain_done;
   wire                                         rot_q_rd_en;
   wire [                        MS_PART_W-1:0] rot_q_rd_part;
-  wire [                                  5:0] rot_q_rd_addr;
+  wire [               $clog2(MS_QH_ROWS)-1:0] rot_q_rd_addr;
   wire                                         rot_r_rd_en;
   wire [                        MS_PART_W-1:0] rot_r_rd_part;
-  wire [                                  3:0] rot_r_rd_addr;
+  wire [           $clog2(MS_SUBCARRIERS)-1:0] rot_r_rd_addr;
   wire                                         rot_vec_valid;
   wire                                         rot_vec_marker;
   wire [                       MS_TINFO_W-1:0] rot_vec_info;
@@ -249,13 +249,13 @@ module ms_top #(
   wire                                         llr_vec_marker;
   wire [                       MS_TINFO_W-1:0] llr_vec_info;
   wire [                     MS_VEC_IDX_W-1:0] llr_vec_index;
-  wire [                                255:0] llr_vec_llr;
-  wire [                                 31:0] llr_vec_clip;
-  wire [                                 31:0] llr_vec_miss;
-  wire [                                  7:0] llr_vec_perm;
+  wire [                    MS_PACK_LLR_W-1:0] llr_vec_llr;
+  wire [                     MS_PACK_BITS-1:0] llr_vec_clip;
+  wire [                     MS_PACK_BITS-1:0] llr_vec_miss;
+  wire [                  MS_VSIDE_PERM_W-1:0] llr_vec_perm;
   wire                                         llr_frame_err_valid;
   wire [                         MS_TAG_W-1:0] llr_frame_err_tag;
-  wire [                                255:0] apri_vec_llr;
+  wire [                    MS_PACK_LLR_W-1:0] apri_vec_llr;
   wire [                         MS_SLOTS-1:0] llr_apri_busy;
   wire [                     MS_VEC_IDX_W-1:0] llr_apri_avail;
 
@@ -714,7 +714,7 @@ module ms_top #(
 
       assign apri_tready         = 1'b0;
       assign llr_apri_avail      = {MS_VEC_IDX_W{1'b0}};
-      assign apri_vec_llr        = 256'd0;
+      assign apri_vec_llr        = {MS_PACK_LLR_W{1'b0}};
       assign llr_frame_err_valid = 1'b0;
       assign llr_frame_err_tag   = {MS_TAG_W{1'b0}};
       assign llr_apri_busy       = {MS_SLOTS{1'b0}};

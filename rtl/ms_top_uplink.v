@@ -58,14 +58,16 @@ module ms_top_uplink (
     output wire irq
 );
 
+  `include "ms_defs.vh"
+
   // The stream ports of ms_top stay idle in this build
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
   // slang lint_off unused-net
-  wire        apri_tready;
-  wire        extr_tvalid;
-  wire [63:0] extr_tdata;
-  wire        extr_tlast;
+  wire                    apri_tready;
+  wire                    extr_tvalid;
+  wire [MS_STREAM_DW-1:0] extr_tdata;
+  wire                    extr_tlast;
   // slang lint_on unused-net
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
@@ -120,7 +122,7 @@ module ms_top_uplink (
       .axi_rready (axi_rready),
       .apri_tvalid(1'b0),
       .apri_tready(apri_tready),
-      .apri_tdata (64'd0),
+      .apri_tdata ({MS_STREAM_DW{1'b0}}),
       .apri_tlast (1'b0),
       .extr_tvalid(extr_tvalid),
       .extr_tready(1'b0),

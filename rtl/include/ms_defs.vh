@@ -333,6 +333,40 @@ localparam [1:0] MS_DMA_SRC_LLR   = 2'd0;
 localparam [1:0] MS_DMA_SRC_SPILL = 2'd1;
 localparam [1:0] MS_DMA_SRC_CMPL  = 2'd2;
 
+// AXI4 fields
+localparam MS_DMA_AXLEN_W      = 8;
+localparam MS_DMA_AXSIZE_W     = 3;
+localparam MS_DMA_AXBURST_W    = 2;
+localparam MS_DMA_AXCACHE_W    = 4;
+localparam MS_DMA_AXPROT_W     = 3;
+localparam MS_DMA_RESP_W       = 2;
+
+// Beats, bursts and pages
+localparam MS_DMA_BYTE_W       = 5;
+localparam MS_DMA_PAGE_W       = 12;
+localparam MS_DMA_BURST_W      = 4;
+localparam MS_DMA_DEST_W       = 2;
+localparam MS_DMA_SRC_W        = 2;
+localparam MS_DMA_ERR_CODE_W   = 3;
+
+// ----------------------------------------------------------------------------
+// ms_pack
+// ----------------------------------------------------------------------------
+// LLRs of a vector, at most 8 bits of each of 4 layers
+localparam MS_PACK_SYMBOL_BITS = 8;
+localparam MS_PACK_BITS        = MS_MAX_LAYERS * MS_PACK_SYMBOL_BITS;
+localparam MS_PACK_LLR_W       = MS_PACK_BITS * MS_LLR_W;
+localparam MS_PACK_BYTES_W     = 6;
+localparam MS_PACK_PITCH_W     = 32;
+localparam MS_PACK_COUNT_W     = 32;
+
+// ----------------------------------------------------------------------------
+// ms_top: nets between ms_regs and ms_jobq
+// ----------------------------------------------------------------------------
+localparam MS_TOP_RING_SIZE_W  = 4;
+localparam MS_TOP_RING_IDX_W   = 16;
+localparam MS_TOP_STATUS_W     = 8;
+
 // ----------------------------------------------------------------------------
 // ms_rot and ms_span
 // ----------------------------------------------------------------------------
