@@ -2,106 +2,175 @@
 // ms_dma_checker.sv : ms_dma AXI, ownership and queue assertions
 // ============================================================================
 
-module ms_dma_checker #(
-    parameter int ITERATIVE = 0
-) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic [  4:0] axi_awid,
-    input logic [ 39:0] axi_awaddr,
-    input logic [  7:0] axi_awlen,
-    input logic [  2:0] axi_awsize,
-    input logic [  1:0] axi_awburst,
-    input logic [  3:0] axi_awcache,
-    input logic [  2:0] axi_awprot,
-    input logic         axi_awvalid,
-    input logic         axi_awready,
-    input logic [255:0] axi_wdata,
-    input logic [ 31:0] axi_wstrb,
-    input logic         axi_wlast,
-    input logic         axi_wvalid,
-    input logic         axi_wready,
-    input logic         axi_bvalid,
-    input logic         axi_bready,
-    input logic [  4:0] axi_arid,
-    input logic [ 39:0] axi_araddr,
-    input logic [  7:0] axi_arlen,
-    input logic [  2:0] axi_arsize,
-    input logic [  1:0] axi_arburst,
-    input logic [  3:0] axi_arcache,
-    input logic [  2:0] axi_arprot,
-    input logic         axi_arvalid,
-    input logic         axi_arready,
-    input logic [  4:0] axi_rid,
-    input logic         axi_rlast,
-    input logic         axi_rvalid,
-    input logic         axi_rready,
-    input logic         jobq_tile_valid,
-    input logic         dma_tile_ready,
-    input logic         jobq_fetch_valid,
-    input logic         dma_fetch_ready,
-    input logic         jobq_cmpl_valid,
-    input logic         dma_cmpl_ready,
-    input logic         pack_wr_valid,
-    input logic         dma_wr_ready,
-    input logic         pack_wr_end,
-    input logic         pack_wr_first,
-    input logic         pack_wr_last,
-    input logic [ 39:0] pack_wr_addr,
-    input logic         rot_spill_valid,
-    input logic         dma_spill_ready,
-    input logic         rot_spill_end,
-    input logic         rot_spill_first,
-    input logic         rot_spill_last,
-    input logic [ 39:0] rot_spill_addr,
-    input logic [  7:0] dma_vec_wr_en,
-    input logic [  7:0] dma_chn_wr_en,
-    input logic         tile_vec_fill_ready,
-    input logic         dma_vec_fill_done,
-    input logic         tile_chn_fill_ready,
-    input logic         dma_chn_fill_done,
-    input logic         dma_desc_valid,
-    input logic         dma_err_valid,
-    input logic [  2:0] dma_err_code,
-    input logic         dma_end_valid,
-    input logic         dma_cmpl_done
+module ms_dma_checker (
+    clk,
+    rst_n,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bvalid,
+    axi_bready,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arcache,
+    axi_arprot,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    jobq_tile_valid,
+    dma_tile_ready,
+    jobq_fetch_valid,
+    dma_fetch_ready,
+    jobq_cmpl_valid,
+    dma_cmpl_ready,
+    pack_wr_valid,
+    dma_wr_ready,
+    pack_wr_end,
+    pack_wr_first,
+    pack_wr_last,
+    pack_wr_addr,
+    rot_spill_valid,
+    dma_spill_ready,
+    rot_spill_end,
+    rot_spill_first,
+    rot_spill_last,
+    rot_spill_addr,
+    dma_vec_wr_en,
+    dma_chn_wr_en,
+    tile_vec_fill_ready,
+    dma_vec_fill_done,
+    tile_chn_fill_ready,
+    dma_chn_fill_done,
+    dma_desc_valid,
+    dma_err_valid,
+    dma_err_code,
+    dma_end_valid,
+    dma_cmpl_done
 );
 
-  localparam int TAGS = 32;
-  localparam int WRITES_MAX = 16;
-  localparam int PAGE_BEATS = 128;
+  `include "ms_defs.vh"
 
-  logic            out_of_reset;
-  logic [TAGS-1:0] tag_busy;
-  logic            ar_fire;
-  logic            r_fire;
-  logic            aw_fire;
-  logic            w_fire;
-  logic            b_fire;
-  logic [     7:0] ar_page_end;
-  logic [     7:0] aw_page_end;
+  parameter int ITERATIVE = 0;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic [MS_AXI_IDW-1:0] axi_awid;
+  input logic [MS_AXI_AW-1:0] axi_awaddr;
+  input logic [MS_DMA_AXLEN_W-1:0] axi_awlen;
+  input logic [MS_DMA_AXSIZE_W-1:0] axi_awsize;
+  input logic [MS_DMA_AXBURST_W-1:0] axi_awburst;
+  input logic [MS_DMA_AXCACHE_W-1:0] axi_awcache;
+  input logic [MS_DMA_AXPROT_W-1:0] axi_awprot;
+  input logic axi_awvalid;
+  input logic axi_awready;
+  input logic [MS_AXI_DW-1:0] axi_wdata;
+  input logic [MS_AXI_SW-1:0] axi_wstrb;
+  input logic axi_wlast;
+  input logic axi_wvalid;
+  input logic axi_wready;
+  input logic axi_bvalid;
+  input logic axi_bready;
+  input logic [MS_AXI_IDW-1:0] axi_arid;
+  input logic [MS_AXI_AW-1:0] axi_araddr;
+  input logic [MS_DMA_AXLEN_W-1:0] axi_arlen;
+  input logic [MS_DMA_AXSIZE_W-1:0] axi_arsize;
+  input logic [MS_DMA_AXBURST_W-1:0] axi_arburst;
+  input logic [MS_DMA_AXCACHE_W-1:0] axi_arcache;
+  input logic [MS_DMA_AXPROT_W-1:0] axi_arprot;
+  input logic axi_arvalid;
+  input logic axi_arready;
+  input logic [MS_AXI_IDW-1:0] axi_rid;
+  input logic axi_rlast;
+  input logic axi_rvalid;
+  input logic axi_rready;
+  input logic jobq_tile_valid;
+  input logic dma_tile_ready;
+  input logic jobq_fetch_valid;
+  input logic dma_fetch_ready;
+  input logic jobq_cmpl_valid;
+  input logic dma_cmpl_ready;
+  input logic pack_wr_valid;
+  input logic dma_wr_ready;
+  input logic pack_wr_end;
+  input logic pack_wr_first;
+  input logic pack_wr_last;
+  input logic [MS_AXI_AW-1:0] pack_wr_addr;
+  input logic rot_spill_valid;
+  input logic dma_spill_ready;
+  input logic rot_spill_end;
+  input logic rot_spill_first;
+  input logic rot_spill_last;
+  input logic [MS_AXI_AW-1:0] rot_spill_addr;
+  input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic [MS_BANKS-1:0] dma_chn_wr_en;
+  input logic tile_vec_fill_ready;
+  input logic dma_vec_fill_done;
+  input logic tile_chn_fill_ready;
+  input logic dma_chn_fill_done;
+  input logic dma_desc_valid;
+  input logic dma_err_valid;
+  input logic [MS_DMA_ERR_CODE_W-1:0] dma_err_code;
+  input logic dma_end_valid;
+  input logic dma_cmpl_done;
+
+  localparam int TAGS = MS_READ_TAGS;
+  localparam int WRITES_MAX = MS_WRITE_OUTSTANDING;
+  localparam int PAGE_BEATS = 1 << MS_DMA_PAGE_BEAT_W;
+  localparam int BEAT_AW = MS_AXI_AW - MS_DMA_BYTE_W;
+  localparam int PTR_W = $clog2(WRITES_MAX) + 1;
+  localparam int OPEN_W = PTR_W + 1;
+
+  logic                      out_of_reset;
+  logic [          TAGS-1:0] tag_busy;
+  logic                      ar_fire;
+  logic                      r_fire;
+  logic                      aw_fire;
+  logic                      w_fire;
+  logic                      b_fire;
+  logic [MS_DMA_AXLEN_W-1:0] ar_page_end;
+  logic [MS_DMA_AXLEN_W-1:0] aw_page_end;
 
   // Write bursts by address, data and response
-  logic [     3:0] aw_len_fifo  [32];
-  logic [     4:0] aw_wr_ptr;
-  logic [     4:0] aw_rd_ptr;
-  logic [     5:0] aw_waiting;
-  logic [     3:0] w_beat;
-  logic [     5:0] writes_open;
+  logic [MS_DMA_BURST_W-1:0] aw_len_fifo  [1<<PTR_W];
+  logic [         PTR_W-1:0] aw_wr_ptr;
+  logic [         PTR_W-1:0] aw_rd_ptr;
+  logic [        OPEN_W-1:0] aw_waiting;
+  logic [MS_DMA_BURST_W-1:0] w_beat;
+  logic [        OPEN_W-1:0] writes_open;
 
   // LLR and spill beat streams
-  logic            llr_open;
-  logic [    39:5] llr_next;
-  logic            spill_open;
-  logic [    39:5] spill_next;
+  logic                      llr_open;
+  logic [       BEAT_AW-1:0] llr_next;
+  logic                      spill_open;
+  logic [       BEAT_AW-1:0] spill_next;
 
   assign ar_fire     = axi_arvalid && axi_arready;
   assign r_fire      = axi_rvalid && axi_rready;
   assign aw_fire     = axi_awvalid && axi_awready;
   assign w_fire      = axi_wvalid && axi_wready;
   assign b_fire      = axi_bvalid && axi_bready;
-  assign ar_page_end = {1'b0, axi_araddr[11:5]} + axi_arlen;
-  assign aw_page_end = {1'b0, axi_awaddr[11:5]} + axi_awlen;
+  assign ar_page_end = {1'b0, axi_araddr[MS_DMA_PAGE_W-1:MS_DMA_BYTE_W]} + axi_arlen;
+  assign aw_page_end = {1'b0, axi_awaddr[MS_DMA_PAGE_W-1:MS_DMA_BYTE_W]} + axi_awlen;
 
   // --------------------------------------------------------------------------
   // Tracking
@@ -127,25 +196,25 @@ module ms_dma_checker #(
       end
 
       if (aw_fire) begin
-        aw_len_fifo[aw_wr_ptr] <= axi_awlen[3:0];
+        aw_len_fifo[aw_wr_ptr] <= axi_awlen[MS_DMA_BURST_W-1:0];
         aw_wr_ptr              <= aw_wr_ptr + 1'b1;
       end
       if (w_fire) begin
-        w_beat <= axi_wlast ? 4'd0 : w_beat + 1'b1;
+        w_beat <= axi_wlast ? '0 : w_beat + 1'b1;
         if (axi_wlast) begin
           aw_rd_ptr <= aw_rd_ptr + 1'b1;
         end
       end
-      aw_waiting  <= aw_waiting + 6'(aw_fire) - 6'(w_fire && axi_wlast);
-      writes_open <= writes_open + 6'(aw_fire) - 6'(b_fire);
+      aw_waiting  <= aw_waiting + OPEN_W'(aw_fire) - OPEN_W'(w_fire && axi_wlast);
+      writes_open <= writes_open + OPEN_W'(aw_fire) - OPEN_W'(b_fire);
 
       if (pack_wr_valid && dma_wr_ready && !pack_wr_end) begin
         llr_open <= !pack_wr_last;
-        llr_next <= pack_wr_addr[39:5] + 1'b1;
+        llr_next <= pack_wr_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] + 1'b1;
       end
       if (rot_spill_valid && dma_spill_ready && !rot_spill_end) begin
         spill_open <= !rot_spill_last;
-        spill_next <= rot_spill_addr[39:5] + 1'b1;
+        spill_next <= rot_spill_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] + 1'b1;
       end
     end
   end
@@ -209,10 +278,11 @@ module ms_dma_checker #(
 
   a_ar_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_arvalid |-> ar_page_end < 8'(PAGE_BEATS));
+                   axi_arvalid |-> ar_page_end < MS_DMA_AXLEN_W'(PAGE_BEATS));
 
   a_ar_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |-> axi_araddr[4:0] == 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_arvalid |-> axi_araddr[MS_DMA_BYTE_W-1:0] == '0);
 
   a_ar_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) axi_arvalid |->
@@ -242,14 +312,15 @@ module ms_dma_checker #(
 
   a_aw_page :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   axi_awvalid |-> aw_page_end < 8'(PAGE_BEATS));
+                   axi_awvalid |-> aw_page_end < MS_DMA_AXLEN_W'(PAGE_BEATS));
 
   a_aw_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |-> axi_awaddr[4:0] == 5'd0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   axi_awvalid |-> axi_awaddr[MS_DMA_BYTE_W-1:0] == '0);
 
   a_aw_fixed :
   assert property (@(posedge clk) disable iff (!rst_n) axi_awvalid |->
-                   axi_awid == 5'd0 && axi_awsize == 3'd5 && axi_awburst == 2'b01 &&
+                   axi_awid == '0 && axi_awsize == 3'd5 && axi_awburst == 2'b01 &&
                    axi_awcache == 4'b0011 && axi_awprot == 3'b000);
 
   a_w_held :
@@ -261,17 +332,17 @@ module ms_dma_checker #(
   ));
 
   a_w_after_aw :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> aw_waiting != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid |-> aw_waiting != '0);
 
   a_w_last :
-  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && aw_waiting != 6'd0 |->
+  assert property (@(posedge clk) disable iff (!rst_n) axi_wvalid && aw_waiting != '0 |->
                    axi_wlast == (w_beat == aw_len_fifo[aw_rd_ptr]));
 
   a_writes_open :
-  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= 6'(WRITES_MAX));
+  assert property (@(posedge clk) disable iff (!rst_n) writes_open <= OPEN_W'(WRITES_MAX));
 
   a_b_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> writes_open != 6'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> writes_open != '0);
 
   // --------------------------------------------------------------------------
   // Tile ownership
@@ -311,7 +382,7 @@ module ms_dma_checker #(
 
   a_llr_next :
   assert property (@(posedge clk) disable iff (!rst_n) pack_wr_valid && !pack_wr_end && llr_open |->
-                   pack_wr_addr[39:5] == llr_next);
+                   pack_wr_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] == llr_next);
 
   a_llr_end_closed :
   assert property (@(posedge clk) disable iff (!rst_n) pack_wr_valid && pack_wr_end |-> !llr_open);
@@ -323,7 +394,7 @@ module ms_dma_checker #(
   a_spill_next :
   assert property (@(posedge clk) disable iff (!rst_n)
                    rot_spill_valid && !rot_spill_end && spill_open |->
-                   rot_spill_addr[39:5] == spill_next);
+                   rot_spill_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] == spill_next);
 
   a_spill_end_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -342,7 +413,7 @@ module ms_dma_checker #(
   cover property (@(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready);
 
   c_writes_full :
-  cover property (@(posedge clk) disable iff (!rst_n) writes_open == 6'(WRITES_MAX));
+  cover property (@(posedge clk) disable iff (!rst_n) writes_open == OPEN_W'(WRITES_MAX));
 
   c_read_error :
   cover property (@(posedge clk) disable iff (!rst_n) dma_err_valid && dma_err_code == 3'd1);

@@ -2,53 +2,84 @@
 // ms_pack_checker.sv : ms_pack credit, run and stream assertions
 // ============================================================================
 
-module ms_pack_checker #(
-    parameter int ITERATIVE = 0
-) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         llr_vec_valid,
-    input logic         llr_vec_marker,
-    input logic [ 15:0] llr_vec_info,
-    input logic [  7:0] llr_vec_index,
-    input logic         pack_credit,
-    input logic [  5:0] pack_buffered,
-    input logic         pack_wr_valid,
-    input logic         dma_wr_ready,
-    input logic         pack_wr_end,
-    input logic         pack_wr_first,
-    input logic         pack_wr_last,
-    input logic [  1:0] pack_wr_tag,
-    input logic [ 39:0] pack_wr_addr,
-    input logic [255:0] pack_wr_data,
-    input logic [ 31:0] pack_wr_strb,
-    input logic [ 95:0] pack_wr_stats,
-    input logic         extr_tvalid,
-    input logic         extr_tready,
-    input logic [ 63:0] extr_tdata,
-    input logic         extr_tlast
+module ms_pack_checker (
+    clk,
+    rst_n,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    pack_credit,
+    pack_buffered,
+    pack_wr_valid,
+    dma_wr_ready,
+    pack_wr_end,
+    pack_wr_first,
+    pack_wr_last,
+    pack_wr_tag,
+    pack_wr_addr,
+    pack_wr_data,
+    pack_wr_strb,
+    pack_wr_stats,
+    extr_tvalid,
+    extr_tready,
+    extr_tdata,
+    extr_tlast
 );
 
-  localparam int SLOTS = 32;
-  localparam int VECTORS = 168;
+  `include "ms_defs.vh"
+
+  parameter int ITERATIVE = 0;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic llr_vec_valid;
+  input logic llr_vec_marker;
+  input logic [MS_TINFO_W-1:0] llr_vec_info;
+  input logic [MS_VEC_IDX_W-1:0] llr_vec_index;
+  input logic pack_credit;
+  input logic [$clog2(MS_PACK_SLOTS+1)-1:0] pack_buffered;
+  input logic pack_wr_valid;
+  input logic dma_wr_ready;
+  input logic pack_wr_end;
+  input logic pack_wr_first;
+  input logic pack_wr_last;
+  input logic [MS_TAG_W-1:0] pack_wr_tag;
+  input logic [MS_AXI_AW-1:0] pack_wr_addr;
+  input logic [MS_AXI_DW-1:0] pack_wr_data;
+  input logic [MS_AXI_SW-1:0] pack_wr_strb;
+  input logic [MS_DMA_STATS_W-1:0] pack_wr_stats;
+  input logic extr_tvalid;
+  input logic extr_tready;
+  input logic [MS_STREAM_DW-1:0] extr_tdata;
+  input logic extr_tlast;
+
+  localparam int SLOTS = MS_PACK_SLOTS;
+  localparam int VECTORS = MS_TILE_VECTORS;
+  localparam int BEAT_AW = MS_AXI_AW - MS_DMA_BYTE_W;
+  localparam int TILE_ID_W = MS_TINFO_TILE_LSB + MS_RB_W;
+  localparam int COUNT_W = MS_PACK_COUNT_W;
   localparam int MAX_RUN_BEATS = 13;
 
   // --------------------------------------------------------------------------
   // Shadow state
   // --------------------------------------------------------------------------
-  int          outstanding;
-  logic        in_run;
-  logic [34:0] run_next_beat;
-  logic [ 1:0] run_tag;
-  int          run_beats;
-  logic        vector_seen;
-  logic [10:0] vector_tile;
-  logic [ 7:0] vector_next;
-  logic        complete_seen;
-  logic [10:0] complete_tile;
+  int                      outstanding;
+  logic                    in_run;
+  logic [     BEAT_AW-1:0] run_next_beat;
+  logic [    MS_TAG_W-1:0] run_tag;
+  int                      run_beats;
+  logic                    vector_seen;
+  logic [   TILE_ID_W-1:0] vector_tile;
+  logic [MS_VEC_IDX_W-1:0] vector_next;
+  logic                    complete_seen;
+  logic [   TILE_ID_W-1:0] complete_tile;
 
-  logic        wr_fire;
-  logic        wr_data_beat;
+  logic                    wr_fire;
+  logic                    wr_data_beat;
 
   assign wr_fire      = pack_wr_valid && dma_wr_ready;
   assign wr_data_beat = wr_fire && !pack_wr_end;
@@ -64,16 +95,16 @@ module ms_pack_checker #(
       outstanding <= outstanding + int'(llr_vec_valid) - int'(pack_credit);
       if (wr_data_beat) begin
         in_run        <= !pack_wr_last;
-        run_next_beat <= pack_wr_addr[39:5] + 1'b1;
+        run_next_beat <= pack_wr_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] + 1'b1;
         run_tag       <= pack_wr_tag;
         run_beats     <= pack_wr_first ? 1 : run_beats + 1;
       end
       if (llr_vec_valid) begin
-        vector_seen   <= !llr_vec_marker && (llr_vec_index != 8'(VECTORS - 1));
-        vector_tile   <= {llr_vec_info[10:2], llr_vec_info[1:0]};
+        vector_seen   <= !llr_vec_marker && (llr_vec_index != MS_VEC_IDX_W'(VECTORS - 1));
+        vector_tile   <= llr_vec_info[TILE_ID_W-1:0];
         vector_next   <= llr_vec_index + 1'b1;
-        complete_seen <= !llr_vec_marker && llr_vec_index == 8'(VECTORS - 1);
-        complete_tile <= {llr_vec_info[10:2], llr_vec_info[1:0]};
+        complete_seen <= !llr_vec_marker && llr_vec_index == MS_VEC_IDX_W'(VECTORS - 1);
+        complete_tile <= llr_vec_info[TILE_ID_W-1:0];
       end
     end
   end
@@ -102,10 +133,15 @@ module ms_pack_checker #(
   a_vector_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_vec_valid && !llr_vec_marker |->
-      (llr_vec_index == 8'd0 && !vector_seen) ||
+      (llr_vec_index == '0 && !vector_seen) ||
       (vector_seen && llr_vec_index == vector_next &&
-       {llr_vec_info[10:2], llr_vec_info[1:0]} == vector_tile))
-  else $error("vector %0d of tile %h out of order", llr_vec_index, llr_vec_info[10:2]);
+       llr_vec_info[TILE_ID_W-1:0] == vector_tile))
+  else
+    $error(
+        "vector %0d of tile %h out of order",
+        llr_vec_index,
+        llr_vec_info[MS_TINFO_TILE_LSB+:MS_RB_W]
+    );
 
   a_vector_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -115,14 +151,18 @@ module ms_pack_checker #(
   a_marker_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_vec_valid && llr_vec_marker && vector_seen |->
-      {llr_vec_info[10:2], llr_vec_info[1:0]} == vector_tile)
-  else $error("marker of tile %h cuts a different tile", llr_vec_info[10:2]);
+      llr_vec_info[TILE_ID_W-1:0] == vector_tile)
+  else $error("marker of tile %h cuts a different tile", llr_vec_info[MS_TINFO_TILE_LSB+:MS_RB_W]);
 
   a_marker_after_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
       llr_vec_valid && llr_vec_marker && complete_seen |->
-      {llr_vec_info[10:2], llr_vec_info[1:0]} != complete_tile)
-  else $error("marker follows the last vector of its own tile %h", llr_vec_info[10:2]);
+      llr_vec_info[TILE_ID_W-1:0] != complete_tile)
+  else
+    $error(
+        "marker follows the last vector of its own tile %h",
+        llr_vec_info[MS_TINFO_TILE_LSB+:MS_RB_W]
+    );
 
   // --------------------------------------------------------------------------
   // Write engine handshake
@@ -161,7 +201,8 @@ module ms_pack_checker #(
   // Runs
   // --------------------------------------------------------------------------
   a_beat_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_data_beat |-> pack_wr_addr[4:0] == 5'd0)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_beat |-> pack_wr_addr[MS_DMA_BYTE_W-1:0] == '0)
   else $error("beat address %h not aligned", pack_wr_addr);
 
   a_first_outside_run :
@@ -175,7 +216,7 @@ module ms_pack_checker #(
   a_beat_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_data_beat && !pack_wr_first |->
-      pack_wr_addr[39:5] == run_next_beat && pack_wr_tag == run_tag)
+      pack_wr_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] == run_next_beat && pack_wr_tag == run_tag)
   else $error("beat %h does not follow its run", pack_wr_addr);
 
   a_first_strobes :
@@ -199,7 +240,8 @@ module ms_pack_checker #(
   a_end_counts :
   assert property (@(posedge clk) disable iff (!rst_n)
       wr_fire && pack_wr_end |->
-      pack_wr_stats[63:32] <= 32 * pack_wr_stats[31:0] && pack_wr_stats[95:64] <= 32 * pack_wr_stats[31:0])
+      pack_wr_stats[COUNT_W+:COUNT_W] <= MS_PACK_BITS * pack_wr_stats[0+:COUNT_W] &&
+      pack_wr_stats[2*COUNT_W+:COUNT_W] <= MS_PACK_BITS * pack_wr_stats[0+:COUNT_W])
   else $error("job end counts more flags than 32 per written vector");
 
   c_partial_close :

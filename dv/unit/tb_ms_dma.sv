@@ -76,103 +76,103 @@ module tb_ms_dma;
 
   always #1 clk = ~clk;
 
-  logic [2047:0] regs_slot_desc;
-  logic [   3:0] regs_slot_kill;
-  logic          jobq_fetch_valid;
-  logic          dma_fetch_ready;
-  logic [  39:0] jobq_fetch_addr;
-  logic [   1:0] jobq_fetch_entry;
-  logic          dma_desc_valid;
-  logic [   1:0] dma_desc_entry;
-  logic          dma_desc_beat;
-  logic [ 255:0] dma_desc_data;
-  logic [   1:0] dma_desc_resp;
-  logic          jobq_tile_valid;
-  logic          dma_tile_ready;
-  logic [  15:0] jobq_tile_info;
-  logic          jobq_cmpl_valid;
-  logic          dma_cmpl_ready;
-  logic [  39:0] jobq_cmpl_addr;
-  logic [ 255:0] jobq_cmpl_data;
-  logic          dma_cmpl_done;
-  logic [   1:0] dma_cmpl_resp;
-  logic          dma_end_valid;
-  logic [   1:0] dma_end_tag;
-  logic [  95:0] dma_end_stats;
-  logic [   3:0] dma_wr_busy;
-  logic [   3:0] dma_rd_busy;
-  logic [   7:0] dma_vec_wr_en;
-  logic          dma_vec_wr_half;
-  logic [  63:0] dma_vec_wr_row;
-  logic [ 255:0] dma_vec_wr_data;
-  logic [   7:0] dma_chn_wr_en;
-  logic          dma_chn_wr_half;
-  logic [  47:0] dma_chn_wr_row;
-  logic [ 255:0] dma_chn_wr_data;
-  logic          tile_vec_fill_ready;
-  logic          dma_vec_fill_done;
-  logic [  15:0] dma_vec_fill_info;
-  logic          tile_chn_fill_ready;
-  logic          dma_chn_fill_done;
-  logic [  15:0] dma_chn_fill_info;
-  logic          pack_wr_valid;
-  logic          dma_wr_ready;
-  logic          pack_wr_end;
-  logic          pack_wr_first;
-  logic          pack_wr_last;
-  logic [   1:0] pack_wr_tag;
-  logic [  39:0] pack_wr_addr;
-  logic [ 255:0] pack_wr_data;
-  logic [  31:0] pack_wr_strb;
-  logic [  95:0] pack_wr_stats;
-  logic          rot_spill_valid;
-  logic          dma_spill_ready;
-  logic          rot_spill_end;
-  logic          rot_spill_first;
-  logic          rot_spill_last;
-  logic [   1:0] rot_spill_tag;
-  logic [  39:0] rot_spill_addr;
-  logic [ 255:0] rot_spill_data;
-  logic [  31:0] rot_spill_strb;
-  logic [  95:0] rot_spill_stats;
-  logic          dma_err_valid;
-  logic [   2:0] dma_err_code;
-  logic [   1:0] dma_err_tag;
-  logic [  39:0] dma_err_addr;
-  logic [   1:0] dma_err_resp;
-  logic [   4:0] axi_awid;
-  logic [  39:0] axi_awaddr;
-  logic [   7:0] axi_awlen;
-  logic [   2:0] axi_awsize;
-  logic [   1:0] axi_awburst;
-  logic [   3:0] axi_awcache;
-  logic [   2:0] axi_awprot;
-  logic          axi_awvalid;
-  logic          axi_awready;
-  logic [ 255:0] axi_wdata;
-  logic [  31:0] axi_wstrb;
-  logic          axi_wlast;
-  logic          axi_wvalid;
-  logic          axi_wready;
-  logic [   4:0] axi_bid;
-  logic [   1:0] axi_bresp;
-  logic          axi_bvalid;
-  logic          axi_bready;
-  logic [   4:0] axi_arid;
-  logic [  39:0] axi_araddr;
-  logic [   7:0] axi_arlen;
-  logic [   2:0] axi_arsize;
-  logic [   1:0] axi_arburst;
-  logic [   3:0] axi_arcache;
-  logic [   2:0] axi_arprot;
-  logic          axi_arvalid;
-  logic          axi_arready;
-  logic [   4:0] axi_rid;
-  logic [ 255:0] axi_rdata;
-  logic [   1:0] axi_rresp;
-  logic          axi_rlast;
-  logic          axi_rvalid;
-  logic          axi_rready;
+  logic [   MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  logic [             MS_SLOTS-1:0] regs_slot_kill;
+  logic                             jobq_fetch_valid;
+  logic                             dma_fetch_ready;
+  logic [            MS_AXI_AW-1:0] jobq_fetch_addr;
+  logic [             MS_TAG_W-1:0] jobq_fetch_entry;
+  logic                             dma_desc_valid;
+  logic [             MS_TAG_W-1:0] dma_desc_entry;
+  logic                             dma_desc_beat;
+  logic [            MS_AXI_DW-1:0] dma_desc_data;
+  logic [        MS_DMA_RESP_W-1:0] dma_desc_resp;
+  logic                             jobq_tile_valid;
+  logic                             dma_tile_ready;
+  logic [           MS_TINFO_W-1:0] jobq_tile_info;
+  logic                             jobq_cmpl_valid;
+  logic                             dma_cmpl_ready;
+  logic [            MS_AXI_AW-1:0] jobq_cmpl_addr;
+  logic [            MS_CMPL_W-1:0] jobq_cmpl_data;
+  logic                             dma_cmpl_done;
+  logic [        MS_DMA_RESP_W-1:0] dma_cmpl_resp;
+  logic                             dma_end_valid;
+  logic [             MS_TAG_W-1:0] dma_end_tag;
+  logic [       MS_DMA_STATS_W-1:0] dma_end_stats;
+  logic [             MS_SLOTS-1:0] dma_wr_busy;
+  logic [             MS_SLOTS-1:0] dma_rd_busy;
+  logic [             MS_BANKS-1:0] dma_vec_wr_en;
+  logic                             dma_vec_wr_half;
+  logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
+  logic [            MS_AXI_DW-1:0] dma_vec_wr_data;
+  logic [             MS_BANKS-1:0] dma_chn_wr_en;
+  logic                             dma_chn_wr_half;
+  logic [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
+  logic [            MS_AXI_DW-1:0] dma_chn_wr_data;
+  logic                             tile_vec_fill_ready;
+  logic                             dma_vec_fill_done;
+  logic [           MS_TINFO_W-1:0] dma_vec_fill_info;
+  logic                             tile_chn_fill_ready;
+  logic                             dma_chn_fill_done;
+  logic [           MS_TINFO_W-1:0] dma_chn_fill_info;
+  logic                             pack_wr_valid;
+  logic                             dma_wr_ready;
+  logic                             pack_wr_end;
+  logic                             pack_wr_first;
+  logic                             pack_wr_last;
+  logic [             MS_TAG_W-1:0] pack_wr_tag;
+  logic [            MS_AXI_AW-1:0] pack_wr_addr;
+  logic [            MS_AXI_DW-1:0] pack_wr_data;
+  logic [            MS_AXI_SW-1:0] pack_wr_strb;
+  logic [       MS_DMA_STATS_W-1:0] pack_wr_stats;
+  logic                             rot_spill_valid;
+  logic                             dma_spill_ready;
+  logic                             rot_spill_end;
+  logic                             rot_spill_first;
+  logic                             rot_spill_last;
+  logic [             MS_TAG_W-1:0] rot_spill_tag;
+  logic [            MS_AXI_AW-1:0] rot_spill_addr;
+  logic [            MS_AXI_DW-1:0] rot_spill_data;
+  logic [            MS_AXI_SW-1:0] rot_spill_strb;
+  logic [       MS_DMA_STATS_W-1:0] rot_spill_stats;
+  logic                             dma_err_valid;
+  logic [    MS_DMA_ERR_CODE_W-1:0] dma_err_code;
+  logic [             MS_TAG_W-1:0] dma_err_tag;
+  logic [            MS_AXI_AW-1:0] dma_err_addr;
+  logic [        MS_DMA_RESP_W-1:0] dma_err_resp;
+  logic [           MS_AXI_IDW-1:0] axi_awid;
+  logic [            MS_AXI_AW-1:0] axi_awaddr;
+  logic [       MS_DMA_AXLEN_W-1:0] axi_awlen;
+  logic [      MS_DMA_AXSIZE_W-1:0] axi_awsize;
+  logic [     MS_DMA_AXBURST_W-1:0] axi_awburst;
+  logic [     MS_DMA_AXCACHE_W-1:0] axi_awcache;
+  logic [      MS_DMA_AXPROT_W-1:0] axi_awprot;
+  logic                             axi_awvalid;
+  logic                             axi_awready;
+  logic [            MS_AXI_DW-1:0] axi_wdata;
+  logic [            MS_AXI_SW-1:0] axi_wstrb;
+  logic                             axi_wlast;
+  logic                             axi_wvalid;
+  logic                             axi_wready;
+  logic [           MS_AXI_IDW-1:0] axi_bid;
+  logic [        MS_DMA_RESP_W-1:0] axi_bresp;
+  logic                             axi_bvalid;
+  logic                             axi_bready;
+  logic [           MS_AXI_IDW-1:0] axi_arid;
+  logic [            MS_AXI_AW-1:0] axi_araddr;
+  logic [       MS_DMA_AXLEN_W-1:0] axi_arlen;
+  logic [      MS_DMA_AXSIZE_W-1:0] axi_arsize;
+  logic [     MS_DMA_AXBURST_W-1:0] axi_arburst;
+  logic [     MS_DMA_AXCACHE_W-1:0] axi_arcache;
+  logic [      MS_DMA_AXPROT_W-1:0] axi_arprot;
+  logic                             axi_arvalid;
+  logic                             axi_arready;
+  logic [           MS_AXI_IDW-1:0] axi_rid;
+  logic [            MS_AXI_DW-1:0] axi_rdata;
+  logic [        MS_DMA_RESP_W-1:0] axi_rresp;
+  logic                             axi_rlast;
+  logic                             axi_rvalid;
+  logic                             axi_rready;
 
   ms_dma #(
       .ITERATIVE(ITERATIVE)
@@ -311,8 +311,8 @@ module tb_ms_dma;
     return mix[63:32] ^ mix[31:0] ^ {addr[39:32], 24'h5A_C3_96};
   endfunction
 
-  function automatic logic [255:0] mem_beat(longint addr);
-    logic [255:0] beat;
+  function automatic logic [MS_AXI_DW-1:0] mem_beat(longint addr);
+    logic [MS_AXI_DW-1:0] beat;
     for (int word = 0; word < 8; word++) begin
       beat[32*word+:32] = mem_word(addr + 4 * word);
     end
@@ -349,8 +349,8 @@ module tb_ms_dma;
     longint llr_base;
     longint llr_pitch;
     longint cmpl_addr;
-    logic [255:0] cmpl_data;
-    logic [95:0] stats;
+    logic [MS_AXI_DW-1:0] cmpl_data;
+    logic [MS_DMA_STATS_W-1:0] stats;
     int tiles;
     int tiles_sent;
     bit killed;
@@ -365,8 +365,8 @@ module tb_ms_dma;
     int ar_allowed;
     int aw_allowed;
     bit cmpl_done;
-    logic [1:0] cmpl_resp_expected;
-    logic [1:0] cmpl_resp;
+    logic [MS_DMA_RESP_W-1:0] cmpl_resp_expected;
+    logic [MS_DMA_RESP_W-1:0] cmpl_resp;
   } job_t;
 
   typedef struct {
@@ -379,7 +379,7 @@ module tb_ms_dma;
   typedef struct {
     int slot;
     int id;
-    logic [15:0] info;
+    logic [MS_TINFO_W-1:0] info;
   } tile_t;
 
   typedef struct {
@@ -392,35 +392,35 @@ module tb_ms_dma;
     int code;
     int tag;
     longint addr;
-    logic [1:0] resp;
+    logic [MS_DMA_RESP_W-1:0] resp;
   } err_t;
 
-  job_t            job                  [4];
-  int              job_hand             [4]       [2];
-  int              job_beats            [4]       [2];
-  bit              job_tile_error       [4]       [2];
-  logic    [511:0] slot_desc            [4];
-  bit              kill_request         [4];
+  job_t                    job                  [4];
+  int                      job_hand             [4]       [2];
+  int                      job_beats            [4]       [2];
+  bit                      job_tile_error       [4]       [2];
+  logic    [MS_DESC_W-1:0] slot_desc            [4];
+  bit                      kill_request         [4];
 
-  region_t         rd_regions           [$];
-  region_t         wr_regions           [$];
-  tile_t           tile_expect_chn      [$];
-  tile_t           tile_expect_vec      [$];
-  run_t            wr_runs              [$];
-  err_t            err_expect           [$];
-  logic    [  7:0] wr_expect            [longint];
-  bit              wr_seen              [longint];
+  region_t                 rd_regions           [$];
+  region_t                 wr_regions           [$];
+  tile_t                   tile_expect_chn      [$];
+  tile_t                   tile_expect_vec      [$];
+  run_t                    wr_runs              [$];
+  err_t                    err_expect           [$];
+  logic    [          7:0] wr_expect            [longint];
+  bit                      wr_seen              [longint];
 
-  int              epoch = 0;
-  int              next_slot = 0;
-  int              next_id = 0;
-  int              job_seq              [$];
-  int              jobs_done = 0;
-  int              fetches_done = 0;
-  int              seen_rd_errors = 0;
-  int              seen_wr_errors = 0;
-  int              seen_kills = 0;
-  int              seen_error_clash = 0;
+  int                      epoch = 0;
+  int                      next_slot = 0;
+  int                      next_id = 0;
+  int                      job_seq              [$];
+  int                      jobs_done = 0;
+  int                      fetches_done = 0;
+  int                      seen_rd_errors = 0;
+  int                      seen_wr_errors = 0;
+  int                      seen_kills = 0;
+  int                      seen_error_clash = 0;
 
   assign regs_slot_desc = {slot_desc[3], slot_desc[2], slot_desc[1], slot_desc[0]};
 
@@ -484,8 +484,8 @@ module tb_ms_dma;
     return base & ~longint'(align - 1);
   endfunction
 
-  function automatic logic [511:0] build_desc(job_t item);
-    logic [511:0] desc;
+  function automatic logic [MS_DESC_W-1:0] build_desc(job_t item);
+    logic [MS_DESC_W-1:0] desc;
     desc = '0;
     desc[MS_D_RB_COUNT_LSB+:MS_D_RB_COUNT_W] = 9'(item.rb);
     desc[MS_D_N_LSB+:MS_D_N_W] = 3'(item.n);
@@ -574,16 +574,16 @@ module tb_ms_dma;
   // --------------------------------------------------------------------------
   // Two halves per store in rotation, as ms_tile holds them. A full half is
   // drained in order after a random delay.
-  int          half_state     [2]           [2];
-  int          half_fill      [2];
-  int          half_drain     [2];
-  int          half_timer     [2];
-  int          drain_fixed    [2] = '{0, 0};
-  int          drained        [2] = '{0, 0};
-  int          starved        [2] = '{0, 0};
-  int          rate_tiles = 0;
-  logic [31:0] store_word     [2]           [2] [VEC_WORDS];
-  int          store_count    [2]           [2] [VEC_WORDS];
+  int                    half_state     [2]           [2];
+  int                    half_fill      [2];
+  int                    half_drain     [2];
+  int                    half_timer     [2];
+  int                    drain_fixed    [2] = '{0, 0};
+  int                    drained        [2] = '{0, 0};
+  int                    starved        [2] = '{0, 0};
+  int                    rate_tiles = 0;
+  logic [MS_BANK_DW-1:0] store_word     [2]           [2] [VEC_WORDS];
+  int                    store_count    [2]           [2] [VEC_WORDS];
 
   assign tile_chn_fill_ready = rst_n && (half_state[S_CHN][half_fill[S_CHN]] == H_FILLING);
   assign tile_vec_fill_ready = rst_n && (half_state[S_VEC][half_fill[S_VEC]] == H_FILLING);
@@ -646,20 +646,20 @@ module tb_ms_dma;
   // --------------------------------------------------------------------------
   // AXI4 memory model state
   // --------------------------------------------------------------------------
-  bit           rd_busy_tag            [32];
-  longint       rd_addr                [32];
-  int           rd_len                 [32];
-  int           rd_beat                [32];
-  longint       rd_ready_at            [32];
-  int           rd_error_beat          [32];
-  logic   [1:0] rd_error_resp          [32];
-  int           rd_kind                [32];
-  int           rd_slot                [32];
-  int           rd_outstanding = 0;
-  int           rd_outstanding_max = 0;
-  bit           rd_hold = 1'b0;
-  bit           r_taken = 1'b0;
-  int           r_candidates           [ $];
+  bit                         rd_busy_tag            [32];
+  longint                     rd_addr                [32];
+  int                         rd_len                 [32];
+  int                         rd_beat                [32];
+  longint                     rd_ready_at            [32];
+  int                         rd_error_beat          [32];
+  logic   [MS_DMA_RESP_W-1:0] rd_error_resp          [32];
+  int                         rd_kind                [32];
+  int                         rd_slot                [32];
+  int                         rd_outstanding = 0;
+  int                         rd_outstanding_max = 0;
+  bit                         rd_hold = 1'b0;
+  bit                         r_taken = 1'b0;
+  int                         r_candidates           [ $];
 
   typedef struct {
     longint addr;
@@ -671,24 +671,24 @@ module tb_ms_dma;
 
   typedef struct {
     longint ready_at;
-    logic [1:0] resp;
+    logic [MS_DMA_RESP_W-1:0] resp;
   } b_t;
 
-  aw_t          aw_queue            [$];
-  b_t           b_queue             [$];
-  int           wr_open = 0;
-  bit           b_taken = 1'b0;
-  bit           b_park = 1'b0;
-  bit           split_errors = 1'b0;
-  longint       b_release_at = 0;
-  int           b_sweep = 0;
-  int           report_delay = 0;
-  longint       rd_fail_cycle       [longint];
+  aw_t                        aw_queue            [$];
+  b_t                         b_queue             [$];
+  int                         wr_open = 0;
+  bit                         b_taken = 1'b0;
+  bit                         b_park = 1'b0;
+  bit                         split_errors = 1'b0;
+  longint                     b_release_at = 0;
+  int                         b_sweep = 0;
+  int                         report_delay = 0;
+  longint                     rd_fail_cycle       [longint];
 
-  bit           fetch_busy          [4];
-  longint       fetch_addr          [4];
-  int           fetch_beat          [4];
-  logic   [1:0] fetch_resp          [4]       [2];
+  bit                         fetch_busy          [4];
+  longint                     fetch_addr          [4];
+  int                         fetch_beat          [4];
+  logic   [MS_DMA_RESP_W-1:0] fetch_resp          [4]       [2];
 
   // --------------------------------------------------------------------------
   // Memory model drive
@@ -963,9 +963,9 @@ module tb_ms_dma;
   endfunction
 
   function automatic void on_store_write(int store);
-    logic [7:0] enable;
-    int         half;
-    int         row_bits;
+    logic [MS_BANKS-1:0] enable;
+    int                  half;
+    int                  row_bits;
     enable   = (store == S_VEC) ? dma_vec_wr_en : dma_chn_wr_en;
     half     = (store == S_VEC) ? int'(dma_vec_wr_half) : int'(dma_chn_wr_half);
     row_bits = (store == S_VEC) ? MS_VEC_ROW_W : MS_CHN_ROW_W;
@@ -974,9 +974,9 @@ module tb_ms_dma;
           "store %0d write into half %0d, which the DMA does not own", store, half));
     for (int bank = 0; bank < 8; bank++) begin
       if (enable[bank]) begin
-        int          row;
-        int          offset;
-        logic [31:0] data;
+        int                    row;
+        int                    offset;
+        logic [MS_BANK_DW-1:0] data;
         row = (store == S_VEC) ? int'(dma_vec_wr_row[8*bank+:8]) : int'(dma_chn_wr_row[6*bank+:6]);
         offset = 8 * row + bank;
         data = (store == S_VEC) ? dma_vec_wr_data[32*bank+:32] : dma_chn_wr_data[32*bank+:32];
@@ -991,16 +991,16 @@ module tb_ms_dma;
   endfunction
 
   function automatic void on_hand(int store);
-    tile_t        item;
-    logic  [15:0] info;
-    int           half;
-    int           slot;
-    int           tile;
-    int           words;
-    bit           must_kill;
-    bit           may_kill;
-    bit           skipped;
-    int           pending;
+    tile_t                  item;
+    logic  [MS_TINFO_W-1:0] info;
+    int                     half;
+    int                     slot;
+    int                     tile;
+    int                     words;
+    bit                     must_kill;
+    bit                     may_kill;
+    bit                     skipped;
+    int                     pending;
     info  = (store == S_VEC) ? dma_vec_fill_info : dma_chn_fill_info;
     half  = half_fill[store];
     words = (store == S_VEC) ? VEC_WORDS : CHN_WORDS;
@@ -1140,7 +1140,7 @@ module tb_ms_dma;
     found = 0;
     for (int slot = 0; slot < 4; slot++) begin
       if (job[slot].valid && job[slot].end_seen && !job[slot].cmpl_done && !found &&
-          jobq_cmpl_addr == job[slot].cmpl_addr[39:0]) begin
+          jobq_cmpl_addr == job[slot].cmpl_addr[MS_AXI_AW-1:0]) begin
         job[slot].cmpl_done = 1'b1;
         job[slot].cmpl_resp = dma_cmpl_resp;
         found = 1;
@@ -1303,7 +1303,7 @@ module tb_ms_dma;
     repeat (count) @(negedge clk);
   endtask
 
-  task automatic send_tile(int my_epoch, int slot, logic [15:0] info);
+  task automatic send_tile(int my_epoch, int slot, logic [MS_TINFO_W-1:0] info);
     tile_t item;
     idle_cycles(rand_range(0, 3));
     if (epoch != my_epoch) return;
@@ -1335,7 +1335,8 @@ module tb_ms_dma;
   endfunction
 
   task automatic send_beat(int my_epoch, bit spill, bit is_end, bit first, bit last, int slot,
-                           longint addr, logic [255:0] data, logic [31:0] strb, logic [95:0] stats);
+                           longint addr, logic [MS_AXI_DW-1:0] data, logic [MS_AXI_SW-1:0] strb,
+                           logic [MS_DMA_STATS_W-1:0] stats);
     if (chance(30)) idle_cycles(rand_range(1, 4));
     if (epoch != my_epoch) return;
     if (spill) begin
@@ -1343,7 +1344,7 @@ module tb_ms_dma;
       rot_spill_first = first;
       rot_spill_last  = last;
       rot_spill_tag   = 2'(slot);
-      rot_spill_addr  = addr[39:0];
+      rot_spill_addr  = addr[MS_AXI_AW-1:0];
       rot_spill_data  = data;
       rot_spill_strb  = strb;
       rot_spill_stats = stats;
@@ -1359,7 +1360,7 @@ module tb_ms_dma;
       pack_wr_first = first;
       pack_wr_last  = last;
       pack_wr_tag   = 2'(slot);
-      pack_wr_addr  = addr[39:0];
+      pack_wr_addr  = addr[MS_AXI_AW-1:0];
       pack_wr_data  = data;
       pack_wr_strb  = strb;
       pack_wr_stats = stats;
@@ -1380,8 +1381,8 @@ module tb_ms_dma;
     first_beat = addr & ~longint'(31);
     last_beat  = (addr + length - 1) & ~longint'(31);
     for (longint beat = first_beat; beat <= last_beat; beat += 32) begin
-      logic [255:0] data;
-      logic [ 31:0] strb;
+      logic [MS_AXI_DW-1:0] data;
+      logic [MS_AXI_SW-1:0] strb;
       for (int lane = 0; lane < 32; lane++) begin
         longint byte_addr;
         byte_addr = beat + lane;
@@ -1416,7 +1417,7 @@ module tb_ms_dma;
       make_job(slot, mode);
       job_seq.push_back(slot);
       for (int tile = 0; tile < job[slot].tiles; tile++) begin
-        logic [15:0] info;
+        logic [MS_TINFO_W-1:0] info;
         info                             = '0;
         info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(slot);
         info[MS_TINFO_TILE_LSB+:MS_RB_W] = 9'(tile);
@@ -1513,7 +1514,7 @@ module tb_ms_dma;
       for (int lane = 0; lane < 32; lane++) begin
         wr_expect[job[slot].cmpl_addr+lane] = job[slot].cmpl_data[8*lane+:8];
       end
-      jobq_cmpl_addr  = job[slot].cmpl_addr[39:0];
+      jobq_cmpl_addr  = job[slot].cmpl_addr[MS_AXI_AW-1:0];
       jobq_cmpl_data  = job[slot].cmpl_data;
       jobq_cmpl_valid = 1'b1;
       while (!dma_cmpl_ready) begin
@@ -1549,7 +1550,7 @@ module tb_ms_dma;
       fetch_busy[entry] = 1'b1;
       fetch_beat[entry] = 0;
       fetch_addr[entry] = DESC_BASE + (longint'(entry) << 20) + 64 * rand_range(0, 4000);
-      jobq_fetch_addr   = fetch_addr[entry][39:0];
+      jobq_fetch_addr   = fetch_addr[entry][MS_AXI_AW-1:0];
       jobq_fetch_entry  = 2'(entry);
       jobq_fetch_valid  = 1'b1;
       while (!dma_fetch_ready) begin

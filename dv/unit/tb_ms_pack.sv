@@ -4,6 +4,8 @@
 
 module tb_ms_pack;
 
+  `include "ms_defs.vh"
+
   parameter int ITERATIVE = 1;
 
   localparam int SLOTS = 4;
@@ -20,34 +22,34 @@ module tb_ms_pack;
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
-  logic          clk = 1'b0;
-  logic          rst_n = 1'b0;
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
 
-  logic [2047:0] regs_slot_desc = '0;
-  logic [   3:0] regs_slot_kill = '0;
-  logic          llr_vec_valid = 1'b0;
-  logic          llr_vec_marker = 1'b0;
-  logic [  15:0] llr_vec_info = '0;
-  logic [   7:0] llr_vec_index = '0;
-  logic [ 255:0] llr_vec_llr = '0;
-  logic [  31:0] llr_vec_clip = '0;
-  logic [  31:0] llr_vec_miss = '0;
-  logic [   7:0] llr_vec_perm = '0;
-  logic          pack_credit;
-  logic          pack_wr_valid;
-  logic          dma_wr_ready = 1'b0;
-  logic          pack_wr_end;
-  logic          pack_wr_first;
-  logic          pack_wr_last;
-  logic [   1:0] pack_wr_tag;
-  logic [  39:0] pack_wr_addr;
-  logic [ 255:0] pack_wr_data;
-  logic [  31:0] pack_wr_strb;
-  logic [  95:0] pack_wr_stats;
-  logic          extr_tvalid;
-  logic          extr_tready = 1'b0;
-  logic [  63:0] extr_tdata;
-  logic          extr_tlast;
+  logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc = '0;
+  logic [          MS_SLOTS-1:0] regs_slot_kill = '0;
+  logic                          llr_vec_valid = 1'b0;
+  logic                          llr_vec_marker = 1'b0;
+  logic [        MS_TINFO_W-1:0] llr_vec_info = '0;
+  logic [      MS_VEC_IDX_W-1:0] llr_vec_index = '0;
+  logic [     MS_PACK_LLR_W-1:0] llr_vec_llr = '0;
+  logic [      MS_PACK_BITS-1:0] llr_vec_clip = '0;
+  logic [      MS_PACK_BITS-1:0] llr_vec_miss = '0;
+  logic [   MS_VSIDE_PERM_W-1:0] llr_vec_perm = '0;
+  logic                          pack_credit;
+  logic                          pack_wr_valid;
+  logic                          dma_wr_ready = 1'b0;
+  logic                          pack_wr_end;
+  logic                          pack_wr_first;
+  logic                          pack_wr_last;
+  logic [          MS_TAG_W-1:0] pack_wr_tag;
+  logic [         MS_AXI_AW-1:0] pack_wr_addr;
+  logic [         MS_AXI_DW-1:0] pack_wr_data;
+  logic [         MS_AXI_SW-1:0] pack_wr_strb;
+  logic [    MS_DMA_STATS_W-1:0] pack_wr_stats;
+  logic                          extr_tvalid;
+  logic                          extr_tready = 1'b0;
+  logic [      MS_STREAM_DW-1:0] extr_tdata;
+  logic                          extr_tlast;
 
   always #1 clk = ~clk;
 
