@@ -485,11 +485,14 @@ Event and W1C clear on one status bit      The bit stays set.
 9 Streams of the Iterative Build
 ================================
 
+9.1 Frames
+----------
+
 Both streams carry LLRs in processing order, one frame per tile closed by
 TLAST. A frame holds the tile's 168 vectors symbol by symbol and subcarrier by
-subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The LLRs are packed eight to a beat, first in bits
-7:0, and the last beat of a frame is padded with zeros. A frame therefore has
-ceil(168 N Q / 8) = 21 N Q beats.
+subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The
+LLRs are packed eight to a beat, first in bits 7:0. A frame therefore has
+168 N Q / 8 = 21 N Q beats.
 
 Only ring 0 may carry jobs with APRIORI or STREAM_OUT, so the frame order is
 the order in which software posted those jobs. A job that starts valid owns
@@ -500,18 +503,38 @@ exactly one frame per RB on each stream it uses, whatever happens to it:
 * a valid stream job that is aborted before its first read still passes one
   killed tile per RB.
 
+A tile of a job without APRIORI takes no frame, and apri_tready stays low
+while no started job owes an a-priori frame.
+
+9.2 Stream Jobs and Their Counts
+--------------------------------
+
 A STREAM_OUT job writes no LLR to memory. LLR_BASE and LLR_PITCH are still
-checked (section 5.2) but not used. Its VECTORS, CLIPPED and MISSING count the
-vectors sent on the stream with their own LLRs, so the zero LLRs of a killed
-tile are not counted. A job with APRIORI alone writes its LLRs to memory as in
-the uplink build.
+checked (section 5.2) but not used. A job with APRIORI alone writes its LLRs
+to memory as in the uplink build.
+
+The VECTORS, CLIPPED and MISSING of a STREAM_OUT job count the vectors sent
+on the extrinsic stream with their own LLRs. When such a job is killed, the
+vectors that entered the search before the kill are sent with their own LLRs
+and every later vector of the job is sent with zero LLRs, the rest of a tile
+killed part way included. The vectors sent with their own LLRs are therefore
+the first K vectors of the job in stream order, and the record counts exactly
+those K vectors and their clipped and missing LLRs. K depends on when the
+kill reaches the search and is left free. The vectors of a tile with a read
+error, and those of a frame cut short by TLAST whose LLRs did not arrive, are
+never among the K.
+
+9.3 A-Priori Framing
+--------------------
 
 A-priori framing is checked on every beat. If TLAST comes before the expected
 last beat, the job fails with FRAMING_ERROR, that beat ends the tile's frame,
 and the next beat starts the next tile's frame. If TLAST is missing on the
 expected last beat, the job fails with FRAMING_ERROR and the input drops beats
-up to and including the next TLAST. A tile of a job without APRIORI takes no
-frame.
+up to and including the next TLAST.
+
+9.4 Reset
+---------
 
 A reset ends both streams at once. The a-priori input drops the beats of a
 frame it has taken and takes no further beat until the internal release, and
