@@ -26,6 +26,13 @@ class ms_tb_frames;
   int               frames_of_job   [int];
   int               report_limit;
 
+  // Failed STREAM_OUT jobs whose counts are taken from their frames
+  ms_tb_job         counted         [int];
+  ms_tb_stream_beat counted_model   [int][$];
+  ms_tb_stream_beat counted_seen    [int][$];
+  int               counted_left    [int];
+  int               counts_checked;
+
   // The self-test of the decoder model counts mismatches it injected itself
   bit               quiet;
 
@@ -42,6 +49,7 @@ class ms_tb_frames;
     extr_frames     = 0;
     extr_compared   = 0;
     extr_mismatches = 0;
+    counts_checked  = 0;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -149,6 +157,7 @@ class ms_tb_frames;
       end
       extr_compared++;
       if (!good) extr_mismatches++;
+      if (counted.exists(owner)) take_counted(owner, dut);
       if (quiet) continue;
       tb_check(good, $sformatf(
                "job %0d: extrinsic beat %0d is %0d/%016h, expected %0d/%016h%s",
@@ -164,6 +173,102 @@ class ms_tb_frames;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Counts of a failed STREAM_OUT job
+  // --------------------------------------------------------------------------
+  // Called before expect_job with the same beats. The job's vector counts
+  // come from the model run that gave the beats.
+  function void count_job(ms_tb_job job, ms_tb_stream_beat beats[$]);
+    counted[job.id]       = job;
+    counted_model[job.id] = beats;
+    counted_left[job.id]  = beats.size();
+    counted_seen[job.id]  = {};
+    if (beats.size() == 0) check_counts(job.id);
+  endfunction
+
+  function void take_counted(int id, ms_tb_stream_beat beat);
+    counted_seen[id].push_back(beat);
+    counted_left[id]--;
+    if (counted_left[id] == 0) check_counts(id);
+  endfunction
+
+  // The vectors sent with their own LLRs must be the first K of the job in
+  // stream order, every later one all zeros, and the record must count
+  // exactly those K. A vector whose model LLRs are all zero fits either
+  // way, so K may lie in a range.
+  function void check_counts(int id);
+    ms_tb_job job;
+    int       nq;
+    int       total;
+    int       low;
+    int       high;
+    int       byte_index;
+    bit       own;
+    bit       zero;
+    bit [7:0] seen;
+    bit [7:0] model;
+    int       sums   [3];
+    int       record [3];
+    bit       found;
+    int       found_at;
+
+    job   = counted[id];
+    nq    = job.layers() * job.bits_per_symbol();
+    total = job.vectors();
+    low   = 0;
+    high  = total;
+    for (int v = 0; v < total; v++) begin
+      own  = job.vector_clipped.size() == total && job.vector_clipped[v] >= 0;
+      zero = 1'b1;
+      for (int b = 0; b < nq; b++) begin
+        byte_index = v * nq + b;
+        seen  = counted_seen[id][byte_index/8][8*(byte_index%8)+:8];
+        model = counted_model[id][byte_index/8][8*(byte_index%8)+:8];
+        if (seen != model) own = 1'b0;
+        if (seen != 8'h00) zero = 1'b0;
+      end
+      if (!own && high == total) high = v;
+      if (!zero) low = v + 1;
+    end
+
+    record[0] = int'(job.record[MS_C_VECTORS_LSB+:32]);
+    record[1] = int'(job.record[MS_C_CLIPPED_LSB+:32]);
+    record[2] = int'(job.record[MS_C_MISSING_LSB+:32]);
+    sums      = '{0, 0, 0};
+    found     = 1'b0;
+    found_at  = -1;
+    for (int k = 0; k <= high && low <= high; k++) begin
+      if (k >= low && sums == record) begin
+        found    = 1'b1;
+        found_at = k;
+        break;
+      end
+      if (k < high) begin
+        sums[0]++;
+        sums[1] += int'(job.vector_clipped[k]);
+        sums[2] += int'(job.vector_missing[k]);
+      end
+    end
+    counts_checked++;
+    $display("streams: %s sent %0d to %0d of %0d vectors with their own LLRs, record %0d, %0d, %0d",
+             job.describe(), low, high, total, record[0], record[1], record[2]);
+
+    tb_check(low <= high, $sformatf(
+             "%s: extrinsic vector %0d carries LLRs although vector %0d was sent without its own",
+             job.describe(),
+             low - 1,
+             high
+             ));
+    tb_check(found, $sformatf(
+             {"%s: VECTORS, CLIPPED, MISSING %0d, %0d, %0d do not count the first %0d to %0d ",
+              "vectors, which the extrinsic frames show sent with their own LLRs"},
+             job.describe(), record[0], record[1], record[2], low, high));
+    counted.delete(id);
+    counted_model.delete(id);
+    counted_seen.delete(id);
+    counted_left.delete(id);
+  endfunction
+
+  // --------------------------------------------------------------------------
   // Reset drops every frame in progress and every plan
   // --------------------------------------------------------------------------
   function void reset();
@@ -172,6 +277,10 @@ class ms_tb_frames;
     extr_expect.delete();
     extr_loose.delete();
     extr_owner.delete();
+    counted.delete();
+    counted_model.delete();
+    counted_seen.delete();
+    counted_left.delete();
     ms_model_apri_reset();
     ms_model_extr_reset();
   endfunction
@@ -184,6 +293,8 @@ class ms_tb_frames;
              apri_beats, apri_frames, extr_beats, extr_frames);
     $display("streams: %0d extrinsic beats compared, %0d mismatches", extr_compared,
              extr_mismatches);
+    $display("streams: counts of %0d failed STREAM_OUT jobs checked against their frames",
+             counts_checked);
     tb_check(apri_plan.size() == 0, $sformatf(
              "%0d planned a-priori beats were never taken", apri_plan.size()));
     tb_check(ms_model_apri_left() == 0, $sformatf(
@@ -192,6 +303,8 @@ class ms_tb_frames;
              "%0d extrinsic beats arrived beyond the model's frames", extr_seen.size()));
     tb_check(extr_expect.size() == 0, $sformatf(
              "%0d extrinsic beats of the model never arrived", extr_expect.size()));
+    tb_check(counted.size() == 0, $sformatf(
+             "%0d failed STREAM_OUT jobs never sent all their frames", counted.size()));
   endfunction
 
 endclass

@@ -101,6 +101,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     while (ms_model_extr_pop(beat) != 0) begin
       beats.push_back({beat[2][0], beat[1], beat[0]});
     end
+    if (job.desc[MS_D_FLAG_STREAM]) vector_counts(job, 1'b0);
     return value;
   endfunction
 
@@ -183,16 +184,16 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     end else if (job.model_status inside {MS_ST_OK, MS_ST_RD_ERR} && status == MS_ST_ABORTED
                  && job.role == "abortable") begin
       compare_record(job, dut, aborted_record(job, slot), 8'hE3);
-      check_failed(job, model);
+      check_failed(job, beats);
       frames.expect_job(job, beats, 1'b1);
     end else if (job.model_status == MS_ST_RD_ERR && status == MS_ST_RD_ERR) begin
       compare_record(job, dut, model, 8'hE3);
       check_burst_address(job, dut);
-      check_failed(job, model);
+      check_failed(job, beats);
       frames.expect_job(job, beats, 1'b1);
     end else if (job.model_status == MS_ST_FRAME_ERR && status == MS_ST_FRAME_ERR) begin
       compare_record(job, dut, model, 8'hE3);
-      check_failed(job, model);
+      check_failed(job, beats);
       frames.expect_job(job, beats, 1'b1);
     end else begin
       tb_fail($sformatf(
@@ -211,23 +212,14 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     end
   endfunction
 
-  // A job with LLRs in memory is checked run by run. A STREAM_OUT job can
-  // only be held to the model's counts, which are upper bounds.
-  function void check_failed(ms_tb_job job, bit [255:0] model);
-    string names[3] = '{"VECTORS", "CLIPPED", "MISSING"};
+  // A job with LLRs in memory is checked run by run, a STREAM_OUT job
+  // against the vectors that its extrinsic frames carry
+  function void check_failed(ms_tb_job job, ms_tb_stream_beat beats[$]);
     if (!job.desc[MS_D_FLAG_STREAM]) begin
       check_written(job);
       return;
     end
-    for (int w = 2; w <= 4; w++) begin
-      tb_check(job.record[32*w+:32] <= model[32*w+:32], $sformatf(
-               "%s: %s %0d above the model's %0d",
-               job.describe(),
-               names[w-2],
-               job.record[32*w+:32],
-               model[32*w+:32]
-               ));
-    end
+    frames.count_job(job, beats);
     job.check = CHECK_NONE;
   endfunction
 
