@@ -108,9 +108,10 @@ axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apri_tready and
 extr_tvalid are low and irq is low. No port accepts a transfer during that time.
 An APB access that starts in the first cycle after rst_n rises is held with
 apb_pready low until the internal release and then completes normally, reading
-reset values. The AXI interconnect and the stream peers must be reset together
-with the block, because AXI gives no way to retire a transaction whose master
-has lost its state.
+reset values. The AXI interconnect must be reset together with the block,
+because AXI gives no way to retire a transaction whose master has lost its
+state. The decoder is normally reset with the block as well, and section 9.4
+states what the streams do when it is not.
 
 4 Registers
 ===========
@@ -537,8 +538,27 @@ up to and including the next TLAST.
 ---------
 
 A reset ends both streams at once. The a-priori input drops the beats of a
-frame it has taken and takes no further beat until the internal release, and
-the extrinsic output drops a frame in progress without sending its TLAST.
-After the release both streams start at a frame boundary, with the first frame
-of the first stream job started after the reset, so the decoder must be reset
-together with the block (section 3).
+frame it has taken and takes no further beat until the internal release. The
+extrinsic output drops a frame in progress, so the decoder has received that
+frame's beats up to the reset and never its TLAST. After the release the
+extrinsic output sends nothing until a STREAM_OUT job started after the reset
+sends its first frame, which starts with its first beat. The a-priori input
+takes no beat until an APRIORI job started after the reset owes a frame, and
+then takes the next beat offered as the first beat of that frame.
+
+If only the block is reset and the decoder is not, the block treats the
+decoder's beats as follows:
+
+* the rest of an a-priori frame that the decoder goes on offering waits at
+  the port, also while jobs without APRIORI run;
+* the first APRIORI job after the reset takes that rest as its first frame.
+  If the rest is shorter or longer than the job's frame, the job fails with
+  FRAMING_ERROR by the rules of section 9.3, and the frames after the rest
+  are in step again. If the rest has exactly the length of the job's frame,
+  the job uses it as its a-priori LLRs and no error is reported;
+* the decoder sees an extrinsic frame cut short without TLAST, followed by
+  the first frame of the next STREAM_OUT job.
+
+The block cannot tell the rest of a frame from a new frame. An integrator
+that resets the block alone must therefore also make the decoder withdraw the
+rest of its a-priori frame and discard its partial extrinsic frame.
