@@ -181,6 +181,7 @@ $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpress
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
 $(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
+$(call iter_test, iter_reset_alone,       133, iter_reset_alone,  iter_reset_alone,       +watchdog=600000, ms_top_iterative)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 

@@ -24,6 +24,10 @@ module ms_tb_decoder (
   int              extr_ready_percent;
   bit              extr_held;
 
+  // While skip_reset is set, a reset of the block leaves the decoder running
+  bit              skip_reset;
+  wire             decoder_rst_n = rst_n || skip_reset;
+
   // The first cycle after a reset offers a beat and takes one
   bit              first_after_reset;
   bit              apri_offered_at_release;
@@ -33,6 +37,7 @@ module ms_tb_decoder (
     if (!$value$plusargs("apri_valid=%d", apri_valid_percent)) apri_valid_percent = 70;
     if (!$value$plusargs("extr_ready=%d", extr_ready_percent)) extr_ready_percent = 70;
     extr_held               = 1'b0;
+    skip_reset              = 1'b0;
     first_after_reset       = 1'b0;
     apri_offered_at_release = 1'b0;
     extr_ready_at_release   = 1'b0;
@@ -50,8 +55,8 @@ module ms_tb_decoder (
   // Both streams
   // --------------------------------------------------------------------------
   // The decoder is reset with the block, so a beat it offered is withdrawn
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
+  always @(posedge clk or negedge decoder_rst_n) begin
+    if (!decoder_rst_n) begin
       apri_tvalid <= 1'b0;
       apri_tlast  <= 1'b0;
       extr_tready <= 1'b0;

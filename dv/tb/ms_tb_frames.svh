@@ -22,6 +22,8 @@ class ms_tb_frames;
   longint unsigned  extr_beats;
   longint unsigned  extr_frames;
   longint unsigned  extr_compared;
+  int               apri_in_frame;
+  int               extr_in_frame;
   int               extr_mismatches;
   int               frames_of_job   [int];
   int               report_limit;
@@ -37,8 +39,10 @@ class ms_tb_frames;
   bit               quiet;
 
   function new();
-    report_limit = 10;
-    quiet        = 1'b0;
+    report_limit  = 10;
+    quiet         = 1'b0;
+    apri_in_frame = 0;
+    extr_in_frame = 0;
     clear_counts();
   endfunction
 
@@ -113,6 +117,7 @@ class ms_tb_frames;
     ms_model_apri_push(beat[31:0], beat[63:32], int'(beat[64]));
     apri_beats++;
     if (beat[64]) apri_frames++;
+    apri_in_frame = beat[64] ? 0 : apri_in_frame + 1;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -122,6 +127,7 @@ class ms_tb_frames;
     extr_seen.push_back(beat);
     extr_beats++;
     if (beat[64]) extr_frames++;
+    extr_in_frame = beat[64] ? 0 : extr_in_frame + 1;
     match();
   endfunction
 

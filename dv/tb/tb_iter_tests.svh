@@ -561,10 +561,199 @@ task automatic iter_reset();
 endtask
 
 // ----------------------------------------------------------------------------
+// Reset of the block alone, with the decoder in the middle of a frame
+// ----------------------------------------------------------------------------
+localparam int ALONE_HOLD_CYCLES = 2000;
+
+// Waits until both streams are inside a frame of the doomed job, with the
+// rest of the a-priori frame shorter (shorter = 1) or longer than the frame of
+// the job that will take it. The margin of two beats covers a beat taken on
+// the edge on which the wait ends.
+task automatic wait_alone_point(int old_beats, int new_beats, bit shorter, output bit reached);
+  longint unsigned waited;
+  int              rest;
+  for (waited = 0; waited < JOB_CYCLES; waited++) begin
+    @(negedge clk);
+    rest = old_beats - frames.apri_in_frame;
+    if (frames.apri_in_frame >= 3 && frames.extr_in_frame >= 3
+        && (shorter ? rest < new_beats - 2 : rest > new_beats + 2)) begin
+      break;
+    end
+  end
+  reached = waited < JOB_CYCLES;
+endtask
+
+task automatic iter_reset_alone();
+  ms_tb_job         doomed    [$];
+  ms_tb_job         takers    [$];
+  ms_tb_job         clean     [$];
+  ms_tb_job         streamers [$];
+  ms_tb_job         single    [$];
+  ms_tb_job         round_jobs[$];
+  ms_tb_stream_beat rest      [$];
+  ms_tb_job         taker;
+  int               old_beats;
+  int               new_beats;
+  int               cut;
+  int               busy;
+  int               apri_percent;
+  int               extr_percent;
+  int               framing;
+  bit               shorter;
+  bit               reached;
+  bit               first_cycle;
+  bit        [31:0] value;
+
+  iter_start();
+  select_jobs("doomed", doomed);
+  select_jobs("taker", takers);
+  select_jobs("clean", clean);
+  select_jobs("streamer", streamers);
+  apri_percent = u_decoder.apri_valid_percent;
+  extr_percent = u_decoder.extr_ready_percent;
+
+  foreach (doomed[round]) begin
+    taker     = takers[round];
+    old_beats = ms_tb_frames::frame_beats(doomed[round]);
+    new_beats = ms_tb_frames::frame_beats(taker);
+    shorter   = round % 2 == 0;
+    frames.clear_counts();
+    single = {doomed[round]};
+    post_with_frames(single);
+    wait_alone_point(old_beats, new_beats, shorter, reached);
+    tb_check(reached, "the streams never reached the middle of a frame");
+
+    // The decoder keeps its beat and its plan through the reset, and offers
+    // a beat and TREADY in every cycle from here on
+    u_decoder.skip_reset         = 1'b1;
+    u_decoder.apri_valid_percent = 100;
+    u_decoder.extr_ready_percent = 100;
+    sw.pause();
+    apb.lock.get();
+    apply_reset(5);
+
+    // The rest of the a-priori frame that the decoder goes on sending
+    rest.delete();
+    foreach (frames.apri_plan[i]) begin
+      rest.push_back(frames.apri_plan[i]);
+      if (frames.apri_plan[i][64]) break;
+    end
+    cut = frames.extr_in_frame;
+    $display("[%0t] block reset alone, %0d of %0d a-priori beats left, extrinsic frame cut at %0d",
+             $time, rest.size(), old_beats, cut);
+    tb_check(cut > 0 && cut < old_beats && frames.extr_frames < longint'(doomed[round].rb_count()),
+             $sformatf("the extrinsic frame at the reset holds %0d of %0d beats", cut, old_beats));
+    tb_check(rest.size() > 0 && rest[rest.size()-1][64]
+             && (shorter ? rest.size() < new_beats : rest.size() > new_beats), $sformatf(
+             "%0d a-priori beats left at the reset, the next frame has %0d",
+             rest.size(),
+             new_beats
+             ));
+
+    isb.abandon();
+    sw.forget();
+    frames.clear_counts();
+    frames.apri_plan = rest;
+    apb.lock.put();
+
+    // First cycle after the release: a read of ID, the rest of the frame
+    // offered and TREADY high
+    first_cycle     = 1'b0;
+    apb.allow_waits = 1'b1;
+    fork
+      begin
+        @(negedge clk);
+        rst_n = 1'b1;
+        @(posedge clk);
+        first_cycle = apri_tvalid === 1'b1 && extr_tready === 1'b1;
+      end
+      apb.read(MS_REG_ID, value);
+    join
+    apb.allow_waits = 1'b0;
+    tb_check(value == MS_ID_VALUE, $sformatf("ID read in the first cycle after reset is %08h", value
+             ));
+    tb_check(first_cycle, "the decoder offered no beat or TREADY in the first cycle after reset");
+
+    // No job owes a frame, so nothing moves on either stream
+    busy = 0;
+    repeat (ALONE_HOLD_CYCLES) begin
+      @(posedge clk);
+      if (apri_tready !== 1'b0 || extr_tvalid !== 1'b0) busy++;
+    end
+    tb_check(busy == 0 && frames.apri_beats == 0 && frames.extr_beats == 0, $sformatf(
+             {"%0d cycles with apri_tready or extr_tvalid high, %0d a-priori and %0d extrinsic ",
+              "beats, with no job since the reset"},
+             busy, frames.apri_beats, frames.extr_beats));
+    u_decoder.apri_valid_percent = apri_percent;
+    u_decoder.extr_ready_percent = extr_percent;
+
+    // A STREAM_OUT job without APRIORI takes no frame, so the rest still
+    // waits at the port while it runs
+    sw.resume();
+    setup_rings();
+    single = {streamers[round]};
+    sw.post(single, JOB_CYCLES);
+    busy = 0;
+    for (longint unsigned waited = 0; sw.pending() != 0 && waited < JOB_CYCLES; waited++) begin
+      @(posedge clk);
+      if (apri_tready !== 1'b0) busy++;
+    end
+    tb_check(recorded_status(streamers[round]) == MS_ST_OK, $sformatf(
+             "%s after the reset of the block alone: status %s",
+             streamers[round].describe(),
+             recorded_name(streamers[round])
+             ));
+    tb_check(busy == 0 && frames.apri_beats == 0, $sformatf(
+             "%0d cycles with apri_tready high and %0d a-priori beats taken during %s",
+             busy, frames.apri_beats, streamers[round].describe()));
+
+    // The rest stands as the first frame of the next APRIORI job, and its
+    // TLAST ends that frame early or late
+    for (int j = 1; j < taker.rb_count(); j++) frames.plan_frame(taker);
+    single = {taker};
+    sw.post(single, JOB_CYCLES);
+    wait_jobs(JOB_CYCLES);
+    tb_check(recorded_status(taker) == MS_ST_FRAME_ERR, $sformatf(
+             "%s took the rest of a frame from before the reset: status %s",
+             taker.describe(),
+             recorded_name(taker)
+             ));
+    tb_check(frames.apri_beats == longint'(rest.size() + (taker.rb_count() - 1) * new_beats),
+             $sformatf("the block took %0d a-priori beats, the rest and the later frames hold %0d",
+                       frames.apri_beats, rest.size() + (taker.rb_count() - 1) * new_beats));
+    service_now();
+    framing = 0;
+    foreach (sw.err_info_seen[k]) begin
+      if (sw.err_info_seen[k][2:0] == MS_ERR_FRAME && sw.err_info_seen[k][5:4] == 0
+          && sw.err_info_seen[k][9:8] == 0 && sw.err_addr_seen[k] == 0) begin
+        framing += int'(sw.err_info_seen[k][31:16]);
+      end
+    end
+    tb_check(framing == 1 && sw.err_info_seen.size() == 1, $sformatf(
+             "error log after the rest of a frame: %0d entries, %0d framing errors",
+             sw.err_info_seen.size(),
+             framing
+             ));
+
+    // Then a clean job
+    single = {clean[round]};
+    post_with_frames(single);
+    wait_jobs(JOB_CYCLES);
+    tb_check(recorded_status(clean[round]) == MS_ST_OK, $sformatf(
+             "%s after the reset of the block alone is not OK", clean[round].describe()));
+    round_jobs = {streamers[round], taker, clean[round]};
+    check_frame_counts(round_jobs);
+  end
+  u_decoder.skip_reset = 1'b0;
+  closing_checks(1);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic iter_test(string name);
   case (name)
+    "iter_reset_alone":  iter_reset_alone();
     "iter_run":          iter_run();
     "spill_reload":      iter_spill_reload();
     "tlast_early":       iter_tlast_early();
