@@ -183,6 +183,12 @@ $(call iter_test, iter_modulation,        131, iter_run,          iter_modulatio
 $(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
 $(call iter_test, iter_reset_alone,       133, iter_reset_alone,  iter_reset_alone,       +watchdog=600000, ms_top_iterative)
 
+# Kills late in STREAM_OUT jobs, so that their frames carry some vectors. The
+# decoder offers a-priori beats slowly, so the tiles before a framing error
+# are launched before its TLAST arrives.
+$(call iter_test, iter_stream_counts,         134, iter_run,    iter_stream_counts,         +watchdog=1000000)
+$(call iter_test, iter_stream_counts_framing, 135, tlast_early, iter_stream_counts_framing, +watchdog=1500000 +apri_valid=10)
+
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 
 # ----------------------------------------------------------------------------
