@@ -36,7 +36,7 @@ ms_tb_apb.svh               APB4 master driver
 ms_tb_software.svh          Driver software: rings, doorbells, completions
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
-ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+ms_tb_frames.svh            A-priori frame plan, extrinsic frames and their counts
 tb_decoder.sv               Self-test of the decoder model and frame check
 ms_tb_case.svh              Case generation and loading
 ms_tb_job.svh               One job and its descriptor fields
@@ -164,9 +164,8 @@ run that met an injected write error response, or shares a beat with such a
 burst, may be counted or not, but only as a whole run. A job that failed a
 framing check takes its counts from the model's run of it, which stops at
 the failed frame, and no run it wrote may hold a vector beyond that point.
-A job that sends its LLRs on the extrinsic stream is only held to the
-model's counts as upper bounds, because memory does not show which of its
-runs were sent.
+A STREAM_OUT job writes no LLR to memory, so a failed one is held to the
+vectors that its extrinsic frames carry instead (section 2.12).
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -877,7 +876,9 @@ plusarg.
 The decoder offers a-priori beats from a frame plan and takes extrinsic
 beats, each with TVALID or TREADY drawn per cycle. It is reset with the
 block, drops what it was offering, and offers a beat and TREADY in the first
-cycle after the release. For each valid job with APRIORI the sequence plans
+cycle after the release. With skip_reset set by a sequence it is not reset
+and keeps its beat, its plan and its TREADY through a reset of the block
+(iter_reset_alone). For each valid job with APRIORI the sequence plans
 one frame per RB of 21 N Q beats with random LLRs (mostly small values, with
 -128, 127 and zero drawn often). A frame can also be planned short (TLAST
 early) or long (TLAST missing, then extra beats up to a TLAST). Every beat
@@ -896,6 +897,40 @@ job is expected byte for byte as the model wrote it, and every context byte
 of a job that completed OK must be written. At the end, every planned
 a-priori beat must have been taken and used by a job, and no extrinsic beat
 may be missing or left over.
+
+The counts of a failed STREAM_OUT job are checked once all its extrinsic
+beats have arrived. A vector of the job was sent with its own LLRs when the
+model ran it and every byte at the port equals the model's, and with zeros
+when every byte is zero. The vectors with their own LLRs must be the first K
+of the job in stream order and every later vector must be zeros (interface
+specification, section 9.2). VECTORS, CLIPPED and MISSING must equal K and
+the model's clip and miss counts summed over those K vectors. A vector whose
+model LLRs are all zero is both, so K can lie in a range, and the record
+must fit one K in it. The model's run is the one with the job's read errors,
+or the one that stops at the failed frame, so a vector of a tile with a read
+error, or one whose a-priori LLRs never arrived, is never counted. The
+values of K at the seeds of the suite are listed in the following table.
+
+==========================  ====  ==========================  ============
+Test                        Job   Failure                     K / vectors
+==========================  ====  ==========================  ============
+iter_frames_killed          0     SLVERR on y of tile 1       0 / 504
+iter_frames_killed          2     Abort in tile 1             190 / 672
+iter_frames_killed          3     Abort before its first      0 / 504
+                                  read
+iter_tlast_early            0     Early TLAST in tile 1       0 / 504
+iter_tlast_early            4     TLAST on the first beat     0 / 168
+iter_reload_read_error      3     SLVERR on a y' record of    0 / 504
+                                  tile 1
+iter_stream_counts          0     SLVERR on y of tile 3       368 / 672
+iter_stream_counts          1     DECERR on y of tile 2       214 / 672
+iter_stream_counts          2     SLVERR on noise of tile 2   0 / 504
+iter_stream_counts          3     DECERR on y of tile 1       0 / 504
+iter_stream_counts_framing  0     Early TLAST in tile 1       253 / 504
+iter_stream_counts_framing  2     TLAST missing in tile 1     334 / 336
+iter_stream_counts_framing  3     Early TLAST in tile 1       253 / 336
+iter_reset_alone            2, 3  Rest of an old frame        0 / 336
+==========================  ====  ==========================  ============
 
 The plusargs of the decoder are listed in the following table.
 
@@ -976,13 +1011,55 @@ iter_modulation         iter_run           Back-to-back stream jobs with the
 iter_err_clear          err_clear          Read, write and framing errors swept
                                            across an ERR_CLEAR write (section
                                            2.8)
+iter_reset_alone        iter_reset_alone   Two resets of the block alone with
+                                           the decoder running in the middle
+                                           of a frame on both streams, then
+                                           stream jobs (see below)
+iter_stream_counts      iter_run           Read errors on the later tiles of
+                                           STREAM_OUT jobs, so that some
+                                           vectors were sent, then a bit-exact
+                                           job
+iter_stream_counts_     tlast_early        Early and missing TLAST in the
+framing                                    second frame of stream jobs, with a
+                                           beat offered in 10% of cycles, so
+                                           the first tile is sent
 ======================  =================  =====================================
+
+iter_reset_alone checks what section 9.4 of the interface specification
+states for a reset of the block alone. Each round posts a 4-RB job with both
+streams, waits until both streams are three or more beats into a frame and
+holds rst_n low for 5 cycles, with skip_reset set in the decoder. The rest
+of the a-priori frame is shorter than the frame of the job that takes it in
+the first round and longer in the second. The round then requires that:
+
+* the extrinsic frame at the reset holds some of its beats and no TLAST;
+* in the first cycle after the release a read of ID starts and returns the
+  ID, while the decoder offers the rest of its frame with TREADY high;
+* apri_tready and extr_tvalid stay low for 2,000 cycles with no job;
+* a STREAM_OUT job without APRIORI completes OK and bit-exact while
+  apri_tready stays low;
+* the next APRIORI job fails with FRAMING_ERROR, the log holds one framing
+  error, and the block takes exactly the rest and the job's later frames;
+* a clean job with both streams then completes OK and bit-exact.
+
+The model reads the beats that the block took, so the failed job's record
+and extrinsic beats are compared with it as in any other test. With seed 133
+the first reset left 164 of 168 a-priori beats and cut the extrinsic frame
+after 162 beats, and the second left 314 of 672 and cut it after 4.
 
 Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
 iter_frames_killed, iter_stream_ring, iter_reload_read_error,
 iter_backpressure and iter_reset each passed once more on seeds 221 to 234.
 Every check of these tests was also run once with its expectation reversed,
 and each then failed.
+
+The checks added later were shown to fail in the same way, in a copy of the
+testbench outside the repository with the error limit raised, in one run of
+iter_frames_killed and iter_reset_alone. They are the three checks of the
+counts of a failed STREAM_OUT job (the vectors with their own LLRs come
+first, the record fits them, and no such job is left unchecked at the end)
+and the twelve checks of iter_reset_alone. Each of the 15 reversed checks
+reported failures, for every failed STREAM_OUT job and in both rounds.
 
 3 Test Plan
 ===========
@@ -1015,7 +1092,9 @@ Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners, top_stats
 edge, bit with no counter-hypothesis
 VECTORS, CLIPPED and MISSING of every job,     Scoreboard in every test,
-killed jobs included                           top_stats
+killed jobs included                           top_stats, iter_frames_killed,
+                                               iter_stream_counts,
+                                               iter_stream_counts_framing
 Modulation changing between back-to-back jobs  top_b2b_rings, sweeps,
                                                iter_modulation
 Second pass from spilled context bit-exact     iter_spill_reload,
@@ -1028,7 +1107,10 @@ jobs, a-priori framing errors                  iter_tlast_early,
 One vector every 4 cycles in both passes of    iter_throughput
 the iterative build
 Reset in mid-traffic, access in the first      top_reset, top_reset_points,
-cycle after reset, random initial state        top_apb_reset
+cycle after reset, random initial state        top_apb_reset, iter_reset
+Reset of the block alone with the decoder in   iter_reset_alone
+the middle of a frame, access in the first
+cycle after it
 Reset inside an APB setup or access phase      top_apb_reset
 Registers and their access rules               top_apb
 Descriptor fetch error with younger            top_fetch_error
@@ -1214,12 +1296,13 @@ The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
-response. The exact counts of a killed STREAM_OUT job are not checked
-(section 1.4).
+response.
 
-The iterative tests of section 2.12 assume that the decoder is reset with the
-block, as the specification requires, so a reset of the block alone with the
-decoder still in a frame is not tried.
+A reset of the block alone is tried with the rest of the a-priori frame
+shorter and longer than the next frame, but not of the same length, where
+the specification states that the job takes it without an error. The rule
+that apri_tready stays low while no frame is owed is checked only after such
+a reset.
 
 4 Reference Model
 =================
