@@ -254,7 +254,8 @@ module tb;
 
   a_quiet_at_release :
   assert property (@(posedge clk) rst_n && release_edges <= 1 |->
-    !(cpu.pready || axi_awvalid || axi_wvalid || axi_arvalid || cpu.irq))
+    !(cpu.pready || axi_awvalid || axi_wvalid || axi_bready || axi_arvalid || axi_rready
+      || cpu.irq))
   else tb_fail("outputs active before the synchronized release");
 
   a_streams_quiet_in_reset :
