@@ -234,8 +234,13 @@ check and none failed. Every failed check calls $error, and the thirtieth
 stops the run with TEST FAILED. The assertions of the unit checkers report
 through the simulator's exit code, which the test flow also requires to be
 zero. A cycle watchdog (``+watchdog``) ends a hung
-run with $fatal. The bound port checker asserts the reset behaviour of
-section 3 of the interface specification and the AXI4 handshake and burst
+run with $fatal. Assertions in the top check the reset behaviour of section 3
+of the interface specification: every output of that section low from the
+second edge with rst_n low until the synchronized release (a_quiet_in_reset,
+a_quiet_at_release, a_streams_quiet_in_reset) and rready high from the
+third edge after it (a_rready_high). axi_bready and axi_rready were added to
+a_quiet_at_release later, and with that part reversed the assertion failed
+in top_reset. The bound port checker asserts the AXI4 handshake and burst
 rules. The launch monitor observes one internal net, the vector launch pulse
 of ms_rot (``rot_vec_valid`` with ``rot_vec_marker``), and only the
 throughput test uses it.
@@ -254,7 +259,8 @@ test           run          Sequence: run, throughput, apb, reset,
                             cmpl_error, backpressure, concurrent,
                             read_hold, races, wrr, cmpl_last,
                             fence, stats, err_clear, wrr_change or
-                            apb_reset
+                            apb_reset, and in the iterative build
+                            those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -1864,7 +1870,9 @@ register on the spill queue output of ms_rot_spill.v. The CI run of
 seconds, gave 2,832 of 2,833 lines and 1,299 of 1,302 branches of the uplink
 RTL, 3,240 of 3,241 lines and 1,513 of 1,516
 branches of the iterative RTL, the same three points never reached, and 33
-of 33 cover properties.
+of 33 cover properties. iter_reset_alone, iter_stream_counts and
+iter_stream_counts_framing were added after both runs and are not in their
+figures.
 
 The uplink figures per unit are listed in the following table.
 
