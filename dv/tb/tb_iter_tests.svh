@@ -565,19 +565,31 @@ endtask
 // ----------------------------------------------------------------------------
 localparam int ALONE_HOLD_CYCLES = 2000;
 
+// Rest of the a-priori frame against the frame of the job that takes it
+localparam int REST_SHORTER = 0;
+localparam int REST_LONGER = 1;
+localparam int REST_EQUAL = 2;
+
 // Waits until both streams are inside a frame of the doomed job, with the
-// rest of the a-priori frame shorter (shorter = 1) or longer than the frame of
-// the job that will take it. The margin of two beats covers a beat taken on
-// the edge on which the wait ends.
-task automatic wait_alone_point(int old_beats, int new_beats, bit shorter, output bit reached);
+// rest of the a-priori frame shorter or longer than the frame of the job that
+// will take it. The margin of two beats covers a beat taken on the edge on
+// which the wait ends. For an equal rest the decoder is let offer a beat only
+// while the beats taken and the one offered stay within the part to send.
+task automatic wait_alone_point(int old_beats, int new_beats, int kind, output bit reached);
   longint unsigned waited;
   int              rest;
+  int              offered;
   for (waited = 0; waited < JOB_CYCLES; waited++) begin
     @(negedge clk);
-    rest = old_beats - frames.apri_in_frame;
-    if (frames.apri_in_frame >= 3 && frames.extr_in_frame >= 3
-        && (shorter ? rest < new_beats - 2 : rest > new_beats + 2)) begin
-      break;
+    rest    = old_beats - frames.apri_in_frame;
+    offered = apri_tvalid === 1'b1 ? 1 : 0;
+    if (kind == REST_EQUAL) begin
+      u_decoder.apri_valid_percent = rest - offered > new_beats ? 100 : 0;
+    end
+    if (frames.apri_in_frame >= 3 && frames.extr_in_frame >= 3) begin
+      if (kind == REST_SHORTER && rest < new_beats - 2) break;
+      if (kind == REST_LONGER && rest > new_beats + 2) break;
+      if (kind == REST_EQUAL && rest == new_beats && offered == 0) break;
     end
   end
   reached = waited < JOB_CYCLES;
@@ -599,7 +611,7 @@ task automatic iter_reset_alone();
   int               apri_percent;
   int               extr_percent;
   int               framing;
-  bit               shorter;
+  int               kind;
   bit               reached;
   bit               first_cycle;
   bit        [31:0] value;
@@ -616,11 +628,11 @@ task automatic iter_reset_alone();
     taker     = takers[round];
     old_beats = ms_tb_frames::frame_beats(doomed[round]);
     new_beats = ms_tb_frames::frame_beats(taker);
-    shorter   = round % 2 == 0;
+    kind      = round % 3;
     frames.clear_counts();
     single = {doomed[round]};
     post_with_frames(single);
-    wait_alone_point(old_beats, new_beats, shorter, reached);
+    wait_alone_point(old_beats, new_beats, kind, reached);
     tb_check(reached, "the streams never reached the middle of a frame");
 
     // The decoder keeps its beat and its plan through the reset, and offers
@@ -644,7 +656,9 @@ task automatic iter_reset_alone();
     tb_check(cut > 0 && cut < old_beats && frames.extr_frames < longint'(doomed[round].rb_count()),
              $sformatf("the extrinsic frame at the reset holds %0d of %0d beats", cut, old_beats));
     tb_check(rest.size() > 0 && rest[rest.size()-1][64]
-             && (shorter ? rest.size() < new_beats : rest.size() > new_beats), $sformatf(
+             && (kind == REST_SHORTER ? rest.size() < new_beats
+                 : kind == REST_LONGER ? rest.size() > new_beats : rest.size() == new_beats),
+             $sformatf(
              "%0d a-priori beats left at the reset, the next frame has %0d",
              rest.size(),
              new_beats
@@ -707,13 +721,14 @@ task automatic iter_reset_alone();
              "%0d cycles with apri_tready high and %0d a-priori beats taken during %s",
              busy, frames.apri_beats, streamers[round].describe()));
 
-    // The rest stands as the first frame of the next APRIORI job, and its
-    // TLAST ends that frame early or late
+    // The rest stands as the first frame of the next APRIORI job. Its TLAST
+    // ends that frame early or late, or on time, and then nothing is wrong.
     for (int j = 1; j < taker.rb_count(); j++) frames.plan_frame(taker);
     single = {taker};
     sw.post(single, JOB_CYCLES);
     wait_jobs(JOB_CYCLES);
-    tb_check(recorded_status(taker) == MS_ST_FRAME_ERR, $sformatf(
+    tb_check(recorded_status(taker) == (kind == REST_EQUAL ? MS_ST_OK : MS_ST_FRAME_ERR),
+             $sformatf(
              "%s took the rest of a frame from before the reset: status %s",
              taker.describe(),
              recorded_name(taker)
@@ -729,7 +744,8 @@ task automatic iter_reset_alone();
         framing += int'(sw.err_info_seen[k][31:16]);
       end
     end
-    tb_check(framing == 1 && sw.err_info_seen.size() == 1, $sformatf(
+    tb_check(framing == (kind == REST_EQUAL ? 0 : 1) && sw.err_info_seen.size() == framing,
+             $sformatf(
              "error log after the rest of a frame: %0d entries, %0d framing errors",
              sw.err_info_seen.size(),
              framing
@@ -745,7 +761,7 @@ task automatic iter_reset_alone();
     check_frame_counts(round_jobs);
   end
   u_decoder.skip_reset = 1'b0;
-  closing_checks(1);
+  closing_checks(framing);
 endtask
 
 // ----------------------------------------------------------------------------
