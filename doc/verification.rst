@@ -935,7 +935,7 @@ iter_stream_counts          3     DECERR on y of tile 1       0 / 504
 iter_stream_counts_framing  0     Early TLAST in tile 1       253 / 504
 iter_stream_counts_framing  2     TLAST missing in tile 1     334 / 336
 iter_stream_counts_framing  3     Early TLAST in tile 1       253 / 336
-iter_reset_alone            2, 3  Rest of an old frame        0 / 336
+iter_reset_alone            3, 4  Rest of an old frame        0 / 336
 ==========================  ====  ==========================  ============
 
 The plusargs of the decoder are listed in the following table.
@@ -1017,7 +1017,7 @@ iter_modulation         iter_run           Back-to-back stream jobs with the
 iter_err_clear          err_clear          Read, write and framing errors swept
                                            across an ERR_CLEAR write (section
                                            2.8)
-iter_reset_alone        iter_reset_alone   Two resets of the block alone with
+iter_reset_alone        iter_reset_alone   Three resets of the block alone with
                                            the decoder running in the middle
                                            of a frame on both streams, then
                                            stream jobs (see below)
@@ -1032,11 +1032,14 @@ framing                                    second frame of stream jobs, with a
 ======================  =================  =====================================
 
 iter_reset_alone checks what section 9.4 of the interface specification
-states for a reset of the block alone. Each round posts a 4-RB job with both
+states for a reset of the block alone. Each round posts a job with both
 streams, waits until both streams are three or more beats into a frame and
 holds rst_n low for 5 cycles, with skip_reset set in the decoder. The rest
 of the a-priori frame is shorter than the frame of the job that takes it in
-the first round and longer in the second. The round then requires that:
+the first round, longer in the second and of the same length in the third.
+For the third round the decoder offers a beat only while the beats taken
+and offered leave that length, and the reset comes once it has stopped. The
+round then requires that:
 
 * the extrinsic frame at the reset holds some of its beats and no TLAST;
 * in the first cycle after the release a read of ID starts and returns the
@@ -1044,14 +1047,17 @@ the first round and longer in the second. The round then requires that:
 * apri_tready and extr_tvalid stay low for 2,000 cycles with no job;
 * a STREAM_OUT job without APRIORI completes OK and bit-exact while
   apri_tready stays low;
-* the next APRIORI job fails with FRAMING_ERROR, the log holds one framing
-  error, and the block takes exactly the rest and the job's later frames;
+* the next APRIORI job fails with FRAMING_ERROR and the log holds one
+  framing error, or in the third round the job completes OK with the log
+  empty, and the block takes exactly the rest and the job's later frames;
 * a clean job with both streams then completes OK and bit-exact.
 
-The model reads the beats that the block took, so the failed job's record
-and extrinsic beats are compared with it as in any other test. With seed 133
-the first reset left 164 of 168 a-priori beats and cut the extrinsic frame
-after 162 beats, and the second left 314 of 672 and cut it after 4.
+The model reads the beats that the block took, so the record and the
+extrinsic beats of the job that took the rest are compared with it as in
+any other test. With seed 133 the first reset left 164 of 168 a-priori beats
+against a next frame of 504 and cut the extrinsic frame after 162 beats, the
+second left 308 of 672 against 42 and cut it after 4, and the third left 168
+of 252 against 168 and cut it after 3.
 
 Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
 iter_frames_killed, iter_stream_ring, iter_reload_read_error,
@@ -1061,11 +1067,12 @@ and each then failed.
 
 The checks added later were shown to fail in the same way, in a copy of the
 testbench outside the repository with the error limit raised, in one run of
-iter_frames_killed and iter_reset_alone. They are the three checks of the
-counts of a failed STREAM_OUT job (the vectors with their own LLRs come
-first, the record fits them, and no such job is left unchecked at the end)
-and the twelve checks of iter_reset_alone. Each of the 15 reversed checks
-reported failures, for every failed STREAM_OUT job and in both rounds.
+iter_frames_killed, iter_stream_counts_framing and iter_reset_alone. They
+are the three checks of the counts of a failed STREAM_OUT job (the vectors
+with their own LLRs come first, the record fits them, and no such job is
+left unchecked at the end) and the twelve checks of iter_reset_alone. Each
+of the 15 reversed checks reported failures, for every failed STREAM_OUT job
+and in every round.
 
 3 Test Plan
 ===========
@@ -1304,11 +1311,8 @@ order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
 response.
 
-A reset of the block alone is tried with the rest of the a-priori frame
-shorter and longer than the next frame, but not of the same length, where
-the specification states that the job takes it without an error. The rule
-that apri_tready stays low while no frame is owed is checked only after such
-a reset.
+The rule that apri_tready stays low while no frame is owed is checked only
+after a reset of the block alone (iter_reset_alone).
 
 4 Reference Model
 =================
