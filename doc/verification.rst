@@ -553,8 +553,9 @@ has not been checked against the macros' own timing views.
 ---------------
 
 top_wrr reads the grant order from the descriptor fetches at the AR port,
-which leave in grant order (interface specification, section 8.1). For each weight setting the test posts every job of the setting at
-once and counts the fetches of each ring. The check window opens 10 cycles
+which leave in grant order (interface specification, section 8.1). For each
+weight setting the test posts every job of the setting at once and counts
+the fetches of each ring. The check window opens 10 cycles
 after the last PROD write and closes with the fetch that takes a ring's last
 posted job, so every ring in it has work. In the window the runs of grants
 must follow ring order 0, 1, 2, 3 over the rings that are enabled and have
@@ -952,84 +953,84 @@ extr_gap       1500         Longest gap between those stalls
 
 The iterative tests are listed in the following table.
 
-======================  =================  =====================================
-Test                    Sequence           Content
-======================  =================  =====================================
-decoder_model           (own top)          The decoder model against a stream
-                                           sink and source driven from the
-                                           model, 25 jobs with planted faults
-                                           (a changed LLR, zeros where they may
-                                           and may not stand, a moved TLAST):
-                                           every fault counted once
-iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
-                                           stream flags
-iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the
-                                           last spill burst held for 3,000
-                                           cycles, then four FENCE RELOAD jobs
-                                           posted during the hold: no record of
-                                           the spill and no context read until
-                                           the release, context image and every
-                                           LLR bit-exact, and a reload with the
-                                           spill's search equal to the spill
-iter_decoder_stalls     iter_run           153 shuffled jobs over every N, M
-                                           and modulation with APRIORI,
-                                           STREAM_OUT or both, spanning vectors
-                                           up to 64 leaves, TVALID 45% and
-                                           TREADY 40%
-iter_tlast_early        tlast_early        A frame with TLAST in mid-frame, one
-                                           with TLAST missing, one with TLAST
-                                           on its first beat, each followed by
-                                           a bit-exact job: FRAMING_ERROR,
-                                           framing errors in the log, frames
-                                           counted
-iter_frames_killed      frames_killed      SLVERR on y and DECERR on noise in
-                                           stream jobs, an abort in the middle
-                                           of a stream job with a FENCE stream
-                                           job behind it, then bit-exact stream
-                                           jobs: one frame per RB on each
-                                           stream for every valid job
-iter_stream_ring        stream_ring        Stream jobs on rings 1 to 3 with
-                                           nothing offered on the a-priori
-                                           stream complete INVALID, then mixed
-                                           with ring 0 stream jobs
-iter_throughput         iter_throughput    A 24-RB SPILL pass and a 24-RB
-                                           RELOAD, APRIORI and STREAM_OUT pass,
-                                           N = 4, M = 8, 256-QAM, 64 leaves,
-                                           200-cycle reads, decoder never
-                                           stalls: no launch interval above 4
-                                           cycles in either pass
-iter_reload_read_error  iter_faults        SLVERR on a y' record and DECERR on
-                                           an R record of RELOAD jobs, then
-                                           clean reloads
-iter_spill_write_error  iter_faults        SLVERR on a spill burst, then a
-                                           clean spill and its reload
-iter_backpressure       iter_backpressure  TREADY held low for 4,000 cycles at a
-                                           time with AW, W and B held off as
-                                           in top_backpressure, stream, spill
-                                           and uplink jobs on two rings
-iter_reset              iter_reset         Random start state, two resets in the
-                                           middle of a frame on both streams,
-                                           each followed by a beat and TREADY
-                                           in the first cycle and a bit-exact
-                                           stream job
-iter_modulation         iter_run           Back-to-back stream jobs with the
-                                           modulation and N changing
-iter_err_clear          err_clear          Read, write and framing errors swept
-                                           across an ERR_CLEAR write (section
-                                           2.8)
-iter_reset_alone        iter_reset_alone   Three resets of the block alone with
-                                           the decoder running in the middle
-                                           of a frame on both streams, then
-                                           stream jobs (see below)
-iter_stream_counts      iter_run           Read errors on the later tiles of
-                                           STREAM_OUT jobs, so that some
-                                           vectors were sent, then a bit-exact
-                                           job
-iter_stream_counts_     tlast_early        Early and missing TLAST in the
-framing                                    second frame of stream jobs, with a
-                                           beat offered in 10% of cycles, so
-                                           the first tile is sent
-======================  =================  =====================================
+==========================  =================  =====================================
+Test                        Sequence           Content
+==========================  =================  =====================================
+decoder_model               (own top)          The decoder model against a stream
+                                               sink and source driven from the
+                                               model, 25 jobs with planted faults
+                                               (a changed LLR, zeros where they may
+                                               and may not stand, a moved TLAST):
+                                               every fault counted once
+iter_sweep_n1 to n4         run                The cases of top_sweep_n1 to n4, no
+                                               stream flags
+iter_spill_reload           spill_reload       Three SPILL jobs, the W data of the
+                                               last spill burst held for 3,000
+                                               cycles, then four FENCE RELOAD jobs
+                                               posted during the hold: no record of
+                                               the spill and no context read until
+                                               the release, context image and every
+                                               LLR bit-exact, and a reload with the
+                                               spill's search equal to the spill
+iter_decoder_stalls         iter_run           153 shuffled jobs over every N, M
+                                               and modulation with APRIORI,
+                                               STREAM_OUT or both, spanning vectors
+                                               up to 64 leaves, TVALID 45% and
+                                               TREADY 40%
+iter_tlast_early            tlast_early        A frame with TLAST in mid-frame, one
+                                               with TLAST missing, one with TLAST
+                                               on its first beat, each followed by
+                                               a bit-exact job: FRAMING_ERROR,
+                                               framing errors in the log, frames
+                                               counted
+iter_frames_killed          frames_killed      SLVERR on y and DECERR on noise in
+                                               stream jobs, an abort in the middle
+                                               of a stream job with a FENCE stream
+                                               job behind it, then bit-exact stream
+                                               jobs: one frame per RB on each
+                                               stream for every valid job
+iter_stream_ring            stream_ring        Stream jobs on rings 1 to 3 with
+                                               nothing offered on the a-priori
+                                               stream complete INVALID, then mixed
+                                               with ring 0 stream jobs
+iter_throughput             iter_throughput    A 24-RB SPILL pass and a 24-RB
+                                               RELOAD, APRIORI and STREAM_OUT pass,
+                                               N = 4, M = 8, 256-QAM, 64 leaves,
+                                               200-cycle reads, decoder never
+                                               stalls: no launch interval above 4
+                                               cycles in either pass
+iter_reload_read_error      iter_faults        SLVERR on a y' record and DECERR on
+                                               an R record of RELOAD jobs, then
+                                               clean reloads
+iter_spill_write_error      iter_faults        SLVERR on a spill burst, then a
+                                               clean spill and its reload
+iter_backpressure           iter_backpressure  TREADY held low for 4,000 cycles at a
+                                               time with AW, W and B held off as
+                                               in top_backpressure, stream, spill
+                                               and uplink jobs on two rings
+iter_reset                  iter_reset         Random start state, two resets in the
+                                               middle of a frame on both streams,
+                                               each followed by a beat and TREADY
+                                               in the first cycle and a bit-exact
+                                               stream job
+iter_modulation             iter_run           Back-to-back stream jobs with the
+                                               modulation and N changing
+iter_err_clear              err_clear          Read, write and framing errors swept
+                                               across an ERR_CLEAR write (section
+                                               2.8)
+iter_reset_alone            iter_reset_alone   Three resets of the block alone with
+                                               the decoder running in the middle
+                                               of a frame on both streams, then
+                                               stream jobs (see below)
+iter_stream_counts          iter_run           Read errors on the later tiles of
+                                               STREAM_OUT jobs, so that some
+                                               vectors were sent, then a bit-exact
+                                               job
+iter_stream_counts_framing  tlast_early        Early and missing TLAST in the
+                                               second frame of stream jobs, with a
+                                               beat offered in 10% of cycles, so
+                                               the first tile is sent
+==========================  =================  =====================================
 
 iter_reset_alone checks what section 9.4 of the interface specification
 states for a reset of the block alone. Each round posts a job with both
