@@ -108,9 +108,10 @@ axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apri_tready and
 extr_tvalid are low and irq is low. No port accepts a transfer during that time.
 An APB access that starts in the first cycle after rst_n rises is held with
 apb_pready low until the internal release and then completes normally, reading
-reset values. The AXI interconnect and the stream peers must be reset together
-with the block, because AXI gives no way to retire a transaction whose master
-has lost its state.
+reset values. The AXI interconnect must be reset together with the block,
+because AXI gives no way to retire a transaction whose master has lost its
+state. The decoder is normally reset with the block as well, and section 9.4
+states what the streams do when it is not.
 
 4 Registers
 ===========
@@ -485,11 +486,14 @@ Event and W1C clear on one status bit      The bit stays set.
 9 Streams of the Iterative Build
 ================================
 
+9.1 Frames
+----------
+
 Both streams carry LLRs in processing order, one frame per tile closed by
 TLAST. A frame holds the tile's 168 vectors symbol by symbol and subcarrier by
-subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The LLRs are packed eight to a beat, first in bits
-7:0, and the last beat of a frame is padded with zeros. A frame therefore has
-ceil(168 N Q / 8) = 21 N Q beats.
+subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The
+LLRs are packed eight to a beat, first in bits 7:0. A frame therefore has
+168 N Q / 8 = 21 N Q beats.
 
 Only ring 0 may carry jobs with APRIORI or STREAM_OUT, so the frame order is
 the order in which software posted those jobs. A job that starts valid owns
@@ -500,22 +504,61 @@ exactly one frame per RB on each stream it uses, whatever happens to it:
 * a valid stream job that is aborted before its first read still passes one
   killed tile per RB.
 
+A tile of a job without APRIORI takes no frame, and apri_tready stays low
+while no started job owes an a-priori frame.
+
+9.2 Stream Jobs and Their Counts
+--------------------------------
+
 A STREAM_OUT job writes no LLR to memory. LLR_BASE and LLR_PITCH are still
-checked (section 5.2) but not used. Its VECTORS, CLIPPED and MISSING count the
-vectors sent on the stream with their own LLRs, so the zero LLRs of a killed
-tile are not counted. A job with APRIORI alone writes its LLRs to memory as in
-the uplink build.
+checked (section 5.2) but not used. A job with APRIORI alone writes its LLRs
+to memory as in the uplink build.
+
+The VECTORS, CLIPPED and MISSING of a STREAM_OUT job count the vectors sent
+on the extrinsic stream with their own LLRs. When such a job is killed, the
+vectors that entered the search before the kill are sent with their own LLRs
+and every later vector of the job is sent with zero LLRs, the rest of a tile
+killed part way included. The vectors sent with their own LLRs are therefore
+the first K vectors of the job in stream order, and the record counts exactly
+those K vectors and their clipped and missing LLRs. K depends on when the
+kill reaches the search and is left free. The vectors of a tile with a read
+error, and those of a frame cut short by TLAST whose LLRs did not arrive, are
+never among the K.
+
+9.3 A-Priori Framing
+--------------------
 
 A-priori framing is checked on every beat. If TLAST comes before the expected
 last beat, the job fails with FRAMING_ERROR, that beat ends the tile's frame,
 and the next beat starts the next tile's frame. If TLAST is missing on the
 expected last beat, the job fails with FRAMING_ERROR and the input drops beats
-up to and including the next TLAST. A tile of a job without APRIORI takes no
-frame.
+up to and including the next TLAST.
+
+9.4 Reset
+---------
 
 A reset ends both streams at once. The a-priori input drops the beats of a
-frame it has taken and takes no further beat until the internal release, and
-the extrinsic output drops a frame in progress without sending its TLAST.
-After the release both streams start at a frame boundary, with the first frame
-of the first stream job started after the reset, so the decoder must be reset
-together with the block (section 3).
+frame it has taken and takes no further beat until the internal release. The
+extrinsic output drops a frame in progress, so the decoder has received that
+frame's beats up to the reset and never its TLAST. After the release the
+extrinsic output sends nothing until a STREAM_OUT job started after the reset
+sends its first frame, which starts with its first beat. The a-priori input
+takes no beat until an APRIORI job started after the reset owes a frame, and
+then takes the next beat offered as the first beat of that frame.
+
+If only the block is reset and the decoder is not, the block treats the
+decoder's beats as follows:
+
+* the rest of an a-priori frame that the decoder goes on offering waits at
+  the port, also while jobs without APRIORI run;
+* the first APRIORI job after the reset takes that rest as its first frame.
+  If the rest is shorter or longer than the job's frame, the job fails with
+  FRAMING_ERROR by the rules of section 9.3, and the frames after the rest
+  are in step again. If the rest has exactly the length of the job's frame,
+  the job uses it as its a-priori LLRs and no error is reported;
+* the decoder sees an extrinsic frame cut short without TLAST, followed by
+  the first frame of the next STREAM_OUT job.
+
+The block cannot tell the rest of a frame from a new frame. An integrator
+that resets the block alone must therefore also make the decoder withdraw the
+rest of its a-priori frame and discard its partial extrinsic frame.
