@@ -438,11 +438,13 @@ moves past the failed record when the next record is written.
 8.2 Abort
 ---------
 
-Writing 1 to CTRL bit 1 aborts a ring. From that cycle the ring gets no grant.
+Writing 1 to CTRL bit 1 aborts a ring and disables it, whatever the same write
+puts in bit 0. From that cycle the ring gets no grant, and a CTRL write that
+sets bit 0 leaves it disabled until the abort has finished.
 Every job of the ring that is running, waiting in the prefetch queue or still
 being fetched is killed. Each completes in its turn with ABORTED, after its
 outstanding reads and writes have drained and its stream frames have been
-passed (section 9). Then ABORT_DONE[r] is set, the ring is disabled and STATUS
+passed (section 9). Then ABORT_DONE[r] is set and STATUS
 bit 1 drops. An abort of a ring with no job in flight sets ABORT_DONE[r] at once.
 
 8.3 Concurrent Requests
