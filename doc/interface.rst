@@ -458,10 +458,15 @@ Case                                       Outcome
 =========================================  =====================================
 PROD write while the ring is fetched       The fetch in flight is unaffected.
                                            Later grants see the new PROD.
-Abort while a completion of the ring is    A record already handed to the write
-being written                              engine completes with its status.
+Abort during a record write of the ring    A record already handed to the write
+                                           engine completes with its status.
                                            ABORT_DONE waits for its response.
 Write to a locked ring register            No effect, PSLVERR (section 4.3).
+CTRL write setting bit 0 and a ring halt   The later one decides. The halt
+                                           disables the ring and sets HALTED,
+                                           the write enables it and clears
+                                           HALTED. In the same cycle the halt
+                                           wins.
 Jobs of different rings in the pipeline    Each unit takes them in start order.
                                            Completions are in start order, so
                                            in order per ring.
