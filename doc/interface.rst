@@ -182,8 +182,7 @@ jobs already fetched run to completion. Writing 1 to bit 1 aborts the ring
 round robin, and 0 counts as 1. A weight change takes effect at the next grant.
 
 RW/L registers are locked while the ring is enabled or busy (STATUS bit 3: a
-fetched, started or completing job of the ring exists). A write to a locked
-register has no effect and gets apb_pslverr.
+fetched, started or completing job of the ring exists).
 
 4.4 Job Slot Registers
 ----------------------
@@ -209,9 +208,6 @@ Bit    Name                Event
                            write error
 12     ERROR               The error log recorded an error
 =====  ==================  ====================================================
-
-If an event and a clearing write to the same bit fall in one cycle, the bit
-stays set.
 
 4.6 Error Log
 -------------
@@ -461,15 +457,13 @@ PROD write while the ring is fetched       The fetch in flight is unaffected.
 Abort during a record write of the ring    A record already handed to the write
                                            engine completes with its status.
                                            ABORT_DONE waits for its response.
-Write to a locked ring register            No effect, PSLVERR (section 4.3).
+Write to a locked ring register            Refused as given in section 4.1.
 CTRL write setting bit 0 and a ring halt   The later one decides. The halt
                                            disables the ring and sets HALTED,
                                            the write enables it and clears
                                            HALTED. In the same cycle the halt
                                            wins.
 Jobs of different rings in the pipeline    Each unit takes them in start order.
-                                           Completions are in start order, so
-                                           in order per ring.
 FENCE job                                  Starts in its turn, holds its slot
                                            and issues its first read only after
                                            the write response of every earlier
@@ -483,7 +477,7 @@ Error and abort on the same job            The event that reaches the slot
                                            response lie within 8 cycles of each
                                            other.
 Several errors in one job                  The first gives the status and
-                                           address. All are counted in the log.
+                                           address.
 Two rings granted in round robin           Weighted round robin in ring order
                                            0, 1, 2, 3 over enabled rings with
                                            work and a free prefetch entry.
