@@ -42,7 +42,7 @@ apb_pready         out    1      Ready
 apb_pslverr        out    1      Error response
 axi_awid           out    5      Write ID, always 0
 axi_awaddr         out    40     Write address
-axi_awlen          out    8      Beats minus one, at most 15
+axi_awlen          out    8      Beats minus one
 axi_awsize         out    3      Always 5 (32 bytes)
 axi_awburst        out    2      Always INCR
 axi_awcache        out    4      Always 0011
@@ -58,9 +58,9 @@ axi_bid            in     5
 axi_bresp          in     2
 axi_bvalid         in     1
 axi_bready         out    1
-axi_arid           out    5      Read tag, 0 to 31
+axi_arid           out    5      Read tag
 axi_araddr         out    40     32-byte aligned
-axi_arlen          out    8      Beats minus one, at most 15
+axi_arlen          out    8      Beats minus one
 axi_arsize         out    3      Always 5
 axi_arburst        out    2      Always INCR
 axi_arcache        out    4      Always 0011
@@ -381,14 +381,14 @@ level. A positive value favours bit 0.
 7 AXI4 Usage
 ============
 
-All bursts are INCR of 32-byte beats. Reads are whole beats: a run that starts
+Reads are whole beats: a run that starts
 or ends inside a beat reads the whole beat. A burst never exceeds 16 beats and
 never crosses a 4 KB boundary, so a run or context block that crosses a page
 is split there. Descriptor fetches are single bursts of 2 beats.
 
 Reads use ARID 0 to 31, one per burst in flight, so at most 32 read bursts are
 in flight. Read data may return in any order across IDs and interleaved beat by
-beat. rready is high whenever the block is out of reset. Writes all use AWID 0,
+beat. rready is high whenever the block is out of reset. Writes all use one ID,
 so their responses return in issue order. At most 16 write bursts await a
 response. Write strobes are set for exactly the bytes of the run, so the first
 and last beats of an LLR run can be partial. Completion records are full beats.
