@@ -32,8 +32,11 @@ module ms_llr_apri_in (
   // --------------------------------------------------------------------------
   localparam WORD_W = 256;
   localparam FRAMES = 2;
-  localparam BUF_DEPTH = FRAMES * MS_TILE_VECTORS;
-  localparam BUF_AW = $clog2(BUF_DEPTH);
+  localparam BANK_DEPTH = 64;
+  localparam BANK_AW = $clog2(BANK_DEPTH);
+  localparam ENTRY_BANKS = (MS_TILE_VECTORS + BANK_DEPTH - 1) / BANK_DEPTH;
+  localparam BANKS = FRAMES * ENTRY_BANKS;
+  localparam BANK_SEL_W = MS_VEC_IDX_W - BANK_AW;
   localparam NQ_W = 6;
   localparam BEAT_W = 10;
   localparam OWED_W = MS_D_RB_COUNT_W;
@@ -67,7 +70,6 @@ module ms_llr_apri_in (
   localparam LAUNCH_READ = LAUNCH_FINISH + 1;
   localparam LAUNCH_W = LAUNCH_READ + 1;
 
-  localparam [BUF_AW-1:0] SECOND_FRAME = MS_TILE_VECTORS;
   localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [SEQ_W-1:0] SEQ_TWO = 2;
@@ -398,28 +400,61 @@ module ms_llr_apri_in (
   // Frame buffer
   // --------------------------------------------------------------------------
   // Frame f sits in entry f mod 2, 168 words each. Words are written whole.
-  wire                    llr_rd_en;
-  wire [      BUF_AW-1:0] llr_rd_addr;
-  wire [      WORD_W-1:0] llr_rd_word;
-  wire [      BUF_AW-1:0] llr_wr_addr;
-  wire [MS_VEC_IDX_W-1:0] llr_rd_index;
+  // Each entry is split into banks of 64 words, which layout builds from
+  // fakeregfile_64x64. The deeper fakeregfile_128x64 has its pins beside
+  // its own M4 supply straps, and the router could not reach them cleanly.
+  wire    [       BANKS-1:0] llr_bank_write;
+  wire    [       BANKS-1:0] llr_bank_read;
+  wire    [WORD_W*BANKS-1:0] llr_bank_word;
+  reg     [       BANKS-1:0] llr_rd_bank_q;
+  reg     [      WORD_W-1:0] llr_rd_word;
+  wire                       llr_rd_en;
+  wire    [MS_VEC_IDX_W-1:0] llr_rd_index;
+  integer                    bank_index;
 
-  assign llr_wr_addr = llr_wr_entry ? ({1'b0, llr_wr_index} + SECOND_FRAME) : {1'b0, llr_wr_index};
-  assign llr_rd_addr = llr_read_seq_q[0] ? ({1'b0, llr_rd_index} + SECOND_FRAME)
-                                         : {1'b0, llr_rd_index};
+  genvar bank;
 
-  ms_ram_1r1w #(
-      .DEPTH(BUF_DEPTH),
-      .WIDTH(WORD_W)
-  ) u_buffer (
-      .clk  (clk),
-      .re   (llr_rd_en),
-      .raddr(llr_rd_addr),
-      .rdata(llr_rd_word),
-      .we   (llr_wr_valid),
-      .waddr(llr_wr_addr),
-      .wdata(llr_wr_word)
-  );
+  generate
+    for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
+      localparam [31:0] ENTRY = bank / ENTRY_BANKS;
+      localparam [31:0] PART = bank % ENTRY_BANKS;
+
+      assign llr_bank_write[bank] = llr_wr_valid && (llr_wr_entry == ENTRY[0])
+          && (llr_wr_index[MS_VEC_IDX_W-1:BANK_AW] == PART[BANK_SEL_W-1:0]);
+      assign llr_bank_read[bank] = llr_rd_en && (llr_read_seq_q[0] == ENTRY[0])
+          && (llr_rd_index[MS_VEC_IDX_W-1:BANK_AW] == PART[BANK_SEL_W-1:0]);
+
+      ms_ram_1r1w #(
+          .DEPTH(BANK_DEPTH),
+          .WIDTH(WORD_W)
+      ) u_bank (
+          .clk  (clk),
+          .re   (llr_bank_read[bank]),
+          .raddr(llr_rd_index[BANK_AW-1:0]),
+          .rdata(llr_bank_word[WORD_W*bank+:WORD_W]),
+          .we   (llr_bank_write[bank]),
+          .waddr(llr_wr_index[BANK_AW-1:0]),
+          .wdata(llr_wr_word)
+      );
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_rd_bank_q <= {BANKS{1'b0}};
+    end else begin
+      llr_rd_bank_q <= llr_bank_read;
+    end
+  end
+
+  // Read word of the bank read last cycle, zero after no read
+  always @(*) begin
+    llr_rd_word = {WORD_W{1'b0}};
+    for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
+      llr_rd_word = llr_rd_word
+          | (llr_bank_word[WORD_W*bank_index+:WORD_W] & {WORD_W{llr_rd_bank_q[bank_index]}});
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Vectors on chip
@@ -486,7 +521,6 @@ module ms_llr_apri_in (
   reg  [READ_TAP-1:0] llr_launch_line_q;
   wire [LAUNCH_W-1:0] llr_launch_head;
   wire                llr_launch_due;
-  reg                 llr_rd_valid_q;
 
   assign llr_launch_owns = llr_slot_apriori[rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]]
       && !rot_vec_info[MS_TINFO_EMPTY];
@@ -516,15 +550,13 @@ module ms_llr_apri_in (
     if (!rst_n) begin
       llr_launch_line_q <= {READ_TAP{1'b0}};
       llr_read_seq_q    <= {SEQ_W{1'b0}};
-      llr_rd_valid_q    <= 1'b0;
       apri_vec_llr      <= {WORD_W{1'b0}};
     end else begin
       llr_launch_line_q <= {llr_launch_line_q[READ_TAP-2:0], rot_vec_valid};
       if (llr_launch_due && llr_launch_head[LAUNCH_FINISH]) begin
         llr_read_seq_q <= llr_read_seq_q + 1'b1;
       end
-      llr_rd_valid_q <= llr_rd_en;
-      apri_vec_llr   <= llr_rd_valid_q ? llr_rd_word : {WORD_W{1'b0}};
+      apri_vec_llr <= llr_rd_word;
     end
   end
 
