@@ -110,12 +110,22 @@ check-flow-home:
 # Place and route
 # ----------------------------------------------------------------------------
 # Release only. Each unit is synthesized, then placed and routed by the
-# OpenROAD flow from syn/config.mk at the slow and fast corners. PNR_UNITS
-# can name a subset, and a submodule can be named too, with the parameters
-# of its largest instance. Synthesis runs at the high effort of make synth.
-PNR_UNITS ?= ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+# OpenROAD flow from syn/config.mk at the slow and fast corners. Every unit
+# is built at the parameters of its largest use, which is the iterative
+# build for the units that take ITERATIVE, so synthesis reads the iterative
+# file list. PNR_UNITS can name a subset, and a submodule can be named too,
+# with the parameters of its largest instance in PNR_PARAMS. Synthesis runs
+# at the high effort of make synth.
+PNR_UNITS ?= ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr_apri_in ms_llr ms_pack
 PNR_BUILD  = $(BUILD)/pnr
+PNR_LIST   = $(call RTL_LIST,iterative)
 
+PNR_PARAMS.ms_regs        := ITERATIVE=1
+PNR_PARAMS.ms_jobq        := ITERATIVE=1
+PNR_PARAMS.ms_dma         := ITERATIVE=1
+PNR_PARAMS.ms_rot         := ITERATIVE=1
+PNR_PARAMS.ms_llr         := ITERATIVE=1
+PNR_PARAMS.ms_pack        := ITERATIVE=1
 PNR_PARAMS.ms_span_cancel := HIGHER=3
 
 pnr: $(PNR_UNITS:%=pnr-%)
@@ -124,7 +134,7 @@ pnr-%: SYNTH_PARAMS = $(PNR_PARAMS.$*)
 pnr-%: SYNTH_EFFORT = high
 pnr-%: check-flow-home
 	rm -rf $(PNR_BUILD)/$*/logs $(PNR_BUILD)/$*/reports $(PNR_BUILD)/$*/results
-	$(call SYNTH_TIMED,$*,$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(PNR_BUILD)/$*/synth,$(SYN_PATHS))
+	$(call SYNTH_TIMED,$*,$(PNR_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(PNR_BUILD)/$*/synth,$(SYN_PATHS))
 	$(call PNR_UNIT,$*,$(abspath syn/config.mk),$(abspath $(PNR_BUILD)/$*))
 	$(call PNR_REPORT,$*,$(PNR_BUILD)/$*)
 
@@ -223,7 +233,7 @@ equiv: check-unit synth-unit
 	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(UNIT)/$(UNIT).v,$(SYN_BUILD)/$(UNIT)/stages,$(EQUIV_BUILD)/$(UNIT)/synthesized,synthesized)
 
 equiv-routed: check-unit check-flow-home
-	$(call EQUIV_UNIT,$(UNIT),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
+	$(call EQUIV_UNIT,$(UNIT),$(PNR_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(ROUTED_NETLIST),$(PNR_BUILD)/$(UNIT)/synth/stages,$(EQUIV_BUILD)/$(UNIT)/routed,routed)
 
 equiv-synth:
 	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v,$(SYN_BUILD)/$(TOP.uplink)/stages,$(EQUIV_BUILD)/$(TOP.uplink)/synthesized,synthesized)
