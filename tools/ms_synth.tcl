@@ -11,6 +11,7 @@ set defines   {}
 set sources   {}
 set dont_use  {}
 set parameters {}
+set units     {}
 
 if {[llength $argv] % 2 != 0} {
   error "ms_synth.tcl: arguments come in pairs: $argv"
@@ -22,6 +23,7 @@ foreach {name value} $argv {
     -source   {lappend sources $value}
     -dont_use {lappend dont_use $value}
     -param    {lappend parameters $value}
+    -unit     {lappend units $value}
     -top - -list - -sdc - -out - -threads - -effort - -paths {set option($name) $value}
     default   {error "ms_synth.tcl: unknown argument $name"}
   }
@@ -108,6 +110,43 @@ synthesize -effort $option(-effort) -stages [file join $option(-out) stages]
 # ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
+# The worst path from the registers and macros of each unit instance to
+# those of the other units. Cells of a flattened instance keep its path as
+# a dotted prefix.
+proc report_unit_paths {units} {
+  if {[llength $units] == 0} {
+    puts "no units given"
+    return
+  }
+  foreach unit $units {
+    set owned($unit) {}
+  }
+  set cells [concat [all_registers -cells] [get_cells -quiet -filter is_memory==true *]]
+  foreach cell $cells {
+    set name [get_name $cell]
+    foreach unit $units {
+      if {[string first "$unit." $name] == 0} {
+        lappend owned($unit) $cell
+        break
+      }
+    }
+  }
+  foreach unit $units {
+    puts "from $unit"
+    if {[llength $owned($unit)] == 0} {
+      puts "no cells in $unit"
+      continue
+    }
+    set others {}
+    foreach other $units {
+      if {$other ne $unit} {
+        set others [concat $others $owned($other)]
+      }
+    }
+    report_checks -from $owned($unit) -to $others -path_count 1 -format end
+  }
+}
+
 # synth_report.py fails the run when one of these sections is missing
 puts "==== section results"
 report_results
@@ -117,6 +156,8 @@ puts "==== section path detail"
 report_checks -path_count 3
 puts "==== section estimate"
 report_estimate -path_count 4
+puts "==== section unit paths"
+report_unit_paths $units
 puts "==== section memories"
 report_memories
 puts "==== section cells"

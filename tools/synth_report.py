@@ -9,7 +9,7 @@ import argparse
 import re
 import sys
 
-SECTIONS = ["results", "worst paths", "path detail", "estimate", "memories", "cells", "end"]
+SECTIONS = ["results", "worst paths", "path detail", "estimate", "unit paths", "memories", "cells", "end"]
 
 RESULT_PATTERNS = {
     "cells": re.compile(r"^cells (\d+)$"),
@@ -123,6 +123,33 @@ def parse_estimate_paths(lines):
     return sorted(paths, key=lambda path: path[2])
 
 
+def parse_unit_paths(lines, wanted):
+    """Worst path that starts in one unit and ends in another, or None."""
+    paths = []
+    unit = None
+    texts = [line.strip() for line in lines if line.strip()]
+    if texts == ["no units given"]:
+        if wanted:
+            raise ReportError("unit paths were asked for, but synthesis was given no units")
+        return None
+    if not wanted:
+        raise ReportError("unit paths were reported, but none were asked for")
+    for text in texts:
+        if text.startswith("from "):
+            unit = text[len("from "):]
+            continue
+        if unit is None:
+            raise ReportError(f"unparsed line in unit paths: '{text}'")
+        match = ENDPOINT.match(text)
+        if match:
+            paths.append((unit, match.group(3), match.group(1), float(match.group(2))))
+        elif text not in ("no path is found", f"no cells in {unit}"):
+            raise ReportError(f"unparsed line in unit paths: '{text}'")
+    if not paths:
+        raise ReportError("no path between two units was timed")
+    return min(paths, key=lambda path: path[3])
+
+
 def parse_cells(lines):
     macros = {}
     total = None
@@ -146,6 +173,8 @@ def main():
     parser.add_argument("--status", required=True)
     parser.add_argument("--paths", type=int, required=True)
     parser.add_argument("--top", required=True)
+    parser.add_argument("--units", action="store_true",
+                        help="require the worst path between two unit instances")
     parser.add_argument("--summary", required=True)
     args = parser.parse_args()
 
@@ -165,6 +194,7 @@ def main():
         total, macros = parse_cells(sections["cells"])
         estimate = parse_estimate(lines)
         estimate_paths = parse_estimate_paths(sections["estimate"])
+        unit_path = parse_unit_paths(sections["unit paths"], args.units)
         if total != results["cells"]:
             raise ReportError(f"cell usage counts {total} cells, results {results['cells']}")
         if not any(line.startswith("Endpoint ") for line in sections["path detail"]):
@@ -187,6 +217,9 @@ def main():
         "macros               " + (", ".join(f"{count} {name}" for name, count in sorted(macros.items())) or "none"),
         f"timing               {'met' if met else 'VIOLATED'}",
     ]
+    if unit_path:
+        unit, start, end, slack = unit_path
+        summary.append(f"unit to unit slack   {slack:.1f} ps, netlist, {start} -> {end}")
     if relaxed:
         summary.append("note                 the clock was missed by over 15% (FLOW-042)")
     summary.append("")

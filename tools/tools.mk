@@ -76,9 +76,12 @@ SYNTH = $(SYNTH_TOOL) \
 # Synthesis by tools/ms_synth.tcl with a timing report of the worst paths.
 # The tool's exit status goes into the report check, which also fails on a
 # report section that is missing. SYNTH_EFFORT is low, medium, high or max.
-# SYNTH_PARAMS gives parameters of the top as NAME=VALUE words.
+# SYNTH_PARAMS gives parameters of the top as NAME=VALUE words, and
+# SYNTH_UNITS the instance paths of its units, between which the worst path
+# is reported.
 SYNTH_EFFORT ?= medium
 SYNTH_PARAMS ?=
+SYNTH_UNITS  ?=
 
 SYNTH_TIMED = mkdir -p $(6) && \
               { $(SYNTH_TOOL) tools/ms_synth.tcl \
@@ -87,6 +90,7 @@ SYNTH_TIMED = mkdir -p $(6) && \
                   $(foreach source,$(3),-source $(source)) \
                   $(foreach define,$(4),-define $(define)) \
                   $(foreach param,$(SYNTH_PARAMS),-param $(param)) \
+                  $(foreach unit,$(SYNTH_UNITS),-unit $(unit)) \
                   -sdc $(5) \
                   -out $(6) \
                   $(foreach lib,$(SYNTH_LIBS),-lib $(lib)) \
@@ -101,6 +105,7 @@ SYNTH_TIMED = mkdir -p $(6) && \
                 --status $(6)/synth.status \
                 --paths $(7) \
                 --top $(1) \
+                $(if $(strip $(SYNTH_UNITS)),--units) \
                 --summary $(6)/summary.txt
 
 # ----------------------------------------------------------------------------
