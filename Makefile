@@ -92,7 +92,12 @@ SYN_PATHS   = 10
 # of the whole block can miss by.
 synth: synth-uplink synth-iterative
 
+# Each build also reports its worst path from one unit instance to another
+SYNTH_UNITS.uplink    = $(addprefix u_top.,u_regs u_jobq u_dma u_tile u_sqrd u_rot u_span u_llr u_pack)
+SYNTH_UNITS.iterative = $(SYNTH_UNITS.uplink) u_top.g_apri.u_apri_in
+
 synth-uplink synth-iterative: SYNTH_EFFORT = high
+synth-uplink synth-iterative: SYNTH_UNITS = $(SYNTH_UNITS.$*)
 synth-uplink synth-iterative: synth-%: check-flow-home
 	$(call SYNTH_TIMED,$(TOP.$*),$(call RTL_LIST,$*),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(TOP.$*),$(SYN_PATHS))
 
@@ -221,7 +226,7 @@ EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
 ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
 
-.PHONY: equiv equiv-routed equiv-units equiv-synth equiv-top check-unit
+.PHONY: equiv equiv-routed equiv-units equiv-synth equiv-top $(BUILDS:%=equiv-top-%) check-unit
 
 check-unit:
 	@test -n "$(UNIT)" || { echo "set UNIT, for example UNIT=ms_regs"; exit 1; }
@@ -238,12 +243,16 @@ equiv-routed: check-unit check-flow-home
 equiv-synth:
 	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_BUILD)/$(TOP.uplink)/$(TOP.uplink).v,$(SYN_BUILD)/$(TOP.uplink)/stages,$(EQUIV_BUILD)/$(TOP.uplink)/synthesized,synthesized)
 
-EQUIV_TOP_BOXES = ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+EQUIV_TOP_BOXES.uplink    = ms_regs ms_jobq ms_dma ms_tile ms_sqrd ms_rot ms_span ms_llr ms_pack
+EQUIV_TOP_BOXES.iterative = $(EQUIV_TOP_BOXES.uplink) ms_llr_apri_in
 
-equiv-top: EQUIV_BOXES = $(EQUIV_TOP_BOXES)
-equiv-top: check-flow-home
-	$(call SYNTH_BOXED,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(EQUIV_BUILD)/$(TOP.uplink)/boxed,$(EQUIV_TOP_BOXES))
-	$(call EQUIV_UNIT,$(TOP.uplink),$(SYN_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(EQUIV_BUILD)/$(TOP.uplink)/boxed/$(TOP.uplink).v,$(EQUIV_BUILD)/$(TOP.uplink)/boxed/stages,$(EQUIV_BUILD)/$(TOP.uplink)/around-units,around-units)
+equiv-top: $(BUILDS:%=equiv-top-%)
+
+$(BUILDS:%=equiv-top-%): equiv-top-%: check-flow-home
+	$(call SYNTH_BOXED,$(TOP.$*),$(call RTL_LIST,$*),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(EQUIV_BUILD)/$(TOP.$*)/boxed,$(EQUIV_TOP_BOXES.$*))
+	$(call EQUIV_UNIT,$(TOP.$*),$(call RTL_LIST,$*),$(SYN_SOURCES),$(SYN_DEFINES),$(EQUIV_BUILD)/$(TOP.$*)/boxed/$(TOP.$*).v,$(EQUIV_BUILD)/$(TOP.$*)/boxed/stages,$(EQUIV_BUILD)/$(TOP.$*)/around-units,around-units)
+
+equiv-top-%: EQUIV_BOXES = $(EQUIV_TOP_BOXES.$*)
 
 equiv-units:
 	@status=0; \
