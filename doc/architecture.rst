@@ -316,8 +316,10 @@ drain_done             1      Pulse from the drainer: part is free
 3.6 Store Read and Write Ports
 ------------------------------
 
-The store ports have one cycle of read latency. The table lists the ports and
-their owners.
+The store ports have two cycles of read latency. ms_tile registers the read
+data of each port after its half or part select, and the register holds its
+value until the next read of that port. The drain records also leave ms_tile
+from registers. The table lists the ports and their owners.
 
 =====================  =====  ==================================================
 Port                   Width  Use
@@ -388,7 +390,7 @@ llr_vec_perm           8      Permutation from the R record
 
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
-(markers included), 12 cycles before the launch, and gets one back on each
+(markers included), 14 cycles before the launch, and gets one back on each
 pack_credit pulse. The credit loop must stay within 32 vector times (128
 cycles).
 
@@ -460,7 +462,7 @@ a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
 part way through still queues the whole runs of the vectors launched before
 the kill, which the write engine drops because the job is killed, but never
 part of a y' run. The spill buffer holds 32 y' records, 8 R records and 8
-entries of runs and job ends. Its room is taken at the issue, 12 cycles before
+entries of runs and job ends. Its room is taken at the issue, 14 cycles before
 the launch, and returned as each record leaves, so while dma_spill_ready stays
 high the buffer never holds back an issue.
 
@@ -830,6 +832,9 @@ intervals after its step 0. The writes of two tiles therefore never overlap,
 and the part of a tile is free before its first write. Killed and EMPTY tiles
 take one interval, and RELOAD tiles one interval per subcarrier.
 
-The latency L from the first channel read of a subcarrier to its R record is
-561 cycles, so 11·48 + L = 1089 cycles, within the 1344 that three parts hide.
+The first channel read of a subcarrier is issued at its admission offset,
+with the kind and base being admitted, so that the registered read data
+arrives at the offsets the schedule uses. The latency L from the first channel
+read of a subcarrier to its R record is 562 cycles, so 11·48 + L = 1090
+cycles, within the 1344 that three parts hide.
 The unit testbench measures an interval of 48.0 cycles and this latency.

@@ -274,9 +274,21 @@ module ms_rot #(
     end
   endgenerate
 
+  // The R record is read in phase 3, so its read enable is registered in
+  // phase 2
+  reg rot_r_rd_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_r_rd_en_q <= 1'b0;
+    end else begin
+      rot_r_rd_en_q <= rot_slot_q & (rot_phase_q == 2'd2) & rot_slot_data_q;
+    end
+  end
+
   assign rot_vec_rd_en = (rot_issue_data & ~rot_reload) | rot_reload_read;
   assign rot_vec_rd_half = rot_half_q;
-  assign rot_r_rd_en = rot_slot_end & rot_slot_data_q;
+  assign rot_r_rd_en = rot_r_rd_en_q;
   assign rot_r_rd_part = rot_part_q;
   assign rot_r_rd_addr = rot_slot_sc_q;
   assign rot_q_rd_part = rot_part_q;
@@ -289,27 +301,44 @@ module ms_rot #(
   // --------------------------------------------------------------------------
   // Rotation
   // --------------------------------------------------------------------------
+  // Store read data arrives two cycles after its read. The read flags and
+  // the layer of each Q^H row are carried through both cycles, and the
+  // load flags of the second cycle qualify the data.
   reg          rot_vec_read_q;
   reg          rot_q_read_q;
   reg          rot_r_read_q;
   reg          rot_r_slot_q;
+  reg          rot_y_load_q;
+  reg          rot_qh_load_q;
+  reg          rot_exp_load_q;
+  reg          rot_record_load_q;
   reg  [  1:0] rot_q_layer_q;
   reg  [  2:0] rot_q_layers_q;
+  reg  [  1:0] rot_qh_layer_q;
+  reg  [  2:0] rot_qh_layers_q;
   reg          rot_r_data_q;
   reg          rot_r_reload_q;
   wire [159:0] rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_vec_read_q <= 1'b0;
-      rot_q_read_q   <= 1'b0;
-      rot_r_read_q   <= 1'b0;
-      rot_r_slot_q   <= 1'b0;
+      rot_vec_read_q    <= 1'b0;
+      rot_q_read_q      <= 1'b0;
+      rot_r_read_q      <= 1'b0;
+      rot_r_slot_q      <= 1'b0;
+      rot_y_load_q      <= 1'b0;
+      rot_qh_load_q     <= 1'b0;
+      rot_exp_load_q    <= 1'b0;
+      rot_record_load_q <= 1'b0;
     end else begin
-      rot_vec_read_q <= rot_vec_rd_en & ~rot_reload_read;
-      rot_q_read_q   <= rot_q_rd_en;
-      rot_r_read_q   <= rot_r_rd_en;
-      rot_r_slot_q   <= rot_slot_end;
+      rot_vec_read_q    <= rot_vec_rd_en & ~rot_reload_read;
+      rot_q_read_q      <= rot_q_rd_en;
+      rot_r_read_q      <= rot_r_rd_en;
+      rot_r_slot_q      <= rot_slot_end;
+      rot_y_load_q      <= rot_vec_read_q;
+      rot_qh_load_q     <= rot_q_read_q;
+      rot_exp_load_q    <= rot_r_read_q;
+      rot_record_load_q <= rot_r_slot_q;
     end
   end
 
@@ -317,6 +346,10 @@ module ms_rot #(
     if (rot_q_rd_en) begin
       rot_q_layer_q  <= rot_slot_q ? rot_phase_q : 2'd0;
       rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
+    end
+    if (rot_q_read_q) begin
+      rot_qh_layer_q  <= rot_q_layer_q;
+      rot_qh_layers_q <= rot_q_layers_q;
     end
     if (rot_slot_end) begin
       rot_r_data_q   <= rot_slot_data_q;
@@ -327,15 +360,15 @@ module ms_rot #(
   ms_rot_mac u_mac (
       .clk      (clk),
       .rst_n    (rst_n),
-      .y_load   (rot_vec_read_q),
+      .y_load   (rot_y_load_q),
       .y_shift  (rot_slot_shift_q),
       .y_ports  (rot_slot_ports_q),
       .y_data   (tile_vec_rd_data),
-      .q_load   (rot_q_read_q),
-      .q_layer  (rot_q_layer_q),
-      .q_layers (rot_q_layers_q),
+      .q_load   (rot_qh_load_q),
+      .q_layer  (rot_qh_layer_q),
+      .q_layers (rot_qh_layers_q),
       .q_data   (tile_q_rd_data),
-      .exp_load (rot_r_read_q),
+      .exp_load (rot_exp_load_q),
       .exp_value(tile_r_rd_data[MS_RR_EXP_LSB+:MS_RR_EXP_W]),
       .out_y    (rot_y)
   );
@@ -367,7 +400,7 @@ module ms_rot #(
       rot_record_rd_q   <= 1'b0;
       rot_direct_flag_q <= 2'b00;
     end else begin
-      if (rot_r_slot_q) begin
+      if (rot_record_load_q) begin
         rot_record_wr_q                    <= ~rot_record_wr_q;
         rot_direct_flag_q[rot_record_wr_q] <= rot_r_reload_q;
       end
@@ -378,10 +411,10 @@ module ms_rot #(
   end
 
   always @(posedge clk) begin
-    if (rot_r_slot_q) begin
+    if (rot_record_load_q) begin
       rot_record_q[rot_record_wr_q] <= rot_r_data_q ? tile_r_rd_data : {MS_RREC_W{1'b0}};
     end
-    if (rot_r_slot_q && rot_r_reload_q) begin
+    if (rot_record_load_q && rot_r_reload_q) begin
       rot_direct_q[rot_record_wr_q] <= rot_direct_y;
     end
   end
@@ -389,7 +422,7 @@ module ms_rot #(
   // --------------------------------------------------------------------------
   // Launch
   // --------------------------------------------------------------------------
-  reg  [MS_ROT_LATENCY-1:0] rot_launch_q;
+  reg  [MS_ROT_LATENCY-2:0] rot_launch_q;
   wire [      LAUNCH_W-1:0] rot_launch_push;
   wire [      LAUNCH_W-1:0] rot_launch_head;
   wire                      rot_launch_ready;
@@ -400,20 +433,22 @@ module ms_rot #(
   wire                      unused_rot_launch;
   // slang lint_on unused-but-set-net
 
-  assign rot_launch = rot_launch_q[MS_ROT_LATENCY-1];
+  // rot_launch loads the output registers, so the vector leaves the unit one
+  // cycle later
+  assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2];
   assign rot_launch_push = {
     rot_killed, rot_killed ? (rot_info | (16'd1 << MS_TINFO_KILL)) : rot_info, rot_index_q, rot_sc_q
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_launch_q <= {MS_ROT_LATENCY{1'b0}};
+      rot_launch_q <= {(MS_ROT_LATENCY - 1) {1'b0}};
     end else begin
-      rot_launch_q <= {rot_launch_q[MS_ROT_LATENCY-2:0], rot_issue};
+      rot_launch_q <= {rot_launch_q[MS_ROT_LATENCY-3:0], rot_issue};
     end
   end
 
-  // At most three slots are between issue and launch, so the FIFO of four
+  // At most four slots are between issue and launch, so the FIFO of four
   // never refuses a push. The checker asserts it.
   ms_fifo #(
       .DEPTH(4),
@@ -432,11 +467,54 @@ module ms_rot #(
 
   assign unused_rot_launch = ^{rot_launch_ready, rot_launch_present, rot_launch_count};
 
-  assign rot_vec_valid = rot_launch;
-  assign {rot_vec_marker, rot_vec_info, rot_vec_index, rot_launch_sc} = rot_launch_head;
-  assign rot_vec_y = rot_vec_marker ? {(8 * MS_YP_W) {1'b0}} :
+  // Output registers
+  reg                  rot_out_valid_q;
+  reg                  rot_out_marker_q;
+  reg  [   INFO_W-1:0] rot_out_info_q;
+  reg  [  INDEX_W-1:0] rot_out_index_q;
+  reg  [  MS_SC_W-1:0] rot_out_sc_q;
+  reg  [        159:0] rot_out_y_q;
+  reg  [MS_RREC_W-1:0] rot_out_r_q;
+  wire                 rot_head_marker;
+  wire [   INFO_W-1:0] rot_head_info;
+  wire [  INDEX_W-1:0] rot_head_index;
+  wire [  MS_SC_W-1:0] rot_head_sc;
+
+  assign {rot_head_marker, rot_head_info, rot_head_index, rot_head_sc} = rot_launch_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_out_valid_q  <= 1'b0;
+      rot_out_marker_q <= 1'b0;
+      rot_out_info_q   <= {INFO_W{1'b0}};
+      rot_out_index_q  <= {INDEX_W{1'b0}};
+      rot_out_sc_q     <= {MS_SC_W{1'b0}};
+    end else begin
+      rot_out_valid_q <= rot_launch;
+      if (rot_launch) begin
+        rot_out_marker_q <= rot_head_marker;
+        rot_out_info_q   <= rot_head_info;
+        rot_out_index_q  <= rot_head_index;
+        rot_out_sc_q     <= rot_head_sc;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rot_launch) begin
+      rot_out_y_q <= rot_head_marker ? {(8 * MS_YP_W) {1'b0}} :
                      rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
-  assign rot_vec_r = rot_record_q[rot_record_rd_q];
+      rot_out_r_q <= rot_record_q[rot_record_rd_q];
+    end
+  end
+
+  assign rot_vec_valid  = rot_out_valid_q;
+  assign rot_vec_marker = rot_out_marker_q;
+  assign rot_vec_info   = rot_out_info_q;
+  assign rot_vec_index  = rot_out_index_q;
+  assign rot_launch_sc  = rot_out_sc_q;
+  assign rot_vec_y      = rot_out_y_q;
+  assign rot_vec_r      = rot_out_r_q;
 
   // --------------------------------------------------------------------------
   // Spill queue
@@ -452,7 +530,7 @@ module ms_rot #(
           .take_r         (rot_need_r),
           .take_order     (rot_need_order),
           .take_room      (rot_spill_room),
-          .launch_valid   (rot_launch),
+          .launch_valid   (rot_vec_valid),
           .launch_marker  (rot_vec_marker),
           .launch_info    (rot_vec_info),
           .launch_index   (rot_vec_index),

@@ -133,6 +133,8 @@ module ms_sqrd (
   reg  [           1:0] adm_mod_q;
   reg                   adm_half_q;
   reg                   adm_drain_q;
+  wire                  adm_admit_normal;
+  wire [           8:0] adm_admit_base;
 
   assign adm_tag = tile_chn_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign adm_desc_n = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_N_LSB+:MS_D_N_W];
@@ -151,6 +153,12 @@ module ms_sqrd (
                       (adm_desc_m > MS_MAX_PORTS[3:0]) ? MS_MAX_PORTS[3:0] : adm_desc_m;
   assign adm_words = adm_tile_n_q * adm_tile_m_q;
   assign adm_new_words = adm_new_n * adm_new_m;
+
+  // Kind and base that the admission offset loads, for the channel read
+  // issued in the same cycle
+  assign adm_admit_normal = adm_active_q ? !adm_tile_info_q[MS_TINFO_RELOAD] :
+                            adm_start && !adm_kill && !tile_chn_drain_info[MS_TINFO_RELOAD];
+  assign adm_admit_base = adm_active_q ? adm_next_base_q : 9'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -382,6 +390,8 @@ module ms_sqrd (
       .adm_m           (adm_m_q),
       .adm_mod         (adm_mod_q),
       .adm_half        (adm_half_q),
+      .admit_normal    (adm_admit_normal),
+      .admit_base      (adm_admit_base),
       .sqrd_chn_rd_en  (sqrd_chn_rd_en),
       .sqrd_chn_rd_half(sqrd_chn_rd_half),
       .sqrd_chn_rd_row (sqrd_chn_rd_row),

@@ -18,6 +18,8 @@ module ms_sqrd_input #(
     input  wire [          3:0] adm_m,
     input  wire [          1:0] adm_mod,
     input  wire                 adm_half,
+    input  wire                 admit_normal,
+    input  wire [          8:0] admit_base,
     output wire                 sqrd_chn_rd_en,
     output wire                 sqrd_chn_rd_half,
     output wire [         47:0] sqrd_chn_rd_row,
@@ -39,9 +41,9 @@ module ms_sqrd_input #(
   // --------------------------------------------------------------------------
   // Offsets within the interval
   // --------------------------------------------------------------------------
-  localparam [OFS_W-1:0] OFS_READ_FIRST = 6'd1;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 6'd4;
-  localparam [OFS_W-1:0] OFS_READ_NOISE = 6'd5;
+  localparam [OFS_W-1:0] OFS_READ_FIRST = 6'd0;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 6'd3;
+  localparam [OFS_W-1:0] OFS_READ_NOISE = 6'd4;
   localparam [OFS_W-1:0] OFS_DATA_FIRST = 6'd3;
   localparam [OFS_W-1:0] OFS_DATA_LAST = 6'd6;
   localparam [OFS_W-1:0] OFS_MAX_FIRST = 6'd6;
@@ -63,8 +65,8 @@ module ms_sqrd_input #(
   localparam [OFS_W-1:0] OFS_PAIR = 6'd26;
   localparam [OFS_W-1:0] OFS_PIVOT = 6'd27;
   localparam [OFS_W-1:0] OFS_SIGMA_START = 6'd15;
-  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 6'd2;
-  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 6'd3;
+  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 6'd1;
+  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 6'd2;
   localparam [OFS_W-1:0] OFS_RELOAD_DATA = 6'd4;
   localparam [OFS_W-1:0] OFS_RELOAD_END = 6'd5;
 
@@ -118,23 +120,33 @@ module ms_sqrd_input #(
   // Channel reads
   // --------------------------------------------------------------------------
   // Read r covers the words base + 8 r to base + 8 r + 7, one in each bank.
-  // Banks below the base's bank hold their word one row further on.
+  // Banks below the base's bank hold their word one row further on. The
+  // store registers its read data, so the first read is issued at the
+  // admission offset itself and takes its kind and base from the values
+  // being admitted.
   reg                              in_rd_en_q;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] in_rd_row_q;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] in_rd_row;
+  wire                             in_rd_admit;
   wire                             in_rd_h;
   wire                             in_rd_noise;
   wire                             in_rd_reload;
   wire [                      1:0] in_rd_index;
+  wire [                      8:0] in_rd_word;
   wire [         MS_CHN_ROW_W-1:0] in_rd_base;
+  wire [                      2:0] in_rd_bank;
   wire [                      2:0] in_base_bank;
 
-  assign in_rd_h = in_normal && (ofs >= OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
+  assign in_rd_admit = (ofs == OFS_READ_FIRST);
+  assign in_rd_h = in_rd_admit ? admit_normal :
+                   in_normal && (ofs > OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
   assign in_rd_noise = in_normal && (ofs == OFS_READ_NOISE);
   assign in_rd_reload = in_reload && (ofs >= OFS_RELOAD_FIRST) && (ofs <= OFS_RELOAD_LAST);
   assign in_rd_index  = in_rd_reload ? ofs[1:0] - OFS_RELOAD_FIRST[1:0] :
                                        ofs[1:0] - OFS_READ_FIRST[1:0];
-  assign in_rd_base = adm_base[8:3] + {4'd0, in_rd_index};
+  assign in_rd_word = in_rd_admit ? admit_base : adm_base;
+  assign in_rd_base = in_rd_word[8:3] + {4'd0, in_rd_index};
+  assign in_rd_bank = in_rd_word[2:0];
   assign in_base_bank = adm_base[2:0];
 
   always @(*) begin : b_rd_row
@@ -146,7 +158,7 @@ module ms_sqrd_input #(
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = NOISE_ROW[MS_CHN_ROW_W-1:0];
       end else begin
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] =
-            in_rd_base + {5'd0, (index[2:0] < in_base_bank)};
+            in_rd_base + {5'd0, (index[2:0] < in_rd_bank)};
       end
     end
   end

@@ -91,7 +91,11 @@ module ms_tile (
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Read data selects
+  // Read data selects and registers
+  reg tile_vec_read_q;
+  reg tile_chn_read_q;
+  reg tile_q_read_q;
+  reg tile_r_read_q;
   reg tile_vec_rd_half_q;
   reg tile_chn_rd_half_q;
   reg [MS_PART_W-1:0] tile_q_rd_part_q;
@@ -104,8 +108,14 @@ module ms_tile (
   wire [HALVES*ROW_W-1:0] tile_chn_rd_word;
   wire [MS_DEC_PARTS*MS_QH_W-1:0] tile_q_rd_word;
   wire [MS_DEC_PARTS*MS_RREC_W-1:0] tile_r_rd_word;
+  wire [ROW_W-1:0] tile_vec_rd_select;
+  wire [ROW_W-1:0] tile_chn_rd_select;
   reg [MS_QH_W-1:0] tile_q_rd_select;
   reg [MS_RREC_W-1:0] tile_r_rd_select;
+  reg [ROW_W-1:0] tile_vec_rd_data_q;
+  reg [ROW_W-1:0] tile_chn_rd_data_q;
+  reg [MS_QH_W-1:0] tile_q_rd_data_q;
+  reg [MS_RREC_W-1:0] tile_r_rd_data_q;
 
   genvar half;
   genvar bank;
@@ -259,15 +269,25 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // Read data
   // --------------------------------------------------------------------------
-  // The select follows the read by one cycle and holds between reads, as
-  // the RAM output does.
+  // The select follows the read by one cycle and the read data register by
+  // two. The RAM macros see a late clock, so their data is registered after
+  // the select before it leaves the unit. Like the RAM output, the register
+  // holds between reads.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      tile_vec_read_q    <= 1'b0;
+      tile_chn_read_q    <= 1'b0;
+      tile_q_read_q      <= 1'b0;
+      tile_r_read_q      <= 1'b0;
       tile_vec_rd_half_q <= 1'b0;
       tile_chn_rd_half_q <= 1'b0;
       tile_q_rd_part_q   <= {MS_PART_W{1'b0}};
       tile_r_rd_part_q   <= {MS_PART_W{1'b0}};
     end else begin
+      tile_vec_read_q <= rot_vec_rd_en;
+      tile_chn_read_q <= sqrd_chn_rd_en;
+      tile_q_read_q   <= rot_q_rd_en;
+      tile_r_read_q   <= rot_r_rd_en;
       if (rot_vec_rd_en) begin
         tile_vec_rd_half_q <= rot_vec_rd_half;
       end
@@ -297,11 +317,29 @@ module ms_tile (
     endcase
   end
 
-  assign tile_vec_rd_data = tile_vec_rd_half_q ? tile_vec_rd_word[ROW_W+:ROW_W] :
-                                                 tile_vec_rd_word[0+:ROW_W];
-  assign tile_chn_rd_data = tile_chn_rd_half_q ? tile_chn_rd_word[ROW_W+:ROW_W] :
-                                                 tile_chn_rd_word[0+:ROW_W];
-  assign tile_q_rd_data = tile_q_rd_select;
-  assign tile_r_rd_data = tile_r_rd_select;
+  assign tile_vec_rd_select = tile_vec_rd_half_q ? tile_vec_rd_word[ROW_W+:ROW_W] :
+                                                   tile_vec_rd_word[0+:ROW_W];
+  assign tile_chn_rd_select = tile_chn_rd_half_q ? tile_chn_rd_word[ROW_W+:ROW_W] :
+                                                   tile_chn_rd_word[0+:ROW_W];
+
+  always @(posedge clk) begin
+    if (tile_vec_read_q) begin
+      tile_vec_rd_data_q <= tile_vec_rd_select;
+    end
+    if (tile_chn_read_q) begin
+      tile_chn_rd_data_q <= tile_chn_rd_select;
+    end
+    if (tile_q_read_q) begin
+      tile_q_rd_data_q <= tile_q_rd_select;
+    end
+    if (tile_r_read_q) begin
+      tile_r_rd_data_q <= tile_r_rd_select;
+    end
+  end
+
+  assign tile_vec_rd_data = tile_vec_rd_data_q;
+  assign tile_chn_rd_data = tile_chn_rd_data_q;
+  assign tile_q_rd_data   = tile_q_rd_data_q;
+  assign tile_r_rd_data   = tile_r_rd_data_q;
 
 endmodule

@@ -29,12 +29,13 @@ module ms_tile_own #(
   wire    [           PARTS-1:0] own_draining;
   wire    [           PARTS-1:0] own_fill_here;
   wire    [           PARTS-1:0] own_drain_here;
-  wire    [PARTS*MS_TINFO_W-1:0] own_info;
+  wire    [PARTS*MS_TINFO_W-1:0] own_info_next;
   wire                           own_fill_fire;
   wire                           own_drain_fire;
   wire    [       MS_PART_W-1:0] own_fill_part_d;
   wire    [       MS_PART_W-1:0] own_drain_part_d;
-  reg     [      MS_TINFO_W-1:0] own_drain_info;
+  reg     [      MS_TINFO_W-1:0] own_drain_info_d;
+  reg     [      MS_TINFO_W-1:0] own_drain_info_q;
 
   integer                        part;
 
@@ -43,9 +44,11 @@ module ms_tile_own #(
   // --------------------------------------------------------------------------
   // A done pulse counts only while its part is owned by the pulsing side, so
   // a protocol fault cannot hand a part to both sides. The checker flags it.
+  // The drain record is registered from the next drain part and its next
+  // record, so it leaves the unit from a register with no change in timing.
   assign fill_ready = |(own_filling & own_fill_here);
   assign drain_valid = |(own_draining & own_drain_here);
-  assign drain_info = own_drain_info;
+  assign drain_info = own_drain_info_q;
   assign fill_part = own_fill_part_q;
   assign drain_part = own_drain_part_q;
 
@@ -59,10 +62,10 @@ module ms_tile_own #(
                             own_drain_part_q + 1'b1;
 
   always @(*) begin
-    own_drain_info = {MS_TINFO_W{1'b0}};
+    own_drain_info_d = {MS_TINFO_W{1'b0}};
     for (part = 0; part < PARTS; part = part + 1) begin
-      if (own_drain_here[part]) begin
-        own_drain_info = own_info[MS_TINFO_W*part+:MS_TINFO_W];
+      if (own_drain_part_d == part[MS_PART_W-1:0]) begin
+        own_drain_info_d = own_info_next[MS_TINFO_W*part+:MS_TINFO_W];
       end
     end
   end
@@ -71,9 +74,11 @@ module ms_tile_own #(
     if (!rst_n) begin
       own_fill_part_q  <= {MS_PART_W{1'b0}};
       own_drain_part_q <= {MS_PART_W{1'b0}};
+      own_drain_info_q <= {MS_TINFO_W{1'b0}};
     end else begin
       own_fill_part_q  <= own_fill_part_d;
       own_drain_part_q <= own_drain_part_d;
+      own_drain_info_q <= own_drain_info_d;
     end
   end
 
@@ -92,6 +97,7 @@ module ms_tile_own #(
       reg  [  MS_OWN_W-1:0] state_q;
       reg  [  MS_OWN_W-1:0] state_d;
       reg  [MS_TINFO_W-1:0] info_q;
+      wire [MS_TINFO_W-1:0] info_d;
       wire                  filled;
       wire                  drained;
 
@@ -101,6 +107,7 @@ module ms_tile_own #(
       assign own_draining[index]   = (state_q == MS_OWN_DRAINING);
       assign filled                = own_fill_fire & own_fill_here[index];
       assign drained               = own_drain_fire & own_drain_here[index];
+      assign info_d                = filled ? fill_info : info_q;
 
       always @(*) begin
         state_d = state_q;
@@ -124,14 +131,12 @@ module ms_tile_own #(
           info_q  <= {MS_TINFO_W{1'b0}};
         end else begin
           state_q <= state_d;
-          if (filled) begin
-            info_q <= fill_info;
-          end
+          info_q  <= info_d;
         end
       end
 
-      assign own_info[MS_TINFO_W*index+:MS_TINFO_W] = info_q;
-      assign own_state[MS_OWN_W*index+:MS_OWN_W]    = state_q;
+      assign own_info_next[MS_TINFO_W*index+:MS_TINFO_W] = info_d;
+      assign own_state[MS_OWN_W*index+:MS_OWN_W]         = state_q;
     end
   endgenerate
 

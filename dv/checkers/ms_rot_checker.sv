@@ -25,6 +25,7 @@ module ms_rot_checker #(
     input logic [         7:0] rot_vec_index,
     input logic [CREDIT_W-1:0] credit,
     input logic                issue,
+    input logic                launch,
     input logic                tile_taken,
     input logic                launch_ready,
     input logic                launch_present,
@@ -126,7 +127,14 @@ module ms_rot_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> launch_ready);
 
   a_launch_queue_pop :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_vec_valid |-> launch_present);
+  assert property (@(posedge clk) disable iff (!rst_n) launch |-> launch_present);
+
+  // The output registers take the launch
+  a_launch_output :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 8'd1 |->
+    rot_vec_valid == $past(
+      launch
+  ));
 
   a_launch_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -277,6 +285,7 @@ bind ms_rot ms_rot_checker #(
     .rot_vec_index       (rot_vec_index),
     .credit              (rot_credit_q),
     .issue               (rot_issue),
+    .launch              (rot_launch),
     .tile_taken          (rot_tile_q),
     .launch_ready        (rot_launch_ready),
     .launch_present      (rot_launch_present),

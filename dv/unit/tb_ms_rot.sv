@@ -50,6 +50,7 @@ module tb_ms_rot;
   wire vec_done, dec_done, vec_rd_en, vec_rd_half, q_rd_en, r_rd_en;
   wire [63:0] vec_rd_row; wire [1:0] q_rd_part, r_rd_part; wire [5:0] q_rd_addr; wire [3:0] r_rd_addr;
   logic [255:0] vec_rd_data, q_rd_data; logic [511:0] r_rd_data;
+  logic [255:0] vec_ram_data, q_ram_data; logic [511:0] r_ram_data;
   logic pack_credit = 0;
   wire vvalid, vmarker; wire [15:0] vinfo_o; wire [7:0] vindex; wire [159:0] vy; wire [511:0] vr;
   wire spill_valid, spill_end, spill_first, spill_last; wire [1:0] spill_tag; wire [39:0] spill_addr;
@@ -69,21 +70,24 @@ module tb_ms_rot;
     .rot_spill_addr(spill_addr), .rot_spill_data(spill_data), .rot_spill_strb(spill_strb),
     .rot_spill_stats(spill_stats), .llr_apri_avail(apri_avail), .rot_apri_next(apri_next));
 
-  // reads (one cycle latency) and ownership
+  // reads (RAM cycle and the store's read data register) and ownership
   always @(posedge clk) begin
     if (vec_rd_en) begin
       if (rst_n && (!vfull[vec_rd_half] || vec_rd_half != vdp)) fail("vec read of a half not owned");
-      for (int b = 0; b < 8; b++) vec_rd_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
+      for (int b = 0; b < 8; b++) vec_ram_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
     end
     if (q_rd_en) begin
       if (rst_n && (!dfull[q_rd_part] || q_rd_part != ddp)) fail("q read of a part not owned");
       if (rst_n && dinfo[q_rd_part][11]) fail("Q^H read on a reloaded tile");
-      q_rd_data <= qmem[q_rd_part][q_rd_addr];
+      q_ram_data <= qmem[q_rd_part][q_rd_addr];
     end
     if (r_rd_en) begin
       if (rst_n && (!dfull[r_rd_part] || r_rd_part != ddp)) fail("r read of a part not owned");
-      r_rd_data <= rmem[r_rd_part][r_rd_addr];
+      r_ram_data <= rmem[r_rd_part][r_rd_addr];
     end
+    vec_rd_data <= vec_ram_data;
+    q_rd_data <= q_ram_data;
+    r_rd_data <= r_ram_data;
   end
 
   int fill_delay = 0;   // percent chance per cycle to fill
@@ -150,7 +154,7 @@ module tb_ms_rot;
         int yp[8]; int tt, sc;
         data++;
         if (t.info[13] || t.info[15]) fail("data of a killed tile");
-        if (kill_cycle[t.info[1:0]] + 14 < cycle) fail("data long after kill");
+        if (kill_cycle[t.info[1:0]] + MS_ROT_LATENCY + 2 < cycle) fail("data long after kill");
         if (vinfo_o !== t.info) fail("data info");
         tt = expect_index / 12; sc = expect_index % 12;
         if (t.info[11]) begin

@@ -625,12 +625,21 @@ module tb_ms_sqrd;
     expect_value($sformatf("tile %0d info", tiles_drained), 512'(tile_dec_drain_info),
                  512'(t.expect_info));
 
+    // Read data leaves the store's register two cycles after the read, so
+    // each check runs one read behind
     if (t.kind == KIND_NORMAL || t.kind == KIND_RELOAD) begin
       rot_r_rd_en   = 1'b1;
       rot_r_rd_part = drain_part[1:0];
-      for (int sc = 0; sc < SUBCARRIERS; sc++) begin
-        rot_r_rd_addr = sc[3:0];
+      for (int read = 0; read <= SUBCARRIERS; read++) begin
+        int sc;
+        sc = read - 1;
+        if (read < SUBCARRIERS) begin
+          rot_r_rd_addr = read[3:0];
+        end else begin
+          rot_r_rd_en = 1'b0;
+        end
         @(negedge clk);
+        if (read == 0) continue;
         for (int w = 0; w < RREC_WORDS; w++) expected[32*w+:32] = t.rrec[sc][w];
         expect_value($sformatf(
                      "tile %0d (n %0d m %0d mod %0d chan %s) sc %0d R record",
@@ -642,16 +651,24 @@ module tb_ms_sqrd;
                      sc
                      ), tile_r_rd_data, expected);
       end
-      rot_r_rd_en = 1'b0;
     end
 
     if (t.kind == KIND_NORMAL) begin
       rot_q_rd_en   = 1'b1;
       rot_q_rd_part = drain_part[1:0];
-      for (int sc = 0; sc < SUBCARRIERS; sc++) begin
-        for (int k = 0; k < t.n; k++) begin
-          rot_q_rd_addr = 6'(4 * sc + k);
-          @(negedge clk);
+      for (int read = 0; read <= SUBCARRIERS * t.n; read++) begin
+        int sc;
+        int k;
+        sc = (read - 1) / t.n;
+        k  = (read - 1) % t.n;
+        if (read < SUBCARRIERS * t.n) begin
+          rot_q_rd_addr = 6'(4 * (read / t.n) + read % t.n);
+        end else begin
+          rot_q_rd_en = 1'b0;
+        end
+        @(negedge clk);
+        if (read == 0) continue;
+        begin
           expected = '0;
           for (int port = 0; port < PORTS; port++) begin
             expected[32*port+:16]    = 16'(t.qh[sc][2*(8*k+port)]);
@@ -669,7 +686,6 @@ module tb_ms_sqrd;
                        ), {256'd0, tile_q_rd_data}, expected);
         end
       end
-      rot_q_rd_en = 1'b0;
       normal_tiles++;
     end
 

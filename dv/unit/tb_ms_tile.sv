@@ -198,9 +198,9 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Vector store
   // --------------------------------------------------------------------------
-  logic [ 31:0] vec_mem          [HALVES] [BANKS][VEC_ROWS];
-  bit           vec_known        [HALVES] [BANKS][VEC_ROWS];
-  logic [ 15:0] vec_info_queue   [     $];
+  logic [ 31:0] vec_mem           [HALVES] [BANKS][VEC_ROWS];
+  bit           vec_known         [HALVES] [BANKS][VEC_ROWS];
+  logic [ 15:0] vec_info_queue    [     $];
   int           vec_fill_part;
   int           vec_drain_part;
   bit           vec_filling;
@@ -210,6 +210,9 @@ module tb_ms_tile;
   bit           vec_read_pending;
   logic [255:0] vec_read_expect;
   logic [  7:0] vec_read_mask;
+  bit           vec_check_pending;
+  logic [255:0] vec_check_expect;
+  logic [  7:0] vec_check_mask;
   logic [ 15:0] vec_next_info;
 
   task automatic vec_forget();
@@ -223,12 +226,13 @@ module tb_ms_tile;
       rot_vec_rd_en      <= 1'b0;
       rot_vec_drain_done <= 1'b0;
       vec_info_queue.delete();
-      held[0]          = 0;
-      vec_fill_part    = 0;
-      vec_drain_part   = 0;
-      vec_filling      = 1'b0;
-      vec_draining     = 1'b0;
-      vec_read_pending = 1'b0;
+      held[0]           = 0;
+      vec_fill_part     = 0;
+      vec_drain_part    = 0;
+      vec_filling       = 1'b0;
+      vec_draining      = 1'b0;
+      vec_read_pending  = 1'b0;
+      vec_check_pending = 1'b0;
     end else begin
       // Previous cycle
       if (dma_vec_fill_done) begin
@@ -240,15 +244,19 @@ module tb_ms_tile;
         held[0]--;
         tiles_drained[0]++;
       end
-      if (vec_read_pending) begin
+      // Read data leaves the store's register two cycles after the read
+      if (vec_check_pending) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (vec_read_mask[b]) begin
+          if (vec_check_mask[b]) begin
             expect_word($sformatf("vec read bank %0d", b), 512'(tile_vec_rd_data[32*b+:32]),
-                        512'(vec_read_expect[32*b+:32]));
+                        512'(vec_check_expect[32*b+:32]));
           end
         end
       end
-      vec_read_pending = 1'b0;
+      vec_check_pending = vec_read_pending;
+      vec_check_expect  = vec_read_expect;
+      vec_check_mask    = vec_read_mask;
+      vec_read_pending  = 1'b0;
 
       // This cycle
       check_handshake(0, "vec", tile_vec_fill_ready, tile_vec_drain_valid);
@@ -334,9 +342,9 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Channel store
   // --------------------------------------------------------------------------
-  logic [ 31:0] chn_mem          [HALVES] [BANKS][CHN_ROWS];
-  bit           chn_known        [HALVES] [BANKS][CHN_ROWS];
-  logic [ 15:0] chn_info_queue   [     $];
+  logic [ 31:0] chn_mem           [HALVES] [BANKS][CHN_ROWS];
+  bit           chn_known         [HALVES] [BANKS][CHN_ROWS];
+  logic [ 15:0] chn_info_queue    [     $];
   int           chn_fill_part;
   int           chn_drain_part;
   bit           chn_filling;
@@ -346,6 +354,9 @@ module tb_ms_tile;
   bit           chn_read_pending;
   logic [255:0] chn_read_expect;
   logic [  7:0] chn_read_mask;
+  bit           chn_check_pending;
+  logic [255:0] chn_check_expect;
+  logic [  7:0] chn_check_mask;
   logic [ 15:0] chn_next_info;
 
   task automatic chn_forget();
@@ -359,12 +370,13 @@ module tb_ms_tile;
       sqrd_chn_rd_en      <= 1'b0;
       sqrd_chn_drain_done <= 1'b0;
       chn_info_queue.delete();
-      held[1]          = 0;
-      chn_fill_part    = 0;
-      chn_drain_part   = 0;
-      chn_filling      = 1'b0;
-      chn_draining     = 1'b0;
-      chn_read_pending = 1'b0;
+      held[1]           = 0;
+      chn_fill_part     = 0;
+      chn_drain_part    = 0;
+      chn_filling       = 1'b0;
+      chn_draining      = 1'b0;
+      chn_read_pending  = 1'b0;
+      chn_check_pending = 1'b0;
     end else begin
       // Previous cycle
       if (dma_chn_fill_done) begin
@@ -376,15 +388,19 @@ module tb_ms_tile;
         held[1]--;
         tiles_drained[1]++;
       end
-      if (chn_read_pending) begin
+      // Read data leaves the store's register two cycles after the read
+      if (chn_check_pending) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (chn_read_mask[b]) begin
+          if (chn_check_mask[b]) begin
             expect_word($sformatf("chn read bank %0d", b), 512'(tile_chn_rd_data[32*b+:32]),
-                        512'(chn_read_expect[32*b+:32]));
+                        512'(chn_check_expect[32*b+:32]));
           end
         end
       end
-      chn_read_pending = 1'b0;
+      chn_check_pending = chn_read_pending;
+      chn_check_expect  = chn_read_expect;
+      chn_check_mask    = chn_read_mask;
+      chn_read_pending  = 1'b0;
 
       // This cycle
       check_handshake(1, "chn", tile_chn_fill_ready, tile_chn_drain_valid);
@@ -485,6 +501,10 @@ module tb_ms_tile;
   bit           r_read_pending;
   logic [255:0] q_read_expect;
   logic [511:0] r_read_expect;
+  bit           q_check_pending;
+  bit           r_check_pending;
+  logic [255:0] q_check_expect;
+  logic [511:0] r_check_expect;
   logic [ 15:0] dec_next_info;
 
   task automatic dec_forget();
@@ -507,13 +527,15 @@ module tb_ms_tile;
       rot_r_rd_en        <= 1'b0;
       rot_dec_drain_done <= 1'b0;
       dec_info_queue.delete();
-      held[2]        = 0;
-      dec_fill_part  = 0;
-      dec_drain_part = 0;
-      dec_filling    = 1'b0;
-      dec_draining   = 1'b0;
-      q_read_pending = 1'b0;
-      r_read_pending = 1'b0;
+      held[2]         = 0;
+      dec_fill_part   = 0;
+      dec_drain_part  = 0;
+      dec_filling     = 1'b0;
+      dec_draining    = 1'b0;
+      q_read_pending  = 1'b0;
+      r_read_pending  = 1'b0;
+      q_check_pending = 1'b0;
+      r_check_pending = 1'b0;
     end else begin
       // Previous cycle
       if (sqrd_dec_fill_done) begin
@@ -525,14 +547,18 @@ module tb_ms_tile;
         held[2]--;
         tiles_drained[2]++;
       end
-      if (q_read_pending) begin
-        expect_word("Q^H read", 512'(tile_q_rd_data), 512'(q_read_expect));
+      if (q_check_pending) begin
+        expect_word("Q^H read", 512'(tile_q_rd_data), 512'(q_check_expect));
       end
-      if (r_read_pending) begin
-        expect_word("R record read", tile_r_rd_data, r_read_expect);
+      if (r_check_pending) begin
+        expect_word("R record read", tile_r_rd_data, r_check_expect);
       end
-      q_read_pending = 1'b0;
-      r_read_pending = 1'b0;
+      q_check_pending = q_read_pending;
+      r_check_pending = r_read_pending;
+      q_check_expect  = q_read_expect;
+      r_check_expect  = r_read_expect;
+      q_read_pending  = 1'b0;
+      r_read_pending  = 1'b0;
 
       // This cycle
       check_handshake(2, "dec", tile_dec_fill_ready, tile_dec_drain_valid);

@@ -348,7 +348,7 @@ localparam MS_SPAN_SIDE_DEPTH  = 16;
 localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
-localparam MS_ROT_LATENCY      = 12;
+localparam MS_ROT_LATENCY      = 14;
 
 // ----------------------------------------------------------------------------
 // ms_sqrd
