@@ -63,7 +63,8 @@ Unit       Point of test
 =========  ====================================================================
 ms_dma     Before issuing each read or spill burst of the job
 ms_sqrd    When it takes a channel half
-ms_rot     When it takes a tile, and before each vector launch
+ms_rot     When it takes a tile, and before each vector issue, on the flags
+           of the previous cycle
 ms_pack    Before handing each run to the write engine
 =========  ====================================================================
 
@@ -296,8 +297,11 @@ the filler and the drainer each keep their own part counter, and ms_tile
 asserts that the part a filler writes or a drainer reads is the one it owns.
 
 A part passes to the other side in the cycle after a done pulse, and
-drain_valid shows the next full part in that cycle. The tile switch of ms_rot
-is free of bubbles only because of this. ms_sqrd works up to two tiles ahead
+drain_valid shows the next full part in that cycle. ms_rot takes the record
+of a new vector tile and the N, M and APRIORI of its job from copies
+registered one cycle before its first issue. At full rate the next vector
+tile is shown two cycles before that issue, so the tile switch of ms_rot is
+free of bubbles. ms_sqrd works up to two tiles ahead
 with one fill pointer: it writes every Q^H row and R record of a subcarrier at
 the end of that subcarrier, and it counts rot_dec_drain_done to know how many
 parts are held.
@@ -469,10 +473,10 @@ high the buffer never holds back an issue.
 On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
 into the decomposition part, one per interval. ms_rot reads no Q^H and takes
 y' from the vector half, where the y' record of vector 12 t + sc is row
-12 t + sc of the eight banks (level l in bank l). The row is read in phase 3
-of the vector's slot together with the R record, so the vector half of a
-reloaded tile is freed in phase 3 of its last slot rather than in phase 1. The
-launch latency does not change.
+12 t + sc of the eight banks (level l in bank l). The row is read in phase 2
+of the vector's slot and kept with the R record read in phase 3, so the vector
+half of a reloaded tile is freed in phase 2 of its last slot rather than in
+phase 1. The launch latency does not change.
 
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
 takes the a-priori stream and unpacks each frame into one 256-bit word per

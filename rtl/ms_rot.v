@@ -59,8 +59,8 @@ module ms_rot #(
   // issue by MS_ROT_LATENCY cycles. The last slot of a tile frees the vector
   // half in phase 1 and the decomposition part in phase 3, so the next tile
   // can issue in the following cycle. A reloaded vector reads no Q^H and
-  // takes its y' record from the vector half in phase 3, together with the
-  // R record, so its half is freed in phase 3.
+  // takes its y' record from the vector half in phase 2, which is kept with
+  // the R record, so its half is freed in phase 2.
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
   localparam WORD_W = 11;
@@ -101,9 +101,22 @@ module ms_rot #(
   // --------------------------------------------------------------------------
   // Tile and its job
   // --------------------------------------------------------------------------
-  // A tile is taken at its first issue. Until then its record and job come
-  // straight from the stores' drain side.
-  wire [MS_DESC_W-1:0] rot_new_desc;
+  // A tile is taken at its first issue. Until then its record and the N, M
+  // and APRIORI of its job come from copies taken every cycle from the
+  // vector store's drain record and the slot it names. The copies hold the
+  // shown tile when the store showed a tile in the last cycle and no
+  // drain_done was given, and a new tile waits for that, so neither the
+  // record nor the descriptor reaches a store read enable through logic.
+  // The next tile is shown two cycles before its first issue at full rate,
+  // so the wait costs no cycle there. A slot's descriptor holds while its
+  // tiles are in flight.
+  reg  [ MS_SLOTS-1:0] rot_kill_q;
+  reg                  rot_new_seen_q;
+  reg  [   INFO_W-1:0] rot_new_info_q;
+  reg  [          3:0] rot_new_ports_q;
+  reg  [          2:0] rot_new_layers_q;
+  reg                  rot_new_apri_q;
+  wire [MS_DESC_W-1:0] rot_drain_desc;
   wire [   INFO_W-1:0] rot_new_info;
   wire [   INFO_W-1:0] rot_info;
   wire [ MS_TAG_W-1:0] rot_tag;
@@ -116,56 +129,111 @@ module ms_rot #(
   wire                 unused_rot_inputs;
   // slang lint_on unused-but-set-net
 
-  assign rot_new_desc = regs_slot_desc[{
+  assign rot_drain_desc = regs_slot_desc[{
     tile_vec_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W], 9'd0
   }+:MS_DESC_W];
-  assign rot_new_info = tile_vec_drain_info | (tile_dec_drain_info & (16'd1 << MS_TINFO_KILL));
+
+  // The slot kill flags are registered, so a kill is tested one cycle after
+  // ms_regs raises it. Taken straight, they would reach the store read
+  // enables through the issue logic. A tile owns an a-priori frame when its
+  // job has APRIORI and it is not EMPTY.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_kill_q       <= {MS_SLOTS{1'b0}};
+      rot_new_seen_q   <= 1'b0;
+      rot_new_info_q   <= {INFO_W{1'b0}};
+      rot_new_ports_q  <= 4'd0;
+      rot_new_layers_q <= 3'd0;
+      rot_new_apri_q   <= 1'b0;
+    end else begin
+      rot_kill_q       <= regs_slot_kill;
+      rot_new_seen_q   <= tile_vec_drain_valid & ~rot_vec_drain_done;
+      rot_new_info_q   <= tile_vec_drain_info;
+      rot_new_ports_q  <= rot_drain_desc[MS_D_M_LSB+:MS_D_M_W];
+      rot_new_layers_q <= rot_drain_desc[MS_D_N_LSB+:MS_D_N_W];
+      rot_new_apri_q   <= rot_drain_desc[MS_D_FLAG_APRIORI] & ~tile_vec_drain_info[MS_TINFO_EMPTY];
+    end
+  end
+
+  assign rot_new_info = rot_new_info_q | (tile_dec_drain_info & (16'd1 << MS_TINFO_KILL));
   assign rot_info = rot_tile_q ? rot_tile_info_q : rot_new_info;
   assign rot_tag = rot_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
-  assign rot_ports = rot_tile_q ? rot_tile_ports_q : rot_new_desc[MS_D_M_LSB+:MS_D_M_W];
-  assign rot_layers = rot_tile_q ? rot_tile_layers_q : rot_new_desc[MS_D_N_LSB+:MS_D_N_W];
-  assign rot_killed = rot_info[MS_TINFO_KILL] | rot_info[MS_TINFO_EMPTY] | regs_slot_kill[rot_tag];
-
-  // A tile owns an a-priori frame when its job has APRIORI and it is not EMPTY
-  assign rot_apri = (ITERATIVE != 0) & (rot_tile_q ? rot_tile_apri_q :
-                    rot_new_desc[MS_D_FLAG_APRIORI] & ~rot_new_info[MS_TINFO_EMPTY]);
+  assign rot_ports = rot_tile_q ? rot_tile_ports_q : rot_new_ports_q;
+  assign rot_layers = rot_tile_q ? rot_tile_layers_q : rot_new_layers_q;
+  assign rot_killed = rot_info[MS_TINFO_KILL] | rot_info[MS_TINFO_EMPTY] | rot_kill_q[rot_tag];
+  assign rot_apri = (ITERATIVE != 0) & (rot_tile_q ? rot_tile_apri_q : rot_new_apri_q);
   assign rot_reload = (ITERATIVE != 0) & rot_info[MS_TINFO_RELOAD];
 
   // The decomposition record only adds its kill bit, and only N, M and the
   // APRIORI flag of the descriptor are used.
-  assign unused_rot_inputs = ^{rot_new_desc, tile_dec_drain_info};
+  assign unused_rot_inputs = ^{rot_drain_desc, tile_dec_drain_info};
 
   // --------------------------------------------------------------------------
   // Issue
   // --------------------------------------------------------------------------
   wire rot_issue;
-  wire rot_issue_data;
   wire rot_issue_final;
-  wire rot_issue_apri;
-  wire rot_spill_room;
+  wire rot_issue_open;
+  wire rot_issue_live;
+  wire rot_issue_marker;
+  wire rot_apri_word;
+  wire rot_live_room;
+  wire rot_read_word;
+  wire rot_read_free;
+  wire rot_slot_q_read;
+  wire rot_last_index;
+  wire rot_room_y;
+  wire rot_room_r;
+  wire rot_room_order;
+  wire rot_live_y;
+  wire rot_live_r;
+  wire rot_live_order;
   wire rot_need_y;
   wire rot_need_r;
   wire rot_need_order;
   wire rot_slot_end;
   wire rot_launch;
+  wire [WORD_W-1:0] rot_word_d;
+
+  // The issue is formed once for a data vector and once for a marker, and
+  // the kill only selects between them. The kill comes from the slot flags
+  // of ms_regs and reaches the store read enables and rot_apri_next through
+  // logic, so it is kept to the last gates of that path.
+  assign rot_last_index = (rot_index_q == LAST_INDEX);
+
+  // rot_run_q keeps the issue closed while rst_n is asserted
+  assign rot_issue_open = rot_run_q & ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid &
+                          (rot_tile_q | rot_new_seen_q) & (|rot_credit_q);
 
   // A vector of a tile that owns a frame waits for its a-priori word. A
   // marker needs none.
-  assign rot_issue_apri = ~rot_apri | rot_killed | (rot_index_q < llr_apri_avail);
-
-  // rot_run_q keeps the issue closed while rst_n is asserted
-  assign rot_issue = rot_run_q & ~rot_slot_q & tile_vec_drain_valid & tile_dec_drain_valid &
-                     (|rot_credit_q) & rot_issue_apri & rot_spill_room;
-  assign rot_issue_data = rot_issue & ~rot_killed;
-  assign rot_issue_final = rot_killed | (rot_index_q == LAST_INDEX);
-  assign rot_slot_end = rot_slot_q & (&rot_phase_q);
+  assign rot_apri_word = (rot_index_q < llr_apri_avail);
 
   // Spill room taken by the issue: a y' record, the R record on the first
-  // symbol, and a queue entry for each run that ends and for the job end
-  assign rot_need_y = rot_info[MS_TINFO_SPILL] & ~rot_killed;
-  assign rot_need_r = rot_need_y & (rot_index_q < FIRST_SYMBOL_END);
-  assign rot_need_order = (rot_need_r | (rot_need_y & (rot_sc_q == LAST_SC))) |
-                          (rot_issue_final & rot_info[MS_TINFO_LAST]);
+  // symbol, and a queue entry for each run that ends and for the job end. A
+  // marker takes only the job end.
+  assign rot_live_y = rot_info[MS_TINFO_SPILL];
+  assign rot_live_r = rot_live_y & (rot_index_q < FIRST_SYMBOL_END);
+  assign rot_live_order = (rot_live_r | (rot_live_y & (rot_sc_q == LAST_SC))) |
+                          (rot_last_index & rot_info[MS_TINFO_LAST]);
+
+  assign rot_live_room = rot_issue_open & (~rot_live_y | rot_room_y) & (~rot_live_r | rot_room_r) &
+                         (~rot_live_order | rot_room_order);
+  assign rot_issue_live = rot_live_room & (~rot_apri | rot_apri_word);
+  assign rot_issue_marker = rot_issue_open & (~rot_info[MS_TINFO_LAST] | rot_room_order);
+
+  assign rot_issue = rot_killed ? rot_issue_marker : rot_issue_live;
+  assign rot_issue_final = rot_killed | rot_last_index;
+  assign rot_slot_end = rot_slot_q & (&rot_phase_q);
+
+  // First word of the next vector
+  assign rot_word_d = !rot_issue ? rot_word_q :
+                      rot_issue_final ? {WORD_W{1'b0}} :
+                      rot_word_q + {{(WORD_W - 4) {1'b0}}, rot_ports};
+
+  assign rot_need_y = ~rot_killed & rot_live_y;
+  assign rot_need_r = ~rot_killed & rot_live_r;
+  assign rot_need_order = rot_killed ? rot_info[MS_TINFO_LAST] : rot_live_order;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,7 +248,8 @@ module ms_rot #(
       rot_slot_reload_q <= 1'b0;
       rot_slot_final_q  <= 1'b0;
     end else begin
-      rot_run_q <= 1'b1;
+      rot_run_q  <= 1'b1;
+      rot_word_q <= rot_word_d;
       if (rot_issue) begin
         rot_tile_q        <= ~rot_issue_final;
         rot_slot_q        <= 1'b1;
@@ -191,11 +260,9 @@ module ms_rot #(
         if (rot_issue_final) begin
           rot_index_q <= {INDEX_W{1'b0}};
           rot_sc_q    <= {MS_SC_W{1'b0}};
-          rot_word_q  <= {WORD_W{1'b0}};
         end else begin
           rot_index_q <= rot_index_q + 1'b1;
           rot_sc_q    <= (rot_sc_q == LAST_SC) ? {MS_SC_W{1'b0}} : rot_sc_q + 1'b1;
-          rot_word_q  <= rot_word_q + {{(WORD_W - 4) {1'b0}}, rot_ports};
         end
       end else if (rot_slot_q) begin
         rot_phase_q <= rot_phase_q + 1'b1;
@@ -222,13 +289,14 @@ module ms_rot #(
 
   // The a-priori input moves to the next frame on the final issue of a tile
   // that owns one.
-  assign rot_apri_next = rot_issue & rot_issue_final & rot_apri;
+  assign rot_apri_next = rot_killed ? rot_apri & rot_issue_marker :
+                         rot_apri_word & rot_apri & rot_live_room & rot_last_index;
 
   // --------------------------------------------------------------------------
   // Parts and credits
   // --------------------------------------------------------------------------
   assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q &
-                              (rot_slot_reload_q ? (&rot_phase_q) : (rot_phase_q == 2'd1));
+                              (rot_phase_q == (rot_slot_reload_q ? 2'd2 : 2'd1));
   assign rot_dec_drain_done = rot_slot_end & rot_slot_final_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -251,28 +319,49 @@ module ms_rot #(
   // --------------------------------------------------------------------------
   // Store reads
   // --------------------------------------------------------------------------
-  // Word w of the vector lies in bank w mod 8 at row w div 8, so banks below
-  // the first word's bank read one row further on. The y' record of a
-  // reloaded vector fills one row of the eight banks.
-  wire [         7:0] rot_row;
-  wire [         7:0] rot_row_next;
-  wire [MS_BANKS-1:0] rot_row_wrap;
-  wire                rot_reload_read;
-
-  assign rot_row         = rot_word_q[WORD_W-1:3];
-  assign rot_row_next    = rot_row + 1'b1;
-  assign rot_row_wrap    = (8'd1 << rot_word_q[2:0]) - 8'd1;
-  assign rot_reload_read = rot_slot_end & rot_slot_data_q & rot_slot_reload_q;
+  // Word w of the vector lies in bank w mod 8 at row w div 8, so bank b
+  // reads row (w + 7 - b) div 8 for the first word w. The rows are kept in
+  // registers beside rot_word_q, and the reload read is registered in phase
+  // 1, so that the read ports leave through one multiplexer. The y' record
+  // of a reloaded vector fills one row of the eight banks.
+  reg  [MS_BANKS*MS_VEC_ROW_W-1:0] rot_bank_row_q;
+  reg                              rot_reload_read_q;
+  wire                             rot_reload_read;
 
   genvar bank;
   generate
     for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
-      wire [MS_VEC_ROW_W-1:0] row;
+      localparam [WORD_W-1:0] BANK_OFFSET = MS_BANKS - 1 - bank;
 
-      assign row = rot_reload_read ? rot_slot_index_q : rot_row_wrap[bank] ? rot_row_next : rot_row;
-      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = row;
+      // The bank row drops the bank bits of the word
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_W-1:0] word;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign word = rot_word_d + BANK_OFFSET;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= {MS_VEC_ROW_W{1'b0}};
+        end else begin
+          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= word[WORD_W-1:3];
+        end
+      end
+
+      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_reload_read ? rot_slot_index_q :
+          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W];
     end
   endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_reload_read_q <= 1'b0;
+    end else begin
+      rot_reload_read_q <= rot_slot_q & (rot_phase_q == 2'd1) & rot_slot_data_q & rot_slot_reload_q;
+    end
+  end
+
+  assign rot_reload_read = rot_reload_read_q;
 
   // The R record is read in phase 3, so its read enable is registered in
   // phase 2
@@ -286,7 +375,17 @@ module ms_rot #(
     end
   end
 
-  assign rot_vec_rd_en = (rot_issue_data & ~rot_reload) | rot_reload_read;
+  // The a-priori count reaches the read enables through logic, so its
+  // compare selects between the reads with and without the word on chip in
+  // the last gate
+  assign rot_read_word = ~rot_killed & ~rot_reload & rot_live_room;
+  assign rot_read_free = rot_read_word & ~rot_apri;
+
+  // A reloaded vector reads no Q^H
+  assign rot_slot_q_read = rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q;
+
+  assign rot_vec_rd_en = rot_apri_word ? rot_read_word | rot_reload_read :
+                                         rot_read_free | rot_reload_read;
   assign rot_vec_rd_half = rot_half_q;
   assign rot_r_rd_en = rot_r_rd_en_q;
   assign rot_r_rd_part = rot_part_q;
@@ -294,9 +393,8 @@ module ms_rot #(
   assign rot_q_rd_part = rot_part_q;
   assign rot_q_rd_addr = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
 
-  // A reloaded vector reads no Q^H
-  assign rot_q_rd_en = (rot_issue_data & ~rot_reload) |
-                       (rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q);
+  assign rot_q_rd_en = rot_apri_word ? rot_read_word | rot_slot_q_read :
+                                       rot_read_free | rot_slot_q_read;
 
   // --------------------------------------------------------------------------
   // Rotation
@@ -342,11 +440,11 @@ module ms_rot #(
     end
   end
 
+  // The layer of a Q^H read is taken in every cycle and used only after a
+  // read, which keeps rot_q_rd_en free of register enables
   always @(posedge clk) begin
-    if (rot_q_rd_en) begin
-      rot_q_layer_q  <= rot_slot_q ? rot_phase_q : 2'd0;
-      rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
-    end
+    rot_q_layer_q  <= rot_slot_q ? rot_phase_q : 2'd0;
+    rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
     if (rot_q_read_q) begin
       rot_qh_layer_q  <= rot_q_layer_q;
       rot_qh_layers_q <= rot_q_layers_q;
@@ -529,7 +627,9 @@ module ms_rot #(
           .take_y         (rot_need_y),
           .take_r         (rot_need_r),
           .take_order     (rot_need_order),
-          .take_room      (rot_spill_room),
+          .room_y         (rot_room_y),
+          .room_r         (rot_room_r),
+          .room_order     (rot_room_order),
           .launch_valid   (rot_vec_valid),
           .launch_marker  (rot_vec_marker),
           .launch_info    (rot_vec_info),
@@ -557,7 +657,9 @@ module ms_rot #(
       assign unused_rot_iterative = ^{dma_spill_ready, llr_apri_avail, rot_need_y, rot_need_r,
                                       rot_need_order, rot_launch_sc};
 
-      assign rot_spill_room = 1'b1;
+      assign rot_room_y = 1'b1;
+      assign rot_room_r = 1'b1;
+      assign rot_room_order = 1'b1;
       assign rot_spill_valid = 1'b0;
       assign rot_spill_end = 1'b0;
       assign rot_spill_first = 1'b0;

@@ -47,7 +47,13 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Word m of the vector sits in bank (shift + m) mod 8. Ports at or above
   // M read words of the next vector and are cleared.
+  // y and Q^H are each held twice, one copy for the rr and ii products and
+  // one for the ri and ir products, so that every register bit drives one
+  // multiplier. keep stops synthesis from joining the copies.
+  (* keep *)
   reg  [255:0] mac_y_q;
+  (* keep *)
+  reg  [255:0] mac_y_cross_q;
   wire [511:0] mac_y_double;
   wire [255:0] mac_y_rotated;
   wire [255:0] mac_y_aligned;
@@ -66,7 +72,8 @@ module ms_rot_mac (
 
   always @(posedge clk) begin
     if (y_load) begin
-      mac_y_q <= mac_y_aligned;
+      mac_y_q       <= mac_y_aligned;
+      mac_y_cross_q <= mac_y_aligned;
     end
   end
 
@@ -165,7 +172,10 @@ module ms_rot_mac (
   // high half, and the halves are summed in two trees, so that no add is
   // wider than 22 bits. The rounding term joins the last level and the
   // halves are joined in the rnd stage, which gives acc + round exactly.
+  (* keep *)
   reg [         255:0] mac_q_q;
+  (* keep *)
+  reg [         255:0] mac_q_cross_q;
   reg [ 32*PROD_W-1:0] mac_prod_p;
   reg [ 16*LOW1_W-1:0] mac_low_a1;
   reg [16*HIGH1_W-1:0] mac_high_a1;
@@ -181,7 +191,8 @@ module ms_rot_mac (
 
   always @(posedge clk) begin
     if (q_load) begin
-      mac_q_q <= q_data;
+      mac_q_q       <= q_data;
+      mac_q_cross_q <= q_data;
     end
   end
 
@@ -193,21 +204,29 @@ module ms_rot_mac (
       wire signed [PART_W-1:0] q_imag;
       wire signed [PART_W-1:0] y_real;
       wire signed [PART_W-1:0] y_imag;
+      wire signed [PART_W-1:0] q_cross_real;
+      wire signed [PART_W-1:0] q_cross_imag;
+      wire signed [PART_W-1:0] y_cross_real;
+      wire signed [PART_W-1:0] y_cross_imag;
       wire signed [PROD_W-1:0] prod_rr;
       wire signed [PROD_W-1:0] prod_ii;
       wire signed [PROD_W-1:0] prod_ri;
       wire signed [PROD_W-1:0] prod_ir;
 
-      assign q_real  = $signed(mac_q_q[index*WORD_W+:PART_W]);
-      assign q_imag  = $signed(mac_q_q[index*WORD_W+PART_W+:PART_W]);
-      assign y_real  = $signed(mac_y_q[index*WORD_W+:PART_W]);
-      assign y_imag  = $signed(mac_y_q[index*WORD_W+PART_W+:PART_W]);
+      assign q_real = $signed(mac_q_q[index*WORD_W+:PART_W]);
+      assign q_imag = $signed(mac_q_q[index*WORD_W+PART_W+:PART_W]);
+      assign y_real = $signed(mac_y_q[index*WORD_W+:PART_W]);
+      assign y_imag = $signed(mac_y_q[index*WORD_W+PART_W+:PART_W]);
+      assign q_cross_real = $signed(mac_q_cross_q[index*WORD_W+:PART_W]);
+      assign q_cross_imag = $signed(mac_q_cross_q[index*WORD_W+PART_W+:PART_W]);
+      assign y_cross_real = $signed(mac_y_cross_q[index*WORD_W+:PART_W]);
+      assign y_cross_imag = $signed(mac_y_cross_q[index*WORD_W+PART_W+:PART_W]);
 
       // One 16x16 multiply per product
       assign prod_rr = q_real * y_real;
       assign prod_ii = q_imag * y_imag;
-      assign prod_ri = q_real * y_imag;
-      assign prod_ir = q_imag * y_real;
+      assign prod_ri = q_cross_real * y_cross_imag;
+      assign prod_ir = q_cross_imag * y_cross_real;
 
       always @(posedge clk) begin
         if (mac_valid_q) begin

@@ -10,7 +10,9 @@ module ms_rot_spill (
     input  wire          take_y,
     input  wire          take_r,
     input  wire          take_order,
-    output wire          take_room,
+    output wire          room_y,
+    output wire          room_r,
+    output wire          room_order,
     input  wire          launch_valid,
     input  wire          launch_marker,
     input  wire [  15:0] launch_info,
@@ -81,9 +83,10 @@ module ms_rot_spill (
   reg [    R_CREDIT_W-1:0] spill_r_credit_q;
   reg [ORDER_CREDIT_W-1:0] spill_order_credit_q;
 
-  assign take_room = (~take_y | (spill_y_credit_q != {Y_CREDIT_W{1'b0}})) &
-                     (~take_r | (spill_r_credit_q != {R_CREDIT_W{1'b0}})) &
-                     (~take_order | (spill_order_credit_q != {ORDER_CREDIT_W{1'b0}}));
+  // ms_rot weighs the room against what the issue takes
+  assign room_y     = (spill_y_credit_q != {Y_CREDIT_W{1'b0}});
+  assign room_r     = (spill_r_credit_q != {R_CREDIT_W{1'b0}});
+  assign room_order = (spill_order_credit_q != {ORDER_CREDIT_W{1'b0}});
 
   // --------------------------------------------------------------------------
   // Launch
