@@ -63,7 +63,8 @@ Unit       Point of test
 =========  ====================================================================
 ms_dma     Before issuing each read or spill burst of the job
 ms_sqrd    When it takes a channel half
-ms_rot     When it takes a tile, and before each vector launch
+ms_rot     When it takes a tile, and before each vector issue, on the flags
+           of the previous cycle
 ms_pack    Before handing each run to the write engine
 =========  ====================================================================
 
@@ -296,8 +297,11 @@ the filler and the drainer each keep their own part counter, and ms_tile
 asserts that the part a filler writes or a drainer reads is the one it owns.
 
 A part passes to the other side in the cycle after a done pulse, and
-drain_valid shows the next full part in that cycle. The tile switch of ms_rot
-is free of bubbles only because of this. ms_sqrd works up to two tiles ahead
+drain_valid shows the next full part in that cycle. ms_rot takes the record
+of a new vector tile and the N, M and APRIORI of its job from copies
+registered one cycle before its first issue. At full rate the next vector
+tile is shown two cycles before that issue, so the tile switch of ms_rot is
+free of bubbles. ms_sqrd works up to two tiles ahead
 with one fill pointer: it writes every Q^H row and R record of a subcarrier at
 the end of that subcarrier, and it counts rot_dec_drain_done to know how many
 parts are held.
@@ -316,8 +320,10 @@ drain_done             1      Pulse from the drainer: part is free
 3.6 Store Read and Write Ports
 ------------------------------
 
-The store ports have one cycle of read latency. The table lists the ports and
-their owners.
+The store ports have two cycles of read latency. ms_tile registers the read
+data of each port after its half or part select, and the register holds its
+value until the next read of that port. The drain records also leave ms_tile
+from registers. The table lists the ports and their owners.
 
 =====================  =====  ==================================================
 Port                   Width  Use
@@ -402,7 +408,7 @@ PERM   41     8      PERM
 
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
-(markers included), 12 cycles before the launch, and gets one back on each
+(markers included), 14 cycles before the launch, and gets one back on each
 pack_credit pulse. The credit loop must stay within 32 vector times (128
 cycles).
 
@@ -474,17 +480,17 @@ a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
 part way through still queues the whole runs of the vectors launched before
 the kill, which the write engine drops because the job is killed, but never
 part of a y' run. The spill buffer holds 32 y' records, 8 R records and 8
-entries of runs and job ends. Its room is taken at the issue, 12 cycles before
+entries of runs and job ends. Its room is taken at the issue, 14 cycles before
 the launch, and returned as each record leaves, so while dma_spill_ready stays
 high the buffer never holds back an issue.
 
 On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
 into the decomposition part, one per interval. ms_rot reads no Q^H and takes
 y' from the vector half, where the y' record of vector 12 t + sc is row
-12 t + sc of the eight banks (level l in bank l). The row is read in phase 3
-of the vector's slot together with the R record, so the vector half of a
-reloaded tile is freed in phase 3 of its last slot rather than in phase 1. The
-launch latency does not change.
+12 t + sc of the eight banks (level l in bank l). The row is read in phase 2
+of the vector's slot and kept with the R record read in phase 3, so the vector
+half of a reloaded tile is freed in phase 2 of its last slot rather than in
+phase 1. The launch latency does not change.
 
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
 takes the a-priori stream and unpacks each frame into one 256-bit word per
@@ -844,6 +850,9 @@ intervals after its step 0. The writes of two tiles therefore never overlap,
 and the part of a tile is free before its first write. Killed and EMPTY tiles
 take one interval, and RELOAD tiles one interval per subcarrier.
 
-The latency L from the first channel read of a subcarrier to its R record is
-561 cycles, so 11·48 + L = 1089 cycles, within the 1344 that three parts hide.
+The first channel read of a subcarrier is issued at its admission offset,
+with the kind and base being admitted, so that the registered read data
+arrives at the offsets the schedule uses. The latency L from the first channel
+read of a subcarrier to its R record is 562 cycles, so 11·48 + L = 1090
+cycles, within the 1344 that three parts hide.
 The unit testbench measures an interval of 48.0 cycles and this latency.
