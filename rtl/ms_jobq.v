@@ -179,10 +179,10 @@ module ms_jobq #(
   reg  [             WEIGHT_W-1:0] arb_count_q;
 
   reg  [                      1:0] fetch_state_q;
-  reg  [            MS_RING_W-1:0] fetch_ring_q;
-  reg  [                IDX_W-1:0] fetch_index_q;
   reg  [                ENT_W-1:0] fetch_entry_q;
   reg  [            MS_AXI_AW-1:0] fetch_addr_q;
+  reg  [          DESC_BASE_W-1:0] fetch_base_q;
+  reg  [                IDX_W-1:0] fetch_offset_q;
 
   reg  [          MS_PREFETCH-1:0] ent_alloc_q;
   reg  [          MS_PREFETCH-1:0] ent_aborted_q;
@@ -197,9 +197,19 @@ module ms_jobq #(
   reg  [                ENT_W-1:0] tail_q;
   reg  [              COUNT_W-1:0] queue_count_q;
 
-  reg                              fail_q;
+  reg                              fail_valid_q;
   reg  [                ENT_W-1:0] fail_entry_q;
+  reg  [            MS_RING_W-1:0] fail_ring_q;
+  reg  [            MS_AXI_AW-1:0] fail_addr_q;
   reg  [               RESP_W-1:0] fail_resp_q;
+
+  reg  [            MS_DESC_W-1:0] head_desc_q;
+  reg  [            MS_RING_W-1:0] head_ring_q;
+  reg  [                IDX_W-1:0] head_index_q;
+  reg                              start_ready_q;
+
+  reg  [             MS_SLOTS-1:0] slot_busy_q;
+  reg  [   MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
 
   reg  [                      1:0] check_age_q;
   reg  [             MS_TAG_W-1:0] start_slot_q;
@@ -247,7 +257,7 @@ module ms_jobq #(
     end
 
     for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_slot_view
-      assign slot_ring[s] = regs_slot_ring[s*MS_RING_W+:MS_RING_W];
+      assign slot_ring[s] = slot_ring_q[s*MS_RING_W+:MS_RING_W];
     end
   endgenerate
 
@@ -257,20 +267,31 @@ module ms_jobq #(
   // A failing beat marks its entry at once so the entry never starts. The
   // halt is taken one cycle later, against the queue order of that cycle,
   // and is skipped if an older failure of the ring has dropped the entry.
+  // The halt, its ring and the entry address are registered from the next
+  // state of the entries, so the error outputs leave flops.
   wire beat_entry_live = ent_alloc_q[dma_desc_entry] & ~ent_failed_q[dma_desc_entry] &
                          ~ent_dropped_q[dma_desc_entry];
   wire beat_error = dma_desc_valid & (dma_desc_resp != MS_RESP_OKAY) & beat_entry_live;
-  wire fail_now = fail_q & ~ent_dropped_q[fail_entry_q];
-  wire [MS_RING_W-1:0] fail_ring = ent_ring[fail_entry_q];
+  wire fail_now = fail_valid_q;
+  wire [MS_RING_W-1:0] fail_ring = fail_ring_q;
   wire [ENT_W-1:0] fail_age = fail_entry_q - head_q;
+
+  wire [MS_PREFETCH-1:0] ent_dropped_next;
+  wire [MS_RING_W-1:0] ent_ring_next[0:MS_PREFETCH-1];
+  wire [MS_AXI_AW-1:0] ent_addr_next[0:MS_PREFETCH-1];
+  wire [ENT_W-1:0] fail_entry_next = beat_error ? dma_desc_entry : fail_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fail_q       <= 1'b0;
+      fail_valid_q <= 1'b0;
       fail_entry_q <= {ENT_W{1'b0}};
+      fail_ring_q  <= {MS_RING_W{1'b0}};
+      fail_addr_q  <= {MS_AXI_AW{1'b0}};
       fail_resp_q  <= {RESP_W{1'b0}};
     end else begin
-      fail_q <= beat_error;
+      fail_valid_q <= beat_error & ~ent_dropped_next[dma_desc_entry];
+      fail_ring_q  <= ent_ring_next[fail_entry_next];
+      fail_addr_q  <= ent_addr_next[fail_entry_next];
       if (beat_error) begin
         fail_entry_q <= dma_desc_entry;
         fail_resp_q  <= dma_desc_resp;
@@ -281,19 +302,19 @@ module ms_jobq #(
   // ==========================================================================
   // Ring state
   // ==========================================================================
-  wire [MS_RINGS-1:0] halt_now;
-  wire [MS_RINGS-1:0] ring_eligible;
+  wire [MS_RINGS-1:0] ring_open;
   wire [MS_RINGS-1:0] ring_busy;
   wire [MS_RINGS-1:0] abort_done;
   wire grant_fire;
   wire [MS_RING_W-1:0] grant_ring;
+  reg [MS_RINGS-1:0] grant_onehot;
 
   generate
     for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring
       wire [IDX_W-1:0] fetch_index = ring_fetch[r];
       wire ring_work = (fetch_index != regs_ring_prod[r*IDX_W+:IDX_W]);
       wire fail_hit = fail_now & (fail_ring == r);
-      wire grant_hit = grant_fire & (grant_ring == r);
+      wire grant_hit = grant_fire & grant_onehot[r];
       wire [MS_PREFETCH-1:0] ent_hit;
       wire [MS_SLOTS-1:0] slot_hit;
 
@@ -303,13 +324,12 @@ module ms_jobq #(
       end
 
       for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_ring_slot
-        assign slot_hit[s] = regs_slot_valid[s] & (slot_ring[s] == r);
+        assign slot_hit[s] = slot_busy_q[s] & (slot_ring[s] == r);
       end
 
-      assign halt_now[r] = fail_hit | cmpl_halt[r];
       assign ring_busy[r] = (|ent_hit) | (|slot_hit);
-      assign ring_eligible[r] = regs_ring_enable[r] & ~ring_aborting_q[r] & ~regs_ring_abort[r] &
-                                ~halt_now[r] & ring_work;
+      assign ring_open[r] = regs_ring_enable[r] & ~ring_aborting_q[r] & ~regs_ring_abort[r] &
+                            ~fail_hit & ring_work;
       assign abort_done[r] = ring_aborting_q[r] & ~ring_busy[r] & ~regs_ring_abort[r];
 
       always @(posedge clk or negedge rst_n) begin
@@ -343,28 +363,68 @@ module ms_jobq #(
   // ==========================================================================
   // The current ring keeps the grant for up to its weight in a row, then the
   // next eligible ring after it in ring order takes over.
+  //
+  // A failed completion record halts its ring in the same cycle, and it
+  // arrives late. The grant is therefore worked out for the open rings and
+  // for each ring halted in turn, and the halt only selects among them.
   wire [WEIGHT_W-1:0] arb_weight_raw = ring_weight[arb_ring_q];
   wire [WEIGHT_W-1:0] arb_weight = (arb_weight_raw == 0) ? WEIGHT_ONE : arb_weight_raw;
-  wire arb_stay = ring_eligible[arb_ring_q] & (arb_count_q < arb_weight);
-  wire [2*MS_RINGS-1:0] arb_double = {ring_eligible, ring_eligible};
-  wire [MS_RINGS-2:0] arb_after = arb_double[{1'b0, arb_ring_q}+3'd1+:MS_RINGS-1];
+  wire arb_below_weight = (arb_count_q < arb_weight);
 
-  reg [MS_RING_W-1:0] arb_step;
+  wire [MS_RINGS:0] pick_stay;
+  wire [MS_RINGS:0] pick_any;
+  wire [MS_RINGS-1:0] pick_ring[0:MS_RINGS];
+
+  genvar k;
+  genvar j;
+  generate
+    for (k = 0; k <= MS_RINGS; k = k + 1) begin : g_pick
+      // The last pick halts no ring
+      localparam [MS_RINGS:0] HALT_MASK = {{MS_RINGS{1'b0}}, 1'b1} << k;
+      wire [MS_RINGS-1:0] eligible = ring_open & ~HALT_MASK[MS_RINGS-1:0];
+
+      assign pick_stay[k] = eligible[arb_ring_q] & arb_below_weight;
+      assign pick_any[k]  = |eligible;
+
+      // A ring wins a move when no eligible ring lies after the current ring
+      // and before it in ring order
+      for (j = 0; j < MS_RINGS; j = j + 1) begin : g_ring_pick
+        localparam [MS_RING_W-1:0] RING_ID = j;
+        wire [MS_RING_W-1:0] distance = RING_ID - arb_ring_q;
+        reg [MS_RINGS-1:0] between;
+        integer b;
+
+        always @* begin
+          for (b = 0; b < MS_RINGS; b = b + 1) begin
+            between[b] = ((b[MS_RING_W-1:0] - arb_ring_q - 1'b1) < (distance - 1'b1));
+          end
+        end
+
+        assign pick_ring[k][j] = pick_stay[k] ? (arb_ring_q == RING_ID) :
+                                 eligible[j] & ~|(eligible & between);
+      end
+    end
+  endgenerate
+
+  reg arb_stay;
+  reg grant_any;
+  integer i;
 
   always @* begin
-    if (arb_after[0]) begin
-      arb_step = 2'd0;
-    end else if (arb_after[1]) begin
-      arb_step = 2'd1;
-    end else if (arb_after[2]) begin
-      arb_step = 2'd2;
-    end else begin
-      arb_step = 2'd3;
+    arb_stay     = pick_stay[MS_RINGS];
+    grant_any    = pick_any[MS_RINGS];
+    grant_onehot = pick_ring[MS_RINGS];
+    for (i = 0; i < MS_RINGS; i = i + 1) begin
+      if (cmpl_halt[i]) begin
+        arb_stay     = pick_stay[i];
+        grant_any    = pick_any[i];
+        grant_onehot = pick_ring[i];
+      end
     end
   end
 
-  assign grant_ring = arb_stay ? arb_ring_q : arb_ring_q + 2'd1 + arb_step;
-  assign grant_fire = (fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL) & (|ring_eligible);
+  assign grant_ring = {grant_onehot[3] | grant_onehot[2], grant_onehot[3] | grant_onehot[1]};
+  assign grant_fire = (fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL) & grant_any;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -379,27 +439,28 @@ module ms_jobq #(
   // ==========================================================================
   // Fetch request
   // ==========================================================================
-  wire [DESC_BASE_W-1:0] fetch_base = ring_base[fetch_ring_q];
-  wire [IDX_W-1:0] fetch_offset = fetch_index_q & ring_mask[fetch_ring_q];
-  wire [DESC_BASE_W-1:0] fetch_desc_addr = fetch_base +
-                                           {{(DESC_BASE_W - IDX_W) {1'b0}}, fetch_offset};
+  // The base and the masked index are taken with the grant. A ring's base
+  // and size can only be written while the ring is disabled and idle, so
+  // they cannot change between the grant and the address cycle.
+  wire [DESC_BASE_W-1:0] fetch_desc_addr = fetch_base_q +
+                                           {{(DESC_BASE_W - IDX_W) {1'b0}}, fetch_offset_q};
   wire fetch_fire = (fetch_state_q == F_REQ) & dma_fetch_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_state_q <= F_IDLE;
-      fetch_ring_q  <= {MS_RING_W{1'b0}};
-      fetch_index_q <= {IDX_W{1'b0}};
-      fetch_entry_q <= {ENT_W{1'b0}};
-      fetch_addr_q  <= {MS_AXI_AW{1'b0}};
+      fetch_state_q  <= F_IDLE;
+      fetch_entry_q  <= {ENT_W{1'b0}};
+      fetch_addr_q   <= {MS_AXI_AW{1'b0}};
+      fetch_base_q   <= {DESC_BASE_W{1'b0}};
+      fetch_offset_q <= {IDX_W{1'b0}};
     end else begin
       case (fetch_state_q)
         F_IDLE: begin
           if (grant_fire) begin
-            fetch_state_q <= F_ADDR;
-            fetch_ring_q  <= grant_ring;
-            fetch_index_q <= ring_fetch[grant_ring];
-            fetch_entry_q <= tail_q;
+            fetch_state_q  <= F_ADDR;
+            fetch_entry_q  <= tail_q;
+            fetch_base_q   <= ring_base[grant_ring];
+            fetch_offset_q <= ring_fetch[grant_ring] & ring_mask[grant_ring];
           end
         end
         F_ADDR: begin
@@ -422,15 +483,17 @@ module ms_jobq #(
   // ==========================================================================
   // Prefetch queue
   // ==========================================================================
-  wire [MS_DESC_W-1:0] head_desc = ent_desc[head_q];
-  wire [MS_RING_W-1:0] head_ring = ent_ring[head_q];
-  wire [IDX_W-1:0] head_index = ent_index[head_q];
+  wire [MS_DESC_W-1:0] head_desc = head_desc_q;
+  wire [MS_RING_W-1:0] head_ring = head_ring_q;
+  wire [IDX_W-1:0] head_index = head_index_q;
   wire head_full = (ent_beats[head_q] == {BEATS{1'b1}});
   wire head_bad = ent_failed_q[head_q] | ent_dropped_q[head_q];
   wire head_ready = ent_alloc_q[head_q] & head_full & ~head_bad;
   wire head_discard = ent_alloc_q[head_q] & head_full & head_bad;
   wire start_fire;
   wire queue_pop = start_fire | head_discard;
+  wire [ENT_W-1:0] head_next = head_q + {{(ENT_W - 1) {1'b0}}, queue_pop};
+  wire [MS_PREFETCH-1:0] ent_ready_next;
 
   generate
     for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_entry
@@ -444,6 +507,17 @@ module ms_jobq #(
       wire drop_hit = fail_now & ent_alloc_q[e] & (ent_ring[e] == fail_ring) &
                       (ent_age >= fail_age);
       wire abort_hit = ent_alloc_q[e] & regs_ring_abort[ent_ring[e]];
+      wire addr_hit = (fetch_state_q == F_ADDR) & (fetch_entry_q == ENT_ID);
+
+      // Next state, for the registers that follow the head and the failure
+      wire [BEATS-1:0] beats_next = alloc_hit ? {BEATS{1'b0}} : ent_beats[e] | {beat_high, beat_low};
+      wire failed_next = ~alloc_hit & (ent_failed_q[e] | (beat_hit & beat_error));
+
+      assign ent_dropped_next[e] = ~alloc_hit & (ent_dropped_q[e] | drop_hit);
+      assign ent_ready_next[e] = ~alloc_hit & ent_alloc_q[e] & ~pop_hit &
+                                 (beats_next == {BEATS{1'b1}}) & ~failed_next & ~ent_dropped_next[e];
+      assign ent_ring_next[e] = alloc_hit ? grant_ring : ent_ring[e];
+      assign ent_addr_next[e] = addr_hit ? {fetch_desc_addr, {DESC_LSB{1'b0}}} : ent_addr[e];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -482,7 +556,7 @@ module ms_jobq #(
           if (beat_high) begin
             ent_beats_q[e*BEATS+1] <= 1'b1;
           end
-          if ((fetch_state_q == F_ADDR) & (fetch_entry_q == ENT_ID)) begin
+          if (addr_hit) begin
             ent_addr_q[e*MS_AXI_AW+:MS_AXI_AW] <= {fetch_desc_addr, {DESC_LSB{1'b0}}};
           end
         end
@@ -516,9 +590,32 @@ module ms_jobq #(
     end
   end
 
-  assign jobq_fetch_err_valid = fail_now;
-  assign jobq_fetch_err_ring  = fail_ring;
-  assign jobq_fetch_err_addr  = ent_addr[fail_entry_q];
+  // Head registers, loaded with the next state of the next head entry
+  wire head_alloc = grant_fire & (tail_q == head_next);
+  wire head_beat = dma_desc_valid & (dma_desc_entry == head_next);
+  wire [MS_DESC_W-1:0] head_desc_stored = ent_desc[head_next];
+  wire [MS_DESC_W-1:0] head_desc_next = {
+    (head_beat & dma_desc_beat) ? dma_desc_data : head_desc_stored[MS_DESC_W-1:MS_AXI_DW],
+    (head_beat & ~dma_desc_beat) ? dma_desc_data : head_desc_stored[MS_AXI_DW-1:0]
+  };
+
+  always @(posedge clk) begin
+    head_desc_q <= head_desc_next;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_ring_q  <= {MS_RING_W{1'b0}};
+      head_index_q <= {IDX_W{1'b0}};
+    end else begin
+      head_ring_q  <= ent_ring_next[head_next];
+      head_index_q <= head_alloc ? ring_fetch[grant_ring] : ent_index[head_next];
+    end
+  end
+
+  assign jobq_fetch_err_valid = fail_valid_q;
+  assign jobq_fetch_err_ring  = fail_ring_q;
+  assign jobq_fetch_err_addr  = fail_addr_q;
   assign jobq_fetch_err_resp  = fail_resp_q;
 
   // ==========================================================================
@@ -542,12 +639,21 @@ module ms_jobq #(
   wire head_aborted = ent_aborted_q[head_q] | regs_ring_abort[head_ring];
   wire head_stream = check_ok & (head_desc[MS_D_FLAG_APRIORI] | head_desc[MS_D_FLAG_STREAM]);
 
-  assign start_fire = head_ready & check_done & ~regs_slot_valid[start_slot_q];
+  // A job starts once its head entry has been ready for CHECK_STAGES cycles
+  // and its slot is free. The start is registered from the next state of the
+  // head entry, the check count and the slot, so jobq_start_valid leaves a
+  // flop. A pop clears the count, so only the present head matters.
+  wire [MS_SLOTS-1:0] slot_busy_next;
+  wire check_done_next = ~queue_pop &
+                         (check_done | (head_ready & (check_age_q == CHECK_STAGES - 2'd1)));
+
+  assign start_fire = start_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_age_q  <= 2'd0;
-      start_slot_q <= {MS_TAG_W{1'b0}};
+      check_age_q   <= 2'd0;
+      start_slot_q  <= {MS_TAG_W{1'b0}};
+      start_ready_q <= 1'b0;
     end else begin
       if (queue_pop) begin
         check_age_q <= 2'd0;
@@ -557,8 +663,32 @@ module ms_jobq #(
       if (start_fire) begin
         start_slot_q <= start_slot_q + 1'b1;
       end
+      start_ready_q <= check_done_next & ent_ready_next[head_q] & ~slot_busy_next[start_slot_q];
     end
   end
+
+  // Started jobs by slot, kept as ms_regs keeps its slot table, which sets a
+  // slot on jobq_start_valid and clears it on jobq_slot_free
+  generate
+    for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_slot
+      localparam [MS_TAG_W-1:0] SLOT_ID = s;
+      wire start_hit = start_fire & (start_slot_q == SLOT_ID);
+
+      assign slot_busy_next[s] = start_hit | (slot_busy_q[s] & ~jobq_slot_free[s]);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          slot_busy_q[s]                      <= 1'b0;
+          slot_ring_q[s*MS_RING_W+:MS_RING_W] <= {MS_RING_W{1'b0}};
+        end else begin
+          slot_busy_q[s] <= slot_busy_next[s];
+          if (start_hit) begin
+            slot_ring_q[s*MS_RING_W+:MS_RING_W] <= head_ring;
+          end
+        end
+      end
+    end
+  endgenerate
 
   // Completion record address of the head job, ready within the check cycles
   wire [REC_BASE_W-1:0] head_cmpl_base = ring_cmpl[head_ring];
@@ -589,8 +719,7 @@ module ms_jobq #(
   // A job whose record is already formed keeps the status in that record.
   generate
     for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_kill
-      assign jobq_slot_kill[s] = regs_slot_valid[s] & regs_ring_abort[slot_ring[s]] &
-                                 ~cmpl_active[s];
+      assign jobq_slot_kill[s] = slot_busy_q[s] & regs_ring_abort[slot_ring[s]] & ~cmpl_active[s];
     end
   endgenerate
 

@@ -184,6 +184,7 @@ module ms_regs #(
   reg  [         MS_APB_AW-1:0] apb_addr_q;
   reg  [            WORD_W-1:0] apb_wdata_q;
   reg  [            WORD_W-1:0] apb_rdata_q;
+  reg  [          MS_RINGS-1:0] ring_abort_q;
 
   reg  [   MS_RINGS*BASE_W-1:0] ring_base_q;
   reg  [   MS_RINGS*SIZE_W-1:0] ring_size_q;
@@ -286,6 +287,12 @@ module ms_regs #(
   wire dec_writable = dec_aligned & ((dec_is_global & dec_global_wr) |
                                      (dec_is_ring & dec_ring_wr & ~dec_ring_locked));
   wire dec_error = apb_pwrite ? (~dec_writable | (apb_pstrb != STRB_FULL)) : ~dec_readable;
+
+  // The abort strobe is decoded in the setup cycle and registered, so
+  // regs_ring_abort leaves a flop in the cycle the CTRL write takes effect.
+  // CTRL is never locked, so the decode needs no ring state.
+  wire dec_abort = apb_sample & apb_pwrite & (apb_pstrb == STRB_FULL) & dec_is_ring &
+                   (dec_ring_off == MS_RR_CTRL) & apb_pwdata[MS_RC_ABORT];
 
   // --------------------------------------------------------------------------
   // Read data
@@ -434,7 +441,7 @@ module ms_regs #(
     for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring
       assign wr_ring_sel[r] = wr_ring & (wr_ring_index == r);
       assign ctrl_write[r] = wr_ring_sel[r] & (wr_ring_off == MS_RR_CTRL);
-      assign ctrl_abort[r] = ctrl_write[r] & apb_wdata_q[MS_RC_ABORT];
+      assign ctrl_abort[r] = ring_abort_q[r];
 
       // A fetch error of the ring or a completion write error of its job
       // halts it
@@ -450,7 +457,9 @@ module ms_regs #(
           ring_weight_q[r*WEIGHT_W+:WEIGHT_W] <= {WEIGHT_W{1'b0}};
           ring_enable_q[r]                    <= 1'b0;
           ring_halted_q[r]                    <= 1'b0;
+          ring_abort_q[r]                     <= 1'b0;
         end else begin
+          ring_abort_q[r] <= dec_abort & (dec_ring == r);
           if (wr_ring_sel[r]) begin
             case (wr_ring_off)
               MS_RR_BASE_LO: begin

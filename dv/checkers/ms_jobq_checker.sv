@@ -3,53 +3,73 @@
 // ============================================================================
 
 module ms_jobq_checker (
-    input logic         clk,
-    input logic         rst_n,
+    input logic          clk,
+    input logic          rst_n,
     // rings
-    input logic [  3:0] regs_ring_enable,
-    input logic [  3:0] regs_ring_abort,
-    input logic [ 63:0] regs_ring_prod,
-    input logic [ 63:0] ring_fetch_q,
-    input logic [  3:0] ring_aborting_q,
-    input logic [  3:0] jobq_ring_busy,
-    input logic [  3:0] jobq_ring_abort_done,
-    input logic         grant_fire,
-    input logic [  1:0] grant_ring,
-    input logic [  3:0] halt_now,
+    input logic [   3:0] regs_ring_enable,
+    input logic [   3:0] regs_ring_abort,
+    input logic [  63:0] regs_ring_prod,
+    input logic [  63:0] ring_fetch_q,
+    input logic [   3:0] ring_aborting_q,
+    input logic [   3:0] jobq_ring_busy,
+    input logic [   3:0] jobq_ring_abort_done,
+    input logic          grant_fire,
+    input logic [   1:0] grant_ring,
+    input logic [   3:0] cmpl_halt,
+    input logic          fail_now,
+    input logic [   1:0] fail_ring,
     // prefetch queue
-    input logic [  3:0] ent_alloc_q,
-    input logic [  3:0] ent_dropped_q,
-    input logic [  2:0] queue_count_q,
-    input logic         queue_pop,
-    input logic [  1:0] head_q,
-    input logic         jobq_fetch_valid,
-    input logic         dma_fetch_ready,
-    input logic [ 39:0] jobq_fetch_addr,
-    input logic [  1:0] jobq_fetch_entry,
-    input logic         dma_desc_valid,
-    input logic [  1:0] dma_desc_entry,
-    input logic         dma_desc_beat,
+    input logic [   3:0] ent_alloc_q,
+    input logic [   3:0] ent_dropped_q,
+    input logic [   2:0] queue_count_q,
+    input logic          queue_pop,
+    input logic [   1:0] head_q,
+    input logic          head_ready,
+    input logic          check_done,
+    input logic [   1:0] start_slot_q,
+    input logic [   7:0] ent_ring_q,
+    input logic [  63:0] ent_index_q,
+    input logic [ 159:0] ent_addr_q,
+    input logic [2047:0] ent_desc_q,
+    input logic [   1:0] head_ring_q,
+    input logic [  15:0] head_index_q,
+    input logic [ 511:0] head_desc_q,
+    input logic          beat_error,
+    input logic [   1:0] fail_entry_q,
+    input logic          jobq_fetch_err_valid,
+    input logic [   1:0] jobq_fetch_err_ring,
+    input logic [  39:0] jobq_fetch_err_addr,
+    input logic          jobq_fetch_valid,
+    input logic          dma_fetch_ready,
+    input logic [  39:0] jobq_fetch_addr,
+    input logic [   1:0] jobq_fetch_entry,
+    input logic          dma_desc_valid,
+    input logic [   1:0] dma_desc_entry,
+    input logic          dma_desc_beat,
     // slots
-    input logic [  3:0] regs_slot_valid,
-    input logic         jobq_start_valid,
-    input logic [  1:0] jobq_start_slot,
-    input logic [  3:0] jobq_slot_kill,
-    input logic [  3:0] jobq_slot_free,
+    input logic [   3:0] regs_slot_valid,
+    input logic [   7:0] regs_slot_ring,
+    input logic [   3:0] slot_busy_q,
+    input logic [   7:0] slot_ring_q,
+    input logic          jobq_start_valid,
+    input logic [   1:0] jobq_start_slot,
+    input logic [   3:0] jobq_slot_kill,
+    input logic [   3:0] jobq_slot_free,
     // tiles
-    input logic         jobq_tile_valid,
-    input logic         dma_tile_ready,
-    input logic [ 15:0] jobq_tile_info,
+    input logic          jobq_tile_valid,
+    input logic          dma_tile_ready,
+    input logic [  15:0] jobq_tile_info,
     // completions
-    input logic         jobq_cmpl_valid,
-    input logic         dma_cmpl_ready,
-    input logic [ 39:0] jobq_cmpl_addr,
-    input logic [255:0] jobq_cmpl_data,
-    input logic         dma_cmpl_done,
-    input logic         dma_end_valid,
-    input logic [  1:0] dma_end_tag,
-    input logic [  3:0] dma_wr_busy,
-    input logic [  3:0] dma_rd_busy,
-    input logic [  3:0] llr_apri_busy
+    input logic          jobq_cmpl_valid,
+    input logic          dma_cmpl_ready,
+    input logic [  39:0] jobq_cmpl_addr,
+    input logic [ 255:0] jobq_cmpl_data,
+    input logic          dma_cmpl_done,
+    input logic          dma_end_valid,
+    input logic [   1:0] dma_end_tag,
+    input logic [   3:0] dma_wr_busy,
+    input logic [   3:0] dma_rd_busy,
+    input logic [   3:0] llr_apri_busy
 );
 
   localparam int SLOTS = 4;
@@ -76,6 +96,7 @@ module ms_jobq_checker (
   logic [        1:0] free_count;
   logic [        1:0] tile_slot;
   logic [        1:0] cmpl_outstanding;
+  logic               beat_failed;
 
   wire                fetch_fire = jobq_fetch_valid && dma_fetch_ready;
   wire                tile_fire = jobq_tile_valid && dma_tile_ready;
@@ -93,7 +114,9 @@ module ms_jobq_checker (
       free_count       <= '0;
       tile_slot        <= '0;
       cmpl_outstanding <= '0;
+      beat_failed      <= 1'b0;
     end else begin
+      beat_failed <= beat_error;
       if (fetch_fire) fetch_issued[jobq_fetch_entry] <= 1'b1;
       if (dma_desc_valid && !dma_desc_beat) beat0_seen[dma_desc_entry] <= 1'b1;
       if (dma_desc_valid && dma_desc_beat) beat1_seen[dma_desc_entry] <= 1'b1;
@@ -126,7 +149,8 @@ module ms_jobq_checker (
   else fail("a_no_grant_aborting");
 
   a_no_grant_halting :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> !halt_now[grant_ring])
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> !cmpl_halt[grant_ring] && !(fail_now && fail_ring == grant_ring))
   else fail("a_no_grant_halting");
 
   a_grant_has_work :
@@ -187,6 +211,29 @@ module ms_jobq_checker (
       queue_pop |-> ent_alloc_q[head_q] && beat0_seen[head_q] && beat1_seen[head_q])
   else fail("a_pop_landed");
 
+  // The head registers hold the head entry, and the fetch error outputs the
+  // failing entry, in every cycle
+  a_head_ring :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ring_q == ent_ring_q[head_q*2+:2] && head_index_q == ent_index_q[head_q*16+:16])
+  else fail("a_head_ring");
+
+  a_head_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_ready |-> head_desc_q == ent_desc_q[head_q*512+:512])
+  else fail("a_head_desc");
+
+  a_fetch_err_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_fetch_err_valid == (beat_failed && !ent_dropped_q[fail_entry_q]))
+  else fail("a_fetch_err_valid");
+
+  a_fetch_err_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_fetch_err_ring == ent_ring_q[fail_entry_q*2+:2] &&
+      jobq_fetch_err_addr == ent_addr_q[fail_entry_q*40+:40])
+  else fail("a_fetch_err_entry");
+
   a_start_not_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) jobq_start_valid |-> !ent_dropped_q[head_q])
   else fail("a_start_not_dropped");
@@ -194,6 +241,23 @@ module ms_jobq_checker (
   // --------------------------------------------------------------------------
   // Slots
   // --------------------------------------------------------------------------
+  // The registered start and the slot copy match their definitions on the
+  // present state
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid == (head_ready && check_done && !regs_slot_valid[start_slot_q]))
+  else fail("a_start_ready");
+
+  a_slot_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q == regs_slot_valid)
+  else fail("a_slot_copy");
+
+  a_slot_ring_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((slot_ring_q ^ regs_slot_ring) & {{2{regs_slot_valid[3]}}, {2{regs_slot_valid[2]}},
+                                         {2{regs_slot_valid[1]}}, {2{regs_slot_valid[0]}}}) == 8'd0)
+  else fail("a_slot_ring_copy");
+
   a_start_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       jobq_start_valid |-> !regs_slot_valid[jobq_start_slot])
@@ -320,12 +384,29 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .jobq_ring_abort_done(jobq_ring_abort_done),
     .grant_fire          (grant_fire),
     .grant_ring          (grant_ring),
-    .halt_now            (halt_now),
+    .cmpl_halt           (cmpl_halt),
+    .fail_now            (fail_now),
+    .fail_ring           (fail_ring),
     .ent_alloc_q         (ent_alloc_q),
     .ent_dropped_q       (ent_dropped_q),
     .queue_count_q       (queue_count_q),
     .queue_pop           (queue_pop),
     .head_q              (head_q),
+    .head_ready          (head_ready),
+    .check_done          (check_done),
+    .start_slot_q        (start_slot_q),
+    .ent_ring_q          (ent_ring_q),
+    .ent_index_q         (ent_index_q),
+    .ent_addr_q          (ent_addr_q),
+    .ent_desc_q          (ent_desc_q),
+    .head_ring_q         (head_ring_q),
+    .head_index_q        (head_index_q),
+    .head_desc_q         (head_desc_q),
+    .beat_error          (beat_error),
+    .fail_entry_q        (fail_entry_q),
+    .jobq_fetch_err_valid(jobq_fetch_err_valid),
+    .jobq_fetch_err_ring (jobq_fetch_err_ring),
+    .jobq_fetch_err_addr (jobq_fetch_err_addr),
     .jobq_fetch_valid    (jobq_fetch_valid),
     .dma_fetch_ready     (dma_fetch_ready),
     .jobq_fetch_addr     (jobq_fetch_addr),
@@ -334,6 +415,9 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .dma_desc_entry      (dma_desc_entry),
     .dma_desc_beat       (dma_desc_beat),
     .regs_slot_valid     (regs_slot_valid),
+    .regs_slot_ring      (regs_slot_ring),
+    .slot_busy_q         (slot_busy_q),
+    .slot_ring_q         (slot_ring_q),
     .jobq_start_valid    (jobq_start_valid),
     .jobq_start_slot     (jobq_start_slot),
     .jobq_slot_kill      (jobq_slot_kill),

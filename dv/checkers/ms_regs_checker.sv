@@ -18,6 +18,9 @@ module ms_regs_checker (
     input logic        err_any,
     input logic        wr_err_clear,
     input logic [ 3:0] ring_enable_q,
+    input logic [ 3:0] ctrl_write,
+    input logic [31:0] apb_wdata_q,
+    input logic [ 3:0] regs_ring_abort,
     input logic [ 3:0] jobq_ring_aborting,
     input logic        jobq_start_valid,
     input logic [ 1:0] jobq_start_slot,
@@ -35,6 +38,7 @@ module ms_regs_checker (
   localparam logic [2:0] ERR_READ = 3'd1;
   localparam logic [2:0] ERR_WRITE = 3'd2;
   localparam logic [7:0] ST_OK = 8'd0;
+  localparam int RC_ABORT = 1;
 
   int failures = 0;
 
@@ -118,6 +122,13 @@ module ms_regs_checker (
   )) == 4'b0)
   else fail("a_no_enable_while_aborting");
 
+  // The abort strobe, decoded ahead and registered, is the CTRL write with
+  // the abort bit set
+  a_abort_strobe :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      regs_ring_abort == (ctrl_write & {4{apb_wdata_q[RC_ABORT]}}))
+  else fail("a_abort_strobe");
+
   // --------------------------------------------------------------------------
   // Slots
   // --------------------------------------------------------------------------
@@ -179,6 +190,9 @@ bind ms_regs ms_regs_checker u_ms_regs_checker (
     .err_any           (err_any),
     .wr_err_clear      (wr_err_clear),
     .ring_enable_q     (ring_enable_q),
+    .ctrl_write        (ctrl_write),
+    .apb_wdata_q       (apb_wdata_q),
+    .regs_ring_abort   (regs_ring_abort),
     .jobq_ring_aborting(jobq_ring_aborting),
     .jobq_start_valid  (jobq_start_valid),
     .jobq_start_slot   (jobq_start_slot),
