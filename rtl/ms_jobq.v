@@ -173,7 +173,9 @@ module ms_jobq #(
   // State
   // --------------------------------------------------------------------------
   reg  [       MS_RINGS*IDX_W-1:0] ring_fetch_q;
+  reg  [       MS_RINGS*IDX_W-1:0] ring_fetch_plus_q;
   reg  [             MS_RINGS-1:0] ring_aborting_q;
+  reg  [             MS_RINGS-1:0] ring_busy_q;
 
   reg  [            MS_RING_W-1:0] arb_ring_q;
   reg  [             WEIGHT_W-1:0] arb_count_q;
@@ -224,17 +226,27 @@ module ms_jobq #(
   // --------------------------------------------------------------------------
   // Unpacked views
   // --------------------------------------------------------------------------
-  wire [          DESC_BASE_W-1:0] ring_base       [   0:MS_RINGS-1];
-  wire [           REC_BASE_W-1:0] ring_cmpl       [   0:MS_RINGS-1];
-  wire [                IDX_W-1:0] ring_mask       [   0:MS_RINGS-1];
-  wire [             WEIGHT_W-1:0] ring_weight     [   0:MS_RINGS-1];
-  wire [                IDX_W-1:0] ring_fetch      [   0:MS_RINGS-1];
-  wire [            MS_RING_W-1:0] ent_ring        [0:MS_PREFETCH-1];
-  wire [                IDX_W-1:0] ent_index       [0:MS_PREFETCH-1];
-  wire [            MS_AXI_AW-1:0] ent_addr        [0:MS_PREFETCH-1];
-  wire [            MS_DESC_W-1:0] ent_desc        [0:MS_PREFETCH-1];
-  wire [                BEATS-1:0] ent_beats       [0:MS_PREFETCH-1];
-  wire [            MS_RING_W-1:0] slot_ring       [   0:MS_SLOTS-1];
+  wire [          DESC_BASE_W-1:0] ring_base         [   0:MS_RINGS-1];
+  wire [           REC_BASE_W-1:0] ring_cmpl         [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_mask         [   0:MS_RINGS-1];
+  wire [             WEIGHT_W-1:0] ring_weight       [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_fetch        [   0:MS_RINGS-1];
+  wire [            MS_RING_W-1:0] ent_ring          [0:MS_PREFETCH-1];
+  wire [                IDX_W-1:0] ent_index         [0:MS_PREFETCH-1];
+  wire [            MS_AXI_AW-1:0] ent_addr          [0:MS_PREFETCH-1];
+  wire [            MS_DESC_W-1:0] ent_desc          [0:MS_PREFETCH-1];
+  wire [                BEATS-1:0] ent_beats         [0:MS_PREFETCH-1];
+  wire [            MS_RING_W-1:0] slot_ring         [   0:MS_SLOTS-1];
+
+  // Next state of the entries and slots, for the registers that follow them
+  wire [          MS_PREFETCH-1:0] ent_alloc_next;
+  wire [          MS_PREFETCH-1:0] ent_failed_next;
+  wire [          MS_PREFETCH-1:0] ent_dropped_next;
+  wire [          MS_PREFETCH-1:0] ent_ready_next;
+  wire [            MS_RING_W-1:0] ent_ring_next     [0:MS_PREFETCH-1];
+  wire [            MS_AXI_AW-1:0] ent_addr_next     [0:MS_PREFETCH-1];
+  wire [             MS_SLOTS-1:0] slot_busy_next;
+  wire [            MS_RING_W-1:0] slot_ring_next    [   0:MS_SLOTS-1];
 
   genvar r;
   genvar e;
@@ -276,9 +288,6 @@ module ms_jobq #(
   wire [MS_RING_W-1:0] fail_ring = fail_ring_q;
   wire [ENT_W-1:0] fail_age = fail_entry_q - head_q;
 
-  wire [MS_PREFETCH-1:0] ent_dropped_next;
-  wire [MS_RING_W-1:0] ent_ring_next[0:MS_PREFETCH-1];
-  wire [MS_AXI_AW-1:0] ent_addr_next[0:MS_PREFETCH-1];
   wire [ENT_W-1:0] fail_entry_next = beat_error ? dma_desc_entry : fail_entry_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -303,7 +312,6 @@ module ms_jobq #(
   // Ring state
   // ==========================================================================
   wire [MS_RINGS-1:0] ring_open;
-  wire [MS_RINGS-1:0] ring_busy;
   wire [MS_RINGS-1:0] abort_done;
   wire grant_fire;
   wire [MS_RING_W-1:0] grant_ring;
@@ -315,33 +323,42 @@ module ms_jobq #(
       wire ring_work = (fetch_index != regs_ring_prod[r*IDX_W+:IDX_W]);
       wire fail_hit = fail_now & (fail_ring == r);
       wire grant_hit = grant_fire & grant_onehot[r];
-      wire [MS_PREFETCH-1:0] ent_hit;
-      wire [MS_SLOTS-1:0] slot_hit;
+      wire [IDX_W-1:0] fetch_restore = fail_hit ? ent_index[fail_entry_q] : fetch_index;
+      wire [MS_PREFETCH-1:0] ent_hit_next;
+      wire [MS_SLOTS-1:0] slot_hit_next;
 
+      // A ring is busy while it owns a live entry or a started job. The flag
+      // is registered from the next state of the entries and slots.
       for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_ring_entry
-        assign ent_hit[e] = ent_alloc_q[e] & ~ent_dropped_q[e] & ~ent_failed_q[e] &
-                            (ent_ring[e] == r);
+        assign ent_hit_next[e] = ent_alloc_next[e] & ~ent_dropped_next[e] & ~ent_failed_next[e] &
+                                 (ent_ring_next[e] == r);
       end
 
       for (s = 0; s < MS_SLOTS; s = s + 1) begin : g_ring_slot
-        assign slot_hit[s] = slot_busy_q[s] & (slot_ring[s] == r);
+        assign slot_hit_next[s] = slot_busy_next[s] & (slot_ring_next[s] == r);
       end
 
-      assign ring_busy[r] = (|ent_hit) | (|slot_hit);
       assign ring_open[r] = regs_ring_enable[r] & ~ring_aborting_q[r] & ~regs_ring_abort[r] &
                             ~fail_hit & ring_work;
-      assign abort_done[r] = ring_aborting_q[r] & ~ring_busy[r] & ~regs_ring_abort[r];
+      assign abort_done[r] = ring_aborting_q[r] & ~ring_busy_q[r] & ~regs_ring_abort[r];
 
+      // The incremented index is kept in its own register, so a grant only
+      // selects it. It is refreshed in the cycle after every change, and the
+      // fetch sequence leaves two cycles between grants.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          ring_fetch_q[r*IDX_W+:IDX_W] <= {IDX_W{1'b0}};
-          ring_aborting_q[r]           <= 1'b0;
+          ring_fetch_q[r*IDX_W+:IDX_W]      <= {IDX_W{1'b0}};
+          ring_fetch_plus_q[r*IDX_W+:IDX_W] <= {{(IDX_W - 1) {1'b0}}, 1'b1};
+          ring_aborting_q[r]                <= 1'b0;
+          ring_busy_q[r]                    <= 1'b0;
         end else begin
           if (fail_hit) begin
             ring_fetch_q[r*IDX_W+:IDX_W] <= ent_index[fail_entry_q];
           end else if (grant_hit) begin
-            ring_fetch_q[r*IDX_W+:IDX_W] <= fetch_index + 1'b1;
+            ring_fetch_q[r*IDX_W+:IDX_W] <= ring_fetch_plus_q[r*IDX_W+:IDX_W];
           end
+          ring_fetch_plus_q[r*IDX_W+:IDX_W] <= fetch_restore + 1'b1;
+          ring_busy_q[r] <= (|ent_hit_next) | (|slot_hit_next);
 
           if (regs_ring_abort[r]) begin
             ring_aborting_q[r] <= 1'b1;
@@ -354,7 +371,7 @@ module ms_jobq #(
   endgenerate
 
   assign jobq_ring_fetch      = ring_fetch_q;
-  assign jobq_ring_busy       = ring_busy;
+  assign jobq_ring_busy       = ring_busy_q;
   assign jobq_ring_aborting   = ring_aborting_q;
   assign jobq_ring_abort_done = abort_done;
 
@@ -493,7 +510,6 @@ module ms_jobq #(
   wire start_fire;
   wire queue_pop = start_fire | head_discard;
   wire [ENT_W-1:0] head_next = head_q + {{(ENT_W - 1) {1'b0}}, queue_pop};
-  wire [MS_PREFETCH-1:0] ent_ready_next;
 
   generate
     for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_entry
@@ -509,13 +525,13 @@ module ms_jobq #(
       wire abort_hit = ent_alloc_q[e] & regs_ring_abort[ent_ring[e]];
       wire addr_hit = (fetch_state_q == F_ADDR) & (fetch_entry_q == ENT_ID);
 
-      // Next state, for the registers that follow the head and the failure
       wire [BEATS-1:0] beats_next = alloc_hit ? {BEATS{1'b0}} : ent_beats[e] | {beat_high, beat_low};
-      wire failed_next = ~alloc_hit & (ent_failed_q[e] | (beat_hit & beat_error));
 
+      assign ent_alloc_next[e] = alloc_hit | (ent_alloc_q[e] & ~pop_hit);
+      assign ent_failed_next[e] = ~alloc_hit & (ent_failed_q[e] | (beat_hit & beat_error));
       assign ent_dropped_next[e] = ~alloc_hit & (ent_dropped_q[e] | drop_hit);
-      assign ent_ready_next[e] = ~alloc_hit & ent_alloc_q[e] & ~pop_hit &
-                                 (beats_next == {BEATS{1'b1}}) & ~failed_next & ~ent_dropped_next[e];
+      assign ent_ready_next[e] = ent_alloc_next[e] & (beats_next == {BEATS{1'b1}}) &
+                                 ~ent_failed_next[e] & ~ent_dropped_next[e];
       assign ent_ring_next[e] = alloc_hit ? grant_ring : ent_ring[e];
       assign ent_addr_next[e] = addr_hit ? {fetch_desc_addr, {DESC_LSB{1'b0}}} : ent_addr[e];
 
@@ -643,7 +659,6 @@ module ms_jobq #(
   // and its slot is free. The start is registered from the next state of the
   // head entry, the check count and the slot, so jobq_start_valid leaves a
   // flop. A pop clears the count, so only the present head matters.
-  wire [MS_SLOTS-1:0] slot_busy_next;
   wire check_done_next = ~queue_pop &
                          (check_done | (head_ready & (check_age_q == CHECK_STAGES - 2'd1)));
 
@@ -675,16 +690,15 @@ module ms_jobq #(
       wire start_hit = start_fire & (start_slot_q == SLOT_ID);
 
       assign slot_busy_next[s] = start_hit | (slot_busy_q[s] & ~jobq_slot_free[s]);
+      assign slot_ring_next[s] = start_hit ? head_ring : slot_ring[s];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           slot_busy_q[s]                      <= 1'b0;
           slot_ring_q[s*MS_RING_W+:MS_RING_W] <= {MS_RING_W{1'b0}};
         end else begin
-          slot_busy_q[s] <= slot_busy_next[s];
-          if (start_hit) begin
-            slot_ring_q[s*MS_RING_W+:MS_RING_W] <= head_ring;
-          end
+          slot_busy_q[s]                      <= slot_busy_next[s];
+          slot_ring_q[s*MS_RING_W+:MS_RING_W] <= slot_ring_next[s];
         end
       end
     end

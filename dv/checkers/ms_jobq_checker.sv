@@ -10,6 +10,7 @@ module ms_jobq_checker (
     input logic [   3:0] regs_ring_abort,
     input logic [  63:0] regs_ring_prod,
     input logic [  63:0] ring_fetch_q,
+    input logic [  63:0] ring_fetch_plus_q,
     input logic [   3:0] ring_aborting_q,
     input logic [   3:0] jobq_ring_busy,
     input logic [   3:0] jobq_ring_abort_done,
@@ -21,6 +22,7 @@ module ms_jobq_checker (
     // prefetch queue
     input logic [   3:0] ent_alloc_q,
     input logic [   3:0] ent_dropped_q,
+    input logic [   3:0] ent_failed_q,
     input logic [   2:0] queue_count_q,
     input logic          queue_pop,
     input logic [   1:0] head_q,
@@ -161,6 +163,31 @@ module ms_jobq_checker (
   a_grant_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> queue_count_q < 3'(ENTRIES))
   else fail("a_grant_has_entry");
+
+  a_grant_plus_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      grant_fire |-> ring_fetch_plus_q[grant_ring*16+:16] == ring_fetch_q[grant_ring*16+:16] + 16'd1)
+  else fail("a_grant_plus_one");
+
+  // The registered busy flag of a ring matches its live entries and started
+  // jobs
+  logic [3:0] ring_busy_now;
+
+  always_comb begin
+    ring_busy_now = '0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (ent_alloc_q[e] && !ent_dropped_q[e] && !ent_failed_q[e]) begin
+        ring_busy_now[ent_ring_q[e*2+:2]] = 1'b1;
+      end
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      if (slot_busy_q[s]) ring_busy_now[slot_ring_q[s*2+:2]] = 1'b1;
+    end
+  end
+
+  a_ring_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_ring_busy == ring_busy_now)
+  else fail("a_ring_busy");
 
   a_abort_done_when_aborting :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -379,6 +406,7 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .regs_ring_abort     (regs_ring_abort),
     .regs_ring_prod      (regs_ring_prod),
     .ring_fetch_q        (ring_fetch_q),
+    .ring_fetch_plus_q   (ring_fetch_plus_q),
     .ring_aborting_q     (ring_aborting_q),
     .jobq_ring_busy      (jobq_ring_busy),
     .jobq_ring_abort_done(jobq_ring_abort_done),
@@ -389,6 +417,7 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .fail_ring           (fail_ring),
     .ent_alloc_q         (ent_alloc_q),
     .ent_dropped_q       (ent_dropped_q),
+    .ent_failed_q        (ent_failed_q),
     .queue_count_q       (queue_count_q),
     .queue_pop           (queue_pop),
     .head_q              (head_q),
