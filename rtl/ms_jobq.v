@@ -207,6 +207,8 @@ module ms_jobq #(
 
   reg  [            MS_DESC_W-1:0] head_desc_q;
   reg  [            MS_RING_W-1:0] head_ring_q;
+  reg  [             MS_RINGS-1:0] head_ring_onehot_q;
+  reg                              head_aborted_q;
   reg  [                IDX_W-1:0] head_index_q;
   reg                              start_ready_q;
 
@@ -226,27 +228,28 @@ module ms_jobq #(
   // --------------------------------------------------------------------------
   // Unpacked views
   // --------------------------------------------------------------------------
-  wire [          DESC_BASE_W-1:0] ring_base         [   0:MS_RINGS-1];
-  wire [           REC_BASE_W-1:0] ring_cmpl         [   0:MS_RINGS-1];
-  wire [                IDX_W-1:0] ring_mask         [   0:MS_RINGS-1];
-  wire [             WEIGHT_W-1:0] ring_weight       [   0:MS_RINGS-1];
-  wire [                IDX_W-1:0] ring_fetch        [   0:MS_RINGS-1];
-  wire [            MS_RING_W-1:0] ent_ring          [0:MS_PREFETCH-1];
-  wire [                IDX_W-1:0] ent_index         [0:MS_PREFETCH-1];
-  wire [            MS_AXI_AW-1:0] ent_addr          [0:MS_PREFETCH-1];
-  wire [            MS_DESC_W-1:0] ent_desc          [0:MS_PREFETCH-1];
-  wire [                BEATS-1:0] ent_beats         [0:MS_PREFETCH-1];
-  wire [            MS_RING_W-1:0] slot_ring         [   0:MS_SLOTS-1];
+  wire [          DESC_BASE_W-1:0] ring_base          [   0:MS_RINGS-1];
+  wire [           REC_BASE_W-1:0] ring_cmpl          [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_mask          [   0:MS_RINGS-1];
+  wire [             WEIGHT_W-1:0] ring_weight        [   0:MS_RINGS-1];
+  wire [                IDX_W-1:0] ring_fetch         [   0:MS_RINGS-1];
+  wire [            MS_RING_W-1:0] ent_ring           [0:MS_PREFETCH-1];
+  wire [                IDX_W-1:0] ent_index          [0:MS_PREFETCH-1];
+  wire [            MS_AXI_AW-1:0] ent_addr           [0:MS_PREFETCH-1];
+  wire [            MS_DESC_W-1:0] ent_desc           [0:MS_PREFETCH-1];
+  wire [                BEATS-1:0] ent_beats          [0:MS_PREFETCH-1];
+  wire [            MS_RING_W-1:0] slot_ring          [   0:MS_SLOTS-1];
 
   // Next state of the entries and slots, for the registers that follow them
   wire [          MS_PREFETCH-1:0] ent_alloc_next;
   wire [          MS_PREFETCH-1:0] ent_failed_next;
   wire [          MS_PREFETCH-1:0] ent_dropped_next;
+  wire [          MS_PREFETCH-1:0] ent_aborted_next;
   wire [          MS_PREFETCH-1:0] ent_ready_next;
-  wire [            MS_RING_W-1:0] ent_ring_next     [0:MS_PREFETCH-1];
-  wire [            MS_AXI_AW-1:0] ent_addr_next     [0:MS_PREFETCH-1];
+  wire [            MS_RING_W-1:0] ent_ring_next      [0:MS_PREFETCH-1];
+  wire [            MS_AXI_AW-1:0] ent_addr_next      [0:MS_PREFETCH-1];
   wire [             MS_SLOTS-1:0] slot_busy_next;
-  wire [            MS_RING_W-1:0] slot_ring_next    [   0:MS_SLOTS-1];
+  wire [            MS_RING_W-1:0] slot_ring_next     [   0:MS_SLOTS-1];
 
   genvar r;
   genvar e;
@@ -524,14 +527,18 @@ module ms_jobq #(
                       (ent_age >= fail_age);
       wire abort_hit = ent_alloc_q[e] & regs_ring_abort[ent_ring[e]];
       wire addr_hit = (fetch_state_q == F_ADDR) & (fetch_entry_q == ENT_ID);
+      wire full_next = ((ent_beats[e] | {beat_high, beat_low}) == {BEATS{1'b1}});
+      wire bad_next = ent_failed_q[e] | (beat_hit & beat_error) | ent_dropped_q[e] | drop_hit;
 
-      wire [BEATS-1:0] beats_next = alloc_hit ? {BEATS{1'b0}} : ent_beats[e] | {beat_high, beat_low};
-
+      // Next state
       assign ent_alloc_next[e] = alloc_hit | (ent_alloc_q[e] & ~pop_hit);
       assign ent_failed_next[e] = ~alloc_hit & (ent_failed_q[e] | (beat_hit & beat_error));
       assign ent_dropped_next[e] = ~alloc_hit & (ent_dropped_q[e] | drop_hit);
-      assign ent_ready_next[e] = ent_alloc_next[e] & (beats_next == {BEATS{1'b1}}) &
-                                 ~ent_failed_next[e] & ~ent_dropped_next[e];
+      assign ent_aborted_next[e] = ~alloc_hit & (ent_aborted_q[e] | abort_hit);
+
+      // An allocation only takes a free entry, so it is left out of the ready
+      // flag, which then does not wait for the grant
+      assign ent_ready_next[e] = ent_alloc_q[e] & ~pop_hit & full_next & ~bad_next;
       assign ent_ring_next[e] = alloc_hit ? grant_ring : ent_ring[e];
       assign ent_addr_next[e] = addr_hit ? {fetch_desc_addr, {DESC_LSB{1'b0}}} : ent_addr[e];
 
@@ -619,13 +626,21 @@ module ms_jobq #(
     head_desc_q <= head_desc_next;
   end
 
+  // The start status takes a one-hot copy of the head ring, because a ring
+  // abort reaches it from the port in the same cycle
+  wire [MS_RING_W-1:0] head_ring_next = ent_ring_next[head_next];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head_ring_q  <= {MS_RING_W{1'b0}};
-      head_index_q <= {IDX_W{1'b0}};
+      head_ring_q        <= {MS_RING_W{1'b0}};
+      head_ring_onehot_q <= {{(MS_RINGS - 1) {1'b0}}, 1'b1};
+      head_index_q       <= {IDX_W{1'b0}};
+      head_aborted_q     <= 1'b0;
     end else begin
-      head_ring_q  <= ent_ring_next[head_next];
-      head_index_q <= head_alloc ? ring_fetch[grant_ring] : ent_index[head_next];
+      head_ring_q        <= head_ring_next;
+      head_ring_onehot_q <= {{(MS_RINGS - 1) {1'b0}}, 1'b1} << head_ring_next;
+      head_index_q       <= head_alloc ? ring_fetch[grant_ring] : ent_index[head_next];
+      head_aborted_q     <= ent_aborted_next[head_next];
     end
   end
 
@@ -652,7 +667,7 @@ module ms_jobq #(
   );
 
   wire check_done = (check_age_q == CHECK_STAGES);
-  wire head_aborted = ent_aborted_q[head_q] | regs_ring_abort[head_ring];
+  wire head_aborted = head_aborted_q | (|(regs_ring_abort & head_ring_onehot_q));
   wire head_stream = check_ok & (head_desc[MS_D_FLAG_APRIORI] | head_desc[MS_D_FLAG_STREAM]);
 
   // A job starts once its head entry has been ready for CHECK_STAGES cycles

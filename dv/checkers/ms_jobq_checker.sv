@@ -23,6 +23,10 @@ module ms_jobq_checker (
     input logic [   3:0] ent_alloc_q,
     input logic [   3:0] ent_dropped_q,
     input logic [   3:0] ent_failed_q,
+    input logic [   3:0] ent_aborted_q,
+    input logic [   1:0] tail_q,
+    input logic          head_aborted_q,
+    input logic [   3:0] head_ring_onehot_q,
     input logic [   2:0] queue_count_q,
     input logic          queue_pop,
     input logic [   1:0] head_q,
@@ -245,6 +249,15 @@ module ms_jobq_checker (
       head_ring_q == ent_ring_q[head_q*2+:2] && head_index_q == ent_index_q[head_q*16+:16])
   else fail("a_head_ring");
 
+  a_head_aborted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_aborted_q == ent_aborted_q[head_q] && head_ring_onehot_q == 4'(1) << head_ring_q)
+  else fail("a_head_aborted");
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> !ent_alloc_q[tail_q])
+  else fail("a_alloc_free");
+
   a_head_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
       head_ready |-> head_desc_q == ent_desc_q[head_q*512+:512])
@@ -418,6 +431,10 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .ent_alloc_q         (ent_alloc_q),
     .ent_dropped_q       (ent_dropped_q),
     .ent_failed_q        (ent_failed_q),
+    .ent_aborted_q       (ent_aborted_q),
+    .tail_q              (tail_q),
+    .head_aborted_q      (head_aborted_q),
+    .head_ring_onehot_q  (head_ring_onehot_q),
     .queue_count_q       (queue_count_q),
     .queue_pop           (queue_pop),
     .head_q              (head_q),
