@@ -40,7 +40,6 @@ module ms_llr #(
   localparam CANDIDATES = 2 * BITS;
   localparam GROUP_W = 2;
   localparam MW = MS_METRIC_W + 1;
-  localparam MANT_W = MS_NW_IMANT_W + 1;
   localparam LLR_W = MS_LLR_W;
   localparam PERM_W = 2 * LAYERS;
   localparam JOB_W = MS_D_N_W + MS_D_MOD_W + MS_D_CLIP_W;
@@ -63,8 +62,7 @@ module ms_llr #(
   localparam REC_MOD_LSB = REC_N_LSB + MS_D_N_W;
   localparam REC_EXP_LSB = REC_MOD_LSB + MS_D_MOD_W;
   localparam REC_IEXP_LSB = REC_EXP_LSB + MS_EXP_W;
-  localparam REC_MANT_LSB = REC_IEXP_LSB + MS_NW_IEXP_W;
-  localparam REC_LA_LSB = REC_MANT_LSB + MANT_W;
+  localparam REC_LA_LSB = REC_IEXP_LSB + MS_NW_IEXP_W;
   localparam REC_W = REC_LA_LSB + ((ITERATIVE != 0) ? APRI_W : 0);
 
   genvar leaf;
@@ -186,15 +184,19 @@ module ms_llr #(
   // word is held for the four cycles from the partial products to final
   // stage 4 that use it. Items are at least 4 cycles apart and at most 5
   // are in flight, so the queue never fills.
-  wire [REC_W-1:0] llr_rec_in;
-  wire             llr_rec_read;
-  wire [REC_W-1:0] llr_rec_head;
-  reg  [ REC_AW:0] llr_rec_wr_q;
-  reg  [ REC_AW:0] llr_rec_rd_q;
+  //
+  // The 1/sigma^2 mantissa has a queue of its own at the same addresses,
+  // read a cycle ahead of the record, so that the final stages can copy it
+  // into registers before the partial products.
+  wire [        REC_W-1:0] llr_rec_in;
+  wire                     llr_rec_read;
+  wire [        REC_W-1:0] llr_rec_head;
+  wire                     llr_mant_read;
+  wire [MS_NW_IMANT_W-1:0] llr_mant_head;
+  reg  [         REC_AW:0] llr_rec_wr_q;
+  reg  [         REC_AW:0] llr_rec_rd_q;
 
   assign llr_rec_in[REC_LA_LSB-1:0] = {
-    1'b1,
-    span_vec_side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W],
     span_vec_side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W],
     span_vec_side[MS_VSIDE_EXP_LSB+:MS_EXP_W],
     llr_in_mod,
@@ -231,6 +233,19 @@ module ms_llr #(
       .we   (llr_in_start),
       .waddr(llr_rec_wr_q[REC_AW-1:0]),
       .wdata(llr_rec_in)
+  );
+
+  ms_ram_1r1w #(
+      .DEPTH(REC_DEPTH),
+      .WIDTH(MS_NW_IMANT_W)
+  ) u_rec_mant (
+      .clk  (clk),
+      .re   (llr_mant_read),
+      .raddr(llr_rec_rd_q[REC_AW-1:0]),
+      .rdata(llr_mant_head),
+      .we   (llr_in_start),
+      .waddr(llr_rec_wr_q[REC_AW-1:0]),
+      .wdata(span_vec_side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W])
   );
 
   // --------------------------------------------------------------------------
@@ -408,6 +423,7 @@ module ms_llr #(
   assign llr_group_first = llr_group_t[TREE_STAGES-1] == GROUP_FIRST;
   assign llr_group_last  = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST);
   assign llr_rec_read    = llr_valid_a;
+  assign llr_mant_read   = llr_group_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -462,7 +478,7 @@ module ms_llr #(
       .llr_head_index (llr_rec_head[REC_INDEX_LSB+:MS_VEC_IDX_W]),
       .llr_head_perm  (llr_rec_head[REC_PERM_LSB+:PERM_W]),
       .llr_head_clip  (llr_rec_head[REC_CLIP_LSB+:MS_D_CLIP_W]),
-      .llr_head_mant  (llr_rec_head[REC_MANT_LSB+:MANT_W]),
+      .llr_head_mant  ({1'b1, llr_mant_head}),
       .llr_head_exp   (llr_rec_head[REC_EXP_LSB+:MS_EXP_W]),
       .llr_head_iexp  (llr_rec_head[REC_IEXP_LSB+:MS_NW_IEXP_W]),
       .llr_head_bits  (llr_head_bits),

@@ -97,6 +97,12 @@ module ms_llr_final (
   // --------------------------------------------------------------------------
   // The difference is cut into a signed high half and an unsigned low half
   // of 11 bits, so each product stays within a 16x16 multiply.
+  //
+  // The mantissa feeds all 64 multipliers, which one read register cannot
+  // drive within the clock. It arrives a cycle ahead of the rest of the
+  // record, each bit takes a copy of its own, and the keep attribute stops
+  // synthesis from joining the copies again.
+  reg  [BITS*MANT_W-1:0] llr_mant_f1;
   reg                    llr_valid_p;
   reg  [       BITS-1:0] llr_has0_p;
   reg  [       BITS-1:0] llr_has1_p;
@@ -129,6 +135,17 @@ module ms_llr_final (
   end
 
   generate
+    for (b = 0; b < BITS; b = b + 1) begin : g_mant
+      (* keep *)
+      always @(posedge clk) begin
+        if (llr_valid_a) begin
+          llr_mant_f1[MANT_W*b+:MANT_W] <= llr_head_mant;
+        end
+      end
+    end
+  endgenerate
+
+  generate
     for (b = 0; b < BITS; b = b + 1) begin : g_part
       wire [PART_W-1:0] high;
       wire [PART_W-1:0] low;
@@ -138,7 +155,7 @@ module ms_llr_final (
         {(PART_W - HIGH_W) {llr_delta_f1[MW*b+MW-1]}}, llr_delta_f1[MW*b+LOW_W+:HIGH_W]
       };
       assign low = {{(PART_W - LOW_W) {1'b0}}, llr_delta_f1[MW*b+:LOW_W]};
-      assign mant = {{(PART_W - MANT_W) {1'b0}}, llr_head_mant};
+      assign mant = {{(PART_W - MANT_W) {1'b0}}, llr_mant_f1[MANT_W*b+:MANT_W]};
 
       always @(posedge clk) begin
         llr_high_p[PART_W*b+:PART_W] <= $unsigned($signed(high) * $signed(mant));
