@@ -605,8 +605,8 @@ lattice scale MS_SCALE_x, which is round(2^16 a) with a the NR normalization
 (1/sqrt 2, 1/sqrt 10, 1/sqrt 42, 1/sqrt 170). Constellation points are handled
 as odd integers x on each axis, so a·x is the unit-energy symbol.
 
-For one subcarrier, with H entries h (16-bit I and Q) and the RB's noise word
-(sigma in UQ12.4, field MS_NW_SIGMA):
+For one subcarrier, with H entries h (16-bit I and Q) and sigma the field
+MS_NW_SIGMA of the RB's noise word (interface specification, section 6.1):
 
 * p = h·A for every real and imaginary part of every H entry, and
   ps = (sigma·A) >> 4.
@@ -676,7 +676,8 @@ the work in any way that gives these integers.
 ---------------
 
 For each diagonal entry r (16 bits, non-negative): rf = max(r, 16). lz is the
-number of leading zeros of rf as a 16-bit value (0 to 11), and d = rf << lz.
+number of leading zeros of rf as a 16-bit value (1 to 11, as r is at most
+2^15 - 1), and d = rf << lz.
 The seed is T[i] with i = d[14:9] and T[i] = round(2^24 / (2^15 + 512 i + 256)),
 which runs from 508 down to 257. Then
 
