@@ -692,21 +692,23 @@ bits.
 5.5 R Record
 ------------
 
-One R record of 512 bits describes one subcarrier. The fields are listed in the
-following table, at the bit positions of ms_defs.vh.
+One R record of 512 bits describes one subcarrier. Its fields are listed in
+the following table (names MS_RR_<field>_LSB in ms_defs.vh).
 
-==========  =====  ============================================================
-Field       Bits   Content
-==========  =====  ============================================================
-DIAG        64     r_kk for k = 0 to 3, 16 bits each
-OFF         192    r_01, r_02, r_03, r_12, r_13, r_23, I in 15:0, Q in 31:16
-RECIP       64     recip_k, 16 bits each
-LZ          16     lz_k, 4 bits each
-PERM        8      perm_k, 2 bits each
-EXP         5      Block exponent s
-SIG2        20     rnd(sn·sn, 6), sigma^2 in distance units with 4 fraction bits
-NOISE       32     The RB's noise word as read
-==========  =====  ============================================================
+==========  =====  =====  =====================================================
+Field       LSB    Bits   Content
+==========  =====  =====  =====================================================
+DIAG        0      64     r_kk at 16 k, k = 0 to 3
+OFF         64     192    r_01, r_02, r_03, r_12, r_13, r_23 in that order,
+                          32 bits each with I in 15:0 and Q in 31:16
+RECIP       256    64     recip_k at 16 k
+LZ          320    16     lz_k at 4 k
+PERM        336    8      perm_k at 2 k
+EXP         344    5      Block exponent s
+SIG2        352    20     rnd(sn·sn, 6), sigma^2 in distance units with 4
+                          fraction bits
+NOISE       384    32     The RB's noise word as read
+==========  =====  =====  =====================================================
 
 Entries for layers at or above N are zero. All other bits are zero.
 
