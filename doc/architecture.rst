@@ -774,20 +774,22 @@ for P = 16.
 
 Metric. nx = sum of x^2 over the 2N levels, bias = min(2^20 - 1, rnd(SIG2·nx,
 4)) and metric = dist - bias (21-bit signed). In the iterative build the
-a-priori term is added to the metric of every leaf: for each bit with value 1
-in the leaf, La·SIG2·INVA2 >> 6 (La the 8-bit a-priori LLR in Q5.2), saturated
-to the metric width.
+a-priori term is added to the metric of every leaf. Each bit of position k
+that has value 1 in the leaf contributes sat_21((La·SIG2·INVA2) >> 6), where La
+is the 8-bit a-priori LLR of that bit of codeword layer perm[k] and INVA2 is
+1/a^2 (MS_INVA2_x, 2, 10, 42 or 170). The metric then becomes
+sat_21(metric + c), with c the sum of the contributions of the leaf.
 
 Minima. For every bit and each value v, min_v is the smallest metric over the
 valid leaves whose bit equals v. Slot 0 is always valid, so at least one value
 is present.
 
-A-posteriori. With the noise word's mantissa mi = 2048 + field MS_NW_IMANT and
-exponent ei = field MS_NW_IEXP (1/sigma^2 = mi·2^-(ei + 8) in sample units),
-the shift is sh = ei + 28 - 2 s and the product is p = (min_1 - min_0)·mi. Then
-Ld = sat_16(rnd(p, sh)) for sh >= 0 and sat_16(p << -sh) otherwise. If one
-value is missing, Ld = +clip when only 0 is present and -clip when only 1 is.
-Positive LLRs favour bit 0.
+A-posteriori. With the mantissa mi = 2048 + field MS_NW_IMANT and the exponent
+ei = field MS_NW_IEXP of 1/sigma^2 in the noise word (interface specification,
+section 6.1), the shift is sh = ei + 28 - 2 s and the product is
+p = (min_1 - min_0)·mi. Then Ld = sat_16(rnd(p, sh)) for sh >= 0 and
+sat_16(p << -sh) otherwise. If one value is missing, Ld = +clip when only 0 is
+present and -clip when only 1 is.
 
 Extrinsic. Le = Ld - La (La = 0 in the uplink build), limited to
 [-clip, clip] and then to 8 bits. The clip flag is set when the limit changed
