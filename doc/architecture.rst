@@ -798,9 +798,10 @@ the value, and the miss flag when the bit had no counter-hypothesis.
 5.9 Statistics
 --------------
 
-The completion record counts the job's vectors whose LLRs were written, the
-LLRs whose clip flag was set and the LLRs whose miss flag was set, over written
-vectors only.
+CLIPPED in the completion record counts the LLRs whose clip flag (section 5.8)
+is set, and MISSING those whose miss flag is set, over the N Q LLRs of every
+vector that VECTORS counts. Which vectors VECTORS counts is given in the
+interface specification (sections 5.3, 8.1 and 9.2).
 
 6 Budgets
 =========
