@@ -93,7 +93,7 @@ EMPTY          15     Tile carries no data (invalid or aborted job)
 A job that has no tile to run (INVALID, or aborted before its first read)
 sends one tile with EMPTY, KILL and LAST set. A valid job aborted before its
 first read that uses a stream sends one killed tile per RB instead, so that it
-keeps its stream frames (interface specification, section 9).
+keeps its stream frames (interface specification, section 9.1).
 
 3 Internal Interfaces
 =====================
@@ -450,16 +450,16 @@ only after its frames.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface
-specification defines (section 9).
+specification defines (section 9.2).
 
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
 
 In the iterative build ms_rot is the source of the spill queue. For a tile of
-a SPILL job that is not killed, it writes the tile's 12 R records as runs of
-2 beats at CTX_BASE + 6144 j + 64 sc, and each vector's y' record as one beat
-at CTX_BASE + 6144 j + 768 + 32 (12 t + sc). The y' records of one symbol
-form one run of 12 beats. The R record of subcarrier sc is queued with the
+a SPILL job that is not killed, it writes each of the tile's 12 R records as a
+run of 2 beats and each vector's y' record as one beat, at the context
+addresses of the interface specification (section 6.1). The y' records of one
+symbol form one run of 12 beats. The R record of subcarrier sc is queued with the
 vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry for
 every job, SPILL or not, after the job's last spill beat, so that ms_dma can
 pair it with the LLR copy. An issue that would queue a spill run waits until
@@ -491,8 +491,8 @@ takes the a-priori stream and unpacks each frame into one 256-bit word per
 vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
 words behind the one-read one-write RAM wrapper, written whole). It learns
 the order of frames from the tile commands that ms_jobq hands to ms_dma.
-Every tile of an APRIORI job that is not EMPTY owns one frame, of 21 N Q
-beats. The first tile of such a job queues the job's frame format, and each
+Every tile of an APRIORI job that is not EMPTY owns one frame (interface
+specification, section 9.1). The first tile of such a job queues the job's frame format, and each
 owning tile adds one to the frames owed to its slot. The queue holds one
 entry per slot.
 
