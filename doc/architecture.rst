@@ -824,8 +824,8 @@ about 12 subcarriers are in flight.
 Both CORDIC arrays have a latency of 19 cycles. The phase array (12 lanes)
 takes one row per cycle and the Givens array (23 lanes) one row pair per cycle.
 Every step uses the arrays at the cycles in the following table, counted from
-the start of its window, and no two of these cycles are equal modulo 12. No
-operation ever waits for an array, and operations beyond the M of the
+the start of its window. No two cycles of one array are equal modulo 12, so
+no operation ever waits for an array. Operations beyond the M of the
 subcarrier are left idle.
 
 =================  =============  ====================  ==========================
