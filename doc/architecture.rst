@@ -719,7 +719,9 @@ For layer k below N, acc_k = sum over m < M of Q^H[k][m]·y_m as a complex
 product of 16-bit parts. Then y'_k = sat_20(rnd(acc_k, s - 2)) when s >= 2 and
 sat_20(acc_k << (2 - s)) otherwise, separately for the real and imaginary
 parts. Real level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Levels at or
-above 2N are zero. On a reloaded tile the levels come from the y' record.
+above 2N are zero. On a reloaded tile level l is bits 19:0 of word l of the
+y' record (interface specification, section 6.2), and bits 31:20 are
+ignored.
 
 5.7 Real-Valued Search
 ----------------------
