@@ -42,7 +42,7 @@ typedef struct {
 } random_job_t;
 
 // A spilled context may be reloaded while it is whole. A spill that met a
-// fault burns it, because it leaves the context part written. A read error
+// fault or an abort burns it, because it may leave the context part written. A read error
 // on a context is marked in memory from the start, so it is drawn only for
 // the first reload of the context, which also burns it.
 typedef struct {
@@ -124,8 +124,8 @@ endfunction
 // Faults that the job's kind allows, one drawn
 function automatic void random_fault(inout random_job_t job);
   random_fault_e kinds[$];
-  if (!job.spill && !job.reload && job.ports >= 2) kinds.push_back(FAULT_READ_Y);
-  if (!job.spill && !job.reload) kinds.push_back(FAULT_READ_NOISE);
+  if (!job.reload && job.ports >= 2) kinds.push_back(FAULT_READ_Y);
+  if (!job.reload) kinds.push_back(FAULT_READ_NOISE);
   if (!random_stream_out(job) && job.layers * 2 * (job.modulation + 1) >= 8) begin
     kinds.push_back(FAULT_WRITE_LLR);
   end
@@ -188,7 +188,7 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
     job.ports         = random_jobs[random_contexts[pick].spill].ports;
     job.modulation    = random_jobs[random_contexts[pick].spill].modulation;
     job.rb_count      = random_jobs[random_contexts[pick].spill].rb_count;
-  end else if (!in_abort && random_chance(25)) begin
+  end else if (random_chance(25)) begin
     job.spill         = 1'b1;
     job.context_index = random_contexts.size();
   end
@@ -228,7 +228,8 @@ task automatic random_draw(int seed);
       ring = ring < 4 ? 0 : (ring - 2) / 2;
       job  = random_draw_job(round, ring, ring == abort_ring);
       if (job.spill) begin
-        random_contexts.push_back('{random_jobs.size(), round, ring, 0, job.fault != FAULT_NONE});
+        random_contexts.push_back('{random_jobs.size(), round, ring, 0,
+                                    job.fault != FAULT_NONE || job.in_abort});
       end
       // The lost record must be the first of its ring entry in the round
       if (ring == cmpl_ring && on_ring[ring] < (1 << random_ring_size[ring])) begin
