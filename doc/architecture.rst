@@ -461,16 +461,16 @@ specification defines (section 9.2).
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
 
-In the iterative build ms_rot is the source of the spill queue. For a tile of
-a SPILL job that is not killed, it writes each of the tile's 12 R records as a
+In the iterative build ms_rot is the source of the spill queue. For a tile of a
+SPILL job that is not killed, it writes each of the tile's 12 R records as a
 run of 2 beats and each vector's y' record as one beat, at the context
 addresses of the interface specification (section 6.1). The y' records of one
-symbol form one run of 12 beats. The R record of subcarrier sc is queued with the
-vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry for
-every job, SPILL or not, after the job's last spill beat, so that ms_dma can
-pair it with the LLR copy. An issue that would queue a spill run waits until
-the spill buffer of ms_rot has room for it, as a vector waits for an output
-credit.
+symbol form one run of 12 beats. The R record of subcarrier sc is queued with
+the vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry
+for every job, SPILL or not, after the job's last spill beat, so that ms_dma
+can pair it with the LLR copy. An issue that would queue a spill run waits
+until the spill buffer of ms_rot has room for it, as a vector waits for an
+output credit.
 
 ms_rot forms the entries at the launch of each vector, from the y' and R
 record that it sends to ms_span. The entries of a tile leave in launch order,
@@ -498,9 +498,9 @@ vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
 words behind the one-read one-write RAM wrapper, written whole). It learns
 the order of frames from the tile commands that ms_jobq hands to ms_dma.
 Every tile of an APRIORI job that is not EMPTY owns one frame (interface
-specification, section 9.1). The first tile of such a job queues the job's frame format, and each
-owning tile adds one to the frames owed to its slot. The queue holds one
-entry per slot.
+specification, section 9.1). The first tile of such a job queues the job's
+frame format, and each owning tile adds one to the frames owed to its slot.
+The queue holds one entry per slot.
 
 A frame is taken in the buffer entry of its sequence number modulo 2, and
 it may start only when the tile two frames back has had its last launch
@@ -661,12 +661,13 @@ Steps. For k = 0 to N - 1:
    entries in every other unprocessed column and in every Q column. The entry
    in column c_k becomes real and non-negative.
 4. Tree. While the list has more than one row, it is cut into pairs (A, B) from
-   the front. When the list is odd, its last row has no partner. For each pair one CORDIC operation has the
-   vectoring pair (A[c_k].re, B[c_k].re) and the rotation pairs
-   (A[j].re, B[j].re) and (A[j].im, B[j].im) for every other unprocessed column
-   and every Q column. The x outputs update A and the y outputs update B.
-   B is now a remainder row (its entry in c_k is zero). The next list is the
-   updated A rows in pair order followed by the unpaired row, if any.
+   the front. When the list is odd, its last row has no partner. For each pair
+   one CORDIC operation has the vectoring pair (A[c_k].re, B[c_k].re) and the
+   rotation pairs (A[j].re, B[j].re) and (A[j].im, B[j].im) for every other
+   unprocessed column and every Q column. The x outputs update A and the y
+   outputs update B. B is now a remainder row (its entry in c_k is zero). The
+   next list is the updated A rows in pair order followed by the unpaired row,
+   if any.
 5. Output. The survivor is row k of R and of Q^H. r_kk is its c_k entry and
    r_kj (j > k) its entry in column c_j, rounded to 16 bits as
    sat_16(rnd(v, 4)). Q^H[k][m] is its Q entry m rounded the same way (Q1.14).
