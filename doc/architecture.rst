@@ -359,9 +359,9 @@ tile_r_rd_data         512
 
 ms_rot launches at most one vector every 4 cycles. A launch is a single-cycle
 pulse that carries the whole vector. ms_span answers with 16 leaves a cycle in
-four consecutive cycles, and ms_llr with one LLR vector a cycle after it has
-seen the last leaf group. From launch to ms_pack the latency is fixed and
-nothing stalls.
+four consecutive cycles, and ms_llr with the whole LLR vector in a single-cycle
+pulse. From launch to ms_pack the latencies are fixed (table below) and nothing
+stalls.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
