@@ -440,7 +440,7 @@ sets bit 0 leaves it disabled until the abort has finished.
 Every job of the ring that is running, waiting in the prefetch queue or still
 being fetched is killed. Each completes in its turn with ABORTED, after its
 outstanding reads and writes have drained and its stream frames have been
-passed (section 9). Then ABORT_DONE[r] is set and STATUS
+passed (section 9.1). Then ABORT_DONE[r] is set and STATUS
 bit 1 drops. An abort of a ring with no job in flight sets ABORT_DONE[r] at once.
 
 8.3 Concurrent Requests
