@@ -228,7 +228,9 @@ Bits   Field         Meaning
 
 ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. An
 error that occurs in the same cycle as a clear is counted and logged after
-the clear.
+the clear. When several errors reach the log in one cycle, all are counted and
+the first in the order read, write, framing, descriptor fetch, completion
+write is logged.
 
 5 Descriptors and Completions
 =============================
