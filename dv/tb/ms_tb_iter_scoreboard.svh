@@ -198,7 +198,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     end else if (job.model_status == MS_ST_OK && status == MS_ST_WR_ERR
                  && job.werr_beat.size() != 0) begin
       compare_record(job, dut, write_error_record(job, slot), 8'hE3);
-      check_failed(job, model);
+      check_failed(job, beats);
       frames.expect_job(job, beats, 1'b1);
     end else begin
       tb_fail($sformatf(
