@@ -209,6 +209,9 @@ task automatic random_draw(int seed);
   int          cmpl_ring;
   int          candidates[$];
   int          on_ring   [MS_RINGS];
+  int          last_job  [MS_RINGS];
+  int          cmpl;
+  bit          held      [MS_RINGS];
 
   process::self().srandom(seed);
   for (int r = 0; r < MS_RINGS; r++) begin
@@ -216,13 +219,15 @@ task automatic random_draw(int seed);
     random_ring_weight[r] = $urandom_range(4, 0);
   end
   random_rounds = $urandom_range(7, 5);
+  held = '{0, 0, 0, 0};
   for (int round = 0; round < random_rounds; round++) begin
     abort_ring = random_chance(40) ? $urandom_range(3, 0) : -1;
     cmpl_ring  = random_chance(40) ? $urandom_range(3, 0) : -1;
     if (cmpl_ring >= 0 && cmpl_ring == abort_ring) cmpl_ring = (cmpl_ring + 1) % MS_RINGS;
     count = $urandom_range(9, 5);
     candidates.delete();
-    on_ring = '{0, 0, 0, 0};
+    on_ring  = '{0, 0, 0, 0};
+    last_job = '{-1, -1, -1, -1};
     for (int k = 0; k < count; k++) begin
       ring = $urandom_range(9, 0);
       ring = ring < 4 ? 0 : (ring - 2) / 2;
@@ -236,11 +241,20 @@ task automatic random_draw(int seed);
         candidates.push_back(random_jobs.size());
       end
       on_ring[ring]++;
+      last_job[ring] = random_jobs.size();
       random_jobs.push_back(job);
     end
     random_abort_at.push_back(abort_ring);
-    random_cmpl_at.push_back(candidates.size() != 0 ?
-                                 candidates[$urandom_range(candidates.size() - 1)] : -1);
+    cmpl = candidates.size() != 0 ? candidates[$urandom_range(candidates.size() - 1)] : -1;
+
+    // DONE stays on a lost record until the ring writes its next one. A
+    // second lost record before that would fill a ring of two entries for
+    // good, so a ring that still holds one loses no record as its first job.
+    if (cmpl >= 0 && held[cmpl_ring] && cmpl == candidates[0]) cmpl = -1;
+    for (int r = 0; r < MS_RINGS; r++) begin
+      if (on_ring[r] != 0) held[r] = cmpl >= 0 && last_job[r] == cmpl;
+    end
+    random_cmpl_at.push_back(cmpl);
     random_cmpl_resp.push_back($urandom_range(3, 2));
     random_abort_fetch.push_back(-1);
   end
