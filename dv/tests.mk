@@ -76,6 +76,7 @@ $(call top_test, top_stats,            41,  stats,        stats,            +wat
 $(call top_test, top_err_clear,        42,  err_clear,    err_clear,        +watchdog=1500000)
 $(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +watchdog=1500000)
 $(call top_test, top_apb_reset,        44,  apb_reset,    apb_reset,        +watchdog=600000, ms_top_uplink)
+$(call top_test, top_exokay,           45,  exokay,       exokay,           +watchdog=600000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
@@ -188,6 +189,10 @@ $(call iter_test, iter_reset_alone,       133, iter_reset_alone,  iter_reset_alo
 # are launched before its TLAST arrives.
 $(call iter_test, iter_stream_counts,         134, iter_run,    iter_stream_counts,         +watchdog=1000000)
 $(call iter_test, iter_stream_counts_framing, 135, tlast_early, iter_stream_counts_framing, +watchdog=1500000 +apri_valid=10)
+
+# APRIORI jobs killed while the decoder holds back their a-priori beats
+$(call iter_test, iter_torn_abort,      136, torn_runs, iter_torn_abort,      +watchdog=1000000 +apri_valid=100)
+$(call iter_test, iter_torn_read_error, 137, torn_runs, iter_torn_read_error, +watchdog=1000000 +apri_valid=100)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 

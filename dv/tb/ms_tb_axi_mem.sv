@@ -45,6 +45,7 @@ module ms_tb_axi_mem (
   localparam int IDS = MS_READ_TAGS;
   localparam int BEAT = 32;
   localparam int PAGE = 4096;
+  localparam bit [1:0] RESP_EXOKAY = 2'b01;
 
   localparam int HOLD_AW = 0;
   localparam int HOLD_W = 1;
@@ -113,6 +114,7 @@ module ms_tb_axi_mem (
   int                    aw_len_q           [  $];
   int                    w_beat;
   bit              [1:0] w_resp;
+  bit                    w_exokay;
   longint unsigned       b_due_q            [  $];
   bit              [1:0] b_resp_q           [  $];
   longint unsigned       b_addr_q           [  $];
@@ -276,12 +278,17 @@ module ms_tb_axi_mem (
     resp = mem.read_response(rd_addr[id]);
     axi_rid    <= 5'(id);
     axi_rlast  <= rd_left[id] == 1;
-    axi_rresp  <= 2'(resp);
     axi_rvalid <= 1'b1;
     if (resp != 0) begin
+      axi_rresp <= 2'(resp);
       axi_rdata <= {8{$urandom}};
       mem.note_error_return(rd_addr[id], cycle);
+    end else if (mem.exokay_response(rd_addr[id])) begin
+      axi_rresp <= RESP_EXOKAY;
+      axi_rdata <= mem.read_beat(rd_addr[id], cycle);
+      mem.note_exokay(rd_addr[id], cycle);
     end else begin
+      axi_rresp <= 2'b00;
       axi_rdata <= mem.read_beat(rd_addr[id], cycle);
     end
     rd_current = id;
@@ -312,6 +319,7 @@ module ms_tb_axi_mem (
     addr = aw_addr_q[0] + longint'(BEAT * w_beat);
     resp = mem.write_response(addr);
     if (resp != 0) w_resp = 2'(resp);
+    else if (mem.exokay.exists(addr)) w_exokay = 1'b1;
     tb_check(
         axi_wlast == (w_beat == aw_len_q[0]), $sformatf(
         "write %010h beat %0d of %0d: WLAST %0d", aw_addr_q[0], w_beat, aw_len_q[0] + 1, axi_wlast
@@ -321,13 +329,14 @@ module ms_tb_axi_mem (
     mem.write_beat(addr, axi_wdata, axi_wstrb, 2'(resp), cycle);
     if (w_beat == aw_len_q[0]) begin
       b_due_q.push_back(cycle + longint'($urandom_range(b_delay_max)));
-      b_resp_q.push_back(w_resp);
+      b_resp_q.push_back(w_resp == 2'b00 && w_exokay ? RESP_EXOKAY : w_resp);
       b_addr_q.push_back(aw_addr_q[0]);
       b_beats_q.push_back(aw_len_q[0] + 1);
       void'(aw_addr_q.pop_front());
       void'(aw_len_q.pop_front());
-      w_beat = 0;
-      w_resp = 2'b00;
+      w_beat   = 0;
+      w_resp   = 2'b00;
+      w_exokay = 1'b0;
     end else begin
       w_beat++;
     end
@@ -366,6 +375,7 @@ module ms_tb_axi_mem (
       b_beats_q.delete();
       w_beat         = 0;
       w_resp         = 2'b00;
+      w_exokay       = 1'b0;
       wr_outstanding = 0;
       b_busy         = 1'b0;
       aw_forced      = 1'b0;
@@ -436,7 +446,13 @@ module ms_tb_axi_mem (
       if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && !held(HOLD_B)
           && !mem.response_gated(b_addr_q[0]) && chance(b_valid_percent)) begin
         void'(b_due_q.pop_front());
-        if (b_resp_q[0] != 2'b00) mem.note_write_error(b_addr_q[0], b_beats_q[0], b_resp_q[0]);
+        if (b_resp_q[0] == RESP_EXOKAY) begin
+          for (int beat = 0; beat < b_beats_q[0]; beat++) begin
+            mem.note_exokay(b_addr_q[0] + longint'(BEAT * beat), cycle);
+          end
+        end else if (b_resp_q[0] != 2'b00) begin
+          mem.note_write_error(b_addr_q[0], b_beats_q[0], b_resp_q[0]);
+        end
         void'(b_addr_q.pop_front());
         void'(b_beats_q.pop_front());
         axi_bid    <= '0;

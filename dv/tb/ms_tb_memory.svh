@@ -23,6 +23,10 @@ class ms_tb_memory;
   longint unsigned      read_seen[longint unsigned];
   longint unsigned      error_seen[longint unsigned];
 
+  // Beats answered with EXOKAY, and the first cycle each one went out
+  bit                   exokay[longint unsigned];
+  longint unsigned      exokay_seen[longint unsigned];
+
   // Write bursts that got an error response, in response order
   longint unsigned      werr_addr                     [$];
   int                   werr_beats                    [$];
@@ -149,6 +153,16 @@ class ms_tb_memory;
 
   function int unsigned write_response(longint unsigned addr);
     return write_error.exists(addr) ? write_error[addr] : 0;
+  endfunction
+
+  // EXOKAY is sent only where no error is injected, and the data moves as
+  // with OKAY, because the block never asks for an exclusive access
+  function bit exokay_response(longint unsigned addr);
+    return exokay.exists(addr) && read_response(addr) == 0;
+  endfunction
+
+  function void note_exokay(longint unsigned addr, longint unsigned cycle);
+    if (exokay.exists(addr) && !exokay_seen.exists(addr)) exokay_seen[addr] = cycle;
   endfunction
 
   function int unsigned extra_delay(longint unsigned addr);

@@ -531,9 +531,11 @@ module tb;
   // Tests
   // --------------------------------------------------------------------------
   `include "tb_tests.svh"
+  `include "tb_exokay.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
+  `include "tb_torn_runs.svh"
 `endif
 
   initial begin
@@ -617,7 +619,9 @@ module tb;
       "races":        test_races();
       "wrr":          test_wrr();
       "reset_points": test_reset_points();
+      "exokay":       test_exokay();
 `ifdef MS_TB_ITERATIVE
+      "torn_runs":    iter_torn_runs();
       default:        iter_test(test_name);
 `else
       default:        tb_fail($sformatf("unknown test %s", test_name));
