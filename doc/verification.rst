@@ -30,6 +30,8 @@ ms_tb_cpu_if.sv             APB4 and interrupt signals
 ms_tb_port_checker.sv       Protocol assertions bound to the top of the build
 ms_tb_decoder.sv            Decoder model on the streams (iterative build)
 tb_iter_tests.svh           Test sequences of the iterative build
+tb_exokay.svh               EXOKAY responses on every kind of burst
+tb_torn_runs.svh            APRIORI jobs killed on a starved a-priori stream
 ms_tb_pkg.sv                Verdict counters and the classes below
 ms_tb_memory.svh            Sparse byte memory, error marks, write log
 ms_tb_apb.svh               APB4 master driver
@@ -61,6 +63,10 @@ same way. Gates are set and removed between clock edges, so a sequence can
 place a read return or a write response on a cycle of its choice. A data gate
 on a write burst's address holds WREADY low while that burst is next to take
 data, so its W beats and every later burst wait.
+
+A beat can also be marked for EXOKAY. A read returns it with the beat's data,
+and a write burst that holds it and no injected error writes its data and gets
+EXOKAY as its response.
 
 Every accepted burst is checked against the interface specification: INCR,
 size 5, 32-byte aligned, at most 16 beats, no 4 KB crossing, AxCACHE 0011 and
@@ -258,9 +264,9 @@ test           run          Sequence: run, throughput, apb, reset,
                             reset_points, fetch_error, abort,
                             cmpl_error, backpressure, concurrent,
                             read_hold, races, wrr, cmpl_last,
-                            fence, stats, err_clear, wrr_change or
-                            apb_reset, and in the iterative build
-                            those of section 2.12
+                            fence, stats, err_clear, wrr_change,
+                            apb_reset or exokay, and in the iterative
+                            build those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -372,12 +378,15 @@ top_wrr_change        wrr_change    Work arriving mid-round and weight
                                     changes between two grants (section 2.9)
 top_apb_reset         apb_reset     Reset inside the setup and access phases
                                     of APB accesses (section 2.10)
+top_exokay            exokay        EXOKAY on descriptor fetches, tile reads,
+                                    LLR writes and a completion record
+                                    (section 2.13)
 ====================  ============  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
-``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``
-and ``apb_reset`` test also checks at the end that FETCH and DONE of every ring
-equal PROD, that no ring is busy, that the error log holds exactly the
+``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``,
+``apb_reset`` and ``exokay`` test also checks at the end that FETCH and DONE of
+every ring equal PROD, that no ring is busy, that the error log holds exactly the
 injected errors, and that IRQ_STATUS and irq
 are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
@@ -1030,6 +1039,11 @@ iter_stream_counts_framing  tlast_early        Early and missing TLAST in the
                                                second frame of stream jobs, with a
                                                beat offered in 10% of cycles, so
                                                the first tile is sent
+iter_torn_abort             torn_runs          APRIORI jobs aborted while their
+                                               a-priori stream is starved inside
+                                               an LLR run (section 2.13)
+iter_torn_read_error        torn_runs          The same with a read error on tile 1
+                                               instead of the abort
 ==========================  =================  =====================================
 
 iter_reset_alone checks what section 9.4 of the interface specification
@@ -1074,6 +1088,74 @@ with their own LLRs come first, the record fits them, and no such job is
 left unchecked at the end) and the twelve checks of iter_reset_alone. Each
 of the 15 reversed checks reported failures, for every failed STREAM_OUT job
 and in every round.
+
+2.13 Killed APRIORI Jobs and EXOKAY
+-----------------------------------
+
+iter_torn_abort and iter_torn_read_error check the rule of section 8.1 of the
+interface specification that an LLR run is written whole or not at all and
+counted as written, for APRIORI jobs without STREAM_OUT whose a-priori stream
+runs dry inside a run. Each try plans the job's frames but hands the decoder
+model only the beats up to a chosen vector, so the block asks for a-priori
+beats (apri_tready high) and gets none. The job's LLR area is filled with a
+pattern before it is posted, which the memory does not count as written. Once
+the runs before the stopped run are in memory, the job is killed after a
+delay swept from 0 to 400 cycles, by an abort of ring 0 or by opening a read
+gate on a y beat of tile 1 that returns SLVERR or DECERR. The rest of the
+frames is offered 200 cycles later, because a killed job still takes its
+frames (section 9.1). The jobs cover every N and modulation, M from 1 to 8
+and 1 or 2 RBs, so runs hold 24 to 384 bytes. Each try requires that:
+
+* the record reads ABORTED or READ_ERROR, and ABORT_DONE[0] follows an abort;
+* every run is either written whole and equal to the model, or untouched and
+  still holding the pattern;
+* VECTORS, CLIPPED and MISSING equal the model's counts summed over the whole
+  runs;
+* a clean APRIORI job posted next completes OK and bit-exact.
+
+A kill counts as starved when the block asked for a beat and got none both at
+the kill and 8 cycles later. It counts as inside a run when, in addition, the
+runs before the stopped run were written, none of the stopped run was, and at
+least one of its vectors had received its a-priori LLRs. Every kill must be
+starved and at least half must be inside a run. The results are listed in the
+following table, where Torn counts the tries that left a run written in part.
+
+=====================  ====  =====  =======  ======  ====  ======
+Test                   Seed  Tries  Starved  Inside  Torn  Cycles
+=====================  ====  =====  =======  ======  ====  ======
+iter_torn_abort        136   10     10       9       9     45,374
+iter_torn_read_error   137   6      6        4       3     26,394
+=====================  ====  =====  =======  ======  ====  ======
+
+In every torn run the block wrote exactly the vectors of the stopped run
+whose a-priori LLRs had arrived, each equal to the model, and counted them
+in VECTORS. Tries that stopped on a run boundary wrote no part of a run. Both
+tests are known issues.
+
+top_exokay answers chosen beats with EXOKAY (section 1.2). The block makes no
+exclusive access, so EXOKAY can only come from a faulty interconnect, and
+because section 7 of the interface specification counts only SLVERR and
+DECERR as errors, the test holds EXOKAY to mean OKAY: the data is used or
+written, nothing is logged, no job is killed and no ring halts. One kind at a
+time, it marks beat 1 and then beat 0 of a descriptor fetch, an H, a y and a
+noise beat of a 2-RB job, the first and the last LLR write burst of a job,
+and a completion record with IRQ set. After each kind the ring must read
+enabled and not halted, HALTED must be clear and every job must have
+completed within 12,000 cycles. A ring that halted anyway is enabled again
+with the marks removed, so the later kinds are still tried. At the end
+every mark must have been answered with EXOKAY, every job must be OK and
+bit-exact, and the error log must be empty. With seed 45 the tile reads and
+LLR writes were taken as OKAY. Either beat of a descriptor fetch halted
+ring 0 with a descriptor fetch error of response 1 in the log, and the
+completion record halted ring 1 with a completion write error, held DONE on
+the record and raised no DONE[1]. The test is a known issue.
+
+Each of the 14 checks of the three sequences was shown to fail with its
+expectation reversed, in a copy of the testbench outside the repository
+with the error limit raised, in one run of the three tests. The checks that
+fail on the design as it stands (whole or untouched runs, the counts, and
+the ring state after EXOKAY) also failed reversed, on the tries and kinds
+where the design meets the rule.
 
 3 Test Plan
 ===========
@@ -1149,6 +1231,11 @@ Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
 Weighted round robin                           jobq_uplink, top_wrr
 Work arriving mid-round, weight change         top_wrr_change
 between two grants
+An LLR run written whole or not at all, and    iter_torn_abort,
+counted as written, when an APRIORI job is     iter_torn_read_error
+killed while its a-priori stream is starved
+EXOKAY taken as OKAY on descriptor fetches,    top_exokay
+tile reads, LLR writes and completion records
 =============================================  ================================
 
 3.2 Cover Points

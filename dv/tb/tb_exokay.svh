@@ -2,11 +2,6 @@
 // tb_exokay.svh : EXOKAY responses on every kind of burst
 // ============================================================================
 
-// The block makes no exclusive access, so EXOKAY is an interconnect fault.
-// The interface specification counts only SLVERR and DECERR as errors, so a
-// burst answered with EXOKAY must be taken as OKAY: its data used or written,
-// nothing logged, no job killed and no ring halted.
-
 longint unsigned exokay_marks[$];
 string           exokay_names[$];
 
@@ -61,6 +56,10 @@ task automatic check_exokay_jobs(ms_tb_job jobs[$]);
   end
 endtask
 
+// The block makes no exclusive access, so EXOKAY is an interconnect fault.
+// The interface specification counts only SLVERR and DECERR as errors, so a
+// burst answered with EXOKAY must be taken as OKAY: its data used or written,
+// nothing logged, no job killed and no ring halted.
 task automatic test_exokay();
   ms_tb_job fetched[$];
   ms_tb_job tile   [$];

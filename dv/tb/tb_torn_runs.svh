@@ -2,11 +2,6 @@
 // tb_torn_runs.svh : APRIORI jobs killed while their a-priori stream starves
 // ============================================================================
 
-// Each try holds back the a-priori beats of an APRIORI job from a chosen
-// vector on, so the search stops inside an LLR run, and kills the job a swept
-// number of cycles later with an abort or a read error. Every run must then
-// be written whole or not at all, and the record must count the whole runs.
-
 localparam longint unsigned TORN_REACH_CYCLES = 6000;
 localparam int TORN_STARVE_AFTER = 200;
 
@@ -103,7 +98,8 @@ function automatic void check_torn_job(ms_tb_job job, output int whole, output i
       end else begin
         torn++;
         if (torn <= 3) begin
-          $display("  torn run: tile %0d symbol %0d, %0d of %0d bytes written, %0d equal to the model, %0d kept",
+          $display({"  torn run: tile %0d symbol %0d, %0d of %0d bytes written, ",
+                    "%0d equal to the model, %0d kept"},
                    j, t, written, torn_run_bytes(job), model, kept);
         end
       end
@@ -210,10 +206,11 @@ task automatic torn_try(ms_tb_job job, int try_index, bit by_abort, ref int star
   whole     = 0;
   untouched = 0;
   if (recorded_status(job) >= 0) check_torn_job(job, whole, untouched);
-  $display(
-      "torn: try %0d %s, stop at tile %0d symbol %0d beat %0d with %0d vectors of the run fed, kill %0d cycles later, starved %0d cycles at the kill, earlier runs written %0d, %0d runs whole, %0d untouched, %s",
-      try_index, job.describe(), stop_tile, stop_symbol, stop_beat, fed, delay, starved_at_kill,
-      held_at_run, whole, untouched, recorded_name(job));
+  $display({"torn: try %0d %s, stop at tile %0d symbol %0d beat %0d with %0d vectors of ",
+            "the run fed, kill %0d cycles later, starved %0d cycles at the kill, earlier ",
+            "runs written %0d, %0d runs whole, %0d untouched, %s"},
+           try_index, job.describe(), stop_tile, stop_symbol, stop_beat, fed, delay,
+           starved_at_kill, held_at_run, whole, untouched, recorded_name(job));
   if (by_abort) sw.enable_ring(0);
 endtask
 
@@ -248,7 +245,7 @@ task automatic iter_torn_runs();
     end
   end
 
-  $display("torn: %0d tries, %0d kills in a starved stretch, %0d of them with the search held inside a run",
+  $display("torn: %0d tries, %0d kills in a starved stretch, %0d of them inside a run",
            killed.size(), starved_hits, held_hits);
   tb_check(starved_hits == killed.size(), $sformatf(
            "%0d of %0d kills landed in a starved stretch", starved_hits, killed.size()));
