@@ -5,27 +5,27 @@
 module ms_llr #(
     parameter ITERATIVE = 0
 ) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire          span_leaf_valid,
-    input  wire [   1:0] span_leaf_group,
-    input  wire [ 639:0] span_leaf_x,
-    input  wire [ 319:0] span_leaf_dist,
-    input  wire [  15:0] span_leaf_ok,
-    input  wire          span_vec_marker,
-    input  wire [  15:0] span_vec_info,
-    input  wire [   7:0] span_vec_index,
-    input  wire [  48:0] span_vec_side,
-    input  wire [ 255:0] apri_vec_llr,
-    output wire          llr_vec_valid,
-    output wire          llr_vec_marker,
-    output wire [  15:0] llr_vec_info,
-    output wire [   7:0] llr_vec_index,
-    output wire [ 255:0] llr_vec_llr,
-    output wire [  31:0] llr_vec_clip,
-    output wire [  31:0] llr_vec_miss,
-    output wire [   7:0] llr_vec_perm
+    clk,
+    rst_n,
+    regs_slot_desc,
+    span_leaf_valid,
+    span_leaf_group,
+    span_leaf_x,
+    span_leaf_dist,
+    span_leaf_ok,
+    span_vec_marker,
+    span_vec_info,
+    span_vec_index,
+    span_vec_side,
+    apri_vec_llr,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm
 );
 
   `include "ms_defs.vh"
@@ -35,15 +35,17 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
   localparam LAYERS = MS_MAX_LAYERS;
-  localparam POS_BITS = 8;
-  localparam BITS = LAYERS * POS_BITS;
+  localparam LAYER_W = $clog2(LAYERS);
+  localparam POS_BITS = MS_LLR_POS_BITS;
+  localparam BITS = MS_LLR_BITS;
   localparam CANDIDATES = 2 * BITS;
-  localparam GROUP_W = 2;
-  localparam MW = MS_METRIC_W + 1;
+  localparam GROUP_W = MS_SPAN_GROUP_W;
+  localparam MW = MS_LLR_CAND_W;
   localparam LLR_W = MS_LLR_W;
-  localparam PERM_W = 2 * LAYERS;
+  localparam PERM_W = MS_VSIDE_PERM_W;
   localparam JOB_W = MS_D_N_W + MS_D_MOD_W + MS_D_CLIP_W;
   localparam APRI_W = BITS * LLR_W;
+  localparam POS_APRI_W = POS_BITS * LLR_W;
   localparam TREE_STAGES = 2;
   localparam REC_DEPTH = 8;
   localparam REC_AW = $clog2(REC_DEPTH);
@@ -64,6 +66,28 @@ module ms_llr #(
   localparam REC_IEXP_LSB = REC_EXP_LSB + MS_EXP_W;
   localparam REC_LA_LSB = REC_IEXP_LSB + MS_NW_IEXP_W;
   localparam REC_W = REC_LA_LSB + ((ITERATIVE != 0) ? APRI_W : 0);
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire span_leaf_valid;
+  input wire [GROUP_W-1:0] span_leaf_group;
+  input wire [LEAVES*MS_MAX_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  input wire [LEAVES*MS_DIST_W-1:0] span_leaf_dist;
+  input wire [LEAVES-1:0] span_leaf_ok;
+  input wire span_vec_marker;
+  input wire [MS_TINFO_W-1:0] span_vec_info;
+  input wire [MS_VEC_IDX_W-1:0] span_vec_index;
+  input wire [MS_VSIDE_W-1:0] span_vec_side;
+  input wire [APRI_W-1:0] apri_vec_llr;
+  output wire llr_vec_valid;
+  output wire llr_vec_marker;
+  output wire [MS_TINFO_W-1:0] llr_vec_info;
+  output wire [MS_VEC_IDX_W-1:0] llr_vec_index;
+  output wire [BITS*LLR_W-1:0] llr_vec_llr;
+  output wire [BITS-1:0] llr_vec_clip;
+  output wire [BITS-1:0] llr_vec_miss;
+  output wire [PERM_W-1:0] llr_vec_perm;
 
   genvar leaf;
   genvar c;
@@ -133,7 +157,7 @@ module ms_llr #(
   wire [   MS_D_CLIP_W-1:0] llr_in_clip;
   wire [     MS_SIG2_W-1:0] llr_in_sig2;
   wire [MS_SLOTS*JOB_W-1:0] llr_slot_job;
-  reg  [         JOB_W-1:0] llr_in_job;
+  wire [         JOB_W-1:0] llr_in_job;
 
   assign llr_in_vector = span_leaf_valid && !span_vec_marker;
   assign llr_in_marker = span_leaf_valid && span_vec_marker && (span_leaf_group == GROUP_FIRST);
@@ -163,16 +187,8 @@ module ms_llr #(
     end
   endgenerate
 
-  always @(*) begin
-    case (llr_in_tag)
-      2'd0:    llr_in_job = llr_slot_job[0+:JOB_W];
-      2'd1:    llr_in_job = llr_slot_job[JOB_W+:JOB_W];
-      2'd2:    llr_in_job = llr_slot_job[2*JOB_W+:JOB_W];
-      default: llr_in_job = llr_slot_job[3*JOB_W+:JOB_W];
-    endcase
-  end
-
   assign llr_in_tag = span_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  assign llr_in_job = llr_slot_job[JOB_W*llr_in_tag+:JOB_W];
   assign {llr_in_clip, llr_in_mod, llr_in_n} = llr_in_job;
   assign llr_in_sig2 = span_vec_side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W];
 
@@ -310,21 +326,11 @@ module ms_llr #(
 
       // A-priori LLRs from codeword layer order to position order
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_perm
-        wire [         1:0] source;
-        reg  [APRI_W/4-1:0] chosen;
+        wire [LAYER_W-1:0] source;
 
-        assign source = span_vec_side[MS_VSIDE_PERM_LSB+2*layer+:2];
-
-        always @(*) begin
-          case (source)
-            2'd0:    chosen = apri_vec_llr[0+:APRI_W/4];
-            2'd1:    chosen = apri_vec_llr[APRI_W/4+:APRI_W/4];
-            2'd2:    chosen = apri_vec_llr[2*APRI_W/4+:APRI_W/4];
-            default: chosen = apri_vec_llr[3*APRI_W/4+:APRI_W/4];
-          endcase
-        end
-
-        assign llr_in_apri[APRI_W/4*layer+:APRI_W/4] = chosen;
+        assign source = span_vec_side[MS_VSIDE_PERM_LSB+LAYER_W*layer+:LAYER_W];
+        assign llr_in_apri[POS_APRI_W*layer+:POS_APRI_W] =
+            apri_vec_llr[POS_APRI_W*source+:POS_APRI_W];
       end
 
       assign llr_in_bits = bit_mask(llr_in_n, llr_in_mod);

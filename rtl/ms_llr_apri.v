@@ -3,29 +3,29 @@
 // ============================================================================
 
 module ms_llr_apri (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         llr_in_start,
-    input  wire [255:0] llr_in_apri,
-    input  wire [ 31:0] llr_in_bits,
-    input  wire [  1:0] llr_in_mod,
-    input  wire [ 19:0] llr_in_sig2,
-    input  wire         llr_valid_s1,
-    input  wire [  1:0] llr_group_s1,
-    input  wire         llr_valid_s2,
-    input  wire [  1:0] llr_group_s2,
-    input  wire         llr_valid_s3,
-    input  wire [  1:0] llr_group_s3,
-    input  wire         llr_valid_s4,
-    input  wire [  1:0] llr_group_s4,
-    input  wire [ 15:0] llr_ok_s4,
-    input  wire [511:0] llr_bits_s4,
-    input  wire [351:0] llr_metric_s4,
-    output reg          llr_tree_valid,
-    output reg  [  1:0] llr_tree_group,
-    output reg  [ 15:0] llr_tree_ok,
-    output reg  [511:0] llr_tree_bits,
-    output reg  [351:0] llr_tree_metric
+    clk,
+    rst_n,
+    llr_in_start,
+    llr_in_apri,
+    llr_in_bits,
+    llr_in_mod,
+    llr_in_sig2,
+    llr_valid_s1,
+    llr_group_s1,
+    llr_valid_s2,
+    llr_group_s2,
+    llr_valid_s3,
+    llr_group_s3,
+    llr_valid_s4,
+    llr_group_s4,
+    llr_ok_s4,
+    llr_bits_s4,
+    llr_metric_s4,
+    llr_tree_valid,
+    llr_tree_group,
+    llr_tree_ok,
+    llr_tree_bits,
+    llr_tree_metric
 );
 
   `include "ms_defs.vh"
@@ -35,10 +35,10 @@ module ms_llr_apri (
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
   localparam LEVELS = MS_MAX_LEVELS;
-  localparam POS_BITS = 8;
-  localparam BITS = MS_MAX_LAYERS * POS_BITS;
+  localparam POS_BITS = MS_LLR_POS_BITS;
+  localparam BITS = MS_LLR_BITS;
   localparam AXIS_BITS = POS_BITS / 2;
-  localparam GROUP_W = 2;
+  localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam LLR_W = MS_LLR_W;
   localparam INVA2_W = 8;
   localparam SIG2_LOW_W = MS_SIG2_W / 2;
@@ -55,8 +55,32 @@ module ms_llr_apri (
   localparam LEVEL_SUM_W = TERM_W + 2;
   localparam TOTAL_W = TERM_W + 6;
   localparam OPERANDS = LEVELS + 1;
-  localparam MW = MS_METRIC_W + 1;
+  localparam MW = MS_LLR_CAND_W;
   localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
+
+  input wire clk;
+  input wire rst_n;
+  input wire llr_in_start;
+  input wire [BITS*LLR_W-1:0] llr_in_apri;
+  input wire [BITS-1:0] llr_in_bits;
+  input wire [MS_D_MOD_W-1:0] llr_in_mod;
+  input wire [MS_SIG2_W-1:0] llr_in_sig2;
+  input wire llr_valid_s1;
+  input wire [GROUP_W-1:0] llr_group_s1;
+  input wire llr_valid_s2;
+  input wire [GROUP_W-1:0] llr_group_s2;
+  input wire llr_valid_s3;
+  input wire [GROUP_W-1:0] llr_group_s3;
+  input wire llr_valid_s4;
+  input wire [GROUP_W-1:0] llr_group_s4;
+  input wire [LEAVES-1:0] llr_ok_s4;
+  input wire [LEAVES*BITS-1:0] llr_bits_s4;
+  input wire [LEAVES*MW-1:0] llr_metric_s4;
+  output reg llr_tree_valid;
+  output reg [GROUP_W-1:0] llr_tree_group;
+  output reg [LEAVES-1:0] llr_tree_ok;
+  output reg [LEAVES*BITS-1:0] llr_tree_bits;
+  output reg [LEAVES*MW-1:0] llr_tree_metric;
 
   genvar leaf;
   genvar level;

@@ -3,28 +3,28 @@
 // ============================================================================
 
 module ms_llr_final (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          llr_valid_a,
-    input  wire [1407:0] llr_min_a,
-    input  wire          llr_head_marker,
-    input  wire [  15:0] llr_head_info,
-    input  wire [   7:0] llr_head_index,
-    input  wire [   7:0] llr_head_perm,
-    input  wire [   7:0] llr_head_clip,
-    input  wire [  11:0] llr_head_mant,
-    input  wire [   4:0] llr_head_exp,
-    input  wire [   4:0] llr_head_iexp,
-    input  wire [  31:0] llr_head_bits,
-    input  wire [ 255:0] llr_head_apri,
-    output reg           llr_vec_valid,
-    output reg           llr_vec_marker,
-    output reg  [  15:0] llr_vec_info,
-    output reg  [   7:0] llr_vec_index,
-    output reg  [ 255:0] llr_vec_llr,
-    output reg  [  31:0] llr_vec_clip,
-    output reg  [  31:0] llr_vec_miss,
-    output reg  [   7:0] llr_vec_perm
+    clk,
+    rst_n,
+    llr_valid_a,
+    llr_min_a,
+    llr_head_marker,
+    llr_head_info,
+    llr_head_index,
+    llr_head_perm,
+    llr_head_clip,
+    llr_head_mant,
+    llr_head_exp,
+    llr_head_iexp,
+    llr_head_bits,
+    llr_head_apri,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm
 );
 
   `include "ms_defs.vh"
@@ -32,11 +32,10 @@ module ms_llr_final (
   // --------------------------------------------------------------------------
   // Sizes and formats
   // --------------------------------------------------------------------------
-  localparam LAYERS = MS_MAX_LAYERS;
-  localparam POS_BITS = 8;
-  localparam BITS = LAYERS * POS_BITS;
-  localparam MW = MS_METRIC_W + 1;
-  localparam MANT_W = MS_NW_IMANT_W + 1;
+  localparam BITS = MS_LLR_BITS;
+  localparam CANDIDATES = 2 * BITS;
+  localparam MW = MS_LLR_CAND_W;
+  localparam MANT_W = MS_LLR_MANT_W;
   localparam PROD_W = MW + MANT_W;
   localparam LOW_W = MW / 2;
   localparam HIGH_W = MW - LOW_W;
@@ -49,14 +48,38 @@ module ms_llr_final (
   localparam LD_W = MS_LLRD_W;
   localparam LLR_W = MS_LLR_W;
   localparam BOUND_W = LLR_W + 2;
-  localparam PERM_W = 2 * LAYERS;
+  localparam BOUND_PAD = BOUND_W - LLR_W;
+  localparam PERM_W = MS_VSIDE_PERM_W;
   localparam APRI_W = BITS * LLR_W;
 
   localparam [MW-1:0] SENTINEL = {2'b01, {(MW - 2) {1'b0}}};
   localparam [SH_W-1:0] SH_OFFSET = 8'd46;
   localparam [AMOUNT_W-1:0] AMOUNT_MAX = WIDE_W;
-  localparam [LLR_W-1:0] LLR_MAX = 8'd127;
-  localparam [LLR_W-1:0] LLR_MIN = 8'h80;
+  localparam [LLR_W-1:0] LLR_MAX = {1'b0, {(LLR_W - 1) {1'b1}}};
+  localparam [LLR_W-1:0] LLR_MIN = {1'b1, {(LLR_W - 1) {1'b0}}};
+
+  input wire clk;
+  input wire rst_n;
+  input wire llr_valid_a;
+  input wire [CANDIDATES*MW-1:0] llr_min_a;
+  input wire llr_head_marker;
+  input wire [MS_TINFO_W-1:0] llr_head_info;
+  input wire [MS_VEC_IDX_W-1:0] llr_head_index;
+  input wire [PERM_W-1:0] llr_head_perm;
+  input wire [MS_D_CLIP_W-1:0] llr_head_clip;
+  input wire [MANT_W-1:0] llr_head_mant;
+  input wire [MS_EXP_W-1:0] llr_head_exp;
+  input wire [MS_NW_IEXP_W-1:0] llr_head_iexp;
+  input wire [BITS-1:0] llr_head_bits;
+  input wire [APRI_W-1:0] llr_head_apri;
+  output reg llr_vec_valid;
+  output reg llr_vec_marker;
+  output reg [MS_TINFO_W-1:0] llr_vec_info;
+  output reg [MS_VEC_IDX_W-1:0] llr_vec_index;
+  output reg [BITS*LLR_W-1:0] llr_vec_llr;
+  output reg [BITS-1:0] llr_vec_clip;
+  output reg [BITS-1:0] llr_vec_miss;
+  output reg [PERM_W-1:0] llr_vec_perm;
 
   genvar b;
 
@@ -112,7 +135,8 @@ module ms_llr_final (
   wire [       SH_W-1:0] llr_sh_biased;
 
   // sh + 18 = iexp + 28 - 2 s + 18
-  assign llr_sh_biased = ({3'd0, llr_head_iexp} + SH_OFFSET) - {2'd0, llr_head_exp, 1'b0};
+  assign llr_sh_biased = ({{(SH_W - MS_NW_IEXP_W) {1'b0}}, llr_head_iexp} + SH_OFFSET)
+      - {{(SH_W - MS_EXP_W - 1) {1'b0}}, llr_head_exp, 1'b0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,7 +151,7 @@ module ms_llr_final (
     llr_has1_p <= llr_has1_f1;
     if (llr_sh_biased[SH_W-1]) begin
       llr_amount_p <= {AMOUNT_W{1'b0}};
-    end else if (llr_sh_biased > {2'd0, AMOUNT_MAX}) begin
+    end else if (llr_sh_biased > {{(SH_W - AMOUNT_W) {1'b0}}, AMOUNT_MAX}) begin
       llr_amount_p <= AMOUNT_MAX;
     end else begin
       llr_amount_p <= llr_sh_biased[AMOUNT_W-1:0];
@@ -267,7 +291,7 @@ module ms_llr_final (
   // The limits are the clip level and the 8-bit range. A clip level above
   // 128 cannot be negated in 8 bits, and -128 has the bit pattern of 128.
   assign llr_head_high = (llr_head_clip > LLR_MAX) ? LLR_MAX : llr_head_clip;
-  assign llr_head_low  = (llr_head_clip > LLR_MIN) ? LLR_MIN : (~llr_head_clip + 8'd1);
+  assign llr_head_low  = (llr_head_clip > LLR_MIN) ? LLR_MIN : (~llr_head_clip + 1'b1);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -316,13 +340,14 @@ module ms_llr_final (
           if (!llr_has1_f3[b]) begin
             llr_ld_f4[LD_W*b+:LD_W] <= clip;
           end else if (!llr_has0_f3[b]) begin
-            llr_ld_f4[LD_W*b+:LD_W] <= ~clip + 16'd1;
+            llr_ld_f4[LD_W*b+:LD_W] <= ~clip + 1'b1;
           end else begin
             llr_ld_f4[LD_W*b+:LD_W] <= ld;
           end
-          llr_upper_f4[BOUND_W*b+:BOUND_W] <= {{2{la[LLR_W-1]}}, la} + {2'b00, llr_head_high};
-          llr_lower_f4[BOUND_W*b+:BOUND_W] <= {{2{la[LLR_W-1]}}, la}
-              + {{2{llr_head_low[LLR_W-1]}}, llr_head_low};
+          llr_upper_f4[BOUND_W*b+:BOUND_W] <= {{BOUND_PAD{la[LLR_W-1]}}, la}
+              + {{BOUND_PAD{1'b0}}, llr_head_high};
+          llr_lower_f4[BOUND_W*b+:BOUND_W] <= {{BOUND_PAD{la[LLR_W-1]}}, la}
+              + {{BOUND_PAD{llr_head_low[LLR_W-1]}}, llr_head_low};
         end
       end
     end

@@ -3,31 +3,31 @@
 // ============================================================================
 
 module ms_llr_metric (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] span_leaf_group,
-    input  wire [639:0] span_leaf_x,
-    input  wire [319:0] span_leaf_dist,
-    input  wire [ 15:0] span_leaf_ok,
-    input  wire         llr_in_vector,
-    input  wire         llr_in_marker,
-    input  wire         llr_in_start,
-    input  wire         llr_fill_active,
-    input  wire [  1:0] llr_fill_group,
-    input  wire [  3:0] llr_in_layers,
-    input  wire [  1:0] llr_in_mod,
-    input  wire [ 19:0] llr_in_sig2,
-    output reg          llr_valid_s1,
-    output reg  [  1:0] llr_group_s1,
-    output reg          llr_valid_s2,
-    output reg  [  1:0] llr_group_s2,
-    output reg          llr_valid_s3,
-    output reg  [  1:0] llr_group_s3,
-    output reg          llr_valid_s4,
-    output reg  [  1:0] llr_group_s4,
-    output reg  [ 15:0] llr_ok_s4,
-    output reg  [511:0] llr_bits_s4,
-    output reg  [351:0] llr_metric_s4
+    clk,
+    rst_n,
+    span_leaf_group,
+    span_leaf_x,
+    span_leaf_dist,
+    span_leaf_ok,
+    llr_in_vector,
+    llr_in_marker,
+    llr_in_start,
+    llr_fill_active,
+    llr_fill_group,
+    llr_in_layers,
+    llr_in_mod,
+    llr_in_sig2,
+    llr_valid_s1,
+    llr_group_s1,
+    llr_valid_s2,
+    llr_group_s2,
+    llr_valid_s3,
+    llr_group_s3,
+    llr_valid_s4,
+    llr_group_s4,
+    llr_ok_s4,
+    llr_bits_s4,
+    llr_metric_s4
 );
 
   `include "ms_defs.vh"
@@ -38,10 +38,10 @@ module ms_llr_metric (
   localparam LEAVES = MS_LANES;
   localparam LEVELS = MS_MAX_LEVELS;
   localparam LAYERS = MS_MAX_LAYERS;
-  localparam POS_BITS = 8;
-  localparam BITS = LAYERS * POS_BITS;
-  localparam GROUP_W = 2;
-  localparam GRAY_W = 4;
+  localparam POS_BITS = MS_LLR_POS_BITS;
+  localparam BITS = MS_LLR_BITS;
+  localparam GROUP_W = MS_SPAN_GROUP_W;
+  localparam GRAY_W = POS_BITS / 2;
   localparam X_W = MS_SYM_X_W;
   localparam MAG_W = X_W - 1;
   localparam LEAF_X_W = LEVELS * X_W;
@@ -49,13 +49,15 @@ module ms_llr_metric (
   localparam SQ_W = 2 * MAG_W;
   localparam LAYER_SQ_W = SQ_W + 1;
   localparam NX_W = 11;
+  localparam NX_PAD = NX_W - LAYER_SQ_W;
   localparam SIG2_LOW_W = MS_SIG2_W / 2;
   localparam SIG2_HIGH_W = MS_SIG2_W - SIG2_LOW_W;
   localparam BP_PART_W = SIG2_HIGH_W + NX_W;
   localparam BIAS_LSB = MS_SIG2_FRAC;
   localparam BP_LOW_W = BP_PART_W - BIAS_LSB;
   localparam BIAS_W = MS_SIG2_W + NX_W - BIAS_LSB;
-  localparam MW = MS_METRIC_W + 1;
+  localparam MW = MS_LLR_CAND_W;
+  localparam METRIC_PAD = MW - DIST_W;
 
   localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
   localparam [X_W-1:0] GRAY_INNER = 5'd2;
@@ -63,6 +65,34 @@ module ms_llr_metric (
   localparam [BP_PART_W-1:0] BP_ROUND = {
     {(BP_PART_W - BIAS_LSB) {1'b0}}, 1'b1, {(BIAS_LSB - 1) {1'b0}}
   };
+  localparam [X_W-1:0] X_ONE = {{(X_W - 1) {1'b0}}, 1'b1};
+  localparam [MAG_W-1:0] MAG_ONE = {{(MAG_W - 1) {1'b0}}, 1'b1};
+
+  input wire clk;
+  input wire rst_n;
+  input wire [GROUP_W-1:0] span_leaf_group;
+  input wire [LEAVES*LEAF_X_W-1:0] span_leaf_x;
+  input wire [LEAVES*DIST_W-1:0] span_leaf_dist;
+  input wire [LEAVES-1:0] span_leaf_ok;
+  input wire llr_in_vector;
+  input wire llr_in_marker;
+  input wire llr_in_start;
+  input wire llr_fill_active;
+  input wire [GROUP_W-1:0] llr_fill_group;
+  input wire [LAYERS-1:0] llr_in_layers;
+  input wire [MS_D_MOD_W-1:0] llr_in_mod;
+  input wire [MS_SIG2_W-1:0] llr_in_sig2;
+  output reg llr_valid_s1;
+  output reg [GROUP_W-1:0] llr_group_s1;
+  output reg llr_valid_s2;
+  output reg [GROUP_W-1:0] llr_group_s2;
+  output reg llr_valid_s3;
+  output reg [GROUP_W-1:0] llr_group_s3;
+  output reg llr_valid_s4;
+  output reg [GROUP_W-1:0] llr_group_s4;
+  output reg [LEAVES-1:0] llr_ok_s4;
+  output reg [LEAVES*BITS-1:0] llr_bits_s4;
+  output reg [LEAVES*MW-1:0] llr_metric_s4;
 
   genvar leaf;
   genvar level;
@@ -79,8 +109,8 @@ module ms_llr_metric (
     reg [X_W-1:0] outer;
     reg [X_W-1:0] inner;
     begin
-      mag       = x[X_W-1] ? (~x + 5'd1) : x;
-      half      = 5'd1 << mod;
+      mag       = x[X_W-1] ? (~x + X_ONE) : x;
+      half      = X_ONE << mod;
       quarter   = half >> 1;
       outer     = (mag > half) ? (mag - half) : (half - mag);
       inner     = (outer > quarter) ? (outer - quarter) : (quarter - outer);
@@ -147,8 +177,8 @@ module ms_llr_metric (
         wire [MAG_W-1:0] mag;
 
         assign x = span_leaf_x[LEAF_X_W*leaf+X_W*level+:X_W];
-        assign mag = x[X_W-1] ? (~x[MAG_W-1:0] + 4'd1) : x[MAG_W-1:0];
-        assign square[SQ_W*level+:SQ_W] = {4'd0, mag} * {4'd0, mag};
+        assign mag = x[X_W-1] ? (~x[MAG_W-1:0] + MAG_ONE) : x[MAG_W-1:0];
+        assign square[SQ_W*level+:SQ_W] = {{MAG_W{1'b0}}, mag} * {{MAG_W{1'b0}}, mag};
       end
 
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
@@ -159,9 +189,10 @@ module ms_llr_metric (
 
       always @(posedge clk) begin
         if (llr_in_vector) begin
-          llr_nx_s1[NX_W*leaf+:NX_W] <= ({2'd0, energy[0+:LAYER_SQ_W]}
-              + {2'd0, energy[LAYER_SQ_W+:LAYER_SQ_W]})
-              + ({2'd0, energy[2*LAYER_SQ_W+:LAYER_SQ_W]} + {2'd0, energy[3*LAYER_SQ_W+:LAYER_SQ_W]});
+          llr_nx_s1[NX_W*leaf+:NX_W] <= ({{NX_PAD{1'b0}}, energy[0+:LAYER_SQ_W]}
+              + {{NX_PAD{1'b0}}, energy[LAYER_SQ_W+:LAYER_SQ_W]})
+              + ({{NX_PAD{1'b0}}, energy[2*LAYER_SQ_W+:LAYER_SQ_W]}
+              + {{NX_PAD{1'b0}}, energy[3*LAYER_SQ_W+:LAYER_SQ_W]});
         end
       end
     end
@@ -307,10 +338,10 @@ module ms_llr_metric (
       wire [    MW-1:0] from_bias;
       wire [    MW-1:0] from_max;
 
-      assign bias      = llr_bias_s3[BIAS_W*leaf+:BIAS_W];
-      assign distance  = llr_dist_s3[DIST_W*leaf+:DIST_W];
-      assign from_bias = {2'b00, distance} - {2'b00, bias[DIST_W-1:0]};
-      assign from_max  = {2'b00, distance} - {2'b00, DIST_MAX};
+      assign bias = llr_bias_s3[BIAS_W*leaf+:BIAS_W];
+      assign distance = llr_dist_s3[DIST_W*leaf+:DIST_W];
+      assign from_bias = {{METRIC_PAD{1'b0}}, distance} - {{METRIC_PAD{1'b0}}, bias[DIST_W-1:0]};
+      assign from_max = {{METRIC_PAD{1'b0}}, distance} - {{METRIC_PAD{1'b0}}, DIST_MAX};
 
       always @(posedge clk) begin
         llr_metric_s4[MW*leaf+:MW] <= (|bias[BIAS_W-1:DIST_W]) ? from_max : from_bias;

@@ -5,12 +5,18 @@
 module ms_llr_min16 #(
     parameter WIDTH = 22
 ) (
-    input  wire                clk,
-    input  wire [16*WIDTH-1:0] din,
-    output wire [   WIDTH-1:0] dout
+    clk,
+    din,
+    dout
 );
 
+  localparam QUAD = 4;
   localparam QUADS = 4;
+  localparam INPUTS = QUAD * QUADS;
+
+  input wire clk;
+  input wire [INPUTS*WIDTH-1:0] din;
+  output wire [WIDTH-1:0] dout;
 
   genvar quad;
 
@@ -18,7 +24,7 @@ module ms_llr_min16 #(
   // a stage holds a single compare. A tie goes to the lower index, which
   // keeps the pick one-hot.
   function [WIDTH-1:0] smallest;
-    input [4*WIDTH-1:0] values;
+    input [QUAD*WIDTH-1:0] values;
     reg [WIDTH-1:0] a;
     reg [WIDTH-1:0] b;
     reg [WIDTH-1:0] c;
@@ -55,7 +61,7 @@ module ms_llr_min16 #(
   generate
     for (quad = 0; quad < QUADS; quad = quad + 1) begin : g_quad
       always @(posedge clk) begin
-        llr_quad_q[WIDTH*quad+:WIDTH] <= smallest(din[4*WIDTH*quad+:4*WIDTH]);
+        llr_quad_q[WIDTH*quad+:WIDTH] <= smallest(din[QUAD*WIDTH*quad+:QUAD*WIDTH]);
       end
     end
   endgenerate

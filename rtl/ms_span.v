@@ -3,27 +3,46 @@
 // ============================================================================
 
 module ms_span (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire          rot_vec_valid,
-    input  wire          rot_vec_marker,
-    input  wire [  15:0] rot_vec_info,
-    input  wire [   7:0] rot_vec_index,
-    input  wire [ 159:0] rot_vec_y,
-    input  wire [ 511:0] rot_vec_r,
-    output wire          span_leaf_valid,
-    output wire [   1:0] span_leaf_group,
-    output wire [ 639:0] span_leaf_x,
-    output wire [ 319:0] span_leaf_dist,
-    output wire [  15:0] span_leaf_ok,
-    output wire          span_vec_marker,
-    output wire [  15:0] span_vec_info,
-    output wire [   7:0] span_vec_index,
-    output wire [  48:0] span_vec_side
+    clk,
+    rst_n,
+    regs_slot_desc,
+    rot_vec_valid,
+    rot_vec_marker,
+    rot_vec_info,
+    rot_vec_index,
+    rot_vec_y,
+    rot_vec_r,
+    span_leaf_valid,
+    span_leaf_group,
+    span_leaf_x,
+    span_leaf_dist,
+    span_leaf_ok,
+    span_vec_marker,
+    span_vec_info,
+    span_vec_index,
+    span_vec_side
 );
 
   `include "ms_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire rot_vec_valid;
+  input wire rot_vec_marker;
+  input wire [MS_TINFO_W-1:0] rot_vec_info;
+  input wire [MS_VEC_IDX_W-1:0] rot_vec_index;
+  input wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  input wire [MS_RREC_W-1:0] rot_vec_r;
+  output wire span_leaf_valid;
+  output wire [MS_SPAN_GROUP_W-1:0] span_leaf_group;
+  output wire [MS_LANES*MS_MAX_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  output wire [MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
+  output wire [MS_LANES-1:0] span_leaf_ok;
+  output wire span_vec_marker;
+  output wire [MS_TINFO_W-1:0] span_vec_info;
+  output wire [MS_VEC_IDX_W-1:0] span_vec_index;
+  output wire [MS_VSIDE_W-1:0] span_vec_side;
 
   // --------------------------------------------------------------------------
   // Pipeline plan
@@ -34,6 +53,8 @@ module ms_span (
   // stage offsets of ms_span_level. The levels of one layer run side by side
   // because the real form of R has no coupling inside a layer.
   localparam LANES = MS_LANES;
+  localparam LAYERS = MS_MAX_LAYERS;
+  localparam TOP_LAYER = LAYERS - 1;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam SLOT_W = MS_SPAN_SLOT_W;
   localparam RADIX_W = MS_SPAN_RADIX_W;
@@ -44,14 +65,14 @@ module ms_span (
   localparam DIST_BUS_W = LANES * MS_DIST_W;
   localparam QUOT_BUS_W = LANES * SLOT_W;
   localparam RANK_BUS_W = LANES * RANK_W;
-  localparam LEVEL_W = 1 + 2 + MS_R_W + MS_RECIP_W + MS_LZ_W;
+  localparam LEVEL_W = 1 + MS_D_MOD_W + MS_R_W + MS_RECIP_W + MS_LZ_W;
   localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_VSIDE_W;
   localparam SIDE_AW = $clog2(MS_SPAN_SIDE_DEPTH);
 
   function integer cancel_depth;
     input integer index;
     begin
-      cancel_depth = (index == 3) ? 0 : ((index == 2) ? 2 : 3);
+      cancel_depth = (index == TOP_LAYER) ? 0 : ((index == TOP_LAYER - 1) ? 2 : 3);
     end
   endfunction
 
@@ -60,7 +81,7 @@ module ms_span (
     integer above;
     begin
       layer_start = 0;
-      for (above = 3; above > index; above = above - 1) begin
+      for (above = TOP_LAYER; above > index; above = above - 1) begin
         layer_start = layer_start + cancel_depth(above) + MS_LEVEL_X_LAT;
       end
     end
@@ -74,14 +95,14 @@ module ms_span (
   // --------------------------------------------------------------------------
   // Job parameters of the launch
   // --------------------------------------------------------------------------
-  wire [MS_DESC_W-1:0] span_desc;
-  wire [ MS_D_N_W-1:0] span_layers;
-  wire [          1:0] span_mod;
+  wire [ MS_DESC_W-1:0] span_desc;
+  wire [  MS_D_N_W-1:0] span_layers;
+  wire [MS_D_MOD_W-1:0] span_mod;
   // slang lint_off unused-but-set-net
-  wire                 unused_span_desc;
+  wire                  unused_span_desc;
   // slang lint_on unused-but-set-net
 
-  assign span_desc = regs_slot_desc[{rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W], 9'd0}+:MS_DESC_W];
+  assign span_desc = regs_slot_desc[MS_DESC_W*rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+:MS_DESC_W];
   assign span_layers = span_desc[MS_D_N_LSB+:MS_D_N_W];
   assign span_mod = span_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
 
@@ -141,10 +162,12 @@ module ms_span (
   // Layers
   // --------------------------------------------------------------------------
   // Symbol pairs of layer p at the start of layer j (j < p) and at the
-  // output stage. Index 4 is the output stage.
-  wire [LANE_PAIRS_W-1:0] span_pairs      [0:3] [0:4];
-  wire [  QUOT_BUS_W-1:0] span_quot_out   [0:3];
-  wire [  DIST_BUS_W-1:0] span_dist_out   [0:3];
+  // output stage, which takes index OUT_TAP.
+  localparam OUT_TAP = LAYERS;
+
+  wire [LANE_PAIRS_W-1:0] span_pairs      [0:TOP_LAYER] [0:OUT_TAP];
+  wire [  QUOT_BUS_W-1:0] span_quot_out   [0:TOP_LAYER];
+  wire [  DIST_BUS_W-1:0] span_dist_out   [0:TOP_LAYER];
   wire [  QUOT_BUS_W-1:0] span_first_quot;
 
   genvar lane;
@@ -160,20 +183,20 @@ module ms_span (
   genvar upper;
   genvar hop;
   generate
-    for (layer = 0; layer < 4; layer = layer + 1) begin : g_layer
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
 
-      localparam HIGHER = 3 - layer;
+      localparam HIGHER = TOP_LAYER - layer;
       localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
       localparam START = layer_start(layer);
       localparam DEPTH = cancel_depth(layer);
       localparam LEVEL_START = START + DEPTH;
       localparam OFF_W = (HIGHER > 0) ? HIGHER * MS_RR_OFF_W : 1;
-      localparam OFF_BASE = (layer * (7 - layer)) / 2;
+      localparam OFF_BASE = (layer * (2 * LAYERS - 1 - layer)) / 2;
       localparam ENTRY_W = 2 * RADIX_W + 2 * MS_YP_W + LEVEL_W + OFF_W;
-      localparam FIFO_DEPTH = (layer == 3) ? 2 : ((layer == 2) ? 4 : 8);
+      localparam FIFO_DEPTH = (layer == TOP_LAYER) ? 2 : ((layer == TOP_LAYER - 1) ? 4 : 8);
       localparam X_STAGE = LEVEL_START + MS_LEVEL_X_LAT;
       localparam DIGIT_STAGE = LEVEL_START + MS_LEVEL_RANK_LAT - 2;
-      localparam QUOT_SOURCE = (layer == 3) ? 0 : (layer_start(
+      localparam QUOT_SOURCE = (layer == TOP_LAYER) ? 0 : (layer_start(
           layer + 1
       ) + cancel_depth(
           layer + 1
@@ -209,7 +232,7 @@ module ms_span (
       if (HIGHER > 0) begin : g_off
         assign layer_off = rot_vec_r[MS_RR_OFF_LSB+OFF_BASE*MS_RR_OFF_W+:OFF_W];
       end else begin : g_no_off
-        // Layer 3 cancels nothing, so its entry carries the marker instead
+        // The top layer cancels nothing, so its entry carries the marker
         assign layer_off = rot_vec_marker;
       end
 
@@ -246,7 +269,7 @@ module ms_span (
               layer_entry_radix_real,
               layer_entry_radix_imag} = layer_entry;
 
-      // Only layer 3 starts groups, so the other heads are not watched here
+      // Only the top layer starts groups, so the other heads are not watched
       assign unused_layer = layer_entry_valid;
 
       // ----------------------------------------------------------------------
@@ -317,7 +340,7 @@ module ms_span (
       wire [ 2*RADIX_W-1:0] layer_radix;
       wire [QUOT_BUS_W-1:0] layer_quot_source;
 
-      if (layer == 3) begin : g_first_quot
+      if (layer == TOP_LAYER) begin : g_first_quot
         assign layer_quot_source = span_first_quot;
       end else begin : g_chain_quot
         assign layer_quot_source = span_quot_out[layer+1];
@@ -386,7 +409,7 @@ module ms_span (
       wire [LANES*MS_SYM_X_W-1:0] layer_x_real;
       wire [LANES*MS_SYM_X_W-1:0] layer_x_imag;
 
-      if (layer == 3) begin : g_first_dist
+      if (layer == TOP_LAYER) begin : g_first_dist
         assign layer_dist_in = {DIST_BUS_W{1'b0}};
       end else begin : g_chain_dist
         ms_span_delay #(
@@ -408,7 +431,7 @@ module ms_span (
           .rst_n    (rst_n),
           .in_valid (span_valid[LEVEL_START]),
           .in_active(layer_level[LEVEL_W-1]),
-          .in_mod   (layer_level[LEVEL_W-2-:2]),
+          .in_mod   (layer_level[LEVEL_W-2-:MS_D_MOD_W]),
           .in_diag  (layer_level[MS_RECIP_W+MS_LZ_W+:MS_R_W]),
           .in_recip (layer_level[MS_LZ_W+:MS_RECIP_W]),
           .in_lz    (layer_level[MS_LZ_W-1:0]),
@@ -426,7 +449,7 @@ module ms_span (
           .rst_n    (rst_n),
           .in_valid (span_valid[LEVEL_START]),
           .in_active(layer_level[LEVEL_W-1]),
-          .in_mod   (layer_level[LEVEL_W-2-:2]),
+          .in_mod   (layer_level[LEVEL_W-2-:MS_D_MOD_W]),
           .in_diag  (layer_level[MS_RECIP_W+MS_LZ_W+:MS_R_W]),
           .in_recip (layer_level[MS_LZ_W+:MS_RECIP_W]),
           .in_lz    (layer_level[MS_LZ_W-1:0]),
@@ -479,7 +502,7 @@ module ms_span (
         )-X_STAGE-1)*LANE_PAIRS_W+:LANE_PAIRS_W];
       end
 
-      assign span_pairs[layer][4] = layer_line[(LINE-1)*LANE_PAIRS_W+:LANE_PAIRS_W];
+      assign span_pairs[layer][OUT_TAP] = layer_line[(LINE-1)*LANE_PAIRS_W+:LANE_PAIRS_W];
 
     end
   endgenerate
@@ -496,12 +519,10 @@ module ms_span (
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ok
       assign span_ok_early[lane] = ~|span_quot_out[0][lane*SLOT_W+:SLOT_W] & ~span_marker[OK_STAGE];
 
-      assign span_leaf_x[lane*4*PAIR_W+:4*PAIR_W] = {
-        span_pairs[3][4][lane*PAIR_W+:PAIR_W],
-        span_pairs[2][4][lane*PAIR_W+:PAIR_W],
-        span_pairs[1][4][lane*PAIR_W+:PAIR_W],
-        span_pairs[0][4][lane*PAIR_W+:PAIR_W]
-      };
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_leaf_x
+        assign span_leaf_x[(lane*LAYERS+layer)*PAIR_W+:PAIR_W] =
+            span_pairs[layer][OUT_TAP][lane*PAIR_W+:PAIR_W];
+      end
     end
   endgenerate
 

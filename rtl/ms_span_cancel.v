@@ -5,15 +5,15 @@
 module ms_span_cancel #(
     parameter HIGHER = 1
 ) (
-    input  wire                  clk,
-    input  wire                  rst_n,
-    input  wire                  in_valid,
-    input  wire [HIGHER*160-1:0] in_x,
-    input  wire [ HIGHER*32-1:0] in_off,
-    input  wire [          19:0] in_y_real,
-    input  wire [          19:0] in_y_imag,
-    output wire [         383:0] out_e_real,
-    output wire [         383:0] out_e_imag
+    clk,
+    rst_n,
+    in_valid,
+    in_x,
+    in_off,
+    in_y_real,
+    in_y_imag,
+    out_e_real,
+    out_e_imag
 );
 
   `include "ms_defs.vh"
@@ -24,15 +24,25 @@ module ms_span_cancel #(
   // for one layer above and three for more.
   localparam LANES = MS_LANES;
   localparam PAIR_W = 2 * MS_SYM_X_W;
-  localparam TERM_W = 21;
-  localparam PART_W = 22;
+  localparam TERM_W = MS_R_W + MS_SYM_X_W;
+  localparam PART_W = TERM_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [HIGHER*LANES*PAIR_W-1:0] in_x;
+  input wire [HIGHER*MS_RR_OFF_W-1:0] in_off;
+  input wire [MS_YP_W-1:0] in_y_real;
+  input wire [MS_YP_W-1:0] in_y_imag;
+  output wire [LANES*MS_E_W-1:0] out_e_real;
+  output wire [LANES*MS_E_W-1:0] out_e_imag;
 
   // --------------------------------------------------------------------------
   // Stage valids and levels
   // --------------------------------------------------------------------------
-  reg               cancel_valid_s1;
-  reg signed [19:0] cancel_y_real_s1;
-  reg signed [19:0] cancel_y_imag_s1;
+  reg                      cancel_valid_s1;
+  reg signed [MS_YP_W-1:0] cancel_y_real_s1;
+  reg signed [MS_YP_W-1:0] cancel_y_imag_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -77,19 +87,23 @@ module ms_span_cancel #(
       // Re r x_re - Im r x_im and Im r x_re + Re r x_im. The products are
       // 16x5, so both with their sum take less than one 16x16 multiply.
       for (layer = 0; layer < HIGHER; layer = layer + 1) begin : g_term
-        wire        [ 4:0] term_x_real_bits;
-        wire        [ 4:0] term_x_imag_bits;
-        wire signed [15:0] term_x_real;
-        wire signed [15:0] term_x_imag;
-        wire signed [15:0] term_r_real;
-        wire signed [15:0] term_r_imag;
+        wire        [MS_SYM_X_W-1:0] term_x_real_bits;
+        wire        [MS_SYM_X_W-1:0] term_x_imag_bits;
+        wire signed [    MS_R_W-1:0] term_x_real;
+        wire signed [    MS_R_W-1:0] term_x_imag;
+        wire signed [    MS_R_W-1:0] term_r_real;
+        wire signed [    MS_R_W-1:0] term_r_imag;
 
         assign term_x_real_bits = in_x[(lane*HIGHER+layer)*PAIR_W+MS_SYM_X_W+:MS_SYM_X_W];
         assign term_x_imag_bits = in_x[(lane*HIGHER+layer)*PAIR_W+:MS_SYM_X_W];
-        assign term_x_real = $signed({{11{term_x_real_bits[4]}}, term_x_real_bits});
-        assign term_x_imag = $signed({{11{term_x_imag_bits[4]}}, term_x_imag_bits});
-        assign term_r_real = $signed(in_off[layer*32+:16]);
-        assign term_r_imag = $signed(in_off[layer*32+16+:16]);
+        assign term_x_real = $signed(
+            {{(MS_R_W - MS_SYM_X_W) {term_x_real_bits[MS_SYM_X_W-1]}}, term_x_real_bits}
+        );
+        assign term_x_imag = $signed(
+            {{(MS_R_W - MS_SYM_X_W) {term_x_imag_bits[MS_SYM_X_W-1]}}, term_x_imag_bits}
+        );
+        assign term_r_real = $signed(in_off[layer*MS_RR_OFF_W+:MS_R_W]);
+        assign term_r_imag = $signed(in_off[layer*MS_RR_OFF_W+MS_R_W+:MS_R_W]);
 
         assign lane_term_real[layer] = term_r_real * term_x_real - term_r_imag * term_x_imag;
         assign lane_term_imag[layer] = term_r_imag * term_x_real + term_r_real * term_x_imag;
@@ -111,14 +125,14 @@ module ms_span_cancel #(
         always @(posedge clk) begin
           if (cancel_valid_s1) begin
             lane_e_real_s2 <= $signed(
-                {{4{cancel_y_real_s1[19]}}, cancel_y_real_s1}
+                {{(MS_E_W - MS_YP_W) {cancel_y_real_s1[MS_YP_W-1]}}, cancel_y_real_s1}
             ) - $signed(
-                {{3{lane_term_real_s1[0][TERM_W-1]}}, lane_term_real_s1[0]}
+                {{(MS_E_W - TERM_W) {lane_term_real_s1[0][TERM_W-1]}}, lane_term_real_s1[0]}
             );
             lane_e_imag_s2 <= $signed(
-                {{4{cancel_y_imag_s1[19]}}, cancel_y_imag_s1}
+                {{(MS_E_W - MS_YP_W) {cancel_y_imag_s1[MS_YP_W-1]}}, cancel_y_imag_s1}
             ) - $signed(
-                {{3{lane_term_imag_s1[0][TERM_W-1]}}, lane_term_imag_s1[0]}
+                {{(MS_E_W - TERM_W) {lane_term_imag_s1[0][TERM_W-1]}}, lane_term_imag_s1[0]}
             );
           end
         end
@@ -149,12 +163,12 @@ module ms_span_cancel #(
         always @(posedge clk) begin
           if (cancel_valid_s1) begin
             lane_u_real_s2 <= $signed(
-                {{2{cancel_y_real_s1[19]}}, cancel_y_real_s1}
+                {{(PART_W - MS_YP_W) {cancel_y_real_s1[MS_YP_W-1]}}, cancel_y_real_s1}
             ) - $signed(
                 {lane_term_real_s1[0][TERM_W-1], lane_term_real_s1[0]}
             );
             lane_u_imag_s2 <= $signed(
-                {{2{cancel_y_imag_s1[19]}}, cancel_y_imag_s1}
+                {{(PART_W - MS_YP_W) {cancel_y_imag_s1[MS_YP_W-1]}}, cancel_y_imag_s1}
             ) - $signed(
                 {lane_term_imag_s1[0][TERM_W-1], lane_term_imag_s1[0]}
             );
@@ -171,14 +185,14 @@ module ms_span_cancel #(
           end
           if (g_valid.cancel_valid_s2) begin
             lane_e_real_s3 <= $signed(
-                {{2{lane_u_real_s2[PART_W-1]}}, lane_u_real_s2}
+                {{(MS_E_W - PART_W) {lane_u_real_s2[PART_W-1]}}, lane_u_real_s2}
             ) - $signed(
-                {{2{lane_v_real_s2[PART_W-1]}}, lane_v_real_s2}
+                {{(MS_E_W - PART_W) {lane_v_real_s2[PART_W-1]}}, lane_v_real_s2}
             );
             lane_e_imag_s3 <= $signed(
-                {{2{lane_u_imag_s2[PART_W-1]}}, lane_u_imag_s2}
+                {{(MS_E_W - PART_W) {lane_u_imag_s2[PART_W-1]}}, lane_u_imag_s2}
             ) - $signed(
-                {{2{lane_v_imag_s2[PART_W-1]}}, lane_v_imag_s2}
+                {{(MS_E_W - PART_W) {lane_v_imag_s2[PART_W-1]}}, lane_v_imag_s2}
             );
           end
         end

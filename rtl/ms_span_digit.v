@@ -3,12 +3,12 @@
 // ============================================================================
 
 module ms_span_digit (
-    input  wire        clk,
-    input  wire        in_valid,
-    input  wire [95:0] in_quot,
-    input  wire [ 4:0] in_radix,
-    output wire [63:0] out_rank,
-    output wire [95:0] out_quot
+    clk,
+    in_valid,
+    in_quot,
+    in_radix,
+    out_rank,
+    out_quot
 );
 
   `include "ms_defs.vh"
@@ -16,6 +16,13 @@ module ms_span_digit (
   localparam LANES = MS_LANES;
   localparam QW = MS_SPAN_SLOT_W;
   localparam RW = MS_SPAN_RANK_W;
+
+  input wire clk;
+  input wire in_valid;
+  input wire [LANES*QW-1:0] in_quot;
+  input wire [MS_SPAN_RADIX_W-1:0] in_radix;
+  output wire [LANES*RW-1:0] out_rank;
+  output wire [LANES*QW-1:0] out_quot;
 
   // Restoring division of a six-bit quotient by the radix. The radix of a
   // valid level is 1 to 16, so the remainder always fits the rank.

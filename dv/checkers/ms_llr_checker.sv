@@ -3,46 +3,71 @@
 // ============================================================================
 
 module ms_llr_checker #(
-    parameter int ITERATIVE = 0
+    parameter int ITERATIVE = 0,
+    parameter int REC_DEPTH = 8
 ) (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         span_leaf_valid,
-    input logic [  1:0] span_leaf_group,
-    input logic [ 15:0] span_leaf_ok,
-    input logic         span_vec_marker,
-    input logic         llr_vec_valid,
-    input logic         llr_vec_marker,
-    input logic [ 15:0] llr_vec_info,
-    input logic [  7:0] llr_vec_index,
-    input logic [255:0] llr_vec_llr,
-    input logic [ 31:0] llr_vec_clip,
-    input logic [ 31:0] llr_vec_miss,
-    input logic [  7:0] llr_vec_perm,
-    input logic         llr_in_start,
-    input logic         llr_fill_active,
-    input logic         llr_rec_read,
-    input logic [  3:0] llr_rec_wr_q,
-    input logic [  3:0] llr_rec_rd_q
+    clk,
+    rst_n,
+    span_leaf_valid,
+    span_leaf_group,
+    span_leaf_ok,
+    span_vec_marker,
+    llr_vec_valid,
+    llr_vec_marker,
+    llr_vec_info,
+    llr_vec_index,
+    llr_vec_llr,
+    llr_vec_clip,
+    llr_vec_miss,
+    llr_vec_perm,
+    llr_in_start,
+    llr_fill_active,
+    llr_rec_read,
+    llr_rec_wr_q,
+    llr_rec_rd_q
 );
+
+  `include "ms_defs.vh"
 
   // Group 0 at the input to the output pulse: three more groups, the leaf
   // stages (three more with the a-priori term), two tree stages, the
   // accumulator, five final stages and the output register
   localparam int LATENCY = (ITERATIVE != 0) ? 19 : 16;
-  localparam int REC_DEPTH = 8;
-  localparam logic [1:0] GROUP_FIRST = 2'd0;
-  localparam logic [1:0] GROUP_LAST = 2'd3;
+  localparam int REC_PTR_W = $clog2(REC_DEPTH) + 1;
+  localparam int FIELDS_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_LLR_BITS * MS_LLR_W
+      + 2 * MS_LLR_BITS + MS_VSIDE_PERM_W;
+  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
+  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
 
-  logic               vector_group;
-  logic [        3:0] rec_used;
-  logic [        2:0] recent_start;
-  logic [LATENCY-1:0] start_line;
-  logic [LATENCY-1:0] marker_line;
-  logic               last_valid;
-  logic [        2:0] recent_valid;
-  logic [      352:0] output_fields;
-  logic [        1:0] last_group;
+  input logic clk;
+  input logic rst_n;
+  input logic span_leaf_valid;
+  input logic [MS_SPAN_GROUP_W-1:0] span_leaf_group;
+  input logic [MS_LANES-1:0] span_leaf_ok;
+  input logic span_vec_marker;
+  input logic llr_vec_valid;
+  input logic llr_vec_marker;
+  input logic [MS_TINFO_W-1:0] llr_vec_info;
+  input logic [MS_VEC_IDX_W-1:0] llr_vec_index;
+  input logic [MS_LLR_BITS*MS_LLR_W-1:0] llr_vec_llr;
+  input logic [MS_LLR_BITS-1:0] llr_vec_clip;
+  input logic [MS_LLR_BITS-1:0] llr_vec_miss;
+  input logic [MS_VSIDE_PERM_W-1:0] llr_vec_perm;
+  input logic llr_in_start;
+  input logic llr_fill_active;
+  input logic llr_rec_read;
+  input logic [REC_PTR_W-1:0] llr_rec_wr_q;
+  input logic [REC_PTR_W-1:0] llr_rec_rd_q;
+
+  logic                       vector_group;
+  logic [      REC_PTR_W-1:0] rec_used;
+  logic [                2:0] recent_start;
+  logic [        LATENCY-1:0] start_line;
+  logic [        LATENCY-1:0] marker_line;
+  logic                       last_valid;
+  logic [                2:0] recent_valid;
+  logic [       FIELDS_W-1:0] output_fields;
+  logic [MS_SPAN_GROUP_W-1:0] last_group;
 
   assign vector_group = span_leaf_valid && !span_vec_marker;
   assign rec_used = llr_rec_wr_q - llr_rec_rd_q;
@@ -82,14 +107,14 @@ module ms_llr_checker #(
   a_vector_groups_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
       vector_group && span_leaf_group != GROUP_LAST |=>
-      vector_group && span_leaf_group == last_group + 2'd1)
+      vector_group && span_leaf_group == last_group + 1'b1)
   else $error("vector group %0d is not followed by the next group", last_group);
 
   a_groups_in_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       span_leaf_valid && span_leaf_group != GROUP_FIRST |->
-      last_valid && last_group == span_leaf_group - 2'd1)
-  else $error("group %0d does not follow group %0d", span_leaf_group, span_leaf_group - 2'd1);
+      last_valid && last_group == span_leaf_group - 1'b1)
+  else $error("group %0d does not follow group %0d", span_leaf_group, span_leaf_group - 1'b1);
 
   a_item_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> recent_start == '0)
@@ -112,7 +137,7 @@ module ms_llr_checker #(
   else $error("record queue overflows");
 
   a_rec_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_read |-> rec_used != 4'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_read |-> rec_used != '0)
   else $error("record read from an empty queue");
 
   a_rec_range :
@@ -167,7 +192,8 @@ module ms_llr_checker #(
 endmodule
 
 bind ms_llr ms_llr_checker #(
-    .ITERATIVE(ITERATIVE)
+    .ITERATIVE(ITERATIVE),
+    .REC_DEPTH(REC_DEPTH)
 ) u_ms_llr_checker (
     .clk            (clk),
     .rst_n          (rst_n),

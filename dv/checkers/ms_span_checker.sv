@@ -9,19 +9,37 @@ module ms_span_checker #(
     parameter int LATENCY   = 34,
     parameter int SIDE_READ = 31
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        rot_vec_valid,
-    input logic        rot_vec_marker,
-    input logic        span_leaf_valid,
-    input logic [ 1:0] span_leaf_group,
-    input logic [15:0] span_leaf_ok,
-    input logic        span_vec_marker,
-    input logic [15:0] span_vec_info,
-    input logic [ 7:0] span_vec_index,
-    input logic [48:0] span_vec_side,
-    input logic        span_side_read
+    clk,
+    rst_n,
+    rot_vec_valid,
+    rot_vec_marker,
+    span_leaf_valid,
+    span_leaf_group,
+    span_leaf_ok,
+    span_vec_marker,
+    span_vec_info,
+    span_vec_index,
+    span_vec_side,
+    span_side_read
 );
+
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rot_vec_valid;
+  input logic rot_vec_marker;
+  input logic span_leaf_valid;
+  input logic [MS_SPAN_GROUP_W-1:0] span_leaf_group;
+  input logic [MS_LANES-1:0] span_leaf_ok;
+  input logic span_vec_marker;
+  input logic [MS_TINFO_W-1:0] span_vec_info;
+  input logic [MS_VEC_IDX_W-1:0] span_vec_index;
+  input logic [MS_VSIDE_W-1:0] span_vec_side;
+  input logic span_side_read;
+
+  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
+  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
 
   logic [7:0] since_reset;
   logic       first_group;
@@ -36,7 +54,7 @@ module ms_span_checker #(
     end
   end
 
-  assign first_group = span_leaf_valid && span_leaf_group == 2'd0;
+  assign first_group = span_leaf_valid && span_leaf_group == GROUP_FIRST;
   assign settled     = since_reset >= 8'(LATENCY);
 
   // --------------------------------------------------------------------------
@@ -76,14 +94,15 @@ module ms_span_checker #(
 
   a_group_next :
   assert property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid && span_leaf_group != 2'd3 |=>
+    span_leaf_valid && span_leaf_group != GROUP_LAST |=>
       span_leaf_valid && span_leaf_group == $past(
       span_leaf_group
-  ) + 2'd1);
+  ) + 1'b1);
 
   a_group_start :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !span_leaf_valid || span_leaf_group == 2'd3 |=> !span_leaf_valid || span_leaf_group == 2'd0);
+    !span_leaf_valid || span_leaf_group == GROUP_LAST |=>
+      !span_leaf_valid || span_leaf_group == GROUP_FIRST);
 
   a_leaf_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -97,7 +116,7 @@ module ms_span_checker #(
   // --------------------------------------------------------------------------
   a_side_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid && span_leaf_group != 2'd0 |->
+    span_leaf_valid && span_leaf_group != GROUP_FIRST |->
       $stable(
       {span_vec_marker, span_vec_info, span_vec_index, span_vec_side}
   ));
@@ -111,25 +130,25 @@ module ms_span_checker #(
 
   a_marker_no_leaves :
   assert property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid && span_vec_marker |-> span_leaf_ok == 16'h0);
+    span_leaf_valid && span_vec_marker |-> span_leaf_ok == '0);
 
   // Valid slots are the ones below the leaf count, so they form a prefix
   a_ok_prefix :
   assert property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid |-> (span_leaf_ok & (span_leaf_ok + 16'd1)) == 16'h0);
+    span_leaf_valid |-> (span_leaf_ok & (span_leaf_ok + 1'b1)) == '0);
 
   a_ok_prefix_groups :
   assert property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid && span_leaf_group != 2'd0 && $past(
+    span_leaf_valid && span_leaf_group != GROUP_FIRST && $past(
       span_leaf_ok
-  ) != 16'hFFFF |-> span_leaf_ok == 16'h0);
+  ) != '1 |-> span_leaf_ok == '0);
 
   c_marker :
   cover property (@(posedge clk) disable iff (!rst_n) first_group && span_vec_marker);
 
   c_full_list :
   cover property (@(posedge clk) disable iff (!rst_n)
-    span_leaf_valid && span_leaf_group == 2'd3 && span_leaf_ok == 16'hFFFF);
+    span_leaf_valid && span_leaf_group == GROUP_LAST && span_leaf_ok == '1);
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) rot_vec_valid && $past(rot_vec_valid, 4));
@@ -140,48 +159,60 @@ endmodule
 // One level
 // ----------------------------------------------------------------------------
 module ms_span_level_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         acc_valid,
-    input logic [319:0] in_dist,
-    input logic [319:0] out_dist,
-    input logic         x_valid,
-    input logic         x_active,
-    input logic [  1:0] x_mod,
-    input logic [ 79:0] out_x
+    clk,
+    rst_n,
+    acc_valid,
+    in_dist,
+    out_dist,
+    x_valid,
+    x_active,
+    x_mod,
+    out_x
 );
 
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic acc_valid;
+  input logic [MS_LANES*MS_DIST_W-1:0] in_dist;
+  input logic [MS_LANES*MS_DIST_W-1:0] out_dist;
+  input logic x_valid;
+  input logic x_active;
+  input logic [MS_D_MOD_W-1:0] x_mod;
+  input logic [MS_LANES*MS_SYM_X_W-1:0] out_x;
+
   // The slicer's modulation is one stage ahead of its symbol
-  logic        [1:0] x_mod_q;
-  logic signed [5:0] x_limit;
+  logic        [MS_D_MOD_W-1:0] x_mod_q;
+  logic signed [  MS_SYM_X_W:0] x_limit;
 
   always_ff @(posedge clk) begin
     x_mod_q <= x_mod;
   end
 
-  assign x_limit = 6'((2 << x_mod_q) - 1);
+  assign x_limit = (MS_SYM_X_W + 1)'((2 << x_mod_q) - 1);
 
   genvar lane;
   generate
-    for (lane = 0; lane < 16; lane++) begin : g_lane
+    for (lane = 0; lane < MS_LANES; lane++) begin : g_lane
       // Distances never decrease along a path
       a_dist_monotonic :
       assert property (@(posedge clk) disable iff (!rst_n)
-        acc_valid |=> out_dist[lane*20+:20] >= $past(
-          in_dist[lane*20+:20]
+        acc_valid |=> out_dist[lane*MS_DIST_W+:MS_DIST_W] >= $past(
+          in_dist[lane*MS_DIST_W+:MS_DIST_W]
       ));
 
       a_x_legal :
       assert property (@(posedge clk) disable iff (!rst_n)
-        x_valid && x_active |-> out_x[lane*5] && $signed(
-          out_x[lane*5+:5]
+        x_valid && x_active |-> out_x[lane*MS_SYM_X_W] && $signed(
+          out_x[lane*MS_SYM_X_W+:MS_SYM_X_W]
       ) <= x_limit && $signed(
-          out_x[lane*5+:5]
+          out_x[lane*MS_SYM_X_W+:MS_SYM_X_W]
       ) >= -x_limit);
 
       a_x_inactive :
       assert property (@(posedge clk) disable iff (!rst_n)
-        x_valid && !x_active |-> out_x[lane*5+:5] == 5'd0);
+        x_valid && !x_active |-> out_x[lane*MS_SYM_X_W+:MS_SYM_X_W] == '0);
     end
   endgenerate
 

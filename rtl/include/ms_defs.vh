@@ -350,6 +350,14 @@ localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
 localparam MS_ROT_LATENCY      = 12;
 
+// ms_llr: bits of one layer position at 256-QAM and of a vector, a leaf
+// metric with room for the sentinel, and the 1/sigma^2 mantissa with its
+// leading one
+localparam MS_LLR_POS_BITS     = 8;
+localparam MS_LLR_BITS         = MS_MAX_LAYERS * MS_LLR_POS_BITS;
+localparam MS_LLR_CAND_W       = MS_METRIC_W + 1;
+localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
+
 // ----------------------------------------------------------------------------
 // ms_sqrd
 // ----------------------------------------------------------------------------
