@@ -42,7 +42,7 @@ apb_pready         out    1      Ready
 apb_pslverr        out    1      Error response
 axi_awid           out    5      Write ID, always 0
 axi_awaddr         out    40     Write address
-axi_awlen          out    8      Beats minus one, at most 15
+axi_awlen          out    8      Beats minus one
 axi_awsize         out    3      Always 5 (32 bytes)
 axi_awburst        out    2      Always INCR
 axi_awcache        out    4      Always 0011
@@ -58,9 +58,9 @@ axi_bid            in     5
 axi_bresp          in     2
 axi_bvalid         in     1
 axi_bready         out    1
-axi_arid           out    5      Read tag, 0 to 31
+axi_arid           out    5      Read tag
 axi_araddr         out    40     32-byte aligned
-axi_arlen          out    8      Beats minus one, at most 15
+axi_arlen          out    8      Beats minus one
 axi_arsize         out    3      Always 5
 axi_arburst        out    2      Always INCR
 axi_arcache        out    4      Always 0011
@@ -108,9 +108,10 @@ axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apri_tready and
 extr_tvalid are low and irq is low. No port accepts a transfer during that time.
 An APB access that starts in the first cycle after rst_n rises is held with
 apb_pready low until the internal release and then completes normally, reading
-reset values. The AXI interconnect and the stream peers must be reset together
-with the block, because AXI gives no way to retire a transaction whose master
-has lost its state.
+reset values. The AXI interconnect must be reset together with the block,
+because AXI gives no way to retire a transaction whose master has lost its
+state. The decoder is normally reset with the block as well, and section 9.4
+states what the streams do when it is not.
 
 4 Registers
 ===========
@@ -181,8 +182,7 @@ jobs already fetched run to completion. Writing 1 to bit 1 aborts the ring
 round robin, and 0 counts as 1. A weight change takes effect at the next grant.
 
 RW/L registers are locked while the ring is enabled or busy (STATUS bit 3: a
-fetched, started or completing job of the ring exists). A write to a locked
-register has no effect and gets apb_pslverr.
+fetched, started or completing job of the ring exists).
 
 4.4 Job Slot Registers
 ----------------------
@@ -209,9 +209,6 @@ Bit    Name                Event
 12     ERROR               The error log recorded an error
 =====  ==================  ====================================================
 
-If an event and a clearing write to the same bit fall in one cycle, the bit
-stays set.
-
 4.6 Error Log
 -------------
 
@@ -231,7 +228,9 @@ Bits   Field         Meaning
 
 ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. An
 error that occurs in the same cycle as a clear is counted and logged after
-the clear.
+the clear. When several errors reach the log in one cycle, all are counted and
+the first in the order read, write, framing, descriptor fetch, completion
+write is logged.
 
 5 Descriptors and Completions
 =============================
@@ -384,14 +383,14 @@ level. A positive value favours bit 0.
 7 AXI4 Usage
 ============
 
-All bursts are INCR of 32-byte beats. Reads are whole beats: a run that starts
+Reads are whole beats: a run that starts
 or ends inside a beat reads the whole beat. A burst never exceeds 16 beats and
 never crosses a 4 KB boundary, so a run or context block that crosses a page
 is split there. Descriptor fetches are single bursts of 2 beats.
 
 Reads use ARID 0 to 31, one per burst in flight, so at most 32 read bursts are
 in flight. Read data may return in any order across IDs and interleaved beat by
-beat. rready is high whenever the block is out of reset. Writes all use AWID 0,
+beat. rready is high whenever the block is out of reset. Writes all use one ID,
 so their responses return in issue order. At most 16 write bursts await a
 response. Write strobes are set for exactly the bytes of the run, so the first
 and last beats of an LLR run can be partial. Completion records are full beats.
@@ -437,11 +436,13 @@ moves past the failed record when the next record is written.
 8.2 Abort
 ---------
 
-Writing 1 to CTRL bit 1 aborts a ring. From that cycle the ring gets no grant.
+Writing 1 to CTRL bit 1 aborts a ring and disables it, whatever the same write
+puts in bit 0. From that cycle the ring gets no grant, and a CTRL write that
+sets bit 0 leaves it disabled until the abort has finished.
 Every job of the ring that is running, waiting in the prefetch queue or still
 being fetched is killed. Each completes in its turn with ABORTED, after its
 outstanding reads and writes have drained and its stream frames have been
-passed (section 9). Then ABORT_DONE[r] is set, the ring is disabled and STATUS
+passed (section 9.1). Then ABORT_DONE[r] is set and STATUS
 bit 1 drops. An abort of a ring with no job in flight sets ABORT_DONE[r] at once.
 
 8.3 Concurrent Requests
@@ -455,13 +456,16 @@ Case                                       Outcome
 =========================================  =====================================
 PROD write while the ring is fetched       The fetch in flight is unaffected.
                                            Later grants see the new PROD.
-Abort while a completion of the ring is    A record already handed to the write
-being written                              engine completes with its status.
+Abort during a record write of the ring    A record already handed to the write
+                                           engine completes with its status.
                                            ABORT_DONE waits for its response.
-Write to a locked ring register            No effect, PSLVERR (section 4.3).
+Write to a locked ring register            Refused as given in section 4.1.
+CTRL write setting bit 0 and a ring halt   The later one decides. The halt
+                                           disables the ring and sets HALTED,
+                                           the write enables it and clears
+                                           HALTED. In the same cycle the halt
+                                           wins.
 Jobs of different rings in the pipeline    Each unit takes them in start order.
-                                           Completions are in start order, so
-                                           in order per ring.
 FENCE job                                  Starts in its turn, holds its slot
                                            and issues its first read only after
                                            the write response of every earlier
@@ -475,7 +479,7 @@ Error and abort on the same job            The event that reaches the slot
                                            response lie within 8 cycles of each
                                            other.
 Several errors in one job                  The first gives the status and
-                                           address. All are counted in the log.
+                                           address.
 Two rings granted in round robin           Weighted round robin in ring order
                                            0, 1, 2, 3 over enabled rings with
                                            work and a free prefetch entry.
@@ -485,11 +489,14 @@ Event and W1C clear on one status bit      The bit stays set.
 9 Streams of the Iterative Build
 ================================
 
+9.1 Frames
+----------
+
 Both streams carry LLRs in processing order, one frame per tile closed by
 TLAST. A frame holds the tile's 168 vectors symbol by symbol and subcarrier by
-subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The LLRs are packed eight to a beat, first in bits
-7:0, and the last beat of a frame is padded with zeros. A frame therefore has
-ceil(168 N Q / 8) = 21 N Q beats.
+subcarrier, and each vector's N·Q LLRs in layer and bit order as in memory. The
+LLRs are packed eight to a beat, first in bits 7:0. A frame therefore has
+168 N Q / 8 = 21 N Q beats.
 
 Only ring 0 may carry jobs with APRIORI or STREAM_OUT, so the frame order is
 the order in which software posted those jobs. A job that starts valid owns
@@ -500,22 +507,61 @@ exactly one frame per RB on each stream it uses, whatever happens to it:
 * a valid stream job that is aborted before its first read still passes one
   killed tile per RB.
 
+A tile of a job without APRIORI takes no frame, and apri_tready stays low
+while no started job owes an a-priori frame.
+
+9.2 Stream Jobs and Their Counts
+--------------------------------
+
 A STREAM_OUT job writes no LLR to memory. LLR_BASE and LLR_PITCH are still
-checked (section 5.2) but not used. Its VECTORS, CLIPPED and MISSING count the
-vectors sent on the stream with their own LLRs, so the zero LLRs of a killed
-tile are not counted. A job with APRIORI alone writes its LLRs to memory as in
-the uplink build.
+checked (section 5.2) but not used. A job with APRIORI alone writes its LLRs
+to memory as in the uplink build.
+
+The VECTORS, CLIPPED and MISSING of a STREAM_OUT job count the vectors sent
+on the extrinsic stream with their own LLRs. When such a job is killed, the
+vectors that entered the search before the kill are sent with their own LLRs
+and every later vector of the job is sent with zero LLRs, the rest of a tile
+killed part way included. The vectors sent with their own LLRs are therefore
+the first K vectors of the job in stream order, and the record counts exactly
+those K vectors and their clipped and missing LLRs. K depends on when the
+kill reaches the search and is left free. The vectors of a tile with a read
+error, and those of a frame cut short by TLAST whose LLRs did not arrive, are
+never among the K.
+
+9.3 A-Priori Framing
+--------------------
 
 A-priori framing is checked on every beat. If TLAST comes before the expected
 last beat, the job fails with FRAMING_ERROR, that beat ends the tile's frame,
 and the next beat starts the next tile's frame. If TLAST is missing on the
 expected last beat, the job fails with FRAMING_ERROR and the input drops beats
-up to and including the next TLAST. A tile of a job without APRIORI takes no
-frame.
+up to and including the next TLAST.
+
+9.4 Reset
+---------
 
 A reset ends both streams at once. The a-priori input drops the beats of a
-frame it has taken and takes no further beat until the internal release, and
-the extrinsic output drops a frame in progress without sending its TLAST.
-After the release both streams start at a frame boundary, with the first frame
-of the first stream job started after the reset, so the decoder must be reset
-together with the block (section 3).
+frame it has taken and takes no further beat until the internal release. The
+extrinsic output drops a frame in progress, so the decoder has received that
+frame's beats up to the reset and never its TLAST. After the release the
+extrinsic output sends nothing until a STREAM_OUT job started after the reset
+sends its first frame, which starts with its first beat. The a-priori input
+takes no beat until an APRIORI job started after the reset owes a frame, and
+then takes the next beat offered as the first beat of that frame.
+
+If only the block is reset and the decoder is not, the block treats the
+decoder's beats as follows:
+
+* the rest of an a-priori frame that the decoder goes on offering waits at
+  the port, also while jobs without APRIORI run;
+* the first APRIORI job after the reset takes that rest as its first frame.
+  If the rest is shorter or longer than the job's frame, the job fails with
+  FRAMING_ERROR by the rules of section 9.3, and the frames after the rest
+  are in step again. If the rest has exactly the length of the job's frame,
+  the job uses it as its a-priori LLRs and no error is reported;
+* the decoder sees an extrinsic frame cut short without TLAST, followed by
+  the first frame of the next STREAM_OUT job.
+
+The block cannot tell the rest of a frame from a new frame. An integrator
+that resets the block alone must therefore also make the decoder withdraw the
+rest of its a-priori frame and discard its partial extrinsic frame.

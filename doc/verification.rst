@@ -36,7 +36,7 @@ ms_tb_apb.svh               APB4 master driver
 ms_tb_software.svh          Driver software: rings, doorbells, completions
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
-ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+ms_tb_frames.svh            A-priori frame plan, extrinsic frames and their counts
 tb_decoder.sv               Self-test of the decoder model and frame check
 ms_tb_case.svh              Case generation and loading
 ms_tb_job.svh               One job and its descriptor fields
@@ -164,9 +164,8 @@ run that met an injected write error response, or shares a beat with such a
 burst, may be counted or not, but only as a whole run. A job that failed a
 framing check takes its counts from the model's run of it, which stops at
 the failed frame, and no run it wrote may hold a vector beyond that point.
-A job that sends its LLRs on the extrinsic stream is only held to the
-model's counts as upper bounds, because memory does not show which of its
-runs were sent.
+A STREAM_OUT job writes no LLR to memory, so a failed one is held to the
+vectors that its extrinsic frames carry instead (section 2.12).
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -235,8 +234,13 @@ check and none failed. Every failed check calls $error, and the thirtieth
 stops the run with TEST FAILED. The assertions of the unit checkers report
 through the simulator's exit code, which the test flow also requires to be
 zero. A cycle watchdog (``+watchdog``) ends a hung
-run with $fatal. The bound port checker asserts the reset behaviour of
-section 3 of the interface specification and the AXI4 handshake and burst
+run with $fatal. Assertions in the top check the reset behaviour of section 3
+of the interface specification: every output of that section low from the
+second edge with rst_n low until the synchronized release (a_quiet_in_reset,
+a_quiet_at_release, a_streams_quiet_in_reset) and rready high from the
+third edge after it (a_rready_high). axi_bready and axi_rready were added to
+a_quiet_at_release later, and with that part reversed the assertion failed
+in top_reset. The bound port checker asserts the AXI4 handshake and burst
 rules. The launch monitor observes one internal net, the vector launch pulse
 of ms_rot (``rot_vec_valid`` with ``rot_vec_marker``), and only the
 throughput test uses it.
@@ -255,7 +259,8 @@ test           run          Sequence: run, throughput, apb, reset,
                             cmpl_error, backpressure, concurrent,
                             read_hold, races, wrr, cmpl_last,
                             fence, stats, err_clear, wrr_change or
-                            apb_reset
+                            apb_reset, and in the iterative build
+                            those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -548,8 +553,9 @@ has not been checked against the macros' own timing views.
 ---------------
 
 top_wrr reads the grant order from the descriptor fetches at the AR port,
-which leave in grant order (interface specification, section 8.1). For each weight setting the test posts every job of the setting at
-once and counts the fetches of each ring. The check window opens 10 cycles
+which leave in grant order (interface specification, section 8.1). For each
+weight setting the test posts every job of the setting at once and counts
+the fetches of each ring. The check window opens 10 cycles
 after the last PROD write and closes with the fetch that takes a ring's last
 posted job, so every ring in it has work. In the window the runs of grants
 must follow ring order 0, 1, 2, 3 over the rings that are enabled and have
@@ -877,7 +883,9 @@ plusarg.
 The decoder offers a-priori beats from a frame plan and takes extrinsic
 beats, each with TVALID or TREADY drawn per cycle. It is reset with the
 block, drops what it was offering, and offers a beat and TREADY in the first
-cycle after the release. For each valid job with APRIORI the sequence plans
+cycle after the release. With skip_reset set by a sequence it is not reset
+and keeps its beat, its plan and its TREADY through a reset of the block
+(iter_reset_alone). For each valid job with APRIORI the sequence plans
 one frame per RB of 21 N Q beats with random LLRs (mostly small values, with
 -128, 127 and zero drawn often). A frame can also be planned short (TLAST
 early) or long (TLAST missing, then extra beats up to a TLAST). Every beat
@@ -897,6 +905,40 @@ of a job that completed OK must be written. At the end, every planned
 a-priori beat must have been taken and used by a job, and no extrinsic beat
 may be missing or left over.
 
+The counts of a failed STREAM_OUT job are checked once all its extrinsic
+beats have arrived. A vector of the job was sent with its own LLRs when the
+model ran it and every byte at the port equals the model's, and with zeros
+when every byte is zero. The vectors with their own LLRs must be the first K
+of the job in stream order and every later vector must be zeros (interface
+specification, section 9.2). VECTORS, CLIPPED and MISSING must equal K and
+the model's clip and miss counts summed over those K vectors. A vector whose
+model LLRs are all zero is both, so K can lie in a range, and the record
+must fit one K in it. The model's run is the one with the job's read errors,
+or the one that stops at the failed frame, so a vector of a tile with a read
+error, or one whose a-priori LLRs never arrived, is never counted. The
+values of K at the seeds of the suite are listed in the following table.
+
+==========================  ====  ==========================  ============
+Test                        Job   Failure                     K / vectors
+==========================  ====  ==========================  ============
+iter_frames_killed          0     SLVERR on y of tile 1       0 / 504
+iter_frames_killed          2     Abort in tile 1             190 / 672
+iter_frames_killed          3     Abort before its first      0 / 504
+                                  read
+iter_tlast_early            0     Early TLAST in tile 1       0 / 504
+iter_tlast_early            4     TLAST on the first beat     0 / 168
+iter_reload_read_error      3     SLVERR on a y' record of    0 / 504
+                                  tile 1
+iter_stream_counts          0     SLVERR on y of tile 3       368 / 672
+iter_stream_counts          1     DECERR on y of tile 2       214 / 672
+iter_stream_counts          2     SLVERR on noise of tile 2   0 / 504
+iter_stream_counts          3     DECERR on y of tile 1       0 / 504
+iter_stream_counts_framing  0     Early TLAST in tile 1       253 / 504
+iter_stream_counts_framing  2     TLAST missing in tile 1     334 / 336
+iter_stream_counts_framing  3     Early TLAST in tile 1       253 / 336
+iter_reset_alone            3, 4  Rest of an old frame        0 / 336
+==========================  ====  ==========================  ============
+
 The plusargs of the decoder are listed in the following table.
 
 =============  ===========  ===================================================
@@ -911,78 +953,127 @@ extr_gap       1500         Longest gap between those stalls
 
 The iterative tests are listed in the following table.
 
-======================  =================  =====================================
-Test                    Sequence           Content
-======================  =================  =====================================
-decoder_model           (own top)          The decoder model against a stream
-                                           sink and source driven from the
-                                           model, 25 jobs with planted faults
-                                           (a changed LLR, zeros where they may
-                                           and may not stand, a moved TLAST):
-                                           every fault counted once
-iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
-                                           stream flags
-iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the
-                                           last spill burst held for 3,000
-                                           cycles, then four FENCE RELOAD jobs
-                                           posted during the hold: no record of
-                                           the spill and no context read until
-                                           the release, context image and every
-                                           LLR bit-exact, and a reload with the
-                                           spill's search equal to the spill
-iter_decoder_stalls     iter_run           153 shuffled jobs over every N, M
-                                           and modulation with APRIORI,
-                                           STREAM_OUT or both, spanning vectors
-                                           up to 64 leaves, TVALID 45% and
-                                           TREADY 40%
-iter_tlast_early        tlast_early        A frame with TLAST in mid-frame, one
-                                           with TLAST missing, one with TLAST
-                                           on its first beat, each followed by
-                                           a bit-exact job: FRAMING_ERROR,
-                                           framing errors in the log, frames
-                                           counted
-iter_frames_killed      frames_killed      SLVERR on y and DECERR on noise in
-                                           stream jobs, an abort in the middle
-                                           of a stream job with a FENCE stream
-                                           job behind it, then bit-exact stream
-                                           jobs: one frame per RB on each
-                                           stream for every valid job
-iter_stream_ring        stream_ring        Stream jobs on rings 1 to 3 with
-                                           nothing offered on the a-priori
-                                           stream complete INVALID, then mixed
-                                           with ring 0 stream jobs
-iter_throughput         iter_throughput    A 24-RB SPILL pass and a 24-RB
-                                           RELOAD, APRIORI and STREAM_OUT pass,
-                                           N = 4, M = 8, 256-QAM, 64 leaves,
-                                           200-cycle reads, decoder never
-                                           stalls: no launch interval above 4
-                                           cycles in either pass
-iter_reload_read_error  iter_faults        SLVERR on a y' record and DECERR on
-                                           an R record of RELOAD jobs, then
-                                           clean reloads
-iter_spill_write_error  iter_faults        SLVERR on a spill burst, then a
-                                           clean spill and its reload
-iter_backpressure       iter_backpressure  TREADY held low for 4,000 cycles at a
-                                           time with AW, W and B held off as
-                                           in top_backpressure, stream, spill
-                                           and uplink jobs on two rings
-iter_reset              iter_reset         Random start state, two resets in the
-                                           middle of a frame on both streams,
-                                           each followed by a beat and TREADY
-                                           in the first cycle and a bit-exact
-                                           stream job
-iter_modulation         iter_run           Back-to-back stream jobs with the
-                                           modulation and N changing
-iter_err_clear          err_clear          Read, write and framing errors swept
-                                           across an ERR_CLEAR write (section
-                                           2.8)
-======================  =================  =====================================
+==========================  =================  =====================================
+Test                        Sequence           Content
+==========================  =================  =====================================
+decoder_model               (own top)          The decoder model against a stream
+                                               sink and source driven from the
+                                               model, 25 jobs with planted faults
+                                               (a changed LLR, zeros where they may
+                                               and may not stand, a moved TLAST):
+                                               every fault counted once
+iter_sweep_n1 to n4         run                The cases of top_sweep_n1 to n4, no
+                                               stream flags
+iter_spill_reload           spill_reload       Three SPILL jobs, the W data of the
+                                               last spill burst held for 3,000
+                                               cycles, then four FENCE RELOAD jobs
+                                               posted during the hold: no record of
+                                               the spill and no context read until
+                                               the release, context image and every
+                                               LLR bit-exact, and a reload with the
+                                               spill's search equal to the spill
+iter_decoder_stalls         iter_run           153 shuffled jobs over every N, M
+                                               and modulation with APRIORI,
+                                               STREAM_OUT or both, spanning vectors
+                                               up to 64 leaves, TVALID 45% and
+                                               TREADY 40%
+iter_tlast_early            tlast_early        A frame with TLAST in mid-frame, one
+                                               with TLAST missing, one with TLAST
+                                               on its first beat, each followed by
+                                               a bit-exact job: FRAMING_ERROR,
+                                               framing errors in the log, frames
+                                               counted
+iter_frames_killed          frames_killed      SLVERR on y and DECERR on noise in
+                                               stream jobs, an abort in the middle
+                                               of a stream job with a FENCE stream
+                                               job behind it, then bit-exact stream
+                                               jobs: one frame per RB on each
+                                               stream for every valid job
+iter_stream_ring            stream_ring        Stream jobs on rings 1 to 3 with
+                                               nothing offered on the a-priori
+                                               stream complete INVALID, then mixed
+                                               with ring 0 stream jobs
+iter_throughput             iter_throughput    A 24-RB SPILL pass and a 24-RB
+                                               RELOAD, APRIORI and STREAM_OUT pass,
+                                               N = 4, M = 8, 256-QAM, 64 leaves,
+                                               200-cycle reads, decoder never
+                                               stalls: no launch interval above 4
+                                               cycles in either pass
+iter_reload_read_error      iter_faults        SLVERR on a y' record and DECERR on
+                                               an R record of RELOAD jobs, then
+                                               clean reloads
+iter_spill_write_error      iter_faults        SLVERR on a spill burst, then a
+                                               clean spill and its reload
+iter_backpressure           iter_backpressure  TREADY held low for 4,000 cycles at a
+                                               time with AW, W and B held off as
+                                               in top_backpressure, stream, spill
+                                               and uplink jobs on two rings
+iter_reset                  iter_reset         Random start state, two resets in the
+                                               middle of a frame on both streams,
+                                               each followed by a beat and TREADY
+                                               in the first cycle and a bit-exact
+                                               stream job
+iter_modulation             iter_run           Back-to-back stream jobs with the
+                                               modulation and N changing
+iter_err_clear              err_clear          Read, write and framing errors swept
+                                               across an ERR_CLEAR write (section
+                                               2.8)
+iter_reset_alone            iter_reset_alone   Three resets of the block alone with
+                                               the decoder running in the middle
+                                               of a frame on both streams, then
+                                               stream jobs (see below)
+iter_stream_counts          iter_run           Read errors on the later tiles of
+                                               STREAM_OUT jobs, so that some
+                                               vectors were sent, then a bit-exact
+                                               job
+iter_stream_counts_framing  tlast_early        Early and missing TLAST in the
+                                               second frame of stream jobs, with a
+                                               beat offered in 10% of cycles, so
+                                               the first tile is sent
+==========================  =================  =====================================
+
+iter_reset_alone checks what section 9.4 of the interface specification
+states for a reset of the block alone. Each round posts a job with both
+streams, waits until both streams are three or more beats into a frame and
+holds rst_n low for 5 cycles, with skip_reset set in the decoder. The rest
+of the a-priori frame is shorter than the frame of the job that takes it in
+the first round, longer in the second and of the same length in the third.
+For the third round the decoder offers a beat only while the beats taken
+and offered leave that length, and the reset comes once it has stopped. The
+round then requires that:
+
+* the extrinsic frame at the reset holds some of its beats and no TLAST;
+* in the first cycle after the release a read of ID starts and returns the
+  ID, while the decoder offers the rest of its frame with TREADY high;
+* apri_tready and extr_tvalid stay low for 2,000 cycles with no job;
+* a STREAM_OUT job without APRIORI completes OK and bit-exact while
+  apri_tready stays low;
+* the next APRIORI job fails with FRAMING_ERROR and the log holds one
+  framing error, or in the third round the job completes OK with the log
+  empty, and the block takes exactly the rest and the job's later frames;
+* a clean job with both streams then completes OK and bit-exact.
+
+The model reads the beats that the block took, so the record and the
+extrinsic beats of the job that took the rest are compared with it as in
+any other test. With seed 133 the first reset left 164 of 168 a-priori beats
+against a next frame of 504 and cut the extrinsic frame after 162 beats, the
+second left 308 of 672 against 42 and cut it after 4, and the third left 168
+of 252 against 168 and cut it after 3.
 
 Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
 iter_frames_killed, iter_stream_ring, iter_reload_read_error,
 iter_backpressure and iter_reset each passed once more on seeds 221 to 234.
 Every check of these tests was also run once with its expectation reversed,
 and each then failed.
+
+The checks added later were shown to fail in the same way, in a copy of the
+testbench outside the repository with the error limit raised, in one run of
+iter_frames_killed, iter_stream_counts_framing and iter_reset_alone. They
+are the three checks of the counts of a failed STREAM_OUT job (the vectors
+with their own LLRs come first, the record fits them, and no such job is
+left unchecked at the end) and the twelve checks of iter_reset_alone. Each
+of the 15 reversed checks reported failures, for every failed STREAM_OUT job
+and in every round.
 
 3 Test Plan
 ===========
@@ -1015,7 +1106,9 @@ Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners, top_stats
 edge, bit with no counter-hypothesis
 VECTORS, CLIPPED and MISSING of every job,     Scoreboard in every test,
-killed jobs included                           top_stats
+killed jobs included                           top_stats, iter_frames_killed,
+                                               iter_stream_counts,
+                                               iter_stream_counts_framing
 Modulation changing between back-to-back jobs  top_b2b_rings, sweeps,
                                                iter_modulation
 Second pass from spilled context bit-exact     iter_spill_reload,
@@ -1028,7 +1121,10 @@ jobs, a-priori framing errors                  iter_tlast_early,
 One vector every 4 cycles in both passes of    iter_throughput
 the iterative build
 Reset in mid-traffic, access in the first      top_reset, top_reset_points,
-cycle after reset, random initial state        top_apb_reset
+cycle after reset, random initial state        top_apb_reset, iter_reset
+Reset of the block alone with the decoder in   iter_reset_alone
+the middle of a frame, access in the first
+cycle after it
 Reset inside an APB setup or access phase      top_apb_reset
 Registers and their access rules               top_apb
 Descriptor fetch error with younger            top_fetch_error
@@ -1214,12 +1310,10 @@ The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
-response. The exact counts of a killed STREAM_OUT job are not checked
-(section 1.4).
+response.
 
-The iterative tests of section 2.12 assume that the decoder is reset with the
-block, as the specification requires, so a reset of the block alone with the
-decoder still in a frame is not tried.
+The rule that apri_tready stays low while no frame is owed is checked only
+after a reset of the block alone (iter_reset_alone).
 
 4 Reference Model
 =================
@@ -1781,7 +1875,9 @@ register on the spill queue output of ms_rot_spill.v. The CI run of
 seconds, gave 2,832 of 2,833 lines and 1,299 of 1,302 branches of the uplink
 RTL, 3,240 of 3,241 lines and 1,513 of 1,516
 branches of the iterative RTL, the same three points never reached, and 33
-of 33 cover properties.
+of 33 cover properties. iter_reset_alone, iter_stream_counts and
+iter_stream_counts_framing were added after both runs and are not in their
+figures.
 
 The uplink figures per unit are listed in the following table.
 
