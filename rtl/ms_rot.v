@@ -2,53 +2,98 @@
 // ms_rot.v : vector rotation, real split and launch against credits
 // ============================================================================
 
-module ms_rot #(
-    parameter ITERATIVE = 0
-) (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire [   3:0] regs_slot_kill,
-    input  wire          tile_vec_drain_valid,
-    input  wire [  15:0] tile_vec_drain_info,
-    output wire          rot_vec_drain_done,
-    output wire          rot_vec_rd_en,
-    output wire          rot_vec_rd_half,
-    output wire [  63:0] rot_vec_rd_row,
-    input  wire [ 255:0] tile_vec_rd_data,
-    input  wire          tile_dec_drain_valid,
-    input  wire [  15:0] tile_dec_drain_info,
-    output wire          rot_dec_drain_done,
-    output wire          rot_q_rd_en,
-    output wire [   1:0] rot_q_rd_part,
-    output wire [   5:0] rot_q_rd_addr,
-    input  wire [ 255:0] tile_q_rd_data,
-    output wire          rot_r_rd_en,
-    output wire [   1:0] rot_r_rd_part,
-    output wire [   3:0] rot_r_rd_addr,
-    input  wire [ 511:0] tile_r_rd_data,
-    input  wire          pack_credit,
-    output wire          rot_vec_valid,
-    output wire          rot_vec_marker,
-    output wire [  15:0] rot_vec_info,
-    output wire [   7:0] rot_vec_index,
-    output wire [ 159:0] rot_vec_y,
-    output wire [ 511:0] rot_vec_r,
-    output wire          rot_spill_valid,
-    input  wire          dma_spill_ready,
-    output wire          rot_spill_end,
-    output wire          rot_spill_first,
-    output wire          rot_spill_last,
-    output wire [   1:0] rot_spill_tag,
-    output wire [  39:0] rot_spill_addr,
-    output wire [ 255:0] rot_spill_data,
-    output wire [  31:0] rot_spill_strb,
-    output wire [  95:0] rot_spill_stats,
-    input  wire [   7:0] llr_apri_avail,
-    output wire          rot_apri_next
+module ms_rot (
+    clk,
+    rst_n,
+    regs_slot_desc,
+    regs_slot_kill,
+    tile_vec_drain_valid,
+    tile_vec_drain_info,
+    rot_vec_drain_done,
+    rot_vec_rd_en,
+    rot_vec_rd_half,
+    rot_vec_rd_row,
+    tile_vec_rd_data,
+    tile_dec_drain_valid,
+    tile_dec_drain_info,
+    rot_dec_drain_done,
+    rot_q_rd_en,
+    rot_q_rd_part,
+    rot_q_rd_addr,
+    tile_q_rd_data,
+    rot_r_rd_en,
+    rot_r_rd_part,
+    rot_r_rd_addr,
+    tile_r_rd_data,
+    pack_credit,
+    rot_vec_valid,
+    rot_vec_marker,
+    rot_vec_info,
+    rot_vec_index,
+    rot_vec_y,
+    rot_vec_r,
+    rot_spill_valid,
+    dma_spill_ready,
+    rot_spill_end,
+    rot_spill_first,
+    rot_spill_last,
+    rot_spill_tag,
+    rot_spill_addr,
+    rot_spill_data,
+    rot_spill_strb,
+    rot_spill_stats,
+    llr_apri_avail,
+    rot_apri_next
 );
 
   `include "ms_defs.vh"
+
+  parameter ITERATIVE = 0;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire [MS_SLOTS-1:0] regs_slot_kill;
+  input wire tile_vec_drain_valid;
+  input wire [MS_TINFO_W-1:0] tile_vec_drain_info;
+  output wire rot_vec_drain_done;
+  output wire rot_vec_rd_en;
+  output wire rot_vec_rd_half;
+  output wire [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
+  input wire tile_dec_drain_valid;
+  input wire [MS_TINFO_W-1:0] tile_dec_drain_info;
+  output wire rot_dec_drain_done;
+  output wire rot_q_rd_en;
+  output wire [MS_PART_W-1:0] rot_q_rd_part;
+  output wire [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
+  input wire [MS_QH_W-1:0] tile_q_rd_data;
+  output wire rot_r_rd_en;
+  output wire [MS_PART_W-1:0] rot_r_rd_part;
+  output wire [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
+  input wire [MS_RREC_W-1:0] tile_r_rd_data;
+  input wire pack_credit;
+  output wire rot_vec_valid;
+  output wire rot_vec_marker;
+  output wire [MS_TINFO_W-1:0] rot_vec_info;
+  output wire [MS_VEC_IDX_W-1:0] rot_vec_index;
+  output wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  output wire [MS_RREC_W-1:0] rot_vec_r;
+  output wire rot_spill_valid;
+  input wire dma_spill_ready;
+  output wire rot_spill_end;
+  output wire rot_spill_first;
+  output wire rot_spill_last;
+  output wire [MS_TAG_W-1:0] rot_spill_tag;
+  output wire [MS_AXI_AW-1:0] rot_spill_addr;
+  output wire [MS_AXI_DW-1:0] rot_spill_data;
+  output wire [MS_AXI_SW-1:0] rot_spill_strb;
+  output wire [MS_DMA_STATS_W-1:0] rot_spill_stats;
+  input wire [MS_VEC_IDX_W-1:0] llr_apri_avail;
+  output wire rot_apri_next;
 
   // --------------------------------------------------------------------------
   // Slot plan
@@ -63,40 +108,53 @@ module ms_rot #(
   // the R record, so its half is freed in phase 2.
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
-  localparam WORD_W = 11;
+  localparam WORD_W = MS_ROT_WORD_W;
+  localparam PHASE_W = MS_ROT_PHASE_W;
+  localparam Y_W = MS_MAX_LEVELS * MS_YP_W;
+  localparam RECORDS = 2;
+  localparam LAUNCH_DEPTH = 4;
+  localparam LAUNCH_COUNT_W = $clog2(LAUNCH_DEPTH + 1);
   localparam CREDIT_W = $clog2(MS_PACK_SLOTS + 1);
   localparam LAUNCH_W = 1 + INFO_W + INDEX_W + MS_SC_W;
   localparam [INDEX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
   localparam [INDEX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
   localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
-  localparam [1:0] LAST_PART = MS_DEC_PARTS - 1;
+  localparam [MS_PART_W-1:0] LAST_PART = MS_DEC_PARTS - 1;
+  localparam [INFO_W-1:0] KILL_BIT = 1 << MS_TINFO_KILL;
+
+  // Phases of a slot: the issue, the vector half freed, the reload read and
+  // the R record read
+  localparam [PHASE_W-1:0] PHASE_ISSUE = 0;
+  localparam [PHASE_W-1:0] PHASE_VEC_DONE = 1;
+  localparam [PHASE_W-1:0] PHASE_RELOAD = 2;
+  localparam [PHASE_W-1:0] PHASE_RECORD = 3;
   localparam [CREDIT_W-1:0] CREDIT_RESET = MS_PACK_SLOTS;
 
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg                  rot_run_q;
-  reg                  rot_tile_q;
-  reg  [   INFO_W-1:0] rot_tile_info_q;
-  reg  [          3:0] rot_tile_ports_q;
-  reg  [          2:0] rot_tile_layers_q;
-  reg                  rot_tile_apri_q;
-  reg  [  INDEX_W-1:0] rot_index_q;
-  reg  [  MS_SC_W-1:0] rot_sc_q;
-  reg  [   WORD_W-1:0] rot_word_q;
-  reg                  rot_half_q;
-  reg  [          1:0] rot_part_q;
-  reg  [ CREDIT_W-1:0] rot_credit_q;
-  reg                  rot_slot_q;
-  reg  [          1:0] rot_phase_q;
-  reg                  rot_slot_data_q;
-  reg                  rot_slot_reload_q;
-  reg                  rot_slot_final_q;
-  reg  [  MS_SC_W-1:0] rot_slot_sc_q;
-  reg  [  INDEX_W-1:0] rot_slot_index_q;
-  reg  [          2:0] rot_slot_shift_q;
-  reg  [          3:0] rot_slot_ports_q;
-  reg  [          2:0] rot_slot_layers_q;
+  reg                      rot_run_q;
+  reg                      rot_tile_q;
+  reg  [       INFO_W-1:0] rot_tile_info_q;
+  reg  [     MS_D_M_W-1:0] rot_tile_ports_q;
+  reg  [     MS_D_N_W-1:0] rot_tile_layers_q;
+  reg                      rot_tile_apri_q;
+  reg  [      INDEX_W-1:0] rot_index_q;
+  reg  [      MS_SC_W-1:0] rot_sc_q;
+  reg  [       WORD_W-1:0] rot_word_q;
+  reg                      rot_half_q;
+  reg  [    MS_PART_W-1:0] rot_part_q;
+  reg  [     CREDIT_W-1:0] rot_credit_q;
+  reg                      rot_slot_q;
+  reg  [      PHASE_W-1:0] rot_phase_q;
+  reg                      rot_slot_data_q;
+  reg                      rot_slot_reload_q;
+  reg                      rot_slot_final_q;
+  reg  [      MS_SC_W-1:0] rot_slot_sc_q;
+  reg  [      INDEX_W-1:0] rot_slot_index_q;
+  reg  [MS_BANK_SEL_W-1:0] rot_slot_shift_q;
+  reg  [     MS_D_M_W-1:0] rot_slot_ports_q;
+  reg  [     MS_D_N_W-1:0] rot_slot_layers_q;
 
   // --------------------------------------------------------------------------
   // Tile and its job
@@ -110,28 +168,26 @@ module ms_rot #(
   // The next tile is shown two cycles before its first issue at full rate,
   // so the wait costs no cycle there. A slot's descriptor holds while its
   // tiles are in flight.
-  reg  [ MS_SLOTS-1:0] rot_kill_q;
-  reg                  rot_new_seen_q;
-  reg  [   INFO_W-1:0] rot_new_info_q;
-  reg  [          3:0] rot_new_ports_q;
-  reg  [          2:0] rot_new_layers_q;
-  reg                  rot_new_apri_q;
-  wire [MS_DESC_W-1:0] rot_drain_desc;
-  wire [   INFO_W-1:0] rot_new_info;
-  wire [   INFO_W-1:0] rot_info;
-  wire [ MS_TAG_W-1:0] rot_tag;
-  wire [          3:0] rot_ports;
-  wire [          2:0] rot_layers;
-  wire                 rot_apri;
-  wire                 rot_killed;
-  wire                 rot_reload;
+  reg  [     MS_SLOTS-1:0] rot_kill_q;
+  reg                      rot_new_seen_q;
+  reg  [       INFO_W-1:0] rot_new_info_q;
+  reg  [     MS_D_M_W-1:0] rot_new_ports_q;
+  reg  [     MS_D_N_W-1:0] rot_new_layers_q;
+  reg                      rot_new_apri_q;
+  wire [    MS_DESC_W-1:0] rot_drain_desc;
+  wire [       INFO_W-1:0] rot_new_info;
+  wire [       INFO_W-1:0] rot_info;
+  wire [     MS_TAG_W-1:0] rot_tag;
+  wire [     MS_D_M_W-1:0] rot_ports;
+  wire [     MS_D_N_W-1:0] rot_layers;
+  wire                     rot_apri;
+  wire                     rot_killed;
+  wire                     rot_reload;
   // slang lint_off unused-but-set-net
-  wire                 unused_rot_inputs;
+  wire                     unused_rot_inputs;
   // slang lint_on unused-but-set-net
 
-  assign rot_drain_desc = regs_slot_desc[{
-    tile_vec_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W], 9'd0
-  }+:MS_DESC_W];
+  assign rot_drain_desc = regs_slot_desc[tile_vec_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W]*MS_DESC_W+:MS_DESC_W];
 
   // The slot kill flags are registered, so a kill is tested one cycle after
   // ms_regs raises it. Taken straight, they would reach the store read
@@ -142,8 +198,8 @@ module ms_rot #(
       rot_kill_q       <= {MS_SLOTS{1'b0}};
       rot_new_seen_q   <= 1'b0;
       rot_new_info_q   <= {INFO_W{1'b0}};
-      rot_new_ports_q  <= 4'd0;
-      rot_new_layers_q <= 3'd0;
+      rot_new_ports_q  <= {MS_D_M_W{1'b0}};
+      rot_new_layers_q <= {MS_D_N_W{1'b0}};
       rot_new_apri_q   <= 1'b0;
     end else begin
       rot_kill_q       <= regs_slot_kill;
@@ -155,7 +211,7 @@ module ms_rot #(
     end
   end
 
-  assign rot_new_info = rot_new_info_q | (tile_dec_drain_info & (16'd1 << MS_TINFO_KILL));
+  assign rot_new_info = rot_new_info_q | (tile_dec_drain_info & KILL_BIT);
   assign rot_info = rot_tile_q ? rot_tile_info_q : rot_new_info;
   assign rot_tag = rot_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign rot_ports = rot_tile_q ? rot_tile_ports_q : rot_new_ports_q;
@@ -229,7 +285,7 @@ module ms_rot #(
   // First word of the next vector
   assign rot_word_d = !rot_issue ? rot_word_q :
                       rot_issue_final ? {WORD_W{1'b0}} :
-                      rot_word_q + {{(WORD_W - 4) {1'b0}}, rot_ports};
+                      rot_word_q + {{(WORD_W - MS_D_M_W) {1'b0}}, rot_ports};
 
   assign rot_need_y = ~rot_killed & rot_live_y;
   assign rot_need_r = ~rot_killed & rot_live_r;
@@ -243,7 +299,7 @@ module ms_rot #(
       rot_sc_q          <= {MS_SC_W{1'b0}};
       rot_word_q        <= {WORD_W{1'b0}};
       rot_slot_q        <= 1'b0;
-      rot_phase_q       <= 2'd0;
+      rot_phase_q       <= PHASE_ISSUE;
       rot_slot_data_q   <= 1'b0;
       rot_slot_reload_q <= 1'b0;
       rot_slot_final_q  <= 1'b0;
@@ -253,7 +309,7 @@ module ms_rot #(
       if (rot_issue) begin
         rot_tile_q        <= ~rot_issue_final;
         rot_slot_q        <= 1'b1;
-        rot_phase_q       <= 2'd1;
+        rot_phase_q       <= PHASE_ISSUE + 1'b1;
         rot_slot_data_q   <= ~rot_killed;
         rot_slot_reload_q <= rot_reload & ~rot_killed;
         rot_slot_final_q  <= rot_issue_final;
@@ -281,7 +337,7 @@ module ms_rot #(
       rot_tile_apri_q   <= rot_apri;
       rot_slot_sc_q     <= rot_sc_q;
       rot_slot_index_q  <= rot_index_q;
-      rot_slot_shift_q  <= rot_word_q[2:0];
+      rot_slot_shift_q  <= rot_word_q[MS_BANK_SEL_W-1:0];
       rot_slot_ports_q  <= rot_ports;
       rot_slot_layers_q <= rot_layers;
     end
@@ -296,20 +352,20 @@ module ms_rot #(
   // Parts and credits
   // --------------------------------------------------------------------------
   assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q &
-                              (rot_phase_q == (rot_slot_reload_q ? 2'd2 : 2'd1));
+                              (rot_phase_q == (rot_slot_reload_q ? PHASE_RELOAD : PHASE_VEC_DONE));
   assign rot_dec_drain_done = rot_slot_end & rot_slot_final_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_half_q   <= 1'b0;
-      rot_part_q   <= 2'd0;
+      rot_part_q   <= {MS_PART_W{1'b0}};
       rot_credit_q <= CREDIT_RESET;
     end else begin
       if (rot_vec_drain_done) begin
         rot_half_q <= ~rot_half_q;
       end
       if (rot_dec_drain_done) begin
-        rot_part_q <= (rot_part_q == LAST_PART) ? 2'd0 : rot_part_q + 1'b1;
+        rot_part_q <= (rot_part_q == LAST_PART) ? {MS_PART_W{1'b0}} : rot_part_q + 1'b1;
       end
       rot_credit_q <= rot_credit_q - {{(CREDIT_W - 1) {1'b0}}, rot_issue}
                                    + {{(CREDIT_W - 1) {1'b0}}, pack_credit};
@@ -357,7 +413,8 @@ module ms_rot #(
     if (!rst_n) begin
       rot_reload_read_q <= 1'b0;
     end else begin
-      rot_reload_read_q <= rot_slot_q & (rot_phase_q == 2'd1) & rot_slot_data_q & rot_slot_reload_q;
+      rot_reload_read_q <= rot_slot_q & (rot_phase_q == PHASE_RELOAD - 1'b1) & rot_slot_data_q &
+                           rot_slot_reload_q;
     end
   end
 
@@ -371,7 +428,7 @@ module ms_rot #(
     if (!rst_n) begin
       rot_r_rd_en_q <= 1'b0;
     end else begin
-      rot_r_rd_en_q <= rot_slot_q & (rot_phase_q == 2'd2) & rot_slot_data_q;
+      rot_r_rd_en_q <= rot_slot_q & (rot_phase_q == PHASE_RECORD - 1'b1) & rot_slot_data_q;
     end
   end
 
@@ -391,7 +448,7 @@ module ms_rot #(
   assign rot_r_rd_part = rot_part_q;
   assign rot_r_rd_addr = rot_slot_sc_q;
   assign rot_q_rd_part = rot_part_q;
-  assign rot_q_rd_addr = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, 2'd0};
+  assign rot_q_rd_addr = rot_slot_q ? {rot_slot_sc_q, rot_phase_q} : {rot_sc_q, PHASE_ISSUE};
 
   assign rot_q_rd_en = rot_apri_word ? rot_read_word | rot_slot_q_read :
                                        rot_read_free | rot_slot_q_read;
@@ -402,21 +459,21 @@ module ms_rot #(
   // Store read data arrives two cycles after its read. The read flags and
   // the layer of each Q^H row are carried through both cycles, and the
   // load flags of the second cycle qualify the data.
-  reg          rot_vec_read_q;
-  reg          rot_q_read_q;
-  reg          rot_r_read_q;
-  reg          rot_r_slot_q;
-  reg          rot_y_load_q;
-  reg          rot_qh_load_q;
-  reg          rot_exp_load_q;
-  reg          rot_record_load_q;
-  reg  [  1:0] rot_q_layer_q;
-  reg  [  2:0] rot_q_layers_q;
-  reg  [  1:0] rot_qh_layer_q;
-  reg  [  2:0] rot_qh_layers_q;
-  reg          rot_r_data_q;
-  reg          rot_r_reload_q;
-  wire [159:0] rot_y;
+  reg                       rot_vec_read_q;
+  reg                       rot_q_read_q;
+  reg                       rot_r_read_q;
+  reg                       rot_r_slot_q;
+  reg                       rot_y_load_q;
+  reg                       rot_qh_load_q;
+  reg                       rot_exp_load_q;
+  reg                       rot_record_load_q;
+  reg  [MS_ROT_LAYER_W-1:0] rot_q_layer_q;
+  reg  [      MS_D_N_W-1:0] rot_q_layers_q;
+  reg  [MS_ROT_LAYER_W-1:0] rot_qh_layer_q;
+  reg  [      MS_D_N_W-1:0] rot_qh_layers_q;
+  reg                       rot_r_data_q;
+  reg                       rot_r_reload_q;
+  wire [           Y_W-1:0] rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -443,7 +500,7 @@ module ms_rot #(
   // The layer of a Q^H read is taken in every cycle and used only after a
   // read, which keeps rot_q_rd_en free of register enables
   always @(posedge clk) begin
-    rot_q_layer_q  <= rot_slot_q ? rot_phase_q : 2'd0;
+    rot_q_layer_q  <= rot_slot_q ? rot_phase_q : {MS_ROT_LAYER_W{1'b0}};
     rot_q_layers_q <= rot_slot_q ? rot_slot_layers_q : rot_layers;
     if (rot_q_read_q) begin
       rot_qh_layer_q  <= rot_q_layer_q;
@@ -478,12 +535,12 @@ module ms_rot #(
   // stay in order. The record of a vector waits at most two slots. A
   // reloaded vector's y' levels, the low 20 bits of each bank word, wait in
   // the same entry.
-  reg  [MS_RREC_W-1:0] rot_record_q      [0:1];
-  reg  [        159:0] rot_direct_q      [0:1];
-  reg  [          1:0] rot_direct_flag_q;
+  reg  [MS_RREC_W-1:0] rot_record_q      [0:RECORDS-1];
+  reg  [      Y_W-1:0] rot_direct_q      [0:RECORDS-1];
+  reg  [  RECORDS-1:0] rot_direct_flag_q;
   reg                  rot_record_wr_q;
   reg                  rot_record_rd_q;
-  wire [        159:0] rot_direct_y;
+  wire [      Y_W-1:0] rot_direct_y;
 
   genvar level;
   generate
@@ -496,7 +553,7 @@ module ms_rot #(
     if (!rst_n) begin
       rot_record_wr_q   <= 1'b0;
       rot_record_rd_q   <= 1'b0;
-      rot_direct_flag_q <= 2'b00;
+      rot_direct_flag_q <= {RECORDS{1'b0}};
     end else begin
       if (rot_record_load_q) begin
         rot_record_wr_q                    <= ~rot_record_wr_q;
@@ -525,7 +582,7 @@ module ms_rot #(
   wire [      LAUNCH_W-1:0] rot_launch_head;
   wire                      rot_launch_ready;
   wire                      rot_launch_present;
-  wire [               2:0] rot_launch_count;
+  wire [LAUNCH_COUNT_W-1:0] rot_launch_count;
   wire [       MS_SC_W-1:0] rot_launch_sc;
   // slang lint_off unused-but-set-net
   wire                      unused_rot_launch;
@@ -535,7 +592,7 @@ module ms_rot #(
   // cycle later
   assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2];
   assign rot_launch_push = {
-    rot_killed, rot_killed ? (rot_info | (16'd1 << MS_TINFO_KILL)) : rot_info, rot_index_q, rot_sc_q
+    rot_killed, rot_killed ? (rot_info | KILL_BIT) : rot_info, rot_index_q, rot_sc_q
   };
 
   always @(posedge clk or negedge rst_n) begin
@@ -549,7 +606,7 @@ module ms_rot #(
   // At most four slots are between issue and launch, so the FIFO of four
   // never refuses a push. The checker asserts it.
   ms_fifo #(
-      .DEPTH(4),
+      .DEPTH(LAUNCH_DEPTH),
       .WIDTH(LAUNCH_W)
   ) u_launch (
       .clk       (clk),
@@ -571,7 +628,7 @@ module ms_rot #(
   reg  [   INFO_W-1:0] rot_out_info_q;
   reg  [  INDEX_W-1:0] rot_out_index_q;
   reg  [  MS_SC_W-1:0] rot_out_sc_q;
-  reg  [        159:0] rot_out_y_q;
+  reg  [      Y_W-1:0] rot_out_y_q;
   reg  [MS_RREC_W-1:0] rot_out_r_q;
   wire                 rot_head_marker;
   wire [   INFO_W-1:0] rot_head_info;
@@ -600,7 +657,7 @@ module ms_rot #(
 
   always @(posedge clk) begin
     if (rot_launch) begin
-      rot_out_y_q <= rot_head_marker ? {(8 * MS_YP_W) {1'b0}} :
+      rot_out_y_q <= rot_head_marker ? {Y_W{1'b0}} :
                      rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
       rot_out_r_q <= rot_record_q[rot_record_rd_q];
     end

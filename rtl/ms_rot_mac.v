@@ -3,22 +3,39 @@
 // ============================================================================
 
 module ms_rot_mac (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         y_load,
-    input  wire [  2:0] y_shift,
-    input  wire [  3:0] y_ports,
-    input  wire [255:0] y_data,
-    input  wire         q_load,
-    input  wire [  1:0] q_layer,
-    input  wire [  2:0] q_layers,
-    input  wire [255:0] q_data,
-    input  wire         exp_load,
-    input  wire [  4:0] exp_value,
-    output wire [159:0] out_y
+    clk,
+    rst_n,
+    y_load,
+    y_shift,
+    y_ports,
+    y_data,
+    q_load,
+    q_layer,
+    q_layers,
+    q_data,
+    exp_load,
+    exp_value,
+    out_y
 );
 
   `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire y_load;
+  input wire [MS_BANK_SEL_W-1:0] y_shift;
+  input wire [MS_D_M_W-1:0] y_ports;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] y_data;
+  input wire q_load;
+  input wire [MS_ROT_LAYER_W-1:0] q_layer;
+  input wire [MS_D_N_W-1:0] q_layers;
+  input wire [MS_QH_W-1:0] q_data;
+  input wire exp_load;
+  input wire [MS_RR_EXP_W-1:0] exp_value;
+  output wire [MS_MAX_LEVELS*MS_YP_W-1:0] out_y;
 
   // y is loaded in the cycle its words leave the vector store and is used by
   // the products of the four layers in the next four cycles. Layer k of Q^H
@@ -26,6 +43,9 @@ module ms_rot_mac (
   // MAC_DEPTH cycles later. The exponent is loaded once per vector before
   // the first layer needs it.
   localparam WORD_W = MS_BANK_DW;
+  localparam Y_W = MS_BANKS * MS_BANK_DW;
+  localparam OUT_W = MS_MAX_LEVELS * MS_YP_W;
+  localparam [MS_RR_EXP_W-1:0] EXP_BIAS = 2;
   localparam PART_W = MS_SAMPLE_W;
   localparam PROD_W = 2 * PART_W;
   localparam ACC_W = MS_ACC_W;
@@ -51,20 +71,20 @@ module ms_rot_mac (
   // one for the ri and ir products, so that every register bit drives one
   // multiplier. keep stops synthesis from joining the copies.
   (* keep *)
-  reg  [255:0] mac_y_q;
+  reg  [  Y_W-1:0] mac_y_q;
   (* keep *)
-  reg  [255:0] mac_y_cross_q;
-  wire [511:0] mac_y_double;
-  wire [255:0] mac_y_rotated;
-  wire [255:0] mac_y_aligned;
+  reg  [  Y_W-1:0] mac_y_cross_q;
+  wire [2*Y_W-1:0] mac_y_double;
+  wire [  Y_W-1:0] mac_y_rotated;
+  wire [  Y_W-1:0] mac_y_aligned;
 
   assign mac_y_double  = {y_data, y_data};
-  assign mac_y_rotated = mac_y_double[{1'b0, y_shift, 5'd0}+:256];
+  assign mac_y_rotated = mac_y_double[y_shift*WORD_W+:Y_W];
 
   genvar port;
   generate
     for (port = 0; port < MS_MAX_PORTS; port = port + 1) begin : g_align
-      localparam [3:0] PORT_ID = port;
+      localparam [MS_D_M_W-1:0] PORT_ID = port;
       assign mac_y_aligned[port*WORD_W+:WORD_W] = (PORT_ID < y_ports) ? mac_y_rotated[port*WORD_W+:WORD_W]
                                                                        : {WORD_W{1'b0}};
     end
@@ -82,31 +102,31 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Stage names follow the register they qualify: q (Q^H row), p (products),
   // a1 to a3 (adder tree), acc, rnd (rounded).
-  reg       mac_valid_q;
-  reg       mac_valid_p;
-  reg       mac_valid_a1;
-  reg       mac_valid_a2;
-  reg       mac_valid_a3;
-  reg       mac_valid_acc;
-  reg       mac_valid_rnd;
-  reg [1:0] mac_layer_q;
-  reg [1:0] mac_layer_p;
-  reg [1:0] mac_layer_a1;
-  reg [1:0] mac_layer_a2;
-  reg [1:0] mac_layer_a3;
-  reg [1:0] mac_layer_acc;
-  reg [1:0] mac_layer_rnd;
-  reg       mac_used_q;
-  reg       mac_used_p;
-  reg       mac_used_a1;
-  reg       mac_used_a2;
-  reg       mac_used_a3;
-  reg       mac_used_acc;
-  reg       mac_used_rnd;
-  reg [4:0] mac_exp_q;
-  reg [4:0] mac_exp_a3;
-  reg [4:0] mac_exp_acc;
-  reg [4:0] mac_exp_rnd;
+  reg                      mac_valid_q;
+  reg                      mac_valid_p;
+  reg                      mac_valid_a1;
+  reg                      mac_valid_a2;
+  reg                      mac_valid_a3;
+  reg                      mac_valid_acc;
+  reg                      mac_valid_rnd;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_q;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_p;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_a1;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_a2;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_a3;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_acc;
+  reg [MS_ROT_LAYER_W-1:0] mac_layer_rnd;
+  reg                      mac_used_q;
+  reg                      mac_used_p;
+  reg                      mac_used_a1;
+  reg                      mac_used_a2;
+  reg                      mac_used_a3;
+  reg                      mac_used_acc;
+  reg                      mac_used_rnd;
+  reg [   MS_RR_EXP_W-1:0] mac_exp_q;
+  reg [   MS_RR_EXP_W-1:0] mac_exp_a3;
+  reg [   MS_RR_EXP_W-1:0] mac_exp_acc;
+  reg [   MS_RR_EXP_W-1:0] mac_exp_rnd;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,9 +193,9 @@ module ms_rot_mac (
   // wider than 22 bits. The rounding term joins the last level and the
   // halves are joined in the rnd stage, which gives acc + round exactly.
   (* keep *)
-  reg [         255:0] mac_q_q;
+  reg [   MS_QH_W-1:0] mac_q_q;
   (* keep *)
-  reg [         255:0] mac_q_cross_q;
+  reg [   MS_QH_W-1:0] mac_q_cross_q;
   reg [ 32*PROD_W-1:0] mac_prod_p;
   reg [ 16*LOW1_W-1:0] mac_low_a1;
   reg [16*HIGH1_W-1:0] mac_high_a1;
@@ -298,14 +318,14 @@ module ms_rot_mac (
   endgenerate
 
   // Rounding term of rnd(acc, s - 2), taken with the a3 sums
-  wire               mac_exp_right;
-  wire [        4:0] mac_exp_shift;
-  wire [ROUND_W-1:0] mac_round;
+  wire                   mac_exp_right;
+  wire [MS_RR_EXP_W-1:0] mac_exp_shift;
+  wire [    ROUND_W-1:0] mac_round;
 
-  assign mac_exp_right = mac_exp_q >= 5'd2;
-  assign mac_exp_shift = mac_exp_q - 5'd2;
-  assign mac_round = (mac_exp_right && mac_exp_shift != 5'd0) ?
-      ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mac_exp_shift - 5'd1)) : {ROUND_W{1'b0}};
+  assign mac_exp_right = mac_exp_q >= EXP_BIAS;
+  assign mac_exp_shift = mac_exp_q - EXP_BIAS;
+  assign mac_round = (mac_exp_right && mac_exp_shift != {MS_RR_EXP_W{1'b0}}) ?
+      ({{(ROUND_W - 1) {1'b0}}, 1'b1} << (mac_exp_shift - 1'b1)) : {ROUND_W{1'b0}};
 
   always @(posedge clk) begin
     if (mac_valid_a2) begin
@@ -374,15 +394,15 @@ module ms_rot_mac (
 
   function [MS_YP_W-1:0] mac_scale;
     input signed [ROUND_W-1:0] value;
-    input [4:0] exponent;
+    input [MS_RR_EXP_W-1:0] exponent;
     reg signed [SHIFT_W-1:0] wide;
     reg signed [SHIFT_W-1:0] scaled;
     begin
       wide = $signed({value[ROUND_W-1], value});
-      if (exponent >= 5'd2) begin
-        scaled = wide >>> (exponent - 5'd2);
+      if (exponent >= EXP_BIAS) begin
+        scaled = wide >>> (exponent - EXP_BIAS);
       end else begin
-        scaled = wide <<< (5'd2 - exponent);
+        scaled = wide <<< (EXP_BIAS - exponent);
       end
       if (scaled > YP_MAX) begin
         mac_scale = YP_MAX[MS_YP_W-1:0];
@@ -399,7 +419,7 @@ module ms_rot_mac (
   // --------------------------------------------------------------------------
   // Level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Layers at or
   // above N are written as zero.
-  reg [159:0] mac_collect;
+  reg  [  OUT_W-1:0] mac_collect;
   wire [MS_YP_W-1:0] mac_y_real;
   wire [MS_YP_W-1:0] mac_y_imag;
 
@@ -409,7 +429,7 @@ module ms_rot_mac (
   genvar layer;
   generate
     for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_collect
-      localparam [1:0] LAYER_ID = layer;
+      localparam [MS_ROT_LAYER_W-1:0] LAYER_ID = layer;
 
       always @(posedge clk) begin
         if (mac_valid_rnd && mac_layer_rnd == LAYER_ID) begin

@@ -3,36 +3,67 @@
 // ============================================================================
 
 module ms_rot_spill (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire          take_valid,
-    input  wire          take_y,
-    input  wire          take_r,
-    input  wire          take_order,
-    output wire          room_y,
-    output wire          room_r,
-    output wire          room_order,
-    input  wire          launch_valid,
-    input  wire          launch_marker,
-    input  wire [  15:0] launch_info,
-    input  wire [   7:0] launch_index,
-    input  wire [   3:0] launch_sc,
-    input  wire [ 159:0] launch_y,
-    input  wire [ 511:0] launch_r,
-    output wire          rot_spill_valid,
-    input  wire          dma_spill_ready,
-    output wire          rot_spill_end,
-    output wire          rot_spill_first,
-    output wire          rot_spill_last,
-    output wire [   1:0] rot_spill_tag,
-    output wire [  39:0] rot_spill_addr,
-    output wire [ 255:0] rot_spill_data,
-    output wire [  31:0] rot_spill_strb,
-    output wire [  95:0] rot_spill_stats
+    clk,
+    rst_n,
+    regs_slot_desc,
+    take_valid,
+    take_y,
+    take_r,
+    take_order,
+    room_y,
+    room_r,
+    room_order,
+    launch_valid,
+    launch_marker,
+    launch_info,
+    launch_index,
+    launch_sc,
+    launch_y,
+    launch_r,
+    rot_spill_valid,
+    dma_spill_ready,
+    rot_spill_end,
+    rot_spill_first,
+    rot_spill_last,
+    rot_spill_tag,
+    rot_spill_addr,
+    rot_spill_data,
+    rot_spill_strb,
+    rot_spill_stats
 );
 
   `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire take_valid;
+  input wire take_y;
+  input wire take_r;
+  input wire take_order;
+  output wire room_y;
+  output wire room_r;
+  output wire room_order;
+  input wire launch_valid;
+  input wire launch_marker;
+  input wire [MS_TINFO_W-1:0] launch_info;
+  input wire [MS_VEC_IDX_W-1:0] launch_index;
+  input wire [MS_SC_W-1:0] launch_sc;
+  input wire [MS_MAX_LEVELS*MS_YP_W-1:0] launch_y;
+  input wire [MS_RREC_W-1:0] launch_r;
+  output wire rot_spill_valid;
+  input wire dma_spill_ready;
+  output wire rot_spill_end;
+  output wire rot_spill_first;
+  output wire rot_spill_last;
+  output wire [MS_TAG_W-1:0] rot_spill_tag;
+  output wire [MS_AXI_AW-1:0] rot_spill_addr;
+  output wire [MS_AXI_DW-1:0] rot_spill_data;
+  output wire [MS_AXI_SW-1:0] rot_spill_strb;
+  output wire [MS_DMA_STATS_W-1:0] rot_spill_stats;
 
   // --------------------------------------------------------------------------
   // Sizes
@@ -55,14 +86,23 @@ module ms_rot_spill (
   localparam ORDER_W = MS_TAG_W + 2 * BEAT_AW + 3;
   localparam OUT_W = 3 + MS_TAG_W + BEAT_AW + MS_AXI_DW;
   localparam TILE3_W = MS_RB_W + 2;
+  localparam FLAGS_W = 3;
+  localparam STEP_W = 4;
+  localparam R_OFFSET_W = MS_SC_W + 1;
+  localparam Y_OFFSET_W = MS_VEC_IDX_W;
+  localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
+  localparam BYTE_W = MS_AXI_AW - BEAT_AW;
+  localparam DESC_WORD_W = MS_DESC_W / MS_DESC_WORDS;
+  localparam CTX_HI_W = MS_AXI_AW - DESC_WORD_W;
+  localparam TILE_SHIFT = 6;
 
   localparam [Y_CREDIT_W-1:0] Y_CREDIT_RESET = Y_DEPTH;
   localparam [R_CREDIT_W-1:0] R_CREDIT_RESET = R_DEPTH;
   localparam [ORDER_CREDIT_W-1:0] ORDER_CREDIT_RESET = ORDER_DEPTH;
   localparam [OUT_COUNT_W-1:0] OUT_LIMIT = OUT_DEPTH;
-  localparam [7:0] LAST_INDEX = MS_TILE_VECTORS - 1;
-  localparam [7:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
-  localparam [3:0] LAST_SC = MS_SUBCARRIERS - 1;
+  localparam [MS_VEC_IDX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+  localparam [MS_VEC_IDX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
+  localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
 
   // The y' run of symbol t starts at beat 24 + 12 t of the tile, which is
   // the index of its last vector plus 13.
@@ -70,11 +110,11 @@ module ms_rot_spill (
 
   // Beat steps of one queue entry: the two R beats, the twelve y' beats of a
   // run and the job end
-  localparam [3:0] STEP_R_FIRST = 4'd0;
-  localparam [3:0] STEP_R_LAST = 4'd1;
-  localparam [3:0] STEP_Y_FIRST = 4'd2;
-  localparam [3:0] STEP_Y_LAST = 4'd13;
-  localparam [3:0] STEP_END = 4'd14;
+  localparam [STEP_W-1:0] STEP_R_FIRST = 0;
+  localparam [STEP_W-1:0] STEP_R_LAST = 1;
+  localparam [STEP_W-1:0] STEP_Y_FIRST = 2;
+  localparam [STEP_W-1:0] STEP_Y_LAST = 13;
+  localparam [STEP_W-1:0] STEP_END = 14;
 
   // --------------------------------------------------------------------------
   // Room
@@ -145,30 +185,32 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Tile j starts at beat 192 j of the context area. The tile term and the
   // base are added in separate stages, then each run start in a third.
-  reg                  spill_s1_valid;
-  reg  [ MS_TAG_W-1:0] spill_s1_tag;
-  reg  [  TILE3_W-1:0] spill_s1_tile3;
-  reg  [  BEAT_AW-1:0] spill_s1_ctx;
-  reg  [          2:0] spill_s1_flags;
-  reg  [          4:0] spill_s1_r_offset;
-  reg  [          7:0] spill_s1_y_offset;
-  reg                  spill_s2_valid;
-  reg  [ MS_TAG_W-1:0] spill_s2_tag;
-  reg  [  BEAT_AW-1:0] spill_s2_base;
-  reg  [          2:0] spill_s2_flags;
-  reg  [          4:0] spill_s2_r_offset;
-  reg  [          7:0] spill_s2_y_offset;
-  wire [MS_DESC_W-1:0] spill_desc;
-  wire [  BEAT_AW-1:0] spill_ctx;
-  wire [  BEAT_AW-1:0] spill_r_addr;
-  wire [  BEAT_AW-1:0] spill_y_addr;
+  reg                   spill_s1_valid;
+  reg  [  MS_TAG_W-1:0] spill_s1_tag;
+  reg  [   TILE3_W-1:0] spill_s1_tile3;
+  reg  [   BEAT_AW-1:0] spill_s1_ctx;
+  reg  [   FLAGS_W-1:0] spill_s1_flags;
+  reg  [R_OFFSET_W-1:0] spill_s1_r_offset;
+  reg  [Y_OFFSET_W-1:0] spill_s1_y_offset;
+  reg                   spill_s2_valid;
+  reg  [  MS_TAG_W-1:0] spill_s2_tag;
+  reg  [   BEAT_AW-1:0] spill_s2_base;
+  reg  [   FLAGS_W-1:0] spill_s2_flags;
+  reg  [R_OFFSET_W-1:0] spill_s2_r_offset;
+  reg  [Y_OFFSET_W-1:0] spill_s2_y_offset;
+  wire [ MS_DESC_W-1:0] spill_desc;
+  wire [   BEAT_AW-1:0] spill_ctx;
+  wire [   BEAT_AW-1:0] spill_r_addr;
+  wire [   BEAT_AW-1:0] spill_y_addr;
   // Only CTX_BASE of the descriptor is used
   // slang lint_off unused-but-set-net
-  wire                 unused_spill_desc;
+  wire                  unused_spill_desc;
   // slang lint_on unused-but-set-net
 
-  assign spill_desc = regs_slot_desc[{spill_launch_tag, 9'd0}+:MS_DESC_W];
-  assign spill_ctx = {spill_desc[MS_D_CTX_HI_LSB+:8], spill_desc[MS_D_CTX_LO_LSB+5+:27]};
+  assign spill_desc = regs_slot_desc[spill_launch_tag*MS_DESC_W+:MS_DESC_W];
+  assign spill_ctx = {
+    spill_desc[MS_D_CTX_HI_LSB+:CTX_HI_W], spill_desc[MS_D_CTX_LO_LSB+BYTE_W+:DESC_WORD_W-BYTE_W]
+  };
   assign unused_spill_desc = ^spill_desc;
 
   always @(posedge clk or negedge rst_n) begin
@@ -187,38 +229,39 @@ module ms_rot_spill (
       spill_s1_tile3 <= {2'b00, spill_launch_tile} + {1'b0, spill_launch_tile, 1'b0};
       spill_s1_ctx <= spill_ctx;
       spill_s1_flags <= {spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end};
-      spill_s1_r_offset <= {launch_index[3:0], 1'b0};
-      spill_s1_y_offset <= launch_index + Y_RUN_OFFSET[7:0];
+      spill_s1_r_offset <= {launch_index[MS_SC_W-1:0], 1'b0};
+      spill_s1_y_offset <= launch_index + Y_RUN_OFFSET[Y_OFFSET_W-1:0];
     end
     if (spill_s1_valid) begin
-      spill_s2_tag      <= spill_s1_tag;
-      spill_s2_base     <= spill_s1_ctx + {{(BEAT_AW - TILE3_W - 6) {1'b0}}, spill_s1_tile3, 6'd0};
-      spill_s2_flags    <= spill_s1_flags;
+      spill_s2_tag <= spill_s1_tag;
+      spill_s2_base     <= spill_s1_ctx + {{(BEAT_AW - TILE3_W - TILE_SHIFT) {1'b0}}, spill_s1_tile3,
+                                           {TILE_SHIFT{1'b0}}};
+      spill_s2_flags <= spill_s1_flags;
       spill_s2_r_offset <= spill_s1_r_offset;
       spill_s2_y_offset <= spill_s1_y_offset;
     end
   end
 
-  assign spill_r_addr = spill_s2_base + {{(BEAT_AW - 5) {1'b0}}, spill_s2_r_offset};
-  assign spill_y_addr = spill_s2_base + {{(BEAT_AW - 8) {1'b0}}, spill_s2_y_offset};
+  assign spill_r_addr = spill_s2_base + {{(BEAT_AW - R_OFFSET_W) {1'b0}}, spill_s2_r_offset};
+  assign spill_y_addr = spill_s2_base + {{(BEAT_AW - Y_OFFSET_W) {1'b0}}, spill_s2_y_offset};
 
   // --------------------------------------------------------------------------
   // Queue entries
   // --------------------------------------------------------------------------
-  wire                spill_order_ready;
-  wire                spill_order_valid;
-  wire [ ORDER_W-1:0] spill_order_head;
-  wire                spill_order_pop;
-  wire [MS_TAG_W-1:0] spill_head_tag;
-  wire [ BEAT_AW-1:0] spill_head_r_addr;
-  wire [ BEAT_AW-1:0] spill_head_y_addr;
-  wire                spill_head_r;
-  wire                spill_head_y;
-  wire                spill_head_end;
+  wire                     spill_order_ready;
+  wire                     spill_order_valid;
+  wire [      ORDER_W-1:0] spill_order_head;
+  wire                     spill_order_pop;
+  wire [     MS_TAG_W-1:0] spill_head_tag;
+  wire [      BEAT_AW-1:0] spill_head_r_addr;
+  wire [      BEAT_AW-1:0] spill_head_y_addr;
+  wire                     spill_head_r;
+  wire                     spill_head_y;
+  wire                     spill_head_end;
   // Room is counted by the order credit, so only the handshakes are used
   // slang lint_off unused-but-set-net
-  wire [         3:0] unused_spill_order_count;
-  wire                unused_spill_order_ready;
+  wire [ORDER_COUNT_W-1:0] unused_spill_order_count;
+  wire                     unused_spill_order_ready;
   // slang lint_on unused-but-set-net
 
   ms_fifo #(
@@ -244,16 +287,16 @@ module ms_rot_spill (
   // Beat sequencer
   // --------------------------------------------------------------------------
   reg                    spill_started_q;
-  reg  [            3:0] spill_step_q;
-  wire [            3:0] spill_first_step;
-  wire [            3:0] spill_step;
-  wire [            3:0] spill_next_step;
+  reg  [     STEP_W-1:0] spill_step_q;
+  wire [     STEP_W-1:0] spill_first_step;
+  wire [     STEP_W-1:0] spill_step;
+  wire [     STEP_W-1:0] spill_next_step;
   wire                   spill_step_r;
   wire                   spill_step_end;
   wire                   spill_step_y;
   wire                   spill_step_done;
   wire                   spill_go;
-  wire [            3:0] spill_beat;
+  wire [     STEP_W-1:0] spill_beat;
   wire [OUT_COUNT_W-1:0] spill_out_count;
   reg                    spill_d_valid;
 
@@ -266,7 +309,7 @@ module ms_rot_spill (
                             ((spill_step == STEP_R_LAST) & ~spill_head_y & ~spill_head_end) |
                             ((spill_step == STEP_Y_LAST) & ~spill_head_end);
   assign spill_next_step  = (spill_step == STEP_R_LAST) ? (spill_head_y ? STEP_Y_FIRST : STEP_END) :
-                            (spill_step == STEP_Y_LAST) ? STEP_END : spill_step + 4'd1;
+                            (spill_step == STEP_Y_LAST) ? STEP_END : spill_step + 1'b1;
 
   // A beat is read only while the output FIFO holds room for it and for the
   // beat already on its way from the buffers.
@@ -376,7 +419,7 @@ module ms_rot_spill (
   reg                  spill_d_last;
   reg  [ MS_TAG_W-1:0] spill_d_tag;
   reg  [  BEAT_AW-1:0] spill_d_start;
-  reg  [          3:0] spill_d_beat;
+  reg  [   STEP_W-1:0] spill_d_beat;
   wire [  BEAT_AW-1:0] spill_d_addr;
   wire [MS_AXI_DW-1:0] spill_d_y_beat;
   wire [MS_AXI_DW-1:0] spill_d_data;
@@ -399,12 +442,12 @@ module ms_rot_spill (
       spill_d_tag <= spill_head_tag;
       spill_d_start <= spill_step_end ? {BEAT_AW{1'b0}} :
                        spill_step_r ? spill_head_r_addr : spill_head_y_addr;
-      spill_d_beat <= spill_step_end ? 4'd0 : spill_beat;
+      spill_d_beat <= spill_step_end ? {STEP_W{1'b0}} : spill_beat;
     end
   end
 
   // The beat's place in its run is added a stage after the run is chosen
-  assign spill_d_addr = spill_d_start + {{(BEAT_AW - 4) {1'b0}}, spill_d_beat};
+  assign spill_d_addr = spill_d_start + {{(BEAT_AW - STEP_W) {1'b0}}, spill_d_beat};
 
   // Level l of a y' record goes to word l, sign-extended
   genvar level;
@@ -470,7 +513,7 @@ module ms_rot_spill (
 
   assign {rot_spill_end, rot_spill_first, rot_spill_last, rot_spill_tag, spill_out_addr,
           rot_spill_data} = spill_out_head;
-  assign rot_spill_addr = {spill_out_addr, 5'd0};
+  assign rot_spill_addr = {spill_out_addr, {BYTE_W{1'b0}}};
   assign rot_spill_strb = {MS_AXI_SW{~rot_spill_end}};
   assign rot_spill_stats = {MS_DMA_STATS_W{1'b0}};
 

@@ -3,47 +3,74 @@
 // ============================================================================
 
 module ms_sqrd (
-    input wire clk,
-    input wire rst_n,
-
-    // Slot table
-    // Only N, M and MOD of each descriptor are used here
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [2047:0] regs_slot_desc,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input  wire [   3:0] regs_slot_kill,
-
-    // Channel store drain
-    input  wire         tile_chn_drain_valid,
-    input  wire [ 15:0] tile_chn_drain_info,
-    output wire         sqrd_chn_rd_en,
-    output wire         sqrd_chn_rd_half,
-    output wire [ 47:0] sqrd_chn_rd_row,
-    input  wire [255:0] tile_chn_rd_data,
-    output wire         sqrd_chn_drain_done,
-
-    // Decomposition store fill
-    // Part ownership follows from the part count below, so the ready is
-    // read only by the bound checker
-    /* verilator lint_off UNUSEDSIGNAL */
-    // slang lint_off unused-port
-    input  wire         tile_dec_fill_ready,
-    // slang lint_on unused-port
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire         sqrd_q_wr_en,
-    output wire [  1:0] sqrd_q_wr_part,
-    output wire [  5:0] sqrd_q_wr_addr,
-    output wire [255:0] sqrd_q_wr_data,
-    output wire         sqrd_r_wr_en,
-    output wire [  1:0] sqrd_r_wr_part,
-    output wire [  3:0] sqrd_r_wr_addr,
-    output wire [511:0] sqrd_r_wr_data,
-    output wire         sqrd_dec_fill_done,
-    output wire [ 15:0] sqrd_dec_fill_info,
-    input  wire         rot_dec_drain_done
+    clk,
+    rst_n,
+    regs_slot_desc,
+    regs_slot_kill,
+    tile_chn_drain_valid,
+    tile_chn_drain_info,
+    sqrd_chn_rd_en,
+    sqrd_chn_rd_half,
+    sqrd_chn_rd_row,
+    tile_chn_rd_data,
+    sqrd_chn_drain_done,
+    tile_dec_fill_ready,
+    sqrd_q_wr_en,
+    sqrd_q_wr_part,
+    sqrd_q_wr_addr,
+    sqrd_q_wr_data,
+    sqrd_r_wr_en,
+    sqrd_r_wr_part,
+    sqrd_r_wr_addr,
+    sqrd_r_wr_data,
+    sqrd_dec_fill_done,
+    sqrd_dec_fill_info,
+    rot_dec_drain_done
 );
 
   `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // Slot table
+  // Only N, M and MOD of each descriptor are used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MS_SLOTS-1:0] regs_slot_kill;
+
+  // Channel store drain
+  input wire tile_chn_drain_valid;
+  input wire [MS_TINFO_W-1:0] tile_chn_drain_info;
+  output wire sqrd_chn_rd_en;
+  output wire sqrd_chn_rd_half;
+  output wire [MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
+  output wire sqrd_chn_drain_done;
+
+  // Decomposition store fill
+  // Part ownership follows from the part count below, so the ready is
+  // read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-port
+  input wire tile_dec_fill_ready;
+  // slang lint_on unused-port
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire sqrd_q_wr_en;
+  output wire [MS_PART_W-1:0] sqrd_q_wr_part;
+  output wire [MS_QH_ADDR_W-1:0] sqrd_q_wr_addr;
+  output wire [MS_QH_W-1:0] sqrd_q_wr_data;
+  output wire sqrd_r_wr_en;
+  output wire [MS_PART_W-1:0] sqrd_r_wr_part;
+  output wire [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
+  output wire [MS_RREC_W-1:0] sqrd_r_wr_data;
+  output wire sqrd_dec_fill_done;
+  output wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
+  input wire rot_dec_drain_done;
 
   localparam RES_W = MS_SQRD_RES_W;
   localparam OFS_W = MS_SQRD_OFS_W;
@@ -57,13 +84,17 @@ module ms_sqrd (
   localparam integer RES_TASK = MS_SQRD_WINDOW - 2;
   localparam integer OFS_LAST = MS_SQRD_INTERVAL - 1;
   localparam integer WIN_LAST = MS_SQRD_WINDOWS - 1;
-  localparam integer SC_LAST = MS_SUBCARRIERS - 1;
+  localparam [MS_SC_W-1:0] SC_LAST = MS_SUBCARRIERS - 1;
+  localparam [MS_SC_W-1:0] FIRST_SC_NEXT = 1;
+  localparam [MS_D_N_W-1:0] ONE_LAYER = 1;
+  localparam [MS_D_N_W-1:0] MAX_LAYERS = MS_MAX_LAYERS;
+  localparam [MS_D_M_W-1:0] MAX_PORTS = MS_MAX_PORTS;
 
   // Interval offsets and the age of a subcarrier at its end
-  localparam [OFS_W-1:0] OFS_ADMIT = 6'd0;
-  localparam [OFS_W-1:0] OFS_DRAIN = 6'd6;
-  localparam [OFS_W-1:0] OFS_CONTEXT = 6'd35;
-  localparam [SLOT_W-1:0] END_BACK = 4'd10;
+  localparam [OFS_W-1:0] OFS_ADMIT = 0;
+  localparam [OFS_W-1:0] OFS_DRAIN = 6;
+  localparam [OFS_W-1:0] OFS_CONTEXT = 35;
+  localparam [SLOT_W-1:0] END_BACK = 10;
 
   // ==========================================================================
   // Schedule counters
@@ -103,38 +134,38 @@ module ms_sqrd (
   // channel half is full and its decomposition part will be free, counting
   // every tile taken and not yet drained by ms_rot, so that nothing in the
   // pipeline ever waits.
-  wire [  MS_TAG_W-1:0] adm_tag;
-  wire [MS_D_MOD_W-1:0] adm_desc_mod;
-  wire [  MS_D_N_W-1:0] adm_desc_n;
-  wire [  MS_D_M_W-1:0] adm_desc_m;
-  wire [           2:0] adm_new_n;
-  wire [           3:0] adm_new_m;
-  wire                  adm_kill;
-  wire                  adm_start;
-  wire [           5:0] adm_words;
-  wire [           5:0] adm_new_words;
-  reg  [           1:0] adm_outstanding_q;
+  wire [       MS_TAG_W-1:0] adm_tag;
+  wire [     MS_D_MOD_W-1:0] adm_desc_mod;
+  wire [       MS_D_N_W-1:0] adm_desc_n;
+  wire [       MS_D_M_W-1:0] adm_desc_m;
+  wire [       MS_D_N_W-1:0] adm_new_n;
+  wire [       MS_D_M_W-1:0] adm_new_m;
+  wire                       adm_kill;
+  wire                       adm_start;
+  wire [MS_SQRD_WORDS_W-1:0] adm_words;
+  wire [MS_SQRD_WORDS_W-1:0] adm_new_words;
+  reg  [      MS_PART_W-1:0] adm_outstanding_q;
 
-  reg                   adm_active_q;
-  reg  [           3:0] adm_next_sc_q;
-  reg  [           8:0] adm_next_base_q;
-  reg  [MS_TINFO_W-1:0] adm_tile_info_q;
-  reg  [           2:0] adm_tile_n_q;
-  reg  [           3:0] adm_tile_m_q;
-  reg  [           1:0] adm_tile_mod_q;
+  reg                        adm_active_q;
+  reg  [        MS_SC_W-1:0] adm_next_sc_q;
+  reg  [ MS_SQRD_BASE_W-1:0] adm_next_base_q;
+  reg  [     MS_TINFO_W-1:0] adm_tile_info_q;
+  reg  [       MS_D_N_W-1:0] adm_tile_n_q;
+  reg  [       MS_D_M_W-1:0] adm_tile_m_q;
+  reg  [     MS_D_MOD_W-1:0] adm_tile_mod_q;
 
-  reg  [    KIND_W-1:0] adm_kind_q;
-  reg  [           3:0] adm_sc_q;
-  reg  [           8:0] adm_base_q;
-  reg                   adm_last_q;
-  reg  [MS_TINFO_W-1:0] adm_info_q;
-  reg  [           2:0] adm_n_q;
-  reg  [           3:0] adm_m_q;
-  reg  [           1:0] adm_mod_q;
-  reg                   adm_half_q;
-  reg                   adm_drain_q;
-  wire                  adm_admit_normal;
-  wire [           8:0] adm_admit_base;
+  reg  [         KIND_W-1:0] adm_kind_q;
+  reg  [        MS_SC_W-1:0] adm_sc_q;
+  reg  [ MS_SQRD_BASE_W-1:0] adm_base_q;
+  reg                        adm_last_q;
+  reg  [     MS_TINFO_W-1:0] adm_info_q;
+  reg  [       MS_D_N_W-1:0] adm_n_q;
+  reg  [       MS_D_M_W-1:0] adm_m_q;
+  reg  [     MS_D_MOD_W-1:0] adm_mod_q;
+  reg                        adm_half_q;
+  reg                        adm_drain_q;
+  wire                       adm_admit_normal;
+  wire [ MS_SQRD_BASE_W-1:0] adm_admit_base;
 
   assign adm_tag = tile_chn_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign adm_desc_n = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_N_LSB+:MS_D_N_W];
@@ -143,14 +174,14 @@ module ms_sqrd (
   assign adm_kill   = tile_chn_drain_info[MS_TINFO_KILL] | tile_chn_drain_info[MS_TINFO_EMPTY] |
                       regs_slot_kill[adm_tag];
   assign adm_start  = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid &&
-                      (adm_outstanding_q != MS_DEC_PARTS[1:0]);
+                      (adm_outstanding_q != MS_DEC_PARTS[MS_PART_W-1:0]);
 
   // Valid jobs have 1 <= N <= 4 and N <= M <= 8. The clamps only keep a
   // corrupt slot from driving the schedule out of range.
-  assign adm_new_n  = (adm_desc_n == 3'd0) ? 3'd1 :
-                      (adm_desc_n > MS_MAX_LAYERS[2:0]) ? MS_MAX_LAYERS[2:0] : adm_desc_n;
+  assign adm_new_n  = (adm_desc_n == {MS_D_N_W{1'b0}}) ? ONE_LAYER :
+                      (adm_desc_n > MAX_LAYERS) ? MAX_LAYERS : adm_desc_n;
   assign adm_new_m  = (adm_desc_m < {1'b0, adm_new_n}) ? {1'b0, adm_new_n} :
-                      (adm_desc_m > MS_MAX_PORTS[3:0]) ? MS_MAX_PORTS[3:0] : adm_desc_m;
+                      (adm_desc_m > MAX_PORTS) ? MAX_PORTS : adm_desc_m;
   assign adm_words = adm_tile_n_q * adm_tile_m_q;
   assign adm_new_words = adm_new_n * adm_new_m;
 
@@ -158,22 +189,22 @@ module ms_sqrd (
   // issued in the same cycle
   assign adm_admit_normal = adm_active_q ? !adm_tile_info_q[MS_TINFO_RELOAD] :
                             adm_start && !adm_kill && !tile_chn_drain_info[MS_TINFO_RELOAD];
-  assign adm_admit_base = adm_active_q ? adm_next_base_q : 9'd0;
+  assign adm_admit_base = adm_active_q ? adm_next_base_q : {MS_SQRD_BASE_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       adm_active_q      <= 1'b0;
       adm_kind_q        <= MS_SQRD_BUBBLE;
       adm_last_q        <= 1'b0;
-      adm_outstanding_q <= 2'd0;
+      adm_outstanding_q <= {MS_PART_W{1'b0}};
       adm_half_q        <= 1'b0;
       adm_drain_q       <= 1'b0;
     end else begin
       if (sqrd_ofs_q == OFS_ADMIT) begin
         if (adm_active_q) begin
           adm_kind_q   <= adm_tile_info_q[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
-          adm_last_q   <= (adm_next_sc_q == SC_LAST[3:0]);
-          adm_active_q <= (adm_next_sc_q != SC_LAST[3:0]);
+          adm_last_q   <= (adm_next_sc_q == SC_LAST);
+          adm_active_q <= (adm_next_sc_q != SC_LAST);
         end else if (adm_start) begin
           adm_kind_q   <= adm_kill ? MS_SQRD_MARKER :
                           tile_chn_drain_info[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
@@ -184,7 +215,8 @@ module ms_sqrd (
           adm_last_q <= 1'b0;
         end
       end
-      adm_outstanding_q <= adm_outstanding_q + {1'b0, adm_start} - {1'b0, rot_dec_drain_done};
+      adm_outstanding_q <= adm_outstanding_q + {{(MS_PART_W - 1) {1'b0}}, adm_start} -
+                           {{(MS_PART_W - 1) {1'b0}}, rot_dec_drain_done};
       adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE);
       if (adm_drain_q) begin
         adm_half_q <= !adm_half_q;
@@ -195,17 +227,17 @@ module ms_sqrd (
   always @(posedge clk) begin
     if (sqrd_ofs_q == OFS_ADMIT) begin
       if (adm_active_q) begin
-        adm_sc_q        <= adm_next_sc_q;
-        adm_base_q      <= adm_next_base_q;
-        adm_info_q      <= adm_tile_info_q;
-        adm_n_q         <= adm_tile_n_q;
-        adm_m_q         <= adm_tile_m_q;
-        adm_mod_q       <= adm_tile_mod_q;
-        adm_next_sc_q   <= adm_next_sc_q + 1'b1;
-        adm_next_base_q <= adm_next_base_q + {3'd0, adm_words};
+        adm_sc_q <= adm_next_sc_q;
+        adm_base_q <= adm_next_base_q;
+        adm_info_q <= adm_tile_info_q;
+        adm_n_q <= adm_tile_n_q;
+        adm_m_q <= adm_tile_m_q;
+        adm_mod_q <= adm_tile_mod_q;
+        adm_next_sc_q <= adm_next_sc_q + 1'b1;
+        adm_next_base_q <= adm_next_base_q + {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_words};
       end else if (adm_start) begin
-        adm_sc_q <= 4'd0;
-        adm_base_q <= 9'd0;
+        adm_sc_q <= {MS_SC_W{1'b0}};
+        adm_base_q <= {MS_SQRD_BASE_W{1'b0}};
         adm_info_q      <= tile_chn_drain_info | ({{(MS_TINFO_W - 1) {1'b0}}, adm_kill} << MS_TINFO_KILL);
         adm_n_q <= adm_new_n;
         adm_m_q <= adm_new_m;
@@ -214,8 +246,8 @@ module ms_sqrd (
         adm_tile_n_q <= adm_new_n;
         adm_tile_m_q <= adm_new_m;
         adm_tile_mod_q <= adm_desc_mod;
-        adm_next_sc_q <= 4'd1;
-        adm_next_base_q <= {3'd0, adm_new_words};
+        adm_next_sc_q <= FIRST_SC_NEXT;
+        adm_next_base_q <= {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_new_words};
       end
     end
   end
@@ -225,38 +257,38 @@ module ms_sqrd (
   // ==========================================================================
   // Subcarrier contexts
   // ==========================================================================
-  reg     [    KIND_W-1:0] ctx_kind_q  [0:MS_SQRD_SLOTS-1];
-  reg                      ctx_last_q  [0:MS_SQRD_SLOTS-1];
-  reg     [           3:0] ctx_sc_q    [0:MS_SQRD_SLOTS-1];
-  reg     [MS_TINFO_W-1:0] ctx_info_q  [0:MS_SQRD_SLOTS-1];
-  reg     [           2:0] ctx_n_q     [0:MS_SQRD_SLOTS-1];
-  reg     [           3:0] ctx_m_q     [0:MS_SQRD_SLOTS-1];
-  reg     [  MS_EXP_W-1:0] ctx_exp_q   [0:MS_SQRD_SLOTS-1];
-  reg     [ MS_SIG2_W-1:0] ctx_sig2_q  [0:MS_SQRD_SLOTS-1];
-  reg     [MS_BANK_DW-1:0] ctx_noise_q [0:MS_SQRD_SLOTS-1];
-  reg     [         W-1:0] ctx_sigma_q [0:MS_SQRD_SLOTS-1];
-  reg     [     NUS_W-1:0] ctx_nu_q    [0:MS_SQRD_SLOTS-1];
-  reg     [           3:0] ctx_mask_q  [0:MS_SQRD_SLOTS-1];
-  reg     [           7:0] ctx_perm_q  [0:MS_SQRD_SLOTS-1];
+  reg     [        KIND_W-1:0] ctx_kind_q  [0:MS_SQRD_SLOTS-1];
+  reg                          ctx_last_q  [0:MS_SQRD_SLOTS-1];
+  reg     [       MS_SC_W-1:0] ctx_sc_q    [0:MS_SQRD_SLOTS-1];
+  reg     [    MS_TINFO_W-1:0] ctx_info_q  [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_D_N_W-1:0] ctx_n_q     [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_D_M_W-1:0] ctx_m_q     [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_EXP_W-1:0] ctx_exp_q   [0:MS_SQRD_SLOTS-1];
+  reg     [     MS_SIG2_W-1:0] ctx_sig2_q  [0:MS_SQRD_SLOTS-1];
+  reg     [    MS_BANK_DW-1:0] ctx_noise_q [0:MS_SQRD_SLOTS-1];
+  reg     [             W-1:0] ctx_sigma_q [0:MS_SQRD_SLOTS-1];
+  reg     [         NUS_W-1:0] ctx_nu_q    [0:MS_SQRD_SLOTS-1];
+  reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q  [0:MS_SQRD_SLOTS-1];
+  reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q  [0:MS_SQRD_SLOTS-1];
 
-  wire    [    SLOT_W-1:0] ctx_in_slot;
-  wire                     ctx_in_en;
-  wire    [  MS_EXP_W-1:0] in_exp;
-  wire    [ MS_SIG2_W-1:0] in_sig2;
-  wire    [MS_BANK_DW-1:0] in_noise;
-  wire    [         W-1:0] in_sigma;
-  wire    [     NUS_W-1:0] in_nu;
-  wire    [           1:0] in_pivot;
+  wire    [        SLOT_W-1:0] ctx_in_slot;
+  wire                         ctx_in_en;
+  wire    [      MS_EXP_W-1:0] in_exp;
+  wire    [     MS_SIG2_W-1:0] in_sig2;
+  wire    [    MS_BANK_DW-1:0] in_noise;
+  wire    [             W-1:0] in_sigma;
+  wire    [         NUS_W-1:0] in_nu;
+  wire    [   MS_SQRD_K_W-1:0] in_pivot;
 
-  wire    [    SLOT_W-1:0] pv_rd_slot;
-  wire                     pv_wr_en;
-  wire    [    SLOT_W-1:0] pv_wr_slot;
-  wire    [           1:0] pv_wr_k;
-  wire    [           1:0] pv_wr_pivot;
-  wire    [     NUS_W-1:0] pv_wr_nu;
-  wire    [           3:0] pv_wr_mask;
+  wire    [        SLOT_W-1:0] pv_rd_slot;
+  wire                         pv_wr_en;
+  wire    [        SLOT_W-1:0] pv_wr_slot;
+  wire    [   MS_SQRD_K_W-1:0] pv_wr_k;
+  wire    [   MS_SQRD_K_W-1:0] pv_wr_pivot;
+  wire    [         NUS_W-1:0] pv_wr_nu;
+  wire    [ MS_MAX_LAYERS-1:0] pv_wr_mask;
 
-  integer                  slot;
+  integer                      slot;
 
   assign ctx_in_slot = sqrd_slot_q + 1'b1;
   assign ctx_in_en   = (sqrd_ofs_q == OFS_CONTEXT);
@@ -286,8 +318,8 @@ module ms_sqrd (
       ctx_noise_q[ctx_in_slot] <= in_noise;
       ctx_sigma_q[ctx_in_slot] <= in_sigma;
       ctx_nu_q[ctx_in_slot]    <= in_nu;
-      ctx_mask_q[ctx_in_slot]  <= 4'b0001 << in_pivot;
-      ctx_perm_q[ctx_in_slot]  <= {6'd0, in_pivot};
+      ctx_mask_q[ctx_in_slot]  <= {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << in_pivot;
+      ctx_perm_q[ctx_in_slot]  <= {{(MS_SQRD_PERM_W - MS_SQRD_K_W) {1'b0}}, in_pivot};
     end
     if (pv_wr_en) begin
       ctx_nu_q[pv_wr_slot]                 <= pv_wr_nu;
@@ -306,9 +338,9 @@ module ms_sqrd (
   // window is looked up two cycles before it starts.
   reg  [MS_SQRD_WIN_W-1:0] task_win;
   reg  [       SLOT_W-1:0] task_back;
-  reg  [              1:0] task_k;
+  reg  [  MS_SQRD_K_W-1:0] task_k;
   wire [       SLOT_W-1:0] task_slot;
-  wire [              2:0] task_n;
+  wire [     MS_D_N_W-1:0] task_n;
   wire                     task_valid;
   wire [       TASK_W-1:0] task_word;
   reg  [       TASK_W-1:0] task_next_q;
@@ -344,7 +376,7 @@ module ms_sqrd (
   assign task_word = {
     ctx_sigma_q[task_slot],
     task_win[0],
-    ({1'b0, task_k} == task_n - 3'd1),
+    ({1'b0, task_k} == task_n - ONE_LAYER),
     ctx_perm_q[task_slot][2*task_k+:2],
     ctx_m_q[task_slot],
     task_k,
@@ -411,7 +443,7 @@ module ms_sqrd (
   wire                     surv_valid;
   wire [MS_SQRD_ROW_W-1:0] surv_row;
   wire [       SLOT_W-1:0] surv_slot;
-  wire [              1:0] surv_k;
+  wire [  MS_SQRD_K_W-1:0] surv_k;
   wire                     surv_last;
 
   ms_sqrd_array #(

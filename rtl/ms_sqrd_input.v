@@ -2,79 +2,110 @@
 // ms_sqrd_input.v : channel read, scaling, block exponent and norms
 // ============================================================================
 
-module ms_sqrd_input #(
-    parameter OFS_W     = 6,
-    parameter HN_ROWS_W = 896,
-    parameter NUS_W     = 128,
-    parameter WORD_W    = 22
-) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire [    OFS_W-1:0] ofs,
-    input  wire [          1:0] adm_kind,
-    input  wire [          3:0] adm_sc,
-    input  wire [          8:0] adm_base,
-    input  wire [          2:0] adm_n,
-    input  wire [          3:0] adm_m,
-    input  wire [          1:0] adm_mod,
-    input  wire                 adm_half,
-    input  wire                 admit_normal,
-    input  wire [          8:0] admit_base,
-    output wire                 sqrd_chn_rd_en,
-    output wire                 sqrd_chn_rd_half,
-    output wire [         47:0] sqrd_chn_rd_row,
-    input  wire [        255:0] tile_chn_rd_data,
-    output wire                 reload_wr_en,
-    output wire                 reload_wr_row,
-    output wire [        255:0] reload_wr_data,
-    output wire [HN_ROWS_W-1:0] hn_rows,
-    output wire [          4:0] ctx_exp,
-    output wire [         19:0] ctx_sig2,
-    output wire [         31:0] ctx_noise,
-    output wire [   WORD_W-1:0] ctx_sigma,
-    output wire [    NUS_W-1:0] ctx_nu,
-    output wire [          1:0] ctx_pivot
+module ms_sqrd_input (
+    clk,
+    rst_n,
+    ofs,
+    adm_kind,
+    adm_sc,
+    adm_base,
+    adm_n,
+    adm_m,
+    adm_mod,
+    adm_half,
+    admit_normal,
+    admit_base,
+    sqrd_chn_rd_en,
+    sqrd_chn_rd_half,
+    sqrd_chn_rd_row,
+    tile_chn_rd_data,
+    reload_wr_en,
+    reload_wr_row,
+    reload_wr_data,
+    hn_rows,
+    ctx_exp,
+    ctx_sig2,
+    ctx_noise,
+    ctx_sigma,
+    ctx_nu,
+    ctx_pivot
 );
 
   `include "ms_defs.vh"
 
+  parameter OFS_W = 6;
+  parameter HN_ROWS_W = 896;
+  parameter NUS_W = 128;
+  parameter WORD_W = 22;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [OFS_W-1:0] ofs;
+  input wire [MS_SQRD_KIND_W-1:0] adm_kind;
+  input wire [MS_SC_W-1:0] adm_sc;
+  input wire [MS_SQRD_BASE_W-1:0] adm_base;
+  input wire [MS_D_N_W-1:0] adm_n;
+  input wire [MS_D_M_W-1:0] adm_m;
+  input wire [MS_D_MOD_W-1:0] adm_mod;
+  input wire adm_half;
+  input wire admit_normal;
+  input wire [MS_SQRD_BASE_W-1:0] admit_base;
+  output wire sqrd_chn_rd_en;
+  output wire sqrd_chn_rd_half;
+  output wire [MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
+  output wire reload_wr_en;
+  output wire reload_wr_row;
+  output wire [MS_BANKS*MS_BANK_DW-1:0] reload_wr_data;
+  output wire [HN_ROWS_W-1:0] hn_rows;
+  output wire [MS_EXP_W-1:0] ctx_exp;
+  output wire [MS_SIG2_W-1:0] ctx_sig2;
+  output wire [MS_BANK_DW-1:0] ctx_noise;
+  output wire [WORD_W-1:0] ctx_sigma;
+  output wire [NUS_W-1:0] ctx_nu;
+  output wire [MS_SQRD_K_W-1:0] ctx_pivot;
+
   // --------------------------------------------------------------------------
   // Offsets within the interval
   // --------------------------------------------------------------------------
-  localparam [OFS_W-1:0] OFS_READ_FIRST = 6'd0;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 6'd3;
-  localparam [OFS_W-1:0] OFS_READ_NOISE = 6'd4;
-  localparam [OFS_W-1:0] OFS_DATA_FIRST = 6'd3;
-  localparam [OFS_W-1:0] OFS_DATA_LAST = 6'd6;
-  localparam [OFS_W-1:0] OFS_MAX_FIRST = 6'd6;
-  localparam [OFS_W-1:0] OFS_MAX_LAST = 6'd9;
-  localparam [OFS_W-1:0] OFS_NOISE = 6'd7;
-  localparam [OFS_W-1:0] OFS_SIGMA_A = 6'd8;
-  localparam [OFS_W-1:0] OFS_HMAX_A = 6'd10;
-  localparam [OFS_W-1:0] OFS_MX = 6'd11;
-  localparam [OFS_W-1:0] OFS_EXP = 6'd12;
-  localparam [OFS_W-1:0] OFS_SN_SUM = 6'd13;
-  localparam [OFS_W-1:0] OFS_SN = 6'd14;
-  localparam [OFS_W-1:0] OFS_SN2 = 6'd15;
-  localparam [OFS_W-1:0] OFS_SIG2 = 6'd16;
-  localparam [OFS_W-1:0] OFS_ROW_FIRST = 6'd12;
-  localparam [OFS_W-1:0] OFS_HN_FIRST = 6'd15;
-  localparam [OFS_W-1:0] OFS_NU_INIT = 6'd17;
-  localparam [OFS_W-1:0] OFS_NU_FIRST = 6'd18;
-  localparam [OFS_W-1:0] OFS_NU_LAST = 6'd25;
-  localparam [OFS_W-1:0] OFS_PAIR = 6'd26;
-  localparam [OFS_W-1:0] OFS_PIVOT = 6'd27;
-  localparam [OFS_W-1:0] OFS_SIGMA_START = 6'd15;
-  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 6'd1;
-  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 6'd2;
-  localparam [OFS_W-1:0] OFS_RELOAD_DATA = 6'd4;
-  localparam [OFS_W-1:0] OFS_RELOAD_END = 6'd5;
+  localparam [OFS_W-1:0] OFS_READ_FIRST = 0;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 3;
+  localparam [OFS_W-1:0] OFS_READ_NOISE = 4;
+  localparam [OFS_W-1:0] OFS_DATA_FIRST = 3;
+  localparam [OFS_W-1:0] OFS_DATA_LAST = 6;
+  localparam [OFS_W-1:0] OFS_MAX_FIRST = 6;
+  localparam [OFS_W-1:0] OFS_MAX_LAST = 9;
+  localparam [OFS_W-1:0] OFS_NOISE = 7;
+  localparam [OFS_W-1:0] OFS_SIGMA_A = 8;
+  localparam [OFS_W-1:0] OFS_HMAX_A = 10;
+  localparam [OFS_W-1:0] OFS_MX = 11;
+  localparam [OFS_W-1:0] OFS_EXP = 12;
+  localparam [OFS_W-1:0] OFS_SN_SUM = 13;
+  localparam [OFS_W-1:0] OFS_SN = 14;
+  localparam [OFS_W-1:0] OFS_SN2 = 15;
+  localparam [OFS_W-1:0] OFS_SIG2 = 16;
+  localparam [OFS_W-1:0] OFS_ROW_FIRST = 12;
+  localparam [OFS_W-1:0] OFS_HN_FIRST = 15;
+  localparam [OFS_W-1:0] OFS_NU_INIT = 17;
+  localparam [OFS_W-1:0] OFS_NU_FIRST = 18;
+  localparam [OFS_W-1:0] OFS_NU_LAST = 25;
+  localparam [OFS_W-1:0] OFS_PAIR = 26;
+  localparam [OFS_W-1:0] OFS_PIVOT = 27;
+  localparam [OFS_W-1:0] OFS_SIGMA_START = 15;
+  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 1;
+  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 2;
+  localparam [OFS_W-1:0] OFS_RELOAD_DATA = 4;
+  localparam [OFS_W-1:0] OFS_RELOAD_END = 5;
 
   localparam SAMPLE_W = MS_SAMPLE_W;
   localparam HN_W = MS_SQRD_HNORM_W;
   localparam NU_W = MS_SQRD_NU_W;
   localparam PROD_W = 32;
   localparam RAW_WORDS = MS_MAX_LAYERS * MS_MAX_PORTS;
+  localparam RAW_INDEX_W = $clog2(RAW_WORDS);
   localparam PARTS = 2 * MS_BANKS;
   localparam ROW_PARTS = 2 * MS_MAX_LAYERS;
   localparam MSB_W = 5;
@@ -86,7 +117,7 @@ module ms_sqrd_input #(
 
   wire in_normal = (adm_kind == MS_SQRD_NORMAL);
   wire in_reload = (adm_kind == MS_SQRD_RELOAD);
-  wire [5:0] in_words = adm_n * adm_m;
+  wire [MS_SQRD_WORDS_W-1:0] in_words = adm_n * adm_m;
 
   // --------------------------------------------------------------------------
   // Lattice scale of the modulation
@@ -131,23 +162,24 @@ module ms_sqrd_input #(
   wire                             in_rd_h;
   wire                             in_rd_noise;
   wire                             in_rd_reload;
-  wire [                      1:0] in_rd_index;
-  wire [                      8:0] in_rd_word;
+  wire [       MS_SQRD_READ_W-1:0] in_rd_index;
+  wire [       MS_SQRD_BASE_W-1:0] in_rd_word;
   wire [         MS_CHN_ROW_W-1:0] in_rd_base;
-  wire [                      2:0] in_rd_bank;
-  wire [                      2:0] in_base_bank;
+  wire [        MS_BANK_SEL_W-1:0] in_rd_bank;
+  wire [        MS_BANK_SEL_W-1:0] in_base_bank;
 
   assign in_rd_admit = (ofs == OFS_READ_FIRST);
   assign in_rd_h = in_rd_admit ? admit_normal :
                    in_normal && (ofs > OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
   assign in_rd_noise = in_normal && (ofs == OFS_READ_NOISE);
   assign in_rd_reload = in_reload && (ofs >= OFS_RELOAD_FIRST) && (ofs <= OFS_RELOAD_LAST);
-  assign in_rd_index  = in_rd_reload ? ofs[1:0] - OFS_RELOAD_FIRST[1:0] :
-                                       ofs[1:0] - OFS_READ_FIRST[1:0];
+  assign in_rd_index  = in_rd_reload ? ofs[MS_SQRD_READ_W-1:0] - OFS_RELOAD_FIRST[MS_SQRD_READ_W-1:0] :
+                                       ofs[MS_SQRD_READ_W-1:0] - OFS_READ_FIRST[MS_SQRD_READ_W-1:0];
   assign in_rd_word = in_rd_admit ? admit_base : adm_base;
-  assign in_rd_base = in_rd_word[8:3] + {4'd0, in_rd_index};
-  assign in_rd_bank = in_rd_word[2:0];
-  assign in_base_bank = adm_base[2:0];
+  assign in_rd_base = in_rd_word[MS_SQRD_BASE_W-1:MS_BANK_SEL_W] +
+                      {{(MS_CHN_ROW_W - MS_SQRD_READ_W) {1'b0}}, in_rd_index};
+  assign in_rd_bank = in_rd_word[MS_BANK_SEL_W-1:0];
+  assign in_base_bank = adm_base[MS_BANK_SEL_W-1:0];
 
   always @(*) begin : b_rd_row
     integer index;
@@ -158,7 +190,7 @@ module ms_sqrd_input #(
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = NOISE_ROW[MS_CHN_ROW_W-1:0];
       end else begin
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] =
-            in_rd_base + {5'd0, (index[2:0] < in_rd_bank)};
+            in_rd_base + {{(MS_CHN_ROW_W - 1) {1'b0}}, (index[MS_BANK_SEL_W-1:0] < in_rd_bank)};
       end
     end
   end
@@ -185,16 +217,16 @@ module ms_sqrd_input #(
   reg  [MS_BANKS*MS_BANK_DW-1:0] in_words_ordered;
   reg  [         MS_BANK_DW-1:0] in_raw_q         [0:RAW_WORDS-1];
   wire                           in_h_data;
-  wire [                    1:0] in_data_index;
-  reg  [                    2:0] in_bank_pick;
+  wire [     MS_SQRD_READ_W-1:0] in_data_index;
+  reg  [      MS_BANK_SEL_W-1:0] in_bank_pick;
 
   assign in_h_data     = in_normal && (ofs >= OFS_DATA_FIRST) && (ofs <= OFS_DATA_LAST);
-  assign in_data_index = ofs[1:0] - OFS_DATA_FIRST[1:0];
+  assign in_data_index = ofs[MS_SQRD_READ_W-1:0] - OFS_DATA_FIRST[MS_SQRD_READ_W-1:0];
 
   always @(*) begin : b_order
     integer index;
     for (index = 0; index < MS_BANKS; index = index + 1) begin
-      in_bank_pick = in_base_bank + index[2:0];
+      in_bank_pick = in_base_bank + index[MS_BANK_SEL_W-1:0];
       in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW] =
           tile_chn_rd_data[in_bank_pick*MS_BANK_DW+:MS_BANK_DW];
     end
@@ -204,7 +236,9 @@ module ms_sqrd_input #(
     integer index;
     if (in_h_data) begin
       for (index = 0; index < MS_BANKS; index = index + 1) begin
-        in_raw_q[{in_data_index, index[2:0]}] <= in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW];
+        in_raw_q[{
+          in_data_index, index[MS_BANK_SEL_W-1:0]
+        }] <= in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW];
       end
     end
   end
@@ -344,17 +378,17 @@ module ms_sqrd_input #(
   /* verilator lint_on UNUSEDSIGNAL */
   reg  [                  PROD_W-1:0] in_round;
   reg  [              MS_BANK_DW-1:0] in_raw_word;
-  reg  [                         4:0] in_raw_index;
+  reg  [             RAW_INDEX_W-1:0] in_raw_index;
   reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words;
   reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words_q;
   reg                                 in_row_sel_ok_q;
-  reg  [                         2:0] in_row_sel_q;
+  reg  [          MS_SQRD_PORT_W-1:0] in_row_sel_q;
   reg                                 in_row_ok_q     [             0:4];
-  reg  [                         2:0] in_row_q        [             0:2];
-  wire [                         2:0] in_row_step;
+  reg  [          MS_SQRD_PORT_W-1:0] in_row_q        [             0:2];
+  wire [          MS_SQRD_PORT_W-1:0] in_row_step;
   wire                                in_row_issue;
 
-  assign in_row_step  = ofs[2:0] - OFS_ROW_FIRST[2:0];
+  assign in_row_step  = ofs[MS_SQRD_PORT_W-1:0] - OFS_ROW_FIRST[MS_SQRD_PORT_W-1:0];
   assign in_row_issue = (ofs >= OFS_ROW_FIRST) && (ofs < OFS_ROW_FIRST + MS_MAX_PORTS);
 
   // A product of a sample and the scale needs 32 bits with its sign
@@ -368,13 +402,13 @@ module ms_sqrd_input #(
     in_round = (in_exp_q == {MS_EXP_W{1'b0}}) ? {PROD_W{1'b0}} :
                                                  {{(PROD_W - 1) {1'b0}}, 1'b1} << (in_exp_q - 1'b1);
     for (index = 0; index < MS_MAX_LAYERS; index = index + 1) begin
-      in_raw_index = in_row_step * adm_n + index[4:0];
+      in_raw_index = in_row_step * adm_n + index[RAW_INDEX_W-1:0];
       in_row_words[index*MS_BANK_DW+:MS_BANK_DW] = in_raw_q[in_raw_index];
       in_raw_word = in_row_words_q[index*MS_BANK_DW+:MS_BANK_DW];
       in_product_re = $signed(in_raw_word[0+:SAMPLE_W]) *
-                      $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
+          $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
       in_product_im = $signed(in_raw_word[SAMPLE_W+:SAMPLE_W]) *
-                      $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
+          $signed({1'b0, in_scale_layer_q[index*SAMPLE_W+:SAMPLE_W]});
       in_p[(2*index)*PROD_W+:PROD_W] = in_product_re[PROD_W-1:0];
       in_p[(2*index+1)*PROD_W+:PROD_W] = in_product_im[PROD_W-1:0];
     end
@@ -427,7 +461,7 @@ module ms_sqrd_input #(
       end
     end else if ((ofs >= OFS_NU_FIRST) && (ofs <= OFS_NU_LAST) && in_row_ok_q[4]) begin
       for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
-        in_nu_q[column*NU_W+:NU_W]      <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
+        in_nu_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
         in_nu_copy_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
       end
     end
@@ -442,11 +476,11 @@ module ms_sqrd_input #(
   // --------------------------------------------------------------------------
   // First pivot
   // --------------------------------------------------------------------------
-  reg  [NU_W-1:0] in_pair_nu_q [0:1];
-  reg  [     1:0] in_pair_col_q[0:1];
-  reg             in_pair_ok_q;
-  reg  [     1:0] in_pivot_q;
-  wire [     3:0] in_candidate;
+  reg  [         NU_W-1:0] in_pair_nu_q [0:1];
+  reg  [  MS_SQRD_K_W-1:0] in_pair_col_q[0:1];
+  reg                      in_pair_ok_q;
+  reg  [  MS_SQRD_K_W-1:0] in_pivot_q;
+  wire [MS_MAX_LAYERS-1:0] in_candidate;
 
   assign in_candidate = (adm_n == 3'd1) ? 4'b0001 :
                         (adm_n == 3'd2) ? 4'b0011 :

@@ -3,76 +3,133 @@
 // ============================================================================
 
 module ms_tile (
-    input wire clk,
-    input wire rst_n,
-
-    // Vector store fill
-    input  wire [  7:0] dma_vec_wr_en,
-    input  wire         dma_vec_wr_half,
-    input  wire [ 63:0] dma_vec_wr_row,
-    input  wire [255:0] dma_vec_wr_data,
-    output wire         tile_vec_fill_ready,
-    input  wire         dma_vec_fill_done,
-    input  wire [ 15:0] dma_vec_fill_info,
-
-    // Vector store drain
-    input  wire         rot_vec_rd_en,
-    input  wire         rot_vec_rd_half,
-    input  wire [ 63:0] rot_vec_rd_row,
-    output wire [255:0] tile_vec_rd_data,
-    output wire         tile_vec_drain_valid,
-    output wire [ 15:0] tile_vec_drain_info,
-    input  wire         rot_vec_drain_done,
-
-    // Channel store fill
-    input  wire [  7:0] dma_chn_wr_en,
-    input  wire         dma_chn_wr_half,
-    input  wire [ 47:0] dma_chn_wr_row,
-    input  wire [255:0] dma_chn_wr_data,
-    output wire         tile_chn_fill_ready,
-    input  wire         dma_chn_fill_done,
-    input  wire [ 15:0] dma_chn_fill_info,
-
-    // Channel store drain
-    input  wire         sqrd_chn_rd_en,
-    input  wire         sqrd_chn_rd_half,
-    input  wire [ 47:0] sqrd_chn_rd_row,
-    output wire [255:0] tile_chn_rd_data,
-    output wire         tile_chn_drain_valid,
-    output wire [ 15:0] tile_chn_drain_info,
-    input  wire         sqrd_chn_drain_done,
-
-    // Decomposition store fill
-    input  wire         sqrd_q_wr_en,
-    input  wire [  1:0] sqrd_q_wr_part,
-    input  wire [  5:0] sqrd_q_wr_addr,
-    input  wire [255:0] sqrd_q_wr_data,
-    input  wire         sqrd_r_wr_en,
-    input  wire [  1:0] sqrd_r_wr_part,
-    input  wire [  3:0] sqrd_r_wr_addr,
-    input  wire [511:0] sqrd_r_wr_data,
-    output wire         tile_dec_fill_ready,
-    input  wire         sqrd_dec_fill_done,
-    input  wire [ 15:0] sqrd_dec_fill_info,
-
-    // Decomposition store drain
-    input  wire         rot_q_rd_en,
-    input  wire [  1:0] rot_q_rd_part,
-    input  wire [  5:0] rot_q_rd_addr,
-    output wire [255:0] tile_q_rd_data,
-    input  wire         rot_r_rd_en,
-    input  wire [  1:0] rot_r_rd_part,
-    input  wire [  3:0] rot_r_rd_addr,
-    output wire [511:0] tile_r_rd_data,
-    output wire         tile_dec_drain_valid,
-    output wire [ 15:0] tile_dec_drain_info,
-    input  wire         rot_dec_drain_done
+    clk,
+    rst_n,
+    dma_vec_wr_en,
+    dma_vec_wr_half,
+    dma_vec_wr_row,
+    dma_vec_wr_data,
+    tile_vec_fill_ready,
+    dma_vec_fill_done,
+    dma_vec_fill_info,
+    rot_vec_rd_en,
+    rot_vec_rd_half,
+    rot_vec_rd_row,
+    tile_vec_rd_data,
+    tile_vec_drain_valid,
+    tile_vec_drain_info,
+    rot_vec_drain_done,
+    dma_chn_wr_en,
+    dma_chn_wr_half,
+    dma_chn_wr_row,
+    dma_chn_wr_data,
+    tile_chn_fill_ready,
+    dma_chn_fill_done,
+    dma_chn_fill_info,
+    sqrd_chn_rd_en,
+    sqrd_chn_rd_half,
+    sqrd_chn_rd_row,
+    tile_chn_rd_data,
+    tile_chn_drain_valid,
+    tile_chn_drain_info,
+    sqrd_chn_drain_done,
+    sqrd_q_wr_en,
+    sqrd_q_wr_part,
+    sqrd_q_wr_addr,
+    sqrd_q_wr_data,
+    sqrd_r_wr_en,
+    sqrd_r_wr_part,
+    sqrd_r_wr_addr,
+    sqrd_r_wr_data,
+    tile_dec_fill_ready,
+    sqrd_dec_fill_done,
+    sqrd_dec_fill_info,
+    rot_q_rd_en,
+    rot_q_rd_part,
+    rot_q_rd_addr,
+    tile_q_rd_data,
+    rot_r_rd_en,
+    rot_r_rd_part,
+    rot_r_rd_addr,
+    tile_r_rd_data,
+    tile_dec_drain_valid,
+    tile_dec_drain_info,
+    rot_dec_drain_done
 );
 
   `include "ms_defs.vh"
 
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+
+  // Vector store fill
+  input wire [MS_BANKS-1:0] dma_vec_wr_en;
+  input wire dma_vec_wr_half;
+  input wire [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] dma_vec_wr_data;
+  output wire tile_vec_fill_ready;
+  input wire dma_vec_fill_done;
+  input wire [MS_TINFO_W-1:0] dma_vec_fill_info;
+
+  // Vector store drain
+  input wire rot_vec_rd_en;
+  input wire rot_vec_rd_half;
+  input wire [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  output wire [MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
+  output wire tile_vec_drain_valid;
+  output wire [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input wire rot_vec_drain_done;
+
+  // Channel store fill
+  input wire [MS_BANKS-1:0] dma_chn_wr_en;
+  input wire dma_chn_wr_half;
+  input wire [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] dma_chn_wr_data;
+  output wire tile_chn_fill_ready;
+  input wire dma_chn_fill_done;
+  input wire [MS_TINFO_W-1:0] dma_chn_fill_info;
+
+  // Channel store drain
+  input wire sqrd_chn_rd_en;
+  input wire sqrd_chn_rd_half;
+  input wire [MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
+  output wire [MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
+  output wire tile_chn_drain_valid;
+  output wire [MS_TINFO_W-1:0] tile_chn_drain_info;
+  input wire sqrd_chn_drain_done;
+
+  // Decomposition store fill
+  input wire sqrd_q_wr_en;
+  input wire [MS_PART_W-1:0] sqrd_q_wr_part;
+  input wire [MS_QH_ADDR_W-1:0] sqrd_q_wr_addr;
+  input wire [MS_QH_W-1:0] sqrd_q_wr_data;
+  input wire sqrd_r_wr_en;
+  input wire [MS_PART_W-1:0] sqrd_r_wr_part;
+  input wire [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
+  input wire [MS_RREC_W-1:0] sqrd_r_wr_data;
+  output wire tile_dec_fill_ready;
+  input wire sqrd_dec_fill_done;
+  input wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
+
+  // Decomposition store drain
+  input wire rot_q_rd_en;
+  input wire [MS_PART_W-1:0] rot_q_rd_part;
+  input wire [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
+  output wire [MS_QH_W-1:0] tile_q_rd_data;
+  input wire rot_r_rd_en;
+  input wire [MS_PART_W-1:0] rot_r_rd_part;
+  input wire [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
+  output wire [MS_RREC_W-1:0] tile_r_rd_data;
+  output wire tile_dec_drain_valid;
+  output wire [MS_TINFO_W-1:0] tile_dec_drain_info;
+  input wire rot_dec_drain_done;
+
   localparam HALVES = 2;
   localparam RREC_ROWS = MS_SUBCARRIERS;
+  localparam [MS_PART_W-1:0] LAST_DEC_PART = MS_DEC_PARTS - 1;
 
   // Part states and counters, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,8 +167,10 @@ module ms_tile (
   wire [MS_DEC_PARTS*MS_RREC_W-1:0] tile_r_rd_word;
   wire [ROW_W-1:0] tile_vec_rd_select;
   wire [ROW_W-1:0] tile_chn_rd_select;
-  reg [MS_QH_W-1:0] tile_q_rd_select;
-  reg [MS_RREC_W-1:0] tile_r_rd_select;
+  wire [MS_PART_W-1:0] tile_q_rd_index;
+  wire [MS_PART_W-1:0] tile_r_rd_index;
+  wire [MS_QH_W-1:0] tile_q_rd_select;
+  wire [MS_RREC_W-1:0] tile_r_rd_select;
   reg [ROW_W-1:0] tile_vec_rd_data_q;
   reg [ROW_W-1:0] tile_chn_rd_data_q;
   reg [MS_QH_W-1:0] tile_q_rd_data_q;
@@ -303,24 +362,14 @@ module ms_tile (
     end
   end
 
-  // Part 3 does not exist and reads as the last part
-  always @(*) begin
-    case (tile_q_rd_part_q)
-      2'd0:    tile_q_rd_select = tile_q_rd_word[0*MS_QH_W+:MS_QH_W];
-      2'd1:    tile_q_rd_select = tile_q_rd_word[1*MS_QH_W+:MS_QH_W];
-      default: tile_q_rd_select = tile_q_rd_word[2*MS_QH_W+:MS_QH_W];
-    endcase
-    case (tile_r_rd_part_q)
-      2'd0:    tile_r_rd_select = tile_r_rd_word[0*MS_RREC_W+:MS_RREC_W];
-      2'd1:    tile_r_rd_select = tile_r_rd_word[1*MS_RREC_W+:MS_RREC_W];
-      default: tile_r_rd_select = tile_r_rd_word[2*MS_RREC_W+:MS_RREC_W];
-    endcase
-  end
+  // A part number past the last part reads as the last part
+  assign tile_q_rd_index = (tile_q_rd_part_q > LAST_DEC_PART) ? LAST_DEC_PART : tile_q_rd_part_q;
+  assign tile_r_rd_index = (tile_r_rd_part_q > LAST_DEC_PART) ? LAST_DEC_PART : tile_r_rd_part_q;
+  assign tile_q_rd_select = tile_q_rd_word[tile_q_rd_index*MS_QH_W+:MS_QH_W];
+  assign tile_r_rd_select = tile_r_rd_word[tile_r_rd_index*MS_RREC_W+:MS_RREC_W];
 
-  assign tile_vec_rd_select = tile_vec_rd_half_q ? tile_vec_rd_word[ROW_W+:ROW_W] :
-                                                   tile_vec_rd_word[0+:ROW_W];
-  assign tile_chn_rd_select = tile_chn_rd_half_q ? tile_chn_rd_word[ROW_W+:ROW_W] :
-                                                   tile_chn_rd_word[0+:ROW_W];
+  assign tile_vec_rd_select = tile_vec_rd_word[tile_vec_rd_half_q*ROW_W+:ROW_W];
+  assign tile_chn_rd_select = tile_chn_rd_word[tile_chn_rd_half_q*ROW_W+:ROW_W];
 
   always @(posedge clk) begin
     if (tile_vec_read_q) begin

@@ -2,23 +2,38 @@
 // ms_tile_own.v : part ownership of one tile store
 // ============================================================================
 
-module ms_tile_own #(
-    parameter PARTS = 2
-) (
-    input  wire               clk,
-    input  wire               rst_n,
-    input  wire               fill_done,
-    input  wire [       15:0] fill_info,
-    input  wire               drain_done,
-    output wire               fill_ready,
-    output wire               drain_valid,
-    output wire [       15:0] drain_info,
-    output wire [        1:0] fill_part,
-    output wire [        1:0] drain_part,
-    output wire [2*PARTS-1:0] own_state
+module ms_tile_own (
+    clk,
+    rst_n,
+    fill_done,
+    fill_info,
+    drain_done,
+    fill_ready,
+    drain_valid,
+    drain_info,
+    fill_part,
+    drain_part,
+    own_state
 );
 
   `include "ms_defs.vh"
+
+  parameter PARTS = 2;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire fill_done;
+  input wire [MS_TINFO_W-1:0] fill_info;
+  input wire drain_done;
+  output wire fill_ready;
+  output wire drain_valid;
+  output wire [MS_TINFO_W-1:0] drain_info;
+  output wire [MS_PART_W-1:0] fill_part;
+  output wire [MS_PART_W-1:0] drain_part;
+  output wire [MS_OWN_W*PARTS-1:0] own_state;
 
   localparam [MS_PART_W-1:0] LAST_PART = PARTS - 1;
 

@@ -2,57 +2,100 @@
 // ms_rot_checker.sv : ms_rot ownership, credit, launch and spill assertions
 // ============================================================================
 
-module ms_rot_checker #(
-    parameter int SLOTS = 32,
-    parameter int CREDIT_W = 6,
-    parameter int ITERATIVE = 0
-) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic                tile_vec_drain_valid,
-    input logic [        15:0] tile_vec_drain_info,
-    input logic                rot_vec_drain_done,
-    input logic                rot_vec_rd_en,
-    input logic                tile_dec_drain_valid,
-    input logic [        15:0] tile_dec_drain_info,
-    input logic                rot_dec_drain_done,
-    input logic                rot_q_rd_en,
-    input logic                rot_r_rd_en,
-    input logic                pack_credit,
-    input logic                rot_vec_valid,
-    input logic                rot_vec_marker,
-    input logic [        15:0] rot_vec_info,
-    input logic [         7:0] rot_vec_index,
-    input logic [CREDIT_W-1:0] credit,
-    input logic                issue,
-    input logic                launch,
-    input logic                tile_taken,
-    input logic                launch_ready,
-    input logic                launch_present,
-    input logic                killed,
-    input logic                apri_tile,
-    input logic [         7:0] index,
-    input logic [         7:0] llr_apri_avail,
-    input logic                rot_apri_next,
-    input logic                rot_spill_valid,
-    input logic                dma_spill_ready,
-    input logic                rot_spill_end,
-    input logic                rot_spill_first,
-    input logic                rot_spill_last,
-    input logic [         1:0] rot_spill_tag,
-    input logic [        39:0] rot_spill_addr,
-    input logic [       255:0] rot_spill_data,
-    input logic [        31:0] rot_spill_strb,
-    input logic [        95:0] rot_spill_stats
+module ms_rot_checker (
+    clk,
+    rst_n,
+    tile_vec_drain_valid,
+    tile_vec_drain_info,
+    rot_vec_drain_done,
+    rot_vec_rd_en,
+    tile_dec_drain_valid,
+    tile_dec_drain_info,
+    rot_dec_drain_done,
+    rot_q_rd_en,
+    rot_r_rd_en,
+    pack_credit,
+    rot_vec_valid,
+    rot_vec_marker,
+    rot_vec_info,
+    rot_vec_index,
+    credit,
+    issue,
+    launch,
+    tile_taken,
+    launch_ready,
+    launch_present,
+    killed,
+    apri_tile,
+    index,
+    llr_apri_avail,
+    rot_apri_next,
+    rot_spill_valid,
+    dma_spill_ready,
+    rot_spill_end,
+    rot_spill_first,
+    rot_spill_last,
+    rot_spill_tag,
+    rot_spill_addr,
+    rot_spill_data,
+    rot_spill_strb,
+    rot_spill_stats
 );
 
-  localparam logic [15:0] KILL = 16'h2000;
-  localparam logic [15:0] EMPTY = 16'h8000;
-  localparam logic [7:0] LAST_INDEX = 8'd167;
+  `include "ms_defs.vh"
 
-  logic [ 7:0] since_reset;
-  logic [ 7:0] next_index;
-  logic [15:0] tile_info;
+  parameter int SLOTS = 32;
+  parameter int CREDIT_W = 6;
+  parameter int ITERATIVE = 0;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic tile_vec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input logic rot_vec_drain_done;
+  input logic rot_vec_rd_en;
+  input logic tile_dec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
+  input logic rot_dec_drain_done;
+  input logic rot_q_rd_en;
+  input logic rot_r_rd_en;
+  input logic pack_credit;
+  input logic rot_vec_valid;
+  input logic rot_vec_marker;
+  input logic [MS_TINFO_W-1:0] rot_vec_info;
+  input logic [MS_VEC_IDX_W-1:0] rot_vec_index;
+  input logic [CREDIT_W-1:0] credit;
+  input logic issue;
+  input logic launch;
+  input logic tile_taken;
+  input logic launch_ready;
+  input logic launch_present;
+  input logic killed;
+  input logic apri_tile;
+  input logic [MS_VEC_IDX_W-1:0] index;
+  input logic [MS_VEC_IDX_W-1:0] llr_apri_avail;
+  input logic rot_apri_next;
+  input logic rot_spill_valid;
+  input logic dma_spill_ready;
+  input logic rot_spill_end;
+  input logic rot_spill_first;
+  input logic rot_spill_last;
+  input logic [MS_TAG_W-1:0] rot_spill_tag;
+  input logic [MS_AXI_AW-1:0] rot_spill_addr;
+  input logic [MS_AXI_DW-1:0] rot_spill_data;
+  input logic [MS_AXI_SW-1:0] rot_spill_strb;
+  input logic [MS_DMA_STATS_W-1:0] rot_spill_stats;
+
+  localparam logic [MS_TINFO_W-1:0] KILL = 1 << MS_TINFO_KILL;
+  localparam logic [MS_TINFO_W-1:0] EMPTY = 1 << MS_TINFO_EMPTY;
+  localparam logic [MS_VEC_IDX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+
+  logic [7:0] since_reset;
+  logic [MS_VEC_IDX_W-1:0] next_index;
+  logic [MS_TINFO_W-1:0] tile_info;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,8 +236,8 @@ module ms_rot_checker #(
   // --------------------------------------------------------------------------
   // Spill queue
   // --------------------------------------------------------------------------
-  logic        spill_in_run;
-  logic [39:0] spill_next_addr;
+  logic                 spill_in_run;
+  logic [MS_AXI_AW-1:0] spill_next_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

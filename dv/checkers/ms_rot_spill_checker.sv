@@ -2,26 +2,46 @@
 // ms_rot_spill_checker.sv : spill buffer room and queue assertions
 // ============================================================================
 
-module ms_rot_spill_checker #(
-    parameter int Y_DEPTH = 32,
-    parameter int R_DEPTH = 8,
-    parameter int ORDER_DEPTH = 8
-) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [5:0] y_credit,
-    input logic [3:0] r_credit,
-    input logic [3:0] order_credit,
-    input logic       launch_valid,
-    input logic       launch_marker,
-    input logic [4:0] y_wr_ptr,
-    input logic [4:0] y_commit,
-    input logic [4:0] y_dropped,
-    input logic       order_push,
-    input logic       order_ready,
-    input logic       out_push,
-    input logic       out_ready
+module ms_rot_spill_checker (
+    clk,
+    rst_n,
+    y_credit,
+    r_credit,
+    order_credit,
+    launch_valid,
+    launch_marker,
+    y_wr_ptr,
+    y_commit,
+    y_dropped,
+    order_push,
+    order_ready,
+    out_push,
+    out_ready
 );
+
+  `include "ms_defs.vh"
+
+  parameter int Y_DEPTH = 32;
+  parameter int R_DEPTH = 8;
+  parameter int ORDER_DEPTH = 8;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic [$clog2(Y_DEPTH + 1)-1:0] y_credit;
+  input logic [$clog2(R_DEPTH + 1)-1:0] r_credit;
+  input logic [$clog2(ORDER_DEPTH + 1)-1:0] order_credit;
+  input logic launch_valid;
+  input logic launch_marker;
+  input logic [$clog2(Y_DEPTH)-1:0] y_wr_ptr;
+  input logic [$clog2(Y_DEPTH)-1:0] y_commit;
+  input logic [$clog2(Y_DEPTH)-1:0] y_dropped;
+  input logic order_push;
+  input logic order_ready;
+  input logic out_push;
+  input logic out_ready;
 
   // --------------------------------------------------------------------------
   // Room

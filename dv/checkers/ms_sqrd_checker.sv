@@ -6,31 +6,57 @@
 // Store ports and tile order
 // ----------------------------------------------------------------------------
 module ms_sqrd_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        tile_chn_drain_valid,
-    input logic        sqrd_chn_rd_en,
-    input logic        sqrd_chn_drain_done,
-    input logic        tile_dec_fill_ready,
-    input logic        sqrd_q_wr_en,
-    input logic [ 1:0] sqrd_q_wr_part,
-    input logic [ 5:0] sqrd_q_wr_addr,
-    input logic        sqrd_r_wr_en,
-    input logic [ 1:0] sqrd_r_wr_part,
-    input logic [ 3:0] sqrd_r_wr_addr,
-    input logic        sqrd_dec_fill_done,
-    input logic [15:0] sqrd_dec_fill_info,
-    input logic        rot_dec_drain_done,
-    input logic [ 1:0] adm_outstanding_q,
-    input logic        adm_start,
-    input logic        adm_kill,
-    input logic [ 2:0] adm_desc_n,
-    input logic [ 3:0] adm_desc_m
+    clk,
+    rst_n,
+    tile_chn_drain_valid,
+    sqrd_chn_rd_en,
+    sqrd_chn_drain_done,
+    tile_dec_fill_ready,
+    sqrd_q_wr_en,
+    sqrd_q_wr_part,
+    sqrd_q_wr_addr,
+    sqrd_r_wr_en,
+    sqrd_r_wr_part,
+    sqrd_r_wr_addr,
+    sqrd_dec_fill_done,
+    sqrd_dec_fill_info,
+    rot_dec_drain_done,
+    adm_outstanding_q,
+    adm_start,
+    adm_kill,
+    adm_desc_n,
+    adm_desc_m
 );
 
-  localparam int SUBCARRIERS = 12;
-  localparam int PARTS = 3;
-  localparam int QH_ROWS = 48;
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic tile_chn_drain_valid;
+  input logic sqrd_chn_rd_en;
+  input logic sqrd_chn_drain_done;
+  input logic tile_dec_fill_ready;
+  input logic sqrd_q_wr_en;
+  input logic [MS_PART_W-1:0] sqrd_q_wr_part;
+  input logic [MS_QH_ADDR_W-1:0] sqrd_q_wr_addr;
+  input logic sqrd_r_wr_en;
+  input logic [MS_PART_W-1:0] sqrd_r_wr_part;
+  input logic [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
+  input logic sqrd_dec_fill_done;
+  input logic [MS_TINFO_W-1:0] sqrd_dec_fill_info;
+  input logic rot_dec_drain_done;
+  input logic [MS_PART_W-1:0] adm_outstanding_q;
+  input logic adm_start;
+  input logic adm_kill;
+  input logic [MS_D_N_W-1:0] adm_desc_n;
+  input logic [MS_D_M_W-1:0] adm_desc_m;
+
+  localparam int SUBCARRIERS = MS_SUBCARRIERS;
+  localparam int PARTS = MS_DEC_PARTS;
+  localparam int QH_ROWS = MS_QH_ROWS;
 
   int fill_part;
   int next_record;
@@ -418,20 +444,36 @@ endmodule
 // ----------------------------------------------------------------------------
 // Normalized inputs
 // ----------------------------------------------------------------------------
-module ms_sqrd_input_checker #(
-    parameter int HN_W = 14
-) (
-    input logic              clk,
-    input logic              rst_n,
-    input logic              row_ok,
-    input logic [       2:0] adm_n,
-    input logic [       4:0] exp_value,
-    input logic [     255:0] rounded,
-    input logic [8*HN_W-1:0] hn,
-    input logic              sn_load,
-    input logic [      32:0] sn_shifted,
-    input logic [  HN_W-1:0] sn
+module ms_sqrd_input_checker (
+    clk,
+    rst_n,
+    row_ok,
+    adm_n,
+    exp_value,
+    rounded,
+    hn,
+    sn_load,
+    sn_shifted,
+    sn
 );
+
+  `include "ms_defs.vh"
+
+  parameter int HN_W = 14;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic row_ok;
+  input logic [MS_D_N_W-1:0] adm_n;
+  input logic [MS_EXP_W-1:0] exp_value;
+  input logic [2*MS_MAX_LAYERS*2*MS_SAMPLE_W-1:0] rounded;
+  input logic [2*MS_MAX_LAYERS*HN_W-1:0] hn;
+  input logic sn_load;
+  input logic [2*MS_SAMPLE_W+1-1:0] sn_shifted;
+  input logic [HN_W-1:0] sn;
 
   localparam int PARTS = 8;
   localparam int LIMIT = 4096;

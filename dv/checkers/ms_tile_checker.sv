@@ -2,54 +2,79 @@
 // ms_tile_checker.sv : tile store ownership assertions
 // ============================================================================
 
-module ms_tile_store_checker #(
-    parameter string STORE = "vec",
-    parameter int    PARTS = 2
-) (
-    input logic               clk,
-    input logic               rst_n,
-    input logic               fill_ready,
-    input logic               fill_done,
-    input logic [       15:0] fill_info,
-    input logic               drain_valid,
-    input logic [       15:0] drain_info,
-    input logic               drain_done,
-    input logic [        1:0] fill_part,
-    input logic [        1:0] drain_part,
-    input logic [2*PARTS-1:0] state,
-    input logic               write_a,
-    input logic [        1:0] write_a_part,
-    input logic               write_b,
-    input logic [        1:0] write_b_part,
-    input logic               read_a,
-    input logic [        1:0] read_a_part,
-    input logic               read_b,
-    input logic [        1:0] read_b_part
+module ms_tile_store_checker (
+    clk,
+    rst_n,
+    fill_ready,
+    fill_done,
+    fill_info,
+    drain_valid,
+    drain_info,
+    drain_done,
+    fill_part,
+    drain_part,
+    state,
+    write_a,
+    write_a_part,
+    write_b,
+    write_b_part,
+    read_a,
+    read_a_part,
+    read_b,
+    read_b_part
 );
 
-  localparam logic [1:0] FREE = 2'd0;
-  localparam logic [1:0] FILLING = 2'd1;
-  localparam logic [1:0] FULL = 2'd2;
-  localparam logic [1:0] DRAINING = 2'd3;
+  `include "ms_defs.vh"
 
-  logic [ 1:0] part_state     [PARTS];
-  logic [ 1:0] past_state     [PARTS];
-  int          filling_count;
-  int          draining_count;
-  int          held_count;
+  parameter string STORE = "vec";
+  parameter int PARTS = 2;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic fill_ready;
+  input logic fill_done;
+  input logic [MS_TINFO_W-1:0] fill_info;
+  input logic drain_valid;
+  input logic [MS_TINFO_W-1:0] drain_info;
+  input logic drain_done;
+  input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] drain_part;
+  input logic [MS_OWN_W*PARTS-1:0] state;
+  input logic write_a;
+  input logic [MS_PART_W-1:0] write_a_part;
+  input logic write_b;
+  input logic [MS_PART_W-1:0] write_b_part;
+  input logic read_a;
+  input logic [MS_PART_W-1:0] read_a_part;
+  input logic read_b;
+  input logic [MS_PART_W-1:0] read_b_part;
+
+  localparam logic [MS_OWN_W-1:0] FREE = MS_OWN_FREE;
+  localparam logic [MS_OWN_W-1:0] FILLING = MS_OWN_FILLING;
+  localparam logic [MS_OWN_W-1:0] FULL = MS_OWN_FULL;
+  localparam logic [MS_OWN_W-1:0] DRAINING = MS_OWN_DRAINING;
+
+  logic [  MS_OWN_W-1:0] part_state     [PARTS];
+  logic [  MS_OWN_W-1:0] past_state     [PARTS];
+  int                    filling_count;
+  int                    draining_count;
+  int                    held_count;
 
   // Shadow rotation, kept apart from the design's counters
-  logic [15:0] shadow_info    [PARTS];
-  int          shadow_fill;
-  int          shadow_drain;
-  int          shadow_held;
+  logic [MS_TINFO_W-1:0] shadow_info    [PARTS];
+  int                    shadow_fill;
+  int                    shadow_drain;
+  int                    shadow_held;
 
   always_comb begin
     filling_count  = 0;
     draining_count = 0;
     held_count     = 0;
     for (int p = 0; p < PARTS; p++) begin
-      part_state[p] = state[2*p+:2];
+      part_state[p] = state[MS_OWN_W*p+:MS_OWN_W];
       if (part_state[p] == FILLING) filling_count++;
       if (part_state[p] == DRAINING) draining_count++;
       if (part_state[p] == FULL || part_state[p] == DRAINING) held_count++;
@@ -57,8 +82,9 @@ module ms_tile_store_checker #(
   end
 
   // Assertions sample their arguments, so the state goes in as one
-  function automatic logic [1:0] state_of(input logic [2*PARTS-1:0] states, input logic [1:0] part);
-    return (int'(part) < PARTS) ? states[2*part+:2] : 2'bxx;
+  function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
+                                                   input logic [MS_PART_W-1:0] part);
+    return (int'(part) < PARTS) ? states[MS_OWN_W*part+:MS_OWN_W] : {MS_OWN_W{1'bx}};
   endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -236,60 +262,119 @@ module ms_tile_store_checker #(
 endmodule
 
 module ms_tile_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [ 7:0] dma_vec_wr_en,
-    input logic        dma_vec_wr_half,
-    input logic [63:0] dma_vec_wr_row,
-    input logic        tile_vec_fill_ready,
-    input logic        dma_vec_fill_done,
-    input logic [15:0] dma_vec_fill_info,
-    input logic        rot_vec_rd_en,
-    input logic        rot_vec_rd_half,
-    input logic [63:0] rot_vec_rd_row,
-    input logic        tile_vec_drain_valid,
-    input logic [15:0] tile_vec_drain_info,
-    input logic        rot_vec_drain_done,
-    input logic [ 7:0] dma_chn_wr_en,
-    input logic        dma_chn_wr_half,
-    input logic [47:0] dma_chn_wr_row,
-    input logic        tile_chn_fill_ready,
-    input logic        dma_chn_fill_done,
-    input logic [15:0] dma_chn_fill_info,
-    input logic        sqrd_chn_rd_en,
-    input logic        sqrd_chn_rd_half,
-    input logic [47:0] sqrd_chn_rd_row,
-    input logic        tile_chn_drain_valid,
-    input logic [15:0] tile_chn_drain_info,
-    input logic        sqrd_chn_drain_done,
-    input logic        sqrd_q_wr_en,
-    input logic [ 1:0] sqrd_q_wr_part,
-    input logic [ 5:0] sqrd_q_wr_addr,
-    input logic        sqrd_r_wr_en,
-    input logic [ 1:0] sqrd_r_wr_part,
-    input logic [ 3:0] sqrd_r_wr_addr,
-    input logic        tile_dec_fill_ready,
-    input logic        sqrd_dec_fill_done,
-    input logic [15:0] sqrd_dec_fill_info,
-    input logic        rot_q_rd_en,
-    input logic [ 1:0] rot_q_rd_part,
-    input logic [ 5:0] rot_q_rd_addr,
-    input logic        rot_r_rd_en,
-    input logic [ 1:0] rot_r_rd_part,
-    input logic [ 3:0] rot_r_rd_addr,
-    input logic        tile_dec_drain_valid,
-    input logic [15:0] tile_dec_drain_info,
-    input logic        rot_dec_drain_done,
-    input logic [ 3:0] tile_vec_state,
-    input logic [ 3:0] tile_chn_state,
-    input logic [ 5:0] tile_dec_state,
-    input logic [ 1:0] tile_vec_fill_part,
-    input logic [ 1:0] tile_vec_drain_part,
-    input logic [ 1:0] tile_chn_fill_part,
-    input logic [ 1:0] tile_chn_drain_part,
-    input logic [ 1:0] tile_dec_fill_part,
-    input logic [ 1:0] tile_dec_drain_part
+    clk,
+    rst_n,
+    dma_vec_wr_en,
+    dma_vec_wr_half,
+    dma_vec_wr_row,
+    tile_vec_fill_ready,
+    dma_vec_fill_done,
+    dma_vec_fill_info,
+    rot_vec_rd_en,
+    rot_vec_rd_half,
+    rot_vec_rd_row,
+    tile_vec_drain_valid,
+    tile_vec_drain_info,
+    rot_vec_drain_done,
+    dma_chn_wr_en,
+    dma_chn_wr_half,
+    dma_chn_wr_row,
+    tile_chn_fill_ready,
+    dma_chn_fill_done,
+    dma_chn_fill_info,
+    sqrd_chn_rd_en,
+    sqrd_chn_rd_half,
+    sqrd_chn_rd_row,
+    tile_chn_drain_valid,
+    tile_chn_drain_info,
+    sqrd_chn_drain_done,
+    sqrd_q_wr_en,
+    sqrd_q_wr_part,
+    sqrd_q_wr_addr,
+    sqrd_r_wr_en,
+    sqrd_r_wr_part,
+    sqrd_r_wr_addr,
+    tile_dec_fill_ready,
+    sqrd_dec_fill_done,
+    sqrd_dec_fill_info,
+    rot_q_rd_en,
+    rot_q_rd_part,
+    rot_q_rd_addr,
+    rot_r_rd_en,
+    rot_r_rd_part,
+    rot_r_rd_addr,
+    tile_dec_drain_valid,
+    tile_dec_drain_info,
+    rot_dec_drain_done,
+    tile_vec_state,
+    tile_chn_state,
+    tile_dec_state,
+    tile_vec_fill_part,
+    tile_vec_drain_part,
+    tile_chn_fill_part,
+    tile_chn_drain_part,
+    tile_dec_fill_part,
+    tile_dec_drain_part
 );
+
+  `include "ms_defs.vh"
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic dma_vec_wr_half;
+  input logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
+  input logic tile_vec_fill_ready;
+  input logic dma_vec_fill_done;
+  input logic [MS_TINFO_W-1:0] dma_vec_fill_info;
+  input logic rot_vec_rd_en;
+  input logic rot_vec_rd_half;
+  input logic [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  input logic tile_vec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input logic rot_vec_drain_done;
+  input logic [MS_BANKS-1:0] dma_chn_wr_en;
+  input logic dma_chn_wr_half;
+  input logic [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
+  input logic tile_chn_fill_ready;
+  input logic dma_chn_fill_done;
+  input logic [MS_TINFO_W-1:0] dma_chn_fill_info;
+  input logic sqrd_chn_rd_en;
+  input logic sqrd_chn_rd_half;
+  input logic [MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
+  input logic tile_chn_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_chn_drain_info;
+  input logic sqrd_chn_drain_done;
+  input logic sqrd_q_wr_en;
+  input logic [MS_PART_W-1:0] sqrd_q_wr_part;
+  input logic [MS_QH_ADDR_W-1:0] sqrd_q_wr_addr;
+  input logic sqrd_r_wr_en;
+  input logic [MS_PART_W-1:0] sqrd_r_wr_part;
+  input logic [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
+  input logic tile_dec_fill_ready;
+  input logic sqrd_dec_fill_done;
+  input logic [MS_TINFO_W-1:0] sqrd_dec_fill_info;
+  input logic rot_q_rd_en;
+  input logic [MS_PART_W-1:0] rot_q_rd_part;
+  input logic [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
+  input logic rot_r_rd_en;
+  input logic [MS_PART_W-1:0] rot_r_rd_part;
+  input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
+  input logic tile_dec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
+  input logic rot_dec_drain_done;
+  input logic [MS_OWN_W*2-1:0] tile_vec_state;
+  input logic [MS_OWN_W*2-1:0] tile_chn_state;
+  input logic [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
+  input logic [MS_PART_W-1:0] tile_vec_fill_part;
+  input logic [MS_PART_W-1:0] tile_vec_drain_part;
+  input logic [MS_PART_W-1:0] tile_chn_fill_part;
+  input logic [MS_PART_W-1:0] tile_chn_drain_part;
+  input logic [MS_PART_W-1:0] tile_dec_fill_part;
+  input logic [MS_PART_W-1:0] tile_dec_drain_part;
 
   localparam int BANKS = 8;
   localparam int VEC_ROWS = 168;
@@ -308,10 +393,14 @@ module ms_tile_checker (
     chn_row_bad      = 1'b0;
     chn_read_row_bad = 1'b0;
     for (int b = 0; b < BANKS; b++) begin
-      if (dma_vec_wr_en[b] && int'(dma_vec_wr_row[8*b+:8]) >= VEC_ROWS) vec_row_bad = 1'b1;
-      if (rot_vec_rd_en && int'(rot_vec_rd_row[8*b+:8]) >= VEC_ROWS) vec_read_row_bad = 1'b1;
-      if (dma_chn_wr_en[b] && int'(dma_chn_wr_row[6*b+:6]) >= CHN_ROWS) chn_row_bad = 1'b1;
-      if (sqrd_chn_rd_en && int'(sqrd_chn_rd_row[6*b+:6]) >= CHN_ROWS) chn_read_row_bad = 1'b1;
+      if (dma_vec_wr_en[b] && int'(dma_vec_wr_row[MS_VEC_ROW_W*b+:MS_VEC_ROW_W]) >= VEC_ROWS)
+        vec_row_bad = 1'b1;
+      if (rot_vec_rd_en && int'(rot_vec_rd_row[MS_VEC_ROW_W*b+:MS_VEC_ROW_W]) >= VEC_ROWS)
+        vec_read_row_bad = 1'b1;
+      if (dma_chn_wr_en[b] && int'(dma_chn_wr_row[MS_CHN_ROW_W*b+:MS_CHN_ROW_W]) >= CHN_ROWS)
+        chn_row_bad = 1'b1;
+      if (sqrd_chn_rd_en && int'(sqrd_chn_rd_row[MS_CHN_ROW_W*b+:MS_CHN_ROW_W]) >= CHN_ROWS)
+        chn_read_row_bad = 1'b1;
     end
   end
 

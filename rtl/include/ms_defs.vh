@@ -301,6 +301,9 @@ localparam [1:0] MS_OWN_FILLING    = 2'd1;
 localparam [1:0] MS_OWN_FULL       = 2'd2;
 localparam [1:0] MS_OWN_DRAINING   = 2'd3;
 localparam MS_PART_W               = 2;
+localparam MS_QH_ADDR_W            = 6;
+localparam MS_RREC_ADDR_W          = MS_SC_W;
+localparam MS_BANK_SEL_W           = 3;
 
 // ----------------------------------------------------------------------------
 // ms_dma
@@ -338,6 +341,9 @@ localparam [1:0] MS_DMA_SRC_CMPL  = 2'd2;
 // ----------------------------------------------------------------------------
 localparam MS_RR_OFF_W         = 32;
 localparam MS_RR_EXP_W         = 5;
+localparam MS_ROT_LAYER_W      = 2;
+localparam MS_ROT_PHASE_W      = 2;
+localparam MS_ROT_WORD_W       = 11;
 localparam MS_ACC_W            = 36;
 localparam MS_SPAN_GROUP_W     = 2;
 localparam MS_SPAN_SLOT_W      = 6;
@@ -372,6 +378,15 @@ localparam [1:0] MS_SQRD_BUBBLE = 2'd0;
 localparam [1:0] MS_SQRD_NORMAL = 2'd1;
 localparam [1:0] MS_SQRD_RELOAD = 2'd2;
 localparam [1:0] MS_SQRD_MARKER = 2'd3;
+
+// Admission and channel reads: word offset of a subcarrier in its half, its
+// words (N times M), the index of a read, a port, and a step or column
+localparam MS_SQRD_BASE_W       = 9;
+localparam MS_SQRD_WORDS_W      = 6;
+localparam MS_SQRD_READ_W       = 2;
+localparam MS_SQRD_PORT_W       = 3;
+localparam MS_SQRD_K_W          = 2;
+localparam MS_SQRD_PERM_W       = MS_MAX_LAYERS * MS_SQRD_K_W;
 
 // Working row: H entries of 4 layers, then Q entries of 8 ports
 localparam MS_SQRD_ROW_WORDS    = 24;
