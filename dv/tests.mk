@@ -181,18 +181,37 @@ $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpress
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
 $(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
+$(call iter_test, iter_reset_alone,       133, iter_reset_alone,  iter_reset_alone,       +watchdog=600000, ms_top_iterative)
+
+# Kills late in STREAM_OUT jobs, so that their frames carry some vectors. The
+# decoder offers a-priori beats slowly, so the tiles before a framing error
+# are launched before its TLAST arrives.
+$(call iter_test, iter_stream_counts,         134, iter_run,    iter_stream_counts,         +watchdog=1000000)
+$(call iter_test, iter_stream_counts_framing, 135, tlast_early, iter_stream_counts_framing, +watchdog=1500000 +apri_valid=10)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 
+# Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
+# make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
+# $(call iter_random_test,name,seed)
+iter_random_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
+                   +test=iter_random +case_seed=$(strip $(2)) +root=$(ROOT) +watchdog=3000000)
+
+$(call iter_random_test, iter_random_1, 141)
+$(call iter_random_test, iter_random_2, 142)
+$(call iter_random_test, iter_random_3, 143)
+
+$(foreach seed,$(ITER_RANDOM_SEEDS),$(call iter_random_test,iter_random_seed_$(seed),$(seed)))
+
 # ----------------------------------------------------------------------------
-# Gate level, uplink build
+# Gate level
 # ----------------------------------------------------------------------------
-# gate_reset_rtl runs the reset check of the netlist on the RTL, so that an
-# unknown output can be traced to the RTL or to synthesis. The others are
-# declared only when the top Makefile's gate-test and gate-reset targets pass
-# the netlist of make synth and the cell models, which lie outside the
-# repository.
-$(call sim_test, gate_reset_rtl, tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+# The RTL runs of the reset check let an unknown output be traced to the RTL
+# or to synthesis. The netlist runs are declared only when the top
+# Makefile's gate targets pass the netlists of make synth and the cell
+# models, which lie outside the repository.
+$(call sim_test, gate_reset_rtl,           tb_gate_reset, rtl/uplink.f dv/gate/tb_gate_reset.sv, , 1, , )
+$(call sim_test, gate_reset_iterative_rtl, tb_gate_reset, rtl/iterative.f dv/gate/gate_reset_iterative.f, , 1, , )
 
 ifneq ($(strip $(GATE_NETLIST)),)
 GATE_MODELS := $(GATE_CELLS) $(GATE_NETLIST)
@@ -206,4 +225,17 @@ $(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/ga
 TEST_SOURCES.gate_short         += $(GATE_MODELS)
 TEST_SOURCES.gate_sweep_n1      += $(GATE_MODELS)
 TEST_SOURCES.gate_reset_netlist += $(GATE_MODELS)
+endif
+
+# A spill job, then a reload of its context with both streams on the
+# decoder model, which stalls them at random
+ifneq ($(strip $(GATE_NETLIST_ITERATIVE)),)
+GATE_MODELS_ITERATIVE := $(GATE_CELLS) $(GATE_NETLIST_ITERATIVE)
+
+$(call sim_test, gate_iter_reload,             tb,            dv/gate/gate_tb.f dv/tb/tb_iterative.f, $(TOP_MODEL), 21, \
+       +test=spill_reload +case=gate_iter_reload +case_seed=21 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
+$(call sim_test, gate_reset_iterative_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/gate_reset_iterative.f, , 1, $(SIM_GATE), )
+
+TEST_SOURCES.gate_iter_reload             += $(GATE_MODELS_ITERATIVE)
+TEST_SOURCES.gate_reset_iterative_netlist += $(GATE_MODELS_ITERATIVE)
 endif
