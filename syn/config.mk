@@ -59,16 +59,13 @@ export HOLD_SLACK_MARGIN = 25
 # Per-unit settings
 # ----------------------------------------------------------------------------
 # The a-priori input holds 24 fakeregfile_64x64 macros (5,617 um^2) beside
-# about 1,550 um^2 of cells. Its core is sized from the macros, each with a
-# 3 um halo for the channel to its pins, plus the cells at 60% density.
-# Its outputs that logic forms after a register missed hold at BC by
-# 11.8 ps with the common margin, so the margin is raised for this unit.
+# about 1,550 um^2 of cells. Its core is sized from the macros, each with
+# its 2 um halo, plus twice the cell area.
 ifeq ($(MS_UNIT),ms_llr_apri_in)
-  export CORE_UTILIZATION  =
-  export DIE_AREA          = 0 0 130 130
-  export CORE_AREA         = 2 2 128 128
-  export MACRO_PLACE_HALO  = 3 3
-  export HOLD_SLACK_MARGIN = 60
+  export CORE_UTILIZATION =
+  export DIE_AREA         = 0 0 120 120
+  export CORE_AREA        = 2 2 118 118
+  export MACRO_PLACE_HALO = 2 2
 endif
 
 # ----------------------------------------------------------------------------

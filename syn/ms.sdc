@@ -59,6 +59,7 @@ set logic_output_fraction {
   jobq_fetch_err_valid 0.70
   jobq_fetch_err_ring  0.70
   jobq_fetch_err_addr  0.70
+  llr_apri_busy        0.75
   tile_vec_drain_valid 0.75
   tile_vec_drain_info  0.75
   tile_dec_drain_valid 0.75
