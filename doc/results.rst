@@ -11,9 +11,9 @@ muleshoe-lsd Results
 Every figure below comes from synthesis at the ASAP7 slow corner (RVT, SS,
 NLDM) with the RAM macros' Liberty files read after the cells, against the
 constraints in syn/ms.sdc: one clock of 2,083 ps (480 MHz), 50 ps of setup
-uncertainty, and 30% of the period as the maximum delay at every input and
-output. The port delays count from a virtual clock of the same period, which
-is ideal in synthesis (section 2.1). RAM wrappers above 4,096 bits are built from fakeram7 macros
+uncertainty, and the port budgets of section 1.2. The port delays count from
+a virtual clock of the same period, which is ideal in synthesis (section
+2.1). RAM wrappers above 4,096 bits are built from fakeram7 macros
 (single-port) and fakeregfile macros (one read and one write port), and
 smaller ones from flip-flops. Areas include the macros.
 
@@ -24,7 +24,94 @@ buffers, so it is lower wherever one register drives many loads. Only the
 estimate decides whether a run passes. Section 2 compares both with a routed
 unit.
 
-1.2 Builds and Units
+1.2 Port Budgets
+----------------
+
+Each unit is synthesized and laid out alone, so the period of a net between
+two units is split between the unit that drives it and the units that
+receive it. The output delay of the driver and the input delay of each
+receiver add up to the period plus a wire allowance of 10%, so units that
+meet alone also meet when they are joined. The budgets are given in the
+following table, as fractions of the period.
+
+==================================  ===========  ===========
+Port                                Output       Input
+                                    delay        delay
+==================================  ===========  ===========
+Unit port, default                  80%          30%
+Unit output formed by logic,        f            110% - f
+listed below
+Block port (apb_*, axi_*,           30%          30%
+apri_t*, extr_t*, irq)
+==================================  ===========  ===========
+
+A unit output normally leaves a register or a RAM macro and keeps 20% of the
+period inside its unit. An output that logic forms after a register, or after
+an input of the same unit (a feedthrough), is listed with its own fraction f,
+and every unit that receives the net then takes 110% - f as its input delay.
+The same port name is used on both sides of a net, so one list serves every
+unit. A register output is never listed, and a path that misses between two
+registers is fixed in the RTL of its unit. The block's own ports face the
+SoC's AXI4 interconnect, APB bridge, decoder and interrupt controller, which
+register their side, so each side gets 30% and the route between them the
+remaining 40%.
+
+The listed outputs are given in the following table. Each fraction was set
+from ``make synth-unit`` runs of the driver and of every receiver at the
+parameters of their largest use (section 1.3), so that both sides meet by the
+layout estimate.
+
+====================  ====  ==============  ==============  ======================================
+Port                  f     Driver          Receiver        Formed by
+====================  ====  ==============  ==============  ======================================
+jobq_ring_busy        0.50  ms_jobq         ms_regs         slot state, from regs_slot_valid
+jobq_ring_abort_done  0.50  ms_jobq         ms_regs         slot state, from regs_slot_valid
+jobq_start_valid      0.58  ms_jobq         ms_regs         start decision, from regs_slot_valid
+jobq_start_status     0.55  ms_jobq         ms_regs         head check, from regs_ring_abort
+jobq_start_ring       0.70  ms_jobq         ms_regs         head entry multiplexer
+jobq_start_index      0.70  ms_jobq         ms_regs         head entry multiplexer
+jobq_start_desc       0.65  ms_jobq         ms_regs         head entry multiplexer
+jobq_slot_kill        0.55  ms_jobq         ms_regs         regs_slot_valid and regs_ring_abort
+jobq_slot_free        0.50  ms_jobq         ms_regs         completion decode, from dma_cmpl_done
+jobq_ring_done_irq    0.50  ms_jobq         ms_regs         completion decode, from dma_cmpl_resp
+jobq_cmpl_err_valid   0.58  ms_jobq         ms_regs         completion decode, from dma_cmpl_resp
+jobq_cmpl_err_resp    0.60  ms_jobq         ms_regs         dma_cmpl_resp, passed through
+jobq_fetch_err_valid  0.70  ms_jobq         ms_regs         failing entry multiplexer
+jobq_fetch_err_ring   0.70  ms_jobq         ms_regs         failing entry multiplexer
+jobq_fetch_err_addr   0.70  ms_jobq         ms_regs         failing entry multiplexer
+llr_apri_busy         0.75  ms_llr_apri_in  ms_jobq         pending and active frame flags
+tile_vec_drain_valid  0.75  ms_tile         ms_rot          drain side ownership state
+tile_vec_drain_info   0.75  ms_tile         ms_rot          drain side ownership state
+tile_dec_drain_valid  0.75  ms_tile         ms_rot          drain side ownership state
+tile_chn_drain_valid  0.75  ms_tile         ms_sqrd         drain side ownership state
+rot_vec_rd_en         0.40  ms_rot          ms_tile         issue decision, from tile_*_drain_*
+rot_q_rd_en           0.40  ms_rot          ms_tile         issue decision, from tile_*_drain_*
+rot_r_rd_en           0.40  ms_rot          ms_tile         end of a decomposition slot
+rot_apri_next         0.45  ms_rot          ms_llr_apri_in  issue decision, from tile_*_drain_*
+rot_vec_rd_row        0.70  ms_rot          ms_tile         next row of the vector store
+rot_vec_y             0.65  ms_rot          ms_span         launch record multiplexer
+rot_vec_r             0.70  ms_rot          ms_span         launch record multiplexer
+====================  ====  ==============  ==============  ======================================
+
+A net that passes through a unit needs the time of both neighbours and of
+the unit between them. Where these add up to more than the period, no split
+closes the net and the unit that passes it on must register it. In the unit
+runs jobq_start_valid is at that limit: the path runs from the slot valid
+register of ms_regs through the start decision of ms_jobq back into the slot
+status of ms_regs, and the two sides meet together by only a few
+picoseconds (ms_jobq -7 ps and ms_regs +20 ps at f = 0.58).
+
+``make synth`` also reports the worst path between two units of each build.
+The synthesis script is given the instance paths of the units (u_top.u_regs,
+u_top.g_apri.u_apri_in and so on) and times, for each unit, the worst path
+from its registers and RAM macros to the registers and macros of every other
+unit, on the netlist of the whole build with an ideal clock and before
+layout buffers its high-fan-out nets. No port delay enters these paths, so
+they show whether the budgets hold once the units are joined. The summary of
+the build gives the worst of them, and the report check fails when no such
+path was timed.
+
+1.3 Builds and Units
 --------------------
 
 The results are listed in the following table. Each row was measured by the
@@ -67,7 +154,7 @@ ms_rot (the job-end bit of its output register) through the spill queue
 control of ms_dma (to wq_room_q), whose nets fan out widely before
 buffering. The synthesis estimate of the placed design meets it.
 
-1.3 Paths at the Limit
+1.4 Paths at the Limit
 ----------------------
 
 The paths with the least slack by the estimate in the uplink build are listed
@@ -123,10 +210,16 @@ which ms_top does not add.
 
 ``make pnr`` synthesizes each unit at the high effort of ``make synth`` and
 then places and routes it with the stock OpenROAD flow from syn/config.mk and
-syn/ms.sdc. Timing is signed off at the slow (WC) and fast (BC) corners on
-the parasitics extracted from the routed layout. Every input and output has a
-maximum delay of 30% of the period and a minimum delay of 0, counted from a
-virtual clock of the same period. From the floorplan on, layout gives that
+syn/ms.sdc. Every unit is built at the parameters of its largest use: the
+units that have an ITERATIVE parameter (ms_regs, ms_jobq, ms_dma, ms_rot,
+ms_llr and ms_pack) with ITERATIVE = 1 from the iterative file list, and
+ms_tile, ms_sqrd, ms_span and ms_llr_apri_in at their defaults. The
+parameters are set per unit in the Makefile (PNR_PARAMS), and ``make
+equiv-routed`` proves the routed netlist at the same ones. Timing is signed
+off at the slow (WC) and fast (BC) corners on the parasitics extracted from
+the routed layout. Every input and output has the maximum delay of its port
+budget (section 1.2) and a minimum delay of 0, counted from a virtual clock
+of the same period. From the floorplan on, layout gives that
 clock the arrival of the clock tree at the registers, because the neighbours
 of a unit are registered on the same tree. Against the ideal clock, ``make
 pnr PNR_UNITS=ms_span`` needed hold buffers on the inputs as long as the tree
@@ -137,88 +230,120 @@ violation, and no setup or hold slack is negative at either corner. The
 report check of ``make pnr`` fails on a missing report section or a line
 that it cannot read.
 
+The settings are common to every unit (45% core utilization, a 2 um macro
+halo, placement density 0.60 and a hold margin of 25 ps), except for
+ms_llr_apri_in. Its floorplan is sized from its 24 macros instead of from a
+utilization: a die of 120 um by 120 um and a core 2 um inside it, with the
+platform's power grid, which ties the M4 straps of each macro to the M5
+stripes above it.
+
 2.2 Units
 ---------
 
-The routed units are listed in the following table. Each column was
+The routed units are listed in the following two tables. Each column was
 measured by the make target above it, and every unit was laid out whole at
-its full size. Cells count the logic, buffers and clock tree, and leave out
-taps, fillers and decaps. The utilization is that of the core.
+its full size and at the parameters of section 2.1. Cells count the logic,
+buffers and clock tree, and leave out taps, fillers and decaps. The
+utilization is that of the core, macros included.
 
-=====================  ============  ============  ============  ============  ============
-Quantity               ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
-=====================  ============  ============  ============  ============  ============
-Target                 make pnr      make pnr      make pnr      make pnr      make pnr
-                       PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
-                       ms_span       ms_sqrd       ms_tile       ms_jobq       ms_regs
-Setup slack, WC (ps)   +195.8        +157.3        -1.2          +172.8        +555.8
-Setup slack, BC (ps)   +625.7        +674.8        +657.2        +498.3        +934.4
-Hold slack, WC (ps)    +44.9         +40.6         +14.0         +26.7         +25.6
-Hold slack, BC (ps)    +16.7         +11.1         +24.7         +8.0          +9.6
-Router DRC violations  0             0             0             0             0
-Unrouted nets          0 of 509,505  0 of 247,437  0 of 165,058  0 of 20,790   0 of 21,765
-Cells                  454,657       211,858       160,653       19,472        20,879
-Cell area (um^2)       63,450        36,371        40,471        2,546         2,668
-Utilization            50%           48%           53%           56%           67%
-Result                 met           met           missed        met           met
-=====================  ============  ============  ============  ============  ============
+=====================  ==============  ==============  ==============  ==============  ==============
+Quantity               ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
+=====================  ==============  ==============  ==============  ==============  ==============
+Target                 make pnr        make pnr        make pnr        make pnr        make pnr
+                       PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
+                       ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
+Setup slack, WC (ps)   not run         not run         not run         not run         not run
+Setup slack, BC (ps)   not run         not run         not run         not run         not run
+Hold slack, WC (ps)    not run         not run         not run         not run         not run
+Hold slack, BC (ps)    not run         not run         not run         not run         not run
+Router DRC violations  not run         not run         not run         not run         not run
+Unrouted nets          not run         not run         not run         not run         not run
+Cells                  not run         not run         not run         not run         not run
+Cell area (um^2)       not run         not run         not run         not run         not run
+Utilization            not run         not run         not run         not run         not run
+Result                 not run         not run         not run         not run         not run
+=====================  ==============  ==============  ==============  ==============  ==============
 
-The units that the iterative build still changes were laid out from the
-current RTL too, with the results in the following table. ms_tile and
-ms_llr were laid out with the hold margin of section 2.4, and the other units
-of both tables before it was added.
+=====================  ==============  ==============  ==============  ==============  ==============
+Quantity               ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
+=====================  ==============  ==============  ==============  ==============  ==============
+Target                 make pnr        make pnr        make pnr        make pnr        make pnr
+                       PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
+                       ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
+Setup slack, WC (ps)   not run         not run         +8.4            not run         not run
+Setup slack, BC (ps)   not run         not run         +231.5          not run         not run
+Hold slack, WC (ps)    not run         not run         +33.6           not run         not run
+Hold slack, BC (ps)    not run         not run         +2.2            not run         not run
+Router DRC violations  not run         not run         0               not run         not run
+Unrouted nets          not run         not run         0 of 17,342     not run         not run
+Cells                  not run         not run         15,676          not run         not run
+Cell area (um^2)       not run         not run         7,692           not run         not run
+Utilization            not run         not run         57%             not run         not run
+Result                 not run         not run         met             not run         not run
+=====================  ==============  ==============  ==============  ==============  ==============
 
-=====================  ============  ============  ============  ============
-Quantity               ms_dma        ms_rot        ms_llr        ms_pack
-=====================  ============  ============  ============  ============
-Target                 make pnr      make pnr      make pnr      make pnr
-                       PNR_UNITS=    PNR_UNITS=    PNR_UNITS=    PNR_UNITS=
-                       ms_dma        ms_rot        ms_llr        ms_pack
-Setup slack, WC (ps)   +190.3        +176.2        +125.7        +542.4
-Setup slack, BC (ps)   +737.3        +464.7        +675.2        +911.3
-Hold slack, WC (ps)    +26.3         +32.8         +35.2         +43.8
-Hold slack, BC (ps)    +8.2          +13.2         +17.1         +11.0
-Router DRC violations  0             0             0             0
-Unrouted nets          0 of 47,274   0 of 41,492   0 of 217,115  0 of 25,005
-Cells                  45,089        35,688        207,485       23,752
-Cell area (um^2)       6,486         4,830         25,565        3,995
-Utilization            58%           53%           49%           52%
-Result                 met           met           met           met
-=====================  ============  ============  ============  ============
+2.3 A-Priori Input
+------------------
 
-These four units were laid out at the uplink build's parameters and before
-their iterative changes. The iterative logic was laid out afterwards in two
-runs from the iterative file list, with the results in the following table.
-ms_rot with ITERATIVE = 1 holds its spill source and met. The a-priori input
-(ms_llr_apri_in, with its twelve fakeregfile_128x64 macros in a core of
-4,698 um^2) did not close in the router, which left 1,863 violations, and
-its extraction then stopped on 72 shorts. A second run at 25 % utilization
-with a macro halo of 5 um (CORE_UTILIZATION and MACRO_PLACE_HALO on the make
-command line) left 1,890, mostly metal spacing and end-of-line spacing on M4
-against the supply straps beside the macros. The power grid around these
-macros is the next thing to change. ms_dma, ms_llr and ms_pack were not laid
-out with ITERATIVE = 1.
+The a-priori input holds a buffer of two frames of 168 words of 256 bits.
+It was first built as one RAM of 336 words, which the RAM wrapper tiles with
+twelve fakeregfile_128x64 macros. That macro has its pins on the left edge of
+M4 every 0.144 um, in line with its own M4 supply straps, which begin
+0.048 um from the pin edge. A wire that lands on such a pin has no
+end-of-line room to the strap, whatever the floorplan. The other register
+file macros start their straps 0.096 um from the edge, and the fakeram7
+macros space their pins 0.528 um apart, and these have routed clean in every
+unit. Each frame of the buffer is therefore split into three banks of 64
+words, which the wrapper builds from fakeregfile_64x64, 24 macros in all.
+The stream still takes one 64-bit beat per cycle, and the a-priori tests
+(llr_apri_in, llr_apri_in_long, iter_decoder_stalls, iter_tlast_early,
+iter_frames_killed, iter_throughput and iter_spill_reload) pass bit-exact on
+the banked buffer.
 
-=====================  ==========================  ==========================
-Quantity               ms_rot, ITERATIVE = 1       ms_llr_apri_in
-=====================  ==========================  ==========================
-Target                 make pnr-ms_rot             make pnr-ms_llr_apri_in
-                       PNR_PARAMS.ms_rot=          SYN_LIST=rtl/iterative.f
-                       ITERATIVE=1
-                       SYN_LIST=rtl/iterative.f
-Setup slack, WC (ps)   +22.8                       not reached
-Setup slack, BC (ps)   +365.6                      not reached
-Hold slack, WC (ps)    +29.9                       not reached
-Hold slack, BC (ps)    +23.3                       not reached
-Router DRC violations  0                           1,863
-Unrouted nets          0 of 75,309                 not reported
-Cells                  69,104                      not reported
-Cell area (um^2)       9,898                       not reported
-Utilization            52%                         48%
-Result                 met                         failed
-=====================  ==========================  ==========================
+The layout attempts are listed in the following table. Each was run by
+``make pnr PNR_UNITS=ms_llr_apri_in``, the first two from the uplink file
+list with CORE_UTILIZATION and MACRO_PLACE_HALO on the make command line, and
+the others with the settings of syn/config.mk at the time.
 
-2.3 Paths after Layout
+=======  ======================  ============================  =========================
+Run      Macros                  Settings                      Result
+=======  ======================  ============================  =========================
+1        12 fakeregfile_128x64   45% utilization, 2 um halo    1,863 router violations,
+                                                               extraction stopped on 72
+                                                               shorts
+2        12 fakeregfile_128x64   25% utilization, 5 um halo    1,890 router violations,
+                                                               mostly M4 spacing and
+                                                               end-of-line spacing at
+                                                               the macros' straps
+3        24 fakeregfile_64x64    130 um die, 3 um halo,        0 violations, every net
+                                 hold margin 25 ps             routed, hold at BC
+                                                               -11.8 ps (llr_apri_busy)
+4        24 fakeregfile_64x64    as 3, hold margin 60 ps       0 violations, hold at BC
+                                                               -15.5 ps, repair stopped
+                                                               at its buffer limit
+5        24 fakeregfile_64x64    as 3, llr_apri_busy at 75%    0 violations, hold at BC
+                                                               -23.7 ps (apri_vec_llr)
+6        24 fakeregfile_64x64    as 5, hold margin 5 ps        0 violations, hold at BC
+                                                               -23.5 ps
+7        24 fakeregfile_64x64    as 5, 120 um die, 2 um halo   met: setup +8.4 ps (WC),
+                                                               hold +2.2 ps (BC), 0
+                                                               violations, every net
+                                                               routed
+=======  ======================  ============================  =========================
+
+Every run from the third on routes clean. The misses of runs 3 to 6 are
+hold at the fast corner on outputs. The port clock takes its early latency
+from the fast corner and its late latency from the slow corner, so at BC an
+output is held against the slow tree, about 100 ps after its own register's
+clock, while at WC its setup counts from the fast tree. The hold buffers
+that BC asks for cost about twice their delay at WC, where the same outputs
+have little setup slack left, so the hold repair stops short whatever its
+margin. The smaller die of run 7 shortens the clock tree from 235 ps to
+202 ps at WC, which narrows that gap enough for both checks to meet. Its
+settings are those of syn/config.mk, and the full results of the unit are
+in the table of section 2.2.
+
+2.4 Paths after Layout
 ----------------------
 
 The netlist of the uplink build misses the clock by 288.3 ps before
@@ -243,7 +368,7 @@ the copies. All three changes are bit-exact and keep every latency. The
 ms_sqrd unit tests (sqrd_unit, sqrd_long), top_sweep_n2 and top_throughput
 pass after them.
 
-2.4 Known Misses
+2.5 Known Misses
 ----------------
 
 ms_tile misses setup at WC by 1.2 ps at its output ports, and meets hold at

@@ -60,12 +60,12 @@ export HOLD_SLACK_MARGIN = 25
 # ----------------------------------------------------------------------------
 # The a-priori input holds 24 fakeregfile_64x64 macros (5,617 um^2) beside
 # about 1,550 um^2 of cells. Its core is sized from the macros, each with
-# its 2 um halo, plus twice the cell area.
+# its halo, plus twice the cell area. A die of 130 um left a clock tree
+# deep enough that the outputs missed hold at BC.
 ifeq ($(MS_UNIT),ms_llr_apri_in)
   export CORE_UTILIZATION =
   export DIE_AREA         = 0 0 120 120
   export CORE_AREA        = 2 2 118 118
-  export MACRO_PLACE_HALO = 2 2
 endif
 
 # ----------------------------------------------------------------------------
