@@ -181,8 +181,27 @@ $(call iter_test, iter_backpressure,      129, iter_backpressure, iter_backpress
 $(call iter_test, iter_reset,             130, iter_reset,        iter_reset,             +watchdog=600000, ms_top_iterative)
 $(call iter_test, iter_modulation,        131, iter_run,          iter_modulation,        +watchdog=600000)
 $(call iter_test, iter_err_clear,         132, err_clear,         iter_err_clear,         +watchdog=2500000)
+$(call iter_test, iter_reset_alone,       133, iter_reset_alone,  iter_reset_alone,       +watchdog=600000, ms_top_iterative)
+
+# Kills late in STREAM_OUT jobs, so that their frames carry some vectors. The
+# decoder offers a-priori beats slowly, so the tiles before a framing error
+# are launched before its TLAST arrives.
+$(call iter_test, iter_stream_counts,         134, iter_run,    iter_stream_counts,         +watchdog=1000000)
+$(call iter_test, iter_stream_counts_framing, 135, tlast_early, iter_stream_counts_framing, +watchdog=1500000 +apri_valid=10)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
+
+# Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
+# make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
+# $(call iter_random_test,name,seed)
+iter_random_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
+                   +test=iter_random +case_seed=$(strip $(2)) +root=$(ROOT) +watchdog=3000000)
+
+$(call iter_random_test, iter_random_1, 141)
+$(call iter_random_test, iter_random_2, 142)
+$(call iter_random_test, iter_random_3, 143)
+
+$(foreach seed,$(ITER_RANDOM_SEEDS),$(call iter_random_test,iter_random_seed_$(seed),$(seed)))
 
 # ----------------------------------------------------------------------------
 # Gate level
