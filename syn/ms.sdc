@@ -44,33 +44,17 @@ set unit_input_fraction  [expr {1.0 + $wire_fraction - $unit_output_fraction}]
 # given in the Results document, section Port Budgets. A port that leaves a
 # register is never listed.
 set logic_output_fraction {
-  jobq_ring_busy       0.50
   jobq_ring_abort_done 0.50
-  jobq_start_valid     0.58
   jobq_start_status    0.55
-  jobq_start_ring      0.70
-  jobq_start_index     0.70
-  jobq_start_desc      0.65
   jobq_slot_kill       0.55
   jobq_slot_free       0.50
   jobq_ring_done_irq   0.50
   jobq_cmpl_err_valid  0.58
   jobq_cmpl_err_resp   0.60
-  jobq_fetch_err_valid 0.70
-  jobq_fetch_err_ring  0.70
-  jobq_fetch_err_addr  0.70
   llr_apri_busy        0.75
-  tile_vec_drain_valid 0.75
-  tile_vec_drain_info  0.75
-  tile_dec_drain_valid 0.75
-  tile_chn_drain_valid 0.75
   rot_vec_rd_en        0.40
-  rot_vec_rd_row       0.70
   rot_q_rd_en          0.40
-  rot_r_rd_en          0.40
   rot_apri_next        0.45
-  rot_vec_y            0.65
-  rot_vec_r            0.70
 }
 
 # The block's own ports face the SoC's AXI4 interconnect, its APB bridge, the
