@@ -61,45 +61,43 @@ from ``make synth-unit`` runs of the driver and of every receiver at the
 parameters of their largest use (section 1.3), so that both sides meet by the
 layout estimate.
 
-====================  ====  ==============  ==============  ======================================
+====================  ====  ==============  ==============  ==========================================
 Port                  f     Driver          Receiver        Formed by
-====================  ====  ==============  ==============  ======================================
-jobq_ring_busy        0.50  ms_jobq         ms_regs         slot state, from regs_slot_valid
-jobq_ring_abort_done  0.50  ms_jobq         ms_regs         slot state, from regs_slot_valid
-jobq_start_valid      0.58  ms_jobq         ms_regs         start decision, from regs_slot_valid
-jobq_start_status     0.55  ms_jobq         ms_regs         head check, from regs_ring_abort
-jobq_start_ring       0.70  ms_jobq         ms_regs         head entry multiplexer
-jobq_start_index      0.70  ms_jobq         ms_regs         head entry multiplexer
-jobq_start_desc       0.65  ms_jobq         ms_regs         head entry multiplexer
-jobq_slot_kill        0.55  ms_jobq         ms_regs         regs_slot_valid and regs_ring_abort
-jobq_slot_free        0.50  ms_jobq         ms_regs         completion decode, from dma_cmpl_done
-jobq_ring_done_irq    0.50  ms_jobq         ms_regs         completion decode, from dma_cmpl_resp
-jobq_cmpl_err_valid   0.58  ms_jobq         ms_regs         completion decode, from dma_cmpl_resp
+====================  ====  ==============  ==============  ==========================================
+jobq_ring_abort_done  0.50  ms_jobq         ms_regs         abort done, from regs_ring_abort
+jobq_start_status     0.55  ms_jobq         ms_regs         job status, from regs_ring_abort
+jobq_slot_kill        0.55  ms_jobq         ms_regs         kill of started jobs, from
+                                                            regs_ring_abort
+jobq_slot_free        0.50  ms_jobq         ms_regs         completion, from dma_cmpl_done
+jobq_ring_done_irq    0.50  ms_jobq         ms_regs         completion, from dma_cmpl_done and
+                                                            dma_cmpl_resp
+jobq_cmpl_err_valid   0.58  ms_jobq         ms_regs         completion, from dma_cmpl_done and
+                                                            dma_cmpl_resp
 jobq_cmpl_err_resp    0.60  ms_jobq         ms_regs         dma_cmpl_resp, passed through
-jobq_fetch_err_valid  0.70  ms_jobq         ms_regs         failing entry multiplexer
-jobq_fetch_err_ring   0.70  ms_jobq         ms_regs         failing entry multiplexer
-jobq_fetch_err_addr   0.70  ms_jobq         ms_regs         failing entry multiplexer
 llr_apri_busy         0.75  ms_llr_apri_in  ms_jobq         pending and active frame flags
-tile_vec_drain_valid  0.75  ms_tile         ms_rot          drain side ownership state
-tile_vec_drain_info   0.75  ms_tile         ms_rot          drain side ownership state
-tile_dec_drain_valid  0.75  ms_tile         ms_rot          drain side ownership state
-tile_chn_drain_valid  0.75  ms_tile         ms_sqrd         drain side ownership state
-rot_vec_rd_en         0.40  ms_rot          ms_tile         issue decision, from tile_*_drain_*
-rot_q_rd_en           0.40  ms_rot          ms_tile         issue decision, from tile_*_drain_*
-rot_r_rd_en           0.40  ms_rot          ms_tile         end of a decomposition slot
-rot_apri_next         0.45  ms_rot          ms_llr_apri_in  issue decision, from tile_*_drain_*
-rot_vec_rd_row        0.70  ms_rot          ms_tile         next row of the vector store
-rot_vec_y             0.65  ms_rot          ms_span         launch record multiplexer
-rot_vec_r             0.70  ms_rot          ms_span         launch record multiplexer
-====================  ====  ==============  ==============  ======================================
+rot_vec_rd_en         0.40  ms_rot          ms_tile         issue decision, from
+                                                            tile_vec_drain_valid, tile_dec_drain_valid
+                                                            and llr_apri_avail
+rot_q_rd_en           0.40  ms_rot          ms_tile         issue decision, as rot_vec_rd_en
+rot_apri_next         0.45  ms_rot          ms_llr_apri_in  issue decision, as rot_vec_rd_en
+====================  ====  ==============  ==============  ==========================================
+
+The seven outputs of ms_jobq pass an abort or a completion from ms_regs or
+ms_dma on in the same cycle, as the interface specification requires, so
+they stay feedthroughs and take the low fractions. The read enables of
+ms_rot decide an issue from the drain handshakes of ms_tile in the same
+cycle. llr_apri_busy could meet at 80%, but layout needs the setup room at
+WC for the hold buffers that its outputs ask for at BC (section 2.3).
 
 A net that passes through a unit needs the time of both neighbours and of
 the unit between them. Where these add up to more than the period, no split
-closes the net and the unit that passes it on must register it. In the unit
-runs jobq_start_valid is at that limit: the path runs from the slot valid
-register of ms_regs through the start decision of ms_jobq back into the slot
-status of ms_regs, and the two sides meet together by only a few
-picoseconds (ms_jobq -7 ps and ms_regs +20 ps at f = 0.58).
+closes the net and the unit that passes it on must register it. The unit
+runs before the last RTL changes found one such net, jobq_start_valid, from
+the slot valid register of ms_regs through the start decision of ms_jobq
+back into the slot status of ms_regs. ms_jobq now drives it from a
+register, as it does the head entry and the fetch error outputs, and ms_tile
+and ms_rot register their store read data, drain records and launch
+outputs, so none of these is listed.
 
 ``make synth`` also reports the worst path between two units of each build.
 The synthesis script is given the instance paths of the units (u_top.u_regs,
@@ -116,43 +114,48 @@ path was timed.
 
 The results are listed in the following table. Each row was measured by the
 make target in its first column. ``make synth`` runs both builds at the
-high effort, which also builds at the default one and keeps the better, and
-``make synth-unit`` at the default effort. The rows of both builds were run
-on the current RTL and constraints, as was the row of ms_sqrd. The other rows were
-measured before the port delays moved to the virtual clock, those of ms_jobq,
-ms_rot, ms_span, ms_llr and ms_pack on the current RTL, and those of ms_regs,
-ms_dma and ms_tile on an earlier revision of it. The synthesis tool gives up any slack
-beyond the constraint for area, so a met run shows only a few picoseconds.
+high effort, which also builds at the default one and keeps the better.
+The unit rows were run by ``make synth-unit`` at the default effort, with
+SYN_LIST=rtl/iterative.f and, for the units that have the parameter,
+SYNTH_PARAMS=ITERATIVE=1, which is the largest use of each unit. The
+synthesis tool gives up any slack beyond the constraint for area, so a met
+run shows only a few picoseconds.
 
 =================================  =======  =======  =========  =========  ======
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +5       -305.6   163,777.3  946,051    59
-synth (ms_top_iterative)           +3       -962.6   185,081.8  1,063,136  82
-synth-unit UNIT=ms_regs            +213     +109.2   1,794.6    10,516     0
-synth-unit UNIT=ms_jobq            +3       -200.4   2,071.6    13,917     0
-synth-unit UNIT=ms_dma             +28      -193.0   4,938.9    28,503     7
-synth-unit UNIT=ms_tile            +83      +222.2   34,307.9   102,494    25
-synth-unit UNIT=ms_sqrd            +7       -199.1   33,990.0   189,169    15
-synth-unit UNIT=ms_rot             +1       -100.2   4,154.6    28,747     0
-synth-unit UNIT=ms_span            +1       -238.7   57,638.9   398,730    12
-synth-unit UNIT=ms_llr             +0.3     -168.6   23,646.9   186,546    0
-synth-unit UNIT=ms_pack            +1       +159.7   3,303.8    17,872     8
+synth (ms_top_uplink)              not run  not run  not run    not run    not run
+synth (ms_top_iterative)           not run  not run  not run    not run    not run
+synth-unit UNIT=ms_regs            +6       +4.6     1,801.8    10,601     0
+synth-unit UNIT=ms_jobq            +5       +72.0    2,370.5    15,711     0
+synth-unit UNIT=ms_dma             +55      +17.8    6,161.1    32,703     14
+synth-unit UNIT=ms_tile            +29      +82.1    34,843.6   106,062    25
+synth-unit UNIT=ms_sqrd            +3       -264.7   34,024.7   190,083    15
+synth-unit UNIT=ms_rot             +4       -153.2   9,163.4    59,143     4
+synth-unit UNIT=ms_span            +22      -348.7   56,972.6   401,256    0
+synth-unit UNIT=ms_llr_apri_in     +20      +30.6    7,164.5    11,158     24
+synth-unit UNIT=ms_llr             +4       -182.8   33,780.0   255,313    0
+synth-unit UNIT=ms_pack            +1       -64.2    3,828.5    21,610     8
 =================================  =======  =======  =========  =========  ======
 
-The uplink build has 180,395 registers. Its macros are 16 fakeram7_256x32
-(vector store banks), 9 fakeram7_64x256 (Q^H and R records of the
-decomposition store), 19 fakeregfile_32x46 and 15 fakeregfile_64x64. The
-channel store is built from flip-flops, because each of its 16 bank halves
-holds 1,568 bits.
+The macros of the units are 16 fakeram7_256x32 (vector store banks) and 9
+fakeram7_64x256 (Q^H and R records of the decomposition store) in ms_tile,
+15 fakeregfile_64x64 in ms_sqrd, the fakeregfile_32x46 of ms_dma, ms_rot
+and ms_pack, and the 24 fakeregfile_64x64 of the a-priori frame buffer,
+which only the iterative build has. The channel store is built from
+flip-flops, because each of its 16 bank halves holds 1,568 bits.
 
-The iterative build has 203,588 registers and 82 macros, those of the uplink
-build plus 11 fakeregfile_32x46 and 12 fakeregfile_128x64 for the stores of
-the iterative logic. Its netlist slack is set by the spill queue entry of
-ms_rot (the job-end bit of its output register) through the spill queue
-control of ms_dma (to wq_room_q), whose nets fan out widely before
-buffering. The synthesis estimate of the placed design meets it.
+The worst path between two units of each build, as ``make synth`` reports
+it (section 1.2), is given in the following table.
+
+========================  =======================================  =======
+Target                    Path                                     Slack
+                                                                   (ps)
+========================  =======================================  =======
+synth (ms_top_uplink)     not run                                  not run
+synth (ms_top_iterative)  not run                                  not run
+========================  =======================================  =======
 
 1.4 Paths at the Limit
 ----------------------
@@ -438,7 +441,9 @@ equiv-routed UNIT=ms_llr                    routed          204,601  0       equ
 equiv-routed UNIT=ms_span_cancel            routed          54,747   0       equivalent  22
 equiv-routed UNIT=ms_span                   routed          454,657  12      equivalent  433
 equiv-routed UNIT=ms_sqrd                   routed          211,858  15      equivalent  204
-equiv-top                                   around units    6        0       equivalent  5
+equiv-routed UNIT=ms_llr_apri_in            routed          15,676   24      equivalent  12
+equiv-top-uplink                            around units    6        0       equivalent  6
+equiv-top-iterative                         around units    5        0       equivalent  5
 equiv-synth                                 synthesized     956,984  59      no answer   8
 ==========================================  ==============  =======  ======  ==========  ========
 
@@ -451,11 +456,16 @@ ms_span_cancel netlist was laid out with HIGHER=3, as the largest of its
 instances in ms_span. The cell counts of routed netlists include the buffers and clock
 tree that layout added, but not the tap, fill and decap cells.
 
-``make equiv-top`` synthesizes the uplink build with its nine units kept as
-black boxes and proves the logic around them (the reset synchronizer and the
-connections between units). Every unit is instantiated there at its default
-parameters, which are those proved by ``make equiv``, so the two together
-prove the uplink build unit by unit.
+``make equiv-top`` runs equiv-top-uplink and equiv-top-iterative. Each
+synthesizes its build with the units kept as black boxes (nine in the
+uplink build, ten with ms_llr_apri_in in the iterative build) and proves the
+logic around them, which is the reset synchronizer and the connections
+between units. The boxes are named by their parameters, so the iterative
+build is proved around the units at ITERATIVE = 1, which are the netlists
+that ``make pnr`` lays out and ``make equiv-routed`` proves. Together the
+targets prove both builds unit by unit and around the units. The
+ms_llr_apri_in row was run on the netlist of the layout in section 2.3, and
+the two equiv-top rows on the RTL of that layout's revision.
 
 ``make equiv-synth`` takes the flat netlist of the whole uplink build from
 ``make synth`` and ends without an answer, so it fails. Synthesis removed 8
