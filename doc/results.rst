@@ -465,7 +465,8 @@ build is proved around the units at ITERATIVE = 1, which are the netlists
 that ``make pnr`` lays out and ``make equiv-routed`` proves. Together the
 targets prove both builds unit by unit and around the units. The
 ms_llr_apri_in row was run on the netlist of the layout in section 2.3, and
-the two equiv-top rows on the RTL of that layout's revision.
+the two equiv-top rows on the RTL with the registered unit outputs of
+section 1.2.
 
 ``make equiv-synth`` takes the flat netlist of the whole uplink build from
 ``make synth`` and ends without an answer, so it fails. Synthesis removed 8
