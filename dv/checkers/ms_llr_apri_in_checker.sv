@@ -29,6 +29,8 @@ module ms_llr_apri_in_checker (
     input logic [ 7:0] llr_wr_index,
     input logic        llr_rd_en,
     input logic [ 7:0] llr_rd_index,
+    input logic [ 5:0] llr_bank_write,
+    input logic [ 5:0] llr_bank_read,
     input logic [15:0] llr_count_q,
     input logic        llr_unpack_active_q,
     input logic [11:0] llr_unpack_seq_q,
@@ -42,6 +44,8 @@ module ms_llr_apri_in_checker (
   logic signed [11:0] issue_lead;
   logic        [ 7:0] read_count;
   logic               read_on_chip;
+  logic               bank_write_one;
+  logic               bank_read_one;
 
   // Frames between the unpacker and the oldest frame still read, and
   // between issue and read
@@ -51,6 +55,10 @@ module ms_llr_apri_in_checker (
   assign read_on_chip = (write_lead == 12'sd1 || write_lead == 12'sd2
       || (write_lead == 12'sd0 && llr_unpack_active_q))
       && llr_rd_index < read_count;
+
+  // Each buffer access selects exactly one bank
+  assign bank_write_one = $onehot0(llr_bank_write) && ((|llr_bank_write) == llr_wr_valid);
+  assign bank_read_one = $onehot0(llr_bank_read) && ((|llr_bank_read) == llr_rd_en);
 
   // --------------------------------------------------------------------------
   // Stream handshake
@@ -122,6 +130,14 @@ module ms_llr_apri_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n) llr_rd_en |-> read_on_chip)
   else $error("vector %0d read before it was written", llr_rd_index);
 
+  a_bank_write :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_write_one)
+  else $error("a buffer write selects banks %b", llr_bank_write);
+
+  a_bank_read :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_read_one)
+  else $error("a buffer read selects banks %b", llr_bank_read);
+
   a_read_after_issue :
   assert property (@(posedge clk) disable iff (!rst_n) issue_lead >= 12'sd0)
   else $error("a frame finished reading before ms_rot finished issuing it");
@@ -177,6 +193,8 @@ bind ms_llr_apri_in ms_llr_apri_in_checker u_ms_llr_apri_in_checker (
     .llr_wr_index         (llr_wr_index),
     .llr_rd_en            (llr_rd_en),
     .llr_rd_index         (llr_rd_index),
+    .llr_bank_write       (llr_bank_write),
+    .llr_bank_read        (llr_bank_read),
     .llr_count_q          (llr_count_q),
     .llr_unpack_active_q  (llr_unpack_active_q),
     .llr_unpack_seq_q     (llr_unpack_seq_q),
