@@ -332,6 +332,10 @@ Run      Macros                  Settings                      Result
                                                                hold +2.2 ps (BC), 0
                                                                violations, every net
                                                                routed
+8        24 fakeregfile_64x64    as 7, 116 um die, placement   met: setup +6.6 ps (WC),
+                                 density 0.70                  hold +1.6 ps (BC), 0
+                                                               violations, every net
+                                                               routed
 =======  ======================  ============================  =========================
 
 Every run from the third on routes clean. The misses of runs 3 to 6 are
@@ -342,9 +346,10 @@ clock, while at WC its setup counts from the fast tree. The hold buffers
 that BC asks for cost about twice their delay at WC, where the same outputs
 have little setup slack left, so the hold repair stops short whatever its
 margin. The smaller die of run 7 shortens the clock tree from 235 ps to
-202 ps at WC, which narrows that gap enough for both checks to meet. Its
-settings are those of syn/config.mk, and the full results of the unit are
-in the table of section 2.2.
+202 ps at WC, which narrows that gap enough for both checks to meet. A die
+smaller still (run 8) gains nothing more. The settings of run 7 are those of
+syn/config.mk, and the full results of the unit are in the table of section
+2.2.
 
 2.4 Paths after Layout
 ----------------------
