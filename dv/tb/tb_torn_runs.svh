@@ -98,9 +98,10 @@ function automatic void check_torn_job(ms_tb_job job, output int whole, output i
       end else begin
         torn++;
         if (torn <= 3) begin
-          $display({"  torn run: tile %0d symbol %0d, %0d of %0d bytes written, ",
+          $display("%s", $sformatf(
+                   {"  torn run: tile %0d symbol %0d, %0d of %0d bytes written, ",
                     "%0d equal to the model, %0d kept"},
-                   j, t, written, torn_run_bytes(job), model, kept);
+                   j, t, written, torn_run_bytes(job), model, kept));
         end
       end
     end
@@ -206,11 +207,12 @@ task automatic torn_try(ms_tb_job job, int try_index, bit by_abort, ref int star
   whole     = 0;
   untouched = 0;
   if (recorded_status(job) >= 0) check_torn_job(job, whole, untouched);
-  $display({"torn: try %0d %s, stop at tile %0d symbol %0d beat %0d with %0d vectors of ",
+  $display("%s", $sformatf(
+           {"torn: try %0d %s, stop at tile %0d symbol %0d beat %0d with %0d vectors of ",
             "the run fed, kill %0d cycles later, starved %0d cycles at the kill, earlier ",
             "runs written %0d, %0d runs whole, %0d untouched, %s"},
            try_index, job.describe(), stop_tile, stop_symbol, stop_beat, fed, delay,
-           starved_at_kill, held_at_run, whole, untouched, recorded_name(job));
+           starved_at_kill, held_at_run, whole, untouched, recorded_name(job)));
   if (by_abort) sw.enable_ring(0);
 endtask
 
