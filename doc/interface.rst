@@ -397,7 +397,11 @@ and last beats of an LLR run can be partial. Completion records are full beats.
 The block issues the write data of a burst after its address and in order.
 
 An error response (SLVERR or DECERR) on any beat of a read, or on a write
-response, is an error of the burst (section 8.1).
+response, is an error of the burst (section 8.1). The block issues no
+exclusive access, so EXOKAY can only come from a faulty interconnect. It is
+treated as OKAY on every read beat and write response, descriptor fetches and
+completion records included: the data is used or was written, nothing is
+logged, and no job or ring is affected.
 
 8 Operation
 ===========
