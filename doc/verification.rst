@@ -32,6 +32,7 @@ ms_tb_decoder.sv            Decoder model on the streams (iterative build)
 tb_iter_tests.svh           Test sequences of the iterative build
 tb_exokay.svh               EXOKAY responses on every kind of burst
 tb_torn_runs.svh            APRIORI jobs killed on a starved a-priori stream
+tb_iter_random.svh          Mixed random test of the iterative build
 ms_tb_pkg.sv                Verdict counters and the classes below
 ms_tb_memory.svh            Sparse byte memory, error marks, write log
 ms_tb_apb.svh               APB4 master driver
@@ -1044,6 +1045,9 @@ iter_torn_abort             torn_runs          APRIORI jobs aborted while their
                                                an LLR run (section 2.13)
 iter_torn_read_error        torn_runs          The same with a read error on tile 1
                                                instead of the abort
+iter_random_1 to 3          iter_random        Every kind of job, fault, abort and
+                                               stall drawn at random from seeds 141
+                                               to 143 (section 2.14)
 ==========================  =================  =====================================
 
 iter_reset_alone checks what section 9.4 of the interface specification
@@ -1157,6 +1161,137 @@ fail on the design as it stands (whole or untouched runs, the counts, and
 the ring state after EXOKAY) also failed reversed, on the tries and kinds
 where the design meets the rule.
 
+2.14 Mixed Random Test of the Iterative Build
+---------------------------------------------
+
+iter_random draws a whole test from its seed. The sequence writes a case
+definition into the run folder and runs the case generator on it, so the
+data, the LLRs and the records still come from the generator and the model.
+The same seed seeds the simulator, which draws the latencies of the memory
+model and the handshakes of the decoder model. The draw is listed in the
+following table.
+
+==============  ==============================================================
+Item            Draw
+==============  ==============================================================
+Rings           All four, 2 to 16 entries, weight 0 to 4, and a new weight on
+                one ring before 40% of the rounds
+Rounds          5 to 7 rounds of 5 to 9 jobs, each round posted as one batch
+                and waited for
+Job             Ring 0 for 40% of the jobs and each other ring for 20%, N 1
+                to 4, M from N to 8, every modulation, 1 to 3 RBs, a random,
+                full or all-ones spanning vector, random SNR and channel
+                model, FENCE on 10%
+Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
+SPILL           25% of the remaining jobs, each into a context of its own
+RELOAD          30% of the jobs while an intact context exists, with FENCE,
+                on the ring and in the round of its spill or later on any ring
+INVALID         8% of the jobs, one of 14 broken fields or stream flags on
+                rings 1 to 3
+Fault           30% of the valid jobs, one that the job allows: SLVERR or
+                DECERR on y, noise, an R or a y' record, an LLR burst or a
+                spill burst, or an a-priori frame with TLAST early, on its
+                first beat or missing
+Abort           One ring in 40% of the rounds, once a random number of its
+                jobs have completed and up to 1,500 cycles later
+Record error    SLVERR or DECERR on the completion record of one job of
+                another ring in 40% of the rounds
+Memory          New in every round: a largest read latency of 8 to 300
+                cycles and a smallest one up to half of it, AR, AW, W and B
+                ready in 40 to 100% of cycles, R in 50 to 100%, write
+                responses delayed by up to 150 cycles, beats interleaved in
+                75% of the rounds
+Decoder         TVALID and TREADY in 30 to 100% of cycles, and every 300 to
+                5,000 cycles a stretch of 100 to 3,000 cycles with TREADY low,
+                no a-priori beat offered, or both
+==============  ==============================================================
+
+A few combinations are not drawn, because the interface specification
+leaves their outcome open: two faults in one job, a framing error on an
+aborted ring (either event can give the status), and an INVALID job with
+stream flags on an aborted ring (killed before its check, its frames are not
+defined). Three more rules keep the draw within what software may do. A
+context whose spill met a fault or an abort is never reloaded,
+because it may be part written. Every context byte that such a spill did
+write must still equal the model's. A read error on a context is drawn only
+for the first reload of that context, and the context is not reloaded again,
+because the memory model marks the beat from the start of the test. DONE
+stays on a lost record until the ring writes its next record (interface
+specification, section 8.1), so a ring that still waits on one does not lose
+the record of its first job in the next round, because two lost records in
+a row would fill a ring of two entries for good.
+
+The scoreboards compare every record, LLR byte, extrinsic beat and spilled
+context byte with the model (sections 1.4 and 2.12). After each round the
+test also holds every job to its draw, independently of the model:
+
+* its status is the one its fault gives (OK, INVALID, READ_ERROR,
+  WRITE_ERROR or FRAMING_ERROR), or ABORTED if its ring was aborted after it
+  was fetched;
+* INVALID gives zero counts, VECTORS is at most the vectors of the job and,
+  for LLRs in memory, a whole number of LLR runs, and CLIPPED and MISSING are
+  at most the LLRs of those vectors;
+* an OK job has 168 vectors per RB, MISSING equal to all its LLRs with one
+  leaf, and MISSING zero when the list holds every point;
+* an abort sets ABORT_DONE, leaves the ring neither enabled, aborting nor
+  busy, completes every job fetched before it and no job after ABORT_DONE,
+  and the ring then runs its remaining jobs;
+* a record error hits the drawn job, halts its ring (HALTED and not
+  enabled), is logged once with its slot, response and address, and the
+  ring runs again once it is enabled.
+
+The draw must also agree with the descriptor rules. At the end the frame
+counts and the closing checks of section 2 apply, with the framing and
+record errors added to the expected errors of the log.
+
+Seed 142 (iter_random_2) fails and is listed in the known issues. Its job
+31 reloads a context with APRIORI alone, and the a-priori frame of its last
+tile misses TLAST. The job completes FRAMING_ERROR as it must, but the run of
+symbol 13 of that tile is written for subcarriers 0 to 10 only and the record
+counts 503 vectors, where the interface specification (section 8.1) has every
+LLR run written whole or not at all and the counts over the runs written
+(492 vectors by the model). Directed jobs with the same frame and a steady
+decoder pass, so the loss of the last vector depends on stream timing.
+
+Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). Each
+took 45 to 55 seconds under the simulator on a loaded machine. A seed runs
+60,000 to 110,000 cycles, about as many as iter_decoder_stalls, which takes
+over two minutes under Verilator (section 7.3), so the test is not run
+there. ``make regress-iter SEEDS="..."`` runs it on more seeds
+(1 to 10 by default), each in its own run folder iter_random_seed_<seed>,
+prints the number of jobs and the result of every seed, and fails if one
+fails.
+
+The last run of ``make regress-iter`` took seeds 25 to 48 and all 24
+passed. Their jobs are counted in the following table, in which a plain job
+is a valid job without SPILL or RELOAD.
+
+=======================  ======  =============================================
+Item                     Count   Note
+=======================  ======  =============================================
+Seeds                    24      25 to 48, 30 to 51 jobs and 48,469 to 102,838
+                                 cycles each
+Rounds                   135
+Jobs                     918     508 plain, 153 SPILL, 184 RELOAD, 73 INVALID
+Stream flags             250     89 APRIORI, 72 STREAM_OUT, 89 both
+FENCE                    262
+Read errors              145
+Write errors             65
+Framing errors           28
+Aborts                   61
+Record errors            42
+Statuses                 918     554 OK, 69 INVALID, 66 ABORTED, 139
+                                 READ_ERROR, 62 WRITE_ERROR, 28 FRAMING_ERROR
+=======================  ======  =============================================
+
+The test added 18 checks, 17 in its sequence and one in the iterative
+scoreboard (the record of a stream job killed by a write error). Each was
+shown to fail with its expectation reversed, in a copy of the testbench
+outside the repository with the error limit raised, on seeds 141 to 143 and
+1 to 7. The sequence's checks were negated, so that for example the status
+check failed on the drawn status, and the scoreboard expected READ_ERROR in
+place of WRITE_ERROR. Every reversed check reported failures.
+
 3 Test Plan
 ===========
 
@@ -1195,8 +1330,11 @@ Modulation changing between back-to-back jobs  top_b2b_rings, sweeps,
                                                iter_modulation
 Second pass from spilled context bit-exact     iter_spill_reload,
                                                iter_reload_read_error
-Extrinsic LLRs match the model under random    iter_decoder_stalls
-decoder stalls
+Extrinsic LLRs match the model under random    iter_decoder_stalls,
+decoder stalls                                 iter_random_1 to 3
+Every job kind of the iterative build on all   iter_random_1 to 3
+rings with read, write, record and framing
+errors, aborts, memory latency and stalls
 Stream frames kept by killed and INVALID       iter_frames_killed,
 jobs, a-priori framing errors                  iter_tlast_early,
                                                iter_stream_ring
