@@ -156,9 +156,9 @@ class ms_tb_job;
   // specification so the result does not depend on the model
   // --------------------------------------------------------------------------
   function bit spec_invalid(bit iterative);
-    int n;
-    int m;
-    int product;
+    int     n;
+    int     m;
+    longint product;
     n = layers();
     m = ports();
     if (n == 0 || n > MS_MAX_LAYERS || m < n || m > MS_MAX_PORTS) return 1'b1;

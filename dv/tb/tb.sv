@@ -451,13 +451,21 @@ module tb;
   endfunction
 
   // Errors the case injected must be in the log, and nothing else. Errors
-  // that the sequence injected itself come in as extra_errors.
+  // that the sequence injected itself come in as extra_errors. The log keeps
+  // only the first of errors that meet before software reads it, so a test
+  // whose errors may meet sets error_log_merged, and an error that is not
+  // the first of an entry must then be counted behind another.
+  bit error_log_merged = 1'b0;
+
   task automatic check_error_log(int extra_errors);
     int              expected;
     int              logged;
+    int              hidden;
+    int              behind;
     bit              found;
     longint unsigned burst_addr;
     expected = extra_errors;
+    hidden   = 0;
     foreach (tc.jobs[i]) begin
       if (read_error_owed(tc.jobs[i])) begin
         expected++;
@@ -471,8 +479,12 @@ module tb;
             found = 1'b1;
           end
         end
-        tb_check(found, $sformatf(
-                 "%s: its read error is not in the error log", tc.jobs[i].describe()));
+        if (!found && error_log_merged) begin
+          hidden++;
+        end else begin
+          tb_check(found, $sformatf(
+                   "%s: its read error is not in the error log", tc.jobs[i].describe()));
+        end
       end
     end
     foreach (tc.jobs[i]) begin
@@ -487,12 +499,22 @@ module tb;
             found = 1'b1;
           end
         end
-        tb_check(found, $sformatf(
-                 "%s: its write error is not in the error log", tc.jobs[i].describe()));
+        if (!found && error_log_merged) begin
+          hidden++;
+        end else begin
+          tb_check(found, $sformatf(
+                   "%s: its write error is not in the error log", tc.jobs[i].describe()));
+        end
       end
     end
     logged = 0;
     foreach (sw.err_info_seen[k]) logged += int'(sw.err_info_seen[k][31:16]);
+    if (error_log_merged) begin
+      behind = logged - sw.err_info_seen.size();
+      tb_check(hidden <= behind, $sformatf(
+               "%0d injected errors are not in the error log, %0d were counted behind others",
+               hidden, behind));
+    end
     tb_check(logged == expected, $sformatf(
              "error log counted %0d errors, %0d expected", logged, expected));
     tb_check(sw.status_seen[MS_IRQ_ERROR] == (expected != 0), $sformatf(

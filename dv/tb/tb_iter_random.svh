@@ -499,11 +499,11 @@ endfunction
 
 // Count rules that follow from the interface specification alone
 function automatic void random_check_counts(ms_tb_job job, int status);
-  int vectors;
-  int clipped;
-  int missing;
-  int llrs;
-  int all_points;
+  int     vectors;
+  int     clipped;
+  int     missing;
+  int     llrs;
+  longint all_points;
 
   vectors = int'(job.record[MS_C_VECTORS_LSB+:32]);
   clipped = int'(job.record[MS_C_CLIPPED_LSB+:32]);
@@ -532,7 +532,7 @@ function automatic void random_check_counts(ms_tb_job job, int status);
     tb_check(missing == llrs, $sformatf(
              "%s: one leaf, MISSING %0d of %0d LLRs", job.describe(), missing, llrs));
   end
-  if (job.leaves() == all_points) begin
+  if (longint'(job.leaves()) == all_points) begin
     tb_check(missing == 0, $sformatf(
              "%s: every point in the list, MISSING %0d", job.describe(), missing));
   end
@@ -557,11 +557,16 @@ task automatic random_check_round(int round, ms_tb_job jobs[$]);
   end
 endtask
 
-function automatic int random_cmpl_logged(int round, int from, ms_tb_job job,
+// The record error must be the first of a log entry of its round, or be
+// counted behind an error that met it before software read the log
+function automatic bit random_cmpl_logged(int round, int from, ms_tb_job job,
                                           longint unsigned bad);
   int found;
-  found = 0;
+  int behind;
+  found  = 0;
+  behind = 0;
   for (int k = from; k < sw.err_info_seen.size(); k++) begin
+    behind += int'(sw.err_info_seen[k][31:16]) - 1;
     if (sw.err_info_seen[k][2:0] == MS_ERR_CMPL && int'(sw.err_info_seen[k][5:4]) == job.ring
         && int'(sw.err_info_seen[k][7:6]) == job.slot
         && int'(sw.err_info_seen[k][9:8]) == random_cmpl_resp[round]
@@ -569,7 +574,7 @@ function automatic int random_cmpl_logged(int round, int from, ms_tb_job job,
       found++;
     end
   end
-  return found;
+  return found == 1 || (found == 0 && behind > 0);
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -621,7 +626,7 @@ task automatic random_round(int round, inout int cmpl_errors);
   random_check_round(round, jobs);
   if (cmpl >= 0) begin
     cmpl_errors++;
-    tb_check(random_cmpl_logged(round, logged_from, failed, bad) == 1, $sformatf(
+    tb_check(random_cmpl_logged(round, logged_from, failed, bad), $sformatf(
              "round %0d: the completion write error of %s at %010h is not in the error log",
              round, failed.describe(), bad));
   end
@@ -708,6 +713,7 @@ task automatic iter_random();
   u_decoder.extr_ready_percent = extr_percent;
   $display("[%0t] decoder: TVALID %0d%%, TREADY %0d%%", $time, apri_percent, extr_percent);
 
+  error_log_merged = 1'b1;
   iter_start();
   random_stalls = 1'b1;
   fork
