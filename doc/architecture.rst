@@ -409,8 +409,8 @@ PERM   41     8      PERM
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
 (markers included), 14 cycles before the launch, and gets one back on each
-pack_credit pulse. The credit loop must stay within 32 vector times (128
-cycles).
+pack_credit pulse. The credit loop, together with a run held in ms_pack
+(section 3.8), must stay within 32 vector times (128 cycles).
 
 The latencies are listed in the following table. A marker occupies four group
 cycles in ms_span with span_leaf_ok low, and ms_llr also accepts a marker of
@@ -453,6 +453,13 @@ The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
 In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.
+
+ms_rot can stop issuing inside a run when the job is killed (for example
+while it waits for a-priori words) and then ends the tile with a marker. The
+output buffer of ms_pack therefore releases the first vector of a run only
+once the run's last vector or a marker is held. The kill flag of a slot stays
+set until the slot takes its next job, so a run cut short by a marker is seen
+as killed at its first vector and is dropped whole, counts included.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface

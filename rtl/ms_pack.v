@@ -82,6 +82,7 @@ module ms_pack (
   localparam ENTRY_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_SC_W + 1 + BYTES_W + DATA_W +
                        MS_AXI_AW + 2 * BYTES_W;
   localparam COUNT_W = $clog2(MS_PACK_SLOTS + 1);
+  localparam [MS_SC_W-1:0] LAST_SUBCARRIER = MS_SUBCARRIERS - 1;
 
   // --------------------------------------------------------------------------
   // Layer reorder and addresses
@@ -128,6 +129,7 @@ module ms_pack (
   // --------------------------------------------------------------------------
   // One entry per launched vector or marker. ms_rot launches only against a
   // credit, so the buffer never overflows and the pipeline never stalls.
+  wire                    order_close;
   wire                    head_valid;
   wire                    head_pop;
   wire [     ENTRY_W-1:0] head_entry;
@@ -153,6 +155,13 @@ module ms_pack (
   wire                    stream_ready;
   wire                    stream_idle;
 
+  // A run is held until its last vector or a marker is in the buffer.
+  // ms_rot stops launching inside a run only when the job is killed, and the
+  // kill flag stays set until the slot takes its next job, so ms_pack_beat
+  // sees the kill at the first vector of a cut run and drops it whole. Stream
+  // entries are never written and pass at once.
+  assign order_close = order_marker | order_stream | (order_subcarrier == LAST_SUBCARRIER);
+
   ms_pack_buf #(
       .DEPTH(MS_PACK_SLOTS),
       .WIDTH(ENTRY_W)
@@ -172,6 +181,7 @@ module ms_pack (
         order_clipped,
         order_missing
       }),
+      .push_close(order_close),
       .pop_valid(head_valid),
       .pop_ready(beat_ready & stream_ready),
       .pop_data(head_entry),

@@ -181,10 +181,11 @@ module ms_pack_beat (
                           (work_index_q == run_next_q);
   assign work_kill = regs_slot_kill[work_tag] | work_info_q[MS_TINFO_KILL];
 
-  // The kill flag is read once per run, so a run goes out whole or not at
-  // all unless ms_rot stops launching inside it. The LLRs of a stream job
-  // leave on the extrinsic stream only, so its runs are never written but
-  // its vectors are counted.
+  // The kill flag is read once per run, at its first vector. The output
+  // buffer releases that vector only once the run has ended, and a run that
+  // ms_rot cut short belongs to a killed job, so a run goes out whole or not
+  // at all. The LLRs of a stream job leave on the extrinsic stream only, so
+  // its runs are never written but its vectors are counted.
   assign main_new_run = ~run_open_q;
   assign main_drop = work_stream_q | (main_new_run ? work_kill : run_drop_q);
   assign main_count = work_stream_q | ~main_drop;
@@ -198,9 +199,6 @@ module ms_pack_beat (
   // --------------------------------------------------------------------------
   // Beat selection
   // --------------------------------------------------------------------------
-  // A run cut short by a kill is closed by its partial beat, or by a beat
-  // with no strobes when the last beat already left full, so the write
-  // engine always sees a last beat.
   always @(*) begin
     out_valid = 1'b0;
     out_end   = 1'b0;
@@ -211,15 +209,6 @@ module ms_pack_beat (
     out_data  = acc_data_q;
     out_strb  = acc_strb_q;
     case (beat_state_q)
-      ST_CLOSE: begin
-        out_valid = run_open_q & ~work_continues & ~run_drop_q;
-        out_first = run_first_q;
-        out_last  = 1'b1;
-        if (!acc_valid_q) begin
-          out_data = {BEAT_W{1'b0}};
-          out_strb = {BEAT_BYTES{1'b0}};
-        end
-      end
       ST_MAIN: begin
         out_valid = main_emit;
         out_first = main_new_run | run_first_q;

@@ -5,6 +5,7 @@
 module ms_pack_checker (
     clk,
     rst_n,
+    regs_slot_desc,
     llr_vec_valid,
     llr_vec_marker,
     llr_vec_info,
@@ -36,6 +37,7 @@ module ms_pack_checker (
   // --------------------------------------------------------------------------
   input logic clk;
   input logic rst_n;
+  input logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input logic llr_vec_valid;
   input logic llr_vec_marker;
   input logic [MS_TINFO_W-1:0] llr_vec_info;
@@ -72,6 +74,9 @@ module ms_pack_checker (
   logic [     BEAT_AW-1:0] run_next_beat;
   logic [    MS_TAG_W-1:0] run_tag;
   int                      run_beats;
+  int                      run_bytes;
+  int                      run_bytes_now;
+  int                      run_bytes_whole;
   logic                    vector_seen;
   logic [   TILE_ID_W-1:0] vector_tile;
   logic [MS_VEC_IDX_W-1:0] vector_next;
@@ -84,11 +89,21 @@ module ms_pack_checker (
   assign wr_fire      = pack_wr_valid && dma_wr_ready;
   assign wr_data_beat = wr_fire && !pack_wr_end;
 
+  // Bytes of a whole run, 12 vectors of N Q bytes of the job on the tag
+  always_comb begin
+    logic [MS_DESC_W-1:0] desc;
+    desc = regs_slot_desc[MS_DESC_W*pack_wr_tag+:MS_DESC_W];
+    run_bytes_now = (pack_wr_first ? 0 : run_bytes) + $countones(pack_wr_strb);
+    run_bytes_whole = MS_SUBCARRIERS * 2 * int'(desc[MS_D_N_LSB+:MS_D_N_W]) *
+                      (int'(desc[MS_D_MOD_LSB+:MS_D_MOD_W]) + 1);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding   <= 0;
       in_run        <= 1'b0;
       run_beats     <= 0;
+      run_bytes     <= 0;
       vector_seen   <= 1'b0;
       complete_seen <= 1'b0;
     end else begin
@@ -98,6 +113,7 @@ module ms_pack_checker (
         run_next_beat <= pack_wr_addr[MS_AXI_AW-1:MS_DMA_BYTE_W] + 1'b1;
         run_tag       <= pack_wr_tag;
         run_beats     <= pack_wr_first ? 1 : run_beats + 1;
+        run_bytes     <= run_bytes_now;
       end
       if (llr_vec_valid) begin
         vector_seen   <= !llr_vec_marker && (llr_vec_index != MS_VEC_IDX_W'(VECTORS - 1));
@@ -244,8 +260,18 @@ module ms_pack_checker (
       pack_wr_stats[2*COUNT_W+:COUNT_W] <= MS_PACK_BITS * pack_wr_stats[0+:COUNT_W])
   else $error("job end counts more flags than 32 per written vector");
 
-  c_partial_close :
-  cover property (@(posedge clk) disable iff (!rst_n) wr_data_beat && pack_wr_last && pack_wr_strb == 0);
+  // A run reaches the write engine only whole, whatever killed its job
+  a_run_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_data_beat && pack_wr_last |-> run_bytes_now == run_bytes_whole)
+  else
+    $error(
+        "run of slot %0d ending at %h holds %0d of its %0d bytes",
+        pack_wr_tag,
+        pack_wr_addr,
+        run_bytes_now,
+        run_bytes_whole
+    );
 
   c_wr_stall :
   cover property (@(posedge clk) disable iff (!rst_n) pack_wr_valid && !dma_wr_ready);
@@ -300,6 +326,7 @@ bind ms_pack ms_pack_checker #(
 ) u_ms_pack_checker (
     .clk           (clk),
     .rst_n         (rst_n),
+    .regs_slot_desc(regs_slot_desc),
     .llr_vec_valid (llr_vec_valid),
     .llr_vec_marker(llr_vec_marker),
     .llr_vec_info  (llr_vec_info),
