@@ -75,26 +75,28 @@ module ms_jobq #(
   // --------------------------------------------------------------------------
   // Local sizes
   // --------------------------------------------------------------------------
-  localparam IDX_W = 16;
-  localparam ST_W = 8;
-  localparam RESP_W = 2;
-  localparam SIZE_W = 4;
+  localparam IDX_W = MS_RING_IDX_W;
+  localparam ST_W = MS_STATUS_W;
+  localparam RESP_W = MS_RESP_W;
+  localparam SIZE_W = MS_RING_SIZE_W;
   localparam WEIGHT_W = MS_RC_WEIGHT_W;
-  localparam STATS_W = 96;
-  localparam ENT_W = 2;
-  localparam COUNT_W = 3;
-  localparam BEATS = 2;
-  localparam DESC_LSB = 6;
+  localparam STATS_W = MS_DMA_STATS_W;
+  localparam ENT_W = MS_PREFETCH_W;
+  localparam COUNT_W = MS_PREFETCH_COUNT_W;
+  localparam BEATS = MS_DESC_BEATS;
+  localparam DESC_LSB = MS_DESC_ALIGN_W;
   localparam DESC_BASE_W = MS_AXI_AW - DESC_LSB;
-  localparam REC_LSB = 5;
+  localparam REC_LSB = MS_CMPL_ALIGN_W;
   localparam REC_BASE_W = MS_AXI_AW - REC_LSB;
-  localparam [1:0] CHECK_STAGES = 2'd3;
+  localparam AGE_W = 2;
+  localparam [AGE_W-1:0] CHECK_STAGES = MS_CHECK_STAGES;
   localparam [COUNT_W-1:0] QUEUE_FULL = MS_PREFETCH;
   localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
 
-  localparam [1:0] F_IDLE = 2'd0;
-  localparam [1:0] F_ADDR = 2'd1;
-  localparam [1:0] F_REQ = 2'd2;
+  localparam FETCH_STATE_W = 2;
+  localparam [FETCH_STATE_W-1:0] F_IDLE = 0;
+  localparam [FETCH_STATE_W-1:0] F_ADDR = 1;
+  localparam [FETCH_STATE_W-1:0] F_REQ = 2;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -180,7 +182,7 @@ module ms_jobq #(
   reg  [            MS_RING_W-1:0] arb_ring_q;
   reg  [             WEIGHT_W-1:0] arb_count_q;
 
-  reg  [                      1:0] fetch_state_q;
+  reg  [        FETCH_STATE_W-1:0] fetch_state_q;
   reg  [                ENT_W-1:0] fetch_entry_q;
   reg  [            MS_AXI_AW-1:0] fetch_addr_q;
   reg  [          DESC_BASE_W-1:0] fetch_base_q;
@@ -215,7 +217,7 @@ module ms_jobq #(
   reg  [             MS_SLOTS-1:0] slot_busy_q;
   reg  [   MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
 
-  reg  [                      1:0] check_age_q;
+  reg  [                AGE_W-1:0] check_age_q;
   reg  [             MS_TAG_W-1:0] start_slot_q;
   reg  [           REC_BASE_W-1:0] rec_base_q;
   reg  [                IDX_W-1:0] rec_offset_q;
@@ -443,7 +445,19 @@ module ms_jobq #(
     end
   end
 
-  assign grant_ring = {grant_onehot[3] | grant_onehot[2], grant_onehot[3] | grant_onehot[1]};
+  // Ring number of the one-hot grant
+  reg [MS_RING_W-1:0] grant_code;
+
+  always @* begin
+    grant_code = {MS_RING_W{1'b0}};
+    for (i = 0; i < MS_RINGS; i = i + 1) begin
+      if (grant_onehot[i]) begin
+        grant_code = grant_code | i[MS_RING_W-1:0];
+      end
+    end
+  end
+
+  assign grant_ring = grant_code;
   assign grant_fire = (fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL) & grant_any;
 
   always @(posedge clk or negedge rst_n) begin
@@ -675,18 +689,18 @@ module ms_jobq #(
   // head entry, the check count and the slot, so jobq_start_valid leaves a
   // flop. A pop clears the count, so only the present head matters.
   wire check_done_next = ~queue_pop &
-                         (check_done | (head_ready & (check_age_q == CHECK_STAGES - 2'd1)));
+                         (check_done | (head_ready & (check_age_q == CHECK_STAGES - 1'b1)));
 
   assign start_fire = start_ready_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      check_age_q   <= 2'd0;
+      check_age_q   <= {AGE_W{1'b0}};
       start_slot_q  <= {MS_TAG_W{1'b0}};
       start_ready_q <= 1'b0;
     end else begin
       if (queue_pop) begin
-        check_age_q <= 2'd0;
+        check_age_q <= {AGE_W{1'b0}};
       end else if (head_ready & ~check_done) begin
         check_age_q <= check_age_q + 1'b1;
       end

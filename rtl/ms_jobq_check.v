@@ -26,6 +26,8 @@ module ms_jobq_check #(
   localparam [MS_D_N_W-1:0] N_MAX = MS_MAX_LAYERS;
   localparam [MS_D_M_W-1:0] M_MAX = MS_MAX_PORTS;
   localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
+  localparam [SPAN_W-1:0] PAM_QPSK = 2;
+  localparam LEVEL_W = MS_D_N_W + 1;
 
   input wire clk;
   input wire rst_n;
@@ -56,13 +58,13 @@ module ms_jobq_check #(
   wire bad_range = (d_rb_count == 0) | (rb_end > RB_LIMIT);
   wire bad_clip = (d_clip == 0) | (d_clip > CLIP_MAX);
 
-  wire bad_word_align = (check_desc[MS_D_Y_LO_LSB+:2] != 2'b00) |
-                        (check_desc[MS_D_H_LO_LSB+:2] != 2'b00) |
-                        (check_desc[MS_D_LLR_LO_LSB+:2] != 2'b00) |
-                        (check_desc[MS_D_NOISE_LO_LSB+:2] != 2'b00) |
-                        (check_desc[MS_D_Y_PITCH_LSB+:2] != 2'b00) |
-                        (check_desc[MS_D_LLR_PITCH_LSB+:2] != 2'b00);
-  wire bad_ctx_align = (d_spill | d_reload) & (check_desc[MS_D_CTX_LO_LSB+:6] != 6'd0);
+  wire bad_word_align = (check_desc[MS_D_Y_LO_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}}) |
+                        (check_desc[MS_D_H_LO_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}}) |
+                        (check_desc[MS_D_LLR_LO_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}}) |
+                        (check_desc[MS_D_NOISE_LO_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}}) |
+                        (check_desc[MS_D_Y_PITCH_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}}) |
+                        (check_desc[MS_D_LLR_PITCH_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}});
+  wire bad_ctx_align = (d_spill | d_reload) & (check_desc[MS_D_CTX_LO_LSB+:MS_CTX_ALIGN_W] != {MS_CTX_ALIGN_W{1'b0}});
 
   wire iter_flags = d_spill | d_reload | d_apriori | d_stream;
   wire bad_flags = (d_spill & d_reload) |
@@ -75,8 +77,8 @@ module ms_jobq_check #(
   // Levels at or above 2N take the value 1, so they leave the product alone.
   // A level above 16 is already invalid and its low bits only feed a product
   // that no longer matters.
-  wire [SPAN_W-1:0] pam = {{(SPAN_W - 2) {1'b0}}, 2'b10} << d_mod;
-  wire [3:0] levels_used = {d_n, 1'b0};
+  wire [SPAN_W-1:0] pam = PAM_QPSK << d_mod;
+  wire [LEVEL_W-1:0] levels_used = {d_n, 1'b0};
 
   wire [LEVELS-1:0] span_bad;
   wire [LEVELS*SPAN_W-1:0] span_term;
@@ -87,7 +89,7 @@ module ms_jobq_check #(
     for (l = 0; l < LEVELS; l = l + 1) begin : g_level
       wire [MS_D_SPAN_W-1:0] span = check_desc[MS_D_SPAN_LSB+l*MS_D_SPAN_W+:MS_D_SPAN_W];
       wire used = (levels_used > l);
-      assign span_bad[l] = used & ((span == 0) | (span > {3'b000, pam}));
+      assign span_bad[l] = used & ((span == 0) | (span > {{(MS_D_SPAN_W - SPAN_W) {1'b0}}, pam}));
       assign span_term[l*SPAN_W+:SPAN_W] = used ? span[SPAN_W-1:0] : {{(SPAN_W - 1) {1'b0}}, 1'b1};
     end
 
@@ -119,11 +121,11 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   wire [2*SAT_W-1:0] quad_low = stage1_pair_q[0+:SAT_W] * stage1_pair_q[SAT_W+:SAT_W];
   wire [2*SAT_W-1:0] quad_high = stage1_pair_q[2*SAT_W+:SAT_W] * stage1_pair_q[3*SAT_W+:SAT_W];
-  wire [SAT_W-1:0] quad_low_sat = (quad_low > QUAD_MAX) ? LEAF_SAT : quad_low[SAT_W-1:0];
-  wire [SAT_W-1:0] quad_high_sat = (quad_high > QUAD_MAX) ? LEAF_SAT : quad_high[SAT_W-1:0];
+  wire [  SAT_W-1:0] quad_low_sat = (quad_low > QUAD_MAX) ? LEAF_SAT : quad_low[SAT_W-1:0];
+  wire [  SAT_W-1:0] quad_high_sat = (quad_high > QUAD_MAX) ? LEAF_SAT : quad_high[SAT_W-1:0];
 
-  reg               stage2_bad_q;
-  reg [2*SAT_W-1:0] stage2_quad_q;
+  reg                stage2_bad_q;
+  reg  [2*SAT_W-1:0] stage2_quad_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -42,16 +42,17 @@ module ms_jobq_cmpl (
 
   `include "ms_defs.vh"
 
-  localparam IDX_W = 16;
-  localparam ST_W = 8;
-  localparam RESP_W = 2;
-  localparam WORD_W = 32;
-  localparam STATS_W = 3 * WORD_W;
+  localparam IDX_W = MS_RING_IDX_W;
+  localparam ST_W = MS_STATUS_W;
+  localparam RESP_W = MS_RESP_W;
+  localparam WORD_W = MS_DESC_W / MS_DESC_WORDS;
+  localparam STATS_W = MS_DMA_STATS_W;
   localparam HI_W = MS_AXI_AW - WORD_W;
 
-  localparam [1:0] C_IDLE = 2'd0;
-  localparam [1:0] C_REQ = 2'd1;
-  localparam [1:0] C_WAIT = 2'd2;
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] C_IDLE = 0;
+  localparam [STATE_W-1:0] C_REQ = 1;
+  localparam [STATE_W-1:0] C_WAIT = 2;
 
   input wire clk;
   input wire rst_n;
@@ -96,7 +97,7 @@ module ms_jobq_cmpl (
   reg  [  MS_SLOTS*STATS_W-1:0] end_stats_q;
   reg  [MS_SLOTS*MS_AXI_AW-1:0] rec_addr_q;
 
-  reg  [                   1:0] state_q;
+  reg  [           STATE_W-1:0] state_q;
   reg  [          MS_TAG_W-1:0] slot_q;
   reg  [         MS_RING_W-1:0] ring_q;
   reg  [             IDX_W-1:0] index_q;

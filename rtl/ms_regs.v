@@ -69,21 +69,24 @@ module ms_regs #(
   // --------------------------------------------------------------------------
   // Local sizes
   // --------------------------------------------------------------------------
-  localparam IDX_W = 16;
-  localparam ST_W = 8;
-  localparam WORD_W = 32;
-  localparam CODE_W = 3;
-  localparam RESP_W = 2;
-  localparam COUNT_W = 16;
-  localparam BASE_LSB = 6;
-  localparam CMPL_LSB = 5;
+  localparam IDX_W = MS_RING_IDX_W;
+  localparam ST_W = MS_STATUS_W;
+  localparam WORD_W = MS_APB_DW;
+  localparam CODE_W = MS_ERR_CODE_W;
+  localparam RESP_W = MS_RESP_W;
+  localparam COUNT_W = MS_ERR_COUNT_W;
+  localparam BASE_LSB = MS_DESC_ALIGN_W;
+  localparam CMPL_LSB = MS_CMPL_ALIGN_W;
   localparam BASE_W = MS_AXI_AW - BASE_LSB;
   localparam CMPL_W = MS_AXI_AW - CMPL_LSB;
   localparam HI_W = MS_AXI_AW - WORD_W;
-  localparam SIZE_W = 4;
+  localparam SIZE_W = MS_RING_SIZE_W;
   localparam WEIGHT_W = MS_RC_WEIGHT_W;
+  localparam EVENT_W = 3;
+  localparam SLOT_REGION_W = MS_APB_AW - MS_SLOT_OFS_W - MS_TAG_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
-  localparam [3:0] STRB_FULL = 4'hF;
+  localparam [MS_APB_SW-1:0] STRB_FULL = {MS_APB_SW{1'b1}};
+  localparam [ST_W-1:0] ERR_STATUS_BASE = MS_ST_RD_ERR - {{(ST_W - CODE_W) {1'b0}}, MS_ERR_READ};
 
   // ERR_INFO fields
   localparam EI_CODE_LSB = 0;
@@ -97,10 +100,10 @@ module ms_regs #(
   localparam SS_KILL = 9;
   localparam SS_RING_LSB = 10;
 
-  // Address map regions, decoded from paddr[11:8]
-  localparam [3:0] REGION_GLOBAL = 4'h0;
-  localparam [3:0] REGION_RING = 4'h1;
-  localparam [2:0] REGION_SLOT = 3'b010;
+  // Address map regions, decoded from the top bits of paddr
+  localparam [MS_REGION_W-1:0] REGION_GLOBAL = 0;
+  localparam [MS_REGION_W-1:0] REGION_RING = 1;
+  localparam [SLOT_REGION_W-1:0] REGION_SLOT = 2;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -113,11 +116,11 @@ module ms_regs #(
   input wire apb_pwrite;
   input wire [MS_APB_AW-1:0] apb_paddr;
   input wire [WORD_W-1:0] apb_pwdata;
-  input wire [3:0] apb_pstrb;
+  input wire [MS_APB_SW-1:0] apb_pstrb;
   // Protection attributes are not checked
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-port
-  input wire [2:0] apb_pprot;
+  input wire [MS_APB_PROT_W-1:0] apb_pprot;
   // slang lint_on unused-port
   /* verilator lint_on UNUSEDSIGNAL */
   output wire [WORD_W-1:0] apb_prdata;
@@ -178,41 +181,41 @@ module ms_regs #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg                           apb_ready_q;
-  reg                           apb_write_q;
-  reg                           apb_error_q;
-  reg  [         MS_APB_AW-1:0] apb_addr_q;
-  reg  [            WORD_W-1:0] apb_wdata_q;
-  reg  [            WORD_W-1:0] apb_rdata_q;
-  reg  [          MS_RINGS-1:0] ring_abort_q;
+  reg apb_ready_q;
+  reg apb_write_q;
+  reg apb_error_q;
+  reg [MS_APB_AW-1:0] apb_addr_q;
+  reg [WORD_W-1:0] apb_wdata_q;
+  reg [WORD_W-1:0] apb_rdata_q;
+  reg [MS_RINGS-1:0] ring_abort_q;
 
-  reg  [   MS_RINGS*BASE_W-1:0] ring_base_q;
-  reg  [   MS_RINGS*SIZE_W-1:0] ring_size_q;
-  reg  [   MS_RINGS*CMPL_W-1:0] ring_cmpl_q;
-  reg  [    MS_RINGS*IDX_W-1:0] ring_prod_q;
-  reg  [          MS_RINGS-1:0] ring_enable_q;
-  reg  [          MS_RINGS-1:0] ring_halted_q;
-  reg  [ MS_RINGS*WEIGHT_W-1:0] ring_weight_q;
+  reg [MS_RINGS*BASE_W-1:0] ring_base_q;
+  reg [MS_RINGS*SIZE_W-1:0] ring_size_q;
+  reg [MS_RINGS*CMPL_W-1:0] ring_cmpl_q;
+  reg [MS_RINGS*IDX_W-1:0] ring_prod_q;
+  reg [MS_RINGS-1:0] ring_enable_q;
+  reg [MS_RINGS-1:0] ring_halted_q;
+  reg [MS_RINGS*WEIGHT_W-1:0] ring_weight_q;
 
-  reg  [          MS_IRQ_W-1:0] irq_status_q;
-  reg  [          MS_IRQ_W-1:0] irq_enable_q;
-  reg                           irq_q;
+  reg [MS_IRQ_W-1:0] irq_status_q;
+  reg [MS_IRQ_W-1:0] irq_enable_q;
+  reg irq_q;
 
-  reg  [            CODE_W-1:0] err_code_q;
-  reg  [         MS_RING_W-1:0] err_ring_q;
-  reg  [          MS_TAG_W-1:0] err_slot_q;
-  reg  [            RESP_W-1:0] err_resp_q;
-  reg  [         MS_AXI_AW-1:0] err_addr_q;
-  reg  [           COUNT_W-1:0] err_count_q;
+  reg [CODE_W-1:0] err_code_q;
+  reg [MS_RING_W-1:0] err_ring_q;
+  reg [MS_TAG_W-1:0] err_slot_q;
+  reg [RESP_W-1:0] err_resp_q;
+  reg [MS_AXI_AW-1:0] err_addr_q;
+  reg [COUNT_W-1:0] err_count_q;
 
-  reg  [MS_SLOTS*MS_DESC_W-1:0] slot_desc_q;
-  reg  [          MS_SLOTS-1:0] slot_valid_q;
-  reg  [          MS_SLOTS-1:0] slot_kill_q;
-  reg  [MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
-  reg  [    MS_SLOTS*IDX_W-1:0] slot_index_q;
-  reg  [     MS_SLOTS*ST_W-1:0] slot_status_q;
-  reg  [MS_SLOTS*MS_AXI_AW-1:0] slot_err_addr_q;
-  reg  [   MS_SLOTS*RESP_W-1:0] slot_err_resp_q;
+  reg [MS_SLOTS*MS_DESC_W-1:0] slot_desc_q;
+  reg [MS_SLOTS-1:0] slot_valid_q;
+  reg [MS_SLOTS-1:0] slot_kill_q;
+  reg [MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
+  reg [MS_SLOTS*IDX_W-1:0] slot_index_q;
+  reg [MS_SLOTS*ST_W-1:0] slot_status_q;
+  reg [MS_SLOTS*MS_AXI_AW-1:0] slot_err_addr_q;
+  reg [MS_SLOTS*RESP_W-1:0] slot_err_resp_q;
 
   // ==========================================================================
   // APB access
@@ -220,27 +223,27 @@ module ms_regs #(
   // The access is sampled at the end of the setup cycle, so the access phase
   // runs from flops. An access that was already in its access phase when the
   // reset released is sampled there and completes one cycle later.
-  wire                          apb_setup = apb_psel & ~apb_penable;
-  wire                          apb_late = apb_psel & apb_penable & ~apb_ready_q;
-  wire                          apb_sample = apb_setup | apb_late;
-  wire                          apb_wr_fire = apb_ready_q & apb_write_q & ~apb_error_q;
+  wire apb_setup = apb_psel & ~apb_penable;
+  wire apb_late = apb_psel & apb_penable & ~apb_ready_q;
+  wire apb_sample = apb_setup | apb_late;
+  wire apb_wr_fire = apb_ready_q & apb_write_q & ~apb_error_q;
 
   // Decode of the sampled address
-  wire [                   3:0] dec_region = apb_paddr[11:8];
-  wire [         MS_RING_W-1:0] dec_ring = apb_paddr[7:6];
-  wire [                   5:0] dec_ring_off = apb_paddr[5:0];
-  wire [          MS_TAG_W-1:0] dec_slot = apb_paddr[8:7];
-  wire [                   6:0] dec_slot_off = apb_paddr[6:0];
-  wire                          dec_aligned = (apb_paddr[1:0] == 2'b00);
-  wire                          dec_is_global = (dec_region == REGION_GLOBAL);
-  wire                          dec_is_ring = (dec_region == REGION_RING);
-  wire                          dec_is_slot = (apb_paddr[11:9] == REGION_SLOT);
+  wire [MS_REGION_W-1:0] dec_region = apb_paddr[MS_REGION_LSB+:MS_REGION_W];
+  wire [MS_RING_W-1:0] dec_ring = apb_paddr[MS_RING_OFS_W+:MS_RING_W];
+  wire [MS_RING_OFS_W-1:0] dec_ring_off = apb_paddr[MS_RING_OFS_W-1:0];
+  wire [MS_TAG_W-1:0] dec_slot = apb_paddr[MS_SLOT_OFS_W+:MS_TAG_W];
+  wire [MS_SLOT_OFS_W-1:0] dec_slot_off = apb_paddr[MS_SLOT_OFS_W-1:0];
+  wire dec_aligned = (apb_paddr[MS_WORD_OFS_W-1:0] == {MS_WORD_OFS_W{1'b0}});
+  wire dec_is_global = (dec_region == REGION_GLOBAL);
+  wire dec_is_ring = (dec_region == REGION_RING);
+  wire dec_is_slot = (apb_paddr[MS_APB_AW-1:MS_SLOT_OFS_W+MS_TAG_W] == REGION_SLOT);
 
-  reg                           dec_global_rd;
-  reg                           dec_global_wr;
-  reg                           dec_ring_rd;
-  reg                           dec_ring_wr;
-  reg                           dec_ring_locked;
+  reg dec_global_rd;
+  reg dec_global_wr;
+  reg dec_ring_rd;
+  reg dec_ring_wr;
+  reg dec_ring_locked;
 
   always @* begin
     dec_global_rd = 1'b0;
@@ -307,7 +310,10 @@ module ms_regs #(
     rd_global = {WORD_W{1'b0}};
     case (apb_paddr)
       MS_REG_ID:          rd_global = MS_ID_VALUE;
-      MS_REG_BUILD:       rd_global = {15'd0, (ITERATIVE != 0), MS_VERSION};
+      MS_REG_BUILD: begin
+        rd_global[MS_VERSION_W-1:0]   = MS_VERSION;
+        rd_global[MS_BUILD_ITERATIVE] = (ITERATIVE != 0);
+      end
       MS_REG_IRQ_STATUS:  rd_global[MS_IRQ_W-1:0] = irq_status_q;
       MS_REG_IRQ_ENABLE:  rd_global[MS_IRQ_W-1:0] = irq_enable_q;
       MS_REG_ERR_INFO: begin
@@ -386,7 +392,7 @@ module ms_regs #(
 
   wire [WORD_W-1:0] rd_ring = ring_rd_word[dec_ring];
   wire [WORD_W-1:0] rd_slot = dec_slot_off[6] ? slot_rd_word[dec_slot] :
-                              slot_desc_word[{dec_slot, dec_slot_off[5:2]}];
+                              slot_desc_word[{dec_slot, dec_slot_off[MS_WORD_OFS_W+:MS_DESC_WORD_W]}];
   wire [WORD_W-1:0] rd_data = dec_is_global ? rd_global :
                               dec_is_ring   ? rd_ring   :
                               dec_is_slot   ? rd_slot   : {WORD_W{1'b0}};
@@ -424,9 +430,9 @@ module ms_regs #(
   wire wr_irq_status = apb_wr_fire & (apb_addr_q == MS_REG_IRQ_STATUS);
   wire wr_irq_enable = apb_wr_fire & (apb_addr_q == MS_REG_IRQ_ENABLE);
   wire wr_err_clear = apb_wr_fire & (apb_addr_q == MS_REG_ERR_CLEAR) & apb_wdata_q[0];
-  wire wr_ring = apb_wr_fire & (apb_addr_q[11:8] == REGION_RING);
-  wire [MS_RING_W-1:0] wr_ring_index = apb_addr_q[7:6];
-  wire [5:0] wr_ring_off = apb_addr_q[5:0];
+  wire wr_ring = apb_wr_fire & (apb_addr_q[MS_REGION_LSB+:MS_REGION_W] == REGION_RING);
+  wire [MS_RING_W-1:0] wr_ring_index = apb_addr_q[MS_RING_OFS_W+:MS_RING_W];
+  wire [MS_RING_OFS_W-1:0] wr_ring_off = apb_addr_q[MS_RING_OFS_W-1:0];
 
   wire [MS_RINGS-1:0] wr_ring_sel;
   wire [MS_RINGS-1:0] ctrl_write;
@@ -527,8 +533,10 @@ module ms_regs #(
   wire [MS_RING_W-1:0] dma_err_ring = slot_ring[dma_err_tag];
   wire [MS_RING_W-1:0] frame_err_ring = slot_ring[llr_frame_err_tag];
   wire frame_err = (ITERATIVE != 0) & llr_frame_err_valid;
-  wire [2:0] err_events = {2'b0, dma_err_valid} + {2'b0, frame_err} +
-                          {2'b0, jobq_fetch_err_valid} + {2'b0, jobq_cmpl_err_valid};
+  wire [EVENT_W-1:0] err_events = {{(EVENT_W - 1) {1'b0}}, dma_err_valid} +
+                                  {{(EVENT_W - 1) {1'b0}}, frame_err} +
+                                  {{(EVENT_W - 1) {1'b0}}, jobq_fetch_err_valid} +
+                                  {{(EVENT_W - 1) {1'b0}}, jobq_cmpl_err_valid};
   wire err_any = dma_err_valid | frame_err | jobq_fetch_err_valid | jobq_cmpl_err_valid;
 
   reg [CODE_W-1:0] err_new_code;
@@ -566,7 +574,8 @@ module ms_regs #(
 
   wire err_logged = ~wr_err_clear & (err_code_q != MS_ERR_NONE);
   wire [COUNT_W-1:0] err_count_base = wr_err_clear ? {COUNT_W{1'b0}} : err_count_q;
-  wire [COUNT_W:0] err_count_sum = {1'b0, err_count_base} + {{(COUNT_W - 2) {1'b0}}, err_events};
+  wire [COUNT_W:0] err_count_sum = {1'b0, err_count_base} +
+                                   {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,7 +636,7 @@ module ms_regs #(
       wire dma_hit = dma_err_valid & (dma_err_tag == s);
       wire frame_hit = frame_err & (llr_frame_err_tag == s);
       wire err_hit = dma_hit | frame_hit;
-      wire [ST_W-1:0] err_status = dma_hit ? {{(ST_W - CODE_W) {1'b0}}, dma_err_code} + 8'd2 :
+      wire [ST_W-1:0] err_status = dma_hit ? {{(ST_W - CODE_W) {1'b0}}, dma_err_code} + ERR_STATUS_BASE :
                                              MS_ST_FRAME_ERR;
       wire [MS_AXI_AW-1:0] err_addr = dma_hit ? dma_err_addr : {MS_AXI_AW{1'b0}};
       wire [RESP_W-1:0] err_resp = dma_hit ? dma_err_resp : {RESP_W{1'b0}};

@@ -9,20 +9,32 @@ module ms_sqrd_array #(
     parameter ROW_W     = 528,
     parameter HN_ROWS_W = 896
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire [      RES_W-1:0] res,
-    input  wire [     TASK_W-1:0] task_next,
-    input  wire [AGES*TASK_W-1:0] tasks,
-    input  wire [  HN_ROWS_W-1:0] hn_rows,
-    output wire                   surv_valid,
-    output wire [      ROW_W-1:0] surv_row,
-    output wire [            3:0] surv_slot,
-    output wire [            1:0] surv_k,
-    output wire                   surv_last
+    clk,
+    rst_n,
+    res,
+    task_next,
+    tasks,
+    hn_rows,
+    surv_valid,
+    surv_row,
+    surv_slot,
+    surv_k,
+    surv_last
 );
 
   `include "ms_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RES_W-1:0] res;
+  input wire [TASK_W-1:0] task_next;
+  input wire [AGES*TASK_W-1:0] tasks;
+  input wire [HN_ROWS_W-1:0] hn_rows;
+  output wire surv_valid;
+  output wire [ROW_W-1:0] surv_row;
+  output wire [MS_SQRD_SLOT_W-1:0] surv_slot;
+  output wire [MS_SQRD_K_W-1:0] surv_k;
+  output wire surv_last;
 
   localparam W = MS_QR_W;
   localparam HN_W = MS_SQRD_HNORM_W;
@@ -35,26 +47,34 @@ module ms_sqrd_array #(
   localparam [W-1:0] Q_ONE = MS_SQRD_Q_ONE;
   localparam integer RES_LAST = MS_SQRD_WINDOW - 1;
   localparam integer LAST_LIST_READ = MS_MAX_PORTS - 1;
+  localparam K_W = MS_SQRD_K_W;
+  localparam M_W = MS_D_M_W;
+  localparam SLOT_W = MS_SQRD_SLOT_W;
+  localparam PORT_W = 3;
+  localparam LIST_SLOT_W = MS_SQRD_LIST_AW - PORT_W;
+  localparam OP_W = 3;
+  localparam SEL_W = 2;
+  localparam ROUND_W = 3;
 
   // Givens operations of one step, in the order their remainders are made
-  localparam [2:0] OP_R1_0 = 3'd0;
-  localparam [2:0] OP_R1_1 = 3'd1;
-  localparam [2:0] OP_R1_2 = 3'd2;
-  localparam [2:0] OP_R1_3 = 3'd3;
-  localparam [2:0] OP_R2_0 = 3'd4;
-  localparam [2:0] OP_R2_1 = 3'd5;
-  localparam [2:0] OP_R3 = 3'd6;
-  localparam [2:0] OP_R4 = 3'd7;
+  localparam [OP_W-1:0] OP_R1_0 = 0;
+  localparam [OP_W-1:0] OP_R1_1 = 1;
+  localparam [OP_W-1:0] OP_R1_2 = 2;
+  localparam [OP_W-1:0] OP_R1_3 = 3;
+  localparam [OP_W-1:0] OP_R2_0 = 4;
+  localparam [OP_W-1:0] OP_R2_1 = 5;
+  localparam [OP_W-1:0] OP_R3 = 6;
+  localparam [OP_W-1:0] OP_R4 = 7;
 
   // Operand sources
-  localparam [1:0] LO_PREV = 2'd0;
-  localparam [1:0] LO_HOLD1 = 2'd1;
-  localparam [1:0] LO_HOLD2 = 2'd2;
-  localparam [1:0] LO_GIVENS = 2'd3;
-  localparam [1:0] HI_PHASE = 2'd0;
-  localparam [1:0] HI_SIGMA = 2'd1;
-  localparam [1:0] HI_GIVENS = 2'd2;
-  localparam [1:0] HI_HOLD5 = 2'd3;
+  localparam [SEL_W-1:0] LO_PREV = 0;
+  localparam [SEL_W-1:0] LO_HOLD1 = 1;
+  localparam [SEL_W-1:0] LO_HOLD2 = 2;
+  localparam [SEL_W-1:0] LO_GIVENS = 3;
+  localparam [SEL_W-1:0] HI_PHASE = 0;
+  localparam [SEL_W-1:0] HI_SIGMA = 1;
+  localparam [SEL_W-1:0] HI_GIVENS = 2;
+  localparam [SEL_W-1:0] HI_HOLD5 = 3;
 
   // Givens tag
   localparam GT_SLOT = 0;
@@ -66,6 +86,7 @@ module ms_sqrd_array #(
   localparam GT_PAR = 15;
   localparam GT_FINAL = 16;
   localparam GT_W = 17;
+  localparam QB_W = GT_C - GT_QB;
 
   // ==========================================================================
   // Issue decode
@@ -74,6 +95,7 @@ module ms_sqrd_array #(
   // residue and the step tasks as they will be then, and registered, so the
   // operand multiplexers see settled selects.
   localparam AGE_SLOTS = 8;
+  localparam AGE_W = 3;
   localparam [RES_W-1:0] RES_AFTER_RESET = 1;
 
   wire [      RES_W-1:0] next_res;
@@ -120,13 +142,13 @@ module ms_sqrd_array #(
   wire [TASK_W-1:0] dec_ph_task;
   wire              dec_ph_issue;
   reg               ph_issue_q;
-  reg  [       2:0] ph_index_q;
-  reg  [       1:0] ph_c_q;
+  reg  [PORT_W-1:0] ph_index_q;
+  reg  [   K_W-1:0] ph_c_q;
   reg               ph_step0_q;
 
   assign dec_ph_task = dec_task[0];
   assign dec_ph_issue = dec_ph_task[MS_SQRD_T_VALID] && (dec_res_q < PORTS[RES_W-1:0]) &&
-                        ({1'b0, dec_res_q[2:0]} < dec_ph_task[MS_SQRD_T_M_LSB+:4]);
+                        ({1'b0, dec_res_q[PORT_W-1:0]} < dec_ph_task[MS_SQRD_T_M_LSB+:M_W]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,9 +159,9 @@ module ms_sqrd_array #(
   end
 
   always @(posedge clk) begin
-    ph_index_q <= dec_res_q[2:0];
-    ph_c_q     <= dec_ph_task[MS_SQRD_T_C_LSB+:2];
-    ph_step0_q <= (dec_ph_task[MS_SQRD_T_K_LSB+:2] == 2'd0);
+    ph_index_q <= dec_res_q[PORT_W-1:0];
+    ph_c_q     <= dec_ph_task[MS_SQRD_T_C_LSB+:K_W];
+    ph_step0_q <= (dec_ph_task[MS_SQRD_T_K_LSB+:K_W] == {K_W{1'b0}});
   end
 
   // --------------------------------------------------------------------------
@@ -148,63 +170,63 @@ module ms_sqrd_array #(
   // Each operation runs at a fixed residue of the step window and a fixed
   // age of its step, so that one operand always arrives from the array
   // output in the cycle of issue and the other waits at most in one hold.
-  reg  [       2:0] ahead_age;
-  reg  [       2:0] ahead_op;
-  reg               ahead_slot;
-  reg  [       2:0] dec_age_q;
-  reg  [       2:0] dec_op_q;
-  reg               dec_slot_q;
-  wire [TASK_W-1:0] dec_gv_task;
-  wire [       3:0] dec_m;
-  wire [       2:0] dec_round1;
-  wire [       2:0] dec_round2;
-  reg  [       1:0] dec_lo_sel;
-  reg  [       1:0] dec_hi_sel;
-  reg               dec_enough;
-  reg               dec_final;
-  reg  [       2:0] dec_qb;
+  reg  [  AGE_W-1:0] ahead_age;
+  reg  [   OP_W-1:0] ahead_op;
+  reg                ahead_slot;
+  reg  [  AGE_W-1:0] dec_age_q;
+  reg  [   OP_W-1:0] dec_op_q;
+  reg                dec_slot_q;
+  wire [ TASK_W-1:0] dec_gv_task;
+  wire [    M_W-1:0] dec_m;
+  wire [ROUND_W-1:0] dec_round1;
+  wire [ROUND_W-1:0] dec_round2;
+  reg  [  SEL_W-1:0] dec_lo_sel;
+  reg  [  SEL_W-1:0] dec_hi_sel;
+  reg                dec_enough;
+  reg                dec_final;
+  reg  [   QB_W-1:0] dec_qb;
 
-  reg               gv_issue_q;
-  reg  [  GT_W-1:0] gv_tag_q;
-  reg  [       1:0] gv_lo_sel_q;
-  reg  [       1:0] gv_hi_sel_q;
-  reg  [     W-1:0] gv_sigma_q;
+  reg                gv_issue_q;
+  reg  [   GT_W-1:0] gv_tag_q;
+  reg  [  SEL_W-1:0] gv_lo_sel_q;
+  reg  [  SEL_W-1:0] gv_hi_sel_q;
+  reg  [      W-1:0] gv_sigma_q;
 
   always @(*) begin
     ahead_slot = 1'b1;
-    ahead_age  = 3'd0;
+    ahead_age  = 0;
     ahead_op   = OP_R1_0;
     case (ahead_res)
-      4'd8: begin
-        ahead_age = 3'd1;
+      8: begin
+        ahead_age = 1;
         ahead_op  = OP_R1_0;
       end
-      4'd10: begin
-        ahead_age = 3'd1;
+      10: begin
+        ahead_age = 1;
         ahead_op  = OP_R1_1;
       end
-      4'd0: begin
-        ahead_age = 3'd2;
+      0: begin
+        ahead_age = 2;
         ahead_op  = OP_R1_2;
       end
-      4'd2: begin
-        ahead_age = 3'd2;
+      2: begin
+        ahead_age = 2;
         ahead_op  = OP_R1_3;
       end
-      4'd5: begin
-        ahead_age = 3'd3;
+      5: begin
+        ahead_age = 3;
         ahead_op  = OP_R2_0;
       end
-      4'd9: begin
-        ahead_age = 3'd3;
+      9: begin
+        ahead_age = 3;
         ahead_op  = OP_R2_1;
       end
-      4'd4: begin
-        ahead_age = 3'd5;
+      4: begin
+        ahead_age = 5;
         ahead_op  = OP_R3;
       end
-      4'd11: begin
-        ahead_age = 3'd6;
+      11: begin
+        ahead_age = 6;
         ahead_op  = OP_R4;
       end
       default: begin
@@ -216,7 +238,7 @@ module ms_sqrd_array #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       dec_slot_q <= 1'b0;
-      dec_age_q  <= 3'd0;
+      dec_age_q  <= {AGE_W{1'b0}};
       dec_op_q   <= OP_R1_0;
     end else begin
       dec_slot_q <= ahead_slot;
@@ -226,9 +248,9 @@ module ms_sqrd_array #(
   end
 
   assign dec_gv_task = dec_task[dec_age_q];
-  assign dec_m       = dec_gv_task[MS_SQRD_T_M_LSB+:4];
-  assign dec_round1  = dec_m[3:1] + {2'd0, dec_m[0]};
-  assign dec_round2  = {2'd0, (dec_m >= 4'd2)} + {2'd0, (dec_m >= 4'd6)};
+  assign dec_m = dec_gv_task[MS_SQRD_T_M_LSB+:M_W];
+  assign dec_round1 = dec_m[M_W-1:1] + {{(ROUND_W - 1) {1'b0}}, dec_m[0]};
+  assign dec_round2  = {{(ROUND_W - 1) {1'b0}}, (dec_m >= 2)} + {{(ROUND_W - 1) {1'b0}}, (dec_m >= 6)};
 
   // Pair of list positions (A, B) of each operation and the position M of
   // the sigma row give the operand sources, the last operation of the tree
@@ -241,47 +263,47 @@ module ms_sqrd_array #(
     dec_qb     = dec_op_q;
     case (dec_op_q)
       OP_R1_0: begin
-        dec_enough = (dec_m >= 4'd1);
-        dec_hi_sel = (dec_m > 4'd1) ? HI_PHASE : HI_SIGMA;
-        dec_final  = (dec_m == 4'd1);
+        dec_enough = (dec_m >= 1);
+        dec_hi_sel = (dec_m > 1) ? HI_PHASE : HI_SIGMA;
+        dec_final  = (dec_m == 1);
       end
       OP_R1_1: begin
-        dec_enough = (dec_m >= 4'd3);
-        dec_hi_sel = (dec_m > 4'd3) ? HI_PHASE : HI_SIGMA;
+        dec_enough = (dec_m >= 3);
+        dec_hi_sel = (dec_m > 3) ? HI_PHASE : HI_SIGMA;
       end
       OP_R1_2: begin
-        dec_enough = (dec_m >= 4'd5);
-        dec_hi_sel = (dec_m > 4'd5) ? HI_PHASE : HI_SIGMA;
+        dec_enough = (dec_m >= 5);
+        dec_hi_sel = (dec_m > 5) ? HI_PHASE : HI_SIGMA;
       end
       OP_R1_3: begin
-        dec_enough = (dec_m >= 4'd7);
-        dec_hi_sel = (dec_m > 4'd7) ? HI_PHASE : HI_SIGMA;
+        dec_enough = (dec_m >= 7);
+        dec_hi_sel = (dec_m > 7) ? HI_PHASE : HI_SIGMA;
       end
       OP_R2_0: begin
-        dec_enough = (dec_m >= 4'd2);
+        dec_enough = (dec_m >= 2);
         dec_lo_sel = LO_HOLD1;
-        dec_hi_sel = (dec_m > 4'd2) ? HI_GIVENS : HI_SIGMA;
-        dec_final  = (dec_m <= 4'd3);
+        dec_hi_sel = (dec_m > 2) ? HI_GIVENS : HI_SIGMA;
+        dec_final  = (dec_m <= 3);
         dec_qb     = dec_round1;
       end
       OP_R2_1: begin
-        dec_enough = (dec_m >= 4'd6);
+        dec_enough = (dec_m >= 6);
         dec_lo_sel = LO_HOLD1;
-        dec_hi_sel = (dec_m > 4'd6) ? HI_GIVENS : HI_SIGMA;
-        dec_qb     = dec_round1 + 3'd1;
+        dec_hi_sel = (dec_m > 6) ? HI_GIVENS : HI_SIGMA;
+        dec_qb     = dec_round1 + 1'b1;
       end
       OP_R3: begin
-        dec_enough = (dec_m >= 4'd4);
+        dec_enough = (dec_m >= 4);
         dec_lo_sel = LO_HOLD2;
-        dec_hi_sel = (dec_m > 4'd5) ? HI_GIVENS : (dec_m == 4'd5) ? HI_HOLD5 : HI_SIGMA;
-        dec_final  = (dec_m <= 4'd7);
+        dec_hi_sel = (dec_m > 5) ? HI_GIVENS : (dec_m == 5) ? HI_HOLD5 : HI_SIGMA;
+        dec_final  = (dec_m <= 7);
         dec_qb     = dec_round1 + dec_round2;
       end
       default: begin
-        dec_enough = (dec_m >= 4'd8);
+        dec_enough = (dec_m >= 8);
         dec_lo_sel = LO_GIVENS;
         dec_final  = 1'b1;
-        dec_qb     = 3'd7;
+        dec_qb     = {QB_W{1'b1}};
       end
     endcase
   end
@@ -299,11 +321,11 @@ module ms_sqrd_array #(
       dec_final,
       dec_gv_task[MS_SQRD_T_PAR],
       dec_gv_task[MS_SQRD_T_LAST],
-      dec_gv_task[MS_SQRD_T_C_LSB+:2],
+      dec_gv_task[MS_SQRD_T_C_LSB+:K_W],
       dec_qb,
       dec_op_q,
-      dec_gv_task[MS_SQRD_T_K_LSB+:2],
-      dec_gv_task[MS_SQRD_T_SLOT_LSB+:4]
+      dec_gv_task[MS_SQRD_T_K_LSB+:K_W],
+      dec_gv_task[MS_SQRD_T_SLOT_LSB+:SLOT_W]
     };
     gv_lo_sel_q <= dec_lo_sel;
     gv_hi_sel_q <= dec_hi_sel;
@@ -317,7 +339,7 @@ module ms_sqrd_array #(
   reg  [PH_LANES*W-1:0] ph_in_x;
   reg  [PH_LANES*W-1:0] ph_in_y;
   wire                  ph_out_valid;
-  wire [           1:0] ph_out_c;
+  wire [       K_W-1:0] ph_out_c;
   wire [PH_LANES*W-1:0] ph_out_x;
   wire [PH_LANES*W-1:0] ph_out_y;
   reg  [     ROW_W-1:0] ph_result;
@@ -349,9 +371,9 @@ module ms_sqrd_array #(
   // Lane 0 is the pivot column, lanes 1 to 3 the other layers in turn
   always @(*) begin : b_phase_map
     integer lane;
-    reg [1:0] col;
+    reg [K_W-1:0] col;
     for (lane = 0; lane < LAYERS; lane = lane + 1) begin
-      col = ph_c_q + lane[1:0];
+      col = ph_c_q + lane[K_W-1:0];
       ph_in_x[lane*W+:W] = ph_row[(2*col)*W+:W];
       ph_in_y[lane*W+:W] = ph_row[(2*col+1)*W+:W];
     end
@@ -363,7 +385,7 @@ module ms_sqrd_array #(
 
   ms_sqrd_cordic #(
       .LANES (PH_LANES),
-      .TAG_W (2),
+      .TAG_W (K_W),
       .WORD_W(W)
   ) u_phase (
       .clk      (clk),
@@ -381,9 +403,9 @@ module ms_sqrd_array #(
   // Lane 0 returns with a zero y, which is the imaginary part of the pivot
   always @(*) begin : b_phase_unmap
     integer lane;
-    reg [1:0] col;
+    reg [K_W-1:0] col;
     for (lane = 0; lane < LAYERS; lane = lane + 1) begin
-      col = ph_out_c + lane[1:0];
+      col = ph_out_c + lane[K_W-1:0];
       ph_result[(2*col)*W+:W] = ph_out_x[lane*W+:W];
       ph_result[(2*col+1)*W+:W] = ph_out_y[lane*W+:W];
     end
@@ -407,7 +429,7 @@ module ms_sqrd_array #(
   wire [         TASK_W-1:0] lr_task;
   wire                       lr_first;
   wire                       lr_rd_en;
-  wire [                2:0] lr_rd_index;
+  wire [         PORT_W-1:0] lr_rd_index;
   wire [MS_SQRD_LIST_AW-1:0] lr_rd_addr;
   wire                       lr_wr_en;
   wire [MS_SQRD_LIST_AW-1:0] lr_wr_addr;
@@ -417,14 +439,14 @@ module ms_sqrd_array #(
 
   assign lr_first = (res == RES_LAST[RES_W-1:0]);
   assign lr_task = lr_first ? task_next : tasks[TASK_W-1:0];
-  assign lr_rd_index = lr_first ? 3'd0 : res[2:0] + 3'd1;
-  assign lr_rd_en    = lr_task[MS_SQRD_T_VALID] && (lr_task[MS_SQRD_T_K_LSB+:2] != 2'd0) &&
+  assign lr_rd_index = lr_first ? {PORT_W{1'b0}} : res[PORT_W-1:0] + 1'b1;
+  assign lr_rd_en    = lr_task[MS_SQRD_T_VALID] && (lr_task[MS_SQRD_T_K_LSB+:K_W] != {K_W{1'b0}}) &&
                        (lr_first || ((res < LAST_LIST_READ[RES_W-1:0]) &&
-                                     ({1'b0, lr_rd_index} < lr_task[MS_SQRD_T_M_LSB+:4])));
-  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+:3], lr_rd_index};
+                                     ({1'b0, lr_rd_index} < lr_task[MS_SQRD_T_M_LSB+:M_W])));
+  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+:LIST_SLOT_W], lr_rd_index};
 
   assign lr_wr_en = gv_out_valid && !gv_out_tag[GT_LAST];
-  assign lr_wr_addr = {gv_out_tag[GT_SLOT+:3], gv_out_tag[GT_QB+:3]};
+  assign lr_wr_addr = {gv_out_tag[GT_SLOT+:LIST_SLOT_W], gv_out_tag[GT_QB+:QB_W]};
 
   ms_ram_1r1w #(
       .DEPTH(MS_SQRD_LIST_DEPTH),
@@ -442,7 +464,7 @@ module ms_sqrd_array #(
   // ==========================================================================
   // Givens array
   // ==========================================================================
-  wire [           1:0] gv_c;
+  wire [       K_W-1:0] gv_c;
   reg  [     ROW_W-1:0] gv_lo;
   reg  [     ROW_W-1:0] gv_hi;
   reg  [     ROW_W-1:0] gv_sigma;
@@ -456,7 +478,7 @@ module ms_sqrd_array #(
   reg  [     ROW_W-1:0] gv_hold2_q;
   reg  [     ROW_W-1:0] gv_hold5_q      [0:1];
 
-  assign gv_c = gv_tag_q[GT_C+:2];
+  assign gv_c = gv_tag_q[GT_C+:K_W];
 
   // --------------------------------------------------------------------------
   // Operands
@@ -482,11 +504,11 @@ module ms_sqrd_array #(
   // imaginary parts of the other layers, lanes 7 to 22 the Q part
   always @(*) begin : b_givens_map
     integer lane;
-    reg [1:0] col;
+    reg [K_W-1:0] col;
     gv_in_x[0+:W] = gv_lo[(2*gv_c)*W+:W];
     gv_in_y[0+:W] = gv_hi[(2*gv_c)*W+:W];
     for (lane = 1; lane < LAYERS; lane = lane + 1) begin
-      col = gv_c + lane[1:0];
+      col = gv_c + lane[K_W-1:0];
       gv_in_x[lane*W+:W] = gv_lo[(2*col)*W+:W];
       gv_in_y[lane*W+:W] = gv_hi[(2*col)*W+:W];
       gv_in_x[(LAYERS-1+lane)*W+:W] = gv_lo[(2*col+1)*W+:W];
@@ -522,14 +544,14 @@ module ms_sqrd_array #(
   // so its pivot entry is zero.
   always @(*) begin : b_givens_unmap
     integer lane;
-    reg [1:0] col;
-    reg [1:0] out_c;
-    out_c = gv_out_tag[GT_C+:2];
+    reg [K_W-1:0] col;
+    reg [K_W-1:0] out_c;
+    out_c = gv_out_tag[GT_C+:K_W];
     gv_result_a = {ROW_W{1'b0}};
     gv_result_b_row = {ROW_W{1'b0}};
     gv_result_a[(2*out_c)*W+:W] = gv_out_x[0+:W];
     for (lane = 1; lane < LAYERS; lane = lane + 1) begin
-      col                             = out_c + lane[1:0];
+      col                             = out_c + lane[K_W-1:0];
       gv_result_a[(2*col)*W+:W]       = gv_out_x[lane*W+:W];
       gv_result_b_row[(2*col)*W+:W]   = gv_out_y[lane*W+:W];
       gv_result_a[(2*col+1)*W+:W]     = gv_out_x[(LAYERS-1+lane)*W+:W];
@@ -544,14 +566,14 @@ module ms_sqrd_array #(
   assign gv_result_b = gv_result_b_row;
 
   always @(posedge clk) begin
-    if (gv_out_valid && ((gv_out_tag[GT_OP+:3] == OP_R1_0) ||
-                         (gv_out_tag[GT_OP+:3] == OP_R1_2))) begin
+    if (gv_out_valid && ((gv_out_tag[GT_OP+:OP_W] == OP_R1_0) ||
+                         (gv_out_tag[GT_OP+:OP_W] == OP_R1_2))) begin
       gv_hold1_q <= gv_result_a;
     end
-    if (gv_out_valid && (gv_out_tag[GT_OP+:3] == OP_R2_0)) begin
+    if (gv_out_valid && (gv_out_tag[GT_OP+:OP_W] == OP_R2_0)) begin
       gv_hold2_q <= gv_result_a;
     end
-    if (gv_out_valid && (gv_out_tag[GT_OP+:3] == OP_R1_2)) begin
+    if (gv_out_valid && (gv_out_tag[GT_OP+:OP_W] == OP_R1_2)) begin
       gv_hold5_q[gv_out_tag[GT_PAR]] <= gv_result_a;
     end
   end
@@ -561,8 +583,8 @@ module ms_sqrd_array #(
   // --------------------------------------------------------------------------
   assign surv_valid = gv_out_valid && gv_out_tag[GT_FINAL];
   assign surv_row   = gv_result_a;
-  assign surv_slot  = gv_out_tag[GT_SLOT+:4];
-  assign surv_k     = gv_out_tag[GT_K+:2];
+  assign surv_slot  = gv_out_tag[GT_SLOT+:SLOT_W];
+  assign surv_k     = gv_out_tag[GT_K+:K_W];
   assign surv_last  = gv_out_tag[GT_LAST];
 
 endmodule

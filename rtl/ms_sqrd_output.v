@@ -6,56 +6,89 @@ module ms_sqrd_output #(
     parameter OFS_W  = 6,
     parameter RBUF_W = 384
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire [ OFS_W-1:0] ofs,
-    input  wire [       3:0] end_slot,
-    input  wire              pivot_wr_en,
-    input  wire [       5:0] pivot_wr_addr,
-    input  wire [RBUF_W-1:0] pivot_wr_data,
-    input  wire              reload_wr_en,
-    input  wire [       5:0] reload_wr_addr,
-    input  wire [     255:0] reload_wr_data,
-    input  wire [       1:0] ctx_kind,
-    input  wire              ctx_last,
-    input  wire [       3:0] ctx_sc,
-    input  wire [      15:0] ctx_info,
-    input  wire [       2:0] ctx_n,
-    input  wire [       7:0] ctx_perm,
-    input  wire [       4:0] ctx_exp,
-    input  wire [      19:0] ctx_sig2,
-    input  wire [      31:0] ctx_noise,
-    output wire              sqrd_q_wr_en,
-    output wire [       1:0] sqrd_q_wr_part,
-    output wire [       5:0] sqrd_q_wr_addr,
-    output wire [     255:0] sqrd_q_wr_data,
-    output wire              sqrd_r_wr_en,
-    output wire [       1:0] sqrd_r_wr_part,
-    output wire [       3:0] sqrd_r_wr_addr,
-    output wire [     511:0] sqrd_r_wr_data,
-    output wire              sqrd_dec_fill_done,
-    output wire [      15:0] sqrd_dec_fill_info
+    clk,
+    rst_n,
+    ofs,
+    end_slot,
+    pivot_wr_en,
+    pivot_wr_addr,
+    pivot_wr_data,
+    reload_wr_en,
+    reload_wr_addr,
+    reload_wr_data,
+    ctx_kind,
+    ctx_last,
+    ctx_sc,
+    ctx_info,
+    ctx_n,
+    ctx_perm,
+    ctx_exp,
+    ctx_sig2,
+    ctx_noise,
+    sqrd_q_wr_en,
+    sqrd_q_wr_part,
+    sqrd_q_wr_addr,
+    sqrd_q_wr_data,
+    sqrd_r_wr_en,
+    sqrd_r_wr_part,
+    sqrd_r_wr_addr,
+    sqrd_r_wr_data,
+    sqrd_dec_fill_done,
+    sqrd_dec_fill_info
 );
 
   `include "ms_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [OFS_W-1:0] ofs;
+  input wire [MS_SQRD_SLOT_W-1:0] end_slot;
+  input wire pivot_wr_en;
+  input wire [MS_SQRD_RBUF_AW-1:0] pivot_wr_addr;
+  input wire [RBUF_W-1:0] pivot_wr_data;
+  input wire reload_wr_en;
+  input wire [MS_SQRD_RBUF_AW-1:0] reload_wr_addr;
+  input wire [MS_QH_W-1:0] reload_wr_data;
+  input wire [MS_SQRD_KIND_W-1:0] ctx_kind;
+  input wire ctx_last;
+  input wire [MS_SC_W-1:0] ctx_sc;
+  input wire [MS_TINFO_W-1:0] ctx_info;
+  input wire [MS_D_N_W-1:0] ctx_n;
+  input wire [MS_SQRD_PERM_W-1:0] ctx_perm;
+  input wire [MS_EXP_W-1:0] ctx_exp;
+  input wire [MS_SIG2_W-1:0] ctx_sig2;
+  input wire [MS_SQRD_NOISE_W-1:0] ctx_noise;
+  output wire sqrd_q_wr_en;
+  output wire [MS_PART_W-1:0] sqrd_q_wr_part;
+  output wire [MS_SQRD_Q_AW-1:0] sqrd_q_wr_addr;
+  output wire [MS_QH_W-1:0] sqrd_q_wr_data;
+  output wire sqrd_r_wr_en;
+  output wire [MS_PART_W-1:0] sqrd_r_wr_part;
+  output wire [MS_SC_W-1:0] sqrd_r_wr_addr;
+  output wire [MS_RREC_W-1:0] sqrd_r_wr_data;
+  output wire sqrd_dec_fill_done;
+  output wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
 
   // --------------------------------------------------------------------------
   // Offsets within the interval
   // --------------------------------------------------------------------------
   // The last survivor of the subcarrier is written at offset 19, so the
   // record is read from offset 20.
-  localparam [OFS_W-1:0] OFS_READ_FIRST = 6'd20;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 6'd23;
-  localparam [OFS_W-1:0] OFS_ROW_FIRST = 6'd21;
-  localparam [OFS_W-1:0] OFS_ROW_LAST = 6'd24;
-  localparam [OFS_W-1:0] OFS_RECORD = 6'd34;
-  localparam [OFS_W-1:0] OFS_HANDOVER = 6'd35;
+  localparam [OFS_W-1:0] OFS_READ_FIRST = 20;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 23;
+  localparam [OFS_W-1:0] OFS_ROW_FIRST = 21;
+  localparam [OFS_W-1:0] OFS_ROW_LAST = 24;
+  localparam [OFS_W-1:0] OFS_RECORD = 34;
+  localparam [OFS_W-1:0] OFS_HANDOVER = 35;
 
   localparam R_W = MS_R_W;
   localparam integer LAST_PART = MS_DEC_PARTS - 1;
   localparam ENTRY_W = 2 * R_W;
   localparam LAYERS = MS_MAX_LAYERS;
   localparam ROW_HALF_W = MS_BANKS * MS_BANK_DW;
+  localparam integer HALVES = MS_RREC_W / ROW_HALF_W;
+  localparam K_W = MS_SQRD_K_W;
+  localparam FIELD_W = 3;
 
   wire                       out_normal = (ctx_kind == MS_SQRD_NORMAL);
   wire                       out_reload = (ctx_kind == MS_SQRD_RELOAD);
@@ -67,7 +100,7 @@ module ms_sqrd_output #(
   // The pivot and the reload copy write at offsets that never meet, which
   // the checker asserts.
   wire                       out_rd_en;
-  wire [                1:0] out_rd_k;
+  wire [            K_W-1:0] out_rd_k;
   wire [MS_SQRD_RBUF_AW-1:0] out_rd_addr;
   wire [         RBUF_W-1:0] out_rd_data;
   wire                       out_wr_en;
@@ -75,7 +108,7 @@ module ms_sqrd_output #(
   wire [         RBUF_W-1:0] out_wr_data;
 
   assign out_rd_en = (ofs >= OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
-  assign out_rd_k = ofs[1:0] - OFS_READ_FIRST[1:0];
+  assign out_rd_k = ofs[K_W-1:0] - OFS_READ_FIRST[K_W-1:0];
   assign out_rd_addr = {end_slot, out_rd_k};
 
   assign out_wr_en = pivot_wr_en | reload_wr_en;
@@ -99,20 +132,20 @@ module ms_sqrd_output #(
   // --------------------------------------------------------------------------
   // Rows of the record
   // --------------------------------------------------------------------------
-  wire                  out_row;
-  wire [           1:0] out_row_k;
-  reg                   out_q_en_q;
-  reg  [           5:0] out_q_addr_q;
-  reg  [ROW_HALF_W-1:0] out_q_data_q;
-  reg                   out_diag_valid_q;
-  reg  [           1:0] out_diag_k_q;
-  reg  [       R_W-1:0] out_diag_q;
-  reg  [ MS_RREC_W-1:0] out_record_q;
-  wire [   ENTRY_W-1:0] out_entry        [0:LAYERS-1];
-  wire                  out_layer;
+  wire                    out_row;
+  wire [         K_W-1:0] out_row_k;
+  reg                     out_q_en_q;
+  reg  [MS_SQRD_Q_AW-1:0] out_q_addr_q;
+  reg  [  ROW_HALF_W-1:0] out_q_data_q;
+  reg                     out_diag_valid_q;
+  reg  [         K_W-1:0] out_diag_k_q;
+  reg  [         R_W-1:0] out_diag_q;
+  reg  [   MS_RREC_W-1:0] out_record_q;
+  wire [     ENTRY_W-1:0] out_entry        [0:LAYERS-1];
+  wire                    out_layer;
 
   assign out_row   = (ofs >= OFS_ROW_FIRST) && (ofs <= OFS_ROW_LAST);
-  assign out_row_k = ofs[1:0] - OFS_ROW_FIRST[1:0];
+  assign out_row_k = ofs[K_W-1:0] - OFS_ROW_FIRST[K_W-1:0];
   assign out_layer = ({1'b0, out_row_k} < ctx_n);
 
   genvar column;
@@ -137,7 +170,7 @@ module ms_sqrd_output #(
     out_q_addr_q <= {ctx_sc, out_row_k};
     out_q_data_q <= out_rd_data[ROW_HALF_W-1:0];
     out_diag_k_q <= out_row_k;
-    out_diag_q   <= out_entry[ctx_perm[2*out_row_k+:2]][R_W-1:0];
+    out_diag_q   <= out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
   end
 
   assign sqrd_q_wr_en   = out_q_en_q;
@@ -148,12 +181,12 @@ module ms_sqrd_output #(
   // Reciprocals
   // --------------------------------------------------------------------------
   wire               out_recip_valid;
-  wire [        1:0] out_recip_k;
+  wire [    K_W-1:0] out_recip_k;
   wire [    R_W-1:0] out_recip;
   wire [MS_LZ_W-1:0] out_lz;
 
   ms_sqrd_recip #(
-      .TAG_W(2)
+      .TAG_W(K_W)
   ) u_recip (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -171,38 +204,38 @@ module ms_sqrd_output #(
   // --------------------------------------------------------------------------
   // Off-diagonal entry (k, j) is row k's entry in column perm[j]. Its field
   // index runs 0 to 5 over (0,1) (0,2) (0,3) (1,2) (1,3) (2,3).
-  reg [2:0] out_field_base;
+  reg [FIELD_W-1:0] out_field_base;
 
   always @(*) begin
     case (out_row_k)
-      2'd0:    out_field_base = 3'd0;
-      2'd1:    out_field_base = 3'd2;
-      default: out_field_base = 3'd3;
+      0:       out_field_base = 0;
+      1:       out_field_base = 2;
+      default: out_field_base = 3;
     endcase
   end
 
   always @(posedge clk) begin : b_record
     integer later;
-    reg [2:0] field;
+    reg [FIELD_W-1:0] field;
     if (ofs == OFS_READ_FIRST) begin
       out_record_q <= {MS_RREC_W{1'b0}};
       if (out_normal) begin
         out_record_q[MS_RR_EXP_LSB+:MS_EXP_W]    <= ctx_exp;
         out_record_q[MS_RR_SIG2_LSB+:MS_SIG2_W]  <= ctx_sig2;
-        out_record_q[MS_RR_NOISE_LSB+:MS_BANK_DW] <= ctx_noise;
+        out_record_q[MS_RR_NOISE_LSB+:MS_SQRD_NOISE_W] <= ctx_noise;
       end
     end
-    if (out_row && out_reload && (out_row_k < 2'd2)) begin
+    if (out_row && out_reload && (out_row_k < HALVES[K_W-1:0])) begin
       out_record_q[out_row_k[0]*ROW_HALF_W+:ROW_HALF_W] <= out_rd_data[ROW_HALF_W-1:0];
     end
     if (out_row && out_normal && out_layer) begin
       out_record_q[MS_RR_DIAG_LSB+out_row_k*R_W+:R_W] <=
-          out_entry[ctx_perm[2*out_row_k+:2]][R_W-1:0];
-      out_record_q[MS_RR_PERM_LSB+out_row_k*2+:2] <= ctx_perm[2*out_row_k+:2];
+          out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
+      out_record_q[MS_RR_PERM_LSB+out_row_k*K_W+:K_W] <= ctx_perm[K_W*out_row_k+:K_W];
       for (later = 1; later < LAYERS; later = later + 1) begin
-        if ((later[1:0] > out_row_k) && ({1'b0, later[1:0]} < ctx_n)) begin
-          field = out_field_base + later[2:0] - 3'd1;
-          out_record_q[MS_RR_OFF_LSB+field*ENTRY_W+:ENTRY_W] <= out_entry[ctx_perm[2*later+:2]];
+        if ((later[K_W-1:0] > out_row_k) && ({1'b0, later[K_W-1:0]} < ctx_n)) begin
+          field = out_field_base + later[FIELD_W-1:0] - 1'b1;
+          out_record_q[MS_RR_OFF_LSB+field*ENTRY_W+:ENTRY_W] <= out_entry[ctx_perm[K_W*later+:K_W]];
         end
       end
     end
@@ -216,7 +249,7 @@ module ms_sqrd_output #(
   // Record write and handover
   // --------------------------------------------------------------------------
   reg                  out_r_en_q;
-  reg [           3:0] out_r_addr_q;
+  reg [   MS_SC_W-1:0] out_r_addr_q;
   reg                  out_done_q;
   reg [MS_TINFO_W-1:0] out_info_q;
   reg [ MS_PART_W-1:0] out_part_q;

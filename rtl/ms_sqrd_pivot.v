@@ -7,29 +7,50 @@ module ms_sqrd_pivot #(
     parameter RBUF_W = 384,
     parameter NUS_W  = 128
 ) (
-    input  wire              clk,
-    input  wire              rst_n,
-    input  wire              surv_valid,
-    input  wire [ ROW_W-1:0] surv_row,
-    input  wire [       3:0] surv_slot,
-    input  wire [       1:0] surv_k,
-    input  wire              surv_last,
-    output wire              rbuf_wr_en,
-    output wire [       5:0] rbuf_wr_addr,
-    output wire [RBUF_W-1:0] rbuf_wr_data,
-    output wire [       3:0] ctx_rd_slot,
-    input  wire [ NUS_W-1:0] ctx_nu,
-    input  wire [       3:0] ctx_mask,
-    input  wire [       2:0] ctx_n,
-    output wire              ctx_wr_en,
-    output wire [       3:0] ctx_wr_slot,
-    output wire [       1:0] ctx_wr_k,
-    output wire [       1:0] ctx_wr_pivot,
-    output wire [ NUS_W-1:0] ctx_wr_nu,
-    output wire [       3:0] ctx_wr_mask
+    clk,
+    rst_n,
+    surv_valid,
+    surv_row,
+    surv_slot,
+    surv_k,
+    surv_last,
+    rbuf_wr_en,
+    rbuf_wr_addr,
+    rbuf_wr_data,
+    ctx_rd_slot,
+    ctx_nu,
+    ctx_mask,
+    ctx_n,
+    ctx_wr_en,
+    ctx_wr_slot,
+    ctx_wr_k,
+    ctx_wr_pivot,
+    ctx_wr_nu,
+    ctx_wr_mask
 );
 
   `include "ms_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire surv_valid;
+  input wire [ROW_W-1:0] surv_row;
+  input wire [MS_SQRD_SLOT_W-1:0] surv_slot;
+  input wire [MS_SQRD_K_W-1:0] surv_k;
+  input wire surv_last;
+  output wire rbuf_wr_en;
+  output wire [MS_SQRD_RBUF_AW-1:0] rbuf_wr_addr;
+  output wire [RBUF_W-1:0] rbuf_wr_data;
+  output wire [MS_SQRD_SLOT_W-1:0] ctx_rd_slot;
+  input wire [NUS_W-1:0] ctx_nu;
+  input wire [MS_MAX_LAYERS-1:0] ctx_mask;
+  input wire [MS_D_N_W-1:0] ctx_n;
+  output wire ctx_wr_en;
+  output wire [MS_SQRD_SLOT_W-1:0] ctx_wr_slot;
+  output wire [MS_SQRD_K_W-1:0] ctx_wr_k;
+  output wire [MS_SQRD_K_W-1:0] ctx_wr_pivot;
+  output wire [NUS_W-1:0] ctx_wr_nu;
+  output wire [MS_MAX_LAYERS-1:0] ctx_wr_mask;
 
   localparam W = MS_QR_W;
   localparam R_W = MS_R_W;
@@ -42,12 +63,15 @@ module ms_sqrd_pivot #(
   localparam [ROUNDED_W-1:0] R_MAX = (1 << (R_W - 1)) - 1;
   localparam [ROUNDED_W-1:0] R_MIN = {{(ROUNDED_W - R_W + 1) {1'b1}}, {(R_W - 1) {1'b0}}};
   localparam STAGES = 5;
+  localparam PAIRS = LAYERS / 2;
+  localparam K_W = MS_SQRD_K_W;
+  localparam SLOT_W = MS_SQRD_SLOT_W;
 
   // Stage valid bits and tags, index 1 to STAGES
   reg     [         STAGES:1] pv_valid_q;
-  reg     [              3:0] pv_slot_q     [1:STAGES];
-  reg     [              1:0] pv_k_q        [1:STAGES];
-  reg                         pv_last_q     [1:STAGES];
+  reg     [       SLOT_W-1:0] pv_slot_q     [ 1:STAGES];
+  reg     [          K_W-1:0] pv_k_q        [ 1:STAGES];
+  reg                         pv_last_q     [ 1:STAGES];
 
   // Datapath
   reg     [    WORDS*R_W-1:0] pv_round;
@@ -57,22 +81,22 @@ module ms_sqrd_pivot #(
   reg     [  LAYERS*NU_W-1:0] pv_nu3_q;
   reg     [  LAYERS*NU_W-1:0] pv_nu4_q;
   reg     [  LAYERS*NU_W-1:0] pv_nu5_q;
-  reg     [              3:0] pv_cand3_q;
-  reg     [              3:0] pv_mask3_q;
-  reg     [              3:0] pv_mask4_q;
-  reg     [              3:0] pv_mask5_q;
-  reg     [              3:0] pv_cand4_q;
-  reg     [         NU_W-1:0] pv_pair_nu_q  [     0:1];
-  reg     [              1:0] pv_pair_col_q [     0:1];
-  reg     [              1:0] pv_pair_ok_q;
+  reg     [       LAYERS-1:0] pv_cand3_q;
+  reg     [       LAYERS-1:0] pv_mask3_q;
+  reg     [       LAYERS-1:0] pv_mask4_q;
+  reg     [       LAYERS-1:0] pv_mask5_q;
+  reg     [       LAYERS-1:0] pv_cand4_q;
+  reg     [         NU_W-1:0] pv_pair_nu_q  [0:PAIRS-1];
+  reg     [          K_W-1:0] pv_pair_col_q [0:PAIRS-1];
+  reg     [        PAIRS-1:0] pv_pair_ok_q;
   reg                         pv_wr_en_q;
-  reg     [              3:0] pv_wr_slot_q;
-  reg     [              1:0] pv_wr_k_q;
-  reg     [              1:0] pv_wr_pivot_q;
+  reg     [       SLOT_W-1:0] pv_wr_slot_q;
+  reg     [          K_W-1:0] pv_wr_k_q;
+  reg     [          K_W-1:0] pv_wr_pivot_q;
   reg     [  LAYERS*NU_W-1:0] pv_wr_nu_q;
-  reg     [              3:0] pv_wr_mask_q;
-  wire    [              3:0] pv_layers;
-  wire    [              1:0] pv_pivot;
+  reg     [       LAYERS-1:0] pv_wr_mask_q;
+  wire    [       LAYERS-1:0] pv_layers;
+  wire    [          K_W-1:0] pv_pivot;
 
   integer                     stage;
 
@@ -115,16 +139,23 @@ module ms_sqrd_pivot #(
     end
   endgenerate
 
-  assign rbuf_wr_en = pv_valid_q[1];
+  assign rbuf_wr_en   = pv_valid_q[1];
   assign rbuf_wr_addr = {pv_slot_q[1], pv_k_q[1]};
 
   // --------------------------------------------------------------------------
   // Stages 2 to 4: squares, their sums and the downdate
   // --------------------------------------------------------------------------
-  assign ctx_rd_slot = pv_slot_q[2];
-  assign pv_layers   = (ctx_n == 3'd1) ? 4'b0001 :
-                       (ctx_n == 3'd2) ? 4'b0011 :
-                       (ctx_n == 3'd3) ? 4'b0111 : 4'b1111;
+  assign ctx_rd_slot  = pv_slot_q[2];
+
+  // Layers below N are candidates, and every layer for an N of 0 or above
+  // the maximum
+  genvar layer;
+
+  generate
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
+      assign pv_layers[layer] = (ctx_n == {MS_D_N_W{1'b0}}) | (layer < ctx_n);
+    end
+  endgenerate
 
   always @(posedge clk) begin : b_downdate
     integer part;
@@ -165,7 +196,7 @@ module ms_sqrd_pivot #(
   // --------------------------------------------------------------------------
   always @(posedge clk) begin : b_pair
     integer pair;
-    for (pair = 0; pair < 2; pair = pair + 1) begin
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin
       if (pv_cand4_q[2*pair+1] && (!pv_cand4_q[2*pair] ||
           (pv_nu4_q[(2*pair+1)*NU_W+:NU_W] < pv_nu4_q[(2*pair)*NU_W+:NU_W]))) begin
         pv_pair_nu_q[pair]  <= pv_nu4_q[(2*pair+1)*NU_W+:NU_W];
@@ -193,10 +224,10 @@ module ms_sqrd_pivot #(
 
   always @(posedge clk) begin
     pv_wr_slot_q  <= pv_slot_q[5];
-    pv_wr_k_q     <= pv_k_q[5] + 2'd1;
+    pv_wr_k_q     <= pv_k_q[5] + 1'b1;
     pv_wr_pivot_q <= pv_pivot;
     pv_wr_nu_q    <= pv_nu5_q;
-    pv_wr_mask_q  <= pv_mask5_q | (4'b0001 << pv_pivot);
+    pv_wr_mask_q  <= pv_mask5_q | ({{(LAYERS - 1) {1'b0}}, 1'b1} << pv_pivot);
   end
 
   assign ctx_wr_en    = pv_wr_en_q;

@@ -5,18 +5,28 @@
 module ms_sqrd_recip #(
     parameter TAG_W = 2
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             in_valid,
-    input  wire [TAG_W-1:0] in_tag,
-    input  wire [     15:0] in_r,
-    output wire             out_valid,
-    output wire [TAG_W-1:0] out_tag,
-    output wire [     15:0] out_recip,
-    output wire [      3:0] out_lz
+    clk,
+    rst_n,
+    in_valid,
+    in_tag,
+    in_r,
+    out_valid,
+    out_tag,
+    out_recip,
+    out_lz
 );
 
   `include "ms_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TAG_W-1:0] in_tag;
+  input wire [MS_R_W-1:0] in_r;
+  output wire out_valid;
+  output wire [TAG_W-1:0] out_tag;
+  output wire [MS_RECIP_W-1:0] out_recip;
+  output wire [MS_LZ_W-1:0] out_lz;
 
   localparam R_W = MS_R_W;
   localparam SEED_W = 9;

@@ -3,86 +3,160 @@
 // ============================================================================
 
 module ms_jobq_checker (
-    input logic          clk,
-    input logic          rst_n,
-    // rings
-    input logic [   3:0] regs_ring_enable,
-    input logic [   3:0] regs_ring_abort,
-    input logic [  63:0] regs_ring_prod,
-    input logic [  63:0] ring_fetch_q,
-    input logic [  63:0] ring_fetch_plus_q,
-    input logic [   3:0] ring_aborting_q,
-    input logic [   3:0] jobq_ring_busy,
-    input logic [   3:0] jobq_ring_abort_done,
-    input logic          grant_fire,
-    input logic [   1:0] grant_ring,
-    input logic [   3:0] cmpl_halt,
-    input logic          fail_now,
-    input logic [   1:0] fail_ring,
-    // prefetch queue
-    input logic [   3:0] ent_alloc_q,
-    input logic [   3:0] ent_dropped_q,
-    input logic [   3:0] ent_failed_q,
-    input logic [   3:0] ent_aborted_q,
-    input logic [   1:0] tail_q,
-    input logic          head_aborted_q,
-    input logic [   3:0] head_ring_onehot_q,
-    input logic [   2:0] queue_count_q,
-    input logic          queue_pop,
-    input logic [   1:0] head_q,
-    input logic          head_ready,
-    input logic          check_done,
-    input logic [   1:0] start_slot_q,
-    input logic [   7:0] ent_ring_q,
-    input logic [  63:0] ent_index_q,
-    input logic [ 159:0] ent_addr_q,
-    input logic [2047:0] ent_desc_q,
-    input logic [   1:0] head_ring_q,
-    input logic [  15:0] head_index_q,
-    input logic [ 511:0] head_desc_q,
-    input logic          beat_error,
-    input logic [   1:0] fail_entry_q,
-    input logic          jobq_fetch_err_valid,
-    input logic [   1:0] jobq_fetch_err_ring,
-    input logic [  39:0] jobq_fetch_err_addr,
-    input logic          jobq_fetch_valid,
-    input logic          dma_fetch_ready,
-    input logic [  39:0] jobq_fetch_addr,
-    input logic [   1:0] jobq_fetch_entry,
-    input logic          dma_desc_valid,
-    input logic [   1:0] dma_desc_entry,
-    input logic          dma_desc_beat,
-    // slots
-    input logic [   3:0] regs_slot_valid,
-    input logic [   7:0] regs_slot_ring,
-    input logic [   3:0] slot_busy_q,
-    input logic [   7:0] slot_ring_q,
-    input logic          jobq_start_valid,
-    input logic [   1:0] jobq_start_slot,
-    input logic [   3:0] jobq_slot_kill,
-    input logic [   3:0] jobq_slot_free,
-    // tiles
-    input logic          jobq_tile_valid,
-    input logic          dma_tile_ready,
-    input logic [  15:0] jobq_tile_info,
-    // completions
-    input logic          jobq_cmpl_valid,
-    input logic          dma_cmpl_ready,
-    input logic [  39:0] jobq_cmpl_addr,
-    input logic [ 255:0] jobq_cmpl_data,
-    input logic          dma_cmpl_done,
-    input logic          dma_end_valid,
-    input logic [   1:0] dma_end_tag,
-    input logic [   3:0] dma_wr_busy,
-    input logic [   3:0] dma_rd_busy,
-    input logic [   3:0] llr_apri_busy
+    clk,
+    rst_n,
+    regs_ring_enable,
+    regs_ring_abort,
+    regs_ring_prod,
+    ring_fetch_q,
+    ring_fetch_plus_q,
+    ring_aborting_q,
+    jobq_ring_busy,
+    jobq_ring_abort_done,
+    grant_fire,
+    grant_ring,
+    cmpl_halt,
+    fail_now,
+    fail_ring,
+    ent_alloc_q,
+    ent_dropped_q,
+    ent_failed_q,
+    ent_aborted_q,
+    tail_q,
+    head_aborted_q,
+    head_ring_onehot_q,
+    queue_count_q,
+    queue_pop,
+    head_q,
+    head_ready,
+    check_done,
+    start_slot_q,
+    ent_ring_q,
+    ent_index_q,
+    ent_addr_q,
+    ent_desc_q,
+    head_ring_q,
+    head_index_q,
+    head_desc_q,
+    beat_error,
+    fail_entry_q,
+    jobq_fetch_err_valid,
+    jobq_fetch_err_ring,
+    jobq_fetch_err_addr,
+    jobq_fetch_valid,
+    dma_fetch_ready,
+    jobq_fetch_addr,
+    jobq_fetch_entry,
+    dma_desc_valid,
+    dma_desc_entry,
+    dma_desc_beat,
+    regs_slot_valid,
+    regs_slot_ring,
+    slot_busy_q,
+    slot_ring_q,
+    jobq_start_valid,
+    jobq_start_slot,
+    jobq_slot_kill,
+    jobq_slot_free,
+    jobq_tile_valid,
+    dma_tile_ready,
+    jobq_tile_info,
+    jobq_cmpl_valid,
+    dma_cmpl_ready,
+    jobq_cmpl_addr,
+    jobq_cmpl_data,
+    dma_cmpl_done,
+    dma_end_valid,
+    dma_end_tag,
+    dma_wr_busy,
+    dma_rd_busy,
+    llr_apri_busy
 );
 
-  localparam int SLOTS = 4;
-  localparam int ENTRIES = 4;
-  localparam int TINFO_TAG_LSB = 0;
-  localparam int TINFO_LAST = 14;
-  localparam int C_SLOT_LSB = 42;
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  // rings
+  input logic [MS_RINGS-1:0] regs_ring_enable;
+  input logic [MS_RINGS-1:0] regs_ring_abort;
+  input logic [MS_RINGS*MS_RING_IDX_W-1:0] regs_ring_prod;
+  input logic [MS_RINGS*MS_RING_IDX_W-1:0] ring_fetch_q;
+  input logic [MS_RINGS*MS_RING_IDX_W-1:0] ring_fetch_plus_q;
+  input logic [MS_RINGS-1:0] ring_aborting_q;
+  input logic [MS_RINGS-1:0] jobq_ring_busy;
+  input logic [MS_RINGS-1:0] jobq_ring_abort_done;
+  input logic grant_fire;
+  input logic [MS_RING_W-1:0] grant_ring;
+  input logic [MS_RINGS-1:0] cmpl_halt;
+  input logic fail_now;
+  input logic [MS_RING_W-1:0] fail_ring;
+
+  // prefetch queue
+  input logic [MS_PREFETCH-1:0] ent_alloc_q;
+  input logic [MS_PREFETCH-1:0] ent_dropped_q;
+  input logic [MS_PREFETCH-1:0] ent_failed_q;
+  input logic [MS_PREFETCH-1:0] ent_aborted_q;
+  input logic [MS_PREFETCH_W-1:0] tail_q;
+  input logic head_aborted_q;
+  input logic [MS_RINGS-1:0] head_ring_onehot_q;
+  input logic [MS_PREFETCH_COUNT_W-1:0] queue_count_q;
+  input logic queue_pop;
+  input logic [MS_PREFETCH_W-1:0] head_q;
+  input logic head_ready;
+  input logic check_done;
+  input logic [MS_TAG_W-1:0] start_slot_q;
+  input logic [MS_PREFETCH*MS_RING_W-1:0] ent_ring_q;
+  input logic [MS_PREFETCH*MS_RING_IDX_W-1:0] ent_index_q;
+  input logic [MS_PREFETCH*MS_AXI_AW-1:0] ent_addr_q;
+  input logic [MS_PREFETCH*MS_DESC_W-1:0] ent_desc_q;
+  input logic [MS_RING_W-1:0] head_ring_q;
+  input logic [MS_RING_IDX_W-1:0] head_index_q;
+  input logic [MS_DESC_W-1:0] head_desc_q;
+  input logic beat_error;
+  input logic [MS_PREFETCH_W-1:0] fail_entry_q;
+  input logic jobq_fetch_err_valid;
+  input logic [MS_RING_W-1:0] jobq_fetch_err_ring;
+  input logic [MS_AXI_AW-1:0] jobq_fetch_err_addr;
+  input logic jobq_fetch_valid;
+  input logic dma_fetch_ready;
+  input logic [MS_AXI_AW-1:0] jobq_fetch_addr;
+  input logic [MS_PREFETCH_W-1:0] jobq_fetch_entry;
+  input logic dma_desc_valid;
+  input logic [MS_PREFETCH_W-1:0] dma_desc_entry;
+  input logic dma_desc_beat;
+
+  // slots
+  input logic [MS_SLOTS-1:0] regs_slot_valid;
+  input logic [MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
+  input logic [MS_SLOTS-1:0] slot_busy_q;
+  input logic [MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
+  input logic jobq_start_valid;
+  input logic [MS_TAG_W-1:0] jobq_start_slot;
+  input logic [MS_SLOTS-1:0] jobq_slot_kill;
+  input logic [MS_SLOTS-1:0] jobq_slot_free;
+
+  // tiles
+  input logic jobq_tile_valid;
+  input logic dma_tile_ready;
+  input logic [MS_TINFO_W-1:0] jobq_tile_info;
+
+  // completions
+  input logic jobq_cmpl_valid;
+  input logic dma_cmpl_ready;
+  input logic [MS_AXI_AW-1:0] jobq_cmpl_addr;
+  input logic [MS_CMPL_W-1:0] jobq_cmpl_data;
+  input logic dma_cmpl_done;
+  input logic dma_end_valid;
+  input logic [MS_TAG_W-1:0] dma_end_tag;
+  input logic [MS_SLOTS-1:0] dma_wr_busy;
+  input logic [MS_SLOTS-1:0] dma_rd_busy;
+  input logic [MS_SLOTS-1:0] llr_apri_busy;
+
+  localparam int SLOTS = MS_SLOTS;
+  localparam int ENTRIES = MS_PREFETCH;
+  localparam int IDX_W = MS_RING_IDX_W;
 
   int failures = 0;
 
@@ -94,21 +168,21 @@ module ms_jobq_checker (
   // --------------------------------------------------------------------------
   // Shadow state
   // --------------------------------------------------------------------------
-  logic [ENTRIES-1:0] fetch_issued;
-  logic [ENTRIES-1:0] beat0_seen;
-  logic [ENTRIES-1:0] beat1_seen;
-  logic [  SLOTS-1:0] end_seen;
-  logic [        1:0] start_count;
-  logic [        1:0] free_count;
-  logic [        1:0] tile_slot;
-  logic [        1:0] cmpl_outstanding;
-  logic               beat_failed;
+  logic [ ENTRIES-1:0] fetch_issued;
+  logic [ ENTRIES-1:0] beat0_seen;
+  logic [ ENTRIES-1:0] beat1_seen;
+  logic [   SLOTS-1:0] end_seen;
+  logic [MS_TAG_W-1:0] start_count;
+  logic [MS_TAG_W-1:0] free_count;
+  logic [MS_TAG_W-1:0] tile_slot;
+  logic [         1:0] cmpl_outstanding;
+  logic                beat_failed;
 
-  wire                fetch_fire = jobq_fetch_valid && dma_fetch_ready;
-  wire                tile_fire = jobq_tile_valid && dma_tile_ready;
-  wire                cmpl_fire = jobq_cmpl_valid && dma_cmpl_ready;
-  wire  [        1:0] tile_tag = jobq_tile_info[TINFO_TAG_LSB+:2];
-  wire  [        1:0] cmpl_slot = jobq_cmpl_data[C_SLOT_LSB+:2];
+  wire                 fetch_fire = jobq_fetch_valid && dma_fetch_ready;
+  wire                 tile_fire = jobq_tile_valid && dma_tile_ready;
+  wire                 cmpl_fire = jobq_cmpl_valid && dma_cmpl_ready;
+  wire  [MS_TAG_W-1:0] tile_tag = jobq_tile_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
+  wire  [MS_TAG_W-1:0] cmpl_slot = jobq_cmpl_data[MS_C_SLOT_LSB+:MS_TAG_W];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -135,9 +209,9 @@ module ms_jobq_checker (
       for (int s = 0; s < SLOTS; s++) begin
         if (jobq_slot_free[s]) end_seen[s] <= 1'b0;
       end
-      if (jobq_start_valid) start_count <= start_count + 2'd1;
-      if (|jobq_slot_free) free_count <= free_count + 2'd1;
-      if (tile_fire && jobq_tile_info[TINFO_LAST]) tile_slot <= tile_slot + 2'd1;
+      if (jobq_start_valid) start_count <= start_count + 1'b1;
+      if (|jobq_slot_free) free_count <= free_count + 1'b1;
+      if (tile_fire && jobq_tile_info[MS_TINFO_LAST]) tile_slot <= tile_slot + 1'b1;
       cmpl_outstanding <= cmpl_outstanding + 2'(cmpl_fire) - 2'(dma_cmpl_done);
     end
   end
@@ -161,31 +235,31 @@ module ms_jobq_checker (
 
   a_grant_has_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> ring_fetch_q[grant_ring*16+:16] != regs_ring_prod[grant_ring*16+:16])
+      grant_fire |-> ring_fetch_q[grant_ring*IDX_W+:IDX_W] != regs_ring_prod[grant_ring*IDX_W+:IDX_W])
   else fail("a_grant_has_work");
 
   a_grant_has_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> queue_count_q < 3'(ENTRIES))
+  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> queue_count_q < MS_PREFETCH_COUNT_W'(ENTRIES))
   else fail("a_grant_has_entry");
 
   a_grant_plus_one :
   assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> ring_fetch_plus_q[grant_ring*16+:16] == ring_fetch_q[grant_ring*16+:16] + 16'd1)
+      grant_fire |-> ring_fetch_plus_q[grant_ring*IDX_W+:IDX_W] == ring_fetch_q[grant_ring*IDX_W+:IDX_W] + 1'b1)
   else fail("a_grant_plus_one");
 
   // The registered busy flag of a ring matches its live entries and started
   // jobs
-  logic [3:0] ring_busy_now;
+  logic [MS_RINGS-1:0] ring_busy_now;
 
   always_comb begin
     ring_busy_now = '0;
     for (int e = 0; e < ENTRIES; e++) begin
       if (ent_alloc_q[e] && !ent_dropped_q[e] && !ent_failed_q[e]) begin
-        ring_busy_now[ent_ring_q[e*2+:2]] = 1'b1;
+        ring_busy_now[ent_ring_q[e*MS_RING_W+:MS_RING_W]] = 1'b1;
       end
     end
     for (int s = 0; s < SLOTS; s++) begin
-      if (slot_busy_q[s]) ring_busy_now[slot_ring_q[s*2+:2]] = 1'b1;
+      if (slot_busy_q[s]) ring_busy_now[slot_ring_q[s*MS_RING_W+:MS_RING_W]] = 1'b1;
     end
   end
 
@@ -195,18 +269,20 @@ module ms_jobq_checker (
 
   a_abort_done_when_aborting :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (jobq_ring_abort_done & ~ring_aborting_q) == 4'b0)
+      (jobq_ring_abort_done & ~ring_aborting_q) == '0)
   else fail("a_abort_done_when_aborting");
 
   a_abort_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_ring_abort_done & jobq_ring_busy) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_ring_abort_done & jobq_ring_busy) == '0)
   else fail("a_abort_done_idle");
 
   // --------------------------------------------------------------------------
   // Prefetch queue
   // --------------------------------------------------------------------------
   a_queue_count :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q == 3'($countones(ent_alloc_q)))
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q == MS_PREFETCH_COUNT_W'($countones(
+      ent_alloc_q
+  )))
   else fail("a_queue_count");
 
   a_fetch_held :
@@ -219,7 +295,7 @@ module ms_jobq_checker (
   else fail("a_fetch_held");
 
   a_fetch_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_fetch_valid |-> jobq_fetch_addr[5:0] == 6'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_fetch_valid |-> jobq_fetch_addr[MS_DESC_ALIGN_W-1:0] == '0)
   else fail("a_fetch_aligned");
 
   a_one_fetch_per_entry :
@@ -246,12 +322,13 @@ module ms_jobq_checker (
   // failing entry, in every cycle
   a_head_ring :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_ring_q == ent_ring_q[head_q*2+:2] && head_index_q == ent_index_q[head_q*16+:16])
+      head_ring_q == ent_ring_q[head_q*MS_RING_W+:MS_RING_W] &&
+      head_index_q == ent_index_q[head_q*IDX_W+:IDX_W])
   else fail("a_head_ring");
 
   a_head_aborted :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_aborted_q == ent_aborted_q[head_q] && head_ring_onehot_q == 4'(1) << head_ring_q)
+      head_aborted_q == ent_aborted_q[head_q] && head_ring_onehot_q == MS_RINGS'(1) << head_ring_q)
   else fail("a_head_aborted");
 
   a_alloc_free :
@@ -260,7 +337,7 @@ module ms_jobq_checker (
 
   a_head_desc :
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_ready |-> head_desc_q == ent_desc_q[head_q*512+:512])
+      head_ready |-> head_desc_q == ent_desc_q[head_q*MS_DESC_W+:MS_DESC_W])
   else fail("a_head_desc");
 
   a_fetch_err_valid :
@@ -270,8 +347,8 @@ module ms_jobq_checker (
 
   a_fetch_err_entry :
   assert property (@(posedge clk) disable iff (!rst_n)
-      jobq_fetch_err_ring == ent_ring_q[fail_entry_q*2+:2] &&
-      jobq_fetch_err_addr == ent_addr_q[fail_entry_q*40+:40])
+      jobq_fetch_err_ring == ent_ring_q[fail_entry_q*MS_RING_W+:MS_RING_W] &&
+      jobq_fetch_err_addr == ent_addr_q[fail_entry_q*MS_AXI_AW+:MS_AXI_AW])
   else fail("a_fetch_err_entry");
 
   a_start_not_dropped :
@@ -292,11 +369,13 @@ module ms_jobq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) slot_busy_q == regs_slot_valid)
   else fail("a_slot_copy");
 
-  a_slot_ring_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      ((slot_ring_q ^ regs_slot_ring) & {{2{regs_slot_valid[3]}}, {2{regs_slot_valid[2]}},
-                                         {2{regs_slot_valid[1]}}, {2{regs_slot_valid[0]}}}) == 8'd0)
-  else fail("a_slot_ring_copy");
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_ring
+    a_slot_ring_copy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        regs_slot_valid[s] |->
+        slot_ring_q[s*MS_RING_W+:MS_RING_W] == regs_slot_ring[s*MS_RING_W+:MS_RING_W])
+    else fail("a_slot_ring_copy");
+  end
 
   a_start_free_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -312,7 +391,7 @@ module ms_jobq_checker (
   else fail("a_free_onehot");
 
   a_free_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~regs_slot_valid) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~regs_slot_valid) == '0)
   else fail("a_free_valid");
 
   a_free_in_order :
@@ -321,11 +400,11 @@ module ms_jobq_checker (
   else fail("a_free_in_order");
 
   a_kill_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~regs_slot_valid) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~regs_slot_valid) == '0)
   else fail("a_kill_valid");
 
   a_free_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~end_seen) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~end_seen) == '0)
   else fail("a_free_after_end");
 
   // --------------------------------------------------------------------------
@@ -368,7 +447,7 @@ module ms_jobq_checker (
   else fail("a_cmpl_held");
 
   a_cmpl_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n) jobq_cmpl_valid |-> jobq_cmpl_addr[4:0] == 5'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) jobq_cmpl_valid |-> jobq_cmpl_addr[MS_CMPL_ALIGN_W-1:0] == '0)
   else fail("a_cmpl_aligned");
 
   a_cmpl_oldest :

@@ -3,42 +3,70 @@
 // ============================================================================
 
 module ms_regs_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        apb_psel,
-    input logic        apb_penable,
-    input logic        apb_pready,
-    input logic        apb_pslverr,
-    input logic        irq,
-    input logic [12:0] irq_status_q,
-    input logic [12:0] irq_enable_q,
-    input logic [12:0] irq_events,
-    input logic [ 2:0] err_code_q,
-    input logic [15:0] err_count_q,
-    input logic        err_any,
-    input logic        wr_err_clear,
-    input logic [ 3:0] ring_enable_q,
-    input logic [ 3:0] ctrl_write,
-    input logic [31:0] apb_wdata_q,
-    input logic [ 3:0] regs_ring_abort,
-    input logic [ 3:0] jobq_ring_aborting,
-    input logic        jobq_start_valid,
-    input logic [ 1:0] jobq_start_slot,
-    input logic [ 3:0] jobq_slot_kill,
-    input logic [ 3:0] jobq_slot_free,
-    input logic [ 3:0] slot_valid_q,
-    input logic [ 3:0] slot_kill_q,
-    input logic [31:0] slot_status_q,
-    input logic        dma_err_valid,
-    input logic [ 2:0] dma_err_code,
-    input logic [ 1:0] dma_err_tag
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pready,
+    apb_pslverr,
+    irq,
+    irq_status_q,
+    irq_enable_q,
+    irq_events,
+    err_code_q,
+    err_count_q,
+    err_any,
+    wr_err_clear,
+    ring_enable_q,
+    ctrl_write,
+    apb_wdata_q,
+    regs_ring_abort,
+    jobq_ring_aborting,
+    jobq_start_valid,
+    jobq_start_slot,
+    jobq_slot_kill,
+    jobq_slot_free,
+    slot_valid_q,
+    slot_kill_q,
+    slot_status_q,
+    dma_err_valid,
+    dma_err_code,
+    dma_err_tag
 );
 
-  localparam logic [15:0] COUNT_MAX = 16'hFFFF;
-  localparam logic [2:0] ERR_READ = 3'd1;
-  localparam logic [2:0] ERR_WRITE = 3'd2;
-  localparam logic [7:0] ST_OK = 8'd0;
-  localparam int RC_ABORT = 1;
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic apb_psel;
+  input logic apb_penable;
+  input logic apb_pready;
+  input logic apb_pslverr;
+  input logic irq;
+  input logic [MS_IRQ_W-1:0] irq_status_q;
+  input logic [MS_IRQ_W-1:0] irq_enable_q;
+  input logic [MS_IRQ_W-1:0] irq_events;
+  input logic [MS_ERR_CODE_W-1:0] err_code_q;
+  input logic [MS_ERR_COUNT_W-1:0] err_count_q;
+  input logic err_any;
+  input logic wr_err_clear;
+  input logic [MS_RINGS-1:0] ring_enable_q;
+  input logic [MS_RINGS-1:0] ctrl_write;
+  input logic [MS_APB_DW-1:0] apb_wdata_q;
+  input logic [MS_RINGS-1:0] regs_ring_abort;
+  input logic [MS_RINGS-1:0] jobq_ring_aborting;
+  input logic jobq_start_valid;
+  input logic [MS_TAG_W-1:0] jobq_start_slot;
+  input logic [MS_SLOTS-1:0] jobq_slot_kill;
+  input logic [MS_SLOTS-1:0] jobq_slot_free;
+  input logic [MS_SLOTS-1:0] slot_valid_q;
+  input logic [MS_SLOTS-1:0] slot_kill_q;
+  input logic [MS_SLOTS*MS_STATUS_W-1:0] slot_status_q;
+  input logic dma_err_valid;
+  input logic [MS_ERR_CODE_W-1:0] dma_err_code;
+  input logic [MS_TAG_W-1:0] dma_err_tag;
+
+  localparam logic [MS_ERR_COUNT_W-1:0] COUNT_MAX = '1;
 
   int failures = 0;
 
@@ -99,18 +127,18 @@ module ms_regs_checker (
   else fail("a_err_count_saturates");
 
   a_err_logged :
-  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_code_q != 3'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_code_q != MS_ERR_NONE)
   else fail("a_err_logged");
 
   a_err_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_code_q != 3'd0 && !wr_err_clear |=> $stable(
+      err_code_q != MS_ERR_NONE && !wr_err_clear |=> $stable(
       err_code_q
   ))
   else fail("a_err_kept");
 
   a_err_counted :
-  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_count_q != 16'd0)
+  assert property (@(posedge clk) disable iff (!rst_n) err_any |=> err_count_q != '0)
   else fail("a_err_counted");
 
   // --------------------------------------------------------------------------
@@ -119,14 +147,14 @@ module ms_regs_checker (
   a_no_enable_while_aborting :
   assert property (@(posedge clk) disable iff (!rst_n) (ring_enable_q & jobq_ring_aborting & ~$past(
       ring_enable_q
-  )) == 4'b0)
+  )) == '0)
   else fail("a_no_enable_while_aborting");
 
   // The abort strobe, decoded ahead and registered, is the CTRL write with
   // the abort bit set
   a_abort_strobe :
   assert property (@(posedge clk) disable iff (!rst_n)
-      regs_ring_abort == (ctrl_write & {4{apb_wdata_q[RC_ABORT]}}))
+      regs_ring_abort == (ctrl_write & {MS_RINGS{apb_wdata_q[MS_RC_ABORT]}}))
   else fail("a_abort_strobe");
 
   // --------------------------------------------------------------------------
@@ -138,30 +166,30 @@ module ms_regs_checker (
   else fail("a_start_free");
 
   a_free_started :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~slot_valid_q) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_free & ~slot_valid_q) == '0)
   else fail("a_free_started");
 
   a_kill_started :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~slot_valid_q) == 4'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) (jobq_slot_kill & ~slot_valid_q) == '0)
   else fail("a_kill_started");
 
   a_dma_err_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       dma_err_valid |-> slot_valid_q[dma_err_tag] &&
-      (dma_err_code == ERR_READ || dma_err_code == ERR_WRITE))
+      (dma_err_code == MS_ERR_READ || dma_err_code == MS_ERR_WRITE))
   else fail("a_dma_err_slot");
 
-  for (genvar s = 0; s < 4; s++) begin : g_slot
+  for (genvar s = 0; s < MS_SLOTS; s++) begin : g_slot
     a_failed_is_killed :
     assert property (@(posedge clk) disable iff (!rst_n)
-        slot_valid_q[s] && slot_status_q[s*8+:8] != ST_OK |-> slot_kill_q[s])
+        slot_valid_q[s] && slot_status_q[s*MS_STATUS_W+:MS_STATUS_W] != MS_ST_OK |-> slot_kill_q[s])
     else fail("a_failed_is_killed");
 
     a_status_first :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(jobq_start_valid && jobq_start_slot == s) && slot_status_q[s*8+:8] != ST_OK
+        !(jobq_start_valid && jobq_start_slot == s) && slot_status_q[s*MS_STATUS_W+:MS_STATUS_W] != MS_ST_OK
         |=> $stable(
-        slot_status_q[s*8+:8]
+        slot_status_q[s*MS_STATUS_W+:MS_STATUS_W]
     ))
     else fail("a_status_first");
   end

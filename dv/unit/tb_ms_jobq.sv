@@ -6,6 +6,8 @@ module tb_ms_jobq;
 
   parameter int ITERATIVE = 0;
 
+  `include "ms_defs.vh"
+
   localparam int CYCLE_LIMIT = 3_000_000;
   localparam int ERROR_LIMIT = 20;
   localparam int RINGS = 4;
@@ -85,86 +87,86 @@ module tb_ms_jobq;
   // ==========================================================================
   // Device under test
   // ==========================================================================
-  logic          apb_psel = 1'b0;
-  logic          apb_penable = 1'b0;
-  logic          apb_pwrite = 1'b0;
-  logic [  11:0] apb_paddr = '0;
-  logic [  31:0] apb_pwdata = '0;
-  logic [   3:0] apb_pstrb = '0;
-  wire  [  31:0] apb_prdata;
-  wire           apb_pready;
-  wire           apb_pslverr;
-  wire           irq;
+  logic                               apb_psel = 1'b0;
+  logic                               apb_penable = 1'b0;
+  logic                               apb_pwrite = 1'b0;
+  logic [              MS_APB_AW-1:0] apb_paddr = '0;
+  logic [              MS_APB_DW-1:0] apb_pwdata = '0;
+  logic [              MS_APB_SW-1:0] apb_pstrb = '0;
+  wire  [              MS_APB_DW-1:0] apb_prdata;
+  wire                                apb_pready;
+  wire                                apb_pslverr;
+  wire                                irq;
 
-  wire  [ 159:0] regs_ring_base;
-  wire  [  15:0] regs_ring_size;
-  wire  [ 159:0] regs_ring_cmpl;
-  wire  [  63:0] regs_ring_prod;
-  wire  [   3:0] regs_ring_enable;
-  wire  [  15:0] regs_ring_weight;
-  wire  [   3:0] regs_ring_abort;
-  wire  [  63:0] jobq_ring_fetch;
-  wire  [  63:0] jobq_ring_done;
-  wire  [   3:0] jobq_ring_busy;
-  wire  [   3:0] jobq_ring_aborting;
-  wire  [   3:0] jobq_ring_abort_done;
-  wire  [   3:0] jobq_ring_done_irq;
-  wire           jobq_start_valid;
-  wire  [   1:0] jobq_start_slot;
-  wire  [   1:0] jobq_start_ring;
-  wire  [  15:0] jobq_start_index;
-  wire  [ 511:0] jobq_start_desc;
-  wire  [   7:0] jobq_start_status;
-  wire  [   3:0] jobq_slot_kill;
-  wire  [   3:0] jobq_slot_free;
-  wire           jobq_fetch_err_valid;
-  wire  [   1:0] jobq_fetch_err_ring;
-  wire  [  39:0] jobq_fetch_err_addr;
-  wire  [   1:0] jobq_fetch_err_resp;
-  wire           jobq_cmpl_err_valid;
-  wire  [   1:0] jobq_cmpl_err_slot;
-  wire  [  39:0] jobq_cmpl_err_addr;
-  wire  [   1:0] jobq_cmpl_err_resp;
-  wire  [2047:0] regs_slot_desc;
-  wire  [   3:0] regs_slot_valid;
-  wire  [   3:0] regs_slot_kill;
-  wire  [   7:0] regs_slot_ring;
-  wire  [  63:0] regs_slot_index;
-  wire  [  31:0] regs_slot_status;
-  wire  [ 159:0] regs_slot_err_addr;
-  wire  [   7:0] regs_slot_err_resp;
+  wire  [     MS_RINGS*MS_AXI_AW-1:0] regs_ring_base;
+  wire  [MS_RINGS*MS_RING_SIZE_W-1:0] regs_ring_size;
+  wire  [     MS_RINGS*MS_AXI_AW-1:0] regs_ring_cmpl;
+  wire  [ MS_RINGS*MS_RING_IDX_W-1:0] regs_ring_prod;
+  wire  [               MS_RINGS-1:0] regs_ring_enable;
+  wire  [MS_RINGS*MS_RC_WEIGHT_W-1:0] regs_ring_weight;
+  wire  [               MS_RINGS-1:0] regs_ring_abort;
+  wire  [ MS_RINGS*MS_RING_IDX_W-1:0] jobq_ring_fetch;
+  wire  [ MS_RINGS*MS_RING_IDX_W-1:0] jobq_ring_done;
+  wire  [               MS_RINGS-1:0] jobq_ring_busy;
+  wire  [               MS_RINGS-1:0] jobq_ring_aborting;
+  wire  [               MS_RINGS-1:0] jobq_ring_abort_done;
+  wire  [               MS_RINGS-1:0] jobq_ring_done_irq;
+  wire                                jobq_start_valid;
+  wire  [               MS_TAG_W-1:0] jobq_start_slot;
+  wire  [              MS_RING_W-1:0] jobq_start_ring;
+  wire  [          MS_RING_IDX_W-1:0] jobq_start_index;
+  wire  [              MS_DESC_W-1:0] jobq_start_desc;
+  wire  [            MS_STATUS_W-1:0] jobq_start_status;
+  wire  [               MS_SLOTS-1:0] jobq_slot_kill;
+  wire  [               MS_SLOTS-1:0] jobq_slot_free;
+  wire                                jobq_fetch_err_valid;
+  wire  [              MS_RING_W-1:0] jobq_fetch_err_ring;
+  wire  [              MS_AXI_AW-1:0] jobq_fetch_err_addr;
+  wire  [              MS_RESP_W-1:0] jobq_fetch_err_resp;
+  wire                                jobq_cmpl_err_valid;
+  wire  [               MS_TAG_W-1:0] jobq_cmpl_err_slot;
+  wire  [              MS_AXI_AW-1:0] jobq_cmpl_err_addr;
+  wire  [              MS_RESP_W-1:0] jobq_cmpl_err_resp;
+  wire  [     MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  wire  [               MS_SLOTS-1:0] regs_slot_valid;
+  wire  [               MS_SLOTS-1:0] regs_slot_kill;
+  wire  [     MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
+  wire  [ MS_SLOTS*MS_RING_IDX_W-1:0] regs_slot_index;
+  wire  [   MS_SLOTS*MS_STATUS_W-1:0] regs_slot_status;
+  wire  [     MS_SLOTS*MS_AXI_AW-1:0] regs_slot_err_addr;
+  wire  [     MS_SLOTS*MS_RESP_W-1:0] regs_slot_err_resp;
 
-  wire           jobq_fetch_valid;
-  logic          dma_fetch_ready = 1'b0;
-  wire  [  39:0] jobq_fetch_addr;
-  wire  [   1:0] jobq_fetch_entry;
-  logic          dma_desc_valid = 1'b0;
-  logic [   1:0] dma_desc_entry = '0;
-  logic          dma_desc_beat = 1'b0;
-  logic [ 255:0] dma_desc_data = '0;
-  logic [   1:0] dma_desc_resp = '0;
-  wire           jobq_tile_valid;
-  logic          dma_tile_ready = 1'b0;
-  wire  [  15:0] jobq_tile_info;
-  wire           jobq_cmpl_valid;
-  logic          dma_cmpl_ready = 1'b0;
-  wire  [  39:0] jobq_cmpl_addr;
-  wire  [ 255:0] jobq_cmpl_data;
-  logic          dma_cmpl_done = 1'b0;
-  logic [   1:0] dma_cmpl_resp = '0;
-  logic          dma_end_valid = 1'b0;
-  logic [   1:0] dma_end_tag = '0;
-  logic [  95:0] dma_end_stats = '0;
-  logic [   3:0] dma_wr_busy = '0;
-  logic [   3:0] dma_rd_busy = '0;
-  logic          dma_err_valid = 1'b0;
-  logic [   2:0] dma_err_code = '0;
-  logic [   1:0] dma_err_tag = '0;
-  logic [  39:0] dma_err_addr = '0;
-  logic [   1:0] dma_err_resp = '0;
-  logic          llr_frame_err_valid = 1'b0;
-  logic [   1:0] llr_frame_err_tag = '0;
-  logic [   3:0] llr_apri_busy = '0;
+  wire                                jobq_fetch_valid;
+  logic                               dma_fetch_ready = 1'b0;
+  wire  [              MS_AXI_AW-1:0] jobq_fetch_addr;
+  wire  [          MS_PREFETCH_W-1:0] jobq_fetch_entry;
+  logic                               dma_desc_valid = 1'b0;
+  logic [          MS_PREFETCH_W-1:0] dma_desc_entry = '0;
+  logic                               dma_desc_beat = 1'b0;
+  logic [              MS_AXI_DW-1:0] dma_desc_data = '0;
+  logic [              MS_RESP_W-1:0] dma_desc_resp = '0;
+  wire                                jobq_tile_valid;
+  logic                               dma_tile_ready = 1'b0;
+  wire  [             MS_TINFO_W-1:0] jobq_tile_info;
+  wire                                jobq_cmpl_valid;
+  logic                               dma_cmpl_ready = 1'b0;
+  wire  [              MS_AXI_AW-1:0] jobq_cmpl_addr;
+  wire  [              MS_CMPL_W-1:0] jobq_cmpl_data;
+  logic                               dma_cmpl_done = 1'b0;
+  logic [              MS_RESP_W-1:0] dma_cmpl_resp = '0;
+  logic                               dma_end_valid = 1'b0;
+  logic [               MS_TAG_W-1:0] dma_end_tag = '0;
+  logic [         MS_DMA_STATS_W-1:0] dma_end_stats = '0;
+  logic [               MS_SLOTS-1:0] dma_wr_busy = '0;
+  logic [               MS_SLOTS-1:0] dma_rd_busy = '0;
+  logic                               dma_err_valid = 1'b0;
+  logic [          MS_ERR_CODE_W-1:0] dma_err_code = '0;
+  logic [               MS_TAG_W-1:0] dma_err_tag = '0;
+  logic [              MS_AXI_AW-1:0] dma_err_addr = '0;
+  logic [              MS_RESP_W-1:0] dma_err_resp = '0;
+  logic                               llr_frame_err_valid = 1'b0;
+  logic [               MS_TAG_W-1:0] llr_frame_err_tag = '0;
+  logic [               MS_SLOTS-1:0] llr_apri_busy = '0;
 
   ms_regs #(
       .ITERATIVE(ITERATIVE)
@@ -578,13 +580,13 @@ module tb_ms_jobq;
     longint due;
   } err_t;
 
-  fetch_t fetch_queue  [    $];
-  end_t   end_queue    [    $];
-  err_t   err_queue    [    $];
+  fetch_t fetch_queue   [    $];
+  end_t   end_queue     [    $];
+  err_t   err_queue     [    $];
   longint last_end_due;
-  longint wr_clear_due [SLOTS];
+  longint wr_clear_due  [SLOTS];
   longint apri_clear_due[SLOTS];
-  bit     slot_ended   [SLOTS];
+  bit     slot_ended    [SLOTS];
   bit     race_hold;
   bit     cmpl_auto;
   int     cmpl_key;
@@ -665,9 +667,9 @@ module tb_ms_jobq;
             "FENCE job %0h ran ahead of %0d jobs", k, jobs[k].start_seq - completed));
     end
     if (first) begin
-      slot_ended[slot]   = 1'b0;
-      dma_rd_busy[slot]  = 1'b1;
-      dma_wr_busy[slot]  = 1'b1;
+      slot_ended[slot] = 1'b0;
+      dma_rd_busy[slot] = 1'b1;
+      dma_wr_busy[slot] = 1'b1;
       wr_clear_due[slot] = NEVER;
       apri_clear_due[slot] = NEVER;
       if (ITERATIVE != 0) llr_apri_busy[slot] = 1'b1;
@@ -778,9 +780,9 @@ module tb_ms_jobq;
           automatic int k = start_order[presented];
           automatic int slot = presented % SLOTS;
           jobs[k].present_edge = cycle;
-          check(!dma_wr_busy[slot] && !dma_rd_busy[slot] && !llr_apri_busy[slot] &&
-                jobs[k].last_seen, $sformatf(
-                "record of job %0h presented while it still had traffic", k));
+          check(
+              !dma_wr_busy[slot] && !dma_rd_busy[slot] && !llr_apri_busy[slot] && jobs[k].last_seen,
+              $sformatf("record of job %0h presented while it still had traffic", k));
         end
       end
 
@@ -953,10 +955,10 @@ module tb_ms_jobq;
     race_hold    = 1'b0;
     cmpl_auto    = 1'b1;
     for (int s = 0; s < SLOTS; s++) begin
-      slot_job[s]     = -1;
-      wr_clear_due[s] = NEVER;
+      slot_job[s]       = -1;
+      wr_clear_due[s]   = NEVER;
       apri_clear_due[s] = NEVER;
-      slot_ended[s]   = 1'b1;
+      slot_ended[s]     = 1'b1;
     end
     for (int r = 0; r < RINGS; r++) begin
       ring_base[r]       = 40'h10_0000_0000 + 40'(r) * 40'h0100_0000;

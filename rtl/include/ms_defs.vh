@@ -199,6 +199,40 @@ localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
 localparam [15:0] MS_VERSION    = 16'h0100;
 
 // ----------------------------------------------------------------------------
+// ms_regs and ms_jobq
+// ----------------------------------------------------------------------------
+localparam MS_APB_DW          = 32;
+localparam MS_APB_SW          = 4;
+localparam MS_APB_PROT_W      = 3;
+localparam MS_RESP_W          = 2;
+localparam MS_RING_IDX_W      = 16;
+localparam MS_RING_SIZE_W     = 4;
+localparam MS_STATUS_W        = 8;
+localparam MS_ERR_CODE_W      = 3;
+localparam MS_ERR_COUNT_W     = 16;
+localparam MS_VERSION_W       = 16;
+localparam MS_BUILD_ITERATIVE = 16;
+
+// Register address fields: region, ring window and slot window
+localparam MS_REGION_LSB      = 8;
+localparam MS_REGION_W        = 4;
+localparam MS_RING_OFS_W      = 6;
+localparam MS_SLOT_OFS_W      = 7;
+localparam MS_WORD_OFS_W      = 2;
+localparam MS_DESC_WORD_W     = 4;
+
+// Descriptors are 64-byte aligned and completion records 32-byte aligned
+localparam MS_DESC_ALIGN_W    = 6;
+localparam MS_CMPL_ALIGN_W    = 5;
+localparam MS_CTX_ALIGN_W     = 6;
+localparam MS_DESC_BEATS      = 2;
+
+// Prefetch entries and the descriptor check
+localparam MS_PREFETCH_W      = 2;
+localparam MS_PREFETCH_COUNT_W = 3;
+localparam MS_CHECK_STAGES    = 3;
+
+// ----------------------------------------------------------------------------
 // Arithmetic formats
 // ----------------------------------------------------------------------------
 localparam MS_SAMPLE_W       = 16;
@@ -402,6 +436,12 @@ localparam MS_SQRD_T_LAST       = 13;
 localparam MS_SQRD_T_PAR        = 14;
 localparam MS_SQRD_T_SIGMA_LSB  = 15;
 localparam MS_SQRD_TASK_W       = 37;
+
+// Column index, Q^H store address and record fields of the output
+localparam MS_SQRD_K_W          = 2;
+localparam MS_SQRD_Q_AW         = MS_SC_W + MS_SQRD_K_W;
+localparam MS_SQRD_PERM_W       = 2 * MS_MAX_LAYERS;
+localparam MS_SQRD_NOISE_W      = 32;
 
 // ----------------------------------------------------------------------------
 // ms_sqrd: normalized inputs
