@@ -533,10 +533,10 @@ module ms_regs #(
   wire [MS_RING_W-1:0] dma_err_ring = slot_ring[dma_err_tag];
   wire [MS_RING_W-1:0] frame_err_ring = slot_ring[llr_frame_err_tag];
   wire frame_err = (ITERATIVE != 0) & llr_frame_err_valid;
-  wire [EVENT_W-1:0] err_events = {{(EVENT_W - 1) {1'b0}}, dma_err_valid} +
-                                  {{(EVENT_W - 1) {1'b0}}, frame_err} +
-                                  {{(EVENT_W - 1) {1'b0}}, jobq_fetch_err_valid} +
-                                  {{(EVENT_W - 1) {1'b0}}, jobq_cmpl_err_valid};
+  wire [EVENT_W-1:0] err_events_early = {{(EVENT_W - 1) {1'b0}}, dma_err_valid} +
+                                        {{(EVENT_W - 1) {1'b0}}, frame_err} +
+                                        {{(EVENT_W - 1) {1'b0}}, jobq_fetch_err_valid};
+  wire [EVENT_W-1:0] err_events_late = err_events_early + 1'b1;
   wire err_any = dma_err_valid | frame_err | jobq_fetch_err_valid | jobq_cmpl_err_valid;
 
   reg [CODE_W-1:0] err_new_code;
@@ -574,8 +574,17 @@ module ms_regs #(
 
   wire err_logged = ~wr_err_clear & (err_code_q != MS_ERR_NONE);
   wire [COUNT_W-1:0] err_count_base = wr_err_clear ? {COUNT_W{1'b0}} : err_count_q;
-  wire [COUNT_W:0] err_count_sum = {1'b0, err_count_base} +
-                                   {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events};
+
+  // A completion write error arrives late in the cycle from ms_jobq, so the
+  // count is formed both without and with it, and the error only selects
+  wire [COUNT_W:0] err_count_sum_early = {1'b0, err_count_base} +
+                                         {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_early};
+  wire [COUNT_W:0] err_count_sum_late = {1'b0, err_count_base} +
+                                        {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
+  wire [COUNT_W-1:0] err_count_early = err_count_sum_early[COUNT_W] ? COUNT_MAX :
+                                       err_count_sum_early[COUNT_W-1:0];
+  wire [COUNT_W-1:0] err_count_late = err_count_sum_late[COUNT_W] ? COUNT_MAX :
+                                      err_count_sum_late[COUNT_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -599,7 +608,7 @@ module ms_regs #(
         err_resp_q <= {RESP_W{1'b0}};
         err_addr_q <= {MS_AXI_AW{1'b0}};
       end
-      err_count_q <= err_count_sum[COUNT_W] ? COUNT_MAX : err_count_sum[COUNT_W-1:0];
+      err_count_q <= jobq_cmpl_err_valid ? err_count_late : err_count_early;
     end
   end
 

@@ -58,6 +58,7 @@ module ms_sqrd_pivot #(
   localparam LAYERS = MS_MAX_LAYERS;
   localparam NU_W = MS_SQRD_NU_W;
   localparam SQ_W = 2 * R_W;
+  localparam NU_HALF_W = NU_W / 2;
   localparam ROUNDED_W = W - MS_QR_FRAC + 1;
   localparam [W:0] HALF = 1 << (MS_QR_FRAC - 1);
   localparam [ROUNDED_W-1:0] R_MAX = (1 << (R_W - 1)) - 1;
@@ -175,12 +176,22 @@ module ms_sqrd_pivot #(
   end
 
   // The borrow of the one subtraction decides the clamp, so that the stage
-  // holds a single 32-bit add and no separate compare
+  // holds a single 32-bit add and no separate compare. The upper half is
+  // formed both with and without the borrow of the lower half, so that the
+  // borrow chain stays within the period at the slow corner.
   always @(posedge clk) begin : b_clamp
     integer column;
+    reg [NU_HALF_W:0] low;
+    reg [NU_HALF_W:0] high;
+    reg [NU_HALF_W:0] high_borrow;
     reg [NU_W:0] remainder;
     for (column = 0; column < LAYERS; column = column + 1) begin
-      remainder = {1'b0, pv_nu3_q[column*NU_W+:NU_W]} - {1'b0, pv_sum_q[column*NU_W+:NU_W]};
+      low = {1'b0, pv_nu3_q[column*NU_W+:NU_HALF_W]} - {1'b0, pv_sum_q[column*NU_W+:NU_HALF_W]};
+      high = {1'b0, pv_nu3_q[column*NU_W+NU_HALF_W+:NU_HALF_W]} -
+             {1'b0, pv_sum_q[column*NU_W+NU_HALF_W+:NU_HALF_W]};
+      high_borrow = {1'b0, pv_nu3_q[column*NU_W+NU_HALF_W+:NU_HALF_W]} +
+                    {1'b1, ~pv_sum_q[column*NU_W+NU_HALF_W+:NU_HALF_W]};
+      remainder = {low[NU_HALF_W] ? high_borrow : high, low[NU_HALF_W-1:0]};
       if (remainder[NU_W]) begin
         pv_nu4_q[column*NU_W+:NU_W] <= {NU_W{1'b0}};
       end else begin
