@@ -63,7 +63,8 @@ Unit       Point of test
 =========  ====================================================================
 ms_dma     Before issuing each read or spill burst of the job
 ms_sqrd    When it takes a channel half
-ms_rot     When it takes a tile, and before each vector launch
+ms_rot     When it takes a tile, and before each vector issue, on the flags
+           of the previous cycle
 ms_pack    Before handing each run to the write engine
 =========  ====================================================================
 
@@ -93,7 +94,7 @@ EMPTY          15     Tile carries no data (invalid or aborted job)
 A job that has no tile to run (INVALID, or aborted before its first read)
 sends one tile with EMPTY, KILL and LAST set. A valid job aborted before its
 first read that uses a stream sends one killed tile per RB instead, so that it
-keeps its stream frames (interface specification, section 9).
+keeps its stream frames (interface specification, section 9.1).
 
 3 Internal Interfaces
 =====================
@@ -296,8 +297,11 @@ the filler and the drainer each keep their own part counter, and ms_tile
 asserts that the part a filler writes or a drainer reads is the one it owns.
 
 A part passes to the other side in the cycle after a done pulse, and
-drain_valid shows the next full part in that cycle. The tile switch of ms_rot
-is free of bubbles only because of this. ms_sqrd works up to two tiles ahead
+drain_valid shows the next full part in that cycle. ms_rot takes the record
+of a new vector tile and the N, M and APRIORI of its job from copies
+registered one cycle before its first issue. At full rate the next vector
+tile is shown two cycles before that issue, so the tile switch of ms_rot is
+free of bubbles. ms_sqrd works up to two tiles ahead
 with one fill pointer: it writes every Q^H row and R record of a subcarrier at
 the end of that subcarrier, and it counts rot_dec_drain_done to know how many
 parts are held.
@@ -316,8 +320,10 @@ drain_done             1      Pulse from the drainer: part is free
 3.6 Store Read and Write Ports
 ------------------------------
 
-The store ports have one cycle of read latency. The table lists the ports and
-their owners.
+The store ports have two cycles of read latency. ms_tile registers the read
+data of each port after its half or part select, and the register holds its
+value until the next read of that port. The drain records also leave ms_tile
+from registers. The table lists the ports and their owners.
 
 =====================  =====  ==================================================
 Port                   Width  Use
@@ -353,9 +359,9 @@ tile_r_rd_data         512
 
 ms_rot launches at most one vector every 4 cycles. A launch is a single-cycle
 pulse that carries the whole vector. ms_span answers with 16 leaves a cycle in
-four consecutive cycles, and ms_llr with one LLR vector a cycle after it has
-seen the last leaf group. From launch to ms_pack the latency is fixed and
-nothing stalls.
+four consecutive cycles, and ms_llr with the whole LLR vector in a single-cycle
+pulse. From launch to ms_pack the latencies are fixed (table below) and nothing
+stalls.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -375,7 +381,7 @@ span_leaf_ok           16     Slot below the leaf count
 span_vec_marker        1      Side-band held with each group: tile marker
 span_vec_info          16     Tile record
 span_vec_index         8      Vector in tile
-span_vec_r             512    R record
+span_vec_side          49     R record fields of ms_llr (table below)
 llr_vec_valid          1      Pulse: one LLR vector or tile marker
 llr_vec_marker         1
 llr_vec_info           16
@@ -386,9 +392,23 @@ llr_vec_miss           32     Bit had no counter-hypothesis
 llr_vec_perm           8      Permutation from the R record
 =====================  =====  ==================================================
 
+ms_span keeps the side band of each launch in a 16-entry queue and holds it
+on its outputs for the four groups. Of the R record only the fields that ms_llr
+reads are kept, packed into span_vec_side as listed in the following table.
+
+=====  =====  =====  ==========================================================
+Field  LSB    Bits   Source in the R record (section 5.5)
+=====  =====  =====  ==========================================================
+SIG2   0      20     SIG2
+IMANT  20     11     NOISE field MS_NW_IMANT, mantissa of 1/sigma^2
+IEXP   31     5      NOISE field MS_NW_IEXP, exponent of 1/sigma^2
+EXP    36     5      EXP, block exponent s
+PERM   41     8      PERM
+=====  =====  =====  ==========================================================
+
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
-(markers included), 12 cycles before the launch, and gets one back on each
+(markers included), 14 cycles before the launch, and gets one back on each
 pack_credit pulse. The credit loop must stay within 32 vector times (128
 cycles).
 
@@ -436,21 +456,21 @@ only after its frames.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface
-specification defines (section 9).
+specification defines (section 9.2).
 
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
 
-In the iterative build ms_rot is the source of the spill queue. For a tile of
-a SPILL job that is not killed, it writes the tile's 12 R records as runs of
-2 beats at CTX_BASE + 6144 j + 64 sc, and each vector's y' record as one beat
-at CTX_BASE + 6144 j + 768 + 32 (12 t + sc). The y' records of one symbol
-form one run of 12 beats. The R record of subcarrier sc is queued with the
-vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry for
-every job, SPILL or not, after the job's last spill beat, so that ms_dma can
-pair it with the LLR copy. An issue that would queue a spill run waits until
-the spill buffer of ms_rot has room for it, as a vector waits for an output
-credit.
+In the iterative build ms_rot is the source of the spill queue. For a tile of a
+SPILL job that is not killed, it writes each of the tile's 12 R records as a
+run of 2 beats and each vector's y' record as one beat, at the context
+addresses of the interface specification (section 6.1). The y' records of one
+symbol form one run of 12 beats. The R record of subcarrier sc is queued with
+the vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry
+for every job, SPILL or not, after the job's last spill beat, so that ms_dma
+can pair it with the LLR copy. An issue that would queue a spill run waits
+until the spill buffer of ms_rot has room for it, as a vector waits for an
+output credit.
 
 ms_rot forms the entries at the launch of each vector, from the y' and R
 record that it sends to ms_span. The entries of a tile leave in launch order,
@@ -460,27 +480,27 @@ a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
 part way through still queues the whole runs of the vectors launched before
 the kill, which the write engine drops because the job is killed, but never
 part of a y' run. The spill buffer holds 32 y' records, 8 R records and 8
-entries of runs and job ends. Its room is taken at the issue, 12 cycles before
+entries of runs and job ends. Its room is taken at the issue, 14 cycles before
 the launch, and returned as each record leaves, so while dma_spill_ready stays
 high the buffer never holds back an issue.
 
 On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
 into the decomposition part, one per interval. ms_rot reads no Q^H and takes
 y' from the vector half, where the y' record of vector 12 t + sc is row
-12 t + sc of the eight banks (level l in bank l). The row is read in phase 3
-of the vector's slot together with the R record, so the vector half of a
-reloaded tile is freed in phase 3 of its last slot rather than in phase 1. The
-launch latency does not change.
+12 t + sc of the eight banks (level l in bank l). The row is read in phase 2
+of the vector's slot and kept with the R record read in phase 3, so the vector
+half of a reloaded tile is freed in phase 2 of its last slot rather than in
+phase 1. The launch latency does not change.
 
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
 takes the a-priori stream and unpacks each frame into one 256-bit word per
 vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
 words behind the one-read one-write RAM wrapper, written whole). It learns
 the order of frames from the tile commands that ms_jobq hands to ms_dma.
-Every tile of an APRIORI job that is not EMPTY owns one frame, of 21 N Q
-beats. The first tile of such a job queues the job's frame format, and each
-owning tile adds one to the frames owed to its slot. The queue holds one
-entry per slot.
+Every tile of an APRIORI job that is not EMPTY owns one frame (interface
+specification, section 9.1). The first tile of such a job queues the job's
+frame format, and each owning tile adds one to the frames owed to its slot.
+The queue holds one entry per slot.
 
 A frame is taken in the buffer entry of its sequence number modulo 2, and
 it may start only when the tile two frames back has had its last launch
@@ -591,8 +611,8 @@ lattice scale MS_SCALE_x, which is round(2^16 a) with a the NR normalization
 (1/sqrt 2, 1/sqrt 10, 1/sqrt 42, 1/sqrt 170). Constellation points are handled
 as odd integers x on each axis, so a·x is the unit-energy symbol.
 
-For one subcarrier, with H entries h (16-bit I and Q) and the RB's noise word
-(sigma in UQ12.4, field MS_NW_SIGMA):
+For one subcarrier, with H entries h (16-bit I and Q) and sigma the field
+MS_NW_SIGMA of the RB's noise word (interface specification, section 6.1):
 
 * p = h·A for every real and imaginary part of every H entry, and
   ps = (sigma·A) >> 4.
@@ -641,12 +661,13 @@ Steps. For k = 0 to N - 1:
    entries in every other unprocessed column and in every Q column. The entry
    in column c_k becomes real and non-negative.
 4. Tree. While the list has more than one row, it is cut into pairs (A, B) from
-   the front. When the list is odd, its last row has no partner. For each pair one CORDIC operation has the
-   vectoring pair (A[c_k].re, B[c_k].re) and the rotation pairs
-   (A[j].re, B[j].re) and (A[j].im, B[j].im) for every other unprocessed column
-   and every Q column. The x outputs update A and the y outputs update B.
-   B is now a remainder row (its entry in c_k is zero). The next list is the
-   updated A rows in pair order followed by the unpaired row, if any.
+   the front. When the list is odd, its last row has no partner. For each pair
+   one CORDIC operation has the vectoring pair (A[c_k].re, B[c_k].re) and the
+   rotation pairs (A[j].re, B[j].re) and (A[j].im, B[j].im) for every other
+   unprocessed column and every Q column. The x outputs update A and the y
+   outputs update B. B is now a remainder row (its entry in c_k is zero). The
+   next list is the updated A rows in pair order followed by the unpaired row,
+   if any.
 5. Output. The survivor is row k of R and of Q^H. r_kk is its c_k entry and
    r_kj (j > k) its entry in column c_j, rounded to 16 bits as
    sat_16(rnd(v, 4)). Q^H[k][m] is its Q entry m rounded the same way (Q1.14).
@@ -662,7 +683,8 @@ the work in any way that gives these integers.
 ---------------
 
 For each diagonal entry r (16 bits, non-negative): rf = max(r, 16). lz is the
-number of leading zeros of rf as a 16-bit value (0 to 11), and d = rf << lz.
+number of leading zeros of rf as a 16-bit value (1 to 11, as r is at most
+2^15 - 1), and d = rf << lz.
 The seed is T[i] with i = d[14:9] and T[i] = round(2^24 / (2^15 + 512 i + 256)),
 which runs from 508 down to 257. Then
 
@@ -677,21 +699,23 @@ bits.
 5.5 R Record
 ------------
 
-One R record of 512 bits describes one subcarrier. The fields are listed in the
-following table, at the bit positions of ms_defs.vh.
+One R record of 512 bits describes one subcarrier. Its fields are listed in
+the following table (names MS_RR_<field>_LSB in ms_defs.vh).
 
-==========  =====  ============================================================
-Field       Bits   Content
-==========  =====  ============================================================
-DIAG        64     r_kk for k = 0 to 3, 16 bits each
-OFF         192    r_01, r_02, r_03, r_12, r_13, r_23, I in 15:0, Q in 31:16
-RECIP       64     recip_k, 16 bits each
-LZ          16     lz_k, 4 bits each
-PERM        8      perm_k, 2 bits each
-EXP         5      Block exponent s
-SIG2        20     rnd(sn·sn, 6), sigma^2 in distance units with 4 fraction bits
-NOISE       32     The RB's noise word as read
-==========  =====  ============================================================
+==========  =====  =====  =====================================================
+Field       LSB    Bits   Content
+==========  =====  =====  =====================================================
+DIAG        0      64     r_kk at 16 k, k = 0 to 3
+OFF         64     192    r_01, r_02, r_03, r_12, r_13, r_23 in that order,
+                          32 bits each with I in 15:0 and Q in 31:16
+RECIP       256    64     recip_k at 16 k
+LZ          320    16     lz_k at 4 k
+PERM        336    8      perm_k at 2 k
+EXP         344    5      Block exponent s
+SIG2        352    20     rnd(sn·sn, 6), sigma^2 in distance units with 4
+                          fraction bits
+NOISE       384    32     The RB's noise word as read
+==========  =====  =====  =====================================================
 
 Entries for layers at or above N are zero. All other bits are zero.
 
@@ -702,7 +726,9 @@ For layer k below N, acc_k = sum over m < M of Q^H[k][m]·y_m as a complex
 product of 16-bit parts. Then y'_k = sat_20(rnd(acc_k, s - 2)) when s >= 2 and
 sat_20(acc_k << (2 - s)) otherwise, separately for the real and imaginary
 parts. Real level 2k + 1 takes Re y'_k and level 2k takes Im y'_k. Levels at or
-above 2N are zero. On a reloaded tile the levels come from the y' record.
+above 2N are zero. On a reloaded tile level l is bits 19:0 of word l of the
+y' record (interface specification, section 6.2), and bits 31:20 are
+ignored.
 
 5.7 Real-Valued Search
 ----------------------
@@ -757,20 +783,22 @@ for P = 16.
 
 Metric. nx = sum of x^2 over the 2N levels, bias = min(2^20 - 1, rnd(SIG2·nx,
 4)) and metric = dist - bias (21-bit signed). In the iterative build the
-a-priori term is added to the metric of every leaf: for each bit with value 1
-in the leaf, La·SIG2·INVA2 >> 6 (La the 8-bit a-priori LLR in Q5.2), saturated
-to the metric width.
+a-priori term is added to the metric of every leaf. Each bit of position k
+that has value 1 in the leaf contributes sat_21((La·SIG2·INVA2) >> 6), where La
+is the 8-bit a-priori LLR of that bit of codeword layer perm[k] and INVA2 is
+1/a^2 (MS_INVA2_x, 2, 10, 42 or 170). The metric then becomes
+sat_21(metric + c), with c the sum of the contributions of the leaf.
 
 Minima. For every bit and each value v, min_v is the smallest metric over the
 valid leaves whose bit equals v. Slot 0 is always valid, so at least one value
 is present.
 
-A-posteriori. With the noise word's mantissa mi = 2048 + field MS_NW_IMANT and
-exponent ei = field MS_NW_IEXP (1/sigma^2 = mi·2^-(ei + 8) in sample units),
-the shift is sh = ei + 28 - 2 s and the product is p = (min_1 - min_0)·mi. Then
-Ld = sat_16(rnd(p, sh)) for sh >= 0 and sat_16(p << -sh) otherwise. If one
-value is missing, Ld = +clip when only 0 is present and -clip when only 1 is.
-Positive LLRs favour bit 0.
+A-posteriori. With the mantissa mi = 2048 + field MS_NW_IMANT and the exponent
+ei = field MS_NW_IEXP of 1/sigma^2 in the noise word (interface specification,
+section 6.1), the shift is sh = ei + 28 - 2 s and the product is
+p = (min_1 - min_0)·mi. Then Ld = sat_16(rnd(p, sh)) for sh >= 0 and
+sat_16(p << -sh) otherwise. If one value is missing, Ld = +clip when only 0 is
+present and -clip when only 1 is.
 
 Extrinsic. Le = Ld - La (La = 0 in the uplink build), limited to
 [-clip, clip] and then to 8 bits. The clip flag is set when the limit changed
@@ -779,9 +807,10 @@ the value, and the miss flag when the bit had no counter-hypothesis.
 5.9 Statistics
 --------------
 
-The completion record counts the job's vectors whose LLRs were written, the
-LLRs whose clip flag was set and the LLRs whose miss flag was set, over written
-vectors only.
+CLIPPED in the completion record counts the LLRs whose clip flag (section 5.8)
+is set, and MISSING those whose miss flag is set, over the N Q LLRs of every
+vector that VECTORS counts. Which vectors VECTORS counts is given in the
+interface specification (sections 5.3, 8.1 and 9.2).
 
 6 Budgets
 =========
@@ -804,8 +833,8 @@ about 12 subcarriers are in flight.
 Both CORDIC arrays have a latency of 19 cycles. The phase array (12 lanes)
 takes one row per cycle and the Givens array (23 lanes) one row pair per cycle.
 Every step uses the arrays at the cycles in the following table, counted from
-the start of its window, and no two of these cycles are equal modulo 12. No
-operation ever waits for an array, and operations beyond the M of the
+the start of its window. No two cycles of one array are equal modulo 12, so
+no operation ever waits for an array. Operations beyond the M of the
 subcarrier are left idle.
 
 =================  =============  ====================  ==========================
@@ -830,6 +859,9 @@ intervals after its step 0. The writes of two tiles therefore never overlap,
 and the part of a tile is free before its first write. Killed and EMPTY tiles
 take one interval, and RELOAD tiles one interval per subcarrier.
 
-The latency L from the first channel read of a subcarrier to its R record is
-561 cycles, so 11·48 + L = 1089 cycles, within the 1344 that three parts hide.
+The first channel read of a subcarrier is issued at its admission offset,
+with the kind and base being admitted, so that the registered read data
+arrives at the offsets the schedule uses. The latency L from the first channel
+read of a subcarrier to its R record is 562 cycles, so 11·48 + L = 1090
+cycles, within the 1344 that three parts hide.
 The unit testbench measures an interval of 48.0 cycles and this latency.

@@ -30,13 +30,15 @@ ms_tb_cpu_if.sv             APB4 and interrupt signals
 ms_tb_port_checker.sv       Protocol assertions bound to the top of the build
 ms_tb_decoder.sv            Decoder model on the streams (iterative build)
 tb_iter_tests.svh           Test sequences of the iterative build
+tb_exokay.svh               EXOKAY responses on every kind of burst
+tb_torn_runs.svh            APRIORI jobs killed on a starved a-priori stream
 ms_tb_pkg.sv                Verdict counters and the classes below
 ms_tb_memory.svh            Sparse byte memory, error marks, write log
 ms_tb_apb.svh               APB4 master driver
 ms_tb_software.svh          Driver software: rings, doorbells, completions
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
-ms_tb_frames.svh            A-priori frame plan and extrinsic comparison
+ms_tb_frames.svh            A-priori frame plan, extrinsic frames and their counts
 tb_decoder.sv               Self-test of the decoder model and frame check
 ms_tb_case.svh              Case generation and loading
 ms_tb_job.svh               One job and its descriptor fields
@@ -61,6 +63,10 @@ same way. Gates are set and removed between clock edges, so a sequence can
 place a read return or a write response on a cycle of its choice. A data gate
 on a write burst's address holds WREADY low while that burst is next to take
 data, so its W beats and every later burst wait.
+
+A beat can also be marked for EXOKAY. A read returns it with the beat's data,
+and a write burst that holds it and no injected error writes its data and gets
+EXOKAY as its response.
 
 Every accepted burst is checked against the interface specification: INCR,
 size 5, 32-byte aligned, at most 16 beats, no 4 KB crossing, AxCACHE 0011 and
@@ -164,9 +170,8 @@ run that met an injected write error response, or shares a beat with such a
 burst, may be counted or not, but only as a whole run. A job that failed a
 framing check takes its counts from the model's run of it, which stops at
 the failed frame, and no run it wrote may hold a vector beyond that point.
-A job that sends its LLRs on the extrinsic stream is only held to the
-model's counts as upper bounds, because memory does not show which of its
-runs were sent.
+A STREAM_OUT job writes no LLR to memory, so a failed one is held to the
+vectors that its extrinsic frames carry instead (section 2.12).
 
 At the end of the test every byte the block wrote is compared with the
 model's LLR bytes. Every LLR byte of an OK job must have been written, and a
@@ -235,8 +240,13 @@ check and none failed. Every failed check calls $error, and the thirtieth
 stops the run with TEST FAILED. The assertions of the unit checkers report
 through the simulator's exit code, which the test flow also requires to be
 zero. A cycle watchdog (``+watchdog``) ends a hung
-run with $fatal. The bound port checker asserts the reset behaviour of
-section 3 of the interface specification and the AXI4 handshake and burst
+run with $fatal. Assertions in the top check the reset behaviour of section 3
+of the interface specification: every output of that section low from the
+second edge with rst_n low until the synchronized release (a_quiet_in_reset,
+a_quiet_at_release, a_streams_quiet_in_reset) and rready high from the
+third edge after it (a_rready_high). axi_bready and axi_rready were added to
+a_quiet_at_release later, and with that part reversed the assertion failed
+in top_reset. The bound port checker asserts the AXI4 handshake and burst
 rules. The launch monitor observes one internal net, the vector launch pulse
 of ms_rot (``rot_vec_valid`` with ``rot_vec_marker``), and only the
 throughput test uses it.
@@ -254,8 +264,9 @@ test           run          Sequence: run, throughput, apb, reset,
                             reset_points, fetch_error, abort,
                             cmpl_error, backpressure, concurrent,
                             read_hold, races, wrr, cmpl_last,
-                            fence, stats, err_clear, wrr_change or
-                            apb_reset
+                            fence, stats, err_clear, wrr_change,
+                            apb_reset or exokay, and in the iterative
+                            build those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -367,12 +378,15 @@ top_wrr_change        wrr_change    Work arriving mid-round and weight
                                     changes between two grants (section 2.9)
 top_apb_reset         apb_reset     Reset inside the setup and access phases
                                     of APB accesses (section 2.10)
+top_exokay            exokay        EXOKAY on descriptor fetches, tile reads,
+                                    LLR writes and a completion record
+                                    (section 2.13)
 ====================  ============  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
-``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``
-and ``apb_reset`` test also checks at the end that FETCH and DONE of every ring
-equal PROD, that no ring is busy, that the error log holds exactly the
+``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``,
+``apb_reset`` and ``exokay`` test also checks at the end that FETCH and DONE of
+every ring equal PROD, that no ring is busy, that the error log holds exactly the
 injected errors, and that IRQ_STATUS and irq
 are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
@@ -548,8 +562,9 @@ has not been checked against the macros' own timing views.
 ---------------
 
 top_wrr reads the grant order from the descriptor fetches at the AR port,
-which leave in grant order (interface specification, section 8.1). For each weight setting the test posts every job of the setting at
-once and counts the fetches of each ring. The check window opens 10 cycles
+which leave in grant order (interface specification, section 8.1). For each
+weight setting the test posts every job of the setting at once and counts
+the fetches of each ring. The check window opens 10 cycles
 after the last PROD write and closes with the fetch that takes a ring's last
 posted job, so every ring in it has work. In the window the runs of grants
 must follow ring order 0, 1, 2, 3 over the rings that are enabled and have
@@ -877,7 +892,9 @@ plusarg.
 The decoder offers a-priori beats from a frame plan and takes extrinsic
 beats, each with TVALID or TREADY drawn per cycle. It is reset with the
 block, drops what it was offering, and offers a beat and TREADY in the first
-cycle after the release. For each valid job with APRIORI the sequence plans
+cycle after the release. With skip_reset set by a sequence it is not reset
+and keeps its beat, its plan and its TREADY through a reset of the block
+(iter_reset_alone). For each valid job with APRIORI the sequence plans
 one frame per RB of 21 N Q beats with random LLRs (mostly small values, with
 -128, 127 and zero drawn often). A frame can also be planned short (TLAST
 early) or long (TLAST missing, then extra beats up to a TLAST). Every beat
@@ -897,6 +914,40 @@ of a job that completed OK must be written. At the end, every planned
 a-priori beat must have been taken and used by a job, and no extrinsic beat
 may be missing or left over.
 
+The counts of a failed STREAM_OUT job are checked once all its extrinsic
+beats have arrived. A vector of the job was sent with its own LLRs when the
+model ran it and every byte at the port equals the model's, and with zeros
+when every byte is zero. The vectors with their own LLRs must be the first K
+of the job in stream order and every later vector must be zeros (interface
+specification, section 9.2). VECTORS, CLIPPED and MISSING must equal K and
+the model's clip and miss counts summed over those K vectors. A vector whose
+model LLRs are all zero is both, so K can lie in a range, and the record
+must fit one K in it. The model's run is the one with the job's read errors,
+or the one that stops at the failed frame, so a vector of a tile with a read
+error, or one whose a-priori LLRs never arrived, is never counted. The
+values of K at the seeds of the suite are listed in the following table.
+
+==========================  ====  ==========================  ============
+Test                        Job   Failure                     K / vectors
+==========================  ====  ==========================  ============
+iter_frames_killed          0     SLVERR on y of tile 1       0 / 504
+iter_frames_killed          2     Abort in tile 1             190 / 672
+iter_frames_killed          3     Abort before its first      0 / 504
+                                  read
+iter_tlast_early            0     Early TLAST in tile 1       0 / 504
+iter_tlast_early            4     TLAST on the first beat     0 / 168
+iter_reload_read_error      3     SLVERR on a y' record of    0 / 504
+                                  tile 1
+iter_stream_counts          0     SLVERR on y of tile 3       368 / 672
+iter_stream_counts          1     DECERR on y of tile 2       214 / 672
+iter_stream_counts          2     SLVERR on noise of tile 2   0 / 504
+iter_stream_counts          3     DECERR on y of tile 1       0 / 504
+iter_stream_counts_framing  0     Early TLAST in tile 1       253 / 504
+iter_stream_counts_framing  2     TLAST missing in tile 1     334 / 336
+iter_stream_counts_framing  3     Early TLAST in tile 1       253 / 336
+iter_reset_alone            3, 4  Rest of an old frame        0 / 336
+==========================  ====  ==========================  ============
+
 The plusargs of the decoder are listed in the following table.
 
 =============  ===========  ===================================================
@@ -911,78 +962,200 @@ extr_gap       1500         Longest gap between those stalls
 
 The iterative tests are listed in the following table.
 
-======================  =================  =====================================
-Test                    Sequence           Content
-======================  =================  =====================================
-decoder_model           (own top)          The decoder model against a stream
-                                           sink and source driven from the
-                                           model, 25 jobs with planted faults
-                                           (a changed LLR, zeros where they may
-                                           and may not stand, a moved TLAST):
-                                           every fault counted once
-iter_sweep_n1 to n4     run                The cases of top_sweep_n1 to n4, no
-                                           stream flags
-iter_spill_reload       spill_reload       Three SPILL jobs, the W data of the
-                                           last spill burst held for 3,000
-                                           cycles, then four FENCE RELOAD jobs
-                                           posted during the hold: no record of
-                                           the spill and no context read until
-                                           the release, context image and every
-                                           LLR bit-exact, and a reload with the
-                                           spill's search equal to the spill
-iter_decoder_stalls     iter_run           153 shuffled jobs over every N, M
-                                           and modulation with APRIORI,
-                                           STREAM_OUT or both, spanning vectors
-                                           up to 64 leaves, TVALID 45% and
-                                           TREADY 40%
-iter_tlast_early        tlast_early        A frame with TLAST in mid-frame, one
-                                           with TLAST missing, one with TLAST
-                                           on its first beat, each followed by
-                                           a bit-exact job: FRAMING_ERROR,
-                                           framing errors in the log, frames
-                                           counted
-iter_frames_killed      frames_killed      SLVERR on y and DECERR on noise in
-                                           stream jobs, an abort in the middle
-                                           of a stream job with a FENCE stream
-                                           job behind it, then bit-exact stream
-                                           jobs: one frame per RB on each
-                                           stream for every valid job
-iter_stream_ring        stream_ring        Stream jobs on rings 1 to 3 with
-                                           nothing offered on the a-priori
-                                           stream complete INVALID, then mixed
-                                           with ring 0 stream jobs
-iter_throughput         iter_throughput    A 24-RB SPILL pass and a 24-RB
-                                           RELOAD, APRIORI and STREAM_OUT pass,
-                                           N = 4, M = 8, 256-QAM, 64 leaves,
-                                           200-cycle reads, decoder never
-                                           stalls: no launch interval above 4
-                                           cycles in either pass
-iter_reload_read_error  iter_faults        SLVERR on a y' record and DECERR on
-                                           an R record of RELOAD jobs, then
-                                           clean reloads
-iter_spill_write_error  iter_faults        SLVERR on a spill burst, then a
-                                           clean spill and its reload
-iter_backpressure       iter_backpressure  TREADY held low for 4,000 cycles at a
-                                           time with AW, W and B held off as
-                                           in top_backpressure, stream, spill
-                                           and uplink jobs on two rings
-iter_reset              iter_reset         Random start state, two resets in the
-                                           middle of a frame on both streams,
-                                           each followed by a beat and TREADY
-                                           in the first cycle and a bit-exact
-                                           stream job
-iter_modulation         iter_run           Back-to-back stream jobs with the
-                                           modulation and N changing
-iter_err_clear          err_clear          Read, write and framing errors swept
-                                           across an ERR_CLEAR write (section
-                                           2.8)
-======================  =================  =====================================
+==========================  =================  =====================================
+Test                        Sequence           Content
+==========================  =================  =====================================
+decoder_model               (own top)          The decoder model against a stream
+                                               sink and source driven from the
+                                               model, 25 jobs with planted faults
+                                               (a changed LLR, zeros where they may
+                                               and may not stand, a moved TLAST):
+                                               every fault counted once
+iter_sweep_n1 to n4         run                The cases of top_sweep_n1 to n4, no
+                                               stream flags
+iter_spill_reload           spill_reload       Three SPILL jobs, the W data of the
+                                               last spill burst held for 3,000
+                                               cycles, then four FENCE RELOAD jobs
+                                               posted during the hold: no record of
+                                               the spill and no context read until
+                                               the release, context image and every
+                                               LLR bit-exact, and a reload with the
+                                               spill's search equal to the spill
+iter_decoder_stalls         iter_run           153 shuffled jobs over every N, M
+                                               and modulation with APRIORI,
+                                               STREAM_OUT or both, spanning vectors
+                                               up to 64 leaves, TVALID 45% and
+                                               TREADY 40%
+iter_tlast_early            tlast_early        A frame with TLAST in mid-frame, one
+                                               with TLAST missing, one with TLAST
+                                               on its first beat, each followed by
+                                               a bit-exact job: FRAMING_ERROR,
+                                               framing errors in the log, frames
+                                               counted
+iter_frames_killed          frames_killed      SLVERR on y and DECERR on noise in
+                                               stream jobs, an abort in the middle
+                                               of a stream job with a FENCE stream
+                                               job behind it, then bit-exact stream
+                                               jobs: one frame per RB on each
+                                               stream for every valid job
+iter_stream_ring            stream_ring        Stream jobs on rings 1 to 3 with
+                                               nothing offered on the a-priori
+                                               stream complete INVALID, then mixed
+                                               with ring 0 stream jobs
+iter_throughput             iter_throughput    A 24-RB SPILL pass and a 24-RB
+                                               RELOAD, APRIORI and STREAM_OUT pass,
+                                               N = 4, M = 8, 256-QAM, 64 leaves,
+                                               200-cycle reads, decoder never
+                                               stalls: no launch interval above 4
+                                               cycles in either pass
+iter_reload_read_error      iter_faults        SLVERR on a y' record and DECERR on
+                                               an R record of RELOAD jobs, then
+                                               clean reloads
+iter_spill_write_error      iter_faults        SLVERR on a spill burst, then a
+                                               clean spill and its reload
+iter_backpressure           iter_backpressure  TREADY held low for 4,000 cycles at a
+                                               time with AW, W and B held off as
+                                               in top_backpressure, stream, spill
+                                               and uplink jobs on two rings
+iter_reset                  iter_reset         Random start state, two resets in the
+                                               middle of a frame on both streams,
+                                               each followed by a beat and TREADY
+                                               in the first cycle and a bit-exact
+                                               stream job
+iter_modulation             iter_run           Back-to-back stream jobs with the
+                                               modulation and N changing
+iter_err_clear              err_clear          Read, write and framing errors swept
+                                               across an ERR_CLEAR write (section
+                                               2.8)
+iter_reset_alone            iter_reset_alone   Three resets of the block alone with
+                                               the decoder running in the middle
+                                               of a frame on both streams, then
+                                               stream jobs (see below)
+iter_stream_counts          iter_run           Read errors on the later tiles of
+                                               STREAM_OUT jobs, so that some
+                                               vectors were sent, then a bit-exact
+                                               job
+iter_stream_counts_framing  tlast_early        Early and missing TLAST in the
+                                               second frame of stream jobs, with a
+                                               beat offered in 10% of cycles, so
+                                               the first tile is sent
+iter_torn_abort             torn_runs          APRIORI jobs aborted while their
+                                               a-priori stream is starved inside
+                                               an LLR run (section 2.13)
+iter_torn_read_error        torn_runs          The same with a read error on tile 1
+                                               instead of the abort
+==========================  =================  =====================================
+
+iter_reset_alone checks what section 9.4 of the interface specification
+states for a reset of the block alone. Each round posts a job with both
+streams, waits until both streams are three or more beats into a frame and
+holds rst_n low for 5 cycles, with skip_reset set in the decoder. The rest
+of the a-priori frame is shorter than the frame of the job that takes it in
+the first round, longer in the second and of the same length in the third.
+For the third round the decoder offers a beat only while the beats taken
+and offered leave that length, and the reset comes once it has stopped. The
+round then requires that:
+
+* the extrinsic frame at the reset holds some of its beats and no TLAST;
+* in the first cycle after the release a read of ID starts and returns the
+  ID, while the decoder offers the rest of its frame with TREADY high;
+* apri_tready and extr_tvalid stay low for 2,000 cycles with no job;
+* a STREAM_OUT job without APRIORI completes OK and bit-exact while
+  apri_tready stays low;
+* the next APRIORI job fails with FRAMING_ERROR and the log holds one
+  framing error, or in the third round the job completes OK with the log
+  empty, and the block takes exactly the rest and the job's later frames;
+* a clean job with both streams then completes OK and bit-exact.
+
+The model reads the beats that the block took, so the record and the
+extrinsic beats of the job that took the rest are compared with it as in
+any other test. With seed 133 the first reset left 164 of 168 a-priori beats
+against a next frame of 504 and cut the extrinsic frame after 162 beats, the
+second left 308 of 672 against 42 and cut it after 4, and the third left 168
+of 252 against 168 and cut it after 3.
 
 Outside the suite, iter_spill_reload, iter_decoder_stalls, iter_tlast_early,
 iter_frames_killed, iter_stream_ring, iter_reload_read_error,
 iter_backpressure and iter_reset each passed once more on seeds 221 to 234.
 Every check of these tests was also run once with its expectation reversed,
 and each then failed.
+
+The checks added later were shown to fail in the same way, in a copy of the
+testbench outside the repository with the error limit raised, in one run of
+iter_frames_killed, iter_stream_counts_framing and iter_reset_alone. They
+are the three checks of the counts of a failed STREAM_OUT job (the vectors
+with their own LLRs come first, the record fits them, and no such job is
+left unchecked at the end) and the twelve checks of iter_reset_alone. Each
+of the 15 reversed checks reported failures, for every failed STREAM_OUT job
+and in every round.
+
+2.13 Killed APRIORI Jobs and EXOKAY
+-----------------------------------
+
+iter_torn_abort and iter_torn_read_error check the rule of section 8.1 of the
+interface specification that an LLR run is written whole or not at all and
+counted as written, for APRIORI jobs without STREAM_OUT whose a-priori stream
+runs dry inside a run. Each try plans the job's frames but hands the decoder
+model only the beats up to a chosen vector, so the block asks for a-priori
+beats (apri_tready high) and gets none. The job's LLR area is filled with a
+pattern before it is posted, which the memory does not count as written. Once
+the runs before the stopped run are in memory, the job is killed after a
+delay swept from 0 to 400 cycles, by an abort of ring 0 or by opening a read
+gate on a y beat of tile 1 that returns SLVERR or DECERR. The rest of the
+frames is offered 200 cycles later, because a killed job still takes its
+frames (section 9.1). The jobs cover every N and modulation, M from 1 to 8
+and 1 or 2 RBs, so runs hold 24 to 384 bytes. Each try requires that:
+
+* the record reads ABORTED or READ_ERROR, and ABORT_DONE[0] follows an abort;
+* every run is either written whole and equal to the model, or untouched and
+  still holding the pattern;
+* VECTORS, CLIPPED and MISSING equal the model's counts summed over the whole
+  runs;
+* a clean APRIORI job posted next completes OK and bit-exact.
+
+A kill counts as starved when the block asked for a beat and got none both at
+the kill and 8 cycles later. It counts as inside a run when, in addition, the
+runs before the stopped run were written, none of the stopped run was, and at
+least one of its vectors had received its a-priori LLRs. Every kill must be
+starved and at least half must be inside a run. The results are listed in the
+following table, where Torn counts the tries that left a run written in part.
+
+=====================  ====  =====  =======  ======  ====  ======
+Test                   Seed  Tries  Starved  Inside  Torn  Cycles
+=====================  ====  =====  =======  ======  ====  ======
+iter_torn_abort        136   10     10       9       9     45,374
+iter_torn_read_error   137   6      6        4       3     26,394
+=====================  ====  =====  =======  ======  ====  ======
+
+In every torn run the block wrote exactly the vectors of the stopped run
+whose a-priori LLRs had arrived, each equal to the model, and counted them
+in VECTORS. Tries that stopped on a run boundary wrote no part of a run. Both
+tests are known issues.
+
+top_exokay answers chosen beats with EXOKAY (section 1.2). The block makes no
+exclusive access, so EXOKAY can only come from a faulty interconnect, and
+because section 7 of the interface specification counts only SLVERR and
+DECERR as errors, the test holds EXOKAY to mean OKAY: the data is used or
+written, nothing is logged, no job is killed and no ring halts. One kind at a
+time, it marks beat 1 and then beat 0 of a descriptor fetch, an H, a y and a
+noise beat of a 2-RB job, the first and the last LLR write burst of a job,
+and a completion record with IRQ set. After each kind the ring must read
+enabled and not halted, HALTED must be clear and every job must have
+completed within 12,000 cycles. A ring that halted anyway is enabled again
+with the marks removed, so the later kinds are still tried. At the end
+every mark must have been answered with EXOKAY, every job must be OK and
+bit-exact, and the error log must be empty. With seed 45 the tile reads and
+LLR writes were taken as OKAY. Either beat of a descriptor fetch halted
+ring 0 with a descriptor fetch error of response 1 in the log, and the
+completion record halted ring 1 with a completion write error, held DONE on
+the record and raised no DONE[1]. The test is a known issue.
+
+Each of the 14 checks of the three sequences was shown to fail with its
+expectation reversed, in a copy of the testbench outside the repository
+with the error limit raised, in one run of the three tests. The checks that
+fail on the design as it stands (whole or untouched runs, the counts, and
+the ring state after EXOKAY) also failed reversed, on the tries and kinds
+where the design meets the rule.
 
 3 Test Plan
 ===========
@@ -1015,7 +1188,9 @@ Abort with 32 reads in flight                  top_abort
 Zero column, N = M = 1 QPSK, eps beyond the    top_corners, top_stats
 edge, bit with no counter-hypothesis
 VECTORS, CLIPPED and MISSING of every job,     Scoreboard in every test,
-killed jobs included                           top_stats
+killed jobs included                           top_stats, iter_frames_killed,
+                                               iter_stream_counts,
+                                               iter_stream_counts_framing
 Modulation changing between back-to-back jobs  top_b2b_rings, sweeps,
                                                iter_modulation
 Second pass from spilled context bit-exact     iter_spill_reload,
@@ -1028,7 +1203,10 @@ jobs, a-priori framing errors                  iter_tlast_early,
 One vector every 4 cycles in both passes of    iter_throughput
 the iterative build
 Reset in mid-traffic, access in the first      top_reset, top_reset_points,
-cycle after reset, random initial state        top_apb_reset
+cycle after reset, random initial state        top_apb_reset, iter_reset
+Reset of the block alone with the decoder in   iter_reset_alone
+the middle of a frame, access in the first
+cycle after it
 Reset inside an APB setup or access phase      top_apb_reset
 Registers and their access rules               top_apb
 Descriptor fetch error with younger            top_fetch_error
@@ -1053,6 +1231,11 @@ Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
 Weighted round robin                           jobq_uplink, top_wrr
 Work arriving mid-round, weight change         top_wrr_change
 between two grants
+An LLR run written whole or not at all, and    iter_torn_abort,
+counted as written, when an APRIORI job is     iter_torn_read_error
+killed while its a-priori stream is starved
+EXOKAY taken as OKAY on descriptor fetches,    top_exokay
+tile reads, LLR writes and completion records
 =============================================  ================================
 
 3.2 Cover Points
@@ -1214,12 +1397,10 @@ The rule that an error wins over an abort in the same cycle holds at the
 slot status inside the block and cannot be checked at the ports, where the
 order is free within 8 cycles. top_concurrent takes a job as completed for
 FENCE once its record is written, and top_fence checks the record's write
-response. The exact counts of a killed STREAM_OUT job are not checked
-(section 1.4).
+response.
 
-The iterative tests of section 2.12 assume that the decoder is reset with the
-block, as the specification requires, so a reset of the block alone with the
-decoder still in a frame is not tried.
+The rule that apri_tready stays low while no frame is owed is checked only
+after a reset of the block alone (iter_reset_alone).
 
 4 Reference Model
 =================
@@ -1781,7 +1962,9 @@ register on the spill queue output of ms_rot_spill.v. The CI run of
 seconds, gave 2,832 of 2,833 lines and 1,299 of 1,302 branches of the uplink
 RTL, 3,240 of 3,241 lines and 1,513 of 1,516
 branches of the iterative RTL, the same three points never reached, and 33
-of 33 cover properties.
+of 33 cover properties. iter_reset_alone, iter_stream_counts and
+iter_stream_counts_framing were added after both runs and are not in their
+figures.
 
 The uplink figures per unit are listed in the following table.
 

@@ -56,6 +56,19 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 export HOLD_SLACK_MARGIN = 25
 
 # ----------------------------------------------------------------------------
+# Per-unit settings
+# ----------------------------------------------------------------------------
+# The a-priori input holds 24 fakeregfile_64x64 macros (5,617 um^2) beside
+# about 1,550 um^2 of cells. Its core is sized from the macros, each with
+# its halo, plus twice the cell area. A die of 130 um left a clock tree
+# deep enough that the outputs missed hold at BC.
+ifeq ($(MS_UNIT),ms_llr_apri_in)
+  export CORE_UTILIZATION =
+  export DIE_AREA         = 0 0 120 120
+  export CORE_AREA        = 2 2 118 118
+endif
+
+# ----------------------------------------------------------------------------
 # Reports
 # ----------------------------------------------------------------------------
 export POST_FINAL_REPORT_TCL = $(abspath $(MS_SYN_DIR)signoff.tcl)

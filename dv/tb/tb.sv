@@ -254,7 +254,8 @@ module tb;
 
   a_quiet_at_release :
   assert property (@(posedge clk) rst_n && release_edges <= 1 |->
-    !(cpu.pready || axi_awvalid || axi_wvalid || axi_arvalid || cpu.irq))
+    !(cpu.pready || axi_awvalid || axi_wvalid || axi_bready || axi_arvalid || axi_rready
+      || cpu.irq))
   else tb_fail("outputs active before the synchronized release");
 
   a_streams_quiet_in_reset :
@@ -530,8 +531,11 @@ module tb;
   // Tests
   // --------------------------------------------------------------------------
   `include "tb_tests.svh"
+  `include "tb_exokay.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
+  `include "tb_iter_random.svh"
+  `include "tb_torn_runs.svh"
 `endif
 
   initial begin
@@ -615,7 +619,9 @@ module tb;
       "races":        test_races();
       "wrr":          test_wrr();
       "reset_points": test_reset_points();
+      "exokay":       test_exokay();
 `ifdef MS_TB_ITERATIVE
+      "torn_runs":    iter_torn_runs();
       default:        iter_test(test_name);
 `else
       default:        tb_fail($sformatf("unknown test %s", test_name));

@@ -335,6 +335,9 @@ localparam [1:0] MS_OWN_FILLING    = 2'd1;
 localparam [1:0] MS_OWN_FULL       = 2'd2;
 localparam [1:0] MS_OWN_DRAINING   = 2'd3;
 localparam MS_PART_W               = 2;
+localparam MS_QH_ADDR_W            = 6;
+localparam MS_RREC_ADDR_W          = MS_SC_W;
+localparam MS_BANK_SEL_W           = 3;
 
 // ----------------------------------------------------------------------------
 // ms_dma
@@ -367,11 +370,48 @@ localparam [1:0] MS_DMA_SRC_LLR   = 2'd0;
 localparam [1:0] MS_DMA_SRC_SPILL = 2'd1;
 localparam [1:0] MS_DMA_SRC_CMPL  = 2'd2;
 
+// AXI4 fields
+localparam MS_DMA_AXLEN_W      = 8;
+localparam MS_DMA_AXSIZE_W     = 3;
+localparam MS_DMA_AXBURST_W    = 2;
+localparam MS_DMA_AXCACHE_W    = 4;
+localparam MS_DMA_AXPROT_W     = 3;
+localparam MS_DMA_RESP_W       = 2;
+
+// Beats, bursts and pages
+localparam MS_DMA_BYTE_W       = 5;
+localparam MS_DMA_PAGE_W       = 12;
+localparam MS_DMA_BURST_W      = 4;
+localparam MS_DMA_DEST_W       = 2;
+localparam MS_DMA_SRC_W        = 2;
+localparam MS_DMA_ERR_CODE_W   = 3;
+
+// ----------------------------------------------------------------------------
+// ms_pack
+// ----------------------------------------------------------------------------
+// LLRs of a vector, at most 8 bits of each of 4 layers
+localparam MS_PACK_SYMBOL_BITS = 8;
+localparam MS_PACK_BITS        = MS_MAX_LAYERS * MS_PACK_SYMBOL_BITS;
+localparam MS_PACK_LLR_W       = MS_PACK_BITS * MS_LLR_W;
+localparam MS_PACK_BYTES_W     = 6;
+localparam MS_PACK_PITCH_W     = 32;
+localparam MS_PACK_COUNT_W     = 32;
+
+// ----------------------------------------------------------------------------
+// ms_top: nets between ms_regs and ms_jobq
+// ----------------------------------------------------------------------------
+localparam MS_TOP_RING_SIZE_W  = 4;
+localparam MS_TOP_RING_IDX_W   = 16;
+localparam MS_TOP_STATUS_W     = 8;
+
 // ----------------------------------------------------------------------------
 // ms_rot and ms_span
 // ----------------------------------------------------------------------------
 localparam MS_RR_OFF_W         = 32;
 localparam MS_RR_EXP_W         = 5;
+localparam MS_ROT_LAYER_W      = 2;
+localparam MS_ROT_PHASE_W      = 2;
+localparam MS_ROT_WORD_W       = 11;
 localparam MS_ACC_W            = 36;
 localparam MS_SPAN_GROUP_W     = 2;
 localparam MS_SPAN_SLOT_W      = 6;
@@ -382,7 +422,15 @@ localparam MS_SPAN_SIDE_DEPTH  = 16;
 localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
-localparam MS_ROT_LATENCY      = 12;
+localparam MS_ROT_LATENCY      = 14;
+
+// ms_llr: bits of one layer position at 256-QAM and of a vector, a leaf
+// metric with room for the sentinel, and the 1/sigma^2 mantissa with its
+// leading one
+localparam MS_LLR_POS_BITS     = 8;
+localparam MS_LLR_BITS         = MS_MAX_LAYERS * MS_LLR_POS_BITS;
+localparam MS_LLR_CAND_W       = MS_METRIC_W + 1;
+localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 
 // ----------------------------------------------------------------------------
 // ms_sqrd
@@ -406,6 +454,15 @@ localparam [1:0] MS_SQRD_BUBBLE = 2'd0;
 localparam [1:0] MS_SQRD_NORMAL = 2'd1;
 localparam [1:0] MS_SQRD_RELOAD = 2'd2;
 localparam [1:0] MS_SQRD_MARKER = 2'd3;
+
+// Admission and channel reads: word offset of a subcarrier in its half, its
+// words (N times M), the index of a read, a port, and a step or column
+localparam MS_SQRD_BASE_W       = 9;
+localparam MS_SQRD_WORDS_W      = 6;
+localparam MS_SQRD_READ_W       = 2;
+localparam MS_SQRD_PORT_W       = 3;
+localparam MS_SQRD_K_W          = 2;
+localparam MS_SQRD_PERM_W       = MS_MAX_LAYERS * MS_SQRD_K_W;
 
 // Working row: H entries of 4 layers, then Q entries of 8 ports
 localparam MS_SQRD_ROW_WORDS    = 24;
