@@ -494,10 +494,8 @@ localparam MS_SQRD_T_PAR        = 14;
 localparam MS_SQRD_T_SIGMA_LSB  = 15;
 localparam MS_SQRD_TASK_W       = 37;
 
-// Column index, Q^H store address and record fields of the output
-localparam MS_SQRD_K_W          = 2;
+// Q^H store address and noise word of the output
 localparam MS_SQRD_Q_AW         = MS_SC_W + MS_SQRD_K_W;
-localparam MS_SQRD_PERM_W       = 2 * MS_MAX_LAYERS;
 localparam MS_SQRD_NOISE_W      = 32;
 
 // ----------------------------------------------------------------------------
