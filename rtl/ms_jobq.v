@@ -288,7 +288,8 @@ module ms_jobq #(
   // state of the entries, so the error outputs leave flops.
   wire beat_entry_live = ent_alloc_q[dma_desc_entry] & ~ent_failed_q[dma_desc_entry] &
                          ~ent_dropped_q[dma_desc_entry];
-  wire beat_error = dma_desc_valid & (dma_desc_resp != MS_RESP_OKAY) & beat_entry_live;
+  // EXOKAY counts as OKAY, so only SLVERR and DECERR fail a beat
+  wire beat_error = dma_desc_valid & dma_desc_resp[MS_RESP_ERR_BIT] & beat_entry_live;
   wire fail_now = fail_valid_q;
   wire [MS_RING_W-1:0] fail_ring = fail_ring_q;
   wire [ENT_W-1:0] fail_age = fail_entry_q - head_q;

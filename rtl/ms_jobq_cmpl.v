@@ -110,7 +110,7 @@ module ms_jobq_cmpl (
   // Job-end flags and statistics
   // --------------------------------------------------------------------------
   wire                          cmpl_fire = (state_q == C_WAIT) & dma_cmpl_done;
-  wire                          cmpl_ok = (dma_cmpl_resp == MS_RESP_OKAY);
+  wire                          cmpl_ok = ~dma_cmpl_resp[MS_RESP_ERR_BIT];
 
   genvar s;
   generate

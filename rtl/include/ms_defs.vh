@@ -205,6 +205,7 @@ localparam MS_APB_DW          = 32;
 localparam MS_APB_SW          = 4;
 localparam MS_APB_PROT_W      = 3;
 localparam MS_RESP_W          = 2;
+localparam MS_RESP_ERR_BIT    = 1;
 localparam MS_RING_IDX_W      = 16;
 localparam MS_RING_SIZE_W     = 4;
 localparam MS_STATUS_W        = 8;
