@@ -43,8 +43,8 @@ thin wrappers around ms_top with its ITERATIVE parameter set to 0 or 1.
 ---------------------
 
 ms_regs holds four job context slots. Starting a job copies its 16 descriptor
-words into a free slot together with the ring, the descriptor index and a
-cleared status. The slot number is the job tag. Every tile, vector and write
+words into a free slot together with the ring, the descriptor index and the
+start status (OK, INVALID or ABORTED). The slot number is the job tag. Every tile, vector and write
 carries the tag, and every unit reads the job's parameters (N, M, modulation,
 spanning vector, clip level, addresses and pitches) from the slot named by the
 tag. A slot is freed when the job's completion record has its write response,
@@ -54,9 +54,10 @@ aliases two jobs in flight.
 2.2 Kill Flags
 --------------
 
-Each slot has a kill flag, set when the job fails (read error, write error,
-framing error) or its ring is aborted. The first failure stores its status code,
-address and response in the slot. Units test the flag as follows.
+Each slot has a kill flag, set when the job starts with a status other than
+OK, fails (read error, write error, framing error) or its ring is aborted. The
+first failure of a job that started OK stores its status code, address and
+response in the slot. Units test the flag as follows.
 
 =========  ====================================================================
 Unit       Point of test
@@ -100,8 +101,8 @@ keeps its stream frames (interface specification, section 9.1).
 =====================
 
 All handshakes are valid/ready unless the table says pulse. A pulse interface
-has no back-pressure and its receiver must always take it. Bus names below are
-given without the unit prefix of the driving unit.
+has no back-pressure and its receiver must always take it. Every signal name
+starts with the prefix of the unit that drives it.
 
 3.1 Slots (ms_regs to every unit)
 ---------------------------------
@@ -186,6 +187,16 @@ Every register access is sampled at the end of its setup cycle, so the access
 cycle, its write and every pulse it causes run from flops. An address with
 bits 1:0 other than zero has no register.
 
+ms_jobq keeps its own copy of the valid flag and ring of every slot, set by
+jobq_start_valid and cleared by jobq_slot_free as in ms_regs. The start, head
+and fetch error outputs and jobq_ring_busy are registered from the next state
+of the prefetch queue and the slots, so they keep the cycle timing given below.
+Only jobq_ring_abort_done, jobq_start_status and jobq_slot_kill follow
+regs_ring_abort within the cycle, and only jobq_slot_free, jobq_ring_done_irq,
+jobq_cmpl_err_valid and jobq_cmpl_err_resp follow dma_cmpl_done and
+dma_cmpl_resp. The timing constraints give these ports an output budget of
+their own.
+
 A grant allocates the tail entry of the prefetch queue and increments FETCH,
 and the request reaches ms_dma two cycles later. The fetch sequencer holds one
 request at a time. The head entry starts three cycles after its last beat has
@@ -198,29 +209,19 @@ LAST set. The completion sequencer forms the record of the oldest job in the
 cycle before jobq_cmpl_valid rises, keeps it fixed from then on, and has one
 record in flight. DONE takes the index after the job whose record was written.
 
-The outcomes where events meet in one cycle are listed in the following table.
+The interface specification gives the outcomes that software sees when
+writes, errors and aborts meet (sections 4.6, 8.1, 8.2 and 8.3). The cases
+inside ms_jobq are listed in the following table.
 
 ==========================================  ====================================
 Case                                        Outcome
 ==========================================  ====================================
-Abort write and a grant the ring would win  No grant
 Abort write and a start of the ring's job   The job starts ABORTED
 Abort write and the forming of its record   The record waits one cycle and
                                             carries ABORTED
-Abort write and a slot error                The error gives the status
 Fetch error on an aborted ring's fetch      The entry is dropped and the ring
                                             halts
-Halt and a CTRL write enabling the ring     The ring halts
-CTRL enable while the ring aborts           The enable is ignored, the weight is
-                                            taken
-Errors from several sources                 Logged in the order dma, framing,
-                                            fetch, completion, and all counted
 ==========================================  ====================================
-
-After a completion write error the ring halts and DONE stays at the failed
-job. FETCH is not changed and the ring's jobs already fetched still run, as on
-a disable, so DONE moves past the failed job when the next record is written.
-ERROR in IRQ_STATUS is set by every error that the log counts.
 
 3.3 ms_jobq and ms_dma
 ----------------------
@@ -260,8 +261,9 @@ ms_jobq writes a job's completion record once dma_end_valid has been seen for
 it and dma_wr_busy and dma_rd_busy are low for its slot. Both stay high until
 an error of the slot has reached its status in ms_regs, which takes one cycle
 after the response, or two when a read error takes the error port first, so
-that the record of a job whose last response failed carries the error. The uplink build needs
-only the LLR copy of the job-end flag, because there is no spill queue.
+that the record of a job whose last response failed carries the error. The
+uplink build needs only the LLR copy of the job-end flag, because there is no
+spill queue.
 
 In the iterative build the record also waits until llr_apri_busy is low for
 the slot (section 3.9).
@@ -442,11 +444,11 @@ pack_wr_addr           40     Beat address, 32-byte aligned
 pack_wr_data           256
 pack_wr_strb           32
 pack_wr_stats          96     With pack_wr_end: vectors, clipped, missing
-err_valid              1      Pulse from ms_dma: read or write error of a job
-err_code               3      Error log code
-err_tag                2
-err_addr               40     Burst address
-err_resp               2      Response
+dma_err_valid          1      Pulse: read or write error of a job
+dma_err_code           3      Error log code
+dma_err_tag            2
+dma_err_addr           40     Burst address
+dma_err_resp           2      Response
 =====================  =====  ==================================================
 
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
@@ -816,8 +818,8 @@ interface specification (sections 5.3, 8.1 and 9.2).
 =========
 
 The decomposition must run at most 48 cycles per subcarrier on average, 576
-per tile, against 672 cycles of search per tile. The decomposition store's third
-part hides its latency L while 11·48 + L <= 1344.
+per tile, against 672 cycles of search per tile. The decomposition store's
+third part hides its latency L while 11·48 + L <= 1344.
 
 7 ms_sqrd Schedule
 ==================
@@ -837,15 +839,15 @@ the start of its window. No two cycles of one array are equal modulo 12, so
 no operation ever waits for an array. Operations beyond the M of the
 subcarrier are left idle.
 
-=================  =============  ====================  ==========================
-Operation          List rows      Issue cycle           Operands
-=================  =============  ====================  ==========================
-Phase q            q < M          q                     Normalized H or list RAM
-Round 1 pair i     2i, 2i + 1     20 + 2i               Phase outputs
-Round 2            (0,2), (4,6)   41, 45                Held A row, array output
-Round 3            (0,4)          64                    Held A row, array output
-Round 4            (0,8)          83                    Array output, sigma row
-=================  =============  ====================  ==========================
+==============  ============  ===========  ====================================
+Operation       List rows     Issue cycle  Operands
+==============  ============  ===========  ====================================
+Phase q         q < M         q            Normalized H or list RAM
+Round 1 pair i  2i, 2i + 1    20 + 2i      Phase outputs
+Round 2         (0,2), (4,6)  41, 45       Held A row, array output
+Round 3         (0,4)         64           Held A row, array output
+Round 4         (0,8)         83           Array output, sigma row
+==============  ============  ===========  ====================================
 
 The sigma row after its phase rotation is one real value in the pivot column.
 It is computed once per subcarrier by a one-lane CORDIC and inserted wherever
