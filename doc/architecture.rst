@@ -44,12 +44,12 @@ thin wrappers around ms_top with its ITERATIVE parameter set to 0 or 1.
 
 ms_regs holds four job context slots. Starting a job copies its 16 descriptor
 words into a free slot together with the ring, the descriptor index and the
-start status (OK, INVALID or ABORTED). The slot number is the job tag. Every tile, vector and write
-carries the tag, and every unit reads the job's parameters (N, M, modulation,
-spanning vector, clip level, addresses and pitches) from the slot named by the
-tag. A slot is freed when the job's completion record has its write response,
-which is after every tile of the job has left every unit, so a tag never
-aliases two jobs in flight.
+start status (OK, INVALID or ABORTED). The slot number is the job tag. Every
+tile, vector and write carries the tag, and every unit reads the job's
+parameters (N, M, modulation, spanning vector, clip level, addresses and
+pitches) from the slot named by the tag. A slot is freed when the job's
+completion record has its write response, which is after every tile of the job
+has left every unit, so a tag never aliases two jobs in flight.
 
 2.2 Kill Flags
 --------------
