@@ -71,6 +71,7 @@ module ms_tb_axi_mem (
   bit          interleave;
   int          hold_max         [HOLDS];
   int          hold_gap_max;
+  bit          gate_first;
 
   initial begin
     if (!$value$plusargs("axi_latency=%d", fixed_latency)) fixed_latency = 0;
@@ -89,6 +90,7 @@ module ms_tb_axi_mem (
     if (!$value$plusargs("axi_ar_hold=%d", hold_max[HOLD_AR])) hold_max[HOLD_AR] = 0;
     if (!$value$plusargs("axi_r_hold=%d", hold_max[HOLD_R])) hold_max[HOLD_R] = 0;
     if (!$value$plusargs("axi_hold_gap=%d", hold_gap_max)) hold_gap_max = 4000;
+    gate_first = 1'b0;
   end
 
   // --------------------------------------------------------------------------
@@ -103,6 +105,7 @@ module ms_tb_axi_mem (
   longint unsigned       rd_due             [IDS];
   longint unsigned       rd_order           [IDS];
   bit                    rd_gated           [IDS];
+  bit                    rd_released        [IDS];
   longint unsigned       rd_gate_beat       [IDS];
   longint unsigned       rd_accepted;
   int                    rd_outstanding;
@@ -123,6 +126,7 @@ module ms_tb_axi_mem (
   int                    wr_outstanding_max;
   longint unsigned       wr_bursts;
   bit                    b_busy;
+  bit                    b_gate_seen;
 
   // Hold-off stretches and the stalls they caused
   longint unsigned       hold_end           [HOLDS];
@@ -219,6 +223,7 @@ module ms_tb_axi_mem (
 
     delay = latency();
     rd_gated[id] = 1'b0;
+    rd_released[id] = 1'b0;
     for (int beat = 0; beat <= int'(axi_arlen); beat++) begin
       mem.note_read(addr + BEAT * beat, cycle);
       if (mem.read_gated(addr + BEAT * beat)) begin
@@ -261,6 +266,22 @@ module ms_tb_axi_mem (
       return rd_current;
     end
     return ready[$urandom_range(ready.size()-1)];
+  endfunction
+
+  // With gate_first set, a burst whose gate has just opened goes out at once,
+  // beat after beat, whatever its latency and the other bursts ready. Sweeps
+  // that aim a register write at the response need this fixed distance.
+  function automatic int released_read();
+    for (int id = 0; id < IDS; id++) begin
+      if (rd_active[id] && rd_gated[id] && !mem.read_gated(rd_gate_beat[id])) begin
+        rd_gated[id]    = 1'b0;
+        rd_released[id] = 1'b1;
+      end
+    end
+    for (int id = 0; id < IDS; id++) begin
+      if (rd_active[id] && rd_released[id]) return id;
+    end
+    return -1;
   endfunction
 
   function automatic bit read_waiting();
@@ -361,8 +382,9 @@ module ms_tb_axi_mem (
       axi_rresp   <= '0;
       axi_rlast   <= 1'b0;
       for (int i = 0; i < IDS; i++) begin
-        rd_active[i] = 1'b0;
-        rd_gated[i]  = 1'b0;
+        rd_active[i]   = 1'b0;
+        rd_gated[i]    = 1'b0;
+        rd_released[i] = 1'b0;
       end
       rd_outstanding = 0;
       rd_current     = -1;
@@ -378,6 +400,7 @@ module ms_tb_axi_mem (
       w_exokay       = 1'b0;
       wr_outstanding = 0;
       b_busy         = 1'b0;
+      b_gate_seen    = 1'b0;
       aw_forced      = 1'b0;
       w_forced       = 1'b0;
       ar_forced      = 1'b0;
@@ -399,7 +422,8 @@ module ms_tb_axi_mem (
         rd_addr[id] += BEAT;
         rd_left[id]--;
         if (rd_left[id] == 0) begin
-          rd_active[id] = 1'b0;
+          rd_active[id]   = 1'b0;
+          rd_released[id] = 1'b0;
           rd_outstanding--;
         end
         r_busy = 1'b0;
@@ -411,7 +435,10 @@ module ms_tb_axi_mem (
         note_stall(HOLD_R, !r_busy && read_waiting());
       end else begin
         note_stall(HOLD_R, 1'b0);
-        if (!r_busy && chance(r_valid_percent)) begin
+        id = gate_first && !r_busy ? released_read() : -1;
+        if (id >= 0) begin
+          drive_read(id);
+        end else if (!r_busy && chance(r_valid_percent)) begin
           id = pick_read();
           if (id >= 0) drive_read(id);
         end
@@ -443,8 +470,12 @@ module ms_tb_axi_mem (
         wr_outstanding--;
       end
       note_stall(HOLD_B, !b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && held(HOLD_B));
-      if (!b_busy && b_due_q.size() != 0 && b_due_q[0] <= cycle && !held(HOLD_B)
-          && !mem.response_gated(b_addr_q[0]) && chance(b_valid_percent)) begin
+      if (b_due_q.size() != 0 && mem.response_gated(b_addr_q[0])) b_gate_seen = 1'b1;
+
+      // A response whose gate has opened goes out at once under gate_first
+      if (!b_busy && b_due_q.size() != 0 && !held(HOLD_B) && !mem.response_gated(b_addr_q[0])
+          && (gate_first && b_gate_seen || b_due_q[0] <= cycle && chance(b_valid_percent))) begin
+        b_gate_seen = 1'b0;
         void'(b_due_q.pop_front());
         if (b_resp_q[0] == RESP_EXOKAY) begin
           for (int beat = 0; beat < b_beats_q[0]; beat++) begin
