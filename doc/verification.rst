@@ -423,7 +423,8 @@ Abort during a record  The response of a ring 0 record is gated and the ring
                        ABORT_DONE[0] must follow its response.
 Error and abort        A read of ring 2 that returns SLVERR is gated and
                        released from 100 cycles after the abort write to 100
-                       cycles before it. An abort 8 or more cycles before the
+                       cycles before it, with the burst returned in the cycle
+                       after the release. An abort 8 or more cycles before the
                        error response must give ABORTED and an abort 8 or
                        more cycles after it must give READ_ERROR, because
                        the interface specification leaves the order free in
@@ -434,13 +435,13 @@ Two errors in one job  Two y reads of ring 3 with SLVERR and DECERR are gated
                        job and against it in the other. The record and the log
                        must hold the first response's burst and code, and the
                        log must count 2.
-Event and W1C clear    The response of a ring 3 record with IRQ is released
-                       from 10 cycles before to 13 cycles after the start of
-                       a W1C write of DONE[3], with IRQ_ENABLE holding DONE[3]
-                       alone. From the irq pin every try is found to set the
-                       bit before, in or after the clear cycle. The bit must
-                       read set in the last two, and an event may never be
-                       lost.
+Event and W1C clear    The response of a ring 3 record with IRQ is gated and
+                       released so that DONE[3] is set from 5 cycles before
+                       to 6 cycles after a W1C write of the bit, with
+                       IRQ_ENABLE holding DONE[3] alone. From the irq pin
+                       every try is found to set the bit before, in or after
+                       the clear cycle. The bit must read set in the last
+                       two, and an event may never be lost.
 FENCE job              A 3-RB job of ring 0 is kept running by a gated H read
                        while a FENCE job of ring 1 and a job of ring 2 are
                        posted. No data read of either may come while it is
@@ -449,9 +450,11 @@ FENCE job              A 3-RB job of ring 0 is kept running by a gated H read
                        must not precede the FENCE job's.
 =====================  ========================================================
 
-During this sweep the memory offers a response in the first cycle after its
-gate opens. With the usual random BVALID the event drifted against the lead
-and skipped the clear cycle on seeds 501 and 503.
+The DONE[3] sweep is aimed at the event in the same way as the W1C sweeps
+of top_races, described below. The first try releases the response 10
+cycles ahead of the write. When the releases were instead placed at fixed
+leads from the write, a random BVALID let the event drift against the lead
+and skip the clear cycle on seeds 501 and 503.
 
 The irq pin gives the cycle of the DONE[3] event. A bit that is set and
 later cleared raises irq up to a fixed number of cycles after the clear,
@@ -472,8 +475,8 @@ Error and abort        18     7 aborts before the error response (all
                               to 5 cycles after the response gave ABORTED,
                               from 6 cycles on READ_ERROR
 Two errors in one job  2      2 with both errors returned
-Event and W1C clear    24     10 events before the clear, 1 in its cycle,
-                              13 after it (irq lag 0 cycles)
+Event and W1C clear    24     11 events before the clear, 2 in its cycle,
+                              11 after it (irq lag 0 cycles)
 FENCE job              1      1 with the FENCE job fetched while the earlier
                               job ran
 =====================  =====  ================================================
@@ -487,7 +490,10 @@ ring. top_wrr checks the grant order (section 2.2).
 Each check of top_concurrent was shown to fail by reversing its expectation
 in a copy of the testbench outside the repository, all in one run with the
 error limit raised. Every one of the 30 reversed checks, the hit counts
-included, reported failures.
+included, reported failures. After the DONE[3] sweep was aimed at the event,
+its same-cycle rule (the bit required clear) and the error and abort rule
+(READ_ERROR required for an abort 8 or more cycles ahead) were reversed again
+and both failed.
 
 top_races places the status and log updates of sections 4.5 and 4.6 of the
 interface specification against the writes that clear them, and an abort
@@ -506,13 +512,15 @@ W beat                 once its AW has been accepted, and the ring is aborted.
                        1 cycle after the abort write. The record must keep
                        status OK, and ABORT_DONE[0] must follow its response.
 ABORT_DONE and W1C     The response of a ring 0 record is held under an abort
-clear                  of the ring and released from 12 cycles before to 5
-                       cycles after a W1C write of ABORT_DONE[0].
+clear                  of the ring and released so that ABORT_DONE[0] is set
+                       from 8 cycles before to 9 cycles after a W1C write of
+                       the bit.
 HALTED, ERROR and W1C  A descriptor fetch of ring 1 that returns SLVERR is held
-clear                  and released from 16 cycles before to 1 cycle after a
-                       W1C write of HALTED[1] or of ERROR. Every try must halt
-                       ring 1 with FETCH at the failed index, and the same
-                       descriptor is fetched again once the ring is enabled.
+clear                  and released so that the bit is set from 8 cycles
+                       before to 9 cycles after a W1C write of HALTED[1] or
+                       of ERROR. Every try must halt ring 1 with FETCH at the
+                       failed index, and the same descriptor is fetched again
+                       once the ring is enabled.
 Error and ERR_CLEAR    The same fetch error against a write of ERR_CLEAR over
                        the same offsets. An error logged before the clear must
                        leave ERR_INFO and the address at zero. An error logged
@@ -521,33 +529,54 @@ Error and ERR_CLEAR    The same fetch error against a write of ERR_CLEAR over
                        and COUNT 1.
 =====================  ========================================================
 
-Every offset is tried twice, because the event lands a cycle or two late
-now and then. The W1C sweeps are checked as the DONE[3] sweep of
-top_concurrent, with IRQ_ENABLE holding the swept bit alone. The ERR_CLEAR
-sweep takes the cycle in which the log took the error from the ERROR bit
-and the irq lag of the ERROR sweep. This relies on ERROR being set in the
-cycle in which the log counts the error (interface specification, section
-4.6). The log is read and cleared after every try whatever
-ERROR shows, and the closing check expects every error it counted. The
-failed descriptor is repaired at the end and runs OK.
+These sweeps aim the write at the event, not at the gate release. While
+they run, the memory model sends a gated read burst in the cycle after its
+gate opens, beat after beat and ahead of every other read, whatever latency
+was drawn for it. A gated write response is sent in the cycle after its
+gate opens as well. The first try releases the gate 12 (abort) or 16 (fetch
+error) cycles ahead of the write and measures from the irq pin how far the
+event fell from the clear. Every later try takes its lead from the distance
+measured on the try before it. The aim steps from 8 cycles before the clear
+to 8 after it, two tries per offset, and the last try aims 9 cycles after
+it. An outcome that is still missing at the end gets up to 8 more tries
+aimed at it, and the test fails if it is still missing then. Each try
+prints where it was aimed and where it landed. Before the sweeps were aimed
+this way, the descriptor beat returned 1 to 20 or more cycles after its
+gate opened, depending on the latency drawn for the fetch and on other
+reads, and the HALTED[1] sweep missed the clear cycle once the read traffic
+changed.
+
+The W1C sweeps are checked as the DONE[3] sweep of top_concurrent, with
+IRQ_ENABLE holding the swept bit alone. The ERR_CLEAR sweep takes the cycle
+in which the log took the error from the ERROR bit and the irq lag of the
+ERROR sweep. This relies on ERROR being set in the cycle in which the log
+counts the error (interface specification, section 4.6). The log is read
+and cleared after every try whatever ERROR shows, and the closing check
+expects every error it counted. The failed descriptor is repaired at the end
+and runs OK.
 
 The tries of seed 36 are counted in the following table.
 
 =====================  =====  ================================================
 Case                   Tries  Hits
 =====================  =====  ================================================
-Abort during a record  6      4 with the W beat held at the abort, 1 of them
+Abort during a record  6      4 with the W beat held at the abort, 2 of them
 W beat                        within 2 cycles of the beat
-ABORT_DONE and W1C     36     22 events before the clear, 2 in its cycle,
-clear                         12 after it (irq lag 0 cycles)
-HALTED and W1C clear   36     18 before, 3 in its cycle, 15 after (lag 0)
-ERROR and W1C clear    36     17 before, 1 in its cycle, 18 after (lag 0)
-Error and ERR_CLEAR    36     20 errors before the clear (log empty), 2 in
-                              its cycle and 14 after it (error logged)
+ABORT_DONE and W1C     36     17 events before the clear, 2 in its cycle,
+clear                         17 after it (irq lag 0 cycles)
+HALTED and W1C clear   36     17 before, 2 in its cycle, 17 after (lag 0)
+ERROR and W1C clear    36     17 before, 2 in its cycle, 17 after (lag 0)
+Error and ERR_CLEAR    36     17 errors before the clear (log empty), 2 in
+                              its cycle and 17 after it (error logged)
 =====================  =====  ================================================
 
+Every try landed on its aim, so no try was added.
+
 Each check of top_races, top_read_hold and top_wrr was shown to fail in the
-same way, 31 reversed checks in two runs, the hit counts included.
+same way, 31 reversed checks in two runs, the hit counts included. With the
+aimed sweeps, the same-cycle rules were reversed again (the bit required
+clear and the error required wiped when the event meets the clear), and
+both failed.
 
 The RAM wrappers that synthesis maps to ASAP7 macros are tested apart from
 the block, because the simulated builds use the behavioral RAMs. The test

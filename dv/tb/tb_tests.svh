@@ -919,6 +919,10 @@ localparam int GATE_READ = 0;
 localparam int GATE_RESPONSE = 1;
 localparam int GATE_DATA = 2;
 
+localparam int EVENT_ABORT = 0;
+localparam int EVENT_FETCH = 1;
+localparam int EVENT_DONE = 2;
+
 // Release a read, response or write data gate and start a register write a
 // number of cycles apart. A positive lead starts the write that many cycles
 // after the release.
@@ -1120,6 +1124,7 @@ task automatic concurrent_error_abort(output int abort_first, output int same_cy
   longint signed          apart;
   longint signed          latest_abort;
   longint signed          earliest_error;
+  bit                     gate_first;
   bit                     seen;
   bit              [31:0] value;
 
@@ -1132,6 +1137,12 @@ task automatic concurrent_error_abort(output int abort_first, output int same_cy
   abort_won      = 0;
   latest_abort   = -1_000_000;
   earliest_error = 1_000_000;
+
+  // The failing burst leaves in the cycle after its gate opens, so each lead
+  // places the abort at the same distance from the error response on every
+  // run
+  gate_first       = u_axi.gate_first;
+  u_axi.gate_first = 1'b1;
 
   foreach (leads[k]) begin
     job   = jobs[k];
@@ -1182,6 +1193,7 @@ task automatic concurrent_error_abort(output int abort_first, output int same_cy
     tb_check(value[3:0] == 4'b0000, $sformatf("ring 2 STATUS %08h after ABORT_DONE", value));
     sw.enable_ring(2);
   end
+  u_axi.gate_first = gate_first;
   $display("error and abort: latest abort win %0d cycles after the error, earliest error win %0d",
            latest_abort, earliest_error);
 endtask
@@ -1303,88 +1315,16 @@ endfunction
 
 task automatic concurrent_w1c(output int event_first, output int same_cycle,
                               output int clear_first);
-  ms_tb_job               jobs    [$];
-  ms_tb_job               job;
-  int                     done_bit;
-  int                     lag;
-  int                     lead;
-  int                     b_valid_percent;
-  longint unsigned        record;
-  longint unsigned        written;
-  longint signed          high_first;
-  longint signed          high_last;
-  longint signed          set_at     [$];
-  longint unsigned        write_at   [$];
-  bit                     stays      [$];
-  bit                     seen;
-  bit              [31:0] value;
+  ms_tb_job jobs[$];
+  int       lag;
+  int       extra_errors;
 
   pick_jobs("w1c", 3, jobs);
   tb_check(jobs.size() >= 24, "the case needs 24 w1c jobs on ring 3");
-  done_bit = MS_IRQ_DONE_LSB + 3;
-  lag      = -1;
-  sw.pause();
-  sw.enable_interrupts(32'h1 << done_bit);
-
-  // A response is offered in the first cycle after its gate opens. With a
-  // random BVALID the event drifts against the lead and can skip the clear
-  // cycle on some seeds.
-  b_valid_percent       = u_axi.b_valid_percent;
-  u_axi.b_valid_percent = 100;
-
-  for (int k = 0; k < 24; k++) begin
-    job  = jobs[k];
-    lead = k - 10;
-    sw.place(job);
-    record = job.cmpl_addr;
-    memory.response_gate[record] = 1'b1;
-    port_w_last.delete(record);
-    port_apb_write.delete(MS_REG_IRQ_STATUS);
-    sw.doorbell(3);
-    wait_port(port_w_last, record, "completion record", seen);
-    apb.read(MS_REG_IRQ_STATUS, value);
-    tb_check(value[done_bit] == 1'b0, $sformatf("DONE[3] set before its event, IRQ_STATUS %08h",
-                                                value));
-    repeat (30) @(posedge clk);
-
-    port_irq.delete();
-    port_irq_watch = 1'b1;
-    release_and_write(GATE_RESPONSE, record, -lead, MS_REG_IRQ_STATUS, 32'h1 << done_bit);
-    repeat (40) @(posedge clk);
-    port_irq_watch = 1'b0;
-    written = port_apb_write[MS_REG_IRQ_STATUS];
-    apb.read(MS_REG_IRQ_STATUS, value);
-
-    irq_span(high_first, high_last);
-    tb_check(high_first >= 0 || value[done_bit], $sformatf(
-             "%s: DONE[3] event lost against the W1C write of cycle %0d", job.describe(),
-             written));
-    tb_check(value[done_bit] == (cpu.irq === 1'b1), $sformatf(
-             "IRQ_STATUS %08h with irq %b", value, cpu.irq));
-    if (high_first >= 0 && !value[done_bit]) begin
-      if (lag < 0) lag = int'(high_last - longint'(written));
-      tb_check(high_last - longint'(written) == longint'(lag), $sformatf(
-               "irq fell %0d cycles after the W1C write, earlier %0d", high_last
-               - longint'(written), lag));
-    end
-    set_at.push_back(high_first);
-    write_at.push_back(written);
-    stays.push_back(value[done_bit]);
-
-    if (value[done_bit]) apb.write(MS_REG_IRQ_STATUS, 32'h1 << done_bit);
-    sw.service();
-    sw.owed[3] = 1'b0;
-    read_ring(3, MS_RR_DONE, value);
-    tb_check(int'(value[15:0]) == ((job.index + 1) & 16'hFFFF), $sformatf(
-             "ring 3 DONE %0d after the record of index %0d", value[15:0], job.index));
-    tb_check(job.state == JOB_DONE, $sformatf("%s not retired", job.describe()));
-  end
-
-  classify_w1c("DONE[3]", lag, set_at, write_at, stays, event_first, same_cycle, clear_first);
+  extra_errors = 0;
+  sweep_w1c(EVENT_DONE, MS_IRQ_DONE_LSB + 3, -10, 24, jobs, extra_errors, event_first,
+            same_cycle, clear_first, lag);
   $display("w1c: irq follows IRQ_STATUS after %0d cycles", lag);
-  u_axi.b_valid_percent = b_valid_percent;
-  sw.enable_interrupts(32'h1FFF);
-  sw.resume();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -1645,19 +1585,26 @@ endtask
 // ----------------------------------------------------------------------------
 // Status and log updates that meet a clearing write
 // ----------------------------------------------------------------------------
-localparam int EVENT_ABORT = 0;
-localparam int EVENT_FETCH = 1;
-
 // The fetch error sweeps refetch one descriptor of ring 1, which stays
 // posted until the end and then runs clean
 ms_tb_job        race_fetch_job;
 bit              race_fetch_posted = 1'b0;
 
-// Arm one event: a held record response under an abort of ring 0, or a held
-// descriptor fetch of ring 1 that returns SLVERR
+// Arm one event: a held record response under an abort of ring 0, a held
+// descriptor fetch of ring 1 that returns SLVERR, or a held record response
+// of a ring 3 job with IRQ
 task automatic arm_event(int kind, ms_tb_job job, output int gate, output longint unsigned key);
   bit seen;
-  if (kind == EVENT_ABORT) begin
+  if (kind == EVENT_DONE) begin
+    sw.place(job);
+    key  = job.cmpl_addr;
+    gate = GATE_RESPONSE;
+    memory.response_gate[key] = 1'b1;
+    port_w_last.delete(key);
+    sw.doorbell(3);
+    wait_port(port_w_last, key, "completion record", seen);
+    repeat (30) @(posedge clk);
+  end else if (kind == EVENT_ABORT) begin
     sw.place(job);
     key = job.cmpl_addr;
     gate = GATE_RESPONSE;
@@ -1689,7 +1636,16 @@ endtask
 // Outcome of the event, once its bit has been cleared or read
 task automatic settle_event(int kind, ms_tb_job job, inout int extra_errors);
   bit [31:0] value;
-  if (kind == EVENT_ABORT) begin
+  if (kind == EVENT_DONE) begin
+    // A clear that followed the event leaves DONE[3] owed to the service
+    // routine, which is not an error here
+    sw.service();
+    sw.owed[3] = 1'b0;
+    read_ring(3, MS_RR_DONE, value);
+    tb_check(int'(value[15:0]) == ((job.index + 1) & 16'hFFFF), $sformatf(
+             "ring 3 DONE %0d after the record of index %0d", value[15:0], job.index));
+    tb_check(job.state == JOB_DONE, $sformatf("%s not retired", job.describe()));
+  end else if (kind == EVENT_ABORT) begin
     sw.service();
     wait_retired(job);
     tb_check(status_of(job) == MS_ST_OK, $sformatf(
@@ -1716,77 +1672,150 @@ task automatic settle_event(int kind, ms_tb_job job, inout int extra_errors);
   end
 endtask
 
-// The first cycle in which irq was sampled high during a try, or -1, and the
-// last such cycle
-// An event on one IRQ_STATUS bit against a W1C write of that bit, with
-// IRQ_ENABLE holding the bit alone. The bit must stay set unless the event
-// came first, and no event may be lost. Each lead is tried twice, because
-// the event lands a cycle or two late now and then.
-task automatic sweep_w1c(int kind, int bit_index, int first_lead, int tries, ms_tb_job jobs[$],
-                         inout int extra_errors, output int event_first, output int same_cycle,
-                         output int clear_first, output int lag);
-  ms_tb_job               job;
+// Tries added near the clear cycle when a sweep has missed an outcome
+localparam int SWEEP_RETRIES = 8;
+
+// Target of try k of a sweep, in cycles from the clear to the event. Try 0
+// measures the distance, the rest step from -tries/4 up in pairs.
+function automatic int sweep_target(int k, int tries);
+  return (k - 1) / 2 - (tries - 1) / 4;
+endfunction
+
+// Target of an added try: the first outcome still missing, or 99 when all
+// three have been seen
+function automatic int retry_target(int event_first, int same_cycle, int clear_first);
+  if (same_cycle == 0) return 0;
+  if (event_first == 0) return -1;
+  if (clear_first == 0) return 1;
+  return 99;
+endfunction
+
+// One try of a W1C sweep, with the write started lead cycles after the gate
+// release. Gives the event cycle less the write cycle once the irq lag is
+// known.
+task automatic w1c_try(int kind, int bit_index, ms_tb_job job, int lead, inout int lag,
+                       inout int extra_errors, ref longint signed set_at[$],
+                       ref longint unsigned write_at[$], ref bit stays[$],
+                       output longint signed offset, output bit known);
   int                     gate;
   longint unsigned        key;
   longint unsigned        written;
   longint signed          high_first;
   longint signed          high_last;
+  bit              [31:0] value;
+
+  port_apb_write.delete(MS_REG_IRQ_STATUS);
+  arm_event(kind, job, gate, key);
+  apb.read(MS_REG_IRQ_STATUS, value);
+  tb_check(value[bit_index] == 1'b0, $sformatf(
+           "IRQ_STATUS bit %0d set before its event, IRQ_STATUS %08h", bit_index, value));
+
+  port_irq.delete();
+  port_irq_watch = 1'b1;
+  release_and_write(gate, key, lead, MS_REG_IRQ_STATUS, 32'h1 << bit_index);
+  repeat (40) @(posedge clk);
+  port_irq_watch = 1'b0;
+  written = port_apb_write[MS_REG_IRQ_STATUS];
+  apb.read(MS_REG_IRQ_STATUS, value);
+  irq_span(high_first, high_last);
+
+  tb_check(high_first >= 0 || value[bit_index], $sformatf(
+           "IRQ_STATUS bit %0d: event lost against the W1C write of cycle %0d", bit_index,
+           written));
+  tb_check(value[bit_index] == (cpu.irq === 1'b1), $sformatf(
+           "IRQ_STATUS %08h with irq %b", value, cpu.irq));
+  if (high_first >= 0 && !value[bit_index]) begin
+    if (lag < 0) lag = int'(high_last - longint'(written));
+    tb_check(high_last - longint'(written) == longint'(lag), $sformatf(
+             "irq fell %0d cycles after the W1C write, earlier %0d",
+             high_last - longint'(written), lag));
+  end
+  known  = lag >= 0 && high_first >= 0;
+  offset = known ? high_first - 1 - lag - longint'(written) : 0;
+  set_at.push_back(high_first);
+  write_at.push_back(written);
+  stays.push_back(value[bit_index]);
+  settle_event(kind, job, extra_errors);
+endtask
+
+// An event on one IRQ_STATUS bit against a W1C write of that bit, with
+// IRQ_ENABLE holding the bit alone. The bit must stay set unless the event
+// came first, and no event may be lost.
+//
+// The writes are aimed at the event, not at the gate release. The memory
+// answers a released gate in the next cycle, each try measures how far the
+// event fell from its clear, and the next try takes its lead from that
+// distance. Outcomes still missing after the sweep get up to SWEEP_RETRIES
+// more tries (fewer where the sweep runs out of jobs).
+task automatic sweep_w1c(int kind, int bit_index, int first_lead, int tries, ms_tb_job jobs[$],
+                         inout int extra_errors, output int event_first, output int same_cycle,
+                         output int clear_first, output int lag);
+  ms_tb_job               job;
+  int                     lead;
+  int                     target;
+  int                     distance;
+  int                     missed;
+  int                     seen      [3];
+  bit                     aimed;
+  bit                     known;
+  bit                     gate_first;
+  longint signed          offset;
   longint signed          set_at     [$];
   longint unsigned        write_at   [$];
   bit                     stays      [$];
-  bit              [31:0] value;
 
-  lag = -1;
+  lag        = -1;
+  aimed      = 1'b0;
+  distance   = 0;
+  missed     = 0;
+  seen       = '{0, 0, 0};
+  gate_first = u_axi.gate_first;
+  u_axi.gate_first = 1'b1;
   sw.pause();
   sw.enable_interrupts(32'h1 << bit_index);
 
-  for (int k = 0; k < tries; k++) begin
-    job = kind == EVENT_ABORT ? jobs[k] : race_fetch_job;
-    port_apb_write.delete(MS_REG_IRQ_STATUS);
-    arm_event(kind, job, gate, key);
-    apb.read(MS_REG_IRQ_STATUS, value);
-    tb_check(value[bit_index] == 1'b0, $sformatf(
-             "IRQ_STATUS bit %0d set before its event, IRQ_STATUS %08h", bit_index, value));
+  for (int k = 0; k < tries + SWEEP_RETRIES; k++) begin
+    if (kind != EVENT_FETCH && k >= jobs.size()) break;
+    target = k < tries ? sweep_target(k, tries) : retry_target(seen[0], seen[1], seen[2]);
+    if (target == 99) break;
+    lead = -first_lead;
+    if (k > 0) lead = aimed ? distance - target : -(first_lead + k / 2);
 
-    port_irq.delete();
-    port_irq_watch = 1'b1;
-    release_and_write(gate, key, -(first_lead + k / 2), MS_REG_IRQ_STATUS, 32'h1 << bit_index);
-    repeat (40) @(posedge clk);
-    port_irq_watch = 1'b0;
-    written = port_apb_write[MS_REG_IRQ_STATUS];
-    apb.read(MS_REG_IRQ_STATUS, value);
-    irq_span(high_first, high_last);
-
-    tb_check(high_first >= 0 || value[bit_index], $sformatf(
-             "IRQ_STATUS bit %0d: event lost against the W1C write of cycle %0d", bit_index,
-             written));
-    tb_check(value[bit_index] == (cpu.irq === 1'b1), $sformatf(
-             "IRQ_STATUS %08h with irq %b", value, cpu.irq));
-    if (high_first >= 0 && !value[bit_index]) begin
-      if (lag < 0) lag = int'(high_last - longint'(written));
-      tb_check(high_last - longint'(written) == longint'(lag), $sformatf(
-               "irq fell %0d cycles after the W1C write, earlier %0d",
-               high_last - longint'(written), lag));
+    job = kind == EVENT_FETCH ? race_fetch_job : jobs[k];
+    w1c_try(kind, bit_index, job, lead, lag, extra_errors, set_at, write_at, stays, offset, known);
+    if (!stays[$]) seen[0]++;
+    else if (known && offset == 0) seen[1]++;
+    else if (known && offset > 0) seen[2]++;
+    if (known && k > 0 && aimed && offset != longint'(target)) missed++;
+    if (known) begin
+      distance = int'(offset) + lead;
+      aimed    = 1'b1;
     end
-    set_at.push_back(high_first);
-    write_at.push_back(written);
-    stays.push_back(value[bit_index]);
-    settle_event(kind, job, extra_errors);
+    $display("[%0t] w1c bit %0d: event %0d cycles after the clear, aimed at %0d", $time,
+             bit_index, offset, k == 0 ? offset : target);
   end
 
   classify_w1c($sformatf("IRQ_STATUS bit %0d", bit_index), lag, set_at, write_at, stays,
                event_first, same_cycle, clear_first);
+  $display("w1c bit %0d: %0d tries, %0d off their aim", bit_index, stays.size(), missed);
+  u_axi.gate_first = gate_first;
   sw.enable_interrupts(32'h1FFF);
   sw.resume();
 endtask
 
 // A descriptor fetch error against an ERR_CLEAR write. The ERROR bit, alone
 // in IRQ_ENABLE, gives the cycle in which the log took the error. An error
-// before the clear is wiped, one in the clear cycle or later is kept.
+// before the clear is wiped, one in the clear cycle or later is kept. The
+// writes are aimed at the error as in sweep_w1c.
 task automatic sweep_err_clear(int first_lead, int tries, int lag, inout int extra_errors,
                                output int error_first, output int same_cycle,
                                output int clear_first);
   int                     gate;
+  int                     lead;
+  int                     target;
+  int                     distance;
+  int                     missed;
+  bit                     gate_first;
   longint unsigned        key;
   longint unsigned        written;
   longint signed          high_first;
@@ -1800,10 +1829,19 @@ task automatic sweep_err_clear(int first_lead, int tries, int lag, inout int ext
   error_first = 0;
   same_cycle  = 0;
   clear_first = 0;
+  distance    = 0;
+  missed      = 0;
+  gate_first  = u_axi.gate_first;
+  u_axi.gate_first = 1'b1;
   sw.pause();
   sw.enable_interrupts(32'h1 << MS_IRQ_ERROR);
 
-  for (int k = 0; k < tries; k++) begin
+  for (int k = 0; k < tries + SWEEP_RETRIES; k++) begin
+    target = k < tries ? sweep_target(k, tries) : retry_target(error_first, same_cycle,
+                                                               clear_first);
+    if (target == 99) break;
+    lead = k == 0 ? -first_lead : distance - target;
+
     port_apb_write.delete(MS_REG_ERR_CLEAR);
     arm_event(EVENT_FETCH, race_fetch_job, gate, key);
     apb.read(MS_REG_ERR_INFO, info);
@@ -1811,7 +1849,7 @@ task automatic sweep_err_clear(int first_lead, int tries, int lag, inout int ext
 
     port_irq.delete();
     port_irq_watch = 1'b1;
-    release_and_write(gate, key, -(first_lead + k / 2), MS_REG_ERR_CLEAR, 32'h1);
+    release_and_write(gate, key, lead, MS_REG_ERR_CLEAR, 32'h1);
     repeat (40) @(posedge clk);
     port_irq_watch = 1'b0;
     written = port_apb_write[MS_REG_ERR_CLEAR];
@@ -1836,14 +1874,20 @@ task automatic sweep_err_clear(int first_lead, int tries, int lag, inout int ext
                           "expected the fetch error at %010h counted once"},
                          info, {hi[7:0], lo}, logged_at - longint'(written), key));
     end
-    $display("[%0t] error and clear: error %0d cycles after the clear, ERR_INFO %08h", $time,
-             logged_at - longint'(written), info);
+    if (k > 0 && logged_at - longint'(written) != longint'(target)) missed++;
+    distance = int'(logged_at - longint'(written)) + lead;
+    $display("[%0t] error and clear: error %0d cycles after the clear, aimed at %0d, ERR_INFO %08h",
+             $time, logged_at - longint'(written), k == 0 ? logged_at - longint'(written) : target,
+             info);
 
     apb.read(MS_REG_IRQ_STATUS, value);
     tb_check(value[MS_IRQ_ERROR], $sformatf("ERROR not set after a fetch error, IRQ_STATUS %08h",
                                             value));
     settle_event(EVENT_FETCH, race_fetch_job, extra_errors);
   end
+  $display("error and clear: %0d tries, %0d off their aim", error_first + same_cycle + clear_first,
+           missed);
+  u_axi.gate_first = gate_first;
   sw.enable_interrupts(32'h1FFF);
   sw.resume();
 endtask
