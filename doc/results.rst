@@ -293,10 +293,10 @@ It was first built as one RAM of 336 words, which the RAM wrapper tiles with
 twelve fakeregfile_128x64 macros. That macro has its pins on the left edge of
 M4 every 0.144 um, in line with its own M4 supply straps, which begin
 0.048 um from the pin edge. A wire that lands on such a pin has no
-end-of-line room to the strap, whatever the floorplan. The other register
-file macros start their straps 0.096 um from the edge, and the fakeram7
-macros space their pins 0.528 um apart, and these have routed clean in every
-unit. Each frame of the buffer is therefore split into three banks of 64
+end-of-line room to the strap, whatever the floorplan. Every other macro in
+use either starts its straps 0.096 um from the pin edge (the smaller
+register files and fakeram7_64x256) or spaces its pins 0.528 um apart
+(fakeram7_256x32), and these have routed clean in every unit. Each frame of the buffer is therefore split into three banks of 64
 words, which the wrapper builds from fakeregfile_64x64, 24 macros in all.
 The stream still takes one 64-bit beat per cycle, and the a-priori tests
 (llr_apri_in, llr_apri_in_long, iter_decoder_stalls, iter_tlast_early,
