@@ -24,6 +24,23 @@ create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
+# The virtual clock has one early and one late latency for both corners,
+# the early one from the fast tree and the late one from the slow tree. A
+# unit with a deep tree then misses hold on its inputs at WC and on its
+# outputs at BC by the difference between the corners. Its layout config
+# sets MS_PORT_REFERENCE, and its port delays then count from the arrival
+# of clk at one of its own registers, which is timed at each corner.
+set port_clock_args [list -clock clk_ports]
+if {![info exists ms_before_placement] && [info exists ::env(MS_PORT_REFERENCE)]
+    && $::env(MS_PORT_REFERENCE) ne ""} {
+  set port_candidates {}
+  foreach pin [all_registers -edge_triggered -clock_pins] {
+    lappend port_candidates [list [get_full_name $pin] $pin]
+  }
+  set port_reference [lindex [lsort -index 0 $port_candidates] 0 1]
+  set port_clock_args [list -clock clk -reference_pin $port_reference]
+}
+
 # ----------------------------------------------------------------------------
 # Port budgets
 # ----------------------------------------------------------------------------
@@ -66,7 +83,7 @@ set block_port_fraction 0.30
 set port_load 2.0
 
 proc ms_port_delays {ports fraction_in fraction_out} {
-  global clock_period
+  global clock_period port_clock_args
   set inputs  {}
   set outputs {}
   foreach port $ports {
@@ -77,20 +94,20 @@ proc ms_port_delays {ports fraction_in fraction_out} {
     }
   }
   if {[llength $inputs] > 0} {
-    set_input_delay -clock clk_ports -max [expr {$fraction_in * $clock_period}] $inputs
-    set_input_delay -clock clk_ports -min 0 $inputs
+    set_input_delay {*}$port_clock_args -max [expr {$fraction_in * $clock_period}] $inputs
+    set_input_delay {*}$port_clock_args -min 0 $inputs
   }
   if {[llength $outputs] > 0} {
-    set_output_delay -clock clk_ports -max [expr {$fraction_out * $clock_period}] $outputs
-    set_output_delay -clock clk_ports -min 0 $outputs
+    set_output_delay {*}$port_clock_args -max [expr {$fraction_out * $clock_period}] $outputs
+    set_output_delay {*}$port_clock_args -min 0 $outputs
   }
 }
 
 # Unit default
-set_input_delay  -clock clk_ports -max [expr {$unit_input_fraction * $clock_period}] [all_inputs -no_clocks]
-set_input_delay  -clock clk_ports -min 0 [all_inputs -no_clocks]
-set_output_delay -clock clk_ports -max [expr {$unit_output_fraction * $clock_period}] [all_outputs]
-set_output_delay -clock clk_ports -min 0 [all_outputs]
+set_input_delay  {*}$port_clock_args -max [expr {$unit_input_fraction * $clock_period}] [all_inputs -no_clocks]
+set_input_delay  {*}$port_clock_args -min 0 [all_inputs -no_clocks]
+set_output_delay {*}$port_clock_args -max [expr {$unit_output_fraction * $clock_period}] [all_outputs]
+set_output_delay {*}$port_clock_args -min 0 [all_outputs]
 
 # Outputs formed by logic, on both sides of the net
 foreach {name fraction} $logic_output_fraction {
