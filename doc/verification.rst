@@ -1244,14 +1244,24 @@ The draw must also agree with the descriptor rules. At the end the frame
 counts and the closing checks of section 2 apply, with the framing and
 record errors added to the expected errors of the log.
 
-Seed 142 (iter_random_2) fails and is listed in the known issues. Its job
-31 reloads a context with APRIORI alone, and the a-priori frame of its last
-tile misses TLAST. The job completes FRAMING_ERROR as it must, but the run of
-symbol 13 of that tile is written for subcarriers 0 to 10 only and the record
-counts 503 vectors, where the interface specification (section 8.1) has every
-LLR run written whole or not at all and the counts over the runs written
-(492 vectors by the model). Directed jobs with the same frame and a steady
-decoder pass, so the loss of the last vector depends on stream timing.
+Seed 142 (iter_random_2) found a fault of the design. Its job 31 reloads a
+context with APRIORI alone, and the a-priori frame of its last tile misses
+TLAST. The job completed FRAMING_ERROR as it must, but the run of symbol 13
+of that tile was written for subcarriers 0 to 10 only and the record counted
+503 vectors, where the interface specification (section 8.1) has every LLR
+run written whole or not at all and counted as written (492 vectors by the
+model). Directed jobs with the same frame and a steady decoder passed, so
+the loss depended on stream timing. ms_pack now holds each LLR run until it
+has ended, and the seed passes.
+
+Errors of different jobs can meet before the driver reads the log, which
+then keeps only the first of them with a count above one. The test
+therefore sets error_log_merged in the top. The closing check then takes an
+injected read or write error that is not the first of a log entry as
+hidden, and the hidden errors must not outnumber the errors counted behind
+others. A record error must likewise be the first of an entry of its round,
+or an entry of the round must count more than one error. The total count
+of the log stays exact.
 
 Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). Each
 took 45 to 55 seconds under the simulator on a loaded machine. A seed runs
@@ -1284,13 +1294,14 @@ Statuses                 918     554 OK, 69 INVALID, 66 ABORTED, 139
                                  READ_ERROR, 62 WRITE_ERROR, 28 FRAMING_ERROR
 =======================  ======  =============================================
 
-The test added 18 checks, 17 in its sequence and one in the iterative
-scoreboard (the record of a stream job killed by a write error). Each was
-shown to fail with its expectation reversed, in a copy of the testbench
-outside the repository with the error limit raised, on seeds 141 to 143 and
-1 to 7. The sequence's checks were negated, so that for example the status
-check failed on the drawn status, and the scoreboard expected READ_ERROR in
-place of WRITE_ERROR. Every reversed check reported failures.
+The test added 19 checks, 17 in its sequence, one in the iterative
+scoreboard (the record of a stream job killed by a write error) and the
+check of hidden errors in the top. Each was shown to fail with its
+expectation reversed, in a copy of the testbench outside the repository with
+the error limit raised, on seeds 141 to 143, 6, 9, 64 and 69. The checks of
+the sequence and the top were negated, so that for example the status check
+failed on the drawn status, and the scoreboard expected READ_ERROR in place
+of WRITE_ERROR. Every reversed check reported failures.
 
 3 Test Plan
 ===========
