@@ -42,9 +42,9 @@ typedef struct {
 } random_job_t;
 
 // A spilled context may be reloaded while it is whole. A spill that met a
-// fault or an abort burns it, because it may leave the context part written. A read error
-// on a context is marked in memory from the start, so it is drawn only for
-// the first reload of the context, which also burns it.
+// fault or an abort burns it, because it may leave the context part
+// written. A read error on a context is marked in memory from the start, so
+// it is drawn only for the first reload of the context, which also burns it.
 typedef struct {
   int spill;
   int round;
@@ -53,14 +53,14 @@ typedef struct {
   bit burned;
 } random_context_t;
 
-random_job_t     random_jobs      [$];
-random_context_t random_contexts  [$];
+random_job_t     random_jobs       [$];
+random_context_t random_contexts   [$];
 int              random_rounds;
-int              random_ring_size [MS_RINGS];
+int              random_ring_size  [MS_RINGS];
 int              random_ring_weight[MS_RINGS];
-int              random_abort_at  [$];
-int              random_cmpl_at   [$];
-int              random_cmpl_resp [$];
+int              random_abort_at   [$];
+int              random_cmpl_at    [$];
+int              random_cmpl_resp  [$];
 int              random_abort_fetch[$];
 bit              random_stalls;
 
