@@ -83,7 +83,7 @@ module ms_cmpl_formal (
   assign next_slot   = oldest + count[1:0];
   assign record_fire = cmpl_valid && dma_cmpl_ready;
   assign record_done = dma_cmpl_done && outstanding;
-  assign record_ok   = record_done && dma_cmpl_resp == 2'b00;
+  assign record_ok   = record_done && !dma_cmpl_resp[1];
 
   always_comb begin
     head_ring  = '0;

@@ -134,7 +134,7 @@ module ms_formal_cmpl_checker (
 
   wire  [ 1:0] record_slot = jobq_cmpl_data[C_SLOT_LSB+:2];
 
-  assign record_ok = dma_cmpl_done && dma_cmpl_resp == 2'b00;
+  assign record_ok = dma_cmpl_done && !dma_cmpl_resp[1];
   assign ring_hit  = record_ok ? 4'd1 << flight_ring : 4'd0;
 
   always_ff @(posedge clk or negedge rst_n) begin
