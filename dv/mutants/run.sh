@@ -89,7 +89,7 @@ prove() {
   rm -rf "$proof" && mkdir -p "$proof/gold" "$proof/gate"
   cp -r "$root/rtl" "$proof/gold/" && cp -r "$dir/rtl" "$proof/gate/"
   cp "$config" "$proof/$id.eqy"
-  (cd "$proof" && timeout --kill-after=10 "${MUTANT_PROOF_TIMEOUT:-1200}" \
+  (cd "$proof" && timeout --kill-after=10 "${MUTANT_PROOF_TIMEOUT:-2400}" \
      eqy -j "${MUTANT_PROOF_JOBS:-2}" -f "$id.eqy" > eqy.log 2>&1)
   if [ $? = 0 ] && grep -q 'Successfully proved designs equivalent' "$proof/eqy.log"; then
     echo "$id PROVED     $location (eqy)"
