@@ -233,6 +233,18 @@ violation, and no setup or hold slack is negative at either corner. The
 report check of ``make pnr`` fails on a missing report section or a line
 that it cannot read.
 
+The virtual port clock has one early latency and one late latency for both
+corners, the early one from the fast tree and the late one from the slow
+tree. In a unit with a deep clock tree this holds every input against the
+fast tree's edge at WC and every output against the slow tree's edge at BC,
+and ms_tile then missed hold by 120.5 ps at WC and 97.3 ps at BC after its
+hold repair had reached its buffer limit. A unit whose layout config sets
+MS_PORT_REFERENCE (ms_tile and ms_rot) therefore times its ports against the
+arrival of clk at one of its own registers (the one whose name sorts
+first), which STA takes at each corner. With it ms_tile met at both corners
+and needed 5,703 hold buffers instead of 24,732. Synthesis always times the
+ports against the virtual clock.
+
 The settings are common to every unit (45% core utilization, a 2 um macro
 halo, placement density 0.60 and a hold margin of 25 ps), except for
 ms_llr_apri_in. Its floorplan is sized from its 24 macros instead of from a
