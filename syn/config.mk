@@ -68,12 +68,9 @@ ifeq ($(MS_UNIT),ms_llr_apri_in)
   export CORE_AREA        = 2 2 118 118
 endif
 
-# ms_tile and ms_rot have the deepest clock trees of the units, so their
-# ports are timed against one of their own registers at each corner (see
-# the port clock in ms.sdc).
-ifneq ($(filter $(MS_UNIT),ms_tile ms_rot),)
-  export MS_PORT_REFERENCE = 1
-endif
+# Ports are timed against one of the unit's own registers at each corner
+# (see the port clock in ms.sdc)
+export MS_PORT_REFERENCE = 1
 
 # ----------------------------------------------------------------------------
 # Reports

@@ -25,11 +25,12 @@ set_clock_uncertainty -setup $setup_uncertainty [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold $hold_uncertainty [get_clocks {clk clk_ports}]
 
 # The virtual clock has one early and one late latency for both corners,
-# the early one from the fast tree and the late one from the slow tree. A
-# unit with a deep tree then misses hold on its inputs at WC and on its
-# outputs at BC by the difference between the corners. Its layout config
-# sets MS_PORT_REFERENCE, and its port delays then count from the arrival
-# of clk at one of its own registers, which is timed at each corner.
+# the early one from the fast tree and the late one from the slow tree, so
+# after the clock tree a unit would miss hold on its inputs at WC and on its
+# outputs at BC by the difference between the corners. Layout therefore sets
+# MS_PORT_REFERENCE, and the port delays then count from the arrival of clk
+# at one of the unit's own registers, which is timed at each corner.
+# Synthesis keeps the virtual clock.
 set port_clock_args [list -clock clk_ports]
 if {![info exists ms_before_placement] && [info exists ::env(MS_PORT_REFERENCE)]
     && $::env(MS_PORT_REFERENCE) ne ""} {
