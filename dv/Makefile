@@ -8,8 +8,10 @@ TEST_BUILD    := $(abspath $(BUILD))/tests
 KNOWN_ISSUES  := $(ROOT)/dv/known_issues.txt
 
 SIM_TIMESCALE := 1ns/1ps
-TEST_TIMEOUT  ?= 600
-BUILD_TIMEOUT ?= 600
+# Wall-clock limits in seconds. A hang is caught by the testbench's cycle
+# watchdog, so these only stop a stuck tool and allow for a loaded machine.
+TEST_TIMEOUT  ?= 1800
+BUILD_TIMEOUT ?= 1800
 
 CC            ?= cc
 C_FLAGS       := -O2

@@ -10,8 +10,10 @@ EXCLUSIONS     := $(ROOT)/dv/coverage/exclusions.txt
 PYTHON         ?= python3
 
 SIM_TIMESCALE  := 1ns/1ps
-TEST_TIMEOUT   ?= 600
-BUILD_TIMEOUT  ?= 600
+# Wall-clock limits in seconds. A hang is caught by the testbench's cycle
+# watchdog, so these only stop a stuck tool and allow for a loaded machine.
+TEST_TIMEOUT   ?= 1800
+BUILD_TIMEOUT  ?= 1800
 LINE_GOAL      ?= 90
 BRANCH_GOAL    ?= 90
 
