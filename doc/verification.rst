@@ -1264,34 +1264,35 @@ or an entry of the round must count more than one error. The total count
 of the log stays exact.
 
 Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). Each
-took 45 to 55 seconds under the simulator on a loaded machine. A seed runs
-60,000 to 110,000 cycles, about as many as iter_decoder_stalls, which takes
-over two minutes under Verilator (section 7.3), so the test is not run
-there. ``make regress-iter SEEDS="..."`` runs it on more seeds
-(1 to 10 by default), each in its own run folder iter_random_seed_<seed>,
-prints the number of jobs and the result of every seed, and fails if one
-fails.
+took 15 to 20 seconds under the simulator, and 45 to 55 seconds while the
+machine was heavily loaded. A seed runs 50,000 to 115,000 cycles, about as
+many as iter_decoder_stalls, which takes over two minutes under Verilator
+(section 7.3), so the test is not run there. ``make regress-iter
+SEEDS="..."`` runs it on more seeds (1 to 10 by default), each in its own
+run folder iter_random_seed_<seed>, prints the number of jobs and the result
+of every seed, and fails if one fails.
 
-The last run of ``make regress-iter`` took seeds 25 to 48 and all 24
-passed. Their jobs are counted in the following table, in which a plain job
-is a valid job without SPILL or RELOAD.
+The last run, ``make regress-iter SEEDS="1 2 ... 30"`` on the final RTL,
+took seeds 1 to 30 and all 30 passed. Their jobs are counted in the
+following table, in which a plain job is a valid job without SPILL or
+RELOAD, and faults, aborts and record errors are counted as drawn.
 
 =======================  ======  =============================================
 Item                     Count   Note
 =======================  ======  =============================================
-Seeds                    24      25 to 48, 30 to 51 jobs and 48,469 to 102,838
+Seeds                    30      1 to 30, 31 to 55 jobs and 51,433 to 112,275
                                  cycles each
-Rounds                   135
-Jobs                     918     508 plain, 153 SPILL, 184 RELOAD, 73 INVALID
-Stream flags             250     89 APRIORI, 72 STREAM_OUT, 89 both
-FENCE                    262
-Read errors              145
-Write errors             65
-Framing errors           28
-Aborts                   61
-Record errors            42
-Statuses                 918     554 OK, 69 INVALID, 66 ABORTED, 139
-                                 READ_ERROR, 62 WRITE_ERROR, 28 FRAMING_ERROR
+Rounds                   181
+Jobs                     1,273   705 plain, 198 SPILL, 273 RELOAD, 97 INVALID
+Stream flags             318     90 APRIORI, 111 STREAM_OUT, 117 both
+FENCE                    371
+Read errors              201
+Write errors             78
+Framing errors           32
+Aborts                   69
+Record errors            59
+Statuses                 1,273   806 OK, 95 INVALID, 73 ABORTED, 192
+                                 READ_ERROR, 75 WRITE_ERROR, 32 FRAMING_ERROR
 =======================  ======  =============================================
 
 The test added 19 checks, 17 in its sequence, one in the iterative
