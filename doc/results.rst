@@ -221,11 +221,10 @@ parameters are set per unit in the Makefile (PNR_PARAMS), and ``make
 equiv-routed`` proves the routed netlist at the same ones. Timing is signed
 off at the slow (WC) and fast (BC) corners on the parasitics extracted from
 the routed layout. Every input and output has the maximum delay of its port
-budget (section 1.2) and a minimum delay of 0, counted from a virtual clock
-of the same period. From the floorplan on, layout gives that
-clock the arrival of the clock tree at the registers, because the neighbours
-of a unit are registered on the same tree. Against the ideal clock, ``make
-pnr PNR_UNITS=ms_span`` needed hold buffers on the inputs as long as the tree
+budget (section 1.2) and a minimum delay of 0. The delays count from the
+clock as it arrives at the unit's registers, because the neighbours of a
+unit are registered on the same tree. Against the ideal clock, ``make pnr
+PNR_UNITS=ms_span`` needed hold buffers on the inputs as long as the tree
 (about 500 ps), which then missed setup at the slow corner by 30.9 ps.
 
 A unit passes only if every net is routed, the router reports no DRC
@@ -233,17 +232,19 @@ violation, and no setup or hold slack is negative at either corner. The
 report check of ``make pnr`` fails on a missing report section or a line
 that it cannot read.
 
-The virtual port clock has one early latency and one late latency for both
-corners, the early one from the fast tree and the late one from the slow
+A virtual port clock that follows the tree, as first used, has one early
+latency and one late latency for both corners, the early one from the fast tree and the late one from the slow
 tree. In a unit with a deep clock tree this holds every input against the
 fast tree's edge at WC and every output against the slow tree's edge at BC,
 and ms_tile then missed hold by 120.5 ps at WC and 97.3 ps at BC after its
-hold repair had reached its buffer limit. A unit whose layout config sets
-MS_PORT_REFERENCE (ms_tile and ms_rot) therefore times its ports against the
-arrival of clk at one of its own registers (the one whose name sorts
-first), which STA takes at each corner. With it ms_tile met at both corners
-and needed 5,703 hold buffers instead of 24,732. Synthesis always times the
-ports against the virtual clock.
+hold repair had reached its buffer limit, and ms_regs, ms_jobq and ms_rot
+missed hold at ports in the same way. Layout therefore times the ports of
+every unit against the arrival of clk at one of the unit's own registers
+(the one whose name sorts first), which STA takes at each corner
+(MS_PORT_REFERENCE in syn/config.mk). With it ms_tile met at both corners
+and needed 5,703 hold buffers instead of 24,732, and ms_regs met with
+23.6 ps of hold slack at BC where it had missed by 3.0 ps. Synthesis always
+times the ports against the virtual clock.
 
 The settings are common to every unit (45% core utilization, a 2 um macro
 halo, placement density 0.60 and a hold margin of 25 ps), except for
