@@ -126,7 +126,7 @@ Target                             Slack    Netlist  Area       Cells      Macro
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
 synth (ms_top_uplink)              not run  not run  not run    not run    not run
-synth (ms_top_iterative)           not run  not run  not run    not run    not run
+synth (ms_top_iterative)           +42      -644.3   189,883.9  1,079,955  90
 synth-unit UNIT=ms_regs            +6       +4.6     1,801.8    10,601     0
 synth-unit UNIT=ms_jobq            +5       +72.0    2,370.5    15,711     0
 synth-unit UNIT=ms_dma             +55      +17.8    6,161.1    32,703     14
@@ -147,14 +147,22 @@ which only the iterative build has. The channel store is built from
 flip-flops, because each of its 16 bank halves holds 1,568 bits.
 
 The worst path between two units of each build, as ``make synth`` reports
-it (section 1.2), is given in the following table.
+it (section 1.2), is given in the following table. It is timed on the
+netlist before layout buffers it, like the netlist slack. In the iterative
+build it is the spill queue entry of ms_rot into the spill queue control of
+ms_dma, whose nets fan out widely before buffering, and the layout estimate
+of the whole build meets the clock with 42 ps to spare. The worst path that
+leaves ms_regs (slot_kill_q to the read queue of ms_dma) has -54.1 ps on the
+same netlist.
 
 ========================  =======================================  =======
 Target                    Path                                     Slack
                                                                    (ps)
 ========================  =======================================  =======
 synth (ms_top_uplink)     not run                                  not run
-synth (ms_top_iterative)  not run                                  not run
+synth (ms_top_iterative)  u_rot.g_spill.u_spill.u_out_reg           -644.3
+                          (skid_out_data_q) to
+                          u_dma.u_wr.g_spill.u_spill.wq_room_q
 ========================  =======================================  =======
 
 1.4 Paths at the Limit
