@@ -272,16 +272,16 @@ Quantity               ms_regs         ms_jobq         ms_dma          ms_tile  
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
-Setup slack, WC (ps)   +169.7          +27.8           running         running         running
-Setup slack, BC (ps)   +274.7          +97.2           running         running         running
-Hold slack, WC (ps)    +65.2           +61.1           running         running         running
-Hold slack, BC (ps)    +23.6           +24.2           running         running         running
-Router DRC violations  0               0               running         running         running
-Unrouted nets          0 of 17,402     0 of 21,136     running         running         running
-Cells                  16,514          19,806          running         running         running
-Cell area (um^2)       2,293           2,731           running         running         running
-Utilization            58%             52%             running         running         running
-Result                 met             met             running         running         running
+Setup slack, WC (ps)   +169.7          +27.8           +92.2           +39.6           +138.0
+Setup slack, BC (ps)   +274.7          +97.2           +235.5          +213.2          +287.3
+Hold slack, WC (ps)    +65.2           +61.1           +42.6           +34.3           +49.0
+Hold slack, BC (ps)    +23.6           +24.2           +14.3           +12.9           +18.0
+Router DRC violations  0               0               0               0               0
+Unrouted nets          0 of 17,402     0 of 21,136     0 of 43,465     0 of 125,685    0 of 238,707
+Cells                  16,514          19,806          40,503          121,280         202,970
+Cell area (um^2)       2,293           2,731           7,173           37,031          35,560
+Utilization            58%             52%             50%             47%             47%
+Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
 
 =====================  ==============  ==============  ==============  ==============  ==============
@@ -290,16 +290,16 @@ Quantity               ms_rot          ms_span         ms_llr_apri_in  ms_llr   
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
-Setup slack, WC (ps)   running         running         +179.5          running         +199.1
-Setup slack, BC (ps)   running         running         +274.4          running         +285.5
-Hold slack, WC (ps)    running         running         +67.4           running         +62.0
-Hold slack, BC (ps)    running         running         +14.8           running         +19.0
-Router DRC violations  running         running         0               running         0
-Unrouted nets          running         running         0 of 16,110     running         0 of 26,482
-Cells                  running         running         14,444          running         25,217
-Cell area (um^2)       running         running         7,583           running         4,380
-Utilization            running         running         56%             running         50%
-Result                 running         running         met             running         met
+Setup slack, WC (ps)   +95.1           +157.8          +179.5          running         +199.1
+Setup slack, BC (ps)   +235.2          +257.4          +274.4          running         +285.5
+Hold slack, WC (ps)    +42.5           +56.5           +67.4           running         +62.0
+Hold slack, BC (ps)    +17.8           +20.6           +14.8           running         +19.0
+Router DRC violations  0               0               0               running         0
+Unrouted nets          0 of 74,481     0 of 479,025    0 of 16,110     running         0 of 26,482
+Cells                  68,296          424,700         14,444          running         25,217
+Cell area (um^2)       10,079          59,366          7,583           running         4,380
+Utilization            49%             47%             56%             running         50%
+Result                 met             met             met             running         met
 =====================  ==============  ==============  ==============  ==============  ==============
 
 2.3 Misses Before Release
@@ -355,14 +355,14 @@ Target                              Netlist        Cells      Macros    Result  
 ==================================  =============  =========  ========  ================  ========
 equiv-routed UNIT=ms_regs           routed         16,514     0         equivalent        17
 equiv-routed UNIT=ms_jobq           routed         19,806     0         equivalent        10
-equiv-routed UNIT=ms_dma            routed         running    14        running
-equiv-routed UNIT=ms_tile           routed         running    running   running
-equiv-routed UNIT=ms_sqrd           routed         running    15        running
-equiv-routed UNIT=ms_rot            routed         running    running   running
-equiv-routed UNIT=ms_span           routed         running    0         running
-equiv-routed UNIT=ms_llr_apri_in    routed         14,444     24        running
-equiv-routed UNIT=ms_llr            routed         running    running   running
-equiv-routed UNIT=ms_pack           routed         25,217     8         running
+equiv-routed UNIT=ms_dma            routed         40,503     14        equivalent        20
+equiv-routed UNIT=ms_tile           routed         121,280    25        equivalent        35
+equiv-routed UNIT=ms_sqrd           routed         202,970    15        equivalent        248
+equiv-routed UNIT=ms_rot            routed         68,296     4         equivalent        59
+equiv-routed UNIT=ms_span           routed         424,700    0         running
+equiv-routed UNIT=ms_llr_apri_in    routed         14,444     24        equivalent        7
+equiv-routed UNIT=ms_llr            routed         running    0         running
+equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
 equiv-synth                         synthesized    954,069    55        running
