@@ -32,6 +32,10 @@ TOP_AXI_FAST := +axi_latency=200 +axi_ar_ready=100 +axi_aw_ready=100 +axi_w_read
                 +axi_r_valid=100 +axi_b_valid=100 +axi_b_delay=0
 TOP_AXI_HOLD := +axi_aw_hold=4000 +axi_w_hold=4000 +axi_b_hold=2500 +axi_hold_gap=3000 \
                 +axi_b_delay=200
+# top_backpressure needs three AW and W hold-offs inside every job, so its
+# gaps between hold-offs are shorter
+TOP_AXI_HOLD_DENSE := +axi_aw_hold=4000 +axi_w_hold=4000 +axi_b_hold=2500 +axi_hold_gap=1500 \
+                      +axi_b_delay=200
 TOP_AXI_READ_HOLD := +axi_ar_hold=3000 +axi_r_hold=4000 +axi_hold_gap=3000 \
                      +axi_latency_min=20 +axi_latency_max=200
 # The reset point list is one plusarg, so its lines are joined without spaces
@@ -62,7 +66,7 @@ $(call top_test, top_abort,            29,  abort,        abort,            +wat
 $(call top_test, top_read_error,       30,  run,          read_error,       +watchdog=400000)
 $(call top_test, top_write_error,      31,  run,          write_error,      +watchdog=400000)
 $(call top_test, top_cmpl_error,       32,  cmpl_error,   cmpl_error,       +watchdog=400000)
-$(call top_test, top_backpressure,     33,  backpressure, backpressure,     +watchdog=300000 $(TOP_AXI_HOLD))
+$(call top_test, top_backpressure,     33,  backpressure, backpressure,     +watchdog=300000 $(TOP_AXI_HOLD_DENSE))
 $(call top_test, top_errors_mixed,     303, run,          errors_mixed,     +watchdog=3000000)
 $(call top_test, top_write_error_last, 401, run,          write_error_last, +watchdog=600000)
 $(call top_test, top_concurrent,       34,  concurrent,   concurrent,       +watchdog=1500000)
