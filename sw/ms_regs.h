@@ -150,6 +150,10 @@
 #define MS_ERR_FETCH             4
 #define MS_ERR_CMPL              5
 
+/* ERR_INFO field widths */
+#define MS_ERR_CODE_W            3
+#define MS_ERR_COUNT_W           16
+
 /* -------------------------------------------------------------------------- */
 /* Context R record (bit positions in the 512-bit record)                     */
 /* -------------------------------------------------------------------------- */
