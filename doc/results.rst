@@ -383,43 +383,64 @@ targets prove both builds unit by unit and around the units.
 3.2 Gate-Level Simulation
 -------------------------
 
-The netlist of the uplink build from ``make synth`` (946,051 cells and 59 RAM
-macros, or 956,984 cells before the ms_sqrd stage changes and the WLAST gate
-for gate-sweep) runs in the simulator on the ASAP7 cell models without
-timing, with the macro models of dv/unit/asap7_macros.v. Every register and
-macro word starts at X. Every target needs ``make synth`` first, which took
-about 7 minutes for the uplink build, and so they stay outside CI.
+The netlists of both builds from ``make synth`` run in the simulator on the
+ASAP7 cell models without timing, with the macro models of
+dv/unit/asap7_macros.v. Every register and macro word starts at X. Both
+netlists were synthesized from the final RTL. The uplink build has 954,069
+cells and 55 RAM macros (setup slack +6 ps by the layout estimate, -343.6 ps
+in the netlist), and the iterative build 1,079,955 cells and 90 macros
+(+42 ps and -644.3 ps). Synthesis took 430 s and 519 s. Every target needs
+``make synth`` first, so they stay outside CI.
 
-The runs are listed in the following table.
+The runs are listed in the following table. ``make gate-test`` and
+``make gate-reset`` cover both builds (``GATE_BUILDS`` can name one), and
+``make gate-sweep`` the uplink build. Each time is that of one run.
 
-===============  =================================================  ======  ========
-Target           Check                                              Result  Time (s)
-===============  =================================================  ======  ========
-gate-test        Case gate_short on the top-level testbench and     pass    67
-                 the reference model: six jobs with N of 1 and 2,
-                 M of 1 and 2, every modulation and one or two
-                 resource blocks
-gate-sweep       Case of top_sweep_n1 with its seed: 160 jobs with  pass    1,096
-                 N of 1, every M and modulation and five spanning
-                 vectors each
-gate-reset       From X, every control output known under reset     pass    20
-                 and for 64 cycles after it, on the netlist and
-                 on the RTL
-===============  =================================================  ======  ========
+==========  =========  ==============================================  ======  ========
+Target      Build      Check                                           Result  Time (s)
+==========  =========  ==============================================  ======  ========
+gate-test   uplink     Case gate_short on the top-level testbench and  pass    55
+                       the reference model: six jobs with N of 1 and
+                       2, M of 1 and 2, every modulation and one or
+                       two resource blocks
+gate-test   iterative  Case gate_iter_reload: a SPILL job of two       pass    85
+                       resource blocks (N of 2, M of 3, 64-QAM), then
+                       a RELOAD job of its context with APRIORI and
+                       STREAM_OUT, the decoder model stalling both
+                       streams at random
+gate-sweep  uplink     Case of top_sweep_n1 with its seed: 160 jobs    pass    688
+                       with N of 1, every M and modulation and five
+                       spanning vectors each
+gate-reset  uplink     From X, every control output known under reset  pass    4
+                       and for 64 cycles after it, on the netlist
+gate-reset  uplink     The same check on the RTL                       pass    1
+gate-reset  iterative  As for the uplink build, with apri_tready,      pass    4
+                       extr_tvalid and extr_tlast added, on the
+                       netlist
+gate-reset  iterative  The same check on the RTL                       pass    1
+==========  =========  ==============================================  ======  ========
 
-In gate-test every LLR was bit-exact with the model (10,080 bytes, no
-mismatch, none missing or stray), and the run took 7,013 cycles, exactly as
-the same case on the RTL. gate-sweep compared 134,400 LLR bytes without a
-mismatch in 109,209 cycles, as many as top_sweep_n1 takes on the RTL. The
-launch monitor of the testbench sees no vector launches on a netlist,
-because synthesis keeps no net for them, so the throughput sequence cannot
+In the uplink run of gate-test every LLR was bit-exact with the model
+(10,080 bytes, none missing or stray), and the run took 7,035 cycles,
+exactly as the same case on the RTL. gate-sweep compared 134,400 LLR bytes
+without a mismatch in 109,232 cycles, as many as top_sweep_n1 takes on the
+RTL.
+
+The iterative run of gate-test uses the spill and reload sequence of
+iter_spill_reload. The write data of the last spill burst is held for 3,000
+cycles, and the reload, posted with FENCE, must read no context until the
+spill's completion record has landed. The spilled context and the spill's
+LLRs (16,320 bytes) and all 504 extrinsic beats of the reload matched the
+model, and the run took 8,769 cycles, as the same case on the RTL. The check
+was shown to fail once with one bit of an expected extrinsic LLR flipped.
+
+The launch monitor of the testbench sees no vector launches on a netlist,
+because synthesis keeps no net for them, so the throughput sequences cannot
 run there.
 
 In gate-reset apb_pready, apb_pslverr, axi_awvalid, axi_wvalid, axi_wlast,
-axi_bready, axi_arvalid, axi_rready and irq are known under reset and after
-it, on both the netlist and the RTL, and all but apb_pslverr are low under
-reset. A first run failed on axi_wlast, which was then a data bit of the
-write output FIFO of ms_dma_wr, whose storage has no reset. axi_wlast is now
-gated with axi_wvalid, and gate-reset and gate-test were run again on the
-netlist synthesized after that change. The same check on the RTL also runs
-in ``make test`` (gate_reset_rtl).
+axi_bready, axi_arvalid, axi_rready and irq, and in the iterative build also
+apri_tready, extr_tvalid and extr_tlast, are known under reset and after it.
+All but apb_pslverr, axi_wlast and extr_tlast are low under reset. The check
+was shown to fail with the stream outputs required to be X. The RTL runs
+also run in ``make test`` (gate_reset_rtl and gate_reset_iterative_rtl).
