@@ -365,7 +365,6 @@ equiv-routed UNIT=ms_llr            routed         running    0         running
 equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
-equiv-synth                         synthesized    954,069    55        running
 ==================================  =============  =========  ========  ================  ========
 
 ``make equiv-top`` runs equiv-top-uplink and equiv-top-iterative. Each
@@ -377,8 +376,11 @@ build is proved around the units at ITERATIVE = 1, which are the netlists
 that ``make pnr`` lays out and ``make equiv-routed`` proves. Together the
 targets prove both builds unit by unit and around the units.
 
-``make equiv-synth`` proves the flat netlist of the whole uplink build from
-``make synth`` (the row above, with a budget of 1,800 s and 8 GB).
+The flat netlist of the whole uplink build from ``make synth`` (954,069
+cells and 55 macros, on the final RTL) gave no answer within a budget of
+1,800 s: the checker ran 1,565 s and stopped at the end of its disk budget.
+The target that ran it was taken out, and the builds are proved unit by
+unit and around the units.
 
 3.2 Gate-Level Simulation
 -------------------------
