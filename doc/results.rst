@@ -290,16 +290,16 @@ Quantity               ms_rot          ms_span         ms_llr_apri_in  ms_llr   
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
-Setup slack, WC (ps)   +95.1           +157.8          +179.5          running         +199.1
-Setup slack, BC (ps)   +235.2          +257.4          +274.4          running         +285.5
-Hold slack, WC (ps)    +42.5           +56.5           +67.4           running         +62.0
-Hold slack, BC (ps)    +17.8           +20.6           +14.8           running         +19.0
-Router DRC violations  0               0               0               running         0
-Unrouted nets          0 of 74,481     0 of 479,025    0 of 16,110     running         0 of 26,482
-Cells                  68,296          424,700         14,444          running         25,217
-Cell area (um^2)       10,079          59,366          7,583           running         4,380
-Utilization            49%             47%             56%             running         50%
-Result                 met             met             met             running         met
+Setup slack, WC (ps)   +95.1           +157.8          +179.5          +113.8          +199.1
+Setup slack, BC (ps)   +235.2          +257.4          +274.4          +235.0          +285.5
+Hold slack, WC (ps)    +42.5           +56.5           +67.4           +50.0           +62.0
+Hold slack, BC (ps)    +17.8           +20.6           +14.8           +21.8           +19.0
+Router DRC violations  0               0               0               0               0
+Unrouted nets          0 of 74,481     0 of 479,025    0 of 16,110     0 of 302,990    0 of 26,482
+Cells                  68,296          424,700         14,444          278,416         25,217
+Cell area (um^2)       10,079          59,366          7,583           35,912          4,380
+Utilization            49%             47%             56%             48%             50%
+Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
 
 2.3 Misses Before Release
@@ -361,7 +361,7 @@ equiv-routed UNIT=ms_sqrd           routed         202,970    15        equivale
 equiv-routed UNIT=ms_rot            routed         68,296     4         equivalent        59
 equiv-routed UNIT=ms_span           routed         424,700    0         running
 equiv-routed UNIT=ms_llr_apri_in    routed         14,444     24        equivalent        7
-equiv-routed UNIT=ms_llr            routed         running    0         running
+equiv-routed UNIT=ms_llr            routed         278,416    0         running
 equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
