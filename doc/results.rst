@@ -378,9 +378,9 @@ targets prove both builds unit by unit and around the units.
 
 The flat netlist of the whole uplink build from ``make synth`` (954,069
 cells and 55 macros, on the final RTL) gave no answer within a budget of
-1,800 s: the checker ran 1,565 s and stopped at the end of its disk budget.
-The target that ran it was taken out, and the builds are proved unit by
-unit and around the units.
+1,800 s. The checker ran 1,565 s and then stopped because the machine's disk
+was full. The run was not repeated, the target that ran it was taken out,
+and the builds are proved unit by unit and around the units.
 
 3.2 Gate-Level Simulation
 -------------------------
