@@ -2129,21 +2129,15 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-``make coverage JOBS=2`` took 35 minutes 10 seconds on the 8-core build
-machine, which other work was loading at the time, and every test passed
-under Verilator. The iterative tests share one model, and the slowest of
-them ran for 142 seconds (iter_err_clear) and 131 seconds
-(iter_decoder_stalls), so all 16 are kept. The figures below are from that
-run with the two exclusions, and no exclusion was added for the iterative
-build. The per-unit tables below come from that run, which predates the skid
-register on the spill queue output of ms_rot_spill.v. The CI run of
-``make coverage`` after that change, inside a whole CI run of 24 minutes 48
-seconds, gave 2,832 of 2,833 lines and 1,299 of 1,302 branches of the uplink
-RTL, 3,240 of 3,241 lines and 1,513 of 1,516
-branches of the iterative RTL, the same three points never reached, and 33
-of 33 cover properties. iter_reset_alone, iter_stream_counts and
-iter_stream_counts_framing were added after both runs and are not in their
-figures.
+The CI run of ``make coverage`` on the release RTL (inside a whole CI run of
+36 minutes 46 seconds on a machine that layout runs were also loading) passed
+every test under Verilator. It gave 2,987 of 2,988 lines (99.97%) and 1,343
+of 1,347 branches (99.70%) of the uplink RTL, 3,395 of 3,396 lines (99.97%)
+and 1,549 of 1,553 branches (99.74%) of the iterative RTL, with the two
+exclusions, and 32 of 32 cover properties. The per-unit tables below come
+from an earlier run on the RTL before the release changes (named widths,
+registered store read data, the side record of ms_span, the run hold of
+ms_pack), and are kept for the split by unit only.
 
 The uplink figures per unit are listed in the following table.
 
@@ -2185,17 +2179,18 @@ The macro-mapped RAM wrappers, which only the test ram_macro runs, are
 reported apart and show their macro choice functions as never reached,
 because those run at elaboration.
 
-The points never reached are the same three in both builds, as listed in
-the following table.
+The points never reached in the CI run are the same four in both builds,
+as listed in the following table.
 
 ==================  ====  ===================================================
 File                Line  Arm
 ==================  ====  ===================================================
-ms_regs.v           477   ``default`` of the ring register write decode, a
+ms_ram_1r1w.v       65    ``?:`` false arm of the read data select
+ms_regs.v           492   ``default`` of the ring register write decode, a
                           write to a ring offset that holds no writable
                           register
-ms_pack_beat.v      252   ``else`` of a condition that every run takes
-ms_sqrd_recip.v     237   ``?:`` true arm, the saturation of the reciprocal
+ms_pack_beat.v      272   ``else`` of a condition that every run takes
+ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
                           at 65,535, which no test reaches
 ==================  ====  ===================================================
 
@@ -2203,8 +2198,8 @@ ms_sqrd_recip.v     237   ``?:`` true arm, the saturation of the reciprocal
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data, 33 of 33, among them c_tags_full, c_ar_stall,
-c_writes_full, c_read_error and c_write_error of ms_dma, c_partial_close,
+in the merged data, 32 of 32, among them c_tags_full, c_ar_stall,
+c_writes_full, c_read_error and c_write_error of ms_dma,
 c_wr_stall and c_stream_stall of ms_pack, c_tile_switch_full_rate,
 c_marker_mid_tile, c_no_credit, c_apri_wait and c_spill_stall of ms_rot,
 c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
