@@ -359,13 +359,18 @@ equiv-routed UNIT=ms_dma            routed         40,503     14        equivale
 equiv-routed UNIT=ms_tile           routed         121,280    25        equivalent        35
 equiv-routed UNIT=ms_sqrd           routed         202,970    15        equivalent        248
 equiv-routed UNIT=ms_rot            routed         68,296     4         equivalent        59
-equiv-routed UNIT=ms_span           routed         424,700    0         running
+equiv-routed UNIT=ms_span           routed         424,700    0         not finished      over 3,000
 equiv-routed UNIT=ms_llr_apri_in    routed         14,444     24        equivalent        7
-equiv-routed UNIT=ms_llr            routed         278,416    0         running
+equiv-routed UNIT=ms_llr            routed         278,416    0         equivalent        247
 equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
 ==================================  =============  =========  ========  ================  ========
+
+The proof of the routed ms_span (budget 5,400 s) had not ended when the
+release was made, after more than 3,000 s on a machine that the CI run and
+other proofs were also loading. The synthesized ms_span netlist of the same
+RTL was proved by ``make equiv UNIT=ms_span`` in 580 s.
 
 ``make equiv-top`` runs equiv-top-uplink and equiv-top-iterative. Each
 synthesizes its build with the units kept as black boxes (nine in the
