@@ -59,6 +59,9 @@ module tb_gate_reset;
   // from the netlist's own start state.
 `ifdef MS_TB_ITERATIVE
   ms_top_iterative dut (
+`else
+  ms_top_uplink dut (
+`endif
       .clk        (clk),
       .rst_n      (rst_n),
       .apb_psel   (1'b0),
@@ -104,6 +107,7 @@ module tb_gate_reset;
       .axi_rlast  (1'b0),
       .axi_rvalid (1'b0),
       .axi_rready (axi_rready),
+`ifdef MS_TB_ITERATIVE
       .apri_tvalid(1'b0),
       .apri_tready(apri_tready),
       .apri_tdata (64'd0),
@@ -112,58 +116,9 @@ module tb_gate_reset;
       .extr_tready(1'b0),
       .extr_tdata (extr_tdata),
       .extr_tlast (extr_tlast),
-      .irq        (irq)
-  );
-`else
-  ms_top_uplink dut (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .apb_psel   (1'b0),
-      .apb_penable(1'b0),
-      .apb_pwrite (1'b0),
-      .apb_paddr  (12'd0),
-      .apb_pwdata (32'd0),
-      .apb_pstrb  (4'd0),
-      .apb_pprot  (3'd0),
-      .apb_prdata (apb_prdata),
-      .apb_pready (apb_pready),
-      .apb_pslverr(apb_pslverr),
-      .axi_awid   (axi_awid),
-      .axi_awaddr (axi_awaddr),
-      .axi_awlen  (axi_awlen),
-      .axi_awsize (axi_awsize),
-      .axi_awburst(axi_awburst),
-      .axi_awcache(axi_awcache),
-      .axi_awprot (axi_awprot),
-      .axi_awvalid(axi_awvalid),
-      .axi_awready(1'b0),
-      .axi_wdata  (axi_wdata),
-      .axi_wstrb  (axi_wstrb),
-      .axi_wlast  (axi_wlast),
-      .axi_wvalid (axi_wvalid),
-      .axi_wready (1'b0),
-      .axi_bid    (5'd0),
-      .axi_bresp  (2'd0),
-      .axi_bvalid (1'b0),
-      .axi_bready (axi_bready),
-      .axi_arid   (axi_arid),
-      .axi_araddr (axi_araddr),
-      .axi_arlen  (axi_arlen),
-      .axi_arsize (axi_arsize),
-      .axi_arburst(axi_arburst),
-      .axi_arcache(axi_arcache),
-      .axi_arprot (axi_arprot),
-      .axi_arvalid(axi_arvalid),
-      .axi_arready(1'b0),
-      .axi_rid    (5'd0),
-      .axi_rdata  (256'd0),
-      .axi_rresp  (2'd0),
-      .axi_rlast  (1'b0),
-      .axi_rvalid (1'b0),
-      .axi_rready (axi_rready),
-      .irq        (irq)
-  );
 `endif
+      .irq        (irq)
+  );
 
   // --------------------------------------------------------------------------
   // Control outputs
