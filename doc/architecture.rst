@@ -23,7 +23,7 @@ ms_jobq    Four rings, weighted round robin, prefetch queue, start, completions
 ms_dma     AXI4 master: tile gather, descriptor fetch, LLR, spill and
            completion writes, 32 read tags, one burst splitter
 ms_tile    Vector and channel stores of two halves, decomposition store of
-           three parts, ownership handshakes
+           nine parts, ownership handshakes
 ms_sqrd    Sorted MMSE QR by CORDIC Givens rotations, reciprocals, exponent
 ms_rot     y' = Q^H y, real-valued split, vector launch against credits
 ms_span    Eight real levels by 16 path lanes, Schnorr-Euchner slicing, PEDs
@@ -77,7 +77,7 @@ engine writes every LLR run it is handed, so a run is never torn by a kill.
 2.3 Tile Record
 ---------------
 
-Each handover between units carries a 16-bit tile record. Its fields are listed
+Each handover between units carries an 18-bit tile record. Its fields are listed
 in the following table (names as in ms_defs.vh).
 
 =============  =====  =========================================================
@@ -90,6 +90,9 @@ SPILL          12     Tile is spilled
 KILL           13     Job was killed before or during the tile
 LAST           14     Last tile of the job (job-end flag)
 EMPTY          15     Tile carries no data (invalid or aborted job)
+PERMUTE        16     Job has PERMUTE set (layer-permutation mode)
+PART_LAST      17     Last decomposition part of the tile (decomposition
+                      store records only, zero elsewhere)
 =============  =====  =========================================================
 
 A job that has no tile to run (INVALID, or aborted before its first read)
@@ -242,7 +245,7 @@ dma_desc_beat          1      Beat 0 holds words 0 to 7
 dma_desc_data          256    Beat data
 dma_desc_resp          2      RRESP of the beat
 jobq_tile_valid        1      Tile command (valid/ready with dma_tile_ready)
-jobq_tile_info         16     Tile record
+jobq_tile_info         18     Tile record
 jobq_cmpl_valid        1      Completion write (valid/ready)
 jobq_cmpl_addr         40     32-byte aligned record address
 jobq_cmpl_data         256    Record
@@ -303,21 +306,43 @@ drain_valid shows the next full part in that cycle. ms_rot takes the record
 of a new vector tile and the N, M and APRIORI of its job from copies
 registered one cycle before its first issue. At full rate the next vector
 tile is shown two cycles before that issue, so the tile switch of ms_rot is
-free of bubbles. ms_sqrd works up to two tiles ahead
-with one fill pointer: it writes every Q^H row and R record of a subcarrier at
-the end of that subcarrier, and it counts rot_dec_drain_done to know how many
-parts are held.
+free of bubbles.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
 =====================  =====  ==================================================
 fill_ready             1      The filler's next part is free
 fill_done              1      Pulse from the filler: part is full
-fill_info              16     Tile record of the fill (with fill_done)
-drain_valid            1      The drainer's next part is full
-drain_info             16     Its tile record
-drain_done             1      Pulse from the drainer: part is free
+fill_info              18     Tile record of the fill (with fill_done)
+drain_valid            1      The drainer's next part is full (dec: every
+                              part of the drainer's next tile is full)
+drain_info             18     Its tile record
+drain_done             1      Pulse from the drainer: part is free (dec: every
+                              part of the tile is free)
 =====================  =====  ==================================================
+
+The decomposition store is filled part by part and drained tile by tile. A
+normal tile owns one part and a PERMUTE tile owns N parts, the last of which
+ms_sqrd hands over with PART_LAST set. The store shows a tile to ms_rot once
+every part from its drain pointer up to and including the first part with
+PART_LAST is full. tile_dec_drain_info is the record of that last part and
+tile_dec_drain_part the first part of the tile. rot_dec_drain_done frees all
+of the tile's parts at once and moves the drain pointer past them, whatever
+the kill bit of the records. The two added signals are listed in the
+following table.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+tile_dec_drain_part    4      First part of the tile shown on drain_valid
+tile_dec_freed         3      Parts freed, 0 to 4, in the cycle after
+                              rot_dec_drain_done and 0 otherwise
+=====================  =====  ==================================================
+
+ms_sqrd works ahead of ms_rot with one fill pointer. It writes every Q^H row
+and R record of a decomposition at the end of that decomposition, and it
+counts the parts it has admitted less tile_dec_freed to know how many parts
+are held.
 
 3.6 Store Read and Write Ports
 ------------------------------
@@ -335,23 +360,23 @@ sqrd_chn_rd_half       1
 sqrd_chn_rd_row        48     Row per bank
 tile_chn_rd_data       256    Word per bank
 sqrd_q_wr_en           1      ms_sqrd writes Q^H, one layer of one subcarrier
-sqrd_q_wr_part         2
-sqrd_q_wr_addr         6      4 sc + k
+sqrd_q_wr_part         4
+sqrd_q_wr_addr         6      4 i + k, i the decomposition's row in its part
 sqrd_q_wr_data         256    Q^H[k][m] in word m
 sqrd_r_wr_en           1      ms_sqrd writes one R record
-sqrd_r_wr_part         2
-sqrd_r_wr_addr         4      Subcarrier
+sqrd_r_wr_part         4
+sqrd_r_wr_addr         4      Row i of the decomposition in its part
 sqrd_r_wr_data         512    R record
 rot_vec_rd_en          1      ms_rot reads a vector half
 rot_vec_rd_half        1
 rot_vec_rd_row         64
 tile_vec_rd_data       256
 rot_q_rd_en            1      ms_rot reads one layer of Q^H
-rot_q_rd_part          2
+rot_q_rd_part          4
 rot_q_rd_addr          6
 tile_q_rd_data         256
 rot_r_rd_en            1      ms_rot reads one R record
-rot_r_rd_part          2
+rot_r_rd_part          4
 rot_r_rd_addr          4
 tile_r_rd_data         512
 =====================  =====  ==================================================
@@ -370,8 +395,11 @@ Signal                 Width  Meaning
 =====================  =====  ==================================================
 rot_vec_valid          1      Pulse: one vector or tile marker
 rot_vec_marker         1      Tile marker, no data
-rot_vec_info           16     Tile record
+rot_vec_info           18     Tile record
 rot_vec_index          8      Vector in tile, 12 t + sc
+rot_vec_pass           2      Pass rho of a PERMUTE vector, 0 otherwise
+rot_vec_pass_last      1      Last pass of the vector (1 for a normal vector
+                              and a marker)
 rot_vec_y              160    Eight 20-bit y' values, level l at 20 l
 rot_vec_r              512    R record of the subcarrier
 span_leaf_valid        1      One group of 16 leaves
@@ -381,12 +409,14 @@ span_leaf_x            640    Per leaf, per level: 5-bit odd symbol, leaf j
 span_leaf_dist         320    20-bit distance per leaf
 span_leaf_ok           16     Slot below the leaf count
 span_vec_marker        1      Side-band held with each group: tile marker
-span_vec_info          16     Tile record
+span_vec_info          18     Tile record
 span_vec_index         8      Vector in tile
+span_vec_pass          2      Pass, held with each group like the record
+span_vec_pass_last     1      Last pass
 span_vec_side          49     R record fields of ms_llr (table below)
 llr_vec_valid          1      Pulse: one LLR vector or tile marker
 llr_vec_marker         1
-llr_vec_info           16
+llr_vec_info           18
 llr_vec_index          8
 llr_vec_llr            256    LLR of position k, bit b at 8 (8 k + b)
 llr_vec_clip           32     Extrinsic value was limited by the clip level
@@ -521,9 +551,12 @@ vector is kept for one cycle per vector.
 
 ms_rot issues a vector of an owning tile only when its a-priori word is on
 chip, and a killed tile's marker needs none. The input reads the word of
-every launched vector of such a tile MS_SPAN_LATENCY - 2 cycles after the
-launch, so that it is on apri_vec_llr in the cycle of the vector's group 0,
-and it drives zero for every other vector. A frame's buffer is freed when the
+every launch of such a tile MS_SPAN_LATENCY - 2 cycles after the launch, so
+that it is on apri_vec_llr in the cycle of the launch's group 0, and it
+drives zero for every other launch. Each pass of a PERMUTE vector reads the
+vector's word again. Only a launch with rot_vec_pass_last counts as the
+vector's launch, so the final launch of a tile is the last pass of vector
+167 (or its marker) and rot_apri_next pulses only there. A frame's buffer is freed when the
 frame has been taken from the stream and the tile's last launch (vector 167
 or its marker) has been read. The frame of a tile that ms_rot ended as killed
 is still taken from the stream, and its words are never read. The vectors of
@@ -543,13 +576,15 @@ The signals of the a-priori input are listed in the following table.
 Signal                 Width  Meaning
 =====================  =====  ==================================================
 jobq_tile_valid        1      Tile commands, taken when dma_tile_ready is high
-jobq_tile_info         16     Their tile records
+jobq_tile_info         18     Their tile records
 rot_vec_valid          1      Launches, as sent to ms_span (section 3.7)
 rot_vec_marker         1
-rot_vec_info           16
+rot_vec_info           18
 rot_vec_index          8
-rot_apri_next          1      Pulse from ms_rot: the final issue (vector 167
-                              or a marker) of a tile that owns a frame
+rot_vec_pass_last      1
+rot_apri_next          1      Pulse from ms_rot: the final issue (last pass
+                              of vector 167, or a marker) of a tile that
+                              owns a frame
 llr_apri_avail         8      Vectors of the head frame on chip, 0 to 168.
                               The head frame is the oldest one whose tile
                               ms_rot has not finished issuing. The count
@@ -583,6 +618,40 @@ llr_apri_avail         8      From the a-priori input
 rot_apri_next          1      To the a-priori input
 =====================  =====  ==================================================
 
+3.10 Layer-Permutation Mode
+---------------------------
+
+A tile of a PERMUTE job (PERMUTE in its record) runs as follows. ms_sqrd
+computes 12 N decompositions, decomposition d = N sc + rho for subcarrier sc
+and root layer rho, one per 48-cycle interval, from the same channel half.
+Decomposition d is written to row i = d mod 12 of the tile's part j = d div
+12, so the tile fills N parts. ms_sqrd decides the part count once, when it
+takes the channel half: one part if the tile is killed (kill bit or slot kill
+flag) or EMPTY at that moment or has no PERMUTE, otherwise N. A kill that
+arrives later never changes the count. ms_sqrd admits the first decomposition
+of each part only while fewer than MS_DEC_PARTS parts are held, so parts
+alone limit how far ahead of ms_rot it runs.
+
+ms_rot searches each vector (t, sc) of a PERMUTE tile as N launches in
+consecutive 4-cycle slots, pass rho = 0 to N - 1. Pass rho reads the vector's
+y words and the Q^H rows and R record of decomposition N sc + rho, in part
+(tile_dec_drain_part + d div 12) mod 9. Every launch condition (tile halves
+full, output credit, a-priori word on chip) is checked once, before pass 0,
+and the credit is taken once per vector. The kill flag is tested only before
+pass 0, so a vector is always searched whole or not at all. Each launch
+carries rot_vec_pass and rot_vec_pass_last, and rot_vec_index is the same on
+every pass. A PERMUTE tile therefore takes 168 N vector slots. A killed
+PERMUTE tile sends its single marker as any killed tile does.
+
+ms_span searches every pass with the root rule of section 5.7 and passes
+span_vec_pass and span_vec_pass_last on with the side band. ms_llr merges the
+minima of the N passes of a vector (section 5.8) and sends one LLR vector
+after the last pass, at the latency of the normal mode counted from that
+pass's group 0. The vector's LLRs are already in layer order, and
+llr_vec_perm is the identity (perm_k = k), so ms_pack handles the vector as
+any other. Credits, vector indices and statistics count vectors, never
+passes.
+
 4 Stores and Ownership
 ======================
 
@@ -594,8 +663,11 @@ takes 8 words at word 8 (12 t + sc). The channel store has two halves of 49
 rows by 8 banks. It holds the 12 channels at word sc N M + m N + n (port m,
 layer n) and the noise word at word 384. On reload it holds the 12 R records of
 16 words at word 16 sc, and the noise word is taken from the records. The
-decomposition store has three parts. Each holds Q^H as 48 rows of 256 bits (row
-4 sc + k, complex word m) and the R records as 12 rows of 512 bits.
+decomposition store has nine parts. Each holds 12 decompositions, Q^H as 48
+rows of 256 bits (row 4 i + k, complex word m) and the R records as 12 rows of
+512 bits (row i). A normal tile keeps decomposition sc in row sc of its one
+part, and a PERMUTE tile decomposition d in row d mod 12 of its part d div 12
+(section 3.10).
 
 The read engine fills the vector and channel stores, and hands a half over when
 every read of that store's queue for the tile has returned. ms_sqrd drains the
@@ -661,7 +733,9 @@ elsewhere and a zero Q part.
 Steps. For k = 0 to N - 1:
 
 1. Pivot. c_k is the unprocessed column of smallest nu, the lowest column index
-   on a tie.
+   on a tie. In decomposition rho of a PERMUTE tile (section 3.10), steps 0 to
+   N - 2 choose in the same way among the unprocessed columns other than rho,
+   and step N - 1 takes rho.
 2. Active list. At step 0 it is the H rows 0 to M - 1 in order. At step k > 0
    it is the remainder rows of step k - 1 in the order they were made. The sigma
    row of column c_k is appended. The list has M + 1 rows.
@@ -683,7 +757,9 @@ Steps. For k = 0 to N - 1:
 6. Downdate. For every unprocessed column j, nu_j = max(0, nu_j - re^2 - im^2)
    with re and im the survivor's rounded 16-bit entry in column j.
 
-perm[k] = c_k is the original layer at position k. For M + 1 rows the tree has
+perm[k] = c_k is the original layer at position k, so perm[N - 1] = rho in
+decomposition rho. The N decompositions of a subcarrier share the block
+exponent s, SIG2 and the noise word, which depend only on H and sigma. For M + 1 rows the tree has
 ceil(log2(M + 1)) rounds. Column c_j for j > k are taken in the order of their
 later selection, so r_kj is defined once all steps are done. ms_sqrd may order
 the work in any way that gives these integers.
@@ -757,6 +833,28 @@ rank_l(q) = (q div W_l) mod m_l with W_l the product of m_j over l < j < 2N,
 so the first level searched is the least significant digit. Slots at or above
 the leaf count are invalid. Slot 0 is the successive-cancellation path.
 
+Root cross. In every pass of a PERMUTE vector the two root levels 2N - 1 and
+2N - 2 take P + 1 candidates instead of a product of spans. Slot q has the
+root index r = q mod (P + 1) and the lower index u = q div (P + 1). The root
+ranks are listed in the following table.
+
+=======================  =====================  =====================
+Root index r             rank at level 2N - 1   rank at level 2N - 2
+=======================  =====================  =====================
+0                        0                      0
+1 to P/2                 r                      0
+P/2 + 1 to P             0                      r - P/2
+=======================  =====================  =====================
+
+A lower level l < 2N - 2 takes rank_l(q) = (u div W_l) mod m_l with W_l the
+product of m_j over l < j < 2N - 2. The leaf count is (P + 1) times the
+product of m_l over l < 2N - 2, at most 64 by the validity rule, and slot 0 is
+again the successive-cancellation path. The slicer and the distance are those
+of the normal mode. The first P/2 + 1 ranks of one axis are P/2 + 1
+neighbouring points, and under the NR Gray map each bit of an axis changes
+value within any P/2 + 1 neighbouring points, so both values of every bit of
+the root layer occur in the pass.
+
 Slicer. At level l with diagonal r = r_kk (k = l div 2), recip and lz:
 
 * eps = sat_16(rnd(sat_20(e)·recip, 21 - lz)), in lattice units with 10
@@ -802,6 +900,15 @@ Minima. For every bit and each value v, min_v is the smallest metric over the
 valid leaves whose bit equals v. Slot 0 is always valid, so at least one value
 is present.
 
+For a PERMUTE vector the minima run over the valid leaves of all N passes.
+The bits of position k of a leaf of pass rho belong to codeword layer
+perm_rho[k], the PERM field of that pass's R record, and enter the minima of
+that layer. The metric, bias and a-priori term of each leaf are formed as
+above with its own pass's record, and the a-posteriori step below uses the
+fields of the last pass, which are equal in every pass. The LLRs of layer n
+are formed at position n, so the permutation applied after ms_llr is the
+identity.
+
 A-posteriori. With the mantissa mi = 2048 + field MS_NW_IMANT and the exponent
 ei = field MS_NW_IEXP of 1/sigma^2 in the noise word (interface specification,
 section 6.1), the shift is sh = ei + 28 - 2 s and the product is
@@ -825,8 +932,34 @@ interface specification (sections 5.3, 8.1 and 9.2).
 =========
 
 The decomposition must run at most 48 cycles per subcarrier on average, 576
-per tile, against 672 cycles of search per tile. The decomposition store's
-third part hides its latency L while 11·48 + L <= 1344.
+per tile, against 672 cycles of search per tile. In the normal mode three
+parts hide its latency L while 11·48 + L <= 1344.
+
+The figures of the layer-permutation mode are listed in the following table.
+
+==============================  ================================================
+Quantity                        Figure
+==============================  ================================================
+Vector interval                 4 N cycles, N passes of 4 cycles
+Detection rate                  Q/4 bits per cycle, 960 Mbit/s at 256-QAM
+Decompositions per tile         12 N at 48 cycles, 576 N cycles against 672 N
+                                cycles of search
+Latency hiding                  The last decomposition of a tile is written
+                                (12 N - 1)·48 + L cycles after its first is
+                                admitted, 2,818 at N = 4 against a tile time of
+                                2,688. Its first part is admitted while the
+                                tile two ahead still holds its parts, which the
+                                ninth part allows.
+First tile behind a short job   (12 N - 1)·48 + L cycles before its first
+                                launch, hidden behind a normal job that has
+                                let ms_sqrd run ahead
+Decomposition store             9 parts, Q^H 9 x 12 kbit and R records
+                                9 x 6 kbit
+Leaves per pass                 (P + 1) times the product of the lower spans,
+                                at most 64
+Extrinsic stream at N = 4,      one 64-bit beat every 4 cycles
+256-QAM
+==============================  ================================================
 
 7 ms_sqrd Schedule
 ==================
@@ -861,16 +994,21 @@ It is computed once per subcarrier by a one-lane CORDIC and inserted wherever
 list position M is paired. Remainders wait for the next step in a list RAM at
 the position of the order in which they were made.
 
-A tile is admitted when its channel half is full and fewer than three tiles
-are held between admission and the drain_done of ms_rot. All Q^H rows and the
-R record of a subcarrier are written from a result buffer at its end, 10
-intervals after its step 0. The writes of two tiles therefore never overlap,
-and the part of a tile is free before its first write. Killed and EMPTY tiles
-take one interval, and RELOAD tiles one interval per subcarrier.
+A tile is taken when its channel half is full, and its part count is decided
+then (section 3.10). Each part is admitted with its first decomposition, when
+fewer than nine parts are held between admission and tile_dec_freed. All Q^H
+rows and the R record of a decomposition are written from a result buffer at
+its end, 10 intervals after its step 0. The writes of two parts therefore
+never overlap, and a part is free before its first write. Killed and EMPTY
+tiles take one interval, RELOAD tiles one interval per subcarrier, normal
+tiles one interval per subcarrier and PERMUTE tiles one interval per
+decomposition, 12 N in all. The channel half is freed after the reads of the
+tile's last decomposition.
 
 The first channel read of a subcarrier is issued at its admission offset,
 with the kind and base being admitted, so that the registered read data
 arrives at the offsets the schedule uses. The latency L from the first channel
 read of a subcarrier to its R record is 562 cycles, so 11·48 + L = 1090
-cycles, within the 1344 that three parts hide.
+cycles, within the 1344 that three parts hide. A PERMUTE tile of N layers
+takes (12 N - 1)·48 + L cycles from its first admission to its last R record.
 The unit testbench measures an interval of 48.0 cycles and this latency.

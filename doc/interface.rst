@@ -13,6 +13,9 @@ AXI4 master, detects 1 to 4 layers over N to 8 receive ports with QPSK, 16-,
 32-byte completion record per job. It is configured over APB4 and has one
 interrupt. The iterative build adds a 64-bit a-priori LLR stream input, an
 extrinsic LLR stream output and spill and reload of each tile's R and y'.
+Both builds have a layer-permutation mode, chosen per job, in which every
+layer is searched once at the root of the tree so that every bit has a
+counter-hypothesis (section 8.4).
 
 The arithmetic that defines every LLR bit is given in the microarchitecture
 document (muleshoe-lsd Microarchitecture, section 5).
@@ -135,7 +138,7 @@ The global registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  ==================================
 0x000    ID               RO      0x4D534C44  Block identifier
-0x004    BUILD            RO      see text    15:0 version 0x0100, 16 iterative
+0x004    BUILD            RO      see text    15:0 version 0x0101, 16 iterative
 0x010    IRQ_STATUS       W1C     0           Interrupt status, section 4.5
 0x014    IRQ_ENABLE       RW      0           Enable per status bit
 0x020    ERR_INFO         RO      0           Error log, section 4.6
@@ -257,6 +260,8 @@ Word   Bits    Field
 1      28      APRIORI, take a-priori LLRs from the stream
 1      29      STREAM_OUT, send extrinsic LLRs on the stream instead of
                writing them to memory
+1      30      PERMUTE, search each vector once per root layer
+               (section 8.4)
 2      31:0    SPAN[0] to SPAN[3], one byte per real level, level 0 in 7:0
 3      31:0    SPAN[4] to SPAN[7]
 4      31:0    COOKIE, copied into the completion
@@ -292,7 +297,13 @@ following holds:
   of 4, or CTX_BASE is not a multiple of 64 while SPILL or RELOAD is set;
 * SPILL and RELOAD are both set;
 * any of SPILL, RELOAD, APRIORI and STREAM_OUT is set in the uplink build;
-* APRIORI or STREAM_OUT is set on a ring other than ring 0.
+* APRIORI or STREAM_OUT is set on a ring other than ring 0;
+* PERMUTE is set together with SPILL or RELOAD;
+* PERMUTE is set and SPAN[2N - 1] or SPAN[2N - 2] is not 1, or (P + 1) times
+  the product of SPAN[l] over l below 2N - 2 is above 64.
+
+The SPAN checks of the first list apply to a PERMUTE job as well, so each
+SPAN[l] below 2N is between 1 and P and their product is at most 64.
 
 SPAN bytes of levels 2N and above are ignored. An INVALID job reads nothing,
 writes no LLR and completes in its turn with status INVALID.
@@ -489,6 +500,43 @@ Two rings granted in round robin           Weighted round robin in ring order
                                            work and a free prefetch entry.
 Event and W1C clear on one status bit      The bit stays set.
 =========================================  =====================================
+
+8.4 Layer-Permutation Mode
+--------------------------
+
+A job with PERMUTE set searches every vector N times. For every subcarrier the
+block computes N sorted QR decompositions, one per root layer rho = 0 to
+N - 1. Decomposition rho orders the columns by remaining norm as in the normal
+mode, except that layer rho is kept for the last step, so that it sits at the
+root of the search tree. Pass rho of a vector searches with decomposition
+rho. Its two root levels take P + 1 candidates, the nearest point and the next
+P/2 points along each axis, and its lower levels take the job's spanning
+vector. The LLRs are formed once per vector from the minima over the leaves of
+all N passes. The exact arithmetic is given in the microarchitecture document
+(muleshoe-lsd Microarchitecture, sections 5.3, 5.7 and 5.8).
+
+Both values of every bit of the root layer occur among the root candidates of
+its pass, so every bit of every layer has a counter-hypothesis and MISSING is
+zero for every PERMUTE job. The LLRs, the completion record and the stream
+frames have the same layout as in the normal mode. VECTORS, CLIPPED and
+MISSING count vectors and their LLRs, never passes.
+
+The mode searches one vector every 4 N cycles, against one every 4 cycles in
+the normal mode. At N = 4 and 480 MHz that is 30 million vectors a second, so
+a carrier that needs the full rate runs in the normal mode. The first tile of
+a PERMUTE job waits for its 12 N decompositions, about 2,800 cycles at N = 4,
+unless a normal job ahead of it has let the decompositions run ahead. Jobs of
+either mode, and of any N, M and modulation, follow each other back to back.
+
+A-priori input and the extrinsic stream work with PERMUTE. Spill and reload
+do not, and a PERMUTE descriptor with SPILL or RELOAD is INVALID
+(section 5.2). The context of a PERMUTE tile would hold N R records for each
+subcarrier and N y' records for each vector, 768 and 5,376 words per tile at
+N = 4, which exceeds what a reload can place in the block's channel and
+vector stores (392 and 1,344 words). A second PERMUTE pass over the same slot
+therefore reads H, y and the noise table again and repeats the
+decompositions, for which the decomposition unit has time at the mode's
+rate.
 
 9 Streams of the Iterative Build
 ================================

@@ -9,7 +9,7 @@
 /* Identification                                                             */
 /* -------------------------------------------------------------------------- */
 #define MS_ID_VALUE              0x4D534C44u
-#define MS_VERSION               0x0100
+#define MS_VERSION               0x0101
 
 /* -------------------------------------------------------------------------- */
 /* Register map (byte offsets)                                                */
@@ -90,6 +90,7 @@
 #define MS_D_FLAG_RELOAD         59
 #define MS_D_FLAG_APRIORI        60
 #define MS_D_FLAG_STREAM         61
+#define MS_D_FLAG_PERMUTE        62
 #define MS_D_SPAN_LSB            64
 #define MS_D_SPAN_W              8
 #define MS_D_COOKIE_LSB          128

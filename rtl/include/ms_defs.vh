@@ -59,7 +59,9 @@ localparam MS_TINFO_SPILL     = 12;
 localparam MS_TINFO_KILL      = 13;
 localparam MS_TINFO_LAST      = 14;
 localparam MS_TINFO_EMPTY     = 15;
-localparam MS_TINFO_W         = 16;
+localparam MS_TINFO_PERMUTE   = 16;
+localparam MS_TINFO_PART_LAST = 17;
+localparam MS_TINFO_W         = 18;
 
 // ----------------------------------------------------------------------------
 // Descriptor (16 words of 32 bits)
@@ -87,6 +89,7 @@ localparam MS_D_FLAG_SPILL   = 32 + 26;
 localparam MS_D_FLAG_RELOAD  = 32 + 27;
 localparam MS_D_FLAG_APRIORI = 32 + 28;
 localparam MS_D_FLAG_STREAM  = 32 + 29;
+localparam MS_D_FLAG_PERMUTE = 32 + 30;
 // words 2 and 3, one byte per real level
 localparam MS_D_SPAN_LSB     = 64;
 localparam MS_D_SPAN_W       = 8;
@@ -196,7 +199,7 @@ localparam MS_IRQ_ERROR      = 12;
 localparam MS_IRQ_W          = 13;
 
 localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
-localparam [15:0] MS_VERSION    = 16'h0100;
+localparam [15:0] MS_VERSION    = 16'h0101;
 
 // ----------------------------------------------------------------------------
 // ms_regs and ms_jobq
@@ -286,7 +289,7 @@ localparam MS_VEC_ROW_W      = 8;
 localparam MS_CHN_ROWS       = 49;
 localparam MS_CHN_ROW_W      = 6;
 localparam MS_NOISE_OFFSET   = 384;
-localparam MS_DEC_PARTS      = 3;
+localparam MS_DEC_PARTS      = 9;
 localparam MS_QH_ROWS        = 48;
 localparam MS_QH_W           = 256;
 localparam MS_RREC_W         = 512;
@@ -335,10 +338,15 @@ localparam [1:0] MS_OWN_FREE       = 2'd0;
 localparam [1:0] MS_OWN_FILLING    = 2'd1;
 localparam [1:0] MS_OWN_FULL       = 2'd2;
 localparam [1:0] MS_OWN_DRAINING   = 2'd3;
-localparam MS_PART_W               = 2;
+localparam MS_PART_W               = 4;
 localparam MS_QH_ADDR_W            = 6;
 localparam MS_RREC_ADDR_W          = MS_SC_W;
 localparam MS_BANK_SEL_W           = 3;
+
+// Decomposition parts of one tile, at most one per layer, and the count of
+// parts freed by one drain
+localparam MS_TILE_PARTS           = MS_MAX_LAYERS;
+localparam MS_DEC_COUNT_W          = 3;
 
 // ----------------------------------------------------------------------------
 // ms_dma
@@ -424,6 +432,12 @@ localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
 localparam MS_ROT_LATENCY      = 14;
+
+// Layer-permutation mode: the pass of a launch, and the root candidates of a
+// pass (P + 1, at most 17)
+localparam MS_PASS_W           = 2;
+localparam MS_ROOT_MAX         = 17;
+localparam MS_ROOT_W           = 5;
 
 // ms_llr: bits of one layer position at 256-QAM and of a vector, a leaf
 // metric with room for the sentinel, and the 1/sigma^2 mantissa with its
