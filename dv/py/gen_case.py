@@ -57,6 +57,7 @@ JOB_DEFAULTS = {
     "context": "",
     "same_search": 0,
     "streams": "",
+    "permute": 0,
 }
 
 # Stream flags by name, so that one list key can sweep them
@@ -69,6 +70,8 @@ INVALID_RULES = (
     "n_zero", "n_big", "m_below_n", "m_big", "rb_zero", "rb_past_end", "clip_zero",
     "clip_big", "span_zero", "span_over_pam", "span_product", "y_misaligned",
     "llr_pitch_misaligned", "spill", "reload", "apriori", "stream", "spill_reload",
+    "permute_spill", "permute_reload", "permute_root_real", "permute_root_imag",
+    "permute_leaves",
 )
 
 
@@ -98,23 +101,27 @@ def expand_groups(groups):
     return jobs
 
 
-def spanning_vector(rng, kind, layers, mod):
+def spanning_vector(rng, kind, layers, mod, permute=False):
     levels = 2 * layers
     pam = radio.PAM_SIZE[mod]
     if isinstance(kind, list):
         return [int(v) for v in kind] + [0] * (8 - len(kind))
     span = [1] * levels
+    # In the layer-permutation mode the two root levels take the cross of
+    # P + 1 candidates, so their bytes stay 1 and only the lower levels span
+    searched = levels - 2 if permute else levels
+    limit = MAX_LEAVES // (pam + 1) if permute else MAX_LEAVES
     if kind == "ones":
         pass
     elif kind == "full":
         product = 1
-        for level in range(levels - 1, -1, -1):
-            span[level] = min(pam, MAX_LEAVES // product)
+        for level in range(searched - 1, -1, -1):
+            span[level] = min(pam, limit // product)
             product *= span[level]
     elif kind == "random":
         product = 1
-        for level in rng.permutation(levels):
-            span[level] = int(rng.integers(1, min(pam, MAX_LEAVES // product) + 1))
+        for level in rng.permutation(searched):
+            span[level] = int(rng.integers(1, min(pam, limit // product) + 1))
             product *= span[level]
     else:
         raise ValueError("unknown spanning vector %r" % kind)
@@ -269,6 +276,34 @@ def break_job(job, rule):
         job["llr_pitch"] += 1
     elif rule in flags:
         job["flags"] |= flags[rule]
+    elif rule == "permute_spill":
+        job["flags"] |= image.FLAG_PERMUTE | image.FLAG_SPILL
+    elif rule == "permute_reload":
+        job["flags"] |= image.FLAG_PERMUTE | image.FLAG_RELOAD
+    elif rule == "permute_root_real":
+        job["flags"] |= image.FLAG_PERMUTE
+        job["span"][2 * job["n"] - 1] = 2
+    elif rule == "permute_root_imag":
+        job["flags"] |= image.FLAG_PERMUTE
+        job["span"][2 * job["n"] - 2] = 2
+    elif rule == "permute_leaves":
+        # Smallest lower product that passes 64 leaves with the root cross
+        pam = radio.PAM_SIZE[job["mod"]]
+        job["flags"] |= image.FLAG_PERMUTE
+        need = MAX_LEAVES // (pam + 1) + 1
+        product = 1
+        for level in range(2 * job["n"] - 2):
+            job["span"][level] = 1
+        for level in range(2 * job["n"] - 3, -1, -1):
+            if product >= need:
+                break
+            job["span"][level] = min(pam, -(-need // product))
+            product *= job["span"][level]
+        if product < need:
+            raise ValueError("rule permute_leaves needs more lower levels than N = %d gives"
+                             % job["n"])
+        job["span"][2 * job["n"] - 1] = 1
+        job["span"][2 * job["n"] - 2] = 1
     else:
         raise ValueError("unknown invalid rule %r" % rule)
 
@@ -389,7 +424,7 @@ def build(case, seed, out, truth=False):
             job["channel"] = ("iid", "exp")[int(rng.integers(0, 2))]
         if job["snr_db"] == "random":
             job["snr_db"] = float(rng.uniform(0.0, 30.0))
-        job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"])
+        job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"], job["permute"])
         job["clip"] = pick(rng, job["clip"], 1, 127)
         if job["reload"] and label and job["same_search"]:
             job["span"] = list(contexts[label]["span"])
@@ -403,7 +438,8 @@ def build(case, seed, out, truth=False):
         irq = pick(rng, job["irq"], 0, 1)
         job["flags"] = (image.FLAG_IRQ if irq else 0) | (image.FLAG_FENCE if job["fence"] else 0)
         for key, flag in (("spill", image.FLAG_SPILL), ("reload", image.FLAG_RELOAD),
-                          ("apriori", image.FLAG_APRIORI), ("stream", image.FLAG_STREAM)):
+                          ("apriori", image.FLAG_APRIORI), ("stream", image.FLAG_STREAM),
+                          ("permute", image.FLAG_PERMUTE)):
             if job[key]:
                 job["flags"] |= flag
         job["rb_start"] = pick(rng, job["rb_start"], 0, MAX_RB - job["rb_count"])

@@ -22,6 +22,7 @@ FLAG_SPILL = 1 << 26
 FLAG_RELOAD = 1 << 27
 FLAG_APRIORI = 1 << 28
 FLAG_STREAM = 1 << 29
+FLAG_PERMUTE = 1 << 30
 
 
 def descriptor_words(job):
