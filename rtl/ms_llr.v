@@ -16,6 +16,8 @@ module ms_llr #(
     span_vec_marker,
     span_vec_info,
     span_vec_index,
+    span_vec_pass,
+    span_vec_pass_last,
     span_vec_side,
     apri_vec_llr,
     llr_vec_valid,
@@ -46,13 +48,16 @@ module ms_llr #(
   localparam JOB_W = MS_D_N_W + MS_D_MOD_W + MS_D_CLIP_W;
   localparam APRI_W = BITS * LLR_W;
   localparam POS_APRI_W = POS_BITS * LLR_W;
+  localparam LEAF_STAGES = (ITERATIVE != 0) ? 7 : 4;
   localparam TREE_STAGES = 2;
+  localparam FLAG_STAGES = LEAF_STAGES + TREE_STAGES;
   localparam REC_DEPTH = 8;
   localparam REC_AW = $clog2(REC_DEPTH);
 
   localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
   localparam [GROUP_W-1:0] GROUP_LAST = 2'd3;
   localparam [MW-1:0] SENTINEL = {2'b01, {(MW - 2) {1'b0}}};
+  localparam [PERM_W-1:0] PERM_IDENTITY = 8'b11_10_01_00;
 
   // Record of a vector, written at its group 0 and read by the final stages
   localparam REC_MARKER = 0;
@@ -78,6 +83,8 @@ module ms_llr #(
   input wire span_vec_marker;
   input wire [MS_TINFO_W-1:0] span_vec_info;
   input wire [MS_VEC_IDX_W-1:0] span_vec_index;
+  input wire [MS_PASS_W-1:0] span_vec_pass;
+  input wire span_vec_pass_last;
   input wire [MS_VSIDE_W-1:0] span_vec_side;
   input wire [APRI_W-1:0] apri_vec_llr;
   output wire llr_vec_valid;
@@ -140,6 +147,25 @@ module ms_llr #(
     end
   endfunction
 
+  // Position that holds codeword layer n, at LAYER_W n. The lowest match
+  // wins, because positions at or above N carry perm_k = 0. A layer that no
+  // position holds keeps its own index, and its bits are never used.
+  function [PERM_W-1:0] layer_order;
+    input [PERM_W-1:0] perm;
+    integer n;
+    integer k;
+    begin
+      layer_order = PERM_IDENTITY;
+      for (n = 0; n < LAYERS; n = n + 1) begin
+        for (k = LAYERS - 1; k >= 0; k = k - 1) begin
+          if (perm[LAYER_W*k+:LAYER_W] == n[LAYER_W-1:0]) begin
+            layer_order[LAYER_W*n+:LAYER_W] = k[LAYER_W-1:0];
+          end
+        end
+      end
+    end
+  endfunction
+
   // --------------------------------------------------------------------------
   // Input sequencer
   // --------------------------------------------------------------------------
@@ -193,13 +219,50 @@ module ms_llr #(
   assign llr_in_sig2 = span_vec_side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W];
 
   // --------------------------------------------------------------------------
+  // Passes of a PERMUTE vector
+  // --------------------------------------------------------------------------
+  // The passes of a vector share one set of minima. A later pass merges into
+  // the minima at its group 0 instead of restarting them, and only the last
+  // pass writes a record and makes an output. The bits of every pass are
+  // taken in codeword layer order, so the output needs no permutation.
+  wire              llr_in_permute;
+  wire              llr_in_merge;
+  wire              llr_in_final;
+  wire              llr_rec_write;
+  wire [PERM_W-1:0] llr_in_perm;
+  wire [PERM_W-1:0] llr_in_order;
+  wire [PERM_W-1:0] llr_out_perm;
+
+  assign llr_in_permute = span_vec_info[MS_TINFO_PERMUTE];
+  assign llr_in_merge   = llr_in_vector && (span_vec_pass != {MS_PASS_W{1'b0}});
+  assign llr_in_final   = !llr_in_vector || span_vec_pass_last;
+  assign llr_rec_write  = llr_in_start && llr_in_final;
+  assign llr_in_perm    = span_vec_side[MS_VSIDE_PERM_LSB+:PERM_W];
+  assign llr_in_order   = llr_in_permute ? layer_order(llr_in_perm) : PERM_IDENTITY;
+  assign llr_out_perm   = llr_in_permute ? PERM_IDENTITY : llr_in_perm;
+
+  // The flags run beside the groups through the leaf and tree stages
+  reg [FLAG_STAGES-1:0] llr_merge_line;
+  reg [FLAG_STAGES-1:0] llr_final_line;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      llr_merge_line <= {FLAG_STAGES{1'b0}};
+      llr_final_line <= {FLAG_STAGES{1'b0}};
+    end else begin
+      llr_merge_line <= {llr_merge_line[FLAG_STAGES-2:0], llr_in_merge};
+      llr_final_line <= {llr_final_line[FLAG_STAGES-2:0], llr_in_final};
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Vector records
   // --------------------------------------------------------------------------
-  // Each vector or marker writes its record at group 0. The record is read
-  // in the cycle after its last group enters the accumulator, and the read
-  // word is held for the four cycles from the partial products to final
-  // stage 4 that use it. Items are at least 4 cycles apart and at most 5
-  // are in flight, so the queue never fills.
+  // Each vector or marker writes its record at the group 0 of its last pass.
+  // The record is read in the cycle after its last group enters the
+  // accumulator, and the read word is held for the four cycles from the
+  // partial products to final stage 4 that use it. Items are at least 4
+  // cycles apart and at most 5 are in flight, so the queue never fills.
   //
   // The 1/sigma^2 mantissa has a queue of its own at the same addresses,
   // read a cycle ahead of the record, so that the final stages can copy it
@@ -218,7 +281,7 @@ module ms_llr #(
     llr_in_mod,
     llr_in_n,
     llr_in_clip,
-    span_vec_side[MS_VSIDE_PERM_LSB+:PERM_W],
+    llr_out_perm,
     span_vec_index,
     span_vec_info,
     span_vec_marker
@@ -229,7 +292,7 @@ module ms_llr #(
       llr_rec_wr_q <= {(REC_AW + 1) {1'b0}};
       llr_rec_rd_q <= {(REC_AW + 1) {1'b0}};
     end else begin
-      if (llr_in_start) begin
+      if (llr_rec_write) begin
         llr_rec_wr_q <= llr_rec_wr_q + 1'b1;
       end
       if (llr_rec_read) begin
@@ -246,7 +309,7 @@ module ms_llr #(
       .re   (llr_rec_read),
       .raddr(llr_rec_rd_q[REC_AW-1:0]),
       .rdata(llr_rec_head),
-      .we   (llr_in_start),
+      .we   (llr_rec_write),
       .waddr(llr_rec_wr_q[REC_AW-1:0]),
       .wdata(llr_rec_in)
   );
@@ -259,7 +322,7 @@ module ms_llr #(
       .re   (llr_mant_read),
       .raddr(llr_rec_rd_q[REC_AW-1:0]),
       .rdata(llr_mant_head),
-      .we   (llr_in_start),
+      .we   (llr_rec_write),
       .waddr(llr_rec_wr_q[REC_AW-1:0]),
       .wdata(span_vec_side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W])
   );
@@ -297,6 +360,7 @@ module ms_llr #(
       .llr_in_layers  (llr_in_layers),
       .llr_in_mod     (llr_in_mod),
       .llr_in_sig2    (llr_in_sig2),
+      .llr_in_order   (llr_in_order),
       .llr_valid_s1   (llr_valid_s1),
       .llr_group_s1   (llr_group_s1),
       .llr_valid_s2   (llr_valid_s2),
@@ -324,11 +388,14 @@ module ms_llr #(
       wire [APRI_W-1:0] llr_in_apri;
       wire [  BITS-1:0] llr_in_bits;
 
-      // A-priori LLRs from codeword layer order to position order
+      // A-priori LLRs from codeword layer order to the order of the bits,
+      // which is position order except in a PERMUTE vector
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_perm
+        localparam [LAYER_W-1:0] OWN = layer;
+
         wire [LAYER_W-1:0] source;
 
-        assign source = span_vec_side[MS_VSIDE_PERM_LSB+LAYER_W*layer+:LAYER_W];
+        assign source = llr_in_permute ? OWN : llr_in_perm[LAYER_W*layer+:LAYER_W];
         assign llr_in_apri[POS_APRI_W*layer+:POS_APRI_W] =
             apri_vec_llr[POS_APRI_W*source+:POS_APRI_W];
       end
@@ -417,25 +484,28 @@ module ms_llr #(
   end
 
   // --------------------------------------------------------------------------
-  // Minima over the four groups
+  // Minima over the groups and passes
   // --------------------------------------------------------------------------
   wire                     llr_group_valid;
   wire                     llr_group_first;
-  wire                     llr_group_last;
+  wire                     llr_group_merge;
+  wire                     llr_vector_end;
   reg                      llr_valid_a;
   reg  [CANDIDATES*MW-1:0] llr_min_a;
 
   assign llr_group_valid = llr_valid_t[TREE_STAGES-1];
   assign llr_group_first = llr_group_t[TREE_STAGES-1] == GROUP_FIRST;
-  assign llr_group_last  = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST);
-  assign llr_rec_read    = llr_valid_a;
-  assign llr_mant_read   = llr_group_last;
+  assign llr_group_merge = llr_merge_line[FLAG_STAGES-1];
+  assign llr_vector_end  = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST)
+      && llr_final_line[FLAG_STAGES-1];
+  assign llr_rec_read = llr_valid_a;
+  assign llr_mant_read = llr_vector_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       llr_valid_a <= 1'b0;
     end else begin
-      llr_valid_a <= llr_group_last;
+      llr_valid_a <= llr_vector_end;
     end
   end
 
@@ -449,8 +519,8 @@ module ms_llr #(
 
       always @(posedge clk) begin
         if (llr_group_valid) begin
-          llr_min_a[MW*c+:MW] <= (llr_group_first || ($signed(group_min) < $signed(acc_min))) ?
-              group_min : acc_min;
+          llr_min_a[MW*c+:MW] <= ((llr_group_first && !llr_group_merge) ||
+                                  ($signed(group_min) < $signed(acc_min))) ? group_min : acc_min;
         end
       end
     end

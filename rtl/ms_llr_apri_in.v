@@ -3,26 +3,27 @@
 // ============================================================================
 
 module ms_llr_apri_in (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [2047:0] regs_slot_desc,
-    input  wire          apri_tvalid,
-    output wire          apri_tready,
-    input  wire [  63:0] apri_tdata,
-    input  wire          apri_tlast,
-    input  wire          jobq_tile_valid,
-    input  wire          dma_tile_ready,
-    input  wire [  17:0] jobq_tile_info,
-    input  wire          rot_vec_valid,
-    input  wire          rot_vec_marker,
-    input  wire [  17:0] rot_vec_info,
-    input  wire [   7:0] rot_vec_index,
-    input  wire          rot_apri_next,
-    output reg  [   7:0] llr_apri_avail,
-    output reg  [ 255:0] apri_vec_llr,
-    output reg           llr_frame_err_valid,
-    output reg  [   1:0] llr_frame_err_tag,
-    output wire [   3:0] llr_apri_busy
+    clk,
+    rst_n,
+    regs_slot_desc,
+    apri_tvalid,
+    apri_tready,
+    apri_tdata,
+    apri_tlast,
+    jobq_tile_valid,
+    dma_tile_ready,
+    jobq_tile_info,
+    rot_vec_valid,
+    rot_vec_marker,
+    rot_vec_info,
+    rot_vec_index,
+    rot_vec_pass_last,
+    rot_apri_next,
+    llr_apri_avail,
+    apri_vec_llr,
+    llr_frame_err_valid,
+    llr_frame_err_tag,
+    llr_apri_busy
 );
 
   `include "ms_defs.vh"
@@ -30,7 +31,7 @@ module ms_llr_apri_in (
   // --------------------------------------------------------------------------
   // Sizes and formats
   // --------------------------------------------------------------------------
-  localparam WORD_W = 256;
+  localparam WORD_W = MS_LLR_BITS * MS_LLR_W;
   localparam FRAMES = 2;
   localparam BANK_DEPTH = 64;
   localparam BANK_AW = $clog2(BANK_DEPTH);
@@ -41,7 +42,7 @@ module ms_llr_apri_in (
   localparam BEAT_W = 10;
   localparam OWED_W = MS_D_RB_COUNT_W;
   localparam SEQ_W = 12;
-  localparam COUNT_W = 8;
+  localparam COUNT_W = MS_VEC_IDX_W;
   localparam JOB_DEPTH = MS_SLOTS;
   localparam LAUNCH_DEPTH = 16;
   localparam READ_TAP = MS_SPAN_LATENCY - 2;
@@ -73,6 +74,31 @@ module ms_llr_apri_in (
   localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [SEQ_W-1:0] SEQ_TWO = 2;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input wire clk;
+  input wire rst_n;
+  input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  input wire apri_tvalid;
+  output wire apri_tready;
+  input wire [MS_STREAM_DW-1:0] apri_tdata;
+  input wire apri_tlast;
+  input wire jobq_tile_valid;
+  input wire dma_tile_ready;
+  input wire [MS_TINFO_W-1:0] jobq_tile_info;
+  input wire rot_vec_valid;
+  input wire rot_vec_marker;
+  input wire [MS_TINFO_W-1:0] rot_vec_info;
+  input wire [MS_VEC_IDX_W-1:0] rot_vec_index;
+  input wire rot_vec_pass_last;
+  input wire rot_apri_next;
+  output reg [COUNT_W-1:0] llr_apri_avail;
+  output reg [WORD_W-1:0] apri_vec_llr;
+  output reg llr_frame_err_valid;
+  output reg [MS_TAG_W-1:0] llr_frame_err_tag;
+  output wire [MS_SLOTS-1:0] llr_apri_busy;
 
   genvar slot;
 
@@ -514,7 +540,8 @@ module ms_llr_apri_in (
   // --------------------------------------------------------------------------
   // A launch is read READ_TAP cycles later, so its word is registered into
   // apri_vec_llr in the cycle of its group 0. Launches are 4 cycles apart,
-  // so at most 8 wait in the queue.
+  // so at most 8 wait in the queue. Every pass of a PERMUTE vector reads the
+  // vector's word, and only its last pass can finish the frame.
   wire                llr_launch_owns;
   wire                llr_launch_read;
   wire                llr_launch_finish;
@@ -525,7 +552,8 @@ module ms_llr_apri_in (
   assign llr_launch_owns = llr_slot_apriori[rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]]
       && !rot_vec_info[MS_TINFO_EMPTY];
   assign llr_launch_read = llr_launch_owns && !rot_vec_marker;
-  assign llr_launch_finish = llr_launch_owns && (rot_vec_marker || (rot_vec_index == LAST_VECTOR));
+  assign llr_launch_finish = llr_launch_owns
+      && (rot_vec_marker || (rot_vec_pass_last && (rot_vec_index == LAST_VECTOR)));
   assign llr_launch_due = llr_launch_line_q[READ_TAP-1];
 
   ms_fifo #(

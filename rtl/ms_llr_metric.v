@@ -17,6 +17,7 @@ module ms_llr_metric (
     llr_in_layers,
     llr_in_mod,
     llr_in_sig2,
+    llr_in_order,
     llr_valid_s1,
     llr_group_s1,
     llr_valid_s2,
@@ -38,6 +39,8 @@ module ms_llr_metric (
   localparam LEAVES = MS_LANES;
   localparam LEVELS = MS_MAX_LEVELS;
   localparam LAYERS = MS_MAX_LAYERS;
+  localparam LAYER_W = $clog2(LAYERS);
+  localparam ORDER_W = LAYERS * LAYER_W;
   localparam POS_BITS = MS_LLR_POS_BITS;
   localparam BITS = MS_LLR_BITS;
   localparam GROUP_W = MS_SPAN_GROUP_W;
@@ -82,6 +85,7 @@ module ms_llr_metric (
   input wire [LAYERS-1:0] llr_in_layers;
   input wire [MS_D_MOD_W-1:0] llr_in_mod;
   input wire [MS_SIG2_W-1:0] llr_in_sig2;
+  input wire [ORDER_W-1:0] llr_in_order;
   output reg llr_valid_s1;
   output reg [GROUP_W-1:0] llr_group_s1;
   output reg llr_valid_s2;
@@ -127,6 +131,7 @@ module ms_llr_metric (
   reg [     LEAVES*NX_W-1:0] llr_nx_s1;
   reg [      MS_D_MOD_W-1:0] llr_mod_v1;
   reg [LEAVES*MS_SIG2_W-1:0] llr_sig2_v1;
+  reg [         ORDER_W-1:0] llr_order_v1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,7 +150,8 @@ module ms_llr_metric (
       llr_dist_s1 <= span_leaf_dist;
     end
     if (llr_in_start) begin
-      llr_mod_v1 <= llr_in_mod;
+      llr_mod_v1   <= llr_in_mod;
+      llr_order_v1 <= llr_in_order;
     end
   end
 
@@ -272,10 +278,14 @@ module ms_llr_metric (
   // --------------------------------------------------------------------------
   // Stage 3: MMSE bias
   // --------------------------------------------------------------------------
-  reg [       LEAVES-1:0] llr_ok_s3;
-  reg [  LEAVES*BITS-1:0] llr_bits_s3;
-  reg [LEAVES*BIAS_W-1:0] llr_bias_s3;
-  reg [LEAVES*DIST_W-1:0] llr_dist_s3;
+  reg  [        LEAVES-1:0] llr_ok_s3;
+  reg  [   LEAVES*BITS-1:0] llr_bits_s3;
+  reg  [ LEAVES*BIAS_W-1:0] llr_bias_s3;
+  reg  [ LEAVES*DIST_W-1:0] llr_dist_s3;
+  reg  [LEAVES*ORDER_W-1:0] llr_order_v2;
+  wire                      llr_first_s1;
+
+  assign llr_first_s1 = llr_valid_s1 && (llr_group_s1 == GROUP_FIRST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -289,9 +299,34 @@ module ms_llr_metric (
 
   always @(posedge clk) begin
     llr_ok_s3   <= llr_ok_s2;
-    llr_bits_s3 <= llr_bits_s2;
     llr_dist_s3 <= llr_dist_s2;
   end
+
+  // Bit slot n takes the bits of position order[n], which puts the bits of
+  // a PERMUTE pass in codeword layer order. Each leaf reads a copy of the
+  // order of its own to keep the fan-out of the selects low, and the keep
+  // attribute stops synthesis from joining the copies again.
+  generate
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_order
+      (* keep *)
+      always @(posedge clk) begin
+        if (llr_first_s1) begin
+          llr_order_v2[ORDER_W*leaf+:ORDER_W] <= llr_order_v1;
+        end
+      end
+
+      for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_slot
+        wire [LAYER_W-1:0] source;
+
+        assign source = llr_order_v2[ORDER_W*leaf+LAYER_W*layer+:LAYER_W];
+
+        always @(posedge clk) begin
+          llr_bits_s3[BITS*leaf+POS_BITS*layer+:POS_BITS] <=
+              llr_bits_s2[BITS*leaf+POS_BITS*source+:POS_BITS];
+        end
+      end
+    end
+  endgenerate
 
   // Low product bits below SIG2_LOW_W pass beside the add
   generate

@@ -3,42 +3,50 @@
 // ============================================================================
 
 module ms_llr_apri_in_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        apri_tvalid,
-    input logic        apri_tready,
-    input logic [63:0] apri_tdata,
-    input logic        apri_tlast,
-    input logic        rot_vec_valid,
-    input logic [ 7:0] llr_apri_avail,
-    input logic        llr_frame_err_valid,
-    input logic        llr_push,
-    input logic        llr_beat_push_ready,
-    input logic        llr_job_push,
-    input logic        llr_job_push_ready,
-    input logic [ 1:0] llr_tile_tag_q,
-    input logic [ 3:0] llr_pending_q,
-    input logic        llr_launch_push_ready,
-    input logic        llr_launch_valid,
-    input logic        llr_launch_due,
-    input logic        llr_drop_q,
-    input logic        llr_frame_active_q,
-    input logic [ 9:0] llr_frame_beat_q,
-    input logic [ 9:0] llr_frame_last_q,
-    input logic        llr_wr_valid,
-    input logic [ 7:0] llr_wr_index,
-    input logic        llr_rd_en,
-    input logic [ 7:0] llr_rd_index,
-    input logic [ 5:0] llr_bank_write,
-    input logic [ 5:0] llr_bank_read,
-    input logic [15:0] llr_count_q,
-    input logic        llr_unpack_active_q,
-    input logic [11:0] llr_unpack_seq_q,
-    input logic [11:0] llr_read_seq_q,
-    input logic [11:0] llr_issue_seq_q
+    input logic         clk,
+    input logic         rst_n,
+    input logic         apri_tvalid,
+    input logic         apri_tready,
+    input logic [ 63:0] apri_tdata,
+    input logic         apri_tlast,
+    input logic         rot_vec_valid,
+    input logic         rot_vec_marker,
+    input logic [ 17:0] rot_vec_info,
+    input logic [  7:0] rot_vec_index,
+    input logic         rot_vec_pass_last,
+    input logic [255:0] apri_vec_llr,
+    input logic [  7:0] llr_apri_avail,
+    input logic         llr_frame_err_valid,
+    input logic         llr_push,
+    input logic         llr_beat_push_ready,
+    input logic         llr_job_push,
+    input logic         llr_job_push_ready,
+    input logic [  1:0] llr_tile_tag_q,
+    input logic [  3:0] llr_pending_q,
+    input logic         llr_launch_push_ready,
+    input logic         llr_launch_valid,
+    input logic         llr_launch_due,
+    input logic         llr_drop_q,
+    input logic         llr_frame_active_q,
+    input logic [  9:0] llr_frame_beat_q,
+    input logic [  9:0] llr_frame_last_q,
+    input logic         llr_wr_valid,
+    input logic [  7:0] llr_wr_index,
+    input logic         llr_rd_en,
+    input logic [  7:0] llr_rd_index,
+    input logic [  5:0] llr_bank_write,
+    input logic [  5:0] llr_bank_read,
+    input logic [ 15:0] llr_count_q,
+    input logic         llr_unpack_active_q,
+    input logic [ 11:0] llr_unpack_seq_q,
+    input logic [ 11:0] llr_read_seq_q,
+    input logic [ 11:0] llr_issue_seq_q
 );
 
-  localparam int VECTORS = 168;
+  `include "ms_defs.vh"
+
+  localparam int VECTORS = MS_TILE_VECTORS;
+  localparam int WORD_DELAY = MS_SPAN_LATENCY;
 
   logic signed [11:0] write_lead;
   logic signed [11:0] issue_lead;
@@ -59,6 +67,34 @@ module ms_llr_apri_in_checker (
   // Each buffer access selects exactly one bank
   assign bank_write_one = $onehot0(llr_bank_write) && ((|llr_bank_write) == llr_wr_valid);
   assign bank_read_one = $onehot0(llr_bank_read) && ((|llr_bank_read) == llr_rd_en);
+
+  // The last launch, and the later passes of PERMUTE vectors until their
+  // words are on apri_vec_llr
+  logic                  prev_last;
+  logic [          17:0] prev_info;
+  logic [           7:0] prev_index;
+  logic [           2:0] since_launch;
+  logic [WORD_DELAY-1:0] later_pass_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_last       <= 1'b1;
+      prev_info       <= '0;
+      prev_index      <= '0;
+      since_launch    <= '0;
+      later_pass_line <= '0;
+    end else begin
+      later_pass_line <= {later_pass_line[WORD_DELAY-2:0], rot_vec_valid && !prev_last};
+      if (rot_vec_valid) begin
+        prev_last    <= rot_vec_marker || rot_vec_pass_last;
+        prev_info    <= rot_vec_info;
+        prev_index   <= rot_vec_index;
+        since_launch <= 3'd1;
+      end else if (since_launch != '1) begin
+        since_launch <= since_launch + 1'b1;
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Stream handshake
@@ -113,6 +149,29 @@ module ms_llr_apri_in_checker (
   a_launch_queue_due :
   assert property (@(posedge clk) disable iff (!rst_n) llr_launch_due |-> llr_launch_valid)
   else $error("a launch is due with the launch queue empty");
+
+  // --------------------------------------------------------------------------
+  // Passes of a PERMUTE vector
+  // --------------------------------------------------------------------------
+  a_pass_same_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_vec_valid && !prev_last |->
+      !rot_vec_marker && rot_vec_info == prev_info && rot_vec_index == prev_index &&
+      since_launch == 3'd4)
+  else $error("a pass of vector %0d does not follow the previous pass 4 cycles later", prev_index);
+
+  // A frame that moved on at an earlier pass would give the later passes
+  // the word of another frame
+  a_pass_word_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      later_pass_line[WORD_DELAY-1] |-> apri_vec_llr == $past(
+      apri_vec_llr, 4
+  ))
+  else $error("a later pass of a vector gets another a-priori word");
+
+  c_pass_word :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      later_pass_line[WORD_DELAY-1] && apri_vec_llr != '0);
 
   // --------------------------------------------------------------------------
   // Frame buffer
@@ -174,6 +233,11 @@ bind ms_llr_apri_in ms_llr_apri_in_checker u_ms_llr_apri_in_checker (
     .apri_tdata           (apri_tdata),
     .apri_tlast           (apri_tlast),
     .rot_vec_valid        (rot_vec_valid),
+    .rot_vec_marker       (rot_vec_marker),
+    .rot_vec_info         (rot_vec_info),
+    .rot_vec_index        (rot_vec_index),
+    .rot_vec_pass_last    (rot_vec_pass_last),
+    .apri_vec_llr         (apri_vec_llr),
     .llr_apri_avail       (llr_apri_avail),
     .llr_frame_err_valid  (llr_frame_err_valid),
     .llr_push             (llr_push),

@@ -8,10 +8,16 @@ module ms_llr_checker #(
 ) (
     clk,
     rst_n,
+    regs_slot_desc,
     span_leaf_valid,
     span_leaf_group,
     span_leaf_ok,
     span_vec_marker,
+    span_vec_info,
+    span_vec_index,
+    span_vec_pass,
+    span_vec_pass_last,
+    apri_vec_llr,
     llr_vec_valid,
     llr_vec_marker,
     llr_vec_info,
@@ -21,6 +27,8 @@ module ms_llr_checker #(
     llr_vec_miss,
     llr_vec_perm,
     llr_in_start,
+    llr_in_final,
+    llr_rec_write,
     llr_fill_active,
     llr_rec_read,
     llr_rec_wr_q,
@@ -38,13 +46,21 @@ module ms_llr_checker #(
       + 2 * MS_LLR_BITS + MS_VSIDE_PERM_W;
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
+  localparam logic [MS_VSIDE_PERM_W-1:0] PERM_IDENTITY = 8'b11_10_01_00;
+  localparam int APRI_W = MS_LLR_BITS * MS_LLR_W;
 
   input logic clk;
   input logic rst_n;
+  input logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input logic span_leaf_valid;
   input logic [MS_SPAN_GROUP_W-1:0] span_leaf_group;
   input logic [MS_LANES-1:0] span_leaf_ok;
   input logic span_vec_marker;
+  input logic [MS_TINFO_W-1:0] span_vec_info;
+  input logic [MS_VEC_IDX_W-1:0] span_vec_index;
+  input logic [MS_PASS_W-1:0] span_vec_pass;
+  input logic span_vec_pass_last;
+  input logic [APRI_W-1:0] apri_vec_llr;
   input logic llr_vec_valid;
   input logic llr_vec_marker;
   input logic [MS_TINFO_W-1:0] llr_vec_info;
@@ -54,6 +70,8 @@ module ms_llr_checker #(
   input logic [MS_LLR_BITS-1:0] llr_vec_miss;
   input logic [MS_VSIDE_PERM_W-1:0] llr_vec_perm;
   input logic llr_in_start;
+  input logic llr_in_final;
+  input logic llr_rec_write;
   input logic llr_fill_active;
   input logic llr_rec_read;
   input logic [REC_PTR_W-1:0] llr_rec_wr_q;
@@ -68,8 +86,23 @@ module ms_llr_checker #(
   logic [                2:0] recent_valid;
   logic [       FIELDS_W-1:0] output_fields;
   logic [MS_SPAN_GROUP_W-1:0] last_group;
+  logic                       vector_start;
+  logic                       permute_start;
+  logic [       MS_D_N_W-1:0] start_n;
+  logic [       MS_D_N_W-1:0] start_pass;
+  logic                       prev_final;
+  logic [      MS_PASS_W-1:0] prev_pass;
+  logic [     MS_TINFO_W-1:0] prev_info;
+  logic [   MS_VEC_IDX_W-1:0] prev_index;
+  logic [         APRI_W-1:0] prev_apri;
+  logic [                2:0] since_start;
 
   assign vector_group = span_leaf_valid && !span_vec_marker;
+  assign vector_start = llr_in_start && !span_vec_marker;
+  assign permute_start = vector_start && span_vec_info[MS_TINFO_PERMUTE];
+  assign start_n = regs_slot_desc[MS_DESC_W*span_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+MS_D_N_LSB+:
+                                  MS_D_N_W];
+  assign start_pass = MS_D_N_W'(span_vec_pass);
   assign rec_used = llr_rec_wr_q - llr_rec_rd_q;
   assign output_fields = {
     llr_vec_marker,
@@ -96,8 +129,30 @@ module ms_llr_checker #(
       recent_valid <= {recent_valid[1:0], llr_vec_valid};
       last_group   <= span_leaf_group;
       recent_start <= {recent_start[1:0], llr_in_start};
-      start_line   <= {start_line[LATENCY-2:0], llr_in_start};
-      marker_line  <= {marker_line[LATENCY-2:0], llr_in_start && span_vec_marker};
+      start_line   <= {start_line[LATENCY-2:0], llr_rec_write};
+      marker_line  <= {marker_line[LATENCY-2:0], llr_rec_write && span_vec_marker};
+    end
+  end
+
+  // The item started last: its pass, side band and a-priori word, and the
+  // cycles since its start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prev_final  <= 1'b1;
+      prev_pass   <= '0;
+      prev_info   <= '0;
+      prev_index  <= '0;
+      prev_apri   <= '0;
+      since_start <= '0;
+    end else if (llr_in_start) begin
+      prev_final  <= llr_in_final;
+      prev_pass   <= span_vec_pass;
+      prev_info   <= span_vec_info;
+      prev_index  <= span_vec_index;
+      prev_apri   <= apri_vec_llr;
+      since_start <= 3'd1;
+    end else if (since_start != '1) begin
+      since_start <= since_start + 1'b1;
     end
   end
 
@@ -130,10 +185,56 @@ module ms_llr_checker #(
   else $error("slot 0 of a vector is not valid");
 
   // --------------------------------------------------------------------------
+  // Passes
+  // --------------------------------------------------------------------------
+  a_single_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_in_start && !permute_start |-> span_vec_pass == '0 && span_vec_pass_last)
+  else
+    $error(
+        "a marker or normal vector starts as pass %0d, last %b", span_vec_pass, span_vec_pass_last
+    );
+
+  a_permute_passes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      permute_start |-> start_pass < start_n && span_vec_pass_last == (start_pass == start_n - 1'b1))
+  else
+    $error(
+        "PERMUTE pass %0d, last %b, of a job with N %0d", span_vec_pass, span_vec_pass_last, start_n
+    );
+
+  a_vector_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_in_start |-> (span_vec_marker || span_vec_pass == '0) == prev_final)
+  else $error("pass %0d starts after a pass with last %b", span_vec_pass, prev_final);
+
+  a_pass_same_vector :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_start && span_vec_pass != '0 |->
+      span_vec_pass == prev_pass + 1'b1 && span_vec_info == prev_info &&
+      span_vec_index == prev_index && since_start == 3'd4)
+  else
+    $error(
+        "pass %0d of vector %0d does not follow pass %0d of vector %0d 4 cycles earlier",
+        span_vec_pass,
+        span_vec_index,
+        prev_pass,
+        prev_index
+    );
+
+  if (ITERATIVE != 0) begin : g_apri_stable
+    a_apri_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        vector_start && span_vec_pass != '0 |-> apri_vec_llr == prev_apri)
+    else
+      $error("the a-priori word of vector %0d changed at pass %0d", span_vec_index, span_vec_pass);
+  end
+
+  // --------------------------------------------------------------------------
   // Record queue
   // --------------------------------------------------------------------------
   a_rec_not_full :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> int'(rec_used) < REC_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_write |-> int'(rec_used) < REC_DEPTH)
   else $error("record queue overflows");
 
   a_rec_not_empty :
@@ -147,13 +248,19 @@ module ms_llr_checker #(
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
+  // One output per vector, counted from the group 0 of its last pass
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> ##LATENCY llr_vec_valid)
-  else $error("no output %0d cycles after a vector started", LATENCY);
+  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_write |-> ##LATENCY llr_vec_valid)
+  else $error("no output %0d cycles after the last pass of a vector started", LATENCY);
 
   a_no_extra_output :
   assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> start_line[LATENCY-1])
-  else $error("output without a vector %0d cycles earlier", LATENCY);
+  else $error("output without a last pass %0d cycles earlier", LATENCY);
+
+  a_permute_identity :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_vec_valid && llr_vec_info[MS_TINFO_PERMUTE] |-> llr_vec_perm == PERM_IDENTITY)
+  else $error("a PERMUTE vector leaves with permutation %h", llr_vec_perm);
 
   a_marker_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -189,29 +296,61 @@ module ms_llr_checker #(
   assert property (@(posedge clk) !rst_n && reset_held |-> !llr_vec_valid)
   else $error("llr_vec_valid is high in reset");
 
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  logic [MS_DESC_W-1:0] output_desc;
+
+  assign output_desc = regs_slot_desc[MS_DESC_W*llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+:MS_DESC_W];
+
+  // A merged PERMUTE vector of every N and modulation
+  for (genvar n = 1; n <= MS_MAX_LAYERS; n++) begin : g_cover_n
+    for (genvar m = 0; m < 4; m++) begin : g_cover_mod
+      c_permute :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          llr_vec_valid && !llr_vec_marker && llr_vec_info[MS_TINFO_PERMUTE] &&
+          output_desc[MS_D_N_LSB+:MS_D_N_W] == MS_D_N_W'(n) &&
+          output_desc[MS_D_MOD_LSB+:MS_D_MOD_W] == MS_D_MOD_W'(m));
+    end
+  end
+
+  if (ITERATIVE != 0) begin : g_cover_apri
+    c_permute_apriori :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        permute_start && span_vec_pass != '0 && span_vec_pass_last && apri_vec_llr != '0);
+  end
+
 endmodule
 
 bind ms_llr ms_llr_checker #(
     .ITERATIVE(ITERATIVE),
     .REC_DEPTH(REC_DEPTH)
 ) u_ms_llr_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .span_leaf_valid(span_leaf_valid),
-    .span_leaf_group(span_leaf_group),
-    .span_leaf_ok   (span_leaf_ok),
-    .span_vec_marker(span_vec_marker),
-    .llr_vec_valid  (llr_vec_valid),
-    .llr_vec_marker (llr_vec_marker),
-    .llr_vec_info   (llr_vec_info),
-    .llr_vec_index  (llr_vec_index),
-    .llr_vec_llr    (llr_vec_llr),
-    .llr_vec_clip   (llr_vec_clip),
-    .llr_vec_miss   (llr_vec_miss),
-    .llr_vec_perm   (llr_vec_perm),
-    .llr_in_start   (llr_in_start),
-    .llr_fill_active(llr_fill_active),
-    .llr_rec_read   (llr_rec_read),
-    .llr_rec_wr_q   (llr_rec_wr_q),
-    .llr_rec_rd_q   (llr_rec_rd_q)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .regs_slot_desc    (regs_slot_desc),
+    .span_leaf_valid   (span_leaf_valid),
+    .span_leaf_group   (span_leaf_group),
+    .span_leaf_ok      (span_leaf_ok),
+    .span_vec_marker   (span_vec_marker),
+    .span_vec_info     (span_vec_info),
+    .span_vec_index    (span_vec_index),
+    .span_vec_pass     (span_vec_pass),
+    .span_vec_pass_last(span_vec_pass_last),
+    .apri_vec_llr      (apri_vec_llr),
+    .llr_vec_valid     (llr_vec_valid),
+    .llr_vec_marker    (llr_vec_marker),
+    .llr_vec_info      (llr_vec_info),
+    .llr_vec_index     (llr_vec_index),
+    .llr_vec_llr       (llr_vec_llr),
+    .llr_vec_clip      (llr_vec_clip),
+    .llr_vec_miss      (llr_vec_miss),
+    .llr_vec_perm      (llr_vec_perm),
+    .llr_in_start      (llr_in_start),
+    .llr_in_final      (llr_in_final),
+    .llr_rec_write     (llr_rec_write),
+    .llr_fill_active   (llr_fill_active),
+    .llr_rec_read      (llr_rec_read),
+    .llr_rec_wr_q      (llr_rec_wr_q),
+    .llr_rec_rd_q      (llr_rec_rd_q)
 );

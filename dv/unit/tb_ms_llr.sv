@@ -15,6 +15,7 @@ module tb_ms_llr #(
   localparam int BITS = 32;
   localparam int SLOTS = 4;
   localparam int RREC_WORDS = 16;
+  localparam int PASSES = 4;
   localparam int DIST_MAX = (1 << 20) - 1;
   localparam int ERROR_LIMIT = 20;
   localparam int DRAIN_CYCLES = 200;
@@ -25,38 +26,49 @@ module tb_ms_llr #(
   // --------------------------------------------------------------------------
   // Vector or marker with its expected output
   // --------------------------------------------------------------------------
+  // A PERMUTE vector has one pass per layer. Pass p keeps its R record at
+  // word 16 p, its symbols at 512 p and its distances and valid flags at
+  // 64 p, the layout the model takes. Other items use pass 0 alone.
   class llr_item;
-    bit                 marker;
-    bit                 single_group;
-    int                 tag;
-    int                 n;
-    int                 mod;
-    int                 clip;
-    logic        [15:0] info;
-    logic        [ 7:0] index;
-    int unsigned        rrec         [   RREC_WORDS];
-    int                 x            [LEAVES*LEVELS];
-    int unsigned        distance     [       LEAVES];
-    int                 ok           [       LEAVES];
-    int                 la           [         BITS];
-    int                 gap;
-    int                 llr          [         BITS];
-    int                 clipf        [         BITS];
-    int                 missf        [         BITS];
+    bit                             marker;
+    bit                             single_group;
+    bit                             permute;
+    int                             passes;
+    int                             tag;
+    int                             n;
+    int                             mod;
+    int                             clip;
+    logic        [  MS_TINFO_W-1:0] info;
+    logic        [MS_VEC_IDX_W-1:0] index;
+    int unsigned                    rrec         [   PASSES*RREC_WORDS];
+    int                             x            [PASSES*LEAVES*LEVELS];
+    int unsigned                    distance     [       PASSES*LEAVES];
+    int                             ok           [       PASSES*LEAVES];
+    int                             la           [                BITS];
+    int                             gap;
+    int                             llr          [                BITS];
+    int                             clipf        [                BITS];
+    int                             missf        [                BITS];
 
     function int groups();
       return (marker && single_group) ? 1 : GROUPS;
     endfunction
 
-    function logic [7:0] perm();
-      return 8'(rrec[MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
+    function logic [7:0] perm(input int pass);
+      return 8'(rrec[RREC_WORDS*pass+MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
+    endfunction
+
+    // The permutation ms_pack receives: the identity for a PERMUTE item,
+    // whose LLRs leave in codeword layer order
+    function logic [7:0] out_perm();
+      return info[MS_TINFO_PERMUTE] ? 8'b11_10_01_00 : perm(0);
     endfunction
 
     // Fields of the R record that ms_span passes on
-    function logic [MS_VSIDE_W-1:0] side();
+    function logic [MS_VSIDE_W-1:0] side(input int pass);
       logic [ MS_RREC_W-1:0] r;
       logic [MS_VSIDE_W-1:0] fields;
-      for (int w = 0; w < RREC_WORDS; w++) r[32*w+:32] = rrec[w];
+      for (int w = 0; w < RREC_WORDS; w++) r[32*w+:32] = rrec[RREC_WORDS*pass+w];
       fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
       fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
       fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
@@ -65,11 +77,12 @@ module tb_ms_llr #(
       return fields;
     endfunction
 
-    // sh of the a-posteriori scaling, for messages
+    // sh of the a-posteriori scaling of the last pass, for messages
     function int shift();
-      int exponent = int'(rrec[MS_RR_EXP_LSB/32] >> (MS_RR_EXP_LSB % 32)) & 31;
+      int base = RREC_WORDS * (passes - 1);
+      int exponent = int'(rrec[base+MS_RR_EXP_LSB/32] >> (MS_RR_EXP_LSB % 32)) & 31;
       int lsb = MS_RR_NOISE_LSB + MS_NW_IEXP_LSB;
-      int iexp = int'(rrec[lsb/32] >> (lsb % 32)) & 31;
+      int iexp = int'(rrec[base+lsb/32] >> (lsb % 32)) & 31;
       return iexp + 28 - 2 * exponent;
     endfunction
   endclass
@@ -87,13 +100,15 @@ module tb_ms_llr #(
   logic [ 319:0] span_leaf_dist = '0;
   logic [  15:0] span_leaf_ok = '0;
   logic          span_vec_marker = 1'b0;
-  logic [  15:0] span_vec_info = '0;
+  logic [  17:0] span_vec_info = '0;
   logic [   7:0] span_vec_index = '0;
+  logic [   1:0] span_vec_pass = '0;
+  logic          span_vec_pass_last = 1'b1;
   logic [  48:0] span_vec_side = '0;
   logic [ 255:0] apri_vec_llr = '0;
   logic          llr_vec_valid;
   logic          llr_vec_marker;
-  logic [  15:0] llr_vec_info;
+  logic [  17:0] llr_vec_info;
   logic [   7:0] llr_vec_index;
   logic [ 255:0] llr_vec_llr;
   logic [  31:0] llr_vec_clip;
@@ -105,27 +120,29 @@ module tb_ms_llr #(
   ms_llr #(
       .ITERATIVE(ITERATIVE)
   ) u_dut (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_slot_desc (regs_slot_desc),
-      .span_leaf_valid(span_leaf_valid),
-      .span_leaf_group(span_leaf_group),
-      .span_leaf_x    (span_leaf_x),
-      .span_leaf_dist (span_leaf_dist),
-      .span_leaf_ok   (span_leaf_ok),
-      .span_vec_marker(span_vec_marker),
-      .span_vec_info  (span_vec_info),
-      .span_vec_index (span_vec_index),
-      .span_vec_side  (span_vec_side),
-      .apri_vec_llr   (apri_vec_llr),
-      .llr_vec_valid  (llr_vec_valid),
-      .llr_vec_marker (llr_vec_marker),
-      .llr_vec_info   (llr_vec_info),
-      .llr_vec_index  (llr_vec_index),
-      .llr_vec_llr    (llr_vec_llr),
-      .llr_vec_clip   (llr_vec_clip),
-      .llr_vec_miss   (llr_vec_miss),
-      .llr_vec_perm   (llr_vec_perm)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_slot_desc    (regs_slot_desc),
+      .span_leaf_valid   (span_leaf_valid),
+      .span_leaf_group   (span_leaf_group),
+      .span_leaf_x       (span_leaf_x),
+      .span_leaf_dist    (span_leaf_dist),
+      .span_leaf_ok      (span_leaf_ok),
+      .span_vec_marker   (span_vec_marker),
+      .span_vec_info     (span_vec_info),
+      .span_vec_index    (span_vec_index),
+      .span_vec_pass     (span_vec_pass),
+      .span_vec_pass_last(span_vec_pass_last),
+      .span_vec_side     (span_vec_side),
+      .apri_vec_llr      (apri_vec_llr),
+      .llr_vec_valid     (llr_vec_valid),
+      .llr_vec_marker    (llr_vec_marker),
+      .llr_vec_info      (llr_vec_info),
+      .llr_vec_index     (llr_vec_index),
+      .llr_vec_llr       (llr_vec_llr),
+      .llr_vec_clip      (llr_vec_clip),
+      .llr_vec_miss      (llr_vec_miss),
+      .llr_vec_perm      (llr_vec_perm)
   );
 
   // --------------------------------------------------------------------------
@@ -145,6 +162,13 @@ module tb_ms_llr #(
   int      llr_clipped = 0;
   int      llr_missing = 0;
   int      llr_apri = 0;
+  int      permute_seen = 0;
+  int      permute_inside = 0;
+  int      permute_clipped = 0;
+  int      permute_missing = 0;
+  int      permute_apri = 0;
+  int      permute_rescued = 0;
+  int      permute_shapes        [    4] [4];
   bit      traffic_on = 1'b0;
   bit      drive_in_reset = 1'b0;
 
@@ -178,11 +202,35 @@ module tb_ms_llr #(
     endcase
   endfunction
 
-  function automatic void put_field(llr_item item, input int lsb, input int width,
+  function automatic void put_field(llr_item item, input int pass, input int lsb, input int width,
                                     input int unsigned value);
     for (int i = 0; i < width; i++) begin
-      int p = lsb + i;
+      int p = 32 * RREC_WORDS * pass + lsb + i;
       item.rrec[p/32][p%32] = value[i];
+    end
+  endfunction
+
+  function automatic int unsigned get_field(llr_item item, input int pass, input int lsb,
+                                            input int width);
+    int unsigned value = 0;
+    for (int i = 0; i < width; i++) begin
+      int p = 32 * RREC_WORDS * pass + lsb + i;
+      value[i] = item.rrec[p/32][p%32];
+    end
+    return value;
+  endfunction
+
+  // Layers 0 to N - 1 in the positions of a pass, with the root layer at
+  // position N - 1 when root is not negative
+  function automatic void put_perm(llr_item item, input int pass, input int root);
+    int order[$];
+    for (int layer = 0; layer < item.n; layer++) begin
+      if (layer != root) order.push_back(layer);
+    end
+    order.shuffle();
+    if (root >= 0) order.push_back(root);
+    for (int k = 0; k < 4; k++) begin
+      put_field(item, pass, MS_RR_PERM_LSB + 2 * k, 2, (k < item.n) ? order[k] : 0);
     end
   endfunction
 
@@ -190,16 +238,15 @@ module tb_ms_llr #(
   // LLRs inside the clip level. Other fields are random to show that they
   // are ignored. The block exponent stays at or below 19, the largest that
   // 16-bit channels and the lattice scale can give.
-  function automatic void random_rrec(llr_item item, input int shift_mode);
+  function automatic void random_rrec(llr_item item, input int pass, input int shift_mode);
     int sig2_kind;
     int sig2;
     int exponent;
     int iexp;
     int sh;
-    int order[4];
 
     for (int w = 0; w < RREC_WORDS; w++) begin
-      item.rrec[w] = $urandom;
+      item.rrec[RREC_WORDS*pass+w] = $urandom;
     end
 
     sig2_kind = $urandom_range(5);
@@ -239,30 +286,23 @@ module tb_ms_llr #(
       end
     endcase
 
-    for (int k = 0; k < 4; k++) order[k] = k;
-    for (int k = item.n - 1; k > 0; k--) begin
-      int j = $urandom_range(k);
-      int t = order[k];
-      order[k] = order[j];
-      order[j] = t;
-    end
-    for (int k = 0; k < 4; k++) begin
-      put_field(item, MS_RR_PERM_LSB + 2 * k, 2, (k < item.n) ? order[k] : 0);
-    end
-
-    put_field(item, MS_RR_EXP_LSB, MS_EXP_W, exponent);
-    put_field(item, MS_RR_SIG2_LSB, MS_SIG2_W, sig2);
-    put_field(item, MS_RR_NOISE_LSB + MS_NW_IEXP_LSB, MS_NW_IEXP_W, iexp);
+    put_perm(item, pass, -1);
+    put_field(item, pass, MS_RR_EXP_LSB, MS_EXP_W, exponent);
+    put_field(item, pass, MS_RR_SIG2_LSB, MS_SIG2_W, sig2);
+    put_field(item, pass, MS_RR_NOISE_LSB + MS_NW_IEXP_LSB, MS_NW_IEXP_W, iexp);
   endfunction
 
-  function automatic llr_item new_item(input int tag);
+  function automatic llr_item new_item(input int tag, input bit permute);
     llr_item item = new();
     item.tag                              = tag;
     item.n                                = slot_n[tag];
     item.mod                              = slot_mod[tag];
     item.clip                             = slot_clip[tag];
-    item.info                             = 16'($urandom);
+    item.permute                          = permute;
+    item.passes                           = 1;
+    item.info                             = MS_TINFO_W'({$urandom, $urandom});
     item.info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(tag);
+    item.info[MS_TINFO_PERMUTE]           = permute;
     item.index                            = 8'($urandom);
     item.gap                              = ($urandom_range(9) < 7) ? 0 : $urandom_range(6);
     foreach (item.la[b]) item.la[b] = 0;
@@ -280,65 +320,86 @@ module tb_ms_llr #(
   localparam int K_FINE = 7;
   localparam int K_KINDS = 8;
 
+  // A PERMUTE kind: every level but the root is common to the leaves of a
+  // pass, so the other layers find their counter-hypotheses only in their
+  // own root pass. A pass of one leaf leaves its root layer without one.
+  localparam int K_SPLIT = 8;
+  localparam int K_PERMUTE_KINDS = 9;
+
   // A distance that puts the leaf metric a few units above a common base,
   // so that every unit of the bias and its rounding reaches the LLR
-  function automatic int unsigned fine_dist(llr_item item, input int q, input int base);
+  function automatic int unsigned fine_dist(llr_item item, input int pass, input int q,
+                                            input int base);
     longint limit = longint'(DIST_MAX);
     longint nx = 0;
     longint bias;
-    longint sig2 = longint'(item.rrec[MS_RR_SIG2_LSB/32]) >> (MS_RR_SIG2_LSB % 32) & limit;
-    for (int l = 0; l < 2 * item.n; l++) nx += longint'(item.x[LEVELS*q+l] * item.x[LEVELS*q+l]);
+    longint sig2 = longint'(get_field(item, pass, MS_RR_SIG2_LSB, MS_SIG2_W));
+    int     xo = LEAVES * LEVELS * pass;
+    for (int l = 0; l < 2 * item.n; l++) begin
+      nx += longint'(item.x[xo+LEVELS*q+l] * item.x[xo+LEVELS*q+l]);
+    end
     bias = (sig2 * nx + 64'sd8) >>> 4;
     if (bias > limit) bias = limit;
     bias += longint'(base) + longint'($urandom_range(15));
     return int'((bias > limit) ? limit : bias);
   endfunction
 
-  function automatic llr_item make_vector(input int tag, input int kind, input int apri_mode);
-    llr_item item = new_item(tag);
-    int      pam = pam_of(item.mod);
-    int      count;
-    int      dist_mode = $urandom_range(4);
-    int      shared;
-    int      base = $urandom_range(1 << 18);
+  // Leaves of one pass
+  function automatic void fill_pass(llr_item item, input int pass, input int kind);
+    int pam = pam_of(item.mod);
+    int count;
+    int dist_mode = $urandom_range(4);
+    int shared;
+    int base = $urandom_range(1 << 18);
+    int xo = LEAVES * LEVELS * pass;
+    int qo = LEAVES * pass;
+    int root = 2 * item.n - 2;
 
-    random_rrec(item, (kind == K_SHIFT) ? $urandom_range(3, 1) : ((kind == K_FINE) ? 4 : 0));
     if (kind == K_BIAS) begin
-      put_field(item, MS_RR_SIG2_LSB, MS_SIG2_W, DIST_MAX - $urandom_range(3));
+      put_field(item, pass, MS_RR_SIG2_LSB, MS_SIG2_W, DIST_MAX - $urandom_range(3));
     end
 
     case (kind)
       K_SINGLE: count = 1;
-      K_FULL:   count = LEAVES;
-      default:  count = ($urandom_range(3) == 0) ? LEAVES : $urandom_range(LEAVES, 1);
+      K_FULL: count = LEAVES;
+      K_SPLIT:
+      count = ($urandom_range(3) == 0) ?
+          1 : (($urandom_range(1) == 0) ? LEAVES : $urandom_range(LEAVES, 1));
+      default: count = ($urandom_range(3) == 0) ? LEAVES : $urandom_range(LEAVES, 1);
     endcase
 
     // Levels whose symbol is the same on every leaf have bits without a
-    // counter-hypothesis
-    shared = (kind == K_COMMON) ? $urandom_range(255, 1) : 0;
+    // counter-hypothesis in this pass
+    case (kind)
+      K_COMMON: shared = $urandom_range(255, 1);
+      K_SPLIT:  shared = 255 & ~(3 << root);
+      default:  shared = 0;
+    endcase
 
     for (int q = 0; q < LEAVES; q++) begin
-      item.ok[q] = (q < count) ? 1 : 0;
+      item.ok[qo+q] = (q < count) ? 1 : 0;
       for (int l = 0; l < LEVELS; l++) begin
         int v;
         if (l >= 2 * item.n) begin
           v = 0;
         end else if (shared[l] && q > 0) begin
-          v = item.x[l];
+          v = item.x[xo+l];
         end else begin
           v = random_odd(pam);
         end
-        item.x[LEVELS*q+l] = v;
+        item.x[xo+LEVELS*q+l] = v;
       end
       if (kind == K_TIES) begin
-        item.distance[q] = (q == 0) ? random_dist(dist_mode) : item.distance[0];
+        item.distance[qo+q] = (q == 0) ? random_dist(dist_mode) : item.distance[qo];
       end else if (kind == K_FINE) begin
-        item.distance[q] = fine_dist(item, q, base);
+        item.distance[qo+q] = fine_dist(item, pass, q, base);
       end else begin
-        item.distance[q] = random_dist(dist_mode);
+        item.distance[qo+q] = random_dist(dist_mode);
       end
     end
+  endfunction
 
+  function automatic void fill_apriori(llr_item item, input int apri_mode);
     if (ITERATIVE != 0) begin
       for (int b = 0; b < BITS; b++) begin
         case (apri_mode)
@@ -349,19 +410,82 @@ module tb_ms_llr #(
         endcase
       end
     end
+  endfunction
 
+  function automatic int shift_mode_of(input int kind);
+    case (kind)
+      K_SHIFT: return $urandom_range(3, 1);
+      K_FINE:  return 4;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic llr_item make_vector(input int tag, input int kind, input int apri_mode);
+    llr_item item = new_item(tag, 1'b0);
+    random_rrec(item, 0, shift_mode_of(kind));
+    fill_pass(item, 0, kind);
+    fill_apriori(item, apri_mode);
+    return item;
+  endfunction
+
+  // The passes of a PERMUTE vector. Pass p has layer p at the root. Its
+  // record is a copy of pass 0 with its own permutation, as the
+  // decompositions of one subcarrier give. Some vectors also change sigma^2
+  // or the whole record from pass to pass, because the metric of a pass uses
+  // its own record and the final stages use the last one.
+  function automatic llr_item make_permute(input int tag, input int kind, input int apri_mode);
+    llr_item item = new_item(tag, 1'b1);
+    int      records = $urandom_range(3);
+    int      shift_mode = shift_mode_of(kind);
+
+    item.passes = item.n;
+    random_rrec(item, 0, shift_mode);
+    for (int p = 0; p < item.passes; p++) begin
+      if (p > 0) begin
+        if (records == 3) begin
+          random_rrec(item, p, shift_mode);
+        end else begin
+          for (int w = 0; w < RREC_WORDS; w++) item.rrec[RREC_WORDS*p+w] = item.rrec[w];
+          if (records >= 1) begin
+            put_field(item, p, MS_RR_SIG2_LSB, MS_SIG2_W, get_field(
+                      item, p, MS_RR_SIG2_LSB, MS_SIG2_W) ^ $urandom_range(255));
+          end
+          if (records == 2) begin
+            put_field(item, p, MS_RR_EXP_LSB, MS_EXP_W, $urandom_range(
+                      shift_mode == 4 ? EXP_MAX : 12, shift_mode == 4 ? 10 : 0));
+            put_field(item, p, MS_RR_NOISE_LSB + MS_NW_IMANT_LSB, MS_NW_IMANT_W, $urandom);
+          end
+        end
+      end
+      put_perm(item, p, p);
+    end
+
+    for (int p = 0; p < item.passes; p++) begin
+      int pass_kind = kind;
+      if (kind == K_RANDOM) begin
+        case ($urandom_range(
+            3
+        ))
+          0:       pass_kind = K_SINGLE;
+          1:       pass_kind = K_COMMON;
+          default: pass_kind = K_RANDOM;
+        endcase
+      end
+      fill_pass(item, p, pass_kind);
+    end
+    fill_apriori(item, apri_mode);
     return item;
   endfunction
 
   function automatic llr_item make_marker(input int tag);
-    llr_item item = new_item(tag);
+    llr_item item = new_item(tag, $urandom_range(1));
     item.marker       = 1'b1;
     item.single_group = $urandom_range(1) != 0;
 
     // A marker sent as one group still takes the 4-cycle slot of a vector
     if (item.single_group) item.gap += GROUPS - 1;
 
-    random_rrec(item, 0);
+    random_rrec(item, 0, 0);
     for (int q = 0; q < LEAVES; q++) begin
       item.ok[q] = $urandom_range(1);
       item.distance[q] = $urandom;
@@ -401,36 +525,61 @@ module tb_ms_llr #(
   // Driver and model
   // --------------------------------------------------------------------------
   // The bus always shows a group of the head of item_q. An item leaves the
-  // queue when its group 0 is taken out of reset, and the model runs then.
+  // queue when its first group is taken out of reset, and the model runs
+  // then. The passes of a PERMUTE vector follow each other without a gap.
   llr_item bus_item;
+  int      bus_pass;
   int      bus_group;
   int      gap_left = 0;
 
-  task automatic drive_bus(input llr_item item, input int group);
+  task automatic drive_bus(input llr_item item, input int pass, input int group);
+    int qo;
+    int xo;
+
     if (item == null) begin
-      span_leaf_valid <= 1'b0;
-      span_leaf_group <= 2'($urandom);
-      span_vec_marker <= 1'($urandom);
-      span_leaf_ok    <= 16'($urandom);
+      span_leaf_valid    <= 1'b0;
+      span_leaf_group    <= 2'($urandom);
+      span_vec_marker    <= 1'($urandom);
+      span_vec_pass      <= 2'($urandom);
+      span_vec_pass_last <= 1'($urandom);
+      span_leaf_ok       <= 16'($urandom);
       return;
     end
 
-    span_leaf_valid <= 1'b1;
-    span_leaf_group <= 2'(group);
-    span_vec_marker <= item.marker;
-    span_vec_info   <= item.info;
-    span_vec_index  <= item.index;
-    span_vec_side   <= item.side();
+    qo = LEAVES * pass;
+    xo = LEAVES * LEVELS * pass;
+    span_leaf_valid    <= 1'b1;
+    span_leaf_group    <= 2'(group);
+    span_vec_marker    <= item.marker;
+    span_vec_info      <= item.info;
+    span_vec_index     <= item.index;
+    span_vec_pass      <= 2'(pass);
+    span_vec_pass_last <= pass == item.passes - 1;
+    span_vec_side      <= item.side(pass);
     for (int j = 0; j < GROUP_LEAVES; j++) begin
       int q = GROUP_LEAVES * group + j;
-      span_leaf_ok[j] <= item.ok[q][0];
-      span_leaf_dist[20*j+:20] <= 20'(item.distance[q]);
+      span_leaf_ok[j] <= item.ok[qo+q][0];
+      span_leaf_dist[20*j+:20] <= 20'(item.distance[qo+q]);
       for (int l = 0; l < LEVELS; l++) begin
-        span_leaf_x[40*j+5*l+:5] <= 5'(item.x[LEVELS*q+l]);
+        span_leaf_x[40*j+5*l+:5] <= 5'(item.x[xo+LEVELS*q+l]);
       end
     end
     for (int b = 0; b < BITS; b++) apri_vec_llr[8*b+:8] <= 8'(item.la[b]);
   endtask
+
+  // LLRs of one pass alone, by position
+  function automatic void model_pass(llr_item item, input int pass, output int llr[BITS],
+                                     output int clipf[BITS], output int missf[BITS]);
+    int unsigned rrec    [   RREC_WORDS];
+    int          x       [LEAVES*LEVELS];
+    int unsigned distance[       LEAVES];
+    int          ok      [       LEAVES];
+    foreach (rrec[w]) rrec[w] = item.rrec[RREC_WORDS*pass+w];
+    foreach (x[i]) x[i] = item.x[LEAVES*LEVELS*pass+i];
+    foreach (distance[q]) distance[q] = item.distance[LEAVES*pass+q];
+    foreach (ok[q]) ok[q] = item.ok[LEAVES*pass+q];
+    ms_model_llr(item.n, item.mod, item.clip, rrec, x, distance, ok, item.la, llr, clipf, missf);
+  endfunction
 
   function automatic void accept(llr_item item);
     if (item.marker) begin
@@ -439,18 +588,42 @@ module tb_ms_llr #(
         item.clipf[b] = 0;
         item.missf[b] = 0;
       end
+    end else if (item.permute) begin
+      ms_model_llr_permute(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok,
+                           item.la, item.llr, item.clipf, item.missf);
     end else begin
-      ms_model_llr(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok, item.la,
-                   item.llr, item.clipf, item.missf);
+      model_pass(item, 0, item.llr, item.clipf, item.missf);
     end
     expect_q.push_back(item);
   endfunction
 
+  // Bits of a PERMUTE vector that some pass alone leaves without a
+  // counter-hypothesis and the merged minima do not
+  function automatic int rescued_bits(llr_item item);
+    int lonely[BITS];
+    int count = 0;
+    foreach (lonely[b]) lonely[b] = 0;
+    for (int p = 0; p < item.passes; p++) begin
+      int         llr                 [BITS];
+      int         clipf               [BITS];
+      int         missf               [BITS];
+      logic [7:0] perm = item.perm(p);
+      model_pass(item, p, llr, clipf, missf);
+      for (int k = 0; k < item.n; k++) begin
+        for (int b = 0; b < 8; b++) if (missf[8*k+b] != 0) lonely[8*perm[2*k+:2]+b] = 1;
+      end
+    end
+    foreach (lonely[b]) if (lonely[b] != 0 && item.missf[b] == 0) count++;
+    return count;
+  endfunction
+
   always @(posedge clk) begin
     llr_item next_item;
+    int      next_pass;
     int      next_group;
 
     next_item  = null;
+    next_pass  = 0;
     next_group = 0;
 
     if (!rst_n) begin
@@ -458,13 +631,17 @@ module tb_ms_llr #(
       if (drive_in_reset && item_q.size() > 0) next_item = item_q[0];
     end else begin
       if (bus_item != null) begin
-        if (bus_group == 0) begin
+        if (bus_pass == 0 && bus_group == 0) begin
           void'(item_q.pop_front());
           accept(bus_item);
         end
         if (bus_group + 1 < bus_item.groups()) begin
           next_item  = bus_item;
+          next_pass  = bus_pass;
           next_group = bus_group + 1;
+        end else if (bus_pass + 1 < bus_item.passes) begin
+          next_item = bus_item;
+          next_pass = bus_pass + 1;
         end else begin
           gap_left = bus_item.gap;
         end
@@ -479,8 +656,9 @@ module tb_ms_llr #(
     end
 
     bus_item  = next_item;
+    bus_pass  = next_pass;
     bus_group = next_group;
-    drive_bus(next_item, next_group);
+    drive_bus(next_item, next_pass, next_group);
   end
 
   // --------------------------------------------------------------------------
@@ -501,7 +679,7 @@ module tb_ms_llr #(
 
     checks++;
     if (llr_vec_marker !== item.marker || llr_vec_info !== item.info ||
-        llr_vec_index !== item.index || llr_vec_perm !== item.perm()) begin
+        llr_vec_index !== item.index || llr_vec_perm !== item.out_perm()) begin
       fail($sformatf(
            "side-band: marker %b info %h index %0d perm %h, expected %b %h %0d %h",
            llr_vec_marker,
@@ -511,7 +689,7 @@ module tb_ms_llr #(
            item.marker,
            item.info,
            item.index,
-           item.perm()
+           item.out_perm()
            ));
     end
 
@@ -523,13 +701,14 @@ module tb_ms_llr #(
         mismatches++;
         if (mismatches <= 4) begin
           fail($sformatf(
-               "%s index %0d N %0d MOD %0d clip %0d sh %0d position %0d bit %0d: llr %0d clip %b miss %b, model %0d %0d %0d",
-               item.marker ? "marker" : "vector",
+               "%s index %0d N %0d MOD %0d clip %0d sh %0d %s %0d bit %0d: llr %0d clip %b miss %b, model %0d %0d %0d",
+               item.marker ? "marker" : (item.permute ? "PERMUTE vector" : "vector"),
                item.index,
                item.n,
                item.mod,
                item.clip,
                item.shift(),
+               item.permute ? "layer" : "position",
                b / 8,
                b % 8,
                $signed(
@@ -548,11 +727,25 @@ module tb_ms_llr #(
         else if (item.clipf[b] != 0) llr_clipped++;
         else llr_inside++;
         if (item.la[b] != 0) llr_apri++;
+        if (item.permute) begin
+          if (item.missf[b] != 0) permute_missing++;
+          else if (item.clipf[b] != 0) permute_clipped++;
+          else permute_inside++;
+          if (item.la[b] != 0) permute_apri++;
+        end
       end
     end
 
-    if (item.marker) markers_seen++;
-    else vectors_seen++;
+    if (item.marker) begin
+      markers_seen++;
+    end else begin
+      vectors_seen++;
+      if (item.permute) begin
+        permute_seen++;
+        permute_shapes[item.n-1][item.mod]++;
+        permute_rescued += rescued_bits(item);
+      end
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -597,13 +790,16 @@ module tb_ms_llr #(
   task automatic queue_random(input int count, input int apri_mode);
     for (int i = 0; i < count; i++) begin
       int tag = $urandom_range(SLOTS - 1);
-      if ($urandom_range(19) == 0) item_q.push_back(make_marker(tag));
+      int draw = $urandom_range(19);
+      if (draw == 0) item_q.push_back(make_marker(tag));
+      else if (draw < 8)
+        item_q.push_back(make_permute(tag, $urandom_range(K_PERMUTE_KINDS - 1), apri_mode));
       else item_q.push_back(make_vector(tag, $urandom_range(K_KINDS - 1), apri_mode));
     end
   endtask
 
   // Every N and modulation, each with the vector kinds of a bit without a
-  // counter-hypothesis, a full list and extreme scales
+  // counter-hypothesis, a full list and extreme scales, in both modes
   task automatic sweep(input int apri_mode);
     for (int n = 1; n <= 4; n++) begin
       wait_drained();
@@ -614,8 +810,36 @@ module tb_ms_llr #(
             item_q.push_back(make_vector(s, kind, apri_mode));
           end
           item_q.push_back(make_marker(s));
+          for (int kind = 0; kind < K_PERMUTE_KINDS; kind++) begin
+            item_q.push_back(make_permute(s, kind, apri_mode));
+          end
         end
       end
+    end
+    wait_drained();
+  endtask
+
+  // PERMUTE vectors back to back with normal vectors and markers of other
+  // slots, at the clip levels 1 and 127
+  task automatic permute_mix(input int apri_mode);
+    wait_drained();
+    for (int s = 0; s < SLOTS; s++) begin
+      set_slot(s, $urandom_range(4, 2), $urandom_range(3), (s % 2 == 0) ? 1 : 127);
+    end
+    for (int i = 0; i < 120; i++) begin
+      int tag = $urandom_range(SLOTS - 1);
+      llr_item item;
+      case ($urandom_range(
+          4
+      ))
+        0: item = make_vector(tag, $urandom_range(K_KINDS - 1), apri_mode);
+        1: item = make_marker(tag);
+        default:
+        item = make_permute(tag, (i % 3 == 0) ? K_SPLIT : $urandom_range(K_PERMUTE_KINDS - 1),
+                            apri_mode);
+      endcase
+      item.gap = (item.marker && item.single_group) ? GROUPS - 1 : 0;
+      item_q.push_back(item);
     end
     wait_drained();
   endtask
@@ -631,6 +855,8 @@ module tb_ms_llr #(
     end
     for (int i = 0; i < 32; i++) begin
       item_q.push_back(make_vector($urandom_range(SLOTS - 1), $urandom_range(K_KINDS - 1), 2));
+      item_q.push_back(make_permute(
+                       $urandom_range(SLOTS - 1), $urandom_range(K_PERMUTE_KINDS - 1), 1 + i % 2));
     end
     wait_drained();
   endtask
@@ -640,10 +866,12 @@ module tb_ms_llr #(
   initial begin
     int batches;
     int per_batch;
+    bit shapes_missed;
 
     if (!$value$plusargs("batches=%d", batches)) batches = 20;
     if (!$value$plusargs("items=%d", per_batch)) per_batch = 200;
-    watchdog_limit = 40 * (batches + 20) * (per_batch + 100);
+    watchdog_limit = 80 * (batches + 40) * (per_batch + 100);
+    foreach (permute_shapes[n, m]) permute_shapes[n][m] = 0;
 
     // Reset from time zero, before the first clock edge
     rst_n = 1'b0;
@@ -653,8 +881,10 @@ module tb_ms_llr #(
 
     // Directed sweep, with zero a-priori values in the iterative build too
     sweep(3);
+    permute_mix(3);
     if (ITERATIVE != 0) begin
       sweep(0);
+      permute_mix(0);
       large_apriori();
     end
 
@@ -679,11 +909,21 @@ module tb_ms_llr #(
     $display(
         "tb_ms_llr: LLRs inside the clip level %0d, clipped %0d, without counter-hypothesis %0d, with a-priori value %0d",
         llr_inside, llr_clipped, llr_missing, llr_apri);
+    $display(
+        "tb_ms_llr: %0d PERMUTE vectors, LLRs inside %0d, clipped %0d, without counter-hypothesis %0d, with a-priori value %0d, %0d bits found only in another pass",
+        permute_seen, permute_inside, permute_clipped, permute_missing, permute_apri,
+        permute_rescued);
 
+    shapes_missed = 1'b0;
+    foreach (permute_shapes[n, m]) if (permute_shapes[n][m] == 0) shapes_missed = 1'b1;
     if (llr_inside == 0 || llr_clipped == 0 || llr_missing == 0 || markers_seen == 0) begin
       fail("the stimulus missed a class of LLR");
     end
-    if (ITERATIVE != 0 && llr_apri == 0) begin
+    if (permute_inside == 0 || permute_clipped == 0 || permute_missing == 0 ||
+        permute_rescued == 0 || shapes_missed) begin
+      fail("the PERMUTE stimulus missed a class of LLR, an N or a modulation");
+    end
+    if (ITERATIVE != 0 && (llr_apri == 0 || permute_apri == 0)) begin
       fail("no LLR had an a-priori value");
     end
 

@@ -10,6 +10,7 @@ module tb_ms_llr_apri_in;
   localparam int SLOTS = MS_SLOTS;
   localparam longint ISSUE_TO_LAUNCH = 12;
   localparam longint LAUNCH_TO_GROUP = MS_SPAN_LATENCY;
+  localparam longint LAUNCH_TO_READ = MS_SPAN_LATENCY - 2;
   localparam int ERROR_LIMIT = 20;
   localparam longint EPOCH_CYCLES = 600000;
 
@@ -29,11 +30,12 @@ module tb_ms_llr_apri_in;
   logic          apri_tlast = 1'b0;
   logic          jobq_tile_valid = 1'b0;
   logic          dma_tile_ready = 1'b0;
-  logic [  15:0] jobq_tile_info = '0;
+  logic [  17:0] jobq_tile_info = '0;
   logic          rot_vec_valid = 1'b0;
   logic          rot_vec_marker = 1'b0;
-  logic [  15:0] rot_vec_info = '0;
+  logic [  17:0] rot_vec_info = '0;
   logic [   7:0] rot_vec_index = '0;
+  logic          rot_vec_pass_last = 1'b1;
   logic          rot_apri_next = 1'b0;
   logic [   7:0] llr_apri_avail;
   logic [ 255:0] apri_vec_llr;
@@ -58,6 +60,7 @@ module tb_ms_llr_apri_in;
       .rot_vec_marker     (rot_vec_marker),
       .rot_vec_info       (rot_vec_info),
       .rot_vec_index      (rot_vec_index),
+      .rot_vec_pass_last  (rot_vec_pass_last),
       .rot_apri_next      (rot_apri_next),
       .llr_apri_avail     (llr_apri_avail),
       .apri_vec_llr       (apri_vec_llr),
@@ -72,6 +75,9 @@ module tb_ms_llr_apri_in;
   int errors = 0;
   int checks = 0;
   int words_checked = 0;
+  int pass_words_checked = 0;
+  int permute_frames = 0;
+  int waits_for_last_pass = 0;
   int zero_checked = 0;
   int frames_sent = 0;
   int early_sent = 0;
@@ -107,6 +113,7 @@ module tb_ms_llr_apri_in;
   int                   job_mod            [    $];
   int                   job_rbs            [    $];
   bit                   job_apri           [    $];
+  bit                   job_permute        [    $];
   bit                   job_empty          [    $];
   bit                   job_aborted        [    $];
   bit                   job_killed         [    $];
@@ -122,6 +129,7 @@ module tb_ms_llr_apri_in;
   int                   frame_kind         [    $];
   int                   frame_cut          [    $];
   int                   frame_taken        [    $];
+  longint               frame_read_done    [    $];
 
   // Tiles in command order, with the cycle at which ms_rot may take them
   int                   tile_job           [    $];
@@ -132,11 +140,14 @@ module tb_ms_llr_apri_in;
 
   // Launches and expected words
   longint               launch_time        [    $];
-  logic         [ 15:0] launch_info        [    $];
+  logic         [ 17:0] launch_info        [    $];
   logic         [  7:0] launch_index       [    $];
   bit                   launch_marker      [    $];
+  bit                   launch_last        [    $];
+  int                   launch_frame       [    $];
   longint               expect_time        [    $];
   logic         [255:0] expect_word        [    $];
+  bit                   expect_later_pass  [    $];
   int                   expect_err         [    $];
 
   // Progress
@@ -154,6 +165,7 @@ module tb_ms_llr_apri_in;
   bit                   src_taken;
   int                   apri_next_seen     [    $];
   longint               apri_next_time     [    $];
+  longint               apri_next_due      [    $];
 
   // Knobs of the epoch
   int                   stall_percent;
@@ -182,6 +194,7 @@ module tb_ms_llr_apri_in;
     job_mod.delete();
     job_rbs.delete();
     job_apri.delete();
+    job_permute.delete();
     job_empty.delete();
     job_aborted.delete();
     job_killed.delete();
@@ -195,6 +208,7 @@ module tb_ms_llr_apri_in;
     frame_kind.delete();
     frame_cut.delete();
     frame_taken.delete();
+    frame_read_done.delete();
     tile_job.delete();
     tile_rb.delete();
     tile_frame.delete();
@@ -204,12 +218,16 @@ module tb_ms_llr_apri_in;
     launch_info.delete();
     launch_index.delete();
     launch_marker.delete();
+    launch_last.delete();
+    launch_frame.delete();
     expect_time.delete();
     expect_word.delete();
+    expect_later_pass.delete();
     expect_err.delete();
     cmd_q.delete();
     apri_next_seen.delete();
     apri_next_time.delete();
+    apri_next_due.delete();
     next_job = 0;
     for (int s = 0; s < SLOTS; s++) slot_job[s] = -1;
     rot_vec = 0;
@@ -227,13 +245,15 @@ module tb_ms_llr_apri_in;
 
   // One job with its tiles and frames. Frame errors are drawn per frame.
   function automatic void add_job(input int n, input int mod, input int rbs, input bit apri,
-                                  input bit empty, input bit aborted, input int error_percent);
+                                  input bit empty, input bit aborted, input int error_percent,
+                                  input bit permute = 1'b0);
     int job = job_tag.size();
     job_tag.push_back(job % SLOTS);
     job_n.push_back(n);
     job_mod.push_back(mod);
     job_rbs.push_back(empty ? 1 : rbs);
     job_apri.push_back(apri);
+    job_permute.push_back(permute && !empty);
     job_empty.push_back(empty);
     job_aborted.push_back(aborted);
     job_killed.push_back(aborted);
@@ -251,6 +271,8 @@ module tb_ms_llr_apri_in;
         frame_beats.push_back(21 * nq);
         frame_base.push_back(frame_data.size());
         frame_taken.push_back(0);
+        frame_read_done.push_back(-1);
+        if (permute) permute_frames++;
         if (draw < error_percent / 2) begin
           frame_kind.push_back(FRAME_EARLY);
           frame_cut.push_back($urandom_range(21 * nq - 2));
@@ -291,14 +313,15 @@ module tb_ms_llr_apri_in;
     return limit;
   endfunction
 
-  function automatic logic [15:0] tile_info(input int tile);
+  function automatic logic [17:0] tile_info(input int tile);
     int job = tile_job[tile];
-    logic [15:0] info = '0;
+    logic [17:0] info = '0;
     info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(job_tag[job]);
     info[MS_TINFO_TILE_LSB+:MS_RB_W] = 9'(tile_rb[tile]);
     info[MS_TINFO_KILL] = job_aborted[job] || job_empty[job];
     info[MS_TINFO_LAST] = tile_rb[tile] == job_rbs[job] - 1;
     info[MS_TINFO_EMPTY] = job_empty[job];
+    info[MS_TINFO_PERMUTE] = job_permute[job];
     return info;
   endfunction
 
@@ -357,30 +380,47 @@ module tb_ms_llr_apri_in;
 
   // ms_rot rules: vector i of a tile that owns a frame is issued only when
   // i is below llr_apri_avail, issues are at least 4 cycles apart, launches
-  // follow 12 cycles later, and a killed tile ends with a marker.
+  // follow 12 cycles later, and a killed tile ends with a marker. A vector
+  // of a PERMUTE tile is N launches in consecutive 4-cycle slots, the test
+  // of llr_apri_avail is made before the first, and rot_apri_next goes with
+  // the issue of the last pass of vector 167.
   function automatic void issue(input int tile, input bit marker, input int index);
     int job = tile_job[tile];
     bit owns = tile_frame[tile] >= 0;
-    launch_time.push_back(cycle + ISSUE_TO_LAUNCH);
-    launch_info.push_back(tile_info(tile) | (job_killed[job] ? 16'h2000 : 16'h0000));
-    launch_index.push_back(8'(index));
-    launch_marker.push_back(marker);
-    if (!marker) begin
-      expect_time.push_back(cycle + ISSUE_TO_LAUNCH + LAUNCH_TO_GROUP);
-      expect_word.push_back(owns ? frame_word(tile_frame[tile], index) : '0);
-    end else begin
-      markers_sent++;
+    int passes = (marker || !job_permute[job]) ? 1 : job_n[job];
+    for (int p = 0; p < passes; p++) begin
+      launch_time.push_back(cycle + ISSUE_TO_LAUNCH + 4 * p);
+      launch_info.push_back(tile_info(tile) | (job_killed[job] ? 18'h2000 : 18'h0000));
+      launch_index.push_back(8'(index));
+      launch_marker.push_back(marker);
+      launch_last.push_back(p == passes - 1);
+      launch_frame.push_back(
+          (owns && (marker || index == VECTORS - 1) && p == passes - 1) ? tile_frame[tile] : -1);
+      if (!marker) begin
+        expect_time.push_back(cycle + ISSUE_TO_LAUNCH + 4 * p + LAUNCH_TO_GROUP);
+        expect_word.push_back(owns ? frame_word(tile_frame[tile], index) : '0);
+        expect_later_pass.push_back(p > 0);
+      end
     end
+    if (marker) markers_sent++;
     if (owns && (marker || index == VECTORS - 1)) begin
+      apri_next_due.push_back(cycle + 4 * (passes - 1));
+    end
+    rot_last_issue = cycle;
+    rot_gap = 4 * passes + longint'($urandom_range(gap_extra));
+  endfunction
+
+  // rot_apri_next, after the issue of the cycle
+  function automatic void step_apri_next();
+    rot_apri_next = 1'b0;
+    if (apri_next_due.size() > 0 && apri_next_due[0] == cycle) begin
+      void'(apri_next_due.pop_front());
       rot_apri_next = 1'b1;
       apri_next_time.push_back(cycle);
     end
-    rot_last_issue = cycle;
-    rot_gap = 4 + longint'($urandom_range(gap_extra));
   endfunction
 
   function automatic void step_rot();
-    rot_apri_next = 1'b0;
     if (rot_tile_q.size() == 0 || rot_ready_q[0] > cycle) return;
     if (cycle < rot_last_issue + rot_gap) return;
     begin
@@ -418,25 +458,37 @@ module tb_ms_llr_apri_in;
   endfunction
 
   function automatic void step_launch();
-    rot_vec_valid  = 1'b0;
-    rot_vec_marker = 1'b0;
+    rot_vec_valid     = 1'b0;
+    rot_vec_marker    = 1'b0;
+    rot_vec_pass_last = 1'($urandom);
     if (launch_time.size() > 0 && launch_time[0] == cycle) begin
-      rot_vec_valid  = 1'b1;
-      rot_vec_marker = launch_marker.pop_front();
-      rot_vec_info   = launch_info.pop_front();
-      rot_vec_index  = launch_index.pop_front();
+      int frame;
+      rot_vec_valid     = 1'b1;
+      rot_vec_marker    = launch_marker.pop_front();
+      rot_vec_info      = launch_info.pop_front();
+      rot_vec_index     = launch_index.pop_front();
+      rot_vec_pass_last = launch_last.pop_front();
+      frame             = launch_frame.pop_front();
+      if (frame >= 0) frame_read_done[frame] = cycle + LAUNCH_TO_READ;
       void'(launch_time.pop_front());
     end
   endfunction
 
-  // The word of each launched vector is due in its group 0 cycle
+  // The word of each launched pass is due in its group 0 cycle
   function automatic void step_words();
     if (expect_time.size() > 0 && expect_time[0] == cycle) begin
       logic [255:0] want = expect_word.pop_front();
+      bit later_pass = expect_later_pass.pop_front();
       void'(expect_time.pop_front());
-      check(apri_vec_llr === want, $sformatf("a-priori word %h, expected %h", apri_vec_llr, want));
+      check(apri_vec_llr === want, $sformatf(
+            "a-priori word %h, expected %h%s",
+            apri_vec_llr,
+            want,
+            later_pass ? " at a later pass" : ""
+            ));
       if (want != '0) words_checked++;
       else zero_checked++;
+      if (later_pass && want != '0) pass_words_checked++;
     end
   endfunction
 
@@ -477,6 +529,23 @@ module tb_ms_llr_apri_in;
       end else begin
         int f = src_frame;
         frame_taken[f]++;
+
+        // A frame may start only once the final launch of the tile two
+        // frames back, the last pass of its vector 167 or its marker, has
+        // had its word read
+        if (src_beat == 0 && f >= 2) begin
+          longint done = frame_read_done[f-2];
+          check(done >= 0 && cycle - 1 > done, $sformatf(
+                "frame %0d started at cycle %0d before frame %0d was read (%0d)",
+                f,
+                cycle - 1,
+                f - 2,
+                done
+                ));
+          if (done >= 0 && cycle - 1 - done <= 4 && job_permute[frame_job[f-2]]) begin
+            waits_for_last_pass++;
+          end
+        end
         if (frame_kind[f] == FRAME_EARLY && src_beat == frame_cut[f]) begin
           expect_err.push_back(frame_job[f]);
           src_frame++;
@@ -534,6 +603,7 @@ module tb_ms_llr_apri_in;
     step_jobs();
     step_commands();
     step_rot();
+    step_apri_next();
     step_launch();
     source_drive();
     cycle++;
@@ -626,9 +696,29 @@ module tb_ms_llr_apri_in;
     for (int j = 0; j < jobs; j++) begin
       int kind = $urandom_range(99);
       add_job($urandom_range(4, 1), $urandom_range(3), $urandom_range(3, 1), kind < 80, kind >= 95,
-              kind >= 85 && kind < 95, error_percent);
+              kind >= 85 && kind < 95, error_percent, $urandom_range(2) == 0);
     end
   endfunction
+
+  // Jobs without stalls, the vectors of the tiles after the first one
+  // issued back to back
+  task automatic full_rate_epoch(input string name, input int n, input int mod, input bit permute);
+    int interval = permute ? 4 * n : 4;
+    clear_epoch();
+    full_rate = 1'b1;
+    stall_percent = 0;
+    ready_percent = 100;
+    gap_extra = 0;
+    kill_permille = 0;
+    for (int j = 0; j < 3; j++) add_job(n, mod, 3, 1'b1, 1'b0, 1'b0, 0, permute);
+    apply_reset(3);
+    run_epoch(name, 1'b0);
+    $display("tb_ms_llr_apri_in: %s %0d vectors in %0d cycles, %0d stalls inside frames", name,
+             rate_vectors, rate_last - rate_first, frame_stalls);
+    check(rate_vectors > 0 && rate_last - rate_first == interval * (rate_vectors - 1), $sformatf(
+          "the vectors after the first tile are not issued every %0d cycles", interval));
+    check(frame_stalls == 0, "apri_tready dropped inside a frame at full rate");
+  endtask
 
   initial begin
     int epochs;
@@ -638,23 +728,14 @@ module tb_ms_llr_apri_in;
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 10;
     cycle = 0;
 
-    // Full rate: 4 layers of 256-QAM, no stalls, one vector every 4 cycles
-    clear_epoch();
-    full_rate = 1'b1;
-    stall_percent = 0;
-    ready_percent = 100;
-    gap_extra = 0;
-    kill_permille = 0;
-    for (int j = 0; j < 3; j++) add_job(4, 3, 3, 1'b1, 1'b0, 1'b0, 0);
-    apply_reset(3);
-    run_epoch("full_rate", 1'b0);
-    $display("tb_ms_llr_apri_in: full rate %0d vectors in %0d cycles, %0d stalls inside frames",
-             rate_vectors, rate_last - rate_first, frame_stalls);
-    check(rate_vectors > 0 && rate_last - rate_first == 4 * (rate_vectors - 1),
-          "the vectors after the first tile are not issued every 4 cycles");
-    check(frame_stalls == 0, "apri_tready dropped inside a frame at full rate");
+    // Full rate of 4 layers of 256-QAM, one vector every 4 cycles, and
+    // PERMUTE jobs of N = 4 and N = 2 at one vector every 4 N cycles
+    full_rate_epoch("full_rate", 4, 3, 1'b0);
+    full_rate_epoch("permute_n4", 4, 3, 1'b1);
+    full_rate_epoch("permute_n2", 2, 1, 1'b1);
 
-    // Small frames: one layer of QPSK, four vectors per beat
+    // Small frames: one layer of QPSK, four vectors per beat, then tiles
+    // that own no frame
     clear_epoch();
     full_rate = 1'b0;
     stall_percent = 0;
@@ -663,6 +744,9 @@ module tb_ms_llr_apri_in;
     for (int j = 0; j < 4; j++) add_job(1, 0, 2, 1'b1, 1'b0, 1'b0, 0);
     add_job(3, 2, 2, 1'b1, 1'b0, 1'b0, 0);
     add_job(1, 1, 2, 1'b1, 1'b0, 1'b0, 0);
+    add_job(2, 0, 2, 1'b1, 1'b0, 1'b0, 0, 1'b1);
+    add_job(2, 1, 1, 1'b0, 1'b0, 1'b0, 0, 1'b1);
+    add_job(1, 3, 1, 1'b0, 1'b0, 1'b0, 0);
     apply_reset(2);
     run_epoch("small", 1'b0);
 
@@ -691,8 +775,12 @@ module tb_ms_llr_apri_in;
     $display(
         "tb_ms_llr_apri_in: %0d resets followed by a beat and a tile command in their first cycle",
         first_cycle_offers);
+    $display(
+        "tb_ms_llr_apri_in: %0d PERMUTE frames, %0d words of later passes, %0d frames started as the last pass of a PERMUTE tile was read",
+        permute_frames, pass_words_checked, waits_for_last_pass);
     if (early_sent == 0 || missing_sent == 0 || resets_mid_frame == 0 || zero_checked == 0
-        || markers_sent == 0 || small_frames == 0 || first_cycle_offers == 0) begin
+        || markers_sent == 0 || small_frames == 0 || first_cycle_offers == 0
+        || permute_frames == 0 || pass_words_checked == 0 || waits_for_last_pass == 0) begin
       fail("the stimulus missed a case");
     end
     if (errors == 0 && words_checked > 0) begin

@@ -123,6 +123,7 @@ module tb_ms_pack;
     bit          stream;
     bit          empty;
     bit          killed;
+    bit          permute;       // one vector every 4 N cycles, layer order
     int          kill_at;       // launches of the job before the kill
     longint      kill_cycle;    // cycle the kill flag rose
     int          frames_through; // stream frames up to this job's last
@@ -157,6 +158,7 @@ module tb_ms_pack;
   longint           cycle = 0;
   int               credits = CREDITS;
   int               launches = 0;
+  int               permute_launches = 0;
   int               beats_seen = 0;
   int               partial_runs = 0;
   int               dropped_runs = 0;
@@ -180,7 +182,7 @@ module tb_ms_pack;
   int gap_min = 4;
   int gap_max = 6;
 
-  task automatic launch(input bit marker, input logic [15:0] info, input int index,
+  task automatic launch(input bit marker, input logic [MS_TINFO_W-1:0] info, input int index,
                         input logic [255:0] llr, input logic [31:0] clip, input logic [31:0] miss,
                         input logic [7:0] perm);
     while (credits == 0) begin
@@ -196,20 +198,23 @@ module tb_ms_pack;
     llr_vec_perm   = perm;
     credits--;
     launches++;
+    if (info[MS_TINFO_PERMUTE]) permute_launches++;
     @(negedge clk);
     llr_vec_valid = 1'b0;
     repeat ($urandom_range(gap_max, gap_min) - 1) @(negedge clk);
   endtask
 
-  function automatic logic [15:0] info_of(input int tag, input int tile, input bit kill,
-                                          input bit last, input bit empty);
-    logic [15:0] info;
+  function automatic logic [MS_TINFO_W-1:0] info_of(input int tag, input int tile, input bit kill,
+                                                    input bit last, input bit empty,
+                                                    input bit permute);
+    logic [MS_TINFO_W-1:0] info;
     info = '0;
     info[1:0] = 2'(tag);
     info[10:2] = 9'(tile);
     info[TINFO_KILL] = kill;
     info[TINFO_LAST] = last;
     info[TINFO_EMPTY] = empty;
+    info[MS_TINFO_PERMUTE] = permute;
     return info;
   endfunction
 
@@ -234,13 +239,15 @@ module tb_ms_pack;
     bit     kill_now;
 
     job_index = jobs.size();
+    gap_min = job.permute ? 4 * job.layers : 4;
+    gap_max = gap_min + 2;
     job.frames_through = stream_frames_expected + ((job.stream && !job.empty) ? job.rb_count : 0);
     jobs.push_back(job);
     set_slot(job);
     slot_busy[job.tag] = 1;
 
     if (job.empty) begin
-      launch(1'b1, info_of(job.tag, 0, 1'b1, 1'b1, 1'b1), 0, '0, '0, '0, '0);
+      launch(1'b1, info_of(job.tag, 0, 1'b1, 1'b1, 1'b1, 1'b0), 0, '0, '0, '0, '0);
       return;
     end
 
@@ -261,8 +268,10 @@ module tb_ms_pack;
           jobs[job_index].kill_cycle = cycle;
         end
         kill_now = regs_slot_kill[job.tag];
+        // The marker's zeros are expected before it is launched, because
+        // launch() returns only after the gap behind it, and a gap of 4 N
+        // cycles outlasts the pipeline.
         if (kill_now) begin
-          launch(1'b1, info_of(job.tag, tile, 1'b1, last_tile, 1'b0), 0, '0, '0, '0, '0);
           if (job.stream) begin
             int bytes_per_vector = job.layers * job.bits;
             for (int rest = v; rest < VECTORS; rest++) begin
@@ -273,21 +282,25 @@ module tb_ms_pack;
               stream_frame_beats.push_back(21 * bytes_per_vector);
             end
           end
+          launch(1'b1, info_of(job.tag, tile, 1'b1, last_tile, 1'b0, job.permute), 0, '0, '0, '0,
+                 '0);
           break;
         end
 
         // Random LLRs, a random layer order and random flags, with junk in
-        // the bits past N and Q
+        // the bits past N and Q. A PERMUTE vector is already in layer order
+        // and has every counter-hypothesis.
         begin
           int chosen[$];
           for (int n = 0; n < job.layers; n++) chosen.push_back(n);
           chosen.shuffle();
           perm = '0;
           for (int k = 0; k < 4; k++) perm[2*k+:2] = (k < job.layers) ? 2'(chosen[k]) : 2'($urandom);
+          if (job.permute) perm = 8'b11_10_01_00;
         end
         for (int w = 0; w < 8; w++) llr[32*w+:32] = $urandom;
         clip = $urandom;
-        miss = $urandom;
+        miss = job.permute ? '0 : $urandom;
 
         symbol     = v / 12;
         subcarrier = v % 12;
@@ -345,7 +358,8 @@ module tb_ms_pack;
             end
           end
         end
-        launch(1'b0, info_of(job.tag, tile, 1'b0, last_tile, 1'b0), v, llr, clip, miss, perm);
+        launch(1'b0, info_of(job.tag, tile, 1'b0, last_tile, 1'b0, job.permute), v, llr, clip, miss,
+               perm);
         launched_in_job++;
       end
     end
@@ -542,6 +556,7 @@ module tb_ms_pack;
     job.stream     = ITERATIVE && $urandom_range(1);
     job.empty      = allow_kill && ($urandom_range(9) == 0);
     job.killed     = allow_kill && !job.empty && ($urandom_range(3) == 0);
+    job.permute    = $urandom_range(2) == 0;
     job.kill_at    = $urandom_range(job.rb_count * VECTORS - 1);
     job.kill_cycle = -1;
     job.base       = (longint'(id + 1) << 24) + 4 * $urandom_range(2047);
@@ -561,28 +576,32 @@ module tb_ms_pack;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    // Directed: every N and modulation once, full speed, no kill
+    // Directed: every N and modulation once in each mode, full speed, no
+    // kill. PERMUTE jobs give one vector every 4 N cycles.
     ready_percent = 100;
     stream_ready_percent = 100;
-    for (int n = 1; n <= 4; n++) begin
-      for (int m = 0; m < 4; m++) begin
-        job_t job;
-        job.id = id;
-        job.tag = id % SLOTS;
-        job.layers = n;
-        job.modulation = m;
-        job.bits = 2 * (m + 1);
-        job.rb_count = 1;
-        job.stream = ITERATIVE;
-        job.empty = 0;
-        job.killed = 0;
-        job.kill_at = 0;
-        job.kill_cycle = -1;
-        job.base = (longint'(id + 1) << 24) + 4 * $urandom_range(1023);
-        job.pitch = 4096;
-        while (slot_busy[job.tag]) @(negedge clk);
-        run_job(job);
-        id++;
+    for (int mode = 0; mode < 2; mode++) begin
+      for (int n = 1; n <= 4; n++) begin
+        for (int m = 0; m < 4; m++) begin
+          job_t job;
+          job.id = id;
+          job.tag = id % SLOTS;
+          job.layers = n;
+          job.modulation = m;
+          job.bits = 2 * (m + 1);
+          job.rb_count = 1;
+          job.stream = ITERATIVE;
+          job.empty = 0;
+          job.killed = 0;
+          job.permute = mode == 1;
+          job.kill_at = 0;
+          job.kill_cycle = -1;
+          job.base = (longint'(id + 1) << 24) + 4 * $urandom_range(1023);
+          job.pitch = 4096;
+          while (slot_busy[job.tag]) @(negedge clk);
+          run_job(job);
+          id++;
+        end
       end
     end
 
@@ -617,7 +636,10 @@ module tb_ms_pack;
     end
     $display("tb_ms_pack: %0d jobs, %0d launches, %0d beats, %0d partial runs, %0d dropped runs, %0d frames",
              jobs.size(), launches, beats_seen, partial_runs, dropped_runs, stream_frames_seen);
+    $display("tb_ms_pack: %0d launches of PERMUTE jobs, one every 4 N to 4 N + 2 cycles",
+             permute_launches);
     $display("tb_ms_pack: %0d checks, %0d errors", checks, errors);
+    if (permute_launches == 0) fail("no PERMUTE job was launched");
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
