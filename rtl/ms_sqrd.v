@@ -25,7 +25,7 @@ module ms_sqrd (
     sqrd_r_wr_data,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
-    rot_dec_drain_done
+    tile_dec_freed
 );
 
   `include "ms_defs.vh"
@@ -70,7 +70,7 @@ module ms_sqrd (
   output wire [MS_RREC_W-1:0] sqrd_r_wr_data;
   output wire sqrd_dec_fill_done;
   output wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
-  input wire rot_dec_drain_done;
+  input wire [MS_DEC_COUNT_W-1:0] tile_dec_freed;
 
   localparam RES_W = MS_SQRD_RES_W;
   localparam OFS_W = MS_SQRD_OFS_W;
@@ -86,6 +86,11 @@ module ms_sqrd (
   localparam integer WIN_LAST = MS_SQRD_WINDOWS - 1;
   localparam [MS_SC_W-1:0] SC_LAST = MS_SUBCARRIERS - 1;
   localparam [MS_SC_W-1:0] FIRST_SC_NEXT = 1;
+  localparam [MS_SC_W-1:0] FIRST_ROW_NEXT = 1;
+  localparam [MS_SQRD_K_W-1:0] FIRST_ROOT_NEXT = 1;
+  localparam [MS_TINFO_W-1:0] NO_FLAG = 0;
+  localparam [MS_TINFO_W-1:0] KILL_FLAG = 1 << MS_TINFO_KILL;
+  localparam [MS_TINFO_W-1:0] PART_LAST_FLAG = 1 << MS_TINFO_PART_LAST;
   localparam [MS_D_N_W-1:0] ONE_LAYER = 1;
   localparam [MS_D_N_W-1:0] MAX_LAYERS = MS_MAX_LAYERS;
   localparam [MS_D_M_W-1:0] MAX_PORTS = MS_MAX_PORTS;
@@ -130,10 +135,11 @@ module ms_sqrd (
   // ==========================================================================
   // Admission
   // ==========================================================================
-  // One subcarrier is admitted per interval. A tile starts only when its
-  // channel half is full and its decomposition part will be free, counting
-  // every tile taken and not yet drained by ms_rot, so that nothing in the
-  // pipeline ever waits.
+  // One decomposition is admitted per interval. A tile is taken when its
+  // channel half is full, and its part count is fixed then. The first
+  // decomposition of every part waits until fewer than MS_DEC_PARTS parts
+  // are held, so that a part is always free before its first write and
+  // nothing in the pipeline ever waits.
   wire [       MS_TAG_W-1:0] adm_tag;
   wire [     MS_D_MOD_W-1:0] adm_desc_mod;
   wire [       MS_D_N_W-1:0] adm_desc_n;
@@ -141,27 +147,49 @@ module ms_sqrd (
   wire [       MS_D_N_W-1:0] adm_new_n;
   wire [       MS_D_M_W-1:0] adm_new_m;
   wire                       adm_kill;
+  wire [     MS_TINFO_W-1:0] adm_record;
+  wire                       adm_permute;
+  wire                       adm_new_roots;
+  wire                       adm_new_reload;
+  wire                       adm_one_part;
+  wire                       adm_room;
   wire                       adm_start;
+  wire                       adm_wait;
+  wire                       adm_step;
+  wire                       adm_part_admit;
   wire [MS_SQRD_WORDS_W-1:0] adm_words;
   wire [MS_SQRD_WORDS_W-1:0] adm_new_words;
-  reg  [      MS_PART_W-1:0] adm_outstanding_q;
+  reg  [      MS_PART_W-1:0] adm_held_q;
 
   reg                        adm_active_q;
   reg  [        MS_SC_W-1:0] adm_next_sc_q;
+  reg  [    MS_SQRD_K_W-1:0] adm_next_root_q;
+  reg  [        MS_SC_W-1:0] adm_next_row_q;
+  reg  [    MS_SQRD_K_W-1:0] adm_next_part_q;
   reg  [ MS_SQRD_BASE_W-1:0] adm_next_base_q;
   reg  [     MS_TINFO_W-1:0] adm_tile_info_q;
   reg  [       MS_D_N_W-1:0] adm_tile_n_q;
   reg  [       MS_D_M_W-1:0] adm_tile_m_q;
   reg  [     MS_D_MOD_W-1:0] adm_tile_mod_q;
+  wire                       adm_tile_permute;
+  wire                       adm_tile_reload;
+  wire                       adm_root_last;
+  wire                       adm_row_last;
+  wire                       adm_tile_last;
+  wire                       adm_part_final;
+  wire [  MS_MAX_LAYERS-1:0] adm_root_mask;
 
   reg  [         KIND_W-1:0] adm_kind_q;
   reg  [        MS_SC_W-1:0] adm_sc_q;
+  reg  [        MS_SC_W-1:0] adm_row_q;
   reg  [ MS_SQRD_BASE_W-1:0] adm_base_q;
   reg                        adm_last_q;
+  reg                        adm_part_end_q;
   reg  [     MS_TINFO_W-1:0] adm_info_q;
   reg  [       MS_D_N_W-1:0] adm_n_q;
   reg  [       MS_D_M_W-1:0] adm_m_q;
   reg  [     MS_D_MOD_W-1:0] adm_mod_q;
+  reg  [  MS_MAX_LAYERS-1:0] adm_exclude_q;
   reg                        adm_half_q;
   reg                        adm_drain_q;
   wire                       adm_admit_normal;
@@ -173,8 +201,17 @@ module ms_sqrd (
   assign adm_desc_mod = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_MOD_LSB+:MS_D_MOD_W];
   assign adm_kill   = tile_chn_drain_info[MS_TINFO_KILL] | tile_chn_drain_info[MS_TINFO_EMPTY] |
                       regs_slot_kill[adm_tag];
-  assign adm_start  = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid &&
-                      (adm_outstanding_q != MS_DEC_PARTS[MS_PART_W-1:0]);
+
+  // The record carries the kill seen at the take, and PART_LAST is set per
+  // decomposition below
+  assign adm_record = (tile_chn_drain_info | (adm_kill ? KILL_FLAG : NO_FLAG)) & ~PART_LAST_FLAG;
+
+  // Held parts
+  assign adm_room = (adm_held_q != MS_DEC_PARTS[MS_PART_W-1:0]);
+  assign adm_start = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid && adm_room;
+  assign adm_wait = adm_active_q && (adm_next_row_q == {MS_SC_W{1'b0}}) && !adm_room;
+  assign adm_step = (sqrd_ofs_q == OFS_ADMIT) && adm_active_q && !adm_wait;
+  assign adm_part_admit = adm_start || (adm_step && (adm_next_row_q == {MS_SC_W{1'b0}}));
 
   // Valid jobs have 1 <= N <= 4 and N <= M <= 8. The clamps only keep a
   // corrupt slot from driving the schedule out of range.
@@ -185,38 +222,71 @@ module ms_sqrd (
   assign adm_words = adm_tile_n_q * adm_tile_m_q;
   assign adm_new_words = adm_new_n * adm_new_m;
 
+  // A PERMUTE tile runs N roots per subcarrier. RELOAD is never valid with
+  // PERMUTE, and a record that has both is decomposed from H so that its
+  // part count stays N.
+  assign adm_permute = tile_chn_drain_info[MS_TINFO_PERMUTE] && !adm_kill;
+  assign adm_new_roots = adm_permute && (adm_new_n != ONE_LAYER);
+  assign adm_new_reload = tile_chn_drain_info[MS_TINFO_RELOAD] && !adm_permute;
+  assign adm_one_part = !adm_permute || (adm_new_n == ONE_LAYER);
+
+  // Next decomposition of the active tile, d = N sc + root in row d mod 12
+  // of part d div 12
+  assign adm_tile_permute = adm_tile_info_q[MS_TINFO_PERMUTE];
+  assign adm_tile_reload = adm_tile_info_q[MS_TINFO_RELOAD] && !adm_tile_permute;
+  assign adm_root_last = !adm_tile_permute || ({1'b0, adm_next_root_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_row_last = (adm_next_row_q == SC_LAST);
+  assign adm_tile_last = (adm_next_sc_q == SC_LAST) && adm_root_last;
+  assign adm_part_final = !adm_tile_permute || ({1'b0, adm_next_part_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_root_mask    = (adm_tile_permute && (adm_tile_n_q != ONE_LAYER)) ?
+                            {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << adm_next_root_q :
+                            {MS_MAX_LAYERS{1'b0}};
+
   // Kind and base that the admission offset loads, for the channel read
   // issued in the same cycle
-  assign adm_admit_normal = adm_active_q ? !adm_tile_info_q[MS_TINFO_RELOAD] :
-                            adm_start && !adm_kill && !tile_chn_drain_info[MS_TINFO_RELOAD];
+  assign adm_admit_normal = adm_active_q ? !adm_tile_reload && !adm_wait :
+                            adm_start && !adm_kill && !adm_new_reload;
   assign adm_admit_base = adm_active_q ? adm_next_base_q : {MS_SQRD_BASE_W{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_active_q      <= 1'b0;
-      adm_kind_q        <= MS_SQRD_BUBBLE;
-      adm_last_q        <= 1'b0;
-      adm_outstanding_q <= {MS_PART_W{1'b0}};
-      adm_half_q        <= 1'b0;
-      adm_drain_q       <= 1'b0;
+      adm_active_q    <= 1'b0;
+      adm_kind_q      <= MS_SQRD_BUBBLE;
+      adm_last_q      <= 1'b0;
+      adm_part_end_q  <= 1'b0;
+      adm_held_q      <= {MS_PART_W{1'b0}};
+      adm_next_sc_q   <= {MS_SC_W{1'b0}};
+      adm_next_root_q <= {MS_SQRD_K_W{1'b0}};
+      adm_next_row_q  <= {MS_SC_W{1'b0}};
+      adm_next_part_q <= {MS_SQRD_K_W{1'b0}};
+      adm_half_q      <= 1'b0;
+      adm_drain_q     <= 1'b0;
     end else begin
-      if (sqrd_ofs_q == OFS_ADMIT) begin
-        if (adm_active_q) begin
-          adm_kind_q   <= adm_tile_info_q[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
-          adm_last_q   <= (adm_next_sc_q == SC_LAST);
-          adm_active_q <= (adm_next_sc_q != SC_LAST);
-        end else if (adm_start) begin
-          adm_kind_q   <= adm_kill ? MS_SQRD_MARKER :
-                          tile_chn_drain_info[MS_TINFO_RELOAD] ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
-          adm_last_q <= adm_kill;
-          adm_active_q <= !adm_kill;
-        end else begin
-          adm_kind_q <= MS_SQRD_BUBBLE;
-          adm_last_q <= 1'b0;
-        end
+      if (adm_step) begin
+        adm_kind_q      <= adm_tile_reload ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
+        adm_last_q      <= adm_tile_last;
+        adm_part_end_q  <= adm_row_last;
+        adm_active_q    <= !adm_tile_last;
+        adm_next_sc_q   <= adm_next_sc_q + {{(MS_SC_W - 1) {1'b0}}, adm_root_last};
+        adm_next_root_q <= adm_root_last ? {MS_SQRD_K_W{1'b0}} : adm_next_root_q + 1'b1;
+        adm_next_row_q  <= adm_row_last ? {MS_SC_W{1'b0}} : adm_next_row_q + 1'b1;
+        adm_next_part_q <= adm_next_part_q + {{(MS_SQRD_K_W - 1) {1'b0}}, adm_row_last};
+      end else if (adm_start) begin
+        adm_kind_q <= adm_kill ? MS_SQRD_MARKER : adm_new_reload ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
+        adm_last_q <= adm_kill;
+        adm_part_end_q <= adm_kill;
+        adm_active_q <= !adm_kill;
+        adm_next_sc_q <= adm_new_roots ? {MS_SC_W{1'b0}} : FIRST_SC_NEXT;
+        adm_next_root_q <= adm_new_roots ? FIRST_ROOT_NEXT : {MS_SQRD_K_W{1'b0}};
+        adm_next_row_q <= FIRST_ROW_NEXT;
+        adm_next_part_q <= {MS_SQRD_K_W{1'b0}};
+      end else if (sqrd_ofs_q == OFS_ADMIT) begin
+        adm_kind_q     <= MS_SQRD_BUBBLE;
+        adm_last_q     <= 1'b0;
+        adm_part_end_q <= 1'b0;
       end
-      adm_outstanding_q <= adm_outstanding_q + {{(MS_PART_W - 1) {1'b0}}, adm_start} -
-                           {{(MS_PART_W - 1) {1'b0}}, rot_dec_drain_done};
+      adm_held_q <= adm_held_q + {{(MS_PART_W - 1) {1'b0}}, adm_part_admit} -
+                    {{(MS_PART_W - MS_DEC_COUNT_W) {1'b0}}, tile_dec_freed};
       adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE);
       if (adm_drain_q) begin
         adm_half_q <= !adm_half_q;
@@ -225,30 +295,33 @@ module ms_sqrd (
   end
 
   always @(posedge clk) begin
-    if (sqrd_ofs_q == OFS_ADMIT) begin
-      if (adm_active_q) begin
-        adm_sc_q <= adm_next_sc_q;
-        adm_base_q <= adm_next_base_q;
-        adm_info_q <= adm_tile_info_q;
-        adm_n_q <= adm_tile_n_q;
-        adm_m_q <= adm_tile_m_q;
-        adm_mod_q <= adm_tile_mod_q;
-        adm_next_sc_q <= adm_next_sc_q + 1'b1;
+    if (adm_step) begin
+      adm_sc_q <= adm_next_sc_q;
+      adm_row_q <= adm_next_row_q;
+      adm_base_q <= adm_next_base_q;
+      adm_info_q <= adm_tile_info_q | (adm_part_final ? PART_LAST_FLAG : NO_FLAG);
+      adm_n_q <= adm_tile_n_q;
+      adm_m_q <= adm_tile_m_q;
+      adm_mod_q <= adm_tile_mod_q;
+      adm_exclude_q <= adm_root_mask;
+      if (adm_root_last) begin
         adm_next_base_q <= adm_next_base_q + {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_words};
-      end else if (adm_start) begin
-        adm_sc_q <= {MS_SC_W{1'b0}};
-        adm_base_q <= {MS_SQRD_BASE_W{1'b0}};
-        adm_info_q      <= tile_chn_drain_info | ({{(MS_TINFO_W - 1) {1'b0}}, adm_kill} << MS_TINFO_KILL);
-        adm_n_q <= adm_new_n;
-        adm_m_q <= adm_new_m;
-        adm_mod_q <= adm_desc_mod;
-        adm_tile_info_q <= tile_chn_drain_info;
-        adm_tile_n_q <= adm_new_n;
-        adm_tile_m_q <= adm_new_m;
-        adm_tile_mod_q <= adm_desc_mod;
-        adm_next_sc_q <= FIRST_SC_NEXT;
-        adm_next_base_q <= {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_new_words};
       end
+    end else if (adm_start) begin
+      adm_sc_q <= {MS_SC_W{1'b0}};
+      adm_row_q <= {MS_SC_W{1'b0}};
+      adm_base_q <= {MS_SQRD_BASE_W{1'b0}};
+      adm_info_q <= adm_record | (adm_one_part ? PART_LAST_FLAG : NO_FLAG);
+      adm_n_q <= adm_new_n;
+      adm_m_q <= adm_new_m;
+      adm_mod_q <= adm_desc_mod;
+      adm_exclude_q <= {{(MS_MAX_LAYERS - 1) {1'b0}}, adm_new_roots};
+      adm_tile_info_q <= adm_record;
+      adm_tile_n_q <= adm_new_n;
+      adm_tile_m_q <= adm_new_m;
+      adm_tile_mod_q <= adm_desc_mod;
+      adm_next_base_q <= adm_new_roots ? {MS_SQRD_BASE_W{1'b0}} :
+                                         {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_new_words};
     end
   end
 
@@ -257,19 +330,20 @@ module ms_sqrd (
   // ==========================================================================
   // Subcarrier contexts
   // ==========================================================================
-  reg     [        KIND_W-1:0] ctx_kind_q  [0:MS_SQRD_SLOTS-1];
-  reg                          ctx_last_q  [0:MS_SQRD_SLOTS-1];
-  reg     [       MS_SC_W-1:0] ctx_sc_q    [0:MS_SQRD_SLOTS-1];
-  reg     [    MS_TINFO_W-1:0] ctx_info_q  [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_D_N_W-1:0] ctx_n_q     [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_D_M_W-1:0] ctx_m_q     [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_EXP_W-1:0] ctx_exp_q   [0:MS_SQRD_SLOTS-1];
-  reg     [     MS_SIG2_W-1:0] ctx_sig2_q  [0:MS_SQRD_SLOTS-1];
-  reg     [    MS_BANK_DW-1:0] ctx_noise_q [0:MS_SQRD_SLOTS-1];
-  reg     [             W-1:0] ctx_sigma_q [0:MS_SQRD_SLOTS-1];
-  reg     [         NUS_W-1:0] ctx_nu_q    [0:MS_SQRD_SLOTS-1];
-  reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q  [0:MS_SQRD_SLOTS-1];
-  reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q  [0:MS_SQRD_SLOTS-1];
+  reg     [        KIND_W-1:0] ctx_kind_q    [0:MS_SQRD_SLOTS-1];
+  reg                          ctx_part_end_q[0:MS_SQRD_SLOTS-1];
+  reg     [       MS_SC_W-1:0] ctx_row_q     [0:MS_SQRD_SLOTS-1];
+  reg     [    MS_TINFO_W-1:0] ctx_info_q    [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_D_N_W-1:0] ctx_n_q       [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_D_M_W-1:0] ctx_m_q       [0:MS_SQRD_SLOTS-1];
+  reg     [      MS_EXP_W-1:0] ctx_exp_q     [0:MS_SQRD_SLOTS-1];
+  reg     [     MS_SIG2_W-1:0] ctx_sig2_q    [0:MS_SQRD_SLOTS-1];
+  reg     [    MS_BANK_DW-1:0] ctx_noise_q   [0:MS_SQRD_SLOTS-1];
+  reg     [             W-1:0] ctx_sigma_q   [0:MS_SQRD_SLOTS-1];
+  reg     [         NUS_W-1:0] ctx_nu_q      [0:MS_SQRD_SLOTS-1];
+  reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q    [0:MS_SQRD_SLOTS-1];
+  reg     [ MS_MAX_LAYERS-1:0] ctx_exclude_q [0:MS_SQRD_SLOTS-1];
+  reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q    [0:MS_SQRD_SLOTS-1];
 
   wire    [        SLOT_W-1:0] ctx_in_slot;
   wire                         ctx_in_en;
@@ -298,28 +372,29 @@ module ms_sqrd (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (slot = 0; slot < MS_SQRD_SLOTS; slot = slot + 1) begin
-        ctx_kind_q[slot] <= MS_SQRD_BUBBLE;
-        ctx_last_q[slot] <= 1'b0;
+        ctx_kind_q[slot]     <= MS_SQRD_BUBBLE;
+        ctx_part_end_q[slot] <= 1'b0;
       end
     end else if (ctx_in_en) begin
-      ctx_kind_q[ctx_in_slot] <= adm_kind_q;
-      ctx_last_q[ctx_in_slot] <= adm_last_q;
+      ctx_kind_q[ctx_in_slot]     <= adm_kind_q;
+      ctx_part_end_q[ctx_in_slot] <= adm_part_end_q;
     end
   end
 
   always @(posedge clk) begin
     if (ctx_in_en) begin
-      ctx_sc_q[ctx_in_slot]    <= adm_sc_q;
-      ctx_info_q[ctx_in_slot]  <= adm_info_q;
-      ctx_n_q[ctx_in_slot]     <= adm_n_q;
-      ctx_m_q[ctx_in_slot]     <= adm_m_q;
-      ctx_exp_q[ctx_in_slot]   <= in_exp;
-      ctx_sig2_q[ctx_in_slot]  <= in_sig2;
-      ctx_noise_q[ctx_in_slot] <= in_noise;
-      ctx_sigma_q[ctx_in_slot] <= in_sigma;
-      ctx_nu_q[ctx_in_slot]    <= in_nu;
-      ctx_mask_q[ctx_in_slot]  <= {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << in_pivot;
-      ctx_perm_q[ctx_in_slot]  <= {{(MS_SQRD_PERM_W - MS_SQRD_K_W) {1'b0}}, in_pivot};
+      ctx_row_q[ctx_in_slot]     <= adm_row_q;
+      ctx_info_q[ctx_in_slot]    <= adm_info_q;
+      ctx_n_q[ctx_in_slot]       <= adm_n_q;
+      ctx_m_q[ctx_in_slot]       <= adm_m_q;
+      ctx_exp_q[ctx_in_slot]     <= in_exp;
+      ctx_sig2_q[ctx_in_slot]    <= in_sig2;
+      ctx_noise_q[ctx_in_slot]   <= in_noise;
+      ctx_sigma_q[ctx_in_slot]   <= in_sigma;
+      ctx_nu_q[ctx_in_slot]      <= in_nu;
+      ctx_mask_q[ctx_in_slot]    <= {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << in_pivot;
+      ctx_exclude_q[ctx_in_slot] <= adm_exclude_q;
+      ctx_perm_q[ctx_in_slot]    <= {{(MS_SQRD_PERM_W - MS_SQRD_K_W) {1'b0}}, in_pivot};
     end
     if (pv_wr_en) begin
       ctx_nu_q[pv_wr_slot]                 <= pv_wr_nu;
@@ -421,6 +496,7 @@ module ms_sqrd (
       .adm_n           (adm_n_q),
       .adm_m           (adm_m_q),
       .adm_mod         (adm_mod_q),
+      .adm_exclude     (adm_exclude_q),
       .adm_half        (adm_half_q),
       .admit_normal    (adm_admit_normal),
       .admit_base      (adm_admit_base),
@@ -488,6 +564,7 @@ module ms_sqrd (
       .ctx_rd_slot (pv_rd_slot),
       .ctx_nu      (ctx_nu_q[pv_rd_slot]),
       .ctx_mask    (ctx_mask_q[pv_rd_slot]),
+      .ctx_exclude (ctx_exclude_q[pv_rd_slot]),
       .ctx_n       (ctx_n_q[pv_rd_slot]),
       .ctx_wr_en   (pv_wr_en),
       .ctx_wr_slot (pv_wr_slot),
@@ -516,8 +593,8 @@ module ms_sqrd (
       .reload_wr_addr    ({ctx_in_slot, 1'b0, in_reload_row}),
       .reload_wr_data    (in_reload_data),
       .ctx_kind          (ctx_kind_q[end_slot]),
-      .ctx_last          (ctx_last_q[end_slot]),
-      .ctx_sc            (ctx_sc_q[end_slot]),
+      .ctx_part_end      (ctx_part_end_q[end_slot]),
+      .ctx_row           (ctx_row_q[end_slot]),
       .ctx_info          (ctx_info_q[end_slot]),
       .ctx_n             (ctx_n_q[end_slot]),
       .ctx_perm          (ctx_perm_q[end_slot]),

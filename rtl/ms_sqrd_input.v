@@ -12,6 +12,7 @@ module ms_sqrd_input (
     adm_n,
     adm_m,
     adm_mod,
+    adm_exclude,
     adm_half,
     admit_normal,
     admit_base,
@@ -50,6 +51,7 @@ module ms_sqrd_input (
   input wire [MS_D_N_W-1:0] adm_n;
   input wire [MS_D_M_W-1:0] adm_m;
   input wire [MS_D_MOD_W-1:0] adm_mod;
+  input wire [MS_MAX_LAYERS-1:0] adm_exclude;
   input wire adm_half;
   input wire admit_normal;
   input wire [MS_SQRD_BASE_W-1:0] admit_base;
@@ -478,32 +480,35 @@ module ms_sqrd_input (
   // --------------------------------------------------------------------------
   reg  [         NU_W-1:0] in_pair_nu_q [0:1];
   reg  [  MS_SQRD_K_W-1:0] in_pair_col_q[0:1];
-  reg                      in_pair_ok_q;
+  reg  [              1:0] in_pair_ok_q;
   reg  [  MS_SQRD_K_W-1:0] in_pivot_q;
+  wire [MS_MAX_LAYERS-1:0] in_layers;
   wire [MS_MAX_LAYERS-1:0] in_candidate;
 
-  assign in_candidate = (adm_n == 3'd1) ? 4'b0001 :
-                        (adm_n == 3'd2) ? 4'b0011 :
-                        (adm_n == 3'd3) ? 4'b0111 : 4'b1111;
+  // The root of a PERMUTE decomposition is kept for the last step
+  assign in_layers = (adm_n == 3'd1) ? 4'b0001 :
+                     (adm_n == 3'd2) ? 4'b0011 :
+                     (adm_n == 3'd3) ? 4'b0111 : 4'b1111;
+  assign in_candidate = in_layers & ~adm_exclude;
 
   always @(posedge clk) begin : b_pivot
     integer index;
     if (ofs == OFS_PAIR) begin
       for (index = 0; index < 2; index = index + 1) begin
-        if (in_candidate[2*index+1] &&
-            (in_nu_copy_q[(2*index+1)*NU_W+:NU_W] < in_nu_copy_q[(2*index)*NU_W+:NU_W])) begin
+        if (in_candidate[2*index+1] && (!in_candidate[2*index] ||
+            (in_nu_copy_q[(2*index+1)*NU_W+:NU_W] < in_nu_copy_q[(2*index)*NU_W+:NU_W]))) begin
           in_pair_nu_q[index]  <= in_nu_copy_q[(2*index+1)*NU_W+:NU_W];
           in_pair_col_q[index] <= {index[0], 1'b1};
         end else begin
           in_pair_nu_q[index]  <= in_nu_copy_q[(2*index)*NU_W+:NU_W];
           in_pair_col_q[index] <= {index[0], 1'b0};
         end
+        in_pair_ok_q[index] <= in_candidate[2*index] | in_candidate[2*index+1];
       end
-      in_pair_ok_q <= in_candidate[2];
     end
     if (ofs == OFS_PIVOT) begin
-      in_pivot_q <= (in_pair_ok_q && (in_pair_nu_q[1] < in_pair_nu_q[0])) ? in_pair_col_q[1] :
-                                                                              in_pair_col_q[0];
+      in_pivot_q <= (in_pair_ok_q[1] && (!in_pair_ok_q[0] || (in_pair_nu_q[1] < in_pair_nu_q[0]))) ?
+                    in_pair_col_q[1] : in_pair_col_q[0];
     end
   end
 

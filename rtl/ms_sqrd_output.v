@@ -17,8 +17,8 @@ module ms_sqrd_output #(
     reload_wr_addr,
     reload_wr_data,
     ctx_kind,
-    ctx_last,
-    ctx_sc,
+    ctx_part_end,
+    ctx_row,
     ctx_info,
     ctx_n,
     ctx_perm,
@@ -50,8 +50,8 @@ module ms_sqrd_output #(
   input wire [MS_SQRD_RBUF_AW-1:0] reload_wr_addr;
   input wire [MS_QH_W-1:0] reload_wr_data;
   input wire [MS_SQRD_KIND_W-1:0] ctx_kind;
-  input wire ctx_last;
-  input wire [MS_SC_W-1:0] ctx_sc;
+  input wire ctx_part_end;
+  input wire [MS_SC_W-1:0] ctx_row;
   input wire [MS_TINFO_W-1:0] ctx_info;
   input wire [MS_D_N_W-1:0] ctx_n;
   input wire [MS_SQRD_PERM_W-1:0] ctx_perm;
@@ -167,7 +167,7 @@ module ms_sqrd_output #(
   end
 
   always @(posedge clk) begin
-    out_q_addr_q <= {ctx_sc, out_row_k};
+    out_q_addr_q <= {ctx_row, out_row_k};
     out_q_data_q <= out_rd_data[ROW_HALF_W-1:0];
     out_diag_k_q <= out_row_k;
     out_diag_q   <= out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
@@ -261,7 +261,7 @@ module ms_sqrd_output #(
       out_part_q <= {MS_PART_W{1'b0}};
     end else begin
       out_r_en_q <= (ofs == OFS_RECORD) && (out_normal || out_reload);
-      out_done_q <= (ofs == OFS_HANDOVER) && out_pass && ctx_last;
+      out_done_q <= (ofs == OFS_HANDOVER) && out_pass && ctx_part_end;
       if (out_done_q) begin
         out_part_q <= (out_part_q == LAST_PART[MS_PART_W-1:0]) ? {MS_PART_W{1'b0}} : out_part_q + 1'b1;
       end
@@ -269,7 +269,7 @@ module ms_sqrd_output #(
   end
 
   always @(posedge clk) begin
-    out_r_addr_q <= ctx_sc;
+    out_r_addr_q <= ctx_row;
     out_info_q   <= ctx_info;
   end
 

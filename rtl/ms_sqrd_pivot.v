@@ -20,6 +20,7 @@ module ms_sqrd_pivot #(
     ctx_rd_slot,
     ctx_nu,
     ctx_mask,
+    ctx_exclude,
     ctx_n,
     ctx_wr_en,
     ctx_wr_slot,
@@ -44,6 +45,7 @@ module ms_sqrd_pivot #(
   output wire [MS_SQRD_SLOT_W-1:0] ctx_rd_slot;
   input wire [NUS_W-1:0] ctx_nu;
   input wire [MS_MAX_LAYERS-1:0] ctx_mask;
+  input wire [MS_MAX_LAYERS-1:0] ctx_exclude;
   input wire [MS_D_N_W-1:0] ctx_n;
   output wire ctx_wr_en;
   output wire [MS_SQRD_SLOT_W-1:0] ctx_wr_slot;
@@ -97,6 +99,8 @@ module ms_sqrd_pivot #(
   reg     [  LAYERS*NU_W-1:0] pv_wr_nu_q;
   reg     [       LAYERS-1:0] pv_wr_mask_q;
   wire    [       LAYERS-1:0] pv_layers;
+  wire    [       LAYERS-1:0] pv_allowed;
+  wire                        pv_root_step;
   wire    [          K_W-1:0] pv_pivot;
 
   integer                     stage;
@@ -158,6 +162,11 @@ module ms_sqrd_pivot #(
     end
   endgenerate
 
+  // A PERMUTE root stays out of the choice until the last step, when it is
+  // the only column left
+  assign pv_root_step = ({1'b0, pv_k_q[2]} + 3'd2 == ctx_n);
+  assign pv_allowed   = pv_root_step ? {LAYERS{1'b1}} : ~ctx_exclude;
+
   always @(posedge clk) begin : b_downdate
     integer part;
     integer column;
@@ -172,7 +181,7 @@ module ms_sqrd_pivot #(
     end
     pv_nu3_q   <= ctx_nu;
     pv_mask3_q <= ctx_mask;
-    pv_cand3_q <= ~ctx_mask & pv_layers;
+    pv_cand3_q <= ~ctx_mask & pv_layers & pv_allowed;
   end
 
   // The borrow of the one subtraction decides the clamp, so that the stage

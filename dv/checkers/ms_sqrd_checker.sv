@@ -3,12 +3,13 @@
 // ============================================================================
 
 // ----------------------------------------------------------------------------
-// Store ports and tile order
+// Store ports, parts and tile order
 // ----------------------------------------------------------------------------
 module ms_sqrd_checker (
     clk,
     rst_n,
     tile_chn_drain_valid,
+    tile_chn_drain_info,
     sqrd_chn_rd_en,
     sqrd_chn_drain_done,
     tile_dec_fill_ready,
@@ -20,9 +21,11 @@ module ms_sqrd_checker (
     sqrd_r_wr_addr,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
-    rot_dec_drain_done,
-    adm_outstanding_q,
+    tile_dec_freed,
+    adm_held_q,
     adm_start,
+    adm_wait,
+    adm_part_admit,
     adm_kill,
     adm_desc_n,
     adm_desc_m
@@ -36,6 +39,7 @@ module ms_sqrd_checker (
   input logic clk;
   input logic rst_n;
   input logic tile_chn_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_chn_drain_info;
   input logic sqrd_chn_rd_en;
   input logic sqrd_chn_drain_done;
   input logic tile_dec_fill_ready;
@@ -47,9 +51,11 @@ module ms_sqrd_checker (
   input logic [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
   input logic sqrd_dec_fill_done;
   input logic [MS_TINFO_W-1:0] sqrd_dec_fill_info;
-  input logic rot_dec_drain_done;
-  input logic [MS_PART_W-1:0] adm_outstanding_q;
+  input logic [MS_DEC_COUNT_W-1:0] tile_dec_freed;
+  input logic [MS_PART_W-1:0] adm_held_q;
   input logic adm_start;
+  input logic adm_wait;
+  input logic adm_part_admit;
   input logic adm_kill;
   input logic [MS_D_N_W-1:0] adm_desc_n;
   input logic [MS_D_M_W-1:0] adm_desc_m;
@@ -57,24 +63,111 @@ module ms_sqrd_checker (
   localparam int SUBCARRIERS = MS_SUBCARRIERS;
   localparam int PARTS = MS_DEC_PARTS;
   localparam int QH_ROWS = MS_QH_ROWS;
+  localparam int TILES = 16;
 
-  int fill_part;
-  int next_record;
-  int q_rows;
+  typedef enum logic [1:0] {
+    PART_FREE,
+    PART_ADMITTED,
+    PART_HANDED
+  } part_e;
+
+  // Tiles taken and not yet handed over whole, with the part count, kill
+  // and PERMUTE bit that the take decided
+  typedef struct packed {
+    logic [2:0] parts;
+    logic       kill;
+    logic       permute;
+  } take_t;
+
+  int    fill_part;
+  int    admit_part;
+  int    free_part;
+  int    next_record;
+  int    q_rows;
+  part_e part_state   [PARTS];
+  int    held;
+  take_t takes        [TILES];
+  int    take_head;
+  int    take_count;
+  int    tile_parts;
+  take_t take_new;
+  logic  last_live;
+  logic  last_permute;
+
+  function automatic int count_held(input part_e states[PARTS]);
+    int count;
+    count = 0;
+    for (int part = 0; part < PARTS; part++) begin
+      if (states[part] != PART_FREE) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic logic freed_handed(input part_e states[PARTS], input int first,
+                                        input int count);
+    for (int part = 0; part < count; part++) begin
+      if (states[(first+part)%PARTS] != PART_HANDED) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  assign take_new.parts = (!adm_kill && tile_chn_drain_info[MS_TINFO_PERMUTE]) ? adm_desc_n : 3'd1;
+  assign take_new.kill = adm_kill;
+  assign take_new.permute = tile_chn_drain_info[MS_TINFO_PERMUTE];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fill_part   <= 0;
-      next_record <= 0;
-      q_rows      <= 0;
+      fill_part    <= 0;
+      admit_part   <= 0;
+      free_part    <= 0;
+      next_record  <= 0;
+      q_rows       <= 0;
+      held         <= 0;
+      take_head    <= 0;
+      take_count   <= 0;
+      tile_parts   <= 0;
+      last_live    <= 1'b0;
+      last_permute <= 1'b0;
+      for (int part = 0; part < PARTS; part++) part_state[part] <= PART_FREE;
     end else begin
-      if (sqrd_dec_fill_done) fill_part <= (fill_part + 1) % PARTS;
       if (sqrd_r_wr_en) begin
         next_record <= (next_record + 1) % SUBCARRIERS;
         q_rows      <= 0;
       end else if (sqrd_q_wr_en) begin
         q_rows <= q_rows + 1;
       end
+
+      // Part states: admitted by ms_sqrd, handed over, freed in order
+      held <= held + int'(adm_part_admit) - int'(tile_dec_freed);
+      if (adm_part_admit) begin
+        part_state[admit_part] <= PART_ADMITTED;
+        admit_part             <= (admit_part + 1) % PARTS;
+      end
+      if (sqrd_dec_fill_done) begin
+        part_state[fill_part] <= PART_HANDED;
+        fill_part             <= (fill_part + 1) % PARTS;
+      end
+      for (int part = 0; part < int'(tile_dec_freed); part++) begin
+        part_state[(free_part+part)%PARTS] <= PART_FREE;
+      end
+      free_part <= (free_part + int'(tile_dec_freed)) % PARTS;
+
+      // Takes and the handovers of their parts
+      if (adm_start) begin
+        takes[(take_head+take_count)%TILES] <= take_new;
+        if (!adm_kill) begin
+          last_live    <= 1'b1;
+          last_permute <= take_new.permute;
+        end
+      end
+      if (sqrd_dec_fill_done && sqrd_dec_fill_info[MS_TINFO_PART_LAST]) begin
+        take_head  <= (take_head + 1) % TILES;
+        tile_parts <= 0;
+      end else if (sqrd_dec_fill_done) begin
+        tile_parts <= tile_parts + 1;
+      end
+      take_count <= take_count + int'(adm_start) -
+                    int'(sqrd_dec_fill_done && sqrd_dec_fill_info[MS_TINFO_PART_LAST]);
     end
   end
 
@@ -98,24 +191,27 @@ module ms_sqrd_checker (
   // --------------------------------------------------------------------------
   a_q_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sqrd_q_wr_en |-> tile_dec_fill_ready && int'(sqrd_q_wr_part) == fill_part)
+      sqrd_q_wr_en |-> tile_dec_fill_ready && int'(sqrd_q_wr_part) == fill_part &&
+      part_state[fill_part] == PART_ADMITTED)
   else $error("ms_sqrd: Q^H write to part %0d, which it does not own", sqrd_q_wr_part);
 
   a_r_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-      sqrd_r_wr_en |-> tile_dec_fill_ready && int'(sqrd_r_wr_part) == fill_part)
+      sqrd_r_wr_en |-> tile_dec_fill_ready && int'(sqrd_r_wr_part) == fill_part &&
+      part_state[fill_part] == PART_ADMITTED)
   else $error("ms_sqrd: R write to part %0d, which it does not own", sqrd_r_wr_part);
 
   a_fill_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |-> tile_dec_fill_ready)
-  else $error("ms_sqrd: fill_done without a part");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_dec_fill_done |-> tile_dec_fill_ready && part_state[fill_part] == PART_ADMITTED)
+  else $error("ms_sqrd: fill_done of part %0d, which it was not filling", fill_part);
 
   a_fill_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |=> !sqrd_dec_fill_done)
   else $error("ms_sqrd: fill_done held for two cycles");
 
-  // Records of a tile go out in subcarrier order, each after its own Q^H
-  // rows, and a part is handed over only after all twelve or none
+  // Records of a part go out in row order, each after its own Q^H rows, and
+  // a part is handed over only after all twelve or none
   a_record_order :
   assert property (@(posedge clk) disable iff (!rst_n)
       sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) == next_record)
@@ -136,23 +232,114 @@ module ms_sqrd_checker (
   else $error("ms_sqrd: handover after %0d of 12 records", next_record);
 
   // --------------------------------------------------------------------------
-  // Part count
+  // Held parts
   // --------------------------------------------------------------------------
-  a_outstanding_full :
+  a_held_limit :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(adm_held_q) <= PARTS)
+  else $error("ms_sqrd: %0d parts held", adm_held_q);
+
+  a_held_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adm_start |-> int'(adm_outstanding_q) < PARTS)
+      int'(adm_held_q) == held && held == count_held(
+      part_state
+  ))
+  else $error("ms_sqrd: held count %0d, parts admitted and not freed %0d", adm_held_q, held);
+
+  a_admit_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_part_admit |-> part_state[admit_part] == PART_FREE)
+  else $error("ms_sqrd: part %0d admitted while it is still held", admit_part);
+
+  a_freed_handed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tile_dec_freed != '0 |-> int'(tile_dec_freed) <= MS_TILE_PARTS &&
+      freed_handed(
+      part_state, free_part, int'(tile_dec_freed)
+  ))
+  else
+    $error(
+        "ms_sqrd: %0d parts freed from part %0d, not all handed over", tile_dec_freed, free_part
+    );
+
+  a_start_room :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_start |-> int'(adm_held_q) < PARTS)
   else $error("ms_sqrd: tile started with all %0d parts held", PARTS);
 
-  a_outstanding_drain :
+  // --------------------------------------------------------------------------
+  // Part count of each tile
+  // --------------------------------------------------------------------------
+  a_take_room :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_start |-> take_count < TILES)
+  else $error("ms_sqrd: more than %0d tiles taken and not handed over", TILES);
+
+  a_handover_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) sqrd_dec_fill_done |-> take_count > 0)
+  else $error("ms_sqrd: part handed over with no tile taken");
+
+  // The last part of a tile, and only it, carries PART_LAST, so a tile has
+  // exactly one
+  a_part_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rot_dec_drain_done |-> adm_outstanding_q != 2'd0)
-  else $error("ms_sqrd: drain_done of a part it never took");
+      sqrd_dec_fill_done |-> sqrd_dec_fill_info[MS_TINFO_PART_LAST] ==
+      (tile_parts + 1 == int'(takes[take_head].parts)))
+  else
+    $error(
+        "ms_sqrd: PART_LAST %0b on part %0d of a tile of %0d parts",
+        sqrd_dec_fill_info[MS_TINFO_PART_LAST],
+        tile_parts,
+        takes[take_head].parts
+    );
+
+  a_part_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_dec_fill_done |-> sqrd_dec_fill_info[MS_TINFO_KILL] == takes[take_head].kill &&
+      sqrd_dec_fill_info[MS_TINFO_PERMUTE] == takes[take_head].permute)
+  else $error("ms_sqrd: handover record does not carry the kill and PERMUTE of its take");
 
   a_descriptor_shape :
   assert property (@(posedge clk) disable iff (!rst_n)
       adm_start && !adm_kill |-> adm_desc_n >= 3'd1 && adm_desc_n <= 3'd4 &&
       adm_desc_m >= 4'(adm_desc_n) && adm_desc_m <= 4'd8)
   else $error("ms_sqrd: live tile with N %0d and M %0d", adm_desc_n, adm_desc_m);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_permute_n1 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && take_new.permute && adm_desc_n == 3'd1);
+
+  c_permute_n2 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && take_new.permute && adm_desc_n == 3'd2);
+
+  c_permute_n3 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && take_new.permute && adm_desc_n == 3'd3);
+
+  c_permute_n4 :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && take_new.permute && adm_desc_n == 3'd4);
+
+  c_nine_held :
+  cover property (@(posedge clk) disable iff (!rst_n) int'(adm_held_q) == PARTS);
+
+  c_part_wait :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_wait);
+
+  // Part 8 handed over and part 0 next, inside one PERMUTE tile
+  c_part_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      sqrd_dec_fill_done && fill_part == PARTS - 1 && sqrd_dec_fill_info[MS_TINFO_PERMUTE] &&
+      !sqrd_dec_fill_info[MS_TINFO_PART_LAST]);
+
+  c_normal_to_permute :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && take_new.permute && last_live && !last_permute);
+
+  c_permute_to_normal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_start && !adm_kill && !take_new.permute && last_live && last_permute);
 
   // --------------------------------------------------------------------------
   // Known outputs
@@ -527,6 +714,7 @@ bind ms_sqrd ms_sqrd_checker u_ms_sqrd_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .tile_chn_drain_valid(tile_chn_drain_valid),
+    .tile_chn_drain_info (tile_chn_drain_info),
     .sqrd_chn_rd_en      (sqrd_chn_rd_en),
     .sqrd_chn_drain_done (sqrd_chn_drain_done),
     .tile_dec_fill_ready (tile_dec_fill_ready),
@@ -538,9 +726,11 @@ bind ms_sqrd ms_sqrd_checker u_ms_sqrd_checker (
     .sqrd_r_wr_addr      (sqrd_r_wr_addr),
     .sqrd_dec_fill_done  (sqrd_dec_fill_done),
     .sqrd_dec_fill_info  (sqrd_dec_fill_info),
-    .rot_dec_drain_done  (rot_dec_drain_done),
-    .adm_outstanding_q   (adm_outstanding_q),
+    .tile_dec_freed      (tile_dec_freed),
+    .adm_held_q          (adm_held_q),
     .adm_start           (adm_start),
+    .adm_wait            (adm_wait),
+    .adm_part_admit      (adm_part_admit),
     .adm_kill            (adm_kill),
     .adm_desc_n          (adm_desc_n),
     .adm_desc_m          (adm_desc_m)

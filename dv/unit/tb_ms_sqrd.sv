@@ -12,12 +12,19 @@ module tb_ms_sqrd;
   localparam int CHN_WORDS = CHN_ROWS * BANKS;
   localparam int NOISE_WORD = 384;
   localparam int RREC_WORDS = 16;
-  localparam int DEC_PARTS = 3;
+  localparam int DEC_PARTS = 9;
+  localparam int QH_ROWS = 48;
+  localparam int DECOMPOSITIONS = SUBCARRIERS * LAYERS;
   localparam int DESC_W = 512;
-  localparam int INTERVAL_LIMIT = 48;
-  localparam int HIDE_LIMIT = 1344;
   localparam int ERROR_LIMIT = 20;
   localparam real TWO_PI = 6.283185307179586;
+
+  // Schedule of the microarchitecture specification (section 7): one
+  // decomposition every 48 cycles, latency L from the first channel read to
+  // the R record, and the 1344 cycles within which three parts hide it
+  localparam int INTERVAL = 48;
+  localparam int LATENCY = 562;
+  localparam int HIDE_LIMIT = 1344;
 
   // Tile record fields
   localparam int TI_TILE = 2;
@@ -25,6 +32,8 @@ module tb_ms_sqrd;
   localparam int TI_KILL = 13;
   localparam int TI_LAST = 14;
   localparam int TI_EMPTY = 15;
+  localparam int TI_PERMUTE = 16;
+  localparam int TI_PART_LAST = 17;
 
   // Descriptor fields of N, M and MOD
   localparam int D_N = 32;
@@ -36,7 +45,8 @@ module tb_ms_sqrd;
     KIND_RELOAD,
     KIND_KILLED,
     KIND_EMPTY,
-    KIND_SLOT_KILL
+    KIND_SLOT_KILL,
+    KIND_LATE_KILL
   } kind_e;
 
   typedef enum int {
@@ -52,12 +62,29 @@ module tb_ms_sqrd;
     CHAN_KINDS
   } chan_e;
 
+  typedef enum int {
+    OWN_FREE,
+    OWN_FILLING,
+    OWN_FULL
+  } own_e;
+
   import "DPI-C" function int ms_model_qr(
     input int n,
     input int m,
     input int mod,
     input int h[64],
     input int unsigned noise,
+    output int unsigned rrec[16],
+    output int qh[64]
+  );
+
+  import "DPI-C" function int ms_model_qr_root(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[64],
+    input int unsigned noise,
+    input int root,
     output int unsigned rrec[16],
     output int qh[64]
   );
@@ -73,12 +100,9 @@ module tb_ms_sqrd;
   logic [2047:0] regs_slot_desc = '0;
   logic [   3:0] regs_slot_kill = '0;
 
-  logic [   7:0] dma_vec_wr_en = '0;
-  logic [  63:0] dma_vec_wr_row = '0;
-  logic [ 255:0] dma_vec_wr_data = '0;
   logic          tile_vec_fill_ready;
   logic          tile_vec_drain_valid;
-  logic [  15:0] tile_vec_drain_info;
+  logic [  17:0] tile_vec_drain_info;
   logic [ 255:0] tile_vec_rd_data;
 
   logic [   7:0] dma_chn_wr_en = '0;
@@ -87,50 +111,48 @@ module tb_ms_sqrd;
   logic [ 255:0] dma_chn_wr_data = '0;
   logic          tile_chn_fill_ready;
   logic          dma_chn_fill_done = 1'b0;
-  logic [  15:0] dma_chn_fill_info = '0;
+  logic [  17:0] dma_chn_fill_info = '0;
   logic          sqrd_chn_rd_en;
   logic          sqrd_chn_rd_half;
   logic [  47:0] sqrd_chn_rd_row;
   logic [ 255:0] tile_chn_rd_data;
   logic          tile_chn_drain_valid;
-  logic [  15:0] tile_chn_drain_info;
+  logic [  17:0] tile_chn_drain_info;
   logic          sqrd_chn_drain_done;
 
   logic          sqrd_q_wr_en;
-  logic [   1:0] sqrd_q_wr_part;
+  logic [   3:0] sqrd_q_wr_part;
   logic [   5:0] sqrd_q_wr_addr;
   logic [ 255:0] sqrd_q_wr_data;
   logic          sqrd_r_wr_en;
-  logic [   1:0] sqrd_r_wr_part;
+  logic [   3:0] sqrd_r_wr_part;
   logic [   3:0] sqrd_r_wr_addr;
   logic [ 511:0] sqrd_r_wr_data;
   logic          tile_dec_fill_ready;
   logic          sqrd_dec_fill_done;
-  logic [  15:0] sqrd_dec_fill_info;
-  logic          rot_q_rd_en = 1'b0;
-  logic [   1:0] rot_q_rd_part = '0;
-  logic [   5:0] rot_q_rd_addr = '0;
-  logic [ 255:0] tile_q_rd_data;
-  logic          rot_r_rd_en = 1'b0;
-  logic [   1:0] rot_r_rd_part = '0;
-  logic [   3:0] rot_r_rd_addr = '0;
-  logic [ 511:0] tile_r_rd_data;
-  logic          tile_dec_drain_valid;
-  logic [  15:0] tile_dec_drain_info;
-  logic          rot_dec_drain_done = 1'b0;
+  logic [  17:0] sqrd_dec_fill_info;
+  logic [   2:0] tile_dec_freed = '0;
+
+  // The decomposition store is the harness's own model below, so the dec
+  // side of ms_tile stays idle
+  logic          unused_fill_ready;
+  logic [ 255:0] unused_q_rd_data;
+  logic [ 511:0] unused_r_rd_data;
+  logic          unused_drain_valid;
+  logic [  17:0] unused_drain_info;
 
   always #1 clk = ~clk;
 
   ms_tile u_tile (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .dma_vec_wr_en       (dma_vec_wr_en),
+      .dma_vec_wr_en       (8'd0),
       .dma_vec_wr_half     (1'b0),
-      .dma_vec_wr_row      (dma_vec_wr_row),
-      .dma_vec_wr_data     (dma_vec_wr_data),
+      .dma_vec_wr_row      (64'd0),
+      .dma_vec_wr_data     (256'd0),
       .tile_vec_fill_ready (tile_vec_fill_ready),
       .dma_vec_fill_done   (1'b0),
-      .dma_vec_fill_info   (16'd0),
+      .dma_vec_fill_info   (18'd0),
       .rot_vec_rd_en       (1'b0),
       .rot_vec_rd_half     (1'b0),
       .rot_vec_rd_row      (64'd0),
@@ -152,28 +174,30 @@ module tb_ms_sqrd;
       .tile_chn_drain_valid(tile_chn_drain_valid),
       .tile_chn_drain_info (tile_chn_drain_info),
       .sqrd_chn_drain_done (sqrd_chn_drain_done),
-      .sqrd_q_wr_en        (sqrd_q_wr_en),
-      .sqrd_q_wr_part      (sqrd_q_wr_part),
-      .sqrd_q_wr_addr      (sqrd_q_wr_addr),
-      .sqrd_q_wr_data      (sqrd_q_wr_data),
-      .sqrd_r_wr_en        (sqrd_r_wr_en),
-      .sqrd_r_wr_part      (sqrd_r_wr_part),
-      .sqrd_r_wr_addr      (sqrd_r_wr_addr),
-      .sqrd_r_wr_data      (sqrd_r_wr_data),
-      .tile_dec_fill_ready (tile_dec_fill_ready),
-      .sqrd_dec_fill_done  (sqrd_dec_fill_done),
-      .sqrd_dec_fill_info  (sqrd_dec_fill_info),
-      .rot_q_rd_en         (rot_q_rd_en),
-      .rot_q_rd_part       (rot_q_rd_part),
-      .rot_q_rd_addr       (rot_q_rd_addr),
-      .tile_q_rd_data      (tile_q_rd_data),
-      .rot_r_rd_en         (rot_r_rd_en),
-      .rot_r_rd_part       (rot_r_rd_part),
-      .rot_r_rd_addr       (rot_r_rd_addr),
-      .tile_r_rd_data      (tile_r_rd_data),
-      .tile_dec_drain_valid(tile_dec_drain_valid),
-      .tile_dec_drain_info (tile_dec_drain_info),
-      .rot_dec_drain_done  (rot_dec_drain_done)
+      .sqrd_q_wr_en        (1'b0),
+      .sqrd_q_wr_part      (4'd0),
+      .sqrd_q_wr_addr      (6'd0),
+      .sqrd_q_wr_data      (256'd0),
+      .sqrd_r_wr_en        (1'b0),
+      .sqrd_r_wr_part      (4'd0),
+      .sqrd_r_wr_addr      (4'd0),
+      .sqrd_r_wr_data      (512'd0),
+      .tile_dec_fill_ready (unused_fill_ready),
+      .sqrd_dec_fill_done  (1'b0),
+      .sqrd_dec_fill_info  (18'd0),
+      .rot_q_rd_en         (1'b0),
+      .rot_q_rd_part       (4'd0),
+      .rot_q_rd_addr       (6'd0),
+      .tile_q_rd_data      (unused_q_rd_data),
+      .rot_r_rd_en         (1'b0),
+      .rot_r_rd_part       (4'd0),
+      .rot_r_rd_addr       (4'd0),
+      .tile_r_rd_data      (unused_r_rd_data),
+      .tile_dec_drain_valid(unused_drain_valid),
+      .tile_dec_drain_info (unused_drain_info),
+      .tile_dec_drain_part (),
+      .tile_dec_freed      (),
+      .rot_dec_drain_done  (1'b0)
   );
 
   ms_sqrd u_dut (
@@ -199,7 +223,7 @@ module tb_ms_sqrd;
       .sqrd_r_wr_data      (sqrd_r_wr_data),
       .sqrd_dec_fill_done  (sqrd_dec_fill_done),
       .sqrd_dec_fill_info  (sqrd_dec_fill_info),
-      .rot_dec_drain_done  (rot_dec_drain_done)
+      .tile_dec_freed      (tile_dec_freed)
   );
 
   // --------------------------------------------------------------------------
@@ -246,9 +270,13 @@ module tb_ms_sqrd;
     return $rtoi(value + ((value < 0.0) ? -0.5 : 0.5));
   endfunction
 
+
   // --------------------------------------------------------------------------
   // Tiles
   // --------------------------------------------------------------------------
+  // A PERMUTE tile has 12 N decompositions, d = N sc + root, and hands over
+  // N parts. Every other tile has one decomposition per subcarrier, or none,
+  // in one part.
   class tile_c;
     kind_e              kind;
     chan_e              chan;
@@ -257,18 +285,34 @@ module tb_ms_sqrd;
     int                 mod;
     int                 tag;
     int                 index;
-    bit                 measure;
+    bit                 permute;
+    int                 parts;
+    int                 group;
     int                 drain_delay;
     int                 fill_gap;
-    logic        [15:0] info;
-    logic        [15:0] expect_info;
-    logic        [31:0] words       [  CHN_WORDS];
-    int unsigned        rrec        [SUBCARRIERS] [RREC_WORDS];
-    int                 qh          [SUBCARRIERS] [        64];
+    int                 kill_after;
+    logic        [17:0] info;
+    logic        [17:0] expect_info;
+    logic        [31:0] words       [     CHN_WORDS];
+    int unsigned        rrec        [DECOMPOSITIONS] [RREC_WORDS];
+    int                 qh          [DECOMPOSITIONS] [        64];
+    longint             first_read;
+    longint             latency;
+    longint             span;
+    longint             done_time;
+    int                 records;
+
+    function int decompositions();
+      if (kind == KIND_NORMAL || kind == KIND_LATE_KILL)
+        return permute ? SUBCARRIERS * n : SUBCARRIERS;
+      if (kind == KIND_RELOAD) return SUBCARRIERS;
+      return 0;
+    endfunction
   endclass
 
   tile_c plan[$];
   tile_c to_drain[$];
+  tile_c in_fill[$];
   int tiles_made = 0;
 
   // Complex M by N matrix of reals, entry (m, n) at 2 (LAYERS m + n)
@@ -422,12 +466,37 @@ module tb_ms_sqrd;
     return value;
   endfunction
 
+
+  // --------------------------------------------------------------------------
+  // Expected decompositions
+  // --------------------------------------------------------------------------
+  // The N roots of a PERMUTE subcarrier come from the forced-root model, the
+  // one decomposition of a normal subcarrier from the sorted one
+  function automatic void decompose(input tile_c t, input int sc, input int hw[64],
+                                    input int unsigned noise);
+    int unsigned rrec   [16];
+    int          qh     [64];
+    int          status;
+    int          roots;
+    int          d;
+    roots = t.permute ? t.n : 1;
+    for (int root = 0; root < roots; root++) begin
+      d = t.permute ? t.n * sc + root : sc;
+      if (t.permute) begin
+        status = ms_model_qr_root(t.n, t.m, t.mod, hw, noise, root, rrec, qh);
+      end else begin
+        status = ms_model_qr(t.n, t.m, t.mod, hw, noise, rrec, qh);
+      end
+      if (status < 0) fail($sformatf("model refused n %0d m %0d root %0d", t.n, t.m, root));
+      for (int w = 0; w < RREC_WORDS; w++) t.rrec[d][w] = rrec[w];
+      for (int i = 0; i < 64; i++) t.qh[d][i] = qh[i];
+    end
+  endfunction
+
   // Every subcarrier puts its largest part (or sigma) on the edge, at a
   // random entry and mostly with a positive sign
   function automatic void edge_tile(input tile_c t, input bit on_sigma);
     int          hw        [64];
-    int unsigned rrec      [16];
-    int          qh        [64];
     int          scale;
     int          magnitude;
     int          bound;
@@ -436,7 +505,6 @@ module tb_ms_sqrd;
     int          column;
     int          part;
     int unsigned noise;
-    int          status;
 
     scale = lattice_scale(t.mod);
     magnitude = edge_magnitude(scale, on_sigma, on_sigma ? 65535 : 32767);
@@ -475,41 +543,45 @@ module tb_ms_sqrd;
           t.words[sc*t.n*t.m+r*t.n+c] = {hw[2*(r*t.n+c)+1][15:0], hw[2*(r*t.n+c)][15:0]};
         end
       end
-      status = ms_model_qr(t.n, t.m, t.mod, hw, noise, rrec, qh);
-      if (status < 0) fail($sformatf("model refused n %0d m %0d", t.n, t.m));
-      for (int w = 0; w < RREC_WORDS; w++) t.rrec[sc][w] = rrec[w];
-      for (int i = 0; i < 64; i++) t.qh[sc][i] = qh[i];
+      decompose(t, sc, hw, noise);
     end
   endfunction
 
   // Builds a tile and its expected results from the model
   function automatic tile_c make_tile(input kind_e kind, input chan_e chan, input int n,
-                                      input int m, input int mod, input bit no_noise = 1'b0);
+                                      input int m, input int mod, input bit permute = 1'b0,
+                                      input bit no_noise = 1'b0);
     tile_c       t = new();
     cmat_t       h;
-    int          hw        [64];
-    int unsigned rrec      [16];
-    int          qh        [64];
+    int          hw         [64];
     real         amp;
     real         level;
     real         sigma;
     int          re;
     int          im;
     int unsigned noise;
-    int          status;
+    bit          decomposed;
 
-    t.kind  = kind;
-    t.chan  = chan;
-    t.n     = n;
-    t.m     = m;
-    t.mod   = mod;
-    t.tag   = tiles_made % 4;
-    t.index = tiles_made % 273;
+    t.kind       = kind;
+    t.chan       = chan;
+    t.n          = n;
+    t.m          = m;
+    t.mod        = mod;
+    t.permute    = permute && (kind != KIND_EMPTY) && (kind != KIND_RELOAD);
+    t.tag        = tiles_made % 4;
+    t.index      = tiles_made % 273;
+    t.group      = -1;
+    t.kill_after = -1;
+    t.latency    = -1;
+    t.span       = -1;
     tiles_made++;
+    decomposed = (kind == KIND_NORMAL || kind == KIND_LATE_KILL);
+    t.parts = (t.permute && decomposed) ? n : 1;
     t.info = '0;
     t.info[1:0] = t.tag[1:0];
     t.info[TI_TILE+:9] = t.index[8:0];
     t.info[TI_LAST] = ($urandom() % 4 == 0);
+    t.info[TI_PERMUTE] = t.permute;
     foreach (t.words[i]) t.words[i] = $urandom();
 
     case (kind)
@@ -525,14 +597,16 @@ module tb_ms_sqrd;
         t.info[TI_LAST]  = 1'b1;
         t.info[TI_EMPTY] = 1'b1;
       end
+      // The slot is killed after the take, within the first part
+      KIND_LATE_KILL: t.kill_after = pick(0, SUBCARRIERS - 1);
       default: ;
     endcase
     t.expect_info = t.info;
     if (kind == KIND_SLOT_KILL) t.expect_info[TI_KILL] = 1'b1;
 
-    if (kind == KIND_NORMAL && (chan == CHAN_EDGE || chan == CHAN_SIGMA_EDGE)) begin
+    if (decomposed && (chan == CHAN_EDGE || chan == CHAN_SIGMA_EDGE)) begin
       edge_tile(t, chan == CHAN_SIGMA_EDGE);
-    end else if (kind == KIND_NORMAL) begin
+    end else if (decomposed) begin
       // One noise word per tile, sigma in UQ12.4 from zero up to several
       // times the channel level
       case (chan)
@@ -565,10 +639,7 @@ module tb_ms_sqrd;
             t.words[sc*n*m+r*n+c] = {im[15:0], re[15:0]};
           end
         end
-        status = ms_model_qr(n, m, mod, hw, noise, rrec, qh);
-        if (status < 0) fail($sformatf("model refused n %0d m %0d", n, m));
-        for (int w = 0; w < RREC_WORDS; w++) t.rrec[sc][w] = rrec[w];
-        for (int i = 0; i < 64; i++) t.qh[sc][i] = qh[i];
+        decompose(t, sc, hw, noise);
       end
     end
     return t;
@@ -579,11 +650,12 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   logic fill_half = 1'b0;
   int   tiles_filled = 0;
+  int   late_kills = 0;
 
   task automatic fill_tile(input tile_c t);
     repeat (t.fill_gap) @(negedge clk);
     while (!tile_chn_fill_ready) @(negedge clk);
-    if (t.kind == KIND_NORMAL || t.kind == KIND_RELOAD) begin
+    if (t.kind == KIND_NORMAL || t.kind == KIND_RELOAD || t.kind == KIND_LATE_KILL) begin
       for (int row = 0; row < CHN_ROWS; row++) begin
         dma_chn_wr_en   = '1;
         dma_chn_wr_half = fill_half;
@@ -603,233 +675,439 @@ module tb_ms_sqrd;
     regs_slot_desc[DESC_W*t.tag+D_MOD+:2] = t.mod[1:0];
     regs_slot_kill[t.tag]                 = (t.kind == KIND_SLOT_KILL);
 
-    dma_chn_fill_done                     = 1'b1;
-    dma_chn_fill_info                     = t.info;
+    in_fill.push_back(t);
+    dma_chn_fill_done = 1'b1;
+    dma_chn_fill_info = t.info;
     @(negedge clk);
     dma_chn_fill_done = 1'b0;
     fill_half = !fill_half;
     tiles_filled++;
-  endtask
 
-  // --------------------------------------------------------------------------
-  // Decomposition store drainer
-  // --------------------------------------------------------------------------
-  int drain_part = 0;
-  int tiles_drained = 0;
-  int normal_tiles = 0;
-
-  task automatic drain_tile(input tile_c t);
-    logic [511:0] expected;
-    while (!tile_dec_drain_valid) @(negedge clk);
-    repeat (t.drain_delay) @(negedge clk);
-    expect_value($sformatf("tile %0d info", tiles_drained), 512'(tile_dec_drain_info),
-                 512'(t.expect_info));
-
-    // Read data leaves the store's register two cycles after the read, so
-    // each check runs one read behind
-    if (t.kind == KIND_NORMAL || t.kind == KIND_RELOAD) begin
-      rot_r_rd_en   = 1'b1;
-      rot_r_rd_part = drain_part[1:0];
-      for (int read = 0; read <= SUBCARRIERS; read++) begin
-        int sc;
-        sc = read - 1;
-        if (read < SUBCARRIERS) begin
-          rot_r_rd_addr = read[3:0];
-        end else begin
-          rot_r_rd_en = 1'b0;
-        end
-        @(negedge clk);
-        if (read == 0) continue;
-        for (int w = 0; w < RREC_WORDS; w++) expected[32*w+:32] = t.rrec[sc][w];
-        expect_value($sformatf(
-                     "tile %0d (n %0d m %0d mod %0d chan %s) sc %0d R record",
-                     tiles_drained,
-                     t.n,
-                     t.m,
-                     t.mod,
-                     t.chan.name(),
-                     sc
-                     ), tile_r_rd_data, expected);
-      end
-    end
-
-    if (t.kind == KIND_NORMAL) begin
-      rot_q_rd_en   = 1'b1;
-      rot_q_rd_part = drain_part[1:0];
-      for (int read = 0; read <= SUBCARRIERS * t.n; read++) begin
-        int sc;
-        int k;
-        sc = (read - 1) / t.n;
-        k  = (read - 1) % t.n;
-        if (read < SUBCARRIERS * t.n) begin
-          rot_q_rd_addr = 6'(4 * (read / t.n) + read % t.n);
-        end else begin
-          rot_q_rd_en = 1'b0;
-        end
-        @(negedge clk);
-        if (read == 0) continue;
+    // A kill within the first part, long before the next tile of the tag is
+    // filled, must leave the part count and the record of the take alone
+    if (t.kind == KIND_LATE_KILL) begin
+      fork
         begin
-          expected = '0;
-          for (int port = 0; port < PORTS; port++) begin
-            expected[32*port+:16]    = 16'(t.qh[sc][2*(8*k+port)]);
-            expected[32*port+16+:16] = 16'(t.qh[sc][2*(8*k+port)+1]);
-          end
-          expect_value($sformatf(
-                       "tile %0d (n %0d m %0d mod %0d chan %s) sc %0d Q^H row %0d",
-                       tiles_drained,
-                       t.n,
-                       t.m,
-                       t.mod,
-                       t.chan.name(),
-                       sc,
-                       k
-                       ), {256'd0, tile_q_rd_data}, expected);
+          while (t.records <= t.kill_after) @(negedge clk);
+          regs_slot_kill[t.tag] = 1'b1;
+          late_kills++;
         end
-      end
-      normal_tiles++;
+      join_none
     end
-
-    rot_dec_drain_done = 1'b1;
-    @(negedge clk);
-    rot_dec_drain_done = 1'b0;
-    drain_part = (drain_part + 1) % DEC_PARTS;
-    tiles_drained++;
   endtask
 
   // --------------------------------------------------------------------------
-  // Interval and latency
+  // Decomposition store
+  // --------------------------------------------------------------------------
+  // Parts are filled and drained in rotation as in ms_tile. A part becomes
+  // the filler's once it is free and the fill pointer reaches it, and a tile
+  // is drained whole once every one of its parts is full. The harness
+  // returns the parts of a drained tile on tile_dec_freed in the cycle after
+  // the drain.
+  own_e         dec_state       [DEC_PARTS];
+  logic [255:0] dec_q           [DEC_PARTS] [    QH_ROWS];
+  logic [511:0] dec_r           [DEC_PARTS] [SUBCARRIERS];
+  bit           dec_q_written   [DEC_PARTS] [    QH_ROWS];
+  bit           dec_r_written   [DEC_PARTS] [SUBCARRIERS];
+  logic [ 17:0] dec_info        [DEC_PARTS];
+  int           dec_fill_part;
+  int           dec_drain_part;
+  int           fill_tile_parts;
+
+  assign tile_dec_fill_ready = (dec_state[dec_fill_part] == OWN_FILLING);
+
+  function automatic void free_part(input int part);
+    dec_state[part] = OWN_FREE;
+    for (int row = 0; row < QH_ROWS; row++) dec_q_written[part][row] = 1'b0;
+    for (int row = 0; row < SUBCARRIERS; row++) dec_r_written[part][row] = 1'b0;
+    if (part == dec_fill_part) dec_state[part] = OWN_FILLING;
+  endfunction
+
+  function automatic void store_reset();
+    dec_fill_part   = 0;
+    dec_drain_part  = 0;
+    fill_tile_parts = 0;
+    for (int part = 0; part < DEC_PARTS; part++) free_part(part);
+  endfunction
+
+  function automatic int held_parts();
+    int count = 0;
+    for (int part = 0; part < DEC_PARTS; part++) count += (dec_state[part] != OWN_FREE);
+    return count;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Store writes, handovers and timing
   // --------------------------------------------------------------------------
   // L runs from the first channel read of a tile to the R write of its
-  // subcarrier 0. The interval is taken between handovers of the measured
-  // tiles, which run with the store never full and the channels always in.
+  // decomposition 0, and the span to the R write of its last decomposition.
   longint cycle = 0;
   bit     first_read_open = 1'b1;
   longint first_read_time        [$];
-  longint latency_max = 0;
-  int     latency_count = 0;
-  longint handover_time          [$];
+  longint last_record = 0;
   int     handovers = 0;
   int     part_waits = 0;
+  int     tile_gaps = 0;
+  int     nine_held = 0;
 
-  always @(posedge clk) begin : b_measure
-    longint latency;
-    cycle <= cycle + 1;
-    if (!rst_n) begin
-      first_read_open <= 1'b1;
-      first_read_time.delete();
-    end else begin
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Sampled at the rising edge, as the store would, so that the bound
+  // checker sees the part states of the cycle
+  always @(posedge clk) begin : b_store
+    tile_c t;
+    int    d;
+    logic [17:0] expected_info;
+    if (rst_n) begin
       if (sqrd_chn_rd_en && first_read_open) begin
         first_read_time.push_back(cycle);
-        first_read_open <= 1'b0;
+        first_read_open = 1'b0;
       end
-      if (sqrd_chn_drain_done) first_read_open <= 1'b1;
-      if (sqrd_r_wr_en && sqrd_r_wr_addr == 4'd0) begin
-        if (first_read_time.size() == 0) begin
-          fail("R record written before any channel read");
+      if (sqrd_chn_drain_done) first_read_open = 1'b1;
+      if (tile_chn_drain_valid && held_parts() == DEC_PARTS) part_waits++;
+      if (held_parts() == DEC_PARTS) nine_held++;
+
+      if (sqrd_q_wr_en) begin
+        checks++;
+        if (int'(sqrd_q_wr_part) != dec_fill_part || dec_state[dec_fill_part] != OWN_FILLING) begin
+          fail($sformatf(
+               "Q^H write to part %0d, the filler owns part %0d in state %s",
+               sqrd_q_wr_part,
+               dec_fill_part,
+               dec_state[dec_fill_part].name()
+               ));
+        end else if (dec_q_written[dec_fill_part][sqrd_q_wr_addr]) begin
+          fail($sformatf("Q^H row %0d of part %0d written twice", sqrd_q_wr_addr, dec_fill_part));
         end else begin
-          latency = cycle - first_read_time.pop_front();
-          if (latency > latency_max) latency_max = latency;
-          latency_count++;
+          dec_q[dec_fill_part][sqrd_q_wr_addr] = sqrd_q_wr_data;
+          dec_q_written[dec_fill_part][sqrd_q_wr_addr] = 1'b1;
         end
       end
-      if (sqrd_dec_fill_done) begin
-        handover_time.push_back(cycle);
-        handovers++;
+
+      if (sqrd_r_wr_en) begin
+        checks++;
+        if (int'(sqrd_r_wr_part) != dec_fill_part || dec_state[dec_fill_part] != OWN_FILLING) begin
+          fail($sformatf(
+               "R write to part %0d, the filler owns part %0d in state %s",
+               sqrd_r_wr_part,
+               dec_fill_part,
+               dec_state[dec_fill_part].name()
+               ));
+        end else if (int'(sqrd_r_wr_addr) >= SUBCARRIERS ||
+                     dec_r_written[dec_fill_part][sqrd_r_wr_addr]) begin
+          fail($sformatf(
+               "R row %0d of part %0d out of range or written twice", sqrd_r_wr_addr, dec_fill_part
+               ));
+        end else begin
+          dec_r[dec_fill_part][sqrd_r_wr_addr] = sqrd_r_wr_data;
+          dec_r_written[dec_fill_part][sqrd_r_wr_addr] = 1'b1;
+        end
+        if (in_fill.size() == 0) begin
+          fail("R record written with no tile in the store");
+        end else begin
+          t = in_fill[0];
+          d = SUBCARRIERS * fill_tile_parts + int'(sqrd_r_wr_addr);
+          if (d == 0) begin
+            if (first_read_time.size() == 0) begin
+              fail("R record written before any channel read");
+            end else begin
+              t.first_read = first_read_time.pop_front();
+              t.latency    = cycle - t.first_read;
+            end
+          end else if (cycle - last_record > INTERVAL) begin
+            tile_gaps++;
+          end
+          if (d == t.decompositions() - 1) t.span = cycle - t.first_read;
+          t.records++;
+          last_record = cycle;
+        end
       end
-      if (tile_chn_drain_valid && !tile_dec_fill_ready) part_waits++;
+
+      if (sqrd_dec_fill_done) begin
+        handovers++;
+        if (dec_state[dec_fill_part] != OWN_FILLING) begin
+          fail($sformatf(
+               "handover of part %0d in state %s", dec_fill_part, dec_state[dec_fill_part].name()));
+        end
+        dec_state[dec_fill_part] = OWN_FULL;
+        dec_info[dec_fill_part]  = sqrd_dec_fill_info;
+        if (in_fill.size() == 0) begin
+          fail("part handed over with no tile in the store");
+        end else begin
+          t = in_fill[0];
+          expected_info = t.expect_info;
+          expected_info[TI_PART_LAST] = (fill_tile_parts == t.parts - 1);
+          expect_value($sformatf(
+                       "tile %0d part %0d of %0d record", t.index, fill_tile_parts, t.parts),
+                       512'(sqrd_dec_fill_info), 512'(expected_info));
+          if (sqrd_dec_fill_info[TI_PART_LAST] || fill_tile_parts >= t.parts - 1) begin
+            t.done_time = cycle;
+            void'(in_fill.pop_front());
+            fill_tile_parts = 0;
+          end else begin
+            fill_tile_parts++;
+          end
+        end
+        dec_fill_part = (dec_fill_part + 1) % DEC_PARTS;
+        if (dec_state[dec_fill_part] == OWN_FREE) dec_state[dec_fill_part] = OWN_FILLING;
+      end
     end
   end
 
   // --------------------------------------------------------------------------
+  // Decomposition store drainer
+  // --------------------------------------------------------------------------
+  int tiles_drained = 0;
+  int decomposed_tiles = 0;
+  int permute_tiles = 0;
+
+  function automatic bit tile_full(input int parts);
+    for (int j = 0; j < parts; j++) begin
+      if (dec_state[(dec_drain_part+j)%DEC_PARTS] != OWN_FULL) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic drain_tile(input tile_c t);
+    logic  [511:0] expected;
+    logic  [ 17:0] expected_info;
+    string         name;
+    int            part;
+    int            row;
+    bit            written;
+
+    while (!tile_full(t.parts)) @(negedge clk);
+    repeat (t.drain_delay) @(negedge clk);
+    name = $sformatf(
+        "tile %0d (n %0d m %0d mod %0d chan %s%s)",
+        t.index,
+        t.n,
+        t.m,
+        t.mod,
+        t.chan.name(),
+        t.permute ? " PERMUTE" : ""
+    );
+
+    // Records of the parts
+    for (int j = 0; j < t.parts; j++) begin
+      part = (dec_drain_part + j) % DEC_PARTS;
+      expected_info = t.expect_info;
+      expected_info[TI_PART_LAST] = (j == t.parts - 1);
+      expect_value($sformatf("%s part %0d record in the store", name, j), 512'(dec_info[part]),
+                   512'(expected_info));
+    end
+
+    // Every decomposition of the tile, and nothing else, is in its parts
+    for (int d = 0; d < SUBCARRIERS * t.parts; d++) begin
+      part = (dec_drain_part + d / SUBCARRIERS) % DEC_PARTS;
+      row  = d % SUBCARRIERS;
+      if (d < t.decompositions()) begin
+        for (int w = 0; w < RREC_WORDS; w++) expected[32*w+:32] = t.rrec[d][w];
+        checks++;
+        if (!dec_r_written[part][row]) begin
+          fail($sformatf("%s decomposition %0d R record never written", name, d));
+        end else begin
+          expect_value($sformatf("%s decomposition %0d R record", name, d), dec_r[part][row],
+                       expected);
+        end
+      end else begin
+        checks++;
+        if (dec_r_written[part][row]) fail($sformatf("%s R row %0d written", name, row));
+      end
+      for (int k = 0; k < LAYERS; k++) begin
+        written = dec_q_written[part][4*row+k];
+        if (d < t.decompositions() && t.kind != KIND_RELOAD && k < t.n) begin
+          expected = '0;
+          for (int port = 0; port < PORTS; port++) begin
+            expected[32*port+:16]    = 16'(t.qh[d][2*(8*k+port)]);
+            expected[32*port+16+:16] = 16'(t.qh[d][2*(8*k+port)+1]);
+          end
+          checks++;
+          if (!written) begin
+            fail($sformatf("%s decomposition %0d Q^H row %0d never written", name, d, k));
+          end else begin
+            expect_value($sformatf("%s decomposition %0d Q^H row %0d", name, d, k), {
+                         256'd0, dec_q[part][4*row+k]}, expected);
+          end
+        end else begin
+          checks++;
+          if (written) fail($sformatf("%s Q^H row %0d of row %0d written", name, k, row));
+        end
+      end
+    end
+    if (t.decompositions() > 0) decomposed_tiles++;
+    if (t.permute && t.decompositions() > 0) permute_tiles++;
+
+    // Free every part of the tile at once
+    for (int j = 0; j < t.parts; j++) free_part((dec_drain_part + j) % DEC_PARTS);
+    dec_drain_part = (dec_drain_part + t.parts) % DEC_PARTS;
+    tile_dec_freed = 3'(t.parts);
+    @(negedge clk);
+    tile_dec_freed = '0;
+    tiles_drained++;
+  endtask
+
+  // --------------------------------------------------------------------------
   // Plan
   // --------------------------------------------------------------------------
-  function automatic void add(input tile_c t, input bit measure, input int gap, input int delay);
-    t.measure     = measure;
+  // Tiles of one group run back to back with the store never full and the
+  // channels always in, so that their handovers give the interval.
+  localparam int GROUPS = 5;
+
+  int group_first[GROUPS];
+  int group_last[GROUPS];
+  int random_count = 16;
+  int sweep_ports[] = '{2, 6, 1, 6, 3, 8, 1, 7, 4, 2, 5, 1};
+
+  function automatic void add(input tile_c t, input int gap = 0, input int delay = 0);
     t.fill_gap    = gap;
     t.drain_delay = delay;
     plan.push_back(t);
   endfunction
 
-  int random_count = 16;
-  int sweep_ports[] = '{2, 6, 1, 6, 3, 8, 1, 7, 4, 2, 5, 1};
-  int measured_first = -1;
-  int measured_last = -1;
+  function automatic void add_group(input int group, input int n, input bit permute,
+                                    input int count);
+    group_first[group] = plan.size();
+    for (int i = 0; i < count; i++) begin
+      add(make_tile(KIND_NORMAL, CHAN_IID, n, 8, (n + i) % 4, permute));
+      plan[$].group = group;
+    end
+    group_last[group] = plan.size() - 1;
+  endfunction
 
   task automatic build_plan();
     int n;
     int m;
     int mod;
     chan_e chan;
+    kind_e kind;
 
-    // Throughput at the largest size, nothing waiting on either side
-    measured_first = plan.size();
-    for (int i = 0; i < 6; i++) add(make_tile(KIND_NORMAL, CHAN_IID, 4, 8, 3), 1'b1, 0, 0);
-    measured_last = plan.size() - 1;
+    // Throughput at the largest size, then in the PERMUTE mode at every N
+    add_group(0, 4, 1'b0, 6);
+    for (n = 1; n <= LAYERS; n++) add_group(n, n, 1'b1, 3);
 
     // Every N and M back to back, modulation and channel kind in turn
     for (n = 1; n <= LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
         mod  = (n + m) % 4;
         chan = chan_e'((n * 3 + m) % CHAN_KINDS);
-        add(make_tile(KIND_NORMAL, chan, n, m, mod), 1'b0, 0, 0);
+        add(make_tile(KIND_NORMAL, chan, n, m, mod));
+      end
+    end
+
+    // Every N, M and modulation in the PERMUTE mode, switching with normal
+    // tiles of the same N now and then
+    for (n = 1; n <= LAYERS; n++) begin
+      for (m = n; m <= PORTS; m++) begin
+        for (mod = 0; mod < 4; mod++) begin
+          chan = chan_e'((n + 5 * m + mod) % CHAN_KINDS);
+          add(make_tile(KIND_NORMAL, chan, n, m, mod, 1'b1));
+          if ((m + mod) % 7 == 0) add(make_tile(KIND_NORMAL, CHAN_IID, n, m, mod));
+        end
       end
     end
 
     // Corner channels
-    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 4, 4, 1), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 3, 8, 2, 1'b1), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 8, 3, 1'b1), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 4, 3), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_IID, 1, 1, 0), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 3, 2), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 8, 0), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_TINY, 3, 7, 1), 1'b0, 0, 0);
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 4, 4, 1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 3, 8, 2, 1'b0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 8, 3, 1'b0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 4, 3));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 1, 1, 0));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 3, 2));
+    add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 8, 0));
+    add(make_tile(KIND_NORMAL, CHAN_TINY, 3, 7, 1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 4, 4, 1, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 3, 8, 2, 1'b1, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 8, 3, 1'b1, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 3, 2, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 8, 0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 1, 1, 0, 1'b1));
 
     // Inputs that normalize to +4096, with N and M changing from tile to
     // tile as in a job sweep
     foreach (sweep_ports[i]) begin
-      add(make_tile(KIND_NORMAL, CHAN_EDGE, 1, sweep_ports[i], i % 4), 1'b0, 0, 0);
+      add(make_tile(KIND_NORMAL, CHAN_EDGE, 1, sweep_ports[i], i % 4));
     end
     for (n = 1; n <= LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
-        add(make_tile(KIND_NORMAL, (m % 3 == 0) ? CHAN_SIGMA_EDGE : CHAN_EDGE, n, m, (n + 2 * m) % 4
-            ), 1'b0, 0, 0);
+        add(make_tile(
+            KIND_NORMAL,
+            (m % 3 == 0) ? CHAN_SIGMA_EDGE : CHAN_EDGE,
+            n,
+            m,
+            (n + 2 * m) % 4,
+            (m % 2 == 0)
+            ));
       end
     end
 
-    // Passed-on tiles between decompositions
-    add(make_tile(KIND_KILLED, CHAN_IID, 2, 4, 1), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_CORRELATED, 3, 5, 2), 1'b0, 0, 0);
-    add(make_tile(KIND_EMPTY, CHAN_IID, 1, 1, 0), 1'b0, 0, 0);
-    add(make_tile(KIND_SLOT_KILL, CHAN_IID, 4, 8, 3), 1'b0, 0, 0);
-    add(make_tile(KIND_RELOAD, CHAN_IID, 4, 8, 3), 1'b0, 0, 0);
-    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 2, 8, 3), 1'b0, 0, 0);
-    add(make_tile(KIND_RELOAD, CHAN_IID, 2, 2, 1), 1'b0, 0, 0);
-    add(make_tile(KIND_KILLED, CHAN_IID, 4, 8, 3), 1'b0, 0, 0);
-    add(make_tile(KIND_EMPTY, CHAN_IID, 4, 8, 3), 1'b0, 0, 0);
+    // Passed-on tiles between decompositions, and kills at and after the
+    // take
+    add(make_tile(KIND_KILLED, CHAN_IID, 2, 4, 1));
+    add(make_tile(KIND_NORMAL, CHAN_CORRELATED, 3, 5, 2));
+    add(make_tile(KIND_EMPTY, CHAN_IID, 1, 1, 0));
+    add(make_tile(KIND_SLOT_KILL, CHAN_IID, 4, 8, 3));
+    add(make_tile(KIND_RELOAD, CHAN_IID, 4, 8, 3));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 2, 8, 3, 1'b1));
+    add(make_tile(KIND_RELOAD, CHAN_IID, 2, 2, 1));
+    add(make_tile(KIND_KILLED, CHAN_IID, 4, 8, 3, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 3, 6, 1, 1'b1));
+    add(make_tile(KIND_SLOT_KILL, CHAN_IID, 3, 4, 2, 1'b1));
+    add(make_tile(KIND_EMPTY, CHAN_IID, 4, 8, 3));
+    add(make_tile(KIND_LATE_KILL, CHAN_IID, 4, 8, 3, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 2, 5, 0));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 4, 4, 2, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 1, 3, 1));
+    add(make_tile(KIND_LATE_KILL, CHAN_CORRELATED, 2, 6, 1, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 3, 3, 3));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 2, 7, 2));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 4, 6, 1));
+    add(make_tile(KIND_LATE_KILL, CHAN_IID, 3, 8, 0));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 4, 8, 3, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 2, 4, 1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 3, 5, 2, 1'b1));
 
-    // Random sizes and kinds with the store held full and channels late
+    // The drain held back until later tiles wait for parts, between their
+    // parts and at their take. With four parts a tile, the third tile's
+    // second part waits for the first tile's drain.
+    for (int i = 0; i < 8; i++) begin
+      n = (i < 6) ? 4 : 2 + i % 2;
+      add(make_tile(
+          KIND_NORMAL, chan_e'(pick(0, CHAN_KINDS - 1)), n, pick(n, PORTS), pick(0, 3), i != 7), 0,
+          pick(4000, 6000));
+    end
+
+    // Random sizes and kinds with the store held full and channels late. A
+    // late kill is followed by three decomposed tiles, so that the kill is
+    // raised before the next tile of its tag is filled.
     for (int i = 0; i < random_count; i++) begin
-      kind_e kind;
-      n    = pick(1, LAYERS);
-      m    = pick(n, PORTS);
-      mod  = pick(0, 3);
+      n = pick(1, LAYERS);
+      m = pick(n, PORTS);
+      mod = pick(0, 3);
       chan = chan_e'(pick(0, CHAN_KINDS - 1));
-      case ($urandom() % 10)
+      case ($urandom() % 12)
         0:       kind = KIND_KILLED;
         1:       kind = KIND_RELOAD;
         2:       kind = KIND_SLOT_KILL;
+        3:       kind = (n > 1) ? KIND_LATE_KILL : KIND_NORMAL;
         default: kind = KIND_NORMAL;
       endcase
-      add(make_tile(kind, chan, n, m, mod), 1'b0, pick(0, 3) == 0 ? pick(0, 900) : 0, pick(0, 2
-          ) == 0 ? 0 : pick(0, 2500));
+      add(make_tile(kind, chan, n, m, mod, pick(0, 1) == 1), pick(0, 3) == 0 ? pick(0, 900) : 0,
+          pick(0, 2) == 0 ? 0 : pick(0, 5000));
+      if (kind == KIND_LATE_KILL) begin
+        for (int j = 0; j < 3; j++) begin
+          n = pick(2, LAYERS);
+          add(make_tile(KIND_NORMAL, CHAN_IID, n, pick(n, PORTS), pick(0, 3)), 0, pick(0, 1) * pick(
+              0, 2500));
+        end
+      end
     end
   endtask
 
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
-  int watchdog_cycles = 3000000;
+  int watchdog_cycles = 6000000;
 
   task automatic run_tiles(input tile_c tiles[$]);
     fork
@@ -850,30 +1128,88 @@ module tb_ms_sqrd;
 
   // Reset in the middle of traffic, with every driver back at rest
   task automatic reset_now();
-    rst_n              = 1'b0;
-    dma_chn_wr_en      = '0;
-    dma_chn_fill_done  = 1'b0;
-    rot_q_rd_en        = 1'b0;
-    rot_r_rd_en        = 1'b0;
-    rot_dec_drain_done = 1'b0;
-    fill_half          = 1'b0;
-    drain_part         = 0;
+    rst_n             = 1'b0;
+    dma_chn_wr_en     = '0;
+    dma_chn_fill_done = 1'b0;
+    tile_dec_freed    = '0;
+    regs_slot_kill    = '0;
+    fill_half         = 1'b0;
+    first_read_open   = 1'b1;
+    first_read_time.delete();
     to_drain.delete();
+    in_fill.delete();
+    store_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
   function automatic tile_c random_tile();
     int n = pick(1, LAYERS);
-    return make_tile(KIND_NORMAL, chan_e'(pick(0, CHAN_KINDS - 1)), n, pick(n, PORTS), pick(0, 3));
+    return make_tile(
+        KIND_NORMAL,
+        chan_e'(pick(
+            0, CHAN_KINDS - 1
+        )),
+        n,
+        pick(
+            n, PORTS
+        ),
+        pick(
+            0, 3
+        ),
+        pick(
+            0, 1) == 1
+    );
   endfunction
+
+  // Interval, latency and span of one group of tiles
+  task automatic check_group(input int group);
+    tile_c  first;
+    tile_c  last;
+    longint decompositions;
+    longint cycles;
+    longint span;
+    real    interval;
+    first = plan[group_first[group]];
+    last = plan[group_last[group]];
+    decompositions = 0;
+    for (int i = group_first[group] + 1; i <= group_last[group]; i++) begin
+      decompositions += plan[i].decompositions();
+    end
+    cycles = last.done_time - first.done_time;
+    interval = real'(cycles) / real'(decompositions);
+    span = last.span;
+    $display(
+        "tb_ms_sqrd: %s N %0d, %0d tiles: interval %0.2f cycles, latency L %0d, %0d cycles from first read to last record",
+        first.permute ? "PERMUTE" : "normal", first.n, group_last[group] - group_first[group] + 1,
+        interval, last.latency, span);
+    checks++;
+    if (cycles != longint'(INTERVAL) * decompositions) begin
+      fail($sformatf("group %0d interval %0.2f, expected %0d cycles", group, interval, INTERVAL));
+    end
+    for (int i = group_first[group]; i <= group_last[group]; i++) begin
+      checks++;
+      if (plan[i].span != longint'(plan[i].decompositions() - 1) * INTERVAL + plan[i].latency) begin
+        fail($sformatf(
+             "tile %0d of group %0d: %0d cycles from first read to last record, expected %0d",
+             i,
+             group,
+             plan[i].span,
+             (plan[i].decompositions() - 1) * INTERVAL + plan[i].latency
+             ));
+      end
+    end
+  endtask
 
   initial begin
     tile_c reset_tiles[$];
     tile_c later_tiles[$];
     int    planned;
+    int    planned_parts;
     int    handovers_before;
-    real   interval;
+    int    parts_after;
+    longint latency_min;
+    longint latency_max;
 
     if ($value$plusargs("watchdog=%d", watchdog_cycles)) begin
     end
@@ -881,66 +1217,83 @@ module tb_ms_sqrd;
     end
     build_plan();
     planned = plan.size();
+    planned_parts = 0;
+    foreach (plan[i]) planned_parts += plan[i].parts;
     for (int i = 0; i < 4; i++) reset_tiles.push_back(random_tile());
     for (int i = 0; i < 6; i++) begin
       later_tiles.push_back(random_tile());
       later_tiles[i].drain_delay = pick(0, 1) * pick(0, 1500);
     end
-    $display("tb_ms_sqrd: %0d tiles planned, %0d more around a reset", planned, 10);
+    $display("tb_ms_sqrd: %0d tiles in %0d parts planned, %0d more around a reset", planned,
+             planned_parts, reset_tiles.size() + later_tiles.size());
 
+    store_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     run_tiles(plan);
     repeat (20) @(negedge clk);
-    handovers_before = handovers;
 
-    // Interval over the measured tiles, which hand over one after another
-    interval = real'(handover_time[measured_last] - handover_time[measured_first]) /
-               real'((measured_last - measured_first) * SUBCARRIERS);
-    $display("tb_ms_sqrd: decomposition interval %0.2f cycles, latency L %0d cycles", interval,
+    for (int group = 0; group < GROUPS; group++) check_group(group);
+
+    // L is fixed by the schedule for every decomposed tile, and three parts
+    // hide it in the normal mode
+    latency_min = -1;
+    latency_max = 0;
+    foreach (plan[i]) begin
+      if (plan[i].kind == KIND_NORMAL || plan[i].kind == KIND_LATE_KILL) begin
+        checks++;
+        if (plan[i].latency != LATENCY) begin
+          fail($sformatf("tile %0d latency L %0d, expected %0d", i, plan[i].latency, LATENCY));
+        end
+      end
+      if (plan[i].latency >= 0) begin
+        if (latency_min < 0 || plan[i].latency < latency_min) latency_min = plan[i].latency;
+        if (plan[i].latency > latency_max) latency_max = plan[i].latency;
+      end
+    end
+    $display("tb_ms_sqrd: latency L from %0d to %0d cycles over the decomposed tiles", latency_min,
              latency_max);
     checks++;
-    if (interval > real'(INTERVAL_LIMIT)) begin
-      fail($sformatf("interval %0.2f is above %0d cycles", interval, INTERVAL_LIMIT));
+    if (latency_min < 0 || longint'((SUBCARRIERS - 1) * INTERVAL) + latency_max > longint'(HIDE_LIMIT)) begin
+      fail($sformatf("latency %0d is not hidden by three parts", latency_max));
     end
     checks++;
-    if (latency_count == 0 || longint'((SUBCARRIERS - 1) * INTERVAL_LIMIT) + latency_max >
-        longint'(HIDE_LIMIT)) begin
-      fail($sformatf(
-           "latency %0d over %0d records is not hidden by three parts", latency_max, latency_count
+    if (handovers != planned_parts) begin
+      fail($sformatf("%0d handovers for %0d parts of %0d tiles", handovers, planned_parts, planned
            ));
     end
-    checks++;
-    if (handovers != planned) begin
-      fail($sformatf("%0d handovers for %0d tiles", handovers, planned));
-    end
-    if (normal_tiles == 0) fail("no tile was decomposed");
+    if (decomposed_tiles == 0) fail("no tile was decomposed");
+    if (permute_tiles == 0) fail("no PERMUTE tile was decomposed");
     if (part_waits == 0) fail("the decomposition store never held a channel back");
+    if (tile_gaps == 0) fail("no tile waited for a part between its parts");
+    if (late_kills == 0) fail("no slot was killed after its take");
 
     // Reset while tiles are in flight, then a checked run from reset
     fork
       run_tiles(reset_tiles);
-      repeat (pick(400, 1600)) @(negedge clk);
+      repeat (pick(400, 3000)) @(negedge clk);
     join_any
     disable fork;
     reset_now();
     handovers_before = handovers;
+    parts_after = 0;
+    foreach (later_tiles[i]) parts_after += later_tiles[i].parts;
     run_tiles(later_tiles);
     repeat (20) @(negedge clk);
     checks++;
-    if (handovers - handovers_before != later_tiles.size()) begin
+    if (handovers - handovers_before != parts_after) begin
       fail($sformatf(
-           "%0d handovers after reset for %0d tiles",
-           handovers - handovers_before,
-           later_tiles.size()
-           ));
+           "%0d handovers after reset for %0d parts", handovers - handovers_before, parts_after));
     end
 
     checks++;
     if (ms_model_invariant_errors() != 0) fail("the model reported invariant errors");
 
-    $display("tb_ms_sqrd: %0d tiles, %0d decomposed, %0d cycles, %0d waiting for a part",
-             tiles_drained, normal_tiles, cycle, part_waits);
+    $display("tb_ms_sqrd: %0d tiles, %0d decomposed, %0d PERMUTE, %0d cycles", tiles_drained,
+             decomposed_tiles, permute_tiles, cycle);
+    $display(
+        "tb_ms_sqrd: %0d cycles with nine parts held, %0d of them holding a channel back, %0d waits between parts, %0d late kills",
+        nine_held, part_waits, tile_gaps, late_kills);
     $display("tb_ms_sqrd: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
