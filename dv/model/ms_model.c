@@ -135,7 +135,7 @@ static int rnd16(int64_t v)
 }
 
 static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
-                   unsigned int *rrec, int *qh, int *q2h)
+                   int root, unsigned int *rrec, int *qh, int *q2h)
 {
     int64_t a = lattice_scale[mod & 3];
     int64_t sigma = noise & MS_NW_SIGMA_MASK;
@@ -156,6 +156,10 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
 
     if (n < 1 || n > MS_LAYERS || m < 1 || m > MS_PORTS) {
         ms_model_invariant_fail("qr: bad shape n=%d m=%d", n, m);
+        return -1;
+    }
+    if (root < -1 || root >= n) {
+        ms_model_invariant_fail("qr: root layer %d with n=%d", root, n);
         return -1;
     }
 
@@ -215,10 +219,11 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
         int rem[MS_PORTS + 1];
         int remn = 0;
 
-        /* Pivot */
+        /* Pivot, with the root layer kept for the last step */
         c = -1;
         for (j = 0; j < n; j++)
-            if (!done[j] && (c < 0 || nu[j] < nu[c]))
+            if (!done[j] && (j != root || k == n - 1) &&
+                (c < 0 || nu[j] < nu[c]))
                 c = j;
         perm[k] = c;
 
@@ -360,13 +365,26 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
 int ms_model_qr(int n, int m, int mod, const int *h, unsigned int noise,
                 unsigned int *rrec, int *qh)
 {
-    return qr_core(n, m, mod, h, noise, rrec, qh, NULL);
+    return qr_core(n, m, mod, h, noise, -1, rrec, qh, NULL);
 }
 
 void ms_model_qr_full(int n, int m, int mod, const int *h, unsigned int noise,
                       unsigned int *rrec, int *qh, int *q2h)
 {
-    qr_core(n, m, mod, h, noise, rrec, qh, q2h);
+    qr_core(n, m, mod, h, noise, -1, rrec, qh, q2h);
+}
+
+int ms_model_qr_root(int n, int m, int mod, const int *h, unsigned int noise,
+                     int root, unsigned int *rrec, int *qh)
+{
+    return qr_core(n, m, mod, h, noise, root, rrec, qh, NULL);
+}
+
+int ms_model_qr_root_full(int n, int m, int mod, const int *h,
+                          unsigned int noise, int root, unsigned int *rrec,
+                          int *qh, int *q2h)
+{
+    return qr_core(n, m, mod, h, noise, root, rrec, qh, q2h);
 }
 
 /* ==========================================================================
@@ -605,6 +623,11 @@ void ms_model_truth_stats(unsigned int *st)
         st[i] = truth_st[i];
 }
 
+void ms_model_truth_reset(void)
+{
+    memset(truth_st, 0, sizeof(truth_st));
+}
+
 /*
  * Independent distance of one leaf from the real-valued R~. Builds the
  * 2N by 2N matrix by level and runs the rows bottom up, so it shares no
@@ -657,24 +680,15 @@ static unsigned int leaf_distance(int n, const ms_rrec_t *rr, const int *yp,
     return d;
 }
 
-int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
-                    const int *yp, int *x, unsigned int *dist, int *ok)
+int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
+                    const unsigned int *rrec, const int *yp, int *x,
+                    unsigned int *dist, int *ok)
 {
     int pam = ms_pam_of(mod);
-    int leaves = ms_model_leaves(n, mod, span);
     ms_rrec_t rr;
-    int weight[MS_LEVELS];
     int q, l;
 
-    if (leaves < 0) {
-        ms_model_invariant_fail("search: spanning vector out of range");
-        return -1;
-    }
     ms_model_unpack_rrec(rrec, &rr);
-
-    weight[2 * n - 1] = 1;
-    for (l = 2 * n - 2; l >= 0; l--)
-        weight[l] = weight[l + 1] * span[l + 1];
 
     for (q = 0; q < MS_LEAVES; q++) {
         int *xs = &x[MS_LEVELS * q];
@@ -683,14 +697,13 @@ int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
             xs[l] = 0;
         for (l = 2 * n - 1; l >= 0; l--) {
             int k = l / 2;
-            int rank = (q / weight[l]) % span[l];
             int64_t e = level_e(&rr, yp, xs, l);
             unsigned int nd;
             if (!ms_fits(e, 24))
                 ms_model_invariant_fail("search: e=%lld beyond 24 bits",
                                         (long long)e);
             ms_model_level(pam, rr.diag[k], rr.recip[k], rr.lz[k], (int)e,
-                           rank, d, &xs[l], &nd);
+                           rank[q][l], d, &xs[l], &nd);
             if (nd < d)
                 ms_model_invariant_fail("search: slot %d distance fell at "
                                         "level %d", q, l);
@@ -760,10 +773,35 @@ int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
     return leaves;
 }
 
+int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
+                    const int *yp, int *x, unsigned int *dist, int *ok)
+{
+    int leaves = ms_model_leaves(n, mod, span);
+    int rank[MS_LEAVES][MS_LEVELS];
+    int weight[MS_LEVELS];
+    int q, l;
+
+    if (leaves < 0) {
+        ms_model_invariant_fail("search: spanning vector out of range");
+        return -1;
+    }
+
+    weight[2 * n - 1] = 1;
+    for (l = 2 * n - 2; l >= 0; l--)
+        weight[l] = weight[l + 1] * span[l + 1];
+
+    memset(rank, 0, sizeof(rank));
+    for (q = 0; q < MS_LEAVES; q++)
+        for (l = 2 * n - 1; l >= 0; l--)
+            rank[q][l] = (q / weight[l]) % span[l];
+
+    return ms_search_ranks(n, mod, leaves, rank, rrec, yp, x, dist, ok);
+}
+
 /* ==========================================================================
  * LLR
  * ========================================================================== */
-static int gray_bit(int pam, int x, int j)
+int ms_gray_bit(int pam, int x, int j)
 {
     int u = x < 0 ? -x : x;
     int v;
@@ -784,34 +822,22 @@ static int gray_bit(int pam, int x, int j)
     }
 }
 
-void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
-                  const int *x, const unsigned int *dist, const int *ok,
-                  const int *la, int *llr, int *clipf, int *missf)
+void ms_llr_minima_reset(ms_minima_t *mn)
+{
+    memset(mn, 0, sizeof(*mn));
+}
+
+/* Leaves of one search into the minima, by position or by codeword layer */
+void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
+                   const unsigned int *dist, const int *ok, const int *la,
+                   int by_layer, ms_minima_t *mn)
 {
     int pam = ms_pam_of(mod);
     int qb = 2 * (mod + 1);
     ms_rrec_t rr;
-    int64_t min0[32];
-    int64_t min1[32];
-    int have0[32];
-    int have1[32];
-    int64_t mi;
-    int ei;
-    int sh;
     int q, k, b;
 
     ms_model_unpack_rrec(rrec, &rr);
-    mi = 2048 + ((rr.noise >> MS_NW_IMANT_LSB) & MS_NW_IMANT_MASK);
-    ei = (int)((rr.noise >> MS_NW_IEXP_LSB) & MS_NW_IEXP_MASK);
-    sh = ei + 28 - 2 * rr.exp;
-
-    memset(have0, 0, sizeof(have0));
-    memset(have1, 0, sizeof(have1));
-    for (b = 0; b < 32; b++) {
-        llr[b] = 0;
-        clipf[b] = 0;
-        missf[b] = 0;
-    }
 
     for (q = 0; q < MS_LEAVES; q++) {
         const int *xs = &x[MS_LEVELS * q];
@@ -834,7 +860,7 @@ void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
             for (k = 0; k < n; k++)
                 for (b = 0; b < qb; b++) {
                     int xv = (b & 1) ? xs[2 * k] : xs[2 * k + 1];
-                    if (gray_bit(pam, xv, b / 2)) {
+                    if (ms_gray_bit(pam, xv, b / 2)) {
                         int64_t a = ms_sext((uint32_t)la[8 * rr.perm[k] + b], 8);
                         apri += ms_sat(
                             ms_asr(a * rr.sig2 * inv_a2[mod & 3], 6),
@@ -846,40 +872,64 @@ void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
 
         for (k = 0; k < n; k++)
             for (b = 0; b < qb; b++) {
-                int i = 8 * k + b;
+                int i = 8 * (by_layer ? rr.perm[k] : k) + b;
                 int xv = (b & 1) ? xs[2 * k] : xs[2 * k + 1];
-                if (gray_bit(pam, xv, b / 2)) {
-                    if (!have1[i] || metric < min1[i])
-                        min1[i] = metric;
-                    have1[i] = 1;
+                if (ms_gray_bit(pam, xv, b / 2)) {
+                    if (!mn->have1[i] || metric < mn->min1[i])
+                        mn->min1[i] = metric;
+                    mn->have1[i] = 1;
                 } else {
-                    if (!have0[i] || metric < min0[i])
-                        min0[i] = metric;
-                    have0[i] = 1;
+                    if (!mn->have0[i] || metric < mn->min0[i])
+                        mn->min0[i] = metric;
+                    mn->have0[i] = 1;
                 }
             }
+    }
+}
+
+/* A-posteriori and extrinsic LLRs; layer[k] names the a-priori of index k */
+void ms_llr_finish(int n, int mod, int clip, const unsigned int *rrec,
+                   const int *layer, const int *la, const ms_minima_t *mn,
+                   int *llr, int *clipf, int *missf)
+{
+    int qb = 2 * (mod + 1);
+    ms_rrec_t rr;
+    int64_t mi;
+    int ei;
+    int sh;
+    int k, b;
+
+    ms_model_unpack_rrec(rrec, &rr);
+    mi = 2048 + ((rr.noise >> MS_NW_IMANT_LSB) & MS_NW_IMANT_MASK);
+    ei = (int)((rr.noise >> MS_NW_IEXP_LSB) & MS_NW_IEXP_MASK);
+    sh = ei + 28 - 2 * rr.exp;
+
+    for (b = 0; b < 32; b++) {
+        llr[b] = 0;
+        clipf[b] = 0;
+        missf[b] = 0;
     }
 
     for (k = 0; k < n; k++)
         for (b = 0; b < qb; b++) {
             int i = 8 * k + b;
             int64_t ld;
-            int64_t a = la ? ms_sext((uint32_t)la[8 * rr.perm[k] + b], 8) : 0;
+            int64_t a = la ? ms_sext((uint32_t)la[8 * layer[k] + b], 8) : 0;
             int64_t le;
             int64_t lim;
 
-            if (have0[i] && have1[i]) {
-                int64_t p = (min1[i] - min0[i]) * mi;
+            if (mn->have0[i] && mn->have1[i]) {
+                int64_t p = (mn->min1[i] - mn->min0[i]) * mi;
                 if (sh >= 0)
                     ld = ms_sat(ms_rnd(p, sh), 16);
                 else
                     ld = ms_sat(p * ((int64_t)1 << -sh), 16);
-            } else if (have0[i]) {
+            } else if (mn->have0[i]) {
                 ld = clip;
-            } else if (have1[i]) {
+            } else if (mn->have1[i]) {
                 ld = -clip;
             } else {
-                ms_model_invariant_fail("llr: bit %d of position %d has no "
+                ms_model_invariant_fail("llr: bit %d of index %d has no "
                                         "leaf", b, k);
                 ld = 0;
             }
@@ -888,8 +938,21 @@ void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
             lim = ms_sat(lim, 8);
             llr[i] = (int)lim;
             clipf[i] = lim != le;
-            missf[i] = !(have0[i] && have1[i]);
+            missf[i] = !(mn->have0[i] && mn->have1[i]);
         }
+}
+
+void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
+                  const int *x, const unsigned int *dist, const int *ok,
+                  const int *la, int *llr, int *clipf, int *missf)
+{
+    ms_minima_t mn;
+    ms_rrec_t rr;
+
+    ms_model_unpack_rrec(rrec, &rr);
+    ms_llr_minima_reset(&mn);
+    ms_llr_minima(n, mod, rrec, x, dist, ok, la, 0, &mn);
+    ms_llr_finish(n, mod, clip, rrec, rr.perm, la, &mn, llr, clipf, missf);
 }
 
 /* ==========================================================================

@@ -31,7 +31,8 @@ extern "C" {
  * clipf  : clip flag per LLR, missf: miss flag per LLR, same index
  *
  * Array sizes: h 64, rrec 16, qh 64, q2h 32, y 16, yp 8, x 512, dist 64,
- * ok 64, span 8, la 32, llr 32, clipf 32, missf 32.
+ * ok 64, span 8, la 32, llr 32, clipf 32, missf 32. ms_model_llr_permute
+ * takes rrec 64, x 2048, dist 256 and ok 256.
  * -------------------------------------------------------------------------- */
 int  ms_model_qr(int n, int m, int mod, const int *h, unsigned int noise,
                  unsigned int *rrec, int *qh);
@@ -62,22 +63,59 @@ int  ms_model_detect(int n, int m, int mod, const int *span, int clip,
 int  ms_model_leaves(int n, int mod, const int *span);
 
 /* --------------------------------------------------------------------------
+ * Layer-permutation mode
+ *
+ * ms_model_qr_root keeps layer root for the last step (root -1 gives the
+ * normal sorted QR) and returns as ms_model_qr. ms_model_search_root is one
+ * pass with the root cross on levels 2N - 1 and 2N - 2 and the spans of the
+ * lower levels. ms_model_llr_permute merges the N passes of one vector:
+ * rrec holds pass p at 16 p, x at 512 p, dist and ok at 64 p, and llr,
+ * clipf and missf are in codeword layer order. ms_model_detect_permute runs
+ * one vector whole and returns the leaves per pass, and
+ * ms_model_leaves_permute gives that count or -1 when the spans fail the
+ * descriptor checks of the mode.
+ * -------------------------------------------------------------------------- */
+int  ms_model_qr_root(int n, int m, int mod, const int *h, unsigned int noise,
+                      int root, unsigned int *rrec, int *qh);
+int  ms_model_qr_root_full(int n, int m, int mod, const int *h,
+                           unsigned int noise, int root, unsigned int *rrec,
+                           int *qh, int *q2h);
+int  ms_model_search_root(int n, int mod, const int *span,
+                          const unsigned int *rrec, const int *yp, int *x,
+                          unsigned int *dist, int *ok);
+void ms_model_llr_permute(int n, int mod, int clip, const unsigned int *rrec,
+                          const int *x, const unsigned int *dist,
+                          const int *ok, const int *la, int *llr, int *clipf,
+                          int *missf);
+int  ms_model_detect_permute(int n, int m, int mod, const int *span, int clip,
+                             const int *h, unsigned int noise, const int *y,
+                             const int *la, int *llr);
+int  ms_model_leaves_permute(int n, int mod, const int *span);
+
+/* Vectors of the mode run by ms_model_detect_permute or a job since the last
+ * reset, st[0], and their bits without a counter-hypothesis, st[1] */
+void ms_model_permute_stats(unsigned int *st);
+void ms_model_permute_reset(void);
+
+/* --------------------------------------------------------------------------
  * Invariants and the transmitted-symbol check
  *
  * ms_model_set_truth gives the transmitted odd symbols of the next vectors
  * per codeword layer n: real part at truth[2 n + 1], imaginary part at
- * truth[2 n]. While it is set, every ms_model_search also evaluates the
- * transmitted leaf. ms_model_truth_stats fills st[0..5]: vectors checked,
- * vectors whose transmitted leaf saturated the distance, vectors with a
- * saturated difference on that path, vectors with e beyond 20 bits on that
- * path, vectors whose list holds the transmitted leaf, largest transmitted
- * leaf distance seen.
+ * truth[2 n]. While it is set, every search (each pass of the layer-
+ * permutation mode included) also evaluates the transmitted leaf.
+ * ms_model_truth_stats fills st[0..5]: searches checked, searches whose
+ * transmitted leaf saturated the distance, searches with a saturated
+ * difference on that path, searches with e beyond 20 bits on that path,
+ * searches whose list holds the transmitted leaf, largest transmitted leaf
+ * distance seen. ms_model_truth_reset clears them.
  * -------------------------------------------------------------------------- */
 int  ms_model_invariant_errors(void);
 void ms_model_invariant_reset(void);
 void ms_model_set_truth(const int *truth);
 void ms_model_clear_truth(void);
 void ms_model_truth_stats(unsigned int *st);
+void ms_model_truth_reset(void);
 
 /* Saturation counts since the last reset, st[0..4]: y' levels of
  * ms_model_rot, then over every level of every slot searched: e beyond 20

@@ -111,6 +111,79 @@ import "DPI-C" function int ms_model_leaves(
 );
 
 // ----------------------------------------------------------------------------
+// Layer-permutation mode
+// ----------------------------------------------------------------------------
+import "DPI-C" function int ms_model_qr_root(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          h         [64],
+  input  int unsigned noise,
+  input  int          root,
+  output int unsigned rrec      [16],
+  output int          qh        [64]
+);
+
+import "DPI-C" function int ms_model_qr_root_full(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          h         [64],
+  input  int unsigned noise,
+  input  int          root,
+  output int unsigned rrec      [16],
+  output int          qh        [64],
+  output int          q2h       [32]
+);
+
+import "DPI-C" function int ms_model_search_root(
+  input  int          n,
+  input  int          modulation,
+  input  int          span      [  8],
+  input  int unsigned rrec      [ 16],
+  input  int          yp        [  8],
+  output int          x         [512],
+  output int unsigned distance  [ 64],
+  output int          ok        [ 64]
+);
+
+import "DPI-C" function void ms_model_llr_permute(
+  input  int          n,
+  input  int          modulation,
+  input  int          clip,
+  input  int unsigned rrec      [  64],
+  input  int          x         [2048],
+  input  int unsigned distance  [ 256],
+  input  int          ok        [ 256],
+  input  int          la        [  32],
+  output int          llr       [  32],
+  output int          clipf     [  32],
+  output int          missf     [  32]
+);
+
+import "DPI-C" function int ms_model_detect_permute(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          span      [ 8],
+  input  int          clip,
+  input  int          h         [64],
+  input  int unsigned noise,
+  input  int          y         [16],
+  input  int          la        [32],
+  output int          llr       [32]
+);
+
+import "DPI-C" function int ms_model_leaves_permute(
+  input int n,
+  input int modulation,
+  input int span[8]
+);
+
+import "DPI-C" function void ms_model_permute_stats(output int unsigned st[2]);
+import "DPI-C" function void ms_model_permute_reset();
+
+// ----------------------------------------------------------------------------
 // Invariants and the transmitted leaf
 // ----------------------------------------------------------------------------
 import "DPI-C" function int ms_model_invariant_errors();
@@ -118,6 +191,7 @@ import "DPI-C" function void ms_model_invariant_reset();
 import "DPI-C" function void ms_model_set_truth(input int truth[8]);
 import "DPI-C" function void ms_model_clear_truth();
 import "DPI-C" function void ms_model_truth_stats(output int unsigned st[6]);
+import "DPI-C" function void ms_model_truth_reset();
 import "DPI-C" function void ms_model_sat_stats(output int unsigned st[5]);
 import "DPI-C" function void ms_model_sat_reset();
 

@@ -125,4 +125,34 @@ typedef struct {
 
 void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r);
 
+/* --------------------------------------------------------------------------
+ * Search and LLR steps shared by both modes
+ * -------------------------------------------------------------------------- */
+int ms_gray_bit(int pam, int x, int j);
+
+/* Searches the 64 slots with rank[q][l]; checks the invariants */
+int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
+                    const unsigned int *rrec, const int *yp, int *x,
+                    unsigned int *dist, int *ok);
+
+/* Per-bit minima, index 8 k + b by position or by codeword layer */
+typedef struct {
+    int64_t min0[32];
+    int64_t min1[32];
+    int have0[32];
+    int have1[32];
+} ms_minima_t;
+
+void ms_llr_minima_reset(ms_minima_t *mn);
+void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
+                   const unsigned int *dist, const int *ok, const int *la,
+                   int by_layer, ms_minima_t *mn);
+void ms_llr_finish(int n, int mod, int clip, const unsigned int *rrec,
+                   const int *layer, const int *la, const ms_minima_t *mn,
+                   int *llr, int *clipf, int *missf);
+
+/* Layer-permutation checks of the model's own decompositions and LLRs */
+void ms_permute_check_records(int n, const unsigned int *rrec);
+int  ms_permute_check_missing(int n, int mod, const int *missf);
+
 #endif

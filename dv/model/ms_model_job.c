@@ -341,7 +341,7 @@ void ms_model_job_err_burst(int i, uint64_t *addr, int *resp)
 typedef struct {
     uint32_t w[16];
     int rb_start, rb_count, n, m, mod, clip;
-    int irq, fence, spill, reload, apriori, stream;
+    int irq, fence, spill, reload, apriori, stream, permute;
     int span[MS_LEVELS];
     uint64_t y_base, llr_base, h_base, noise_base, ctx_base;
     uint64_t y_pitch, llr_pitch;
@@ -363,6 +363,7 @@ static void parse_desc(desc_t *d)
     d->reload = (d->w[1] >> 27) & 1;
     d->apriori = (d->w[1] >> 28) & 1;
     d->stream = (d->w[1] >> 29) & 1;
+    d->permute = (d->w[1] >> 30) & 1;
     for (l = 0; l < MS_LEVELS; l++)
         d->span[l] = (d->w[2 + l / 4] >> (8 * (l % 4))) & 0xFF;
     d->y_base = d->w[5] | ((uint64_t)(d->w[10] & 0xFF) << 32);
@@ -396,6 +397,10 @@ static int desc_valid(const desc_t *d, int ring)
     if (!iterative && (d->spill || d->reload || d->apriori || d->stream))
         return 0;
     if ((d->apriori || d->stream) && ring != 0)
+        return 0;
+    if (d->permute && (d->spill || d->reload))
+        return 0;
+    if (d->permute && ms_model_leaves_permute(d->n, d->mod, d->span) < 0)
         return 0;
     return 1;
 }
@@ -542,16 +547,18 @@ typedef struct {
 static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                      int8_t *extr_llr, int check_dup, stats_t *st)
 {
-    unsigned int rrec[MS_SUBCARRIERS][16];
-    int qh[MS_SUBCARRIERS][64];
+    unsigned int rrec[MS_SUBCARRIERS][MS_LAYERS][16];
+    int qh[MS_SUBCARRIERS][MS_LAYERS][64];
+    int passes = d->permute ? d->n : 1;
     int nq = d->n * d->qb;
-    int sc, t, i, k, b;
+    int sc, t, i, k, b, p;
 
     /* Decompositions */
     for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
         if (d->reload) {
             for (i = 0; i < 16; i++)
-                rrec[sc][i] = rd32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i);
+                rrec[sc][0][i] =
+                    rd32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i);
         } else {
             int h[64];
             uint32_t noise = rd32(d->noise_base + 4ull * j);
@@ -562,7 +569,15 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                 h[2 * i] = ms_sext(w, 16);
                 h[2 * i + 1] = ms_sext(w >> 16, 16);
             }
-            ms_model_qr(d->n, d->m, d->mod, h, noise, rrec[sc], qh[sc]);
+            if (d->permute) {
+                for (p = 0; p < passes; p++)
+                    ms_model_qr_root(d->n, d->m, d->mod, h, noise, p,
+                                     rrec[sc][p], qh[sc][p]);
+                ms_permute_check_records(d->n, &rrec[sc][0][0]);
+            } else {
+                ms_model_qr(d->n, d->m, d->mod, h, noise, rrec[sc][0],
+                            qh[sc][0]);
+            }
         }
     }
 
@@ -571,14 +586,16 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
         for (sc = 0; sc < MS_SUBCARRIERS; sc++)
             for (i = 0; i < 16; i++)
                 wr32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i,
-                     rrec[sc][i]);
+                     rrec[sc][0][i]);
 
     /* Vectors */
     for (i = 0; i < last; i++) {
-        int yp[MS_LEVELS];
-        int x[MS_LEVELS * MS_LEAVES];
-        unsigned int dist[MS_LEAVES];
-        int ok[MS_LEAVES];
+        int yp[MS_LAYERS][MS_LEVELS];
+        int x[MS_LEVELS * MS_LEAVES * MS_LAYERS];
+        unsigned int dist[MS_LEAVES * MS_LAYERS];
+        int ok[MS_LEAVES * MS_LAYERS];
+        int identity[MS_LAYERS] = {0, 1, 2, 3};
+        const int *order;
         int la[32];
         int llr[32];
         int clipf[32];
@@ -596,8 +613,8 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
 
         if (d->reload) {
             for (k = 0; k < MS_LEVELS; k++)
-                yp[k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
-                                     32ull * i + 4 * k), 20);
+                yp[0][k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
+                                        32ull * i + 4 * k), 20);
         } else {
             int y[16];
             memset(y, 0, sizeof(y));
@@ -607,13 +624,14 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                 y[2 * k] = ms_sext(w, 16);
                 y[2 * k + 1] = ms_sext(w >> 16, 16);
             }
-            ms_model_rot(d->n, d->m, rrec[sc], qh[sc], y, yp);
+            for (p = 0; p < passes; p++)
+                ms_model_rot(d->n, d->m, rrec[sc][p], qh[sc][p], y, yp[p]);
         }
 
         if (d->spill)
             for (k = 0; k < MS_LEVELS; k++)
                 wr32(d->ctx_base + 6144ull * j + 768 + 32ull * i + 4 * k,
-                     (uint32_t)yp[k]);
+                     (uint32_t)yp[0][k]);
 
         memset(la, 0, sizeof(la));
         if (d->apriori)
@@ -621,15 +639,28 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                 for (b = 0; b < d->qb; b++)
                     la[8 * k + b] = apri_llr[nq * i + d->qb * k + b];
 
-        ms_model_search(d->n, d->mod, d->span, rrec[sc], yp, x, dist, ok);
-        ms_model_llr(d->n, d->mod, d->clip, rrec[sc], x, dist, ok, la, llr,
-                     clipf, missf);
+        if (d->permute) {
+            for (p = 0; p < passes; p++)
+                ms_model_search_root(d->n, d->mod, d->span, rrec[sc][p],
+                                     yp[p], &x[MS_LEVELS * MS_LEAVES * p],
+                                     &dist[MS_LEAVES * p], &ok[MS_LEAVES * p]);
+            ms_model_llr_permute(d->n, d->mod, d->clip, &rrec[sc][0][0], x,
+                                 dist, ok, la, llr, clipf, missf);
+            ms_permute_check_missing(d->n, d->mod, missf);
+            order = identity;
+        } else {
+            ms_model_search(d->n, d->mod, d->span, rrec[sc][0], yp[0], x,
+                            dist, ok);
+            ms_model_llr(d->n, d->mod, d->clip, rrec[sc][0], x, dist, ok, la,
+                         llr, clipf, missf);
+            ms_model_unpack_rrec(rrec[sc][0], &rr);
+            order = rr.perm;
+        }
 
         /* Out in codeword order */
-        ms_model_unpack_rrec(rrec[sc], &rr);
         memset(seen, 0, sizeof(seen));
         for (k = 0; k < d->n; k++) {
-            int layer = rr.perm[k];
+            int layer = order[k];
             if (layer >= d->n || seen[layer]) {
                 ms_model_invariant_fail("job: tile %d vector %d has a bad "
                                         "permutation", j, i);

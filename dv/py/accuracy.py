@@ -15,8 +15,10 @@ import ms_model as mm
 # Operating points
 # -----------------------------------------------------------------------------
 CASES = [
-    dict(name="4x4 16-QAM", n=4, m=4, mod=1, span=[1, 1, 2, 2, 2, 2, 2, 2]),
-    dict(name="2x2 256-QAM", n=2, m=2, mod=3, span=[1, 1, 8, 8, 1, 1, 1, 1]),
+    dict(name="4x4 16-QAM", n=4, m=4, mod=1, span=[1, 1, 2, 2, 2, 2, 2, 2],
+         permute_span=[3, 2, 2, 1, 1, 1, 1, 1]),
+    dict(name="2x2 256-QAM", n=2, m=2, mod=3, span=[1, 1, 8, 8, 1, 1, 1, 1],
+         permute_span=[3, 1, 1, 1, 1, 1, 1, 1]),
 ]
 GAIN = 2048.0
 CLIP = 127
@@ -93,7 +95,8 @@ def flat_y(y_int):
     return out
 
 
-def model_ber(case, data, snr_db):
+def model_ber(case, data, snr_db, permute=False, llr_out=None):
+    """BER of the fixed-point model; llr_out receives V by N Q LLRs."""
     n, m, mod = case["n"], case["m"], case["mod"]
     q = fr.BITS[mod]
     y, sigma = received(case, data, snr_db)
@@ -105,24 +108,42 @@ def model_ber(case, data, snr_db):
                   np.sum(np.abs(y.imag * GAIN) > 32767))
     mm.lib.ms_model_invariant_reset()
     mm.sat_reset()
+    mm.permute_reset()
+    mm.truth_reset()
     errors = 0
     truth = np.zeros(8, dtype=np.int64)
-    start_stats = mm.truth_stats()
     for v in range(len(y)):
         for k in range(n):
             truth[2 * k + 1] = int(data["x"][v, k].real)
             truth[2 * k] = int(data["x"][v, k].imag)
         mm.set_truth(truth)
-        llr = mm.detect(n, m, mod, case["span"], CLIP, flat_h(h_int[v]), noise,
-                        flat_y(y_int[v]))
-        hard = np.array([1 if llr[8 * k + b] < 0 else 0
-                         for k in range(n) for b in range(q)], dtype=np.int8)
+        if permute:
+            llr = mm.detect_permute(n, m, mod, case["permute_span"], CLIP,
+                                    flat_h(h_int[v]), noise, flat_y(y_int[v]))
+        else:
+            llr = mm.detect(n, m, mod, case["span"], CLIP, flat_h(h_int[v]),
+                            noise, flat_y(y_int[v]))
+        row = np.array([llr[8 * k + b] for k in range(n) for b in range(q)])
+        if llr_out is not None:
+            llr_out[v] = row
+        hard = (row < 0).astype(np.int8)
         errors += int(np.sum(hard != data["bits"][v]))
     mm.clear_truth()
-    stats = [a - b for a, b in zip(mm.truth_stats(), start_stats)]
-    stats[5] = mm.truth_stats()[5]
-    stats += mm.sat_stats()
+    stats = mm.truth_stats() + mm.sat_stats()
     return (errors / data["bits"].size, stats, mm.invariant_errors(), clipped)
+
+
+def llr_gap(case, data, snr_db, llr_model):
+    """Mean abs difference to the float exhaustive max-log, in LLR units.
+
+    The model's LLRs are in units of 1/4 and the float LLRs are limited to
+    the same clip level, so both saturate at CLIP / 4.
+    """
+    y, sigma = received(case, data, snr_db)
+    ref = fr.ml_maxlog_llr(data["h"], y, case["mod"], sigma * sigma)
+    ref = np.clip(ref, -CLIP / 4.0, CLIP / 4.0)
+    diff = np.abs(llr_model / 4.0 - ref)
+    return float(diff.mean()), float(np.percentile(diff, 99.0))
 
 
 # =============================================================================
@@ -210,14 +231,35 @@ def main():
             log("%s: %d vectors, %d ML candidates each"
                 % (case["name"], args.vectors, len(cand[0])))
             snr, b_ml = find_snr(case, data, cand)
-            b_fx, st, inv, clipped = model_ber(case, data, snr)
+            nq = case["n"] * fr.BITS[case["mod"]]
+            llr_fx = np.zeros((args.vectors, nq))
+            b_fx, st, inv, clipped = model_ber(case, data, snr, llr_out=llr_fx)
             ratio = b_fx / b_ml if b_ml > 0 else np.inf
             ok = ratio <= BER_RATIO and st[1] == 0 and inv == 0
             failed |= not ok
             leaves = int(np.prod(case["span"][:2 * case["n"]]))
+            gap = llr_gap(case, data, snr, llr_fx)
             rows.append((case["name"], snr, b_ml, b_fx, ratio, leaves,
-                         case["span"][:2 * case["n"]], st, inv, clipped, ok))
-            log("  done in %.0f s" % (time.time() - t0))
+                         case["span"][:2 * case["n"]], st, inv, clipped, ok,
+                         gap, None))
+            log("  normal mode done in %.0f s" % (time.time() - t0))
+
+            # Layer-permutation mode on the same vectors and SNR
+            t0 = time.time()
+            span = case["permute_span"]
+            leaves = mm.leaves_permute(case["n"], case["mod"], span)
+            b_fx, st, inv, clipped = model_ber(case, data, snr, permute=True,
+                                               llr_out=llr_fx)
+            pst = mm.permute_stats() + [args.vectors * nq]
+            ratio = b_fx / b_ml if b_ml > 0 else np.inf
+            gap = llr_gap(case, data, snr, llr_fx)
+            ok = (leaves > 0 and ratio <= BER_RATIO and st[1] == 0
+                  and inv == 0 and pst[0] == args.vectors and pst[1] == 0)
+            failed |= not ok
+            rows.append((case["name"] + " P", snr, b_ml, b_fx, ratio, leaves,
+                         span[:2 * case["n"]], st, inv, clipped, ok, gap,
+                         pst))
+            log("  permutation mode done in %.0f s" % (time.time() - t0))
 
     if not args.skip_recon:
         t0 = time.time()
@@ -232,30 +274,41 @@ def main():
     # -------------------------------------------------------------------------
     log("")
     if rows:
-        log("%-12s %9s %9s %9s %7s %6s  %-26s %s"
+        log("P: layer-permutation mode, leaves per pass")
+        log("%-14s %9s %9s %9s %7s %6s  %-26s %s"
             % ("case", "SNR dB", "ML BER", "model", "ratio", "leaves", "span "
                "(level 0 first)", "result"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
-             ok) in rows:
-            log("%-12s %9.3f %9.5f %9.5f %7.3f %6d  %-26s %s"
+             ok, gap, pst) in rows:
+            log("%-14s %9.3f %9.5f %9.5f %7.3f %6d  %-26s %s"
                 % (name, snr, b_ml, b_fx, ratio, leaves, span,
                    "pass" if ok else "FAIL"))
         log("")
-        log("transmitted leaf")
-        log("%-12s %10s %10s %10s %10s %10s %10s"
-            % ("case", "vectors", "dist sat", "diff sat", "e > 20 b",
+        log("LLRs against the float exhaustive max-log, in LLR units (natural "
+            "log), both limited to %.2f" % (CLIP / 4.0))
+        log("%-14s %10s %10s %12s" % ("case", "mean abs", "99th pct",
+                                      "no counter"))
+        for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
+             ok, gap, pst) in rows:
+            log("%-14s %10.3f %10.3f %12s"
+                % (name, gap[0], gap[1], "-" if pst is None else
+                   "%d of %d" % (pst[1], pst[2])))
+        log("")
+        log("transmitted leaf, per search (N per vector in the P cases)")
+        log("%-14s %10s %10s %10s %10s %10s %10s"
+            % ("case", "searches", "dist sat", "diff sat", "e > 20 b",
                "in list", "max dist"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
-             ok) in rows:
-            log("%-12s %10d %10d %10d %10d %10d %10d"
+             ok, gap, pst) in rows:
+            log("%-14s %10d %10d %10d %10d %10d %10d"
                 % (name, st[0], st[1], st[2], st[3], st[4], st[5]))
         log("")
         log("saturation over all slots and levels")
-        log("%-12s %10s %10s %10s %10s %10s"
+        log("%-14s %10s %10s %10s %10s %10s"
             % ("case", "y' levels", "e", "eps", "diff", "dist"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
-             ok) in rows:
-            log("%-12s %10d %10d %10d %10d %10d"
+             ok, gap, pst) in rows:
+            log("%-14s %10d %10d %10d %10d %10d"
                 % (name, st[6], st[7], st[8], st[9], st[10]))
             if inv or clipped:
                 log("  %d invariant errors, %d input samples clipped"

@@ -110,6 +110,34 @@ def ml_detect(h, y, mod, batch=256, xs=None, bits=None):
     return out
 
 
+def ml_maxlog_llr(h, y, mod, sigma2, batch=128):
+    """Exhaustive max-log LLRs in natural-log units, positive favouring 0.
+
+    h: V by M by N complex, y: V by M, sigma2 the complex noise variance.
+    The candidate distances are reshaped to one axis per layer, so the
+    minimum for one layer's point is a reduction over the other axes.
+    """
+    v, m, n = h.shape
+    xs, _ = candidates(n, mod)
+    points, labels = constellation(mod)
+    count = len(points)
+    q = BITS[mod]
+    feats = ml_features(xs / np.sqrt(NORM[mod]))
+    weights = ml_weights(h, y)
+    out = np.zeros((v, n * q))
+    for start in range(0, v, batch):
+        w = weights[start:start + batch]
+        d = (feats @ w.T).reshape((count,) * n + (len(w),))
+        for k in range(n):
+            axes = tuple(a for a in range(n) if a != k)
+            per_point = d.min(axis=axes) if axes else d
+            for b in range(q):
+                m0 = per_point[labels[:, b] == 0].min(axis=0)
+                m1 = per_point[labels[:, b] == 1].min(axis=0)
+                out[start:start + batch, k * q + b] = (m1 - m0) / sigma2
+    return out
+
+
 def ml_detect_direct(h, y, mod):
     """Hard ML bits by the plain distance, for checking ml_detect."""
     xs, bits = candidates(h.shape[2], mod)
@@ -196,9 +224,8 @@ def noise_word(sigma_raw):
     sigma_field = max(1, min(0xFFFF, sigma_field))
     sigma_q = sigma_field / 16.0
     inv = 1.0 / (sigma_q * sigma_q)
-    v = inv * 256.0
-    top = int(np.floor(np.log2(v)))
-    ef = 3 - top
+    # (2048 + mf) 2^-(ef + 8) lies in [2^(3 - ef), 2^(4 - ef))
+    ef = 3 - int(np.floor(np.log2(inv)))
     mant = int(round(inv * 2.0 ** (ef + 8)))
     if mant >= 4096:
         ef -= 1

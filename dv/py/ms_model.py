@@ -9,8 +9,8 @@ import numpy as np
 
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 SOURCES = [os.path.join(ROOT, "dv", "model", name)
-           for name in ("ms_model.c", "ms_model_job.c", "ms_model.h",
-                        "ms_model_int.h")]
+           for name in ("ms_model.c", "ms_model_job.c", "ms_model_permute.c",
+                        "ms_model.h", "ms_model_int.h")]
 LIBRARY = os.environ.get(
     "MS_MODEL_LIB", os.path.join(ROOT, "build", "model", "libms_model.so"))
 
@@ -58,11 +58,25 @@ _SIGNATURES = {
     "ms_model_leaves": (ctypes.c_int, [ctypes.c_int] * 2 + [_int_p]),
     "ms_model_detect": (ctypes.c_int, [ctypes.c_int] * 3 + [
         _int_p, ctypes.c_int, _int_p, ctypes.c_uint, _int_p, _int_p, _int_p]),
+    "ms_model_qr_root": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_uint, ctypes.c_int, _uint_p, _int_p]),
+    "ms_model_qr_root_full": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_uint, ctypes.c_int, _uint_p, _int_p, _int_p]),
+    "ms_model_search_root": (ctypes.c_int, [ctypes.c_int] * 2 + [
+        _int_p, _uint_p, _int_p, _int_p, _uint_p, _int_p]),
+    "ms_model_llr_permute": (None, [ctypes.c_int] * 3 + [
+        _uint_p, _int_p, _uint_p, _int_p, _int_p, _int_p, _int_p, _int_p]),
+    "ms_model_detect_permute": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_int, _int_p, ctypes.c_uint, _int_p, _int_p, _int_p]),
+    "ms_model_leaves_permute": (ctypes.c_int, [ctypes.c_int] * 2 + [_int_p]),
+    "ms_model_permute_stats": (None, [_uint_p]),
+    "ms_model_permute_reset": (None, []),
     "ms_model_invariant_errors": (ctypes.c_int, []),
     "ms_model_invariant_reset": (None, []),
     "ms_model_set_truth": (None, [_int_p]),
     "ms_model_clear_truth": (None, []),
     "ms_model_truth_stats": (None, [_uint_p]),
+    "ms_model_truth_reset": (None, []),
     "ms_model_sat_stats": (None, [_uint_p]),
     "ms_model_sat_reset": (None, []),
     "ms_model_mem_reset": (None, []),
@@ -112,8 +126,11 @@ def _uints(values, size):
 # -----------------------------------------------------------------------------
 # Stage functions
 # -----------------------------------------------------------------------------
-def qr(n, m, mod, h, noise, full=False):
-    """h: complex integer M by N array. Returns (s, rrec, qh, q2h)."""
+def qr(n, m, mod, h, noise, full=False, root=None):
+    """h: complex integer M by N array. Returns (s, rrec, qh, q2h).
+
+    root names the layer kept for the last step (layer-permutation mode).
+    """
     h = np.asarray(h)
     flat = np.zeros(64, dtype=np.int64)
     for i in range(m):
@@ -124,7 +141,10 @@ def qr(n, m, mod, h, noise, full=False):
     rrec = (ctypes.c_uint * 16)()
     qh = (ctypes.c_int * 64)()
     q2h = (ctypes.c_int * 32)()
-    if full:
+    if root is not None:
+        s = _lib.ms_model_qr_root_full(n, m, mod, hc, noise & 0xFFFFFFFF,
+                                       root, rrec, qh, q2h)
+    elif full:
         _lib.ms_model_qr_full(n, m, mod, hc, noise & 0xFFFFFFFF, rrec, qh, q2h)
         s = unpack_rrec(list(rrec))["exp"]
     else:
@@ -217,6 +237,69 @@ def leaves(n, mod, span):
     return _lib.ms_model_leaves(n, mod, _ints(span, 8))
 
 
+# -----------------------------------------------------------------------------
+# Layer-permutation mode
+# -----------------------------------------------------------------------------
+def search_root(n, mod, span, rrec, yp):
+    x = (ctypes.c_int * 512)()
+    dist = (ctypes.c_uint * 64)()
+    ok = (ctypes.c_int * 64)()
+    count = _lib.ms_model_search_root(n, mod, _ints(span, 8), _uints(rrec, 16),
+                                      _ints(yp, 8), x, dist, ok)
+    return (count, np.array(x[:], dtype=np.int64).reshape(64, 8),
+            np.array(dist[:], dtype=np.int64), np.array(ok[:], dtype=bool))
+
+
+def llr_permute(n, mod, clip, rrecs, xs, dists, oks, la=None):
+    """Merged LLRs of the n passes, given as lists; layer order out."""
+    rr = np.zeros(64, dtype=np.int64)
+    xa = np.zeros(2048, dtype=np.int64)
+    da = np.zeros(256, dtype=np.int64)
+    oa = np.zeros(256, dtype=np.int64)
+    for p in range(n):
+        rr[16 * p:16 * p + 16] = rrecs[p]
+        xa[512 * p:512 * p + 512] = np.asarray(xs[p]).ravel()
+        da[64 * p:64 * p + 64] = dists[p]
+        oa[64 * p:64 * p + 64] = np.asarray(oks[p], dtype=int)
+    out = (ctypes.c_int * 32)()
+    clipf = (ctypes.c_int * 32)()
+    missf = (ctypes.c_int * 32)()
+    la_c = _ints(np.zeros(32) if la is None else la, 32)
+    _lib.ms_model_llr_permute(n, mod, clip, _uints(rr, 64), _ints(xa, 2048),
+                              _uints(da, 256), _ints(oa, 256), la_c, out,
+                              clipf, missf)
+    return (np.array(out[:], dtype=np.int64), np.array(clipf[:], dtype=bool),
+            np.array(missf[:], dtype=bool))
+
+
+def detect_permute(n, m, mod, span, clip, h, noise, y, la=None):
+    """One PERMUTE vector, flat layouts as detect; LLRs in layer order."""
+    h = np.pad(np.asarray(h, dtype=np.int32).ravel(), (0, 64))[:64].copy()
+    y = np.pad(np.asarray(y, dtype=np.int32).ravel(), (0, 16))[:16].copy()
+    la = np.zeros(32, np.int32) if la is None else np.ascontiguousarray(
+        la, dtype=np.int32)
+    out = np.zeros(32, dtype=np.int32)
+    ptr = lambda a: a.ctypes.data_as(_int_p)
+    _lib.ms_model_detect_permute(
+        n, m, mod, ptr(np.ascontiguousarray(span, np.int32)), clip, ptr(h),
+        noise & 0xFFFFFFFF, ptr(y), ptr(la), ptr(out))
+    return out
+
+
+def leaves_permute(n, mod, span):
+    return _lib.ms_model_leaves_permute(n, mod, _ints(span, 8))
+
+
+def permute_stats():
+    st = (ctypes.c_uint * 2)()
+    _lib.ms_model_permute_stats(st)
+    return list(st)
+
+
+def permute_reset():
+    _lib.ms_model_permute_reset()
+
+
 def set_truth(truth):
     _lib.ms_model_set_truth(_ints(truth, 8))
 
@@ -229,6 +312,10 @@ def truth_stats():
     st = (ctypes.c_uint * 6)()
     _lib.ms_model_truth_stats(st)
     return list(st)
+
+
+def truth_reset():
+    _lib.ms_model_truth_reset()
 
 
 def sat_stats():

@@ -665,6 +665,504 @@ def test_job():
 
 
 # =============================================================================
+# Layer-permutation mode
+# =============================================================================
+def forced_order(ext, root):
+    """Column order of the rule, in float: smallest projected norm first
+    among the columns other than root, root last. Returns the order and the
+    projected norms seen at each step."""
+    n = ext.shape[1]
+    order = []
+    seen = []
+    for k in range(n):
+        if order:
+            qb, _ = np.linalg.qr(ext[:, order])
+            proj = ext - qb @ (qb.conj().T @ ext)
+        else:
+            proj = ext
+        norms = (np.abs(proj) ** 2).sum(axis=0)
+        rest = [j for j in range(n) if j not in order and
+                (j != root or k == n - 1)]
+        order.append(min(rest, key=lambda j: norms[j]))
+        seen.append((norms, rest))
+    return order, seen
+
+
+def test_permute_qr():
+    rng = np.random.default_rng(31)
+    worst_db = -np.inf
+    decompositions = 0
+    same_as_normal = 0
+    mm.lib.ms_model_invariant_reset()
+    for trial in range(250):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        level = 2.0 ** rng.uniform(4, 14)
+        h = fr.rayleigh(rng, 1, m, n)[0] * level
+        if trial % 40 == 9:
+            h[:, int(rng.integers(0, n))] = 0
+        h_int = fr.to_int16(h)
+        noise = fr.noise_word(level * 10 ** (-rng.uniform(0, 30) / 20))
+        ext, s_ref, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod,
+                                          mm.SCALE)
+        s0, rrec0, qh0, _ = mm.qr(n, m, mod, h_int, noise, full=True)
+        s1, rrec1, _, _ = mm.qr(n, m, mod, h_int, noise, root=-1)
+        check(s1 == s0 and rrec1 == rrec0, "qr root -1 is the normal QR")
+        normal_perm = mm.unpack_rrec(rrec0)["perm"][:n]
+        for rho in range(n):
+            s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, root=rho)
+            rec = mm.unpack_rrec(rrec)
+            perm = rec["perm"][:n]
+            check(sorted(perm) == list(range(n)) and perm[-1] == rho,
+                  "forced root %d: perm %s" % (rho, perm))
+            if sorted(perm) != list(range(n)):
+                continue
+            check(s == s_ref and rec["exp"] == s_ref
+                  and rec["sig2"] == mm.unpack_rrec(rrec0)["sig2"]
+                  and rec["noise"] == noise,
+                  "forced root shares EXP, SIG2 and NOISE")
+
+            # Order of the rule, near ties in the float norms accepted
+            order, seen = forced_order(ext, rho)
+            if order != perm:
+                ok = True
+                prev = []
+                for k in range(n):
+                    if prev:
+                        qb, _ = np.linalg.qr(ext[:, prev])
+                        proj = ext - qb @ (qb.conj().T @ ext)
+                    else:
+                        proj = ext
+                    norms = (np.abs(proj) ** 2).sum(axis=0)
+                    rest = [j for j in range(n) if j not in prev and
+                            (j != rho or k == n - 1)]
+                    if perm[k] not in rest or (
+                            norms[perm[k]] > min(norms[j] for j in rest)
+                            * 1.01 + 64):
+                        ok = False
+                    prev.append(perm[k])
+                check(ok, "forced order %s, float rule %s" % (perm, order))
+
+            # Q R against H_ext with the columns in that order
+            q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
+            target = ext[:, perm]
+            rebuilt = q_h.conj().T @ rec["r"][:n, :n]
+            err = np.linalg.norm(rebuilt - target) / np.linalg.norm(ext)
+            err_db = 20 * np.log10(max(err, 1e-300))
+            worst_db = max(worst_db, err_db)
+            check(err_db < -45.0, "forced root reconstruction %.1f dB"
+                  % err_db)
+            _, r_np = np.linalg.qr(target)
+            d_np = np.abs(np.diag(r_np))
+            dev = np.abs(np.real(np.diag(rec["r"][:n, :n])) - d_np)
+            check(np.all(dev <= 3.0 + 2e-4 * d_np),
+                  "forced root |diag R| against numpy.linalg.qr")
+
+            # A root that the sorted order already puts last changes nothing
+            if normal_perm[-1] == rho and order == forced_order(ext, -1)[0]:
+                same_as_normal += 1
+                check(rrec == rrec0 and np.array_equal(qh, qh0),
+                      "root %d already last: decomposition unchanged" % rho)
+            decompositions += 1
+    check(same_as_normal > 50, "decompositions equal to the normal one: %d"
+          % same_as_normal)
+    check(mm.invariant_errors() == 0, "forced root invariants")
+    print("permute qr: %d decompositions, worst reconstruction %.1f dB"
+          % (decompositions, worst_db))
+
+
+def permute_span(rng, n, mod):
+    """Random lower spans within the leaf limit of the root cross."""
+    pam = fr.PAM[mod]
+    span = [1] * 8
+    budget = 64 // (pam + 1)
+    for l in rng.permutation(max(0, 2 * n - 2)):
+        span[l] = int(rng.integers(1, min(pam, budget) + 1))
+        budget //= span[l]
+    return span
+
+
+def rnd_shift(v, sh):
+    return v if sh <= 0 else (v + (1 << (sh - 1))) >> sh
+
+
+def ref_search_root(n, mod, span, rec, yp):
+    """Slot symbols of the root cross from the contract, in Python."""
+    pam = fr.PAM[mod]
+    r = rec["r"]
+    orders = {}
+    ranks = np.zeros((64, 8), dtype=int)
+    weight = [1] * 8
+    for l in range(2 * n - 4, -1, -1):
+        weight[l] = weight[l + 1] * span[l + 1]
+    for q in range(64):
+        root, u = q % (pam + 1), q // (pam + 1)
+        ranks[q, 2 * n - 1] = root if 1 <= root <= pam // 2 else 0
+        ranks[q, 2 * n - 2] = root - pam // 2 if root > pam // 2 else 0
+        for l in range(2 * n - 3, -1, -1):
+            ranks[q, l] = (u // weight[l]) % span[l]
+    x = np.zeros((64, 8), dtype=int)
+    for q in range(64):
+        for l in range(2 * n - 1, -1, -1):
+            k = l // 2
+            e = int(yp[l])
+            for j in range(k + 1, n):
+                a, b = int(r[k, j].real), int(r[k, j].imag)
+                if l & 1:
+                    e -= a * x[q, 2 * j + 1] - b * x[q, 2 * j]
+                else:
+                    e -= b * x[q, 2 * j + 1] + a * x[q, 2 * j]
+            e = max(-(1 << 19), min((1 << 19) - 1, e))
+            eps = rnd_shift(e * rec["recip"][k], 21 - rec["lz"][k])
+            eps = max(-32768, min(32767, eps))
+            if eps not in orders:
+                orders[eps] = brute_order(pam, eps)
+            x[q, l] = orders[eps][ranks[q, l]]
+    return x
+
+
+def test_root_cross():
+    rng = np.random.default_rng(41)
+    passes = 0
+    mm.lib.ms_model_invariant_reset()
+    for mod in range(4):
+        pam = fr.PAM[mod]
+        for trial in range(50):
+            n = 1 + trial % 4
+            m = int(rng.integers(n, 9))
+            span = permute_span(rng, n, mod)
+            count = (pam + 1) * int(np.prod(span[:max(0, 2 * n - 2)]))
+            check(mm.leaves_permute(n, mod, span) == count,
+                  "root cross leaf count")
+            h = fr.to_int16(fr.rayleigh(rng, 1, m, n)[0] *
+                            2.0 ** rng.uniform(6, 14))
+            noise = fr.noise_word(2.0 ** rng.uniform(2, 10))
+            # y' from small to far beyond the constellation edge
+            y = fr.to_int16((rng.standard_normal(m) + 1j *
+                             rng.standard_normal(m)) *
+                            2.0 ** rng.uniform(4, 15.5))
+            for rho in range(n):
+                _, rrec, qh, _ = mm.qr(n, m, mod, h, noise, root=rho)
+                rec = mm.unpack_rrec(rrec)
+                yp = mm.rot(n, m, rrec, qh, y)
+                leaves, x, dist, ok = mm.search_root(n, mod, span, rrec, yp)
+                check(leaves == count and ok.sum() == count
+                      and ok[:count].all(), "root cross valid slots")
+                want = ref_search_root(n, mod, span, rec, yp)
+                check(np.array_equal(x[:, :2 * n], want[:, :2 * n])
+                      and not x[:, 2 * n:].any(),
+                      "root cross slots against the contract (mod %d n %d)"
+                      % (mod, n))
+                table = AXIS_BITS[mod]
+                for level in (2 * n - 1, 2 * n - 2):
+                    axis = np.array([table[int(v)] for v in x[ok, level]])
+                    both = np.all(axis.min(axis=0) == 0) and \
+                        np.all(axis.max(axis=0) == 1)
+                    check(both, "root level %d bits take both values "
+                          "(mod %d, y' %s)" % (level, mod, yp[level]))
+                passes += 1
+    check(mm.invariant_errors() == 0, "root cross invariants: %d"
+          % mm.invariant_errors())
+    print("root cross: %d passes, every root bit with both values" % passes)
+
+
+def real_r(rec, n):
+    r = rec["r"]
+    rt = np.zeros((2 * n, 2 * n))
+    for k in range(n):
+        rt[2 * k + 1, 2 * k + 1] = rt[2 * k, 2 * k] = r[k, k].real
+        for j in range(k + 1, n):
+            rt[2 * k + 1, 2 * j + 1] = r[k, j].real
+            rt[2 * k + 1, 2 * j] = -r[k, j].imag
+            rt[2 * k, 2 * j + 1] = r[k, j].imag
+            rt[2 * k, 2 * j] = r[k, j].real
+    return rt
+
+
+DIST_MAX = (1 << 20) - 1
+
+
+def test_permute_llr():
+    rng = np.random.default_rng(43)
+    worst = 0.0
+    vectors = 0
+    mm.lib.ms_model_invariant_reset()
+    for trial in range(500):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        q = fr.BITS[mod]
+        span = permute_span(rng, n, mod)
+        snr_db = rng.uniform(0, 35)
+        g = 2048.0
+        h = fr.rayleigh(rng, 1, m, n)[0]
+        pts, _ = fr.constellation(mod)
+        sym = pts[rng.integers(0, len(pts), n)]
+        sigma = 10 ** (-snr_db / 20)
+        y = h @ (sym / np.sqrt(fr.NORM[mod])) + sigma * (
+            rng.standard_normal(m) + 1j * rng.standard_normal(m)) / np.sqrt(2)
+        h_int = fr.to_int16(h * g)
+        y_int = fr.to_int16(y * g)
+        noise = fr.noise_word(sigma * g)
+        la = np.zeros(32, dtype=np.int64)
+        if trial % 2:
+            la[:] = rng.integers(-128, 128, 32)
+        clip = int(rng.integers(1, 128))
+
+        rrecs, xs, dists, oks = [], [], [], []
+        metrics, labels = [], []
+        for rho in range(n):
+            s, rrec, qh, _ = mm.qr(n, m, mod, h_int, noise, root=rho)
+            rec = mm.unpack_rrec(rrec)
+            yp = mm.rot(n, m, rrec, qh, y_int)
+            _, x, dist, ok = mm.search_root(n, mod, span, rrec, yp)
+            rrecs.append(rrec)
+            xs.append(x)
+            dists.append(dist)
+            oks.append(ok)
+
+            # Float distances with the format's limits (16-bit difference,
+            # 20-bit distance), bits by codeword layer, valid leaves only
+            rt = real_r(rec, n)
+            xv = x[ok, :2 * n]
+            resid = np.array(yp[:2 * n], dtype=float)[None, :] - xv @ rt.T
+            resid = np.clip(resid, -32768, 32767)
+            fdist = np.zeros(len(xv))
+            for lvl in range(2 * n - 1, -1, -1):
+                fdist = np.minimum(fdist + np.minimum(
+                    resid[:, lvl] ** 2 / 1024.0, DIST_MAX), DIST_MAX)
+            bias = np.minimum(rec["sig2"] * (xv ** 2).sum(axis=1) / 16.0,
+                              DIST_MAX)
+            bits = np.zeros((len(xv), n * q), dtype=int)
+            for i in range(len(xv)):
+                for k in range(n):
+                    layer = rec["perm"][k]
+                    bits[i, layer * q:(layer + 1) * q] = gray_bits(
+                        mod, xv[i, 2 * k + 1], xv[i, 2 * k])
+            la_l = np.array([la[8 * (c // q) + c % q] for c in range(n * q)],
+                            dtype=float)
+            # A-priori terms and the metric limited to 21 bits
+            term = np.clip(la_l * rec["sig2"] * fr.NORM[mod] / 64.0,
+                           -(1 << 20), (1 << 20) - 1)
+            apri = (bits * term[None, :]).sum(axis=1)
+            metrics.append(np.clip(fdist - bias + apri, -(1 << 20),
+                                   (1 << 20) - 1))
+            labels.append(bits)
+
+        llr, clipf, missf = mm.llr_permute(n, mod, clip, rrecs, xs, dists,
+                                           oks, la)
+        whole = mm.detect_permute(n, m, mod, span, clip,
+                                  np.array([[int(v.real), int(v.imag)]
+                                            for v in h_int.ravel()]),
+                                  noise, np.array([[int(v.real), int(v.imag)]
+                                                   for v in y_int]), la)
+        check(np.array_equal(whole, llr), "detect_permute equals the stages")
+        check(not missf.any(), "no bit without a counter-hypothesis")
+
+        metric = np.concatenate(metrics)
+        bits = np.vstack(labels)
+        fl, p0, p1 = fr.maxlog(metric, bits)
+        check(np.all(p0 & p1), "union of the passes holds both values")
+        last = mm.unpack_rrec(rrecs[-1])
+        mi = 2048 + ((last["noise"] >> 16) & 0x7FF)
+        ei = (last["noise"] >> 27) & 0x1F
+        scale = mi * 2.0 ** (2 * last["exp"] - 28 - ei)
+        ld = np.clip(fl * scale, -32768, 32767)
+        la_l = np.array([la[8 * (c // q) + c % q] for c in range(n * q)],
+                        dtype=float)
+        want = np.clip(ld - la_l, -clip, clip)
+        got = np.array([llr[8 * (c // q) + c % q] for c in range(n * q)])
+        tol = 1.0 + 2.0 * scale * (2 * n + 1 + (n * q if trial % 2 else 0))
+        dev = np.abs(got - want)
+        worst = max(worst, float((dev / tol).max()))
+        check(np.all(dev <= tol), "merged LLRs vs float max-log over the "
+              "union: %s vs %s (trial %d)" % (got, np.round(want, 2), trial))
+        vectors += 1
+    check(vectors == 500, "merged LLR vectors compared: %d" % vectors)
+    check(mm.invariant_errors() == 0, "merged LLR invariants: %d"
+          % mm.invariant_errors())
+    print("permute llr: %d vectors, worst error %.2f of tolerance"
+          % (vectors, worst))
+
+
+def test_permute_missing():
+    rng = np.random.default_rng(47)
+    mm.lib.ms_model_invariant_reset()
+    mm.permute_reset()
+    count = 0
+    for trial in range(3000):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        span = permute_span(rng, n, mod)
+        h = fr.to_int16(fr.rayleigh(rng, 1, m, n)[0] *
+                        2.0 ** rng.uniform(0, 14.5))
+        if trial % 10 == 3:
+            h[:, int(rng.integers(0, n))] = 0
+        y = fr.to_int16((rng.standard_normal(m) + 1j * rng.standard_normal(m))
+                        * 2.0 ** rng.uniform(0, 15.5))
+        noise = fr.noise_word(2.0 ** rng.uniform(-2, 12))
+        hf = np.zeros(64, dtype=np.int32)
+        hf[0:2 * m * n:2] = h.real.ravel()
+        hf[1:2 * m * n:2] = h.imag.ravel()
+        yf = np.zeros(16, dtype=np.int32)
+        yf[0:2 * m:2] = y.real
+        yf[1:2 * m:2] = y.imag
+        mm.detect_permute(n, m, mod, span, 127, hf, noise, yf)
+        count += 1
+    st = mm.permute_stats()
+    check(st[0] == count and st[1] == 0,
+          "MISSING over %d random vectors: %s" % (count, st))
+    check(mm.invariant_errors() == 0, "missing-test invariants")
+    print("permute missing: %d vectors, %d bits without a counter-hypothesis"
+          % (st[0], st[1]))
+
+
+def test_permute_job():
+    rng = np.random.default_rng(53)
+    mm.mem_reset()
+    mm.set_build(False)
+    mm.lib.ms_model_invariant_reset()
+    n, m, mod, rbs = 3, 4, 1, 2
+    q = fr.BITS[mod]
+    span = [2, 2, 3, 1, 1, 1, 0, 0]
+    base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs, 12.0)
+    llr_pitch = 12 * rbs * n * q + 4
+    fields = dict(rb_start=3, rb_count=rbs, n=n, m=m, mod=mod, clip=40,
+                  span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                  noise=base["noise"], y_pitch=y_pitch, llr_pitch=llr_pitch,
+                  ctx=base["ctx"])
+    write_words(0x2000, desc_words(flags=1 << 6, **fields))
+    check(mm.run_job(1, 2, 5, 0x2000, 0x3000) == 0, "permute job status")
+    rec = mm.job_record()
+
+    def expected(la_of=None):
+        out = {}
+        clipped = 0
+        missing = 0
+        for j in range(rbs):
+            for sc in range(12):
+                f = 12 * j + sc
+                dec = [mm.qr(n, m, mod, chans[f], noises[j], root=rho)
+                       for rho in range(n)]
+                for t in range(14):
+                    rr, xs, ds, oks = [], [], [], []
+                    for _, rrec, qh, _ in dec:
+                        yp = mm.rot(n, m, rrec, qh, ys[(t, f)])
+                        _, x, dist, ok = mm.search_root(n, mod, span, rrec,
+                                                        yp)
+                        rr.append(rrec)
+                        xs.append(x)
+                        ds.append(dist)
+                        oks.append(ok)
+                    la = None if la_of is None else la_of(j, t, sc)
+                    llr, clipf, missf = mm.llr_permute(n, mod, 40, rr, xs,
+                                                       ds, oks, la)
+                    clipped += int(clipf.sum())
+                    missing += int(missf.sum())
+                    out[(j, t, sc)] = [llr[8 * k + b] & 0xFF
+                                       for k in range(n) for b in range(q)]
+        return out, clipped, missing
+
+    want, clipped, missing = expected()
+    bad = 0
+    for (j, t, sc), v in want.items():
+        a = base["llr"] + t * llr_pitch + (12 * j + sc) * n * q
+        if list(mm.mem_read_bytes(a, n * q)) != v:
+            bad += 1
+    check(bad == 0, "permute job LLRs in layer order (%d vectors wrong)"
+          % bad)
+    check(rec[2] == 168 * rbs and rec[3] == clipped and rec[4] == 0
+          and missing == 0, "permute job counts %s" % rec[2:5])
+
+    # Validity rules of the mode
+    invalid = [dict(span=[2, 2, 3, 1, 2, 1, 0, 0]),
+               dict(span=[2, 2, 3, 1, 1, 2, 0, 0]),
+               dict(span=[2, 2, 4, 1, 1, 1, 0, 0]),
+               dict(mod=0, span=[2, 2, 2, 2, 2, 1, 0, 0])]
+    for change in invalid:
+        write_words(0x2000, desc_words(flags=1 << 6, **dict(fields, **change)))
+        check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 1,
+              "invalid permute %s" % change)
+    write_words(0x2000, desc_words(flags=1 << 6, **dict(
+        fields, n=4, mod=0, span=[2, 2, 2, 2, 1, 1, 1, 1])))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0,
+          "permute QPSK with 48 leaves per pass is valid")
+    mm.set_build(True)
+    for flags in ((1 << 6) | (1 << 2), (1 << 6) | (1 << 3)):
+        write_words(0x2000, desc_words(flags=flags, **fields))
+        check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 1,
+              "permute with spill or reload is invalid (flags 0x%x)" % flags)
+    check(mm.job_record()[2:] == [0] * 6, "invalid permute record")
+
+    # Read error in tile 1
+    mm.set_build(False)
+    err_addr = base["y"] + 9 * y_pitch + 4 * ((12 + 6) * m + 1)
+    mm.read_error(err_addr, 3)
+    write_words(0x2000, desc_words(flags=1 << 6, **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 3
+          and mm.job_fail_tile() == 1 and mm.job_record()[2] == 168,
+          "permute read error kills from the failing tile")
+    mm.read_error(err_addr, 0)
+
+    # A-priori in, extrinsic stream out
+    mm.set_build(True)
+    beats = 21 * n * q
+    frames = rng.integers(-128, 128, (rbs, beats * 8))
+    mm.apri_reset()
+    mm.extr_reset()
+    for j in range(rbs):
+        raw = frames[j].astype(np.int8).view(np.uint8)
+        for i in range(beats):
+            lo = int.from_bytes(bytes(raw[8 * i:8 * i + 4]), "little")
+            hi = int.from_bytes(bytes(raw[8 * i + 4:8 * i + 8]), "little")
+            mm.apri_push(lo, hi, i == beats - 1)
+    write_words(0x2000, desc_words(flags=(1 << 6) | (1 << 4) | (1 << 5),
+                                   **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "permute stream job")
+
+    def la_of(j, t, sc):
+        la = np.zeros(32, dtype=np.int64)
+        i = 12 * t + sc
+        for k in range(n):
+            for b in range(q):
+                la[8 * k + b] = frames[j][n * q * i + q * k + b]
+        return la
+
+    want, clipped, _ = expected(la_of)
+    got = b"".join(struct.pack("<II", lo, hi) for lo, hi, _ in
+                   mm.extr_pop_all())
+    expect = bytes(v for j in range(rbs) for i in range(168)
+                   for v in want[(j, i // 12, i % 12)])
+    check(got == expect, "permute extrinsic frames")
+    rec = mm.job_record()
+    check(rec[2] == 168 * rbs and rec[3] == clipped and rec[4] == 0,
+          "permute stream job counts %s" % rec[2:5])
+    check(mm.invariant_errors() == 0,
+          "permute job invariants: %d" % mm.invariant_errors())
+
+
+def test_maxlog_ref():
+    rng = np.random.default_rng(59)
+    for n, m, mod in ((2, 2, 1), (1, 2, 2), (3, 3, 0)):
+        xs, bits = fr.candidates(n, mod)
+        h = fr.rayleigh(rng, 20, m, n)
+        s = xs[rng.integers(0, len(xs), 20)] / np.sqrt(fr.NORM[mod])
+        y = np.einsum("vmn,vn->vm", h, s) + 0.3 * (
+            rng.standard_normal((20, m)) + 1j * rng.standard_normal((20, m)))
+        fast = fr.ml_maxlog_llr(h, y, mod, 0.18)
+        plain = np.zeros_like(fast)
+        for v in range(20):
+            d = (np.abs(y[v][:, None] - h[v] @ (xs.T / np.sqrt(fr.NORM[mod])))
+                 ** 2).sum(axis=0)
+            plain[v] = [(d[bits[:, c] == 1].min() - d[bits[:, c] == 0].min())
+                        / 0.18 for c in range(bits.shape[1])]
+        check(np.allclose(fast, plain, rtol=1e-9, atol=1e-6),
+              "exhaustive max-log by layer reduction, n=%d mod=%d" % (n, mod))
+
+
+# =============================================================================
 # Corner cases
 # =============================================================================
 def test_corners():
@@ -692,6 +1190,8 @@ def test_corners():
 def main():
     for test in (test_recip, test_slicer, test_qr, test_rot, test_search_llr,
                  test_gray, test_single_layer, test_ml, test_job,
+                 test_permute_qr, test_root_cross, test_permute_llr,
+                 test_permute_missing, test_permute_job, test_maxlog_ref,
                  test_corners):
         before = FAILS
         test()
