@@ -10,6 +10,8 @@ module ms_span (
     rot_vec_marker,
     rot_vec_info,
     rot_vec_index,
+    rot_vec_pass,
+    rot_vec_pass_last,
     rot_vec_y,
     rot_vec_r,
     span_leaf_valid,
@@ -20,6 +22,8 @@ module ms_span (
     span_vec_marker,
     span_vec_info,
     span_vec_index,
+    span_vec_pass,
+    span_vec_pass_last,
     span_vec_side
 );
 
@@ -32,6 +36,8 @@ module ms_span (
   input wire rot_vec_marker;
   input wire [MS_TINFO_W-1:0] rot_vec_info;
   input wire [MS_VEC_IDX_W-1:0] rot_vec_index;
+  input wire [MS_PASS_W-1:0] rot_vec_pass;
+  input wire rot_vec_pass_last;
   input wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
   input wire [MS_RREC_W-1:0] rot_vec_r;
   output wire span_leaf_valid;
@@ -42,6 +48,8 @@ module ms_span (
   output wire span_vec_marker;
   output wire [MS_TINFO_W-1:0] span_vec_info;
   output wire [MS_VEC_IDX_W-1:0] span_vec_index;
+  output wire [MS_PASS_W-1:0] span_vec_pass;
+  output wire span_vec_pass_last;
   output wire [MS_VSIDE_W-1:0] span_vec_side;
 
   // --------------------------------------------------------------------------
@@ -65,9 +73,15 @@ module ms_span (
   localparam DIST_BUS_W = LANES * MS_DIST_W;
   localparam QUOT_BUS_W = LANES * SLOT_W;
   localparam RANK_BUS_W = LANES * RANK_W;
+  localparam ROOT_BUS_W = LANES * MS_ROOT_W;
+  localparam DIGIT_W = 1 + 2 * RADIX_W;
   localparam LEVEL_W = 1 + MS_D_MOD_W + MS_R_W + MS_RECIP_W + MS_LZ_W;
-  localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_VSIDE_W;
+  localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_PASS_W + 1 + MS_VSIDE_W;
   localparam SIDE_AW = $clog2(MS_SPAN_SIDE_DEPTH);
+  localparam [RADIX_W-1:0] ROOT_QPSK = 3;
+  localparam [RADIX_W-1:0] ROOT_QAM16 = 5;
+  localparam [RADIX_W-1:0] ROOT_QAM64 = 9;
+  localparam [RADIX_W-1:0] ROOT_QAM256 = 17;
 
   function integer cancel_depth;
     input integer index;
@@ -98,6 +112,8 @@ module ms_span (
   wire [ MS_DESC_W-1:0] span_desc;
   wire [  MS_D_N_W-1:0] span_layers;
   wire [MS_D_MOD_W-1:0] span_mod;
+  wire                  span_permute;
+  reg  [   RADIX_W-1:0] span_root_radix;
   // slang lint_off unused-but-set-net
   wire                  unused_span_desc;
   // slang lint_on unused-but-set-net
@@ -109,6 +125,21 @@ module ms_span (
   // The slot bus carries every descriptor field, and only N, MOD and SPAN
   // are needed here.
   assign unused_span_desc = ^span_desc;
+
+  // The root cross follows the PERMUTE bit of the launch's own record, so
+  // launches of jobs in either mode can follow each other. A marker of a
+  // PERMUTE tile searches nothing.
+  assign span_permute = rot_vec_info[MS_TINFO_PERMUTE] & ~rot_vec_marker;
+
+  // Root candidates P + 1
+  always @(*) begin
+    case (span_mod)
+      MS_MOD_QPSK:  span_root_radix = ROOT_QPSK;
+      MS_MOD_QAM16: span_root_radix = ROOT_QAM16;
+      MS_MOD_QAM64: span_root_radix = ROOT_QAM64;
+      default:      span_root_radix = ROOT_QAM256;
+    endcase
+  end
 
   // --------------------------------------------------------------------------
   // Group sequencer and control pipeline
@@ -187,12 +218,13 @@ module ms_span (
 
       localparam HIGHER = TOP_LAYER - layer;
       localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
+      localparam [MS_D_N_W-1:0] LAYER_COUNT = layer + 1;
       localparam START = layer_start(layer);
       localparam DEPTH = cancel_depth(layer);
       localparam LEVEL_START = START + DEPTH;
       localparam OFF_W = (HIGHER > 0) ? HIGHER * MS_RR_OFF_W : 1;
       localparam OFF_BASE = (layer * (2 * LAYERS - 1 - layer)) / 2;
-      localparam ENTRY_W = 2 * RADIX_W + 2 * MS_YP_W + LEVEL_W + OFF_W;
+      localparam ENTRY_W = DIGIT_W + 2 * MS_YP_W + LEVEL_W + OFF_W;
       localparam FIFO_DEPTH = (layer == TOP_LAYER) ? 2 : ((layer == TOP_LAYER - 1) ? 4 : 8);
       localparam X_STAGE = LEVEL_START + MS_LEVEL_X_LAT;
       localparam DIGIT_STAGE = LEVEL_START + MS_LEVEL_RANK_LAT - 2;
@@ -206,6 +238,7 @@ module ms_span (
       // Vector fields of the layer, read at its start
       // ----------------------------------------------------------------------
       wire               layer_active;
+      wire               layer_root;
       wire [RADIX_W-1:0] layer_radix_real;
       wire [RADIX_W-1:0] layer_radix_imag;
       wire [  OFF_W-1:0] layer_off;
@@ -218,16 +251,23 @@ module ms_span (
       wire [MS_YP_W-1:0] layer_entry_y_imag;
       wire [LEVEL_W-1:0] layer_entry_level;
       wire [  OFF_W-1:0] layer_entry_off;
+      wire               layer_entry_root;
       // slang lint_off unused-but-set-net
       wire               unused_layer;
       // slang lint_on unused-but-set-net
 
       // A marker computes nothing, so every layer of it passes through
       assign layer_active = (LAYER_INDEX < span_layers) && !rot_vec_marker;
-      assign layer_radix_real = layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W]
-                                             : {{(RADIX_W - 1) {1'b0}}, 1'b1};
-      assign layer_radix_imag = layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W]
-                                             : {{(RADIX_W - 1) {1'b0}}, 1'b1};
+
+      // The root layer of a PERMUTE launch takes the root index r = q mod
+      // (P + 1) as the real digit and passes the quotient through the
+      // imaginary one. Its SPAN bytes are not read.
+      assign layer_root = span_permute && (span_layers == LAYER_COUNT);
+      assign layer_radix_real = layer_root ? span_root_radix
+          : layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W]
+          : {{(RADIX_W - 1) {1'b0}}, 1'b1};
+      assign layer_radix_imag = (layer_active && !layer_root) ?
+          span_desc[MS_D_SPAN_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W] : {{(RADIX_W - 1) {1'b0}}, 1'b1};
 
       if (HIGHER > 0) begin : g_off
         assign layer_off = rot_vec_r[MS_RR_OFF_LSB+OFF_BASE*MS_RR_OFF_W+:OFF_W];
@@ -245,6 +285,7 @@ module ms_span (
         rot_vec_r[MS_RR_LZ_LSB+layer*MS_LZ_W+:MS_LZ_W],
         rot_vec_y[(2*layer+1)*MS_YP_W+:MS_YP_W],
         rot_vec_y[(2*layer)*MS_YP_W+:MS_YP_W],
+        layer_root,
         layer_radix_real,
         layer_radix_imag
       };
@@ -266,6 +307,7 @@ module ms_span (
               layer_entry_level,
               layer_entry_y_real,
               layer_entry_y_imag,
+              layer_entry_root,
               layer_entry_radix_real,
               layer_entry_radix_imag} = layer_entry;
 
@@ -335,9 +377,11 @@ module ms_span (
       wire [QUOT_BUS_W-1:0] layer_quot_in;
       wire [QUOT_BUS_W-1:0] layer_quot_mid;
       wire [RANK_BUS_W-1:0] layer_rank_real;
-      wire [RANK_BUS_W-1:0] layer_rank_real_early;
+      wire [ROOT_BUS_W-1:0] layer_rank_real_early;
+      wire [RANK_BUS_W-1:0] layer_rank_real_next;
       wire [RANK_BUS_W-1:0] layer_rank_imag;
-      wire [ 2*RADIX_W-1:0] layer_radix;
+      wire [RANK_BUS_W-1:0] layer_rank_imag_root;
+      wire [   DIGIT_W-1:0] layer_radix;
       wire [QUOT_BUS_W-1:0] layer_quot_source;
 
       if (layer == TOP_LAYER) begin : g_first_quot
@@ -358,47 +402,78 @@ module ms_span (
       );
 
       ms_span_delay #(
-          .WIDTH(2 * RADIX_W),
+          .WIDTH(DIGIT_W),
           .DEPTH(DIGIT_STAGE - START)
       ) u_radix (
           .clk     (clk),
           .rst_n   (rst_n),
           .in_valid(span_valid[START]),
-          .in_data ({layer_entry_radix_real, layer_entry_radix_imag}),
+          .in_data ({layer_entry_root, layer_entry_radix_real, layer_entry_radix_imag}),
           .out_data(layer_radix)
       );
 
-      // The imaginary level's radix is used one stage after the real one
-      reg [RADIX_W-1:0] layer_radix_imag_q;
+      // The imaginary level's radix is used one stage after the real one.
+      // On a root layer the real radix is P + 1, so its upper bits give P/2.
+      reg                  layer_root_q;
+      reg [    RANK_W-1:0] layer_half_q;
+      reg [   RADIX_W-1:0] layer_radix_imag_q;
       reg [RANK_BUS_W-1:0] layer_rank_real_q;
 
       always @(posedge clk) begin
         if (span_valid[DIGIT_STAGE]) begin
+          layer_root_q       <= layer_radix[2*RADIX_W];
+          layer_half_q       <= layer_radix[2*RADIX_W-1:RADIX_W+1];
           layer_radix_imag_q <= layer_radix[RADIX_W-1:0];
         end
         if (span_valid[DIGIT_STAGE+1]) begin
-          layer_rank_real_q <= layer_rank_real_early;
+          layer_rank_real_q <= layer_rank_real_next;
         end
       end
 
       assign layer_rank_real = layer_rank_real_q;
 
-      ms_span_digit u_digit_real (
-          .clk     (clk),
-          .in_valid(span_valid[DIGIT_STAGE]),
-          .in_quot (layer_quot_in),
-          .in_radix(layer_radix[2*RADIX_W-1:RADIX_W]),
-          .out_rank(layer_rank_real_early),
-          .out_quot(layer_quot_mid)
+      ms_span_digit #(
+          .REM_W(MS_ROOT_W)
+      ) u_digit_real (
+          .clk          (clk),
+          .in_valid     (span_valid[DIGIT_STAGE]),
+          .in_quot      (layer_quot_in),
+          .in_radix     (layer_radix[2*RADIX_W-1:RADIX_W]),
+          .in_force     (1'b0),
+          .in_force_rank({ROOT_BUS_W{1'b0}}),
+          .out_rank     (layer_rank_real_early),
+          .out_quot     (layer_quot_mid)
       );
 
-      ms_span_digit u_digit_imag (
-          .clk     (clk),
-          .in_valid(span_valid[DIGIT_STAGE+1]),
-          .in_quot (layer_quot_mid),
-          .in_radix(layer_radix_imag_q),
-          .out_rank(layer_rank_imag),
-          .out_quot(span_quot_out[layer])
+      // Root cross. Index r of 1 to P/2 is a rank on the real level, and
+      // index r above P/2 the rank r - P/2 on the imaginary level. A spanned
+      // level's remainder is below 16 and passes unchanged.
+      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cross
+        wire [MS_ROOT_W-1:0] lane_index;
+        wire [   RANK_W-1:0] lane_offset;
+        wire                 lane_imag_side;
+
+        assign lane_index = layer_rank_real_early[lane*MS_ROOT_W+:MS_ROOT_W];
+        assign lane_offset = lane_index[RANK_W-1:0] - layer_half_q;
+        assign lane_imag_side = lane_index > {1'b0, layer_half_q};
+
+        assign layer_rank_real_next[lane*RANK_W+:RANK_W] =
+            (layer_root_q && lane_imag_side) ? {RANK_W{1'b0}} : lane_index[RANK_W-1:0];
+        assign layer_rank_imag_root[lane*RANK_W+:RANK_W] =
+            lane_imag_side ? lane_offset : {RANK_W{1'b0}};
+      end
+
+      ms_span_digit #(
+          .REM_W(RANK_W)
+      ) u_digit_imag (
+          .clk          (clk),
+          .in_valid     (span_valid[DIGIT_STAGE+1]),
+          .in_quot      (layer_quot_mid),
+          .in_radix     (layer_radix_imag_q),
+          .in_force     (layer_root_q),
+          .in_force_rank(layer_rank_imag_root),
+          .out_rank     (layer_rank_imag),
+          .out_quot     (span_quot_out[layer])
       );
 
       // ----------------------------------------------------------------------
@@ -549,6 +624,7 @@ module ms_span (
   reg  [   SIDE_AW-1:0] span_side_rd_q;
   reg  [    SIDE_W-1:0] span_side_q;
   wire [    SIDE_W-1:0] span_side_rdata;
+  wire [    SIDE_W-1:0] span_side_wdata;
   wire [MS_VSIDE_W-1:0] span_side_fields;
   wire                  span_side_read;
   wire                  span_side_load;
@@ -562,6 +638,10 @@ module ms_span (
   assign span_side_fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = rot_vec_r[MS_RR_EXP_LSB+:MS_EXP_W];
   assign span_side_fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] =
       rot_vec_r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+
+  assign span_side_wdata = {
+    rot_vec_marker, rot_vec_info, rot_vec_index, rot_vec_pass, rot_vec_pass_last, span_side_fields
+  };
 
   assign span_side_read = span_valid[SIDE_READ_STAGE] & ~|span_group[SIDE_READ_STAGE];
   assign span_side_load = span_valid[SIDE_READ_STAGE+1] & ~|span_group[SIDE_READ_STAGE+1];
@@ -590,7 +670,7 @@ module ms_span (
       .rdata(span_side_rdata),
       .we   (rot_vec_valid),
       .waddr(span_side_wr_q),
-      .wdata({rot_vec_marker, rot_vec_info, rot_vec_index, span_side_fields})
+      .wdata(span_side_wdata)
   );
 
   always @(posedge clk) begin
@@ -599,6 +679,11 @@ module ms_span (
     end
   end
 
-  assign {span_vec_marker, span_vec_info, span_vec_index, span_vec_side} = span_side_q;
+  assign {span_vec_marker,
+          span_vec_info,
+          span_vec_index,
+          span_vec_pass,
+          span_vec_pass_last,
+          span_vec_side} = span_side_q;
 
 endmodule

@@ -11,32 +11,54 @@ module ms_span_checker #(
 ) (
     clk,
     rst_n,
+    regs_slot_desc,
     rot_vec_valid,
     rot_vec_marker,
+    rot_vec_info,
+    rot_vec_pass,
+    rot_vec_pass_last,
     span_leaf_valid,
     span_leaf_group,
     span_leaf_ok,
     span_vec_marker,
     span_vec_info,
     span_vec_index,
+    span_vec_pass,
+    span_vec_pass_last,
     span_vec_side,
-    span_side_read
+    span_side_read,
+    rank_valid,
+    rank_real,
+    rank_imag
 );
 
   `include "ms_defs.vh"
 
+  localparam int LAYERS = MS_MAX_LAYERS;
+  localparam int RANK_BUS_W = MS_LANES * MS_SPAN_RANK_W;
+
   input logic clk;
   input logic rst_n;
+  input logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input logic rot_vec_valid;
   input logic rot_vec_marker;
+  input logic [MS_TINFO_W-1:0] rot_vec_info;
+  input logic [MS_PASS_W-1:0] rot_vec_pass;
+  input logic rot_vec_pass_last;
   input logic span_leaf_valid;
   input logic [MS_SPAN_GROUP_W-1:0] span_leaf_group;
   input logic [MS_LANES-1:0] span_leaf_ok;
   input logic span_vec_marker;
   input logic [MS_TINFO_W-1:0] span_vec_info;
   input logic [MS_VEC_IDX_W-1:0] span_vec_index;
+  input logic [MS_PASS_W-1:0] span_vec_pass;
+  input logic span_vec_pass_last;
   input logic [MS_VSIDE_W-1:0] span_vec_side;
   input logic span_side_read;
+  // Ranks of layer k as its two levels take them, valid with bit k
+  input logic [LAYERS-1:0] rank_valid;
+  input logic [LAYERS*RANK_BUS_W-1:0] rank_real;
+  input logic [LAYERS*RANK_BUS_W-1:0] rank_imag;
 
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
@@ -118,7 +140,21 @@ module ms_span_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     span_leaf_valid && span_leaf_group != GROUP_FIRST |->
       $stable(
-      {span_vec_marker, span_vec_info, span_vec_index, span_vec_side}
+      {
+        span_vec_marker,
+        span_vec_info,
+        span_vec_index,
+        span_vec_pass,
+        span_vec_pass_last,
+        span_vec_side
+      }
+  ));
+
+  // The pass of a launch leaves with its first group, at the fixed latency
+  a_pass_carried :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    settled && first_group |-> {span_vec_pass, span_vec_pass_last} == $past(
+      {rot_vec_pass, rot_vec_pass_last}, LATENCY
   ));
 
   // --------------------------------------------------------------------------
@@ -152,6 +188,231 @@ module ms_span_checker #(
 
   c_back_to_back :
   cover property (@(posedge clk) disable iff (!rst_n) rot_vec_valid && $past(rot_vec_valid, 4));
+
+  // --------------------------------------------------------------------------
+  // Expected ranks and leaf count of each launch
+  // --------------------------------------------------------------------------
+  // Worked out from the descriptor and record at launch, by the spanning
+  // rule and the root cross (muleshoe-lsd Microarchitecture, section 5.7).
+  // A launch with spans that no valid job has is not checked.
+  localparam int SLOTS = MS_MAX_LEAVES;
+  localparam int RING = 16;
+  localparam int RING_W = $clog2(RING);
+
+  typedef struct packed {
+    logic                                                    checkable;
+    logic                                                    permute;
+    logic [MS_D_N_W-1:0]                                     layers;
+    logic [MS_D_MOD_W-1:0]                                   mod;
+    logic [MS_SPAN_SLOT_W:0]                                 leaves;
+    logic [SLOTS-1:0][MS_MAX_LEVELS-1:0][MS_SPAN_RANK_W-1:0] rank;
+  } launch_t;
+
+  function automatic launch_t expect_launch(input logic marker, input logic permute,
+                                            input logic [MS_DESC_W-1:0] desc);
+    launch_t expected;
+    int layers;
+    int pam;
+    int top;
+    int leaves;
+    int span[MS_MAX_LEVELS];
+
+    expected           = '0;
+    layers             = int'(desc[MS_D_N_LSB+:MS_D_N_W]);
+    pam                = 2 << desc[MS_D_MOD_LSB+:MS_D_MOD_W];
+    expected.permute   = permute && !marker;
+    expected.layers    = desc[MS_D_N_LSB+:MS_D_N_W];
+    expected.mod       = desc[MS_D_MOD_LSB+:MS_D_MOD_W];
+    expected.checkable = 1'b1;
+    if (marker) begin
+      return expected;
+    end
+    if (layers < 1 || layers > LAYERS) begin
+      expected.checkable = 1'b0;
+      return expected;
+    end
+
+    // Spanned levels lie below top
+    top    = expected.permute ? 2 * layers - 2 : 2 * layers;
+    leaves = expected.permute ? pam + 1 : 1;
+    for (int level = 0; level < top; level++) begin
+      span[level] = int'(desc[MS_D_SPAN_LSB+MS_D_SPAN_W*level+:MS_D_SPAN_W]);
+      if (span[level] < 1 || span[level] > 16) begin
+        expected.checkable = 1'b0;
+        return expected;
+      end
+      leaves = leaves * span[level];
+    end
+    expected.leaves = (MS_SPAN_SLOT_W + 1)'((leaves > SLOTS) ? SLOTS : leaves);
+
+    for (int slot = 0; slot < SLOTS; slot++) begin
+      int lower;
+      lower = slot;
+      if (expected.permute) begin
+        int root;
+        root = slot % (pam + 1);
+        lower = slot / (pam + 1);
+        expected.rank[slot][top+1] = MS_SPAN_RANK_W'((root >= 1 && root <= pam / 2) ? root : 0);
+        expected.rank[slot][top] = MS_SPAN_RANK_W'((root > pam / 2) ? root - pam / 2 : 0);
+      end
+      for (int level = top - 1; level >= 0; level--) begin
+        expected.rank[slot][level] = MS_SPAN_RANK_W'(lower % span[level]);
+        lower = lower / span[level];
+      end
+    end
+    return expected;
+  endfunction
+
+  // Launches in flight, read back at each layer's rank stage and at the
+  // output. Groups are counted here and do not come from the design.
+  launch_t                       launch_ring  [  RING];
+  logic    [         RING_W-1:0] launch_wr_q;
+  logic    [         RING_W-1:0] layer_rd_q   [LAYERS];
+  logic    [MS_SPAN_GROUP_W-1:0] layer_group_q[LAYERS];
+  logic    [         RING_W-1:0] out_rd_q;
+  logic    [MS_SPAN_GROUP_W-1:0] out_group_q;
+  launch_t                       out_launch;
+  logic    [      MS_DESC_W-1:0] launch_desc;
+
+  assign launch_desc = regs_slot_desc[MS_DESC_W*rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+:MS_DESC_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_wr_q <= '0;
+      out_rd_q    <= '0;
+      out_group_q <= '0;
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        layer_rd_q[layer]    <= '0;
+        layer_group_q[layer] <= '0;
+      end
+    end else begin
+      if (rot_vec_valid) begin
+        launch_ring[launch_wr_q] <= expect_launch(
+            rot_vec_marker, rot_vec_info[MS_TINFO_PERMUTE], launch_desc
+        );
+        launch_wr_q <= launch_wr_q + 1'b1;
+      end
+      for (int layer = 0; layer < LAYERS; layer++) begin
+        if (rank_valid[layer]) begin
+          layer_group_q[layer] <= layer_group_q[layer] + 1'b1;
+          if (layer_group_q[layer] == GROUP_LAST) begin
+            layer_rd_q[layer] <= layer_rd_q[layer] + 1'b1;
+          end
+        end
+      end
+      if (span_leaf_valid) begin
+        out_group_q <= out_group_q + 1'b1;
+        if (out_group_q == GROUP_LAST) begin
+          out_rd_q <= out_rd_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  assign out_launch = launch_ring[out_rd_q];
+
+  // --------------------------------------------------------------------------
+  // Ranks
+  // --------------------------------------------------------------------------
+  genvar layer;
+  genvar lane;
+  generate
+    for (layer = 0; layer < LAYERS; layer++) begin : g_rank
+      launch_t                  rank_launch;
+      logic                     rank_root;
+      logic    [RANK_BUS_W-1:0] expect_real;
+      logic    [RANK_BUS_W-1:0] expect_imag;
+      logic    [RANK_BUS_W-1:0] got_real;
+      logic    [RANK_BUS_W-1:0] got_imag;
+
+      assign rank_launch = launch_ring[layer_rd_q[layer]];
+      assign rank_root   = rank_launch.permute && int'(rank_launch.layers) == layer + 1;
+      assign got_real    = rank_real[layer*RANK_BUS_W+:RANK_BUS_W];
+      assign got_imag    = rank_imag[layer*RANK_BUS_W+:RANK_BUS_W];
+
+      for (lane = 0; lane < MS_LANES; lane++) begin : g_lane
+        assign expect_real[lane*MS_SPAN_RANK_W+:MS_SPAN_RANK_W] =
+            rank_launch.rank[MS_LANES*layer_group_q[layer]+lane][2*layer+1];
+        assign expect_imag[lane*MS_SPAN_RANK_W+:MS_SPAN_RANK_W] =
+            rank_launch.rank[MS_LANES*layer_group_q[layer]+lane][2*layer];
+      end
+
+      // The root layer of a PERMUTE pass takes the root cross
+      a_root_cross :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rank_valid[layer] && rank_launch.checkable && rank_root |->
+          got_real == expect_real && got_imag == expect_imag)
+      else $error("ms_span: layer %0d of a PERMUTE pass leaves the root cross", layer);
+
+      // Every other layer takes the digits of the spanning vector, and a
+      // layer at or above N takes rank 0
+      a_span_ranks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rank_valid[layer] && rank_launch.checkable && !rank_root |->
+          got_real == expect_real && got_imag == expect_imag)
+      else $error("ms_span: layer %0d ranks differ from the spanning vector", layer);
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Leaf count
+  // --------------------------------------------------------------------------
+  logic [MS_LANES-1:0] expect_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < MS_LANES; slot++) begin
+      expect_ok[slot] = (MS_LANES * int'(out_group_q) + slot) < int'(out_launch.leaves);
+    end
+  end
+
+  // (P + 1) times the lower spans for a PERMUTE pass, the product of the
+  // spans otherwise, and none for a marker
+  a_leaf_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    span_leaf_valid && out_launch.checkable |-> span_leaf_ok == expect_ok)
+  else $error("ms_span: ok leaves %h, expected %h", span_leaf_ok, expect_ok);
+
+  // --------------------------------------------------------------------------
+  // Coverage of the PERMUTE mode
+  // --------------------------------------------------------------------------
+  // A root index is covered when a valid leaf of it leaves ms_span. The
+  // index is sampled as 32 mod + r, so that each modulation has its own
+  // P + 1 bins.
+  covergroup cg_root_index with function sample (int code);
+    cp_root: coverpoint code {
+      bins qpsk[] = {[0 : 2]};
+      bins qam16[] = {[32 : 36]};
+      bins qam64[] = {[64 : 72]};
+      bins qam256[] = {[96 : 112]};
+    }
+  endgroup
+
+  covergroup cg_permute_launch with function sample (int layers, int modulation);
+    cp_layers: coverpoint layers {bins layers[] = {[1 : 4]};}
+    cp_modulation: coverpoint modulation {bins codes[] = {[0 : 3]};}
+    x_layers_modulation: cross cp_layers, cp_modulation;
+  endgroup
+
+  function automatic int root_code(input logic [MS_D_MOD_W-1:0] mod, input int slot);
+    return 32 * int'(mod) + slot % ((2 << mod) + 1);
+  endfunction
+
+  cg_root_index     root_coverage = new();
+  cg_permute_launch permute_coverage = new();
+
+  always @(posedge clk) begin
+    if (rst_n && span_leaf_valid && out_launch.permute && out_launch.checkable) begin
+      for (int slot = 0; slot < MS_LANES; slot++) begin
+        if (span_leaf_ok[slot]) begin
+          root_coverage.sample(root_code(out_launch.mod, MS_LANES * int'(out_group_q) + slot));
+        end
+      end
+    end
+    if (rst_n && rot_vec_valid && rot_vec_info[MS_TINFO_PERMUTE] && !rot_vec_marker) begin
+      permute_coverage.sample(int'(launch_desc[MS_D_N_LSB+:MS_D_N_W]),
+                              int'(launch_desc[MS_D_MOD_LSB+:MS_D_MOD_W]));
+    end
+  end
 
 endmodule
 
@@ -258,18 +519,42 @@ bind ms_span ms_span_checker #(
     .LATENCY  (MS_SPAN_LATENCY),
     .SIDE_READ(SIDE_READ_STAGE)
 ) u_ms_span_checker (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .rot_vec_valid  (rot_vec_valid),
-    .rot_vec_marker (rot_vec_marker),
+    .clk(clk),
+    .rst_n(rst_n),
+    .regs_slot_desc(regs_slot_desc),
+    .rot_vec_valid(rot_vec_valid),
+    .rot_vec_marker(rot_vec_marker),
+    .rot_vec_info(rot_vec_info),
+    .rot_vec_pass(rot_vec_pass),
+    .rot_vec_pass_last(rot_vec_pass_last),
     .span_leaf_valid(span_leaf_valid),
     .span_leaf_group(span_leaf_group),
-    .span_leaf_ok   (span_leaf_ok),
+    .span_leaf_ok(span_leaf_ok),
     .span_vec_marker(span_vec_marker),
-    .span_vec_info  (span_vec_info),
-    .span_vec_index (span_vec_index),
-    .span_vec_side  (span_vec_side),
-    .span_side_read (span_side_read)
+    .span_vec_info(span_vec_info),
+    .span_vec_index(span_vec_index),
+    .span_vec_pass(span_vec_pass),
+    .span_vec_pass_last(span_vec_pass_last),
+    .span_vec_side(span_vec_side),
+    .span_side_read(span_side_read),
+    .rank_valid({
+      g_layer[3].u_level_real.level_valid_q[MS_LEVEL_RANK_LAT],
+      g_layer[2].u_level_real.level_valid_q[MS_LEVEL_RANK_LAT],
+      g_layer[1].u_level_real.level_valid_q[MS_LEVEL_RANK_LAT],
+      g_layer[0].u_level_real.level_valid_q[MS_LEVEL_RANK_LAT]
+    }),
+    .rank_real({
+      g_layer[3].layer_rank_real,
+      g_layer[2].layer_rank_real,
+      g_layer[1].layer_rank_real,
+      g_layer[0].layer_rank_real
+    }),
+    .rank_imag({
+      g_layer[3].layer_rank_imag,
+      g_layer[2].layer_rank_imag,
+      g_layer[1].layer_rank_imag,
+      g_layer[0].layer_rank_imag
+    })
 );
 
 bind ms_span_level ms_span_level_checker u_ms_span_level_checker (

@@ -66,6 +66,31 @@ module tb_ms_span;
     input int mod,
     input int span[8]
   );
+  import "DPI-C" function int ms_model_qr_root(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[64],
+    input int unsigned noise,
+    input int root,
+    output int unsigned rrec[16],
+    output int qh[64]
+  );
+  import "DPI-C" function int ms_model_search_root(
+    input int n,
+    input int mod,
+    input int span[8],
+    input int unsigned rrec[16],
+    input int yp[8],
+    output int x[512],
+    output int unsigned distance[64],
+    output int ok[64]
+  );
+  import "DPI-C" function int ms_model_leaves_permute(
+    input int n,
+    input int mod,
+    input int span[8]
+  );
   import "DPI-C" function int ms_model_invariant_errors();
 
   // --------------------------------------------------------------------------
@@ -391,75 +416,97 @@ module tb_ms_span;
   // Whole search
   // ==========================================================================
   typedef struct {
-    int           launch_cycle;
-    bit           marker;
-    logic [15:0]  info;
-    logic [7:0]   index;
-    logic [511:0] r;
-    int           x[512];
-    int unsigned  distance[64];
-    int           ok[64];
+    int                    launch_cycle;
+    bit                    marker;
+    bit                    permute;
+    int                    layers;
+    int                    mod;
+    logic [MS_TINFO_W-1:0] info;
+    logic [7:0]            index;
+    logic [MS_PASS_W-1:0]  pass;
+    bit                    pass_last;
+    logic [511:0]          r;
+    int                    x[512];
+    int unsigned           distance[64];
+    int                    ok[64];
   } search_case_t;
 
-  logic [2047:0] slot_desc = '0;
-  logic          vec_valid = 1'b0;
-  logic          vec_marker = 1'b0;
-  logic [  15:0] vec_info = '0;
-  logic [   7:0] vec_index = '0;
-  logic [ 159:0] vec_y = '0;
-  logic [ 511:0] vec_r = '0;
-  wire           leaf_valid;
-  wire  [   1:0] leaf_group;
-  wire  [ 639:0] leaf_x;
-  wire  [ 319:0] leaf_dist;
-  wire  [  15:0] leaf_ok;
-  wire           side_marker;
-  wire  [  15:0] side_info;
-  wire  [   7:0] side_index;
-  wire  [  48:0] side_fields;
+  logic [        2047:0] slot_desc = '0;
+  logic                  vec_valid = 1'b0;
+  logic                  vec_marker = 1'b0;
+  logic [MS_TINFO_W-1:0] vec_info = '0;
+  logic [           7:0] vec_index = '0;
+  logic [ MS_PASS_W-1:0] vec_pass = '0;
+  logic                  vec_pass_last = 1'b1;
+  logic [         159:0] vec_y = '0;
+  logic [         511:0] vec_r = '0;
+  wire                   leaf_valid;
+  wire  [           1:0] leaf_group;
+  wire  [         639:0] leaf_x;
+  wire  [         319:0] leaf_dist;
+  wire  [          15:0] leaf_ok;
+  wire                   side_marker;
+  wire  [MS_TINFO_W-1:0] side_info;
+  wire  [           7:0] side_index;
+  wire  [ MS_PASS_W-1:0] side_pass;
+  wire                   side_pass_last;
+  wire  [          48:0] side_fields;
 
   ms_span u_span (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .regs_slot_desc (slot_desc),
-      .rot_vec_valid  (vec_valid),
-      .rot_vec_marker (vec_marker),
-      .rot_vec_info   (vec_info),
-      .rot_vec_index  (vec_index),
-      .rot_vec_y      (vec_y),
-      .rot_vec_r      (vec_r),
-      .span_leaf_valid(leaf_valid),
-      .span_leaf_group(leaf_group),
-      .span_leaf_x    (leaf_x),
-      .span_leaf_dist (leaf_dist),
-      .span_leaf_ok   (leaf_ok),
-      .span_vec_marker(side_marker),
-      .span_vec_info  (side_info),
-      .span_vec_index (side_index),
-      .span_vec_side  (side_fields)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .regs_slot_desc    (slot_desc),
+      .rot_vec_valid     (vec_valid),
+      .rot_vec_marker    (vec_marker),
+      .rot_vec_info      (vec_info),
+      .rot_vec_index     (vec_index),
+      .rot_vec_pass      (vec_pass),
+      .rot_vec_pass_last (vec_pass_last),
+      .rot_vec_y         (vec_y),
+      .rot_vec_r         (vec_r),
+      .span_leaf_valid   (leaf_valid),
+      .span_leaf_group   (leaf_group),
+      .span_leaf_x       (leaf_x),
+      .span_leaf_dist    (leaf_dist),
+      .span_leaf_ok      (leaf_ok),
+      .span_vec_marker   (side_marker),
+      .span_vec_info     (side_info),
+      .span_vec_index    (side_index),
+      .span_vec_pass     (side_pass),
+      .span_vec_pass_last(side_pass_last),
+      .span_vec_side     (side_fields)
   );
 
   search_case_t search_queue        [ $];
   search_case_t search_current;
   int           slot_layers         [ 4];
   int           slot_mod            [ 4];
+  bit           slot_permute        [ 4];
   int           slot_span           [ 4] [8];
   int           expect_group = 0;
   int           vectors_checked = 0;
+  int           passes_checked = 0;
   int           markers_checked = 0;
   int           leaf_hist           [65];
+  int           root_leaf_hist      [65];
+  int           root_checked        [ 5] [4];
 
   // Random valid spanning vector: levels in random order, each radix drawn
-  // from what the 64-leaf budget leaves.
-  task automatic make_slot(input int slot, input int layers, input int mod);
+  // from what the 64-leaf budget leaves. A PERMUTE job spans the levels
+  // below its root layer within 64 / (P + 1) and keeps SPAN 1 at the root.
+  task automatic make_slot(input int slot, input int layers, input int mod, input bit permute);
     int budget;
+    int limit;
+    bit greedy;
     int order[8];
     int levels;
     logic [511:0] desc;
 
-    slot_layers[slot] = layers;
-    slot_mod[slot]    = mod;
-    levels            = 2 * slot_layers[slot];
+    slot_layers[slot]  = layers;
+    slot_mod[slot]     = mod;
+    slot_permute[slot] = permute;
+    levels             = permute ? 2 * slot_layers[slot] - 2 : 2 * slot_layers[slot];
+    limit              = permute ? 64 / (pam_of(mod) + 1) : 64;
     for (int l = 0; l < 8; l++) begin
       order[l]           = l;
       slot_span[slot][l] = $urandom_range(255);
@@ -472,19 +519,27 @@ module tb_ms_span;
       order[l]     = order[other];
       order[other] = keep;
     end
-    budget = ($urandom_range(3) == 0) ? $urandom_range(64, 1) : 64;
+    if (permute) begin
+      slot_span[slot][2*layers-1] = 1;
+      slot_span[slot][2*layers-2] = 1;
+    end
+    // Half of the PERMUTE jobs take the largest span on every level, which
+    // brings the lower product close to the limit
+    greedy = permute && ($urandom_range(1) == 1);
+    budget = ($urandom_range(3) == 0 && !greedy) ? $urandom_range(limit, 1) : limit;
     for (int i = 0; i < levels; i++) begin
       int level;
       int most;
       level = order[i];
       most = (budget < pam_of(slot_mod[slot])) ? budget : pam_of(slot_mod[slot]);
-      slot_span[slot][level] = ($urandom_range(2) == 0) ? most : $urandom_range(most, 1);
+      slot_span[slot][level] = (greedy || $urandom_range(2) == 0) ? most : $urandom_range(most, 1);
       budget = budget / slot_span[slot][level];
     end
 
     desc                           = {16{$urandom}};
     desc[MS_D_N_LSB+:MS_D_N_W]     = 3'(slot_layers[slot]);
     desc[MS_D_MOD_LSB+:MS_D_MOD_W] = 2'(slot_mod[slot]);
+    desc[MS_D_FLAG_PERMUTE]        = permute;
     for (int l = 0; l < 8; l++) begin
       desc[MS_D_SPAN_LSB+8*l+:8] = 8'(slot_span[slot][l]);
     end
@@ -492,12 +547,16 @@ module tb_ms_span;
   endtask
 
   // R record and y' from a channel through the model's own decomposition
-  // and rotation, with y = H x + noise so that the transmitted leaf is near
-  function automatic void channel_vector(input int n, input int mod, output int unsigned rrec[16],
-                                         output int yp[8]);
+  // and rotation, with y = H x + noise so that the transmitted leaf is near.
+  // A PERMUTE vector takes one decomposition per root layer of the same H
+  // and y, pass p at index p.
+  function automatic void channel_vector(input int n, input int mod, input bit permute,
+                                         output int unsigned rrec[4][16], output int yp[4][8]);
     int h[64];
     int qh[64];
     int y[16];
+    int unsigned pass_rrec[16];
+    int pass_yp[8];
     int m;
     int amplitude;
     int unsigned noise;
@@ -520,7 +579,6 @@ module tb_ms_span;
     end
     noise = ($urandom & 32'hFFFF0000) |
         $urandom_range((amplitude > 32767) ? 65535 : 2 * amplitude, 1);
-    void'(ms_model_qr(n, m, mod, h, noise, rrec, qh));
     for (int port = 0; port < m; port++) begin
       longint acc_re;
       longint acc_im;
@@ -549,7 +607,16 @@ module tb_ms_span;
       y[2*port]   = 0;
       y[2*port+1] = 0;
     end
-    ms_model_rot(n, m, rrec, qh, y, yp);
+    for (int pass = 0; pass < (permute ? n : 1); pass++) begin
+      if (permute) begin
+        void'(ms_model_qr_root(n, m, mod, h, noise, pass, pass_rrec, qh));
+      end else begin
+        void'(ms_model_qr(n, m, mod, h, noise, pass_rrec, qh));
+      end
+      ms_model_rot(n, m, pass_rrec, qh, y, pass_yp);
+      rrec[pass] = pass_rrec;
+      yp[pass]   = pass_yp;
+    end
   endfunction
 
   // R record and y' with every field drawn at random, layers at or above N
@@ -576,45 +643,82 @@ module tb_ms_span;
     end
   endfunction
 
-  task automatic launch(input bit marker, input int slot);
+  // Drives one launch in the next cycle and queues its expected leaves
+  task automatic launch_pass(input search_case_t c, input int yp[8]);
+    search_case_t queued;
+    queued              = c;
+    queued.launch_cycle = cycle;
+    search_queue.push_back(queued);
+
+    vec_valid     <= 1'b1;
+    vec_marker    <= c.marker;
+    vec_info      <= c.info;
+    vec_index     <= c.index;
+    vec_pass      <= c.pass;
+    vec_pass_last <= c.pass_last;
+    vec_r         <= c.r;
+    for (int l = 0; l < 8; l++) begin
+      vec_y[20*l+:20] <= 20'(yp[l]);
+    end
+  endtask
+
+  // One vector of the job in a slot, from the current negative edge. A
+  // PERMUTE vector is N launches 4 cycles apart, as ms_rot sends them, each
+  // with its own R record and y'. The task returns at the negative edge
+  // after the last launch, with rot_vec_valid low.
+  task automatic send_vector(input bit marker, input int slot);
     search_case_t c;
-    int unsigned rrec[16];
-    int yp[8];
+    int unsigned rrec[4][16];
+    int yp[4][8];
     int span[8];
+    int passes;
+    int n;
+    int mod;
+
+    n      = slot_layers[slot];
+    mod    = slot_mod[slot];
+    passes = (slot_permute[slot] && !marker) ? n : 1;
+    for (int l = 0; l < 8; l++) span[l] = slot_span[slot][l];
 
     c.marker = marker;
-    c.info = 16'($urandom);
+    c.permute = slot_permute[slot];
+    c.layers = n;
+    c.mod = mod;
+    c.info = MS_TINFO_W'({$urandom, $urandom});
     c.info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(slot);
+    c.info[MS_TINFO_PERMUTE] = slot_permute[slot];
     c.index = 8'($urandom_range(167));
     if (marker) begin
       c.info[MS_TINFO_KILL] = 1'b1;
-      for (int w = 0; w < 16; w++) rrec[w] = $urandom;
-      for (int l = 0; l < 8; l++) yp[l] = signed_field($urandom, 20);
+      for (int w = 0; w < 16; w++) rrec[0][w] = $urandom;
+      for (int l = 0; l < 8; l++) yp[0][l] = signed_field($urandom, 20);
     end else if ($urandom_range(1)) begin
-      channel_vector(slot_layers[slot], slot_mod[slot], rrec, yp);
+      channel_vector(n, mod, slot_permute[slot], rrec, yp);
     end else begin
-      random_vector(slot_layers[slot], rrec, yp);
+      for (int pass = 0; pass < passes; pass++) begin
+        random_vector(n, rrec[pass], yp[pass]);
+      end
     end
-    for (int w = 0; w < 16; w++) begin
-      c.r[32*w+:32] = rrec[w];
-    end
-    if (!marker) begin
-      for (int l = 0; l < 8; l++) span[l] = slot_span[slot][l];
-      leaf_hist[ms_model_leaves(slot_layers[slot], slot_mod[slot], span)]++;
-      void'(ms_model_search(
-          slot_layers[slot], slot_mod[slot], span, rrec, yp, c.x, c.distance, c.ok
-      ));
-    end
-    c.launch_cycle = cycle;
-    search_queue.push_back(c);
 
-    vec_valid  <= 1'b1;
-    vec_marker <= marker;
-    vec_info   <= c.info;
-    vec_index  <= c.index;
-    vec_r      <= c.r;
-    for (int l = 0; l < 8; l++) begin
-      vec_y[20*l+:20] <= 20'(yp[l]);
+    for (int pass = 0; pass < passes; pass++) begin
+      c.pass      = MS_PASS_W'(pass);
+      c.pass_last = (pass == passes - 1);
+      for (int w = 0; w < 16; w++) begin
+        c.r[32*w+:32] = rrec[pass][w];
+      end
+      if (!marker && slot_permute[slot]) begin
+        root_leaf_hist[ms_model_leaves_permute(n, mod, span)]++;
+        void'(ms_model_search_root(n, mod, span, rrec[pass], yp[pass], c.x, c.distance, c.ok));
+      end else if (!marker) begin
+        leaf_hist[ms_model_leaves(n, mod, span)]++;
+        void'(ms_model_search(n, mod, span, rrec[pass], yp[pass], c.x, c.distance, c.ok));
+      end
+      if (pass > 0) begin
+        repeat (3) @(negedge clk);
+      end
+      launch_pass(c, yp[pass]);
+      @(negedge clk);
+      vec_valid <= 1'b0;
     end
   endtask
 
@@ -658,7 +762,8 @@ module tb_ms_span;
     expect_side = side_record(search_current.r);
     checks++;
     if (side_marker !== search_current.marker || side_info !== search_current.info ||
-        side_index !== search_current.index || side_fields !== expect_side) begin
+        side_index !== search_current.index || side_pass !== search_current.pass ||
+        side_pass_last !== search_current.pass_last || side_fields !== expect_side) begin
       fail($sformatf("side-band of group %0d differs from its launch", g));
     end
     if (search_current.marker) begin
@@ -700,21 +805,29 @@ module tb_ms_span;
         end
       end
     end
-    if (g == 3) vectors_checked++;
+    if (g == 3 && search_current.permute) begin
+      passes_checked++;
+      root_checked[search_current.layers][search_current.mod]++;
+      if (search_current.pass_last) vectors_checked++;
+    end else if (g == 3) begin
+      vectors_checked++;
+    end
   endtask
 
+  // Slot s runs N = s + 1. Phases 0 to 3 run PERMUTE in the slots of odd
+  // N and phases 4 to 7 in the slots of even N, and so on in blocks of four.
+  // The modulation turns with the phase, so every eight phases every N
+  // meets every modulation in both modes.
   task automatic new_jobs(input int phase);
     for (int slot = 0; slot < 4; slot++) begin
-      make_slot(slot, slot + 1, (slot + phase) % 4);
+      make_slot(slot, slot + 1, (slot + phase) % 4, (slot % 2) == ((phase / 4) % 2));
     end
   endtask
 
   task automatic run_full_rate(input int vectors);
     for (int v = 0; v < vectors; v++) begin
       @(negedge clk);
-      launch($urandom_range(99) < 3, $urandom_range(3));
-      @(negedge clk);
-      vec_valid <= 1'b0;
+      send_vector($urandom_range(99) < 3, $urandom_range(3));
       repeat (2) @(negedge clk);
     end
   endtask
@@ -723,9 +836,7 @@ module tb_ms_span;
     for (int v = 0; v < vectors; v++) begin
       int gap;
       @(negedge clk);
-      launch($urandom_range(99) < marker_percent, $urandom_range(3));
-      @(negedge clk);
-      vec_valid <= 1'b0;
+      send_vector($urandom_range(99) < marker_percent, $urandom_range(3));
       gap = ($urandom_range(99) < 60) ? 2 : $urandom_range(10, 2);
       repeat (gap) @(negedge clk);
     end
@@ -776,44 +887,63 @@ module tb_ms_span;
     test_level();
     $display("tb_ms_span: level done, %0d checks, %0d errors", checks, errors);
 
-    // Four jobs of different N inside the search at once. Over the four
-    // phases every N meets every modulation.
-    new_jobs(0);
-    run_search(vectors, 5);
-    drain_search();
+    // Four jobs of different N inside the search at once, two of them in
+    // the PERMUTE mode
+    for (int round = 0; round < 4; round++) begin
+      new_jobs(4 * round);
+      run_search(vectors, 5);
+      drain_search();
 
-    // Reset in mid-traffic, then a launch in the first cycle after it
-    new_jobs(1);
-    run_search(20, 5);
-    @(negedge clk);
-    apply_reset(3);
-    launch(1'b0, 0);
-    @(negedge clk);
-    vec_valid <= 1'b0;
-    repeat (2) @(negedge clk);
-    run_search(vectors / 2, 10);
-    drain_search();
+      // Reset in mid-traffic, then a launch in the first cycle after it
+      new_jobs(4 * round + 1);
+      run_search(20, 5);
+      @(negedge clk);
+      apply_reset(3);
+      send_vector(1'b0, round % 4);
+      repeat (2) @(negedge clk);
+      run_search(vectors / 2, 10);
+      drain_search();
 
-    // Back-to-back launches at the full rate
-    new_jobs(2);
-    run_full_rate(vectors / 2);
-    drain_search();
+      // Back-to-back launches at the full rate
+      new_jobs(4 * round + 2);
+      run_full_rate(vectors / 2);
+      drain_search();
 
-    new_jobs(3);
-    run_search(vectors / 2, 5);
-    run_full_rate(vectors / 2);
-    drain_search();
+      new_jobs(4 * round + 3);
+      run_search(vectors / 2, 5);
+      run_full_rate(vectors / 2);
+      drain_search();
+    end
+
+    // Every N and modulation searched in the PERMUTE mode
+    for (int n = 1; n <= 4; n++) begin
+      for (int mod = 0; mod < 4; mod++) begin
+        checks++;
+        if (root_checked[n][mod] == 0) begin
+          fail($sformatf("no PERMUTE pass compared at N %0d, modulation %0d", n, mod));
+        end
+      end
+    end
 
     checks++;
     if (ms_model_invariant_errors() != 0) begin
       fail($sformatf("the model reports %0d invariant errors", ms_model_invariant_errors()));
     end
 
-    $display("tb_ms_span: %0d vectors and %0d markers compared, %0d checks, %0d errors",
-             vectors_checked, markers_checked, checks, errors);
+    $display(
+        "tb_ms_span: %0d vectors, %0d PERMUTE passes and %0d markers compared, %0d checks, %0d errors",
+        vectors_checked, passes_checked, markers_checked, checks, errors);
     for (int count = 1; count <= 64; count++) begin
       if (leaf_hist[count] != 0)
         $display("tb_ms_span: %0d leaves: %0d vectors", count, leaf_hist[count]);
+    end
+    for (int count = 1; count <= 64; count++) begin
+      if (root_leaf_hist[count] != 0)
+        $display("tb_ms_span: %0d leaves: %0d PERMUTE passes", count, root_leaf_hist[count]);
+    end
+    for (int n = 1; n <= 4; n++) begin
+      $display("tb_ms_span: PERMUTE passes at N %0d by modulation: %0d %0d %0d %0d", n,
+               root_checked[n][0], root_checked[n][1], root_checked[n][2], root_checked[n][3]);
     end
     if (errors == 0 && checks > 0 && vectors_checked > 0) begin
       $display("TEST PASSED");
