@@ -91,7 +91,6 @@ module ms_jobq #(
   localparam AGE_W = 2;
   localparam [AGE_W-1:0] CHECK_STAGES = MS_CHECK_STAGES;
   localparam [COUNT_W-1:0] QUEUE_FULL = MS_PREFETCH;
-  localparam [WEIGHT_W-1:0] WEIGHT_ONE = 1;
 
   localparam FETCH_STATE_W = 2;
   localparam [FETCH_STATE_W-1:0] F_IDLE = 0;
@@ -174,14 +173,6 @@ module ms_jobq #(
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
-  reg  [       MS_RINGS*IDX_W-1:0] ring_fetch_q;
-  reg  [       MS_RINGS*IDX_W-1:0] ring_fetch_plus_q;
-  reg  [             MS_RINGS-1:0] ring_aborting_q;
-  reg  [             MS_RINGS-1:0] ring_busy_q;
-
-  reg  [            MS_RING_W-1:0] arb_ring_q;
-  reg  [             WEIGHT_W-1:0] arb_count_q;
-
   reg  [        FETCH_STATE_W-1:0] fetch_state_q;
   reg  [                ENT_W-1:0] fetch_entry_q;
   reg  [            MS_AXI_AW-1:0] fetch_addr_q;
@@ -226,6 +217,8 @@ module ms_jobq #(
   wire [             MS_TAG_W-1:0] cmpl_slot;
   wire [             MS_SLOTS-1:0] cmpl_active;
   wire [             MS_RINGS-1:0] cmpl_halt;
+  wire                             grant_fire;
+  wire [            MS_RING_W-1:0] grant_ring;
 
   // --------------------------------------------------------------------------
   // Unpacked views
@@ -233,7 +226,6 @@ module ms_jobq #(
   wire [          DESC_BASE_W-1:0] ring_base          [   0:MS_RINGS-1];
   wire [           REC_BASE_W-1:0] ring_cmpl          [   0:MS_RINGS-1];
   wire [                IDX_W-1:0] ring_mask          [   0:MS_RINGS-1];
-  wire [             WEIGHT_W-1:0] ring_weight        [   0:MS_RINGS-1];
   wire [                IDX_W-1:0] ring_fetch         [   0:MS_RINGS-1];
   wire [            MS_RING_W-1:0] ent_ring           [0:MS_PREFETCH-1];
   wire [                IDX_W-1:0] ent_index          [0:MS_PREFETCH-1];
@@ -258,11 +250,10 @@ module ms_jobq #(
   genvar s;
   generate
     for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring_view
-      assign ring_base[r]   = regs_ring_base[r*MS_AXI_AW+DESC_LSB+:DESC_BASE_W];
-      assign ring_cmpl[r]   = regs_ring_cmpl[r*MS_AXI_AW+REC_LSB+:REC_BASE_W];
-      assign ring_mask[r]   = ~({IDX_W{1'b1}} << regs_ring_size[r*SIZE_W+:SIZE_W]);
-      assign ring_weight[r] = regs_ring_weight[r*WEIGHT_W+:WEIGHT_W];
-      assign ring_fetch[r]  = ring_fetch_q[r*IDX_W+:IDX_W];
+      assign ring_base[r]  = regs_ring_base[r*MS_AXI_AW+DESC_LSB+:DESC_BASE_W];
+      assign ring_cmpl[r]  = regs_ring_cmpl[r*MS_AXI_AW+REC_LSB+:REC_BASE_W];
+      assign ring_mask[r]  = ~({IDX_W{1'b1}} << regs_ring_size[r*SIZE_W+:SIZE_W]);
+      assign ring_fetch[r] = jobq_ring_fetch[r*IDX_W+:IDX_W];
     end
 
     for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_entry_view
@@ -315,26 +306,17 @@ module ms_jobq #(
   end
 
   // ==========================================================================
-  // Ring state
+  // Rings and round robin
   // ==========================================================================
-  wire [MS_RINGS-1:0] ring_open;
-  wire [MS_RINGS-1:0] abort_done;
-  wire grant_fire;
-  wire [MS_RING_W-1:0] grant_ring;
-  reg [MS_RINGS-1:0] grant_onehot;
+  // A ring is busy while it owns a live entry or a started job. The flag is
+  // registered from the next state of the entries and slots.
+  wire [MS_RINGS-1:0] ring_busy_next;
 
   generate
     for (r = 0; r < MS_RINGS; r = r + 1) begin : g_ring
-      wire [IDX_W-1:0] fetch_index = ring_fetch[r];
-      wire ring_work = (fetch_index != regs_ring_prod[r*IDX_W+:IDX_W]);
-      wire fail_hit = fail_now & (fail_ring == r);
-      wire grant_hit = grant_fire & grant_onehot[r];
-      wire [IDX_W-1:0] fetch_restore = fail_hit ? ent_index[fail_entry_q] : fetch_index;
       wire [MS_PREFETCH-1:0] ent_hit_next;
       wire [MS_SLOTS-1:0] slot_hit_next;
 
-      // A ring is busy while it owns a live entry or a started job. The flag
-      // is registered from the next state of the entries and slots.
       for (e = 0; e < MS_PREFETCH; e = e + 1) begin : g_ring_entry
         assign ent_hit_next[e] = ent_alloc_next[e] & ~ent_dropped_next[e] & ~ent_failed_next[e] &
                                  (ent_ring_next[e] == r);
@@ -344,132 +326,30 @@ module ms_jobq #(
         assign slot_hit_next[s] = slot_busy_next[s] & (slot_ring_next[s] == r);
       end
 
-      assign ring_open[r] = regs_ring_enable[r] & ~ring_aborting_q[r] & ~regs_ring_abort[r] &
-                            ~fail_hit & ring_work;
-      assign abort_done[r] = ring_aborting_q[r] & ~ring_busy_q[r] & ~regs_ring_abort[r];
-
-      // The incremented index is kept in its own register, so a grant only
-      // selects it. It is refreshed in the cycle after every change, and the
-      // fetch sequence leaves two cycles between grants.
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          ring_fetch_q[r*IDX_W+:IDX_W]      <= {IDX_W{1'b0}};
-          ring_fetch_plus_q[r*IDX_W+:IDX_W] <= {{(IDX_W - 1) {1'b0}}, 1'b1};
-          ring_aborting_q[r]                <= 1'b0;
-          ring_busy_q[r]                    <= 1'b0;
-        end else begin
-          if (fail_hit) begin
-            ring_fetch_q[r*IDX_W+:IDX_W] <= ent_index[fail_entry_q];
-          end else if (grant_hit) begin
-            ring_fetch_q[r*IDX_W+:IDX_W] <= ring_fetch_plus_q[r*IDX_W+:IDX_W];
-          end
-          ring_fetch_plus_q[r*IDX_W+:IDX_W] <= fetch_restore + 1'b1;
-          ring_busy_q[r] <= (|ent_hit_next) | (|slot_hit_next);
-
-          if (regs_ring_abort[r]) begin
-            ring_aborting_q[r] <= 1'b1;
-          end else if (abort_done[r]) begin
-            ring_aborting_q[r] <= 1'b0;
-          end
-        end
-      end
+      assign ring_busy_next[r] = (|ent_hit_next) | (|slot_hit_next);
     end
   endgenerate
 
-  assign jobq_ring_fetch      = ring_fetch_q;
-  assign jobq_ring_busy       = ring_busy_q;
-  assign jobq_ring_aborting   = ring_aborting_q;
-  assign jobq_ring_abort_done = abort_done;
-
-  // ==========================================================================
-  // Weighted round robin
-  // ==========================================================================
-  // The current ring keeps the grant for up to its weight in a row, then the
-  // next eligible ring after it in ring order takes over.
-  //
-  // A failed completion record halts its ring in the same cycle, and it
-  // arrives late. The grant is therefore worked out for the open rings and
-  // for each ring halted in turn, and the halt only selects among them.
-  wire [WEIGHT_W-1:0] arb_weight_raw = ring_weight[arb_ring_q];
-  wire [WEIGHT_W-1:0] arb_weight = (arb_weight_raw == 0) ? WEIGHT_ONE : arb_weight_raw;
-  wire arb_below_weight = (arb_count_q < arb_weight);
-
-  wire [MS_RINGS:0] pick_stay;
-  wire [MS_RINGS:0] pick_any;
-  wire [MS_RINGS-1:0] pick_ring[0:MS_RINGS];
-
-  genvar k;
-  genvar j;
-  generate
-    for (k = 0; k <= MS_RINGS; k = k + 1) begin : g_pick
-      // The last pick halts no ring
-      localparam [MS_RINGS:0] HALT_MASK = {{MS_RINGS{1'b0}}, 1'b1} << k;
-      wire [MS_RINGS-1:0] eligible = ring_open & ~HALT_MASK[MS_RINGS-1:0];
-
-      assign pick_stay[k] = eligible[arb_ring_q] & arb_below_weight;
-      assign pick_any[k]  = |eligible;
-
-      // A ring wins a move when no eligible ring lies after the current ring
-      // and before it in ring order
-      for (j = 0; j < MS_RINGS; j = j + 1) begin : g_ring_pick
-        localparam [MS_RING_W-1:0] RING_ID = j;
-        wire [MS_RING_W-1:0] distance = RING_ID - arb_ring_q;
-        reg [MS_RINGS-1:0] between;
-        integer b;
-
-        always @* begin
-          for (b = 0; b < MS_RINGS; b = b + 1) begin
-            between[b] = ((b[MS_RING_W-1:0] - arb_ring_q - 1'b1) < (distance - 1'b1));
-          end
-        end
-
-        assign pick_ring[k][j] = pick_stay[k] ? (arb_ring_q == RING_ID) :
-                                 eligible[j] & ~|(eligible & between);
-      end
-    end
-  endgenerate
-
-  reg arb_stay;
-  reg grant_any;
-  integer i;
-
-  always @* begin
-    arb_stay     = pick_stay[MS_RINGS];
-    grant_any    = pick_any[MS_RINGS];
-    grant_onehot = pick_ring[MS_RINGS];
-    for (i = 0; i < MS_RINGS; i = i + 1) begin
-      if (cmpl_halt[i]) begin
-        arb_stay     = pick_stay[i];
-        grant_any    = pick_any[i];
-        grant_onehot = pick_ring[i];
-      end
-    end
-  end
-
-  // Ring number of the one-hot grant
-  reg [MS_RING_W-1:0] grant_code;
-
-  always @* begin
-    grant_code = {MS_RING_W{1'b0}};
-    for (i = 0; i < MS_RINGS; i = i + 1) begin
-      if (grant_onehot[i]) begin
-        grant_code = grant_code | i[MS_RING_W-1:0];
-      end
-    end
-  end
-
-  assign grant_ring = grant_code;
-  assign grant_fire = (fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL) & grant_any;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      arb_ring_q  <= {MS_RING_W{1'b0}};
-      arb_count_q <= {WEIGHT_W{1'b0}};
-    end else if (grant_fire) begin
-      arb_ring_q  <= grant_ring;
-      arb_count_q <= arb_stay ? arb_count_q + 1'b1 : WEIGHT_ONE;
-    end
-  end
+  ms_jobq_ring u_ring (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_ring_prod      (regs_ring_prod),
+      .regs_ring_enable    (regs_ring_enable),
+      .regs_ring_weight    (regs_ring_weight),
+      .regs_ring_abort     (regs_ring_abort),
+      .fail_valid          (fail_now),
+      .fail_ring           (fail_ring),
+      .fail_index          (ent_index[fail_entry_q]),
+      .ring_busy_next      (ring_busy_next),
+      .cmpl_halt           (cmpl_halt),
+      .fetch_free          ((fetch_state_q == F_IDLE) & (queue_count_q != QUEUE_FULL)),
+      .grant_fire          (grant_fire),
+      .grant_ring          (grant_ring),
+      .jobq_ring_fetch     (jobq_ring_fetch),
+      .jobq_ring_busy      (jobq_ring_busy),
+      .jobq_ring_aborting  (jobq_ring_aborting),
+      .jobq_ring_abort_done(jobq_ring_abort_done)
+  );
 
   // ==========================================================================
   // Fetch request
@@ -778,6 +658,7 @@ module ms_jobq #(
       .start_rb_count (head_desc[MS_D_RB_COUNT_LSB+:MS_RB_W]),
       .start_reload   (check_ok & head_desc[MS_D_FLAG_RELOAD]),
       .start_spill    (check_ok & head_desc[MS_D_FLAG_SPILL]),
+      .start_permute  (check_ok & ~head_aborted & head_desc[MS_D_FLAG_PERMUTE]),
       .start_fence    (head_desc[MS_D_FLAG_FENCE]),
       .start_empty    (~check_ok | (head_aborted & ~head_stream)),
       .start_stream   (head_stream),

@@ -28,6 +28,14 @@ module ms_jobq_check #(
   localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
   localparam [SPAN_W-1:0] PAM_QPSK = 2;
   localparam LEVEL_W = MS_D_N_W + 1;
+  localparam [MS_D_SPAN_W-1:0] SPAN_ONE = 1;
+  localparam [SAT_W-1:0] LEAF_LIMIT = MS_MAX_LEAVES;
+
+  // Largest product of the lower spans of a PERMUTE job, 64 / (P + 1)
+  localparam [SAT_W-1:0] LOWER_LIMIT_QPSK = MS_MAX_LEAVES / (2 + 1);
+  localparam [SAT_W-1:0] LOWER_LIMIT_QAM16 = MS_MAX_LEAVES / (4 + 1);
+  localparam [SAT_W-1:0] LOWER_LIMIT_QAM64 = MS_MAX_LEAVES / (8 + 1);
+  localparam [SAT_W-1:0] LOWER_LIMIT_QAM256 = MS_MAX_LEAVES / (16 + 1);
 
   input wire clk;
   input wire rst_n;
@@ -48,6 +56,7 @@ module ms_jobq_check #(
   wire d_reload = check_desc[MS_D_FLAG_RELOAD];
   wire d_apriori = check_desc[MS_D_FLAG_APRIORI];
   wire d_stream = check_desc[MS_D_FLAG_STREAM];
+  wire d_permute = check_desc[MS_D_FLAG_PERMUTE];
 
   // --------------------------------------------------------------------------
   // Shape, range and flags
@@ -69,7 +78,8 @@ module ms_jobq_check #(
   wire iter_flags = d_spill | d_reload | d_apriori | d_stream;
   wire bad_flags = (d_spill & d_reload) |
                    ((ITERATIVE == 0) & iter_flags) |
-                   ((check_ring != 0) & (d_apriori | d_stream));
+                   ((check_ring != 0) & (d_apriori | d_stream)) |
+                   (d_permute & (d_spill | d_reload));
 
   // --------------------------------------------------------------------------
   // Spanning vector
@@ -79,17 +89,22 @@ module ms_jobq_check #(
   // that no longer matters.
   wire [SPAN_W-1:0] pam = PAM_QPSK << d_mod;
   wire [LEVEL_W-1:0] levels_used = {d_n, 1'b0};
+  wire [MS_D_N_W-1:0] root_pair = d_n - 1'b1;
 
   wire [LEVELS-1:0] span_bad;
+  wire [LEVELS-1:0] root_bad;
   wire [LEVELS*SPAN_W-1:0] span_term;
   wire [PAIRS*SAT_W-1:0] pair_sat;
 
   genvar l;
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_level
+      localparam [MS_D_N_W-1:0] PAIR_ID = l / 2;
       wire [MS_D_SPAN_W-1:0] span = check_desc[MS_D_SPAN_LSB+l*MS_D_SPAN_W+:MS_D_SPAN_W];
       wire used = (levels_used > l);
+      wire root = (root_pair == PAIR_ID);
       assign span_bad[l] = used & ((span == 0) | (span > {{(MS_D_SPAN_W - SPAN_W) {1'b0}}, pam}));
+      assign root_bad[l] = root & (span != SPAN_ONE);
       assign span_term[l*SPAN_W+:SPAN_W] = used ? span[SPAN_W-1:0] : {{(SPAN_W - 1) {1'b0}}, 1'b1};
     end
 
@@ -99,20 +114,39 @@ module ms_jobq_check #(
     end
   endgenerate
 
+  // A PERMUTE job needs both root spans at 1, so once they pass, the product
+  // over the used levels is the product below the root and only its limit
+  // changes
+  reg [SAT_W-1:0] lower_limit;
+  wire [SAT_W-1:0] leaf_limit = d_permute ? lower_limit : LEAF_LIMIT;
+  wire check_bad = bad_shape | bad_range | bad_clip | bad_word_align | bad_ctx_align | bad_flags |
+                   (|span_bad) | (d_permute & (|root_bad));
+
+  always @* begin
+    case (d_mod)
+      MS_MOD_QPSK:  lower_limit = LOWER_LIMIT_QPSK;
+      MS_MOD_QAM16: lower_limit = LOWER_LIMIT_QAM16;
+      MS_MOD_QAM64: lower_limit = LOWER_LIMIT_QAM64;
+      default:      lower_limit = LOWER_LIMIT_QAM256;
+    endcase
+  end
+
   // --------------------------------------------------------------------------
   // Stage 1
   // --------------------------------------------------------------------------
   reg                   stage1_bad_q;
   reg [PAIRS*SAT_W-1:0] stage1_pair_q;
+  reg [      SAT_W-1:0] stage1_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage1_bad_q  <= 1'b1;
-      stage1_pair_q <= {(PAIRS * SAT_W) {1'b0}};
+      stage1_bad_q   <= 1'b1;
+      stage1_pair_q  <= {(PAIRS * SAT_W) {1'b0}};
+      stage1_limit_q <= {SAT_W{1'b0}};
     end else begin
-      stage1_bad_q  <= bad_shape | bad_range | bad_clip | bad_word_align | bad_ctx_align |
-                       bad_flags | (|span_bad);
-      stage1_pair_q <= pair_sat;
+      stage1_bad_q   <= check_bad;
+      stage1_pair_q  <= pair_sat;
+      stage1_limit_q <= leaf_limit;
     end
   end
 
@@ -126,14 +160,17 @@ module ms_jobq_check #(
 
   reg                stage2_bad_q;
   reg  [2*SAT_W-1:0] stage2_quad_q;
+  reg  [  SAT_W-1:0] stage2_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stage2_bad_q  <= 1'b1;
-      stage2_quad_q <= {(2 * SAT_W) {1'b0}};
+      stage2_bad_q   <= 1'b1;
+      stage2_quad_q  <= {(2 * SAT_W) {1'b0}};
+      stage2_limit_q <= {SAT_W{1'b0}};
     end else begin
-      stage2_bad_q  <= stage1_bad_q;
-      stage2_quad_q <= {quad_high_sat, quad_low_sat};
+      stage2_bad_q   <= stage1_bad_q;
+      stage2_quad_q  <= {quad_high_sat, quad_low_sat};
+      stage2_limit_q <= stage1_limit_q;
     end
   end
 
@@ -148,7 +185,7 @@ module ms_jobq_check #(
     if (!rst_n) begin
       stage3_ok_q <= 1'b0;
     end else begin
-      stage3_ok_q <= ~stage2_bad_q & (leaves <= QUAD_MAX);
+      stage3_ok_q <= ~stage2_bad_q & (leaves <= {{SAT_W{1'b0}}, stage2_limit_q});
     end
   end
 

@@ -10,6 +10,7 @@ module ms_jobq_tile (
     start_rb_count,
     start_reload,
     start_spill,
+    start_permute,
     start_fence,
     start_empty,
     start_stream,
@@ -29,6 +30,7 @@ module ms_jobq_tile (
   input wire [MS_RB_W-1:0] start_rb_count;
   input wire start_reload;
   input wire start_spill;
+  input wire start_permute;
   input wire start_fence;
   input wire start_empty;
   input wire start_stream;
@@ -44,6 +46,7 @@ module ms_jobq_tile (
   reg [MS_SLOTS-1:0] job_pending_q;
   reg [MS_SLOTS-1:0] job_reload_q;
   reg [MS_SLOTS-1:0] job_spill_q;
+  reg [MS_SLOTS-1:0] job_permute_q;
   reg [MS_SLOTS-1:0] job_fence_q;
   reg [MS_SLOTS-1:0] job_empty_q;
   reg [MS_SLOTS-1:0] job_stream_q;
@@ -82,6 +85,7 @@ module ms_jobq_tile (
     issue_info[MS_TINFO_KILL]              = issue_kill | job_empty_q[issue_slot_q];
     issue_info[MS_TINFO_LAST]              = issue_last;
     issue_info[MS_TINFO_EMPTY]             = issue_empty;
+    issue_info[MS_TINFO_PERMUTE]           = job_permute_q[issue_slot_q];
   end
 
   // --------------------------------------------------------------------------
@@ -101,6 +105,7 @@ module ms_jobq_tile (
           job_pending_q[s]                   <= 1'b0;
           job_reload_q[s]                    <= 1'b0;
           job_spill_q[s]                     <= 1'b0;
+          job_permute_q[s]                   <= 1'b0;
           job_fence_q[s]                     <= 1'b0;
           job_empty_q[s]                     <= 1'b0;
           job_stream_q[s]                    <= 1'b0;
@@ -109,6 +114,7 @@ module ms_jobq_tile (
           job_pending_q[s]                   <= 1'b1;
           job_reload_q[s]                    <= start_reload;
           job_spill_q[s]                     <= start_spill;
+          job_permute_q[s]                   <= start_permute;
           job_fence_q[s]                     <= start_fence;
           job_empty_q[s]                     <= start_empty;
           job_stream_q[s]                    <= start_stream;

@@ -5,19 +5,10 @@
 module ms_jobq_checker (
     clk,
     rst_n,
-    regs_ring_enable,
-    regs_ring_abort,
-    regs_ring_prod,
-    ring_fetch_q,
-    ring_fetch_plus_q,
-    ring_aborting_q,
-    jobq_ring_busy,
-    jobq_ring_abort_done,
     grant_fire,
     grant_ring,
-    cmpl_halt,
-    fail_now,
-    fail_ring,
+    jobq_ring_busy,
+    jobq_ring_abort_done,
     ent_alloc_q,
     ent_dropped_q,
     ent_failed_q,
@@ -50,12 +41,14 @@ module ms_jobq_checker (
     dma_desc_valid,
     dma_desc_entry,
     dma_desc_beat,
+    regs_slot_desc,
     regs_slot_valid,
     regs_slot_ring,
     slot_busy_q,
     slot_ring_q,
     jobq_start_valid,
     jobq_start_slot,
+    jobq_start_status,
     jobq_slot_kill,
     jobq_slot_free,
     jobq_tile_valid,
@@ -79,19 +72,10 @@ module ms_jobq_checker (
   input logic rst_n;
 
   // rings
-  input logic [MS_RINGS-1:0] regs_ring_enable;
-  input logic [MS_RINGS-1:0] regs_ring_abort;
-  input logic [MS_RINGS*MS_RING_IDX_W-1:0] regs_ring_prod;
-  input logic [MS_RINGS*MS_RING_IDX_W-1:0] ring_fetch_q;
-  input logic [MS_RINGS*MS_RING_IDX_W-1:0] ring_fetch_plus_q;
-  input logic [MS_RINGS-1:0] ring_aborting_q;
-  input logic [MS_RINGS-1:0] jobq_ring_busy;
-  input logic [MS_RINGS-1:0] jobq_ring_abort_done;
   input logic grant_fire;
   input logic [MS_RING_W-1:0] grant_ring;
-  input logic [MS_RINGS-1:0] cmpl_halt;
-  input logic fail_now;
-  input logic [MS_RING_W-1:0] fail_ring;
+  input logic [MS_RINGS-1:0] jobq_ring_busy;
+  input logic [MS_RINGS-1:0] jobq_ring_abort_done;
 
   // prefetch queue
   input logic [MS_PREFETCH-1:0] ent_alloc_q;
@@ -128,12 +112,14 @@ module ms_jobq_checker (
   input logic dma_desc_beat;
 
   // slots
+  input logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input logic [MS_SLOTS-1:0] regs_slot_valid;
   input logic [MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
   input logic [MS_SLOTS-1:0] slot_busy_q;
   input logic [MS_SLOTS*MS_RING_W-1:0] slot_ring_q;
   input logic jobq_start_valid;
   input logic [MS_TAG_W-1:0] jobq_start_slot;
+  input logic [MS_STATUS_W-1:0] jobq_start_status;
   input logic [MS_SLOTS-1:0] jobq_slot_kill;
   input logic [MS_SLOTS-1:0] jobq_slot_free;
 
@@ -172,6 +158,7 @@ module ms_jobq_checker (
   logic [ ENTRIES-1:0] beat0_seen;
   logic [ ENTRIES-1:0] beat1_seen;
   logic [   SLOTS-1:0] end_seen;
+  logic [   SLOTS-1:0] start_ok;
   logic [MS_TAG_W-1:0] start_count;
   logic [MS_TAG_W-1:0] free_count;
   logic [MS_TAG_W-1:0] tile_slot;
@@ -190,6 +177,7 @@ module ms_jobq_checker (
       beat0_seen       <= '0;
       beat1_seen       <= '0;
       end_seen         <= '0;
+      start_ok         <= '0;
       start_count      <= '0;
       free_count       <= '0;
       tile_slot        <= '0;
@@ -209,7 +197,10 @@ module ms_jobq_checker (
       for (int s = 0; s < SLOTS; s++) begin
         if (jobq_slot_free[s]) end_seen[s] <= 1'b0;
       end
-      if (jobq_start_valid) start_count <= start_count + 1'b1;
+      if (jobq_start_valid) begin
+        start_count               <= start_count + 1'b1;
+        start_ok[jobq_start_slot] <= (jobq_start_status == MS_ST_OK);
+      end
       if (|jobq_slot_free) free_count <= free_count + 1'b1;
       if (tile_fire && jobq_tile_info[MS_TINFO_LAST]) tile_slot <= tile_slot + 1'b1;
       cmpl_outstanding <= cmpl_outstanding + 2'(cmpl_fire) - 2'(dma_cmpl_done);
@@ -217,35 +208,11 @@ module ms_jobq_checker (
   end
 
   // --------------------------------------------------------------------------
-  // Round robin and abort
+  // Grants and ring state
   // --------------------------------------------------------------------------
-  a_grant_enabled :
-  assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> regs_ring_enable[grant_ring])
-  else fail("a_grant_enabled");
-
-  a_no_grant_aborting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> !ring_aborting_q[grant_ring] && !regs_ring_abort[grant_ring])
-  else fail("a_no_grant_aborting");
-
-  a_no_grant_halting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> !cmpl_halt[grant_ring] && !(fail_now && fail_ring == grant_ring))
-  else fail("a_no_grant_halting");
-
-  a_grant_has_work :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> ring_fetch_q[grant_ring*IDX_W+:IDX_W] != regs_ring_prod[grant_ring*IDX_W+:IDX_W])
-  else fail("a_grant_has_work");
-
   a_grant_has_entry :
   assert property (@(posedge clk) disable iff (!rst_n) grant_fire |-> queue_count_q < MS_PREFETCH_COUNT_W'(ENTRIES))
   else fail("a_grant_has_entry");
-
-  a_grant_plus_one :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      grant_fire |-> ring_fetch_plus_q[grant_ring*IDX_W+:IDX_W] == ring_fetch_q[grant_ring*IDX_W+:IDX_W] + 1'b1)
-  else fail("a_grant_plus_one");
 
   // The registered busy flag of a ring matches its live entries and started
   // jobs
@@ -266,15 +233,6 @@ module ms_jobq_checker (
   a_ring_busy :
   assert property (@(posedge clk) disable iff (!rst_n) jobq_ring_busy == ring_busy_now)
   else fail("a_ring_busy");
-
-  a_abort_done_when_aborting :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (jobq_ring_abort_done & ~ring_aborting_q) == '0)
-  else fail("a_abort_done_when_aborting");
-
-  a_abort_done_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) (jobq_ring_abort_done & jobq_ring_busy) == '0)
-  else fail("a_abort_done_idle");
 
   // --------------------------------------------------------------------------
   // Prefetch queue
@@ -429,6 +387,19 @@ module ms_jobq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) jobq_tile_valid |-> !end_seen[tile_tag])
   else fail("a_tile_before_end");
 
+  // Every tile of a job that started OK with PERMUTE carries the flag, and
+  // no other tile does. Only ms_sqrd marks the last part of a tile.
+  a_tile_permute :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_tile_valid |-> jobq_tile_info[MS_TINFO_PERMUTE] ==
+      (start_ok[tile_tag] && regs_slot_desc[tile_tag*MS_DESC_W+MS_D_FLAG_PERMUTE]))
+  else fail("a_tile_permute");
+
+  a_tile_part_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_tile_valid |-> !jobq_tile_info[MS_TINFO_PART_LAST])
+  else fail("a_tile_part_last");
+
   // --------------------------------------------------------------------------
   // Completions
   // --------------------------------------------------------------------------
@@ -494,19 +465,10 @@ endmodule
 bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
-    .regs_ring_enable    (regs_ring_enable),
-    .regs_ring_abort     (regs_ring_abort),
-    .regs_ring_prod      (regs_ring_prod),
-    .ring_fetch_q        (ring_fetch_q),
-    .ring_fetch_plus_q   (ring_fetch_plus_q),
-    .ring_aborting_q     (ring_aborting_q),
-    .jobq_ring_busy      (jobq_ring_busy),
-    .jobq_ring_abort_done(jobq_ring_abort_done),
     .grant_fire          (grant_fire),
     .grant_ring          (grant_ring),
-    .cmpl_halt           (cmpl_halt),
-    .fail_now            (fail_now),
-    .fail_ring           (fail_ring),
+    .jobq_ring_busy      (jobq_ring_busy),
+    .jobq_ring_abort_done(jobq_ring_abort_done),
     .ent_alloc_q         (ent_alloc_q),
     .ent_dropped_q       (ent_dropped_q),
     .ent_failed_q        (ent_failed_q),
@@ -539,12 +501,14 @@ bind ms_jobq ms_jobq_checker u_ms_jobq_checker (
     .dma_desc_valid      (dma_desc_valid),
     .dma_desc_entry      (dma_desc_entry),
     .dma_desc_beat       (dma_desc_beat),
+    .regs_slot_desc      (regs_slot_desc),
     .regs_slot_valid     (regs_slot_valid),
     .regs_slot_ring      (regs_slot_ring),
     .slot_busy_q         (slot_busy_q),
     .slot_ring_q         (slot_ring_q),
     .jobq_start_valid    (jobq_start_valid),
     .jobq_start_slot     (jobq_start_slot),
+    .jobq_start_status   (jobq_start_status),
     .jobq_slot_kill      (jobq_slot_kill),
     .jobq_slot_free      (jobq_slot_free),
     .jobq_tile_valid     (jobq_tile_valid),

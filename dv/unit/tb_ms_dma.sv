@@ -32,6 +32,7 @@ module tb_ms_dma;
   localparam int VEC_WORDS = MS_VEC_ROWS * MS_BANKS;
   localparam int CHN_WORDS = MS_CHN_ROWS * MS_BANKS;
   localparam int ERROR_LIMIT = 20;
+  localparam logic [MS_TINFO_W-1:0] KILL_BIT = MS_TINFO_W'(1) << MS_TINFO_KILL;
 
   localparam longint DESC_BASE = 40'h00_9000_0000;
   localparam longint CMPL_BASE = 40'h00_8000_0000;
@@ -341,6 +342,7 @@ module tb_ms_dma;
     bit spill;
     bit empty;
     bit prekill;
+    bit permute;
     longint y_base;
     longint y_pitch;
     longint h_base;
@@ -492,6 +494,7 @@ module tb_ms_dma;
     desc[MS_D_M_LSB+:MS_D_M_W] = 4'(item.m);
     desc[MS_D_FLAG_SPILL] = item.spill;
     desc[MS_D_FLAG_RELOAD] = item.reload;
+    desc[MS_D_FLAG_PERMUTE] = item.permute;
     desc[MS_D_Y_LO_LSB+:32] = item.y_base[31:0];
     desc[MS_D_Y_HI_LSB+:8] = item.y_base[39:32];
     desc[MS_D_H_LO_LSB+:32] = item.h_base[31:0];
@@ -1014,7 +1017,7 @@ module tb_ms_dma;
     check(half_state[store][half] == H_FILLING, "handover of a half the DMA does not own");
 
     // Record fields other than KILL pass through
-    check((info & ~(16'd1 << MS_TINFO_KILL)) == (item.info & ~(16'd1 << MS_TINFO_KILL)), $sformatf(
+    check((info & ~KILL_BIT) == (item.info & ~KILL_BIT), $sformatf(
           "store %0d record %h, sent %h", store, info, item.info));
     must_kill = item.info[MS_TINFO_KILL] || job_tile_error[slot][store] ||
                 (job[slot].killed && job[slot].kill_cycle + 2 < cycle);
@@ -1195,6 +1198,7 @@ module tb_ms_dma;
     end
     item.empty   = (mode == MODE_MIXED) && chance(6);
     item.prekill = (mode == MODE_MIXED) && !item.empty && chance(5);
+    item.permute = !item.empty && !item.reload && !item.spill && chance(30);
     if (mode == MODE_RATE) begin
       item.n      = 4;
       item.m      = 8;
@@ -1426,6 +1430,7 @@ module tb_ms_dma;
         info[MS_TINFO_KILL]              = job[slot].prekill || job[slot].empty;
         info[MS_TINFO_LAST]              = (tile == job[slot].tiles - 1);
         info[MS_TINFO_EMPTY]             = job[slot].empty;
+        info[MS_TINFO_PERMUTE]           = job[slot].permute;
         send_tile(my_epoch, slot, info);
         if (epoch != my_epoch) return;
       end

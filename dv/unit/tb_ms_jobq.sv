@@ -56,6 +56,15 @@ module tb_ms_jobq;
   localparam int T_KILL = 13;
   localparam int T_LAST = 14;
   localparam int T_EMPTY = 15;
+  localparam int T_PERMUTE = 16;
+  localparam int T_PART_LAST = 17;
+
+  // Descriptor flags of word 1
+  localparam int D_SPILL = 58;
+  localparam int D_RELOAD = 59;
+  localparam int D_APRIORI = 60;
+  localparam int D_STREAM = 61;
+  localparam int D_PERMUTE = 62;
 
   localparam longint NEVER = 64'sh7FFF_FFFF_FFFF_FFFF;
 
@@ -305,6 +314,7 @@ module tb_ms_jobq;
     logic [511:0] desc;
     bit           valid;
     bit           stream;
+    bit           start_ok;
     int           ring;
     int           index;
     longint       post_edge;
@@ -320,6 +330,7 @@ module tb_ms_jobq;
     logic [1:0]   err_resp;
     int           err_plan;
     bit           done;
+    logic [7:0]   status;
   } job_t;
 
   job_t          jobs                 [int];
@@ -338,6 +349,7 @@ module tb_ms_jobq;
   int            fence_waits;
   int            cut_tiles;
   int            stream_killed;
+  int            permute_tiles;
 
   logic   [39:0] ring_base            [RINGS];
   logic   [39:0] ring_cmpl            [RINGS];
@@ -402,7 +414,9 @@ module tb_ms_jobq;
     bit reload = d[59];
     bit apriori = d[60];
     bit stream = d[61];
+    bit permute = d[D_PERMUTE];
     int leaves = 1;
+    int lower = 1;
     if (n == 0 || n > 4 || m < n || m > 8) return 0;
     if (rb_count == 0 || rb_start + rb_count > 273) return 0;
     if (clip == 0 || clip > 127) return 0;
@@ -410,6 +424,7 @@ module tb_ms_jobq;
       int span = int'(d[64+8*l+:8]);
       if (span == 0 || span > pam) return 0;
       leaves = leaves * span;
+      if (l < 2 * n - 2) lower = lower * span;
     end
     if (leaves > 64) return 0;
     if (d[161:160] != 0 || d[193:192] != 0 || d[225:224] != 0 || d[257:256] != 0) return 0;
@@ -418,7 +433,49 @@ module tb_ms_jobq;
     if (spill && reload) return 0;
     if (ITERATIVE == 0 && (spill || reload || apriori || stream)) return 0;
     if (ring != 0 && (apriori || stream)) return 0;
+    if (permute && (spill || reload)) return 0;
+    if (permute && (d[64+8*(2*n-1)+:8] != 1 || d[64+8*(2*n-2)+:8] != 1)) return 0;
+    if (permute && (pam + 1) * lower > 64) return 0;
     return 1;
+  endfunction
+
+  // Spans of a PERMUTE job: both root levels at 1, and a product of the
+  // lower levels up to 64 / (P + 1)
+  function automatic logic [511:0] permute_spans(logic [511:0] d);
+    int n = int'(d[34:32]);
+    int pam = 2 << d[41:40];
+    int lower = 1;
+    int limit = 64 / (pam + 1);
+    d[D_PERMUTE] = 1'b1;
+    for (int l = 0; l < 2 * n - 2; l++) begin
+      int most = (pam < limit / lower) ? pam : limit / lower;
+      int span = $urandom_range(1, most);
+      lower = lower * span;
+      d[64+8*l+:8] = 8'(span);
+    end
+    d[64+8*(2*n-2)+:16] = 16'h0101;
+    return d;
+  endfunction
+
+  // Lower spans of a PERMUTE job at the largest product that 64 / (P + 1)
+  // allows, or at the smallest product above it that spans of at most P can
+  // form. The layer count is raised where the lower levels need it.
+  function automatic logic [511:0] permute_leaves(logic [511:0] d, bit over);
+    int modulation = int'(d[41:40]);
+    int n = int'(d[34:32]);
+    if (modulation == 0) n = 4;
+    else if (n < 2) n = 2;
+    d[34:32] = 3'(n);
+    if (int'(d[39:36]) < n) d[39:36] = 4'(n);
+    d[D_PERMUTE] = 1'b1;
+    for (int l = 0; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
+    case (modulation)
+      0: for (int l = 0; l < (over ? 5 : 4); l++) d[64+8*l+:8] = 8'd2;
+      1: d[64+:16] = over ? 16'h0404 : 16'h0304;
+      2: d[64+:8] = over ? 8'd8 : 8'd7;
+      default: d[64+:8] = over ? 8'd4 : 8'd3;
+    endcase
+    return d;
   endfunction
 
   // --------------------------------------------------------------------------
@@ -441,7 +498,7 @@ module tb_ms_jobq;
     d[41:40] = 2'(modulation);
     d[55:48] = chance(10) ? 8'd127 : 8'($urandom_range(1, 127));
     d[57] = ($urandom_range(0, 99) < fence_pct);
-    d[61:58] = 4'b0000;
+    d[62:58] = 5'b00000;
     if (ITERATIVE != 0) begin
       case ($urandom_range(
           0, 3
@@ -470,9 +527,13 @@ module tb_ms_jobq;
     d[293:288] = 6'd0;
     d[385:384] = 2'b00;
     d[417:416] = 2'b00;
+    if (chance(25)) begin
+      d = permute_spans(d);
+      d[59:58] = 2'b00;
+    end
     if (!want_valid) begin
       case ($urandom_range(
-          0, 17
+          0, 20
       ))
         0: d[34:32] = 3'd0;
         1: d[34:32] = chance(50) ? 3'd5 : 3'($urandom_range(5, 7));
@@ -502,6 +563,15 @@ module tb_ms_jobq;
         14: d[256+:2] = 2'($urandom_range(1, 3));
         15: d[384+:2] = 2'($urandom_range(1, 3));
         16: d[416+:2] = 2'($urandom_range(1, 3));
+        17: begin
+          d = permute_spans(d);
+          d[58+$urandom_range(0, 1)] = 1'b1;
+        end
+        18: begin
+          d = permute_spans(d);
+          d[64+8*(2*n-$urandom_range(1, 2))+:8] = 8'($urandom_range(2, pam));
+        end
+        19: d = permute_leaves(d, 1);
         default: begin
           if (ITERATIVE == 0) d[58+$urandom_range(0, 3)] = 1'b1;
           else if (ring != 0) d[60+$urandom_range(0, 1)] = 1'b1;
@@ -627,7 +697,7 @@ module tb_ms_jobq;
   // --------------------------------------------------------------------------
   // Tile checks
   // --------------------------------------------------------------------------
-  task automatic take_tile(input logic [15:0] info);
+  task automatic take_tile(input logic [MS_TINFO_W-1:0] info);
     int slot = int'(info[1:0]);
     int tile = int'(info[10:2]);
     int k = slot_job[slot];
@@ -660,6 +730,10 @@ module tb_ms_jobq;
       check(info[T_RELOAD] == 1'b0 && info[T_SPILL] == 1'b0, $sformatf(
             "invalid job %0h tile flags", k));
     end
+    check(info[T_PERMUTE] == (jobs[k].start_ok && jobs[k].desc[D_PERMUTE]), $sformatf(
+          "job %0h tile PERMUTE %0d", k, info[T_PERMUTE]));
+    check(!info[T_PART_LAST], $sformatf("job %0h tile with PART_LAST", k));
+    if (info[T_PERMUTE]) permute_tiles++;
     if (info[T_EMPTY] && tile > 0) cut_tiles++;
     if (info[T_KILL] && !info[T_EMPTY] && jobs[k].stream) stream_killed++;
     if (first && !info[T_EMPTY] && jobs[k].desc[57]) begin
@@ -728,6 +802,7 @@ module tb_ms_jobq;
       check(j.tiles == 1, $sformatf("invalid job %0h ran %0d tiles", k, j.tiles));
     end
     if (status < 8) status_seen[status]++;
+    jobs[k].status = data[39:32];
     ring_next[j.ring]++;
     presented++;
   endtask
@@ -752,6 +827,10 @@ module tb_ms_jobq;
           check(jobs[k].start_edge == NEVER, $sformatf("job %0h started twice", k));
           jobs[k].start_edge = cycle;
           jobs[k].start_seq  = start_count;
+          // an abort of the ring after the doorbell, this cycle included,
+          // starts the job ABORTED
+          jobs[k].start_ok   = jobs[k].valid && !regs_ring_abort[jobs[k].ring] &&
+              !(ring_abort_edge[jobs[k].ring] > jobs[k].post_edge);
           if (jobs[k].desc[57] && jobs[k].valid && start_count > completed) fence_waits++;
           slot_job[jobq_start_slot] = k;
           start_order.push_back(k);
@@ -1009,37 +1088,45 @@ module tb_ms_jobq;
                       input bit stream_job = 0);
     check(room(ring) >= count, $sformatf("ring %0d has no room for %0d descriptors", ring, count));
     for (int c = 0; c < count; c++) begin
-      job_t j;
-      int index = ring_prod[ring];
-      logic [39:0] addr = desc_addr(ring, index);
-      j.desc = make_desc(ring, chance(valid_pct), max_rb, fence_pct);
+      logic [511:0] desc = make_desc(ring, chance(valid_pct), max_rb, fence_pct);
       if (stream_job) begin
-        j.desc[24:16] = 9'(max_rb);
-        j.desc[8:0]   = 9'd0;
-        j.desc[61:58] = 4'b1100;
+        desc[24:16] = 9'(max_rb);
+        desc[8:0]   = 9'd0;
+        desc[61:58] = 4'b1100;
       end
-      j.valid = spec_valid(j.desc, ring);
-      j.stream = j.desc[60] || j.desc[61];
-      j.ring = ring;
-      j.index = index & 16'hFFFF;
-      j.post_edge = NEVER;
-      j.start_edge = NEVER;
-      j.present_edge = NEVER;
-      j.start_seq = -1;
-      j.tiles = 0;
-      j.last_seen = 0;
-      j.stats = '0;
-      j.err_edge = NEVER;
-      j.err_status = ST_OK;
-      j.err_addr = '0;
-      j.err_resp = '0;
-      j.err_plan = chance(err_plan_pct) ? $urandom_range(1, 2) : 0;
-      j.done = 0;
-      jobs[key(ring, index)] = j;
-      for (int w = 0; w < 16; w++) mem[addr+40'(4*w)] = j.desc[32*w+:32];
-      ring_prod[ring] = (index + 1) & 16'hFFFF;
+      write_job(ring, desc, chance(err_plan_pct) ? $urandom_range(1, 2) : 0);
     end
     if (doorbell) ring_doorbell(ring);
+  endtask
+
+  // Places one descriptor at the ring's producer index, without the doorbell
+  task automatic write_job(input int ring, input logic [511:0] desc, input int err_plan);
+    job_t j;
+    int index = ring_prod[ring];
+    logic [39:0] addr = desc_addr(ring, index);
+    j.desc = desc;
+    j.valid = spec_valid(j.desc, ring);
+    j.stream = j.desc[60] || j.desc[61];
+    j.start_ok = 0;
+    j.ring = ring;
+    j.index = index & 16'hFFFF;
+    j.post_edge = NEVER;
+    j.start_edge = NEVER;
+    j.present_edge = NEVER;
+    j.start_seq = -1;
+    j.tiles = 0;
+    j.last_seen = 0;
+    j.stats = '0;
+    j.err_edge = NEVER;
+    j.err_status = ST_OK;
+    j.err_addr = '0;
+    j.err_resp = '0;
+    j.err_plan = err_plan;
+    j.done = 0;
+    j.status = '1;
+    jobs[key(ring, index)] = j;
+    for (int w = 0; w < 16; w++) mem[addr+40'(4*w)] = j.desc[32*w+:32];
+    ring_prod[ring] = (index + 1) & 16'hFFFF;
   endtask
 
   task automatic ring_doorbell(input int ring);
@@ -1103,7 +1190,7 @@ module tb_ms_jobq;
     logic [31:0] data;
     bit err;
     apb_expect(R_ID, 32'h4D53_4C44, "ID");
-    apb_expect(R_BUILD, {15'd0, ITERATIVE != 0, 16'h0100}, "BUILD");
+    apb_expect(R_BUILD, {15'd0, ITERATIVE != 0, MS_VERSION}, "BUILD");
     apb_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS reset");
     apb_expect(R_IRQ_ENABLE, 32'h0, "IRQ_ENABLE reset");
     apb_expect(R_ERR_INFO, 32'h0, "ERR_INFO reset");
@@ -1197,7 +1284,7 @@ module tb_ms_jobq;
     @(negedge clk);
     apb_penable = 1'b1;
     @(posedge clk);
-    check(apb_pready && !apb_pslverr && apb_prdata == {15'd0, ITERATIVE != 0, 16'h0100},
+    check(apb_pready && !apb_pslverr && apb_prdata == {15'd0, ITERATIVE != 0, MS_VERSION},
           "access in the first cycle after the release");
     @(negedge clk);
     apb_psel    = 1'b0;
@@ -1262,6 +1349,96 @@ module tb_ms_jobq;
     for (int r = 0; r < RINGS; r++) check_ring_state(r, 1, 0);
     check_irq_and_log();
     err_pct = 0;
+  endtask
+
+  // PERMUTE validity at its limits, on ring 0 where the stream flags are
+  // legal. Every case is followed by a good PERMUTE job.
+  int permute_keys[$];
+  bit permute_want[$];
+
+  function automatic logic [511:0] permute_base();
+    logic [511:0] d = make_desc(0, 1, 3, 0);
+    d[62:58] = 5'b00000;
+    return d;
+  endfunction
+
+  function automatic logic [511:0] permute_shape(logic [511:0] d, int n, int modulation);
+    d[34:32] = 3'(n);
+    d[39:36] = 4'($urandom_range(n, 8));
+    d[41:40] = 2'(modulation);
+    d[D_PERMUTE] = 1'b1;
+    for (int l = 0; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
+    return d;
+  endfunction
+
+  task automatic post_permute_case(input logic [511:0] d, input bit want);
+    if (room(0) < 2) begin
+      ring_doorbell(0);
+      wait_records(0, ring_prod[0], 200000);
+    end
+    check(spec_valid(d, 0) == want, "PERMUTE case against the validity rules");
+    permute_keys.push_back(key(0, ring_prod[0]));
+    permute_want.push_back(want);
+    write_job(0, d, 0);
+    write_job(0, permute_spans(permute_base()), 0);
+  endtask
+
+  task automatic phase_permute();
+    logic [511:0] d;
+    resize_ring(0, 5);
+    tile_ready_pct = 60;
+    permute_keys.delete();
+    permute_want.delete();
+
+    // flags
+    post_permute_case(permute_spans(permute_base()), 1);
+    d = permute_spans(permute_base());
+    d[D_SPILL] = 1'b1;
+    post_permute_case(d, 0);
+    d = permute_spans(permute_base());
+    d[D_RELOAD] = 1'b1;
+    post_permute_case(d, 0);
+    d = permute_spans(permute_base());
+    d[D_STREAM:D_APRIORI] = 2'b11;
+    post_permute_case(d, ITERATIVE != 0);
+
+    // root spans
+    d = permute_shape(permute_base(), 4, 1);
+    d[64+8*7+:8] = 8'd2;
+    post_permute_case(d, 0);
+    d = permute_shape(permute_base(), 4, 1);
+    d[64+8*6+:8] = 8'd4;
+    post_permute_case(d, 0);
+    d = permute_shape(permute_base(), 1, 0);
+    d[64+8*1+:8] = 8'd2;
+    post_permute_case(d, 0);
+    d = permute_shape(permute_base(), 2, 3);
+    d[64+8*2+:8] = 8'd16;
+    post_permute_case(d, 0);
+    post_permute_case(permute_shape(permute_base(), 1, 3), 1);
+
+    // leaves at the limit of each modulation and one step above it, and
+    // the same spans without PERMUTE
+    for (int modulation = 0; modulation < 4; modulation++) begin
+      d = permute_base();
+      d[41:40] = 2'(modulation);
+      post_permute_case(permute_leaves(d, 0), 1);
+      post_permute_case(permute_leaves(d, 1), 0);
+      d = permute_leaves(d, 1);
+      d[D_PERMUTE] = 1'b0;
+      post_permute_case(d, 1);
+    end
+
+    ring_doorbell(0);
+    wait_records(0, ring_prod[0], 200000);
+    foreach (permute_keys[i]) begin
+      int k = permute_keys[i];
+      check(jobs[k].status == (permute_want[i] ? ST_OK : ST_INVALID), $sformatf(
+            "PERMUTE case %0d: status %0d", i, jobs[k].status));
+    end
+    check(permute_tiles > 0, "PERMUTE tiles seen");
+    check_ring_state(0, 1, 0);
+    check_irq_and_log();
   endtask
 
   task automatic resize_ring(input int r, input int size);
@@ -1600,6 +1777,7 @@ module tb_ms_jobq;
     phase_access_at_release();
     phase_wrr();
     phase_random(160);
+    phase_permute();
     phase_fetch_error();
     phase_cmpl_error();
     phase_abort();
@@ -1619,9 +1797,11 @@ module tb_ms_jobq;
              status_seen[ST_READ], status_seen[ST_WRITE], status_seen[ST_FRAME]);
     $display("fence waits %0d, cut-short tiles %0d, killed stream tiles %0d", fence_waits,
              cut_tiles, stream_killed);
+    $display("PERMUTE tiles %0d", permute_tiles);
 
     // the bound checkers report their own failures
-    errors += u_regs.u_ms_regs_checker.failures + u_jobq.u_ms_jobq_checker.failures;
+    errors += u_regs.u_ms_regs_checker.failures + u_jobq.u_ms_jobq_checker.failures +
+        u_jobq.u_ring.u_ms_jobq_ring_checker.failures;
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
       $display("TEST PASSED");
