@@ -450,9 +450,12 @@ module ms_llr_apri_in (
       assign llr_bank_read[bank] = llr_rd_en && (llr_read_seq_q[0] == ENTRY[0])
           && (llr_rd_index[MS_VEC_IDX_W-1:BANK_AW] == PART[BANK_SEL_W-1:0]);
 
+      // A bank's word is used only in the cycle after its read, which lets
+      // the macro banks go without a holding register.
       ms_ram_1r1w #(
           .DEPTH(BANK_DEPTH),
-          .WIDTH(WORD_W)
+          .WIDTH(WORD_W),
+          .HOLD (0)
       ) u_bank (
           .clk  (clk),
           .re   (llr_bank_read[bank]),

@@ -90,7 +90,8 @@ endmodule
 // ----------------------------------------------------------------------------
 module tb_ram_1r1w_pair #(
     parameter int DEPTH = 32,
-    parameter int WIDTH = 46
+    parameter int WIDTH = 46,
+    parameter int HOLD  = 1
 ) (
     input  logic clk,
     input  int   cycles,
@@ -108,10 +109,13 @@ module tb_ram_1r1w_pair #(
   logic [WIDTH-1:0] model_rdata;
   logic [WIDTH-1:0] macro_rdata;
   bit               read_seen = 1'b0;
+  bit               read_last = 1'b0;
+  int               idle_checks = 0;
 
   ms_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_model (
       .clk  (clk),
       .re   (re),
@@ -124,7 +128,8 @@ module tb_ram_1r1w_pair #(
 
   ms_ram_1r1w_macro #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH),
+      .HOLD (HOLD)
   ) u_macro (
       .clk  (clk),
       .re   (re),
@@ -135,7 +140,9 @@ module tb_ram_1r1w_pair #(
       .wdata(wdata)
   );
 
-  // Same-address reads and writes are drawn often, to check the old word
+  // Same-address reads and writes are drawn often, to check the old word.
+  // Without HOLD the read data is compared only after a read, and must be
+  // all X in both wrappers after a cycle without one.
   initial begin
     done   = 1'b0;
     errors = 0;
@@ -150,12 +157,23 @@ module tb_ram_1r1w_pair #(
 
     for (int cycle = 0; cycle < cycles; cycle++) begin
       @(posedge clk);
-      if (read_seen && macro_rdata !== model_rdata) begin
+      if (read_seen && (HOLD != 0 || read_last) && macro_rdata !== model_rdata) begin
         errors++;
         if (errors <= 5) begin
           $error("1r1w %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, macro_rdata, model_rdata);
         end
       end
+      if (read_seen && HOLD == 0 && !read_last) begin
+        idle_checks++;
+        if (model_rdata !== {WIDTH{1'bx}} || macro_rdata !== {WIDTH{1'bx}}) begin
+          errors++;
+          if (errors <= 5) begin
+            $error("1r1w %0dx%0d without hold: read data %h and %h after no read, expected X",
+                   DEPTH, WIDTH, model_rdata, macro_rdata);
+          end
+        end
+      end
+      read_last = re;
       if (re) begin
         read_seen = 1'b1;
       end
@@ -164,6 +182,10 @@ module tb_ram_1r1w_pair #(
       raddr <= AW'($urandom_range(DEPTH - 1));
       waddr <= ($urandom_range(99) < 20) ? raddr : AW'($urandom_range(DEPTH - 1));
       wdata <= {(WIDTH + 31) / 32{$urandom}};
+    end
+    if (HOLD == 0 && idle_checks == 0) begin
+      errors++;
+      $error("1r1w %0dx%0d without hold: no cycle without a read was checked", DEPTH, WIDTH);
     end
     done = 1'b1;
   end
@@ -176,11 +198,12 @@ endmodule
 module tb_ms_ram_macro;
 
   localparam int SHAPES_1RW = 6;
-  localparam int SHAPES_1R1W = 6;
+  localparam int SHAPES_1R1W = 8;
   localparam int DEPTH_1RW[SHAPES_1RW] = '{168, 48, 12, 300, 2048, 4100};
   localparam int WIDTH_1RW[SHAPES_1RW] = '{32, 256, 512, 70, 39, 3};
-  localparam int DEPTH_1R1W[SHAPES_1R1W] = '{16, 8, 64, 32, 200, 64};
-  localparam int WIDTH_1R1W[SHAPES_1R1W] = '{560, 600, 90, 46, 130, 64};
+  localparam int DEPTH_1R1W[SHAPES_1R1W] = '{16, 8, 64, 32, 200, 64, 64, 200};
+  localparam int WIDTH_1R1W[SHAPES_1R1W] = '{560, 600, 90, 46, 130, 64, 256, 130};
+  localparam int HOLD_1R1W[SHAPES_1R1W] = '{1, 1, 1, 1, 1, 1, 0, 0};
 
   logic clk = 1'b0;
   int   cycles = 0;
@@ -207,7 +230,8 @@ module tb_ms_ram_macro;
     for (shape = 0; shape < SHAPES_1R1W; shape++) begin : g_1r1w
       tb_ram_1r1w_pair #(
           .DEPTH(DEPTH_1R1W[shape]),
-          .WIDTH(WIDTH_1R1W[shape])
+          .WIDTH(WIDTH_1R1W[shape]),
+          .HOLD (HOLD_1R1W[shape])
       ) u_pair (
           .clk   (clk),
           .cycles(cycles),

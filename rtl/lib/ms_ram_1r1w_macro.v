@@ -4,7 +4,8 @@
 
 module ms_ram_1r1w_macro #(
     parameter DEPTH = 256,
-    parameter WIDTH = 32
+    parameter WIDTH = 32,
+    parameter HOLD  = 1
 ) (
     input  wire                     clk,
     input  wire                     re,
@@ -178,7 +179,8 @@ module ms_ram_1r1w_macro #(
       .WIDTH   (WIDTH),
       .ROWS    (ROWS),
       .ROW_W   (ROW_W),
-      .PADDED_W(PADDED_W)
+      .PADDED_W(PADDED_W),
+      .HOLD    (HOLD)
   ) u_read (
       .clk      (clk),
       .read     (re),

@@ -6,7 +6,8 @@ module ms_ram_macro_read #(
     parameter WIDTH    = 32,
     parameter ROWS     = 1,
     parameter ROW_W    = 1,
-    parameter PADDED_W = 32
+    parameter PADDED_W = 32,
+    parameter HOLD     = 1
 ) (
     input  wire                     clk,
     input  wire                     read,
@@ -17,11 +18,6 @@ module ms_ram_macro_read #(
 
   localparam ROW_SLOTS = 1 << ROW_W;
 
-  // The macro output is undefined after a cycle without a read, while the
-  // wrapper's read data holds until the next read. A holding register keeps
-  // the last word read and takes over whenever the last cycle was no read.
-  reg                 ram_read_q;
-  reg  [   WIDTH-1:0] ram_hold_q;
   reg  [   ROW_W-1:0] ram_row_q;
 
   // Padding bits of the macro word are never read
@@ -31,12 +27,8 @@ module ms_ram_macro_read #(
   wire [   WIDTH-1:0] ram_read_word;
 
   always @(posedge clk) begin
-    ram_read_q <= read;
     if (read) begin
       ram_row_q <= row;
-    end
-    if (ram_read_q) begin
-      ram_hold_q <= ram_read_word;
     end
   end
 
@@ -56,8 +48,33 @@ module ms_ram_macro_read #(
   endgenerate
 
   assign ram_row_select = ram_row_word[ram_row_q];
-
   assign ram_read_word  = ram_row_select[WIDTH-1:0];
-  assign rdata          = ram_read_q ? ram_read_word : ram_hold_q;
+
+  generate
+    if (HOLD != 0) begin : g_hold
+
+      // The macro output is undefined after a cycle without a read, while
+      // the wrapper's read data holds until the next read. A holding
+      // register keeps the last word read and takes over whenever the last
+      // cycle was no read.
+      reg             ram_read_q;
+      reg [WIDTH-1:0] ram_hold_q;
+
+      always @(posedge clk) begin
+        ram_read_q <= read;
+        if (ram_read_q) begin
+          ram_hold_q <= ram_read_word;
+        end
+      end
+
+      assign rdata = ram_read_q ? ram_read_word : ram_hold_q;
+
+    end else begin : g_no_hold
+
+      // Macro output passed through
+      assign rdata = ram_read_word;
+
+    end
+  endgenerate
 
 endmodule
