@@ -7,7 +7,7 @@ muleshoe-lsd Design Review Record
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added rows 11
-to 14. The findings, their severity, the change made and the test or run that
+to 14, and the review of the layer-permutation mode added rows 15 to 18. The findings, their severity, the change made and the test or run that
 covers each are listed in the following table.
 
 .. list-table::
@@ -89,3 +89,23 @@ covers each are listed in the following table.
      - High
      - Younger fetched descriptors of the ring are dropped, and FETCH rewinds to the failed one.
      - top_fetch_error
+   * - 15
+     - A PERMUTE N = 4 tile that ms_sqrd has taken is killed by a read error or an abort before ms_rot takes it. ms_sqrd fills four parts, ms_rot frees one, and after two such events no tile can get four parts, so the block hangs.
+     - High
+     - ms_sqrd fixes a tile's part count when it takes the channel half and marks the last part. The decomposition store shows and frees a tile's parts up to the mark, whatever the kill bit.
+     - top_permute_kill (read error and abort in that window, each followed by a PERMUTE and a normal job), sqrd_unit (kills after the take keep N parts), tile_random, the ownership proof with tiles of several parts
+   * - 16
+     - A-priori input advanced on every pass, so pass 1 of vector 167 takes its word from the next tile's frame and the frame end fires twice per tile.
+     - Medium
+     - Every launch carries its pass index and a last-pass mark. The input reads the vector's word on every pass and advances only on the last pass or a marker.
+     - iter_permute_streams (PERMUTE with APRIORI and STREAM_OUT at N = 2 and 4, decoder stalls), llr_apri_in
+   * - 17
+     - With the three-tile limit, the first PERMUTE N = 4 tile behind a normal job finishes its decompositions about 1,474 cycles after the last normal tile, and the search idles.
+     - Low
+     - ms_sqrd admits parts against the nine parts alone, so a normal job lets it run ahead. The cost behind a short job is stated in the budget.
+     - top_permute_switch (idle cycles at the switch reported), top_permute_rate_n4, sqrd_unit
+   * - 18
+     - A second pass of a PERMUTE job cannot reload its context, whose N decompositions per subcarrier do not fit the stores that a reload fills.
+     - Low
+     - No change. PERMUTE with SPILL or RELOAD is INVALID, and the interface specification states the limitation and its reason.
+     - iter_permute_valid, jobq_iterative, jobq_uplink
