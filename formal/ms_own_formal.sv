@@ -8,7 +8,7 @@ module ms_own_formal #(
     input logic        clk,
     input logic        rst_n,
     input logic        fill_done,
-    input logic [15:0] fill_info,
+    input logic [17:0] fill_info,
     input logic        drain_done
 );
 
@@ -18,9 +18,9 @@ module ms_own_formal #(
 
   logic               fill_ready;
   logic               drain_valid;
-  logic [       15:0] drain_info;
-  logic [        1:0] fill_part;
-  logic [        1:0] drain_part;
+  logic [       17:0] drain_info;
+  logic [        3:0] fill_part;
+  logic [        3:0] drain_part;
   logic [2*PARTS-1:0] own_state;
 
   // The filler and drainer pulse at will, also where the protocol forbids it
@@ -49,13 +49,14 @@ module ms_own_formal #(
     started <= 1'b1;
   end
 
-  a_reset_first : assume property (@(posedge clk) started || !rst_n);
+  a_reset_first :
+  assume property (@(posedge clk) started || !rst_n);
 
   // --------------------------------------------------------------------------
   // Shadow rotation
   // --------------------------------------------------------------------------
-  logic [1:0] shadow_fill;
-  logic [1:0] shadow_drain;
+  logic [3:0] shadow_fill;
+  logic [3:0] shadow_drain;
   logic [2:0] shadow_held;
 
   ms_own_shadow #(
@@ -105,9 +106,11 @@ module ms_own_formal #(
   a_exclusive :
   assert property (@(posedge clk) !rst_n || !(fill_ready && drain_valid && fill_part == drain_part));
 
-  a_one_filler : assert property (@(posedge clk) !rst_n || filling_count <= 1);
+  a_one_filler :
+  assert property (@(posedge clk) !rst_n || filling_count <= 1);
 
-  a_one_drainer : assert property (@(posedge clk) !rst_n || draining_count <= 1);
+  a_one_drainer :
+  assert property (@(posedge clk) !rst_n || draining_count <= 1);
 
   a_fill_owned :
   assert property (@(posedge clk) !rst_n || !fill_ready || fill_state == FILLING);
@@ -115,10 +118,13 @@ module ms_own_formal #(
   a_drain_owned :
   assert property (@(posedge clk) !rst_n || !drain_valid || drain_state == DRAINING);
 
-  a_fill_rotation : assert property (@(posedge clk) !rst_n || fill_part == shadow_fill);
+  a_fill_rotation :
+  assert property (@(posedge clk) !rst_n || fill_part == shadow_fill);
 
-  a_drain_rotation : assert property (@(posedge clk) !rst_n || drain_part == shadow_drain);
+  a_drain_rotation :
+  assert property (@(posedge clk) !rst_n || drain_part == shadow_drain);
 
-  a_held : assert property (@(posedge clk) !rst_n || held_count == int'(shadow_held));
+  a_held :
+  assert property (@(posedge clk) !rst_n || held_count == int'(shadow_held));
 
 endmodule

@@ -10,7 +10,7 @@ module ms_tile_formal (
     input logic [ 63:0] dma_vec_wr_row,
     input logic [255:0] dma_vec_wr_data,
     input logic         dma_vec_fill_done,
-    input logic [ 15:0] dma_vec_fill_info,
+    input logic [ 17:0] dma_vec_fill_info,
     input logic         rot_vec_rd_en,
     input logic         rot_vec_rd_half,
     input logic [ 63:0] rot_vec_rd_row,
@@ -20,26 +20,26 @@ module ms_tile_formal (
     input logic [ 47:0] dma_chn_wr_row,
     input logic [255:0] dma_chn_wr_data,
     input logic         dma_chn_fill_done,
-    input logic [ 15:0] dma_chn_fill_info,
+    input logic [ 17:0] dma_chn_fill_info,
     input logic         sqrd_chn_rd_en,
     input logic         sqrd_chn_rd_half,
     input logic [ 47:0] sqrd_chn_rd_row,
     input logic         sqrd_chn_drain_done,
     input logic         sqrd_q_wr_en,
-    input logic [  1:0] sqrd_q_wr_part,
+    input logic [  3:0] sqrd_q_wr_part,
     input logic [  5:0] sqrd_q_wr_addr,
     input logic [255:0] sqrd_q_wr_data,
     input logic         sqrd_r_wr_en,
-    input logic [  1:0] sqrd_r_wr_part,
+    input logic [  3:0] sqrd_r_wr_part,
     input logic [  3:0] sqrd_r_wr_addr,
     input logic [511:0] sqrd_r_wr_data,
     input logic         sqrd_dec_fill_done,
-    input logic [ 15:0] sqrd_dec_fill_info,
+    input logic [ 17:0] sqrd_dec_fill_info,
     input logic         rot_q_rd_en,
-    input logic [  1:0] rot_q_rd_part,
+    input logic [  3:0] rot_q_rd_part,
     input logic [  5:0] rot_q_rd_addr,
     input logic         rot_r_rd_en,
-    input logic [  1:0] rot_r_rd_part,
+    input logic [  3:0] rot_r_rd_part,
     input logic [  3:0] rot_r_rd_addr,
     input logic         rot_dec_drain_done
 );
@@ -50,13 +50,15 @@ module ms_tile_formal (
   logic [511:0] tile_r_rd_data;
   logic         tile_vec_fill_ready;
   logic         tile_vec_drain_valid;
-  logic [ 15:0] tile_vec_drain_info;
+  logic [ 17:0] tile_vec_drain_info;
   logic         tile_chn_fill_ready;
   logic         tile_chn_drain_valid;
-  logic [ 15:0] tile_chn_drain_info;
+  logic [ 17:0] tile_chn_drain_info;
   logic         tile_dec_fill_ready;
   logic         tile_dec_drain_valid;
-  logic [ 15:0] tile_dec_drain_info;
+  logic [ 17:0] tile_dec_drain_info;
+  logic [  3:0] tile_dec_drain_part;
+  logic [  2:0] tile_dec_freed;
 
   // RAMs are black boxes here, so only the handshakes are in the proof
   ms_tile u_dut (
@@ -111,6 +113,8 @@ module ms_tile_formal (
       .tile_r_rd_data      (tile_r_rd_data),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
+      .tile_dec_drain_part (tile_dec_drain_part),
+      .tile_dec_freed      (tile_dec_freed),
       .rot_dec_drain_done  (rot_dec_drain_done)
   );
 
@@ -123,20 +127,39 @@ module ms_tile_formal (
     started <= 1'b1;
   end
 
-  a_reset_first : assume property (@(posedge clk) started || !rst_n);
+  a_reset_first :
+  assume property (@(posedge clk) started || !rst_n);
+
+  // The stores copy their records and read no bit of them but the last
+  // part mark, so the proof keeps one tag bit, the kill bit and the mark
+  // free and the other bits zero
+  localparam logic [17:0] FREE_BITS = (18'd1 << 17) | (18'd1 << 13) | 18'd1;
+
+  a_vec_info :
+  assume property (@(posedge clk) (dma_vec_fill_info & ~FREE_BITS) == '0);
+
+  a_chn_info :
+  assume property (@(posedge clk) (dma_chn_fill_info & ~FREE_BITS) == '0);
+
+  a_dec_info :
+  assume property (@(posedge clk) (sqrd_dec_fill_info & ~FREE_BITS) == '0);
 
   // --------------------------------------------------------------------------
   // One shadow rotation per store
   // --------------------------------------------------------------------------
-  logic [1:0] vec_fill;
-  logic [1:0] vec_drain;
-  logic [2:0] vec_held;
-  logic [1:0] chn_fill;
-  logic [1:0] chn_drain;
-  logic [2:0] chn_held;
-  logic [1:0] dec_fill;
-  logic [1:0] dec_drain;
-  logic [2:0] dec_held;
+  logic [ 3:0] vec_fill;
+  logic [ 3:0] vec_drain;
+  logic [ 2:0] vec_held;
+  logic [ 3:0] chn_fill;
+  logic [ 3:0] chn_drain;
+  logic [ 2:0] chn_held;
+  logic [ 3:0] dec_fill;
+  logic [ 3:0] dec_drain;
+  logic [ 3:0] dec_held;
+  logic        dec_tile;
+  logic [ 2:0] dec_head_size;
+  logic [17:0] dec_head_info;
+  logic [ 2:0] dec_freed;
 
   ms_own_shadow #(
       .PARTS(2)
@@ -170,21 +193,25 @@ module ms_tile_formal (
       .shadow_held (chn_held)
   );
 
-  ms_own_shadow #(
-      .PARTS(3)
+  ms_dec_shadow #(
+      .PARTS(9)
   ) u_dec (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fill_done   (sqrd_dec_fill_done),
-      .fill_info   (sqrd_dec_fill_info),
-      .fill_ready  (tile_dec_fill_ready),
-      .drain_done  (rot_dec_drain_done),
-      .drain_valid (tile_dec_drain_valid),
-      .drain_info  (tile_dec_drain_info),
-      .shadow_fill (dec_fill),
-      .shadow_drain(dec_drain),
-      .shadow_held (dec_held)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fill_done       (sqrd_dec_fill_done),
+      .fill_info       (sqrd_dec_fill_info),
+      .fill_ready      (tile_dec_fill_ready),
+      .drain_done      (rot_dec_drain_done),
+      .drain_valid     (tile_dec_drain_valid),
+      .shadow_fill     (dec_fill),
+      .shadow_drain    (dec_drain),
+      .shadow_held     (dec_held),
+      .shadow_tile     (dec_tile),
+      .shadow_head_size(dec_head_size),
+      .shadow_head_info(dec_head_info),
+      .shadow_freed    (dec_freed)
   );
+
 
   // --------------------------------------------------------------------------
   // Part counters inside the store
@@ -199,6 +226,21 @@ module ms_tile_formal (
 
   a_dec_parts :
   assert property (@(posedge clk) !rst_n ||
-      (u_dut.tile_dec_fill_part == dec_fill && u_dut.tile_dec_drain_part == dec_drain));
+      (u_dut.tile_dec_fill_part == dec_fill && tile_dec_drain_part == dec_drain));
+
+  // The decomposition store shows the oldest whole tile with the record of
+  // its last part, and frees all of its parts at once
+  a_dec_tile :
+  assert property (@(posedge clk) !rst_n ||
+      (tile_dec_drain_valid == dec_tile &&
+       (!tile_dec_drain_valid || tile_dec_drain_info == dec_head_info) &&
+       tile_dec_freed == dec_freed &&
+       tile_dec_fill_ready == (dec_held != 4'd9)));
+
+  // A read of a part number past the last part selects zero, never a RAM
+  a_dec_select :
+  assert property (@(posedge clk) !rst_n ||
+      ((u_dut.tile_q_rd_part_q < 4'd9 || u_dut.tile_q_rd_select == '0) &&
+       (u_dut.tile_r_rd_part_q < 4'd9 || u_dut.tile_r_rd_select == '0)));
 
 endmodule

@@ -1,5 +1,5 @@
 # ============================================================================
-# own.sby : tile part ownership proof at 2 and 3 parts
+# own.sby : tile store ownership proofs, halves and decomposition parts
 # ============================================================================
 
 [tasks]
@@ -14,11 +14,15 @@ abc pdr
 
 [script]
 halves: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_shadow.sv ms_own_formal.sv --top ms_own_formal -G PARTS=2
-parts: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_shadow.sv ms_own_formal.sv --top ms_own_formal -G PARTS=3
-prep -top ms_own_formal
+parts: read_slang --std 1800-2017 -I ms_defs ms_tile_dec_own.v ms_dec_shadow.sv ms_dec_formal.sv --top ms_dec_formal -G PARTS=9
+halves: prep -top ms_own_formal
+parts: prep -top ms_dec_formal
 
 [files]
 ms_defs/ms_defs.vh ../rtl/include/ms_defs.vh
 ../rtl/ms_tile_own.v
+../rtl/ms_tile_dec_own.v
 ms_own_shadow.sv
 ms_own_formal.sv
+ms_dec_shadow.sv
+ms_dec_formal.sv

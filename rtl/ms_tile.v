@@ -54,6 +54,8 @@ module ms_tile (
     tile_r_rd_data,
     tile_dec_drain_valid,
     tile_dec_drain_info,
+    tile_dec_drain_part,
+    tile_dec_freed,
     rot_dec_drain_done
 );
 
@@ -125,11 +127,12 @@ module ms_tile (
   output wire [MS_RREC_W-1:0] tile_r_rd_data;
   output wire tile_dec_drain_valid;
   output wire [MS_TINFO_W-1:0] tile_dec_drain_info;
+  output wire [MS_PART_W-1:0] tile_dec_drain_part;
+  output wire [MS_DEC_COUNT_W-1:0] tile_dec_freed;
   input wire rot_dec_drain_done;
 
   localparam HALVES = 2;
   localparam RREC_ROWS = MS_SUBCARRIERS;
-  localparam [MS_PART_W-1:0] LAST_DEC_PART = MS_DEC_PARTS - 1;
 
   // Part states and counters, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -143,7 +146,6 @@ module ms_tile (
   wire [MS_PART_W-1:0] tile_chn_fill_part;
   wire [MS_PART_W-1:0] tile_chn_drain_part;
   wire [MS_PART_W-1:0] tile_dec_fill_part;
-  wire [MS_PART_W-1:0] tile_dec_drain_part;
   // slang lint_on unused-net
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
@@ -167,10 +169,8 @@ module ms_tile (
   wire [MS_DEC_PARTS*MS_RREC_W-1:0] tile_r_rd_word;
   wire [ROW_W-1:0] tile_vec_rd_select;
   wire [ROW_W-1:0] tile_chn_rd_select;
-  wire [MS_PART_W-1:0] tile_q_rd_index;
-  wire [MS_PART_W-1:0] tile_r_rd_index;
-  wire [MS_QH_W-1:0] tile_q_rd_select;
-  wire [MS_RREC_W-1:0] tile_r_rd_select;
+  reg [MS_QH_W-1:0] tile_q_rd_select;
+  reg [MS_RREC_W-1:0] tile_r_rd_select;
   reg [ROW_W-1:0] tile_vec_rd_data_q;
   reg [ROW_W-1:0] tile_chn_rd_data_q;
   reg [MS_QH_W-1:0] tile_q_rd_data_q;
@@ -179,6 +179,7 @@ module ms_tile (
   genvar half;
   genvar bank;
   genvar part;
+  integer select;
 
   // --------------------------------------------------------------------------
   // Ownership
@@ -215,7 +216,8 @@ module ms_tile (
       .own_state  (tile_chn_state)
   );
 
-  ms_tile_own #(
+  // The decomposition store is filled part by part and drained tile by tile
+  ms_tile_dec_own #(
       .PARTS(MS_DEC_PARTS)
   ) u_dec_own (
       .clk        (clk),
@@ -226,6 +228,7 @@ module ms_tile (
       .fill_ready (tile_dec_fill_ready),
       .drain_valid(tile_dec_drain_valid),
       .drain_info (tile_dec_drain_info),
+      .drain_freed(tile_dec_freed),
       .fill_part  (tile_dec_fill_part),
       .drain_part (tile_dec_drain_part),
       .own_state  (tile_dec_state)
@@ -362,11 +365,19 @@ module ms_tile (
     end
   end
 
-  // A part number past the last part reads as the last part
-  assign tile_q_rd_index = (tile_q_rd_part_q > LAST_DEC_PART) ? LAST_DEC_PART : tile_q_rd_part_q;
-  assign tile_r_rd_index = (tile_r_rd_part_q > LAST_DEC_PART) ? LAST_DEC_PART : tile_r_rd_part_q;
-  assign tile_q_rd_select = tile_q_rd_word[tile_q_rd_index*MS_QH_W+:MS_QH_W];
-  assign tile_r_rd_select = tile_r_rd_word[tile_r_rd_index*MS_RREC_W+:MS_RREC_W];
+  // Part select by decode, so a part number past the last part reads zero
+  always @(*) begin
+    tile_q_rd_select = {MS_QH_W{1'b0}};
+    tile_r_rd_select = {MS_RREC_W{1'b0}};
+    for (select = 0; select < MS_DEC_PARTS; select = select + 1) begin
+      if (tile_q_rd_part_q == select[MS_PART_W-1:0]) begin
+        tile_q_rd_select = tile_q_rd_word[select*MS_QH_W+:MS_QH_W];
+      end
+      if (tile_r_rd_part_q == select[MS_PART_W-1:0]) begin
+        tile_r_rd_select = tile_r_rd_word[select*MS_RREC_W+:MS_RREC_W];
+      end
+    end
+  end
 
   assign tile_vec_rd_select = tile_vec_rd_word[tile_vec_rd_half_q*ROW_W+:ROW_W];
   assign tile_chn_rd_select = tile_chn_rd_word[tile_chn_rd_half_q*ROW_W+:ROW_W];

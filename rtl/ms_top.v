@@ -185,6 +185,8 @@ module ms_top #(
   wire                                         tile_dec_fill_ready;
   wire                                         tile_dec_drain_valid;
   wire [                       MS_TINFO_W-1:0] tile_dec_drain_info;
+  wire [                        MS_PART_W-1:0] tile_dec_drain_part;
+  wire [                   MS_DEC_COUNT_W-1:0] tile_dec_freed;
   wire [                          MS_QH_W-1:0] tile_q_rd_data;
   wire [                        MS_RREC_W-1:0] tile_r_rd_data;
 
@@ -220,6 +222,8 @@ module ms_top #(
   wire                                         rot_vec_marker;
   wire [                       MS_TINFO_W-1:0] rot_vec_info;
   wire [                     MS_VEC_IDX_W-1:0] rot_vec_index;
+  wire [                        MS_PASS_W-1:0] rot_vec_pass;
+  wire                                         rot_vec_pass_last;
   wire [            MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
   wire [                        MS_RREC_W-1:0] rot_vec_r;
   wire                                         rot_spill_valid;
@@ -242,6 +246,8 @@ module ms_top #(
   wire                                         span_vec_marker;
   wire [                       MS_TINFO_W-1:0] span_vec_info;
   wire [                     MS_VEC_IDX_W-1:0] span_vec_index;
+  wire [                        MS_PASS_W-1:0] span_vec_pass;
+  wire                                         span_vec_pass_last;
   wire [                       MS_VSIDE_W-1:0] span_vec_side;
 
   // ms_llr
@@ -569,6 +575,8 @@ module ms_top #(
       .tile_r_rd_data      (tile_r_rd_data),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
+      .tile_dec_drain_part (tile_dec_drain_part),
+      .tile_dec_freed      (tile_dec_freed),
       .rot_dec_drain_done  (rot_dec_drain_done)
   );
 
@@ -598,7 +606,7 @@ module ms_top #(
       .sqrd_r_wr_data      (sqrd_r_wr_data),
       .sqrd_dec_fill_done  (sqrd_dec_fill_done),
       .sqrd_dec_fill_info  (sqrd_dec_fill_info),
-      .rot_dec_drain_done  (rot_dec_drain_done)
+      .tile_dec_freed      (tile_dec_freed)
   );
 
   // --------------------------------------------------------------------------
@@ -620,6 +628,7 @@ module ms_top #(
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
+      .tile_dec_drain_part (tile_dec_drain_part),
       .rot_dec_drain_done  (rot_dec_drain_done),
       .rot_q_rd_en         (rot_q_rd_en),
       .rot_q_rd_part       (rot_q_rd_part),
@@ -634,6 +643,8 @@ module ms_top #(
       .rot_vec_marker      (rot_vec_marker),
       .rot_vec_info        (rot_vec_info),
       .rot_vec_index       (rot_vec_index),
+      .rot_vec_pass        (rot_vec_pass),
+      .rot_vec_pass_last   (rot_vec_pass_last),
       .rot_vec_y           (rot_vec_y),
       .rot_vec_r           (rot_vec_r),
       .rot_spill_valid     (rot_spill_valid),
@@ -654,24 +665,28 @@ module ms_top #(
   // Search
   // --------------------------------------------------------------------------
   ms_span u_span (
-      .clk            (clk),
-      .rst_n          (top_rst_n),
-      .regs_slot_desc (regs_slot_desc),
-      .rot_vec_valid  (rot_vec_valid),
-      .rot_vec_marker (rot_vec_marker),
-      .rot_vec_info   (rot_vec_info),
-      .rot_vec_index  (rot_vec_index),
-      .rot_vec_y      (rot_vec_y),
-      .rot_vec_r      (rot_vec_r),
-      .span_leaf_valid(span_leaf_valid),
-      .span_leaf_group(span_leaf_group),
-      .span_leaf_x    (span_leaf_x),
-      .span_leaf_dist (span_leaf_dist),
-      .span_leaf_ok   (span_leaf_ok),
-      .span_vec_marker(span_vec_marker),
-      .span_vec_info  (span_vec_info),
-      .span_vec_index (span_vec_index),
-      .span_vec_side  (span_vec_side)
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .regs_slot_desc    (regs_slot_desc),
+      .rot_vec_valid     (rot_vec_valid),
+      .rot_vec_marker    (rot_vec_marker),
+      .rot_vec_info      (rot_vec_info),
+      .rot_vec_index     (rot_vec_index),
+      .rot_vec_pass      (rot_vec_pass),
+      .rot_vec_pass_last (rot_vec_pass_last),
+      .rot_vec_y         (rot_vec_y),
+      .rot_vec_r         (rot_vec_r),
+      .span_leaf_valid   (span_leaf_valid),
+      .span_leaf_group   (span_leaf_group),
+      .span_leaf_x       (span_leaf_x),
+      .span_leaf_dist    (span_leaf_dist),
+      .span_leaf_ok      (span_leaf_ok),
+      .span_vec_marker   (span_vec_marker),
+      .span_vec_info     (span_vec_info),
+      .span_vec_index    (span_vec_index),
+      .span_vec_pass     (span_vec_pass),
+      .span_vec_pass_last(span_vec_pass_last),
+      .span_vec_side     (span_vec_side)
   );
 
   // --------------------------------------------------------------------------
@@ -694,6 +709,7 @@ module ms_top #(
           .rot_vec_marker     (rot_vec_marker),
           .rot_vec_info       (rot_vec_info),
           .rot_vec_index      (rot_vec_index),
+          .rot_vec_pass_last  (rot_vec_pass_last),
           .rot_apri_next      (rot_apri_next),
           .llr_apri_avail     (llr_apri_avail),
           .apri_vec_llr       (apri_vec_llr),
@@ -727,27 +743,29 @@ module ms_top #(
   ms_llr #(
       .ITERATIVE(ITERATIVE)
   ) u_llr (
-      .clk            (clk),
-      .rst_n          (top_rst_n),
-      .regs_slot_desc (regs_slot_desc),
-      .span_leaf_valid(span_leaf_valid),
-      .span_leaf_group(span_leaf_group),
-      .span_leaf_x    (span_leaf_x),
-      .span_leaf_dist (span_leaf_dist),
-      .span_leaf_ok   (span_leaf_ok),
-      .span_vec_marker(span_vec_marker),
-      .span_vec_info  (span_vec_info),
-      .span_vec_index (span_vec_index),
-      .span_vec_side  (span_vec_side),
-      .apri_vec_llr   (apri_vec_llr),
-      .llr_vec_valid  (llr_vec_valid),
-      .llr_vec_marker (llr_vec_marker),
-      .llr_vec_info   (llr_vec_info),
-      .llr_vec_index  (llr_vec_index),
-      .llr_vec_llr    (llr_vec_llr),
-      .llr_vec_clip   (llr_vec_clip),
-      .llr_vec_miss   (llr_vec_miss),
-      .llr_vec_perm   (llr_vec_perm)
+      .clk               (clk),
+      .rst_n             (top_rst_n),
+      .regs_slot_desc    (regs_slot_desc),
+      .span_leaf_valid   (span_leaf_valid),
+      .span_leaf_group   (span_leaf_group),
+      .span_leaf_x       (span_leaf_x),
+      .span_leaf_dist    (span_leaf_dist),
+      .span_leaf_ok      (span_leaf_ok),
+      .span_vec_marker   (span_vec_marker),
+      .span_vec_info     (span_vec_info),
+      .span_vec_index    (span_vec_index),
+      .span_vec_pass     (span_vec_pass),
+      .span_vec_pass_last(span_vec_pass_last),
+      .span_vec_side     (span_vec_side),
+      .apri_vec_llr      (apri_vec_llr),
+      .llr_vec_valid     (llr_vec_valid),
+      .llr_vec_marker    (llr_vec_marker),
+      .llr_vec_info      (llr_vec_info),
+      .llr_vec_index     (llr_vec_index),
+      .llr_vec_llr       (llr_vec_llr),
+      .llr_vec_clip      (llr_vec_clip),
+      .llr_vec_miss      (llr_vec_miss),
+      .llr_vec_perm      (llr_vec_perm)
   );
 
   // --------------------------------------------------------------------------

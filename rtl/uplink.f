@@ -15,6 +15,7 @@ lib/ms_ram_1r1w.v
 ms_regs.v
 ms_jobq_check.v
 ms_jobq_cmpl.v
+ms_jobq_ring.v
 ms_jobq_tile.v
 ms_jobq.v
 ms_dma_arb.v
@@ -27,6 +28,7 @@ ms_dma_tags.v
 ms_dma_wq.v
 ms_dma_wr.v
 ms_dma.v
+ms_tile_dec_own.v
 ms_tile_own.v
 ms_tile.v
 ms_sqrd_array.v
@@ -37,6 +39,7 @@ ms_sqrd_output.v
 ms_sqrd_pivot.v
 ms_sqrd_recip.v
 ms_sqrd.v
+ms_rot_issue.v
 ms_rot_mac.v
 ms_rot_spill.v
 ms_rot.v

@@ -79,13 +79,22 @@ endmodule
 // Tile part ownership
 // ----------------------------------------------------------------------------
 module ms_formal_own_checker (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       fill_ready,
-    input logic       drain_valid,
-    input logic [1:0] fill_part,
-    input logic [1:0] drain_part
+    clk,
+    rst_n,
+    fill_ready,
+    drain_valid,
+    fill_part,
+    drain_part
 );
+
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic fill_ready;
+  input logic drain_valid;
+  input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] drain_part;
 
   a_own_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)

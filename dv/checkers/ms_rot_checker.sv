@@ -5,30 +5,17 @@
 module ms_rot_checker (
     clk,
     rst_n,
-    tile_vec_drain_valid,
-    tile_vec_drain_info,
-    rot_vec_drain_done,
-    rot_vec_rd_en,
-    tile_dec_drain_valid,
-    tile_dec_drain_info,
-    rot_dec_drain_done,
-    rot_q_rd_en,
-    rot_r_rd_en,
-    pack_credit,
+    regs_slot_desc,
     rot_vec_valid,
     rot_vec_marker,
     rot_vec_info,
     rot_vec_index,
-    credit,
+    rot_vec_pass,
+    rot_vec_pass_last,
     issue,
     launch,
-    tile_taken,
     launch_ready,
     launch_present,
-    killed,
-    apri_tile,
-    index,
-    llr_apri_avail,
     rot_apri_next,
     rot_spill_valid,
     dma_spill_ready,
@@ -44,8 +31,6 @@ module ms_rot_checker (
 
   `include "ms_defs.vh"
 
-  parameter int SLOTS = 32;
-  parameter int CREDIT_W = 6;
   parameter int ITERATIVE = 0;
 
   // --------------------------------------------------------------------------
@@ -53,30 +38,17 @@ module ms_rot_checker (
   // --------------------------------------------------------------------------
   input logic clk;
   input logic rst_n;
-  input logic tile_vec_drain_valid;
-  input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
-  input logic rot_vec_drain_done;
-  input logic rot_vec_rd_en;
-  input logic tile_dec_drain_valid;
-  input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
-  input logic rot_dec_drain_done;
-  input logic rot_q_rd_en;
-  input logic rot_r_rd_en;
-  input logic pack_credit;
+  input logic [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input logic rot_vec_valid;
   input logic rot_vec_marker;
   input logic [MS_TINFO_W-1:0] rot_vec_info;
   input logic [MS_VEC_IDX_W-1:0] rot_vec_index;
-  input logic [CREDIT_W-1:0] credit;
+  input logic [MS_PASS_W-1:0] rot_vec_pass;
+  input logic rot_vec_pass_last;
   input logic issue;
   input logic launch;
-  input logic tile_taken;
   input logic launch_ready;
   input logic launch_present;
-  input logic killed;
-  input logic apri_tile;
-  input logic [MS_VEC_IDX_W-1:0] index;
-  input logic [MS_VEC_IDX_W-1:0] llr_apri_avail;
   input logic rot_apri_next;
   input logic rot_spill_valid;
   input logic dma_spill_ready;
@@ -96,61 +68,39 @@ module ms_rot_checker (
   logic [7:0] since_reset;
   logic [MS_VEC_IDX_W-1:0] next_index;
   logic [MS_TINFO_W-1:0] tile_info;
+  logic tile_permute;
+  logic tile_known;
+  int launch_layers;
+  logic launch_permute;
+
+  // N of the launch's job, for the pass count of a PERMUTE vector
+  always_comb begin
+    launch_layers = int'(regs_slot_desc[MS_DESC_W*rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+
+                                        MS_D_N_LSB+:MS_D_N_W]);
+    launch_permute = rot_vec_valid && !rot_vec_marker && rot_vec_info[MS_TINFO_PERMUTE];
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      since_reset <= '0;
-      next_index  <= '0;
-      tile_info   <= '0;
+      since_reset  <= '0;
+      next_index   <= '0;
+      tile_info    <= '0;
+      tile_permute <= 1'b0;
+      tile_known   <= 1'b0;
     end else begin
       if (since_reset != '1) begin
         since_reset <= since_reset + 1'b1;
       end
-      if (rot_vec_valid) begin
+      if (rot_vec_valid && rot_vec_pass_last) begin
         next_index <= (rot_vec_marker || rot_vec_index == LAST_INDEX) ? 8'd0 : rot_vec_index + 8'd1;
-        tile_info <= rot_vec_info;
+      end
+      if (rot_vec_valid) begin
+        tile_info    <= rot_vec_info;
+        tile_permute <= launch_permute;
+        tile_known   <= 1'b1;
       end
     end
   end
-
-  // --------------------------------------------------------------------------
-  // Credits
-  // --------------------------------------------------------------------------
-  a_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(SLOTS));
-
-  a_issue_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> credit != '0);
-
-  a_credit_return :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    pack_credit |-> credit < CREDIT_W'(SLOTS) || issue);
-
-  // --------------------------------------------------------------------------
-  // Ownership
-  // --------------------------------------------------------------------------
-  a_vec_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_vec_rd_en |-> tile_vec_drain_valid);
-
-  a_dec_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    rot_q_rd_en || rot_r_rd_en |-> tile_dec_drain_valid);
-
-  a_vec_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_vec_drain_done |-> tile_vec_drain_valid);
-
-  a_dec_done_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_dec_drain_done |-> tile_dec_drain_valid);
-
-  // Both stores hand over the same tile, and only the kill bit may differ
-  a_same_tile :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue && !tile_taken |-> (tile_vec_drain_info & ~KILL) == (tile_dec_drain_info & ~KILL));
-
-  a_reads_known :
-  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {rot_vec_rd_en, rot_q_rd_en, rot_r_rd_en, rot_vec_drain_done, rot_dec_drain_done}
-  ));
 
   // --------------------------------------------------------------------------
   // Launches
@@ -183,11 +133,11 @@ module ms_rot_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
       rot_vec_valid
   ) && (!rot_vec_valid || !$isunknown(
-      {rot_vec_marker, rot_vec_info, rot_vec_index}
+      {rot_vec_marker, rot_vec_info, rot_vec_index, rot_vec_pass, rot_vec_pass_last}
   )));
 
   // Vectors of a tile launch in order from 0, and a tile ends with vector
-  // 167 or with a marker
+  // 167 or with a marker. Every pass of a vector carries its index.
   a_index_order :
   assert property (@(posedge clk) disable iff (!rst_n) rot_vec_valid |-> rot_vec_index == next_index);
 
@@ -203,6 +153,41 @@ module ms_rot_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     rot_vec_valid && !rot_vec_marker |-> (rot_vec_info & (KILL | EMPTY)) == '0);
 
+  // --------------------------------------------------------------------------
+  // Passes
+  // --------------------------------------------------------------------------
+  // A normal vector and a marker are one launch. Pass rho + 1 of a PERMUTE
+  // vector follows pass rho by exactly one slot, so a kill never splits a
+  // vector, and the last pass is N - 1.
+  a_pass_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_vec_valid && !launch_permute |-> rot_vec_pass == '0 && rot_vec_pass_last);
+
+  a_pass_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch_permute |-> rot_vec_pass_last == (int'(rot_vec_pass) == launch_layers - 1) &&
+      int'(rot_vec_pass) < launch_layers);
+
+  a_pass_next :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 8'd4 && $past(
+      rot_vec_valid && !rot_vec_pass_last, 4
+  ) |-> rot_vec_valid && !rot_vec_marker && rot_vec_pass == $past(
+      rot_vec_pass, 4
+  ) + 1'b1 && rot_vec_index == $past(
+      rot_vec_index, 4
+  ) && rot_vec_info == $past(
+      rot_vec_info, 4
+  ));
+
+  a_pass_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_vec_valid && rot_vec_pass != '0 |-> since_reset >= 8'd4 && $past(
+      rot_vec_valid && !rot_vec_pass_last, 4
+  ));
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
   c_tile_switch_full_rate :
   cover property (@(posedge clk) disable iff (!rst_n)
     rot_vec_valid && !rot_vec_marker && rot_vec_index == 8'd0 && $past(
@@ -215,23 +200,24 @@ module ms_rot_checker (
   cover property (@(posedge clk) disable iff (!rst_n)
     rot_vec_valid && rot_vec_marker && rot_vec_index != 8'd0);
 
-  // --------------------------------------------------------------------------
-  // A-priori gating
-  // --------------------------------------------------------------------------
-  a_apri_word_on_chip :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    issue && apri_tile && !killed |-> index < llr_apri_avail);
+  for (genvar n = 1; n <= MS_MAX_LAYERS; n++) begin : g_layers
+    c_permute_tile :
+    cover property (@(posedge clk) disable iff (!rst_n)
+      launch_permute && rot_vec_pass_last && rot_vec_index == LAST_INDEX && launch_layers == n);
+  end
 
-  // The count shows the next frame only from the second cycle after the
-  // pulse, which the slot of four cycles covers
-  a_apri_next_slot :
-  assert property (@(posedge clk) disable iff (!rst_n) issue && since_reset >= 8'd3 |-> !$past(
-      rot_apri_next, 1
-  ) && !$past(
-      rot_apri_next, 2
-  ) && !$past(
-      rot_apri_next, 3
-  ));
+  c_mode_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    rot_vec_valid && !rot_vec_marker && rot_vec_index == 8'd0 && rot_vec_pass == '0 &&
+    tile_known && launch_permute != tile_permute);
+
+  c_permute_switch_full_rate :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    launch_permute && rot_vec_index == 8'd0 && rot_vec_pass == '0 && $past(
+      rot_vec_valid, 4
+  ) && $past(
+      rot_vec_index, 4
+  ) == LAST_INDEX);
 
   // --------------------------------------------------------------------------
   // Spill queue
@@ -294,22 +280,297 @@ module ms_rot_checker (
   c_spill_stall :
   cover property (@(posedge clk) disable iff (!rst_n) rot_spill_valid && !dma_spill_ready);
 
+endmodule
+
+module ms_rot_issue_checker (
+    clk,
+    rst_n,
+    tile_vec_drain_valid,
+    tile_vec_drain_info,
+    rot_vec_drain_done,
+    rot_vec_rd_en,
+    tile_dec_drain_valid,
+    tile_dec_drain_info,
+    tile_dec_drain_part,
+    rot_dec_drain_done,
+    rot_q_rd_en,
+    rot_q_rd_part,
+    rot_q_rd_addr,
+    rot_r_rd_en,
+    rot_r_rd_part,
+    rot_r_rd_addr,
+    pack_credit,
+    credit,
+    issue,
+    issue_marker,
+    issue_pass_last,
+    next_pass,
+    slot_busy,
+    pass,
+    sc,
+    layers,
+    permute,
+    tile_taken,
+    killed,
+    reload,
+    apri_tile,
+    index,
+    llr_apri_avail,
+    rot_apri_next,
+    part_lost
+);
+
+  `include "ms_defs.vh"
+
+  parameter int SLOTS = 32;
+  parameter int CREDIT_W = 6;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic tile_vec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input logic rot_vec_drain_done;
+  input logic rot_vec_rd_en;
+  input logic tile_dec_drain_valid;
+  input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
+  input logic [MS_PART_W-1:0] tile_dec_drain_part;
+  input logic rot_dec_drain_done;
+  input logic rot_q_rd_en;
+  input logic [MS_PART_W-1:0] rot_q_rd_part;
+  input logic [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
+  input logic rot_r_rd_en;
+  input logic [MS_PART_W-1:0] rot_r_rd_part;
+  input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
+  input logic pack_credit;
+  input logic [CREDIT_W-1:0] credit;
+  input logic issue;
+  input logic issue_marker;
+  input logic issue_pass_last;
+  input logic next_pass;
+  input logic slot_busy;
+  input logic [MS_PASS_W-1:0] pass;
+  input logic [MS_SC_W-1:0] sc;
+  input logic [MS_D_N_W-1:0] layers;
+  input logic permute;
+  input logic tile_taken;
+  input logic killed;
+  input logic reload;
+  input logic apri_tile;
+  input logic [MS_VEC_IDX_W-1:0] index;
+  input logic [MS_VEC_IDX_W-1:0] llr_apri_avail;
+  input logic rot_apri_next;
+  input logic part_lost;
+
+  localparam logic [MS_TINFO_W-1:0] KILL = 1 << MS_TINFO_KILL;
+  localparam logic [MS_TINFO_W-1:0] PART_LAST = 1 << MS_TINFO_PART_LAST;
+  localparam logic [MS_VEC_IDX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
+  localparam int QH_LAYERS = 4;
+
+  logic [7:0] since_reset;
+  int         tile_parts;
+  int         issue_decomposition;
+  int         issue_offset;
+  int         q_offset;
+  int         r_offset;
+
+  // Parts of the held tile, taken at each new vector or marker, and the
+  // decomposition and part that the issue reads
+  always_comb begin
+    issue_decomposition = (permute ? int'(layers) : 1) * int'(sc) + int'(pass);
+    issue_offset = issue_decomposition / MS_SUBCARRIERS;
+    q_offset = (int'(rot_q_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
+    r_offset = (int'(rot_r_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_reset <= '0;
+      tile_parts  <= 1;
+    end else begin
+      if (since_reset != '1) begin
+        since_reset <= since_reset + 1'b1;
+      end
+      if (issue && !next_pass) begin
+        tile_parts <= (permute && !killed) ? int'(layers) : 1;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Credits
+  // --------------------------------------------------------------------------
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n) credit <= CREDIT_W'(SLOTS));
+
+  a_issue_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && !next_pass |-> credit != '0);
+
+  a_credit_return :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pack_credit |-> credit < CREDIT_W'(SLOTS) || issue);
+
+  // One credit per vector or marker, taken at its first issue
+  a_one_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) since_reset >= 8'd1 |-> credit == $past(
+      credit
+  ) - CREDIT_W'($past(
+      issue && !next_pass
+  )) + CREDIT_W'($past(
+      pack_credit
+  )));
+
+  // --------------------------------------------------------------------------
+  // Ownership
+  // --------------------------------------------------------------------------
+  a_vec_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_vec_rd_en |-> tile_vec_drain_valid);
+
+  a_dec_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_q_rd_en || rot_r_rd_en |-> tile_dec_drain_valid);
+
+  a_vec_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_vec_drain_done |-> tile_vec_drain_valid);
+
+  a_dec_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_dec_drain_done |-> tile_dec_drain_valid);
+
+  // Both stores hand over the same tile, and only the kill bit and the last
+  // part mark may differ
+  a_same_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && !tile_taken |->
+      (tile_vec_drain_info & ~KILL) == (tile_dec_drain_info & ~(KILL | PART_LAST)));
+
+  // Reads fall on the parts of the held tile, N parts of a PERMUTE tile
+  // counted from the tile's first part, and one part otherwise
+  a_q_part_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_q_rd_en |-> q_offset < tile_parts)
+  else
+    $error(
+        "ms_rot: Q^H read of part %0d, tile of %0d parts from part %0d",
+        rot_q_rd_part,
+        tile_parts,
+        tile_dec_drain_part
+    );
+
+  a_r_part_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rot_r_rd_en |-> r_offset < tile_parts)
+  else
+    $error(
+        "ms_rot: R read of part %0d, tile of %0d parts from part %0d",
+        rot_r_rd_part,
+        tile_parts,
+        tile_dec_drain_part
+    );
+
+  // The issue reads layer 0 of decomposition N sc + rho
+  a_issue_decomposition :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && !issue_marker && !reload |-> rot_q_rd_en &&
+      int'(rot_q_rd_addr) == QH_LAYERS * (issue_decomposition % MS_SUBCARRIERS) &&
+      int'(rot_q_rd_part) == (int'(tile_dec_drain_part) + issue_offset) % MS_DEC_PARTS)
+  else
+    $error(
+        "ms_rot: issue of sc %0d pass %0d read part %0d row %0d",
+        sc,
+        pass,
+        rot_q_rd_part,
+        rot_q_rd_addr
+    );
+
+  a_reads_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {rot_vec_rd_en, rot_q_rd_en, rot_r_rd_en, rot_vec_drain_done, rot_dec_drain_done}
+  ));
+
+  // --------------------------------------------------------------------------
+  // Passes
+  // --------------------------------------------------------------------------
+  // A later pass issues in the cycle after the slot before it, whatever the
+  // credits, the a-priori count or the kill flags say
+  a_pass_back_to_back :
+  assert property (@(posedge clk) disable iff (!rst_n) next_pass && !slot_busy |-> issue);
+
+  // --------------------------------------------------------------------------
+  // A-priori gating
+  // --------------------------------------------------------------------------
+  a_apri_word_on_chip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && !next_pass && apri_tile && !killed |-> index < llr_apri_avail);
+
+  // The frame moves on only at the final launch of a tile
+  a_apri_next_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_apri_next |-> issue && issue_pass_last && (issue_marker || index == LAST_INDEX));
+
+  // The count shows the next frame only from the second cycle after the
+  // pulse, which the slot of four cycles covers
+  a_apri_next_slot :
+  assert property (@(posedge clk) disable iff (!rst_n) issue && since_reset >= 8'd3 |-> !$past(
+      rot_apri_next, 1
+  ) && !$past(
+      rot_apri_next, 2
+  ) && !$past(
+      rot_apri_next, 3
+  ));
+
   c_apri_wait :
   cover property (@(posedge clk) disable iff (!rst_n)
     apri_tile && !killed && !issue && !rot_apri_next && index >= llr_apri_avail &&
-    tile_vec_drain_valid && tile_dec_drain_valid && credit != '0);
+    tile_vec_drain_valid && tile_dec_drain_valid && credit != '0 && !next_pass);
 
   c_no_credit :
   cover property (@(posedge clk) disable iff (!rst_n)
     credit == '0 && tile_vec_drain_valid && tile_dec_drain_valid);
 
+
+  // A PERMUTE tile killed before its first vector leaves its part count to
+  // the store
+  c_part_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) part_lost && tile_dec_drain_valid);
+
+  c_pass_no_credit :
+  cover property (@(posedge clk) disable iff (!rst_n) issue && next_pass && credit == '0);
+
 endmodule
 
 bind ms_rot ms_rot_checker #(
-    .SLOTS    (MS_PACK_SLOTS),
-    .CREDIT_W (CREDIT_W),
     .ITERATIVE(ITERATIVE)
 ) u_ms_rot_checker (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .regs_slot_desc   (regs_slot_desc),
+    .rot_vec_valid    (rot_vec_valid),
+    .rot_vec_marker   (rot_vec_marker),
+    .rot_vec_info     (rot_vec_info),
+    .rot_vec_index    (rot_vec_index),
+    .rot_vec_pass     (rot_vec_pass),
+    .rot_vec_pass_last(rot_vec_pass_last),
+    .issue            (rot_issue),
+    .launch           (rot_launch),
+    .launch_ready     (rot_launch_ready),
+    .launch_present   (rot_launch_present),
+    .rot_apri_next    (rot_apri_next),
+    .rot_spill_valid  (rot_spill_valid),
+    .dma_spill_ready  (dma_spill_ready),
+    .rot_spill_end    (rot_spill_end),
+    .rot_spill_first  (rot_spill_first),
+    .rot_spill_last   (rot_spill_last),
+    .rot_spill_tag    (rot_spill_tag),
+    .rot_spill_addr   (rot_spill_addr),
+    .rot_spill_data   (rot_spill_data),
+    .rot_spill_strb   (rot_spill_strb),
+    .rot_spill_stats  (rot_spill_stats)
+);
+
+bind ms_rot_issue ms_rot_issue_checker #(
+    .SLOTS   (MS_PACK_SLOTS),
+    .CREDIT_W(CREDIT_W)
+) u_ms_rot_issue_checker (
     .clk                 (clk),
     .rst_n               (rst_n),
     .tile_vec_drain_valid(tile_vec_drain_valid),
@@ -318,33 +579,31 @@ bind ms_rot ms_rot_checker #(
     .rot_vec_rd_en       (rot_vec_rd_en),
     .tile_dec_drain_valid(tile_dec_drain_valid),
     .tile_dec_drain_info (tile_dec_drain_info),
+    .tile_dec_drain_part (tile_dec_drain_part),
     .rot_dec_drain_done  (rot_dec_drain_done),
     .rot_q_rd_en         (rot_q_rd_en),
+    .rot_q_rd_part       (rot_q_rd_part),
+    .rot_q_rd_addr       (rot_q_rd_addr),
     .rot_r_rd_en         (rot_r_rd_en),
+    .rot_r_rd_part       (rot_r_rd_part),
+    .rot_r_rd_addr       (rot_r_rd_addr),
     .pack_credit         (pack_credit),
-    .rot_vec_valid       (rot_vec_valid),
-    .rot_vec_marker      (rot_vec_marker),
-    .rot_vec_info        (rot_vec_info),
-    .rot_vec_index       (rot_vec_index),
     .credit              (rot_credit_q),
     .issue               (rot_issue),
-    .launch              (rot_launch),
+    .issue_marker        (rot_stop),
+    .issue_pass_last     (rot_vector_end),
+    .next_pass           (rot_next_pass),
+    .slot_busy           (rot_slot_q),
+    .pass                (rot_pass_q),
+    .sc                  (rot_sc_q),
+    .layers              (rot_layers),
+    .permute             (rot_info[MS_TINFO_PERMUTE]),
     .tile_taken          (rot_tile_q),
-    .launch_ready        (rot_launch_ready),
-    .launch_present      (rot_launch_present),
     .killed              (rot_killed),
+    .reload              (rot_reload),
     .apri_tile           (rot_apri),
     .index               (rot_index_q),
     .llr_apri_avail      (llr_apri_avail),
     .rot_apri_next       (rot_apri_next),
-    .rot_spill_valid     (rot_spill_valid),
-    .dma_spill_ready     (dma_spill_ready),
-    .rot_spill_end       (rot_spill_end),
-    .rot_spill_first     (rot_spill_first),
-    .rot_spill_last      (rot_spill_last),
-    .rot_spill_tag       (rot_spill_tag),
-    .rot_spill_addr      (rot_spill_addr),
-    .rot_spill_data      (rot_spill_data),
-    .rot_spill_strb      (rot_spill_strb),
-    .rot_spill_stats     (rot_spill_stats)
+    .part_lost           (rot_part_lost_q)
 );

@@ -261,6 +261,329 @@ module ms_tile_store_checker (
 
 endmodule
 
+module ms_tile_dec_checker (
+    clk,
+    rst_n,
+    fill_ready,
+    fill_done,
+    fill_info,
+    drain_valid,
+    drain_info,
+    drain_done,
+    freed,
+    fill_part,
+    drain_part,
+    state,
+    q_write,
+    q_write_part,
+    r_write,
+    r_write_part,
+    q_read,
+    q_read_part,
+    r_read,
+    r_read_part
+);
+
+  `include "ms_defs.vh"
+
+  parameter int PARTS = MS_DEC_PARTS;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic fill_ready;
+  input logic fill_done;
+  input logic [MS_TINFO_W-1:0] fill_info;
+  input logic drain_valid;
+  input logic [MS_TINFO_W-1:0] drain_info;
+  input logic drain_done;
+  input logic [MS_DEC_COUNT_W-1:0] freed;
+  input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] drain_part;
+  input logic [MS_OWN_W*PARTS-1:0] state;
+  input logic q_write;
+  input logic [MS_PART_W-1:0] q_write_part;
+  input logic r_write;
+  input logic [MS_PART_W-1:0] r_write_part;
+  input logic q_read;
+  input logic [MS_PART_W-1:0] q_read_part;
+  input logic r_read;
+  input logic [MS_PART_W-1:0] r_read_part;
+
+  localparam logic [MS_OWN_W-1:0] FREE = MS_OWN_FREE;
+  localparam logic [MS_OWN_W-1:0] FILLING = MS_OWN_FILLING;
+  localparam logic [MS_OWN_W-1:0] FULL = MS_OWN_FULL;
+  localparam logic [MS_OWN_W-1:0] DRAINING = MS_OWN_DRAINING;
+
+  logic [  MS_OWN_W-1:0] part_state       [PARTS];
+  logic [  MS_OWN_W-1:0] past_state       [PARTS];
+  int                    filling_count;
+  int                    draining_count;
+  int                    held_count;
+
+  // Shadow of the store, kept apart from the design's counters: the records
+  // in fill order, and the size of every tile filled whole and not yet
+  // drained, with a flag for a kill that arrived between its parts
+  logic [MS_TINFO_W-1:0] shadow_info      [PARTS];
+  int                    shadow_fill;
+  int                    shadow_drain;
+  int                    shadow_held;
+  int                    shadow_run;
+  logic                  shadow_run_kill;
+  logic                  shadow_run_mixed;
+  int                    tile_size        [PARTS];
+  logic                  tile_mixed       [PARTS];
+  int                    tile_head;
+  int                    tile_count;
+  int                    head_size;
+  logic [MS_TINFO_W-1:0] head_info;
+  int                    head_draining;
+  logic                  head_owned;
+  logic                  last_permute;
+  logic                  last_known;
+  int                    freed_expect;
+  logic                  fill_fire;
+  logic                  drain_fire;
+
+  assign fill_fire  = fill_done && fill_ready;
+  assign drain_fire = drain_done && drain_valid;
+
+  always_comb begin
+    filling_count  = 0;
+    draining_count = 0;
+    held_count     = 0;
+    for (int p = 0; p < PARTS; p++) begin
+      part_state[p] = state[MS_OWN_W*p+:MS_OWN_W];
+      if (part_state[p] == FILLING) filling_count++;
+      if (part_state[p] == DRAINING) draining_count++;
+      if (part_state[p] == FULL || part_state[p] == DRAINING) held_count++;
+    end
+  end
+
+  // The parts of the head tile from the shadow's drain pointer, and whether
+  // every one of them is the drainer's
+  always_comb begin
+    head_size     = (tile_count > 0) ? tile_size[tile_head] : 0;
+    head_info     = (head_size > 0) ? shadow_info[(shadow_drain+head_size-1)%PARTS] : '0;
+    head_draining = 0;
+    head_owned    = 1'b1;
+    for (int j = 0; j < head_size; j++) begin
+      if (part_state[(shadow_drain+j)%PARTS] == DRAINING) head_draining++;
+      else head_owned = 1'b0;
+    end
+  end
+
+  function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
+                                                   input logic [MS_PART_W-1:0] part);
+    return (int'(part) < PARTS) ? states[MS_OWN_W*part+:MS_OWN_W] : {MS_OWN_W{1'bx}};
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_fill      <= 0;
+      shadow_drain     <= 0;
+      shadow_held      <= 0;
+      shadow_run       <= 0;
+      shadow_run_kill  <= 1'b0;
+      shadow_run_mixed <= 1'b0;
+      tile_head        <= 0;
+      tile_count       <= 0;
+      freed_expect     <= 0;
+      last_known       <= 1'b0;
+      last_permute     <= 1'b0;
+      for (int p = 0; p < PARTS; p++) begin
+        past_state[p] <= (p == 0) ? FILLING : FREE;
+      end
+    end else begin
+      if (fill_fire) begin
+        shadow_info[shadow_fill] <= fill_info;
+        shadow_fill              <= (shadow_fill + 1) % PARTS;
+        if (fill_info[MS_TINFO_PART_LAST]) begin
+          tile_size[(tile_head+tile_count)%PARTS] <= shadow_run + 1;
+          tile_mixed[(tile_head+tile_count)%PARTS] <=
+              shadow_run_mixed || (shadow_run > 0 && shadow_run_kill != fill_info[MS_TINFO_KILL]);
+          shadow_run <= 0;
+          shadow_run_mixed <= 1'b0;
+        end else begin
+          shadow_run <= shadow_run + 1;
+          shadow_run_kill <= fill_info[MS_TINFO_KILL];
+          shadow_run_mixed <= shadow_run_mixed ||
+                              (shadow_run > 0 && shadow_run_kill != fill_info[MS_TINFO_KILL]);
+        end
+      end
+      if (drain_fire) begin
+        shadow_drain <= (shadow_drain + head_size) % PARTS;
+        tile_head    <= (tile_head + 1) % PARTS;
+        last_known   <= 1'b1;
+        last_permute <= head_info[MS_TINFO_PERMUTE];
+      end
+      tile_count <= tile_count + int'(fill_fire && fill_info[MS_TINFO_PART_LAST]) - int'(drain_fire);
+      shadow_held <= shadow_held + int'(fill_fire) - (drain_fire ? head_size : 0);
+      freed_expect <= drain_fire ? head_size : 0;
+      for (int p = 0; p < PARTS; p++) begin
+        past_state[p] <= part_state[p];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_fill_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> fill_ready)
+  else $error("dec store: fill_done while the filler owns no part");
+
+  a_drain_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_valid)
+  else $error("dec store: drain_done while the drainer owns no tile");
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {fill_ready, drain_valid, fill_done, drain_done, freed, fill_part, drain_part, state}
+  ))
+  else $error("dec store: unknown handshake or state");
+
+  a_info_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
+  else $error("dec store: fill_info unknown at fill_done");
+
+  // The filler marks the last part of every tile within MS_TILE_PARTS parts
+  a_tile_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_fire |-> shadow_run < MS_TILE_PARTS - 1 || fill_info[MS_TINFO_PART_LAST])
+  else $error("dec store: tile of more than %0d parts", MS_TILE_PARTS);
+
+  // --------------------------------------------------------------------------
+  // Accesses
+  // --------------------------------------------------------------------------
+  a_q_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_write |-> q_write_part == fill_part && state_of(
+      state, q_write_part
+  ) == FILLING)
+  else $error("dec store: Q^H write into part %0d, which the filler does not own", q_write_part);
+
+  a_r_write_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_write |-> r_write_part == fill_part && state_of(
+      state, r_write_part
+  ) == FILLING)
+  else $error("dec store: R write into part %0d, which the filler does not own", r_write_part);
+
+  // A read may fall on any part of the tile that the drainer holds
+  a_q_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) q_read |-> drain_valid && state_of(
+      state, q_read_part
+  ) == DRAINING)
+  else $error("dec store: Q^H read of part %0d, which the drainer does not own", q_read_part);
+
+  a_r_read_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) r_read |-> drain_valid && state_of(
+      state, r_read_part
+  ) == DRAINING)
+  else $error("dec store: R read of part %0d, which the drainer does not own", r_read_part);
+
+  // --------------------------------------------------------------------------
+  // Exclusive ownership
+  // --------------------------------------------------------------------------
+  a_one_filler :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
+  else $error("dec store: %0d parts owned by the filler", filling_count);
+
+  a_part_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      int'(fill_part) < PARTS && int'(drain_part) < PARTS)
+  else $error("dec store: part counter out of range");
+
+  a_fill_part_state :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ready == (state_of(
+      state, fill_part
+  ) == FILLING))
+  else $error("dec store: fill_ready disagrees with the state of part %0d", fill_part);
+
+  // The drainer owns exactly the parts of the head tile, and only once the
+  // whole tile is full
+  a_drain_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid == (tile_count > 0) && draining_count == (drain_valid ? head_size : 0) &&
+      (!drain_valid || head_owned))
+  else $error("dec store: drainer holds %0d parts, head tile has %0d", draining_count, head_size);
+
+  // --------------------------------------------------------------------------
+  // Rotation order
+  // --------------------------------------------------------------------------
+  a_fill_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_part) == shadow_fill)
+  else $error("dec store: fill counter %0d, expected %0d", fill_part, shadow_fill);
+
+  a_drain_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(drain_part) == shadow_drain)
+  else $error("dec store: drain pointer %0d, expected %0d", drain_part, shadow_drain);
+
+  a_held_parts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      held_count == shadow_held && fill_ready == (shadow_held < PARTS))
+  else $error("dec store: %0d full parts, expected %0d", held_count, shadow_held);
+
+  a_drain_info :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> drain_info == head_info)
+  else
+    $error("dec store: drain_info %h, expected the last part's record %h", drain_info, head_info);
+
+  // Every part of the tile is freed by its one done pulse, whatever its
+  // records say about a kill
+  a_freed :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(freed) == freed_expect)
+  else $error("dec store: %0d parts freed, expected %0d", freed, freed_expect);
+
+  for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_fill_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] == FILLING && part_state[p] != FILLING |->
+        $past(
+        fill_done
+    ) && $past(
+        int'(fill_part)
+    ) == p)
+    else $error("dec store: part %0d left the filler without fill_done", p);
+
+    a_drain_exit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] == DRAINING && part_state[p] != DRAINING |-> $past(
+        drain_done
+    ))
+    else $error("dec store: part %0d left the drainer without drain_done", p);
+  end
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  for (genvar n = 1; n <= MS_TILE_PARTS; n++) begin : g_tile
+    c_tile_parts :
+    cover property (@(posedge clk) disable iff (!rst_n) drain_fire && head_size == n);
+  end
+
+  c_nine_held :
+  cover property (@(posedge clk) disable iff (!rst_n) held_count == PARTS);
+
+  c_drain_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drain_valid && head_size > 1 && shadow_drain + head_size > PARTS);
+
+  c_kill_between_parts :
+  cover property (@(posedge clk) disable iff (!rst_n) drain_fire && tile_mixed[tile_head]);
+
+  c_mode_switch :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drain_fire && last_known && head_info[MS_TINFO_PERMUTE] != last_permute);
+
+  c_fill_and_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && drain_fire);
+
+endmodule
+
 module ms_tile_checker (
     clk,
     rst_n,
@@ -305,6 +628,8 @@ module ms_tile_checker (
     rot_r_rd_addr,
     tile_dec_drain_valid,
     tile_dec_drain_info,
+    tile_dec_drain_part,
+    tile_dec_freed,
     rot_dec_drain_done,
     tile_vec_state,
     tile_chn_state,
@@ -314,7 +639,10 @@ module ms_tile_checker (
     tile_chn_fill_part,
     tile_chn_drain_part,
     tile_dec_fill_part,
-    tile_dec_drain_part
+    tile_q_rd_part_q,
+    tile_r_rd_part_q,
+    tile_q_rd_select,
+    tile_r_rd_select
 );
 
   `include "ms_defs.vh"
@@ -365,6 +693,8 @@ module ms_tile_checker (
   input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
   input logic tile_dec_drain_valid;
   input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
+  input logic [MS_PART_W-1:0] tile_dec_drain_part;
+  input logic [MS_DEC_COUNT_W-1:0] tile_dec_freed;
   input logic rot_dec_drain_done;
   input logic [MS_OWN_W*2-1:0] tile_vec_state;
   input logic [MS_OWN_W*2-1:0] tile_chn_state;
@@ -374,9 +704,13 @@ module ms_tile_checker (
   input logic [MS_PART_W-1:0] tile_chn_fill_part;
   input logic [MS_PART_W-1:0] tile_chn_drain_part;
   input logic [MS_PART_W-1:0] tile_dec_fill_part;
-  input logic [MS_PART_W-1:0] tile_dec_drain_part;
+  input logic [MS_PART_W-1:0] tile_q_rd_part_q;
+  input logic [MS_PART_W-1:0] tile_r_rd_part_q;
+  input logic [MS_QH_W-1:0] tile_q_rd_select;
+  input logic [MS_RREC_W-1:0] tile_r_rd_select;
 
   localparam int BANKS = 8;
+  localparam int HALF_PART = MS_PART_W;
   localparam int VEC_ROWS = 168;
   localparam int CHN_ROWS = 49;
   localparam int QH_ROWS = 48;
@@ -423,13 +757,13 @@ module ms_tile_checker (
       .drain_part  (tile_vec_drain_part),
       .state       (tile_vec_state),
       .write_a     (|dma_vec_wr_en),
-      .write_a_part({1'b0, dma_vec_wr_half}),
+      .write_a_part(HALF_PART'(dma_vec_wr_half)),
       .write_b     (1'b0),
-      .write_b_part(2'd0),
+      .write_b_part('0),
       .read_a      (rot_vec_rd_en),
-      .read_a_part ({1'b0, rot_vec_rd_half}),
+      .read_a_part (HALF_PART'(rot_vec_rd_half)),
       .read_b      (1'b0),
-      .read_b_part (2'd0)
+      .read_b_part ('0)
   );
 
   ms_tile_store_checker #(
@@ -448,18 +782,17 @@ module ms_tile_checker (
       .drain_part  (tile_chn_drain_part),
       .state       (tile_chn_state),
       .write_a     (|dma_chn_wr_en),
-      .write_a_part({1'b0, dma_chn_wr_half}),
+      .write_a_part(HALF_PART'(dma_chn_wr_half)),
       .write_b     (1'b0),
-      .write_b_part(2'd0),
+      .write_b_part('0),
       .read_a      (sqrd_chn_rd_en),
-      .read_a_part ({1'b0, sqrd_chn_rd_half}),
+      .read_a_part (HALF_PART'(sqrd_chn_rd_half)),
       .read_b      (1'b0),
-      .read_b_part (2'd0)
+      .read_b_part ('0)
   );
 
-  ms_tile_store_checker #(
-      .STORE("dec"),
-      .PARTS(3)
+  ms_tile_dec_checker #(
+      .PARTS(MS_DEC_PARTS)
   ) u_dec (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -469,17 +802,18 @@ module ms_tile_checker (
       .drain_valid (tile_dec_drain_valid),
       .drain_info  (tile_dec_drain_info),
       .drain_done  (rot_dec_drain_done),
+      .freed       (tile_dec_freed),
       .fill_part   (tile_dec_fill_part),
       .drain_part  (tile_dec_drain_part),
       .state       (tile_dec_state),
-      .write_a     (sqrd_q_wr_en),
-      .write_a_part(sqrd_q_wr_part),
-      .write_b     (sqrd_r_wr_en),
-      .write_b_part(sqrd_r_wr_part),
-      .read_a      (rot_q_rd_en),
-      .read_a_part (rot_q_rd_part),
-      .read_b      (rot_r_rd_en),
-      .read_b_part (rot_r_rd_part)
+      .q_write     (sqrd_q_wr_en),
+      .q_write_part(sqrd_q_wr_part),
+      .r_write     (sqrd_r_wr_en),
+      .r_write_part(sqrd_r_wr_part),
+      .q_read      (rot_q_rd_en),
+      .q_read_part (rot_q_rd_part),
+      .r_read      (rot_r_rd_en),
+      .r_read_part (rot_r_rd_part)
   );
 
   // --------------------------------------------------------------------------
@@ -512,6 +846,13 @@ module ms_tile_checker (
       (sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) < RREC_ROWS) and
       (rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS))
   else $error("R record access past row %0d", RREC_ROWS - 1);
+
+  // A part number past the last part selects zero, never a RAM
+  a_dec_select :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(tile_q_rd_part_q) < MS_DEC_PARTS || tile_q_rd_select == '0) &&
+      (int'(tile_r_rd_part_q) < MS_DEC_PARTS || tile_r_rd_select == '0))
+  else $error("decomposition read select past the last part is not zero");
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -574,6 +915,8 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .rot_r_rd_addr       (rot_r_rd_addr),
     .tile_dec_drain_valid(tile_dec_drain_valid),
     .tile_dec_drain_info (tile_dec_drain_info),
+    .tile_dec_drain_part (tile_dec_drain_part),
+    .tile_dec_freed      (tile_dec_freed),
     .rot_dec_drain_done  (rot_dec_drain_done),
     .tile_vec_state      (tile_vec_state),
     .tile_chn_state      (tile_chn_state),
@@ -583,5 +926,8 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .tile_chn_fill_part  (tile_chn_fill_part),
     .tile_chn_drain_part (tile_chn_drain_part),
     .tile_dec_fill_part  (tile_dec_fill_part),
-    .tile_dec_drain_part (tile_dec_drain_part)
+    .tile_q_rd_part_q    (tile_q_rd_part_q),
+    .tile_r_rd_part_q    (tile_r_rd_part_q),
+    .tile_q_rd_select    (tile_q_rd_select),
+    .tile_r_rd_select    (tile_r_rd_select)
 );

@@ -5,173 +5,406 @@
 module tb_ms_rot;
   parameter int ITERATIVE = 0;
   `include "ms_defs.vh"
-  import "DPI-C" function int ms_model_qr(input int n, input int m, input int mod, input int h[64],
-      input int unsigned noise, output int unsigned rrec[16], output int qh[64]);
-  import "DPI-C" function void ms_model_rot(input int n, input int m, input int unsigned rrec[16],
-      input int qh[64], input int y[16], output int yp[8]);
+
+  import "DPI-C" function int ms_model_qr(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[64],
+    input int unsigned noise,
+    output int unsigned rrec[16],
+    output int qh[64]
+  );
+  import "DPI-C" function int ms_model_qr_root(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[64],
+    input int unsigned noise,
+    input int root,
+    output int unsigned rrec[16],
+    output int qh[64]
+  );
+  import "DPI-C" function void ms_model_rot(
+    input int n,
+    input int m,
+    input int unsigned rrec[16],
+    input int qh[64],
+    input int y[16],
+    output int yp[8]
+  );
+
+  localparam int INFO_W = MS_TINFO_W;
+  localparam int PARTS = MS_DEC_PARTS;
+  localparam int DECOMPOSITIONS = MS_SUBCARRIERS * MS_MAX_LAYERS;
+  localparam logic [INFO_W-1:0] RELOAD = 1 << MS_TINFO_RELOAD;
+  localparam logic [INFO_W-1:0] SPILL = 1 << MS_TINFO_SPILL;
+  localparam logic [INFO_W-1:0] KILL = 1 << MS_TINFO_KILL;
+  localparam logic [INFO_W-1:0] LAST = 1 << MS_TINFO_LAST;
+  localparam logic [INFO_W-1:0] EMPTY = 1 << MS_TINFO_EMPTY;
+  localparam logic [INFO_W-1:0] PART_LAST = 1 << MS_TINFO_PART_LAST;
 
   logic clk = 0, rst_n = 0;
   always #1 clk = ~clk;
   int cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
   int errors = 0, checks = 0;
-  task automatic fail(string s); errors++; $error("%s", s); if (errors > 20) $fatal(1, "too many"); endtask
+  task automatic fail(string s);
+    errors++;
+    $error("%s", s);
+    if (errors > 20) $fatal(1, "too many");
+  endtask
 
-  // job slots
+  // --------------------------------------------------------------------------
+  // Job slots and tiles
+  // --------------------------------------------------------------------------
   logic [2047:0] desc = '0;
   logic [3:0] kill = '0;
   int slot_n[4], slot_m[4];
+  bit slot_permute[4];
 
-  // tiles
+  // A tile holds one decomposition per subcarrier, or N per subcarrier in a
+  // PERMUTE tile (decomposition d = N sc + rho, root rho), and as many
+  // parts of the decomposition store as it fills
   typedef struct {
-    logic [15:0] info;
+    logic [INFO_W-1:0] info;
     int n, m, mod;
-    int unsigned rrec[12][16];
-    int qh[12][64];
+    int passes;
+    int parts;
+    int unsigned rrec[DECOMPOSITIONS][16];
+    int qh[DECOMPOSITIONS][64];
     int y[168][16];
     int yrec[168][8];
   } tile_t;
   tile_t tiles[$];
-  int vec_fill = 0, dec_fill = 0;   // next tile index to fill
-  int expect_tile = 0, expect_index = 0;
+  int vec_fill = 0, dec_fill = 0;  // next tile index to fill
+  int expect_tile = 0, expect_index = 0, expect_pass = 0;
 
-  // stores
+  // --------------------------------------------------------------------------
+  // Stores
+  // --------------------------------------------------------------------------
+  // The vector store has two halves. The decomposition store has nine parts,
+  // filled one at a time and shown to ms_rot a tile at a time once the part
+  // marked PART_LAST is full, as ms_tile does.
   logic [31:0] vmem[2][8][168];
-  logic [255:0] qmem[3][48];
-  logic [511:0] rmem[3][12];
-  bit vfull[2], dfull[3];
-  logic [15:0] vinfo[2], dinfo[3];
-  int vfp = 0, vdp = 0, dfp = 0, ddp = 0;
+  logic [255:0] qmem[PARTS][48];
+  logic [511:0] rmem[PARTS][12];
+  bit vfull[2], dfull[PARTS];
+  logic [INFO_W-1:0] vinfo[2], dinfo[PARTS];
+  int vfp = 0, vdp = 0, dfp = 0, ddp = 0, dec_part_no = 0;
+  int parts_held = 0, most_parts_held = 0, dec_wraps = 0, dec_tiles_freed = 0;
+
+  logic dec_drain_valid;
+  logic [INFO_W-1:0] dec_drain_info;
+  int dec_head_parts;
+
+  always_comb begin
+    bit open;
+    dec_drain_valid = 1'b0;
+    dec_drain_info = '0;
+    dec_head_parts = 0;
+    open = 1'b1;
+    for (int j = 0; j < MS_TILE_PARTS; j++) begin
+      if (open && !dfull[(ddp+j)%PARTS]) open = 1'b0;
+      if (open && dinfo[(ddp+j)%PARTS][MS_TINFO_PART_LAST]) begin
+        dec_drain_valid = 1'b1;
+        dec_drain_info = dinfo[(ddp+j)%PARTS];
+        dec_head_parts = j + 1;
+        open = 1'b0;
+      end
+    end
+  end
+
+  function automatic bit dec_part_held(logic [MS_PART_W-1:0] part);
+    return dec_drain_valid && int'(part) < PARTS && (int'(part) + PARTS - ddp) % PARTS < dec_head_parts;
+  endfunction
 
   wire vec_drain_valid = vfull[vdp];
-  wire [15:0] vec_drain_info = vinfo[vdp];
-  wire dec_drain_valid = dfull[ddp];
-  wire [15:0] dec_drain_info = dinfo[ddp];
+  wire [INFO_W-1:0] vec_drain_info = vinfo[vdp];
+  wire [MS_PART_W-1:0] dec_drain_part = MS_PART_W'(ddp);
   wire vec_done, dec_done, vec_rd_en, vec_rd_half, q_rd_en, r_rd_en;
-  wire [63:0] vec_rd_row; wire [1:0] q_rd_part, r_rd_part; wire [5:0] q_rd_addr; wire [3:0] r_rd_addr;
-  logic [255:0] vec_rd_data, q_rd_data; logic [511:0] r_rd_data;
-  logic [255:0] vec_ram_data, q_ram_data; logic [511:0] r_ram_data;
+  wire [63:0] vec_rd_row;
+  wire [MS_PART_W-1:0] q_rd_part, r_rd_part;
+  wire [5:0] q_rd_addr;
+  wire [3:0] r_rd_addr;
+  logic [255:0] vec_rd_data, q_rd_data;
+  logic [511:0] r_rd_data;
+  logic [255:0] vec_ram_data, q_ram_data;
+  logic [511:0] r_ram_data;
   logic pack_credit = 0;
-  wire vvalid, vmarker; wire [15:0] vinfo_o; wire [7:0] vindex; wire [159:0] vy; wire [511:0] vr;
-  wire spill_valid, spill_end, spill_first, spill_last; wire [1:0] spill_tag; wire [39:0] spill_addr;
-  wire [255:0] spill_data; wire [31:0] spill_strb; wire [95:0] spill_stats; wire apri_next;
-  logic spill_ready = 1; logic [7:0] apri_avail = 0;
+  wire vvalid, vmarker, vpass_last;
+  wire [INFO_W-1:0] vinfo_o;
+  wire [7:0] vindex;
+  wire [MS_PASS_W-1:0] vpass;
+  wire [159:0] vy;
+  wire [511:0] vr;
+  wire spill_valid, spill_end, spill_first, spill_last;
+  wire [1:0] spill_tag;
+  wire [39:0] spill_addr;
+  wire [255:0] spill_data;
+  wire [31:0] spill_strb;
+  wire [95:0] spill_stats;
+  wire apri_next;
+  logic spill_ready = 1;
+  logic [7:0] apri_avail = 0;
 
-  ms_rot #(.ITERATIVE(ITERATIVE)) dut(.clk(clk), .rst_n(rst_n), .regs_slot_desc(desc), .regs_slot_kill(kill),
-    .tile_vec_drain_valid(vec_drain_valid), .tile_vec_drain_info(vec_drain_info), .rot_vec_drain_done(vec_done),
-    .rot_vec_rd_en(vec_rd_en), .rot_vec_rd_half(vec_rd_half), .rot_vec_rd_row(vec_rd_row), .tile_vec_rd_data(vec_rd_data),
-    .tile_dec_drain_valid(dec_drain_valid), .tile_dec_drain_info(dec_drain_info), .rot_dec_drain_done(dec_done),
-    .rot_q_rd_en(q_rd_en), .rot_q_rd_part(q_rd_part), .rot_q_rd_addr(q_rd_addr), .tile_q_rd_data(q_rd_data),
-    .rot_r_rd_en(r_rd_en), .rot_r_rd_part(r_rd_part), .rot_r_rd_addr(r_rd_addr), .tile_r_rd_data(r_rd_data),
-    .pack_credit(pack_credit), .rot_vec_valid(vvalid), .rot_vec_marker(vmarker), .rot_vec_info(vinfo_o),
-    .rot_vec_index(vindex), .rot_vec_y(vy), .rot_vec_r(vr),
-    .rot_spill_valid(spill_valid), .dma_spill_ready(spill_ready), .rot_spill_end(spill_end),
-    .rot_spill_first(spill_first), .rot_spill_last(spill_last), .rot_spill_tag(spill_tag),
-    .rot_spill_addr(spill_addr), .rot_spill_data(spill_data), .rot_spill_strb(spill_strb),
-    .rot_spill_stats(spill_stats), .llr_apri_avail(apri_avail), .rot_apri_next(apri_next));
+  ms_rot #(
+      .ITERATIVE(ITERATIVE)
+  ) dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .regs_slot_desc      (desc),
+      .regs_slot_kill      (kill),
+      .tile_vec_drain_valid(vec_drain_valid),
+      .tile_vec_drain_info (vec_drain_info),
+      .rot_vec_drain_done  (vec_done),
+      .rot_vec_rd_en       (vec_rd_en),
+      .rot_vec_rd_half     (vec_rd_half),
+      .rot_vec_rd_row      (vec_rd_row),
+      .tile_vec_rd_data    (vec_rd_data),
+      .tile_dec_drain_valid(dec_drain_valid),
+      .tile_dec_drain_info (dec_drain_info),
+      .tile_dec_drain_part (dec_drain_part),
+      .rot_dec_drain_done  (dec_done),
+      .rot_q_rd_en         (q_rd_en),
+      .rot_q_rd_part       (q_rd_part),
+      .rot_q_rd_addr       (q_rd_addr),
+      .tile_q_rd_data      (q_rd_data),
+      .rot_r_rd_en         (r_rd_en),
+      .rot_r_rd_part       (r_rd_part),
+      .rot_r_rd_addr       (r_rd_addr),
+      .tile_r_rd_data      (r_rd_data),
+      .pack_credit         (pack_credit),
+      .rot_vec_valid       (vvalid),
+      .rot_vec_marker      (vmarker),
+      .rot_vec_info        (vinfo_o),
+      .rot_vec_index       (vindex),
+      .rot_vec_pass        (vpass),
+      .rot_vec_pass_last   (vpass_last),
+      .rot_vec_y           (vy),
+      .rot_vec_r           (vr),
+      .rot_spill_valid     (spill_valid),
+      .dma_spill_ready     (spill_ready),
+      .rot_spill_end       (spill_end),
+      .rot_spill_first     (spill_first),
+      .rot_spill_last      (spill_last),
+      .rot_spill_tag       (spill_tag),
+      .rot_spill_addr      (spill_addr),
+      .rot_spill_data      (spill_data),
+      .rot_spill_strb      (spill_strb),
+      .rot_spill_stats     (spill_stats),
+      .llr_apri_avail      (apri_avail),
+      .rot_apri_next       (apri_next)
+  );
 
-  // reads (RAM cycle and the store's read data register) and ownership
+  // Reads (RAM cycle and the store's read data register) and ownership
   always @(posedge clk) begin
     if (vec_rd_en) begin
-      if (rst_n && (!vfull[vec_rd_half] || vec_rd_half != vdp)) fail("vec read of a half not owned");
-      for (int b = 0; b < 8; b++) vec_ram_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
+      if (rst_n && (!vfull[vec_rd_half] || vec_rd_half != vdp))
+        fail("vec read of a half not owned");
+      for (int b = 0; b < 8; b++)
+      vec_ram_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
     end
     if (q_rd_en) begin
-      if (rst_n && (!dfull[q_rd_part] || q_rd_part != ddp)) fail("q read of a part not owned");
-      if (rst_n && dinfo[q_rd_part][11]) fail("Q^H read on a reloaded tile");
+      if (rst_n && !dec_part_held(q_rd_part))
+        fail($sformatf(
+             "Q^H read of part %0d, held %0d parts from %0d", q_rd_part, dec_head_parts, ddp));
+      if (rst_n && dinfo[ddp][MS_TINFO_RELOAD]) fail("Q^H read on a reloaded tile");
       q_ram_data <= qmem[q_rd_part][q_rd_addr];
     end
     if (r_rd_en) begin
-      if (rst_n && (!dfull[r_rd_part] || r_rd_part != ddp)) fail("r read of a part not owned");
+      if (rst_n && !dec_part_held(r_rd_part))
+        fail($sformatf("R read of part %0d, held %0d parts from %0d", r_rd_part, dec_head_parts, ddp
+             ));
       r_ram_data <= rmem[r_rd_part][r_rd_addr];
     end
     vec_rd_data <= vec_ram_data;
-    q_rd_data <= q_ram_data;
-    r_rd_data <= r_ram_data;
+    q_rd_data   <= q_ram_data;
+    r_rd_data   <= r_ram_data;
   end
 
-  int fill_delay = 0;   // percent chance per cycle to fill
+  // Fills in tile order at random, and the drains of ms_rot
+  int fill_delay = 0;  // percent chance per cycle to fill
   always @(posedge clk) begin
     if (rst_n) begin
-      if (vec_done) begin if (!vfull[vdp]) fail("vec done on empty"); vfull[vdp] <= 0; vdp <= 1 - vdp; end
-      if (dec_done) begin if (!dfull[ddp]) fail("dec done on empty"); dfull[ddp] <= 0; ddp <= (ddp + 1) % 3; end
-      if (!vfull[vfp] && !(vdp == vfp && vec_done && 0) && vec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
-        tile_t t; t = tiles[vec_fill];
-        if (t.info[11]) begin
+      if (vec_done) begin
+        if (!vfull[vdp]) fail("vec done on empty");
+        vfull[vdp] <= 0;
+        vdp <= 1 - vdp;
+      end
+      if (dec_done) begin
+        if (!dec_drain_valid) fail("dec done with no tile");
+        for (int j = 0; j < dec_head_parts; j++) dfull[(ddp+j)%PARTS] <= 0;
+        if (ddp + dec_head_parts > PARTS) dec_wraps++;
+        ddp <= (ddp + dec_head_parts) % PARTS;
+        parts_held -= dec_head_parts;
+        dec_tiles_freed++;
+      end
+      if (!vfull[vfp] && vec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
+        tile_t t;
+        t = tiles[vec_fill];
+        if (t.info[MS_TINFO_RELOAD]) begin
           for (int v = 0; v < 168; v++) for (int l = 0; l < 8; l++) vmem[vfp][l][v] = t.yrec[v][l];
         end else begin
-          for (int v = 0; v < 168; v++) for (int m = 0; m < t.m; m++) begin
-            int w; w = v * t.m + m;
-            vmem[vfp][w % 8][w / 8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
+          for (int v = 0; v < 168; v++)
+          for (int m = 0; m < t.m; m++) begin
+            int w;
+            w = v * t.m + m;
+            vmem[vfp][w%8][w/8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
           end
         end
-        vfull[vfp] <= 1; vinfo[vfp] <= t.info; vfp <= 1 - vfp; vec_fill++;
+        vfull[vfp] <= 1;
+        vinfo[vfp] <= t.info;
+        vfp <= 1 - vfp;
+        vec_fill++;
       end
+      // One part at a time, the last part of each tile marked
       if (!dfull[dfp] && dec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
-        tile_t t; t = tiles[dec_fill];
-        for (int sc = 0; sc < 12; sc++) begin
-          for (int k = 0; k < 4; k++) for (int m = 0; m < 8; m++)
-            qmem[dfp][4*sc+k][32*m+:32] = t.info[11] ? 32'hxxxxxxxx :
-                {t.qh[sc][2*(8*k+m)+1][15:0], t.qh[sc][2*(8*k+m)][15:0]};
-          for (int w = 0; w < 16; w++) rmem[dfp][sc][32*w+:32] = t.rrec[sc][w];
+        tile_t t;
+        t = tiles[dec_fill];
+        for (int row = 0; row < 12; row++) begin
+          int d;
+          d = 12 * dec_part_no + row;
+          for (int k = 0; k < 4; k++)
+          for (int m = 0; m < 8; m++)
+          qmem[dfp][4*row+k][32*m+:32] = t.info[MS_TINFO_RELOAD] ? 32'hxxxxxxxx :
+                {t.qh[d][2*(8*k+m)+1][15:0], t.qh[d][2*(8*k+m)][15:0]};
+          for (int w = 0; w < 16; w++) rmem[dfp][row][32*w+:32] = t.rrec[d][w];
         end
-        dfull[dfp] <= 1; dinfo[dfp] <= t.info; dfp <= (dfp + 1) % 3; dec_fill++;
+        dfull[dfp] <= 1;
+        dinfo[dfp] <= t.info | ((dec_part_no == t.parts - 1) ? PART_LAST : '0);
+        dfp <= (dfp + 1) % PARTS;
+        parts_held++;
+        if (parts_held > most_parts_held) most_parts_held = parts_held;
+        if (dec_part_no == t.parts - 1) begin
+          dec_fill++;
+          dec_part_no = 0;
+        end else dec_part_no++;
       end
     end
   end
 
-  // credits come back after a delay
+  // Credits come back after a delay, one per vector or marker
   int credit_due[$];
   int credit_delay = 30;
   always @(posedge clk) begin
     pack_credit <= 0;
     if (credit_due.size() > 0 && credit_due[0] <= cycle) begin
-      void'(credit_due.pop_front()); pack_credit <= 1;
+      void'(credit_due.pop_front());
+      pack_credit <= 1;
     end
   end
 
-  // launch checks
-  int last_launch = -100, gaps_bad = 0, launches = 0, phase_launches = 0, steady = 0, markers = 0, data = 0, reloads = 0;
+  // --------------------------------------------------------------------------
+  // Launches
+  // --------------------------------------------------------------------------
+  // Every pass of a vector carries its index, passes follow each other in
+  // consecutive slots, and y' and the R record of pass rho come from
+  // decomposition N sc + rho. A steady phase also checks the time of a
+  // whole tile, 4 cycles per launch.
+  int last_launch = -100, gaps_bad = 0, launches = 0, phase_launches = 0, steady = 0, markers = 0;
+  int data = 0, reloads = 0, tile_start = 0, tile_times_bad = 0, passes_seen[5];
+  int permute_tiles[5];
   int kill_cycle[4] = '{default: 1 << 30};
   always @(negedge clk) begin
     if (rst_n && vvalid) begin
-      tile_t t;
-      launches++; phase_launches++;
-      credit_due.push_back(cycle + credit_delay + $urandom_range(credit_delay));
-      if (steady && last_launch >= 0 && cycle - last_launch != 4) begin gaps_bad++; $display("gap %0d at %0d (tile %0d index %0d)", cycle - last_launch, cycle, expect_tile, vindex); end
+      int ti;
+      ti = expect_tile;
+      launches++;
+      phase_launches++;
+      if (steady && last_launch >= 0 && cycle - last_launch != 4) begin
+        gaps_bad++;
+        $display("gap %0d at %0d (tile %0d index %0d pass %0d)", cycle - last_launch, cycle, ti,
+                 vindex, vpass);
+      end
       if (cycle - last_launch < 4) fail("launches closer than 4 cycles");
       last_launch = cycle;
-      t = tiles[expect_tile];
       checks++;
-      if (vindex != expect_index) fail($sformatf("index %0d expected %0d (tile %0d)", vindex, expect_index, expect_tile));
-      if (ITERATIVE) note_launch(t);
+      if (vindex != expect_index)
+        fail($sformatf("index %0d expected %0d (tile %0d)", vindex, expect_index, ti));
+      if (expect_index == 0 && expect_pass == 0) tile_start = cycle;
+      if (ITERATIVE) note_launch(ti);
       if (vmarker) begin
         markers++;
-        if (vinfo_o !== (t.info | 16'h2000)) fail($sformatf("marker info %h tile %h", vinfo_o, t.info));
-        if (!(t.info[13] || t.info[15] || kill_cycle[t.info[1:0]] < cycle)) fail("marker for a live tile");
-        expect_tile++; expect_index = 0;
+        if (expect_pass != 0)
+          fail($sformatf("marker after pass %0d of vector %0d", expect_pass - 1, expect_index));
+        if (vpass != 0 || !vpass_last) fail("marker pass fields");
+        if (vinfo_o !== (tiles[ti].info | KILL))
+          fail($sformatf("marker info %h tile %h", vinfo_o, tiles[ti].info));
+        if (!(tiles[ti].info[MS_TINFO_KILL] || tiles[ti].info[MS_TINFO_EMPTY] || kill_cycle[tiles[ti].info[1:0]] < cycle))
+          fail("marker for a live tile");
+        credit_due.push_back(cycle + credit_delay + $urandom_range(credit_delay));
+        expect_tile++;
+        expect_index = 0;
       end else begin
-        int yp[8]; int tt, sc;
+        int yp[8];
+        int sc, d, passes;
         data++;
-        if (t.info[13] || t.info[15]) fail("data of a killed tile");
-        if (kill_cycle[t.info[1:0]] + MS_ROT_LATENCY + 2 < cycle) fail("data long after kill");
-        if (vinfo_o !== t.info) fail("data info");
-        tt = expect_index / 12; sc = expect_index % 12;
-        if (t.info[11]) begin
-          for (int l = 0; l < 8; l++) yp[l] = t.yrec[expect_index][l];
+        passes = tiles[ti].passes;
+        if (tiles[ti].info[MS_TINFO_KILL] || tiles[ti].info[MS_TINFO_EMPTY])
+          fail("data of a killed tile");
+        if (expect_pass == 0 && kill_cycle[tiles[ti].info[1:0]] + MS_ROT_LATENCY + 2 < cycle)
+          fail("data long after kill");
+        if (vinfo_o !== tiles[ti].info) fail("data info");
+        if (vpass != expect_pass || vpass_last != (expect_pass == passes - 1))
+          fail($sformatf(
+               "tile %0d vec %0d: pass %0d last %0d, expected pass %0d of %0d",
+               ti,
+               expect_index,
+               vpass,
+               vpass_last,
+               expect_pass,
+               passes
+               ));
+        sc = expect_index % 12;
+        d  = passes * sc + expect_pass;
+        if (tiles[ti].info[MS_TINFO_RELOAD]) begin
+          for (int l = 0; l < 8; l++) yp[l] = tiles[ti].yrec[expect_index][l];
           reloads++;
         end else begin
-          ms_model_rot(t.n, t.m, t.rrec[sc], t.qh[sc], t.y[expect_index], yp);
+          ms_model_rot(tiles[ti].n, tiles[ti].m, tiles[ti].rrec[d], tiles[ti].qh[d],
+                       tiles[ti].y[expect_index], yp);
         end
-        if (ITERATIVE && t.info[12]) expect_spill(t, expect_index, yp);
+        if (ITERATIVE && tiles[ti].info[MS_TINFO_SPILL]) expect_spill(ti, expect_index, yp);
         for (int l = 0; l < 8; l++) begin
           checks++;
-          if ($signed(vy[20*l+:20]) != yp[l]) fail($sformatf("tile %0d vec %0d level %0d: y' %0d model %0d", expect_tile, expect_index, l, $signed(vy[20*l+:20]), yp[l]));
+          if ($signed(vy[20*l+:20]) != yp[l])
+            fail($sformatf(
+                 "tile %0d vec %0d pass %0d level %0d: y' %0d model %0d",
+                 ti,
+                 expect_index,
+                 expect_pass,
+                 l,
+                 $signed(
+                     vy[20*l+:20]
+                 ),
+                 yp[l]
+                 ));
         end
-        for (int w = 0; w < 16; w++) if (vr[32*w+:32] !== t.rrec[sc][w]) begin fail("R record"); break; end
-        if (ITERATIVE && expect_index == 167 && t.info[14]) expect_end(t.info[1:0]);
-        expect_index++;
-        if (expect_index == 168) begin expect_tile++; expect_index = 0; end
+        for (int w = 0; w < 16; w++)
+        if (vr[32*w+:32] !== tiles[ti].rrec[d][w]) begin
+          fail($sformatf("R record of vec %0d pass %0d", expect_index, expect_pass));
+          break;
+        end
+        if (expect_pass < passes - 1) begin
+          expect_pass++;
+        end else begin
+          passes_seen[passes]++;
+          credit_due.push_back(cycle + credit_delay + $urandom_range(credit_delay));
+          if (ITERATIVE && expect_index == 167 && tiles[ti].info[MS_TINFO_LAST])
+            expect_end(tiles[ti].info[1:0]);
+          expect_pass = 0;
+          expect_index++;
+          if (expect_index == 168) begin
+            if (steady && cycle - tile_start != 4 * (168 * passes - 1)) begin
+              tile_times_bad++;
+              $display("tile %0d of %0d passes took %0d cycles", ti, passes, cycle - tile_start);
+            end
+            if (tiles[ti].info[MS_TINFO_PERMUTE]) permute_tiles[passes]++;
+            expect_tile++;
+            expect_index = 0;
+          end
+        end
       end
     end
   end
@@ -190,27 +423,33 @@ module tb_ms_rot;
   logic [39:0] slot_ctx[4];
   bit slot_spill[4], slot_apri[4];
   int spill_beats = 0, spill_ends = 0, spill_ready_pct = 100, spill_hold = 0, last_tiles = 0;
-  int tile_frame[$];     // frame of each tile, -1 for none
-  int frame_words[$];    // words of each frame on chip
-  bit frame_hold[$];     // words never arrive (frame of a tile killed early)
+  int tile_frame [$];  // frame of each tile, -1 for none
+  int frame_words[$];  // words of each frame on chip
+  bit frame_hold [$];  // words never arrive (frame of a tile killed early)
   int head_frame = 0, apri_pct = 0, apri_pulses = 0;
   bit apri_switch = 0;
 
-  function automatic logic [39:0] tile_base(tile_t t);
-    return slot_ctx[t.info[1:0]] + 40'd6144 * t.info[10:2];
+  function automatic logic [39:0] tile_base(int ti);
+    return slot_ctx[tiles[ti].info[1:0]] + 40'd6144 * tiles[ti].info[10:2];
   endfunction
 
-  function automatic void expect_spill(tile_t t, int index, int yp[8]);
-    beat_t b; int sc; sc = index % 12;
-    b.is_end = 0; b.tag = t.info[1:0];
-    if (index < 12) for (int half = 0; half < 2; half++) begin
-      b.first = (half == 0); b.last = (half == 1);
-      b.addr = tile_base(t) + 64 * sc + 32 * half;
-      for (int w = 0; w < 8; w++) b.data[32*w+:32] = t.rrec[sc][8*half+w];
-      spill_expect.push_back(b);
-    end
-    b.first = (sc == 0); b.last = (sc == 11);
-    b.addr = tile_base(t) + 768 + 32 * index;
+  function automatic void expect_spill(int ti, int index, int yp[8]);
+    beat_t b;
+    int sc;
+    sc = index % 12;
+    b.is_end = 0;
+    b.tag = tiles[ti].info[1:0];
+    if (index < 12)
+      for (int half = 0; half < 2; half++) begin
+        b.first = (half == 0);
+        b.last  = (half == 1);
+        b.addr  = tile_base(ti) + 64 * sc + 32 * half;
+        for (int w = 0; w < 8; w++) b.data[32*w+:32] = tiles[ti].rrec[sc][8*half+w];
+        spill_expect.push_back(b);
+      end
+    b.first = (sc == 0);
+    b.last  = (sc == 11);
+    b.addr  = tile_base(ti) + 768 + 32 * index;
     for (int l = 0; l < 8; l++) b.data[32*l+:32] = yp[l];
     run_pending.push_back(b);
     if (sc == 11) begin
@@ -220,57 +459,86 @@ module tb_ms_rot;
 
   function automatic void expect_end(logic [1:0] tag);
     beat_t b;
-    b.is_end = 1; b.first = 0; b.last = 0; b.tag = tag; b.addr = '0; b.data = '0;
+    b.is_end = 1;
+    b.first = 0;
+    b.last = 0;
+    b.tag = tag;
+    b.addr = '0;
+    b.data = '0;
     spill_expect.push_back(b);
   endfunction
 
   // A tile killed part way through queues no partial y' run. The frame of
   // a tile that owns one must have had the vector's word at issue, which
-  // is MS_ROT_LATENCY cycles before the launch.
+  // is MS_ROT_LATENCY cycles before the launch, at every pass.
   int hist_frame[64], hist_avail[64];
-  task automatic note_launch(tile_t t);
-    int c; c = (cycle - MS_ROT_LATENCY) % 64;
+  task automatic note_launch(int ti);
+    int c;
+    c = (cycle - MS_ROT_LATENCY) % 64;
     if (vmarker) begin
       run_pending.delete();
-      if (t.info[14]) expect_end(t.info[1:0]);
-    end else if (tile_frame[expect_tile] >= 0) begin
+      if (tiles[ti].info[MS_TINFO_LAST]) expect_end(tiles[ti].info[1:0]);
+    end else if (tile_frame[ti] >= 0) begin
       checks++;
-      if (hist_frame[c] != tile_frame[expect_tile] || vindex >= hist_avail[c])
-        fail($sformatf("vector %0d of frame %0d issued with frame %0d avail %0d", vindex,
-                       tile_frame[expect_tile], hist_frame[c], hist_avail[c]));
+      if (hist_frame[c] != tile_frame[ti] || vindex >= hist_avail[c])
+        fail($sformatf(
+             "vector %0d pass %0d of frame %0d issued with frame %0d avail %0d",
+             vindex,
+             vpass,
+             tile_frame[ti],
+             hist_frame[c],
+             hist_avail[c]
+             ));
     end
   endtask
 
-  logic spill_held = 0;
+  logic  spill_held = 0;
   beat_t held;
   always @(posedge clk) begin
-    if (spill_hold > 0) begin spill_ready <= 0; spill_hold--; end
-    else if (ITERATIVE && spill_ready_pct < 100 && $urandom_range(999) == 0) spill_hold = $urandom_range(300, 40);
+    if (spill_hold > 0) begin
+      spill_ready <= 0;
+      spill_hold--;
+    end else if (ITERATIVE && spill_ready_pct < 100 && $urandom_range(999) == 0)
+      spill_hold = $urandom_range(300, 40);
     else spill_ready <= ($urandom_range(99) < spill_ready_pct);
     if (rst_n) begin
-      if (!ITERATIVE && (spill_valid || apri_next)) fail("spill queue or a-priori activity in the uplink build");
+      if (!ITERATIVE && (spill_valid || apri_next))
+        fail("spill queue or a-priori activity in the uplink build");
       // valid is held with its entry until taken
       if (spill_held && (!spill_valid || spill_end !== held.is_end || spill_addr !== held.addr ||
                          spill_data !== held.data || spill_tag !== held.tag))
         fail("spill entry changed before it was taken");
       spill_held <= spill_valid && !spill_ready;
-      held.is_end = spill_end; held.addr = spill_addr; held.data = spill_data; held.tag = spill_tag;
+      held.is_end = spill_end;
+      held.addr = spill_addr;
+      held.data = spill_data;
+      held.tag = spill_tag;
       if (spill_valid && spill_ready) begin
         beat_t e;
         spill_beats++;
         checks++;
-        if (spill_expect.size() == 0) fail($sformatf("spill entry not expected: end %0d addr %h", spill_end, spill_addr));
+        if (spill_expect.size() == 0)
+          fail($sformatf("spill entry not expected: end %0d addr %h", spill_end, spill_addr));
         else begin
           e = spill_expect.pop_front();
           if (spill_end !== e.is_end || spill_tag !== e.tag)
-            fail($sformatf("spill entry end %0d tag %0d, expected end %0d tag %0d", spill_end, spill_tag, e.is_end, e.tag));
+            fail($sformatf(
+                 "spill entry end %0d tag %0d, expected end %0d tag %0d",
+                 spill_end,
+                 spill_tag,
+                 e.is_end,
+                 e.tag
+                 ));
           else if (e.is_end) begin
             spill_ends++;
             if (spill_strb !== '0) fail("job end with strobes");
           end else begin
-            if (spill_addr !== e.addr) fail($sformatf("spill address %h expected %h", spill_addr, e.addr));
-            if (spill_data !== e.data) fail($sformatf("spill data at %h: %h expected %h", spill_addr, spill_data, e.data));
-            if (spill_first !== e.first || spill_last !== e.last) fail($sformatf("spill run flags at %h", spill_addr));
+            if (spill_addr !== e.addr)
+              fail($sformatf("spill address %h expected %h", spill_addr, e.addr));
+            if (spill_data !== e.data)
+              fail($sformatf("spill data at %h: %h expected %h", spill_addr, spill_data, e.data));
+            if (spill_first !== e.first || spill_last !== e.last)
+              fail($sformatf("spill run flags at %h", spill_addr));
             if (spill_strb !== '1) fail("spill beat strobes");
           end
           if (spill_stats !== '0) fail("spill statistics not zero");
@@ -282,14 +550,17 @@ module tb_ms_rot;
   // --------------------------------------------------------------------------
   // A-priori input: frames in tile order, words arriving at random
   // --------------------------------------------------------------------------
-
   always @(posedge clk) begin
-    hist_frame[cycle % 64] <= apri_switch ? -1 : head_frame;
-    hist_avail[cycle % 64] <= apri_avail;
+    hist_frame[cycle%64] <= apri_switch ? -1 : head_frame;
+    hist_avail[cycle%64] <= apri_avail;
     if (rst_n) begin
-      for (int f = head_frame; f < head_frame + 2 && f < frame_words.size(); f++)
-        if (!frame_hold[f] && frame_words[f] < 168 && $urandom_range(99) < apri_pct)
-          frame_words[f] = (frame_words[f] + $urandom_range(8, 1) > 168) ? 168 : frame_words[f] + $urandom_range(8, 1);
+      // Words arrive a few at a time, at most the 168 of a frame
+      for (int f = head_frame; f < head_frame + 2 && f < frame_words.size(); f++) begin
+        if (!frame_hold[f] && frame_words[f] < 168 && $urandom_range(99) < apri_pct) begin
+          frame_words[f] += $urandom_range(8, 1);
+          if (frame_words[f] > 168) frame_words[f] = 168;
+        end
+      end
       // The count shows the next frame from the second cycle after the pulse
       if (apri_next) begin
         apri_pulses++;
@@ -297,8 +568,8 @@ module tb_ms_rot;
         apri_switch <= 1;
       end else if (apri_switch) begin
         apri_switch <= 0;
-        head_frame <= head_frame + 1;
-        apri_avail <= (head_frame + 1 < frame_words.size()) ? frame_words[head_frame + 1] : 0;
+        head_frame  <= head_frame + 1;
+        apri_avail  <= (head_frame + 1 < frame_words.size()) ? frame_words[head_frame+1] : 0;
       end else begin
         apri_avail <= (head_frame < frame_words.size()) ? frame_words[head_frame] : 0;
       end
@@ -308,22 +579,47 @@ module tb_ms_rot;
   // --------------------------------------------------------------------------
   // Tiles and jobs
   // --------------------------------------------------------------------------
-  function automatic void make_tile(int tag, logic [15:0] flags, int tile_no, bit hold = 0);
-    tile_t t; int h[64]; int amp;
-    t.info = flags; t.info[1:0] = tag; t.info[10:2] = tile_no;
-    if (ITERATIVE && slot_spill[tag]) t.info[12] = 1;
-    if (flags[14]) last_tiles++;
-    t.n = slot_n[tag]; t.m = slot_m[tag]; t.mod = desc[512*tag + 40 +: 2];
+  // A tile of a PERMUTE job that is live when its decompositions start has
+  // N parts. A tile already killed or EMPTY then has one, and a kill that
+  // comes later does not change that.
+  function automatic void make_tile(int tag, logic [INFO_W-1:0] flags, int tile_no, bit hold = 0);
+    tile_t t;
+    int h[64];
+    int amp;
+    int unsigned noise;
+    t.info = flags;
+    t.info[1:0] = tag;
+    t.info[10:2] = tile_no;
+    if (ITERATIVE && slot_spill[tag]) t.info[MS_TINFO_SPILL] = 1;
+    t.info[MS_TINFO_PERMUTE] = slot_permute[tag] && !flags[MS_TINFO_EMPTY];
+    if (flags[MS_TINFO_LAST]) last_tiles++;
+    t.n = slot_n[tag];
+    t.m = slot_m[tag];
+    t.mod = desc[512*tag+40+:2];
+    t.passes = t.info[MS_TINFO_PERMUTE] ? t.n : 1;
+    t.parts = (t.info[MS_TINFO_PERMUTE] && !flags[MS_TINFO_KILL]) ? t.n : 1;
     for (int sc = 0; sc < 12; sc++) begin
       amp = 1 << $urandom_range(15, 4);
-      for (int i = 0; i < 64; i++) begin h[i] = $signed($urandom_range(2*amp)) - amp; if (h[i] > 32767) h[i] = 32767; end
-      void'(ms_model_qr(t.n, t.m, t.mod, h, ($urandom & 32'hFFFF0000) | $urandom_range(4000, 1), t.rrec[sc], t.qh[sc]));
+      for (int i = 0; i < 64; i++) begin
+        h[i] = $signed($urandom_range(2 * amp)) - amp;
+        if (h[i] > 32767) h[i] = 32767;
+      end
+      noise = ($urandom & 32'hFFFF0000) | $urandom_range(4000, 1);
+      for (int rho = 0; rho < t.passes; rho++) begin
+        if (t.info[MS_TINFO_PERMUTE])
+          void'(ms_model_qr_root(
+              t.n, t.m, t.mod, h, noise, rho, t.rrec[t.passes*sc+rho], t.qh[t.passes*sc+rho]
+          ));
+        else void'(ms_model_qr(t.n, t.m, t.mod, h, noise, t.rrec[sc], t.qh[sc]));
+      end
     end
-    for (int v = 0; v < 168; v++) for (int i = 0; i < 16; i++) t.y[v][i] = $signed($urandom_range(65535)) - 32768;
+    for (int v = 0; v < 168; v++)
+    for (int i = 0; i < 16; i++) t.y[v][i] = $signed($urandom_range(65535)) - 32768;
     // y' records: 20-bit levels, sign-extended, zero above 2N
-    for (int v = 0; v < 168; v++) for (int l = 0; l < 8; l++)
-      t.yrec[v][l] = (l < 2 * t.n) ? $signed($urandom_range((1 << 20) - 1)) - (1 << 19) : 0;
-    if (ITERATIVE && slot_apri[tag] && !flags[15]) begin
+    for (int v = 0; v < 168; v++)
+    for (int l = 0; l < 8; l++)
+    t.yrec[v][l] = (l < 2 * t.n) ? $signed($urandom_range((1 << 20) - 1)) - (1 << 19) : 0;
+    if (ITERATIVE && slot_apri[tag] && !flags[MS_TINFO_EMPTY]) begin
       tile_frame.push_back(frame_words.size());
       frame_words.push_back(0);
       frame_hold.push_back(hold);
@@ -331,136 +627,315 @@ module tb_ms_rot;
     tiles.push_back(t);
   endfunction
 
-  task automatic set_slot(int s, bit spill = 0, bit apri = 0);
-    slot_n[s] = $urandom_range(4, 1); slot_m[s] = $urandom_range(8, slot_n[s]);
+  // N = 0 picks N at random
+  task automatic set_slot(int s, bit spill = 0, bit apri = 0, bit permute = 0, int n = 0);
+    slot_n[s] = (n > 0) ? n : $urandom_range(4, 1);
+    slot_m[s] = $urandom_range(8, slot_n[s]);
     desc[512*s+:512] = {16{$urandom}};
-    desc[512*s + MS_D_N_LSB +: 3] = slot_n[s];
-    desc[512*s + MS_D_M_LSB +: 4] = slot_m[s];
+    desc[512*s+MS_D_N_LSB+:3] = slot_n[s];
+    desc[512*s+MS_D_M_LSB+:4] = slot_m[s];
+    desc[512*s+MS_D_FLAG_PERMUTE] = permute;
+    slot_permute[s] = permute;
     if (ITERATIVE) begin
       // CTX_BASE is 64-byte aligned, at times just below a 4 KB page
       slot_ctx[s] = {$urandom, $urandom} & 40'hFF_FFFF_FFC0;
       if ($urandom_range(1)) slot_ctx[s][11:6] = 6'h3F;
-      desc[512*s + MS_D_CTX_LO_LSB +: 32] = slot_ctx[s][31:0];
-      desc[512*s + MS_D_CTX_HI_LSB +: 8] = slot_ctx[s][39:32];
-      desc[512*s + MS_D_FLAG_SPILL] = spill;
-      desc[512*s + MS_D_FLAG_RELOAD] = 0;
-      desc[512*s + MS_D_FLAG_APRIORI] = apri;
-      slot_spill[s] = spill; slot_apri[s] = apri;
+      desc[512*s+MS_D_CTX_LO_LSB+:32] = slot_ctx[s][31:0];
+      desc[512*s+MS_D_CTX_HI_LSB+:8] = slot_ctx[s][39:32];
+      desc[512*s+MS_D_FLAG_SPILL] = spill;
+      desc[512*s+MS_D_FLAG_RELOAD] = 0;
+      desc[512*s+MS_D_FLAG_APRIORI] = apri;
+      slot_spill[s] = spill;
+      slot_apri[s] = apri;
     end
   endtask
 
   task automatic wait_tiles(int count, int limit);
     for (int w = 0; w < limit && expect_tile != count; w++) @(negedge clk);
-    if (expect_tile != count) fail($sformatf("stalled at tile %0d index %0d", expect_tile, expect_index));
+    if (expect_tile != count)
+      fail($sformatf("stalled at tile %0d index %0d", expect_tile, expect_index));
   endtask
 
   task automatic check_gaps(string phase);
-    $display("%s: %0d launches, %0d bad gaps", phase, phase_launches, gaps_bad);
+    $display("%s: %0d launches, %0d bad gaps, %0d tiles off 4 cycles a launch", phase,
+             phase_launches, gaps_bad, tile_times_bad);
     if (gaps_bad != 0) fail($sformatf("launch gaps at full rate in %s", phase));
+    if (tile_times_bad != 0) fail($sformatf("tile times off 4 cycles a launch in %s", phase));
+  endtask
+
+  task automatic steady_start();
+    phase_launches = 0;
+    gaps_bad = 0;
+    tile_times_bad = 0;
+    last_launch = -100;
+    wait (vvalid);
+    @(negedge clk);
+    steady = 1;
+  endtask
+
+  // A kill of one slot when the launches reach a pass of a vector of a tile,
+  // cleared once the tile named last has ended
+  task automatic kill_at(int tile_no, int index, int pass, int tag, int last_tile);
+    wait (expect_tile == tile_no && expect_index == index && expect_pass == pass);
+    kill[tag] = 1;
+    kill_cycle[tag] = cycle;
+    wait (expect_tile == last_tile + 1);
+    kill[tag] = 0;
+    kill_cycle[tag] = 1 << 30;
   endtask
 
   // Every output is idle while rst_n is low, and the testbench drops its own
   // state with the block's
   task automatic reset_block(int cycles);
-    @(negedge clk); rst_n = 0;
+    @(negedge clk);
+    rst_n = 0;
     repeat (cycles) begin
       @(negedge clk);
       checks++;
       if (vvalid || spill_valid || apri_next || vec_done || dec_done || vec_rd_en || q_rd_en || r_rd_en)
         fail("output active in reset");
     end
-    tiles.delete(); tile_frame.delete(); frame_words.delete(); frame_hold.delete();
-    vec_fill = 0; dec_fill = 0; expect_tile = 0; expect_index = 0;
-    vfull = '{default: 0}; dfull = '{default: 0}; vfp = 0; vdp = 0; dfp = 0; ddp = 0;
-    spill_expect.delete(); run_pending.delete(); credit_due.delete();
-    head_frame = 0; apri_switch = 0; apri_avail = 0; spill_held = 0; last_launch = -100;
-    kill = 0; spill_ends = 0; last_tiles = 0; apri_pulses = 0;
+    tiles.delete();
+    tile_frame.delete();
+    frame_words.delete();
+    frame_hold.delete();
+    vec_fill = 0;
+    dec_fill = 0;
+    expect_tile = 0;
+    expect_index = 0;
+    expect_pass = 0;
+    vfull = '{default: 0};
+    dfull = '{default: 0};
+    vfp = 0;
+    vdp = 0;
+    dfp = 0;
+    ddp = 0;
+    dec_part_no = 0;
+    parts_held = 0;
+    spill_expect.delete();
+    run_pending.delete();
+    credit_due.delete();
+    head_frame = 0;
+    apri_switch = 0;
+    apri_avail = 0;
+    spill_held = 0;
+    last_launch = -100;
+    kill = 0;
+    spill_ends = 0;
+    last_tiles = 0;
+    apri_pulses = 0;
   endtask
 
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
   initial begin
+    int base;
     for (int s = 0; s < 4; s++) set_slot(s, s != 1, 0);
     // phase 1: full rate, mixed jobs, no kills
-    for (int i = 0; i < 6; i++) make_tile($urandom_range(3), (i == 5 || (ITERATIVE && i == 2)) ? 16'h4000 : 16'h0000, i);
+    for (int i = 0; i < 6; i++)
+    make_tile($urandom_range(3), (i == 5 || (ITERATIVE && i == 2)) ? LAST : '0, i);
     fill_delay = 100;
-    repeat (3) @(negedge clk); rst_n = 1;
-    wait (vvalid); @(negedge clk); steady = 1;
+    repeat (3) @(negedge clk);
+    rst_n = 1;
+    steady_start();
     wait (expect_tile == 6);
     steady = 0;
     check_gaps("phase 1");
     // phase 2: killed and empty tiles, slow fills, scarce credits, kill mid
     // tile, spill queue stalls
-    credit_delay = 200; fill_delay = 3; spill_ready_pct = 30;
-    make_tile(0, 16'h2000, 0);
-    make_tile(1, 16'hE000, 0);
-    make_tile(2, 16'h0000, 1);
-    make_tile(3, 16'h0000, 2);
-    make_tile(3, 16'h4000, 3);
-    make_tile(0, 16'h0000, 4);
+    credit_delay = 200;
+    fill_delay = 3;
+    spill_ready_pct = 30;
+    make_tile(0, KILL, 0);
+    make_tile(1, KILL | LAST | EMPTY, 0);
+    make_tile(2, '0, 1);
+    make_tile(3, '0, 2);
+    make_tile(3, LAST, 3);
+    make_tile(0, '0, 4);
     wait (expect_tile == 8 && expect_index == 20);
-    kill[3] = 1; kill_cycle[3] = cycle; kill[2] = 1; kill_cycle[2] = cycle;
+    kill[3] = 1;
+    kill_cycle[3] = cycle;
+    kill[2] = 1;
+    kill_cycle[2] = cycle;
     wait (expect_tile == 11);
-    kill = 0; kill_cycle = '{default: 1 << 30};
+    kill = 0;
+    kill_cycle = '{default: 1 << 30};
     wait_tiles(12, 20000);
+    base = 12;
+
+    // phase P1: PERMUTE tiles of every N at full rate, between normal
+    // tiles, so that the mode switches both ways with no bubble
+    credit_delay = 30;
+    fill_delay = 100;
+    spill_ready_pct = 100;
+    for (int w = 0; w < 20000 && (spill_expect.size() != 0 || credit_due.size() != 0); w++)
+    @(negedge clk);
+    set_slot(0, 0, 0, 0);
+    set_slot(1, 0, 0, 1, 1);
+    set_slot(2, 0, 0, 1, 2);
+    set_slot(3, 0, 0, 1, 3);
+    make_tile(0, '0, 20);
+    make_tile(1, '0, 21);
+    make_tile(2, '0, 22);
+    make_tile(0, '0, 23);
+    make_tile(3, '0, 24);
+    make_tile(2, LAST, 25);
+    steady_start();
+    wait_tiles(base + 6, 40000);
+    steady = 0;
+    check_gaps("phase P1");
+    base += 6;
+    set_slot(1, 0, 0, 1, 4);
+    set_slot(2, 0, 0, 0);
+    make_tile(1, '0, 26);
+    make_tile(3, '0, 27);
+    make_tile(2, '0, 28);
+    make_tile(1, LAST, 29);
+    steady_start();
+    wait_tiles(base + 4, 40000);
+    steady = 0;
+    check_gaps("phase P1, N = 4");
+    base += 4;
+
+    // phase P2: PERMUTE tiles killed by their record, killed after their
+    // parts were decided, and killed part way through; slow fills and
+    // scarce credits, so that the nine parts fill and the store wraps
+    credit_delay = 150;
+    fill_delay   = 20;
+    set_slot(0, 0, 0, 1, 4);
+    set_slot(1, 0, 0, 1, 3);
+    set_slot(2, 0, 0, 1, 2);
+    set_slot(3, 0, 0, 0);
+    make_tile(0, '0, 0);
+    make_tile(1, KILL, 1);
+    make_tile(2, '0, 2);
+    make_tile(3, '0, 3);
+    make_tile(1, '0, 4);
+    make_tile(0, '0, 5);
+    make_tile(2, '0, 6);
+    make_tile(0, LAST, 7);
+    make_tile(1, LAST, 8);
+    kill_at(base + 2, 0, 1, 2, base + 2);
+    kill_at(base + 3, 100, 0, 1, base + 4);
+    kill_at(base + 5, 37, 2, 0, base + 5);
+    kill_at(base + 6, 90, 1, 2, base + 6);
+    wait_tiles(base + 9, 400000);
+    base += 9;
+    $display("permute: tiles of N = 1 to 4: %0d %0d %0d %0d, at most %0d parts held, %0d wraps",
+             permute_tiles[1], permute_tiles[2], permute_tiles[3], permute_tiles[4],
+             most_parts_held, dec_wraps);
+    for (int n = 1; n <= 4; n++)
+    if (permute_tiles[n] == 0) fail($sformatf("no whole PERMUTE tile of N = %0d", n));
+    if (most_parts_held != PARTS) fail($sformatf("at most %0d parts held", most_parts_held));
+    if (dec_wraps == 0) fail("no tile across the last part");
+
     if (ITERATIVE) begin
       // phase 3: reloaded tiles between computed ones at full rate
-      credit_delay = 30; fill_delay = 100; spill_ready_pct = 100;
-      for (int w = 0; w < 20000 && (spill_expect.size() != 0 || credit_due.size() != 0); w++) @(negedge clk);
-      make_tile(1, 16'h0800, 5);
-      make_tile(1, 16'h0800, 6);
-      make_tile(0, 16'h0000, 7);
-      make_tile(1, 16'h4800, 8);
-      make_tile(2, 16'h4000, 9);
-      phase_launches = 0; gaps_bad = 0; last_launch = -100;
-      wait (vvalid); @(negedge clk); steady = 1;
-      wait_tiles(17, 20000);
+      credit_delay = 30;
+      fill_delay = 100;
+      spill_ready_pct = 100;
+      for (int s = 0; s < 4; s++) set_slot(s, s != 1, 0);
+      for (int w = 0; w < 20000 && (spill_expect.size() != 0 || credit_due.size() != 0); w++)
+      @(negedge clk);
+      make_tile(1, RELOAD, 5);
+      make_tile(1, RELOAD, 6);
+      make_tile(0, '0, 7);
+      make_tile(1, RELOAD | LAST, 8);
+      make_tile(2, LAST, 9);
+      steady_start();
+      wait_tiles(base + 5, 20000);
       steady = 0;
       check_gaps("phase 3");
+      base += 5;
       if (reloads != 3 * 168) fail($sformatf("%0d reloaded vectors", reloads));
       // phase 4: a-priori words arriving at random, a killed frame tile
-      // whose words never arrive, an EMPTY tile, spill stalls
-      set_slot(1, 0, 1); set_slot(3, 0, 1);
-      apri_pct = 12; spill_ready_pct = 60; fill_delay = 50;
-      make_tile(1, 16'h0000, 0);
-      make_tile(3, 16'h0000, 0);
-      make_tile(1, 16'h2000, 1, 1);
-      make_tile(0, 16'h0000, 2);
-      make_tile(1, 16'h0800, 3);
-      make_tile(3, 16'hE000, 0);
-      make_tile(1, 16'h4000, 4);
-      wait_tiles(24, 60000);
+      // whose words never arrive, an EMPTY tile, spill stalls, and PERMUTE
+      // tiles that read each word once per pass
+      set_slot(1, 0, 1);
+      set_slot(3, 0, 1);
+      set_slot(2, 0, 1, 1, 3);
+      apri_pct = 12;
+      spill_ready_pct = 60;
+      fill_delay = 50;
+      make_tile(1, '0, 0);
+      make_tile(3, '0, 0);
+      make_tile(1, KILL, 1, 1);
+      make_tile(2, '0, 0);
+      make_tile(0, '0, 2);
+      make_tile(1, RELOAD, 3);
+      make_tile(2, LAST, 1);
+      make_tile(3, KILL | LAST | EMPTY, 0);
+      make_tile(1, LAST, 4);
+      wait_tiles(base + 9, 120000);
+      base += 9;
       for (int w = 0; w < 20000 && spill_expect.size() != 0; w++) @(negedge clk);
-      if (spill_expect.size() != 0) fail($sformatf("%0d spill entries never sent", spill_expect.size()));
-      if (apri_pulses != 5) fail($sformatf("%0d a-priori pulses for 5 frames", apri_pulses));
-      if (spill_ends != last_tiles) fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
-      $display("spill: %0d entries, %0d job ends; a-priori: %0d frames", spill_beats, spill_ends, apri_pulses);
+      if (spill_expect.size() != 0)
+        fail($sformatf("%0d spill entries never sent", spill_expect.size()));
+      if (apri_pulses != 7) fail($sformatf("%0d a-priori pulses for 7 frames", apri_pulses));
+      if (spill_ends != last_tiles)
+        fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
+      $display("spill: %0d entries, %0d job ends; a-priori: %0d frames", spill_beats, spill_ends,
+               apri_pulses);
       // phase 5: reset with launches and spill entries in flight, and tiles
       // waiting in the stores from the first cycle after the release
-      set_slot(0, 1, 0); set_slot(1, 0, 1);
-      spill_ready_pct = 10; fill_delay = 100; apri_pct = 30;
-      make_tile(0, 16'h0000, 10);
-      make_tile(0, 16'h0000, 11);
-      make_tile(1, 16'h4000, 12);
-      wait (expect_tile == 25 && expect_index == 30);
+      set_slot(0, 1, 0);
+      set_slot(1, 0, 1);
+      set_slot(2, 0, 0, 1, 4);
+      spill_ready_pct = 10;
+      fill_delay = 100;
+      apri_pct = 30;
+      make_tile(0, '0, 10);
+      make_tile(0, '0, 11);
+      make_tile(1, LAST, 12);
+      wait (expect_tile == base + 1 && expect_index == 30);
       if (spill_expect.size() == 0) fail("no spill entry in flight at the reset");
       reset_block(3);
-      make_tile(0, 16'h0000, 0);
-      make_tile(1, 16'h0800, 1);
-      make_tile(1, 16'h4000, 2);
-      make_tile(0, 16'h4000, 3);
-      @(negedge clk); rst_n = 1;
+      make_tile(0, '0, 0);
+      make_tile(1, RELOAD, 1);
+      make_tile(2, '0, 0);
+      make_tile(1, LAST, 2);
+      make_tile(0, LAST, 3);
+      @(negedge clk);
+      rst_n = 1;
       spill_ready_pct = 60;
-      wait_tiles(4, 20000);
+      wait_tiles(5, 40000);
       for (int w = 0; w < 20000 && spill_expect.size() != 0; w++) @(negedge clk);
-      if (spill_expect.size() != 0) fail($sformatf("%0d spill entries never sent after the reset", spill_expect.size()));
-      if (apri_pulses != 2) fail($sformatf("%0d a-priori pulses for 2 frames after the reset", apri_pulses));
-      if (spill_ends != last_tiles) fail($sformatf("%0d job ends after the reset, %0d expected", spill_ends, last_tiles));
+      if (spill_expect.size() != 0)
+        fail($sformatf("%0d spill entries never sent after the reset", spill_expect.size()));
+      if (apri_pulses != 2)
+        fail($sformatf("%0d a-priori pulses for 2 frames after the reset", apri_pulses));
+      if (spill_ends != last_tiles)
+        fail($sformatf("%0d job ends after the reset, %0d expected", spill_ends, last_tiles));
+    end else begin
+      // Reset while a PERMUTE tile runs, then a PERMUTE tile waiting in the
+      // stores from the first cycle after the release
+      set_slot(0, 0, 0, 1, 3);
+      fill_delay   = 100;
+      credit_delay = 30;
+      make_tile(0, '0, 0);
+      make_tile(0, LAST, 1);
+      wait (expect_tile == base + 1 && expect_index == 50 && expect_pass == 1);
+      reset_block(3);
+      make_tile(0, '0, 0);
+      make_tile(0, LAST, 1);
+      @(negedge clk);
+      rst_n = 1;
+      wait_tiles(2, 20000);
     end
-    $display("tb_ms_rot: %0d launches (%0d data, %0d markers), %0d checks, %0d errors", launches, data, markers, checks, errors);
-    if (errors == 0 && checks > 0) $display("TEST PASSED"); else $display("TEST FAILED");
+    if (dec_tiles_freed == 0 || parts_held != 0)
+      fail($sformatf(
+           "%0d decomposition tiles freed, %0d parts still held", dec_tiles_freed, parts_held));
+    $display(
+        "tb_ms_rot: %0d launches (%0d data, %0d markers), passes of N = 1 to 4 vectors: %0d %0d %0d %0d",
+        launches, data, markers, passes_seen[1], passes_seen[2], passes_seen[3], passes_seen[4]);
+    $display("tb_ms_rot: %0d checks, %0d errors", checks, errors);
+    if (errors == 0 && checks > 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
     $finish;
   end
-  initial begin #4000000; $fatal(1, "watchdog"); end
+  initial begin
+    #8000000;
+    $fatal(1, "watchdog");
+  end
 endmodule

@@ -1,6 +1,7 @@
 +incdir+../../rtl/include
 ../../rtl/lib/ms_ram_1rw.v
 ../../rtl/ms_tile_own.v
+../../rtl/ms_tile_dec_own.v
 ../../rtl/ms_tile.v
 ../checkers/ms_tile_checker.sv
 tb_ms_tile.sv

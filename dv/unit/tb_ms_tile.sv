@@ -5,7 +5,13 @@
 module tb_ms_tile;
 
   localparam int HALVES = 2;
-  localparam int DEC_PARTS = 3;
+  localparam int DEC_PARTS = 9;
+  localparam int TILE_PARTS = 4;
+  localparam int INFO_W = 18;
+  localparam int PART_W = 4;
+  localparam int PART_LAST = 17;
+  localparam int PERMUTE = 16;
+  localparam int KILL = 13;
   localparam int BANKS = 8;
   localparam int VEC_ROWS = 168;
   localparam int CHN_ROWS = 49;
@@ -20,61 +26,63 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Clock, reset and design
   // --------------------------------------------------------------------------
-  logic         clk = 1'b0;
-  logic         rst_n = 1'b0;
+  logic              clk = 1'b0;
+  logic              rst_n = 1'b0;
 
-  logic [  7:0] dma_vec_wr_en = '0;
-  logic         dma_vec_wr_half = 1'b0;
-  logic [ 63:0] dma_vec_wr_row = '0;
-  logic [255:0] dma_vec_wr_data = '0;
-  logic         tile_vec_fill_ready;
-  logic         dma_vec_fill_done = 1'b0;
-  logic [ 15:0] dma_vec_fill_info = '0;
-  logic         rot_vec_rd_en = 1'b0;
-  logic         rot_vec_rd_half = 1'b0;
-  logic [ 63:0] rot_vec_rd_row = '0;
-  logic [255:0] tile_vec_rd_data;
-  logic         tile_vec_drain_valid;
-  logic [ 15:0] tile_vec_drain_info;
-  logic         rot_vec_drain_done = 1'b0;
+  logic [       7:0] dma_vec_wr_en = '0;
+  logic              dma_vec_wr_half = 1'b0;
+  logic [      63:0] dma_vec_wr_row = '0;
+  logic [     255:0] dma_vec_wr_data = '0;
+  logic              tile_vec_fill_ready;
+  logic              dma_vec_fill_done = 1'b0;
+  logic [INFO_W-1:0] dma_vec_fill_info = '0;
+  logic              rot_vec_rd_en = 1'b0;
+  logic              rot_vec_rd_half = 1'b0;
+  logic [      63:0] rot_vec_rd_row = '0;
+  logic [     255:0] tile_vec_rd_data;
+  logic              tile_vec_drain_valid;
+  logic [INFO_W-1:0] tile_vec_drain_info;
+  logic              rot_vec_drain_done = 1'b0;
 
-  logic [  7:0] dma_chn_wr_en = '0;
-  logic         dma_chn_wr_half = 1'b0;
-  logic [ 47:0] dma_chn_wr_row = '0;
-  logic [255:0] dma_chn_wr_data = '0;
-  logic         tile_chn_fill_ready;
-  logic         dma_chn_fill_done = 1'b0;
-  logic [ 15:0] dma_chn_fill_info = '0;
-  logic         sqrd_chn_rd_en = 1'b0;
-  logic         sqrd_chn_rd_half = 1'b0;
-  logic [ 47:0] sqrd_chn_rd_row = '0;
-  logic [255:0] tile_chn_rd_data;
-  logic         tile_chn_drain_valid;
-  logic [ 15:0] tile_chn_drain_info;
-  logic         sqrd_chn_drain_done = 1'b0;
+  logic [       7:0] dma_chn_wr_en = '0;
+  logic              dma_chn_wr_half = 1'b0;
+  logic [      47:0] dma_chn_wr_row = '0;
+  logic [     255:0] dma_chn_wr_data = '0;
+  logic              tile_chn_fill_ready;
+  logic              dma_chn_fill_done = 1'b0;
+  logic [INFO_W-1:0] dma_chn_fill_info = '0;
+  logic              sqrd_chn_rd_en = 1'b0;
+  logic              sqrd_chn_rd_half = 1'b0;
+  logic [      47:0] sqrd_chn_rd_row = '0;
+  logic [     255:0] tile_chn_rd_data;
+  logic              tile_chn_drain_valid;
+  logic [INFO_W-1:0] tile_chn_drain_info;
+  logic              sqrd_chn_drain_done = 1'b0;
 
-  logic         sqrd_q_wr_en = 1'b0;
-  logic [  1:0] sqrd_q_wr_part = '0;
-  logic [  5:0] sqrd_q_wr_addr = '0;
-  logic [255:0] sqrd_q_wr_data = '0;
-  logic         sqrd_r_wr_en = 1'b0;
-  logic [  1:0] sqrd_r_wr_part = '0;
-  logic [  3:0] sqrd_r_wr_addr = '0;
-  logic [511:0] sqrd_r_wr_data = '0;
-  logic         tile_dec_fill_ready;
-  logic         sqrd_dec_fill_done = 1'b0;
-  logic [ 15:0] sqrd_dec_fill_info = '0;
-  logic         rot_q_rd_en = 1'b0;
-  logic [  1:0] rot_q_rd_part = '0;
-  logic [  5:0] rot_q_rd_addr = '0;
-  logic [255:0] tile_q_rd_data;
-  logic         rot_r_rd_en = 1'b0;
-  logic [  1:0] rot_r_rd_part = '0;
-  logic [  3:0] rot_r_rd_addr = '0;
-  logic [511:0] tile_r_rd_data;
-  logic         tile_dec_drain_valid;
-  logic [ 15:0] tile_dec_drain_info;
-  logic         rot_dec_drain_done = 1'b0;
+  logic              sqrd_q_wr_en = 1'b0;
+  logic [PART_W-1:0] sqrd_q_wr_part = '0;
+  logic [       5:0] sqrd_q_wr_addr = '0;
+  logic [     255:0] sqrd_q_wr_data = '0;
+  logic              sqrd_r_wr_en = 1'b0;
+  logic [PART_W-1:0] sqrd_r_wr_part = '0;
+  logic [       3:0] sqrd_r_wr_addr = '0;
+  logic [     511:0] sqrd_r_wr_data = '0;
+  logic              tile_dec_fill_ready;
+  logic              sqrd_dec_fill_done = 1'b0;
+  logic [INFO_W-1:0] sqrd_dec_fill_info = '0;
+  logic              rot_q_rd_en = 1'b0;
+  logic [PART_W-1:0] rot_q_rd_part = '0;
+  logic [       5:0] rot_q_rd_addr = '0;
+  logic [     255:0] tile_q_rd_data;
+  logic              rot_r_rd_en = 1'b0;
+  logic [PART_W-1:0] rot_r_rd_part = '0;
+  logic [       3:0] rot_r_rd_addr = '0;
+  logic [     511:0] tile_r_rd_data;
+  logic              tile_dec_drain_valid;
+  logic [INFO_W-1:0] tile_dec_drain_info;
+  logic [PART_W-1:0] tile_dec_drain_part;
+  logic [       2:0] tile_dec_freed;
+  logic              rot_dec_drain_done = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -130,6 +138,8 @@ module tb_ms_tile;
       .tile_r_rd_data      (tile_r_rd_data),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
+      .tile_dec_drain_part (tile_dec_drain_part),
+      .tile_dec_freed      (tile_dec_freed),
       .rot_dec_drain_done  (rot_dec_drain_done)
   );
 
@@ -198,22 +208,22 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Vector store
   // --------------------------------------------------------------------------
-  logic [ 31:0] vec_mem           [HALVES] [BANKS][VEC_ROWS];
-  bit           vec_known         [HALVES] [BANKS][VEC_ROWS];
-  logic [ 15:0] vec_info_queue    [     $];
-  int           vec_fill_part;
-  int           vec_drain_part;
-  bit           vec_filling;
-  bit           vec_draining;
-  int           vec_writes_left;
-  int           vec_reads_left;
-  bit           vec_read_pending;
-  logic [255:0] vec_read_expect;
-  logic [  7:0] vec_read_mask;
-  bit           vec_check_pending;
-  logic [255:0] vec_check_expect;
-  logic [  7:0] vec_check_mask;
-  logic [ 15:0] vec_next_info;
+  logic [      31:0] vec_mem           [HALVES] [BANKS][VEC_ROWS];
+  bit                vec_known         [HALVES] [BANKS][VEC_ROWS];
+  logic [INFO_W-1:0] vec_info_queue    [     $];
+  int                vec_fill_part;
+  int                vec_drain_part;
+  bit                vec_filling;
+  bit                vec_draining;
+  int                vec_writes_left;
+  int                vec_reads_left;
+  bit                vec_read_pending;
+  logic [     255:0] vec_read_expect;
+  logic [       7:0] vec_read_mask;
+  bit                vec_check_pending;
+  logic [     255:0] vec_check_expect;
+  logic [       7:0] vec_check_mask;
+  logic [INFO_W-1:0] vec_next_info;
 
   task automatic vec_forget();
     foreach (vec_known[h, b, r]) vec_known[h][b][r] = 1'b0;
@@ -295,7 +305,7 @@ module tb_ms_tile;
           finish = (vec_writes_left == 0) && ($urandom_range(99) < merge_percent);
         end
         if (finish) begin
-          vec_next_info = 16'($urandom);
+          vec_next_info = INFO_W'($urandom);
           vec_info_queue.push_back(vec_next_info);
           dma_vec_fill_done <= 1'b1;
           dma_vec_fill_info <= vec_next_info;
@@ -342,22 +352,22 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Channel store
   // --------------------------------------------------------------------------
-  logic [ 31:0] chn_mem           [HALVES] [BANKS][CHN_ROWS];
-  bit           chn_known         [HALVES] [BANKS][CHN_ROWS];
-  logic [ 15:0] chn_info_queue    [     $];
-  int           chn_fill_part;
-  int           chn_drain_part;
-  bit           chn_filling;
-  bit           chn_draining;
-  int           chn_writes_left;
-  int           chn_reads_left;
-  bit           chn_read_pending;
-  logic [255:0] chn_read_expect;
-  logic [  7:0] chn_read_mask;
-  bit           chn_check_pending;
-  logic [255:0] chn_check_expect;
-  logic [  7:0] chn_check_mask;
-  logic [ 15:0] chn_next_info;
+  logic [      31:0] chn_mem           [HALVES] [BANKS][CHN_ROWS];
+  bit                chn_known         [HALVES] [BANKS][CHN_ROWS];
+  logic [INFO_W-1:0] chn_info_queue    [     $];
+  int                chn_fill_part;
+  int                chn_drain_part;
+  bit                chn_filling;
+  bit                chn_draining;
+  int                chn_writes_left;
+  int                chn_reads_left;
+  bit                chn_read_pending;
+  logic [     255:0] chn_read_expect;
+  logic [       7:0] chn_read_mask;
+  bit                chn_check_pending;
+  logic [     255:0] chn_check_expect;
+  logic [       7:0] chn_check_mask;
+  logic [INFO_W-1:0] chn_next_info;
 
   task automatic chn_forget();
     foreach (chn_known[h, b, r]) chn_known[h][b][r] = 1'b0;
@@ -439,7 +449,7 @@ module tb_ms_tile;
           finish = (chn_writes_left == 0) && ($urandom_range(99) < merge_percent);
         end
         if (finish) begin
-          chn_next_info = 16'($urandom);
+          chn_next_info = INFO_W'($urandom);
           chn_info_queue.push_back(chn_next_info);
           dma_chn_fill_done <= 1'b1;
           dma_chn_fill_info <= chn_next_info;
@@ -486,26 +496,51 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Decomposition store
   // --------------------------------------------------------------------------
-  logic [255:0] q_mem           [DEC_PARTS] [  QH_ROWS];
-  bit           q_known         [DEC_PARTS] [  QH_ROWS];
-  logic [511:0] r_mem           [DEC_PARTS] [RREC_ROWS];
-  bit           r_known         [DEC_PARTS] [RREC_ROWS];
-  logic [ 15:0] dec_info_queue  [        $];
-  int           dec_fill_part;
-  int           dec_drain_part;
-  bit           dec_filling;
-  bit           dec_draining;
-  int           dec_writes_left;
-  int           dec_reads_left;
-  bit           q_read_pending;
-  bit           r_read_pending;
-  logic [255:0] q_read_expect;
-  logic [511:0] r_read_expect;
-  bit           q_check_pending;
-  bit           r_check_pending;
-  logic [255:0] q_check_expect;
-  logic [511:0] r_check_expect;
-  logic [ 15:0] dec_next_info;
+  // The filler builds tiles of one to four parts and marks the last part of
+  // each. At times a kill arrives part way through a tile, so that its later
+  // records carry KILL. The drainer reads any part of the tile it holds and
+  // frees the whole tile with one done pulse.
+  typedef struct {
+    int                first;
+    int                parts;
+    bit                mixed;
+    logic [INFO_W-1:0] info;
+  } dec_tile_t;
+
+  logic      [     255:0] q_mem              [   DEC_PARTS] [  QH_ROWS];
+  bit                     q_known            [   DEC_PARTS] [  QH_ROWS];
+  logic      [     511:0] r_mem              [   DEC_PARTS] [RREC_ROWS];
+  bit                     r_known            [   DEC_PARTS] [RREC_ROWS];
+  dec_tile_t              dec_tiles          [           $];
+  dec_tile_t              dec_held;
+  int                     dec_fill_part;
+  int                     dec_tile_first;
+  int                     dec_tile_parts;
+  int                     dec_tile_filled;
+  bit                     dec_tile_kill;
+  bit                     dec_tile_mixed;
+  logic      [INFO_W-1:0] dec_tile_info;
+  bit                     dec_filling;
+  bit                     dec_draining;
+  int                     dec_writes_left;
+  int                     dec_reads_left;
+  int                     dec_freed_parts;
+  bit                     q_read_pending;
+  bit                     r_read_pending;
+  logic      [     255:0] q_read_expect;
+  logic      [     511:0] r_read_expect;
+  bit                     q_check_pending;
+  bit                     r_check_pending;
+  logic      [     255:0] q_check_expect;
+  logic      [     511:0] r_check_expect;
+  int                     multi_percent = 60;
+  int                     kill_percent = 15;
+  int                     dec_size_drained   [TILE_PARTS+1];
+  int                     dec_wraps;
+  int                     dec_kills_between;
+  int                     dec_most_held;
+  bit                     dec_close;
+  int                     dec_fill_chance;
 
   task automatic dec_forget();
     foreach (q_known[p, r]) q_known[p][r] = 1'b0;
@@ -526,10 +561,10 @@ module tb_ms_tile;
       rot_q_rd_en        <= 1'b0;
       rot_r_rd_en        <= 1'b0;
       rot_dec_drain_done <= 1'b0;
-      dec_info_queue.delete();
+      dec_tiles.delete();
       held[2]         = 0;
       dec_fill_part   = 0;
-      dec_drain_part  = 0;
+      dec_tile_filled = 0;
       dec_filling     = 1'b0;
       dec_draining    = 1'b0;
       q_read_pending  = 1'b0;
@@ -544,9 +579,12 @@ module tb_ms_tile;
         if (rot_dec_drain_done) same_cycle_done[2]++;
       end
       if (rot_dec_drain_done) begin
-        held[2]--;
+        held[2] -= dec_freed_parts;
         tiles_drained[2]++;
       end
+      expect_word("dec freed", 512'(tile_dec_freed),
+                  512'(rot_dec_drain_done ? dec_freed_parts : 0));
+      if (held[2] > dec_most_held) dec_most_held = held[2];
       if (q_check_pending) begin
         expect_word("Q^H read", 512'(tile_q_rd_data), 512'(q_check_expect));
       end
@@ -560,24 +598,44 @@ module tb_ms_tile;
       q_read_pending  = 1'b0;
       r_read_pending  = 1'b0;
 
-      // This cycle
-      check_handshake(2, "dec", tile_dec_fill_ready, tile_dec_drain_valid);
-      if (tile_dec_drain_valid && dec_info_queue.size() > 0) begin
-        expect_word("dec drain_info", 512'(tile_dec_drain_info), 512'(dec_info_queue[0]));
+      // This cycle: a tile is shown once its last part is full
+      expect_bit("dec fill_ready", tile_dec_fill_ready, held[2] < DEC_PARTS);
+      expect_bit("dec drain_valid", tile_dec_drain_valid, dec_tiles.size() > 0);
+      if (!tile_dec_fill_ready) wait_full[2]++;
+      if (!tile_dec_drain_valid) wait_empty[2]++;
+      if (tile_dec_drain_valid && dec_tiles.size() > 0) begin
+        expect_word("dec drain_info", 512'(tile_dec_drain_info), 512'(dec_tiles[0].info));
+        expect_word("dec drain_part", 512'(tile_dec_drain_part), 512'(dec_tiles[0].first));
       end
 
-      // Filler
+      // Filler. Once told to close, it only completes the tile it has begun.
       sqrd_q_wr_en       <= 1'b0;
       sqrd_r_wr_en       <= 1'b0;
       sqrd_dec_fill_done <= 1'b0;
-      if (!dec_filling && tile_dec_fill_ready && $urandom_range(99) < fill_percent) begin
+      dec_fill_chance = (dec_close && (dec_filling || dec_tile_filled > 0)) ? 100 : fill_percent;
+      if (!dec_filling && tile_dec_fill_ready && !(dec_close && dec_tile_filled == 0) &&
+          $urandom_range(
+              99
+          ) < dec_fill_chance) begin
         dec_filling     = 1'b1;
         dec_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
+        if (dec_tile_filled == 0) begin
+          dec_tile_first = dec_fill_part;
+          dec_tile_parts = ($urandom_range(99) < multi_percent) ? $urandom_range(TILE_PARTS, 1) : 1;
+          dec_tile_info = INFO_W'($urandom);
+          dec_tile_info[PART_LAST] = 1'b0;
+          dec_tile_info[PERMUTE] = (dec_tile_parts > 1) || ($urandom_range(3) == 0);
+          dec_tile_kill = dec_tile_info[KILL];
+          dec_tile_mixed = 1'b0;
+        end else if (!dec_tile_kill && $urandom_range(99) < kill_percent) begin
+          dec_tile_kill  = 1'b1;
+          dec_tile_mixed = 1'b1;
+        end
       end
       if (dec_filling) begin
         bit finish;
         finish = (dec_writes_left == 0);
-        if (dec_writes_left > 0 && $urandom_range(99) < fill_percent) begin
+        if (dec_writes_left > 0 && $urandom_range(99) < dec_fill_chance) begin
           int q_row;
           int r_row;
           logic [511:0] record;
@@ -607,20 +665,27 @@ module tb_ms_tile;
               r_known[dec_fill_part][r_row] = 1'b1;
             end
           endcase
-          sqrd_q_wr_part <= 2'(dec_fill_part);
+          sqrd_q_wr_part <= PART_W'(dec_fill_part);
           sqrd_q_wr_addr <= 6'(q_row);
           sqrd_q_wr_data <= record[255:0];
-          sqrd_r_wr_part <= 2'(dec_fill_part);
+          sqrd_r_wr_part <= PART_W'(dec_fill_part);
           sqrd_r_wr_addr <= 4'(r_row);
           sqrd_r_wr_data <= record;
           dec_writes_left--;
           finish = (dec_writes_left == 0) && ($urandom_range(99) < merge_percent);
         end
         if (finish) begin
-          dec_next_info = 16'($urandom);
-          dec_info_queue.push_back(dec_next_info);
+          logic [INFO_W-1:0] info;
+          info = dec_tile_info;
+          info[KILL] = dec_tile_kill;
+          dec_tile_filled++;
+          if (dec_tile_filled == dec_tile_parts) begin
+            info[PART_LAST] = 1'b1;
+            dec_tiles.push_back('{dec_tile_first, dec_tile_parts, dec_tile_mixed, info});
+            dec_tile_filled = 0;
+          end
           sqrd_dec_fill_done <= 1'b1;
-          sqrd_dec_fill_info <= dec_next_info;
+          sqrd_dec_fill_info <= info;
           dec_filling   = 1'b0;
           dec_fill_part = (dec_fill_part + 1) % DEC_PARTS;
         end
@@ -630,9 +695,13 @@ module tb_ms_tile;
       rot_q_rd_en        <= 1'b0;
       rot_r_rd_en        <= 1'b0;
       rot_dec_drain_done <= 1'b0;
-      if (!dec_draining && tile_dec_drain_valid && $urandom_range(99) < drain_percent) begin
-        dec_draining   = 1'b1;
-        dec_reads_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_READS, 1);
+      if (!dec_draining && tile_dec_drain_valid && dec_tiles.size() > 0 && $urandom_range(
+              99
+          ) < drain_percent) begin
+        dec_draining = 1'b1;
+        dec_held = dec_tiles[0];
+        dec_reads_left = ($urandom_range(99) < empty_percent) ? 0 :
+            $urandom_range(MAX_READS, dec_held.parts);
       end
       if (dec_draining) begin
         bit finish;
@@ -640,35 +709,41 @@ module tb_ms_tile;
         if (dec_reads_left > 0 && $urandom_range(99) < drain_percent) begin
           int q_row;
           int r_row;
-          q_row = $urandom_range(QH_ROWS - 1);
-          r_row = $urandom_range(RREC_ROWS - 1);
-          rot_q_rd_part <= 2'(dec_drain_part);
+          int q_part;
+          int r_part;
+          q_row  = $urandom_range(QH_ROWS - 1);
+          r_row  = $urandom_range(RREC_ROWS - 1);
+          q_part = (dec_held.first + $urandom_range(dec_held.parts - 1)) % DEC_PARTS;
+          r_part = (dec_held.first + $urandom_range(dec_held.parts - 1)) % DEC_PARTS;
+          rot_q_rd_part <= PART_W'(q_part);
           rot_q_rd_addr <= 6'(q_row);
-          rot_r_rd_part <= 2'(dec_drain_part);
+          rot_r_rd_part <= PART_W'(r_part);
           rot_r_rd_addr <= 4'(r_row);
           if ($urandom_range(3) != 0) begin
             rot_q_rd_en <= 1'b1;
-            q_read_expect  = q_mem[dec_drain_part][q_row];
-            q_read_pending = q_known[dec_drain_part][q_row];
+            q_read_expect  = q_mem[q_part][q_row];
+            q_read_pending = q_known[q_part][q_row];
           end
           if ($urandom_range(3) != 0) begin
             rot_r_rd_en <= 1'b1;
-            r_read_expect  = r_mem[dec_drain_part][r_row];
-            r_read_pending = r_known[dec_drain_part][r_row];
+            r_read_expect  = r_mem[r_part][r_row];
+            r_read_pending = r_known[r_part][r_row];
           end
           dec_reads_left--;
           finish = (dec_reads_left == 0) && ($urandom_range(99) < merge_percent);
         end
         if (finish) begin
-          void'(dec_info_queue.pop_front());
+          void'(dec_tiles.pop_front());
+          dec_size_drained[dec_held.parts]++;
+          if (dec_held.first + dec_held.parts > DEC_PARTS) dec_wraps++;
+          if (dec_held.mixed) dec_kills_between++;
+          dec_freed_parts = dec_held.parts;
           rot_dec_drain_done <= 1'b1;
-          dec_draining   = 1'b0;
-          dec_drain_part = (dec_drain_part + 1) % DEC_PARTS;
+          dec_draining = 1'b0;
         end
       end
     end
   end
-
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -700,6 +775,8 @@ module tb_ms_tile;
     expect_bit("vec drain_valid after reset", tile_vec_drain_valid, 1'b0);
     expect_bit("chn drain_valid after reset", tile_chn_drain_valid, 1'b0);
     expect_bit("dec drain_valid after reset", tile_dec_drain_valid, 1'b0);
+    expect_word("dec drain_part after reset", 512'(tile_dec_drain_part), 512'(0));
+    expect_word("dec freed after reset", 512'(tile_dec_freed), 512'(0));
   endtask
 
   initial begin
@@ -708,6 +785,11 @@ module tb_ms_tile;
     if (!$value$plusargs("cycles=%d", cycles)) begin
       cycles = 6000;
     end
+    dec_wraps         = 0;
+    dec_kills_between = 0;
+    dec_most_held     = 0;
+    dec_close         = 1'b0;
+    foreach (dec_size_drained[n]) dec_size_drained[n] = 0;
     foreach (held[s]) begin
       tiles_filled[s]    = 0;
       tiles_drained[s]   = 0;
@@ -728,13 +810,15 @@ module tb_ms_tile;
     merge_percent = 30;
     run_phase("random", cycles, 60, 60);
 
-    // Stop filling and let the drainers empty every store
+    // Stop filling and let the drainers empty every store. The filler of
+    // the decomposition store completes the tile it has begun.
     fill_percent  = 0;
     drain_percent = 100;
-    repeat (200) @(negedge clk);
+    dec_close     = 1'b1;
+    repeat (400) @(negedge clk);
 
     foreach (held[s]) begin
-      $display("tb_ms_tile: store %0d filled %0d drained %0d, full %0d, empty %0d, same-cycle %0d",
+      $display("tb_ms_tile: store %0d: %0d fills, %0d drains, full %0d, empty %0d, same-cycle %0d",
                s, tiles_filled[s], tiles_drained[s], wait_full[s], wait_empty[s],
                same_cycle_done[s]);
       if (held[s] != 0) fail($sformatf("store %0d still holds %0d parts", s, held[s]));
@@ -744,6 +828,19 @@ module tb_ms_tile;
       if (same_cycle_done[s] == 0)
         fail($sformatf("store %0d never had both done pulses at once", s));
     end
+
+    $display(
+        "tb_ms_tile: dec tiles of 1 to 4 parts drained %0d %0d %0d %0d, %0d across the last part,",
+        dec_size_drained[1], dec_size_drained[2], dec_size_drained[3], dec_size_drained[4],
+        dec_wraps);
+    $display("tb_ms_tile: %0d with a kill between parts, at most %0d parts held",
+             dec_kills_between, dec_most_held);
+    for (int n = 1; n <= TILE_PARTS; n++) begin
+      if (dec_size_drained[n] == 0) fail($sformatf("no dec tile of %0d parts drained", n));
+    end
+    if (dec_wraps == 0) fail("no dec tile wrapped past the last part");
+    if (dec_kills_between == 0) fail("no dec tile with a kill between its parts");
+    if (dec_most_held != DEC_PARTS) fail($sformatf("at most %0d dec parts held", dec_most_held));
 
     $display("tb_ms_tile: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
