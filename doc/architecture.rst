@@ -90,7 +90,8 @@ SPILL          12     Tile is spilled
 KILL           13     Job was killed before or during the tile
 LAST           14     Last tile of the job (job-end flag)
 EMPTY          15     Tile carries no data (invalid or aborted job)
-PERMUTE        16     Job has PERMUTE set (layer-permutation mode)
+PERMUTE        16     Job has PERMUTE set and started OK
+                      (layer-permutation mode)
 PART_LAST      17     Last decomposition part of the tile (decomposition
                       store records only, zero elsewhere)
 =============  =====  =========================================================
@@ -534,8 +535,10 @@ phase 1. The launch latency does not change.
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
 takes the a-priori stream and unpacks each frame into one 256-bit word per
 vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
-words behind the one-read one-write RAM wrapper, written whole). It learns
-the order of frames from the tile commands that ms_jobq hands to ms_dma.
+words behind the one-read one-write RAM wrapper, written whole). Its read
+data is used only in the cycle after a read, so the wrappers of its banks
+keep no hold register. It learns the order of frames from the tile commands
+that ms_jobq hands to ms_dma.
 Every tile of an APRIORI job that is not EMPTY owns one frame (interface
 specification, section 9.1). The first tile of such a job queues the job's
 frame format, and each owning tile adds one to the frames owed to its slot.
@@ -642,6 +645,15 @@ pass 0, so a vector is always searched whole or not at all. Each launch
 carries rot_vec_pass and rot_vec_pass_last, and rot_vec_index is the same on
 every pass. A PERMUTE tile therefore takes 168 N vector slots. A killed
 PERMUTE tile sends its single marker as any killed tile does.
+
+ms_rot keeps its own copy of the next tile's first part, which it predicts
+from the part count of the tile it holds, so that the part number of its
+store reads leaves a register. The prediction fails only after a PERMUTE
+tile that was killed before its first vector, because ms_rot cannot tell
+whether ms_sqrd gave that tile one part or N. The next tile then starts one
+cycle later, from tile_dec_drain_part. The decomposition store ends a tile
+at its fourth part if no part up to it carries PART_LAST, so a faulty filler
+cannot hang the drain, and the bound checker reports such a tile.
 
 ms_span searches every pass with the root rule of section 5.7 and passes
 span_vec_pass and span_vec_pass_last on with the side band. ms_llr merges the
