@@ -12,10 +12,17 @@ table=$here/table.rst
 # --iterative it takes exactly the logic of the iterative build: the
 # iterative-only files whole, and the lines of the shared files that only
 # the iterative build runs.
+# With --changed REV it takes only the lines added or changed since REV, in
+# the files of either build.
 mode=uplink
+since=
 if [ "${1:-}" = --iterative ]; then
   mode=iterative
   shift
+elif [ "${1:-}" = --changed ]; then
+  mode=changed
+  since=$2
+  shift 2
 fi
 count=${1:-30}
 seed=${2:-1}
@@ -31,6 +38,13 @@ unit_test() {
     case $1 in
       rot | dma) echo iter_spill_reload ;;
       *)         echo iter_decoder_stalls ;;
+    esac
+    return
+  fi
+  if [ "$mode" = changed ]; then
+    case $1 in
+      jobq) echo jobq_uplink ;;
+      *)    echo top_permute_mix ;;
     esac
     return
   fi
@@ -56,7 +70,9 @@ trap 'rm -f "$candidates"' EXIT
 for file in "$root"/rtl/ms_*.v; do
   name=$(basename "$file")
   take=all
-  if [[ " $(echo $iterative_only) " == *" $name "* ]]; then
+  if [ "$mode" = changed ]; then
+    :
+  elif [[ " $(echo $iterative_only) " == *" $name "* ]]; then
     [ "$mode" = uplink ] && continue
   elif [ "$mode" = iterative ]; then
     [[ " $iterative_parts " == *" $name "* ]] || continue
@@ -109,6 +125,23 @@ for file in "$root"/rtl/ms_*.v; do
       if (line ~ / \+ [A-Za-z_][A-Za-z0-9_]*(\[[^]]*\])?[;)]/) print file "\t" NR "\tdrop\tdata"
     }' "$file" >> "$candidates"
 done
+
+# Keep only the lines that the diff since the given revision adds
+if [ "$mode" = changed ]; then
+  changed=$(mktemp)
+  (cd "$root" && git diff -U0 "$since" -- 'rtl/ms_*.v') | awk '
+    /^\+\+\+ b\// { file = substr($0, 7); next }
+    /^@@/ {
+      split($3, range, ",")
+      start = substr(range[1], 2) + 0
+      count = (range[2] == "") ? 1 : range[2] + 0
+      for (i = 0; i < count; i++) print file "\t" start + i
+    }' > "$changed"
+  awk -F '\t' 'NR == FNR { keep[$1 "\t" $2] = 1; next } keep[$1 "\t" $2]' \
+    "$changed" "$candidates" > "$candidates.keep"
+  mv "$candidates.keep" "$candidates"
+  rm -f "$changed"
+fi
 
 # ----------------------------------------------------------------------------
 # Draw: half control, half data, at most per_unit faults of a class per unit
