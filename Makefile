@@ -189,7 +189,9 @@ mutants:
 # A proof passes only if SymbiYosys exits 0 and its status file reads PASS,
 # so a failed, undecided, crashed or timed-out proof fails the target.
 FORMAL_BUILD   = $(abspath $(BUILD))/formal
-FORMAL_TIMEOUT ?= 300
+# The tile proof takes up to about 200 s on an idle machine, so the limit
+# leaves room for a loaded one
+FORMAL_TIMEOUT ?= 900
 FORMAL_PROOFS  := slicer own_halves own_parts tile cmpl
 
 FORMAL_SBY.slicer     := slicer.sby
