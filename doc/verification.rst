@@ -31,6 +31,7 @@ ms_tb_port_checker.sv       Protocol assertions bound to the top of the build
 ms_tb_decoder.sv            Decoder model on the streams (iterative build)
 tb_iter_tests.svh           Test sequences of the iterative build
 tb_exokay.svh               EXOKAY responses on every kind of burst
+tb_permute.svh              Sequences of the layer-permutation mode
 tb_torn_runs.svh            APRIORI jobs killed on a starved a-priori stream
 tb_iter_random.svh          Mixed random test of the iterative build
 ms_tb_pkg.sv                Verdict counters and the classes below
@@ -160,7 +161,13 @@ report the block's own burst that received the error response. An ABORTED job
 must have the expected cookie, ring, slot and index and zero error fields. An
 INVALID descriptor that an abort kills before it starts may complete ABORTED,
 and its counts must then be zero as well. INVALID is also checked against the
-descriptor rules of the interface specification, independently of the model.
+descriptor rules of the interface specification, independently of the model,
+including the rules of a PERMUTE descriptor.
+
+A PERMUTE job has a counter-hypothesis for every bit, so its record must hold
+MISSING zero whatever its status, and the model's run of it must count no
+missing LLR in any vector. The scoreboard checks this on every record of a
+PERMUTE job in every test and prints how many records it checked.
 
 VECTORS, CLIPPED and MISSING are compared with the model for every job. An
 OK job's record is compared whole. For a killed job the model's clean run
@@ -227,6 +234,10 @@ read_error        (none)          Injected read error: y or noise, tile,
                                   symbol, slverr or decerr
 write_error       (none)          Injected write error on an LLR beat: tile,
                                   symbol, slverr or decerr
+permute           0               PERMUTE flag. The root levels keep span 1,
+                                  and full or random spans of the lower
+                                  levels stay within 64 leaves with the
+                                  P + 1 root candidates
 role              clean           Group by which a sequence selects the
                                   job (clean, abortable, before_reset,
                                   point, or the groups of cmpl_error)
@@ -248,9 +259,20 @@ a_quiet_at_release, a_streams_quiet_in_reset) and rready high from the
 third edge after it (a_rready_high). axi_bready and axi_rready were added to
 a_quiet_at_release later, and with that part reversed the assertion failed
 in top_reset. The bound port checker asserts the AXI4 handshake and burst
-rules. The launch monitor observes one internal net, the vector launch pulse
-of ms_rot (``rot_vec_valid`` with ``rot_vec_marker``), and only the
-throughput test uses it.
+rules.
+
+Besides the ports, the testbench observes two internal interfaces of the
+microarchitecture (section 3): the launches of ms_rot (``rot_vec_valid``,
+``rot_vec_marker``, ``rot_vec_info``, ``rot_vec_index``, ``rot_vec_pass``
+and ``rot_vec_pass_last``) and the decomposition parts that ms_sqrd hands
+over (``sqrd_dec_fill_done`` and ``sqrd_dec_fill_info``). In every test the
+passes of a PERMUTE vector must follow each other every 4 cycles with one
+tile record and vector index, a vector or a marker must start at pass 0, and
+a normal vector or a marker must be pass 0 and the last pass. The parts of
+one tile must carry one tile record up to the part marked PART_LAST. Only a
+last pass counts as the launch of a vector. Besides these checks, the nets
+are used by the throughput sequences, the sequences of section 2.15 and two
+reset points of section 2.4.
 
 1.7 Plusargs
 ------------
@@ -266,8 +288,10 @@ test           run          Sequence: run, throughput, apb, reset,
                             cmpl_error, backpressure, concurrent,
                             read_hold, races, wrr, cmpl_last,
                             fence, stats, err_clear, wrr_change,
-                            apb_reset or exokay, and in the iterative
-                            build those of section 2.12
+                            apb_reset, exokay, permute_throughput,
+                            permute_switch, permute_kill or
+                            permute_mix, and in the iterative build
+                            those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
 root           ../../../..  Repository root
@@ -277,6 +301,8 @@ report_limit   10           Differences printed at the end
 abort_reads    32           Reads in flight at which the abort test aborts
 reset_points   see 2.4      Reset points in order, separated by colons
 reset_cycles   5            Cycles of rst_n low at each reset point
+kill_tile      1            Tile T searched while the kill of permute_kill
+                            lands, with tile T + 1 taken (section 2.15)
 =============  ===========  ===================================================
 
 2 Tests
@@ -285,111 +311,147 @@ reset_cycles   5            Cycles of rst_n low at each reset point
 Each top-level test is one line of dv/tests.mk with a fixed seed, which also
 seeds its case. The tests are listed in the following table.
 
-====================  ============  ===============================================
-Test                  Sequence      Content
-====================  ============  ===============================================
-axi_mem_model         (own top)     Random master against the memory model:
-                                    data, reordering, interleaving, errors
-top_sweep_n1          run           N = 1, every M, every modulation, five
-                                    spanning vectors each from all ones to
-                                    64 leaves, random SNR, a ring that wraps
-top_sweep_n2          run           The same for N = 2
-top_sweep_n3          run           The same for N = 3
-top_sweep_n4          run           The same for N = 4
-top_pages             run           Multi-RB jobs whose y and LLR runs cross
-                                    4 KB pages, including page-multiple pitches,
-                                    and whose areas straddle a 2^32 boundary
-top_noise_per_rb      run           Multi-RB jobs with sigma spread over 12 to
-                                    15 dB between RBs
-top_b2b_rings         run           Jobs on all four rings with weights 0 to 3,
-                                    rings of 2 to 8 entries, N, M, modulation and
-                                    spanning vector changing between jobs, FENCE
-                                    jobs and INVALID descriptors
-top_corners           run           Zero H column, N = M = 1 QPSK, y far beyond
-                                    the constellation edge, bits with no
-                                    counter-hypothesis, clip 1 and 127, nearly
-                                    singular channels, tiny and saturating gains
-top_throughput        throughput    Two 24-RB jobs, N = 4, M = 8, 256-QAM,
-                                    64 leaves, 200-cycle reads: no interval
-                                    between vector launches above 4 cycles
-top_reset             reset         Random start state, APB read in the first
-                                    cycle after reset, reset in mid-traffic,
-                                    register values after it, clean jobs
-top_reset_points      reset_points  Random start state, a reset at each point
-                                    of section 2.4 with AW, W and B held off
-                                    in short stretches, each followed by a
-                                    first-cycle access, the reset values and
-                                    clean jobs
-top_apb               apb           Reset values, PSLVERR rules, W1C, interrupt
-                                    pin, lock rule while enabled and while busy
-top_fetch_error       fetch_error   Fetch error on descriptor 1 returned after
-                                    younger ones were prefetched, repair, resume
-top_abort             abort         Abort of ring 0 with 32 reads in flight,
-                                    clean jobs on ring 1, then ring 0 resumed
-top_read_error        run           SLVERR and DECERR on y and noise reads of a
-                                    tile, each followed by a clean job
-top_write_error       run           SLVERR and DECERR on an LLR write, each
-                                    followed by a clean job
-top_cmpl_error        cmpl_error    SLVERR on the last record posted to ring 0
-                                    and DECERR on a record of ring 1 with
-                                    younger jobs fetched: halt, HALTED, error
-                                    log, FETCH kept, fetched jobs completed,
-                                    DONE held on the failed record or moved past
-                                    it with the next one, ring 2 running
-                                    meanwhile, then both rings enabled again
-top_backpressure      backpressure  Multi-RB jobs on three rings with AW and W
-                                    held off for 2,000 to 4,000 cycles at a time
-                                    and write responses held back, a read error
-                                    in one job. Every OK job waits on three or
-                                    more AW and W stretches and one B stretch
-top_errors_mixed      run           Shuffled jobs on three rings with read errors
-                                    on the first and last y runs and on noise,
-                                    write errors on the first and last LLR runs,
-                                    an INVALID and a FENCE job
-top_write_error_last  run           A write error on the last LLR run of a job,
-                                    followed by a clean job
-top_concurrent        concurrent    The concurrent requests of section 8.3 of
-                                    the interface specification that no other
-                                    test aims at, each swept across the cycle
-                                    where the two requests meet (section 2.1)
-top_read_hold         read_hold     Multi-RB jobs on three rings with ARREADY
-                                    held low for 1,500 to 3,000 cycles and the R
-                                    channel for 2,000 to 4,000 cycles at a time,
-                                    a read error in one job. Every OK job waits
-                                    on an AR and an R stretch, and stretches
-                                    hold reads of two jobs
-top_races             races         Abort with a record's W beat held, event
-                                    against W1C clear on ABORT_DONE[0],
-                                    HALTED[1] and ERROR, descriptor fetch error
-                                    against ERR_CLEAR (section 2.1)
-top_wrr               wrr           Descriptor fetch order under three weight
-                                    settings against weighted round robin
-                                    (section 2.2)
-top_cmpl_last         cmpl_last     Completion write error on the last job of
-                                    a ring, and on a ring's only job, retired
-                                    by the driver (section 2.5)
-top_fence             fence         FENCE jobs behind a held record response
-                                    (section 2.6)
-top_stats             stats         Record counts of jobs built to clip and to
-                                    miss counter-hypotheses, N = M = 1 QPSK
-                                    and killed jobs (section 2.7)
-top_err_clear         err_clear     Read and write errors swept across an
-                                    ERR_CLEAR write (section 2.8)
-top_wrr_change        wrr_change    Work arriving mid-round and weight
-                                    changes between two grants (section 2.9)
-top_apb_reset         apb_reset     Reset inside the setup and access phases
-                                    of APB accesses (section 2.10)
-top_exokay            exokay        EXOKAY on descriptor fetches, tile reads,
-                                    LLR writes and a completion record
-                                    (section 2.13)
-====================  ============  ===============================================
+========================  ==================  ===============================================
+Test                      Sequence            Content
+========================  ==================  ===============================================
+axi_mem_model             (own top)           Random master against the memory model:
+                                              data, reordering, interleaving, errors
+top_sweep_n1              run                 N = 1, every M, every modulation, five
+                                              spanning vectors each from all ones to
+                                              64 leaves, random SNR, a ring that wraps
+top_sweep_n2              run                 The same for N = 2
+top_sweep_n3              run                 The same for N = 3
+top_sweep_n4              run                 The same for N = 4
+top_pages                 run                 Multi-RB jobs whose y and LLR runs cross
+                                              4 KB pages, including page-multiple pitches,
+                                              and whose areas straddle a 2^32 boundary
+top_noise_per_rb          run                 Multi-RB jobs with sigma spread over 12 to
+                                              15 dB between RBs
+top_b2b_rings             run                 Jobs on all four rings with weights 0 to 3,
+                                              rings of 2 to 8 entries, N, M, modulation,
+                                              spanning vector and PERMUTE changing between
+                                              jobs, FENCE jobs and INVALID descriptors
+top_corners               run                 Zero H column, N = M = 1 QPSK, y far beyond
+                                              the constellation edge, bits with no
+                                              counter-hypothesis, clip 1 and 127, nearly
+                                              singular channels, tiny and saturating gains
+top_throughput            throughput          Two 24-RB jobs, N = 4, M = 8, 256-QAM,
+                                              64 leaves, 200-cycle reads: no interval
+                                              between vector launches above 4 cycles
+top_reset                 reset               Random start state, APB read in the first
+                                              cycle after reset, reset in mid-traffic,
+                                              register values after it, clean jobs
+top_reset_points          reset_points        Random start state, a reset at each point
+                                              of section 2.4 with AW, W and B held off
+                                              in short stretches, each followed by a
+                                              first-cycle access, the reset values and
+                                              clean jobs
+top_apb                   apb                 Reset values, PSLVERR rules, W1C, interrupt
+                                              pin, lock rule while enabled and while busy
+top_fetch_error           fetch_error         Fetch error on descriptor 1 returned after
+                                              younger ones were prefetched, repair, resume
+top_abort                 abort               Abort of ring 0 with 32 reads in flight,
+                                              clean jobs on ring 1, then ring 0 resumed
+top_read_error            run                 SLVERR and DECERR on y and noise reads of a
+                                              tile, each followed by a clean job
+top_write_error           run                 SLVERR and DECERR on an LLR write, each
+                                              followed by a clean job
+top_cmpl_error            cmpl_error          SLVERR on the last record posted to ring 0
+                                              and DECERR on a record of ring 1 with
+                                              younger jobs fetched: halt, HALTED, error
+                                              log, FETCH kept, fetched jobs completed,
+                                              DONE held on the failed record or moved past
+                                              it with the next one, ring 2 running
+                                              meanwhile, then both rings enabled again
+top_backpressure          backpressure        Multi-RB jobs on three rings with AW and W
+                                              held off for 2,000 to 4,000 cycles at a time
+                                              and write responses held back, a read error
+                                              in one job. Every OK job waits on three or
+                                              more AW and W stretches and one B stretch
+top_errors_mixed          run                 Shuffled jobs on three rings with read errors
+                                              on the first and last y runs and on noise,
+                                              write errors on the first and last LLR runs,
+                                              INVALID and FENCE jobs, and PERMUTE jobs
+                                              among them, one with a read error, one with
+                                              a write error and one INVALID
+top_write_error_last      run                 A write error on the last LLR run of a job,
+                                              followed by a clean job
+top_concurrent            concurrent          The concurrent requests of section 8.3 of
+                                              the interface specification that no other
+                                              test aims at, each swept across the cycle
+                                              where the two requests meet (section 2.1)
+top_read_hold             read_hold           Multi-RB jobs on three rings with ARREADY
+                                              held low for 1,500 to 3,000 cycles and the R
+                                              channel for 2,000 to 4,000 cycles at a time,
+                                              a read error in one job. Every OK job waits
+                                              on an AR and an R stretch, and stretches
+                                              hold reads of two jobs
+top_races                 races               Abort with a record's W beat held, event
+                                              against W1C clear on ABORT_DONE[0],
+                                              HALTED[1] and ERROR, descriptor fetch error
+                                              against ERR_CLEAR (section 2.1)
+top_wrr                   wrr                 Descriptor fetch order under three weight
+                                              settings against weighted round robin
+                                              (section 2.2)
+top_cmpl_last             cmpl_last           Completion write error on the last job of
+                                              a ring, and on a ring's only job, retired
+                                              by the driver (section 2.5)
+top_fence                 fence               FENCE jobs behind a held record response
+                                              (section 2.6)
+top_stats                 stats               Record counts of jobs built to clip and to
+                                              miss counter-hypotheses, N = M = 1 QPSK
+                                              and killed jobs (section 2.7)
+top_err_clear             err_clear           Read and write errors swept across an
+                                              ERR_CLEAR write (section 2.8)
+top_wrr_change            wrr_change          Work arriving mid-round and weight
+                                              changes between two grants (section 2.9)
+top_apb_reset             apb_reset           Reset inside the setup and access phases
+                                              of APB accesses (section 2.10)
+top_exokay                exokay              EXOKAY on descriptor fetches, tile reads,
+                                              LLR writes and a completion record
+                                              (section 2.13)
+top_permute_n1            run                 PERMUTE, N = 1, every M and modulation, two
+                                              jobs each, random SNR, a ring that wraps
+top_permute_n2            run                 PERMUTE, N = 2, every M and modulation, four
+                                              lower spanning vectors each from all ones to
+                                              the leaf limit, random SNR
+top_permute_n3            run                 The same for N = 3
+top_permute_n4            run                 The same for N = 4
+top_permute_mix           permute_mix         36 shuffled jobs of both modes, N, M and
+                                              modulation changing, two INVALID PERMUTE
+                                              jobs: parts and launches of every tile
+                                              (section 2.15)
+top_permute_corners       run                 The corners of top_corners with PERMUTE, and
+                                              all-ones lower spans at 30 dB, where normal
+                                              jobs miss counter-hypotheses
+top_permute_invalid       run                 PERMUTE with a root span of 2 on each root
+                                              level at every N, too many leaves at every
+                                              modulation, with SPILL and with RELOAD, each
+                                              followed by a good job
+top_permute_kill          permute_kill        Read error and abort while tile 1 of a
+                                              PERMUTE N = 4 job is searched and tile 2 is
+                                              taken, each followed by a PERMUTE and a
+                                              normal job (section 2.15)
+top_permute_abort         abort               As top_abort with PERMUTE jobs
+top_permute_backpressure  backpressure        As top_backpressure with PERMUTE jobs
+top_permute_reset         reset               As top_reset with PERMUTE jobs in flight
+top_permute_reset_points  reset_points        Resets between the passes of a vector,
+                                              between the parts of a tile and at seven
+                                              points of section 2.4, in PERMUTE jobs
+top_permute_rate_n4       permute_throughput  Two 24-RB PERMUTE jobs, N = 4, M = 8,
+                                              256-QAM, 51 leaves per pass, 200-cycle
+                                              reads: 16 cycles per vector (section 2.15)
+top_permute_rate_n2       permute_throughput  The same at N = 2: 8 cycles per vector
+top_permute_switch        permute_switch      A 24-RB normal job, then a PERMUTE N = 4
+                                              job: idle cycles of the search at the
+                                              switch (section 2.15)
+========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
 ``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``,
-``apb_reset`` and ``exokay`` test also checks at the end that FETCH and DONE of
-every ring equal PROD, that no ring is busy, that the error log holds exactly the
-injected errors, and that IRQ_STATUS and irq
-are clear. An injected error is expected in the log when its job completed
+``apb_reset``, ``exokay`` and ``permute_*`` test also checks at the end that
+FETCH and DONE of every ring equal PROD, that no ring is busy, that the error
+log holds exactly the injected errors, and that IRQ_STATUS and irq are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
 the error response, and never for a job dropped by a reset, because the reset
 clears the log.
@@ -687,12 +749,20 @@ back_to_back       With reads and writes in flight, followed by three resets
 sync_window        With reads and writes in flight, followed by releases of
                    1 and then 2 cycles, inside the synchronized release
 short              As w_half, with rst_n low for one cycle
+mid_vector         After a launch of a PERMUTE vector other than its last
+                   pass, so the reset falls between two passes
+parts_filling      1 to 40 cycles after ms_sqrd handed over a decomposition
+                   part of a PERMUTE tile other than its last
 =================  ============================================================
 
 Without ``+reset_points`` the sequence runs every point except aw_held,
-w_held and b_held, which need the hold plusargs of the memory model.
+w_held and b_held, which need the hold plusargs of the memory model, and
+mid_vector and parts_filling, which need PERMUTE jobs.
 reads_interleaved is never reached with a fixed read latency, because the
-memory then returns the oldest burst first.
+memory then returns the oldest burst first. top_permute_reset_points runs
+mid_vector, parts_filling, w_half, aw_accepted, record_b, abort_drain,
+back_to_back, sync_window and short with PERMUTE jobs of N = 2 to 4 as the
+jobs of each point and clean jobs of both modes.
 
 2.5 Lost Completion Records
 ---------------------------
@@ -944,6 +1014,13 @@ of a job that completed OK must be written. At the end, every planned
 a-priori beat must have been taken and used by a job, and no extrinsic beat
 may be missing or left over.
 
+A PERMUTE job with a stream flag is checked in the same way, and its record
+must hold MISSING zero as in section 1.4. Its frames have the layout of the
+normal mode, so the decoder model and the frame counts do not change with
+the mode. A framing error of a job whose ring is aborted can reach the slot
+after the abort, so such a job may also complete ABORTED, and its record and
+frames are then checked as those of any killed stream job.
+
 The counts of a failed STREAM_OUT job are checked once all its extrinsic
 beats have arrived. A vector of the job was sent with its own LLRs when the
 model ran it and every byte at the port equals the model's, and with zeros
@@ -1074,10 +1151,47 @@ iter_torn_abort             torn_runs          APRIORI jobs aborted while their
                                                an LLR run (section 2.13)
 iter_torn_read_error        torn_runs          The same with a read error on tile 1
                                                instead of the abort
+iter_permute_streams        iter_permute       17 stream jobs: PERMUTE at N = 1 to 4
+                                               over 2 or 3 RBs, with APRIORI,
+                                               STREAM_OUT or both, between normal
+                                               stream jobs, TVALID 45%, TREADY 40%
+                                               and stretches of stalls: every job
+                                               OK and bit-exact, every PERMUTE job
+                                               with all its vectors and MISSING
+                                               zero, both streams stalled, frames
+                                               counted
+iter_permute_valid          iter_refused       PERMUTE with SPILL, with RELOAD,
+                                               with a root span of 2 and with more
+                                               than 64 leaves, each with stream
+                                               flags and followed by a good job
+                                               (see below)
 iter_random_1 to 3          iter_random        Every kind of job, fault, abort and
                                                stall drawn at random from seeds 141
                                                to 143 (section 2.14)
 ==========================  =================  =====================================
+
+iter_permute_streams checks that every pass of a PERMUTE vector takes its
+a-priori word from its own tile's frame, the last vector of a tile included,
+and that a frame is freed once per tile. Its jobs run in the order of the
+case: a PERMUTE job at N = 2, 16-QAM over 3 RBs with both streams, then
+normal and PERMUTE jobs in turn, so that the mode changes in both directions
+between jobs that own frames. The sequence also runs the stall stretches of
+iter_random (section 2.14) and requires that the block waited on the decoder
+on both streams. The a-priori word of a vector enters the metric of every
+leaf of every pass, so a pass that read another frame's word, or a frame
+freed one tile early, gives LLRs that differ from the model's.
+
+iter_permute_valid covers the validity rules of the mode (interface
+specification, sections 5.2 and 9.1). It posts five INVALID PERMUTE jobs one
+at a time, each with APRIORI, STREAM_OUT or both, while the decoder already
+offers the first frame of the job that follows. Each INVALID job must
+complete INVALID with zero counts after one descriptor fetch of 2 beats and
+one record beat, with apri_tready low throughout and no beat on either
+stream. The good job after it must then complete OK and bit-exact with its
+own frames. The good jobs are a SPILL job, a FENCE RELOAD job of its context,
+and PERMUTE jobs at N = 1 to 3. Three INVALID PERMUTE jobs and three good
+jobs are then posted back to back, with frames offered for the good jobs
+only, and each must complete with its status.
 
 iter_reset_alone checks what section 9.4 of the interface specification
 states for a reset of the block alone. Each round posts a job with both
@@ -1121,6 +1235,24 @@ with their own LLRs come first, the record fits them, and no such job is
 left unchecked at the end) and the twelve checks of iter_reset_alone. Each
 of the 15 reversed checks reported failures, for every failed STREAM_OUT job
 and in every round.
+
+The checks of the layer-permutation mode were shown to fail in the same way,
+in one run of iter_permute_streams, iter_permute_valid, iter_random_2 and
+iter_random_3. They are the twelve checks of the two sequences (the case
+holds the jobs it needs, every PERMUTE job OK with all its vectors and
+MISSING zero, the count of such jobs, both streams stalled, and for each
+INVALID job its status, its counts, its bursts and the idle streams, then
+the status of the job after it and of the jobs posted back to back), the
+MISSING check on PERMUTE stream jobs, and the record of a framing error on
+an aborted ring, which was compared with the model's FRAMING_ERROR record in
+place of the ABORTED one. Each of the 14 reversed checks reported failures,
+on every job it applies to.
+
+With seed 138 iter_permute_streams ran 13 PERMUTE jobs among 17 in 77,927
+cycles, with 22,215 cycles in which the block waited for an a-priori beat
+and 30,433 in which an extrinsic beat waited for TREADY. With seed 139
+iter_permute_valid ran in 35,464 cycles. Both passed, every LLR and
+extrinsic beat equal to the model's.
 
 2.13 Killed APRIORI Jobs and EXOKAY
 -----------------------------------
@@ -1215,14 +1347,22 @@ Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
 SPILL           25% of the remaining jobs, each into a context of its own
 RELOAD          30% of the jobs while an intact context exists, with FENCE,
                 on the ring and in the round of its spill or later on any ring
-INVALID         8% of the jobs, one of 14 broken fields or stream flags on
-                rings 1 to 3
-Fault           30% of the valid jobs, one that the job allows: SLVERR or
-                DECERR on y, noise, an R or a y' record, an LLR burst or a
-                spill burst, or an a-priori frame with TLAST early, on its
-                first beat or missing
-Abort           One ring in 40% of the rounds, once a random number of its
-                jobs have completed and up to 1,500 cycles later
+PERMUTE         30% of the valid jobs without SPILL or RELOAD, with the root
+                levels at span 1 and random, full or all-ones spans on the
+                lower levels, up to 64 leaves with the root candidates
+INVALID         8% of the jobs, one of 19 broken fields (five of them rules of
+                PERMUTE) or stream flags on rings 1 to 3, with stream flags
+                also on 30% of the broken descriptors, aborted rings included
+Fault           30% of the valid jobs and every APRIORI job of an aborted
+                ring, one that the job allows: SLVERR or DECERR on y, noise,
+                an R or a y' record, an LLR burst or a spill burst, or an
+                a-priori frame with TLAST early, on its first beat or
+                missing (twice as likely on an aborted ring), and on a
+                quarter of them a second fault that cannot reach the slot
+                first
+Abort           One ring in 40% of the rounds, ring 0 twice as often as each
+                other ring, once a random number of its jobs have completed
+                and up to 1,500 cycles later
 Record error    SLVERR or DECERR on the completion record of one job of
                 another ring in 40% of the rounds
 Memory          New in every round: a largest read latency of 8 to 300
@@ -1235,11 +1375,21 @@ Decoder         TVALID and TREADY in 30 to 100% of cycles, and every 300 to
                 no a-priori beat offered, or both
 ==============  ==============================================================
 
-A few combinations are not drawn, because the interface specification
-leaves their outcome open: two faults in one job, a framing error on an
-aborted ring (either event can give the status), and an INVALID job with
-stream flags on an aborted ring (killed before its check, its frames are not
-defined). Three more rules keep the draw within what software may do. A
+Where two faults meet in one job, the first gives the status (interface
+specification, section 8.3), so the second fault is drawn only where the
+first is sure to come first. After a read error on tile j no run of tile j
+or a later tile is written, so an LLR or spill write error there never
+fires. The frame of tile j + 2 is taken only after tile j has ended
+(muleshoe-lsd Microarchitecture, section 3.9), so a framing fault on tile
+j + 2 or later comes after the read error. It is still logged, because a
+killed job takes its frames. After a framing error on tile j no later tile
+of an APRIORI job is written, so an LLR write error there never fires either.
+A framing fault on a ring that is aborted gives FRAMING_ERROR or ABORTED,
+whichever reaches the slot first, and is logged in both cases. An INVALID
+job with stream flags gives INVALID, or ABORTED on an aborted ring, and owns
+no frame in either case (interface specification, sections 5.2 and 9.1), so
+no frame is planned for it and a frame taken for it would shift every later
+frame. Three more rules keep the draw within what software may do. A
 context whose spill met a fault or an abort is never reloaded,
 because it may be part written. Every context byte that such a spill did
 write must still equal the model's. A read error on a context is drawn only
@@ -1254,9 +1404,10 @@ The scoreboards compare every record, LLR byte, extrinsic beat and spilled
 context byte with the model (sections 1.4 and 2.12). After each round the
 test also holds every job to its draw, independently of the model:
 
-* its status is the one its fault gives (OK, INVALID, READ_ERROR,
+* its status is the one its first fault gives (OK, INVALID, READ_ERROR,
   WRITE_ERROR or FRAMING_ERROR), or ABORTED if its ring was aborted after it
   was fetched;
+* its descriptor has PERMUTE exactly when the draw gave it;
 * INVALID gives zero counts, VECTORS is at most the vectors of the job and,
   for LLRs in memory, a whole number of LLR runs, and CLIPPED and MISSING are
   at most the LLRs of those vectors;
@@ -1289,22 +1440,40 @@ therefore sets error_log_merged in the top. The closing check then takes an
 injected read or write error that is not the first of a log entry as
 hidden, and the hidden errors must not outnumber the errors counted behind
 others. A record error must likewise be the first of an entry of its round,
-or an entry of the round must count more than one error. The total count
-of the log stays exact.
+or an entry of the round must count more than one error.
 
-Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). Each
-took 15 to 20 seconds under the simulator, and 45 to 55 seconds while the
-machine was heavily loaded. A seed runs 50,000 to 115,000 cycles, about as
-many as iter_decoder_stalls, which takes over two minutes under Verilator
-(section 7.3), so the test is not run there. ``make regress-iter
+The driver reads ERR_INFO and then writes ERR_CLEAR, and an error that the
+log counts between the two is cleared before software sees it, because the
+interface specification (section 4.6) has no way to read and clear the log
+at once. The test times every error response and bad a-priori beat at the
+ports, and the reads and clears of the log on the APB port. An error of
+the job that made software read the log lies within 64 cycles before that
+read, so of the errors from 64 cycles before a read up to its clear, all
+but one may be missing from the log. The total count of the log must lie
+between the expected count less those errors and the expected count, and
+a hidden injected error may also be one of them. A lost entry of a record
+error would leave DONE waiting on the record, so once the ring has halted
+the sequence has the driver retire the record, as the error log would have
+made it do. Runs of the extended draw showed both: a framing error that
+reached the log one cycle after a completion write error had started a read
+of the log, and a completion write error that landed between the read and
+the clear and left its ring's DONE waiting.
+
+Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). With
+PERMUTE in the draw a seed runs 95,877 to 120,674 cycles and took 45 to 55
+seconds under the simulator, with three simulations sharing the machine.
+That is about as many cycles as iter_decoder_stalls, which takes over two
+minutes under Verilator (section 7.3), so the test is not run there. ``make
+regress-iter
 SEEDS="..."`` runs it on more seeds (1 to 10 by default), each in its own
 run folder iter_random_seed_<seed>, prints the number of jobs and the result
 of every seed, and fails if one fails.
 
-The last run, ``make regress-iter SEEDS="1 2 ... 30"`` on the final RTL,
-took seeds 1 to 30 and all 30 passed. Their jobs are counted in the
-following table, in which a plain job is a valid job without SPILL or
-RELOAD, and faults, aborts and record errors are counted as drawn.
+The draw of release 1.0, without PERMUTE, second faults and the framing and
+INVALID stream jobs of aborted rings, passed ``make regress-iter SEEDS="1 2
+... 30"`` on the RTL of that release. Its jobs are counted in the following
+table, in which a plain job is a valid job without SPILL, RELOAD or PERMUTE,
+and faults, aborts and record errors are counted as drawn.
 
 =======================  ======  =============================================
 Item                     Count   Note
@@ -1324,6 +1493,36 @@ Statuses                 1,273   806 OK, 95 INVALID, 73 ABORTED, 192
                                  READ_ERROR, 75 WRITE_ERROR, 32 FRAMING_ERROR
 =======================  ======  =============================================
 
+The present draw passed ``make regress-iter`` with seeds 1 to 10 on the RTL
+of the layer-permutation mode. Its jobs are counted in the following table,
+in the same way. Framing errors count jobs with a framing fault, first or
+second, and the status counts read errors and write errors by the first
+fault.
+
+=======================  ======  =============================================
+Item                     Count   Note
+=======================  ======  =============================================
+Seeds                    10      1 to 10, 37 to 52 jobs and 84,149 to 104,344
+                                 cycles each
+Rounds                   63
+Jobs                     448     156 plain, 80 PERMUTE, 100 SPILL, 72 RELOAD,
+                                 40 INVALID (15 by a rule of PERMUTE, 10 with
+                                 stream flags)
+Stream flags             103     35 APRIORI, 37 STREAM_OUT, 31 both
+FENCE                    111
+Read errors              81
+Write errors             43
+Framing errors           16      9 drawn on an aborted ring, one of which
+                                 completed ABORTED
+Second faults            12
+Aborts                   26
+Record errors            25
+Statuses                 448     253 OK, 40 INVALID, 23 ABORTED, 76
+                                 READ_ERROR, 41 WRITE_ERROR, 15 FRAMING_ERROR
+Errors cleared unseen    1       Seed 6 logged 15 of its 16 errors, within
+                                 the allowance above
+=======================  ======  =============================================
+
 The test added 19 checks, 17 in its sequence, one in the iterative
 scoreboard (the record of a stream job killed by a write error) and the
 check of hidden errors in the top. Each was shown to fail with its
@@ -1332,6 +1531,100 @@ the error limit raised, on seeds 141 to 143, 6, 9, 64 and 69. The checks of
 the sequence and the top were negated, so that for example the status check
 failed on the drawn status, and the scoreboard expected READ_ERROR in place
 of WRITE_ERROR. Every reversed check reported failures.
+
+The extended draw added six checks: PERMUTE in the descriptor as drawn, the
+status given by the first of two faults, the count of the error log within
+the errors that may have been cleared unseen, hidden errors within the same
+allowance, the ERROR interrupt of that check, and a record error logged or
+cleared unseen. Each was shown to fail with its expectation reversed in the
+same way, on seeds 142 and 143, where the status check took the second
+fault's status. Every reversed check reported failures.
+
+2.15 Layer-Permutation Mode, Uplink Build
+-----------------------------------------
+
+The PERMUTE tests of the uplink build are listed in section 2. The
+scoreboard holds every PERMUTE job to the model bit for bit and to MISSING
+zero (section 1.4), and the launch monitor holds every vector to its passes
+(section 1.6). The sweeps run one-RB jobs with M from N to 8 and every
+modulation. At N = 2 to 4 each combination takes four lower spanning
+vectors: all ones, the largest product within the leaf limit (16, 12, 7
+and 3 for QPSK to 256-QAM, which gives 48, 60, 63 and 51 leaves per pass)
+and two random ones. At N = 1 the lower levels are empty, so each
+combination runs twice with other data.
+
+top_permute_mix runs 36 shuffled jobs of both modes on one ring of eight
+entries, two of them INVALID. Jobs start in posting order and take the slots
+in rotation, so the sequence derives from the descriptors every tile that
+must pass ms_sqrd and ms_rot, in order, with its tag, RB, PERMUTE and EMPTY
+bits, and checks the parts that ms_sqrd hands over and the launches of
+ms_rot tile by tile. A PERMUTE tile must fill N parts, the last one marked
+PART_LAST, and launch 168 N passes. A normal tile fills one part and
+launches 168 vectors, and the EMPTY tile of an INVALID job fills one part
+and sends one marker. The case must fill the nine parts at least three
+times over.
+
+top_permute_kill kills a job after ms_sqrd has taken the channel half of its
+next tile and fixed that tile's part count, while the tile before is searched.
+The job has PERMUTE, N = 4 and 4 RBs. The y burst of tile 2 that the case
+fails with SLVERR is gated until ms_sqrd has handed over the first part of
+tile 2 and ms_rot has launched tile 1, and the abort is written at the same
+point of a second job. A kill hits when it reaches the port (the error beat,
+or the CTRL write) after both events and before the first launch or marker of
+tile 2. Each kill must hit, tile 2 must still fill all four parts, every later
+tile of the job must fill one or four parts or none, and the PERMUTE N = 4 job
+and the normal job that follow each kill must be bit-exact. ``+kill_tile``
+moves the window to other tiles.
+
+The rate sequence counts the launches with rot_vec_pass_last from the first
+launch of the second tile, because the first tile waits for its 12 N
+decompositions. No interval between two of them may exceed 4 N cycles,
+every vector must take N passes, each pass 4 cycles after the one before,
+and the mean must be 4 N cycles within 0.0005. top_permute_switch runs a
+24-RB normal job and then a 4-RB PERMUTE N = 4 job with 200-cycle reads.
+It prints the idle cycles of the search at the switch, the cycles between
+the last launch of the normal job and the first launch of the PERMUTE job
+less 4, and how many parts of the first PERMUTE tile were full at that last
+launch. The figure has no bound.
+
+A PERMUTE tile frees its vector half only after 168 N vector slots, so the
+reads of two tiles seldom overlap, and PERMUTE jobs of the 8-RB shape of
+top_abort had at most 27 reads in flight. The jobs of top_permute_abort
+therefore have one RB each and a page-multiple pitch that splits every y run
+at a page boundary, which reaches 32 reads at the start of the first job.
+
+The results of the last run are given in the following table.
+
+=========================  ================================================
+Test                       Result
+=========================  ================================================
+top_permute_n1 to n4       64, 112, 96 and 80 jobs, every LLR bit-exact and
+                           MISSING zero in every record
+top_permute_mix            56 tiles, 101 parts (11.2 rotations of the nine
+                           parts), every tile as derived
+top_permute_kill           Read error returned 9 cycles after the first
+                           part of tile 2, abort written 3 cycles after
+                           it, tile 1 searched and tile 2 not launched in
+                           both, tile 2 filled four parts in both
+top_permute_abort          32 reads in flight at the abort
+top_permute_rate_n4        7,896 vectors after the first tile, largest
+                           interval 16 cycles, 16.000 cycles per vector
+top_permute_rate_n2        7,896 vectors, largest interval 8 cycles,
+                           8.000 cycles per vector
+top_permute_switch         0 idle cycles, all four parts of the first
+                           PERMUTE tile full at the last normal launch
+=========================  ================================================
+
+The checks added for the mode are the MISSING checks of the scoreboard,
+the PERMUTE rules of the descriptor check, the pass and part checks of
+the launch monitor, the reach of the two reset points and every check of
+the permute sequences, 27 in all. Each was shown to fail with its
+expectation reversed, in a copy of the testbench with the error limit
+raised, on top_permute_mix, top_permute_rate_n2, top_permute_switch,
+top_permute_kill, top_permute_invalid and top_permute_reset_points. The
+check of the tiles in top_permute_mix passed with the descriptor rules
+also reversed, because the expected tiles then change with them, and it
+failed in a second run with it reversed alone.
 
 3 Test Plan
 ===========
@@ -1415,6 +1708,25 @@ counted as written, when an APRIORI job is     iter_torn_read_error
 killed while its a-priori stream is starved
 EXOKAY taken as OKAY on descriptor fetches,    top_exokay
 tile reads, LLR writes and completion records
+Layer-permutation mode bit-exact over N, M,    top_permute_n1 to
+modulation and lower spans up to the leaf      top_permute_n4
+limit, MISSING zero in every PERMUTE record    Scoreboard in every test
+PERMUTE and normal jobs back to back with N,   top_permute_mix,
+M and modulation changing, the nine parts      top_permute_switch,
+wrapping                                       top_b2b_rings, top_errors_mixed
+PERMUTE with a zero column, N = M = 1 QPSK     top_permute_corners
+and y far beyond the constellation edge
+PERMUTE descriptor rules                       top_permute_invalid
+Kill of a PERMUTE job after ms_sqrd took its   top_permute_kill
+next tile, by a read error and by an abort
+PERMUTE with an abort of 32 reads in flight,   top_permute_abort,
+output backpressure, reset in mid-traffic      top_permute_backpressure,
+and between passes or parts                    top_permute_reset,
+                                               top_permute_reset_points
+One vector every 4 N cycles in the mode, the   top_permute_rate_n4,
+passes of a vector 4 cycles apart              top_permute_rate_n2
+Idle cycles of the search when a PERMUTE job   top_permute_switch
+follows a normal job
 =============================================  ================================
 
 3.2 Cover Points
@@ -1422,8 +1734,10 @@ tile reads, LLR writes and completion records
 
 The bound port checker covers the handshakes and responses in the following
 table, and a covergroup in the top samples every completion record by N, M,
-modulation, leaf count (1, 2 to 15, 16 to 63, 64), status, ring and RB count,
-with the crosses N by M, N by modulation and modulation by leaf count.
+modulation, leaf count (1, 2 to 15, 16 to 63, 64, per pass for a PERMUTE
+job), status, ring, RB count and PERMUTE, with the crosses N by M, N by
+modulation, modulation by leaf count, PERMUTE by N and PERMUTE by
+modulation.
 
 =======================  ======================================================
 Cover point              Event
@@ -1769,9 +2083,10 @@ saturates the bias there and the float reference does not.
 ==========
 
 dv/py/accuracy.py measures the fixed-point model against floating-point
-exhaustive ML and against the float reconstruction of H_ext. It runs outside
-CI with ``python3 dv/py/accuracy.py`` and takes 5 to 10 minutes on 8 cores.
-A case is named by its layers and ports (N x M).
+exhaustive ML and against the float reconstruction of H_ext, in the normal
+mode and in the layer-permutation mode. It runs outside CI with
+``python3 dv/py/accuracy.py`` and took 9 minutes with three threads on a
+shared 8-core machine. A case is named by its layers and ports (N x M).
 
 5.1 Bit Error Rate
 ------------------
@@ -1790,8 +2105,8 @@ results are listed in the following table.
 Case         Spanning vector  Leaves  SNR      ML BER   Model    Ratio  Target
              (level 0 first)          (dB)              BER
 ===========  ===============  ======  =======  =======  =======  =====  ======
-4x4 16-QAM   1 1 2 2 2 2 2 2  64      12.81    0.00982  0.01068  1.087  met
-2x2 256-QAM  1 1 8 8          64      30.16    0.01003  0.00994  0.991  met
+4x4 16-QAM   1 1 2 2 2 2 2 2  64      12.81    0.00982  0.01066  1.085  met
+2x2 256-QAM  1 1 8 8          64      30.16    0.01003  0.00998  0.995  met
 ===========  ===============  ======  =======  =======  =======  =====  ======
 
 The spanning vectors were chosen from a few candidates with 64 leaves. For
@@ -1848,10 +2163,56 @@ listed in the following table.
 ============  =========  =========
 Case          Saturated  Model BER
 ============  =========  =========
-2x2 256-QAM   0.00 %     0.01033
-4x4 256-QAM   0.00 %     0.00112
+2x2 256-QAM   0.00 %     0.01057
+4x4 256-QAM   0.00 %     0.00114
 4x8 256-QAM   0.00 %     0.00000
 ============  =========  =========
+
+5.4 Layer-Permutation Mode
+--------------------------
+
+The vectors of section 5.1 are detected again in the layer-permutation mode
+(interface specification, section 8.4) at the same SNR and clip level. Every
+pass takes the root cross on its two top levels and the lower spans below
+it, chosen so that a pass stays within 64 leaves. The results are listed in
+the following table.
+
+===========  ===========  ======  =======  =======  =====  ======
+Case         Lower spans  Leaves  ML BER   Model    Ratio  Target
+             (level 0     per              BER
+             first)       pass
+===========  ===========  ======  =======  =======  =====  ======
+4x4 16-QAM   3 2 2 1 1 1  60      0.00982  0.01006  1.024  met
+2x2 256-QAM  3 1          51      0.01003  0.01024  1.022  met
+===========  ===========  ======  =======  =======  =====  ======
+
+On a separate set of 5,000 vectors per case, the chosen spans gave ratios of
+1.018 and 1.027, and seven other lower spans of 60 leaves for 4x4 16-QAM
+(2 2 3 1 1 1 and 1 1 2 2 3 1 among them) and three others for 2x2 256-QAM
+gave 1.016 to 1.038, so the choice matters little.
+
+The LLRs are compared with floating-point exhaustive max-log LLRs of the same
+vectors. The float LLR of a bit is the smallest ||y - H s||^2 over the
+candidates with the bit at 1, less the smallest over those with the bit at 0,
+divided by sigma^2. The model's LLRs are divided by 4 (interface
+specification, section 6.3), and both are limited to 127/4 = 31.75. The
+absolute difference over every bit of every vector is listed in the following
+table, with the normal mode of section 5.1 for comparison.
+
+===========  =======  =========  ===============  ==========================
+Case         Mode     Mean       99th percentile  Bits without a
+                                                  counter-hypothesis
+===========  =======  =========  ===============  ==========================
+4x4 16-QAM   Normal   2.34       22.3             Not counted
+4x4 16-QAM   Permute  0.47       9.8              0 of 320,000
+2x2 256-QAM  Normal   1.33       23.6             Not counted
+2x2 256-QAM  Permute  0.15       4.3              0 of 320,000
+===========  =======  =========  ===============  ==========================
+
+The normal mode gives a bit without a counter-hypothesis the clip level,
+whatever its float LLR. In the mode no transmitted
+leaf saturated its distance or a difference in any of the 80,000 and 40,000
+passes, and the model reported no invariant error.
 
 6 Formal Proofs
 ===============

@@ -26,7 +26,9 @@ $(call sim_test, ram_macro, tb_ms_ram_macro, dv/unit/tb_ms_ram_macro.f, , 5, +cy
 # Each test generates its case from dv/tests/cases/<case>.json and its seed
 # into the run folder before the simulation starts.
 TOP_CHECKERS := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/checkers/ms_*_checker.sv))
-TOP_SOURCES  := rtl/uplink.f $(TOP_CHECKERS) dv/tb/tb.f
+# The checkers follow the testbench, because Verilator cannot resolve the
+# testbench's mailbox once a checker with a covergroup has been read
+TOP_SOURCES  := rtl/uplink.f dv/tb/tb.f $(TOP_CHECKERS)
 TOP_MODEL    := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 TOP_AXI_FAST := +axi_latency=200 +axi_ar_ready=100 +axi_aw_ready=100 +axi_w_ready=100 \
                 +axi_r_valid=100 +axi_b_valid=100 +axi_b_delay=0
@@ -82,12 +84,33 @@ $(call top_test, top_wrr_change,       43,  wrr_change,   wrr_change,       +wat
 $(call top_test, top_apb_reset,        44,  apb_reset,    apb_reset,        +watchdog=600000, ms_top_uplink)
 $(call top_test, top_exokay,           45,  exokay,       exokay,           +watchdog=600000)
 
+# Layer-permutation mode. The reset points of a PERMUTE job cut a vector
+# between its passes and a tile between its decomposition parts.
+TOP_PERMUTE_RESET_AT := +reset_points=mid_vector:parts_filling:w_half:aw_accepted:record_b:$\
+                        abort_drain:back_to_back:sync_window:short
+
+$(call top_test, top_permute_n1,           451, run,                permute_n1,           +watchdog=2000000)
+$(call top_test, top_permute_n2,           452, run,                permute_n2,           +watchdog=2000000)
+$(call top_test, top_permute_n3,           453, run,                permute_n3,           +watchdog=2000000)
+$(call top_test, top_permute_n4,           454, run,                permute_n4,           +watchdog=2000000)
+$(call top_test, top_permute_mix,          455, permute_mix,        permute_mix,          +watchdog=2000000)
+$(call top_test, top_permute_corners,      456, run,                permute_corners,      +watchdog=1000000)
+$(call top_test, top_permute_invalid,      457, run,                permute_invalid,      +watchdog=600000)
+$(call top_test, top_permute_kill,         458, permute_kill,       permute_kill,         +watchdog=600000)
+$(call top_test, top_permute_abort,        459, abort,              permute_abort,        +watchdog=1000000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
+$(call top_test, top_permute_backpressure, 460, backpressure,       permute_backpressure, +watchdog=1000000 $(TOP_AXI_HOLD_DENSE))
+$(call top_test, top_permute_reset,        461, reset,              permute_reset,        +watchdog=600000, ms_top_uplink)
+$(call top_test, top_permute_reset_points, 462, reset_points,       permute_reset_points, +watchdog=1500000 $(TOP_PERMUTE_RESET_AT), ms_top_uplink)
+$(call top_test, top_permute_rate_n4,      463, permute_throughput, permute_rate_n4,      +watchdog=400000 $(TOP_AXI_FAST))
+$(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate_n2,      +watchdog=300000 $(TOP_AXI_FAST))
+$(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
+
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
 # ----------------------------------------------------------------------------
-JOBQ_RANDOM := ms_regs ms_jobq ms_jobq_check ms_jobq_tile ms_jobq_cmpl
+JOBQ_RANDOM := ms_regs ms_jobq ms_jobq_check ms_jobq_ring ms_jobq_tile ms_jobq_cmpl
 
 $(call sim_test, jobq_uplink,    tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 1, , $(JOBQ_RANDOM))
 $(call sim_test, jobq_iterative, tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 2, -G ITERATIVE=1, $(JOBQ_RANDOM))
@@ -106,8 +129,9 @@ VERILATOR_TESTS += dma_iterative
 # Search
 # ----------------------------------------------------------------------------
 $(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot)
-$(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_spill)
+$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span)
+$(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot ms_rot_issue)
+$(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 
 VERILATOR_TESTS += span_unit
 
@@ -142,8 +166,8 @@ VERILATOR_TESTS += sqrd_unit
 # ----------------------------------------------------------------------------
 TILE_SOURCES := dv/unit/tb_ms_tile.f
 
-$(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms_tile ms_tile_own ms_ram_1rw)
-$(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_ram_1rw)
+$(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms_tile ms_tile_own ms_tile_dec_own ms_ram_1rw)
+$(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_tile_dec_own ms_ram_1rw)
 
 VERILATOR_TESTS += tile_random
 
@@ -158,7 +182,7 @@ VERILATOR_TESTS += pack_uplink
 # ----------------------------------------------------------------------------
 # Top level, iterative build
 # ----------------------------------------------------------------------------
-ITER_SOURCES := rtl/iterative.f $(TOP_CHECKERS) dv/tb/tb_iterative.f
+ITER_SOURCES := rtl/iterative.f dv/tb/tb_iterative.f $(TOP_CHECKERS)
 
 # $(call iter_test,name,seed,sequence,case,plusargs,random-start-modules)
 iter_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
@@ -197,6 +221,11 @@ $(call iter_test, iter_stream_counts_framing, 135, tlast_early, iter_stream_coun
 # APRIORI jobs killed while the decoder holds back their a-priori beats
 $(call iter_test, iter_torn_abort,      136, torn_runs, iter_torn_abort,      +watchdog=1000000 +apri_valid=100)
 $(call iter_test, iter_torn_read_error, 137, torn_runs, iter_torn_read_error, +watchdog=1000000 +apri_valid=100)
+
+# Layer-permutation jobs with both streams, mixed with normal stream jobs
+# under decoder stalls, and PERMUTE descriptors that the check refuses
+$(call iter_test, iter_permute_streams, 138, iter_permute, iter_permute_streams, +watchdog=1500000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,   +watchdog=1000000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 

@@ -25,6 +25,20 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     return job.desc[MS_D_FLAG_APRIORI] || job.desc[MS_D_FLAG_STREAM];
   endfunction
 
+  // A PERMUTE descriptor that breaks one of the mode's own rules (interface
+  // specification, section 5.2)
+  static function bit permute_invalid(ms_tb_job job);
+    int     n;
+    longint lower;
+    n = job.layers();
+    if (!job.permute() || n < 1 || n > MS_MAX_LAYERS) return 1'b0;
+    if (job.desc[MS_D_FLAG_SPILL] || job.desc[MS_D_FLAG_RELOAD]) return 1'b1;
+    if (job.span(2 * n - 1) != 1 || job.span(2 * n - 2) != 1) return 1'b1;
+    lower = 1;
+    for (int level = 0; level < 2 * n - 2; level++) lower *= job.span(level);
+    return longint'(job.pam() + 1) * lower > MS_MAX_LEAVES;
+  endfunction
+
   static function longint unsigned context_base(ms_tb_job job);
     return job.address(MS_D_CTX_LO_LSB, MS_D_CTX_HI_LSB);
   endfunction
@@ -195,6 +209,12 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
       compare_record(job, dut, model, 8'hE3);
       check_failed(job, beats);
       frames.expect_job(job, beats, 1'b1);
+    end else if (job.model_status == MS_ST_FRAME_ERR && status == MS_ST_ABORTED
+                 && job.role == "abortable") begin
+      // The abort reached the slot before the bad TLAST did
+      compare_record(job, dut, aborted_record(job, slot), 8'hE3);
+      check_failed(job, beats);
+      frames.expect_job(job, beats, 1'b1);
     end else if (job.model_status == MS_ST_OK && status == MS_ST_WR_ERR
                  && job.werr_beat.size() != 0) begin
       compare_record(job, dut, write_error_record(job, slot), 8'hE3);
@@ -215,6 +235,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
       // The frames still go on the stream, so later jobs stay in step
       frames.expect_job(job, beats, 1'b1);
     end
+    if (job.permute()) check_permute_missing(job, dut);
   endfunction
 
   // A job with LLRs in memory is checked run by run, a STREAM_OUT job

@@ -106,6 +106,15 @@ class ms_tb_job;
     return int'(desc[MS_D_SPAN_LSB+MS_D_SPAN_W*level+:MS_D_SPAN_W]);
   endfunction
 
+  function bit permute();
+    return desc[MS_D_FLAG_PERMUTE];
+  endfunction
+
+  // Launches per vector
+  function int passes();
+    return permute() ? layers() : 1;
+  endfunction
+
   function longint unsigned address(int lo_lsb, int hi_lsb);
     return {24'd0, desc[hi_lsb+:8], desc[lo_lsb+:32]};
   endfunction
@@ -183,26 +192,36 @@ class ms_tb_job;
       return 1'b1;
     end
     if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return 1'b1;
+    if (permute()) begin
+      if (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) return 1'b1;
+      if (span(2 * n - 1) != 1 || span(2 * n - 2) != 1) return 1'b1;
+      if (leaves() > MS_MAX_LEAVES) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
+  // Leaves of one pass. The root levels of a PERMUTE pass take P + 1
+  // candidates in place of their spans.
   function int leaves();
     int product;
-    product = 1;
-    for (int level = 0; level < 2 * layers(); level++) product *= span(level);
+    int searched;
+    product  = permute() ? pam() + 1 : 1;
+    searched = permute() ? 2 * layers() - 2 : 2 * layers();
+    for (int level = 0; level < searched; level++) product *= span(level);
     return product;
   endfunction
 
   function string describe();
     return $sformatf(
-        "job %0d (ring %0d index %0d, N %0d M %0d MOD %0d RBs %0d)",
+        "job %0d (ring %0d index %0d, N %0d M %0d MOD %0d RBs %0d%s)",
         id,
         ring,
         index,
         layers(),
         ports(),
         modulation(),
-        rb_count()
+        rb_count(),
+        permute() ? ", PERMUTE" : ""
     );
   endfunction
 

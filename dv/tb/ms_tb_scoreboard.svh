@@ -13,13 +13,15 @@ class ms_tb_scoreboard;
   int            records;
   int            report_limit;
   int            reported;
+  int            permute_records;
 
   function new(ms_tb_memory mem, ms_tb_software sw, bit iterative);
     this.mem       = mem;
     this.sw        = sw;
     this.iterative = iterative;
-    records        = 0;
-    report_limit   = 10;
+    records         = 0;
+    permute_records = 0;
+    report_limit    = 10;
     reported       = 0;
   endfunction
 
@@ -208,6 +210,23 @@ class ms_tb_scoreboard;
               job.role
               ));
     end
+    if (job.permute()) check_permute_missing(job, dut);
+  endfunction
+
+  // Every bit of a PERMUTE vector has a counter-hypothesis, so the record
+  // counts no missing LLR whatever the job's status, and neither does any
+  // vector of the model's run
+  function void check_permute_missing(ms_tb_job job, bit [255:0] dut);
+    int missing;
+    permute_records++;
+    tb_check(dut[MS_C_MISSING_LSB+:32] == 0, $sformatf(
+             "%s: MISSING is %0d in the record of a PERMUTE job", job.describe(),
+             dut[MS_C_MISSING_LSB+:32]));
+    missing = 0;
+    foreach (job.vector_missing[v]) if (job.vector_missing[v] > 0) missing++;
+    tb_check(missing == 0, $sformatf(
+             "%s: the model counts missing LLRs in %0d vectors of a PERMUTE job", job.describe(),
+             missing));
   endfunction
 
   function bit [255:0] aborted_record(ms_tb_job job, int slot);
@@ -466,6 +485,10 @@ class ms_tb_scoreboard;
     $display(
         "scoreboard: %0d records, %0d LLR bytes compared, %0d mismatches, %0d missing, %0d stray",
         records, compared, mismatches, missing, strays);
+    if (permute_records != 0) begin
+      $display("scoreboard: %0d records of PERMUTE jobs, MISSING checked zero in each",
+               permute_records);
+    end
     tb_count(compared);
     tb_check(mismatches == 0, $sformatf("%0d LLR bytes differ from the model", mismatches));
     tb_check(missing == 0, $sformatf("%0d LLR bytes of completed jobs were never written", missing

@@ -268,32 +268,99 @@ module tb;
   else tb_fail("axi_rready low out of reset");
 
   // --------------------------------------------------------------------------
-  // Launch interval monitor
+  // Launch monitor
   // --------------------------------------------------------------------------
+  // Only the last pass of a vector counts as its launch, and the interval
+  // allowed before it is 4 cycles per pass. With launch_from_tile set, the
+  // count starts at the first launch of a later tile.
   bit              launch_watch = 1'b0;
+  int              launch_from_tile = 0;
   longint unsigned launch_last = 0;
   longint unsigned launch_first = 0;
   longint unsigned launch_count = 0;
   longint unsigned launch_over = 0;
   longint unsigned launch_max = 0;
+  int              launch_passes_min = 0;
+  int              launch_passes_max = 0;
+  longint unsigned launch_pass_steps = 0;
 
   always @(posedge clk) begin
+    int passes;
+    int tile;
     if (rst_n && launch_watch && `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1
         && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0) begin
-      if (launch_count == 0) begin
-        launch_first = cycle;
-      end else begin
-        if (cycle - launch_last > launch_max) launch_max = cycle - launch_last;
-        if (cycle - launch_last > VECTOR_INTERVAL) begin
-          launch_over++;
-          if (launch_over <= 5) begin
-            $display("[%0t] launch interval of %0d cycles after vector %0d", $time,
-                     cycle - launch_last, launch_count);
+      passes = int'(`TB_LAUNCH_SCOPE.rot_vec_pass) + 1;
+      tile   = int'(`TB_LAUNCH_SCOPE.rot_vec_info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+      if (`TB_LAUNCH_SCOPE.rot_vec_pass_last !== 1'b1) begin
+        if (launch_count != 0) launch_pass_steps++;
+      end else if (launch_count != 0 || tile >= launch_from_tile) begin
+        if (launch_count == 0) begin
+          launch_first      = cycle;
+          launch_passes_min = passes;
+          launch_passes_max = passes;
+        end else begin
+          if (cycle - launch_last > launch_max) launch_max = cycle - launch_last;
+          if (cycle - launch_last > VECTOR_INTERVAL * passes) begin
+            launch_over++;
+            if (launch_over <= 5) begin
+              $display("[%0t] launch interval of %0d cycles after vector %0d", $time,
+                       cycle - launch_last, launch_count);
+            end
           end
+          if (passes < launch_passes_min) launch_passes_min = passes;
+          if (passes > launch_passes_max) launch_passes_max = passes;
         end
+        launch_last = cycle;
+        launch_count++;
       end
-      launch_last = cycle;
-      launch_count++;
+    end
+  end
+
+  // The passes of a PERMUTE vector follow each other every 4 cycles with one
+  // tile record and vector index, and a marker or a new vector never cuts
+  // them. A normal vector and a marker are pass 0 and the last pass.
+  bit                      pass_open = 1'b0;
+  longint unsigned         pass_cycle;
+  int                      pass_number;
+  logic [  MS_TINFO_W-1:0] pass_info;
+  logic [MS_VEC_IDX_W-1:0] pass_vector;
+
+  always @(posedge clk) begin
+    int number;
+    bit last;
+    bit single;
+    if (!rst_n) begin
+      pass_open = 1'b0;
+    end else if (`TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1) begin
+      number = int'(`TB_LAUNCH_SCOPE.rot_vec_pass);
+      last   = `TB_LAUNCH_SCOPE.rot_vec_pass_last === 1'b1;
+      single = `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b1
+               || `TB_LAUNCH_SCOPE.rot_vec_info[MS_TINFO_PERMUTE] === 1'b0;
+      if (pass_open) begin
+        tb_check(`TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0 && number == pass_number + 1
+                 && cycle - pass_cycle == VECTOR_INTERVAL
+                 && `TB_LAUNCH_SCOPE.rot_vec_info === pass_info
+                 && `TB_LAUNCH_SCOPE.rot_vec_index === pass_vector, $sformatf(
+                 {"launch of pass %0d (marker %b, record %h, vector %0d) %0d cycles after ",
+                  "pass %0d of record %h vector %0d"},
+                 number, `TB_LAUNCH_SCOPE.rot_vec_marker, `TB_LAUNCH_SCOPE.rot_vec_info,
+                 `TB_LAUNCH_SCOPE.rot_vec_index, cycle - pass_cycle, pass_number, pass_info,
+                 pass_vector));
+      end else begin
+        tb_check(number == 0, $sformatf("launch of pass %0d (record %h, vector %0d) opens a vector",
+                                        number, `TB_LAUNCH_SCOPE.rot_vec_info,
+                                        `TB_LAUNCH_SCOPE.rot_vec_index));
+      end
+      if (single) begin
+        tb_check(number == 0 && last, $sformatf(
+                 "normal vector or marker launched as pass %0d, last pass %b (record %h)", number,
+                 last, `TB_LAUNCH_SCOPE.rot_vec_info));
+      end
+      pass_open   = !last;
+      pass_cycle  = cycle;
+      pass_number = number;
+      pass_info   = `TB_LAUNCH_SCOPE.rot_vec_info;
+      pass_vector = `TB_LAUNCH_SCOPE.rot_vec_index;
     end
   end
 
@@ -301,7 +368,7 @@ module tb;
   // Job coverage, one sample per completion record
   // --------------------------------------------------------------------------
   covergroup cg_job with function sample (
-      int n, int m, int modulation, int leaves, int status, int ring, int rb_count
+      int n, int m, int modulation, int leaves, int status, int ring, int rb_count, bit permute
   );
     cp_n: coverpoint n {bins layers[] = {[1 : 4]};}
     cp_m: coverpoint m {bins ports[] = {[1 : 8]};}
@@ -320,9 +387,12 @@ module tb;
     cp_rb_count: coverpoint rb_count {
       bins single = {1}; bins several = {[2 : 23]}; bins acceptance = {[24 : 273]};
     }
+    cp_permute: coverpoint permute;
     x_n_m: cross cp_n, cp_m;
     x_n_modulation: cross cp_n, cp_modulation;
     x_modulation_leaves: cross cp_modulation, cp_leaves;
+    x_permute_n: cross cp_permute, cp_n;
+    x_permute_modulation: cross cp_permute, cp_modulation;
   endgroup
 
   cg_job job_coverage = new();
@@ -333,7 +403,8 @@ module tb;
       while (sb.sampled.size() != 0) begin
         job = sb.sampled.pop_front();
         job_coverage.sample(job.layers(), job.ports(), job.modulation(), job.leaves(),
-                            int'(job.record[MS_C_STATUS_LSB+:8]), job.ring, job.rb_count());
+                            int'(job.record[MS_C_STATUS_LSB+:8]), job.ring, job.rb_count(),
+                            job.permute());
       end
     end
   end
@@ -554,6 +625,7 @@ module tb;
   // --------------------------------------------------------------------------
   `include "tb_tests.svh"
   `include "tb_exokay.svh"
+  `include "tb_permute.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
@@ -622,31 +694,35 @@ module tb;
     repeat (4) @(posedge clk);
 
     case (test_name)
-      "run":          test_run();
-      "throughput":   test_throughput();
-      "apb":          test_apb();
-      "reset":        test_reset();
-      "fetch_error":  test_fetch_error();
-      "abort":        test_abort();
-      "cmpl_error":   test_cmpl_error();
-      "cmpl_last":    test_cmpl_last();
-      "fence":        test_fence();
-      "stats":        test_stats();
-      "err_clear":    test_err_clear();
-      "wrr_change":   test_wrr_change();
-      "apb_reset":    test_apb_reset();
-      "backpressure": test_backpressure();
-      "concurrent":   test_concurrent();
-      "read_hold":    test_read_hold();
-      "races":        test_races();
-      "wrr":          test_wrr();
-      "reset_points": test_reset_points();
-      "exokay":       test_exokay();
+      "run":                test_run();
+      "throughput":         test_throughput();
+      "apb":                test_apb();
+      "reset":              test_reset();
+      "fetch_error":        test_fetch_error();
+      "abort":              test_abort();
+      "cmpl_error":         test_cmpl_error();
+      "cmpl_last":          test_cmpl_last();
+      "fence":              test_fence();
+      "stats":              test_stats();
+      "err_clear":          test_err_clear();
+      "wrr_change":         test_wrr_change();
+      "apb_reset":          test_apb_reset();
+      "backpressure":       test_backpressure();
+      "concurrent":         test_concurrent();
+      "read_hold":          test_read_hold();
+      "races":              test_races();
+      "wrr":                test_wrr();
+      "reset_points":       test_reset_points();
+      "exokay":             test_exokay();
+      "permute_throughput": test_permute_throughput();
+      "permute_switch":     test_permute_switch();
+      "permute_kill":       test_permute_kill();
+      "permute_mix":        test_permute_mix();
 `ifdef MS_TB_ITERATIVE
-      "torn_runs":    iter_torn_runs();
-      default:        iter_test(test_name);
+      "torn_runs":          iter_torn_runs();
+      default:              iter_test(test_name);
 `else
-      default:        tb_fail($sformatf("unknown test %s", test_name));
+      default:              tb_fail($sformatf("unknown test %s", test_name));
 `endif
     endcase
     finish_test();

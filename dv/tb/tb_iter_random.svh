@@ -31,12 +31,16 @@ typedef struct {
   bit            fence;
   bit            spill;
   bit            reload;
+  bit            permute;
   int            context_index;
   random_fault_e fault;
   int            tile;
   int            symbol;
   int            subcarrier;
   int            resp;
+  random_fault_e fault2;
+  int            tile2;
+  int            symbol2;
   string         invalid;
   bit            in_abort;
 } random_job_t;
@@ -64,7 +68,20 @@ int              random_cmpl_resp  [$];
 int              random_abort_fetch[$];
 bit              random_stalls;
 
-localparam string RANDOM_INVALID_RULES[14] = '{
+// A-priori beats planned, and the beat numbers at which a framing fault
+// shows, for the timing of errors against the log service
+longint unsigned random_planned;
+longint unsigned random_bad_beats  [$];
+longint unsigned random_apri_taken = 0;
+
+// Cycles of error responses and bad a-priori beats at the ports, and of the
+// reads and clears of the error log
+longint unsigned random_error_at   [$];
+longint unsigned random_log_read   [$];
+longint unsigned random_log_clear  [$];
+
+localparam int RANDOM_INVALID_COUNT = 19;
+localparam string RANDOM_INVALID_RULES[RANDOM_INVALID_COUNT] = '{
     "n_zero",
     "n_big",
     "m_below_n",
@@ -78,7 +95,12 @@ localparam string RANDOM_INVALID_RULES[14] = '{
     "span_product",
     "y_misaligned",
     "llr_pitch_misaligned",
-    "spill_reload"
+    "spill_reload",
+    "permute_spill",
+    "permute_reload",
+    "permute_root_real",
+    "permute_root_imag",
+    "permute_leaves"
 };
 
 function automatic bit random_chance(int percent);
@@ -91,6 +113,18 @@ endfunction
 
 function automatic bit random_stream_out(random_job_t job);
   return job.streams == "stream" || job.streams == "both";
+endfunction
+
+function automatic bit random_read_fault(random_fault_e fault);
+  return fault inside {FAULT_READ_Y, FAULT_READ_NOISE, FAULT_READ_CTX_R, FAULT_READ_CTX_Y};
+endfunction
+
+function automatic bit random_frame_fault(random_fault_e fault);
+  return fault inside {FAULT_FRAME_SHORT, FAULT_FRAME_LONG, FAULT_FRAME_FIRST};
+endfunction
+
+function automatic bit random_llr_write(random_job_t job);
+  return !random_stream_out(job) && job.layers * 2 * (job.modulation + 1) >= 8;
 endfunction
 
 function automatic random_job_t random_blank(int round, int ring, bit in_abort);
@@ -110,12 +144,16 @@ function automatic random_job_t random_blank(int round, int ring, bit in_abort);
   job.fence         = random_chance(10);
   job.spill         = 1'b0;
   job.reload        = 1'b0;
+  job.permute       = 1'b0;
   job.context_index = -1;
   job.fault         = FAULT_NONE;
   job.tile          = 0;
   job.symbol        = $urandom_range(13, 0);
   job.subcarrier    = $urandom_range(11, 0);
   job.resp          = $urandom_range(3, 2);
+  job.fault2        = FAULT_NONE;
+  job.tile2         = 0;
+  job.symbol2       = $urandom_range(13, 0);
   job.invalid       = "";
   job.in_abort      = in_abort;
   return job;
@@ -126,11 +164,9 @@ function automatic void random_fault(inout random_job_t job);
   random_fault_e kinds[$];
   if (!job.reload && job.ports >= 2) kinds.push_back(FAULT_READ_Y);
   if (!job.reload) kinds.push_back(FAULT_READ_NOISE);
-  if (!random_stream_out(job) && job.layers * 2 * (job.modulation + 1) >= 8) begin
-    kinds.push_back(FAULT_WRITE_LLR);
-  end
+  if (random_llr_write(job)) kinds.push_back(FAULT_WRITE_LLR);
   if (job.spill) kinds.push_back(FAULT_WRITE_SPILL);
-  if (random_apriori(job) && !job.in_abort) begin
+  for (int k = 0; k < (job.in_abort ? 2 : 1) && random_apriori(job); k++) begin
     kinds.push_back(FAULT_FRAME_SHORT);
     kinds.push_back(FAULT_FRAME_LONG);
     kinds.push_back(FAULT_FRAME_FIRST);
@@ -144,6 +180,43 @@ function automatic void random_fault(inout random_job_t job);
   job.tile  = $urandom_range(job.rb_count - 1);
 endfunction
 
+// A second fault goes only where the first is sure to reach the slot first.
+// After a read error on tile j no run of tile j or later is written, and the
+// frame of tile j + 2 is taken only after tile j has ended, so after its
+// reads have returned. After a framing error no later tile is written.
+function automatic void random_second_fault(inout random_job_t job);
+  random_fault_e kinds[$];
+  int            from [$];
+  int            pick;
+  if (random_read_fault(job.fault)) begin
+    if (random_llr_write(job)) begin
+      kinds.push_back(FAULT_WRITE_LLR);
+      from.push_back(job.tile);
+    end
+    if (job.spill) begin
+      kinds.push_back(FAULT_WRITE_SPILL);
+      from.push_back(job.tile);
+    end
+    if (random_apriori(job) && job.tile + 2 < job.rb_count) begin
+      kinds.push_back(FAULT_FRAME_SHORT);
+      from.push_back(job.tile + 2);
+      kinds.push_back(FAULT_FRAME_LONG);
+      from.push_back(job.tile + 2);
+      kinds.push_back(FAULT_FRAME_FIRST);
+      from.push_back(job.tile + 2);
+    end
+  end else if (random_frame_fault(job.fault)) begin
+    if (random_llr_write(job) && job.tile + 1 < job.rb_count) begin
+      kinds.push_back(FAULT_WRITE_LLR);
+      from.push_back(job.tile + 1);
+    end
+  end
+  if (kinds.size() == 0) return;
+  pick       = $urandom_range(kinds.size() - 1);
+  job.fault2 = kinds[pick];
+  job.tile2  = $urandom_range(job.rb_count - 1, from[pick]);
+endfunction
+
 function automatic random_job_t random_draw_job(int round, int ring, bit in_abort);
   random_job_t job;
   int          usable[$];
@@ -152,15 +225,25 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
 
   job = random_blank(round, ring, in_abort);
 
-  // INVALID: a broken field, or stream flags off ring 0. A stream job that an
-  // abort kills before its check is left out, as its frames would be in doubt.
+  // INVALID: a broken field, or stream flags off ring 0. Stream flags may
+  // also go with a broken field, on any ring, aborted or not, because an
+  // INVALID job owns no frame.
   if (random_chance(8)) begin
     job.fault = FAULT_INVALID;
-    if (ring != 0 && !in_abort && random_chance(30)) begin
+    if (ring != 0 && random_chance(30)) begin
       job.streams = sets[$urandom_range(2)];
     end else begin
-      job.invalid = RANDOM_INVALID_RULES[$urandom_range(13)];
+      job.invalid = RANDOM_INVALID_RULES[$urandom_range(RANDOM_INVALID_COUNT - 1)];
+      if (random_chance(30)) job.streams = sets[$urandom_range(2)];
       if (job.invalid == "span_product") begin
+        if (job.layers < 2) job.layers = 2;
+        if (job.ports < job.layers) job.ports = job.layers;
+        if (job.modulation == 0) job.modulation = 1;
+      end
+      if (job.invalid.substr(0, 7) == "permute_") job.permute = 1'b1;
+      // Above 64 leaves with the root cross needs two lower levels of
+      // 16-QAM or more, or six of QPSK
+      if (job.invalid == "permute_leaves" && job.layers < 4) begin
         if (job.layers < 2) job.layers = 2;
         if (job.ports < job.layers) job.ports = job.layers;
         if (job.modulation == 0) job.modulation = 1;
@@ -191,9 +274,16 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
   end else if (random_chance(25)) begin
     job.spill         = 1'b1;
     job.context_index = random_contexts.size();
+  end else if (random_chance(30)) begin
+    job.permute = 1'b1;
   end
 
-  if (random_chance(30)) random_fault(job);
+  // Every APRIORI job of an aborted ring has a fault, mostly a framing
+  // fault, so that framing errors meet aborts
+  if (random_chance(job.in_abort && random_apriori(job) ? 100 : 30)) begin
+    random_fault(job);
+    if (random_chance(25)) random_second_fault(job);
+  end
   if (job.reload) random_contexts[job.context_index].reloads++;
   if (job.fault inside {FAULT_READ_CTX_R, FAULT_READ_CTX_Y}) begin
     random_contexts[job.context_index].burned = 1'b1;
@@ -221,7 +311,7 @@ task automatic random_draw(int seed);
   random_rounds = $urandom_range(7, 5);
   held = '{0, 0, 0, 0};
   for (int round = 0; round < random_rounds; round++) begin
-    abort_ring = random_chance(40) ? $urandom_range(3, 0) : -1;
+    abort_ring = random_chance(40) ? $urandom_range(4, 0) % MS_RINGS : -1;
     cmpl_ring  = random_chance(40) ? $urandom_range(3, 0) : -1;
     if (cmpl_ring >= 0 && cmpl_ring == abort_ring) cmpl_ring = (cmpl_ring + 1) % MS_RINGS;
     count = $urandom_range(9, 5);
@@ -276,6 +366,7 @@ function automatic string random_group(random_job_t job);
       job.ring, job.layers, job.ports, job.modulation, job.rb_count, job.span, job.fence,
       job.in_abort ? "abortable" : "clean");
   if (job.streams != "") text = {text, $sformatf(", \"streams\": \"%s\"", job.streams)};
+  if (job.permute) text = {text, ", \"permute\": 1"};
   if (job.spill) begin
     text = {text, $sformatf(", \"spill\": 1, \"context\": \"c%0d\"", job.context_index)};
   end
@@ -283,37 +374,47 @@ function automatic string random_group(random_job_t job);
     text = {text, $sformatf(", \"reload\": 1, \"context\": \"c%0d\"", job.context_index)};
   end
   if (job.invalid != "") text = {text, $sformatf(", \"invalid\": \"%s\"", job.invalid)};
-  case (job.fault)
+  text = {text, random_fault_text(job.fault, job.tile, job.symbol, job.subcarrier, job.resp)};
+  text = {text, random_fault_text(job.fault2, job.tile2, job.symbol2, job.subcarrier, job.resp)};
+  return {text, "}"};
+endfunction
+
+// The generator's key of one fault, empty for a framing fault
+function automatic string random_fault_text(random_fault_e fault, int tile, int symbol,
+                                            int subcarrier, int resp);
+  string text;
+  text = "";
+  case (fault)
     FAULT_READ_Y:
-    text = {text, $sformatf(
+    text = $sformatf(
         ", \"read_error\": {\"what\": \"y\", \"tile\": %0d, \"symbol\": %0d, \"resp\": \"%s\"}",
-        job.tile, job.symbol, random_resp_name(job.resp))};
+        tile, symbol, random_resp_name(resp));
     FAULT_READ_NOISE:
-    text = {text, $sformatf(
+    text = $sformatf(
         ", \"read_error\": {\"what\": \"noise\", \"tile\": %0d, \"resp\": \"%s\"}",
-        job.tile, random_resp_name(job.resp))};
+        tile, random_resp_name(resp));
     FAULT_READ_CTX_R:
-    text = {text, $sformatf(
+    text = $sformatf(
         {", \"read_error\": {\"what\": \"ctx_r\", \"tile\": %0d, \"subcarrier\": %0d, ",
          "\"resp\": \"%s\"}"},
-        job.tile, job.subcarrier, random_resp_name(job.resp))};
+        tile, subcarrier, random_resp_name(resp));
     FAULT_READ_CTX_Y:
-    text = {text, $sformatf(
+    text = $sformatf(
         {", \"read_error\": {\"what\": \"ctx_y\", \"tile\": %0d, \"symbol\": %0d, ",
          "\"subcarrier\": %0d, \"resp\": \"%s\"}"},
-        job.tile, job.symbol, job.subcarrier, random_resp_name(job.resp))};
+        tile, symbol, subcarrier, random_resp_name(resp));
     FAULT_WRITE_LLR:
-    text = {text, $sformatf(
+    text = $sformatf(
         ", \"write_error\": {\"tile\": %0d, \"symbol\": %0d, \"resp\": \"%s\"}",
-        job.tile, job.symbol, random_resp_name(job.resp))};
+        tile, symbol, random_resp_name(resp));
     FAULT_WRITE_SPILL:
-    text = {text, $sformatf(
+    text = $sformatf(
         {", \"write_error\": {\"what\": \"spill\", \"tile\": %0d, \"symbol\": %0d, ",
          "\"resp\": \"%s\"}"},
-        job.tile, job.symbol, random_resp_name(job.resp))};
+        tile, symbol, random_resp_name(resp));
     default: ;
   endcase
-  return {text, "}"};
+  return text;
 endfunction
 
 function automatic bit random_write_case(string path, int seed);
@@ -373,26 +474,52 @@ task automatic random_stall_loop(int apri_percent);
   end
 endtask
 
+task automatic random_stalls_start();
+  random_stalls = 1'b1;
+  fork
+    random_stall_loop(u_decoder.apri_valid_percent);
+  join_none
+endtask
+
+function automatic void random_stalls_stop();
+  random_stalls = 1'b0;
+endfunction
+
 // ----------------------------------------------------------------------------
 // A-priori frames, with the drawn framing fault on its tile
 // ----------------------------------------------------------------------------
 task automatic random_plan_frames(ms_tb_job jobs[$]);
-  random_job_t draw;
-  int          beats;
+  random_job_t   draw;
+  random_fault_e fault;
+  int            beats;
+  int            planned;
+  int            at;
   foreach (jobs[i]) begin
     draw = random_jobs[jobs[i].id];
     if (jobs[i].spec_invalid(1'b1) || !jobs[i].desc[MS_D_FLAG_APRIORI]) continue;
     beats = ms_tb_frames::frame_beats(jobs[i]);
     for (int j = 0; j < jobs[i].rb_count(); j++) begin
-      if (j != draw.tile) frames.plan_frame(jobs[i]);
-      else begin
-        case (draw.fault)
-          FAULT_FRAME_SHORT: frames.plan_frame(jobs[i], "short", $urandom_range(beats - 2, 1));
-          FAULT_FRAME_FIRST: frames.plan_frame(jobs[i], "short", 0);
-          FAULT_FRAME_LONG:  frames.plan_frame(jobs[i], "long", $urandom_range(8, 1));
-          default:           frames.plan_frame(jobs[i]);
-        endcase
-      end
+      fault = FAULT_NONE;
+      if (j == draw.tile) fault = draw.fault;
+      else if (j == draw.tile2) fault = draw.fault2;
+      planned = frames.apri_plan.size();
+      case (fault)
+        FAULT_FRAME_SHORT: begin
+          at = $urandom_range(beats - 2, 1);
+          frames.plan_frame(jobs[i], "short", at);
+          random_bad_beats.push_back(random_planned + longint'(at));
+        end
+        FAULT_FRAME_FIRST: begin
+          frames.plan_frame(jobs[i], "short", 0);
+          random_bad_beats.push_back(random_planned);
+        end
+        FAULT_FRAME_LONG: begin
+          frames.plan_frame(jobs[i], "long", $urandom_range(8, 1));
+          random_bad_beats.push_back(random_planned + longint'(beats - 1));
+        end
+        default: frames.plan_frame(jobs[i]);
+      endcase
+      random_planned += longint'(frames.apri_plan.size() - planned);
     end
   end
 endtask
@@ -477,6 +604,12 @@ task automatic random_cmpl_watch(int round, ms_tb_job job, longint unsigned bad)
            "round %0d: ring %0d STATUS %08h after its completion write error", round, ring,
            value));
 
+  // The log entry of the record error is cleared unseen when the error meets
+  // a read and clear of the log, so software retires the lost record on the
+  // halt as well
+  service_now();
+  if (job.state == JOB_RECORDED) sw.repair(ring, bad);
+
   repeat ($urandom_range(2000, 0)) @(posedge clk);
   sw.enable_ring(ring);
   read_ring(ring, MS_RR_STATUS, value);
@@ -558,9 +691,10 @@ task automatic random_check_round(int round, ms_tb_job jobs[$]);
 endtask
 
 // The record error must be the first of a log entry of its round, or be
-// counted behind an error that met it before software read the log
+// counted behind an error that met it before software read the log, or an
+// error of the round may have been cleared unseen
 function automatic bit random_cmpl_logged(int round, int from, ms_tb_job job,
-                                          longint unsigned bad);
+                                          longint unsigned bad, int risks);
   int found;
   int behind;
   found  = 0;
@@ -574,7 +708,7 @@ function automatic bit random_cmpl_logged(int round, int from, ms_tb_job job,
       found++;
     end
   end
-  return found == 1 || (found == 0 && behind > 0);
+  return found == 1 || (found == 0 && (behind > 0 || risks > 0));
 endfunction
 
 // ----------------------------------------------------------------------------
@@ -590,11 +724,13 @@ task automatic random_round(int round, inout int cmpl_errors);
   int              index;
   int              logged_from;
   int              ring;
+  longint unsigned started;
 
   foreach (tc.jobs[i]) if (random_jobs[i].round == round) jobs.push_back(tc.jobs[i]);
   abort_ring  = random_abort_at[round];
   cmpl        = random_cmpl_at[round];
   logged_from = sw.err_info_seen.size();
+  started     = cycle;
 
   // New weight on one ring between rounds
   if (round != 0 && random_chance(40)) begin
@@ -626,10 +762,129 @@ task automatic random_round(int round, inout int cmpl_errors);
   random_check_round(round, jobs);
   if (cmpl >= 0) begin
     cmpl_errors++;
-    tb_check(random_cmpl_logged(round, logged_from, failed, bad), $sformatf(
+    tb_check(random_cmpl_logged(round, logged_from, failed, bad, random_log_risks(started)),
+             $sformatf(
              "round %0d: the completion write error of %s at %010h is not in the error log",
              round, failed.describe(), bad));
   end
+endtask
+
+// ----------------------------------------------------------------------------
+// Errors cleared before software saw them
+// ----------------------------------------------------------------------------
+// Software reads ERR_INFO and then writes ERR_CLEAR, so an error that the log
+// counts between the two is cleared unseen, and the interface gives no way
+// to read and clear at once. Error responses and bad a-priori beats are
+// timed at the ports. A read of the log was made because an error had been
+// counted, so of the errors that land from LOG_LAG_CYCLES before the read up
+// to its clear, all but one may be missing from the log.
+localparam longint unsigned LOG_LAG_CYCLES = 64;
+
+always @(posedge clk) begin
+  if (rst_n && axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rresp[1] === 1'b1) begin
+    random_error_at.push_back(cycle);
+  end
+  if (rst_n && axi_bvalid === 1'b1 && axi_bready === 1'b1 && axi_bresp[1] === 1'b1) begin
+    random_error_at.push_back(cycle);
+  end
+  if (rst_n && apri_tvalid === 1'b1 && apri_tready === 1'b1) begin
+    if (random_bad_beats.size() != 0 && random_bad_beats[0] == random_apri_taken) begin
+      random_error_at.push_back(cycle);
+      void'(random_bad_beats.pop_front());
+    end
+    random_apri_taken <= random_apri_taken + 1;
+  end
+  if (cpu.psel && cpu.penable && cpu.pready && cpu.paddr == MS_REG_ERR_INFO && !cpu.pwrite) begin
+    random_log_read.push_back(cycle);
+  end
+  if (cpu.psel && cpu.penable && cpu.pready && cpu.paddr == MS_REG_ERR_CLEAR && cpu.pwrite) begin
+    random_log_clear.push_back(cycle);
+  end
+end
+
+// Errors from a cycle on that the log may have lost. Each error is taken by
+// the first read whose window holds it.
+function automatic int random_log_risks(longint unsigned from);
+  int count;
+  int near;
+  count = 0;
+  for (int k = 0; k < random_log_read.size() && k < random_log_clear.size(); k++) begin
+    near = 0;
+    foreach (random_error_at[i]) begin
+      if (random_error_at[i] >= from && random_error_at[i] + LOG_LAG_CYCLES >= random_log_read[k]
+          && random_error_at[i] <= random_log_clear[k]
+          && (k == 0 || random_error_at[i] > random_log_clear[k-1])) begin
+        near++;
+      end
+    end
+    if (near > 1) count += near - 1;
+  end
+  return count;
+endfunction
+
+// The error log check of the closing checks, which also lets the errors
+// that met a read and clear of the log be missing
+task automatic random_check_error_log(int extra_errors);
+  int              expected;
+  int              logged;
+  int              hidden;
+  int              behind;
+  int              risks;
+  bit              found;
+  longint unsigned burst_addr;
+
+  expected = extra_errors;
+  hidden   = 0;
+  foreach (tc.jobs[i]) begin
+    if (read_error_owed(tc.jobs[i])) begin
+      expected++;
+      found = 1'b0;
+      foreach (sw.err_addr_seen[k]) begin
+        if (sw.err_addr_seen[k] == tc.jobs[i].err_burst[0]
+            && sw.err_info_seen[k][2:0] == MS_ERR_READ
+            && int'(sw.err_info_seen[k][9:8]) == tc.jobs[i].err_resp[0]
+            && int'(sw.err_info_seen[k][5:4]) == tc.jobs[i].ring
+            && int'(sw.err_info_seen[k][7:6]) == tc.jobs[i].slot) begin
+          found = 1'b1;
+        end
+      end
+      if (!found) hidden++;
+    end
+    if (write_error_owed(tc.jobs[i], burst_addr)) begin
+      expected++;
+      found = 1'b0;
+      foreach (sw.err_addr_seen[k]) begin
+        if (sw.err_addr_seen[k] == burst_addr && sw.err_info_seen[k][2:0] == MS_ERR_WRITE
+            && int'(sw.err_info_seen[k][5:4]) == tc.jobs[i].ring
+            && int'(sw.err_info_seen[k][7:6]) == tc.jobs[i].slot) begin
+          found = 1'b1;
+        end
+      end
+      if (!found) hidden++;
+    end
+  end
+
+  logged = 0;
+  foreach (sw.err_info_seen[k]) logged += int'(sw.err_info_seen[k][31:16]);
+  behind = logged - sw.err_info_seen.size();
+  risks  = random_log_risks(0);
+  $display("error log: %0d errors counted, %0d expected, up to %0d may have been cleared unseen",
+           logged, expected, risks);
+  tb_check(logged <= expected && expected - logged <= risks, $sformatf(
+           "error log counted %0d errors, %0d expected, up to %0d may have been cleared unseen",
+           logged, expected, risks));
+  tb_check(hidden <= behind + expected - logged, $sformatf(
+           "%0d injected errors are not in the error log, %0d were counted behind others",
+           hidden, behind));
+  tb_check(sw.status_seen[MS_IRQ_ERROR] == (expected != 0), $sformatf(
+           "ERROR interrupt seen %0d with %0d errors", sw.status_seen[MS_IRQ_ERROR], expected));
+endtask
+
+task automatic random_closing_checks(int extra_errors);
+  sw.pause();
+  check_rings_idle();
+  random_check_error_log(extra_errors);
+  check_interrupts_quiet();
 endtask
 
 // ----------------------------------------------------------------------------
@@ -650,13 +905,20 @@ task automatic random_summary(int seed);
     if (draw.fault == FAULT_INVALID) random_tally(kinds, "invalid");
     else if (draw.spill) random_tally(kinds, "spill");
     else if (draw.reload) random_tally(kinds, "reload");
+    else if (draw.permute) random_tally(kinds, "permute");
     else random_tally(kinds, "plain");
+    if (draw.fault == FAULT_INVALID && draw.permute) random_tally(kinds, "invalid permute");
+    if (draw.fault == FAULT_INVALID && draw.streams != "") random_tally(kinds, "invalid stream");
+    if (draw.fault2 != FAULT_NONE) random_tally(kinds, "second fault");
+    if (draw.in_abort && random_frame_fault(draw.fault)) random_tally(kinds, "framing on abort");
     if (draw.streams != "" && draw.fault != FAULT_INVALID) begin
       random_tally(kinds, {"stream ", draw.streams});
     end
     if (random_expected_status(draw) == MS_ST_RD_ERR) random_tally(kinds, "read error");
     if (random_expected_status(draw) == MS_ST_WR_ERR) random_tally(kinds, "write error");
-    if (random_expected_status(draw) == MS_ST_FRAME_ERR) random_tally(kinds, "framing error");
+    if (random_frame_fault(draw.fault) || random_frame_fault(draw.fault2)) begin
+      random_tally(kinds, "framing error");
+    end
     if (draw.fence) random_tally(kinds, "fence");
     random_tally(results, recorded_name(tc.jobs[i]));
   end
@@ -687,6 +949,7 @@ task automatic iter_random();
   if (!$value$plusargs("root=%s", root)) root = "../../../..";
   if (!$value$plusargs("python=%s", python)) python = "python3";
 
+  random_planned = 0;
   random_draw(seed);
   $display("iter_random: seed %0d drew %0d jobs in %0d rounds", seed, random_jobs.size(),
            random_rounds);
@@ -700,10 +963,13 @@ task automatic iter_random();
            "the case holds %0d jobs, %0d were drawn", tc.jobs.size(), random_jobs.size()));
   if (tc.jobs.size() != random_jobs.size()) return;
   foreach (tc.jobs[i]) begin
-    tb_check(tc.jobs[i].spec_invalid(1'b1) == (random_jobs[i].fault == FAULT_INVALID), $sformatf(
-             "%s: drawn %s, the descriptor rules say %s", tc.jobs[i].describe(),
-             random_jobs[i].fault == FAULT_INVALID ? "INVALID" : "valid",
-             tc.jobs[i].spec_invalid(1'b1) ? "INVALID" : "valid"));
+    tb_check(tc.jobs[i].spec_invalid(1'b1) == (random_jobs[i].fault == FAULT_INVALID),
+             $sformatf("%s: drawn %s, the descriptor rules say %s", tc.jobs[i].describe(),
+                       random_jobs[i].fault == FAULT_INVALID ? "INVALID" : "valid",
+                       tc.jobs[i].spec_invalid(1'b1) ? "INVALID" : "valid"));
+    tb_check(tc.jobs[i].permute() == random_jobs[i].permute, $sformatf(
+             "%s: PERMUTE drawn %0d, set %0d in the descriptor", tc.jobs[i].describe(),
+             random_jobs[i].permute, tc.jobs[i].permute()));
   end
 
   // Decoder stalls from the seed
@@ -715,22 +981,22 @@ task automatic iter_random();
 
   error_log_merged = 1'b1;
   iter_start();
-  random_stalls = 1'b1;
-  fork
-    random_stall_loop(apri_percent);
-  join_none
+  random_stalls_start();
 
   cmpl_errors = 0;
   for (int round = 0; round < random_rounds; round++) random_round(round, cmpl_errors);
-  random_stalls = 1'b0;
+  random_stalls_stop();
   wait_jobs(JOB_CYCLES);
 
+  // A killed job still takes its frames, so every framing fault is logged,
+  // whether or not it gave the status
   framing = 0;
   foreach (random_jobs[i]) begin
-    if (random_expected_status(random_jobs[i]) == MS_ST_FRAME_ERR) framing++;
+    if (random_frame_fault(random_jobs[i].fault)) framing++;
+    if (random_frame_fault(random_jobs[i].fault2)) framing++;
   end
   select_jobs("", all);
   check_frame_counts(all);
   random_summary(seed);
-  closing_checks(framing + cmpl_errors);
+  random_closing_checks(framing + cmpl_errors);
 endtask

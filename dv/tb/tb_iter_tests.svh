@@ -765,6 +765,190 @@ task automatic iter_reset_alone();
 endtask
 
 // ----------------------------------------------------------------------------
+// Layer-permutation jobs on both streams
+// ----------------------------------------------------------------------------
+// Cycles in which a stream waited on the decoder: the block ready for an
+// a-priori beat that was not offered, or an extrinsic beat not taken
+longint unsigned apri_waited = 0;
+longint unsigned extr_waited = 0;
+
+always @(posedge clk) begin
+  if (rst_n && apri_tready === 1'b1 && apri_tvalid !== 1'b1) apri_waited <= apri_waited + 1;
+  if (rst_n && extr_tvalid === 1'b1 && extr_tready !== 1'b1) extr_waited <= extr_waited + 1;
+end
+
+// The case must hold valid PERMUTE jobs at N = 2 and N = 4 on each stream,
+// and normal stream jobs among them
+function automatic void check_permute_case(ms_tb_job jobs[$]);
+  int apriori[MS_MAX_LAYERS+1];
+  int stream [MS_MAX_LAYERS+1];
+  int normal;
+  apriori = '{default: 0};
+  stream  = '{default: 0};
+  normal  = 0;
+  foreach (jobs[i]) begin
+    if (jobs[i].spec_invalid(1'b1)) continue;
+    if (jobs[i].permute()) begin
+      if (jobs[i].desc[MS_D_FLAG_APRIORI]) apriori[jobs[i].layers()]++;
+      if (jobs[i].desc[MS_D_FLAG_STREAM]) stream[jobs[i].layers()]++;
+    end else if (ms_tb_iter_scoreboard::uses_stream(jobs[i])) begin
+      normal++;
+    end
+  end
+  tb_check(apriori[2] != 0 && apriori[4] != 0 && stream[2] != 0 && stream[4] != 0 && normal != 0,
+           $sformatf({"case: PERMUTE jobs with APRIORI at N = 2 and 4: %0d, %0d, with ",
+                      "STREAM_OUT: %0d, %0d, normal stream jobs: %0d"},
+                     apriori[2], apriori[4], stream[2], stream[4], normal));
+endfunction
+
+// Completed PERMUTE jobs: every vector counted, no bit without a
+// counter-hypothesis
+function automatic int permute_whole(ms_tb_job jobs[$]);
+  int count;
+  count = 0;
+  foreach (jobs[i]) begin
+    if (!jobs[i].permute() || recorded_status(jobs[i]) != MS_ST_OK) continue;
+    tb_check(jobs[i].record[MS_C_VECTORS_LSB+:32] == jobs[i].vectors()
+             && jobs[i].record[MS_C_MISSING_LSB+:32] == 0, $sformatf(
+             "%s: PERMUTE job OK with VECTORS %0d of %0d and MISSING %0d", jobs[i].describe(),
+             jobs[i].record[MS_C_VECTORS_LSB+:32], jobs[i].vectors(),
+             jobs[i].record[MS_C_MISSING_LSB+:32]));
+    count++;
+  end
+  return count;
+endfunction
+
+task automatic iter_permute();
+  ms_tb_job        jobs[$];
+  int              permute;
+  int              whole;
+  longint unsigned apri_before;
+  longint unsigned extr_before;
+
+  iter_start();
+  select_jobs("", jobs);
+  check_permute_case(jobs);
+  permute = 0;
+  foreach (jobs[i]) if (jobs[i].permute()) permute++;
+
+  apri_before = apri_waited;
+  extr_before = extr_waited;
+  random_stalls_start();
+  post_with_frames(jobs);
+  wait_jobs(JOB_CYCLES);
+  random_stalls_stop();
+  $display("permute: %0d PERMUTE jobs of %0d, %0d a-priori and %0d extrinsic cycles stalled",
+           permute, jobs.size(), apri_waited - apri_before, extr_waited - extr_before);
+  tb_check(apri_waited > apri_before && extr_waited > extr_before, $sformatf(
+           "the decoder stalled the a-priori stream for %0d cycles and the extrinsic for %0d",
+           apri_waited - apri_before, extr_waited - extr_before));
+
+  check_statuses(jobs);
+  whole = permute_whole(jobs);
+  tb_check(whole == permute, $sformatf("%0d of %0d PERMUTE jobs completed OK", whole, permute));
+  check_frame_counts(jobs);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// PERMUTE descriptors that the validity check refuses
+// ----------------------------------------------------------------------------
+localparam int PERMUTE_SETTLE_CYCLES = 500;
+
+bit              ready_watch = 1'b0;
+longint unsigned ready_cycles = 0;
+
+always @(posedge clk) begin
+  if (ready_watch && apri_tready === 1'b1) ready_cycles <= ready_cycles + 1;
+end
+
+// An INVALID job with stream flags, posted alone while the decoder offers
+// the frames of the job after it: one descriptor fetch of 2 beats, a record
+// and nothing on either stream
+task automatic permute_refused(ms_tb_job job);
+  ms_tb_job        single[$];
+  longint unsigned reads;
+  longint unsigned writes;
+  longint unsigned apri;
+  longint unsigned extr;
+
+  reads        = memory.read_beats;
+  writes       = memory.write_beats;
+  apri         = frames.apri_beats;
+  extr         = frames.extr_beats;
+  ready_cycles = 0;
+  ready_watch  = 1'b1;
+  single       = {job};
+  sw.post(single, JOB_CYCLES);
+  wait_jobs(JOB_CYCLES);
+  repeat (PERMUTE_SETTLE_CYCLES) @(posedge clk);
+  ready_watch = 1'b0;
+
+  tb_check(recorded_status(job) == MS_ST_INVALID, $sformatf(
+           "%s with PERMUTE: status %s, INVALID expected", job.describe(), recorded_name(job)));
+  tb_check(job.record[MS_C_VECTORS_LSB+:32] == 0 && job.record[MS_C_CLIPPED_LSB+:32] == 0
+           && job.record[MS_C_MISSING_LSB+:32] == 0, $sformatf(
+           "%s: INVALID with counts %0d, %0d, %0d", job.describe(),
+           job.record[MS_C_VECTORS_LSB+:32], job.record[MS_C_CLIPPED_LSB+:32],
+           job.record[MS_C_MISSING_LSB+:32]));
+  tb_check(memory.read_beats - reads == 2 && memory.write_beats - writes == 1, $sformatf(
+           "%s: %0d read beats and %0d write beats, its descriptor and record expected",
+           job.describe(), memory.read_beats - reads, memory.write_beats - writes));
+  tb_check(frames.apri_beats == apri && ready_cycles == 0 && frames.extr_beats == extr, $sformatf(
+           {"%s: %0d a-priori beats taken, apri_tready high in %0d cycles, %0d extrinsic ",
+            "beats sent"},
+           job.describe(), frames.apri_beats - apri, ready_cycles, frames.extr_beats - extr));
+endtask
+
+task automatic iter_permute_valid();
+  ms_tb_job refused[$];
+  ms_tb_job good   [$];
+  ms_tb_job mixed  [$];
+  ms_tb_job all    [$];
+  ms_tb_job single [$];
+  int       expected;
+
+  iter_start();
+  select_jobs("bad", refused);
+  select_jobs("good", good);
+  select_jobs("mixed", mixed);
+  tb_check(refused.size() != 0 && refused.size() == good.size(), $sformatf(
+           "case: %0d refused jobs and %0d good ones", refused.size(), good.size()));
+  foreach (refused[i]) begin
+    tb_check(ms_tb_iter_scoreboard::permute_invalid(refused[i])
+             && ms_tb_iter_scoreboard::uses_stream(refused[i]), $sformatf(
+             "case: %s breaks no PERMUTE rule or uses no stream", refused[i].describe()));
+  end
+
+  // One at a time, each followed by a good job
+  for (int i = 0; i < refused.size() && i < good.size(); i++) begin
+    frames.plan_job(good[i]);
+    permute_refused(refused[i]);
+    single = {good[i]};
+    sw.post(single, JOB_CYCLES);
+    wait_jobs(JOB_CYCLES);
+    tb_check(recorded_status(good[i]) == MS_ST_OK, $sformatf(
+             "%s after an INVALID PERMUTE job: status %s", good[i].describe(),
+             recorded_name(good[i])));
+  end
+
+  // Back to back, frames offered only for the valid jobs
+  post_with_frames(mixed);
+  wait_jobs(JOB_CYCLES);
+  foreach (mixed[i]) begin
+    expected = mixed[i].spec_invalid(1'b1) ? MS_ST_INVALID : MS_ST_OK;
+    tb_check(recorded_status(mixed[i]) == expected, $sformatf(
+             "%s posted back to back: status %s, expected %s", mixed[i].describe(),
+             recorded_name(mixed[i]), ms_tb_scoreboard::status_name(expected)));
+  end
+
+  select_jobs("", all);
+  void'(permute_whole(all));
+  check_frame_counts(all);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
 // Dispatch
 // ----------------------------------------------------------------------------
 task automatic iter_test(string name);
@@ -780,6 +964,8 @@ task automatic iter_test(string name);
     "iter_backpressure": iter_backpressure();
     "iter_reset":        iter_reset();
     "iter_random":       iter_random();
+    "iter_permute":      iter_permute();
+    "iter_refused":      iter_permute_valid();
     default:             tb_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -2371,6 +2371,27 @@ task automatic wait_point(string point, ms_tb_job jobs[$], output bit reached);
       end
     end
 
+    // Between two passes of a PERMUTE vector, so the reset cuts it
+    "mid_vector": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1
+                  && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0
+                  && `TB_LAUNCH_SCOPE.rot_vec_pass_last === 1'b0;
+      end
+    end
+
+    // With some but not all decomposition parts of a PERMUTE tile full
+    "parts_filling": begin
+      for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
+        @(negedge clk);
+        reached = `TB_LAUNCH_SCOPE.sqrd_dec_fill_done === 1'b1
+                  && `TB_LAUNCH_SCOPE.sqrd_dec_fill_info[MS_TINFO_PERMUTE] === 1'b1
+                  && `TB_LAUNCH_SCOPE.sqrd_dec_fill_info[MS_TINFO_PART_LAST] === 1'b0;
+      end
+      repeat ($urandom_range(40, 1)) @(negedge clk);
+    end
+
     "back_to_back", "sync_window": begin
       for (waited = 0; !reached && waited < POINT_CYCLES; waited++) begin
         @(negedge clk);
@@ -2581,9 +2602,10 @@ task automatic fence_try(int number, ms_tb_job earlier[$], int held, ms_tb_job f
 
   start_fenced = first_read(fenced, group, from);
   start_later  = first_read(later, group, from);
-  $display({"fence try %0d: record written %0d, response %0d, FENCE job read from %0d, ",
+  $display("%s", $sformatf(
+           {"fence try %0d: record written %0d, response %0d, FENCE job read from %0d, ",
             "later job from %0d"},
-           number, port_w_last[record], seen ? port_b[record] : 0, start_fenced, start_later);
+           number, port_w_last[record], seen ? port_b[record] : 0, start_fenced, start_later));
   tb_check(seen && start_fenced > longint'(port_b[record]), $sformatf(
            "fence try %0d: FENCE job read in cycle %0d, the earlier record's response came in %0d",
            number, start_fenced, seen ? port_b[record] : 0));
@@ -3181,12 +3203,13 @@ task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], 
     end
   end
   if (kind == WRR_CHANGE_WEIGHT) hit = order != unchanged;
-  $display({"wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants ",
+  $display("%s", $sformatf(
+           {"wrr try %0d: %0d grants, rule synchronized at %0d, change after %0d grants ",
             "(%s ring %0d, %0d), %s"},
            number, grants.size(), sync, change_at,
            kind == WRR_CHANGE_PROD ? "work on" : "weight of",
            change_ring, kind == WRR_CHANGE_PROD ? more : new_weight,
-           hit ? "hit" : "no hit");
+           hit ? "hit" : "no hit"));
   $display("wrr try %0d: order %p", number, grants);
 endtask
 
@@ -3224,9 +3247,10 @@ task automatic test_wrr_change();
   wrr_try(6, '{1, 4, 1, 4}, '{6, 14, 6, 14}, 3, 5, WRR_CHANGE_WEIGHT, -1, 0, queue, hit);
   hits[1] += int'(hit);
 
-  $display({"wrr: work arriving mid-round %0d of 3 tries, weight changes that alter ",
+  $display("%s", $sformatf(
+           {"wrr: work arriving mid-round %0d of 3 tries, weight changes that alter ",
             "the order %0d of 4"},
-           hits[0], hits[1]);
+           hits[0], hits[1]));
   tb_check(hits[0] > 0 && hits[1] > 0,
            "no try placed work arriving mid-round or a weight change that alters the order");
   for (int r = 0; r < MS_RINGS; r++) begin
