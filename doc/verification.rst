@@ -1772,10 +1772,13 @@ A default draw takes every RTL file except those of the iterative build
 only. ``draw.sh --iterative`` takes exactly the logic of the iterative build:
 the files that only that build holds (ms_top_iterative.v, ms_llr_apri.v,
 ms_llr_apri_in.v, ms_llr_apri_unpack.v, ms_rot_spill.v, ms_pack_stream.v),
-and in ms_rot.v and ms_dma_wr.v the lines of the ``ITERATIVE != 0``
-generate blocks, the lines that name the spill, reload or a-priori logic,
-and the lines that continue such a statement. Its faults in ms_rot and
-ms_dma are given iter_spill_reload, and the others iter_decoder_stalls.
+and in ms_rot.v, ms_rot_issue.v and ms_dma_wr.v the lines of the
+``ITERATIVE != 0`` generate blocks, the lines that name the spill, reload or
+a-priori logic, and the lines that continue such a statement. Its faults in
+ms_rot and ms_dma are given iter_spill_reload, and the others
+iter_decoder_stalls. ``draw.sh --changed REV`` takes only the lines that
+were added or changed since revision REV, in the files of either build, and
+gives its faults top_permute_mix, or jobq_uplink in ms_jobq.
 
 dv/mutants/run.sh first runs every named test on an unchanged copy. It then
 applies each fault to its own copy of the repository, elaborates every build
@@ -1790,7 +1793,7 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 40 rows, 20 of them in control logic. The first draw gave
+The table holds 51 rows, 26 of them in control logic. The first draw gave
 M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
 a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
 seed 3, at most two faults of a class per unit) added M35 to M44 from the
@@ -1818,7 +1821,7 @@ M42    ms_pack_stream.v       Room test subtracts     iter_decoder_stalls
                               the vector bytes
 M43    ms_llr_apri.v          Level sum drops its     iter_decoder_stalls
                               fourth term
-M44    ms_rot.v               APRIORI flag ORed with  iter_spill_reload
+M44    ms_rot_issue.v         APRIORI flag ORed with  iter_spill_reload
                               the not-EMPTY term
 =====  =====================  ======================  =====================
 
@@ -1827,16 +1830,7 @@ build machine, in 8 minutes 41 seconds: 37 rows were killed, M10 and M34
 were waived and M36 survived. M34 was then proved equivalent by
 dv/mutants/proofs/M34.eqy (about three minutes with four jobs), which
 freed a waiver for M36. The same proof with the pointer reset to one instead
-fails. The outcome of the table as it stands is given in the following
-table, and the CI run of ``make mutants`` repeats it.
-
-========  =====  ==============================================================
-Outcome   Rows   Faults
-========  =====  ==============================================================
-Killed    37     Every row not listed below
-Proved    1      M34
-Waived    2      M10, M36
-========  =====  ==============================================================
+fails.
 
 Every fault of the third draw except M36 was killed by the test drawn for
 it. M35 and M42 stop the a-priori frames or the extrinsic beats, so the ring
@@ -1844,7 +1838,66 @@ stays full until the testbench check fires, M37, M38 and M44 break the
 spilled context or the job end, and the others change an extrinsic beat or a
 CLIPPED count that the scoreboard compares with the model.
 
-Seven faults survived the tests first named for them. Their resolutions are
+The layer-permutation mode moved the lines of M11 into ms_jobq_ring.v and
+those of M27, M31 and M44 into ms_rot_issue.v, and their Location now names
+the new file. Every other row kept its text in its own file. A fourth draw
+(``draw.sh --changed f64aa10 12 4 1``, seed 4, at most one fault of a class
+per unit) took only the lines that the mode added or changed, and added M45
+to M55, six of them in control logic, as listed in the following table.
+ms_llr had no changed line for a data fault, so the draw gave 11 of the 12
+rows asked for.
+
+=====  =====================  ======================  =====================
+Fault  Location               Change                  Test
+=====  =====================  ======================  =====================
+M45    ms_rot_issue.v         R records spilled       iter_spill_reload
+                              after the first symbol
+M46    ms_jobq_ring.v         Ring abort never        jobq_uplink
+                              entered
+M47    ms_llr.v               Layer order takes the   top_permute_mix
+                              non-matching position
+M48    ms_span.v              Root cross on every     top_permute_mix
+                              layer but the root
+M49    ms_sqrd.v              Part admission at the   top_permute_mix
+                              wrong offset
+M50    ms_tile.v              Q^H part select         top_permute_mix
+                              inverted
+M51    ms_rot_issue.v         Vector index counts     top_permute_mix
+                              down
+M52    ms_jobq_ring.v         Reset constant two      eqy
+                              bits wider
+M53    ms_span.v              Root cross for every    top_permute_mix
+                              normal vector
+M54    ms_sqrd.v              Part record ANDed with  top_permute_mix
+                              the kill flag
+M55    ms_tile_dec_own.v      Part fill taken         top_permute_mix
+                              without its done pulse
+=====  =====================  ======================  =====================
+
+The fourth draw gave its faults top_permute_mix, and those of ms_jobq
+jobq_uplink. M45 changes the R spill of the iterative build, which the
+uplink build never runs, so it survived top_permute_mix and was given
+iter_spill_reload, where the spill checker fails on it. M52 widens the reset
+value of the incremented ring index by two zero bits, which the assignment
+cuts off again, so it survived jobq_uplink. dv/mutants/proofs/M52.eqy proves
+it equivalent to the unchanged ms_jobq_ring, and the same proof with the
+reset value set to two instead fails. The other nine were killed by the test
+drawn for them, by a MISSING count, a checker of ms_span, ms_sqrd, ms_rot or
+the decomposition store, or a status that the job queue testbench did not
+expect.
+
+The outcome of the table as it stands is given in the following table, and
+the CI run of ``make mutants`` repeats it.
+
+========  =====  ==============================================================
+Outcome   Rows   Faults
+========  =====  ==============================================================
+Killed    47     Every row not listed below
+Proved    2      M34, M52
+Waived    2      M10, M36
+========  =====  ==============================================================
+
+Nine faults survived the tests first named for them. Their resolutions are
 listed in the following table.
 
 =====  ======================  ================================================
@@ -1881,6 +1934,12 @@ M36    Group-0 stage-1 enable  Waived. The three registers it loads are read
                                k-induction of depth 3 on the Yosys
                                equivalence miter did not finish in 15
                                minutes.
+M45    R records spilled       Killed by iter_spill_reload, whose spill
+       after the first symbol  checker fails on it. top_permute_mix runs the
+                               uplink build, which never spills.
+M52    Reset value of          Proved equivalent by eqy. The two extra zero
+       ring_fetch_plus_q 2     bits are cut off by the assignment.
+       bits wider
 =====  ======================  ================================================
 
 3.4 Not Covered Yet
@@ -1912,6 +1971,7 @@ File                     Content
 ms_model.h               Exported functions and array layouts
 ms_model.c               Stage functions, saturation counters, invariants
 ms_model_job.c           Sparse memory, read error marks, streams, whole job
+ms_model_permute.c       Stage functions of the layer-permutation mode
 ms_model_int.h           Rounding, saturation and record field helpers
 ms_model_dpi.svh         DPI-C imports for the testbenches
 dv/py/ms_model.py        ctypes wrapper, builds the library when stale
@@ -1919,7 +1979,7 @@ dv/py/ms_model.py        ctypes wrapper, builds the library when stale
 
 The library is built with
 ``gcc -std=c99 -O2 -fPIC -shared -o build/model/libms_model.so
-dv/model/ms_model.c dv/model/ms_model_job.c``. The sources also compile as
+dv/model/ms_model.c dv/model/ms_model_job.c dv/model/ms_model_permute.c``. The sources also compile as
 C++, which Verilator uses for DPI-C files.
 
 4.1 Stage Functions
@@ -1947,6 +2007,17 @@ ms_model_llr           Extrinsic LLRs, clip and      5.8
                        miss flags per position
 ms_model_detect        QR, rotation, search and      5.1 to 5.8
                        LLRs of one vector
+ms_model_qr_root       Decomposition with a forced   5.3
+                       root layer (-1 for none)
+ms_model_search_root   One PERMUTE pass with the     5.7
+                       root cross
+ms_model_llr_permute   LLRs of a PERMUTE vector      5.8
+                       merged over its passes, in
+                       layer order
+ms_model_detect_       Whole PERMUTE detection of    5.1 to 5.8
+permute                one vector
+ms_model_leaves_       Leaves per pass, -1 when the  Interface 5.2
+permute                spans fail the PERMUTE rules
 =====================  ============================  ==========================
 
 ms_model_search computes every slot from its mixed-radix digits, including
@@ -1966,7 +2037,9 @@ After a job, ms_model_job_wrote tells whether the job wrote a byte,
 ms_model_job_fail_tile gives the first tile that is never written,
 ms_model_job_err_burst lists every burst of the job's reads that holds a
 marked beat, and ms_model_job_vector_counts gives the clip and miss counts
-of one vector of the job, or reports that the job did not run it.
+of one vector of the job, or reports that the job did not run it. A PERMUTE
+job runs N decompositions per subcarrier and N passes per vector, and
+writes, streams and counts its vectors as a normal job does.
 
 The read bursts are formed as the interface specification describes them:
 each run is read as whole 32-byte beats from its first beat, cut at 16 beats
@@ -2026,7 +2099,11 @@ ms_model_invariant_errors and prints the first 20:
 * slot 0 is valid and equals the successive-cancellation point;
 * every vector sends exactly 2N·log2(P) LLRs, the permutation covers every
   layer once, and no LLR byte of a job is written twice;
-* no CORDIC word leaves 22 bits and no e leaves 24 bits.
+* no CORDIC word leaves 22 bits and no e leaves 24 bits;
+* every pass of a PERMUTE vector passes the checks above, the N
+  decompositions of a subcarrier have their root at the last position and
+  share EXP, SIG2 and NOISE, and no bit of a PERMUTE vector lacks a
+  counter-hypothesis.
 
 With ms_model_set_truth the model also evaluates the transmitted leaf of
 every vector and counts, in ms_model_truth_stats, the vectors whose
@@ -2039,7 +2116,7 @@ difference and the distance.
 
 dv/py/test_model.py checks the model against independent NumPy computations
 and py3gpp, and exits nonzero on any failure. It is run with
-``python3 dv/py/test_model.py`` and takes about 40 seconds. Its checks are
+``python3 dv/py/test_model.py`` and takes about 35 seconds. Its checks are
 listed in the following table.
 
 =================  ============================================================
@@ -2073,6 +2150,22 @@ test_job           A 3-RB job: every LLR byte at the interface layout equals the
                    reload, extrinsic frames, a-priori of zeros, early TLAST
 test_corners       N = M = 1 QPSK with zero and full-scale channels, eps beyond
                    the edge
+test_permute_qr    631 forced-root decompositions: root last, shared EXP, SIG2
+                   and NOISE, column order against a float version of the
+                   rule (ties within 1 %), Q^H R against H_ext in that order
+                   below -45 dB, abs(diag R) against numpy.linalg.qr
+test_root_cross    492 passes over every modulation and N: every slot against
+                   a separate Python reading of the rule, both values of every
+                   root bit in each pass, eps far beyond the edge included
+test_permute_llr   500 vectors: merged LLRs against a float max-log over the
+                   union of the passes' leaf lists, no missing bit,
+                   ms_model_detect_permute equal to the stage functions
+test_permute_      3,000 random vectors, zero columns and extreme gains
+missing            included: no bit without a counter-hypothesis
+test_permute_job   A PERMUTE job against the stage functions, its counts, the
+                   three PERMUTE validity rules, SPILL and RELOAD, a read
+                   error, a-priori and extrinsic frames
+test_maxlog_ref    The float max-log reference against a brute-force sum
 =================  ============================================================
 
 Vectors in test_search_llr whose MMSE bias reaches 2^20 - 1 are skipped
