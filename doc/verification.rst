@@ -884,8 +884,9 @@ A ring takes up to its weight of consecutive grants, with 0 counted as 1,
 and the next grant goes to the next ring in order 0, 1, 2, 3 that is
 enabled and has work. Each try posts INVALID descriptors on every ring with
 work and holds the descriptor fetch of one job with a read gate. Grants stop
-behind it, and once FETCH of all rings has been steady for 50 cycles the
-change is made, either the doorbell of an idle ring or a CTRL write of a new
+behind it, and once FETCH and DONE of all rings have both been steady for
+200 cycles, so that no job ahead of the held fetch can still free a prefetch
+entry, the change is made, either the doorbell of an idle ring or a CTRL write of a new
 weight. FETCH must not move during the change, so the number of grants
 before it is known. The fetches at the AR port give the order. The model is
 synchronized at the first change of ring after every doorbell has landed
@@ -2014,9 +2015,9 @@ ms_model_search_root   One PERMUTE pass with the     5.7
 ms_model_llr_permute   LLRs of a PERMUTE vector      5.8
                        merged over its passes, in
                        layer order
-ms_model_detect_       Whole PERMUTE detection of    5.1 to 5.8
+ms_model_detect\_      Whole PERMUTE detection of    5.1 to 5.8
 permute                one vector
-ms_model_leaves_       Leaves per pass, -1 when the  Interface 5.2
+ms_model_leaves\_      Leaves per pass, -1 when the  Interface 5.2
 permute                spans fail the PERMUTE rules
 =====================  ============================  ==========================
 
@@ -2160,7 +2161,7 @@ test_root_cross    492 passes over every modulation and N: every slot against
 test_permute_llr   500 vectors: merged LLRs against a float max-log over the
                    union of the passes' leaf lists, no missing bit,
                    ms_model_detect_permute equal to the stage functions
-test_permute_      3,000 random vectors, zero columns and extreme gains
+test_permute\_     3,000 random vectors, zero columns and extreme gains
 missing            included: no bit without a counter-hypothesis
 test_permute_job   A PERMUTE job against the stage functions, its counts, the
                    three PERMUTE validity rules, SPILL and RELOAD, a read

@@ -2051,6 +2051,7 @@ localparam int WRR_SETTINGS = 3;
 // Grants are counted from this many cycles after the last doorbell, so that
 // every ring's PROD has reached the arbiter
 localparam longint unsigned WRR_SETTLE_CYCLES = 10;
+localparam int              WRR_STEADY_CYCLES = 200;
 
 function automatic int ring_of_fetch(longint unsigned addr);
   for (int r = 0; r < MS_RINGS; r++) begin
@@ -3078,6 +3079,14 @@ task automatic read_fetch(output int fetch[MS_RINGS]);
   end
 endtask
 
+task automatic read_done(output int done[MS_RINGS]);
+  bit [31:0] value;
+  for (int r = 0; r < MS_RINGS; r++) begin
+    read_ring(r, MS_RR_DONE, value);
+    done[r] = int'(value[15:0]);
+  end
+endtask
+
 // Grants stop soon after the descriptor fetch of the stop job is held. The
 // change is made once FETCH has been steady, so the grant that follows it is
 // known.
@@ -3094,6 +3103,8 @@ task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], 
   int                     start    [MS_RINGS];
   int                     frozen   [MS_RINGS];
   int                     again    [MS_RINGS];
+  int                     done_now [MS_RINGS];
+  int                     done_then[MS_RINGS];
   int                     counted  [MS_RINGS];
   int                     total    [MS_RINGS];
   int                     from;
@@ -3140,12 +3151,19 @@ task automatic wrr_try(int number, int weights[MS_RINGS], int posted[MS_RINGS], 
   end
   opened += WRR_SETTLE_CYCLES;
   wait_port(port_ar, stop.desc_addr, "held descriptor fetch", seen);
+  // The queue is full only once no job ahead of the held fetch can complete
+  // and free an entry, so DONE must hold still as well as FETCH. Empty jobs
+  // complete up to one decomposition interval apart, so the window is longer
+  // than that.
   read_fetch(frozen);
+  read_done(done_now);
   do begin
-    again = frozen;
-    repeat (50) @(posedge clk);
+    again     = frozen;
+    done_then = done_now;
+    repeat (WRR_STEADY_CYCLES) @(posedge clk);
     read_fetch(frozen);
-  end while (frozen != again);
+    read_done(done_now);
+  end while (frozen != again || done_now != done_then);
 
   // Grants so far, and the arbiter state they leave by the rule
   fetch_order(from, grants, at);
