@@ -128,19 +128,28 @@ Target                             Slack    Netlist  Area       Cells      Macro
 synth (ms_top_uplink)              +6       -343.6   165,519.3  954,069    55
 synth (ms_top_iterative)           +42      -644.3   189,883.9  1,079,955  90
 synth-unit UNIT=ms_regs            +6       +4.6     1,801.8    10,601     0
-synth-unit UNIT=ms_jobq            +5       +72.0    2,370.5    15,711     0
+synth-unit UNIT=ms_jobq            +9       +69.9    2,381.9    15,837     0
 synth-unit UNIT=ms_dma             +55      +17.8    6,161.1    32,703     14
-synth-unit UNIT=ms_tile            +29      +82.1    34,843.6   106,062    25
-synth-unit UNIT=ms_sqrd            +3       -264.7   34,024.7   190,083    15
-synth-unit UNIT=ms_rot             +4       -153.2   9,163.4    59,143     4
-synth-unit UNIT=ms_span            +22      -348.7   56,972.6   401,256    0
-synth-unit UNIT=ms_llr_apri_in     +20      +30.6    7,164.5    11,158     24
-synth-unit UNIT=ms_llr             +4       -182.8   33,780.0   255,313    0
+synth-unit UNIT=ms_tile            +5       +2.9     64,707.9   123,605    43
+synth-unit UNIT=ms_sqrd            +3       -446.8   34,108.7   190,778    15
+synth-unit UNIT=ms_rot             +5       -161.0   9,208.1    59,588     4
+synth-unit UNIT=ms_span            +13      -247.5   57,250.1   404,507    0
+synth-unit UNIT=ms_llr_apri_in     +38      +39.2    6,464.7    6,516      24
+synth-unit UNIT=ms_llr             +2       -206.0   34,025.2   257,042    0
 synth-unit UNIT=ms_pack            +1       -64.2    3,828.5    21,610     8
 =================================  =======  =======  =========  =========  ======
 
-The macros of the units are 16 fakeram7_256x32 (vector store banks) and 9
-fakeram7_64x256 (Q^H and R records of the decomposition store) in ms_tile,
+The rows of ms_jobq, ms_tile, ms_sqrd, ms_rot, ms_span, ms_llr_apri_in and
+ms_llr were measured again on the RTL with the layer-permutation mode, and
+the rows of the two builds and of the other units are those of release 1.0.
+The worst netlist paths of the remeasured units lie in logic that the mode
+did not change (the sigma scaling product of ms_sqrd, the epsilon product of
+ms_span, the a-priori term of ms_llr and the products of ms_rot). Every
+remeasured unit meets the clock by the layout estimate. None of them has
+been laid out again, and the two builds have not been synthesized again.
+
+The macros of the units are 16 fakeram7_256x32 (vector store banks) and 27
+fakeram7_64x256 (Q^H and R records of the nine decomposition parts) in ms_tile,
 15 fakeregfile_64x64 in ms_sqrd, the fakeregfile_32x46 of ms_dma, ms_rot
 and ms_pack, and the 24 fakeregfile_64x64 of the a-priori frame buffer,
 which only the iterative build has. The channel store is built from
