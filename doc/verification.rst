@@ -1898,6 +1898,11 @@ Proved    2      M34, M52
 Waived    2      M10, M36
 ========  =====  ==============================================================
 
+With the fourth draw, ``make mutants JOBS=3`` ran the whole table on the
+shared build machine in 10 minutes. The proof of M34 took 6 minutes 34
+seconds of it, that of M52 about a minute, and each simulated fault less
+than half a minute.
+
 Nine faults survived the tests first named for them. Their resolutions are
 listed in the following table.
 

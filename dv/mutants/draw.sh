@@ -30,7 +30,7 @@ per_unit=${3:-4}
 
 iterative_only="ms_top_iterative.v ms_llr_apri.v ms_llr_apri_in.v ms_llr_apri_unpack.v
                 ms_rot_spill.v ms_pack_stream.v"
-iterative_parts="ms_rot.v ms_dma_wr.v"
+iterative_parts="ms_rot.v ms_rot_issue.v ms_dma_wr.v"
 
 # Test that should catch a fault of each unit
 unit_test() {
