@@ -125,8 +125,8 @@ run shows only a few picoseconds.
 Target                             Slack    Netlist  Area       Cells      Macros
                                    (ps)     (ps)     (um^2)
 =================================  =======  =======  =========  =========  ======
-synth (ms_top_uplink)              +6       -343.6   165,519.3  954,069    55
-synth (ms_top_iterative)           +42      -644.3   189,883.9  1,079,955  90
+synth (ms_top_uplink)              +1       -306.1   196,183.9  982,629    73
+synth (ms_top_iterative)           +3       -990.0   219,432.9  1,094,941  108
 synth-unit UNIT=ms_regs            +6       +4.6     1,801.8    10,601     0
 synth-unit UNIT=ms_jobq            +9       +69.9    2,381.9    15,837     0
 synth-unit UNIT=ms_dma             +55      +17.8    6,161.1    32,703     14
@@ -140,13 +140,14 @@ synth-unit UNIT=ms_pack            +1       -64.2    3,828.5    21,610     8
 =================================  =======  =======  =========  =========  ======
 
 The rows of ms_jobq, ms_tile, ms_sqrd, ms_rot, ms_span, ms_llr_apri_in and
-ms_llr were measured again on the RTL with the layer-permutation mode, and
-the rows of the two builds and of the other units are those of release 1.0.
+ms_llr, and the rows of the two builds, were measured again on the RTL with
+the layer-permutation mode, and the rows of the other units are those of
+release 1.0.
 The worst netlist paths of the remeasured units lie in logic that the mode
 did not change (the sigma scaling product of ms_sqrd, the epsilon product of
 ms_span, the a-priori term of ms_llr and the products of ms_rot). Every
 remeasured unit meets the clock by the layout estimate. None of them has
-been laid out again, and the two builds have not been synthesized again.
+been laid out again.
 
 The macros of the units are 16 fakeram7_256x32 (vector store banks) and 27
 fakeram7_64x256 (Q^H and R records of the nine decomposition parts) in ms_tile,
@@ -160,20 +161,22 @@ it (section 1.2), is given in the following table. It is timed on the
 netlist before layout buffers it, like the netlist slack. In the iterative
 build it is the spill queue entry of ms_rot into the spill queue control of
 ms_dma, whose nets fan out widely before buffering, and the layout estimate
-of the whole build meets the clock with 42 ps to spare. The worst path that
-leaves ms_regs (slot_kill_q to the read queue of ms_dma) has -54.1 ps on the
-same netlist, and it is the worst path between units of the uplink build
-(+3.8 ps). Both builds were synthesized from the final RTL.
+of the whole build meets the clock with 3 ps to spare. In the uplink build it
+is the slot kill flag of ms_regs into the read queue of ms_dma, which also
+fans out to every unit that tests the flag. Both paths are the ones of
+release 1.0 (-644.3 ps and +3.8 ps then), and the mode changed neither the
+RTL at either end of them. Both builds were synthesized from the RTL with
+the layer-permutation mode.
 
 ========================  =======================================  =======
 Target                    Path                                     Slack
                                                                    (ps)
 ========================  =======================================  =======
-synth (ms_top_uplink)     u_regs (slot_kill_q) to                  +3.8
+synth (ms_top_uplink)     u_regs (slot_kill_q) to                  -77.2
                           u_dma.u_rd.u_chn.rdq_page_q
-synth (ms_top_iterative)  u_rot.g_spill.u_spill.u_out_reg           -644.3
+synth (ms_top_iterative)  u_rot.g_spill.u_spill.u_out_reg           -990.0
                           (skid_out_data_q) to
-                          u_dma.u_wr.g_spill.u_spill.wq_room_q
+                          u_dma.u_wr.g_spill.u_spill.wq_wr_ptr_q
 ========================  =======================================  =======
 
 1.4 Paths at the Limit
@@ -203,9 +206,12 @@ ms_dma   u_wr.u_out.fifo_rd_ptr_q to           +210.5   Write data multiplexer
          axi_wdata                                      to the port
 =======  ====================================  =======  =======================
 
-The netlist slack of the uplink build is set by ms_span, inside the epsilon
-product of a level (lane_e_s1 to lane_high_s2, -305.6 ps). An earlier run of
-the same build was set by ms_rot (u_mac.mac_y_q to mac_prod_p, -380.4 ps),
+The netlist slack of the uplink build with the layer-permutation mode is set
+by ms_sqrd, from the lattice scale register to the scaled noise (in_scale_q
+to in_sigma_a_q, -306.1 ps), closely followed by the ms_span cancellation
+products (-302.5 ps). The release 1.0 build was set by ms_span, inside the
+epsilon product of a level (lane_e_s1 to lane_high_s2, -305.6 ps). An earlier
+run of the same build was set by ms_rot (u_mac.mac_y_q to mac_prod_p, -380.4 ps),
 where the register of y feeds the products of Q^H and y, and by the ms_span
 cancellation products (u_line.taps_data_q to u_cancel.lane_term_real_s1,
 -332.9 ps), where the symbols of the layers above feed 16 lanes. Register
