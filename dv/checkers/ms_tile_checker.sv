@@ -835,17 +835,27 @@ module ms_tile_checker (
   assert property (@(posedge clk) disable iff (!rst_n) !chn_read_row_bad)
   else $error("channel store read past row %0d", CHN_ROWS - 1);
 
-  a_q_rows :
+  // One property per port, because Verilator ignores disable iff on a
+  // property and, which then fires on the random state before reset
+  a_q_write_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sqrd_q_wr_en |-> int'(sqrd_q_wr_addr) < QH_ROWS) and
-      (rot_q_rd_en |-> int'(rot_q_rd_addr) < QH_ROWS))
-  else $error("Q^H access past row %0d", QH_ROWS - 1);
+      sqrd_q_wr_en |-> int'(sqrd_q_wr_addr) < QH_ROWS)
+  else $error("Q^H write past row %0d", QH_ROWS - 1);
 
-  a_r_rows :
+  a_q_read_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) < RREC_ROWS) and
-      (rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS))
-  else $error("R record access past row %0d", RREC_ROWS - 1);
+      rot_q_rd_en |-> int'(rot_q_rd_addr) < QH_ROWS)
+  else $error("Q^H read past row %0d", QH_ROWS - 1);
+
+  a_r_write_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sqrd_r_wr_en |-> int'(sqrd_r_wr_addr) < RREC_ROWS)
+  else $error("R record write past row %0d", RREC_ROWS - 1);
+
+  a_r_read_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS)
+  else $error("R record read past row %0d", RREC_ROWS - 1);
 
   // A part number past the last part selects zero, never a RAM
   a_dec_select :
