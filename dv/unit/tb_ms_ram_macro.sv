@@ -140,6 +140,15 @@ module tb_ram_1r1w_pair #(
       .wdata(wdata)
   );
 
+  // Set where the simulator keeps X
+  logic x_probe;
+  bit   four_state;
+
+  initial begin
+    x_probe    = 1'bx;
+    four_state = $isunknown(x_probe);
+  end
+
   // Same-address reads and writes are drawn often, to check the old word.
   // Without HOLD the read data is compared only after a read, and must be
   // all X in both wrappers after a cycle without one.
@@ -163,7 +172,9 @@ module tb_ram_1r1w_pair #(
           $error("1r1w %0dx%0d: read data %h, expected %h", DEPTH, WIDTH, macro_rdata, model_rdata);
         end
       end
-      if (read_seen && HOLD == 0 && !read_last) begin
+      // A two-state simulator has no X to compare, so it skips the check and
+      // the four-state run of make test makes it
+      if (read_seen && HOLD == 0 && !read_last && four_state) begin
         idle_checks++;
         if (model_rdata !== {WIDTH{1'bx}} || macro_rdata !== {WIDTH{1'bx}}) begin
           errors++;
@@ -183,7 +194,7 @@ module tb_ram_1r1w_pair #(
       waddr <= ($urandom_range(99) < 20) ? raddr : AW'($urandom_range(DEPTH - 1));
       wdata <= {(WIDTH + 31) / 32{$urandom}};
     end
-    if (HOLD == 0 && idle_checks == 0) begin
+    if (HOLD == 0 && four_state && idle_checks == 0) begin
       errors++;
       $error("1r1w %0dx%0d without hold: no cycle without a read was checked", DEPTH, WIDTH);
     end
