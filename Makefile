@@ -287,10 +287,12 @@ equiv-units:
 # ----------------------------------------------------------------------------
 # Gate-level simulation
 # ----------------------------------------------------------------------------
-# Release only, outside CI, and after make synth. gate-test runs one
-# top-level test on the netlist of each build in GATE_BUILDS: gate_short on
+# Release only, outside CI, and after make synth. gate-test runs two
+# top-level tests on the netlist of each build in GATE_BUILDS: gate_short on
 # the uplink build, and gate_iter_reload, which spills a job's context and
-# reloads it with both streams on the decoder model, on the iterative build.
+# reloads it with both streams on the decoder model, on the iterative build,
+# and on each build a 2-RB PERMUTE job at N = 4 and 256-QAM (gate_permute,
+# gate_iter_permute).
 # gate-sweep runs the case of top_sweep_n1 with the same seed on the uplink
 # netlist. gate-reset checks that the netlist and the RTL of each build,
 # started from X, leave reset with every control output known. The netlists
@@ -306,8 +308,8 @@ GATE_RESULTS            = $(abspath $(BUILD))/tests/sim
 
 GATE_NETLIST.uplink     = $(GATE_NETLIST)
 GATE_NETLIST.iterative  = $(GATE_NETLIST_ITERATIVE)
-GATE_TEST.uplink       := gate_short
-GATE_TEST.iterative    := gate_iter_reload
+GATE_TEST.uplink       := gate_short gate_permute
+GATE_TEST.iterative    := gate_iter_reload gate_iter_permute
 GATE_RESET.uplink      := gate_reset_netlist gate_reset_rtl
 GATE_RESET.iterative   := gate_reset_iterative_netlist gate_reset_iterative_rtl
 

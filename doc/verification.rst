@@ -2589,13 +2589,18 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The CI run of ``make coverage`` on the release RTL (inside a whole CI run of
-36 minutes 46 seconds on a machine that layout runs were also loading) passed
-every test under Verilator. It gave 2,987 of 2,988 lines (99.97%) and 1,343
-of 1,347 branches (99.70%) of the uplink RTL, 3,395 of 3,396 lines (99.97%)
-and 1,549 of 1,553 branches (99.74%) of the iterative RTL, with the two
-exclusions, and 32 of 32 cover properties. The per-unit tables below come
-from an earlier run on the RTL before the release changes (named widths,
+A run of ``make coverage`` on the RTL with the layer-permutation mode gave
+3,193 of 3,194 lines (99.97%) and 1,447 of 1,451 branches (99.72%) of the
+uplink RTL, 3,604 of 3,605 lines (99.97%) and 1,657 of 1,661 branches
+(99.76%) of the iterative RTL, with the two exclusions, and 54 of 54 cover
+properties. Two of its runs failed for testbench reasons that were then
+fixed, and their data was left out of the merge: top_err_clear, where
+Verilator ignored disable iff on a property and over the random state before
+reset, and ram_macro, whose check of X after a cycle without a read cannot
+run in two states. The CI run of release 1.0 gave 2,987 of 2,988 lines and
+1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396 lines and 1,549
+of 1,553 branches of the iterative RTL. The per-unit tables below come from
+an earlier run on the RTL before the release changes (named widths,
 registered store read data, the side record of ms_span, the run hold of
 ms_pack), and are kept for the split by unit only.
 
@@ -2639,8 +2644,9 @@ The macro-mapped RAM wrappers, which only the test ram_macro runs, are
 reported apart and show their macro choice functions as never reached,
 because those run at elaboration.
 
-The points never reached in the CI run are the same four in both builds,
-as listed in the following table.
+The points never reached are the same four in both builds, in the run with
+the layer-permutation mode as in the CI run of release 1.0, as listed in the
+following table.
 
 ==================  ====  ===================================================
 File                Line  Arm
@@ -2658,7 +2664,15 @@ ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data, 32 of 32, among them c_tags_full, c_ar_stall,
+in the merged data, 54 of 54. Those of the layer-permutation mode are
+c_permute_n1 to c_permute_n4, c_nine_held, c_part_wait, c_part_wrap,
+c_normal_to_permute and c_permute_to_normal of ms_sqrd, c_tile_parts,
+c_drain_wrap, c_kill_between_parts, c_mode_switch and c_nine_held of
+ms_tile, c_permute_tile, c_permute_switch_full_rate and c_pass_no_credit of
+ms_rot, c_permute and c_permute_apriori of ms_llr and c_pass_word of the
+a-priori input. A cover property in a generate loop is one point in
+Verilator's data, so the modes' N and modulation are counted by the
+covergroups below. The release points are, among them c_tags_full, c_ar_stall,
 c_writes_full, c_read_error and c_write_error of ms_dma,
 c_wr_stall and c_stream_stall of ms_pack, c_tile_switch_full_rate,
 c_marker_mid_tile, c_no_credit, c_apri_wait and c_spill_stall of ms_rot,
@@ -2666,7 +2680,10 @@ c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
 c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
 ms_tile, and the port checker's points listed in section 3.2.
 
-Every bin of the seven coverpoints of cg_job was hit, and so was every bin
-of the crosses N by modulation and modulation by leaf count. The cross N by
-M hit 26 of 32 bins. The six missing bins have M below N, which no valid
-job has.
+Every bin of the eight coverpoints of cg_job was hit, and so was every bin
+of the crosses N by modulation, modulation by leaf count, PERMUTE by N and
+PERMUTE by modulation. The cross N by M hit 27 of 32 bins. The five missing
+bins have M below N, which no valid job has. The span checker's covergroups
+count every PERMUTE launch by N and modulation (16 of 16 bins in each
+build) and every root index 0 to P of each modulation that a valid leaf
+carried out of ms_span (34 of 34 bins in each build).

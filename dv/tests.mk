@@ -259,8 +259,11 @@ $(call sim_test, gate_short,         tb,            dv/gate/gate_tb.f dv/tb/tb.f
 $(call sim_test, gate_sweep_n1,      tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 11, \
        +test=run +case=sweep_n1 +case_seed=11 +root=$(ROOT) +watchdog=1000000 $(SIM_GATE), )
 $(call sim_test, gate_reset_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/tb_gate_reset.sv, , 1, $(SIM_GATE), )
+$(call sim_test, gate_permute,       tb,            dv/gate/gate_tb.f dv/tb/tb.f, $(TOP_MODEL), 31, \
+       +test=run +case=gate_permute +case_seed=31 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
 
 TEST_SOURCES.gate_short         += $(GATE_MODELS)
+TEST_SOURCES.gate_permute       += $(GATE_MODELS)
 TEST_SOURCES.gate_sweep_n1      += $(GATE_MODELS)
 TEST_SOURCES.gate_reset_netlist += $(GATE_MODELS)
 endif
@@ -273,7 +276,10 @@ GATE_MODELS_ITERATIVE := $(GATE_CELLS) $(GATE_NETLIST_ITERATIVE)
 $(call sim_test, gate_iter_reload,             tb,            dv/gate/gate_tb.f dv/tb/tb_iterative.f, $(TOP_MODEL), 21, \
        +test=spill_reload +case=gate_iter_reload +case_seed=21 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
 $(call sim_test, gate_reset_iterative_netlist, tb_gate_reset, dv/unit/asap7_macros.v dv/gate/gate_reset_iterative.f, , 1, $(SIM_GATE), )
+$(call sim_test, gate_iter_permute,            tb,            dv/gate/gate_tb.f dv/tb/tb_iterative.f, $(TOP_MODEL), 32, \
+       +test=run +case=gate_permute +case_seed=32 +root=$(ROOT) +watchdog=400000 $(SIM_GATE), )
 
 TEST_SOURCES.gate_iter_reload             += $(GATE_MODELS_ITERATIVE)
+TEST_SOURCES.gate_iter_permute            += $(GATE_MODELS_ITERATIVE)
 TEST_SOURCES.gate_reset_iterative_netlist += $(GATE_MODELS_ITERATIVE)
 endif
