@@ -275,11 +275,13 @@ stripes above it.
 ---------
 
 The routed units are listed in the following two tables. Each column was
-measured by the make target above it on the final RTL, every unit laid out
-whole at its full size, at the parameters and with the port model of
-section 2.1. Cells count the logic, buffers and clock tree, and leave out
-taps, fillers and decaps. The utilization is that of the core, macros
-included.
+measured by the make target above it, every unit laid out whole at its full
+size, at the parameters and with the port model of section 2.1. The columns
+of ms_jobq, ms_tile, ms_sqrd, ms_rot, ms_span, ms_llr_apri_in and ms_llr
+were measured on the RTL with the layer-permutation mode, and the columns of
+ms_regs, ms_dma and ms_pack are those of release 1.0. Cells count the logic,
+buffers and clock tree, and leave out taps, fillers and decaps. The cell
+area and the utilization, which is that of the core, include the macros.
 
 =====================  ==============  ==============  ==============  ==============  ==============
 Quantity               ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
@@ -287,14 +289,14 @@ Quantity               ms_regs         ms_jobq         ms_dma          ms_tile  
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
-Setup slack, WC (ps)   +169.7          +27.8           +92.2           +39.6           +138.0
-Setup slack, BC (ps)   +274.7          +97.2           +235.5          +213.2          +287.3
-Hold slack, WC (ps)    +65.2           +61.1           +42.6           +34.3           +49.0
-Hold slack, BC (ps)    +23.6           +24.2           +14.3           +12.9           +18.0
+Setup slack, WC (ps)   +169.7          +23.4           +92.2           +29.8           +138.6
+Setup slack, BC (ps)   +274.7          +94.2           +235.5          +196.1          +278.4
+Hold slack, WC (ps)    +65.2           +59.2           +42.6           +31.6           +46.8
+Hold slack, BC (ps)    +23.6           +23.1           +14.3           +17.4           +16.7
 Router DRC violations  0               0               0               0               0
-Unrouted nets          0 of 17,402     0 of 21,136     0 of 43,465     0 of 125,685    0 of 238,707
-Cells                  16,514          19,806          40,503          121,280         202,970
-Cell area (um^2)       2,293           2,731           7,173           37,031          35,560
+Unrouted nets          0 of 17,402     0 of 21,149     0 of 43,465     0 of 159,582    0 of 240,733
+Cells                  16,514          19,815          40,503          150,571         205,215
+Cell area (um^2)       2,293           2,722           7,173           68,874          35,744
 Utilization            58%             52%             50%             47%             47%
 Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
@@ -408,11 +410,9 @@ and the builds are proved unit by unit and around the units.
 The netlists of both builds from ``make synth`` run in the simulator on the
 ASAP7 cell models without timing, with the macro models of
 dv/unit/asap7_macros.v. Every register and macro word starts at X. Both
-netlists were synthesized from the final RTL. The uplink build has 954,069
-cells and 55 RAM macros (setup slack +6 ps by the layout estimate, -343.6 ps
-in the netlist), and the iterative build 1,079,955 cells and 90 macros
-(+42 ps and -644.3 ps). Synthesis took 430 s and 519 s. Every target needs
-``make synth`` first, so they stay outside CI.
+netlists were synthesized from the RTL with the layer-permutation mode (the
+two build rows of section 1.3). Every target needs ``make synth`` first, so
+they stay outside CI.
 
 The runs are listed in the following table. ``make gate-test`` and
 ``make gate-reset`` cover both builds (``GATE_BUILDS`` can name one), and
@@ -421,40 +421,45 @@ The runs are listed in the following table. ``make gate-test`` and
 ==========  =========  ==============================================  ======  ========
 Target      Build      Check                                           Result  Time (s)
 ==========  =========  ==============================================  ======  ========
-gate-test   uplink     Case gate_short on the top-level testbench and  pass    55
+gate-test   uplink     Case gate_short on the top-level testbench and  pass    47
                        the reference model: six jobs with N of 1 and
                        2, M of 1 and 2, every modulation and one or
                        two resource blocks
-gate-test   iterative  Case gate_iter_reload: a SPILL job of two       pass    85
+gate-test   uplink     Case gate_permute: a PERMUTE job of two         pass    60
+                       resource blocks, N of 4, M of 4, 256-QAM
+gate-test   iterative  Case gate_iter_reload: a SPILL job of two       pass    214
                        resource blocks (N of 2, M of 3, 64-QAM), then
                        a RELOAD job of its context with APRIORI and
                        STREAM_OUT, the decoder model stalling both
                        streams at random
-gate-sweep  uplink     Case of top_sweep_n1 with its seed: 160 jobs    pass    688
-                       with N of 1, every M and modulation and five
-                       spanning vectors each
-gate-reset  uplink     From X, every control output known under reset  pass    4
+gate-test   iterative  Case gate_permute on the iterative netlist      pass    347
+gate-reset  uplink     From X, every control output known under reset  pass    8
                        and for 64 cycles after it, on the netlist
-gate-reset  uplink     The same check on the RTL                       pass    1
-gate-reset  iterative  As for the uplink build, with apri_tready,      pass    4
+gate-reset  uplink     The same check on the RTL                       pass    2
+gate-reset  iterative  As for the uplink build, with apri_tready,      pass    9
                        extr_tvalid and extr_tlast added, on the
                        netlist
 gate-reset  iterative  The same check on the RTL                       pass    1
+gate-sweep  uplink     Case of top_sweep_n1 with its seed: 160 jobs    pass    688
+                       with N of 1, every M and modulation and five
+                       spanning vectors each (release 1.0 netlist,
+                       not run again)
 ==========  =========  ==============================================  ======  ========
 
-In the uplink run of gate-test every LLR was bit-exact with the model
-(10,080 bytes, none missing or stray), and the run took 7,035 cycles,
-exactly as the same case on the RTL. gate-sweep compared 134,400 LLR bytes
-without a mismatch in 109,232 cycles, as many as top_sweep_n1 takes on the
-RTL.
+In the uplink run of gate_short every LLR was bit-exact with the model
+(none missing or stray) in 7,043 cycles. Both PERMUTE runs compared all
+10,752 LLR bytes of the job without a mismatch, with MISSING zero, in 8,780
+cycles on the uplink netlist and 8,779 on the iterative one. gate-sweep ran
+on the release 1.0 netlist and compared 134,400 LLR bytes without a mismatch
+in 109,232 cycles, as many as top_sweep_n1 takes on the RTL.
 
 The iterative run of gate-test uses the spill and reload sequence of
 iter_spill_reload. The write data of the last spill burst is held for 3,000
 cycles, and the reload, posted with FENCE, must read no context until the
 spill's completion record has landed. The spilled context and the spill's
 LLRs (16,320 bytes) and all 504 extrinsic beats of the reload matched the
-model, and the run took 8,769 cycles, as the same case on the RTL. The check
-was shown to fail once with one bit of an expected extrinsic LLR flipped.
+model, and the run took 8,769 cycles. The check was shown to fail once with
+one bit of an expected extrinsic LLR flipped.
 
 The launch monitor of the testbench sees no vector launches on a netlist,
 because synthesis keeps no net for them, so the throughput sequences cannot
