@@ -307,15 +307,15 @@ Quantity               ms_rot          ms_span         ms_llr_apri_in  ms_llr   
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
-Setup slack, WC (ps)   +95.1           +157.8          +179.5          +113.8          +199.1
-Setup slack, BC (ps)   +235.2          +257.4          +274.4          +235.0          +285.5
-Hold slack, WC (ps)    +42.5           +56.5           +67.4           +50.0           +62.0
-Hold slack, BC (ps)    +17.8           +20.6           +14.8           +21.8           +19.0
+Setup slack, WC (ps)   +78.0           +127.7          +180.2          +77.0           +199.1
+Setup slack, BC (ps)   +233.2          +260.3          +288.0          +220.2          +285.5
+Hold slack, WC (ps)    +45.0           +48.6           +61.4           +49.1           +62.0
+Hold slack, BC (ps)    +9.1            +18.5           +19.8           +16.6           +19.0
 Router DRC violations  0               0               0               0               0
-Unrouted nets          0 of 74,481     0 of 479,025    0 of 16,110     0 of 302,990    0 of 26,482
-Cells                  68,296          424,700         14,444          278,416         25,217
-Cell area (um^2)       10,079          59,366          7,583           35,912          4,380
-Utilization            49%             47%             56%             48%             50%
+Unrouted nets          0 of 74,556     0 of 481,856    0 of 10,834     0 of 311,385    0 of 26,482
+Cells                  68,360          427,370         9,165           286,764         25,217
+Cell area (um^2)       10,102          59,722          6,853           36,533          4,380
+Utilization            49%             47%             51%             48%             50%
 Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
 
@@ -361,33 +361,36 @@ undecided proof, a time-out or a refused input fails the target. A copy of
 the ms_regs netlist with one AND gate changed to an OR gate was shown to
 fail.
 
-The results on the final RTL are listed in the following table. ``make
-equiv-routed`` proves the netlist that ``make pnr`` routed against the RTL at
-the parameters of that layout (section 2.1). The cell counts of routed
-netlists include the buffers and clock tree that layout added, but not the
-tap, fill and decap cells. The time is that of the proof.
+The results are listed in the following table. ``make equiv-routed`` proves
+the netlist that ``make pnr`` routed against the RTL at the parameters of
+that layout (section 2.1). The rows of ms_jobq, ms_tile, ms_sqrd, ms_rot,
+ms_span, ms_llr_apri_in and ms_llr prove the layouts of section 2.2 on the
+RTL with the layer-permutation mode, and the other rows are those of release
+1.0. The cell counts of routed netlists include the buffers and clock tree
+that layout added, but not the tap, fill and decap cells. The time is that of
+the proof.
 
 ==================================  =============  =========  ========  ================  ========
 Target                              Netlist        Cells      Macros    Result            Time (s)
 ==================================  =============  =========  ========  ================  ========
 equiv-routed UNIT=ms_regs           routed         16,514     0         equivalent        17
-equiv-routed UNIT=ms_jobq           routed         19,806     0         equivalent        10
+equiv-routed UNIT=ms_jobq           routed         19,815     0         equivalent        11
 equiv-routed UNIT=ms_dma            routed         40,503     14        equivalent        20
-equiv-routed UNIT=ms_tile           routed         121,280    25        equivalent        35
-equiv-routed UNIT=ms_sqrd           routed         202,970    15        equivalent        248
-equiv-routed UNIT=ms_rot            routed         68,296     4         equivalent        59
-equiv-routed UNIT=ms_span           routed         424,700    0         not finished      over 3,000
-equiv-routed UNIT=ms_llr_apri_in    routed         14,444     24        equivalent        7
-equiv-routed UNIT=ms_llr            routed         278,416    0         equivalent        247
+equiv-routed UNIT=ms_tile           routed         150,571    43        equivalent        26
+equiv-routed UNIT=ms_sqrd           routed         205,215    15        equivalent        308
+equiv-routed UNIT=ms_rot            routed         68,360     4         equivalent        61
+equiv-routed UNIT=ms_span           routed         427,370    0         equivalent        171
+equiv-routed UNIT=ms_llr_apri_in    routed         9,165      24        equivalent        9
+equiv-routed UNIT=ms_llr            routed         286,764    0         equivalent        122
 equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
 ==================================  =============  =========  ========  ================  ========
 
-The proof of the routed ms_span (budget 5,400 s) had not ended when the
-release was made, after more than 3,000 s on a machine that the CI run and
-other proofs were also loading. The synthesized ms_span netlist of the same
-RTL was proved by ``make equiv UNIT=ms_span`` in 580 s.
+The routed ms_span of release 1.0 was not proved, because its proof had not
+ended after more than 3,000 s of a 5,400 s budget when that release was made.
+The layout of ms_span with the layer-permutation mode was proved within the
+default budget of 3,600 s.
 
 ``make equiv-top`` runs equiv-top-uplink and equiv-top-iterative. Each
 synthesizes its build with the units kept as black boxes (nine in the
