@@ -146,8 +146,8 @@ release 1.0.
 The worst netlist paths of the remeasured units lie in logic that the mode
 did not change (the sigma scaling product of ms_sqrd, the epsilon product of
 ms_span, the a-priori term of ms_llr and the products of ms_rot). Every
-remeasured unit meets the clock by the layout estimate. None of them has
-been laid out again.
+remeasured unit meets the clock by the layout estimate and after layout
+(section 2.2).
 
 The macros of the units are 16 fakeram7_256x32 (vector store banks) and 27
 fakeram7_64x256 (Q^H and R records of the nine decomposition parts) in ms_tile,
