@@ -365,8 +365,8 @@ The results are listed in the following table. ``make equiv-routed`` proves
 the netlist that ``make pnr`` routed against the RTL at the parameters of
 that layout (section 2.1). The rows of ms_jobq, ms_tile, ms_sqrd, ms_rot,
 ms_span, ms_llr_apri_in and ms_llr prove the layouts of section 2.2 on the
-RTL with the layer-permutation mode, and the other rows are those of release
-1.0. The cell counts of routed netlists include the buffers and clock tree
+RTL with the layer-permutation mode, and so do the two equiv-top rows, which
+were run again on it. The other rows are those of release 1.0. The cell counts of routed netlists include the buffers and clock tree
 that layout added, but not the tap, fill and decap cells. The time is that of
 the proof.
 
