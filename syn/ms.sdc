@@ -132,11 +132,17 @@ set_load $port_load [all_outputs]
 # ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
-# rst_n asserts asynchronously and is released through the block's own
-# two-register synchronizer, so the port has no timing relation to clk and
-# is a false path. The synchronized reset is timed to every register as a
-# recovery and removal check once layout has buffered it.
-set_false_path -from [get_ports rst_n]
+# The block's rst_n asserts asynchronously and is released through the
+# block's own two-register synchronizer, so that port has no timing relation
+# to clk and is a false path. Every unit takes the synchronizer's register on
+# its rst_n port, so there rst_n is a register-launched input under the unit
+# input budget, and layout checks its recovery and removal at every
+# asynchronous pin once the reset is buffered.
+set block_top [expr {[llength [get_ports -quiet apb_psel]] > 0 &&
+                     [llength [get_ports -quiet axi_arvalid]] > 0}]
+if {$block_top} {
+  set_false_path -from [get_ports rst_n]
+}
 
 # Before placement the synchronized reset is one unbuffered net to every
 # register, so its recovery time is meaningless there. Synthesis sets
