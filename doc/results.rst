@@ -257,6 +257,15 @@ violation, and no setup or hold slack is negative at either corner. The
 report check of ``make pnr`` fails on a missing report section or a line
 that it cannot read.
 
+Every unit takes the block's synchronized reset on its rst_n port, from the
+register of the reset synchronizer in ms_top. Layout therefore times a
+unit's rst_n as a register-launched input under the unit input budget, and
+STA checks recovery (as setup) and removal (as hold) at every asynchronous
+pin once the reset is buffered. The slacks of section 2.2 include these
+checks, and section 2.4 gives them alone. Only the block's own rst_n port,
+which enters the synchronizer, is a false path. Synthesis times data pins
+only, because the reset is one unbuffered net before placement.
+
 Layout times the ports of every unit against the arrival of clk at one of
 the unit's own registers (the one whose name sorts first), which STA takes
 at each corner, because a virtual port clock that follows the tree has one
@@ -275,13 +284,12 @@ stripes above it.
 ---------
 
 The routed units are listed in the following two tables. Each column was
-measured by the make target above it, every unit laid out whole at its full
-size, at the parameters and with the port model of section 2.1. The columns
-of ms_jobq, ms_tile, ms_sqrd, ms_rot, ms_span, ms_llr_apri_in and ms_llr
-were measured on the RTL with the layer-permutation mode, and the columns of
-ms_regs, ms_dma and ms_pack are those of release 1.0. Cells count the logic,
-buffers and clock tree, and leave out taps, fillers and decaps. The cell
-area and the utilization, which is that of the core, include the macros.
+measured by the make target above it on the RTL with the layer-permutation
+mode and the reset timing of section 2.1, every unit laid out whole at its
+full size, at the parameters and with the port model of section 2.1. Cells
+count the logic, buffers and clock tree, and leave out taps, fillers and
+decaps. The cell area and the utilization, which is that of the core,
+include the macros.
 
 =====================  ==============  ==============  ==============  ==============  ==============
 Quantity               ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
@@ -289,15 +297,15 @@ Quantity               ms_regs         ms_jobq         ms_dma          ms_tile  
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_regs         ms_jobq         ms_dma          ms_tile         ms_sqrd
-Setup slack, WC (ps)   +169.7          +23.4           +92.2           +29.8           +138.6
-Setup slack, BC (ps)   +274.7          +94.2           +235.5          +196.1          +278.4
-Hold slack, WC (ps)    +65.2           +59.2           +42.6           +31.6           +46.8
-Hold slack, BC (ps)    +23.6           +23.1           +14.3           +17.4           +16.7
+Setup slack, WC (ps)   +158.2          +26.6           +63.2           +30.7           +167.8
+Setup slack, BC (ps)   +269.6          +93.7           +213.6          +205.8          +279.7
+Hold slack, WC (ps)    +68.9           +67.2           +45.2           +29.8           +49.5
+Hold slack, BC (ps)    +22.4           +23.1           +19.5           +22.6           +15.9
 Router DRC violations  0               0               0               0               0
-Unrouted nets          0 of 17,402     0 of 21,149     0 of 43,465     0 of 159,582    0 of 240,733
-Cells                  16,514          19,815          40,503          150,571         205,215
-Cell area (um^2)       2,293           2,722           7,173           68,874          35,744
-Utilization            58%             52%             50%             47%             47%
+Unrouted nets          0 of 17,445     0 of 21,228     0 of 44,634     0 of 157,369    0 of 240,481
+Cells                  16,557          19,894          41,669          148,358         204,963
+Cell area (um^2)       2,303           2,742           7,239           68,748          35,682
+Utilization            58%             52%             51%             47%             47%
 Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
 
@@ -307,15 +315,15 @@ Quantity               ms_rot          ms_span         ms_llr_apri_in  ms_llr   
 Target                 make pnr        make pnr        make pnr        make pnr        make pnr
                        PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=      PNR_UNITS=
                        ms_rot          ms_span         ms_llr_apri_in  ms_llr          ms_pack
-Setup slack, WC (ps)   +78.0           +127.7          +180.2          +77.0           +199.1
-Setup slack, BC (ps)   +233.2          +260.3          +288.0          +220.2          +285.5
-Hold slack, WC (ps)    +45.0           +48.6           +61.4           +49.1           +62.0
-Hold slack, BC (ps)    +9.1            +18.5           +19.8           +16.6           +19.0
+Setup slack, WC (ps)   +82.0           +158.4          +183.3          +90.8           +207.3
+Setup slack, BC (ps)   +234.6          +264.2          +288.2          +216.3          +294.6
+Hold slack, WC (ps)    +47.7           +53.1           +65.6           +50.8           +53.8
+Hold slack, BC (ps)    +20.1           +22.2           +21.9           +20.6           +18.6
 Router DRC violations  0               0               0               0               0
-Unrouted nets          0 of 74,556     0 of 481,856    0 of 10,834     0 of 311,385    0 of 26,482
-Cells                  68,360          427,370         9,165           286,764         25,217
-Cell area (um^2)       10,102          59,722          6,853           36,533          4,380
-Utilization            49%             47%             51%             48%             50%
+Unrouted nets          0 of 74,546     0 of 485,565    0 of 10,845     0 of 312,089    0 of 26,053
+Cells                  68,350          431,079         9,176           287,501         24,800
+Cell area (um^2)       10,103          60,003          6,854           36,613          4,353
+Utilization            49%             48%             51%             49%             49%
 Result                 met             met             met             met             met
 =====================  ==============  ==============  ==============  ==============  ==============
 
@@ -344,6 +352,30 @@ only on a smaller die (+2.2 ps of hold at BC). These runs are void. Every
 layout above was run again with the ports timed against one of the unit's
 own registers at each corner.
 
+2.4 Reset Release
+-----------------
+
+The recovery and removal slacks of the layouts of section 2.2 are listed in
+the following table. They are the worst slack of the asynchronous path group
+at each corner, from the unit's rst_n port to the asynchronous pins of its
+registers, as the sign-off report of ``make pnr`` gives it.
+
+==============  ========  ========  ========  ========
+Unit            Recovery  Recovery  Removal   Removal
+                WC (ps)   BC (ps)   WC (ps)   BC (ps)
+==============  ========  ========  ========  ========
+ms_regs         +983.9    +1208.6   +78.2     +31.9
+ms_jobq         +1074.2   +1246.5   +75.7     +30.4
+ms_dma          +997.1    +1210.9   +72.3     +27.5
+ms_tile         +578.5    +1006.6   +76.3     +28.0
+ms_sqrd         +912.6    +1169.7   +62.5     +25.4
+ms_rot          +891.4    +1157.5   +66.6     +27.9
+ms_span         +474.1    +960.8    +136.5    +50.3
+ms_llr_apri_in  +958.6    +1184.7   +65.6     +27.5
+ms_llr          +1009.1   +1220.5   +105.0    +36.3
+ms_pack         +1075.7   +1240.3   +72.3     +26.8
+==============  ========  ========  ========  ========
+
 3 Equivalence and Gate-Level Simulation
 =======================================
 
@@ -363,34 +395,32 @@ fail.
 
 The results are listed in the following table. ``make equiv-routed`` proves
 the netlist that ``make pnr`` routed against the RTL at the parameters of
-that layout (section 2.1). The rows of ms_jobq, ms_tile, ms_sqrd, ms_rot,
-ms_span, ms_llr_apri_in and ms_llr prove the layouts of section 2.2 on the
-RTL with the layer-permutation mode, and so do the two equiv-top rows, which
-were run again on it. The other rows are those of release 1.0. The cell counts of routed netlists include the buffers and clock tree
+that layout (section 2.1). Every row proves a layout of section 2.2 or,
+for equiv-top, the build, on the RTL of release 1.1. The cell counts of routed netlists include the buffers and clock tree
 that layout added, but not the tap, fill and decap cells. The time is that of
 the proof.
 
 ==================================  =============  =========  ========  ================  ========
 Target                              Netlist        Cells      Macros    Result            Time (s)
 ==================================  =============  =========  ========  ================  ========
-equiv-routed UNIT=ms_regs           routed         16,514     0         equivalent        17
-equiv-routed UNIT=ms_jobq           routed         19,815     0         equivalent        11
-equiv-routed UNIT=ms_dma            routed         40,503     14        equivalent        20
-equiv-routed UNIT=ms_tile           routed         150,571    43        equivalent        26
-equiv-routed UNIT=ms_sqrd           routed         205,215    15        equivalent        308
-equiv-routed UNIT=ms_rot            routed         68,360     4         equivalent        61
-equiv-routed UNIT=ms_span           routed         427,370    0         equivalent        171
-equiv-routed UNIT=ms_llr_apri_in    routed         9,165      24        equivalent        9
-equiv-routed UNIT=ms_llr            routed         286,764    0         equivalent        122
-equiv-routed UNIT=ms_pack           routed         25,217     8         equivalent        9
+equiv-routed UNIT=ms_regs           routed         16,557     0         equivalent        3
+equiv-routed UNIT=ms_jobq           routed         19,894     0         equivalent        5
+equiv-routed UNIT=ms_dma            routed         41,669     14        equivalent        11
+equiv-routed UNIT=ms_tile           routed         148,358    43        equivalent        44
+equiv-routed UNIT=ms_sqrd           routed         204,963    15        equivalent        196
+equiv-routed UNIT=ms_rot            routed         68,350     4         equivalent        30
+equiv-routed UNIT=ms_span           routed         431,079    0         equivalent        213
+equiv-routed UNIT=ms_llr_apri_in    routed         9,176      24        equivalent        3
+equiv-routed UNIT=ms_llr            routed         287,501    0         equivalent        106
+equiv-routed UNIT=ms_pack           routed         24,800     8         equivalent        7
 equiv-top-uplink                    around units   6          0         equivalent        2
 equiv-top-iterative                 around units   5          0         equivalent        2
 ==================================  =============  =========  ========  ================  ========
 
 The routed ms_span of release 1.0 was not proved, because its proof had not
 ended after more than 3,000 s of a 5,400 s budget when that release was made.
-The layout of ms_span with the layer-permutation mode was proved within the
-default budget of 3,600 s.
+The routed ms_span of release 1.1 was proved within the default budget of
+3,600 s.
 
 ``make equiv-top`` runs equiv-top-uplink and equiv-top-iterative. Each
 synthesizes its build with the units kept as black boxes (nine in the

@@ -1495,7 +1495,8 @@ Statuses                 1,273   806 OK, 95 INVALID, 73 ABORTED, 192
 =======================  ======  =============================================
 
 The present draw passed ``make regress-iter`` with seeds 1 to 10 on the RTL
-of the layer-permutation mode. Its jobs are counted in the following table,
+of the layer-permutation mode, and again with seeds 1 to 12 (537 jobs) on
+the RTL of release 1.1. Its jobs are counted in the following table,
 in the same way. Framing errors count jobs with a framing fault, first or
 second, and the status counts read errors and write errors by the first
 fault.
