@@ -206,6 +206,18 @@ def gray_bits(mod, x_re, x_im):
     return out
 
 
+def random_vector(rng, n, m, mod, snr_db):
+    """Integer channel, received vector and noise word of one random vector."""
+    g = 2048.0
+    h = fr.rayleigh(rng, 1, m, n)[0]
+    pts, _ = fr.constellation(mod)
+    sym = pts[rng.integers(0, len(pts), n)]
+    sigma = 10 ** (-snr_db / 20)
+    y = h @ (sym / np.sqrt(fr.NORM[mod])) + sigma * (
+        rng.standard_normal(m) + 1j * rng.standard_normal(m)) / np.sqrt(2)
+    return fr.to_int16(h * g), fr.to_int16(y * g), fr.noise_word(sigma * g)
+
+
 def random_span(rng, n, mod):
     pam = fr.PAM[mod]
     span = [1] * 8
@@ -234,16 +246,7 @@ def test_search_llr():
         q = fr.BITS[mod]
         span = random_span(rng, n, mod)
         snr_db = rng.uniform(0, 35)
-        g = 2048.0
-        h = fr.rayleigh(rng, 1, m, n)[0]
-        pts, _ = fr.constellation(mod)
-        sym = pts[rng.integers(0, len(pts), n)]
-        sigma = 10 ** (-snr_db / 20)
-        y = h @ (sym / np.sqrt(fr.NORM[mod])) + sigma * (
-            rng.standard_normal(m) + 1j * rng.standard_normal(m)) / np.sqrt(2)
-        h_int = fr.to_int16(h * g)
-        y_int = fr.to_int16(y * g)
-        noise = fr.noise_word(sigma * g)
+        h_int, y_int, noise = random_vector(rng, n, m, mod, snr_db)
         s, rrec, qh, _ = mm.qr(n, m, mod, h_int, noise)
         rec = mm.unpack_rrec(rrec)
         yp = mm.rot(n, m, rrec, qh, y_int)
@@ -895,16 +898,7 @@ def test_permute_llr():
         q = fr.BITS[mod]
         span = permute_span(rng, n, mod)
         snr_db = rng.uniform(0, 35)
-        g = 2048.0
-        h = fr.rayleigh(rng, 1, m, n)[0]
-        pts, _ = fr.constellation(mod)
-        sym = pts[rng.integers(0, len(pts), n)]
-        sigma = 10 ** (-snr_db / 20)
-        y = h @ (sym / np.sqrt(fr.NORM[mod])) + sigma * (
-            rng.standard_normal(m) + 1j * rng.standard_normal(m)) / np.sqrt(2)
-        h_int = fr.to_int16(h * g)
-        y_int = fr.to_int16(y * g)
-        noise = fr.noise_word(sigma * g)
+        h_int, y_int, noise = random_vector(rng, n, m, mod, snr_db)
         la = np.zeros(32, dtype=np.int64)
         if trial % 2:
             la[:] = rng.integers(-128, 128, 32)
