@@ -322,6 +322,35 @@ drain_done             1      Pulse from the drainer: part is free (dec: every
                               part of the tile is free)
 =====================  =====  ==================================================
 
+The vector store is handed over run by run. A half holds the 14 symbol runs of
+one tile, and each run has its own ownership within the half. The filler gives
+the tile record with dma_vec_fill_done once per half, no later than the first
+handover of one of its runs, and from then on the half is shown to the drainer
+with tile_vec_drain_valid. A run is handed over by its bit of dma_vec_run_done
+when every read that writes it has returned, in any order of runs and with any
+number of runs in one cycle. The runs of a killed, EMPTY or RELOAD tile are
+handed over in the same way, a run without reads at once. ms_tile shows the
+runs handed over so far on tile_vec_run_full, and ms_rot issues the vectors of
+symbol t only while bit t is set. rot_vec_drain_done ends the drain of the
+half, and the half is free again only once it is drained and every one of its
+14 runs has been handed over, so a tile that is killed before its reads return
+holds its half until they have. Every write and every read of the vector store
+names its run (dma_vec_wr_sym and rot_vec_rd_sym), and ms_tile asserts that
+the filler writes only runs it still owns and that the drainer reads only runs
+handed over. The added signals are listed in the following table.
+
+=====================  =====  ==================================================
+Signal                 Width  Meaning
+=====================  =====  ==================================================
+dma_vec_wr_sym         4      Run of the words written with dma_vec_wr_en
+dma_vec_run_done       14     Pulse per run: every read of run t returned
+tile_vec_run_full      14     Runs of the drainer's half handed over
+rot_vec_rd_sym         4      Run of the row read with rot_vec_rd_en
+=====================  =====  ==================================================
+
+The read engine gives the vector queue priority over the channel queue, whose
+reads run a tile or more ahead, so that early symbols land first.
+
 The decomposition store is filled part by part and drained tile by tile. A
 normal tile owns one part and a PERMUTE tile owns N parts, the last of which
 ms_sqrd hands over with PART_LAST set. The store shows a tile to ms_rot once
@@ -681,8 +710,9 @@ rows of 256 bits (row 4 i + k, complex word m) and the R records as 12 rows of
 part, and a PERMUTE tile decomposition d in row d mod 12 of its part d div 12
 (section 3.10).
 
-The read engine fills the vector and channel stores, and hands a half over when
-every read of that store's queue for the tile has returned. ms_sqrd drains the
+The read engine fills the vector and channel stores. It hands a channel half
+over when every read of the channel queue for the tile has returned, and a
+vector half run by run (section 3.5). ms_sqrd drains the
 channel store and fills the decomposition store. ms_rot drains the vector and
 decomposition stores. A part is owned by exactly one of filler and drainer or
 by neither.

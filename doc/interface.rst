@@ -138,13 +138,13 @@ The global registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  ==================================
 0x000    ID               RO      0x4D534C44  Block identifier
-0x004    BUILD            RO      see text    15:0 version 0x0101, 16 iterative
+0x004    BUILD            RO      see text    15:0 version 0x0102, 16 iterative
 0x010    IRQ_STATUS       W1C     0           Interrupt status, section 4.5
 0x014    IRQ_ENABLE       RW      0           Enable per status bit
 0x020    ERR_INFO         RO      0           Error log, section 4.6
 0x024    ERR_ADDR_LO      RO      0           Address of the logged error 31:0
 0x028    ERR_ADDR_HI      RO      0           7:0 address 39:32
-0x02C    ERR_CLEAR        WO      0           Writing 1 to bit 0 clears the log
+0x02C    ERR_CLEAR        WO      0           0 clear, 31:16 count read, section 4.6
 =======  ===============  ======  ==========  ==================================
 
 4.3 Ring Registers
@@ -229,11 +229,34 @@ Bits   Field         Meaning
 31:16  COUNT         Errors since the last clear, saturating at 65535
 =====  ============  ==========================================================
 
-ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. An
-error that occurs in the same cycle as a clear is counted and logged after
-the clear. When several errors reach the log in one cycle, all are counted and
-the first in the order read, write, framing, descriptor fetch, completion
-write is logged.
+ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. When
+several errors reach the log in one cycle, all are counted and the first in the
+order read, write, framing, descriptor fetch, completion write is logged.
+
+Besides the logged error the log keeps the fields of the most recent error,
+which are not visible. A write of ERR_CLEAR with bit 0 set removes errors from
+the log. Bits 31:16 of the write give the COUNT that software read with the
+logged error (the named count). The outcome is listed in the following table,
+where COUNT is the value before the write.
+
+=======================  ======================================================
+Case                     Outcome
+=======================  ======================================================
+Named count 0            The log is emptied (CODE 0, COUNT 0)
+Named count >= COUNT     The log is emptied
+Named count < COUNT      COUNT becomes COUNT minus the named count, and the
+                         most recent error becomes the logged error
+=======================  ======================================================
+
+So software that reads ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI and then writes
+the COUNT it read never loses an error that lands between the read and the
+clear. The error stays logged with the count of the errors that came after the
+read. Software should clear only after reading a COUNT above 0, because a
+named count of 0 empties the log unconditionally, as a write of 1 did in
+release 1.1. A COUNT that saturated at 65535 is emptied by a named count of
+65535 even if later errors arrived. An error that reaches the log in the same
+cycle as a clear is applied after the clear: it is counted, and it becomes the
+logged error if the clear emptied the log.
 
 5 Descriptors and Completions
 =============================
@@ -249,9 +272,10 @@ Word   Bits    Field
 =====  ======  ================================================================
 0      8:0     RB_START, first RB of the job in the carrier
 0      24:16   RB_COUNT, RBs in the job
-1      2:0     N, layers (1 to 4)
-1      7:4     M, receive ports (N to 8)
+1      3:0     N, layers
+1      7:4     M, receive ports, bits 3:0
 1      9:8     MOD, 0 QPSK, 1 16-QAM, 2 64-QAM, 3 256-QAM
+1      10      M bit 4, so M = 16 has bit 10 set and bits 7:4 zero
 1      23:16   CLIP, extrinsic clip level in LLR units (1 to 127)
 1      24      IRQ, raise DONE on completion
 1      25      FENCE, wait for every earlier job to complete before reading
@@ -277,10 +301,18 @@ Word   Bits    Field
 11     7:0     CTX_BASE 39:32
 12     31:0    Y_PITCH, bytes between the y rows of two symbols
 13     31:0    LLR_PITCH, bytes between the LLR rows of two symbols
+14     31:0    SPAN[8] to SPAN[11]
+15     31:0    SPAN[12] to SPAN[15]
 14-15          Reserved, ignored
 =====  ======  ================================================================
 
-Bits not listed are reserved and ignored.
+Bits not listed are reserved, and software must write them as zero. Release
+1.1 ignored reserved bits. Word 1 bit 3 (now N bit 3), word 1 bit 10 (now M
+bit 4) and words 14 and 15 (now SPAN[8] to SPAN[15]) were reserved in release
+1.1 and have a meaning now, so a release 1.1 descriptor whose reserved bits are
+zero keeps its meaning. The descriptor format has room for 8 layers over 16
+ports, and the validity rules of section 5.2 give the range that this release
+accepts.
 
 5.2 Validity
 ------------
@@ -288,7 +320,8 @@ Bits not listed are reserved and ignored.
 A descriptor is checked when its job starts. It is INVALID if any of the
 following holds:
 
-* N is 0 or above 4, M is below N or above 8;
+* N is 0 or above 4, M is below N or above 8, with N from word 1 bits 3:0
+  and M from word 1 bit 10 and bits 7:4;
 * RB_COUNT is 0, or RB_START + RB_COUNT is above 273;
 * CLIP is 0 or above 127;
 * SPAN[l] for a level l below 2N is 0 or above the PAM size P (2, 4, 8, 16

@@ -108,10 +108,10 @@ module ms_llr #(
     input [MS_D_N_W-1:0] n;
     begin
       case (n)
-        3'd1:    layer_mask = 4'b0001;
-        3'd2:    layer_mask = 4'b0011;
-        3'd3:    layer_mask = 4'b0111;
-        3'd4:    layer_mask = 4'b1111;
+        4'd1:    layer_mask = 4'b0001;
+        4'd2:    layer_mask = 4'b0011;
+        4'd3:    layer_mask = 4'b0111;
+        4'd4:    layer_mask = 4'b1111;
         default: layer_mask = 4'b0000;
       endcase
     end

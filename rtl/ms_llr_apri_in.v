@@ -178,7 +178,7 @@ module ms_llr_apri_in (
   end
 
   // N Q bytes per vector, 21 N Q beats per frame
-  assign llr_tile_pairs = {2'd0, llr_tile_n} * ({3'd0, llr_tile_mod} + 5'd1);
+  assign llr_tile_pairs = {1'd0, llr_tile_n} * ({3'd0, llr_tile_mod} + 5'd1);
   assign llr_tile_nq = {llr_tile_pairs, 1'b0};
   assign llr_tile_beats = ({llr_tile_nq, 4'd0} + {2'd0, llr_tile_nq, 2'd0})
       + {4'd0, llr_tile_nq} - 1'b1;

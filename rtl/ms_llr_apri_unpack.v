@@ -11,7 +11,7 @@ module ms_llr_apri_unpack (
     input  wire         beat_first,
     input  wire         beat_end,
     input  wire         beat_entry,
-    input  wire [  2:0] beat_n,
+    input  wire [  3:0] beat_n,
     input  wire [  1:0] beat_mod,
     input  wire [  5:0] beat_nq,
     output reg          unpack_wr_valid,

@@ -151,7 +151,7 @@ module ms_rot_mac (
   always @(posedge clk) begin
     if (q_load) begin
       mac_layer_q <= q_layer;
-      mac_used_q  <= {1'b0, q_layer} < q_layers;
+      mac_used_q  <= {{(MS_D_N_W - MS_ROT_LAYER_W) {1'b0}}, q_layer} < q_layers;
     end
     if (mac_valid_q) begin
       mac_layer_p <= mac_layer_q;

@@ -217,7 +217,7 @@ module ms_sqrd (
   // corrupt slot from driving the schedule out of range.
   assign adm_new_n  = (adm_desc_n == {MS_D_N_W{1'b0}}) ? ONE_LAYER :
                       (adm_desc_n > MAX_LAYERS) ? MAX_LAYERS : adm_desc_n;
-  assign adm_new_m  = (adm_desc_m < {1'b0, adm_new_n}) ? {1'b0, adm_new_n} :
+  assign adm_new_m  = (adm_desc_m < adm_new_n) ? adm_new_n :
                       (adm_desc_m > MAX_PORTS) ? MAX_PORTS : adm_desc_m;
   assign adm_words = adm_tile_n_q * adm_tile_m_q;
   assign adm_new_words = adm_new_n * adm_new_m;
@@ -234,10 +234,10 @@ module ms_sqrd (
   // of part d div 12
   assign adm_tile_permute = adm_tile_info_q[MS_TINFO_PERMUTE];
   assign adm_tile_reload = adm_tile_info_q[MS_TINFO_RELOAD] && !adm_tile_permute;
-  assign adm_root_last = !adm_tile_permute || ({1'b0, adm_next_root_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_root_last = !adm_tile_permute || ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, adm_next_root_q} == adm_tile_n_q - ONE_LAYER);
   assign adm_row_last = (adm_next_row_q == SC_LAST);
   assign adm_tile_last = (adm_next_sc_q == SC_LAST) && adm_root_last;
-  assign adm_part_final = !adm_tile_permute || ({1'b0, adm_next_part_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_part_final = !adm_tile_permute || ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, adm_next_part_q} == adm_tile_n_q - ONE_LAYER);
   assign adm_root_mask    = (adm_tile_permute && (adm_tile_n_q != ONE_LAYER)) ?
                             {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << adm_next_root_q :
                             {MS_MAX_LAYERS{1'b0}};
@@ -447,11 +447,11 @@ module ms_sqrd (
   // its back count is -1
   assign task_slot = sqrd_slot_q - task_back;
   assign task_n = ctx_n_q[task_slot];
-  assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) && ({1'b0, task_k} < task_n);
+  assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) && ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, task_k} < task_n);
   assign task_word = {
     ctx_sigma_q[task_slot],
     task_win[0],
-    ({1'b0, task_k} == task_n - ONE_LAYER),
+    ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, task_k} == task_n - ONE_LAYER),
     ctx_perm_q[task_slot][2*task_k+:2],
     ctx_m_q[task_slot],
     task_k,

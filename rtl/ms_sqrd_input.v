@@ -416,7 +416,7 @@ module ms_sqrd_input (
     end
     for (index = 0; index < ROW_PARTS; index = index + 1) begin
       in_shifted = $unsigned($signed(in_pr_q[index*PROD_W+:PROD_W]) >>> in_exp_q);
-      if (in_row_ok_q[1] && ({1'b0, index[2:1]} < adm_n)) begin
+      if (in_row_ok_q[1] && ({{(MS_D_N_W - 2) {1'b0}}, index[2:1]} < adm_n)) begin
         in_hn[index*HN_W+:HN_W] = in_shifted[HN_W-1:0];
       end else begin
         in_hn[index*HN_W+:HN_W] = {HN_W{1'b0}};
@@ -486,9 +486,9 @@ module ms_sqrd_input (
   wire [MS_MAX_LAYERS-1:0] in_candidate;
 
   // The root of a PERMUTE decomposition is kept for the last step
-  assign in_layers = (adm_n == 3'd1) ? 4'b0001 :
-                     (adm_n == 3'd2) ? 4'b0011 :
-                     (adm_n == 3'd3) ? 4'b0111 : 4'b1111;
+  assign in_layers = (adm_n == 4'd1) ? 4'b0001 :
+                     (adm_n == 4'd2) ? 4'b0011 :
+                     (adm_n == 4'd3) ? 4'b0111 : 4'b1111;
   assign in_candidate = in_layers & ~adm_exclude;
 
   always @(posedge clk) begin : b_pivot

@@ -146,7 +146,7 @@ module ms_sqrd_output #(
 
   assign out_row   = (ofs >= OFS_ROW_FIRST) && (ofs <= OFS_ROW_LAST);
   assign out_row_k = ofs[K_W-1:0] - OFS_ROW_FIRST[K_W-1:0];
-  assign out_layer = ({1'b0, out_row_k} < ctx_n);
+  assign out_layer = ({{(MS_D_N_W - K_W) {1'b0}}, out_row_k} < ctx_n);
 
   genvar column;
 
@@ -233,7 +233,7 @@ module ms_sqrd_output #(
           out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
       out_record_q[MS_RR_PERM_LSB+out_row_k*K_W+:K_W] <= ctx_perm[K_W*out_row_k+:K_W];
       for (later = 1; later < LAYERS; later = later + 1) begin
-        if ((later[K_W-1:0] > out_row_k) && ({1'b0, later[K_W-1:0]} < ctx_n)) begin
+        if ((later[K_W-1:0] > out_row_k) && ({{(MS_D_N_W - K_W) {1'b0}}, later[K_W-1:0]} < ctx_n)) begin
           field = out_field_base + later[FIELD_W-1:0] - 1'b1;
           out_record_q[MS_RR_OFF_LSB+field*ENTRY_W+:ENTRY_W] <= out_entry[ctx_perm[K_W*later+:K_W]];
         end

@@ -9,7 +9,7 @@
 /* Identification                                                             */
 /* -------------------------------------------------------------------------- */
 #define MS_ID_VALUE              0x4D534C44u
-#define MS_VERSION               0x0101
+#define MS_VERSION               0x0102
 
 /* -------------------------------------------------------------------------- */
 /* Register map (byte offsets)                                                */
@@ -77,9 +77,10 @@
 #define MS_D_RB_COUNT_LSB        16
 #define MS_D_RB_COUNT_W          9
 #define MS_D_N_LSB               32
-#define MS_D_N_W                 3
+#define MS_D_N_W                 4
 #define MS_D_M_LSB               36
 #define MS_D_M_W                 4
+#define MS_D_M_HI                42
 #define MS_D_MOD_LSB             40
 #define MS_D_MOD_W               2
 #define MS_D_CLIP_LSB            48
@@ -93,6 +94,7 @@
 #define MS_D_FLAG_PERMUTE        62
 #define MS_D_SPAN_LSB            64
 #define MS_D_SPAN_W              8
+#define MS_D_SPAN_HI_LSB         448
 #define MS_D_COOKIE_LSB          128
 #define MS_D_Y_LO_LSB            160
 #define MS_D_LLR_LO_LSB          192

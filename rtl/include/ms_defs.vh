@@ -76,9 +76,10 @@ localparam MS_D_RB_COUNT_LSB = 16;
 localparam MS_D_RB_COUNT_W   = 9;
 // word 1
 localparam MS_D_N_LSB        = 32 + 0;
-localparam MS_D_N_W          = 3;
+localparam MS_D_N_W          = 4;
 localparam MS_D_M_LSB        = 32 + 4;
 localparam MS_D_M_W          = 4;
+localparam MS_D_M_HI         = 32 + 10;
 localparam MS_D_MOD_LSB      = 32 + 8;
 localparam MS_D_MOD_W        = 2;
 localparam MS_D_CLIP_LSB     = 32 + 16;
@@ -93,6 +94,8 @@ localparam MS_D_FLAG_PERMUTE = 32 + 30;
 // words 2 and 3, one byte per real level
 localparam MS_D_SPAN_LSB     = 64;
 localparam MS_D_SPAN_W       = 8;
+// words 14 and 15, levels 8 to 15
+localparam MS_D_SPAN_HI_LSB  = 448;
 // word 4
 localparam MS_D_COOKIE_LSB   = 128;
 // words 5 to 9, low address words
@@ -199,7 +202,7 @@ localparam MS_IRQ_ERROR      = 12;
 localparam MS_IRQ_W          = 13;
 
 localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
-localparam [15:0] MS_VERSION    = 16'h0101;
+localparam [15:0] MS_VERSION    = 16'h0102;
 
 // ----------------------------------------------------------------------------
 // ms_regs and ms_jobq
