@@ -215,8 +215,9 @@ Bit    Name                Event
 4.6 Error Log
 -------------
 
-The log keeps the first error since it was last cleared and counts every
-error. ERR_INFO holds the fields in the following table.
+The log holds the error that first reached it while it was empty (the logged
+error) and counts every error. ERR_INFO holds the fields in the following
+table.
 
 =====  ============  ==========================================================
 Bits   Field         Meaning
@@ -229,20 +230,24 @@ Bits   Field         Meaning
 31:16  COUNT         Errors since the last clear, saturating at 65535
 =====  ============  ==========================================================
 
-ERROR in IRQ_STATUS is set in the cycle in which the log counts the error. When
-several errors reach the log in one cycle, all are counted and the first in the
-order read, write, framing, descriptor fetch, completion write is logged.
+ERROR in IRQ_STATUS is set in the cycle in which the log counts the error, and
+ERR_CLEAR leaves IRQ_STATUS unchanged. When several errors reach the log in one
+cycle, all are counted, and the first in the order read, write, framing,
+descriptor fetch, completion write is the one that can be logged and the one
+kept as the most recent error.
 
 Besides the logged error the log keeps the fields of the most recent error,
 which are not visible. A write of ERR_CLEAR with bit 0 set removes errors from
-the log. Bits 31:16 of the write give the COUNT that software read with the
-logged error (the named count). The outcome is listed in the following table,
-where COUNT is the value before the write.
+the log, and a write with bit 0 clear has no effect. Bits 31:16 of the write
+give the COUNT that software read with the logged error (the named count). The
+outcome is listed in the following table, where COUNT is the value before the
+write.
 
 =======================  ======================================================
 Case                     Outcome
 =======================  ======================================================
-Named count 0            The log is emptied (CODE 0, COUNT 0)
+Named count 0            The log is emptied (ERR_INFO, ERR_ADDR_LO and
+                         ERR_ADDR_HI read zero)
 Named count >= COUNT     The log is emptied
 Named count < COUNT      COUNT becomes COUNT minus the named count, and the
                          most recent error becomes the logged error
@@ -250,8 +255,8 @@ Named count < COUNT      COUNT becomes COUNT minus the named count, and the
 
 So software that reads ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI and then writes
 the COUNT it read never loses an error that lands between the read and the
-clear. The error stays logged with the count of the errors that came after the
-read. Software should clear only after reading a COUNT above 0, because a
+clear. The most recent of those errors is logged, and COUNT gives how many
+there were. Software should clear only after reading a COUNT above 0, because a
 named count of 0 empties the log unconditionally, as a write of 1 did in
 release 1.1. A COUNT that saturated at 65535 is emptied by a named count of
 65535 even if later errors arrived. An error that reaches the log in the same
@@ -303,7 +308,6 @@ Word   Bits    Field
 13     31:0    LLR_PITCH, bytes between the LLR rows of two symbols
 14     31:0    SPAN[8] to SPAN[11]
 15     31:0    SPAN[12] to SPAN[15]
-14-15          Reserved, ignored
 =====  ======  ================================================================
 
 Bits not listed are reserved, and software must write them as zero. Release
