@@ -23,8 +23,9 @@ module ms_jobq_check #(
   localparam [PAIR_W-1:0] PAIR_MAX = MS_MAX_LEAVES;
   localparam [2*SAT_W-1:0] QUAD_MAX = MS_MAX_LEAVES;
   localparam [MS_RB_W:0] RB_LIMIT = MS_MAX_RB;
+  localparam M_FULL_W = MS_D_M_W + 1;
   localparam [MS_D_N_W-1:0] N_MAX = MS_MAX_LAYERS;
-  localparam [MS_D_M_W-1:0] M_MAX = MS_MAX_PORTS;
+  localparam [M_FULL_W-1:0] M_MAX = MS_MAX_PORTS;
   localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
   localparam [SPAN_W-1:0] PAM_QPSK = 2;
   localparam LEVEL_W = MS_D_N_W + 1;
@@ -47,7 +48,7 @@ module ms_jobq_check #(
   // Fields
   // --------------------------------------------------------------------------
   wire [MS_D_N_W-1:0] d_n = check_desc[MS_D_N_LSB+:MS_D_N_W];
-  wire [MS_D_M_W-1:0] d_m = check_desc[MS_D_M_LSB+:MS_D_M_W];
+  wire [M_FULL_W-1:0] d_m = {check_desc[MS_D_M_HI], check_desc[MS_D_M_LSB+:MS_D_M_W]};
   wire [MS_D_MOD_W-1:0] d_mod = check_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
   wire [MS_D_CLIP_W-1:0] d_clip = check_desc[MS_D_CLIP_LSB+:MS_D_CLIP_W];
   wire [MS_RB_W-1:0] d_rb_start = check_desc[MS_D_RB_START_LSB+:MS_D_RB_START_W];
@@ -61,7 +62,7 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   // Shape, range and flags
   // --------------------------------------------------------------------------
-  wire [MS_D_M_W-1:0] d_n_wide = {{(MS_D_M_W - MS_D_N_W) {1'b0}}, d_n};
+  wire [M_FULL_W-1:0] d_n_wide = {{(M_FULL_W - MS_D_N_W) {1'b0}}, d_n};
   wire bad_shape = (d_n == 0) | (d_n > N_MAX) | (d_m < d_n_wide) | (d_m > M_MAX);
   wire [MS_RB_W:0] rb_end = {1'b0, d_rb_start} + {1'b0, d_rb_count};
   wire bad_range = (d_rb_count == 0) | (rb_end > RB_LIMIT);
@@ -86,7 +87,8 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   // Levels at or above 2N take the value 1, so they leave the product alone.
   // A level above 16 is already invalid and its low bits only feed a product
-  // that no longer matters.
+  // that no longer matters. Words 14 and 15 are not read, because their
+  // levels 8 to 15 belong to an N above 4, which the shape check refuses.
   wire [SPAN_W-1:0] pam = PAM_QPSK << d_mod;
   wire [LEVEL_W-1:0] levels_used = {d_n, 1'b0};
   wire [MS_D_N_W-1:0] root_pair = d_n - 1'b1;

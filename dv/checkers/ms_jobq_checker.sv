@@ -344,6 +344,23 @@ module ms_jobq_checker (
   assert property (@(posedge clk) disable iff (!rst_n) jobq_start_valid |-> jobq_start_slot == start_count)
   else fail("a_start_rotation");
 
+  // Units behind ms_jobq read N from bits 3:0 and M from bits 7:4 alone, so
+  // a job that starts OK must have M bit 4 clear
+  wire [MS_D_N_W-1:0] start_n = head_desc_q[MS_D_N_LSB+:MS_D_N_W];
+  wire [MS_D_M_W:0] start_m = {head_desc_q[MS_D_M_HI], head_desc_q[MS_D_M_LSB+:MS_D_M_W]};
+  wire start_shape_ok = (start_n >= 1) && (start_n <= MS_MAX_LAYERS) &&
+      (start_m >= (MS_D_M_W + 1)'(start_n)) && (start_m <= MS_MAX_PORTS);
+
+  a_start_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid && jobq_start_status == MS_ST_OK |-> start_shape_ok)
+  else fail("a_start_shape");
+
+  a_start_shape_invalid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid && !start_shape_ok |-> jobq_start_status != MS_ST_OK)
+  else fail("a_start_shape_invalid");
+
   a_free_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(jobq_slot_free))
   else fail("a_free_onehot");

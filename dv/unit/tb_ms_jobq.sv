@@ -59,7 +59,8 @@ module tb_ms_jobq;
   localparam int T_PERMUTE = 16;
   localparam int T_PART_LAST = 17;
 
-  // Descriptor flags of word 1
+  // Descriptor fields of word 1
+  localparam int D_M_HI = 42;
   localparam int D_SPILL = 58;
   localparam int D_RELOAD = 59;
   localparam int D_APRIORI = 60;
@@ -404,8 +405,8 @@ module tb_ms_jobq;
   // Descriptor validity, interface specification section 5.2
   // --------------------------------------------------------------------------
   function automatic bit spec_valid(logic [511:0] d, int ring);
-    int n = int'(d[34:32]);
-    int m = int'(d[39:36]);
+    int n = int'(d[35:32]);
+    int m = int'({d[D_M_HI], d[39:36]});
     int pam = 2 << d[41:40];
     int clip = int'(d[55:48]);
     int rb_start = int'(d[8:0]);
@@ -442,7 +443,7 @@ module tb_ms_jobq;
   // Spans of a PERMUTE job: both root levels at 1, and a product of the
   // lower levels up to 64 / (P + 1)
   function automatic logic [511:0] permute_spans(logic [511:0] d);
-    int n = int'(d[34:32]);
+    int n = int'(d[35:32]);
     int pam = 2 << d[41:40];
     int lower = 1;
     int limit = 64 / (pam + 1);
@@ -462,10 +463,10 @@ module tb_ms_jobq;
   // form. The layer count is raised where the lower levels need it.
   function automatic logic [511:0] permute_leaves(logic [511:0] d, bit over);
     int modulation = int'(d[41:40]);
-    int n = int'(d[34:32]);
+    int n = int'(d[35:32]);
     if (modulation == 0) n = 4;
     else if (n < 2) n = 2;
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     if (int'(d[39:36]) < n) d[39:36] = 4'(n);
     d[D_PERMUTE] = 1'b1;
     for (int l = 0; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
@@ -493,8 +494,9 @@ module tb_ms_jobq;
     for (int w = 0; w < 16; w++) d[32*w+:32] = $urandom;
     d[8:0] = 9'(rb_start);
     d[24:16] = 9'(rb_count);
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     d[39:36] = 4'(m);
+    d[D_M_HI] = 1'b0;
     d[41:40] = 2'(modulation);
     d[55:48] = chance(10) ? 8'd127 : 8'($urandom_range(1, 127));
     d[57] = ($urandom_range(0, 99) < fence_pct);
@@ -535,13 +537,16 @@ module tb_ms_jobq;
       case ($urandom_range(
           0, 20
       ))
-        0: d[34:32] = 3'd0;
-        1: d[34:32] = chance(50) ? 3'd5 : 3'($urandom_range(5, 7));
+        0: d[35:32] = 4'd0;
+        1: d[35:32] = chance(50) ? 4'd5 : 4'($urandom_range(5, 15));
         2: begin
-          d[34:32] = 3'd4;
+          d[35:32] = 4'd4;
           d[39:36] = 4'($urandom_range(0, 3));
         end
-        3: d[39:36] = chance(50) ? 4'd9 : 4'($urandom_range(9, 15));
+        3: begin
+          if (chance(50)) d[39:36] = chance(50) ? 4'd9 : 4'($urandom_range(9, 15));
+          else d[D_M_HI] = 1'b1;
+        end
         4: d[24:16] = 9'd0;
         5: begin
           d[24:16] = 9'($urandom_range(1, 40));
@@ -552,7 +557,7 @@ module tb_ms_jobq;
         8: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'd0;
         9: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'(pam + (chance(50) ? 1 : $urandom_range(2, 20)));
         10: begin
-          d[34:32] = 3'd2;
+          d[35:32] = 4'd2;
           d[39:36] = 4'd4;
           d[41:40] = 2'd3;
           d[95:64] = chance(50) ? 32'h0101_1010 : 32'h0101_0D05;
@@ -1363,7 +1368,7 @@ module tb_ms_jobq;
   endfunction
 
   function automatic logic [511:0] permute_shape(logic [511:0] d, int n, int modulation);
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     d[39:36] = 4'($urandom_range(n, 8));
     d[41:40] = 2'(modulation);
     d[D_PERMUTE] = 1'b1;
@@ -1437,6 +1442,119 @@ module tb_ms_jobq;
             "PERMUTE case %0d: status %0d", i, jobs[k].status));
     end
     check(permute_tiles > 0, "PERMUTE tiles seen");
+    check_ring_state(0, 1, 0);
+    check_irq_and_log();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Descriptor fields of this release
+  // --------------------------------------------------------------------------
+  // Each case runs on ring 0 and must complete OK or INVALID as the validity
+  // rules give it. The expected outcome is written with the case.
+  int field_keys[$];
+  bit field_want[$];
+  string field_names[$];
+
+  // Word masks of the fields that release 1.1 defined
+  localparam logic [31:0] RELEASE_1_1_MASK[16] = '{
+      32'h01FF_01FF,
+      32'h7FFF_03F7,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
+  // A good job of N layers and M ports with every used span at 1
+  function automatic logic [511:0] field_shape(int n, int m);
+    logic [511:0] d = permute_base();
+    d[35:32]  = 4'(n);
+    d[39:36]  = 4'(m);
+    d[D_M_HI] = 1'b0;
+    for (int l = 0; l < 8; l++) d[64+8*l+:8] = 8'd1;
+    return d;
+  endfunction
+
+  task automatic post_field_case(input logic [511:0] d, input bit want, input string name);
+    if (room(0) < 1) begin
+      ring_doorbell(0);
+      wait_records(0, ring_prod[0], 200000);
+    end
+    check(spec_valid(d, 0) == want, $sformatf("%s: against the validity rules", name));
+    field_keys.push_back(key(0, ring_prod[0]));
+    field_want.push_back(want);
+    field_names.push_back(name);
+    write_job(0, d, 0);
+  endtask
+
+  task automatic phase_fields();
+    logic [511:0] d;
+    resize_ring(0, 5);
+    tile_ready_pct = 60;
+    field_keys.delete();
+    field_want.delete();
+    field_names.delete();
+
+    // N of 8 to 15, which bits 2:0 alone would read as 0 to 7
+    for (int n = 8; n < 16; n++) begin
+      post_field_case(field_shape(n, 8), 0, $sformatf("N = %0d", n));
+    end
+
+    // M of 16 to 31 at N = 1, and bit 10 with bits 7:4 that alone are good
+    for (int m = 16; m < 32; m++) begin
+      d = field_shape(1, m % 16);
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, 0, $sformatf("N = 1, M = %0d", m));
+    end
+    for (int m = 4; m <= 8; m++) begin
+      d = field_shape(4, m);
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, 0, $sformatf("N = 4, M = %0d", m + 16));
+    end
+
+    // M below N with bit 10 clear
+    for (int n = 2; n <= 4; n++) begin
+      for (int m = 0; m < n; m++) begin
+        post_field_case(field_shape(n, m), 0, $sformatf("N = %0d, M = %0d", n, m));
+      end
+    end
+
+    // descriptors of release 1.1 with their reserved bits zero, among them
+    // M = 8 at 256-QAM
+    for (int c = 0; c < 6; c++) begin
+      d = (c < 2) ? field_shape(4, 8) : permute_base();
+      if (c < 2) d[41:40] = 2'd3;
+      if (c == 1) d = permute_spans(d);
+      for (int w = 0; w < 16; w++) d[32*w+:32] = d[32*w+:32] & RELEASE_1_1_MASK[w];
+      post_field_case(d, 1, $sformatf("release 1.1 descriptor %0d", c));
+    end
+
+    // words 14 and 15 nonzero at N of 4 and below, with spans that would be
+    // refused at levels 8 to 15
+    for (int c = 0; c < 6; c++) begin
+      d = (c < 4) ? field_shape(c + 1, 8) : permute_base();
+      if (c == 5) d = permute_spans(d);
+      d[511:448] = (c % 2 == 0) ? {64{1'b1}} : {$urandom, $urandom};
+      if (c == 1) d[448+:8] = 8'd0;
+      post_field_case(d, 1, $sformatf("words 14 and 15 set, case %0d", c));
+    end
+
+    ring_doorbell(0);
+    wait_records(0, ring_prod[0], 200000);
+    foreach (field_keys[i]) begin
+      check(jobs[field_keys[i]].status == (field_want[i] ? ST_OK : ST_INVALID), $sformatf(
+            "%s: status %0d", field_names[i], jobs[field_keys[i]].status));
+    end
     check_ring_state(0, 1, 0);
     check_irq_and_log();
   endtask
@@ -1778,6 +1896,7 @@ module tb_ms_jobq;
     phase_wrr();
     phase_random(160);
     phase_permute();
+    phase_fields();
     phase_fetch_error();
     phase_cmpl_error();
     phase_abort();
