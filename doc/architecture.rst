@@ -191,6 +191,13 @@ Every register access is sampled at the end of its setup cycle, so the access
 cycle, its write and every pulse it causes run from flops. An address with
 bits 1:0 other than zero has no register.
 
+The error log keeps the fields of the most recent error in registers beside
+the logged ones, and a clear with a named count below COUNT copies them into
+the logged fields. The three counts that a clear can leave (emptied, kept part
+and unchanged), each with and without a completion write error, are summed in
+parallel from flops, and the compare of the named count with COUNT only
+selects among them.
+
 ms_jobq keeps its own copy of the valid flag and ring of every slot, set by
 jobq_start_valid and cleared by jobq_slot_free as in ms_regs. The start, head
 and fetch error outputs and jobq_ring_busy are registered from the next state

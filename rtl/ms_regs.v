@@ -207,6 +207,11 @@ module ms_regs #(
   reg [RESP_W-1:0] err_resp_q;
   reg [MS_AXI_AW-1:0] err_addr_q;
   reg [COUNT_W-1:0] err_count_q;
+  reg [CODE_W-1:0] err_recent_code_q;
+  reg [MS_RING_W-1:0] err_recent_ring_q;
+  reg [MS_TAG_W-1:0] err_recent_slot_q;
+  reg [RESP_W-1:0] err_recent_resp_q;
+  reg [MS_AXI_AW-1:0] err_recent_addr_q;
 
   reg [MS_SLOTS*MS_DESC_W-1:0] slot_desc_q;
   reg [MS_SLOTS-1:0] slot_valid_q;
@@ -429,7 +434,8 @@ module ms_regs #(
   // --------------------------------------------------------------------------
   wire wr_irq_status = apb_wr_fire & (apb_addr_q == MS_REG_IRQ_STATUS);
   wire wr_irq_enable = apb_wr_fire & (apb_addr_q == MS_REG_IRQ_ENABLE);
-  wire wr_err_clear = apb_wr_fire & (apb_addr_q == MS_REG_ERR_CLEAR) & apb_wdata_q[0];
+  wire wr_err_clear = apb_wr_fire & (apb_addr_q == MS_REG_ERR_CLEAR) &
+                      apb_wdata_q[MS_ERR_CLEAR_BIT];
   wire wr_ring = apb_wr_fire & (apb_addr_q[MS_REGION_LSB+:MS_REGION_W] == REGION_RING);
   wire [MS_RING_W-1:0] wr_ring_index = apb_addr_q[MS_RING_OFS_W+:MS_RING_W];
   wire [MS_RING_OFS_W-1:0] wr_ring_off = apb_addr_q[MS_RING_OFS_W-1:0];
@@ -572,43 +578,101 @@ module ms_regs #(
     end
   end
 
-  wire err_logged = ~wr_err_clear & (err_code_q != MS_ERR_NONE);
-  wire [COUNT_W-1:0] err_count_base = wr_err_clear ? {COUNT_W{1'b0}} : err_count_q;
+  // --------------------------------------------------------------------------
+  // Clear by the named count
+  // --------------------------------------------------------------------------
+  // A named count below COUNT keeps the errors that came after the read, with
+  // the most recent one logged. Every other clear empties the log.
+  wire [COUNT_W-1:0] clear_named = apb_wdata_q[MS_ERR_CLEAR_COUNT_LSB+:COUNT_W];
+  wire clear_all = wr_err_clear & ((clear_named == {COUNT_W{1'b0}}) | (clear_named >= err_count_q));
+  wire clear_part = wr_err_clear & ~clear_all;
+  wire log_empty = clear_all | (~clear_part & (err_code_q == MS_ERR_NONE));
 
-  // A completion write error arrives late in the cycle from ms_jobq, so the
-  // count is formed both without and with it, and the error only selects
-  wire [COUNT_W:0] err_count_sum_early = {1'b0, err_count_base} +
-                                         {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_early};
-  wire [COUNT_W:0] err_count_sum_late = {1'b0, err_count_base} +
-                                        {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
-  wire [COUNT_W-1:0] err_count_early = err_count_sum_early[COUNT_W] ? COUNT_MAX :
-                                       err_count_sum_early[COUNT_W-1:0];
-  wire [COUNT_W-1:0] err_count_late = err_count_sum_late[COUNT_W] ? COUNT_MAX :
-                                      err_count_sum_late[COUNT_W-1:0];
+  // --------------------------------------------------------------------------
+  // Count
+  // --------------------------------------------------------------------------
+  // A completion write error arrives late in the cycle from ms_jobq, and the
+  // clear outcome waits for a compare, so every count is summed ahead and
+  // only selected by them. A partial clear adds the complement of the named
+  // count in 17 bits, and its event term carries the missing 1.
+  wire [EVENT_W-1:0] err_events_part = err_events_early + 2'd2;
+  wire [COUNT_W:0] named_neg = {1'b1, ~clear_named};
+  wire [COUNT_W:0] keep_early = {1'b0, err_count_q} +
+                                {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_early};
+  wire [COUNT_W:0] keep_late = {1'b0, err_count_q} +
+                               {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
+  wire [COUNT_W:0] part_early = {1'b0, err_count_q} + named_neg +
+                                {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
+  wire [COUNT_W:0] part_late = {1'b0, err_count_q} + named_neg +
+                               {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_part};
 
+  function [COUNT_W-1:0] saturate;
+    input [COUNT_W:0] sum;
+    begin
+      saturate = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+    end
+  endfunction
+
+  reg [COUNT_W-1:0] err_count_next;
+
+  always @* begin
+    if (clear_all) begin
+      err_count_next = {
+        {(COUNT_W - EVENT_W) {1'b0}}, jobq_cmpl_err_valid ? err_events_late : err_events_early
+      };
+    end else if (clear_part) begin
+      err_count_next = jobq_cmpl_err_valid ? saturate(part_late) : saturate(part_early);
+    end else begin
+      err_count_next = jobq_cmpl_err_valid ? saturate(keep_late) : saturate(keep_early);
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Logged and most recent error
+  // --------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_code_q  <= MS_ERR_NONE;
-      err_ring_q  <= {MS_RING_W{1'b0}};
-      err_slot_q  <= {MS_TAG_W{1'b0}};
-      err_resp_q  <= {RESP_W{1'b0}};
-      err_addr_q  <= {MS_AXI_AW{1'b0}};
-      err_count_q <= {COUNT_W{1'b0}};
+      err_code_q        <= MS_ERR_NONE;
+      err_ring_q        <= {MS_RING_W{1'b0}};
+      err_slot_q        <= {MS_TAG_W{1'b0}};
+      err_resp_q        <= {RESP_W{1'b0}};
+      err_addr_q        <= {MS_AXI_AW{1'b0}};
+      err_count_q       <= {COUNT_W{1'b0}};
+      err_recent_code_q <= MS_ERR_NONE;
+      err_recent_ring_q <= {MS_RING_W{1'b0}};
+      err_recent_slot_q <= {MS_TAG_W{1'b0}};
+      err_recent_resp_q <= {RESP_W{1'b0}};
+      err_recent_addr_q <= {MS_AXI_AW{1'b0}};
     end else begin
-      if (err_any & ~err_logged) begin
+      if (err_any & log_empty) begin
         err_code_q <= err_new_code;
         err_ring_q <= err_new_ring;
         err_slot_q <= err_new_slot;
         err_resp_q <= err_new_resp;
         err_addr_q <= err_new_addr;
-      end else if (wr_err_clear) begin
+      end else if (clear_all) begin
         err_code_q <= MS_ERR_NONE;
         err_ring_q <= {MS_RING_W{1'b0}};
         err_slot_q <= {MS_TAG_W{1'b0}};
         err_resp_q <= {RESP_W{1'b0}};
         err_addr_q <= {MS_AXI_AW{1'b0}};
+      end else if (clear_part) begin
+        err_code_q <= err_recent_code_q;
+        err_ring_q <= err_recent_ring_q;
+        err_slot_q <= err_recent_slot_q;
+        err_resp_q <= err_recent_resp_q;
+        err_addr_q <= err_recent_addr_q;
       end
-      err_count_q <= jobq_cmpl_err_valid ? err_count_late : err_count_early;
+
+      if (err_any) begin
+        err_recent_code_q <= err_new_code;
+        err_recent_ring_q <= err_new_ring;
+        err_recent_slot_q <= err_new_slot;
+        err_recent_resp_q <= err_new_resp;
+        err_recent_addr_q <= err_new_addr;
+      end
+
+      err_count_q <= err_count_next;
     end
   end
 

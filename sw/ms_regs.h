@@ -157,6 +157,10 @@
 #define MS_ERR_CODE_W            3
 #define MS_ERR_COUNT_W           16
 
+/* ERR_CLEAR fields: write the COUNT read from ERR_INFO to bits 31:16 */
+#define MS_ERR_CLEAR_BIT         0
+#define MS_ERR_CLEAR_COUNT_LSB   16
+
 /* -------------------------------------------------------------------------- */
 /* Context R record (bit positions in the 512-bit record)                     */
 /* -------------------------------------------------------------------------- */

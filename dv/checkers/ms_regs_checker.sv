@@ -17,6 +17,23 @@ module ms_regs_checker (
     err_count_q,
     err_any,
     wr_err_clear,
+    err_ring_q,
+    err_slot_q,
+    err_resp_q,
+    err_addr_q,
+    err_recent_code_q,
+    err_recent_ring_q,
+    err_recent_slot_q,
+    err_recent_resp_q,
+    err_recent_addr_q,
+    err_new_code,
+    err_new_ring,
+    err_new_slot,
+    err_new_resp,
+    err_new_addr,
+    frame_err,
+    jobq_fetch_err_valid,
+    jobq_cmpl_err_valid,
     ring_enable_q,
     ctrl_write,
     apb_wdata_q,
@@ -50,6 +67,23 @@ module ms_regs_checker (
   input logic [MS_ERR_COUNT_W-1:0] err_count_q;
   input logic err_any;
   input logic wr_err_clear;
+  input logic [MS_RING_W-1:0] err_ring_q;
+  input logic [MS_TAG_W-1:0] err_slot_q;
+  input logic [MS_RESP_W-1:0] err_resp_q;
+  input logic [MS_AXI_AW-1:0] err_addr_q;
+  input logic [MS_ERR_CODE_W-1:0] err_recent_code_q;
+  input logic [MS_RING_W-1:0] err_recent_ring_q;
+  input logic [MS_TAG_W-1:0] err_recent_slot_q;
+  input logic [MS_RESP_W-1:0] err_recent_resp_q;
+  input logic [MS_AXI_AW-1:0] err_recent_addr_q;
+  input logic [MS_ERR_CODE_W-1:0] err_new_code;
+  input logic [MS_RING_W-1:0] err_new_ring;
+  input logic [MS_TAG_W-1:0] err_new_slot;
+  input logic [MS_RESP_W-1:0] err_new_resp;
+  input logic [MS_AXI_AW-1:0] err_new_addr;
+  input logic frame_err;
+  input logic jobq_fetch_err_valid;
+  input logic jobq_cmpl_err_valid;
   input logic [MS_RINGS-1:0] ring_enable_q;
   input logic [MS_RINGS-1:0] ctrl_write;
   input logic [MS_APB_DW-1:0] apb_wdata_q;
@@ -67,6 +101,7 @@ module ms_regs_checker (
   input logic [MS_TAG_W-1:0] dma_err_tag;
 
   localparam logic [MS_ERR_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam int ERR_FIELDS_W = MS_ERR_CODE_W + MS_RING_W + MS_TAG_W + MS_RESP_W + MS_AXI_AW;
 
   int failures = 0;
 
@@ -142,6 +177,83 @@ module ms_regs_checker (
   else fail("a_err_counted");
 
   // --------------------------------------------------------------------------
+  // Clear by the named count
+  // --------------------------------------------------------------------------
+  wire [ERR_FIELDS_W-1:0] err_logged = {err_code_q, err_ring_q, err_slot_q, err_resp_q, err_addr_q};
+  wire [ERR_FIELDS_W-1:0] err_recent = {
+    err_recent_code_q, err_recent_ring_q, err_recent_slot_q, err_recent_resp_q, err_recent_addr_q
+  };
+  wire [ERR_FIELDS_W-1:0] err_new = {
+    err_new_code, err_new_ring, err_new_slot, err_new_resp, err_new_addr
+  };
+  wire [MS_ERR_COUNT_W-1:0] clear_named = apb_wdata_q[MS_ERR_CLEAR_COUNT_LSB+:MS_ERR_COUNT_W];
+  wire clear_empties = (clear_named == '0) || (clear_named >= err_count_q);
+  wire [2:0] err_events = 3'(dma_err_valid) + 3'(frame_err) + 3'(jobq_fetch_err_valid) +
+      3'(jobq_cmpl_err_valid);
+
+  function automatic logic [MS_ERR_COUNT_W-1:0] saturate(input int count);
+    return (count > int'(COUNT_MAX)) ? COUNT_MAX : MS_ERR_COUNT_W'(count);
+  endfunction
+
+  // Outcome of this cycle, checked in the next
+  logic                      clear_part_q;
+  logic                      clear_all_q;
+  logic                      error_q;
+  logic [MS_ERR_COUNT_W-1:0] count_expect_q;
+  logic [  ERR_FIELDS_W-1:0] logged_expect_q;
+  logic [  ERR_FIELDS_W-1:0] recent_expect_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clear_part_q    <= 1'b0;
+      clear_all_q     <= 1'b0;
+      error_q         <= 1'b0;
+      count_expect_q  <= '0;
+      logged_expect_q <= '0;
+      recent_expect_q <= '0;
+    end else begin
+      clear_part_q    <= wr_err_clear && !clear_empties;
+      clear_all_q     <= wr_err_clear && clear_empties;
+      error_q         <= err_any;
+      recent_expect_q <= err_new;
+      if (!wr_err_clear) begin
+        count_expect_q <= saturate(int'(err_count_q) + int'(err_events));
+      end else if (clear_empties) begin
+        count_expect_q  <= MS_ERR_COUNT_W'(err_events);
+        logged_expect_q <= err_any ? err_new : '0;
+      end else begin
+        count_expect_q  <= saturate(int'(err_count_q) - int'(clear_named) + int'(err_events));
+        logged_expect_q <= err_recent;
+      end
+    end
+  end
+
+  a_err_count_step :
+  assert property (@(posedge clk) disable iff (!rst_n) err_count_q == count_expect_q)
+  else fail("a_err_count_step");
+
+  a_err_recent :
+  assert property (@(posedge clk) disable iff (!rst_n) error_q |-> err_recent == recent_expect_q)
+  else fail("a_err_recent");
+
+  // A partial clear takes the most recent error, which exists while COUNT is
+  // above zero
+  a_err_recent_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_count_q != '0 |-> err_recent_code_q != MS_ERR_NONE)
+  else fail("a_err_recent_kept");
+
+  a_err_clear_part :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_part_q |-> err_count_q == count_expect_q && err_logged == logged_expect_q)
+  else fail("a_err_clear_part");
+
+  a_err_clear_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      clear_all_q |-> err_count_q == count_expect_q && err_logged == logged_expect_q)
+  else fail("a_err_clear_all");
+
+  // --------------------------------------------------------------------------
   // Rings
   // --------------------------------------------------------------------------
   a_no_enable_while_aborting :
@@ -203,33 +315,50 @@ module ms_regs_checker (
 endmodule
 
 bind ms_regs ms_regs_checker u_ms_regs_checker (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .apb_psel          (apb_psel),
-    .apb_penable       (apb_penable),
-    .apb_pready        (apb_pready),
-    .apb_pslverr       (apb_pslverr),
-    .irq               (irq),
-    .irq_status_q      (irq_status_q),
-    .irq_enable_q      (irq_enable_q),
-    .irq_events        (irq_events),
-    .err_code_q        (err_code_q),
-    .err_count_q       (err_count_q),
-    .err_any           (err_any),
-    .wr_err_clear      (wr_err_clear),
-    .ring_enable_q     (ring_enable_q),
-    .ctrl_write        (ctrl_write),
-    .apb_wdata_q       (apb_wdata_q),
-    .regs_ring_abort   (regs_ring_abort),
-    .jobq_ring_aborting(jobq_ring_aborting),
-    .jobq_start_valid  (jobq_start_valid),
-    .jobq_start_slot   (jobq_start_slot),
-    .jobq_slot_kill    (jobq_slot_kill),
-    .jobq_slot_free    (jobq_slot_free),
-    .slot_valid_q      (slot_valid_q),
-    .slot_kill_q       (slot_kill_q),
-    .slot_status_q     (slot_status_q),
-    .dma_err_valid     (dma_err_valid),
-    .dma_err_code      (dma_err_code),
-    .dma_err_tag       (dma_err_tag)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .apb_psel            (apb_psel),
+    .apb_penable         (apb_penable),
+    .apb_pready          (apb_pready),
+    .apb_pslverr         (apb_pslverr),
+    .irq                 (irq),
+    .irq_status_q        (irq_status_q),
+    .irq_enable_q        (irq_enable_q),
+    .irq_events          (irq_events),
+    .err_code_q          (err_code_q),
+    .err_count_q         (err_count_q),
+    .err_any             (err_any),
+    .wr_err_clear        (wr_err_clear),
+    .err_ring_q          (err_ring_q),
+    .err_slot_q          (err_slot_q),
+    .err_resp_q          (err_resp_q),
+    .err_addr_q          (err_addr_q),
+    .err_recent_code_q   (err_recent_code_q),
+    .err_recent_ring_q   (err_recent_ring_q),
+    .err_recent_slot_q   (err_recent_slot_q),
+    .err_recent_resp_q   (err_recent_resp_q),
+    .err_recent_addr_q   (err_recent_addr_q),
+    .err_new_code        (err_new_code),
+    .err_new_ring        (err_new_ring),
+    .err_new_slot        (err_new_slot),
+    .err_new_resp        (err_new_resp),
+    .err_new_addr        (err_new_addr),
+    .frame_err           (frame_err),
+    .jobq_fetch_err_valid(jobq_fetch_err_valid),
+    .jobq_cmpl_err_valid (jobq_cmpl_err_valid),
+    .ring_enable_q       (ring_enable_q),
+    .ctrl_write          (ctrl_write),
+    .apb_wdata_q         (apb_wdata_q),
+    .regs_ring_abort     (regs_ring_abort),
+    .jobq_ring_aborting  (jobq_ring_aborting),
+    .jobq_start_valid    (jobq_start_valid),
+    .jobq_start_slot     (jobq_start_slot),
+    .jobq_slot_kill      (jobq_slot_kill),
+    .jobq_slot_free      (jobq_slot_free),
+    .slot_valid_q        (slot_valid_q),
+    .slot_kill_q         (slot_kill_q),
+    .slot_status_q       (slot_status_q),
+    .dma_err_valid       (dma_err_valid),
+    .dma_err_code        (dma_err_code),
+    .dma_err_tag         (dma_err_tag)
 );

@@ -362,12 +362,6 @@ module tb_ms_jobq;
   longint        ring_abort_edge      [RINGS];
 
   logic   [12:0] exp_irq;
-  logic   [ 2:0] exp_err_code;
-  int            exp_err_ring;
-  int            exp_err_slot;
-  logic   [39:0] exp_err_addr;
-  logic   [ 1:0] exp_err_resp;
-  int            exp_err_count;
 
   // Knobs of the DMA model, in percent
   int            fetch_ready_pct = 70;
@@ -375,6 +369,21 @@ module tb_ms_jobq;
   int            cmpl_ready_pct = 60;
   int            err_pct = 0;
   int            frame_pct = 0;
+
+  // Error log: the logged error, the most recent one and COUNT
+  typedef struct packed {
+    logic [2:0]  code;
+    logic [1:0]  ring;
+    logic [1:0]  slot;
+    logic [39:0] addr;
+    logic [1:0]  resp;
+  } log_error_t;
+
+  localparam log_error_t NO_ERROR = '0;
+
+  log_error_t exp_logged;
+  log_error_t exp_recent;
+  int         exp_err_count;
 
   function automatic int key(int ring, int index);
     return ring * 65536 + (index & 16'hFFFF);
@@ -390,15 +399,21 @@ module tb_ms_jobq;
 
   task automatic log_error(input logic [2:0] code, input int ring, input int slot,
                            input logic [39:0] addr, input logic [1:0] resp);
-    if (exp_err_code == 3'd0) begin
-      exp_err_code = code;
-      exp_err_ring = ring;
-      exp_err_slot = slot;
-      exp_err_addr = addr;
-      exp_err_resp = resp;
-    end
+    exp_recent = '{code, 2'(ring), 2'(slot), addr, resp};
+    if (exp_logged.code == 3'd0) exp_logged = exp_recent;
     if (exp_err_count < 65535) exp_err_count++;
     exp_irq[12] = 1'b1;
+  endtask
+
+  // ERR_CLEAR with the named count, interface specification section 4.6
+  task automatic clear_error_log(input int named);
+    if (named == 0 || named >= exp_err_count) begin
+      exp_logged    = NO_ERROR;
+      exp_err_count = 0;
+    end else begin
+      exp_logged    = exp_recent;
+      exp_err_count = exp_err_count - named;
+    end
   endtask
 
   // --------------------------------------------------------------------------
@@ -823,6 +838,12 @@ module tb_ms_jobq;
       cmpl_pending = 1'b0;
       cmpl_seen    = 1'b0;
     end else begin
+      // a clear acts ahead of the errors of its cycle
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == R_ERR_CLEAR &&
+          apb_pstrb == 4'hF && apb_pwdata[0]) begin
+        clear_error_log(int'(apb_pwdata[31:16]));
+      end
+
       if (jobq_start_valid) begin
         automatic int k = key(int'(jobq_start_ring), int'(jobq_start_index));
         check(jobs.exists(k), $sformatf("start of unknown job %0h", k));
@@ -1055,11 +1076,8 @@ module tb_ms_jobq;
       ring_abort_edge[r] = -1;
     end
     exp_irq       = '0;
-    exp_err_code  = '0;
-    exp_err_ring  = 0;
-    exp_err_slot  = 0;
-    exp_err_addr  = '0;
-    exp_err_resp  = '0;
+    exp_logged    = NO_ERROR;
+    exp_recent    = NO_ERROR;
     exp_err_count = 0;
   endtask
 
@@ -1169,21 +1187,19 @@ module tb_ms_jobq;
     apb_read(R_IRQ_ENABLE, enable);
     check(irq == ((exp_irq & enable[12:0]) != 0), "irq output against IRQ_STATUS");
     apb_read(R_ERR_INFO, info);
-    check(info[2:0] == exp_err_code && info[31:16] == 16'(exp_err_count), $sformatf(
-          "ERR_INFO %08h, expected code %0d count %0d", info, exp_err_code, exp_err_count));
-    if (exp_err_code != 0) begin
+    check(info[2:0] == exp_logged.code && info[31:16] == 16'(exp_err_count), $sformatf(
+          "ERR_INFO %08h, expected code %0d count %0d", info, exp_logged.code, exp_err_count));
+    if (exp_logged.code != 0) begin
       check(
-          info[5:4] == 2'(exp_err_ring) && info[7:6] == 2'(exp_err_slot) &&
-            info[9:8] == exp_err_resp,
+          info[5:4] == 2'(exp_logged.ring) && info[7:6] == 2'(exp_logged.slot) &&
+            info[9:8] == exp_logged.resp,
           $sformatf("ERR_INFO fields %08h", info));
-      apb_expect(R_ERR_ADDR_LO, exp_err_addr[31:0], "ERR_ADDR_LO");
-      apb_expect(R_ERR_ADDR_HI, {24'd0, exp_err_addr[39:32]}, "ERR_ADDR_HI");
+      apb_expect(R_ERR_ADDR_LO, exp_logged.addr[31:0], "ERR_ADDR_LO");
+      apb_expect(R_ERR_ADDR_HI, {24'd0, exp_logged.addr[39:32]}, "ERR_ADDR_HI");
     end
-    apb_write(R_ERR_CLEAR, 32'h1);
+    apb_write(R_ERR_CLEAR, {info[31:16], 16'h0001});
     apb_write(R_IRQ_STATUS, 32'h1FFF);
-    exp_irq       = '0;
-    exp_err_code  = '0;
-    exp_err_count = 0;
+    exp_irq = '0;
     apb_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");
     apb_expect(R_ERR_INFO, 32'h0, "ERR_INFO after clear");
   endtask
@@ -1725,15 +1741,7 @@ module tb_ms_jobq;
     apb_penable   = 1'b0;
     race_hold     = 1'b0;
 
-    // outcomes that the same-cycle rules give
-    if (kind == RACE_ERROR && addr == R_ERR_CLEAR) begin
-      exp_err_code  = code;
-      exp_err_ring  = jobs[slot_job[slot]].ring;
-      exp_err_slot  = slot;
-      exp_err_addr  = err_addr;
-      exp_err_resp  = resp;
-      exp_err_count = 1;
-    end
+    // outcome that the same-cycle rule gives
     if (addr == R_IRQ_STATUS) begin
       exp_irq = (exp_irq & ~wdata[12:0]) | ((kind == RACE_ERROR) ? 13'h1000 : 13'h0);
     end
@@ -1841,6 +1849,165 @@ module tb_ms_jobq;
     apb_write(ring_reg(0, RR_CTRL), 32'h1);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Error log clear by the named count
+  // --------------------------------------------------------------------------
+  // Errors go straight into ms_regs on two jobs held in their slots, one on
+  // ring 0 and one on ring 1. Every outcome is written out with its case and
+  // must also match the reference of the rule.
+  int clear_slot[2];
+  int clear_ring[2] = '{0, 1};
+
+  function automatic log_error_t clear_error(int index);
+    log_error_t e;
+    e.code = (index % 2 == 0) ? EC_READ : EC_WRITE;
+    e.ring = 2'(clear_ring[index%2]);
+    e.slot = 2'(clear_slot[index%2]);
+    e.addr = 40'h3C_0000_0000 + 40'(index) * 40'h0101_0120;
+    e.resp = (index % 3 == 0) ? DECERR : SLVERR;
+    return e;
+  endfunction
+
+  // Drives one error, or holds the same error for several cycles
+  task automatic inject_error(input log_error_t e, input int cycles = 1);
+    race_hold = 1'b1;
+    @(negedge clk);
+    dma_err_valid = 1'b1;
+    dma_err_tag   = 2'(e.slot);
+    dma_err_code  = e.code;
+    dma_err_addr  = e.addr;
+    dma_err_resp  = e.resp;
+    repeat (cycles) @(negedge clk);
+    dma_err_valid = 1'b0;
+    race_hold     = 1'b0;
+  endtask
+
+  task automatic expect_log(input log_error_t e, input int count, input string what);
+    logic [31:0] info;
+    logic [31:0] expected;
+    expected = {16'(count), 6'd0, e.resp, e.slot, e.ring, 1'b0, e.code};
+    apb_read(R_ERR_INFO, info);
+    check(info == expected, $sformatf("%s: ERR_INFO %08h, expected %08h", what, info, expected));
+    apb_expect(R_ERR_ADDR_LO, e.addr[31:0], $sformatf("%s: ERR_ADDR_LO", what));
+    apb_expect(R_ERR_ADDR_HI, {24'd0, e.addr[39:32]}, $sformatf("%s: ERR_ADDR_HI", what));
+    check(exp_logged == e && exp_err_count == count, $sformatf(
+          "%s: reference of the rule gives code %0d count %0d", what, exp_logged.code, exp_err_count
+          ));
+  endtask
+
+  task automatic clear_log(input int named);
+    apb_write(R_ERR_CLEAR, {16'(named), 16'h0001});
+  endtask
+
+  task automatic race_clear(input int named, input log_error_t e);
+    apb_write_race(R_ERR_CLEAR, {16'(named), 16'h0001}, RACE_ERROR, e.slot, e.code, e.addr, e.resp);
+  endtask
+
+  task automatic phase_err_clear();
+    log_error_t e[12];
+    resize_ring(0, 4);
+    resize_ring(1, 4);
+    tile_ready_pct = 0;
+    for (int h = 0; h < 2; h++) begin
+      int k;
+      post(clear_ring[h], 1, 100, 2, 0, 0);
+      k = key(clear_ring[h], ring_prod[clear_ring[h]] - 1);
+      while (jobs[k].start_edge == NEVER) @(posedge clk);
+      clear_slot[h] = jobs[k].start_seq % SLOTS;
+    end
+    foreach (e[i]) e[i] = clear_error(i);
+
+    // no error between the read and the clear
+    inject_error(e[0]);
+    expect_log(e[0], 1, "one error");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "no error after the read");
+
+    // one error between the read and the clear
+    inject_error(e[1]);
+    expect_log(e[1], 1, "first error");
+    inject_error(e[2]);
+    clear_log(1);
+    expect_log(e[2], 1, "one error after the read");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "second read cleared");
+
+    // several errors between, and a read of COUNT 2
+    inject_error(e[3]);
+    inject_error(e[4]);
+    expect_log(e[3], 2, "two errors");
+    inject_error(e[5]);
+    inject_error(e[6]);
+    inject_error(e[7]);
+    clear_log(2);
+    expect_log(e[7], 3, "three errors after the read");
+    inject_error(e[8]);
+    clear_log(3);
+    expect_log(e[8], 1, "one more after the second read");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "third read cleared");
+
+    // an error in the cycle of a clear that empties the log
+    inject_error(e[9]);
+    expect_log(e[9], 1, "before an emptying clear");
+    race_clear(1, e[10]);
+    expect_log(e[10], 1, "error in the cycle of an emptying clear");
+    race_clear(0, e[11]);
+    expect_log(e[11], 1, "error in the cycle of a clear of named count 0");
+    clear_log(1);
+
+    // an error in the cycle of a clear that keeps errors
+    inject_error(e[0]);
+    expect_log(e[0], 1, "before a keeping clear");
+    inject_error(e[1]);
+    race_clear(1, e[2]);
+    expect_log(e[1], 2, "error in the cycle of a keeping clear");
+    clear_log(1);
+    expect_log(e[2], 1, "the error of the clear cycle is the most recent");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "cleared after the keeping clear");
+
+    // named count 0, above COUNT, and a write with bit 0 clear
+    inject_error(e[3]);
+    inject_error(e[4]);
+    inject_error(e[5]);
+    clear_log(0);
+    expect_log(NO_ERROR, 0, "named count 0");
+    inject_error(e[6]);
+    inject_error(e[7]);
+    clear_log(5);
+    expect_log(NO_ERROR, 0, "named count above COUNT");
+    inject_error(e[8]);
+    apb_write(R_ERR_CLEAR, 32'h0001_0000);
+    expect_log(e[8], 1, "ERR_CLEAR with bit 0 clear");
+    clear_log(1);
+
+    // saturated COUNT: a keeping clear with an error in its cycle, a keeping
+    // clear, and a named count of 65535 after later errors
+    inject_error(e[9]);
+    inject_error(e[10], 65535);
+    inject_error(e[11]);
+    expect_log(e[9], 65535, "saturated");
+    race_clear(1, e[0]);
+    expect_log(e[11], 65535, "saturated, error in the cycle of a keeping clear");
+    clear_log(100);
+    expect_log(e[0], 65435, "saturated, then a named count of 100");
+    inject_error(e[1], 150);
+    inject_error(e[2]);
+    expect_log(e[0], 65535, "saturated again");
+    inject_error(e[3]);
+    clear_log(65535);
+    expect_log(NO_ERROR, 0, "saturated, named count 65535 after a later error");
+
+    tile_ready_pct = 100;
+    wait_records(0, ring_prod[0], 100000);
+    wait_records(1, ring_prod[1], 100000);
+    repeat (20) @(posedge clk);
+    check_ring_state(0, 1, 0);
+    check_ring_state(1, 1, 0);
+    check_irq_and_log();
+  endtask
+
   // A valid stream job aborted while it waits for a slot keeps one killed
   // tile per RB, so the decoder keeps its frame count.
   task automatic phase_stream_abort();
@@ -1901,6 +2068,7 @@ module tb_ms_jobq;
     phase_cmpl_error();
     phase_abort();
     phase_races();
+    phase_err_clear();
     if (ITERATIVE != 0) phase_stream_abort();
     phase_reset_in_traffic();
     repeat (10) @(posedge clk);

@@ -152,6 +152,10 @@ localparam [2:0] MS_ERR_FRAME    = 3'd3;
 localparam [2:0] MS_ERR_FETCH    = 3'd4;
 localparam [2:0] MS_ERR_CMPL     = 3'd5;
 
+// ERR_CLEAR fields
+localparam MS_ERR_CLEAR_BIT       = 0;
+localparam MS_ERR_CLEAR_COUNT_LSB = 16;
+
 // ----------------------------------------------------------------------------
 // Register map (byte offsets)
 // ----------------------------------------------------------------------------
