@@ -220,6 +220,10 @@ LAST set. The completion sequencer forms the record of the oldest job in the
 cycle before jobq_cmpl_valid rises, keeps it fixed from then on, and has one
 record in flight. DONE takes the index after the job whose record was written.
 
+The validity check reads N from word 1 bits 3:0 and M from bit 10 and bits 7:4.
+The units behind ms_jobq read M from bits 7:4 alone, which is the whole of M
+for every job that starts OK, because such a job has M of 8 or less.
+
 The interface specification gives the outcomes that software sees when
 writes, errors and aborts meet (sections 4.6, 8.1, 8.2 and 8.3). The cases
 inside ms_jobq are listed in the following table.

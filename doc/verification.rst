@@ -1628,6 +1628,95 @@ check of the tiles in top_permute_mix passed with the descriptor rules
 also reversed, because the expected tiles then change with them, and it
 failed in a second run with it reversed alone.
 
+2.16 Job Queue Unit Test
+------------------------
+
+The unit tests jobq_uplink and jobq_iterative (dv/unit/tb_ms_jobq.sv, seeds 1
+and 2) run ms_regs and ms_jobq together with the bound checkers of both units
+against a behavioral ms_dma. The testbench drives APB, serves descriptor
+fetches from a sparse memory, takes tiles and completion records, and
+injects read, write, framing, descriptor fetch and record errors. Its
+expected values come from its own reference of the descriptor validity rules
+and of the error log. jobq_uplink also runs under Verilator. The phases in
+order are the registers and their access rules, an access across the reset
+release, weighted round robin, 160 random jobs on four rings with errors, the
+PERMUTE validity rules, the descriptor fields, a fetch error, completion
+write errors, an abort, same-cycle races, the error log clear, an aborted
+stream job (iterative build only) and a reset in mid-traffic. Every phase
+ends by reading the error log and IRQ_STATUS and clearing the log with the
+COUNT it read.
+
+The descriptor fields of this release are checked by the cases in the
+following table, posted to ring 0. For each case the reference must give
+the listed status, and the job must complete with it.
+
+=================================================  ====  =======
+Case                                               Jobs  Status
+=================================================  ====  =======
+N = 8 to 15 (bit 3 set), M = 8                     8     INVALID
+N = 1, M = 16 to 31 (bit 10 set)                   16    INVALID
+N = 4, M = 20 to 24 (bit 10 set, bits 7:4 good)    5     INVALID
+M below N with bit 10 clear, N = 2 to 4            9     INVALID
+Release 1.1 descriptors with every reserved bit    6     OK
+zero, two of them N = 4, M = 8 at 256-QAM, one
+of those PERMUTE
+Words 14 and 15 all ones or random, N = 1 to 4     6     OK
+and two random jobs, one of them PERMUTE
+=================================================  ====  =======
+
+The random INVALID descriptors also draw N from 5 to 15 and set bit 10, and
+every random descriptor has words 14 and 15 random.
+
+The error log clear is checked on two valid jobs held in their slots, on
+rings 0 and 1, while errors are driven straight into ms_regs. E1, E2 and so on
+are distinct errors that alternate slot, ring, code and response. After each
+step ERR_INFO, ERR_ADDR_LO and ERR_ADDR_HI must hold the outcome in the
+following table, and the reference of the clear rule must give the same. A
+clear n is a write of ERR_CLEAR with bit 0 set and n in bits 31:16, and a
+read is where software takes its COUNT.
+
+=========================  =======================================  =============
+Case                       Sequence                                 Log after it
+=========================  =======================================  =============
+No error after the read    E1, read (COUNT 1), clear 1              Empty
+One error after the read   E1, read, E2, clear 1                    E2, COUNT 1
+Several errors after the   E1, E2, read (COUNT 2), E3 to E5,        E5, COUNT 3
+read                       clear 2
+                           E6, clear 3                              E6, COUNT 1
+Error in the cycle of an   E1, read, clear 1 with E2 in its cycle   E2, COUNT 1
+emptying clear             clear 0 with E3 in its cycle             E3, COUNT 1
+Error in the cycle of a    E1, read, E2, clear 1 with E3 in its     E2, COUNT 2
+clear that keeps errors    cycle
+                           clear 1                                  E3, COUNT 1
+Named count 0              Three errors, clear 0                    Empty
+Named count above COUNT    Two errors, clear 5                      Empty
+Bit 0 clear                E1, write of 0x00010000                  E1, COUNT 1
+Saturated COUNT            E1, E2 in 65,535 cycles, E3, read        E3, COUNT
+                           (E1, COUNT 65535), clear 1 with E4 in    65535
+                           its cycle
+                           clear 100                                E4, COUNT
+                                                                    65435
+                           E5 in 150 cycles, E6, read (COUNT        Empty
+                           65535), E7, clear 65535
+=========================  =======================================  =============
+
+The bound checker of ms_regs holds COUNT to its reference in every cycle
+(a_err_count_step), the most recent error to the error of the last cycle
+that had one (a_err_recent), and the logged error and COUNT after every
+clear that keeps errors (a_err_clear_part) and every clear that empties the
+log (a_err_clear_all). It also asserts that a most recent error exists while
+COUNT is above zero (a_err_recent_kept). The bound checker of ms_jobq asserts
+that a job starts OK only with N from 1 to 4, bit 10 clear and M from N to 8
+(a_start_shape), and never OK without them (a_start_shape_invalid).
+
+Every new check was shown to fail with its expectation reversed, in scratch
+copies. One run of jobq_uplink failed the 100 checks of the field cases (the
+reference and the status of each) and the 96 checks of the clear cases, and
+nothing else. A second run failed each of the seven assertions above. Against
+the previous ms_regs and ms_jobq_check, which ignore bit 10 and empty the log
+on every clear, the test failed on the 13 descriptors with bit 10 set and
+bits 7:4 good and on every clear that keeps errors.
+
 3 Test Plan
 ===========
 
@@ -1703,6 +1792,11 @@ earlier record
 Write to a locked ring register                top_apb
 Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
 Weighted round robin                           jobq_uplink, top_wrr
+Descriptor fields of this release: N from      jobq_uplink, jobq_iterative
+bits 3:0, M with bit 10, words 14 and 15
+ignored at N of 4 and below
+ERR_CLEAR with the count read, an error in     jobq_uplink, jobq_iterative
+the clear cycle, a saturated COUNT
 Work arriving mid-round, weight change         top_wrr_change
 between two grants
 An LLR run written whole or not at all, and    iter_torn_abort,
