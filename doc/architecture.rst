@@ -193,10 +193,11 @@ bits 1:0 other than zero has no register.
 
 The error log keeps the fields of the most recent error in registers beside
 the logged ones, and a clear with a named count below COUNT copies them into
-the logged fields. The three counts that a clear can leave (emptied, kept part
-and unchanged), each with and without a completion write error, are summed in
-parallel from flops, and the compare of the named count with COUNT only
-selects among them.
+the logged fields. Every COUNT that a cycle can leave is formed from flops,
+one for each outcome of a clear and each number of errors from 0 to 4, and
+its saturation is decided from the top and low bits of COUNT and the named
+count. The error valids and the compare of the named count with COUNT only
+select among them, because the valids arrive late from the other units.
 
 ms_jobq keeps its own copy of the valid flag and ring of every slot, set by
 jobq_start_valid and cleared by jobq_slot_free as in ms_regs. The start, head

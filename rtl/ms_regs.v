@@ -83,6 +83,8 @@ module ms_regs #(
   localparam SIZE_W = MS_RING_SIZE_W;
   localparam WEIGHT_W = MS_RC_WEIGHT_W;
   localparam EVENT_W = 3;
+  localparam MAX_EVENTS = 4;
+  localparam LOW_W = 3;
   localparam SLOT_REGION_W = MS_APB_AW - MS_SLOT_OFS_W - MS_TAG_W;
   localparam [COUNT_W-1:0] COUNT_MAX = {COUNT_W{1'b1}};
   localparam [MS_APB_SW-1:0] STRB_FULL = {MS_APB_SW{1'b1}};
@@ -591,41 +593,39 @@ module ms_regs #(
   // --------------------------------------------------------------------------
   // Count
   // --------------------------------------------------------------------------
-  // A completion write error arrives late in the cycle from ms_jobq, and the
-  // clear outcome waits for a compare, so every count is summed ahead and
-  // only selected by them. A partial clear adds the complement of the named
-  // count in 17 bits, and its event term carries the missing 1.
-  wire [EVENT_W-1:0] err_events_part = err_events_early + 2'd2;
-  wire [COUNT_W:0] named_neg = {1'b1, ~clear_named};
-  wire [COUNT_W:0] keep_early = {1'b0, err_count_q} +
-                                {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_early};
-  wire [COUNT_W:0] keep_late = {1'b0, err_count_q} +
-                               {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
-  wire [COUNT_W:0] part_early = {1'b0, err_count_q} + named_neg +
-                                {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_late};
-  wire [COUNT_W:0] part_late = {1'b0, err_count_q} + named_neg +
-                               {{(COUNT_W + 1 - EVENT_W) {1'b0}}, err_events_part};
+  // The error valids arrive late in the cycle from the other units, so every
+  // count that a cycle can leave is formed from flops, one per number of
+  // errors, and the valids only select. A partial clear adds the complement
+  // of the named count with one more error than it counts, which supplies the
+  // missing 1. Saturation is decided from the top bits and the low three bits
+  // of COUNT and the named count, because the sums ripple too late for it.
+  wire count_top_ones = &err_count_q[COUNT_W-1:LOW_W];
+  wire named_low_only = (clear_named[COUNT_W-1:LOW_W] == {(COUNT_W - LOW_W) {1'b0}});
+  wire [COUNT_W-1:0] count_choice[0:MAX_EVENTS];
 
-  function [COUNT_W-1:0] saturate;
-    input [COUNT_W:0] sum;
-    begin
-      saturate = sum[COUNT_W] ? COUNT_MAX : sum[COUNT_W-1:0];
+  genvar k;
+  generate
+    for (k = 0; k <= MAX_EVENTS; k = k + 1) begin : g_count
+      localparam [COUNT_W-1:0] EVENTS = k;
+      localparam [COUNT_W-1:0] EVENTS_AND_ONE = k + 1;
+      localparam [LOW_W+1:0] EVENTS_LOW = k;
+      localparam [LOW_W+1:0] LOW_OFFSET = 1 << LOW_W;
+      wire [COUNT_W-1:0] keep_sum = err_count_q + EVENTS;
+      wire [COUNT_W-1:0] part_sum = err_count_q + ~clear_named + EVENTS_AND_ONE;
+
+      // Low bits of COUNT plus k, and of COUNT plus k minus the named count
+      // offset by 8 so that they never wrap
+      wire [LOW_W+1:0] keep_low = {2'b00, err_count_q[LOW_W-1:0]} + EVENTS_LOW;
+      wire [LOW_W+1:0] part_low = {2'b00, err_count_q[LOW_W-1:0]} + EVENTS_LOW + LOW_OFFSET -
+                                  {2'b00, clear_named[LOW_W-1:0]};
+      wire keep_full = count_top_ones & keep_low[LOW_W];
+      wire part_full = count_top_ones & named_low_only & part_low[LOW_W+1];
+
+      assign count_choice[k] = clear_all  ? EVENTS :
+                               clear_part ? (part_full ? COUNT_MAX : part_sum) :
+                                            (keep_full ? COUNT_MAX : keep_sum);
     end
-  endfunction
-
-  reg [COUNT_W-1:0] err_count_next;
-
-  always @* begin
-    if (clear_all) begin
-      err_count_next = {
-        {(COUNT_W - EVENT_W) {1'b0}}, jobq_cmpl_err_valid ? err_events_late : err_events_early
-      };
-    end else if (clear_part) begin
-      err_count_next = jobq_cmpl_err_valid ? saturate(part_late) : saturate(part_early);
-    end else begin
-      err_count_next = jobq_cmpl_err_valid ? saturate(keep_late) : saturate(keep_early);
-    end
-  end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Logged and most recent error
@@ -672,7 +672,8 @@ module ms_regs #(
         err_recent_addr_q <= err_new_addr;
       end
 
-      err_count_q <= err_count_next;
+      err_count_q <= jobq_cmpl_err_valid ? count_choice[err_events_late] :
+                                           count_choice[err_events_early];
     end
   end
 
