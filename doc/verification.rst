@@ -1696,9 +1696,18 @@ Saturated COUNT            E1, E2 in 65,535 cycles, E3, read        E3, COUNT
                            its cycle
                            clear 100                                E4, COUNT
                                                                     65435
-                           E5 in 150 cycles, E6, read (COUNT        Empty
-                           65535), E7, clear 65535
+                           E5 in 150 cycles, E6, read (E4, COUNT    E7, COUNT
+                           65535), E7, clear 1 with E8 in its       65535
+                           cycle, and in the iterative build a
+                           framing error as well
+                           clear 1                                  E8, COUNT
+                                                                    65534
+                           E9, clear 65535                          Empty
 =========================  =======================================  =============
+
+The framing error in the clear cycle takes COUNT past 65535, where it must
+saturate, and E8 must be the one kept as the most recent error because read
+and write errors come first in the order of the log.
 
 The bound checker of ms_regs holds COUNT to its reference in every cycle
 (a_err_count_step), the most recent error to the error of the last cycle
@@ -1710,12 +1719,15 @@ that a job starts OK only with N from 1 to 4, bit 10 clear and M from N to 8
 (a_start_shape), and never OK without them (a_start_shape_invalid).
 
 Every new check was shown to fail with its expectation reversed, in scratch
-copies. One run of jobq_uplink failed the 100 checks of the field cases (the
-reference and the status of each) and the 96 checks of the clear cases, and
-nothing else. A second run failed each of the seven assertions above. Against
-the previous ms_regs and ms_jobq_check, which ignore bit 10 and empty the log
-on every clear, the test failed on the 13 descriptors with bit 10 set and
-bits 7:4 good and on every clear that keeps errors.
+copies. One run of each test failed the 100 checks of the field cases (the
+reference and the status of each) and the 104 checks of the clear cases, and
+nothing else. A run of jobq_uplink failed each of the seven assertions above.
+Against the previous ms_regs and ms_jobq_check, which ignore bit 10 and empty
+the log on every clear, jobq_uplink failed on the 13 descriptors with bit 10
+set and bits 7:4 good and on every clear that keeps errors. With the
+saturation of a clear that keeps errors removed from ms_regs, jobq_iterative
+failed and jobq_uplink passed, because only the iterative build drives two
+errors into one clear cycle.
 
 3 Test Plan
 ===========

@@ -384,6 +384,8 @@ module tb_ms_jobq;
   log_error_t exp_logged;
   log_error_t exp_recent;
   int         exp_err_count;
+  // Only the first error of a cycle can be logged or kept as the most recent
+  bit         error_seen;
 
   function automatic int key(int ring, int index);
     return ring * 65536 + (index & 16'hFFFF);
@@ -399,8 +401,11 @@ module tb_ms_jobq;
 
   task automatic log_error(input logic [2:0] code, input int ring, input int slot,
                            input logic [39:0] addr, input logic [1:0] resp);
-    exp_recent = '{code, 2'(ring), 2'(slot), addr, resp};
-    if (exp_logged.code == 3'd0) exp_logged = exp_recent;
+    if (!error_seen) begin
+      exp_recent = '{code, 2'(ring), 2'(slot), addr, resp};
+      if (exp_logged.code == 3'd0) exp_logged = exp_recent;
+    end
+    error_seen = 1'b1;
     if (exp_err_count < 65535) exp_err_count++;
     exp_irq[12] = 1'b1;
   endtask
@@ -678,6 +683,7 @@ module tb_ms_jobq;
   longint apri_clear_due[SLOTS];
   bit     slot_ended    [SLOTS];
   bit     race_hold;
+  bit     frame_hold;
   bit     cmpl_auto;
   int     cmpl_key;
   longint cmpl_due;
@@ -839,6 +845,7 @@ module tb_ms_jobq;
       cmpl_seen    = 1'b0;
     end else begin
       // a clear acts ahead of the errors of its cycle
+      error_seen = 1'b0;
       if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == R_ERR_CLEAR &&
           apb_pstrb == 4'hF && apb_pwdata[0]) begin
         clear_error_log(int'(apb_pwdata[31:16]));
@@ -899,23 +906,6 @@ module tb_ms_jobq;
         cmpl_due     = cycle + $urandom_range(2, 30);
       end
 
-      if (dma_cmpl_done) begin
-        if (cmpl_key >= 0) begin
-          automatic int ring = jobs[cmpl_key].ring;
-          if (dma_cmpl_resp == 2'b00) begin
-            jobs[cmpl_key].done = 1'b1;
-            ring_done[ring] = jobs[cmpl_key].index + 1;
-            if (jobs[cmpl_key].desc[56]) exp_irq[ring] = 1'b1;
-          end else begin
-            exp_irq[8+ring] = 1'b1;
-            log_error(EC_CMPL, ring, completed % SLOTS, record_addr(ring, jobs[cmpl_key].index),
-                      dma_cmpl_resp);
-          end
-          ring_records[ring]++;
-        end
-        completed++;
-      end
-
       if (dma_err_valid) begin
         automatic int k = slot_job[dma_err_tag];
         if (jobs[k].err_edge == NEVER) begin
@@ -938,6 +928,24 @@ module tb_ms_jobq;
         log_error(EC_FRAME, jobs[k].ring, int'(llr_frame_err_tag), '0, '0);
       end
 
+      // errors in the order of the log: read or write, framing, record
+      if (dma_cmpl_done) begin
+        if (cmpl_key >= 0) begin
+          automatic int ring = jobs[cmpl_key].ring;
+          if (dma_cmpl_resp == 2'b00) begin
+            jobs[cmpl_key].done = 1'b1;
+            ring_done[ring] = jobs[cmpl_key].index + 1;
+            if (jobs[cmpl_key].desc[56]) exp_irq[ring] = 1'b1;
+          end else begin
+            exp_irq[8+ring] = 1'b1;
+            log_error(EC_CMPL, ring, completed % SLOTS, record_addr(ring, jobs[cmpl_key].index),
+                      dma_cmpl_resp);
+          end
+          ring_records[ring]++;
+        end
+        completed++;
+      end
+
       for (int r = 0; r < RINGS; r++) begin
         if (regs_ring_abort[r]) ring_abort_edge[r] = cycle;
       end
@@ -948,9 +956,9 @@ module tb_ms_jobq;
   // Driving between clock edges
   // --------------------------------------------------------------------------
   always @(negedge clk) begin
-    dma_desc_valid      = 1'b0;
-    dma_end_valid       = 1'b0;
-    llr_frame_err_valid = 1'b0;
+    dma_desc_valid = 1'b0;
+    dma_end_valid  = 1'b0;
+    if (!frame_hold) llr_frame_err_valid = 1'b0;
     if (!race_hold) begin
       dma_cmpl_done = 1'b0;
       dma_err_valid = 1'b0;
@@ -1706,7 +1714,7 @@ module tb_ms_jobq;
 
   task automatic apb_write_race(input logic [11:0] addr, input logic [31:0] wdata, input int kind,
                                 input int slot, input logic [2:0] code, input logic [39:0] err_addr,
-                                input logic [1:0] resp);
+                                input logic [1:0] resp, input int frame_slot = -1);
     race_hold = 1'b1;
     @(negedge clk);
     apb_psel    = 1'b1;
@@ -1732,14 +1740,21 @@ module tb_ms_jobq;
       dma_err_addr  = err_addr;
       dma_err_resp  = resp;
     end
+    if (frame_slot >= 0) begin
+      frame_hold          = 1'b1;
+      llr_frame_err_valid = 1'b1;
+      llr_frame_err_tag   = 2'(frame_slot);
+    end
     @(posedge clk);
     check(apb_pready && !apb_pslverr, $sformatf("race write to %03h", addr));
     apb_edge = cycle;
     @(negedge clk);
-    dma_err_valid = 1'b0;
-    apb_psel      = 1'b0;
-    apb_penable   = 1'b0;
-    race_hold     = 1'b0;
+    dma_err_valid       = 1'b0;
+    llr_frame_err_valid = 1'b0;
+    frame_hold          = 1'b0;
+    apb_psel            = 1'b0;
+    apb_penable         = 1'b0;
+    race_hold           = 1'b0;
 
     // outcome that the same-cycle rule gives
     if (addr == R_IRQ_STATUS) begin
@@ -1899,8 +1914,9 @@ module tb_ms_jobq;
     apb_write(R_ERR_CLEAR, {16'(named), 16'h0001});
   endtask
 
-  task automatic race_clear(input int named, input log_error_t e);
-    apb_write_race(R_ERR_CLEAR, {16'(named), 16'h0001}, RACE_ERROR, e.slot, e.code, e.addr, e.resp);
+  task automatic race_clear(input int named, input log_error_t e, input int frame_slot = -1);
+    apb_write_race(R_ERR_CLEAR, {16'(named), 16'h0001}, RACE_ERROR, e.slot, e.code, e.addr, e.resp,
+                   frame_slot);
   endtask
 
   task automatic phase_err_clear();
@@ -1996,6 +2012,15 @@ module tb_ms_jobq;
     inject_error(e[2]);
     expect_log(e[0], 65535, "saturated again");
     inject_error(e[3]);
+
+    // a keeping clear at 65535 with two errors in its cycle in the iterative
+    // build, a read or write error and a framing error, of which the first
+    // is kept as the most recent
+    race_clear(1, e[4], (ITERATIVE != 0) ? clear_slot[1] : -1);
+    expect_log(e[3], 65535, "saturated, errors in the cycle of a keeping clear");
+    clear_log(1);
+    expect_log(e[4], 65534, "the first error of the clear cycle is the most recent");
+    inject_error(e[5]);
     clear_log(65535);
     expect_log(NO_ERROR, 0, "saturated, named count 65535 after a later error");
 
