@@ -12,9 +12,9 @@ module ms_dec_formal #(
     input logic        drain_done
 );
 
-  localparam logic [1:0] FILLING = 2'd1;
-  localparam logic [1:0] FULL = 2'd2;
-  localparam logic [1:0] DRAINING = 2'd3;
+  localparam logic [2:0] FILLING = 3'd1;
+  localparam logic [2:0] FULL = 3'd2;
+  localparam logic [2:0] DRAINING = 3'd3;
 
   logic               fill_ready;
   logic               drain_valid;
@@ -22,7 +22,7 @@ module ms_dec_formal #(
   logic [        2:0] drain_freed;
   logic [        3:0] fill_part;
   logic [        3:0] drain_part;
-  logic [2*PARTS-1:0] own_state;
+  logic [3*PARTS-1:0] own_state;
 
   // The filler and drainer pulse at will, also where the protocol forbids
   // it, a kill may mark any part of a tile, and a filler that marks no last
@@ -101,24 +101,24 @@ module ms_dec_formal #(
   int         draining_count;
   int         held_count;
   logic       head_owned;
-  logic [1:0] fill_state;
+  logic [2:0] fill_state;
 
   always_comb begin
-    fill_state     = 2'd0;
+    fill_state     = 3'd0;
     filling_count  = 0;
     draining_count = 0;
     held_count     = 0;
     head_owned     = 1'b1;
     for (int p = 0; p < PARTS; p++) begin
-      if (own_state[2*p+:2] == FILLING) filling_count++;
-      if (own_state[2*p+:2] == DRAINING) draining_count++;
-      if (own_state[2*p+:2] == FULL || own_state[2*p+:2] == DRAINING) held_count++;
-      if (int'(fill_part) == p) fill_state = own_state[2*p+:2];
+      if (own_state[3*p+:3] == FILLING) filling_count++;
+      if (own_state[3*p+:3] == DRAINING) draining_count++;
+      if (own_state[3*p+:3] == FULL || own_state[3*p+:3] == DRAINING) held_count++;
+      if (int'(fill_part) == p) fill_state = own_state[3*p+:3];
     end
     for (int j = 0; j < 4; j++) begin
       for (int p = 0; p < PARTS; p++) begin
         if (j < int'(shadow_head_size) && (int'(shadow_drain) + j == p || int'(shadow_drain) + j == p + PARTS) &&
-            own_state[2*p+:2] != DRAINING) begin
+            own_state[3*p+:3] != DRAINING) begin
           head_owned = 1'b0;
         end
       end

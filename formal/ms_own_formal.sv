@@ -12,16 +12,18 @@ module ms_own_formal #(
     input logic        drain_done
 );
 
-  localparam logic [1:0] FILLING = 2'd1;
-  localparam logic [1:0] FULL = 2'd2;
-  localparam logic [1:0] DRAINING = 2'd3;
+  localparam logic [2:0] FILLING = 3'd1;
+  localparam logic [2:0] FULL = 3'd2;
+  localparam logic [2:0] DRAINING = 3'd3;
 
   logic               fill_ready;
   logic               drain_valid;
   logic [       17:0] drain_info;
   logic [        3:0] fill_part;
   logic [        3:0] drain_part;
-  logic [2*PARTS-1:0] own_state;
+  logic [3*PARTS-1:0] own_state;
+  logic               drain_runs;
+  logic [  PARTS-1:0] own_runs;
 
   // The filler and drainer pulse at will, also where the protocol forbids it
   ms_tile_own #(
@@ -31,13 +33,16 @@ module ms_own_formal #(
       .rst_n      (rst_n),
       .fill_done  (fill_done),
       .fill_info  (fill_info),
+      .run_done   (1'b0),
       .drain_done (drain_done),
       .fill_ready (fill_ready),
       .drain_valid(drain_valid),
       .drain_info (drain_info),
+      .drain_runs (drain_runs),
       .fill_part  (fill_part),
       .drain_part (drain_part),
-      .own_state  (own_state)
+      .own_state  (own_state),
+      .own_runs   (own_runs)
   );
 
   // --------------------------------------------------------------------------
@@ -82,21 +87,21 @@ module ms_own_formal #(
   int draining_count;
   int held_count;
 
-  logic [1:0] fill_state;
-  logic [1:0] drain_state;
+  logic [2:0] fill_state;
+  logic [2:0] drain_state;
 
   always_comb begin
-    fill_state     = 2'd0;
-    drain_state    = 2'd0;
+    fill_state     = 3'd0;
+    drain_state    = 3'd0;
     filling_count  = 0;
     draining_count = 0;
     held_count     = 0;
     for (int p = 0; p < PARTS; p++) begin
-      if (own_state[2*p+:2] == FILLING) filling_count++;
-      if (own_state[2*p+:2] == DRAINING) draining_count++;
-      if (own_state[2*p+:2] == FULL || own_state[2*p+:2] == DRAINING) held_count++;
-      if (int'(fill_part) == p) fill_state = own_state[2*p+:2];
-      if (int'(drain_part) == p) drain_state = own_state[2*p+:2];
+      if (own_state[3*p+:3] == FILLING) filling_count++;
+      if (own_state[3*p+:3] == DRAINING) draining_count++;
+      if (own_state[3*p+:3] == FULL || own_state[3*p+:3] == DRAINING) held_count++;
+      if (int'(fill_part) == p) fill_state = own_state[3*p+:3];
+      if (int'(drain_part) == p) drain_state = own_state[3*p+:3];
     end
   end
 

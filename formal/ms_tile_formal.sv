@@ -9,11 +9,14 @@ module ms_tile_formal (
     input logic         dma_vec_wr_half,
     input logic [ 63:0] dma_vec_wr_row,
     input logic [255:0] dma_vec_wr_data,
+    input logic [  3:0] dma_vec_wr_sym,
     input logic         dma_vec_fill_done,
     input logic [ 17:0] dma_vec_fill_info,
+    input logic [ 13:0] dma_vec_run_done,
     input logic         rot_vec_rd_en,
     input logic         rot_vec_rd_half,
     input logic [ 63:0] rot_vec_rd_row,
+    input logic [  3:0] rot_vec_rd_sym,
     input logic         rot_vec_drain_done,
     input logic [  7:0] dma_chn_wr_en,
     input logic         dma_chn_wr_half,
@@ -51,6 +54,7 @@ module ms_tile_formal (
   logic         tile_vec_fill_ready;
   logic         tile_vec_drain_valid;
   logic [ 17:0] tile_vec_drain_info;
+  logic [ 13:0] tile_vec_run_full;
   logic         tile_chn_fill_ready;
   logic         tile_chn_drain_valid;
   logic [ 17:0] tile_chn_drain_info;
@@ -68,15 +72,19 @@ module ms_tile_formal (
       .dma_vec_wr_half     (dma_vec_wr_half),
       .dma_vec_wr_row      (dma_vec_wr_row),
       .dma_vec_wr_data     (dma_vec_wr_data),
+      .dma_vec_wr_sym      (dma_vec_wr_sym),
       .tile_vec_fill_ready (tile_vec_fill_ready),
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
+      .dma_vec_run_done    (dma_vec_run_done),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
+      .rot_vec_rd_sym      (rot_vec_rd_sym),
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (tile_vec_run_full),
       .rot_vec_drain_done  (rot_vec_drain_done),
       .dma_chn_wr_en       (dma_chn_wr_en),
       .dma_chn_wr_half     (dma_chn_wr_half),
@@ -149,7 +157,12 @@ module ms_tile_formal (
   // --------------------------------------------------------------------------
   logic [ 3:0] vec_fill;
   logic [ 3:0] vec_drain;
-  logic [ 2:0] vec_held;
+  logic        vec_ready;
+  logic        vec_valid;
+  logic [17:0] vec_head;
+  logic [13:0] vec_head_runs;
+  logic [27:0] vec_filler_runs;
+  logic [27:0] vec_drainer_runs;
   logic [ 3:0] chn_fill;
   logic [ 3:0] chn_drain;
   logic [ 2:0] chn_held;
@@ -161,20 +174,26 @@ module ms_tile_formal (
   logic [17:0] dec_head_info;
   logic [ 2:0] dec_freed;
 
-  ms_own_shadow #(
-      .PARTS(2)
+  ms_own_run_shadow #(
+      .PARTS(2),
+      .RUNS (14)
   ) u_vec (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fill_done   (dma_vec_fill_done),
-      .fill_info   (dma_vec_fill_info),
-      .fill_ready  (tile_vec_fill_ready),
-      .drain_done  (rot_vec_drain_done),
-      .drain_valid (tile_vec_drain_valid),
-      .drain_info  (tile_vec_drain_info),
-      .shadow_fill (vec_fill),
-      .shadow_drain(vec_drain),
-      .shadow_held (vec_held)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .fill_done       (dma_vec_fill_done),
+      .fill_info       (dma_vec_fill_info),
+      .fill_ready      (tile_vec_fill_ready),
+      .run_done        (dma_vec_run_done),
+      .drain_done      (rot_vec_drain_done),
+      .drain_valid     (tile_vec_drain_valid),
+      .shadow_fill     (vec_fill),
+      .shadow_drain    (vec_drain),
+      .expect_ready    (vec_ready),
+      .expect_valid    (vec_valid),
+      .shadow_head     (vec_head),
+      .shadow_head_runs(vec_head_runs),
+      .filler_runs     (vec_filler_runs),
+      .drainer_runs    (vec_drainer_runs)
   );
 
   ms_own_shadow #(
@@ -212,6 +231,22 @@ module ms_tile_formal (
       .shadow_freed    (dec_freed)
   );
 
+  // Runs that the vector store gives each side, from its half states
+  logic [27:0] vec_store_filler_runs;
+  logic [27:0] vec_store_drainer_runs;
+
+  always_comb begin
+    vec_store_filler_runs  = '0;
+    vec_store_drainer_runs = '0;
+    for (int h = 0; h < 2; h++) begin
+      if (int'(u_dut.tile_vec_fill_part) == h && u_dut.tile_vec_state[3*h+:3] != 3'd0) begin
+        vec_store_filler_runs[14*h+:14] = ~u_dut.tile_vec_runs[14*h+:14];
+      end
+      if (int'(u_dut.tile_vec_drain_part) == h && u_dut.tile_vec_state[3*h+:3] == 3'd3) begin
+        vec_store_drainer_runs[14*h+:14] = u_dut.tile_vec_runs[14*h+:14];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Part counters inside the store
@@ -219,6 +254,24 @@ module ms_tile_formal (
   a_vec_parts :
   assert property (@(posedge clk) !rst_n ||
       (u_dut.tile_vec_fill_part == vec_fill && u_dut.tile_vec_drain_part == vec_drain));
+
+  // The vector store hands its halves over run by run. A write names a run
+  // that the filler still owns in the reference, and a read a run shown on
+  // tile_vec_run_full, so the two never meet on one run.
+  a_vec_handshake :
+  assert property (@(posedge clk) !rst_n ||
+      (tile_vec_fill_ready == vec_ready && tile_vec_drain_valid == vec_valid &&
+       (!tile_vec_drain_valid || (tile_vec_drain_info == vec_head &&
+                                  tile_vec_run_full == vec_head_runs))));
+
+  a_vec_runs_apart :
+  assert property (@(posedge clk) !rst_n || (vec_store_filler_runs & vec_store_drainer_runs) == '0);
+
+  a_vec_filler_runs :
+  assert property (@(posedge clk) !rst_n || vec_store_filler_runs == vec_filler_runs);
+
+  a_vec_drainer_runs :
+  assert property (@(posedge clk) !rst_n || vec_store_drainer_runs == vec_drainer_runs);
 
   a_chn_parts :
   assert property (@(posedge clk) !rst_n ||

@@ -9,15 +9,19 @@ module ms_tile (
     dma_vec_wr_half,
     dma_vec_wr_row,
     dma_vec_wr_data,
+    dma_vec_wr_sym,
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_fill_info,
+    dma_vec_run_done,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
+    rot_vec_rd_sym,
     tile_vec_rd_data,
     tile_vec_drain_valid,
     tile_vec_drain_info,
+    tile_vec_run_full,
     rot_vec_drain_done,
     dma_chn_wr_en,
     dma_chn_wr_half,
@@ -72,17 +76,30 @@ module ms_tile (
   input wire dma_vec_wr_half;
   input wire [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   input wire [MS_BANKS*MS_BANK_DW-1:0] dma_vec_wr_data;
+  // The runs of the accesses are read only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-port
+  input wire [MS_SYM_W-1:0] dma_vec_wr_sym;
+  // slang lint_on unused-port
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire tile_vec_fill_ready;
   input wire dma_vec_fill_done;
   input wire [MS_TINFO_W-1:0] dma_vec_fill_info;
+  input wire [MS_SYMBOLS-1:0] dma_vec_run_done;
 
   // Vector store drain
   input wire rot_vec_rd_en;
   input wire rot_vec_rd_half;
   input wire [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // slang lint_off unused-port
+  input wire [MS_SYM_W-1:0] rot_vec_rd_sym;
+  // slang lint_on unused-port
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
   output wire tile_vec_drain_valid;
   output wire [MS_TINFO_W-1:0] tile_vec_drain_info;
+  output wire [MS_SYMBOLS-1:0] tile_vec_run_full;
   input wire rot_vec_drain_done;
 
   // Channel store fill
@@ -134,11 +151,14 @@ module ms_tile (
   localparam HALVES = 2;
   localparam RREC_ROWS = MS_SUBCARRIERS;
 
-  // Part states and counters, read only by the bound checker
+  // Part states, runs and counters, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   // slang lint_off unused-but-set-net
   // slang lint_off unused-net
   wire [MS_OWN_W*HALVES-1:0] tile_vec_state;
+  wire [MS_SYMBOLS*HALVES-1:0] tile_vec_runs;
+  wire tile_chn_run_full;
+  wire [HALVES-1:0] tile_chn_runs;
   wire [MS_OWN_W*HALVES-1:0] tile_chn_state;
   wire [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
   wire [MS_PART_W-1:0] tile_vec_fill_part;
@@ -184,36 +204,45 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // Ownership
   // --------------------------------------------------------------------------
+  // The vector store is handed over run by run
   ms_tile_own #(
-      .PARTS(HALVES)
+      .PARTS(HALVES),
+      .RUNS (MS_SYMBOLS)
   ) u_vec_own (
       .clk        (clk),
       .rst_n      (rst_n),
       .fill_done  (dma_vec_fill_done),
       .fill_info  (dma_vec_fill_info),
+      .run_done   (dma_vec_run_done),
       .drain_done (rot_vec_drain_done),
       .fill_ready (tile_vec_fill_ready),
       .drain_valid(tile_vec_drain_valid),
       .drain_info (tile_vec_drain_info),
+      .drain_runs (tile_vec_run_full),
       .fill_part  (tile_vec_fill_part),
       .drain_part (tile_vec_drain_part),
-      .own_state  (tile_vec_state)
+      .own_state  (tile_vec_state),
+      .own_runs   (tile_vec_runs)
   );
 
   ms_tile_own #(
-      .PARTS(HALVES)
+      .PARTS(HALVES),
+      .RUNS (0)
   ) u_chn_own (
       .clk        (clk),
       .rst_n      (rst_n),
       .fill_done  (dma_chn_fill_done),
       .fill_info  (dma_chn_fill_info),
+      .run_done   (1'b0),
       .drain_done (sqrd_chn_drain_done),
       .fill_ready (tile_chn_fill_ready),
       .drain_valid(tile_chn_drain_valid),
       .drain_info (tile_chn_drain_info),
+      .drain_runs (tile_chn_run_full),
       .fill_part  (tile_chn_fill_part),
       .drain_part (tile_chn_drain_part),
-      .own_state  (tile_chn_state)
+      .own_state  (tile_chn_state),
+      .own_runs   (tile_chn_runs)
   );
 
   // The decomposition store is filled part by part and drained tile by tile
@@ -237,34 +266,37 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // Vector and channel banks
   // --------------------------------------------------------------------------
-  // Each half of each bank is a RAM of its own. The filler and the drainer
-  // never own the same half, so one port per RAM is enough. Should both hit
-  // one half, the write wins and the checker fails.
+  // Each half of each bank is a RAM of its own. A vector half is filled and
+  // drained at once, run by run, so its RAMs have a read and a write port.
+  // A word belongs to one run, so the two ports never meet on one row. The
+  // filler and the drainer never own the same channel half, so one port per
+  // channel RAM is enough. Should both hit one, the write wins and the
+  // checker fails.
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
       for (bank = 0; bank < MS_BANKS; bank = bank + 1) begin : g_bank
         wire                    vec_write;
         wire                    vec_read;
-        wire [MS_VEC_ROW_W-1:0] vec_addr;
         wire                    chn_write;
         wire                    chn_read;
         wire [MS_CHN_ROW_W-1:0] chn_addr;
 
         assign vec_write = dma_vec_wr_en[bank] & (dma_vec_wr_half == half);
-        assign vec_read = rot_vec_rd_en & (rot_vec_rd_half == half);
-        assign vec_addr  = vec_write ? dma_vec_wr_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W] :
-                                       rot_vec_rd_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W];
+        assign vec_read  = rot_vec_rd_en & (rot_vec_rd_half == half);
 
-        ms_ram_1rw #(
+        // Read data is taken only in the cycle after a read
+        ms_ram_1r1w #(
             .DEPTH(MS_VEC_ROWS),
-            .WIDTH(MS_BANK_DW)
+            .WIDTH(MS_BANK_DW),
+            .HOLD (0)
         ) u_vec_ram (
             .clk  (clk),
-            .en   (vec_write | vec_read),
+            .re   (vec_read),
+            .raddr(rot_vec_rd_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W]),
+            .rdata(tile_vec_rd_word[ROW_W*half+MS_BANK_DW*bank+:MS_BANK_DW]),
             .we   (vec_write),
-            .addr (vec_addr),
-            .wdata(dma_vec_wr_data[MS_BANK_DW*bank+:MS_BANK_DW]),
-            .rdata(tile_vec_rd_word[ROW_W*half+MS_BANK_DW*bank+:MS_BANK_DW])
+            .waddr(dma_vec_wr_row[MS_VEC_ROW_W*bank+:MS_VEC_ROW_W]),
+            .wdata(dma_vec_wr_data[MS_BANK_DW*bank+:MS_BANK_DW])
         );
 
         assign chn_write = dma_chn_wr_en[bank] & (dma_chn_wr_half == half);

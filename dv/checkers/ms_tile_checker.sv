@@ -261,6 +261,326 @@ module ms_tile_store_checker (
 
 endmodule
 
+module ms_tile_run_checker (
+    clk,
+    rst_n,
+    fill_ready,
+    fill_done,
+    fill_info,
+    run_done,
+    drain_valid,
+    drain_info,
+    drain_done,
+    run_full,
+    fill_part,
+    drain_part,
+    state,
+    runs,
+    write,
+    write_half,
+    write_sym,
+    read,
+    read_half,
+    read_sym
+);
+
+  `include "ms_defs.vh"
+
+  parameter int PARTS = 2;
+  parameter int RUNS = MS_SYMBOLS;
+
+  // --------------------------------------------------------------------------
+  // Ports
+  // --------------------------------------------------------------------------
+  input logic clk;
+  input logic rst_n;
+  input logic fill_ready;
+  input logic fill_done;
+  input logic [MS_TINFO_W-1:0] fill_info;
+  input logic [RUNS-1:0] run_done;
+  input logic drain_valid;
+  input logic [MS_TINFO_W-1:0] drain_info;
+  input logic drain_done;
+  input logic [RUNS-1:0] run_full;
+  input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] drain_part;
+  input logic [MS_OWN_W*PARTS-1:0] state;
+  input logic [RUNS*PARTS-1:0] runs;
+  input logic write;
+  input logic [MS_PART_W-1:0] write_half;
+  input logic [MS_SYM_W-1:0] write_sym;
+  input logic read;
+  input logic [MS_PART_W-1:0] read_half;
+  input logic [MS_SYM_W-1:0] read_sym;
+
+  localparam logic [MS_OWN_W-1:0] FREE = MS_OWN_FREE;
+  localparam logic [MS_OWN_W-1:0] FILLING = MS_OWN_FILLING;
+  localparam logic [MS_OWN_W-1:0] DRAINING = MS_OWN_DRAINING;
+  localparam logic [MS_OWN_W-1:0] DRAINED = MS_OWN_DRAINED;
+  localparam logic [RUNS-1:0] ALL_RUNS = '1;
+
+  logic fill_fire;
+  logic drain_fire;
+
+  assign fill_fire  = fill_done && fill_ready;
+  assign drain_fire = drain_done && drain_valid;
+
+  // Shadow of the store, kept apart from the design's counters: the record
+  // of every half not yet drained, the runs handed over, and the filler's
+  // half with a flag for a record given while some of its runs are out
+  logic [MS_TINFO_W-1:0] shadow_info     [PARTS];
+  logic                  shadow_record   [PARTS];
+  logic [      RUNS-1:0] shadow_runs     [PARTS];
+  logic                  shadow_written  [PARTS];
+  int                    shadow_fill;
+  int                    shadow_drain;
+  logic                  shadow_open;
+  logic                  expect_ready;
+  logic                  expect_valid;
+  logic [      RUNS-1:0] expect_full;
+
+  // Design state, one cycle back
+  logic [  MS_OWN_W-1:0] part_state      [PARTS];
+  logic [      RUNS-1:0] part_runs       [PARTS];
+  logic [  MS_OWN_W-1:0] past_state      [PARTS];
+  logic [      RUNS-1:0] past_taken      [PARTS];
+  logic                  past_drained    [PARTS];
+  logic                  drained_waiting;
+
+  always_comb begin
+    drained_waiting = 1'b0;
+    for (int p = 0; p < PARTS; p++) begin
+      part_state[p] = state[MS_OWN_W*p+:MS_OWN_W];
+      part_runs[p]  = runs[RUNS*p+:RUNS];
+      if (part_state[p] == DRAINED) drained_waiting = 1'b1;
+    end
+    expect_ready = !shadow_open && !shadow_record[shadow_fill];
+    expect_valid = shadow_record[shadow_drain];
+    expect_full  = shadow_runs[shadow_drain];
+  end
+
+  function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
+                                                   input logic [MS_PART_W-1:0] part);
+    return (int'(part) < PARTS) ? states[MS_OWN_W*part+:MS_OWN_W] : {MS_OWN_W{1'bx}};
+  endfunction
+
+  function automatic logic run_of(input logic [RUNS*PARTS-1:0] held,
+                                  input logic [MS_PART_W-1:0] part, input logic [MS_SYM_W-1:0] sym);
+    return (int'(part) < PARTS && int'(sym) < RUNS) ? held[RUNS*part+sym] : 1'bx;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_fill  <= 0;
+      shadow_drain <= 0;
+      shadow_open  <= 1'b0;
+      for (int p = 0; p < PARTS; p++) begin
+        shadow_record[p]  <= 1'b0;
+        shadow_runs[p]    <= '0;
+        shadow_written[p] <= 1'b0;
+        past_state[p]     <= (p == 0) ? FILLING : FREE;
+        past_taken[p]     <= '0;
+        past_drained[p]   <= 1'b0;
+      end
+    end else begin
+      automatic int              fill = shadow_fill;
+      automatic logic            open = shadow_open;
+      automatic logic            record             [PARTS];
+      automatic logic [RUNS-1:0] held               [PARTS];
+
+      for (int p = 0; p < PARTS; p++) begin
+        record[p] = shadow_record[p];
+        held[p]   = shadow_runs[p];
+      end
+
+      // Record, runs and release of the filler's half
+      if (fill_fire) begin
+        record[fill] = 1'b1;
+        shadow_info[fill] <= fill_info;
+        open = 1'b1;
+      end
+      if (open) begin
+        held[fill] = held[fill] | run_done;
+      end
+      if (open && held[fill] == ALL_RUNS) begin
+        open = 1'b0;
+        fill = (fill + 1) % PARTS;
+      end
+
+      // Drain
+      if (drain_fire) begin
+        record[shadow_drain] = 1'b0;
+        shadow_drain <= (shadow_drain + 1) % PARTS;
+      end
+
+      // A half that is neither recorded nor the filler's is free
+      for (int p = 0; p < PARTS; p++) begin
+        if (!record[p] && !(open && p == fill)) held[p] = '0;
+        shadow_record[p] <= record[p];
+        shadow_runs[p]   <= held[p];
+        if (write && int'(write_half) == p) shadow_written[p] <= 1'b1;
+        else if (!record[p] && !(open && p == fill)) shadow_written[p] <= 1'b0;
+      end
+      shadow_fill <= fill;
+      shadow_open <= open;
+
+      for (int p = 0; p < PARTS; p++) begin
+        past_state[p]   <= part_state[p];
+        past_taken[p]   <= part_runs[p] | ((int'(fill_part) == p) ? run_done : '0);
+        past_drained[p] <= drain_fire && int'(drain_part) == p;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Handshakes
+  // --------------------------------------------------------------------------
+  a_fill_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> fill_ready)
+  else $error("vec store: fill_done while the filler owns no half");
+
+  a_drain_done_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_valid)
+  else $error("vec store: drain_done while the drainer owns no half");
+
+  // The record comes no later than the first run, and a run goes once
+  a_run_after_record :
+  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> shadow_open || fill_fire)
+  else $error("vec store: runs %h handed over before the record of their half", run_done);
+
+  a_run_once :
+  assert property (@(posedge clk) disable iff (!rst_n) (run_done & shadow_runs[shadow_fill]) == '0)
+  else $error("vec store: runs %h handed over twice", run_done & shadow_runs[shadow_fill]);
+
+  a_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
+      {
+        fill_ready,
+        drain_valid,
+        fill_done,
+        drain_done,
+        run_done,
+        run_full,
+        fill_part,
+        drain_part,
+        state,
+        runs
+      }
+  ))
+  else $error("vec store: unknown handshake or state");
+
+  a_info_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
+  else $error("vec store: fill_info unknown at fill_done");
+
+  // --------------------------------------------------------------------------
+  // Run ownership
+  // --------------------------------------------------------------------------
+  // The filler writes only runs of its own half that it has not handed
+  // over, and the drainer reads only runs of its half that it has been given
+  a_write_run_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      write |-> write_half == fill_part && state_of(
+      state, write_half
+  ) != FREE && run_of(
+      runs, write_half, write_sym
+  ) == 1'b0)
+  else
+    $error(
+        "vec store: write of run %0d of half %0d, which the filler does not own",
+        write_sym,
+        write_half
+    );
+
+  a_read_run_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) read |-> read_half == drain_part && state_of(
+      state, read_half
+  ) == DRAINING && run_of(
+      runs, read_half, read_sym
+  ) == 1'b1)
+  else
+    $error(
+        "vec store: read of run %0d of half %0d, which the drainer does not own",
+        read_sym,
+        read_half
+    );
+
+  // A run handed over stays with the drainer side until its half is free
+  for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_runs_kept :
+    assert property (@(posedge clk) disable iff (!rst_n) state_of(
+        state, p
+    ) != FREE && state_of(
+        state, p
+    ) != FILLING |-> (past_taken[p] & ~part_runs[p]) == '0)
+    else $error("vec store: half %0d lost runs %h", p, past_taken[p] & ~part_runs[p]);
+
+    a_free_released :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] != FREE && past_state[p] != FILLING &&
+        (part_state[p] == FREE || part_state[p] == FILLING) |->
+        past_taken[p] == ALL_RUNS && (past_state[p] == DRAINED || past_drained[p]))
+    else $error("vec store: half %0d freed before it was drained and all runs handed over", p);
+
+    c_drained_wait :
+    cover property (@(posedge clk) disable iff (!rst_n) part_state[p] == DRAINED);
+  end
+
+  // --------------------------------------------------------------------------
+  // Handover order
+  // --------------------------------------------------------------------------
+  a_fill_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_ready == expect_ready)
+  else $error("vec store: fill_ready %b, expected %b", fill_ready, expect_ready);
+
+  a_drain_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid == expect_valid)
+  else $error("vec store: drain_valid %b, expected %b", drain_valid, expect_valid);
+
+  a_drain_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      drain_valid |-> drain_info == shadow_info[shadow_drain])
+  else $error("vec store: drain_info %h out of fill order", drain_info);
+
+  a_run_full :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_valid |-> run_full == expect_full)
+  else $error("vec store: run_full %h, expected %h", run_full, expect_full);
+
+  a_fill_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(fill_part) == shadow_fill)
+  else $error("vec store: fill counter %0d, expected %0d", fill_part, shadow_fill);
+
+  a_drain_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(drain_part) == shadow_drain)
+  else $error("vec store: drain counter %0d, expected %0d", drain_part, shadow_drain);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  c_kill_mid_fill :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      drain_fire && shadow_open && shadow_drain == shadow_fill);
+
+  c_runs_together :
+  cover property (@(posedge clk) disable iff (!rst_n) $countones(run_done) > 1);
+
+  c_record_with_run :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done != '0);
+
+  c_record_before_write :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && !shadow_written[shadow_fill]);
+
+  c_all_runs_at_once :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done == ALL_RUNS);
+
+  c_read_while_filling :
+  cover property (@(posedge clk) disable iff (!rst_n) read && shadow_open && read_half == fill_part);
+
+  c_fill_and_drain :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && drain_fire);
+
+endmodule
+
 module ms_tile_dec_checker (
     clk,
     rst_n,
@@ -590,14 +910,18 @@ module ms_tile_checker (
     dma_vec_wr_en,
     dma_vec_wr_half,
     dma_vec_wr_row,
+    dma_vec_wr_sym,
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_fill_info,
+    dma_vec_run_done,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
+    rot_vec_rd_sym,
     tile_vec_drain_valid,
     tile_vec_drain_info,
+    tile_vec_run_full,
     rot_vec_drain_done,
     dma_chn_wr_en,
     dma_chn_wr_half,
@@ -632,6 +956,7 @@ module ms_tile_checker (
     tile_dec_freed,
     rot_dec_drain_done,
     tile_vec_state,
+    tile_vec_runs,
     tile_chn_state,
     tile_dec_state,
     tile_vec_fill_part,
@@ -655,14 +980,18 @@ module ms_tile_checker (
   input logic [MS_BANKS-1:0] dma_vec_wr_en;
   input logic dma_vec_wr_half;
   input logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
+  input logic [MS_SYM_W-1:0] dma_vec_wr_sym;
   input logic tile_vec_fill_ready;
   input logic dma_vec_fill_done;
   input logic [MS_TINFO_W-1:0] dma_vec_fill_info;
+  input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
   input logic rot_vec_rd_en;
   input logic rot_vec_rd_half;
   input logic [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  input logic [MS_SYM_W-1:0] rot_vec_rd_sym;
   input logic tile_vec_drain_valid;
   input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input logic [MS_SYMBOLS-1:0] tile_vec_run_full;
   input logic rot_vec_drain_done;
   input logic [MS_BANKS-1:0] dma_chn_wr_en;
   input logic dma_chn_wr_half;
@@ -697,6 +1026,7 @@ module ms_tile_checker (
   input logic [MS_DEC_COUNT_W-1:0] tile_dec_freed;
   input logic rot_dec_drain_done;
   input logic [MS_OWN_W*2-1:0] tile_vec_state;
+  input logic [MS_SYMBOLS*2-1:0] tile_vec_runs;
   input logic [MS_OWN_W*2-1:0] tile_chn_state;
   input logic [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
   input logic [MS_PART_W-1:0] tile_vec_fill_part;
@@ -741,29 +1071,30 @@ module ms_tile_checker (
   // --------------------------------------------------------------------------
   // Stores
   // --------------------------------------------------------------------------
-  ms_tile_store_checker #(
-      .STORE("vec"),
-      .PARTS(2)
+  ms_tile_run_checker #(
+      .PARTS(2),
+      .RUNS (MS_SYMBOLS)
   ) u_vec (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .fill_ready  (tile_vec_fill_ready),
-      .fill_done   (dma_vec_fill_done),
-      .fill_info   (dma_vec_fill_info),
-      .drain_valid (tile_vec_drain_valid),
-      .drain_info  (tile_vec_drain_info),
-      .drain_done  (rot_vec_drain_done),
-      .fill_part   (tile_vec_fill_part),
-      .drain_part  (tile_vec_drain_part),
-      .state       (tile_vec_state),
-      .write_a     (|dma_vec_wr_en),
-      .write_a_part(HALF_PART'(dma_vec_wr_half)),
-      .write_b     (1'b0),
-      .write_b_part('0),
-      .read_a      (rot_vec_rd_en),
-      .read_a_part (HALF_PART'(rot_vec_rd_half)),
-      .read_b      (1'b0),
-      .read_b_part ('0)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .fill_ready (tile_vec_fill_ready),
+      .fill_done  (dma_vec_fill_done),
+      .fill_info  (dma_vec_fill_info),
+      .run_done   (dma_vec_run_done),
+      .drain_valid(tile_vec_drain_valid),
+      .drain_info (tile_vec_drain_info),
+      .drain_done (rot_vec_drain_done),
+      .run_full   (tile_vec_run_full),
+      .fill_part  (tile_vec_fill_part),
+      .drain_part (tile_vec_drain_part),
+      .state      (tile_vec_state),
+      .runs       (tile_vec_runs),
+      .write      (|dma_vec_wr_en),
+      .write_half (HALF_PART'(dma_vec_wr_half)),
+      .write_sym  (dma_vec_wr_sym),
+      .read       (rot_vec_rd_en),
+      .read_half  (HALF_PART'(rot_vec_rd_half)),
+      .read_sym   (rot_vec_rd_sym)
   );
 
   ms_tile_store_checker #(
@@ -887,14 +1218,18 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .dma_vec_wr_en       (dma_vec_wr_en),
     .dma_vec_wr_half     (dma_vec_wr_half),
     .dma_vec_wr_row      (dma_vec_wr_row),
+    .dma_vec_wr_sym      (dma_vec_wr_sym),
     .tile_vec_fill_ready (tile_vec_fill_ready),
     .dma_vec_fill_done   (dma_vec_fill_done),
     .dma_vec_fill_info   (dma_vec_fill_info),
+    .dma_vec_run_done    (dma_vec_run_done),
     .rot_vec_rd_en       (rot_vec_rd_en),
     .rot_vec_rd_half     (rot_vec_rd_half),
     .rot_vec_rd_row      (rot_vec_rd_row),
+    .rot_vec_rd_sym      (rot_vec_rd_sym),
     .tile_vec_drain_valid(tile_vec_drain_valid),
     .tile_vec_drain_info (tile_vec_drain_info),
+    .tile_vec_run_full   (tile_vec_run_full),
     .rot_vec_drain_done  (rot_vec_drain_done),
     .dma_chn_wr_en       (dma_chn_wr_en),
     .dma_chn_wr_half     (dma_chn_wr_half),
@@ -929,6 +1264,7 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .tile_dec_freed      (tile_dec_freed),
     .rot_dec_drain_done  (rot_dec_drain_done),
     .tile_vec_state      (tile_vec_state),
+    .tile_vec_runs       (tile_vec_runs),
     .tile_chn_state      (tile_chn_state),
     .tile_dec_state      (tile_dec_state),
     .tile_vec_fill_part  (tile_vec_fill_part),

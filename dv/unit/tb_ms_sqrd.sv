@@ -140,6 +140,7 @@ module tb_ms_sqrd;
   logic [ 511:0] unused_r_rd_data;
   logic          unused_drain_valid;
   logic [  17:0] unused_drain_info;
+  logic [  13:0] unused_run_full;
 
   always #1 clk = ~clk;
 
@@ -150,15 +151,19 @@ module tb_ms_sqrd;
       .dma_vec_wr_half     (1'b0),
       .dma_vec_wr_row      (64'd0),
       .dma_vec_wr_data     (256'd0),
+      .dma_vec_wr_sym      (4'd0),
       .tile_vec_fill_ready (tile_vec_fill_ready),
       .dma_vec_fill_done   (1'b0),
       .dma_vec_fill_info   (18'd0),
+      .dma_vec_run_done    (14'd0),
       .rot_vec_rd_en       (1'b0),
       .rot_vec_rd_half     (1'b0),
       .rot_vec_rd_row      (64'd0),
+      .rot_vec_rd_sym      (4'd0),
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (unused_run_full),
       .rot_vec_drain_done  (1'b0),
       .dma_chn_wr_en       (dma_chn_wr_en),
       .dma_chn_wr_half     (dma_chn_wr_half),

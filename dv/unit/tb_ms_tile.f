@@ -1,5 +1,6 @@
 +incdir+../../rtl/include
 ../../rtl/lib/ms_ram_1rw.v
+../../rtl/lib/ms_ram_1r1w.v
 ../../rtl/ms_tile_own.v
 ../../rtl/ms_tile_dec_own.v
 ../../rtl/ms_tile.v

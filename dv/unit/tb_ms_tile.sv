@@ -33,15 +33,19 @@ module tb_ms_tile;
   logic              dma_vec_wr_half = 1'b0;
   logic [      63:0] dma_vec_wr_row = '0;
   logic [     255:0] dma_vec_wr_data = '0;
+  logic [       3:0] dma_vec_wr_sym = '0;
   logic              tile_vec_fill_ready;
   logic              dma_vec_fill_done = 1'b0;
   logic [INFO_W-1:0] dma_vec_fill_info = '0;
+  logic [      13:0] dma_vec_run_done = '0;
   logic              rot_vec_rd_en = 1'b0;
   logic              rot_vec_rd_half = 1'b0;
   logic [      63:0] rot_vec_rd_row = '0;
+  logic [       3:0] rot_vec_rd_sym = '0;
   logic [     255:0] tile_vec_rd_data;
   logic              tile_vec_drain_valid;
   logic [INFO_W-1:0] tile_vec_drain_info;
+  logic [      13:0] tile_vec_run_full;
   logic              rot_vec_drain_done = 1'b0;
 
   logic [       7:0] dma_chn_wr_en = '0;
@@ -93,15 +97,19 @@ module tb_ms_tile;
       .dma_vec_wr_half     (dma_vec_wr_half),
       .dma_vec_wr_row      (dma_vec_wr_row),
       .dma_vec_wr_data     (dma_vec_wr_data),
+      .dma_vec_wr_sym      (dma_vec_wr_sym),
       .tile_vec_fill_ready (tile_vec_fill_ready),
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
+      .dma_vec_run_done    (dma_vec_run_done),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
+      .rot_vec_rd_sym      (rot_vec_rd_sym),
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (tile_vec_run_full),
       .rot_vec_drain_done  (rot_vec_drain_done),
       .dma_chn_wr_en       (dma_chn_wr_en),
       .dma_chn_wr_half     (dma_chn_wr_half),
@@ -208,37 +216,110 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Vector store
   // --------------------------------------------------------------------------
-  logic [      31:0] vec_mem           [HALVES] [BANKS][VEC_ROWS];
-  bit                vec_known         [HALVES] [BANKS][VEC_ROWS];
-  logic [INFO_W-1:0] vec_info_queue    [     $];
-  int                vec_fill_part;
-  int                vec_drain_part;
-  bit                vec_filling;
-  bit                vec_draining;
-  int                vec_writes_left;
-  int                vec_reads_left;
-  bit                vec_read_pending;
-  logic [     255:0] vec_read_expect;
-  logic [       7:0] vec_read_mask;
-  bit                vec_check_pending;
-  logic [     255:0] vec_check_expect;
-  logic [       7:0] vec_check_mask;
-  logic [INFO_W-1:0] vec_next_info;
+  // The filler writes the runs of a tile in random order and hands each one
+  // over once its writes are done, often several in one cycle. It gives the
+  // record before its first write, with its first run or in between. A tile
+  // can be EMPTY, with every run handed over at once, or be killed part way,
+  // after which its remaining runs follow without writes and late, so that
+  // the drainer ends the tile while the half is still held. The drainer
+  // reads only runs shown on tile_vec_run_full.
+  localparam int SYMBOLS = 14;
+  localparam int RUN_ROWS = VEC_ROWS / SYMBOLS;
+  localparam logic [SYMBOLS-1:0] ALL_RUNS = '1;
+  localparam int EMPTY = 15;
+  localparam int RECORD_FIRST = 0;
+  localparam int RECORD_WITH_RUN = 1;
+  localparam int RECORD_BETWEEN = 2;
+
+  logic [       31:0] vec_mem               [ HALVES] [BANKS][VEC_ROWS];
+  bit                 vec_known             [ HALVES] [BANKS][VEC_ROWS];
+
+  // Store as the specification gives it
+  int                 vec_model_fill;
+  int                 vec_model_drain;
+  bit                 vec_model_open;
+  bit                 vec_model_record      [ HALVES];
+  logic [ INFO_W-1:0] vec_model_info        [ HALVES];
+  logic [SYMBOLS-1:0] vec_model_runs        [ HALVES];
+
+  // Filler
+  bit                 vec_filling;
+  bit                 vec_record_given;
+  int                 vec_record_mode;
+  logic [ INFO_W-1:0] vec_tile_info;
+  int                 vec_run_writes        [SYMBOLS];
+  logic [SYMBOLS-1:0] vec_run_ready;
+  logic [SYMBOLS-1:0] vec_run_handed;
+  bit                 vec_kill_planned;
+  int                 vec_kill_after;
+  int                 vec_writes_done;
+  int                 vec_kill_hold;
+  bit                 vec_half_killed       [ HALVES];
+  bit                 vec_close;
+
+  // Drainer
+  bit                 vec_draining;
+  int                 vec_reads_left;
+  bit                 vec_read_pending;
+  logic [      255:0] vec_read_expect;
+  logic [        7:0] vec_read_mask;
+  bit                 vec_check_pending;
+  logic [      255:0] vec_check_expect;
+  logic [        7:0] vec_check_mask;
+
+  // Cases reached
+  int                 vec_runs_together;
+  int                 vec_record_first;
+  int                 vec_record_with_run;
+  int                 vec_empty_tiles;
+  int                 vec_kills;
+  int                 vec_early_drains;
+  int                 vec_held_cycles;
+  int                 vec_overlaps;
+  int                 handover_percent = 40;
+  int                 vec_kill_percent = 12;
 
   task automatic vec_forget();
     foreach (vec_known[h, b, r]) vec_known[h][b][r] = 1'b0;
   endtask
 
+  function automatic int random_run(input logic [SYMBOLS-1:0] runs);
+    int count;
+    int pick;
+    count = $countones(runs);
+    pick  = $urandom_range(count - 1);
+    for (int t = 0; t < SYMBOLS; t++) begin
+      if (runs[t]) begin
+        if (pick == 0) return t;
+        pick--;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [SYMBOLS-1:0] random_subset(input logic [SYMBOLS-1:0] runs);
+    logic [SYMBOLS-1:0] subset;
+    subset = runs & SYMBOLS'($urandom);
+    if (subset == '0) subset[random_run(runs)] = 1'b1;
+    return subset;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       dma_vec_wr_en      <= '0;
       dma_vec_fill_done  <= 1'b0;
+      dma_vec_run_done   <= '0;
       rot_vec_rd_en      <= 1'b0;
       rot_vec_drain_done <= 1'b0;
-      vec_info_queue.delete();
-      held[0]           = 0;
-      vec_fill_part     = 0;
-      vec_drain_part    = 0;
+      held[0]         = 0;
+      vec_model_fill  = 0;
+      vec_model_drain = 0;
+      vec_model_open  = 1'b0;
+      foreach (vec_model_record[h]) begin
+        vec_model_record[h] = 1'b0;
+        vec_model_runs[h]   = '0;
+        vec_half_killed[h]  = 1'b0;
+      end
       vec_filling       = 1'b0;
       vec_draining      = 1'b0;
       vec_read_pending  = 1'b0;
@@ -246,14 +327,37 @@ module tb_ms_tile;
     end else begin
       // Previous cycle
       if (dma_vec_fill_done) begin
-        held[0]++;
+        vec_model_record[vec_model_fill] = 1'b1;
+        vec_model_info[vec_model_fill]   = dma_vec_fill_info;
+        vec_model_open                   = 1'b1;
         tiles_filled[0]++;
         if (rot_vec_drain_done) same_cycle_done[0]++;
       end
+      if (vec_model_open) begin
+        vec_model_runs[vec_model_fill] |= dma_vec_run_done;
+        if (vec_model_runs[vec_model_fill] == ALL_RUNS) begin
+          vec_model_open = 1'b0;
+          vec_model_fill = (vec_model_fill + 1) % HALVES;
+        end
+      end
       if (rot_vec_drain_done) begin
-        held[0]--;
+        if (vec_model_runs[vec_model_drain] != ALL_RUNS) vec_early_drains++;
+        vec_model_record[vec_model_drain] = 1'b0;
+        vec_model_drain = (vec_model_drain + 1) % HALVES;
         tiles_drained[0]++;
       end
+      held[0] = 0;
+      for (int h = 0; h < HALVES; h++) begin
+        bit filler_half;
+        filler_half = vec_model_open && h == vec_model_fill;
+        if (!vec_model_record[h] && !filler_half) vec_model_runs[h] = '0;
+        if (vec_model_record[h] || filler_half) held[0]++;
+        if (!vec_model_record[h] && filler_half) vec_held_cycles++;
+      end
+      if ($countones(dma_vec_run_done) > 1) vec_runs_together++;
+      if (dma_vec_wr_en != '0 && rot_vec_rd_en && dma_vec_wr_half == rot_vec_rd_half)
+        vec_overlaps++;
+
       // Read data leaves the store's register two cycles after the read
       if (vec_check_pending) begin
         for (int b = 0; b < BANKS; b++) begin
@@ -268,53 +372,120 @@ module tb_ms_tile;
       vec_check_mask    = vec_read_mask;
       vec_read_pending  = 1'b0;
 
-      // This cycle
-      check_handshake(0, "vec", tile_vec_fill_ready, tile_vec_drain_valid);
-      if (tile_vec_drain_valid && vec_info_queue.size() > 0) begin
-        expect_word("vec drain_info", 512'(tile_vec_drain_info), 512'(vec_info_queue[0]));
+      // This cycle: a half is free once drained and every run handed over
+      expect_bit("vec fill_ready", tile_vec_fill_ready,
+                 !vec_model_open && !vec_model_record[vec_model_fill]);
+      expect_bit("vec drain_valid", tile_vec_drain_valid, vec_model_record[vec_model_drain]);
+      if (tile_vec_drain_valid && vec_model_record[vec_model_drain]) begin
+        expect_word("vec drain_info", 512'(tile_vec_drain_info),
+                    512'(vec_model_info[vec_model_drain]));
+        expect_word("vec run_full", 512'(tile_vec_run_full), 512'(vec_model_runs[vec_model_drain]));
       end
+      if (!tile_vec_fill_ready) wait_full[0]++;
+      if (!tile_vec_drain_valid) wait_empty[0]++;
 
       // Filler
       dma_vec_wr_en     <= '0;
       dma_vec_fill_done <= 1'b0;
-      if (!vec_filling && tile_vec_fill_ready && $urandom_range(99) < fill_percent) begin
-        vec_filling     = 1'b1;
-        vec_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
+      dma_vec_run_done  <= '0;
+      if (!vec_filling && !vec_close && tile_vec_fill_ready && $urandom_range(
+              99
+          ) < fill_percent) begin
+        bit empty;
+        empty                = $urandom_range(99) < empty_percent;
+        vec_filling          = 1'b1;
+        vec_record_given     = 1'b0;
+        vec_record_mode      = $urandom_range(2);
+        vec_tile_info        = INFO_W'($urandom);
+        vec_tile_info[EMPTY] = empty;
+        vec_tile_info[KILL]  = 1'b0;
+        vec_run_ready        = '0;
+        vec_run_handed       = '0;
+        vec_writes_done      = 0;
+        for (int t = 0; t < SYMBOLS; t++) begin
+          vec_run_writes[t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(3, 1);
+          if (vec_run_writes[t] == 0) vec_run_ready[t] = 1'b1;
+        end
+        vec_kill_planned = !empty && $urandom_range(99) < vec_kill_percent;
+        vec_kill_after   = $urandom_range(12);
+        vec_kill_hold    = 0;
+        vec_half_killed[vec_model_fill] = 1'b0;
+        if (empty) vec_empty_tiles++;
+        if (vec_record_mode == RECORD_FIRST) vec_record_first++;
       end
       if (vec_filling) begin
-        bit finish;
-        finish = (vec_writes_left == 0);
-        if (vec_writes_left > 0 && $urandom_range(99) < fill_percent) begin
+        int                 chance;
+        logic [SYMBOLS-1:0] handable;
+        logic [SYMBOLS-1:0] take;
+        chance = vec_close ? 100 : fill_percent;
+
+        // One write of a run with writes left, up to eight banks of its rows
+        if (vec_run_ready != ALL_RUNS && !vec_half_killed[vec_model_fill] && $urandom_range(
+                99
+            ) < chance) begin
+          int         run;
           logic [7:0] enables;
+          run     = random_run(~vec_run_ready);
           enables = 8'($urandom_range(255, 1));
           for (int b = 0; b < BANKS; b++) begin
             int row;
             logic [31:0] word;
-            row  = $urandom_range(VEC_ROWS - 1);
+            row  = RUN_ROWS * run + $urandom_range(RUN_ROWS - 1);
             word = $urandom;
             dma_vec_wr_row[8*b+:8] <= 8'(row);
             dma_vec_wr_data[32*b+:32] <= word;
             if (enables[b]) begin
-              vec_mem[vec_fill_part][b][row]   = word;
-              vec_known[vec_fill_part][b][row] = 1'b1;
+              vec_mem[vec_model_fill][b][row]   = word;
+              vec_known[vec_model_fill][b][row] = 1'b1;
             end
           end
           dma_vec_wr_en   <= enables;
-          dma_vec_wr_half <= 1'(vec_fill_part);
-          vec_writes_left--;
-          finish = (vec_writes_left == 0) && ($urandom_range(99) < merge_percent);
+          dma_vec_wr_half <= 1'(vec_model_fill);
+          dma_vec_wr_sym  <= 4'(run);
+          vec_writes_done++;
+          vec_run_writes[run]--;
+          if (vec_run_writes[run] == 0) vec_run_ready[run] = 1'b1;
         end
-        if (finish) begin
-          vec_next_info = INFO_W'($urandom);
-          vec_info_queue.push_back(vec_next_info);
+
+        // A kill ends the writes. The remaining runs have no reads left and
+        // are handed over after a while.
+        if (vec_kill_planned && !vec_half_killed[vec_model_fill] &&
+            vec_writes_done >= vec_kill_after) begin
+          vec_half_killed[vec_model_fill] = 1'b1;
+          vec_tile_info[KILL] = 1'b1;
+          vec_run_ready = ALL_RUNS;
+          vec_kill_hold = $urandom_range(40);
+          vec_kills++;
+        end
+        if (vec_kill_hold > 0) vec_kill_hold--;
+
+        // Runs handed over, the record no later than the first of them
+        handable = vec_run_ready & ~vec_run_handed;
+        take     = '0;
+        if (handable != '0 && vec_kill_hold == 0 &&
+            (vec_record_given || vec_record_mode != RECORD_BETWEEN) &&
+            $urandom_range(
+                99
+            ) < (vec_close ? 100 : handover_percent)) begin
+          take = (vec_tile_info[EMPTY] && $urandom_range(1) == 0) ? handable :
+              random_subset(handable);
+        end
+        if (!vec_record_given && (vec_record_mode == RECORD_FIRST || take != '0 ||
+            (vec_record_mode == RECORD_BETWEEN && $urandom_range(
+                99
+            ) < 20))) begin
           dma_vec_fill_done <= 1'b1;
-          dma_vec_fill_info <= vec_next_info;
-          vec_filling   = 1'b0;
-          vec_fill_part = (vec_fill_part + 1) % HALVES;
+          dma_vec_fill_info <= vec_tile_info;
+          vec_record_given = 1'b1;
+          if (take != '0 && vec_record_mode == RECORD_WITH_RUN) vec_record_with_run++;
         end
+        dma_vec_run_done <= take;
+        vec_run_handed = vec_run_handed | take;
+        if (vec_record_given && vec_run_handed == ALL_RUNS) vec_filling = 1'b0;
       end
 
-      // Drainer
+      // Drainer. A killed tile may end at any time, any other only once
+      // every run has been handed over.
       rot_vec_rd_en      <= 1'b0;
       rot_vec_drain_done <= 1'b0;
       if (!vec_draining && tile_vec_drain_valid && $urandom_range(99) < drain_percent) begin
@@ -323,27 +494,34 @@ module tb_ms_tile;
       end
       if (vec_draining) begin
         bit finish;
-        finish = (vec_reads_left == 0);
-        if (vec_reads_left > 0 && $urandom_range(99) < drain_percent) begin
+        bit killed;
+        killed = vec_half_killed[vec_model_drain];
+        finish = (vec_reads_left == 0 && tile_vec_run_full == ALL_RUNS) ||
+                 (killed && $urandom_range(99) < 30);
+        if (!finish && vec_reads_left > 0 && tile_vec_run_full != '0 && $urandom_range(
+                99
+            ) < drain_percent) begin
+          int run;
+          run = random_run(tile_vec_run_full);
           vec_read_mask = '0;
           for (int b = 0; b < BANKS; b++) begin
             int row;
-            row = $urandom_range(VEC_ROWS - 1);
+            row = RUN_ROWS * run + $urandom_range(RUN_ROWS - 1);
             rot_vec_rd_row[8*b+:8] <= 8'(row);
-            vec_read_expect[32*b+:32] = vec_mem[vec_drain_part][b][row];
-            vec_read_mask[b]          = vec_known[vec_drain_part][b][row];
+            vec_read_expect[32*b+:32] = vec_mem[vec_model_drain][b][row];
+            vec_read_mask[b]          = vec_known[vec_model_drain][b][row];
           end
           rot_vec_rd_en   <= 1'b1;
-          rot_vec_rd_half <= 1'(vec_drain_part);
+          rot_vec_rd_half <= 1'(vec_model_drain);
+          rot_vec_rd_sym  <= 4'(run);
           vec_read_pending = 1'b1;
           vec_reads_left--;
-          finish = (vec_reads_left == 0) && ($urandom_range(99) < merge_percent);
+          finish = vec_reads_left == 0 && tile_vec_run_full == ALL_RUNS &&
+              $urandom_range(99) < merge_percent;
         end
         if (finish) begin
-          void'(vec_info_queue.pop_front());
           rot_vec_drain_done <= 1'b1;
-          vec_draining   = 1'b0;
-          vec_drain_part = (vec_drain_part + 1) % HALVES;
+          vec_draining = 1'b0;
         end
       end
     end
@@ -785,10 +963,19 @@ module tb_ms_tile;
     if (!$value$plusargs("cycles=%d", cycles)) begin
       cycles = 6000;
     end
-    dec_wraps         = 0;
-    dec_kills_between = 0;
-    dec_most_held     = 0;
-    dec_close         = 1'b0;
+    dec_wraps           = 0;
+    dec_kills_between   = 0;
+    dec_most_held       = 0;
+    dec_close           = 1'b0;
+    vec_close           = 1'b0;
+    vec_runs_together   = 0;
+    vec_record_first    = 0;
+    vec_record_with_run = 0;
+    vec_empty_tiles     = 0;
+    vec_kills           = 0;
+    vec_early_drains    = 0;
+    vec_held_cycles     = 0;
+    vec_overlaps        = 0;
     foreach (dec_size_drained[n]) dec_size_drained[n] = 0;
     foreach (held[s]) begin
       tiles_filled[s]    = 0;
@@ -815,6 +1002,7 @@ module tb_ms_tile;
     fill_percent  = 0;
     drain_percent = 100;
     dec_close     = 1'b1;
+    vec_close     = 1'b1;
     repeat (400) @(negedge clk);
 
     foreach (held[s]) begin
@@ -828,6 +1016,21 @@ module tb_ms_tile;
       if (same_cycle_done[s] == 0)
         fail($sformatf("store %0d never had both done pulses at once", s));
     end
+
+    $display(
+        "tb_ms_tile: vec %0d EMPTY, %0d killed, %0d drained early, %0d cycles held after drain,",
+        vec_empty_tiles, vec_kills, vec_early_drains, vec_held_cycles);
+    $display("tb_ms_tile: vec %0d cycles of several runs, %0d records first, %0d with a run,",
+             vec_runs_together, vec_record_first, vec_record_with_run);
+    $display("tb_ms_tile: vec %0d cycles of a write and a read of one half", vec_overlaps);
+    if (vec_empty_tiles == 0) fail("no EMPTY vec tile");
+    if (vec_kills == 0) fail("no vec tile killed during its fill");
+    if (vec_early_drains == 0) fail("no vec tile drained before all its runs were handed over");
+    if (vec_held_cycles == 0) fail("no vec half held after its drain");
+    if (vec_runs_together == 0) fail("never several vec runs in one cycle");
+    if (vec_record_first == 0) fail("no vec record before the first write");
+    if (vec_record_with_run == 0) fail("no vec record with the first run");
+    if (vec_overlaps == 0) fail("no write and read of one vec half in one cycle");
 
     $display(
         "tb_ms_tile: dec tiles of 1 to 4 parts drained %0d %0d %0d %0d, %0d across the last part,",

@@ -336,11 +336,13 @@ localparam MS_PACK_SLOTS     = 32;
 // ----------------------------------------------------------------------------
 // ms_tile: part ownership states
 // ----------------------------------------------------------------------------
-localparam MS_OWN_W                = 2;
-localparam [1:0] MS_OWN_FREE       = 2'd0;
-localparam [1:0] MS_OWN_FILLING    = 2'd1;
-localparam [1:0] MS_OWN_FULL       = 2'd2;
-localparam [1:0] MS_OWN_DRAINING   = 2'd3;
+localparam MS_OWN_W                = 3;
+localparam [2:0] MS_OWN_FREE       = 3'd0;
+localparam [2:0] MS_OWN_FILLING    = 3'd1;
+localparam [2:0] MS_OWN_FULL       = 3'd2;
+localparam [2:0] MS_OWN_DRAINING   = 3'd3;
+// Drained while the filler still owns some of its runs
+localparam [2:0] MS_OWN_DRAINED    = 3'd4;
 localparam MS_PART_W               = 4;
 localparam MS_QH_ADDR_W            = 6;
 localparam MS_RREC_ADDR_W          = MS_SC_W;
