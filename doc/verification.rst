@@ -1872,7 +1872,7 @@ M53    ms_span.v              Root cross for every    top_permute_mix
                               normal vector
 M54    ms_sqrd.v              Part record ANDed with  top_permute_mix
                               the kill flag
-M55    ms_tile_dec_own.v      Part fill taken         top_permute_mix
+M55    ms_tile_own.v          Part fill taken         top_permute_mix
                               without its done pulse
 =====  =====================  ======================  =====================
 

@@ -166,8 +166,8 @@ VERILATOR_TESTS += sqrd_unit
 # ----------------------------------------------------------------------------
 TILE_SOURCES := dv/unit/tb_ms_tile.f
 
-$(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms_tile ms_tile_own ms_tile_dec_own ms_ram_1rw)
-$(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_tile_dec_own ms_ram_1rw)
+$(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms_tile ms_tile_own ms_ram_1rw ms_ram_1r1w)
+$(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_ram_1rw ms_ram_1r1w)
 
 VERILATOR_TESTS += tile_random
 

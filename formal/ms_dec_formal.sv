@@ -23,25 +23,32 @@ module ms_dec_formal #(
   logic [        3:0] fill_part;
   logic [        3:0] drain_part;
   logic [3*PARTS-1:0] own_state;
+  logic               drain_runs;
+  logic [  PARTS-1:0] own_runs;
 
   // The filler and drainer pulse at will, also where the protocol forbids
   // it, a kill may mark any part of a tile, and a filler that marks no last
   // part within four parts finds the store cutting the tile there
-  ms_tile_dec_own #(
-      .PARTS(PARTS)
+  ms_tile_own #(
+      .PARTS     (PARTS),
+      .RUNS      (0),
+      .TILE_DRAIN(1)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
       .fill_done  (fill_done),
       .fill_info  (fill_info),
+      .run_done   (1'b0),
       .drain_done (drain_done),
       .fill_ready (fill_ready),
       .drain_valid(drain_valid),
       .drain_info (drain_info),
+      .drain_runs (drain_runs),
       .drain_freed(drain_freed),
       .fill_part  (fill_part),
       .drain_part (drain_part),
-      .own_state  (own_state)
+      .own_state  (own_state),
+      .own_runs   (own_runs)
   );
 
   // --------------------------------------------------------------------------

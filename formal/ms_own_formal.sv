@@ -23,11 +23,14 @@ module ms_own_formal #(
   logic [        3:0] drain_part;
   logic [3*PARTS-1:0] own_state;
   logic               drain_runs;
+  logic [        2:0] drain_freed;
   logic [  PARTS-1:0] own_runs;
 
   // The filler and drainer pulse at will, also where the protocol forbids it
   ms_tile_own #(
-      .PARTS(PARTS)
+      .PARTS     (PARTS),
+      .RUNS      (0),
+      .TILE_DRAIN(0)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -39,6 +42,7 @@ module ms_own_formal #(
       .drain_valid(drain_valid),
       .drain_info (drain_info),
       .drain_runs (drain_runs),
+      .drain_freed(drain_freed),
       .fill_part  (fill_part),
       .drain_part (drain_part),
       .own_state  (own_state),

@@ -21,6 +21,7 @@ module ms_own_runs_formal #(
   logic                  drain_valid;
   logic [          17:0] drain_info;
   logic [      RUNS-1:0] drain_runs;
+  logic [           2:0] drain_freed;
   logic [           3:0] fill_part;
   logic [           3:0] drain_part;
   logic [   3*PARTS-1:0] own_state;
@@ -30,8 +31,9 @@ module ms_own_runs_formal #(
   // also where the protocol forbids them. A drain_done before the last run
   // is the kill of a tile during its fill.
   ms_tile_own #(
-      .PARTS(PARTS),
-      .RUNS (RUNS)
+      .PARTS     (PARTS),
+      .RUNS      (RUNS),
+      .TILE_DRAIN(0)
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -43,6 +45,7 @@ module ms_own_runs_formal #(
       .drain_valid(drain_valid),
       .drain_info (drain_info),
       .drain_runs (drain_runs),
+      .drain_freed(drain_freed),
       .fill_part  (fill_part),
       .drain_part (drain_part),
       .own_state  (own_state),

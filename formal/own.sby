@@ -16,7 +16,7 @@ abc pdr
 [script]
 halves: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_shadow.sv ms_own_formal.sv --top ms_own_formal -G PARTS=2
 runs: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_run_shadow.sv ms_own_runs_formal.sv --top ms_own_runs_formal -G PARTS=2 -G RUNS=14
-parts: read_slang --std 1800-2017 -I ms_defs ms_tile_dec_own.v ms_dec_shadow.sv ms_dec_formal.sv --top ms_dec_formal -G PARTS=9
+parts: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_dec_shadow.sv ms_dec_formal.sv --top ms_dec_formal -G PARTS=9
 halves: prep -top ms_own_formal
 runs: prep -top ms_own_runs_formal
 parts: prep -top ms_dec_formal
@@ -24,7 +24,6 @@ parts: prep -top ms_dec_formal
 [files]
 ms_defs/ms_defs.vh ../rtl/include/ms_defs.vh
 ../rtl/ms_tile_own.v
-../rtl/ms_tile_dec_own.v
 ms_own_shadow.sv
 ms_own_formal.sv
 ms_own_run_shadow.sv

@@ -28,7 +28,6 @@ ms_dma_tags.v
 ms_dma_wq.v
 ms_dma_wr.v
 ms_dma.v
-ms_tile_dec_own.v
 ms_tile_own.v
 ms_tile.v
 ms_sqrd_array.v

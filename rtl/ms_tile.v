@@ -157,8 +157,12 @@ module ms_tile (
   // slang lint_off unused-net
   wire [MS_OWN_W*HALVES-1:0] tile_vec_state;
   wire [MS_SYMBOLS*HALVES-1:0] tile_vec_runs;
+  wire [MS_DEC_COUNT_W-1:0] tile_vec_freed;
   wire tile_chn_run_full;
   wire [HALVES-1:0] tile_chn_runs;
+  wire [MS_DEC_COUNT_W-1:0] tile_chn_freed;
+  wire tile_dec_run_full;
+  wire [MS_DEC_PARTS-1:0] tile_dec_runs;
   wire [MS_OWN_W*HALVES-1:0] tile_chn_state;
   wire [MS_OWN_W*MS_DEC_PARTS-1:0] tile_dec_state;
   wire [MS_PART_W-1:0] tile_vec_fill_part;
@@ -206,8 +210,9 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // The vector store is handed over run by run
   ms_tile_own #(
-      .PARTS(HALVES),
-      .RUNS (MS_SYMBOLS)
+      .PARTS     (HALVES),
+      .RUNS      (MS_SYMBOLS),
+      .TILE_DRAIN(0)
   ) u_vec_own (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -219,6 +224,7 @@ module ms_tile (
       .drain_valid(tile_vec_drain_valid),
       .drain_info (tile_vec_drain_info),
       .drain_runs (tile_vec_run_full),
+      .drain_freed(tile_vec_freed),
       .fill_part  (tile_vec_fill_part),
       .drain_part (tile_vec_drain_part),
       .own_state  (tile_vec_state),
@@ -226,8 +232,9 @@ module ms_tile (
   );
 
   ms_tile_own #(
-      .PARTS(HALVES),
-      .RUNS (0)
+      .PARTS     (HALVES),
+      .RUNS      (0),
+      .TILE_DRAIN(0)
   ) u_chn_own (
       .clk        (clk),
       .rst_n      (rst_n),
@@ -239,6 +246,7 @@ module ms_tile (
       .drain_valid(tile_chn_drain_valid),
       .drain_info (tile_chn_drain_info),
       .drain_runs (tile_chn_run_full),
+      .drain_freed(tile_chn_freed),
       .fill_part  (tile_chn_fill_part),
       .drain_part (tile_chn_drain_part),
       .own_state  (tile_chn_state),
@@ -246,21 +254,26 @@ module ms_tile (
   );
 
   // The decomposition store is filled part by part and drained tile by tile
-  ms_tile_dec_own #(
-      .PARTS(MS_DEC_PARTS)
+  ms_tile_own #(
+      .PARTS     (MS_DEC_PARTS),
+      .RUNS      (0),
+      .TILE_DRAIN(1)
   ) u_dec_own (
       .clk        (clk),
       .rst_n      (rst_n),
       .fill_done  (sqrd_dec_fill_done),
       .fill_info  (sqrd_dec_fill_info),
+      .run_done   (1'b0),
       .drain_done (rot_dec_drain_done),
       .fill_ready (tile_dec_fill_ready),
       .drain_valid(tile_dec_drain_valid),
       .drain_info (tile_dec_drain_info),
+      .drain_runs (tile_dec_run_full),
       .drain_freed(tile_dec_freed),
       .fill_part  (tile_dec_fill_part),
       .drain_part (tile_dec_drain_part),
-      .own_state  (tile_dec_state)
+      .own_state  (tile_dec_state),
+      .own_runs   (tile_dec_runs)
   );
 
   // --------------------------------------------------------------------------

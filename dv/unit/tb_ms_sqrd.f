@@ -7,7 +7,6 @@
 ../../rtl/lib/ms_ram_1rw.v
 ../../rtl/lib/ms_ram_1r1w.v
 ../../rtl/ms_tile_own.v
-../../rtl/ms_tile_dec_own.v
 ../../rtl/ms_tile.v
 ../../rtl/ms_sqrd_comp.v
 ../../rtl/ms_sqrd_cordic.v
