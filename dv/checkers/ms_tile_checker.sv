@@ -328,23 +328,27 @@ module ms_tile_run_checker (
   // Shadow of the store, kept apart from the design's counters: the record
   // of every half not yet drained, the runs handed over, and the filler's
   // half with a flag for a record given while some of its runs are out
-  logic [MS_TINFO_W-1:0] shadow_info     [PARTS];
-  logic                  shadow_record   [PARTS];
-  logic [      RUNS-1:0] shadow_runs     [PARTS];
-  logic                  shadow_written  [PARTS];
+  logic [MS_TINFO_W-1:0] shadow_info        [PARTS];
+  logic                  shadow_record      [PARTS];
+  logic [      RUNS-1:0] shadow_runs        [PARTS];
+  logic                  shadow_written     [PARTS];
   int                    shadow_fill;
   int                    shadow_drain;
   logic                  shadow_open;
   logic                  expect_ready;
   logic                  expect_valid;
   logic [      RUNS-1:0] expect_full;
+  logic [RUNS*PARTS-1:0] filler_runs;
+  logic [RUNS*PARTS-1:0] drainer_runs;
+  logic [RUNS*PARTS-1:0] store_filler_runs;
+  logic [RUNS*PARTS-1:0] store_drainer_runs;
 
   // Design state, one cycle back
-  logic [  MS_OWN_W-1:0] part_state      [PARTS];
-  logic [      RUNS-1:0] part_runs       [PARTS];
-  logic [  MS_OWN_W-1:0] past_state      [PARTS];
-  logic [      RUNS-1:0] past_taken      [PARTS];
-  logic                  past_drained    [PARTS];
+  logic [  MS_OWN_W-1:0] part_state         [PARTS];
+  logic [      RUNS-1:0] part_runs          [PARTS];
+  logic [  MS_OWN_W-1:0] past_state         [PARTS];
+  logic [      RUNS-1:0] past_taken         [PARTS];
+  logic                  past_drained       [PARTS];
   logic                  drained_waiting;
 
   always_comb begin
@@ -354,9 +358,27 @@ module ms_tile_run_checker (
       part_runs[p]  = runs[RUNS*p+:RUNS];
       if (part_state[p] == DRAINED) drained_waiting = 1'b1;
     end
-    expect_ready = !shadow_open && !shadow_record[shadow_fill];
-    expect_valid = shadow_record[shadow_drain];
-    expect_full  = shadow_runs[shadow_drain];
+    expect_ready       = !shadow_open && !shadow_record[shadow_fill];
+    expect_valid       = shadow_record[shadow_drain];
+    expect_full        = shadow_runs[shadow_drain];
+
+    // Runs each side owns, by the reference and by the store's own states
+    filler_runs        = '0;
+    drainer_runs       = '0;
+    store_filler_runs  = '0;
+    store_drainer_runs = '0;
+    for (int p = 0; p < PARTS; p++) begin
+      if (p == shadow_fill && (expect_ready || shadow_open)) begin
+        filler_runs[RUNS*p+:RUNS] = ~shadow_runs[p];
+      end
+      if (p == shadow_drain && shadow_record[p]) drainer_runs[RUNS*p+:RUNS] = shadow_runs[p];
+      if (int'(fill_part) == p && part_state[p] != FREE) begin
+        store_filler_runs[RUNS*p+:RUNS] = ~part_runs[p];
+      end
+      if (int'(drain_part) == p && part_state[p] == DRAINING) begin
+        store_drainer_runs[RUNS*p+:RUNS] = part_runs[p];
+      end
+    end
   end
 
   function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
@@ -504,6 +526,18 @@ module ms_tile_run_checker (
         read_sym,
         read_half
     );
+
+  a_run_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) (store_filler_runs & store_drainer_runs) == '0)
+  else $error("vec store: runs %h owned by both sides", store_filler_runs & store_drainer_runs);
+
+  a_filler_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) store_filler_runs == filler_runs)
+  else $error("vec store: filler owns runs %h, expected %h", store_filler_runs, filler_runs);
+
+  a_drainer_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) store_drainer_runs == drainer_runs)
+  else $error("vec store: drainer owns runs %h, expected %h", store_drainer_runs, drainer_runs);
 
   // A run handed over stays with the drainer side until its half is free
   for (genvar p = 0; p < PARTS; p++) begin : g_part
