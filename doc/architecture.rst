@@ -23,7 +23,7 @@ ms_jobq    Four rings, weighted round robin, prefetch queue, start, completions
 ms_dma     AXI4 master: tile gather, descriptor fetch, LLR, spill and
            completion writes, 32 read tags, one burst splitter
 ms_tile    Vector and channel stores of two halves, decomposition store of
-           nine parts, ownership handshakes
+           nine parts, ownership handshakes, vector halves handed over by run
 ms_sqrd    Sorted MMSE QR by CORDIC Givens rotations, reciprocals, exponent
 ms_rot     y' = Q^H y, real-valued split, vector launch against credits
 ms_span    Eight real levels by 16 path lanes, Schnorr-Euchner slicing, PEDs
@@ -712,10 +712,94 @@ part, and a PERMUTE tile decomposition d in row d mod 12 of its part d div 12
 
 The read engine fills the vector and channel stores. It hands a channel half
 over when every read of the channel queue for the tile has returned, and a
-vector half run by run (section 3.5). ms_sqrd drains the
-channel store and fills the decomposition store. ms_rot drains the vector and
-decomposition stores. A part is owned by exactly one of filler and drainer or
-by neither.
+vector half run by run (section 3.5). ms_sqrd drains the channel store and
+fills the decomposition store. ms_rot drains the vector and decomposition
+stores. A part of the channel or decomposition store, and a run of the vector
+store, is owned by exactly one of filler and drainer or by neither.
+
+Each half of each bank is a RAM of its own. The filler and the drainer work
+on one vector half at the same time, so the vector RAMs have a read port and
+a write port (ms_ram_1r1w). A word of the vector store belongs to one run, so
+the two ports never address one word in the same cycle. The channel and
+decomposition RAMs keep one port, because their filler and drainer never
+share a half or part.
+
+4.1 Ownership Module
+--------------------
+
+The ownership of every store is kept by one module, ms_tile_own, with one
+instance per store. Its parameters are listed in the following table.
+
+==========  ====  ====  ====  ===============================================
+Parameter   vec   chn   dec   Meaning
+==========  ====  ====  ====  ===============================================
+PARTS       2     2     9     Halves or parts in rotation
+RUNS        14    0     0     Runs per part handed over one by one, 0 for a
+                              part handed over whole
+TILE_DRAIN  0     0     1     1 drains the parts of a tile together
+==========  ====  ====  ====  ===============================================
+
+The filler takes the parts one at a time in rotation in every store. With
+TILE_DRAIN at 0 the drainer does the same, and with TILE_DRAIN at 1 it takes
+the parts from its pointer up to the first part marked PART_LAST, at most
+four, once all of them are full (section 3.5). A done pulse counts only while
+the pulsing side owns a part, so a protocol fault cannot give one part or run
+to both sides. The bound checker flags such a pulse. Each part is in one of
+the states of the following table.
+
+========  ===========================================  ========================
+State     Owner                                        Entered
+========  ===========================================  ========================
+FREE      Neither                                      At the drain, or at the
+                                                       last run of a DRAINED
+                                                       part
+FILLING   Filler                                       When the fill pointer
+                                                       reaches a FREE part
+FULL      Filler for the runs not handed over          At fill_done
+DRAINING  Drainer for the runs handed over, filler     When the drain side
+          for the others                               takes a FULL part
+DRAINED   Filler for the runs not handed over          At a drain while runs
+                                                       remain
+========  ===========================================  ========================
+
+With RUNS at 0 a part counts as handed over whole at fill_done, so DRAINED
+never occurs and the fill pointer moves on at fill_done. The drain record,
+the drain valid of a tile drain and the runs of the drainer's half are
+registered from the next state of every part, so the drainer sees its next
+part in the cycle after a done pulse, and the timing of section 3.5 is kept.
+
+4.2 Vector Store Runs
+---------------------
+
+Each vector half keeps one bit per run, set by its bit of dma_vec_run_done and
+cleared when the half becomes FREE. The filler owns the runs of its half
+whose bits are clear, and the drainer owns the runs whose bits are set while
+the half is DRAINING. tile_vec_run_full is the set of bits of the drainer's half and
+shows a run in the cycle after its pulse.
+
+tile_vec_fill_ready is high while the filler's half is FILLING, so from the
+cycle in which the filler finds the half free until dma_vec_fill_done. The
+filler may write the half from then on, before and after its record, into
+every run not yet handed over. The fill pointer stays on the half after
+fill_done and moves on in the cycle after the record has been given and every
+run handed over. A run pulse counts only while the filler holds its half in
+this way. The events of a half are listed in the following table.
+
+================================  =============================================
+Event                             Result
+================================  =============================================
+dma_vec_fill_done                 The half is FULL and shown on drain_valid in
+                                  the next cycle once it is the drainer's half.
+                                  fill_ready is low until the fill pointer has
+                                  moved on and the next half is free
+Bit t of dma_vec_run_done         Run t passes to the drainer side, and several
+                                  runs may pass in one cycle
+Last run with the record given    The fill pointer moves to the next half
+rot_vec_drain_done, runs remain   The half is DRAINED (a killed tile) and the
+                                  drain pointer moves on
+rot_vec_drain_done, no run left   The half is FREE
+Last run of a DRAINED half        The half is FREE
+================================  =============================================
 
 5 Arithmetic
 ============

@@ -1628,6 +1628,59 @@ check of the tiles in top_permute_mix passed with the descriptor rules
 also reversed, because the expected tiles then change with them, and it
 failed in a second run with it reversed alone.
 
+2.16 Tile Stores
+----------------
+
+tile_random and tile_long (dv/unit/tb_ms_tile.sv) drive all three stores of
+ms_tile from random fillers and drainers and check every handshake output,
+drain record and read word against the testbench's own model of the
+ownership rules of the microarchitecture specification (sections 3.5 and 4).
+They run in phases of balanced, slow-drainer and slow-filler traffic, a reset
+with every store busy followed by full-rate traffic from the first cycle, a
+random phase, and a closing drain that must leave every store empty.
+
+The vector filler writes the runs of a tile in random order into the 12 rows
+of each run, and hands a run over once its writes are done, in the cycle of
+its last write or later, often several runs in one cycle. It gives the record
+before its first write, with its first run, or at a random cycle between.
+Some tiles are EMPTY and hand their runs over without writes, and some are
+killed after a random number of writes. The remaining runs of a killed tile
+follow without writes after up to 40 cycles, and its drainer may end the
+drain at any time, so the half is drained while the filler still holds runs.
+The vector drainer reads only runs shown on tile_vec_run_full and ends a tile
+that was not killed only after all 14 runs are shown. The model expects
+tile_vec_fill_ready only while the filler's half is free and its record not
+yet given, tile_vec_drain_valid and tile_vec_drain_info for the oldest
+record not drained, and tile_vec_run_full as the runs handed over in that
+half. The channel store is checked as two halves in rotation, and the
+decomposition store with tiles of one to four parts and kills between parts.
+
+Each test fails if one of the cases of the following table never occurred.
+The counts are those of the two seeds in dv/tests.mk.
+
+====================================================  ===========  =========
+Case                                                  tile_random  tile_long
+====================================================  ===========  =========
+Vector tiles drained                                  410          1,411
+EMPTY vector tiles                                    15           81
+Vector tiles killed during their fill                 37           155
+Vector tiles drained before their last run            30           138
+Cycles with a vector half drained and still held      756          3,244
+Cycles with several runs handed over                  886          3,065
+Records before the first write                        148          419
+Records with the first run                            125          512
+Cycles with a write and a read of one vector half     2,335        8,287
+====================================================  ===========  =========
+
+Every new check of the vector store, in the testbench and in its bound
+checker, was shown to fail with its expectation reversed in a scratch copy,
+each on tile_random. Two faults planted in the RTL failed the test as well:
+a vector read dropped when the filler writes the same half in that cycle,
+which the RAM ports of one-port RAMs would cause, failed the read data
+check, and a half freed at its drain with runs outstanding failed
+tile_vec_fill_ready in the testbench and a_fill_ready and a_free_released in
+the checker.
+
 3 Test Plan
 ===========
 
@@ -2319,28 +2372,29 @@ passes, and the model reported no invariant error.
 
 ``make formal`` proves the three properties that simulation misses most
 easily: the slicer's rank order, exclusive ownership of the tile store parts
-and the order of completion records. Each proof runs SymbiYosys on a small
+and runs, and the order of completion records. Each proof runs SymbiYosys on a small
 harness in formal/ that drives the unit from free inputs, keeps a reference
 model of its own beside it and checks one expression per assertion. Every
 proof is unbounded (k-induction or PDR), so none of them states a depth. The
 target fails when SymbiYosys exits with anything but 0 or its status file
 does not read PASS, so a failed, undecided, crashed or timed-out proof
-(``FORMAL_TIMEOUT``, 300 s per proof) never passes.
+(``FORMAL_TIMEOUT``, 900 s per proof) never passes.
 
-The proofs are listed in the following table, with their run times on the
-8-core build machine.
+The proofs are listed in the following table, with their run times in one
+``make formal`` on the 8-core build machine while other jobs shared it.
 
-==========  =========================  ====================  ==========
-Proof       Design under proof         Engine                Time
-==========  =========================  ====================  ==========
-slicer      ms_span_slicer             smtbmc bitwuzla, k=1  2 s
-own_halves  ms_tile_own, 2 parts       abc pdr               1 s
-own_parts   ms_tile_own, 3 parts       abc pdr               1 s
-tile        ms_tile, RAMs black boxes  abc pdr               2 s
-cmpl        ms_jobq_cmpl               smtbmc bitwuzla, k=2  31 s
-==========  =========================  ====================  ==========
+==========  =================================  ====================  ==========
+Proof       Design under proof                 Engine                Time
+==========  =================================  ====================  ==========
+slicer      ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
+own_halves  ms_tile_own, 2 halves              abc pdr               1 s
+own_runs    ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
+own_parts   ms_tile_own, 9 parts, tile drain   abc pdr               132 s
+tile        ms_tile, RAMs black boxes          abc pdr               211 s
+cmpl        ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
+==========  =================================  ====================  ==========
 
-All five took 34 s in series and 28 s with ``make -j5 formal``.
+All six took 7 min 12 s in series.
 
 6.1 Slicer
 ----------
@@ -2369,11 +2423,13 @@ which the ms_span unit test compares with the reference model.
 6.2 Tile Ownership
 ------------------
 
-The filler and the drainer of ms_tile_own pulse fill_done and drain_done at
-will, including pulses that the protocol forbids, which the store must
-ignore. fill_info is free, and reset can be asserted in any cycle. A
-reference rotation counts accepted handovers and keeps the tile records in
-fill order. The assertions are listed in the following table.
+The filler and the drainer of ms_tile_own pulse fill_done, run_done and
+drain_done at will, including pulses that the protocol forbids, which the
+store must ignore. fill_info is free, and reset can be asserted in any cycle.
+own_halves takes the module as the channel store uses it, own_runs as the
+vector store does and own_parts as the decomposition store does. In
+own_halves a reference rotation counts accepted handovers and keeps the tile
+records in fill order. Its assertions are listed in the following table.
 
 ================  =============================================================
 Assertion         Property
@@ -2393,12 +2449,49 @@ a_drain_info      drain_info is the record of the oldest fill not drained,
                   so no tile is lost, duplicated or reordered
 ================  =============================================================
 
+In own_runs the reference keeps the filler's half, the record of every half
+not yet drained and the runs handed over in each half. The filler holds its
+half from the cycle it finds it free until the record is given and every run
+is handed over, and a half is free when neither side holds it. A drain_done
+before the last run is the kill of a tile during its fill, and the free
+inputs reach it. The assertions are listed in the following table.
+
+================  =============================================================
+Assertion         Property
+================  =============================================================
+a_run_exclusive   No run is owned by the filler and the drainer at once, by
+                  the store's own half states and run bits
+a_filler_runs     The runs that the store gives the filler are those of the
+                  reference: the runs of its half not yet handed over
+a_drainer_runs    The runs that the store gives the drainer are those of the
+                  reference: the runs handed over in its half
+a_run_full        drain_runs is the set of runs handed over in the drainer's
+                  half
+a_fill_ready      fill_ready exactly while the filler's half is free and its
+                  record not yet given, so a half drained with runs left stays
+                  held until its last run
+a_drain_valid     drain_valid exactly while the drainer's half has a record
+                  not yet drained
+a_drain_info      drain_info is the record of that half
+a_fill_rotation   The filler's half is the next one in rotation
+a_drain_rotation  The drainer's half is the next one in rotation
+================  =============================================================
+
+The merged ms_tile_own was also proved cycle-equal, by a one-off proof with
+abc pdr, to the two modules it replaced (the whole-part module at two parts
+and the tile-drain module at nine parts), on every output and every part
+state.
+
 The tile proof takes ms_tile whole, with its RAM wrappers as black boxes,
 and checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all
 three stores, and the internal part counters against each store's rotation.
-It leaves out the RAM contents and the read data selects. Whether a filler
-writes only the part it owns is decided outside ms_tile, and the bound
-checker of ms_tile checks it in simulation.
+For the vector store it uses the run reference of own_runs and checks
+tile_vec_run_full and the run sets of both sides (a_vec_handshake,
+a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out
+the RAM contents. Whether a filler writes only a part or run it owns, and a
+drainer reads only one, is decided outside ms_tile, and the bound checker of
+ms_tile checks every write and read in simulation (a_write_run_owned and
+a_read_run_owned for the vector store).
 
 6.3 Completion Order
 --------------------
@@ -2472,6 +2565,10 @@ a_exclusive            a_own_exclusive (ms_formal_checker)
 Other ownership        a_one_filler, a_one_drainer, a_ready_state,
                        a_fill_rotation, a_drain_rotation, a_held_parts,
                        a_drain_info (ms_tile checker)
+Run ownership          a_run_exclusive, a_filler_runs, a_drainer_runs,
+                       a_run_full, a_fill_ready, a_drain_valid,
+                       a_drain_info, a_fill_rotation, a_drain_rotation
+                       (vector store of the ms_tile checker)
 a_record_slot          a_cmpl_oldest, a_free_in_order (ms_jobq checker)
 a_record_ring, index   a_record_job (ms_formal_checker)
 a_record_after_end     a_cmpl_after_end (ms_jobq checker)
@@ -2509,6 +2606,14 @@ ms_tile_own.v       own_fill_fire = fill_done, taking    a_fill_rotation,
 ms_tile.v           Channel store drained by             a_drain_valid,
                     rot_vec_drain_done                   a_drain_info, a_fill_ready,
                                                          a_chn_parts
+ms_tile_own.v       A vector half freed at its drain     a_fill_ready, a_filler_runs,
+                    with runs left                       a_drainer_runs, a_run_full,
+                                                         a_drain_valid,
+                                                         a_fill_rotation
+ms_tile_own.v       Fill pointer moved on by the last    a_fill_ready, a_filler_runs,
+                    run before the record                a_drainer_runs, a_run_full,
+                                                         a_drain_valid, a_drain_info,
+                                                         a_fill_rotation
 ms_jobq_cmpl.v      slot_q - 1 after a response          a_record_slot,
                                                          a_record_ring,
                                                          a_record_index,
@@ -2521,6 +2626,11 @@ ms_jobq_cmpl.v      job_ready without end_seen_q         a_record_after_end
 
 The tie, fill_ready and DONE faults were also run in top_corners, where
 a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
+The two faults of the vector store ran against own_runs. The first also
+failed the tile proof itself (a_vec_filler_runs and a_vec_parts), and
+tile_random (section 2.16). Each assertion of own_runs, and each of the four
+vector assertions of the tile proof, also failed with its expectation
+reversed.
 
 7 Coverage
 ==========
