@@ -156,6 +156,14 @@ and ms_pack, and the 24 fakeregfile_64x64 of the a-priori frame buffer,
 which only the iterative build has. The channel store is built from
 flip-flops, because each of its 16 bank halves holds 1,568 bits.
 
+The vector RAMs have since gained a read port and a write port, because
+their halves are handed over run by run (muleshoe-lsd Microarchitecture,
+section 4), and the ms_tile row above predates that. synth-unit UNIT=ms_tile
+at its default medium effort then gave 122,427 cells, 67,836.3 um^2 and a
+slack of +1 ps by the layout estimate (+33.4 ps in the netlist), with 32
+fakeregfile_128x64 (two per vector bank half) in place of the 16
+fakeram7_256x32. ms_tile has not been laid out again since.
+
 The worst path between two units of each build, as ``make synth`` reports
 it (section 1.2), is given in the following table. It is timed on the
 netlist before layout buffers it, like the netlist slack. In the iterative

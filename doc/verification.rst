@@ -1634,7 +1634,7 @@ failed in a second run with it reversed alone.
 tile_random and tile_long (dv/unit/tb_ms_tile.sv) drive all three stores of
 ms_tile from random fillers and drainers and check every handshake output,
 drain record and read word against the testbench's own model of the
-ownership rules of the microarchitecture specification (sections 3.5 and 4).
+ownership rules of muleshoe-lsd Microarchitecture, sections 3.5 and 4.
 They run in phases of balanced, slow-drainer and slow-filler traffic, a reset
 with every store busy followed by full-rate traffic from the first cycle, a
 random phase, and a closing drain that must leave every store empty.
@@ -2788,6 +2788,13 @@ c_marker_mid_tile, c_no_credit, c_apri_wait and c_spill_stall of ms_rot,
 c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
 c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
 ms_tile, and the port checker's points listed in section 3.2.
+
+The cover points of the vector store's runs (c_drained_wait,
+c_kill_mid_fill, c_runs_together, c_record_with_run, c_record_before_write,
+c_all_runs_at_once, c_read_while_filling and c_fill_and_drain of the run
+checker) came after this measurement. tile_random alone hit each of them
+under Verilator, and the merged count over every test has not been taken
+again.
 
 Every bin of the eight coverpoints of cg_job was hit, and so was every bin
 of the crosses N by modulation, modulation by leaf count, PERMUTE by N and
