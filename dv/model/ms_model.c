@@ -77,14 +77,29 @@ static int msb64(uint64_t v)
 /* ==========================================================================
  * CORDIC operation
  * ========================================================================== */
-#define MS_MAX_PAIRS 32
+#define MS_MAX_PAIRS 64
 
 static int cordic_overflow;
+static int64_t cordic_peak;
 
 static void check_qr_word(int64_t v)
 {
+    int64_t a = v < 0 ? -v : v;
+
+    if (a > cordic_peak)
+        cordic_peak = a;
     if (!ms_fits(v, MS_QR_W))
         cordic_overflow++;
+}
+
+unsigned int ms_model_qr_peak(void)
+{
+    return (unsigned int)cordic_peak;
+}
+
+void ms_model_qr_peak_reset(void)
+{
+    cordic_peak = 0;
 }
 
 /* pair[0] is the vectoring pair; every pair is (x, y) */
@@ -122,10 +137,10 @@ static void cordic(int64_t *pair[][2], int pairs)
 /* ==========================================================================
  * Sorted QR
  * ========================================================================== */
-#define QR_QCOLS (MS_PORTS + MS_LAYERS)
+#define QR_QCOLS (MS_MAX_PORTS + MS_MAX_LAYERS)
 
 typedef struct {
-    int64_t h[MS_LAYERS][2];
+    int64_t h[MS_MAX_LAYERS][2];
     int64_t q[QR_QCOLS][2];
 } qr_row_t;
 
@@ -134,27 +149,27 @@ static int rnd16(int64_t v)
     return (int)ms_sat(ms_rnd(v, MS_QR_FRAC), 16);
 }
 
-static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
-                   int root, unsigned int *rrec, int *qh, int *q2h)
+int ms_qr_core(int n, int m, int mod, const int *h, unsigned int noise,
+               int root, ms_rrec_t *rr, int *qh, int *q2h)
 {
     int64_t a = lattice_scale[mod & 3];
     int64_t sigma = noise & MS_NW_SIGMA_MASK;
-    int64_t p[MS_PORTS][MS_LAYERS][2];
-    int64_t hn[MS_PORTS][MS_LAYERS][2];
+    int64_t p[MS_MAX_PORTS][MS_MAX_LAYERS][2];
+    int64_t hn[MS_MAX_PORTS][MS_MAX_LAYERS][2];
     int64_t sn;
     int64_t mx;
-    uint64_t nu[MS_LAYERS];
+    uint64_t nu[MS_MAX_LAYERS];
     int s;
-    qr_row_t rows[MS_PORTS + MS_LAYERS];
-    qr_row_t out[MS_LAYERS];
-    int list[MS_PORTS + 1];
+    qr_row_t rows[MS_MAX_PORTS + MS_MAX_LAYERS];
+    qr_row_t out[MS_MAX_LAYERS];
+    int list[MS_MAX_PORTS + 1];
     int listn;
-    int done[MS_LAYERS];
-    int perm[MS_LAYERS];
+    int done[MS_MAX_LAYERS];
+    int perm[MS_MAX_LAYERS];
     int qcols = m + n;
     int i, j, k, c, t;
 
-    if (n < 1 || n > MS_LAYERS || m < 1 || m > MS_PORTS) {
+    if (n < 1 || n > MS_MAX_LAYERS || m < 1 || m > MS_MAX_PORTS) {
         ms_model_invariant_fail("qr: bad shape n=%d m=%d", n, m);
         return -1;
     }
@@ -188,6 +203,9 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
         for (i = 0; i < m; i++)
             nu[j] += (uint64_t)(hn[i][j][0] * hn[i][j][0] +
                                 hn[i][j][1] * hn[i][j][1]);
+        if (nu[j] > 0xFFFFFFFFull)
+            ms_model_invariant_fail("qr: column norm %llu beyond 32 bits",
+                                    (unsigned long long)nu[j]);
         nu[j] &= 0xFFFFFFFFull;
     }
 
@@ -214,9 +232,9 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
     for (k = 0; k < n; k++) {
         int64_t *pr[MS_MAX_PAIRS][2];
         int np;
-        int cur[MS_PORTS + 1];
+        int cur[MS_MAX_PORTS + 1];
         int curn;
-        int rem[MS_PORTS + 1];
+        int rem[MS_MAX_PORTS + 1];
         int remn = 0;
 
         /* Pivot, with the root layer kept for the last step */
@@ -255,7 +273,7 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
         memcpy(cur, list, sizeof(int) * listn);
         curn = listn;
         while (curn > 1) {
-            int next[MS_PORTS + 1];
+            int next[MS_MAX_PORTS + 1];
             int nextn = 0;
             for (i = 0; i + 1 < curn; i += 2) {
                 qr_row_t *ra = &rows[cur[i]];
@@ -311,80 +329,42 @@ static int qr_core(int n, int m, int mod, const int *h, unsigned int noise,
                                 cordic_overflow, MS_QR_W);
 
     /* R record */
-    if (rrec) {
-        static const int off_k[6] = {0, 0, 0, 1, 1, 2};
-        static const int off_j[6] = {1, 2, 3, 2, 3, 3};
-        int64_t sig2 = ms_rnd(sn * sn, 6);
-
-        memset(rrec, 0, 16 * sizeof(unsigned int));
+    if (rr) {
+        memset(rr, 0, sizeof(*rr));
         for (k = 0; k < n; k++) {
-            int lz;
-            int r = rnd16(out[k].h[perm[k]][0]);
-            int rc = ms_model_recip(r, &lz);
-            ms_put(rrec, MS_RR_DIAG + 16 * k, 16, (uint32_t)r);
-            ms_put(rrec, MS_RR_RECIP + 16 * k, 16, (uint32_t)rc);
-            ms_put(rrec, MS_RR_LZ + 4 * k, 4, (uint32_t)lz);
-            ms_put(rrec, MS_RR_PERM + 2 * k, 2, (uint32_t)perm[k]);
-        }
-        for (i = 0; i < 6; i++) {
-            k = off_k[i];
-            j = off_j[i];
-            if (j < n) {
-                int re = rnd16(out[k].h[perm[j]][0]);
-                int im = rnd16(out[k].h[perm[j]][1]);
-                ms_put(rrec, MS_RR_OFF + 32 * i, 16, (uint32_t)re);
-                ms_put(rrec, MS_RR_OFF + 32 * i + 16, 16, (uint32_t)im);
+            rr->diag[k] = rnd16(out[k].h[perm[k]][0]);
+            rr->recip[k] = ms_model_recip(rr->diag[k], &rr->lz[k]);
+            rr->perm[k] = perm[k];
+            for (j = k + 1; j < n; j++) {
+                rr->off_re[k][j] = rnd16(out[k].h[perm[j]][0]);
+                rr->off_im[k][j] = rnd16(out[k].h[perm[j]][1]);
             }
         }
-        ms_put(rrec, MS_RR_EXP, 5, (uint32_t)s);
-        ms_put(rrec, MS_RR_SIG2, 20, (uint32_t)sig2);
-        ms_put(rrec, MS_RR_NOISE, 32, noise);
+        rr->exp = s;
+        rr->sig2 = (int)ms_rnd(sn * sn, 6);
+        rr->noise = noise;
     }
 
     /* Q^H and its sigma-row block */
     if (qh) {
-        memset(qh, 0, 64 * sizeof(int));
+        memset(qh, 0, 2 * MS_MAX_LAYERS * MS_MAX_PORTS * sizeof(int));
         for (k = 0; k < n; k++)
             for (t = 0; t < m; t++) {
-                qh[2 * (8 * k + t)] = rnd16(out[k].q[t][0]);
-                qh[2 * (8 * k + t) + 1] = rnd16(out[k].q[t][1]);
+                qh[2 * (MS_MAX_PORTS * k + t)] = rnd16(out[k].q[t][0]);
+                qh[2 * (MS_MAX_PORTS * k + t) + 1] = rnd16(out[k].q[t][1]);
             }
     }
     if (q2h) {
-        memset(q2h, 0, 32 * sizeof(int));
+        memset(q2h, 0, 2 * MS_MAX_LAYERS * MS_MAX_LAYERS * sizeof(int));
         for (k = 0; k < n; k++)
             for (t = 0; t < n; t++) {
-                q2h[2 * (4 * k + t)] = rnd16(out[k].q[m + t][0]);
-                q2h[2 * (4 * k + t) + 1] = rnd16(out[k].q[m + t][1]);
+                q2h[2 * (MS_MAX_LAYERS * k + t)] = rnd16(out[k].q[m + t][0]);
+                q2h[2 * (MS_MAX_LAYERS * k + t) + 1] =
+                    rnd16(out[k].q[m + t][1]);
             }
     }
 
     return s;
-}
-
-int ms_model_qr(int n, int m, int mod, const int *h, unsigned int noise,
-                unsigned int *rrec, int *qh)
-{
-    return qr_core(n, m, mod, h, noise, -1, rrec, qh, NULL);
-}
-
-void ms_model_qr_full(int n, int m, int mod, const int *h, unsigned int noise,
-                      unsigned int *rrec, int *qh, int *q2h)
-{
-    qr_core(n, m, mod, h, noise, -1, rrec, qh, q2h);
-}
-
-int ms_model_qr_root(int n, int m, int mod, const int *h, unsigned int noise,
-                     int root, unsigned int *rrec, int *qh)
-{
-    return qr_core(n, m, mod, h, noise, root, rrec, qh, NULL);
-}
-
-int ms_model_qr_root_full(int n, int m, int mod, const int *h,
-                          unsigned int noise, int root, unsigned int *rrec,
-                          int *qh, int *q2h)
-{
-    return qr_core(n, m, mod, h, noise, root, rrec, qh, q2h);
 }
 
 /* ==========================================================================
@@ -493,17 +473,18 @@ void ms_model_level(int pam, int r, int recip, int lz, int e, int rank,
 }
 
 /* ==========================================================================
- * R record
+ * R records
  * ========================================================================== */
+static const int off_k[6] = {0, 0, 0, 1, 1, 2};
+static const int off_j[6] = {1, 2, 3, 2, 3, 3};
+
 void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r)
 {
-    static const int off_k[6] = {0, 0, 0, 1, 1, 2};
-    static const int off_j[6] = {1, 2, 3, 2, 3, 3};
     int k;
     int i;
 
     memset(r, 0, sizeof(*r));
-    for (k = 0; k < MS_LAYERS; k++) {
+    for (k = 0; k < MS_RR_LAYERS; k++) {
         r->diag[k] = (int)ms_get(rrec, MS_RR_DIAG + 16 * k, 16);
         r->recip[k] = (int)ms_get(rrec, MS_RR_RECIP + 16 * k, 16);
         r->lz[k] = (int)ms_get(rrec, MS_RR_LZ + 4 * k, 4);
@@ -520,17 +501,89 @@ void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r)
     r->noise = ms_get(rrec, MS_RR_NOISE, 32);
 }
 
-/* ==========================================================================
- * Rotation
- * ========================================================================== */
-void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
-                  const int *y, int *yp)
+void ms_model_pack_rrec(const ms_rrec_t *r, unsigned int *rrec)
 {
-    int s = (int)ms_get(rrec, MS_RR_EXP, 5);
     int k;
     int i;
 
-    for (i = 0; i < MS_LEVELS; i++)
+    memset(rrec, 0, MS_RR_WORDS * sizeof(unsigned int));
+    for (k = 0; k < MS_RR_LAYERS; k++) {
+        ms_put(rrec, MS_RR_DIAG + 16 * k, 16, (uint32_t)r->diag[k]);
+        ms_put(rrec, MS_RR_RECIP + 16 * k, 16, (uint32_t)r->recip[k]);
+        ms_put(rrec, MS_RR_LZ + 4 * k, 4, (uint32_t)r->lz[k]);
+        ms_put(rrec, MS_RR_PERM + 2 * k, 2, (uint32_t)r->perm[k]);
+    }
+    for (i = 0; i < 6; i++) {
+        ms_put(rrec, MS_RR_OFF + 32 * i, 16,
+               (uint32_t)r->off_re[off_k[i]][off_j[i]]);
+        ms_put(rrec, MS_RR_OFF + 32 * i + 16, 16,
+               (uint32_t)r->off_im[off_k[i]][off_j[i]]);
+    }
+    ms_put(rrec, MS_RR_EXP, 5, (uint32_t)r->exp);
+    ms_put(rrec, MS_RR_SIG2, 20, (uint32_t)r->sig2);
+    ms_put(rrec, MS_RR_NOISE, 32, r->noise);
+}
+
+void ms_model_unpack_wrec(const unsigned int *wrec, ms_rrec_t *r)
+{
+    int i = 0;
+    int k, j;
+
+    memset(r, 0, sizeof(*r));
+    for (k = 0; k < MS_MAX_LAYERS; k++) {
+        r->diag[k] = (int)wrec[MS_WR_DIAG + k];
+        r->recip[k] = (int)wrec[MS_WR_RECIP + k];
+        r->lz[k] = (int)wrec[MS_WR_LZ + k];
+        r->perm[k] = (int)wrec[MS_WR_PERM + k];
+        for (j = k + 1; j < MS_MAX_LAYERS; j++, i++) {
+            r->off_re[k][j] = (int)wrec[MS_WR_OFF + 2 * i];
+            r->off_im[k][j] = (int)wrec[MS_WR_OFF + 2 * i + 1];
+        }
+    }
+    r->exp = (int)wrec[MS_WR_EXP];
+    r->sig2 = (int)wrec[MS_WR_SIG2];
+    r->noise = wrec[MS_WR_NOISE];
+}
+
+void ms_model_pack_wrec(const ms_rrec_t *r, unsigned int *wrec)
+{
+    int i = 0;
+    int k, j;
+
+    memset(wrec, 0, MS_WR_WORDS * sizeof(unsigned int));
+    for (k = 0; k < MS_MAX_LAYERS; k++) {
+        wrec[MS_WR_DIAG + k] = (unsigned int)r->diag[k];
+        wrec[MS_WR_RECIP + k] = (unsigned int)r->recip[k];
+        wrec[MS_WR_LZ + k] = (unsigned int)r->lz[k];
+        wrec[MS_WR_PERM + k] = (unsigned int)r->perm[k];
+        for (j = k + 1; j < MS_MAX_LAYERS; j++, i++) {
+            wrec[MS_WR_OFF + 2 * i] = (unsigned int)r->off_re[k][j];
+            wrec[MS_WR_OFF + 2 * i + 1] = (unsigned int)r->off_im[k][j];
+        }
+    }
+    wrec[MS_WR_EXP] = (unsigned int)r->exp;
+    wrec[MS_WR_SIG2] = (unsigned int)r->sig2;
+    wrec[MS_WR_NOISE] = r->noise;
+}
+
+void ms_model_widen_rrec(const unsigned int *rrec, unsigned int *wrec)
+{
+    ms_rrec_t r;
+
+    ms_model_unpack_rrec(rrec, &r);
+    ms_model_pack_wrec(&r, wrec);
+}
+
+/* ==========================================================================
+ * Rotation
+ * ========================================================================== */
+void ms_rot_core(int n, int m, const ms_rrec_t *rr, const int *qh,
+                 const int *y, int *yp)
+{
+    int k;
+    int i;
+
+    for (i = 0; i < MS_MAX_LEVELS; i++)
         yp[i] = 0;
     for (k = 0; k < n; k++) {
         int64_t acc_re = 0;
@@ -538,8 +591,9 @@ void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
         int64_t v[2];
         int t;
         for (i = 0; i < m; i++) {
-            int64_t qr = ms_sext((uint32_t)qh[2 * (8 * k + i)], 16);
-            int64_t qi = ms_sext((uint32_t)qh[2 * (8 * k + i) + 1], 16);
+            int64_t qr = ms_sext((uint32_t)qh[2 * (MS_MAX_PORTS * k + i)], 16);
+            int64_t qi =
+                ms_sext((uint32_t)qh[2 * (MS_MAX_PORTS * k + i) + 1], 16);
             int64_t yr = ms_sext((uint32_t)y[2 * i], 16);
             int64_t yi = ms_sext((uint32_t)y[2 * i + 1], 16);
             acc_re += qr * yr - qi * yi;
@@ -548,8 +602,8 @@ void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
         v[0] = acc_re;
         v[1] = acc_im;
         for (t = 0; t < 2; t++) {
-            int64_t w = (s >= 2) ? ms_rnd(v[t], s - 2)
-                                 : v[t] * ((int64_t)1 << (2 - s));
+            int64_t w = (rr->exp >= 2) ? ms_rnd(v[t], rr->exp - 2)
+                                       : v[t] * ((int64_t)1 << (2 - rr->exp));
             v[t] = ms_sat(w, 20);
             if (v[t] != w)
                 sat_count[0]++;
@@ -562,13 +616,13 @@ void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
 /* ==========================================================================
  * Search
  * ========================================================================== */
-int ms_model_leaves(int n, int mod, const int *span)
+int ms_leaves_core(int n, int mod, const int *span)
 {
     int pam = ms_pam_of(mod);
     int count = 1;
     int l;
 
-    if (n < 1 || n > MS_LAYERS)
+    if (n < 1 || n > MS_MAX_LAYERS)
         return -1;
     for (l = 0; l < 2 * n; l++) {
         if (span[l] < 1 || span[l] > pam)
@@ -587,7 +641,7 @@ static int64_t level_e(const ms_rrec_t *rr, const int *yp, const int *xs,
     int64_t e = yp[l];
     int j;
 
-    for (j = k + 1; j < MS_LAYERS; j++) {
+    for (j = k + 1; j < MS_MAX_LAYERS; j++) {
         int64_t a = rr->off_re[k][j];
         int64_t b = rr->off_im[k][j];
         if (l & 1)
@@ -600,13 +654,21 @@ static int64_t level_e(const ms_rrec_t *rr, const int *yp, const int *xs,
 
 /* Truth bookkeeping */
 static int truth_set;
-static int truth_x[MS_LEVELS];
+static int truth_x[MS_MAX_LEVELS];
 static unsigned int truth_st[6];
 
 void ms_model_set_truth(const int *truth)
 {
     int l;
-    for (l = 0; l < MS_LEVELS; l++)
+    for (l = 0; l < MS_MAX_LEVELS; l++)
+        truth_x[l] = l < MS_RR_LEVELS ? truth[l] : 0;
+    truth_set = 1;
+}
+
+void ms_model_set_truth_wide(const int *truth)
+{
+    int l;
+    for (l = 0; l < MS_MAX_LEVELS; l++)
         truth_x[l] = truth[l];
     truth_set = 1;
 }
@@ -637,7 +699,7 @@ static unsigned int leaf_distance(int n, const ms_rrec_t *rr, const int *yp,
                                   const int *xl, int *dist_sat, int *diff_sat,
                                   int *e_sat)
 {
-    int64_t rt[MS_LEVELS][MS_LEVELS];
+    int64_t rt[MS_MAX_LEVELS][MS_MAX_LEVELS];
     unsigned int d = 0;
     int k, j, l;
 
@@ -680,29 +742,26 @@ static unsigned int leaf_distance(int n, const ms_rrec_t *rr, const int *yp,
     return d;
 }
 
-int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
-                    const unsigned int *rrec, const int *yp, int *x,
-                    unsigned int *dist, int *ok)
+int ms_search_ranks(int n, int mod, int leaves,
+                    const int (*rank)[MS_MAX_LEVELS], const ms_rrec_t *rr,
+                    const int *yp, int *x, unsigned int *dist, int *ok)
 {
     int pam = ms_pam_of(mod);
-    ms_rrec_t rr;
     int q, l;
 
-    ms_model_unpack_rrec(rrec, &rr);
-
     for (q = 0; q < MS_LEAVES; q++) {
-        int *xs = &x[MS_LEVELS * q];
+        int *xs = &x[MS_MAX_LEVELS * q];
         unsigned int d = 0;
-        for (l = 0; l < MS_LEVELS; l++)
+        for (l = 0; l < MS_MAX_LEVELS; l++)
             xs[l] = 0;
         for (l = 2 * n - 1; l >= 0; l--) {
             int k = l / 2;
-            int64_t e = level_e(&rr, yp, xs, l);
+            int64_t e = level_e(rr, yp, xs, l);
             unsigned int nd;
             if (!ms_fits(e, 24))
                 ms_model_invariant_fail("search: e=%lld beyond 24 bits",
                                         (long long)e);
-            ms_model_level(pam, rr.diag[k], rr.recip[k], rr.lz[k], (int)e,
+            ms_model_level(pam, rr->diag[k], rr->recip[k], rr->lz[k], (int)e,
                            rank[q][l], d, &xs[l], &nd);
             if (nd < d)
                 ms_model_invariant_fail("search: slot %d distance fell at "
@@ -716,7 +775,7 @@ int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
     /* Leaf distances against R~ */
     for (q = 0; q < MS_LEAVES; q++) {
         int ds, fs, es;
-        unsigned int d = leaf_distance(n, &rr, yp, &x[MS_LEVELS * q], &ds,
+        unsigned int d = leaf_distance(n, rr, yp, &x[MS_MAX_LEVELS * q], &ds,
                                        &fs, &es);
         if (d != dist[q])
             ms_model_invariant_fail("search: slot %d distance %u, R~ gives %u",
@@ -725,21 +784,21 @@ int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
 
     /* Slot 0 is the successive-cancellation point */
     {
-        int sc[MS_LEVELS];
+        int sc[MS_MAX_LEVELS];
         memset(sc, 0, sizeof(sc));
         for (l = 2 * n - 1; l >= 0; l--) {
             int64_t e = yp[l];
             int j;
             for (j = l / 2 + 1; j < n; j++) {
                 if (l & 1)
-                    e -= (int64_t)rr.off_re[l / 2][j] * sc[2 * j + 1] -
-                         (int64_t)rr.off_im[l / 2][j] * sc[2 * j];
+                    e -= (int64_t)rr->off_re[l / 2][j] * sc[2 * j + 1] -
+                         (int64_t)rr->off_im[l / 2][j] * sc[2 * j];
                 else
-                    e -= (int64_t)rr.off_im[l / 2][j] * sc[2 * j + 1] +
-                         (int64_t)rr.off_re[l / 2][j] * sc[2 * j];
+                    e -= (int64_t)rr->off_im[l / 2][j] * sc[2 * j + 1] +
+                         (int64_t)rr->off_re[l / 2][j] * sc[2 * j];
             }
             sc[l] = ms_model_slice(
-                pam, ms_model_eps((int)e, rr.recip[l / 2], rr.lz[l / 2]), 0);
+                pam, ms_model_eps((int)e, rr->recip[l / 2], rr->lz[l / 2]), 0);
         }
         if (!ok[0] || memcmp(sc, x, sizeof(sc)) != 0)
             ms_model_invariant_fail("search: slot 0 is not the SC point");
@@ -747,7 +806,7 @@ int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
 
     /* Transmitted leaf */
     if (truth_set) {
-        int xt[MS_LEVELS];
+        int xt[MS_MAX_LEVELS];
         int ds, fs, es;
         unsigned int d;
         int found = 0;
@@ -755,12 +814,12 @@ int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
 
         memset(xt, 0, sizeof(xt));
         for (k = 0; k < n; k++) {
-            xt[2 * k + 1] = truth_x[2 * rr.perm[k] + 1];
-            xt[2 * k] = truth_x[2 * rr.perm[k]];
+            xt[2 * k + 1] = truth_x[2 * rr->perm[k] + 1];
+            xt[2 * k] = truth_x[2 * rr->perm[k]];
         }
-        d = leaf_distance(n, &rr, yp, xt, &ds, &fs, &es);
+        d = leaf_distance(n, rr, yp, xt, &ds, &fs, &es);
         for (q = 0; q < leaves && !found; q++)
-            found = memcmp(&x[MS_LEVELS * q], xt, sizeof(xt)) == 0;
+            found = memcmp(&x[MS_MAX_LEVELS * q], xt, sizeof(xt)) == 0;
         truth_st[0]++;
         truth_st[1] += ds;
         truth_st[2] += fs;
@@ -773,12 +832,12 @@ int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
     return leaves;
 }
 
-int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
-                    const int *yp, int *x, unsigned int *dist, int *ok)
+int ms_search_core(int n, int mod, const int *span, const ms_rrec_t *rr,
+                   const int *yp, int *x, unsigned int *dist, int *ok)
 {
-    int leaves = ms_model_leaves(n, mod, span);
-    int rank[MS_LEAVES][MS_LEVELS];
-    int weight[MS_LEVELS];
+    int leaves = ms_leaves_core(n, mod, span);
+    int rank[MS_LEAVES][MS_MAX_LEVELS];
+    int weight[MS_MAX_LEVELS];
     int q, l;
 
     if (leaves < 0) {
@@ -795,7 +854,7 @@ int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
         for (l = 2 * n - 1; l >= 0; l--)
             rank[q][l] = (q / weight[l]) % span[l];
 
-    return ms_search_ranks(n, mod, leaves, rank, rrec, yp, x, dist, ok);
+    return ms_search_ranks(n, mod, leaves, rank, rr, yp, x, dist, ok);
 }
 
 /* ==========================================================================
@@ -828,19 +887,16 @@ void ms_llr_minima_reset(ms_minima_t *mn)
 }
 
 /* Leaves of one search into the minima, by position or by codeword layer */
-void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
+void ms_llr_minima(int n, int mod, const ms_rrec_t *rr, const int *x,
                    const unsigned int *dist, const int *ok, const int *la,
                    int by_layer, ms_minima_t *mn)
 {
     int pam = ms_pam_of(mod);
     int qb = 2 * (mod + 1);
-    ms_rrec_t rr;
     int q, k, b;
 
-    ms_model_unpack_rrec(rrec, &rr);
-
     for (q = 0; q < MS_LEAVES; q++) {
-        const int *xs = &x[MS_LEVELS * q];
+        const int *xs = &x[MS_MAX_LEVELS * q];
         int64_t nx = 0;
         int64_t bias;
         int64_t metric;
@@ -851,7 +907,7 @@ void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
             continue;
         for (l = 0; l < 2 * n; l++)
             nx += (int64_t)xs[l] * xs[l];
-        bias = ms_rnd((int64_t)rr.sig2 * nx, 4);
+        bias = ms_rnd((int64_t)rr->sig2 * nx, 4);
         if (bias > MS_DIST_MAX)
             bias = MS_DIST_MAX;
         metric = (int64_t)dist[q] - bias;
@@ -861,9 +917,10 @@ void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
                 for (b = 0; b < qb; b++) {
                     int xv = (b & 1) ? xs[2 * k] : xs[2 * k + 1];
                     if (ms_gray_bit(pam, xv, b / 2)) {
-                        int64_t a = ms_sext((uint32_t)la[8 * rr.perm[k] + b], 8);
+                        int64_t a =
+                            ms_sext((uint32_t)la[8 * rr->perm[k] + b], 8);
                         apri += ms_sat(
-                            ms_asr(a * rr.sig2 * inv_a2[mod & 3], 6),
+                            ms_asr(a * rr->sig2 * inv_a2[mod & 3], 6),
                             MS_METRIC_W);
                     }
                 }
@@ -872,7 +929,7 @@ void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
 
         for (k = 0; k < n; k++)
             for (b = 0; b < qb; b++) {
-                int i = 8 * (by_layer ? rr.perm[k] : k) + b;
+                int i = 8 * (by_layer ? rr->perm[k] : k) + b;
                 int xv = (b & 1) ? xs[2 * k] : xs[2 * k + 1];
                 if (ms_gray_bit(pam, xv, b / 2)) {
                     if (!mn->have1[i] || metric < mn->min1[i])
@@ -888,23 +945,21 @@ void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
 }
 
 /* A-posteriori and extrinsic LLRs; layer[k] names the a-priori of index k */
-void ms_llr_finish(int n, int mod, int clip, const unsigned int *rrec,
+void ms_llr_finish(int n, int mod, int clip, const ms_rrec_t *rr,
                    const int *layer, const int *la, const ms_minima_t *mn,
                    int *llr, int *clipf, int *missf)
 {
     int qb = 2 * (mod + 1);
-    ms_rrec_t rr;
     int64_t mi;
     int ei;
     int sh;
     int k, b;
 
-    ms_model_unpack_rrec(rrec, &rr);
-    mi = 2048 + ((rr.noise >> MS_NW_IMANT_LSB) & MS_NW_IMANT_MASK);
-    ei = (int)((rr.noise >> MS_NW_IEXP_LSB) & MS_NW_IEXP_MASK);
-    sh = ei + 28 - 2 * rr.exp;
+    mi = 2048 + ((rr->noise >> MS_NW_IMANT_LSB) & MS_NW_IMANT_MASK);
+    ei = (int)((rr->noise >> MS_NW_IEXP_LSB) & MS_NW_IEXP_MASK);
+    sh = ei + 28 - 2 * rr->exp;
 
-    for (b = 0; b < 32; b++) {
+    for (b = 0; b < MS_MAX_LLRS; b++) {
         llr[b] = 0;
         clipf[b] = 0;
         missf[b] = 0;
@@ -942,50 +997,326 @@ void ms_llr_finish(int n, int mod, int clip, const unsigned int *rrec,
         }
 }
 
-void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
-                  const int *x, const unsigned int *dist, const int *ok,
-                  const int *la, int *llr, int *clipf, int *missf)
+void ms_llr_core(int n, int mod, int clip, const ms_rrec_t *rr, const int *x,
+                 const unsigned int *dist, const int *ok, const int *la,
+                 int *llr, int *clipf, int *missf)
 {
     ms_minima_t mn;
-    ms_rrec_t rr;
 
-    ms_model_unpack_rrec(rrec, &rr);
     ms_llr_minima_reset(&mn);
-    ms_llr_minima(n, mod, rrec, x, dist, ok, la, 0, &mn);
-    ms_llr_finish(n, mod, clip, rrec, rr.perm, la, &mn, llr, clipf, missf);
+    ms_llr_minima(n, mod, rr, x, dist, ok, la, 0, &mn);
+    ms_llr_finish(n, mod, clip, rr, rr->perm, la, &mn, llr, clipf, missf);
+}
+
+/* ==========================================================================
+ * Codeword order
+ * ========================================================================== */
+void ms_model_pack_wide(int n, int mod, const unsigned int *wrec,
+                        const int *llr, int *out)
+{
+    int qb = 2 * (mod + 1);
+    ms_rrec_t rr;
+    int k, b;
+
+    ms_model_unpack_wrec(wrec, &rr);
+    for (b = 0; b < MS_MAX_LLRS; b++)
+        out[b] = 0;
+    for (k = 0; k < n && k < MS_MAX_LAYERS; k++)
+        for (b = 0; b < qb; b++)
+            out[qb * rr.perm[k] + b] = llr[8 * k + b];
 }
 
 /* ==========================================================================
  * One vector from H and y, LLRs in codeword layer order
  * ========================================================================== */
+static int detect_core(int n, int m, int mod, const int *span, int clip,
+                       const int *h, unsigned int noise, const int *y,
+                       const int *la, int *llr)
+{
+    int qh[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
+    int x[MS_MAX_LEVELS * MS_LEAVES];
+    ms_rrec_t rr;
+    int yp[MS_MAX_LEVELS];
+    unsigned int dist[MS_LEAVES];
+    int ok[MS_LEAVES];
+    int out[MS_MAX_LLRS];
+    int clipf[MS_MAX_LLRS];
+    int missf[MS_MAX_LLRS];
+    int leaves;
+    int k, b;
+
+    for (b = 0; b < MS_MAX_LLRS; b++)
+        llr[b] = 0;
+    if (ms_qr_core(n, m, mod, h, noise, -1, &rr, qh, NULL) < 0)
+        return -1;
+    ms_rot_core(n, m, &rr, qh, y, yp);
+    leaves = ms_search_core(n, mod, span, &rr, yp, x, dist, ok);
+    if (leaves < 0)
+        return leaves;
+    ms_llr_core(n, mod, clip, &rr, x, dist, ok, la, out, clipf, missf);
+    for (k = 0; k < n; k++)
+        for (b = 0; b < 8; b++)
+            llr[8 * rr.perm[k] + b] = out[8 * k + b];
+    return leaves;
+}
+
+/* ==========================================================================
+ * Exported functions on the wide arrays
+ * ========================================================================== */
+int ms_model_qr_wide(int n, int m, int mod, const int *h, unsigned int noise,
+                     int root, unsigned int *wrec, int *qh, int *q2h)
+{
+    ms_rrec_t rr;
+    int s = ms_qr_core(n, m, mod, h, noise, root, &rr, qh, q2h);
+
+    if (s < 0)
+        memset(&rr, 0, sizeof(rr));
+    ms_model_pack_wrec(&rr, wrec);
+    return s;
+}
+
+void ms_model_rot_wide(int n, int m, const unsigned int *wrec, const int *qh,
+                       const int *y, int *yp)
+{
+    ms_rrec_t rr;
+
+    ms_model_unpack_wrec(wrec, &rr);
+    ms_rot_core(n, m, &rr, qh, y, yp);
+}
+
+int ms_model_leaves_wide(int n, int mod, const int *span)
+{
+    return ms_leaves_core(n, mod, span);
+}
+
+int ms_model_search_wide(int n, int mod, const int *span,
+                         const unsigned int *wrec, const int *yp, int *x,
+                         unsigned int *dist, int *ok)
+{
+    ms_rrec_t rr;
+
+    ms_model_unpack_wrec(wrec, &rr);
+    return ms_search_core(n, mod, span, &rr, yp, x, dist, ok);
+}
+
+void ms_model_llr_wide(int n, int mod, int clip, const unsigned int *wrec,
+                       const int *x, const unsigned int *dist, const int *ok,
+                       const int *la, int *llr, int *clipf, int *missf)
+{
+    ms_rrec_t rr;
+
+    ms_model_unpack_wrec(wrec, &rr);
+    ms_llr_core(n, mod, clip, &rr, x, dist, ok, la, llr, clipf, missf);
+}
+
+int ms_model_detect_wide(int n, int m, int mod, const int *span, int clip,
+                         const int *h, unsigned int noise, const int *y,
+                         const int *la, int *llr)
+{
+    return detect_core(n, m, mod, span, clip, h, noise, y, la, llr);
+}
+
+/* ==========================================================================
+ * Exported functions on the arrays of the 512-bit R record
+ * ========================================================================== */
+static int narrow_shape(const char *what, int n, int m)
+{
+    if (n < 1 || n > MS_RR_LAYERS || m < 1 || m > MS_RR_PORTS) {
+        ms_model_invariant_fail("%s: bad shape n=%d m=%d", what, n, m);
+        return 0;
+    }
+    return 1;
+}
+
+static void qh_to_narrow(const int *wide, int *qh)
+{
+    int k, i;
+
+    for (k = 0; k < MS_RR_LAYERS; k++)
+        for (i = 0; i < 2 * MS_RR_PORTS; i++)
+            qh[2 * MS_RR_PORTS * k + i] = wide[2 * MS_MAX_PORTS * k + i];
+}
+
+static void qh_to_wide(const int *qh, int *wide)
+{
+    int k, i;
+
+    memset(wide, 0, 2 * MS_MAX_LAYERS * MS_MAX_PORTS * sizeof(int));
+    for (k = 0; k < MS_RR_LAYERS; k++)
+        for (i = 0; i < 2 * MS_RR_PORTS; i++)
+            wide[2 * MS_MAX_PORTS * k + i] = qh[2 * MS_RR_PORTS * k + i];
+}
+
+static void q2h_to_narrow(const int *wide, int *q2h)
+{
+    int k, i;
+
+    for (k = 0; k < MS_RR_LAYERS; k++)
+        for (i = 0; i < 2 * MS_RR_LAYERS; i++)
+            q2h[2 * MS_RR_LAYERS * k + i] = wide[2 * MS_MAX_LAYERS * k + i];
+}
+
+void ms_x_to_narrow(const int *wide, int *x, int slots)
+{
+    int q, l;
+
+    for (q = 0; q < slots; q++)
+        for (l = 0; l < MS_RR_LEVELS; l++)
+            x[MS_RR_LEVELS * q + l] = wide[MS_MAX_LEVELS * q + l];
+}
+
+void ms_x_to_wide(const int *x, int *wide, int slots)
+{
+    int q, l;
+
+    for (q = 0; q < slots; q++)
+        for (l = 0; l < MS_MAX_LEVELS; l++)
+            wide[MS_MAX_LEVELS * q + l] =
+                l < MS_RR_LEVELS ? x[MS_RR_LEVELS * q + l] : 0;
+}
+
+static int qr_narrow(int n, int m, int mod, const int *h, unsigned int noise,
+                     int root, unsigned int *rrec, int *qh, int *q2h)
+{
+    int wide_qh[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
+    int wide_q2h[2 * MS_MAX_LAYERS * MS_MAX_LAYERS];
+    ms_rrec_t rr;
+    int s;
+
+    memset(&rr, 0, sizeof(rr));
+    memset(wide_qh, 0, sizeof(wide_qh));
+    memset(wide_q2h, 0, sizeof(wide_q2h));
+    if (!narrow_shape("qr", n, m))
+        s = -1;
+    else
+        s = ms_qr_core(n, m, mod, h, noise, root, &rr, wide_qh, wide_q2h);
+    if (rrec)
+        ms_model_pack_rrec(&rr, rrec);
+    if (qh)
+        qh_to_narrow(wide_qh, qh);
+    if (q2h)
+        q2h_to_narrow(wide_q2h, q2h);
+    return s;
+}
+
+int ms_model_qr(int n, int m, int mod, const int *h, unsigned int noise,
+                unsigned int *rrec, int *qh)
+{
+    return qr_narrow(n, m, mod, h, noise, -1, rrec, qh, NULL);
+}
+
+void ms_model_qr_full(int n, int m, int mod, const int *h, unsigned int noise,
+                      unsigned int *rrec, int *qh, int *q2h)
+{
+    qr_narrow(n, m, mod, h, noise, -1, rrec, qh, q2h);
+}
+
+int ms_model_qr_root(int n, int m, int mod, const int *h, unsigned int noise,
+                     int root, unsigned int *rrec, int *qh)
+{
+    return qr_narrow(n, m, mod, h, noise, root, rrec, qh, NULL);
+}
+
+int ms_model_qr_root_full(int n, int m, int mod, const int *h,
+                          unsigned int noise, int root, unsigned int *rrec,
+                          int *qh, int *q2h)
+{
+    return qr_narrow(n, m, mod, h, noise, root, rrec, qh, q2h);
+}
+
+void ms_model_rot(int n, int m, const unsigned int *rrec, const int *qh,
+                  const int *y, int *yp)
+{
+    int wide_qh[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
+    int wide_yp[MS_MAX_LEVELS];
+    ms_rrec_t rr;
+    int l;
+
+    memset(wide_yp, 0, sizeof(wide_yp));
+    if (narrow_shape("rot", n, m)) {
+        ms_model_unpack_rrec(rrec, &rr);
+        qh_to_wide(qh, wide_qh);
+        ms_rot_core(n, m, &rr, wide_qh, y, wide_yp);
+    }
+    for (l = 0; l < MS_RR_LEVELS; l++)
+        yp[l] = wide_yp[l];
+}
+
+int ms_model_leaves(int n, int mod, const int *span)
+{
+    if (n < 1 || n > MS_RR_LAYERS)
+        return -1;
+    return ms_leaves_core(n, mod, span);
+}
+
+int ms_model_search(int n, int mod, const int *span, const unsigned int *rrec,
+                    const int *yp, int *x, unsigned int *dist, int *ok)
+{
+    int wide_x[MS_MAX_LEVELS * MS_LEAVES];
+    int wide_yp[MS_MAX_LEVELS];
+    ms_rrec_t rr;
+    int leaves;
+    int l;
+
+    if (ms_model_leaves(n, mod, span) < 0) {
+        ms_model_invariant_fail("search: spanning vector out of range");
+        return -1;
+    }
+    for (l = 0; l < MS_MAX_LEVELS; l++)
+        wide_yp[l] = l < MS_RR_LEVELS ? yp[l] : 0;
+    ms_model_unpack_rrec(rrec, &rr);
+    leaves = ms_search_core(n, mod, span, &rr, wide_yp, wide_x, dist, ok);
+    ms_x_to_narrow(wide_x, x, MS_LEAVES);
+    return leaves;
+}
+
+void ms_model_llr(int n, int mod, int clip, const unsigned int *rrec,
+                  const int *x, const unsigned int *dist, const int *ok,
+                  const int *la, int *llr, int *clipf, int *missf)
+{
+    int wide_x[MS_MAX_LEVELS * MS_LEAVES];
+    int wide_la[MS_MAX_LLRS];
+    int out[MS_MAX_LLRS];
+    int cf[MS_MAX_LLRS];
+    int mf[MS_MAX_LLRS];
+    ms_rrec_t rr;
+    int i;
+
+    if (n < 1 || n > MS_RR_LAYERS) {
+        ms_model_invariant_fail("llr: bad shape n=%d", n);
+        n = 0;
+    }
+    for (i = 0; i < MS_MAX_LLRS; i++)
+        wide_la[i] = (la && i < 8 * MS_RR_LAYERS) ? la[i] : 0;
+    ms_x_to_wide(x, wide_x, MS_LEAVES);
+    ms_model_unpack_rrec(rrec, &rr);
+    ms_llr_core(n, mod, clip, &rr, wide_x, dist, ok, la ? wide_la : NULL, out,
+                cf, mf);
+    for (i = 0; i < 8 * MS_RR_LAYERS; i++) {
+        llr[i] = out[i];
+        clipf[i] = cf[i];
+        missf[i] = mf[i];
+    }
+}
+
 int ms_model_detect(int n, int m, int mod, const int *span, int clip,
                     const int *h, unsigned int noise, const int *y,
                     const int *la, int *llr)
 {
-    unsigned int rrec[16];
-    int qh[64];
-    int yp[MS_LEVELS];
-    int x[MS_LEVELS * MS_LEAVES];
-    unsigned int dist[MS_LEAVES];
-    int ok[MS_LEAVES];
-    int out[32];
-    int clipf[32];
-    int missf[32];
-    ms_rrec_t rr;
+    int wide_la[MS_MAX_LLRS];
+    int out[MS_MAX_LLRS];
     int leaves;
-    int k, b;
+    int i;
 
-    ms_model_qr(n, m, mod, h, noise, rrec, qh);
-    ms_model_rot(n, m, rrec, qh, y, yp);
-    leaves = ms_model_search(n, mod, span, rrec, yp, x, dist, ok);
-    if (leaves < 0)
-        return leaves;
-    ms_model_llr(n, mod, clip, rrec, x, dist, ok, la, out, clipf, missf);
-    ms_model_unpack_rrec(rrec, &rr);
-    for (b = 0; b < 32; b++)
-        llr[b] = 0;
-    for (k = 0; k < n; k++)
-        for (b = 0; b < 8; b++)
-            llr[8 * rr.perm[k] + b] = out[8 * k + b];
+    for (i = 0; i < 8 * MS_RR_LAYERS; i++)
+        llr[i] = 0;
+    if (!narrow_shape("detect", n, m))
+        return -1;
+    for (i = 0; i < MS_MAX_LLRS; i++)
+        wide_la[i] = (la && i < 8 * MS_RR_LAYERS) ? la[i] : 0;
+    leaves = detect_core(n, m, mod, span, clip, h, noise, y,
+                         la ? wide_la : NULL, out);
+    for (i = 0; i < 8 * MS_RR_LAYERS; i++)
+        llr[i] = out[i];
     return leaves;
 }

@@ -11,7 +11,8 @@ extern "C" {
 #endif
 
 /* --------------------------------------------------------------------------
- * Stage functions, also exported through DPI-C
+ * Stage functions of up to 4 layers and 8 ports on the 512-bit R record,
+ * also exported through DPI-C
  *
  * Complex values are stored as pairs of ints, real part first.
  * h      : M by N channel, entry (m, n) at h[2 (m N + n)], 16-bit parts
@@ -63,6 +64,51 @@ int  ms_model_detect(int n, int m, int mod, const int *span, int clip,
 int  ms_model_leaves(int n, int mod, const int *span);
 
 /* --------------------------------------------------------------------------
+ * Stage functions up to 8 layers and 16 ports
+ *
+ * The same stages on wider arrays. The record is the model's own wide
+ * record, not a memory format: 96 words of one value each, DIAG, RECIP,
+ * LZ and PERM of layer k at words k, 8 + k, 16 + k and 24 + k, EXP at 32,
+ * SIG2 at 33, NOISE at 34, and r_kj for k < j < 8 row by row from word 36,
+ * real part first (r_01 at 36, r_02 at 38, ..., r_67 at 90).
+ *
+ * h      : M by N channel, entry (m, n) at h[2 (m N + n)], as above
+ * wrec   : wide record, 96 words
+ * qh     : Q^H, entry (k, m) at qh[2 (16 k + m)]
+ * q2h    : sigma-row block, entry (k, j) at q2h[2 (8 k + j)]
+ * y      : port m at y[2 m]
+ * yp     : sixteen real levels of y'
+ * x      : symbol of slot q at level l in x[16 q + l]
+ * span   : SPAN bytes of levels 0 to 15
+ * la     : codeword layer n bit b at la[8 n + b]
+ * llr    : position k bit b at llr[8 k + b]; ms_model_detect_wide and
+ *          ms_model_pack_wide give codeword layer order instead, the first
+ *          as llr[8 n + b], the second packed as ms_pack writes a vector,
+ *          layer n bit b at out[Q n + b]
+ *
+ * Array sizes: h 256, wrec 96, qh 256, q2h 128, y 32, yp 16, x 1024,
+ * dist 64, ok 64, span 16, la 64, llr 64, clipf 64, missf 64, out 64.
+ * ms_model_widen_rrec turns a 512-bit R record into the wide record.
+ * -------------------------------------------------------------------------- */
+int  ms_model_qr_wide(int n, int m, int mod, const int *h, unsigned int noise,
+                      int root, unsigned int *wrec, int *qh, int *q2h);
+void ms_model_rot_wide(int n, int m, const unsigned int *wrec, const int *qh,
+                       const int *y, int *yp);
+int  ms_model_leaves_wide(int n, int mod, const int *span);
+int  ms_model_search_wide(int n, int mod, const int *span,
+                          const unsigned int *wrec, const int *yp, int *x,
+                          unsigned int *dist, int *ok);
+void ms_model_llr_wide(int n, int mod, int clip, const unsigned int *wrec,
+                       const int *x, const unsigned int *dist, const int *ok,
+                       const int *la, int *llr, int *clipf, int *missf);
+void ms_model_pack_wide(int n, int mod, const unsigned int *wrec,
+                        const int *llr, int *out);
+int  ms_model_detect_wide(int n, int m, int mod, const int *span, int clip,
+                          const int *h, unsigned int noise, const int *y,
+                          const int *la, int *llr);
+void ms_model_widen_rrec(const unsigned int *rrec, unsigned int *wrec);
+
+/* --------------------------------------------------------------------------
  * Layer-permutation mode
  *
  * ms_model_qr_root keeps layer root for the last step (root -1 gives the
@@ -102,7 +148,7 @@ void ms_model_permute_reset(void);
  *
  * ms_model_set_truth gives the transmitted odd symbols of the next vectors
  * per codeword layer n: real part at truth[2 n + 1], imaginary part at
- * truth[2 n]. While it is set, every search (each pass of the layer-
+ * truth[2 n], 8 levels (16 for ms_model_set_truth_wide). While it is set, every search (each pass of the layer-
  * permutation mode included) also evaluates the transmitted leaf.
  * ms_model_truth_stats fills st[0..5]: searches checked, searches whose
  * transmitted leaf saturated the distance, searches with a saturated
@@ -113,6 +159,7 @@ void ms_model_permute_reset(void);
 int  ms_model_invariant_errors(void);
 void ms_model_invariant_reset(void);
 void ms_model_set_truth(const int *truth);
+void ms_model_set_truth_wide(const int *truth);
 void ms_model_clear_truth(void);
 void ms_model_truth_stats(unsigned int *st);
 void ms_model_truth_reset(void);
@@ -123,6 +170,10 @@ void ms_model_truth_reset(void);
  * reached 2^20 - 1 */
 void ms_model_sat_stats(unsigned int *st);
 void ms_model_sat_reset(void);
+
+/* Largest magnitude of a CORDIC word since the last reset */
+unsigned int ms_model_qr_peak(void);
+void ms_model_qr_peak_reset(void);
 
 /* --------------------------------------------------------------------------
  * Whole-job model over a sparse byte memory

@@ -111,6 +111,87 @@ import "DPI-C" function int ms_model_leaves(
 );
 
 // ----------------------------------------------------------------------------
+// Stage functions up to 8 layers and 16 ports
+// ----------------------------------------------------------------------------
+import "DPI-C" function int ms_model_qr_wide(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          h         [256],
+  input  int unsigned noise,
+  input  int          root,
+  output int unsigned wrec      [ 96],
+  output int          qh        [256],
+  output int          q2h       [128]
+);
+
+import "DPI-C" function void ms_model_rot_wide(
+  input  int          n,
+  input  int          m,
+  input  int unsigned wrec[ 96],
+  input  int          qh  [256],
+  input  int          y   [ 32],
+  output int          yp  [ 16]
+);
+
+import "DPI-C" function int ms_model_leaves_wide(
+  input int n,
+  input int modulation,
+  input int span[16]
+);
+
+import "DPI-C" function int ms_model_search_wide(
+  input  int          n,
+  input  int          modulation,
+  input  int          span      [  16],
+  input  int unsigned wrec      [  96],
+  input  int          yp        [  16],
+  output int          x         [1024],
+  output int unsigned distance  [  64],
+  output int          ok        [  64]
+);
+
+import "DPI-C" function void ms_model_llr_wide(
+  input  int          n,
+  input  int          modulation,
+  input  int          clip,
+  input  int unsigned wrec      [  96],
+  input  int          x         [1024],
+  input  int unsigned distance  [  64],
+  input  int          ok        [  64],
+  input  int          la        [  64],
+  output int          llr       [  64],
+  output int          clipf     [  64],
+  output int          missf     [  64]
+);
+
+import "DPI-C" function void ms_model_pack_wide(
+  input  int          n,
+  input  int          modulation,
+  input  int unsigned wrec[96],
+  input  int          llr [64],
+  output int          out [64]
+);
+
+import "DPI-C" function int ms_model_detect_wide(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          span      [ 16],
+  input  int          clip,
+  input  int          h         [256],
+  input  int unsigned noise,
+  input  int          y         [ 32],
+  input  int          la        [ 64],
+  output int          llr       [ 64]
+);
+
+import "DPI-C" function void ms_model_widen_rrec(
+  input  int unsigned rrec[16],
+  output int unsigned wrec[96]
+);
+
+// ----------------------------------------------------------------------------
 // Layer-permutation mode
 // ----------------------------------------------------------------------------
 import "DPI-C" function int ms_model_qr_root(
@@ -189,11 +270,14 @@ import "DPI-C" function void ms_model_permute_reset();
 import "DPI-C" function int ms_model_invariant_errors();
 import "DPI-C" function void ms_model_invariant_reset();
 import "DPI-C" function void ms_model_set_truth(input int truth[8]);
+import "DPI-C" function void ms_model_set_truth_wide(input int truth[16]);
 import "DPI-C" function void ms_model_clear_truth();
 import "DPI-C" function void ms_model_truth_stats(output int unsigned st[6]);
 import "DPI-C" function void ms_model_truth_reset();
 import "DPI-C" function void ms_model_sat_stats(output int unsigned st[5]);
 import "DPI-C" function void ms_model_sat_reset();
+import "DPI-C" function int unsigned ms_model_qr_peak();
+import "DPI-C" function void ms_model_qr_peak_reset();
 
 // ----------------------------------------------------------------------------
 // Memory and jobs

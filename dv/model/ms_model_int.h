@@ -9,9 +9,10 @@
 /* --------------------------------------------------------------------------
  * Formats
  * -------------------------------------------------------------------------- */
-#define MS_LAYERS        4
-#define MS_PORTS         8
-#define MS_LEVELS        8
+#define MS_MAX_LAYERS    8
+#define MS_MAX_PORTS     16
+#define MS_MAX_LEVELS    16
+#define MS_MAX_LLRS      64
 #define MS_LEAVES        64
 #define MS_SUBCARRIERS   12
 #define MS_SYMBOLS       14
@@ -25,6 +26,27 @@
 #define MS_Q_ONE         (1 << 18)
 #define MS_R_FLOOR       16
 #define MS_METRIC_W      21
+
+/* Arrays of the 512-bit R record and the DPI-C functions sized for it */
+#define MS_RR_LAYERS     4
+#define MS_RR_PORTS      8
+#define MS_RR_LEVELS     8
+#define MS_RR_WORDS      16
+
+/* Limits of the descriptor check of this release */
+#define MS_JOB_LAYERS    4
+#define MS_JOB_PORTS     8
+
+/* Wide record of the model, one value per word */
+#define MS_WR_DIAG       0
+#define MS_WR_RECIP      8
+#define MS_WR_LZ         16
+#define MS_WR_PERM       24
+#define MS_WR_EXP        32
+#define MS_WR_SIG2       33
+#define MS_WR_NOISE      34
+#define MS_WR_OFF        36
+#define MS_WR_WORDS      96
 
 /* R record bit positions */
 #define MS_RR_DIAG       0
@@ -110,49 +132,81 @@ static inline int ms_pam_of(int mod)
  * -------------------------------------------------------------------------- */
 void ms_model_invariant_fail(const char *fmt, ...);
 
-/* Unpacked R record */
+/* Unpacked R record of up to eight layers */
 typedef struct {
-    int diag[MS_LAYERS];
-    int off_re[MS_LAYERS][MS_LAYERS];
-    int off_im[MS_LAYERS][MS_LAYERS];
-    int recip[MS_LAYERS];
-    int lz[MS_LAYERS];
-    int perm[MS_LAYERS];
+    int diag[MS_MAX_LAYERS];
+    int off_re[MS_MAX_LAYERS][MS_MAX_LAYERS];
+    int off_im[MS_MAX_LAYERS][MS_MAX_LAYERS];
+    int recip[MS_MAX_LAYERS];
+    int lz[MS_MAX_LAYERS];
+    int perm[MS_MAX_LAYERS];
     int exp;
     int sig2;
     uint32_t noise;
 } ms_rrec_t;
 
 void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r);
+void ms_model_pack_rrec(const ms_rrec_t *r, unsigned int *rrec);
+void ms_model_unpack_wrec(const unsigned int *wrec, ms_rrec_t *r);
+void ms_model_pack_wrec(const ms_rrec_t *r, unsigned int *wrec);
+
+/* --------------------------------------------------------------------------
+ * Stage cores on unpacked records and wide arrays
+ *
+ * qh holds entry (k, m) at qh[2 (16 k + m)], q2h entry (k, j) at
+ * q2h[2 (8 k + j)], yp 16 levels, x symbol of slot q at level l in
+ * x[16 q + l], la, llr, clipf and missf 64 entries at 8 k + b.
+ * -------------------------------------------------------------------------- */
+int  ms_qr_core(int n, int m, int mod, const int *h, unsigned int noise,
+                int root, ms_rrec_t *rr, int *qh, int *q2h);
+void ms_rot_core(int n, int m, const ms_rrec_t *rr, const int *qh,
+                 const int *y, int *yp);
+int  ms_leaves_core(int n, int mod, const int *span);
+int  ms_search_core(int n, int mod, const int *span, const ms_rrec_t *rr,
+                    const int *yp, int *x, unsigned int *dist, int *ok);
+int  ms_search_root_core(int n, int mod, const int *span,
+                         const ms_rrec_t *rr, const int *yp, int *x,
+                         unsigned int *dist, int *ok);
+void ms_llr_core(int n, int mod, int clip, const ms_rrec_t *rr, const int *x,
+                 const unsigned int *dist, const int *ok, const int *la,
+                 int *llr, int *clipf, int *missf);
+void ms_llr_permute_core(int n, int mod, int clip, const ms_rrec_t *rr,
+                         const int *x, const unsigned int *dist,
+                         const int *ok, const int *la, int *llr, int *clipf,
+                         int *missf);
 
 /* --------------------------------------------------------------------------
  * Search and LLR steps shared by both modes
  * -------------------------------------------------------------------------- */
 int ms_gray_bit(int pam, int x, int j);
 
+/* Slot symbols between the wide and the 8-level layouts */
+void ms_x_to_narrow(const int *wide, int *x, int slots);
+void ms_x_to_wide(const int *x, int *wide, int slots);
+
 /* Searches the 64 slots with rank[q][l]; checks the invariants */
-int ms_search_ranks(int n, int mod, int leaves, const int (*rank)[MS_LEVELS],
-                    const unsigned int *rrec, const int *yp, int *x,
-                    unsigned int *dist, int *ok);
+int ms_search_ranks(int n, int mod, int leaves,
+                    const int (*rank)[MS_MAX_LEVELS], const ms_rrec_t *rr,
+                    const int *yp, int *x, unsigned int *dist, int *ok);
 
 /* Per-bit minima, index 8 k + b by position or by codeword layer */
 typedef struct {
-    int64_t min0[32];
-    int64_t min1[32];
-    int have0[32];
-    int have1[32];
+    int64_t min0[MS_MAX_LLRS];
+    int64_t min1[MS_MAX_LLRS];
+    int have0[MS_MAX_LLRS];
+    int have1[MS_MAX_LLRS];
 } ms_minima_t;
 
 void ms_llr_minima_reset(ms_minima_t *mn);
-void ms_llr_minima(int n, int mod, const unsigned int *rrec, const int *x,
+void ms_llr_minima(int n, int mod, const ms_rrec_t *rr, const int *x,
                    const unsigned int *dist, const int *ok, const int *la,
                    int by_layer, ms_minima_t *mn);
-void ms_llr_finish(int n, int mod, int clip, const unsigned int *rrec,
+void ms_llr_finish(int n, int mod, int clip, const ms_rrec_t *rr,
                    const int *layer, const int *la, const ms_minima_t *mn,
                    int *llr, int *clipf, int *missf);
 
 /* Layer-permutation checks of the model's own decompositions and LLRs */
-void ms_permute_check_records(int n, const unsigned int *rrec);
+void ms_permute_check_records(int n, const ms_rrec_t *rr);
 int  ms_permute_check_missing(int n, int mod, const int *missf);
 
 #endif

@@ -342,7 +342,7 @@ typedef struct {
     uint32_t w[16];
     int rb_start, rb_count, n, m, mod, clip;
     int irq, fence, spill, reload, apriori, stream, permute;
-    int span[MS_LEVELS];
+    int span[MS_RR_LEVELS];
     uint64_t y_base, llr_base, h_base, noise_base, ctx_base;
     uint64_t y_pitch, llr_pitch;
     int pam, qb;
@@ -364,7 +364,7 @@ static void parse_desc(desc_t *d)
     d->apriori = (d->w[1] >> 28) & 1;
     d->stream = (d->w[1] >> 29) & 1;
     d->permute = (d->w[1] >> 30) & 1;
-    for (l = 0; l < MS_LEVELS; l++)
+    for (l = 0; l < MS_RR_LEVELS; l++)
         d->span[l] = (d->w[2 + l / 4] >> (8 * (l % 4))) & 0xFF;
     d->y_base = d->w[5] | ((uint64_t)(d->w[10] & 0xFF) << 32);
     d->llr_base = d->w[6] | ((uint64_t)((d->w[10] >> 8) & 0xFF) << 32);
@@ -379,7 +379,8 @@ static void parse_desc(desc_t *d)
 
 static int desc_valid(const desc_t *d, int ring)
 {
-    if (d->n < 1 || d->n > MS_LAYERS || d->m < d->n || d->m > MS_PORTS)
+    if (d->n < 1 || d->n > MS_JOB_LAYERS || d->m < d->n ||
+        d->m > MS_JOB_PORTS)
         return 0;
     if (d->rb_count == 0 || d->rb_start + d->rb_count > MS_MAX_RB)
         return 0;
@@ -547,8 +548,12 @@ typedef struct {
 static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                      int8_t *extr_llr, int check_dup, stats_t *st)
 {
-    unsigned int rrec[MS_SUBCARRIERS][MS_LAYERS][16];
-    int qh[MS_SUBCARRIERS][MS_LAYERS][64];
+    /* Kept off the stack, since a tile's decompositions take about 100 KB */
+    static ms_rrec_t rrec[MS_SUBCARRIERS][MS_RR_LAYERS];
+    static int qh[MS_SUBCARRIERS][MS_RR_LAYERS][2 * MS_MAX_LAYERS *
+                                                 MS_MAX_PORTS];
+    static int x[MS_MAX_LEVELS * MS_LEAVES * MS_RR_LAYERS];
+    unsigned int words[MS_RR_WORDS];
     int passes = d->permute ? d->n : 1;
     int nq = d->n * d->qb;
     int sc, t, i, k, b, p;
@@ -556,11 +561,12 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
     /* Decompositions */
     for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
         if (d->reload) {
-            for (i = 0; i < 16; i++)
-                rrec[sc][0][i] =
+            for (i = 0; i < MS_RR_WORDS; i++)
+                words[i] =
                     rd32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i);
+            ms_model_unpack_rrec(words, &rrec[sc][0]);
         } else {
-            int h[64];
+            int h[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
             uint32_t noise = rd32(d->noise_base + 4ull * j);
             memset(h, 0, sizeof(h));
             for (i = 0; i < d->m * d->n; i++) {
@@ -571,52 +577,52 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
             }
             if (d->permute) {
                 for (p = 0; p < passes; p++)
-                    ms_model_qr_root(d->n, d->m, d->mod, h, noise, p,
-                                     rrec[sc][p], qh[sc][p]);
-                ms_permute_check_records(d->n, &rrec[sc][0][0]);
+                    ms_qr_core(d->n, d->m, d->mod, h, noise, p,
+                               &rrec[sc][p], qh[sc][p], NULL);
+                ms_permute_check_records(d->n, rrec[sc]);
             } else {
-                ms_model_qr(d->n, d->m, d->mod, h, noise, rrec[sc][0],
-                            qh[sc][0]);
+                ms_qr_core(d->n, d->m, d->mod, h, noise, -1, &rrec[sc][0],
+                           qh[sc][0], NULL);
             }
         }
     }
 
     /* Spilled R records */
     if (d->spill)
-        for (sc = 0; sc < MS_SUBCARRIERS; sc++)
-            for (i = 0; i < 16; i++)
-                wr32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i,
-                     rrec[sc][0][i]);
+        for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
+            ms_model_pack_rrec(&rrec[sc][0], words);
+            for (i = 0; i < MS_RR_WORDS; i++)
+                wr32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i, words[i]);
+        }
 
     /* Vectors */
     for (i = 0; i < last; i++) {
-        int yp[MS_LAYERS][MS_LEVELS];
-        int x[MS_LEVELS * MS_LEAVES * MS_LAYERS];
-        unsigned int dist[MS_LEAVES * MS_LAYERS];
-        int ok[MS_LEAVES * MS_LAYERS];
-        int identity[MS_LAYERS] = {0, 1, 2, 3};
+        int yp[MS_RR_LAYERS][MS_MAX_LEVELS];
+        unsigned int dist[MS_LEAVES * MS_RR_LAYERS];
+        int ok[MS_LEAVES * MS_RR_LAYERS];
+        int identity[MS_MAX_LAYERS] = {0, 1, 2, 3, 4, 5, 6, 7};
         const int *order;
-        int la[32];
-        int llr[32];
-        int clipf[32];
-        int missf[32];
-        int seen[MS_LAYERS];
+        int la[MS_MAX_LLRS];
+        int llr[MS_MAX_LLRS];
+        int clipf[MS_MAX_LLRS];
+        int missf[MS_MAX_LLRS];
+        int seen[MS_MAX_LAYERS];
         int sent = 0;
         unsigned int clipped = st->clipped;
         unsigned int missing = st->missing;
-        ms_rrec_t rr;
         uint64_t f;
 
         t = i / MS_SUBCARRIERS;
         sc = i % MS_SUBCARRIERS;
         f = 12ull * j + sc;
 
+        memset(yp, 0, sizeof(yp));
         if (d->reload) {
-            for (k = 0; k < MS_LEVELS; k++)
+            for (k = 0; k < MS_RR_LEVELS; k++)
                 yp[0][k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
                                         32ull * i + 4 * k), 20);
         } else {
-            int y[16];
+            int y[2 * MS_MAX_PORTS];
             memset(y, 0, sizeof(y));
             for (k = 0; k < d->m; k++) {
                 uint32_t w = rd32(d->y_base + d->y_pitch * t +
@@ -625,11 +631,11 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
                 y[2 * k + 1] = ms_sext(w >> 16, 16);
             }
             for (p = 0; p < passes; p++)
-                ms_model_rot(d->n, d->m, rrec[sc][p], qh[sc][p], y, yp[p]);
+                ms_rot_core(d->n, d->m, &rrec[sc][p], qh[sc][p], y, yp[p]);
         }
 
         if (d->spill)
-            for (k = 0; k < MS_LEVELS; k++)
+            for (k = 0; k < MS_RR_LEVELS; k++)
                 wr32(d->ctx_base + 6144ull * j + 768 + 32ull * i + 4 * k,
                      (uint32_t)yp[0][k]);
 
@@ -641,27 +647,26 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
 
         if (d->permute) {
             for (p = 0; p < passes; p++)
-                ms_model_search_root(d->n, d->mod, d->span, rrec[sc][p],
-                                     yp[p], &x[MS_LEVELS * MS_LEAVES * p],
-                                     &dist[MS_LEAVES * p], &ok[MS_LEAVES * p]);
-            ms_model_llr_permute(d->n, d->mod, d->clip, &rrec[sc][0][0], x,
-                                 dist, ok, la, llr, clipf, missf);
+                ms_search_root_core(d->n, d->mod, d->span, &rrec[sc][p],
+                                    yp[p], &x[MS_MAX_LEVELS * MS_LEAVES * p],
+                                    &dist[MS_LEAVES * p], &ok[MS_LEAVES * p]);
+            ms_llr_permute_core(d->n, d->mod, d->clip, rrec[sc], x, dist, ok,
+                                la, llr, clipf, missf);
             ms_permute_check_missing(d->n, d->mod, missf);
             order = identity;
         } else {
-            ms_model_search(d->n, d->mod, d->span, rrec[sc][0], yp[0], x,
-                            dist, ok);
-            ms_model_llr(d->n, d->mod, d->clip, rrec[sc][0], x, dist, ok, la,
-                         llr, clipf, missf);
-            ms_model_unpack_rrec(rrec[sc][0], &rr);
-            order = rr.perm;
+            ms_search_core(d->n, d->mod, d->span, &rrec[sc][0], yp[0], x,
+                           dist, ok);
+            ms_llr_core(d->n, d->mod, d->clip, &rrec[sc][0], x, dist, ok, la,
+                        llr, clipf, missf);
+            order = rrec[sc][0].perm;
         }
 
         /* Out in codeword order */
         memset(seen, 0, sizeof(seen));
         for (k = 0; k < d->n; k++) {
             int layer = order[k];
-            if (layer >= d->n || seen[layer]) {
+            if (layer < 0 || layer >= d->n || seen[layer]) {
                 ms_model_invariant_fail("job: tile %d vector %d has a bad "
                                         "permutation", j, i);
                 continue;

@@ -41,14 +41,13 @@ int ms_model_leaves_permute(int n, int mod, const int *span)
 /* ==========================================================================
  * One pass with the root cross
  * ========================================================================== */
-int ms_model_search_root(int n, int mod, const int *span,
-                         const unsigned int *rrec, const int *yp, int *x,
-                         unsigned int *dist, int *ok)
+int ms_search_root_core(int n, int mod, const int *span, const ms_rrec_t *rr,
+                        const int *yp, int *x, unsigned int *dist, int *ok)
 {
     int pam = ms_pam_of(mod);
     int leaves = ms_model_leaves_permute(n, mod, span);
-    int rank[MS_LEAVES][MS_LEVELS];
-    int weight[MS_LEVELS];
+    int rank[MS_LEAVES][MS_MAX_LEVELS];
+    int weight[MS_MAX_LEVELS];
     int q, l;
 
     if (leaves < 0) {
@@ -75,27 +74,78 @@ int ms_model_search_root(int n, int mod, const int *span,
             rank[q][l] = (u / weight[l]) % span[l];
     }
 
-    return ms_search_ranks(n, mod, leaves, rank, rrec, yp, x, dist, ok);
+    return ms_search_ranks(n, mod, leaves, rank, rr, yp, x, dist, ok);
+}
+
+int ms_model_search_root(int n, int mod, const int *span,
+                         const unsigned int *rrec, const int *yp, int *x,
+                         unsigned int *dist, int *ok)
+{
+    int wide_x[MS_MAX_LEVELS * MS_LEAVES];
+    int wide_yp[MS_MAX_LEVELS];
+    ms_rrec_t rr;
+    int leaves;
+    int l;
+
+    for (l = 0; l < MS_MAX_LEVELS; l++)
+        wide_yp[l] = l < MS_RR_LEVELS ? yp[l] : 0;
+    memset(wide_x, 0, sizeof(wide_x));
+    ms_model_unpack_rrec(rrec, &rr);
+    leaves = ms_search_root_core(n, mod, span, &rr, wide_yp, wide_x, dist, ok);
+    ms_x_to_narrow(wide_x, x, MS_LEAVES);
+    return leaves;
 }
 
 /* ==========================================================================
  * Merged LLRs over the passes of one vector
  * ========================================================================== */
-void ms_model_llr_permute(int n, int mod, int clip, const unsigned int *rrec,
-                          const int *x, const unsigned int *dist,
-                          const int *ok, const int *la, int *llr, int *clipf,
-                          int *missf)
+void ms_llr_permute_core(int n, int mod, int clip, const ms_rrec_t *rr,
+                         const int *x, const unsigned int *dist,
+                         const int *ok, const int *la, int *llr, int *clipf,
+                         int *missf)
 {
-    static const int identity[MS_LAYERS] = {0, 1, 2, 3};
+    static const int identity[MS_MAX_LAYERS] = {0, 1, 2, 3, 4, 5, 6, 7};
     ms_minima_t mn;
     int p;
 
     ms_llr_minima_reset(&mn);
     for (p = 0; p < n; p++)
-        ms_llr_minima(n, mod, &rrec[16 * p], &x[MS_LEVELS * MS_LEAVES * p],
+        ms_llr_minima(n, mod, &rr[p], &x[MS_MAX_LEVELS * MS_LEAVES * p],
                       &dist[MS_LEAVES * p], &ok[MS_LEAVES * p], la, 1, &mn);
-    ms_llr_finish(n, mod, clip, &rrec[16 * (n - 1)], identity, la, &mn, llr,
-                  clipf, missf);
+    ms_llr_finish(n, mod, clip, &rr[n - 1], identity, la, &mn, llr, clipf,
+                  missf);
+}
+
+void ms_model_llr_permute(int n, int mod, int clip, const unsigned int *rrec,
+                          const int *x, const unsigned int *dist,
+                          const int *ok, const int *la, int *llr, int *clipf,
+                          int *missf)
+{
+    int wide_x[MS_MAX_LEVELS * MS_LEAVES * MS_RR_LAYERS];
+    int wide_la[MS_MAX_LLRS];
+    int out[MS_MAX_LLRS];
+    int cf[MS_MAX_LLRS];
+    int mf[MS_MAX_LLRS];
+    ms_rrec_t rr[MS_RR_LAYERS];
+    int i;
+
+    if (n < 1 || n > MS_RR_LAYERS) {
+        ms_model_invariant_fail("llr: bad shape n=%d", n);
+        n = 0;
+    }
+    for (i = 0; i < MS_MAX_LLRS; i++)
+        wide_la[i] = (la && i < 8 * MS_RR_LAYERS) ? la[i] : 0;
+    for (i = 0; i < MS_RR_LAYERS; i++)
+        ms_model_unpack_rrec(&rrec[MS_RR_WORDS * i], &rr[i]);
+    ms_x_to_wide(x, wide_x, MS_LEAVES * MS_RR_LAYERS);
+    if (n > 0)
+        ms_llr_permute_core(n, mod, clip, rr, wide_x, dist, ok,
+                            la ? wide_la : NULL, out, cf, mf);
+    for (i = 0; i < 8 * MS_RR_LAYERS; i++) {
+        llr[i] = n > 0 ? out[i] : 0;
+        clipf[i] = n > 0 ? cf[i] : 0;
+        missf[i] = n > 0 ? mf[i] : 0;
+    }
 }
 
 /* ==========================================================================
@@ -103,26 +153,22 @@ void ms_model_llr_permute(int n, int mod, int clip, const unsigned int *rrec,
  * ========================================================================== */
 
 /* Checks that the decompositions of one subcarrier fit together */
-void ms_permute_check_records(int n, const unsigned int *rrec)
+void ms_permute_check_records(int n, const ms_rrec_t *rr)
 {
-    ms_rrec_t first;
     int p;
 
-    ms_model_unpack_rrec(rrec, &first);
     for (p = 0; p < n; p++) {
-        ms_rrec_t rr;
         int seen = 0;
         int k;
 
-        ms_model_unpack_rrec(&rrec[16 * p], &rr);
         for (k = 0; k < n; k++)
-            seen |= 1 << rr.perm[k];
-        if (seen != (1 << n) - 1 || rr.perm[n - 1] != p)
+            seen |= 1 << rr[p].perm[k];
+        if (seen != (1 << n) - 1 || rr[p].perm[n - 1] != p)
             ms_model_invariant_fail("permute: decomposition %d has root %d "
-                                    "and layers 0x%x", p, rr.perm[n - 1],
+                                    "and layers 0x%x", p, rr[p].perm[n - 1],
                                     seen);
-        if (rr.exp != first.exp || rr.sig2 != first.sig2 ||
-            rr.noise != first.noise)
+        if (rr[p].exp != rr[0].exp || rr[p].sig2 != rr[0].sig2 ||
+            rr[p].noise != rr[0].noise)
             ms_model_invariant_fail("permute: decomposition %d differs in "
                                     "EXP, SIG2 or NOISE", p);
     }
@@ -150,34 +196,40 @@ int ms_model_detect_permute(int n, int m, int mod, const int *span, int clip,
                             const int *h, unsigned int noise, const int *y,
                             const int *la, int *llr)
 {
-    unsigned int rrec[16 * MS_LAYERS];
-    int x[MS_LEVELS * MS_LEAVES * MS_LAYERS];
-    unsigned int dist[MS_LEAVES * MS_LAYERS];
-    int ok[MS_LEAVES * MS_LAYERS];
-    int clipf[32];
-    int missf[32];
+    ms_rrec_t rr[MS_RR_LAYERS];
+    int x[MS_MAX_LEVELS * MS_LEAVES * MS_RR_LAYERS];
+    unsigned int dist[MS_LEAVES * MS_RR_LAYERS];
+    int ok[MS_LEAVES * MS_RR_LAYERS];
+    int wide_la[MS_MAX_LLRS];
+    int out[MS_MAX_LLRS];
+    int clipf[MS_MAX_LLRS];
+    int missf[MS_MAX_LLRS];
     int leaves = ms_model_leaves_permute(n, mod, span);
     int p;
 
-    for (p = 0; p < 32; p++)
+    for (p = 0; p < 8 * MS_RR_LAYERS; p++)
         llr[p] = 0;
-    if (leaves < 0 || n < 1 || n > MS_LAYERS)
+    if (leaves < 0 || n < 1 || n > MS_RR_LAYERS || m < 1 || m > MS_RR_PORTS)
         return -1;
+    for (p = 0; p < MS_MAX_LLRS; p++)
+        wide_la[p] = (la && p < 8 * MS_RR_LAYERS) ? la[p] : 0;
 
     for (p = 0; p < n; p++) {
-        int qh[64];
-        int yp[MS_LEVELS];
+        int qh[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
+        int yp[MS_MAX_LEVELS];
 
-        if (ms_model_qr_root(n, m, mod, h, noise, p, &rrec[16 * p], qh) < 0)
+        if (ms_qr_core(n, m, mod, h, noise, p, &rr[p], qh, NULL) < 0)
             return -1;
-        ms_model_rot(n, m, &rrec[16 * p], qh, y, yp);
-        ms_model_search_root(n, mod, span, &rrec[16 * p], yp,
-                             &x[MS_LEVELS * MS_LEAVES * p],
-                             &dist[MS_LEAVES * p], &ok[MS_LEAVES * p]);
+        ms_rot_core(n, m, &rr[p], qh, y, yp);
+        ms_search_root_core(n, mod, span, &rr[p], yp,
+                            &x[MS_MAX_LEVELS * MS_LEAVES * p],
+                            &dist[MS_LEAVES * p], &ok[MS_LEAVES * p]);
     }
-    ms_permute_check_records(n, rrec);
-    ms_model_llr_permute(n, mod, clip, rrec, x, dist, ok, la, llr, clipf,
-                         missf);
+    ms_permute_check_records(n, rr);
+    ms_llr_permute_core(n, mod, clip, rr, x, dist, ok, la ? wide_la : NULL,
+                        out, clipf, missf);
     ms_permute_check_missing(n, mod, missf);
+    for (p = 0; p < 8 * MS_RR_LAYERS; p++)
+        llr[p] = out[p];
     return leaves;
 }

@@ -69,6 +69,23 @@ _SIGNATURES = {
     "ms_model_detect_permute": (ctypes.c_int, [ctypes.c_int] * 3 + [
         _int_p, ctypes.c_int, _int_p, ctypes.c_uint, _int_p, _int_p, _int_p]),
     "ms_model_leaves_permute": (ctypes.c_int, [ctypes.c_int] * 2 + [_int_p]),
+    "ms_model_qr_wide": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_uint, ctypes.c_int, _uint_p, _int_p, _int_p]),
+    "ms_model_rot_wide": (None, [ctypes.c_int] * 2 + [_uint_p, _int_p, _int_p,
+                                                       _int_p]),
+    "ms_model_leaves_wide": (ctypes.c_int, [ctypes.c_int] * 2 + [_int_p]),
+    "ms_model_search_wide": (ctypes.c_int, [ctypes.c_int] * 2 + [
+        _int_p, _uint_p, _int_p, _int_p, _uint_p, _int_p]),
+    "ms_model_llr_wide": (None, [ctypes.c_int] * 3 + [
+        _uint_p, _int_p, _uint_p, _int_p, _int_p, _int_p, _int_p, _int_p]),
+    "ms_model_pack_wide": (None, [ctypes.c_int] * 2 + [_uint_p, _int_p,
+                                                        _int_p]),
+    "ms_model_detect_wide": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_int, _int_p, ctypes.c_uint, _int_p, _int_p, _int_p]),
+    "ms_model_widen_rrec": (None, [_uint_p, _uint_p]),
+    "ms_model_set_truth_wide": (None, [_int_p]),
+    "ms_model_qr_peak": (ctypes.c_uint, []),
+    "ms_model_qr_peak_reset": (None, []),
     "ms_model_permute_stats": (None, [_uint_p]),
     "ms_model_permute_reset": (None, []),
     "ms_model_invariant_errors": (ctypes.c_int, []),
@@ -235,6 +252,158 @@ def detect(n, m, mod, span, clip, h, noise, y, la=None):
 
 def leaves(n, mod, span):
     return _lib.ms_model_leaves(n, mod, _ints(span, 8))
+
+
+# -----------------------------------------------------------------------------
+# Stage functions up to 8 layers and 16 ports
+# -----------------------------------------------------------------------------
+MAX_LAYERS = 8
+MAX_PORTS = 16
+MAX_LEVELS = 16
+
+
+def _buf(values, size, dtype=np.int32):
+    out = np.zeros(size, dtype=np.int64)
+    if values is not None:
+        flat = np.asarray(values, dtype=np.int64).ravel()[:size]
+        out[:len(flat)] = flat
+    if dtype == np.uint32:
+        return (out & 0xFFFFFFFF).astype(np.uint32)
+    return out.astype(np.int32)
+
+
+def _ip(a):
+    return a.ctypes.data_as(_int_p)
+
+
+def _up(a):
+    return a.ctypes.data_as(_uint_p)
+
+
+def flat_h(h):
+    """Complex M by N channel into the flat layout h[2 (m N + n)]."""
+    h = np.asarray(h)
+    out = np.zeros(2 * h.size, dtype=np.int64)
+    out[0::2] = np.real(h).ravel()
+    out[1::2] = np.imag(h).ravel()
+    return out
+
+
+def flat_y(y):
+    y = np.asarray(y).ravel()
+    out = np.zeros(2 * y.size, dtype=np.int64)
+    out[0::2] = np.real(y)
+    out[1::2] = np.imag(y)
+    return out
+
+
+def qr_wide(n, m, mod, h, noise, root=-1):
+    """h: complex integer M by N array. Returns (s, wrec, qh, q2h), qh as
+    a complex 8 by 16 array and q2h as 8 by 8."""
+    hc = _buf(flat_h(h), 2 * MAX_LAYERS * MAX_PORTS)
+    wrec = np.zeros(96, dtype=np.uint32)
+    qh = np.zeros(2 * MAX_LAYERS * MAX_PORTS, dtype=np.int32)
+    q2h = np.zeros(2 * MAX_LAYERS * MAX_LAYERS, dtype=np.int32)
+    s = _lib.ms_model_qr_wide(n, m, mod, _ip(hc), noise & 0xFFFFFFFF, root,
+                              _up(wrec), _ip(qh), _ip(q2h))
+    qh = qh.astype(np.int64).reshape(MAX_LAYERS, MAX_PORTS, 2)
+    q2h = q2h.astype(np.int64).reshape(MAX_LAYERS, MAX_LAYERS, 2)
+    return (s, [int(v) for v in wrec], qh[..., 0] + 1j * qh[..., 1],
+            q2h[..., 0] + 1j * q2h[..., 1])
+
+
+def unpack_wrec(wrec):
+    w = [int(v) & 0xFFFFFFFF for v in wrec]
+    r = np.zeros((MAX_LAYERS, MAX_LAYERS), dtype=complex)
+    i = 0
+    for k in range(MAX_LAYERS):
+        r[k, k] = _signed(w[k], 32)
+        for j in range(k + 1, MAX_LAYERS):
+            r[k, j] = (_signed(w[36 + 2 * i], 32)
+                       + 1j * _signed(w[37 + 2 * i], 32))
+            i += 1
+    return {
+        "r": r,
+        "recip": w[8:16],
+        "lz": w[16:24],
+        "perm": w[24:32],
+        "exp": w[32],
+        "sig2": w[33],
+        "noise": w[34],
+    }
+
+
+def widen_rrec(rrec):
+    wrec = np.zeros(96, dtype=np.uint32)
+    _lib.ms_model_widen_rrec(_up(_buf(rrec, 16, np.uint32)), _up(wrec))
+    return [int(v) for v in wrec]
+
+
+def rot_wide(n, m, wrec, qh, y):
+    """qh: complex 8 by 16 array, y: complex vector of M entries."""
+    qh = np.asarray(qh)
+    qf = np.zeros((MAX_LAYERS, MAX_PORTS, 2), dtype=np.int64)
+    qf[..., 0] = np.real(qh)
+    qf[..., 1] = np.imag(qh)
+    yp = np.zeros(MAX_LEVELS, dtype=np.int32)
+    _lib.ms_model_rot_wide(n, m, _up(_buf(wrec, 96, np.uint32)),
+                           _ip(_buf(qf, 256)), _ip(_buf(flat_y(y[:m]), 32)),
+                           _ip(yp))
+    return [int(v) for v in yp]
+
+
+def leaves_wide(n, mod, span):
+    return _lib.ms_model_leaves_wide(n, mod, _ip(_buf(span, 16)))
+
+
+def search_wide(n, mod, span, wrec, yp):
+    x = np.zeros(MAX_LEVELS * 64, dtype=np.int32)
+    dist = np.zeros(64, dtype=np.uint32)
+    ok = np.zeros(64, dtype=np.int32)
+    leaves = _lib.ms_model_search_wide(
+        n, mod, _ip(_buf(span, 16)), _up(_buf(wrec, 96, np.uint32)),
+        _ip(_buf(yp, 16)), _ip(x), _up(dist), _ip(ok))
+    return (leaves, x.astype(np.int64).reshape(64, MAX_LEVELS),
+            dist.astype(np.int64), ok.astype(bool))
+
+
+def llr_wide(n, mod, clip, wrec, x, dist, ok, la=None):
+    out = np.zeros(64, dtype=np.int32)
+    clipf = np.zeros(64, dtype=np.int32)
+    missf = np.zeros(64, dtype=np.int32)
+    _lib.ms_model_llr_wide(
+        n, mod, clip, _up(_buf(wrec, 96, np.uint32)), _ip(_buf(x, 1024)),
+        _up(_buf(dist, 64, np.uint32)), _ip(_buf(np.asarray(ok, int), 64)),
+        _ip(_buf(la, 64)), _ip(out), _ip(clipf), _ip(missf))
+    return (out.astype(np.int64), clipf.astype(bool), missf.astype(bool))
+
+
+def pack_wide(n, mod, wrec, llr_values):
+    out = np.zeros(64, dtype=np.int32)
+    _lib.ms_model_pack_wide(n, mod, _up(_buf(wrec, 96, np.uint32)),
+                            _ip(_buf(llr_values, 64)), _ip(out))
+    return out.astype(np.int64)
+
+
+def detect_wide(n, m, mod, span, clip, h, noise, y, la=None):
+    """One vector; h and y in the flat layouts. LLRs by codeword layer."""
+    out = np.zeros(64, dtype=np.int32)
+    _lib.ms_model_detect_wide(n, m, mod, _ip(_buf(span, 16)), clip,
+                              _ip(_buf(h, 256)), noise & 0xFFFFFFFF,
+                              _ip(_buf(y, 32)), _ip(_buf(la, 64)), _ip(out))
+    return out.astype(np.int64)
+
+
+def set_truth_wide(truth):
+    _lib.ms_model_set_truth_wide(_ip(_buf(truth, 16)))
+
+
+def qr_peak():
+    return _lib.ms_model_qr_peak()
+
+
+def qr_peak_reset():
+    _lib.ms_model_qr_peak_reset()
 
 
 # -----------------------------------------------------------------------------
