@@ -342,19 +342,21 @@ typedef struct {
     uint32_t w[16];
     int rb_start, rb_count, n, m, mod, clip;
     int irq, fence, spill, reload, apriori, stream, permute;
-    int span[MS_RR_LEVELS];
+    int span[MS_MAX_LEVELS];
     uint64_t y_base, llr_base, h_base, noise_base, ctx_base;
     uint64_t y_pitch, llr_pitch;
     int pam, qb;
 } desc_t;
+
+static const int span_word[4] = {2, 3, 14, 15};
 
 static void parse_desc(desc_t *d)
 {
     int l;
     d->rb_start = d->w[0] & 0x1FF;
     d->rb_count = (d->w[0] >> 16) & 0x1FF;
-    d->n = d->w[1] & 7;
-    d->m = (d->w[1] >> 4) & 15;
+    d->n = d->w[1] & 15;
+    d->m = ((d->w[1] >> 4) & 15) | (((d->w[1] >> 10) & 1) << 4);
     d->mod = (d->w[1] >> 8) & 3;
     d->clip = (d->w[1] >> 16) & 0xFF;
     d->irq = (d->w[1] >> 24) & 1;
@@ -364,8 +366,8 @@ static void parse_desc(desc_t *d)
     d->apriori = (d->w[1] >> 28) & 1;
     d->stream = (d->w[1] >> 29) & 1;
     d->permute = (d->w[1] >> 30) & 1;
-    for (l = 0; l < MS_RR_LEVELS; l++)
-        d->span[l] = (d->w[2 + l / 4] >> (8 * (l % 4))) & 0xFF;
+    for (l = 0; l < MS_MAX_LEVELS; l++)
+        d->span[l] = (d->w[span_word[l / 4]] >> (8 * (l % 4))) & 0xFF;
     d->y_base = d->w[5] | ((uint64_t)(d->w[10] & 0xFF) << 32);
     d->llr_base = d->w[6] | ((uint64_t)((d->w[10] >> 8) & 0xFF) << 32);
     d->h_base = d->w[7] | ((uint64_t)((d->w[10] >> 16) & 0xFF) << 32);
@@ -386,7 +388,7 @@ static int desc_valid(const desc_t *d, int ring)
         return 0;
     if (d->clip < 1 || d->clip > 127)
         return 0;
-    if (ms_model_leaves(d->n, d->mod, d->span) < 0)
+    if (ms_leaves_core(d->n, d->mod, d->span) < 0)
         return 0;
     if ((d->y_base | d->h_base | d->llr_base | d->noise_base | d->y_pitch |
          d->llr_pitch) & 3)
