@@ -745,7 +745,9 @@ MS_NW_SIGMA of the RB's noise word (interface specification, section 6.1):
 * The normalized inputs are hn = rnd(p, s) and sn = rnd(sigma·A, s + 4).
 
 The QR works on the extended matrix [Hn; sn I]. Its entries are at most
-4,096 in magnitude per part.
+4,096 in magnitude per part. The exponent s is at most 19 for any H and
+sigma, whatever N and M, so the 5-bit EXP field holds up to 8 layers and 16
+ports.
 
 5.2 CORDIC Operations
 ---------------------
@@ -765,7 +767,8 @@ The vectoring pair's compensated y is discarded and taken as zero.
 -------------
 
 Column norms. For every column j of [Hn; sn I], nu_j = sum of hn_re^2 + hn_im^2
-over the M rows plus sn^2 (32-bit unsigned).
+over the M rows plus sn^2 (32-bit unsigned). A norm is at most
+(2M + 1)·4,096^2, below 2^30 at M = 16, so 32 bits hold up to 16 ports.
 
 Rows. A working row holds the N complex H-part entries and M complex Q-part
 entries. H row i starts as (16 hn_i, 16 e_i), where e_i is row i of the M by M
@@ -805,6 +808,13 @@ exponent s, SIG2 and the noise word, which depend only on H and sigma. For M + 1
 ceil(log2(M + 1)) rounds. Column c_j for j > k are taken in the order of their
 later selection, so r_kj is defined once all steps are done. ms_sqrd may order
 the work in any way that gives these integers.
+
+Every phase and tree operation is a rotation of the rows, scaled by the
+CORDIC gain of about 1.647 before compensation, so no H-part word exceeds
+1.647·16·4,096·sqrt(2M + 1) and no Q-part word 1.647·2^18. At M = 16 that
+is about 620,000 and 432,000 against the 22-bit limit of 2,097,151, so the
+22-bit words hold over 8 steps and 5 tree rounds. r_kk stays below
+4,096·sqrt(2M + 1), under 2^15 at M = 16, as section 5.4 requires.
 
 5.4 Reciprocals
 ---------------
@@ -857,6 +867,9 @@ above 2N are zero. On a reloaded tile level l is bits 19:0 of word l of the
 y' record (interface specification, section 6.2), and bits 31:20 are
 ignored.
 
+acc_k is formed exactly. For any 16-bit Q^H and y each of its parts lies
+within the 35-bit signed range at M = 8 and the 36-bit signed range at M = 16.
+
 5.7 Real-Valued Search
 ----------------------
 
@@ -867,7 +880,9 @@ x_re at level 2j + 1 and x_im at level 2j:
 * e at level 2k + 1 = y'_{2k+1} - sum over j > k of (Re r_kj · x_{2j+1} - Im r_kj · x_{2j})
 * e at level 2k     = y'_{2k}   - sum over j > k of (Im r_kj · x_{2j+1} + Re r_kj · x_{2j})
 
-e is held in 24 bits. The search visits levels from 2N - 1 down to 0.
+e is held in 24 bits. The search visits levels from 2N - 1 down to 0. With
+seven later layers and any 16-bit r, abs(e) is at most 2^19 + 7·2·2^15·15 =
+7,405,568, so 24 bits hold at N = 8.
 
 Spanning vector. m_l is the descriptor's byte for level l. The leaf count is
 the product of m_l over l < 2N. Slot q (0 to 63) has rank
