@@ -429,11 +429,12 @@ def test_ml():
 def desc_words(**f):
     w = [0] * 16
     w[0] = f["rb_start"] | (f["rb_count"] << 16)
-    w[1] = (f["n"] | (f["m"] << 4) | (f["mod"] << 8) | (f["clip"] << 16) |
-            (f.get("flags", 0) << 24))
-    span = f["span"]
-    w[2] = span[0] | (span[1] << 8) | (span[2] << 16) | (span[3] << 24)
-    w[3] = span[4] | (span[5] << 8) | (span[6] << 16) | (span[7] << 24)
+    w[1] = (f["n"] | ((f["m"] & 15) << 4) | ((f["m"] >> 4) << 10) |
+            (f["mod"] << 8) | (f["clip"] << 16) | (f.get("flags", 0) << 24))
+    span = list(f["span"]) + [0] * (16 - len(f["span"]))
+    for i, word in enumerate((2, 3, 14, 15)):
+        w[word] = (span[4 * i] | (span[4 * i + 1] << 8) |
+                   (span[4 * i + 2] << 16) | (span[4 * i + 3] << 24))
     w[4] = f.get("cookie", 0x600D)
     w[5] = f["y"] & 0xFFFFFFFF
     w[6] = f["llr"] & 0xFFFFFFFF
@@ -1157,6 +1158,478 @@ def test_maxlog_ref():
 
 
 # =============================================================================
+# Eight layers over sixteen ports
+# =============================================================================
+def wide_shape(rng):
+    """N from 1 to 8, and M from 9 to 16 whenever N is at most 4."""
+    n = int(rng.integers(1, 9))
+    m = int(rng.integers(max(n, 9) if n <= 4 else n, 17))
+    return n, m
+
+
+def wide_span(rng, n, mod):
+    pam = fr.PAM[mod]
+    span = [1] * 16
+    budget = 64
+    for l in rng.permutation(2 * n):
+        span[l] = int(rng.integers(1, min(pam, budget) + 1))
+        budget //= span[l]
+    return span
+
+
+def test_wide_narrow():
+    rng = np.random.default_rng(61)
+    mm.lib.ms_model_invariant_reset()
+    for trial in range(150):
+        n = int(rng.integers(1, 5))
+        m = int(rng.integers(n, 9))
+        mod = int(rng.integers(0, 4))
+        h_int, y_int, noise = random_vector(rng, n, m, mod,
+                                            rng.uniform(0, 35))
+        root = int(rng.integers(-1, n)) if trial % 3 == 0 else None
+        s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, full=True,
+                                 root=root)
+        ws, wrec, wqh, wq2h = mm.qr_wide(n, m, mod, h_int, noise,
+                                         -1 if root is None else root)
+        check(ws == s and wrec == mm.widen_rrec(rrec)
+              and np.array_equal(wqh[:4, :8], qh) and not wqh[4:].any()
+              and not wqh[:, 8:].any() and np.array_equal(wq2h[:4, :4], q2h),
+              "wide QR equals the 512-bit record's (n=%d m=%d)" % (n, m))
+        yp = mm.rot(n, m, rrec, qh, y_int)
+        wyp = mm.rot_wide(n, m, wrec, wqh, y_int)
+        check(wyp == yp + [0] * 8, "wide rotation")
+        span = random_span(rng, n, mod)
+        leaves, x, dist, ok = mm.search(n, mod, span, rrec, yp)
+        wl, wx, wd, wo = mm.search_wide(n, mod, span + [1] * 8, wrec, wyp)
+        check(wl == leaves and np.array_equal(wx[:, :8], x)
+              and not wx[:, 8:].any() and np.array_equal(wd, dist)
+              and np.array_equal(wo, ok), "wide search")
+        la = rng.integers(-128, 128, 32) if trial % 2 else np.zeros(32)
+        clip = int(rng.integers(1, 128))
+        llr, clipf, missf = mm.llr(n, mod, clip, rrec, x, dist, ok, la)
+        wll, wcf, wmf = mm.llr_wide(n, mod, clip, wrec, wx, wd, wo,
+                                    np.concatenate([la, np.zeros(32)]))
+        check(np.array_equal(wll[:32], llr) and np.array_equal(wcf[:32], clipf)
+              and np.array_equal(wmf[:32], missf) and not wll[32:].any(),
+              "wide LLRs")
+        if root is None:
+            hf, yf = mm.flat_h(h_int), mm.flat_y(y_int)
+            whole = mm.detect(n, m, mod, span, clip, hf, noise, yf, la)
+            wide = mm.detect_wide(n, m, mod, span + [1] * 8, clip, hf, noise,
+                                  yf, np.concatenate([la, np.zeros(32)]))
+            check(np.array_equal(wide[:32], whole) and not wide[32:].any(),
+                  "wide detection")
+    check(mm.invariant_errors() == 0, "wide against narrow invariants")
+
+
+def check_decomposition(n, m, mod, h_int, noise, s, rec, qh, q2h, label):
+    """Checks one decomposition against NumPy; returns the error in dB."""
+    ext, s_ref, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod, mm.SCALE)
+    check(s == s_ref and rec["exp"] == s_ref,
+          "%s block exponent %d, want %d" % (label, s, s_ref))
+    perm = rec["perm"][:n]
+    check(sorted(perm) == list(range(n)), "%s perm %s" % (label, perm))
+    if sorted(perm) != list(range(n)):
+        return 0.0
+    r_model = rec["r"][:n, :n]
+    q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
+    target = ext[:, perm]
+    err = np.linalg.norm(q_h.conj().T @ r_model - target) / np.linalg.norm(ext)
+    err_db = 20 * np.log10(max(err, 1e-300))
+    check(err_db < -45.0, "%s reconstruction %.1f dB (n=%d m=%d)"
+          % (label, err_db, n, m))
+
+    _, r_np = np.linalg.qr(target)
+    d_np = np.abs(np.diag(r_np))
+    # One more LSB and twice the relative error of test_qr, for the rounding
+    # of up to eight steps
+    dev = np.abs(np.real(np.diag(r_model)) - d_np)
+    check(np.all(dev <= 4.0 + 4e-4 * d_np), "%s |diag R| %s, numpy %s"
+          % (label, np.real(np.diag(r_model)), d_np))
+    phase = np.diag(r_np) / np.where(d_np > 0, d_np, 1)
+    r_aligned = np.conj(phase)[:, None] * r_np
+    off = np.triu(np.ones((n, n), dtype=bool), 1)
+    if n > 1:
+        colnorm = np.linalg.norm(target, axis=0)
+        tol_off = 4.0 + 1e-3 * np.broadcast_to(colnorm[None, :], (n, n))[off]
+        check(np.all(np.abs(r_aligned[off] - r_model[off]) <= tol_off),
+              "%s off-diagonal R" % label)
+
+    prev = []
+    ok = True
+    for k in range(n):
+        if prev:
+            qb, _ = np.linalg.qr(ext[:, prev])
+            proj = ext - qb @ (qb.conj().T @ ext)
+        else:
+            proj = ext
+        norms = (np.abs(proj) ** 2).sum(axis=0)
+        rest = [j for j in range(n) if j not in prev]
+        if norms[perm[k]] > min(norms[j] for j in rest) * 1.01 + 64:
+            ok = False
+        prev.append(perm[k])
+    check(ok, "%s column order %s" % (label, perm))
+    return err_db
+
+
+def test_wide_qr():
+    rng = np.random.default_rng(67)
+    mm.lib.ms_model_invariant_reset()
+    worst_db = -np.inf
+    shapes = set()
+    for trial in range(200):
+        n, m = wide_shape(rng)
+        mod = int(rng.integers(0, 4))
+        level = 2.0 ** rng.uniform(4, 14)
+        h = fr.rayleigh(rng, 1, m, n)[0] * level
+        if trial % 25 == 7:
+            h[:, int(rng.integers(0, n))] = 0
+        h_int = fr.to_int16(h)
+        noise = fr.noise_word(level * 10 ** (-rng.uniform(0, 30) / 20))
+        s, wrec, qh, q2h = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
+        worst_db = max(worst_db, check_decomposition(
+            n, m, mod, h_int, noise, s, rec, qh, q2h, "wide qr"))
+        shapes.add((n > 4, m > 8))
+    check(shapes == {(False, True), (True, False), (True, True)},
+          "wide qr shapes %s" % shapes)
+
+    # Full-scale channels whose normalized entries reach 4,096
+    mm.qr_peak_reset()
+    for mod in range(4):
+        amp = int(2 ** 30 / mm.SCALE[mod])
+        for n, m in ((8, 16), (4, 16), (8, 8)):
+            signs = rng.choice([1, -1, 1j, -1j], (m, n))
+            for h in (np.full((m, n), complex(amp, amp)), amp * (1 + 1j) *
+                      signs):
+                h_int = fr.to_int16(h)
+                noise = fr.noise_word(4000.0)
+                s, wrec, qh, q2h = mm.qr_wide(n, m, mod, h_int, noise)
+                check_decomposition(n, m, mod, h_int, noise, s,
+                                    mm.unpack_wrec(wrec), qh, q2h,
+                                    "full-scale qr")
+    peak = mm.qr_peak()
+    check(peak < 1 << 21, "QR words within 22 bits (%d)" % peak)
+    check(mm.invariant_errors() == 0,
+          "wide qr invariants: %d" % mm.invariant_errors())
+    print("wide qr: worst reconstruction %.1f dB, largest CORDIC word %d"
+          % (worst_db, peak))
+
+
+def test_wide_rot():
+    rng = np.random.default_rng(71)
+    worst = 0.0
+    for trial in range(150):
+        n, m = wide_shape(rng)
+        mod = int(rng.integers(0, 4))
+        h = fr.to_int16(fr.rayleigh(rng, 1, m, n)[0] * 3000)
+        s, wrec, qh, _ = mm.qr_wide(n, m, mod, h, fr.noise_word(300.0))
+        gain = 4000 if trial % 5 else 30000
+        y = fr.to_int16((rng.standard_normal(m) + 1j * rng.standard_normal(m))
+                        * gain)
+        yp = mm.rot_wide(n, m, wrec, qh, y)
+        ideal = (qh[:n, :m] @ y) * 2.0 ** (2 - s)
+        for k in range(n):
+            for lvl, v in ((2 * k + 1, ideal[k].real), (2 * k, ideal[k].imag)):
+                v = max(-524288.0, min(524287.0, v))
+                worst = max(worst, abs(yp[lvl] - v))
+        check(all(v == 0 for v in yp[2 * n:]), "wide rot upper levels zero")
+    check(worst <= 0.5 + 1e-9, "wide rot within rounding (%.3f)" % worst)
+
+
+def ref_search(n, mod, span, rec, yp):
+    """Slots, distances and valid flags of the normal search, from the
+    contract in Python."""
+    pam = fr.PAM[mod]
+    r = rec["r"]
+    leaves = int(np.prod(span[:2 * n]))
+    weight = [1] * 16
+    for l in range(2 * n - 2, -1, -1):
+        weight[l] = weight[l + 1] * span[l + 1]
+    x = np.zeros((64, 16), dtype=int)
+    dist = np.zeros(64, dtype=int)
+    orders = {}
+    for q in range(64):
+        d = 0
+        for l in range(2 * n - 1, -1, -1):
+            k = l // 2
+            e = int(yp[l])
+            for j in range(k + 1, n):
+                a, b = int(r[k, j].real), int(r[k, j].imag)
+                if l & 1:
+                    e -= a * x[q, 2 * j + 1] - b * x[q, 2 * j]
+                else:
+                    e -= b * x[q, 2 * j + 1] + a * x[q, 2 * j]
+            e20 = max(-(1 << 19), min((1 << 19) - 1, e))
+            eps = rnd_shift(e20 * rec["recip"][k], 21 - rec["lz"][k])
+            eps = max(-32768, min(32767, eps))
+            if eps not in orders:
+                orders[eps] = brute_order(pam, eps)
+            x[q, l] = orders[eps][(q // weight[l]) % span[l]]
+            diff = max(-32768, min(32767, e - int(r[k, k].real) * x[q, l]))
+            d = min(DIST_MAX, d + min(DIST_MAX, (diff * diff + 512) >> 10))
+        dist[q] = d
+    return leaves, x, dist, np.arange(64) < leaves
+
+
+def test_wide_search():
+    rng = np.random.default_rng(73)
+    mm.lib.ms_model_invariant_reset()
+    compared = 0
+    for trial in range(48):
+        n = 5 + trial % 4 if trial % 3 else int(rng.integers(1, 5))
+        m = int(rng.integers(max(n, 9) if n <= 4 else n, 17))
+        mod = int(rng.integers(0, 4))
+        span = wide_span(rng, n, mod)
+        h_int, y_int, noise = random_vector(rng, n, m, mod,
+                                            rng.uniform(0, 35))
+        _, wrec, qh, _ = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
+        yp = mm.rot_wide(n, m, wrec, qh, y_int)
+        got = mm.search_wide(n, mod, span, wrec, yp)
+        want = ref_search(n, mod, span, rec, yp)
+        check(got[0] == want[0] and np.array_equal(got[1], want[1])
+              and np.array_equal(got[2], want[2])
+              and np.array_equal(got[3], want[3]),
+              "wide search against the contract (n=%d m=%d mod=%d span %s)"
+              % (n, m, mod, span[:2 * n]))
+        compared += 1
+
+    # Spanning vector rule over 16 levels
+    check(mm.leaves_wide(8, 0, [2] * 6 + [1] * 10) == 64
+          and mm.leaves_wide(8, 0, [2] * 7 + [1] * 9) == -1
+          and mm.leaves_wide(8, 0, [1] * 15 + [3]) == -1
+          and mm.leaves_wide(8, 0, [1] * 15 + [0]) == -1
+          and mm.leaves_wide(5, 1, [4, 4, 4] + [1] * 7 + [0] * 6) == 64
+          and mm.leaves_wide(9, 0, [1] * 16) == -1,
+          "wide spanning vector rule")
+    check(mm.invariant_errors() == 0,
+          "wide search invariants: %d" % mm.invariant_errors())
+    print("wide search: %d vectors equal to the contract in Python" % compared)
+
+
+def test_wide_llr():
+    rng = np.random.default_rng(79)
+    mm.lib.ms_model_invariant_reset()
+    worst_llr = 0.0
+    vectors = 0
+    for trial in range(300):
+        n = 5 + trial % 4
+        m = int(rng.integers(n, 17))
+        mod = int(rng.integers(0, 4))
+        q = fr.BITS[mod]
+        span = wide_span(rng, n, mod)
+        h_int, y_int, noise = random_vector(rng, n, m, mod,
+                                            rng.uniform(10, 40))
+        s, wrec, qh, _ = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
+        yp = mm.rot_wide(n, m, wrec, qh, y_int)
+        leaves, x, dist, ok = mm.search_wide(n, mod, span, wrec, yp)
+        check(leaves == int(np.prod(span[:2 * n])) and ok[0],
+              "wide leaf count")
+        check(np.all(np.abs(x[:, :2 * n]) <= fr.PAM[mod] - 1)
+              and np.all(x[:, :2 * n] % 2 == 1) and not x[:, 2 * n:].any(),
+              "wide leaf symbols")
+        la = np.zeros(64, dtype=np.int64)
+        if trial % 2:
+            la[:] = rng.integers(-128, 128, 64)
+        clip = int(rng.integers(1, 128))
+        llr, clipf, missf = mm.llr_wide(n, mod, clip, wrec, x, dist, ok, la)
+
+        sig2 = rec["sig2"]
+        scale = (2048 + ((rec["noise"] >> 16) & 0x7FF)) * \
+            2.0 ** (2 * s - 28 - ((rec["noise"] >> 27) & 0x1F))
+        perm = rec["perm"]
+        bits = np.array([sum((gray_bits(mod, x[i, 2 * k + 1], x[i, 2 * k])
+                              for k in range(n)), []) for i in range(64)])
+        # Bias, a-priori terms and metric limited as the format limits them
+        bias = np.minimum(sig2 * (x[:, :2 * n] ** 2).sum(axis=1) / 16.0,
+                          DIST_MAX)
+        la_pos = np.array([la[8 * perm[k] + b] for k in range(n)
+                           for b in range(q)], dtype=float)
+        term = np.clip(la_pos * sig2 * fr.NORM[mod] / 64.0, -(1 << 20),
+                       (1 << 20) - 1)
+        metric = np.clip(dist - bias + (bits * term[None, :]).sum(axis=1),
+                         -(1 << 20), (1 << 20) - 1)
+        fl, p0, p1 = fr.maxlog(metric, bits, ok)
+        ld = np.clip(fl * scale, -32768, 32767)
+        ld = np.where(p0 & p1, ld, np.where(p0, clip, -clip))
+        want = np.clip(ld - la_pos, -clip, clip)
+        got = np.array([llr[8 * k + b] for k in range(n) for b in range(q)])
+        tol = 1.0 + 2.0 * scale * (n + 0.5 + (n * q if trial % 2 else 0))
+        dev = np.abs(got - want)
+        worst_llr = max(worst_llr, float((dev / tol).max()))
+        check(np.all(dev <= tol), "wide llr vs float max-log: %s vs %s "
+              "(trial %d)" % (got, np.round(want, 2), trial))
+        gm = np.array([missf[8 * k + b] for k in range(n) for b in range(q)])
+        check(np.array_equal(gm, ~(p0 & p1)), "wide miss flags")
+        gc = np.array([clipf[8 * k + b] for k in range(n) for b in range(q)])
+        raw = np.where(p0 & p1, np.clip(np.round(fl * scale), -32768, 32767),
+                       np.where(p0, clip, -clip)) - la_pos
+        sure = np.abs(np.abs(raw) - clip) > tol
+        check(np.array_equal(gc[sure], (np.abs(raw) > clip)[sure]),
+              "wide clip flags")
+        check(not llr[8 * n:].any() and not llr[[8 * k + b for k in range(n)
+                                                   for b in range(q, 8)]].any(),
+              "wide LLRs beyond N Q zero")
+        vectors += 1
+    check(vectors == 300, "wide llr vectors compared: %d" % vectors)
+    check(mm.invariant_errors() == 0,
+          "wide llr invariants: %d" % mm.invariant_errors())
+    print("wide llr: %d vectors, worst error %.2f of tolerance"
+          % (vectors, worst_llr))
+
+
+def test_wide_ml():
+    rng = np.random.default_rng(83)
+    mm.lib.ms_model_invariant_reset()
+    xs, bits = fr.candidates(8, 0)
+    span = [2, 2, 2, 2, 2, 2] + [1] * 10
+    for m, snr_db in ((8, 16.0), (16, 10.0)):
+        count = 40
+        h = fr.rayleigh(rng, count, m, 8)
+        idx = rng.integers(0, len(xs), count)
+        sent = bits[idx]
+        sigma = 10 ** (-snr_db / 20)
+        y = np.einsum("vmn,vn->vm", h, xs[idx] / np.sqrt(2)) + sigma * (
+            rng.standard_normal((count, m)) +
+            1j * rng.standard_normal((count, m))) / np.sqrt(2)
+        ml = fr.ml_detect(h, y, 0, xs=xs, bits=bits)
+        ref = fr.ml_maxlog_llr(h[:4], y[:4], 0, sigma ** 2)
+        for v in range(4):
+            d = (np.abs(y[v][:, None] - h[v] @ (xs.T / np.sqrt(2))) ** 2
+                 ).sum(axis=0)
+            plain = [(d[bits[:, c] == 1].min() - d[bits[:, c] == 0].min())
+                     / sigma ** 2 for c in range(16)]
+            check(np.allclose(ref[v], plain, rtol=1e-9, atol=1e-6),
+                  "8-layer exhaustive max-log by layer reduction")
+        ref = fr.ml_maxlog_llr(h, y, 0, sigma ** 2)
+        g = 2048.0
+        noise = fr.noise_word(sigma * g)
+        agree = 0
+        signs = 0
+        strong = 0
+        for v in range(count):
+            llr = mm.detect_wide(8, m, 0, span, 127, mm.flat_h(
+                fr.to_int16(h[v] * g)), noise, mm.flat_y(fr.to_int16(y[v] * g)))
+            hard = np.array([int(llr[8 * k + b] < 0) for k in range(8)
+                             for b in range(2)])
+            agree += int(np.array_equal(hard, ml[v]))
+            sure = np.abs(ref[v]) > 8.0
+            strong += int(sure.sum())
+            signs += int(np.sum(hard[sure] == (ref[v][sure] < 0)))
+        check(agree >= 0.9 * count, "8x%d QPSK: model equals exhaustive ML "
+              "on %d of %d vectors" % (m, agree, count))
+        check(strong > 200 and signs == strong,
+              "8x%d QPSK: %d of %d strong exhaustive max-log signs"
+              % (m, signs, strong))
+        check(float(np.mean(ml != sent)) < 0.05, "8x%d QPSK ML BER" % m)
+        print("wide ml: 8x%d QPSK at %.0f dB, %d of %d vectors as exhaustive "
+              "ML, %d of %d strong signs" % (m, snr_db, agree, count, signs,
+                                             strong))
+    check(mm.invariant_errors() == 0, "wide ml invariants")
+
+
+def test_wide_mapping():
+    try:
+        from py3gpp import nrSymbolModulate
+    except ImportError:
+        check(False, "py3gpp not importable for the 8-layer mapping test")
+        return
+    rng = np.random.default_rng(89)
+    mm.lib.ms_model_invariant_reset()
+    names = {0: "QPSK", 1: "16QAM", 2: "64QAM", 3: "256QAM"}
+    for mod in range(4):
+        q = fr.BITS[mod]
+        for n, m in ((8, 16), (8, 8), (4, 16), (6, 11)):
+            for _ in range(3):
+                a = rng.standard_normal((m, m)) + 1j * rng.standard_normal(
+                    (m, m))
+                u, _ = np.linalg.qr(a)
+                h = u[:, :n] * 8000
+                sent = rng.integers(0, 2, n * q)
+                s = np.array([np.asarray(nrSymbolModulate(
+                    sent[q * k:q * (k + 1)], names[mod]))[0]
+                    for k in range(n)])
+                y = h @ s
+                h_int, y_int = fr.to_int16(h), fr.to_int16(y)
+                noise = fr.noise_word(1.0)
+                span = [1] * 16
+                llr = mm.detect_wide(n, m, mod, span, 100, mm.flat_h(h_int),
+                                     noise, mm.flat_y(y_int))
+                got = [int(llr[8 * k + b] < 0) for k in range(n)
+                       for b in range(q)]
+                check(got == list(sent), "%s %dx%d bits through py3gpp's "
+                      "mapping: %s, sent %s" % (names[mod], n, m, got,
+                                                list(sent)))
+
+                # ms_pack order from the positions of the search
+                _, wrec, qh, _ = mm.qr_wide(n, m, mod, h_int, noise)
+                yp = mm.rot_wide(n, m, wrec, qh, y_int)
+                _, x, dist, ok = mm.search_wide(n, mod, span, wrec, yp)
+                pos, _, _ = mm.llr_wide(n, mod, 100, wrec, x, dist, ok)
+                packed = mm.pack_wide(n, mod, wrec, pos)
+                check(list(packed[:n * q]) == [llr[8 * k + b] for k in range(n)
+                                               for b in range(q)]
+                      and not packed[n * q:].any(),
+                      "%s %dx%d codeword order" % (names[mod], n, m))
+    check(mm.invariant_errors() == 0, "wide mapping invariants")
+
+
+def test_descriptor_fields():
+    rng = np.random.default_rng(97)
+    mm.mem_reset()
+    mm.set_build(False)
+    mm.lib.ms_model_invariant_reset()
+    n, m, mod, rbs = 2, 4, 0, 1
+    span = [2, 2, 2, 1, 0, 0, 0, 0]
+    base, _, _, _, y_pitch = build_job(rng, n, m, mod, rbs)
+    llr_pitch = 12 * rbs * n * fr.BITS[mod]
+    fields = dict(rb_start=0, rb_count=rbs, n=n, m=m, mod=mod, clip=50,
+                  span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                  noise=base["noise"], y_pitch=y_pitch, llr_pitch=llr_pitch)
+
+    def run(words):
+        mm.mem_write_bytes(base["llr"], bytes(14 * llr_pitch))
+        write_words(0x2000, words)
+        status = mm.run_job(0, 0, 0, 0x2000, 0x3000)
+        return (status, mm.job_record(),
+                mm.mem_read_bytes(base["llr"], 14 * llr_pitch))
+
+    plain = run(desc_words(**fields))
+    check(plain[0] == 0 and plain[1][2] == 168, "release 1.1 descriptor")
+
+    # Words 14 and 15 and the spans of levels 2N and above are ignored
+    words = desc_words(**fields)
+    words[14], words[15] = 0xFFFFFFFF, 0x12345678
+    words[3] = 0x0F0F0000 | (words[3] & 0xFFFF)
+    check(run(words) == plain, "SPAN of levels 2N and above ignored")
+
+    # N in bits 3:0, M in bits 7:4 and 10
+    invalid = [dict(n=layers, m=8) for layers in range(5, 9)] + \
+        [dict(n=layers) for layers in range(9, 16)] + \
+        [dict(m=m) for m in (9, 15, 16, 17, 24, 31)] + \
+        [dict(n=4, m=20), dict(n=8, m=16), dict(n=4, m=16)]
+    for change in invalid:
+        status, rec, _ = run(desc_words(**dict(fields, **change)))
+        check(status == 1 and rec[2:] == [0] * 6, "invalid %s" % change)
+    words = desc_words(**fields)
+    words[1] |= 1 << 3
+    check(run(words)[0] == 1, "word 1 bit 3 is N bit 3")
+    words = desc_words(**fields)
+    words[1] |= 1 << 10
+    check(run(words)[0] == 1, "word 1 bit 10 is M bit 4")
+    check(run(desc_words(**dict(fields, n=4, m=8, span=[2, 2, 2, 2, 2, 2, 1,
+                                                          1])))[0] == 0,
+          "N = 4 over M = 8 with 64 leaves is valid")
+
+    check(run(desc_words(flags=1 << 6, **dict(fields, m=16,
+                                              span=[3, 1, 1, 1])))[0] == 1,
+          "PERMUTE with M = 16 is invalid")
+    check(mm.invariant_errors() == 0, "descriptor field invariants")
+
+
+# =============================================================================
 # Corner cases
 # =============================================================================
 def test_corners():
@@ -1186,7 +1659,9 @@ def main():
                  test_gray, test_single_layer, test_ml, test_job,
                  test_permute_qr, test_root_cross, test_permute_llr,
                  test_permute_missing, test_permute_job, test_maxlog_ref,
-                 test_corners):
+                 test_wide_narrow, test_wide_qr, test_wide_rot,
+                 test_wide_search, test_wide_llr, test_wide_ml,
+                 test_wide_mapping, test_descriptor_fields, test_corners):
         before = FAILS
         test()
         print("%-16s %s" % (test.__name__, "ok" if FAILS == before
