@@ -149,9 +149,11 @@ def llr_gap(case, data, snr_db, llr_model):
 # =============================================================================
 # Reconstruction error
 # =============================================================================
-def reconstruction(count, seed):
+RECON_SHAPES = ((4, 8), (4, 16), (8, 16))
+
+
+def reconstruction(count, seed, n=4, m=8):
     rng = np.random.default_rng(seed)
-    n, m = 4, 8
     worst = -np.inf
     worst_cond = 0.0
     errs = np.zeros(count)
@@ -166,8 +168,8 @@ def reconstruction(count, seed):
         snr_db = rng.uniform(0.0, 30.0)
         sigma = level * np.sqrt(np.mean(np.abs(h) ** 2)) * 10 ** (-snr_db / 20)
         noise = fr.noise_word(sigma)
-        s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, full=True)
-        rec = mm.unpack_rrec(rrec)
+        s, wrec, qh, q2h = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
         ext, _, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod, mm.SCALE)
         perm = rec["perm"][:n]
         q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
@@ -261,13 +263,20 @@ def main():
                          pst))
             log("  permutation mode done in %.0f s" % (time.time() - t0))
 
+    recon = []
     if not args.skip_recon:
-        t0 = time.time()
-        errs, worst_cond = reconstruction(args.channels, args.seed + 100)
-        recon_ok = errs.max() <= RECON_DB and mm.invariant_errors() == 0
-        failed |= not recon_ok
-        log("reconstruction: %d channels in %.0f s"
-            % (args.channels, time.time() - t0))
+        for i, (n, m) in enumerate(RECON_SHAPES):
+            t0 = time.time()
+            mm.lib.ms_model_invariant_reset()
+            mm.qr_peak_reset()
+            errs, worst_cond = reconstruction(args.channels, args.seed + 100 + i,
+                                              n, m)
+            inv = mm.invariant_errors()
+            ok = errs.max() <= RECON_DB and inv == 0
+            failed |= not ok
+            recon.append((n, m, errs, worst_cond, mm.qr_peak(), inv, ok))
+            log("reconstruction %dx%d: %d channels in %.0f s"
+                % (n, m, args.channels, time.time() - t0))
 
     # -------------------------------------------------------------------------
     # Report
@@ -313,14 +322,20 @@ def main():
             if inv or clipped:
                 log("  %d invariant errors, %d input samples clipped"
                     % (inv, clipped))
-    if not args.skip_recon:
+    if recon:
         log("")
-        log("reconstruction error over %d channels, condition number up to "
-            "%.0f" % (args.channels, COND_MAX))
-        log("  worst %.1f dB (condition %.0f), 99.9th percentile %.1f dB, "
-            "mean %.1f dB, target %.1f dB: %s"
-            % (errs.max(), worst_cond, np.percentile(errs, 99.9), errs.mean(),
-               RECON_DB, "pass" if recon_ok else "FAIL"))
+        log("reconstruction error over %d channels per case, condition number "
+            "up to %.0f, target %.1f dB" % (args.channels, COND_MAX, RECON_DB))
+        log("%-6s %9s %10s %9s %9s %12s %s"
+            % ("case", "worst dB", "condition", "99.9 pct", "mean dB",
+               "CORDIC peak", "result"))
+        for n, m, errs, worst_cond, peak, inv, ok in recon:
+            log("%-6s %9.1f %10.0f %9.1f %9.1f %12d %s"
+                % ("%dx%d" % (n, m), errs.max(), worst_cond,
+                   np.percentile(errs, 99.9), errs.mean(), peak,
+                   "pass" if ok else "FAIL"))
+            if inv:
+                log("  %d invariant errors" % inv)
 
     if args.survey:
         log("")
