@@ -2031,6 +2031,39 @@ ms_model_search computes every slot from its mixed-radix digits, including
 slots at or above the leaf count, which are marked invalid. Only valid slots
 should be compared with ms_span.
 
+The functions above take the arrays of the 512-bit R record and accept up to
+4 layers over 8 ports. Every stage also runs up to 8 layers over 16 ports on
+wider arrays and on a wide record that belongs to the model alone (96 words
+of one field value each, laid out in ms_model.h), which is not the memory
+format of the 8-layer R record. Both sets share one implementation, so a
+stage of up to 4 layers over 8 ports gives the same integers through either.
+The wide functions are listed in the following table.
+
+=====================  ============================  ==========================
+Function               Result                        Microarchitecture section
+=====================  ============================  ==========================
+ms_model_qr_wide       Wide record, Q^H (8 by 16)    5.1 to 5.5
+                       and its sigma-row block,
+                       forced root or -1
+ms_model_rot_wide      Sixteen y' levels             5.6
+ms_model_leaves_wide   Leaf count of 16 spans, -1    5.7
+                       when out of range
+ms_model_search_wide   64 slots over 16 levels       5.7
+ms_model_llr_wide      Up to 64 extrinsic LLRs with  5.8
+                       clip and miss flags
+ms_model_pack_wide     The LLRs of one vector in     Interface 6.1
+                       codeword order, as ms_pack
+                       writes them
+ms_model_detect_wide   QR, rotation, search and      5.1 to 5.8
+                       LLRs of one vector
+ms_model_widen_rrec    Wide record of a 512-bit R    5.5
+                       record
+=====================  ============================  ==========================
+
+ms_model_qr_peak gives the largest CORDIC word seen since
+ms_model_qr_peak_reset, and ms_model_set_truth_wide sets the transmitted
+symbols of 16 levels.
+
 4.2 Job Model
 -------------
 
@@ -2047,6 +2080,13 @@ marked beat, and ms_model_job_vector_counts gives the clip and miss counts
 of one vector of the job, or reports that the job did not run it. A PERMUTE
 job runs N decompositions per subcarrier and N passes per vector, and
 writes, streams and counts its vectors as a normal job does.
+
+The descriptor is decoded with N from word 1 bits 3:0, M from word 1 bit 10
+and bits 7:4, and SPAN[8] to SPAN[15] from words 14 and 15. The job check
+accepts N from 1 to 4 and M from N to 8, as the interface specification does
+in this release, although the stage functions run up to 8 layers and 16
+ports. A job therefore never reads the spans of levels 8 to 15, and spill and
+reload keep the 512-bit R record.
 
 The read bursts are formed as the interface specification describes them:
 each run is read as whole 32-byte beats from its first beat, cut at 16 beats
@@ -2106,7 +2146,8 @@ ms_model_invariant_errors and prints the first 20:
 * slot 0 is valid and equals the successive-cancellation point;
 * every vector sends exactly 2N·log2(P) LLRs, the permutation covers every
   layer once, and no LLR byte of a job is written twice;
-* no CORDIC word leaves 22 bits and no e leaves 24 bits;
+* no column norm leaves 32 bits, no CORDIC word leaves 22 bits and no e
+  leaves 24 bits;
 * every pass of a PERMUTE vector passes the checks above, the N
   decompositions of a subcarrier have their root at the last position and
   share EXP, SIG2 and NOISE, and no bit of a PERMUTE vector lacks a
@@ -2123,8 +2164,8 @@ difference and the distance.
 
 dv/py/test_model.py checks the model against independent NumPy computations
 and py3gpp, and exits nonzero on any failure. It is run with
-``python3 dv/py/test_model.py`` and takes about 35 seconds. Its checks are
-listed in the following table.
+``python3 dv/py/test_model.py`` and took 53 seconds (80 seconds of CPU time)
+on a shared 8-core machine. Its checks are listed in the following table.
 
 =================  ============================================================
 Test               Check
@@ -2173,7 +2214,44 @@ test_permute_job   A PERMUTE job against the stage functions, its counts, the
                    three PERMUTE validity rules, SPILL and RELOAD, a read
                    error, a-priori and extrinsic frames
 test_maxlog_ref    The float max-log reference against a brute-force sum
+test_wide_narrow   150 vectors of up to 4 layers over 8 ports: every wide
+                   function equals its 512-bit record counterpart, forced
+                   roots included
+test_wide_qr       200 channels of N 5 to 8, or N up to 4 over M 9 to 16, some
+                   with a zero column: block exponent, column order against
+                   the float rule (ties within 1 %), abs(diag R) within
+                   4 + 4e-4 abs(diag R) and R against numpy.linalg.qr, Q^H R
+                   against H_ext below -45 dB. 24 full-scale channels at 8 by
+                   16, 4 by 16 and 8 by 8 whose normalized entries reach
+                   4,096: the same checks, and every CORDIC word within 22 bits
+test_wide_rot      150 vectors up to 16 ports, some near full scale: y' within
+                   0.5 LSB of the float Q^H y, levels at or above 2N zero
+test_wide_search   48 vectors up to 8 layers: every slot's symbols, distance
+                   and valid flag equal a separate Python reading of section
+                   5.7, and the spanning vector rule over 16 levels
+test_wide_llr      300 vectors of 5 to 8 layers with random spans, clip and
+                   a-priori LLRs: LLRs, miss and clip flags against a float
+                   max-log over the same leaf list with the format's limits,
+                   LLRs beyond N Q zero
+test_wide_ml       40 vectors each of 8 by 8 QPSK at 16 dB and 8 by 16 QPSK at
+                   10 dB with 64 leaves: the float exhaustive max-log over all
+                   65,536 candidates against a brute-force sum, the model's
+                   hard decision equal to exhaustive ML on at least 90 % of
+                   the vectors, and the sign of every bit whose exhaustive
+                   LLR exceeds 8 equal to the model's
+test_wide_mapping  Bits of 8 by 16, 8 by 8, 4 by 16 and 6 by 11 vectors of
+                   every modulation, mapped by py3gpp's nrSymbolModulate and
+                   detected noise-free, equal the model's LLR signs in
+                   codeword order, and ms_model_pack_wide gives that order
+test_descriptor\_  N from word 1 bits 3:0 and M with bit 10: N 5 to 15, M 9
+fields             to 31 and M 16 INVALID, word 1 bits 3 and 10 decoded as N
+                   and M bits, words 14 and 15 and the spans above 2N ignored,
+                   a release 1.1 descriptor unchanged, PERMUTE with M = 16
+                   INVALID
 =================  ============================================================
+
+In test_wide_ml the model detected all 80 vectors as exhaustive ML did and
+agreed on all 1,280 strong signs.
 
 Vectors in test_search_llr whose MMSE bias reaches 2^20 - 1 are skipped
 (25 of 1,500, all at low SNR with 64- or 256-QAM), because the contract
@@ -2231,21 +2309,32 @@ No transmitted leaf saturates its distance, so the distance format of section
 5.2 Reconstruction Error
 ------------------------
 
-10,000 channels of 8 ports and 4 layers are built as U S V^H with random
-unitary U and V and singular values spread evenly on a log scale from 1 down
-to 1/c, with c drawn log-uniformly from 1 to 1,000 (the first ten at 1,000).
-The peak sample is 2^8 to 2^14.5, the SNR 0 to 30 dB, and the modulation
-cycles through all four. ms_model_qr_full gives R and the whole Q^H, and the
-error is ||[Hn; sn I] P - Q R|| / ||[Hn; sn I]|| (Frobenius norms, P the
-model's column order) against the normalized input of the contract. The
-results are listed in the following table.
+10,000 channels of each case (4 layers over 8 ports, 4 over 16 and 8 over
+16) are built as U S V^H with random unitary U and V and singular values
+spread evenly on a log scale from 1 down to 1/c, with c drawn log-uniformly
+from 1 to 1,000 (the first ten at 1,000). The peak sample is 2^8 to 2^14.5,
+the SNR 0 to 30 dB, and the modulation cycles through all four.
+ms_model_qr_wide gives R and the whole Q^H, and the error is
+||[Hn; sn I] P - Q R|| / ||[Hn; sn I]|| (Frobenius norms, P the model's
+column order) against the normalized input of the contract. The figures
+below come from ``python3 dv/py/accuracy.py --skip-ber --survey 0``, which
+took 74 seconds. The results are listed in the following table, with the
+largest CORDIC word of each case.
 
-========  ===========  ========  ===============  ========  ========  ======
-Channels  Condition    Worst     99.9th           Mean      Target    Result
-          numbers                percentile
-========  ===========  ========  ===============  ========  ========  ======
-10,000    1 to 1,000   -57.9 dB  -60.3 dB         -68.1 dB  -45 dB    met
-========  ===========  ========  ===============  ========  ========  ======
+====  ========  ===========  ========  ==========  ========  =======  ======
+Case  Channels  Condition    Worst     99.9th      Mean      CORDIC   Result
+                numbers                percentile            peak
+====  ========  ===========  ========  ==========  ========  =======  ======
+4x8   10,000    1 to 1,000   -57.9 dB  -60.3 dB    -68.1 dB  431,694  met
+4x16  10,000    1 to 1,000   -57.5 dB  -59.1 dB    -66.9 dB  431,694  met
+8x16  10,000    1 to 1,000   -55.9 dB  -57.9 dB    -65.0 dB  431,700  met
+====  ========  ===========  ========  ==========  ========  =======  ======
+
+The target is -45 dB in every case. The 4x8 figures equal those of release
+1.1, because the widened model gives the same integers. The largest word is
+a Q-part word (2^18 times the CORDIC gain). The full-scale channels of
+test_wide_qr reach 610,820 in the H part, against the 22-bit limit of
+2,097,151.
 
 The error is measured against the normalized input, so the quantization of H
 to 16 bits and of the normalized entries to integers is not part of it.
