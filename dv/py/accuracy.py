@@ -20,6 +20,11 @@ CASES = [
     dict(name="2x2 256-QAM", n=2, m=2, mod=3, span=[1, 1, 8, 8, 1, 1, 1, 1],
          permute_span=[3, 1, 1, 1, 1, 1, 1, 1]),
 ]
+# Eight layers of QPSK, whose ratio is reported without a bound
+WIDE_CASES = [
+    dict(name="8x8 QPSK", n=8, m=8, mod=0, span=[1] * 10 + [2] * 6),
+    dict(name="8x16 QPSK", n=8, m=16, mod=0, span=[1] * 10 + [2] * 6),
+]
 GAIN = 2048.0
 CLIP = 127
 BER_TARGET = 1e-2
@@ -111,16 +116,23 @@ def model_ber(case, data, snr_db, permute=False, llr_out=None):
     mm.permute_reset()
     mm.truth_reset()
     errors = 0
-    truth = np.zeros(8, dtype=np.int64)
+    truth = np.zeros(16, dtype=np.int64)
+    wide = n > 4 or m > 8
     for v in range(len(y)):
         for k in range(n):
             truth[2 * k + 1] = int(data["x"][v, k].real)
             truth[2 * k] = int(data["x"][v, k].imag)
-        mm.set_truth(truth)
         if permute:
+            mm.set_truth(truth[:8])
             llr = mm.detect_permute(n, m, mod, case["permute_span"], CLIP,
                                     flat_h(h_int[v]), noise, flat_y(y_int[v]))
+        elif wide:
+            mm.set_truth_wide(truth)
+            llr = mm.detect_wide(n, m, mod, case["span"], CLIP,
+                                 mm.flat_h(h_int[v]), noise,
+                                 mm.flat_y(y_int[v]))
         else:
+            mm.set_truth(truth[:8])
             llr = mm.detect(n, m, mod, case["span"], CLIP, flat_h(h_int[v]),
                             noise, flat_y(y_int[v]))
         row = np.array([llr[8 * k + b] for k in range(n) for b in range(q)])
@@ -216,6 +228,8 @@ def main():
     ap.add_argument("--vectors", type=int, default=20000)
     ap.add_argument("--channels", type=int, default=10000)
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--wide-vectors", type=int, default=4000,
+                    help="vectors per 8-layer case, 0 to skip")
     ap.add_argument("--skip-ber", action="store_true")
     ap.add_argument("--skip-recon", action="store_true")
     ap.add_argument("--survey", type=int, default=5000,
@@ -263,6 +277,27 @@ def main():
                          pst))
             log("  permutation mode done in %.0f s" % (time.time() - t0))
 
+        # Exhaustive ML of 8 layers reaches 1e-2 below 0 dB at 16 ports
+        for ci, case in enumerate(WIDE_CASES if args.wide_vectors else []):
+            t0 = time.time()
+            count = args.wide_vectors
+            data = draw(case, count, args.seed + 10 + ci)
+            cand = fr.candidates(case["n"], case["mod"])
+            log("%s: %d vectors, %d ML candidates each"
+                % (case["name"], count, len(cand[0])))
+            snr, b_ml = find_snr(case, data, cand, lo=-20.0)
+            llr_fx = np.zeros((count, case["n"] * fr.BITS[case["mod"]]))
+            b_fx, st, inv, clipped = model_ber(case, data, snr, llr_out=llr_fx)
+            ratio = b_fx / b_ml if b_ml > 0 else np.inf
+            ok = st[1] == 0 and inv == 0
+            failed |= not ok
+            rows.append((case["name"], snr, b_ml, b_fx, ratio,
+                         mm.leaves_wide(case["n"], case["mod"], case["span"]),
+                         case["span"][:2 * case["n"]], st, inv, clipped,
+                         "measured" if ok else False,
+                         llr_gap(case, data, snr, llr_fx), None))
+            log("  done in %.0f s" % (time.time() - t0))
+
     recon = []
     if not args.skip_recon:
         for i, (n, m) in enumerate(RECON_SHAPES):
@@ -284,14 +319,15 @@ def main():
     log("")
     if rows:
         log("P: layer-permutation mode, leaves per pass")
-        log("%-14s %9s %9s %9s %7s %6s  %-26s %s"
+        log("%-14s %9s %9s %9s %7s %6s  %-32s %s"
             % ("case", "SNR dB", "ML BER", "model", "ratio", "leaves", "span "
                "(level 0 first)", "result"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
              ok, gap, pst) in rows:
-            log("%-14s %9.3f %9.5f %9.5f %7.3f %6d  %-26s %s"
-                % (name, snr, b_ml, b_fx, ratio, leaves, span,
-                   "pass" if ok else "FAIL"))
+            log("%-14s %9.3f %9.5f %9.5f %7.3f %6d  %-32s %s"
+                % (name, snr, b_ml, b_fx, ratio, leaves,
+                   " ".join(str(v) for v in span),
+                   ok if isinstance(ok, str) else ("pass" if ok else "FAIL")))
         log("")
         log("LLRs against the float exhaustive max-log, in LLR units (natural "
             "log), both limited to %.2f" % (CLIP / 4.0))
