@@ -529,19 +529,20 @@ void ms_model_unpack_wrec(const unsigned int *wrec, ms_rrec_t *r)
     int i = 0;
     int k, j;
 
+    /* Each value is cut to its field width, as in the 512-bit record */
     memset(r, 0, sizeof(*r));
     for (k = 0; k < MS_MAX_LAYERS; k++) {
-        r->diag[k] = (int)wrec[MS_WR_DIAG + k];
-        r->recip[k] = (int)wrec[MS_WR_RECIP + k];
-        r->lz[k] = (int)wrec[MS_WR_LZ + k];
-        r->perm[k] = (int)wrec[MS_WR_PERM + k];
+        r->diag[k] = (int)(wrec[MS_WR_DIAG + k] & 0xFFFF);
+        r->recip[k] = (int)(wrec[MS_WR_RECIP + k] & 0xFFFF);
+        r->lz[k] = (int)(wrec[MS_WR_LZ + k] & 15);
+        r->perm[k] = (int)(wrec[MS_WR_PERM + k] & 7);
         for (j = k + 1; j < MS_MAX_LAYERS; j++, i++) {
-            r->off_re[k][j] = (int)wrec[MS_WR_OFF + 2 * i];
-            r->off_im[k][j] = (int)wrec[MS_WR_OFF + 2 * i + 1];
+            r->off_re[k][j] = ms_sext(wrec[MS_WR_OFF + 2 * i], 16);
+            r->off_im[k][j] = ms_sext(wrec[MS_WR_OFF + 2 * i + 1], 16);
         }
     }
-    r->exp = (int)wrec[MS_WR_EXP];
-    r->sig2 = (int)wrec[MS_WR_SIG2];
+    r->exp = (int)(wrec[MS_WR_EXP] & 31);
+    r->sig2 = (int)(wrec[MS_WR_SIG2] & 0xFFFFF);
     r->noise = wrec[MS_WR_NOISE];
 }
 
@@ -1021,7 +1022,11 @@ void ms_model_pack_wide(int n, int mod, const unsigned int *wrec,
     ms_model_unpack_wrec(wrec, &rr);
     for (b = 0; b < MS_MAX_LLRS; b++)
         out[b] = 0;
-    for (k = 0; k < n && k < MS_MAX_LAYERS; k++)
+    if (n < 1 || n > MS_MAX_LAYERS) {
+        ms_model_invariant_fail("pack: bad shape n=%d", n);
+        return;
+    }
+    for (k = 0; k < n; k++)
         for (b = 0; b < qb; b++)
             out[qb * rr.perm[k] + b] = llr[8 * k + b];
 }
@@ -1075,11 +1080,25 @@ int ms_model_qr_wide(int n, int m, int mod, const int *h, unsigned int noise,
     return s;
 }
 
+static int wide_shape(const char *what, int n, int m)
+{
+    if (n < 1 || n > MS_MAX_LAYERS || m < 1 || m > MS_MAX_PORTS) {
+        ms_model_invariant_fail("%s: bad shape n=%d m=%d", what, n, m);
+        return 0;
+    }
+    return 1;
+}
+
 void ms_model_rot_wide(int n, int m, const unsigned int *wrec, const int *qh,
                        const int *y, int *yp)
 {
     ms_rrec_t rr;
+    int l;
 
+    for (l = 0; l < MS_MAX_LEVELS; l++)
+        yp[l] = 0;
+    if (!wide_shape("rot", n, m))
+        return;
     ms_model_unpack_wrec(wrec, &rr);
     ms_rot_core(n, m, &rr, qh, y, yp);
 }
@@ -1105,6 +1124,8 @@ void ms_model_llr_wide(int n, int mod, int clip, const unsigned int *wrec,
 {
     ms_rrec_t rr;
 
+    if (!wide_shape("llr", n, n))
+        n = 0;
     ms_model_unpack_wrec(wrec, &rr);
     ms_llr_core(n, mod, clip, &rr, x, dist, ok, la, llr, clipf, missf);
 }
