@@ -225,7 +225,8 @@ def yp_survey(count, seed, snr_db=30.0):
 # =============================================================================
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--vectors", type=int, default=20000)
+    ap.add_argument("--vectors", type=int, default=20000,
+                    help="vectors per case of the mission, 0 to skip")
     ap.add_argument("--channels", type=int, default=10000)
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--wide-vectors", type=int, default=4000,
@@ -240,7 +241,7 @@ def main():
     failed = False
 
     if not args.skip_ber:
-        for ci, case in enumerate(CASES):
+        for ci, case in enumerate(CASES if args.vectors else []):
             t0 = time.time()
             data = draw(case, args.vectors, args.seed + ci)
             cand = fr.candidates(case["n"], case["mod"])
