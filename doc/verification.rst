@@ -2263,8 +2263,10 @@ saturates the bias there and the float reference does not.
 dv/py/accuracy.py measures the fixed-point model against floating-point
 exhaustive ML and against the float reconstruction of H_ext, in the normal
 mode and in the layer-permutation mode. It runs outside CI with
-``python3 dv/py/accuracy.py`` and took 9 minutes with three threads on a
-shared 8-core machine. A case is named by its layers and ports (N x M).
+``python3 dv/py/accuracy.py``. The BER cases of sections 5.1 and 5.4 took 9
+minutes with three threads on a shared 8-core machine, and the other
+sections give the command and run time of their own figures. A case is named
+by its layers and ports (N x M).
 
 5.1 Bit Error Rate
 ------------------
@@ -2402,6 +2404,32 @@ The normal mode gives a bit without a counter-hypothesis the clip level,
 whatever its float LLR. In the mode no transmitted
 leaf saturated its distance or a difference in any of the 80,000 and 40,000
 passes, and the model reported no invariant error.
+
+5.5 Eight Layers of QPSK
+------------------------
+
+Exhaustive ML is feasible for 8 layers of QPSK (65,536 candidate vectors), so
+the run also measures 8x8 and 8x16 QPSK with 64 leaves, in the same way as
+section 5.1 but with 4,000 vectors per case. The mission states no accuracy
+figure for 8 layers, so the ratios are reported as measured and not held to
+a bound. Both cases take SPAN 1 on levels 0 to 9 and 2 on levels 10 to 15,
+which branches on the first three layers searched. The figures come from
+``python3 dv/py/accuracy.py --vectors 0 --skip-recon --survey 0``, which took
+5.5 minutes, and are listed in the following table.
+
+=========  ======  =======  =======  =======  =====
+Case       Leaves  SNR      ML BER   Model    Ratio
+                   (dB)              BER
+=========  ======  =======  =======  =======  =====
+8x8 QPSK   64      0.71     0.01003  0.01603  1.598
+8x16 QPSK  64      -3.70    0.01000  0.01191  1.191
+=========  ======  =======  =======  =======  =====
+
+On a separate set of 2,000 vectors of 8x8 QPSK this spanning vector gave a
+ratio of 1.68, against 1.86 and 2.06 for two others of 64 leaves that branch
+lower and 2.09 for 16 leaves on the top four levels. The transmitted leaf was
+in the list for 3,544 and 3,493 of the 4,000 vectors, and it never saturated
+its distance or a difference.
 
 6 Formal Proofs
 ===============
