@@ -148,8 +148,9 @@ void ms_model_permute_reset(void);
  *
  * ms_model_set_truth gives the transmitted odd symbols of the next vectors
  * per codeword layer n: real part at truth[2 n + 1], imaginary part at
- * truth[2 n], 8 levels (16 for ms_model_set_truth_wide). While it is set, every search (each pass of the layer-
- * permutation mode included) also evaluates the transmitted leaf.
+ * truth[2 n], 8 levels (16 for ms_model_set_truth_wide). While it is set,
+ * every search (each pass of the layer-permutation mode included) also
+ * evaluates the transmitted leaf.
  * ms_model_truth_stats fills st[0..5]: searches checked, searches whose
  * transmitted leaf saturated the distance, searches with a saturated
  * difference on that path, searches with e beyond 20 bits on that path,

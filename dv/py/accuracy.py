@@ -305,8 +305,8 @@ def main():
             t0 = time.time()
             mm.lib.ms_model_invariant_reset()
             mm.qr_peak_reset()
-            errs, worst_cond = reconstruction(args.channels, args.seed + 100 + i,
-                                              n, m)
+            errs, worst_cond = reconstruction(args.channels,
+                                              args.seed + 100 + i, n, m)
             inv = mm.invariant_errors()
             ok = errs.max() <= RECON_DB and inv == 0
             failed |= not ok
