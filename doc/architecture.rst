@@ -810,10 +810,11 @@ later selection, so r_kj is defined once all steps are done. ms_sqrd may order
 the work in any way that gives these integers.
 
 Every phase and tree operation is a rotation of the rows, scaled by the
-CORDIC gain of about 1.647 before compensation, so no H-part word exceeds
-1.647·16·4,096·sqrt(2M + 1) and no Q-part word 1.647·2^18. At M = 16 that
-is about 620,000 and 432,000 against the 22-bit limit of 2,097,151, so the
-22-bit words hold over 8 steps and 5 tree rounds. r_kk stays below
+CORDIC gain of about 1.647 before compensation, so an H-part word stays
+within about 1.647·16·4,096·sqrt(2M + 1) and a Q-part word within about
+1.647·2^18, apart from rounding. At M = 16 that is about 620,000 and 432,000
+against the 22-bit limit of 2,097,151, so the 22-bit words hold over 8 steps
+and 5 tree rounds. r_kk stays below
 4,096·sqrt(2M + 1), under 2^15 at M = 16, as section 5.4 requires.
 
 5.4 Reciprocals
