@@ -2223,7 +2223,9 @@ test_wide_qr       200 channels of N 5 to 8, or N up to 4 over M 9 to 16, some
                    4 + 4e-4 abs(diag R) and R against numpy.linalg.qr, Q^H R
                    against H_ext below -45 dB. 24 full-scale channels at 8 by
                    16, 4 by 16 and 8 by 8 whose normalized entries reach
-                   4,096: the same checks, and every CORDIC word within 22 bits
+                   4,096: the same checks, and every CORDIC word within 22 bits.
+                   Forced roots at N up to 4 over 9 to 16 ports: root last,
+                   shared EXP, SIG2 and NOISE, Q^H R below -45 dB
 test_wide_rot      150 vectors up to 16 ports, some near full scale: y' within
                    0.5 LSB of the float Q^H y, levels at or above 2N zero
 test_wide_search   48 vectors up to 8 layers: every slot's symbols, distance

@@ -1291,6 +1291,23 @@ def test_wide_qr():
         worst_db = max(worst_db, check_decomposition(
             n, m, mod, h_int, noise, s, rec, qh, q2h, "wide qr"))
         shapes.add((n > 4, m > 8))
+
+        # Forced root of the layer-permutation mode over 16 ports
+        if n <= 4 and trial % 4 == 0:
+            ext, _, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod,
+                                          mm.SCALE)
+            for rho in range(n):
+                rs, rw, rqh, rq2h = mm.qr_wide(n, m, mod, h_int, noise, rho)
+                rr = mm.unpack_wrec(rw)
+                perm = rr["perm"][:n]
+                q_h = np.hstack([rqh[:n, :m], rq2h[:n, :n]]) / 2.0 ** 14
+                err = np.linalg.norm(q_h.conj().T @ rr["r"][:n, :n] -
+                                     ext[:, perm]) / np.linalg.norm(ext)
+                check(sorted(perm) == list(range(n)) and perm[-1] == rho
+                      and rs == s and rr["sig2"] == rec["sig2"]
+                      and rr["noise"] == rec["noise"] and err < 10 ** -2.25,
+                      "wide forced root %d of n=%d m=%d: perm %s, %.1f dB"
+                      % (rho, n, m, perm, 20 * np.log10(max(err, 1e-300))))
     check(shapes == {(False, True), (True, False), (True, True)},
           "wide qr shapes %s" % shapes)
 
