@@ -20,6 +20,11 @@ CASES = [
     dict(name="2x2 256-QAM", n=2, m=2, mod=3, span=[1, 1, 8, 8, 1, 1, 1, 1],
          permute_span=[3, 1, 1, 1, 1, 1, 1, 1]),
 ]
+# Eight layers of QPSK, whose ratio is reported without a bound
+WIDE_CASES = [
+    dict(name="8x8 QPSK", n=8, m=8, mod=0, span=[1] * 10 + [2] * 6),
+    dict(name="8x16 QPSK", n=8, m=16, mod=0, span=[1] * 10 + [2] * 6),
+]
 GAIN = 2048.0
 CLIP = 127
 BER_TARGET = 1e-2
@@ -111,16 +116,23 @@ def model_ber(case, data, snr_db, permute=False, llr_out=None):
     mm.permute_reset()
     mm.truth_reset()
     errors = 0
-    truth = np.zeros(8, dtype=np.int64)
+    truth = np.zeros(16, dtype=np.int64)
+    wide = n > 4 or m > 8
     for v in range(len(y)):
         for k in range(n):
             truth[2 * k + 1] = int(data["x"][v, k].real)
             truth[2 * k] = int(data["x"][v, k].imag)
-        mm.set_truth(truth)
         if permute:
+            mm.set_truth(truth[:8])
             llr = mm.detect_permute(n, m, mod, case["permute_span"], CLIP,
                                     flat_h(h_int[v]), noise, flat_y(y_int[v]))
+        elif wide:
+            mm.set_truth_wide(truth)
+            llr = mm.detect_wide(n, m, mod, case["span"], CLIP,
+                                 mm.flat_h(h_int[v]), noise,
+                                 mm.flat_y(y_int[v]))
         else:
+            mm.set_truth(truth[:8])
             llr = mm.detect(n, m, mod, case["span"], CLIP, flat_h(h_int[v]),
                             noise, flat_y(y_int[v]))
         row = np.array([llr[8 * k + b] for k in range(n) for b in range(q)])
@@ -149,9 +161,11 @@ def llr_gap(case, data, snr_db, llr_model):
 # =============================================================================
 # Reconstruction error
 # =============================================================================
-def reconstruction(count, seed):
+RECON_SHAPES = ((4, 8), (4, 16), (8, 16))
+
+
+def reconstruction(count, seed, n=4, m=8):
     rng = np.random.default_rng(seed)
-    n, m = 4, 8
     worst = -np.inf
     worst_cond = 0.0
     errs = np.zeros(count)
@@ -166,8 +180,8 @@ def reconstruction(count, seed):
         snr_db = rng.uniform(0.0, 30.0)
         sigma = level * np.sqrt(np.mean(np.abs(h) ** 2)) * 10 ** (-snr_db / 20)
         noise = fr.noise_word(sigma)
-        s, rrec, qh, q2h = mm.qr(n, m, mod, h_int, noise, full=True)
-        rec = mm.unpack_rrec(rrec)
+        s, wrec, qh, q2h = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
         ext, _, _ = fr.normalized_ext(h_int, noise & 0xFFFF, mod, mm.SCALE)
         perm = rec["perm"][:n]
         q_h = np.hstack([qh[:n, :m], q2h[:n, :n]]) / 2.0 ** 14
@@ -211,9 +225,12 @@ def yp_survey(count, seed, snr_db=30.0):
 # =============================================================================
 def main():
     ap = argparse.ArgumentParser()
-    ap.add_argument("--vectors", type=int, default=20000)
+    ap.add_argument("--vectors", type=int, default=20000,
+                    help="vectors per case of the mission, 0 to skip")
     ap.add_argument("--channels", type=int, default=10000)
     ap.add_argument("--seed", type=int, default=1)
+    ap.add_argument("--wide-vectors", type=int, default=4000,
+                    help="vectors per 8-layer case, 0 to skip")
     ap.add_argument("--skip-ber", action="store_true")
     ap.add_argument("--skip-recon", action="store_true")
     ap.add_argument("--survey", type=int, default=5000,
@@ -224,7 +241,7 @@ def main():
     failed = False
 
     if not args.skip_ber:
-        for ci, case in enumerate(CASES):
+        for ci, case in enumerate(CASES if args.vectors else []):
             t0 = time.time()
             data = draw(case, args.vectors, args.seed + ci)
             cand = fr.candidates(case["n"], case["mod"])
@@ -261,13 +278,41 @@ def main():
                          pst))
             log("  permutation mode done in %.0f s" % (time.time() - t0))
 
+        # Exhaustive ML of 8 layers reaches 1e-2 below 0 dB at 16 ports
+        for ci, case in enumerate(WIDE_CASES if args.wide_vectors else []):
+            t0 = time.time()
+            count = args.wide_vectors
+            data = draw(case, count, args.seed + 10 + ci)
+            cand = fr.candidates(case["n"], case["mod"])
+            log("%s: %d vectors, %d ML candidates each"
+                % (case["name"], count, len(cand[0])))
+            snr, b_ml = find_snr(case, data, cand, lo=-20.0)
+            llr_fx = np.zeros((count, case["n"] * fr.BITS[case["mod"]]))
+            b_fx, st, inv, clipped = model_ber(case, data, snr, llr_out=llr_fx)
+            ratio = b_fx / b_ml if b_ml > 0 else np.inf
+            ok = st[1] == 0 and inv == 0
+            failed |= not ok
+            rows.append((case["name"], snr, b_ml, b_fx, ratio,
+                         mm.leaves_wide(case["n"], case["mod"], case["span"]),
+                         case["span"][:2 * case["n"]], st, inv, clipped,
+                         "measured" if ok else False,
+                         llr_gap(case, data, snr, llr_fx), None))
+            log("  done in %.0f s" % (time.time() - t0))
+
+    recon = []
     if not args.skip_recon:
-        t0 = time.time()
-        errs, worst_cond = reconstruction(args.channels, args.seed + 100)
-        recon_ok = errs.max() <= RECON_DB and mm.invariant_errors() == 0
-        failed |= not recon_ok
-        log("reconstruction: %d channels in %.0f s"
-            % (args.channels, time.time() - t0))
+        for i, (n, m) in enumerate(RECON_SHAPES):
+            t0 = time.time()
+            mm.lib.ms_model_invariant_reset()
+            mm.qr_peak_reset()
+            errs, worst_cond = reconstruction(args.channels,
+                                              args.seed + 100 + i, n, m)
+            inv = mm.invariant_errors()
+            ok = errs.max() <= RECON_DB and inv == 0
+            failed |= not ok
+            recon.append((n, m, errs, worst_cond, mm.qr_peak(), inv, ok))
+            log("reconstruction %dx%d: %d channels in %.0f s"
+                % (n, m, args.channels, time.time() - t0))
 
     # -------------------------------------------------------------------------
     # Report
@@ -275,14 +320,15 @@ def main():
     log("")
     if rows:
         log("P: layer-permutation mode, leaves per pass")
-        log("%-14s %9s %9s %9s %7s %6s  %-26s %s"
+        log("%-14s %9s %9s %9s %7s %6s  %-32s %s"
             % ("case", "SNR dB", "ML BER", "model", "ratio", "leaves", "span "
                "(level 0 first)", "result"))
         for (name, snr, b_ml, b_fx, ratio, leaves, span, st, inv, clipped,
              ok, gap, pst) in rows:
-            log("%-14s %9.3f %9.5f %9.5f %7.3f %6d  %-26s %s"
-                % (name, snr, b_ml, b_fx, ratio, leaves, span,
-                   "pass" if ok else "FAIL"))
+            log("%-14s %9.3f %9.5f %9.5f %7.3f %6d  %-32s %s"
+                % (name, snr, b_ml, b_fx, ratio, leaves,
+                   " ".join(str(v) for v in span),
+                   ok if isinstance(ok, str) else ("pass" if ok else "FAIL")))
         log("")
         log("LLRs against the float exhaustive max-log, in LLR units (natural "
             "log), both limited to %.2f" % (CLIP / 4.0))
@@ -313,14 +359,20 @@ def main():
             if inv or clipped:
                 log("  %d invariant errors, %d input samples clipped"
                     % (inv, clipped))
-    if not args.skip_recon:
+    if recon:
         log("")
-        log("reconstruction error over %d channels, condition number up to "
-            "%.0f" % (args.channels, COND_MAX))
-        log("  worst %.1f dB (condition %.0f), 99.9th percentile %.1f dB, "
-            "mean %.1f dB, target %.1f dB: %s"
-            % (errs.max(), worst_cond, np.percentile(errs, 99.9), errs.mean(),
-               RECON_DB, "pass" if recon_ok else "FAIL"))
+        log("reconstruction error over %d channels per case, condition number "
+            "up to %.0f, target %.1f dB" % (args.channels, COND_MAX, RECON_DB))
+        log("%-6s %9s %10s %9s %9s %12s %s"
+            % ("case", "worst dB", "condition", "99.9 pct", "mean dB",
+               "CORDIC peak", "result"))
+        for n, m, errs, worst_cond, peak, inv, ok in recon:
+            log("%-6s %9.1f %10.0f %9.1f %9.1f %12d %s"
+                % ("%dx%d" % (n, m), errs.max(), worst_cond,
+                   np.percentile(errs, 99.9), errs.mean(), peak,
+                   "pass" if ok else "FAIL"))
+            if inv:
+                log("  %d invariant errors" % inv)
 
     if args.survey:
         log("")
