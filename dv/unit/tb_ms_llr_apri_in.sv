@@ -355,7 +355,7 @@ module tb_ms_llr_apri_in;
           end
         end
         slot_job[s] = next_job;
-        regs_slot_desc[512*s+MS_D_N_LSB+:MS_D_N_W] = 3'(job_n[next_job]);
+        regs_slot_desc[512*s+MS_D_N_LSB+:MS_D_N_W] = MS_D_N_W'(job_n[next_job]);
         regs_slot_desc[512*s+MS_D_MOD_LSB+:MS_D_MOD_W] = 2'(job_mod[next_job]);
         regs_slot_desc[512*s+MS_D_FLAG_APRIORI] = job_apri[next_job];
         for (int t = 0; t < tile_job.size(); t++) begin

@@ -537,7 +537,7 @@ module tb_ms_span;
     end
 
     desc                           = {16{$urandom}};
-    desc[MS_D_N_LSB+:MS_D_N_W]     = 3'(slot_layers[slot]);
+    desc[MS_D_N_LSB+:MS_D_N_W]     = MS_D_N_W'(slot_layers[slot]);
     desc[MS_D_MOD_LSB+:MS_D_MOD_W] = 2'(slot_mod[slot]);
     desc[MS_D_FLAG_PERMUTE]        = permute;
     for (int l = 0; l < 8; l++) begin
