@@ -58,6 +58,10 @@ JOB_DEFAULTS = {
     "same_search": 0,
     "streams": "",
     "permute": 0,
+    "span_high": "zero",
+    "invalid_value": None,
+    "format": "",
+    "poke": [],
 }
 
 # Stream flags by name, so that one list key can sweep them
@@ -71,7 +75,7 @@ INVALID_RULES = (
     "clip_big", "span_zero", "span_over_pam", "span_product", "y_misaligned",
     "llr_pitch_misaligned", "spill", "reload", "apriori", "stream", "spill_reload",
     "permute_spill", "permute_reload", "permute_root_real", "permute_root_imag",
-    "permute_leaves",
+    "permute_leaves", "n_value", "m_value",
 )
 
 
@@ -87,7 +91,7 @@ def expand_groups(groups):
         settings = dict(JOB_DEFAULTS)
         settings.update(group)
         keys = [k for k, v in settings.items() if isinstance(v, list)
-                and k not in ("span", "read_error", "write_error")]
+                and k not in ("span", "read_error", "write_error", "poke")]
         if isinstance(settings["span"], list) and settings["span"] \
                 and isinstance(settings["span"][0], (list, str)):
             keys.append("span")
@@ -105,7 +109,7 @@ def spanning_vector(rng, kind, layers, mod, permute=False):
     levels = 2 * layers
     pam = radio.PAM_SIZE[mod]
     if isinstance(kind, list):
-        return [int(v) for v in kind] + [0] * (8 - len(kind))
+        return [int(v) for v in kind] + [0] * (image.SPAN_LEVELS - len(kind))
     span = [1] * levels
     # In the layer-permutation mode the two root levels take the cross of
     # P + 1 candidates, so their bytes stay 1 and only the lower levels span
@@ -149,6 +153,12 @@ def place_job(rng, alloc, job):
         y_pitch = y_run + 4 * int(rng.integers(0, 17))
         llr_pitch = llr_run + 4 * int(rng.integers(0, 17))
         y_offset = 4 * int(rng.integers(0, 8))
+        llr_offset = int(rng.integers(0, 8)) * 4
+    elif job["place"] == "aligned":
+        # Beat-aligned runs that share no beat with another symbol's run
+        y_pitch = 32 * (-(-y_run // 32) + int(rng.integers(0, 5)))
+        llr_pitch = llr_run + 4 * int(rng.integers(0, 17))
+        y_offset = 32 * int(rng.integers(0, 8))
         llr_offset = int(rng.integers(0, 8)) * 4
     elif job["place"] == "page_cross":
         # A pitch one page plus a little walks every run across a boundary
@@ -255,6 +265,10 @@ def break_job(job, rule):
         job["m"] = job["n"] - 1
     elif rule == "m_big":
         job["m"] = 9
+    elif rule == "n_value":
+        job["n"] = job["invalid_value"]
+    elif rule == "m_value":
+        job["m"] = job["invalid_value"]
     elif rule == "rb_zero":
         job["rb_count"] = 0
     elif rule == "rb_past_end":
@@ -425,6 +439,12 @@ def build(case, seed, out, truth=False):
         if job["snr_db"] == "random":
             job["snr_db"] = float(rng.uniform(0.0, 30.0))
         job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"], job["permute"])
+        if job["span_high"] == "noise":
+            # SPAN[8] to SPAN[15] lie above level 2N for every N of this
+            # release, so they must be ignored
+            job["span"] = job["span"][:8] + [int(rng.integers(1, 256)) for _ in range(8)]
+        elif job["span_high"] != "zero":
+            raise ValueError("unknown span_high %r" % job["span_high"])
         job["clip"] = pick(rng, job["clip"], 1, 127)
         if job["reload"] and label and job["same_search"]:
             job["span"] = list(contexts[label]["span"])
@@ -458,6 +478,8 @@ def build(case, seed, out, truth=False):
         if bits is not None:
             sent["job%d" % ident] = bits
         if rule:
+            if rule in ("n_value", "m_value") and job["invalid_value"] is None:
+                raise ValueError("rule %s needs invalid_value" % rule)
             break_job(job, rule)
 
         words = image.descriptor_words(job)

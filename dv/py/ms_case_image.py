@@ -25,14 +25,21 @@ FLAG_STREAM = 1 << 29
 FLAG_PERMUTE = 1 << 30
 
 
+SPAN_LEVELS = 16
+
+
+def span_word(span, first):
+    return sum((span[first + l] & 0xFF) << (8 * l) for l in range(4))
+
+
 def descriptor_words(job):
     words = [0] * 16
     words[0] = (job["rb_start"] & 0x1FF) | ((job["rb_count"] & 0x1FF) << 16)
-    words[1] = ((job["n"] & 0x7) | ((job["m"] & 0xF) << 4) | ((job["mod"] & 0x3) << 8)
-                | ((job["clip"] & 0xFF) << 16) | job["flags"])
-    span = list(job["span"]) + [0] * (8 - len(job["span"]))
-    words[2] = sum((span[l] & 0xFF) << (8 * l) for l in range(4))
-    words[3] = sum((span[4 + l] & 0xFF) << (8 * l) for l in range(4))
+    words[1] = ((job["n"] & 0xF) | ((job["m"] & 0xF) << 4) | ((job["mod"] & 0x3) << 8)
+                | (((job["m"] >> 4) & 0x1) << 10) | ((job["clip"] & 0xFF) << 16) | job["flags"])
+    span = list(job["span"]) + [0] * (SPAN_LEVELS - len(job["span"]))
+    words[2] = span_word(span, 0)
+    words[3] = span_word(span, 4)
     words[4] = job["cookie"]
     words[5] = job["y_base"] & 0xFFFFFFFF
     words[6] = job["llr_base"] & 0xFFFFFFFF
@@ -44,6 +51,21 @@ def descriptor_words(job):
     words[11] = job["ctx_base"] >> 32
     words[12] = job["y_pitch"] & 0xFFFFFFFF
     words[13] = job["llr_pitch"] & 0xFFFFFFFF
+    words[14] = span_word(span, 8)
+    words[15] = span_word(span, 12)
+
+    # Release 1.1 wrote N in bits 2:0 and left word 1 bit 10 and words 14
+    # and 15 at zero
+    if job.get("format") == "1.1":
+        words[1] &= ~((1 << 3) | (1 << 10))
+        words[14] = 0
+        words[15] = 0
+
+    # Fields set on purpose, reserved bits included: word, lowest bit,
+    # width and value
+    for word, lsb, width, value in job.get("poke", []):
+        mask = ((1 << width) - 1) << lsb
+        words[word] = (words[word] & ~mask) | ((value << lsb) & mask)
     return [w & 0xFFFFFFFF for w in words]
 
 
