@@ -105,6 +105,13 @@ $(call top_test, top_permute_rate_n4,      463, permute_throughput, permute_rate
 $(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate_n2,      +watchdog=300000 $(TOP_AXI_FAST))
 $(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
 
+# Descriptor fields and validity, the error log clear by count and the
+# vector store filled run by run
+$(call top_test, top_validity,       601, validity,       validity,       +watchdog=2000000)
+$(call top_test, top_log_clear,      602, log_clear,      log_clear,      +watchdog=1500000)
+$(call top_test, top_reverse_fill,   603, reverse_fill,   reverse_fill,   +watchdog=600000)
+$(call top_test, top_late_run_error, 604, late_run_error, late_run_error, +watchdog=600000)
+
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 
 # ----------------------------------------------------------------------------
@@ -226,6 +233,11 @@ $(call iter_test, iter_torn_read_error, 137, torn_runs, iter_torn_read_error, +w
 # under decoder stalls, and PERMUTE descriptors that the check refuses
 $(call iter_test, iter_permute_streams, 138, iter_permute, iter_permute_streams, +watchdog=1500000 +apri_valid=45 +extr_ready=40)
 $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,   +watchdog=1000000)
+
+# The descriptor check with the stream flags of this build, and the vector
+# store filled run by run
+$(call iter_test, iter_validity,     611, validity,     validity,     +watchdog=2000000)
+$(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=600000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 

@@ -72,6 +72,8 @@ module ms_tb_axi_mem (
   int          hold_max         [HOLDS];
   int          hold_gap_max;
   bit          gate_first;
+  bit          reverse_runs;
+  int          reverse_wait;
 
   initial begin
     if (!$value$plusargs("axi_latency=%d", fixed_latency)) fixed_latency = 0;
@@ -90,6 +92,8 @@ module ms_tb_axi_mem (
     if (!$value$plusargs("axi_ar_hold=%d", hold_max[HOLD_AR])) hold_max[HOLD_AR] = 0;
     if (!$value$plusargs("axi_r_hold=%d", hold_max[HOLD_R])) hold_max[HOLD_R] = 0;
     if (!$value$plusargs("axi_hold_gap=%d", hold_gap_max)) hold_gap_max = 4000;
+    if (!$value$plusargs("axi_reverse_runs=%d", reverse_runs)) reverse_runs = 1'b0;
+    if (!$value$plusargs("axi_reverse_wait=%d", reverse_wait)) reverse_wait = 3000;
     gate_first = 1'b0;
   end
 
@@ -107,6 +111,9 @@ module ms_tb_axi_mem (
   bit                    rd_gated           [IDS];
   bit                    rd_released        [IDS];
   longint unsigned       rd_gate_beat       [IDS];
+  bit                    rd_held            [IDS];
+  int                    rd_group           [IDS];
+  int                    rd_run             [IDS];
   longint unsigned       rd_accepted;
   int                    rd_outstanding;
   int                    rd_outstanding_max;
@@ -127,6 +134,13 @@ module ms_tb_axi_mem (
   longint unsigned       wr_bursts;
   bit                    b_busy;
   bit                    b_gate_seen;
+
+  // Reverse run order: beats requested per group, the last request and the
+  // runs in the order they were let go
+  int                    group_requested    [int];
+  longint unsigned       group_last         [int];
+  bit                    group_whole        [int];
+  int                    group_order        [int]   [$];
 
   // Hold-off stretches and the stalls they caused
   longint unsigned       hold_end           [HOLDS];
@@ -240,8 +254,96 @@ module ms_tb_axi_mem (
     rd_left[id]   = int'(axi_arlen) + 1;
     rd_due[id]    = cycle + longint'(delay);
     rd_order[id]  = rd_accepted++;
+    rd_held[id]   = 1'b0;
+    rd_group[id]  = -1;
+    if (reverse_runs) hold_run(id, addr, int'(axi_arlen) + 1);
     rd_outstanding++;
     if (rd_outstanding > rd_outstanding_max) rd_outstanding_max = rd_outstanding;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Reverse run order
+  // --------------------------------------------------------------------------
+  // A burst of a grouped run is held. Once every beat of the group has been
+  // asked for, or no burst of it has come for reverse_wait cycles, the held
+  // runs go out one run at a time, the highest symbol first, and the next
+  // run waits until the last beat of the one before has gone.
+  function automatic void hold_run(int id, longint unsigned addr, int beats);
+    int group;
+    if (!mem.run_group.exists(addr)) return;
+    group = mem.run_group[addr];
+    if (!group_requested.exists(group)) begin
+      group_requested[group] = 0;
+      group_whole[group]     = 1'b0;
+    end
+    for (int beat = 0; beat < beats; beat++) begin
+      if (mem.run_group.exists(addr + BEAT * beat)) begin
+        tb_check(mem.run_group[addr+BEAT*beat] == group
+                 && mem.run_symbol[addr+BEAT*beat] == mem.run_symbol[addr], $sformatf(
+                 "read %010h spans two runs of the reverse order", addr));
+        group_requested[group]++;
+      end
+    end
+    group_last[group] = cycle;
+    rd_held[id]       = 1'b1;
+    rd_group[id]      = group;
+    rd_run[id]        = mem.run_symbol[addr];
+  endfunction
+
+  function automatic void step_reverse();
+    int  top;
+    bit  busy;
+    bit  held;
+    foreach (group_requested[group]) begin
+      held = 1'b0;
+      busy = 1'b0;
+      top  = -1;
+      for (int id = 0; id < IDS; id++) begin
+        if (rd_active[id] && rd_group[id] == group) begin
+          if (rd_held[id]) begin
+            held = 1'b1;
+            if (rd_run[id] > top) top = rd_run[id];
+          end else begin
+            busy = 1'b1;
+          end
+        end
+      end
+      if (!held || busy) continue;
+      if (group_requested[group] < mem.group_beats[group] && cycle - group_last[group] < reverse_wait)
+        continue;
+      if (group_order[group].size() == 0) begin
+        group_whole[group] = group_requested[group] == mem.group_beats[group];
+      end
+      for (int id = 0; id < IDS; id++) begin
+        if (rd_active[id] && rd_held[id] && rd_group[id] == group && rd_run[id] == top) begin
+          rd_held[id] = 1'b0;
+        end
+      end
+      group_order[group].push_back(top);
+    end
+  endfunction
+
+  // Groups whose every run was asked for before the first went out, and
+  // whose runs then went out from the last symbol down to the first
+  function automatic int reversed_groups(int runs);
+    int count;
+    bit reversed;
+    count = 0;
+    foreach (group_order[group]) begin
+      reversed = group_whole[group] && group_order[group].size() == runs;
+      foreach (group_order[group][k]) begin
+        if (group_order[group][k] != runs - 1 - k) reversed = 1'b0;
+      end
+      if (reversed) count++;
+    end
+    return count;
+  endfunction
+
+  function automatic void clear_groups();
+    group_requested.delete();
+    group_last.delete();
+    group_whole.delete();
+    group_order.delete();
   endfunction
 
   // Oldest burst first at fixed latency, otherwise any ready burst, switching
@@ -251,7 +353,7 @@ module ms_tb_axi_mem (
     int oldest;
     for (int id = 0; id < IDS; id++) begin
       if (rd_gated[id] && !mem.read_gated(rd_gate_beat[id])) rd_gated[id] = 1'b0;
-      if (rd_active[id] && rd_due[id] <= cycle && !rd_gated[id]) ready.push_back(id);
+      if (rd_active[id] && rd_due[id] <= cycle && !rd_gated[id] && !rd_held[id]) ready.push_back(id);
     end
     if (ready.size() == 0) return -1;
     if (fixed_latency > 0) begin
@@ -262,7 +364,7 @@ module ms_tb_axi_mem (
       return oldest;
     end
     if (!interleave && rd_current >= 0 && rd_active[rd_current] && rd_due[rd_current] <= cycle
-        && !rd_gated[rd_current]) begin
+        && !rd_gated[rd_current] && !rd_held[rd_current]) begin
       return rd_current;
     end
     return ready[$urandom_range(ready.size()-1)];
@@ -279,14 +381,14 @@ module ms_tb_axi_mem (
       end
     end
     for (int id = 0; id < IDS; id++) begin
-      if (rd_active[id] && rd_released[id]) return id;
+      if (rd_active[id] && rd_released[id] && !rd_held[id]) return id;
     end
     return -1;
   endfunction
 
   function automatic bit read_waiting();
     for (int id = 0; id < IDS; id++) begin
-      if (rd_active[id] && rd_due[id] <= cycle
+      if (rd_active[id] && rd_due[id] <= cycle && !rd_held[id]
           && !(rd_gated[id] && mem.read_gated(rd_gate_beat[id]))) begin
         return 1'b1;
       end
@@ -385,6 +487,8 @@ module ms_tb_axi_mem (
         rd_active[i]   = 1'b0;
         rd_gated[i]    = 1'b0;
         rd_released[i] = 1'b0;
+        rd_held[i]     = 1'b0;
+        rd_group[i]    = -1;
       end
       rd_outstanding = 0;
       rd_current     = -1;
@@ -415,6 +519,7 @@ module ms_tb_axi_mem (
     end else begin
       cycle++;
       step_holds();
+      if (reverse_runs) step_reverse();
 
       // Read data
       if (r_busy && axi_rready) begin
@@ -501,6 +606,7 @@ module ms_tb_axi_mem (
     wr_outstanding_max = 0;
     wr_bursts          = 0;
     rd_current         = -1;
+    for (int id = 0; id < IDS; id++) rd_group[id] = -1;
     for (int channel = 0; channel < HOLDS; channel++) stall_longest[channel] = 0;
   end
 

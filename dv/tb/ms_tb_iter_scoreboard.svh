@@ -96,7 +96,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     end
     value = model_record(job.cmpl_addr);
     job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
-    if (!job.desc[MS_D_FLAG_STREAM]) begin
+    if (!job.desc[MS_D_FLAG_STREAM] && !job.spec_invalid(1'b1)) begin
       if (job.model_status == MS_ST_OK) snapshot(job);
       else if (job.model_status == MS_ST_FRAME_ERR) snapshot_written(job);
     end

@@ -10,6 +10,21 @@ typedef enum int {
   JOB_ABANDONED
 } ms_tb_job_state_e;
 
+// First rule of the descriptor check that a job breaks
+typedef enum int {
+  REASON_NONE,
+  REASON_N_RANGE,
+  REASON_M_RANGE,
+  REASON_M_BELOW_N,
+  REASON_RB_RANGE,
+  REASON_CLIP,
+  REASON_SPAN,
+  REASON_ALIGN,
+  REASON_FLAGS,
+  REASON_RING,
+  REASON_PERMUTE
+} ms_tb_reason_e;
+
 // What the scoreboard holds the job's LLR area to
 typedef enum int {
   CHECK_NONE,
@@ -66,8 +81,9 @@ class ms_tb_job;
     return int'(desc[MS_D_N_LSB+:MS_D_N_W]);
   endfunction
 
+  // M has a fifth bit apart from the others
   function int ports();
-    return int'(desc[MS_D_M_LSB+:MS_D_M_W]);
+    return int'({desc[MS_D_M_HI], desc[MS_D_M_LSB+:MS_D_M_W]});
   endfunction
 
   function int modulation();
@@ -103,6 +119,10 @@ class ms_tb_job;
   endfunction
 
   function int span(int level);
+    if (level >= 2 * MS_MAX_LEVELS) return 0;
+    if (level >= MS_MAX_LEVELS) begin
+      return int'(desc[MS_D_SPAN_HI_LSB+MS_D_SPAN_W*(level-MS_MAX_LEVELS)+:MS_D_SPAN_W]);
+    end
     return int'(desc[MS_D_SPAN_LSB+MS_D_SPAN_W*level+:MS_D_SPAN_W]);
   endfunction
 
@@ -143,6 +163,15 @@ class ms_tb_job;
     return longint'(desc[MS_D_LLR_PITCH_LSB+:32]);
   endfunction
 
+  // Symbol and tile of the first injected y read error
+  function int err_symbol();
+    return int'((err_beat[0] - y_base()) / y_pitch());
+  endfunction
+
+  function int err_tile();
+    return int'(((err_beat[0] - y_base()) % y_pitch()) / longint'(4 * MS_SUBCARRIERS * ports()));
+  endfunction
+
   // LLR bytes of one symbol row of the job
   function int run_bytes();
     return MS_SUBCARRIERS * rb_count() * layers() * bits_per_symbol();
@@ -164,40 +193,53 @@ class ms_tb_job;
   // Validity rules of the descriptor, read straight from the interface
   // specification so the result does not depend on the model
   // --------------------------------------------------------------------------
-  function bit spec_invalid(bit iterative);
+  function ms_tb_reason_e invalid_reason(bit iterative);
     int     n;
     int     m;
     longint product;
     n = layers();
     m = ports();
-    if (n == 0 || n > MS_MAX_LAYERS || m < n || m > MS_MAX_PORTS) return 1'b1;
-    if (rb_count() == 0 || rb_start() + rb_count() > MS_MAX_RB) return 1'b1;
-    if (clip() == 0 || clip() > 127) return 1'b1;
+    if (n == 0 || n > MS_MAX_LAYERS) return REASON_N_RANGE;
+    if (m > MS_MAX_PORTS) return REASON_M_RANGE;
+    if (m < n) return REASON_M_BELOW_N;
+    if (rb_count() == 0 || rb_start() + rb_count() > MS_MAX_RB) return REASON_RB_RANGE;
+    if (clip() == 0 || clip() > 127) return REASON_CLIP;
     product = 1;
     for (int level = 0; level < 2 * n; level++) begin
-      if (span(level) == 0 || span(level) > pam()) return 1'b1;
+      if (span(level) == 0 || span(level) > pam()) return REASON_SPAN;
       product *= span(level);
     end
-    if (product > MS_MAX_LEAVES) return 1'b1;
-    if (y_base() % 4 != 0 || h_base() % 4 != 0 || llr_base() % 4 != 0) return 1'b1;
-    if (noise_base() % 4 != 0 || y_pitch() % 4 != 0 || llr_pitch() % 4 != 0) return 1'b1;
+    if (product > MS_MAX_LEAVES) return REASON_SPAN;
+    if (y_base() % 4 != 0 || h_base() % 4 != 0 || llr_base() % 4 != 0) return REASON_ALIGN;
+    if (noise_base() % 4 != 0 || y_pitch() % 4 != 0 || llr_pitch() % 4 != 0) return REASON_ALIGN;
     if ((desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) && address(
             MS_D_CTX_LO_LSB, MS_D_CTX_HI_LSB
         ) % 64 != 0) begin
-      return 1'b1;
+      return REASON_ALIGN;
     end
-    if (desc[MS_D_FLAG_SPILL] && desc[MS_D_FLAG_RELOAD]) return 1'b1;
+    if (desc[MS_D_FLAG_SPILL] && desc[MS_D_FLAG_RELOAD]) return REASON_FLAGS;
     if (!iterative && (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]
                        || desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM])) begin
-      return 1'b1;
+      return REASON_FLAGS;
     end
-    if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return 1'b1;
+    if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return REASON_RING;
     if (permute()) begin
-      if (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) return 1'b1;
-      if (span(2 * n - 1) != 1 || span(2 * n - 2) != 1) return 1'b1;
-      if (leaves() > MS_MAX_LEAVES) return 1'b1;
+      if (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) return REASON_PERMUTE;
+      if (span(2 * n - 1) != 1 || span(2 * n - 2) != 1) return REASON_PERMUTE;
+      if (leaves() > MS_MAX_LEAVES) return REASON_PERMUTE;
     end
-    return 1'b0;
+    return REASON_NONE;
+  endfunction
+
+  function bit spec_invalid(bit iterative);
+    return invalid_reason(iterative) != REASON_NONE;
+  endfunction
+
+  // Fields that release 1.1 left reserved: N bit 3, M bit 4 and SPAN[8] to
+  // SPAN[15]
+  function bit new_fields_zero();
+    return desc[MS_D_N_LSB+3] == 1'b0 && desc[MS_D_M_HI] == 1'b0
+           && desc[MS_D_SPAN_HI_LSB+:64] == '0;
   endfunction
 
   // Leaves of one pass. The root levels of a PERMUTE pass take P + 1

@@ -32,6 +32,11 @@ class ms_tb_memory;
   int                   werr_beats                    [$];
   int unsigned          werr_resp                     [$];
 
+  // Symbol runs whose reads return in reverse run order, grouped by tile
+  int                   run_group[longint unsigned];
+  int                   run_symbol[longint unsigned];
+  int                   group_beats[int];
+
   longint unsigned      watch_base                    [$];
   longint unsigned      watch_size                    [$];
   mailbox #(ms_tb_beat) watched;
@@ -182,6 +187,28 @@ class ms_tb_memory;
 
   function bit data_gated(longint unsigned addr);
     return data_gate.exists(addr);
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Runs of a group. A beat belongs to one run only, so runs that share a
+  // beat cannot be grouped.
+  // --------------------------------------------------------------------------
+  function void add_run(int group, int symbol, longint unsigned first, longint unsigned bytes);
+    longint unsigned beat;
+    if (!group_beats.exists(group)) group_beats[group] = 0;
+    for (beat = first & ~longint'(31); beat < first + bytes; beat += 32) begin
+      tb_check(!run_group.exists(beat), $sformatf(
+               "run %0d of group %0d shares beat %010h with another run", symbol, group, beat));
+      run_group[beat]  = group;
+      run_symbol[beat] = symbol;
+      group_beats[group]++;
+    end
+  endfunction
+
+  function void clear_runs();
+    run_group.delete();
+    run_symbol.delete();
+    group_beats.delete();
   endfunction
 
   // --------------------------------------------------------------------------

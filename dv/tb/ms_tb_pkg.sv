@@ -36,6 +36,7 @@ package ms_tb_pkg;
   `include "ms_tb_memory.svh"
   `include "ms_tb_job.svh"
   `include "ms_tb_apb.svh"
+  `include "ms_tb_error_log.svh"
   `include "ms_tb_software.svh"
   `include "ms_tb_scoreboard.svh"
   `include "ms_tb_frames.svh"

@@ -66,7 +66,9 @@ class ms_tb_scoreboard;
     void'(ms_model_run_job(job.ring, slot, job.index, job.desc_addr, job.cmpl_addr));
     value = model_record(job.cmpl_addr);
     job.model_status = int'(value[MS_C_STATUS_LSB+:8]);
-    if (job.model_status == MS_ST_OK) snapshot(job);
+    // A job that the descriptor rules refuse has no LLR area of its own, and
+    // its disagreement with the model is reported once in take_record
+    if (job.model_status == MS_ST_OK && !job.spec_invalid(iterative)) snapshot(job);
 
     if (job.err_beat.size() != 0) begin
       foreach (job.err_beat[i]) ms_model_read_error(job.err_beat[i], job.err_resp[i]);

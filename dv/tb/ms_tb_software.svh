@@ -29,6 +29,7 @@ class ms_tb_software;
   bit                  [31:0] err_info_seen [       $];
   longint unsigned            err_addr_seen [       $];
   bit                         handle_errors;
+  bit                         named_clear;
 
   int                         poll_cycles;
   bit                         polling;
@@ -42,6 +43,7 @@ class ms_tb_software;
     this.cpu      = cpu;
     poll_cycles   = 150;
     handle_errors = 1'b1;
+    named_clear   = 1'b0;
     forget();
   endfunction
 
@@ -185,7 +187,13 @@ class ms_tb_software;
 
     clear = status & 32'((1 << MS_IRQ_W) - 1);
     logged = err_info_seen.size();
+    // With the clear by count, ERROR is cleared before the log is read, so
+    // an error that lands between the read and the clear raises it again
     if (handle_errors && status[MS_IRQ_ERROR]) begin
+      if (named_clear) begin
+        apb.write(MS_REG_IRQ_STATUS, 32'h1 << MS_IRQ_ERROR);
+        clear[MS_IRQ_ERROR] = 1'b0;
+      end
       log_error();
     end
     if (clear != 0) apb.write(MS_REG_IRQ_STATUS, clear);
@@ -235,7 +243,14 @@ class ms_tb_software;
     apb.read(MS_REG_ERR_INFO, info);
     apb.read(MS_REG_ERR_ADDR_LO, lo);
     apb.read(MS_REG_ERR_ADDR_HI, hi);
-    apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    if (named_clear) begin
+      // An error counted between the clear of ERROR and this read sets ERROR
+      // again, so the next read can find the log empty
+      if (info[31:16] == 0) return;
+      apb.write(MS_REG_ERR_CLEAR, {info[31:16], 16'h0001});
+    end else begin
+      apb.write(MS_REG_ERR_CLEAR, 32'h1);
+    end
     err_info_seen.push_back(info);
     err_addr_seen.push_back({24'd0, hi[7:0], lo});
     $display("[%0t] error log: code %0d ring %0d slot %0d resp %0d count %0d address %010h", $time,

@@ -316,6 +316,16 @@ module tb;
     end
   end
 
+  // Every vector launched, whatever the watch
+  longint unsigned vector_launches = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1 && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0
+        && `TB_LAUNCH_SCOPE.rot_vec_pass_last === 1'b1) begin
+      vector_launches++;
+    end
+  end
+
   // The passes of a PERMUTE vector follow each other every 4 cycles with one
   // tile record and vector index, and a marker or a new vector never cuts
   // them. A normal vector and a marker are pass 0 and the last pass.
@@ -626,6 +636,9 @@ module tb;
   `include "tb_tests.svh"
   `include "tb_exokay.svh"
   `include "tb_permute.svh"
+  `include "tb_descriptor.svh"
+  `include "tb_log_clear.svh"
+  `include "tb_vector_fill.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
@@ -718,6 +731,10 @@ module tb;
       "permute_switch":     test_permute_switch();
       "permute_kill":       test_permute_kill();
       "permute_mix":        test_permute_mix();
+      "validity":           test_validity();
+      "log_clear":          test_log_clear();
+      "reverse_fill":       test_reverse_fill();
+      "late_run_error":     test_late_run_error();
 `ifdef MS_TB_ITERATIVE
       "torn_runs":          iter_torn_runs();
       default:              iter_test(test_name);

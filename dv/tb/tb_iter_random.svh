@@ -772,12 +772,14 @@ endtask
 // ----------------------------------------------------------------------------
 // Errors cleared before software saw them
 // ----------------------------------------------------------------------------
-// Software reads ERR_INFO and then writes ERR_CLEAR, so an error that the log
-// counts between the two is cleared unseen, and the interface gives no way
-// to read and clear at once. Error responses and bad a-priori beats are
-// timed at the ports. A read of the log was made because an error had been
-// counted, so of the errors that land from LOG_LAG_CYCLES before the read up
-// to its clear, all but one may be missing from the log.
+// Software reads ERR_INFO and then writes ERR_CLEAR. A clear that names no
+// count loses an error that the log counts between the two. This test clears
+// by the count read, which keeps such an error, so the count must be exact,
+// and the window below bounds the loss only for software that names none.
+// Error responses and bad a-priori beats are timed at the ports. A read of
+// the log was made because an error had been counted, so of the errors that
+// land from LOG_LAG_CYCLES before the read up to its clear, all but one may
+// be missing from the log.
 localparam longint unsigned LOG_LAG_CYCLES = 64;
 
 always @(posedge clk) begin
@@ -873,6 +875,9 @@ task automatic random_check_error_log(int extra_errors);
   tb_check(logged <= expected && expected - logged <= risks, $sformatf(
            "error log counted %0d errors, %0d expected, up to %0d may have been cleared unseen",
            logged, expected, risks));
+  tb_check(!sw.named_clear || logged == expected, $sformatf(
+           "error log counted %0d errors with the clear by count, %0d expected", logged, expected
+           ));
   tb_check(hidden <= behind + expected - logged, $sformatf(
            "%0d injected errors are not in the error log, %0d were counted behind others",
            hidden, behind));
@@ -980,6 +985,7 @@ task automatic iter_random();
   $display("[%0t] decoder: TVALID %0d%%, TREADY %0d%%", $time, apri_percent, extr_percent);
 
   error_log_merged = 1'b1;
+  sw.named_clear   = 1'b1;
   iter_start();
   random_stalls_start();
 
