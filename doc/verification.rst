@@ -34,10 +34,14 @@ tb_exokay.svh               EXOKAY responses on every kind of burst
 tb_permute.svh              Sequences of the layer-permutation mode
 tb_torn_runs.svh            APRIORI jobs killed on a starved a-priori stream
 tb_iter_random.svh          Mixed random test of the iterative build
+tb_descriptor.svh           Descriptor fields and validity (section 2.16)
+tb_log_clear.svh            Error log clear by count (section 2.16)
+tb_vector_fill.svh          Vector store filled run by run (section 2.16)
 ms_tb_pkg.sv                Verdict counters and the classes below
 ms_tb_memory.svh            Sparse byte memory, error marks, write log
 ms_tb_apb.svh               APB4 master driver
 ms_tb_software.svh          Driver software: rings, doorbells, completions
+ms_tb_error_log.svh         Expected error log under the clear by count
 ms_tb_scoreboard.svh        Completion records and LLR memory against the model
 ms_tb_iter_scoreboard.svh   Stream jobs and spilled context against the model
 ms_tb_frames.svh            A-priori frame plan, extrinsic frames and their counts
@@ -65,6 +69,16 @@ same way. Gates are set and removed between clock edges, so a sequence can
 place a read return or a write response on a cycle of its choice. A data gate
 on a write burst's address holds WREADY low while that burst is next to take
 data, so its W beats and every later burst wait.
+
+A sequence can group the beats of symbol runs by tile. With
+``axi_reverse_runs`` set, every read burst of a grouped run is held. Once
+every beat of the group has been asked for, or no burst of it has come for
+``axi_reverse_wait`` cycles, the held runs go out one at a time from the
+highest symbol down, and a run waits until the last beat of the run before
+it has gone. A burst must not span two runs, and a beat may belong to one
+run only, so grouped runs must not share a beat. The model counts the
+groups whose every run was asked for before the first went out and that
+went out from symbol 13 down to symbol 0.
 
 A beat can also be marked for EXOKAY. A read returns it with the beat's data,
 and a write burst that holds it and no injected error writes its data and gets
@@ -102,6 +116,9 @@ axi_r_hold             0         Longest stretch in which no read beat is
                                  offered (0: none)
 axi_hold_gap           4000      Longest gap between two stretches of a
                                  channel
+axi_reverse_runs       0         Return grouped runs in reverse run order
+axi_reverse_wait       3000      Cycles without a new burst of a group after
+                                 which its held runs go out
 =====================  ========  =============================================
 
 A channel with a hold length is held off in stretches that last from half
@@ -125,6 +142,12 @@ ring size and waits for DONE when a ring is full, so small rings wrap. A
 background task services completions on the interrupt or every 150 cycles.
 It reads IRQ_STATUS, clears the bits it saw by writing them back, reads the
 error log when ERROR is set and clears it, and then reads DONE of every ring.
+By default it clears the log with a named count of 0, as release 1.1
+software did. With the clear by count, which top_log_clear and iter_random
+use, it clears ERROR before it reads the log and then writes the COUNT it
+read. An error that lands between the read and the clear then stays in the
+log and sets ERROR again, so every error is counted exactly once over the
+reads. A read that finds COUNT at 0 is not recorded and not cleared.
 For each completion it checks the ring and index order, that the record was
 written before DONE advanced, and that a job with IRQ set raised DONE[r].
 A record that received an error response is never compared with memory and
@@ -210,9 +233,19 @@ listed in the following table.
 Key               Default         Meaning
 ================  ==============  =============================================
 ring              0               Ring of the job
-n, m, mod         1, 1, 0         Layers, ports, modulation code
+n, m, mod         1, 1, 0         Layers, ports, modulation code. N is
+                                  written in word 1 bits 3:0, M in bits
+                                  7:4 and bit 10
 span              random          ones, full (64 leaves or the most below),
-                                  random, or eight explicit bytes
+                                  random, or up to sixteen explicit bytes
+span_high         zero            zero, or noise for random nonzero bytes
+                                  in SPAN[8] to SPAN[15]
+format            (current)       1.1 writes word 1 bits 3 and 10 and words
+                                  14 and 15 as zero, as release 1.1
+                                  software did
+poke              (none)          Fields set on purpose after encoding,
+                                  reserved bits included: a list of word,
+                                  lowest bit, width and value
 rb_count          1               RBs of the job
 rb_start          random          First RB
 clip              random          Clip level
@@ -223,13 +256,16 @@ noise_spread_db   0               Random spread of sigma between RBs
 gain              random          Sample units per unit channel gain, random
                                   in 256 to 4096
 irq, fence        random, 0       Descriptor flags
-place             packed          packed, page_cross, page_pitch or
-                                  cross_4g
+place             packed          packed, page_cross, page_pitch,
+                                  cross_4g, or aligned (y runs start on a
+                                  beat and the pitch is whole beats)
 zero_layer        -1              Layer whose H column is zero
 y_gain            1               Scale of y
 y_outlier         0               Share of y samples set to 40 times the
                                   unit amplitude
-invalid           (none)          Descriptor rule to break
+invalid           (none)          Descriptor rule to break. n_value and
+                                  m_value write invalid_value into N or M
+invalid_value     (none)          Value of N or M for those two rules
 read_error        (none)          Injected read error: y or noise, tile,
                                   symbol, slverr or decerr
 write_error       (none)          Injected write error on an LLR beat: tile,
@@ -289,8 +325,10 @@ test           run          Sequence: run, throughput, apb, reset,
                             read_hold, races, wrr, cmpl_last,
                             fence, stats, err_clear, wrr_change,
                             apb_reset, exokay, permute_throughput,
-                            permute_switch, permute_kill or
-                            permute_mix, and in the iterative build
+                            permute_switch, permute_kill,
+                            permute_mix, validity, log_clear,
+                            reverse_fill or late_run_error, and in
+                            the iterative build
                             those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
 case_seed      1            Seed of the case generator
@@ -445,11 +483,28 @@ top_permute_rate_n2       permute_throughput  The same at N = 2: 8 cycles per ve
 top_permute_switch        permute_switch      A 24-RB normal job, then a PERMUTE N = 4
                                               job: idle cycles of the search at the
                                               switch (section 2.15)
+top_validity              validity            N from 8 to 15, M from 16 to 31, M below
+                                              N and PERMUTE with M above 8, each alone
+                                              and followed by a good job, good jobs
+                                              with SPAN[8] to SPAN[15] set and release
+                                              1.1 descriptors, then both back to back
+                                              (section 2.16)
+top_log_clear             log_clear           Error log cleared by the count read, with
+                                              and without newer errors between the
+                                              read and the clear, and a newer error
+                                              swept across the clear (section 2.16)
+top_reverse_fill          reverse_fill        Every y run returned in reverse run
+                                              order, 1- to 4-RB jobs of both modes
+                                              back to back (section 2.16)
+top_late_run_error        late_run_error      SLVERR on a late y run held while the
+                                              tile's earlier symbols launch, each
+                                              followed by a good job (section 2.16)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
 ``wrr``, ``cmpl_last``, ``fence``, ``stats``, ``err_clear``, ``wrr_change``,
-``apb_reset``, ``exokay`` and ``permute_*`` test also checks at the end that
+``apb_reset``, ``exokay``, ``permute_*``, ``validity``, ``log_clear``,
+``reverse_fill`` and ``late_run_error`` test also checks at the end that
 FETCH and DONE of every ring equal PROD, that no ring is busy, that the error
 log holds exactly the injected errors, and that IRQ_STATUS and irq are clear. An injected error is expected in the log when its job completed
 with it. It is also expected for an ABORTED job if the memory still returned
@@ -1169,6 +1224,10 @@ iter_permute_valid          iter_refused       PERMUTE with SPILL, with RELOAD,
 iter_random_1 to 3          iter_random        Every kind of job, fault, abort and
                                                stall drawn at random from seeds 141
                                                to 143 (section 2.14)
+iter_validity               validity           The case of top_validity
+                                               (section 2.16)
+iter_reverse_fill           reverse_fill       The case of top_reverse_fill
+                                               (section 2.16)
 ==========================  =================  =====================================
 
 iter_permute_streams checks that every pass of a PERMUTE vector takes its
@@ -1443,10 +1502,11 @@ hidden, and the hidden errors must not outnumber the errors counted behind
 others. A record error must likewise be the first of an entry of its round,
 or an entry of the round must count more than one error.
 
-The driver reads ERR_INFO and then writes ERR_CLEAR, and an error that the
-log counts between the two is cleared before software sees it, because the
-interface specification (section 4.6) has no way to read and clear the log
-at once. The test times every error response and bad a-priori beat at the
+The driver clears the log by the count it read (section 1.3), so an error
+that the log counts between the read and the clear stays logged, and the
+total count of the log must equal the expected count. A clear that names
+no count would lose such an error, and the bound below is kept for that
+case. The test times every error response and bad a-priori beat at the
 ports, and the reads and clears of the log on the APB port. An error of
 the job that made software read the log lies within 64 cycles before that
 read, so of the errors from 64 cycles before a read up to its clear, all
@@ -1628,6 +1688,92 @@ check of the tiles in top_permute_mix passed with the descriptor rules
 also reversed, because the expected tiles then change with them, and it
 failed in a second run with it reversed alone.
 
+2.16 Descriptor Fields, Error Log Clear and Run-by-Run Fill
+-----------------------------------------------------------
+
+The case generator writes N in word 1 bits 3:0, M in bits 7:4 with its
+fifth bit in bit 10, and SPAN[8] to SPAN[15] in words 14 and 15. The
+testbench reads the fields back in the same way, and its descriptor check
+names the first rule of the interface specification (section 5.2) that a
+descriptor breaks. The scoreboard holds the model's status to that check on
+every record.
+
+top_validity posts each refused descriptor alone and then a good job alone.
+The refused job must complete INVALID with zero counts, and the memory must
+see two read beats (its descriptor) and one write beat (its record) while it
+runs. The good job must complete OK and be bit-exact. The refused cases are
+listed in the following table, and each one is a bin of a covergroup that
+must be hit.
+
+====================  =========================================================
+Case                  Descriptors
+====================  =========================================================
+N 8 to 15             N from 8 to 15 with M of 4 (bit 3 of N set)
+M 17 to 31            M from 17 to 31 with N of 1 or 4 (bit 10 set)
+M 16                  Bit 10 set and bits 7:4 zero, N of 1 and 4
+M below N             N of 2, 3 and 4 with M one less
+PERMUTE, M above 8    M of 9, 12, 16 and 31, spans valid for the mode
+====================  =========================================================
+
+The good jobs cover every N with M of 4 and 8 and every modulation. Half of
+them set SPAN[8] to SPAN[15] to random nonzero bytes, which must be ignored,
+and eight are PERMUTE jobs. Sixteen more jobs are encoded as release 1.1
+software encoded them, with word 1 bits 3 and 10 and words 14 and 15 zero,
+and run alone. Ten jobs of every kind then run back to back, and each must
+complete with the status that the descriptor check gives. iter_validity runs
+the same case on the iterative build.
+
+top_log_clear drives the log as software does, with IRQ_ENABLE holding ERROR
+alone and each error timed by a read gate on its y beat. After each error the
+sequence waits for irq, clears ERROR and computes the expected log from its
+own model of the clear rule of section 4.6, which keeps the logged error,
+the most recent one and COUNT. Every read of ERR_INFO, ERR_ADDR_LO and
+ERR_ADDR_HI must equal the model. The steps are listed in the following
+table.
+
+=======================================  ======================================
+Step                                     Expected log after the clear
+=======================================  ======================================
+One error, clear with the COUNT read     Emptied
+One error read, a newer one, clear       The newer error, COUNT 1
+naming 1
+One error read, two newer ones, clear    The most recent error, COUNT 2
+naming 1
+Two errors read, a newer one, clear      The newer error, COUNT 1, then
+naming 2, then a clear naming 5          emptied
+Two errors, clear naming 0               Emptied
+One error read, a newer one released     The newer error, COUNT 1, whatever
+from 3 cycles after the clear to 3       the order
+cycles before it
+=======================================  ======================================
+
+In the last step the error and the clear are placed by the cycle in which
+ERROR was set, less the irq lag measured on a W1C of ERROR, as in section
+2.8. Each try aims at the next offset from the distance measured on the
+try before, and up to three more tries are added for an order still
+missing. The newer error must land before, in and after the clear cycle at
+least once, and the clears must have been emptied by 0, emptied and partial
+at least once. The good jobs of the case then run with the driver clearing
+by count.
+
+top_reverse_fill groups the y runs of every tile of every job (section 1.2)
+and has the memory return them in reverse run order, so symbol 0 of a tile
+lands last. The jobs have 1 to 4 RBs, M even or one RB, and aligned
+placement, so runs share no beat, and they run back to back on two rings,
+one of them PERMUTE. Every job must be bit-exact, the watchdog and the job
+wait must not expire, and at least one tile must have had every run asked
+for and returned from symbol 13 down. iter_reverse_fill runs the same case
+on the iterative build.
+
+top_late_run_error fails one y run of a late symbol (13 of tile 0, 11 of
+tile 1 and 12 of tile 2 in three jobs) with SLVERR. The sequence gates the
+error beat and waits until ms_rot has launched the earlier tiles of the job
+and 24 vectors of the failing tile, so at least two of its symbols are in
+the search while the run is held. The held burst must not have returned by
+then. The gate is then removed, the job must complete READ_ERROR with the
+burst address of its run, its written runs must be whole and counted
+(section 1.4), and the good job posted after it must be bit-exact.
+
 3 Test Plan
 ===========
 
@@ -1729,13 +1875,23 @@ One vector every 4 N cycles in the mode, the   top_permute_rate_n4,
 passes of a vector 4 cycles apart              top_permute_rate_n2
 Idle cycles of the search when a PERMUTE job   top_permute_switch
 follows a normal job
+N in bits 3:0, M with bit 10 and SPAN[8] to    top_validity, iter_validity
+SPAN[15] decoded, the range of this release
+refused, SPAN[8] to SPAN[15] ignored, release
+1.1 descriptors unchanged
+Error log cleared by the count read, a newer   top_log_clear, iter_random_1
+error kept, and a named count of 0             to 3
+Vector store filled run by run in any order    top_reverse_fill,
+of runs, a read error on a run not landed      iter_reverse_fill,
+while earlier symbols launch                   top_late_run_error
 =============================================  ================================
 
 3.2 Cover Points
 ----------------
 
-The bound port checker covers the handshakes and responses in the following
-table, and a covergroup in the top samples every completion record by N, M,
+The bound port checker and the covergroups of the sequences of section 2.16
+cover the events in the following table. The sequences also check that
+their own bins were hit. A covergroup in the top samples every completion record by N, M,
 modulation, leaf count (1, 2 to 15, 16 to 63, 64, per pass for a PERMUTE
 job), status, ring, RB count and PERMUTE, with the crosses N by M, N by
 modulation, modulation by leaf count, PERMUTE by N and PERMUTE by
@@ -1744,6 +1900,12 @@ modulation.
 =======================  ======================================================
 Cover point              Event
 =======================  ======================================================
+cg_descriptor            Each refused case of top_validity, SPAN[8] to SPAN[15]
+                         set on a good job, a release 1.1 descriptor
+cg_log_clear             A clear emptied by 0, emptied and partial, and a newer
+                         error before, in and after the clear cycle
+cg_fill                  A tile returned in full reverse run order, and a late
+                         run failed while its tile launched
 c_aw_stall, c_w_stall,   A valid held against a low ready on AW, W and AR,
 c_ar_stall, c_b_stall    and BREADY waiting for a response
 c_partial_strobes        A write beat with partial strobes
