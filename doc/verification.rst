@@ -1719,8 +1719,9 @@ The good jobs cover every N with M of 4 and 8 and every modulation. Half of
 them set SPAN[8] to SPAN[15] to random nonzero bytes, which must be ignored,
 and eight are PERMUTE jobs. Sixteen more jobs are encoded as release 1.1
 software encoded them, with word 1 bits 3 and 10 and words 14 and 15 zero,
-and run alone. Ten jobs of every kind then run back to back, and each must
-complete with the status that the descriptor check gives. iter_validity runs
+and run alone. Twelve jobs of every kind then run back to back, and each
+must complete with the status that the descriptor check gives. Two of them
+are good jobs whose M bit 4 or N bit 3 the generator sets after encoding. iter_validity runs
 the same case on the iterative build.
 
 top_log_clear drives the log as software does, with IRQ_ENABLE holding ERROR
@@ -2122,6 +2123,11 @@ response.
 
 The rule that apri_tready stays low while no frame is owed is checked only
 after a reset of the block alone (iter_reset_alone).
+
+That ms_rot launches the vectors of a symbol only once every read of its run
+has returned is checked through the LLRs alone. In top_reverse_fill a vector
+launched early would be searched with the y of an older tile and differ from
+the model, but the launches are not compared with the returns of the runs.
 
 4 Reference Model
 =================

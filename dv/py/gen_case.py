@@ -449,6 +449,8 @@ def build(case, seed, out, truth=False):
         if job["reload"] and label and job["same_search"]:
             job["span"] = list(contexts[label]["span"])
             job["clip"] = contexts[label]["clip"]
+        if job["format"] not in ("", "1.1"):
+            raise ValueError("unknown descriptor format %r" % job["format"])
         if job["streams"] not in STREAM_SETS:
             raise ValueError("unknown stream set %r" % job["streams"])
         apriori, stream = STREAM_SETS[job["streams"]]
