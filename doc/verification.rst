@@ -1720,8 +1720,9 @@ them set SPAN[8] to SPAN[15] to random nonzero bytes, which must be ignored,
 and eight are PERMUTE jobs. Sixteen more jobs are encoded as release 1.1
 software encoded them, with word 1 bits 3 and 10 and words 14 and 15 zero,
 and run alone. Twelve jobs of every kind then run back to back, and each
-must complete with the status that the descriptor check gives. Two of them
-are good jobs whose M bit 4 or N bit 3 the generator sets after encoding. iter_validity runs
+must complete with the status that the descriptor check gives. In two of
+them the generator sets M bit 4 or N bit 3 after encoding a good job, which
+makes it INVALID. iter_validity runs
 the same case on the iterative build.
 
 top_log_clear drives the log as software does, with IRQ_ENABLE holding ERROR
