@@ -201,6 +201,7 @@ task automatic test_log_clear();
   int       distance;
   int       target;
   int       orders   [3];
+  int       off;
   bit       missed;
   string    names    [3] = '{"emptied by 0", "emptied", "partial"};
 
@@ -267,6 +268,7 @@ task automatic test_log_clear();
   land_all(group);
   distance = 30;
   orders   = '{0, 0, 0};
+  off      = 0;
   for (int k = 0; k < CLEAR_SWEEP_TRIES + CLEAR_SWEEP_RETRIES; k++) begin
     if (k < CLEAR_SWEEP_TRIES) target = 3 - k;
     else if (orders[CLEAR_SAME_CYCLE] == 0) target = 0;
@@ -274,11 +276,13 @@ task automatic test_log_clear();
     else if (orders[CLEAR_FIRST] == 0) target = 2;
     else break;
     clear_race(target, distance, orders, missed);
+    if (k > 0 && missed) off++;
   end
   read_log("after the races", count);
   clear_log("after the races", count);
   $display("log clear: newer error before the clear %0d, in its cycle %0d, after it %0d",
            orders[CLEAR_ERROR_FIRST], orders[CLEAR_SAME_CYCLE], orders[CLEAR_FIRST]);
+  $display("log clear: %0d tries off their aim", off);
   tb_check(orders[CLEAR_ERROR_FIRST] > 0 && orders[CLEAR_SAME_CYCLE] > 0 && orders[CLEAR_FIRST] > 0,
            "the race missed the error before, in or after the clear");
 
