@@ -191,6 +191,13 @@ Every register access is sampled at the end of its setup cycle, so the access
 cycle, its write and every pulse it causes run from flops. An address with
 bits 1:0 other than zero has no register.
 
+The error log keeps the fields of the most recent error in registers beside
+the logged ones, and a clear with a named count below COUNT copies them into
+the logged fields. The three counts that a clear can leave (emptied, kept part
+and unchanged), each with and without a completion write error, are summed in
+parallel from flops, and the compare of the named count with COUNT only
+selects among them.
+
 ms_jobq keeps its own copy of the valid flag and ring of every slot, set by
 jobq_start_valid and cleared by jobq_slot_free as in ms_regs. The start, head
 and fetch error outputs and jobq_ring_busy are registered from the next state
@@ -212,6 +219,10 @@ that uses no stream stops at its next tile, which is sent with EMPTY, KILL and
 LAST set. The completion sequencer forms the record of the oldest job in the
 cycle before jobq_cmpl_valid rises, keeps it fixed from then on, and has one
 record in flight. DONE takes the index after the job whose record was written.
+
+The validity check reads N from word 1 bits 3:0 and M from bit 10 and bits 7:4.
+The units behind ms_jobq read M from bits 7:4 alone, which is the whole of M
+for every job that starts OK, because such a job has M of 8 or less.
 
 The interface specification gives the outcomes that software sees when
 writes, errors and aborts meet (sections 4.6, 8.1, 8.2 and 8.3). The cases

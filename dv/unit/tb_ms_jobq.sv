@@ -59,7 +59,8 @@ module tb_ms_jobq;
   localparam int T_PERMUTE = 16;
   localparam int T_PART_LAST = 17;
 
-  // Descriptor flags of word 1
+  // Descriptor fields of word 1
+  localparam int D_M_HI = 42;
   localparam int D_SPILL = 58;
   localparam int D_RELOAD = 59;
   localparam int D_APRIORI = 60;
@@ -361,12 +362,6 @@ module tb_ms_jobq;
   longint        ring_abort_edge      [RINGS];
 
   logic   [12:0] exp_irq;
-  logic   [ 2:0] exp_err_code;
-  int            exp_err_ring;
-  int            exp_err_slot;
-  logic   [39:0] exp_err_addr;
-  logic   [ 1:0] exp_err_resp;
-  int            exp_err_count;
 
   // Knobs of the DMA model, in percent
   int            fetch_ready_pct = 70;
@@ -374,6 +369,21 @@ module tb_ms_jobq;
   int            cmpl_ready_pct = 60;
   int            err_pct = 0;
   int            frame_pct = 0;
+
+  // Error log: the logged error, the most recent one and COUNT
+  typedef struct packed {
+    logic [2:0]  code;
+    logic [1:0]  ring;
+    logic [1:0]  slot;
+    logic [39:0] addr;
+    logic [1:0]  resp;
+  } log_error_t;
+
+  localparam log_error_t NO_ERROR = '0;
+
+  log_error_t exp_logged;
+  log_error_t exp_recent;
+  int         exp_err_count;
 
   function automatic int key(int ring, int index);
     return ring * 65536 + (index & 16'hFFFF);
@@ -389,23 +399,29 @@ module tb_ms_jobq;
 
   task automatic log_error(input logic [2:0] code, input int ring, input int slot,
                            input logic [39:0] addr, input logic [1:0] resp);
-    if (exp_err_code == 3'd0) begin
-      exp_err_code = code;
-      exp_err_ring = ring;
-      exp_err_slot = slot;
-      exp_err_addr = addr;
-      exp_err_resp = resp;
-    end
+    exp_recent = '{code, 2'(ring), 2'(slot), addr, resp};
+    if (exp_logged.code == 3'd0) exp_logged = exp_recent;
     if (exp_err_count < 65535) exp_err_count++;
     exp_irq[12] = 1'b1;
+  endtask
+
+  // ERR_CLEAR with the named count, interface specification section 4.6
+  task automatic clear_error_log(input int named);
+    if (named == 0 || named >= exp_err_count) begin
+      exp_logged    = NO_ERROR;
+      exp_err_count = 0;
+    end else begin
+      exp_logged    = exp_recent;
+      exp_err_count = exp_err_count - named;
+    end
   endtask
 
   // --------------------------------------------------------------------------
   // Descriptor validity, interface specification section 5.2
   // --------------------------------------------------------------------------
   function automatic bit spec_valid(logic [511:0] d, int ring);
-    int n = int'(d[34:32]);
-    int m = int'(d[39:36]);
+    int n = int'(d[35:32]);
+    int m = int'({d[D_M_HI], d[39:36]});
     int pam = 2 << d[41:40];
     int clip = int'(d[55:48]);
     int rb_start = int'(d[8:0]);
@@ -442,7 +458,7 @@ module tb_ms_jobq;
   // Spans of a PERMUTE job: both root levels at 1, and a product of the
   // lower levels up to 64 / (P + 1)
   function automatic logic [511:0] permute_spans(logic [511:0] d);
-    int n = int'(d[34:32]);
+    int n = int'(d[35:32]);
     int pam = 2 << d[41:40];
     int lower = 1;
     int limit = 64 / (pam + 1);
@@ -462,10 +478,10 @@ module tb_ms_jobq;
   // form. The layer count is raised where the lower levels need it.
   function automatic logic [511:0] permute_leaves(logic [511:0] d, bit over);
     int modulation = int'(d[41:40]);
-    int n = int'(d[34:32]);
+    int n = int'(d[35:32]);
     if (modulation == 0) n = 4;
     else if (n < 2) n = 2;
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     if (int'(d[39:36]) < n) d[39:36] = 4'(n);
     d[D_PERMUTE] = 1'b1;
     for (int l = 0; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
@@ -493,8 +509,9 @@ module tb_ms_jobq;
     for (int w = 0; w < 16; w++) d[32*w+:32] = $urandom;
     d[8:0] = 9'(rb_start);
     d[24:16] = 9'(rb_count);
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     d[39:36] = 4'(m);
+    d[D_M_HI] = 1'b0;
     d[41:40] = 2'(modulation);
     d[55:48] = chance(10) ? 8'd127 : 8'($urandom_range(1, 127));
     d[57] = ($urandom_range(0, 99) < fence_pct);
@@ -535,13 +552,16 @@ module tb_ms_jobq;
       case ($urandom_range(
           0, 20
       ))
-        0: d[34:32] = 3'd0;
-        1: d[34:32] = chance(50) ? 3'd5 : 3'($urandom_range(5, 7));
+        0: d[35:32] = 4'd0;
+        1: d[35:32] = chance(50) ? 4'd5 : 4'($urandom_range(5, 15));
         2: begin
-          d[34:32] = 3'd4;
+          d[35:32] = 4'd4;
           d[39:36] = 4'($urandom_range(0, 3));
         end
-        3: d[39:36] = chance(50) ? 4'd9 : 4'($urandom_range(9, 15));
+        3: begin
+          if (chance(50)) d[39:36] = chance(50) ? 4'd9 : 4'($urandom_range(9, 15));
+          else d[D_M_HI] = 1'b1;
+        end
         4: d[24:16] = 9'd0;
         5: begin
           d[24:16] = 9'($urandom_range(1, 40));
@@ -552,7 +572,7 @@ module tb_ms_jobq;
         8: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'd0;
         9: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'(pam + (chance(50) ? 1 : $urandom_range(2, 20)));
         10: begin
-          d[34:32] = 3'd2;
+          d[35:32] = 4'd2;
           d[39:36] = 4'd4;
           d[41:40] = 2'd3;
           d[95:64] = chance(50) ? 32'h0101_1010 : 32'h0101_0D05;
@@ -818,6 +838,12 @@ module tb_ms_jobq;
       cmpl_pending = 1'b0;
       cmpl_seen    = 1'b0;
     end else begin
+      // a clear acts ahead of the errors of its cycle
+      if (apb_psel && apb_penable && apb_pready && apb_pwrite && apb_paddr == R_ERR_CLEAR &&
+          apb_pstrb == 4'hF && apb_pwdata[0]) begin
+        clear_error_log(int'(apb_pwdata[31:16]));
+      end
+
       if (jobq_start_valid) begin
         automatic int k = key(int'(jobq_start_ring), int'(jobq_start_index));
         check(jobs.exists(k), $sformatf("start of unknown job %0h", k));
@@ -1050,11 +1076,8 @@ module tb_ms_jobq;
       ring_abort_edge[r] = -1;
     end
     exp_irq       = '0;
-    exp_err_code  = '0;
-    exp_err_ring  = 0;
-    exp_err_slot  = 0;
-    exp_err_addr  = '0;
-    exp_err_resp  = '0;
+    exp_logged    = NO_ERROR;
+    exp_recent    = NO_ERROR;
     exp_err_count = 0;
   endtask
 
@@ -1164,21 +1187,19 @@ module tb_ms_jobq;
     apb_read(R_IRQ_ENABLE, enable);
     check(irq == ((exp_irq & enable[12:0]) != 0), "irq output against IRQ_STATUS");
     apb_read(R_ERR_INFO, info);
-    check(info[2:0] == exp_err_code && info[31:16] == 16'(exp_err_count), $sformatf(
-          "ERR_INFO %08h, expected code %0d count %0d", info, exp_err_code, exp_err_count));
-    if (exp_err_code != 0) begin
+    check(info[2:0] == exp_logged.code && info[31:16] == 16'(exp_err_count), $sformatf(
+          "ERR_INFO %08h, expected code %0d count %0d", info, exp_logged.code, exp_err_count));
+    if (exp_logged.code != 0) begin
       check(
-          info[5:4] == 2'(exp_err_ring) && info[7:6] == 2'(exp_err_slot) &&
-            info[9:8] == exp_err_resp,
+          info[5:4] == 2'(exp_logged.ring) && info[7:6] == 2'(exp_logged.slot) &&
+            info[9:8] == exp_logged.resp,
           $sformatf("ERR_INFO fields %08h", info));
-      apb_expect(R_ERR_ADDR_LO, exp_err_addr[31:0], "ERR_ADDR_LO");
-      apb_expect(R_ERR_ADDR_HI, {24'd0, exp_err_addr[39:32]}, "ERR_ADDR_HI");
+      apb_expect(R_ERR_ADDR_LO, exp_logged.addr[31:0], "ERR_ADDR_LO");
+      apb_expect(R_ERR_ADDR_HI, {24'd0, exp_logged.addr[39:32]}, "ERR_ADDR_HI");
     end
-    apb_write(R_ERR_CLEAR, 32'h1);
+    apb_write(R_ERR_CLEAR, {info[31:16], 16'h0001});
     apb_write(R_IRQ_STATUS, 32'h1FFF);
-    exp_irq       = '0;
-    exp_err_code  = '0;
-    exp_err_count = 0;
+    exp_irq = '0;
     apb_expect(R_IRQ_STATUS, 32'h0, "IRQ_STATUS after clear");
     apb_expect(R_ERR_INFO, 32'h0, "ERR_INFO after clear");
   endtask
@@ -1363,7 +1384,7 @@ module tb_ms_jobq;
   endfunction
 
   function automatic logic [511:0] permute_shape(logic [511:0] d, int n, int modulation);
-    d[34:32] = 3'(n);
+    d[35:32] = 4'(n);
     d[39:36] = 4'($urandom_range(n, 8));
     d[41:40] = 2'(modulation);
     d[D_PERMUTE] = 1'b1;
@@ -1437,6 +1458,119 @@ module tb_ms_jobq;
             "PERMUTE case %0d: status %0d", i, jobs[k].status));
     end
     check(permute_tiles > 0, "PERMUTE tiles seen");
+    check_ring_state(0, 1, 0);
+    check_irq_and_log();
+  endtask
+
+  // --------------------------------------------------------------------------
+  // Descriptor fields of this release
+  // --------------------------------------------------------------------------
+  // Each case runs on ring 0 and must complete OK or INVALID as the validity
+  // rules give it. The expected outcome is written with the case.
+  int field_keys[$];
+  bit field_want[$];
+  string field_names[$];
+
+  // Word masks of the fields that release 1.1 defined
+  localparam logic [31:0] RELEASE_1_1_MASK[16] = '{
+      32'h01FF_01FF,
+      32'h7FFF_03F7,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_00FF,
+      32'hFFFF_FFFF,
+      32'hFFFF_FFFF,
+      32'h0000_0000,
+      32'h0000_0000
+  };
+
+  // A good job of N layers and M ports with every used span at 1
+  function automatic logic [511:0] field_shape(int n, int m);
+    logic [511:0] d = permute_base();
+    d[35:32]  = 4'(n);
+    d[39:36]  = 4'(m);
+    d[D_M_HI] = 1'b0;
+    for (int l = 0; l < 8; l++) d[64+8*l+:8] = 8'd1;
+    return d;
+  endfunction
+
+  task automatic post_field_case(input logic [511:0] d, input bit want, input string name);
+    if (room(0) < 1) begin
+      ring_doorbell(0);
+      wait_records(0, ring_prod[0], 200000);
+    end
+    check(spec_valid(d, 0) == want, $sformatf("%s: against the validity rules", name));
+    field_keys.push_back(key(0, ring_prod[0]));
+    field_want.push_back(want);
+    field_names.push_back(name);
+    write_job(0, d, 0);
+  endtask
+
+  task automatic phase_fields();
+    logic [511:0] d;
+    resize_ring(0, 5);
+    tile_ready_pct = 60;
+    field_keys.delete();
+    field_want.delete();
+    field_names.delete();
+
+    // N of 8 to 15, which bits 2:0 alone would read as 0 to 7
+    for (int n = 8; n < 16; n++) begin
+      post_field_case(field_shape(n, 8), 0, $sformatf("N = %0d", n));
+    end
+
+    // M of 16 to 31 at N = 1, and bit 10 with bits 7:4 that alone are good
+    for (int m = 16; m < 32; m++) begin
+      d = field_shape(1, m % 16);
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, 0, $sformatf("N = 1, M = %0d", m));
+    end
+    for (int m = 4; m <= 8; m++) begin
+      d = field_shape(4, m);
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, 0, $sformatf("N = 4, M = %0d", m + 16));
+    end
+
+    // M below N with bit 10 clear
+    for (int n = 2; n <= 4; n++) begin
+      for (int m = 0; m < n; m++) begin
+        post_field_case(field_shape(n, m), 0, $sformatf("N = %0d, M = %0d", n, m));
+      end
+    end
+
+    // descriptors of release 1.1 with their reserved bits zero, among them
+    // M = 8 at 256-QAM
+    for (int c = 0; c < 6; c++) begin
+      d = (c < 2) ? field_shape(4, 8) : permute_base();
+      if (c < 2) d[41:40] = 2'd3;
+      if (c == 1) d = permute_spans(d);
+      for (int w = 0; w < 16; w++) d[32*w+:32] = d[32*w+:32] & RELEASE_1_1_MASK[w];
+      post_field_case(d, 1, $sformatf("release 1.1 descriptor %0d", c));
+    end
+
+    // words 14 and 15 nonzero at N of 4 and below, with spans that would be
+    // refused at levels 8 to 15
+    for (int c = 0; c < 6; c++) begin
+      d = (c < 4) ? field_shape(c + 1, 8) : permute_base();
+      if (c == 5) d = permute_spans(d);
+      d[511:448] = (c % 2 == 0) ? {64{1'b1}} : {$urandom, $urandom};
+      if (c == 1) d[448+:8] = 8'd0;
+      post_field_case(d, 1, $sformatf("words 14 and 15 set, case %0d", c));
+    end
+
+    ring_doorbell(0);
+    wait_records(0, ring_prod[0], 200000);
+    foreach (field_keys[i]) begin
+      check(jobs[field_keys[i]].status == (field_want[i] ? ST_OK : ST_INVALID), $sformatf(
+            "%s: status %0d", field_names[i], jobs[field_keys[i]].status));
+    end
     check_ring_state(0, 1, 0);
     check_irq_and_log();
   endtask
@@ -1607,15 +1741,7 @@ module tb_ms_jobq;
     apb_penable   = 1'b0;
     race_hold     = 1'b0;
 
-    // outcomes that the same-cycle rules give
-    if (kind == RACE_ERROR && addr == R_ERR_CLEAR) begin
-      exp_err_code  = code;
-      exp_err_ring  = jobs[slot_job[slot]].ring;
-      exp_err_slot  = slot;
-      exp_err_addr  = err_addr;
-      exp_err_resp  = resp;
-      exp_err_count = 1;
-    end
+    // outcome that the same-cycle rule gives
     if (addr == R_IRQ_STATUS) begin
       exp_irq = (exp_irq & ~wdata[12:0]) | ((kind == RACE_ERROR) ? 13'h1000 : 13'h0);
     end
@@ -1723,6 +1849,165 @@ module tb_ms_jobq;
     apb_write(ring_reg(0, RR_CTRL), 32'h1);
   endtask
 
+  // --------------------------------------------------------------------------
+  // Error log clear by the named count
+  // --------------------------------------------------------------------------
+  // Errors go straight into ms_regs on two jobs held in their slots, one on
+  // ring 0 and one on ring 1. Every outcome is written out with its case and
+  // must also match the reference of the rule.
+  int clear_slot[2];
+  int clear_ring[2] = '{0, 1};
+
+  function automatic log_error_t clear_error(int index);
+    log_error_t e;
+    e.code = (index % 2 == 0) ? EC_READ : EC_WRITE;
+    e.ring = 2'(clear_ring[index%2]);
+    e.slot = 2'(clear_slot[index%2]);
+    e.addr = 40'h3C_0000_0000 + 40'(index) * 40'h0101_0120;
+    e.resp = (index % 3 == 0) ? DECERR : SLVERR;
+    return e;
+  endfunction
+
+  // Drives one error, or holds the same error for several cycles
+  task automatic inject_error(input log_error_t e, input int cycles = 1);
+    race_hold = 1'b1;
+    @(negedge clk);
+    dma_err_valid = 1'b1;
+    dma_err_tag   = 2'(e.slot);
+    dma_err_code  = e.code;
+    dma_err_addr  = e.addr;
+    dma_err_resp  = e.resp;
+    repeat (cycles) @(negedge clk);
+    dma_err_valid = 1'b0;
+    race_hold     = 1'b0;
+  endtask
+
+  task automatic expect_log(input log_error_t e, input int count, input string what);
+    logic [31:0] info;
+    logic [31:0] expected;
+    expected = {16'(count), 6'd0, e.resp, e.slot, e.ring, 1'b0, e.code};
+    apb_read(R_ERR_INFO, info);
+    check(info == expected, $sformatf("%s: ERR_INFO %08h, expected %08h", what, info, expected));
+    apb_expect(R_ERR_ADDR_LO, e.addr[31:0], $sformatf("%s: ERR_ADDR_LO", what));
+    apb_expect(R_ERR_ADDR_HI, {24'd0, e.addr[39:32]}, $sformatf("%s: ERR_ADDR_HI", what));
+    check(exp_logged == e && exp_err_count == count, $sformatf(
+          "%s: reference of the rule gives code %0d count %0d", what, exp_logged.code, exp_err_count
+          ));
+  endtask
+
+  task automatic clear_log(input int named);
+    apb_write(R_ERR_CLEAR, {16'(named), 16'h0001});
+  endtask
+
+  task automatic race_clear(input int named, input log_error_t e);
+    apb_write_race(R_ERR_CLEAR, {16'(named), 16'h0001}, RACE_ERROR, e.slot, e.code, e.addr, e.resp);
+  endtask
+
+  task automatic phase_err_clear();
+    log_error_t e[12];
+    resize_ring(0, 4);
+    resize_ring(1, 4);
+    tile_ready_pct = 0;
+    for (int h = 0; h < 2; h++) begin
+      int k;
+      post(clear_ring[h], 1, 100, 2, 0, 0);
+      k = key(clear_ring[h], ring_prod[clear_ring[h]] - 1);
+      while (jobs[k].start_edge == NEVER) @(posedge clk);
+      clear_slot[h] = jobs[k].start_seq % SLOTS;
+    end
+    foreach (e[i]) e[i] = clear_error(i);
+
+    // no error between the read and the clear
+    inject_error(e[0]);
+    expect_log(e[0], 1, "one error");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "no error after the read");
+
+    // one error between the read and the clear
+    inject_error(e[1]);
+    expect_log(e[1], 1, "first error");
+    inject_error(e[2]);
+    clear_log(1);
+    expect_log(e[2], 1, "one error after the read");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "second read cleared");
+
+    // several errors between, and a read of COUNT 2
+    inject_error(e[3]);
+    inject_error(e[4]);
+    expect_log(e[3], 2, "two errors");
+    inject_error(e[5]);
+    inject_error(e[6]);
+    inject_error(e[7]);
+    clear_log(2);
+    expect_log(e[7], 3, "three errors after the read");
+    inject_error(e[8]);
+    clear_log(3);
+    expect_log(e[8], 1, "one more after the second read");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "third read cleared");
+
+    // an error in the cycle of a clear that empties the log
+    inject_error(e[9]);
+    expect_log(e[9], 1, "before an emptying clear");
+    race_clear(1, e[10]);
+    expect_log(e[10], 1, "error in the cycle of an emptying clear");
+    race_clear(0, e[11]);
+    expect_log(e[11], 1, "error in the cycle of a clear of named count 0");
+    clear_log(1);
+
+    // an error in the cycle of a clear that keeps errors
+    inject_error(e[0]);
+    expect_log(e[0], 1, "before a keeping clear");
+    inject_error(e[1]);
+    race_clear(1, e[2]);
+    expect_log(e[1], 2, "error in the cycle of a keeping clear");
+    clear_log(1);
+    expect_log(e[2], 1, "the error of the clear cycle is the most recent");
+    clear_log(1);
+    expect_log(NO_ERROR, 0, "cleared after the keeping clear");
+
+    // named count 0, above COUNT, and a write with bit 0 clear
+    inject_error(e[3]);
+    inject_error(e[4]);
+    inject_error(e[5]);
+    clear_log(0);
+    expect_log(NO_ERROR, 0, "named count 0");
+    inject_error(e[6]);
+    inject_error(e[7]);
+    clear_log(5);
+    expect_log(NO_ERROR, 0, "named count above COUNT");
+    inject_error(e[8]);
+    apb_write(R_ERR_CLEAR, 32'h0001_0000);
+    expect_log(e[8], 1, "ERR_CLEAR with bit 0 clear");
+    clear_log(1);
+
+    // saturated COUNT: a keeping clear with an error in its cycle, a keeping
+    // clear, and a named count of 65535 after later errors
+    inject_error(e[9]);
+    inject_error(e[10], 65535);
+    inject_error(e[11]);
+    expect_log(e[9], 65535, "saturated");
+    race_clear(1, e[0]);
+    expect_log(e[11], 65535, "saturated, error in the cycle of a keeping clear");
+    clear_log(100);
+    expect_log(e[0], 65435, "saturated, then a named count of 100");
+    inject_error(e[1], 150);
+    inject_error(e[2]);
+    expect_log(e[0], 65535, "saturated again");
+    inject_error(e[3]);
+    clear_log(65535);
+    expect_log(NO_ERROR, 0, "saturated, named count 65535 after a later error");
+
+    tile_ready_pct = 100;
+    wait_records(0, ring_prod[0], 100000);
+    wait_records(1, ring_prod[1], 100000);
+    repeat (20) @(posedge clk);
+    check_ring_state(0, 1, 0);
+    check_ring_state(1, 1, 0);
+    check_irq_and_log();
+  endtask
+
   // A valid stream job aborted while it waits for a slot keeps one killed
   // tile per RB, so the decoder keeps its frame count.
   task automatic phase_stream_abort();
@@ -1778,10 +2063,12 @@ module tb_ms_jobq;
     phase_wrr();
     phase_random(160);
     phase_permute();
+    phase_fields();
     phase_fetch_error();
     phase_cmpl_error();
     phase_abort();
     phase_races();
+    phase_err_clear();
     if (ITERATIVE != 0) phase_stream_abort();
     phase_reset_in_traffic();
     repeat (10) @(posedge clk);
