@@ -490,7 +490,7 @@ module tb_ms_dma;
     logic [MS_DESC_W-1:0] desc;
     desc = '0;
     desc[MS_D_RB_COUNT_LSB+:MS_D_RB_COUNT_W] = 9'(item.rb);
-    desc[MS_D_N_LSB+:MS_D_N_W] = 3'(item.n);
+    desc[MS_D_N_LSB+:MS_D_N_W] = MS_D_N_W'(item.n);
     desc[MS_D_M_LSB+:MS_D_M_W] = 4'(item.m);
     desc[MS_D_FLAG_SPILL] = item.spill;
     desc[MS_D_FLAG_RELOAD] = item.reload;

@@ -632,8 +632,9 @@ module tb_ms_rot;
     slot_n[s] = (n > 0) ? n : $urandom_range(4, 1);
     slot_m[s] = $urandom_range(8, slot_n[s]);
     desc[512*s+:512] = {16{$urandom}};
-    desc[512*s+MS_D_N_LSB+:3] = slot_n[s];
-    desc[512*s+MS_D_M_LSB+:4] = slot_m[s];
+    desc[512*s+MS_D_N_LSB+:MS_D_N_W] = MS_D_N_W'(slot_n[s]);
+    desc[512*s+MS_D_M_LSB+:MS_D_M_W] = MS_D_M_W'(slot_m[s]);
+    desc[512*s+MS_D_M_HI] = 1'b0;
     desc[512*s+MS_D_FLAG_PERMUTE] = permute;
     slot_permute[s] = permute;
     if (ITERATIVE) begin
