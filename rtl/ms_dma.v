@@ -34,6 +34,7 @@ module ms_dma (
     dma_vec_wr_half,
     dma_vec_wr_row,
     dma_vec_wr_data,
+    dma_vec_wr_sym,
     dma_chn_wr_en,
     dma_chn_wr_half,
     dma_chn_wr_row,
@@ -41,6 +42,7 @@ module ms_dma (
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_fill_info,
+    dma_vec_run_done,
     tile_chn_fill_ready,
     dma_chn_fill_done,
     dma_chn_fill_info,
@@ -148,6 +150,7 @@ module ms_dma (
   output wire dma_vec_wr_half;
   output wire [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   output wire [MS_AXI_DW-1:0] dma_vec_wr_data;
+  output wire [MS_SYM_W-1:0] dma_vec_wr_sym;
   output wire [MS_BANKS-1:0] dma_chn_wr_en;
   output wire dma_chn_wr_half;
   output wire [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
@@ -155,6 +158,7 @@ module ms_dma (
   input wire tile_vec_fill_ready;
   output wire dma_vec_fill_done;
   output wire [MS_TINFO_W-1:0] dma_vec_fill_info;
+  output wire [MS_SYMBOLS-1:0] dma_vec_run_done;
   input wire tile_chn_fill_ready;
   output wire dma_chn_fill_done;
   output wire [MS_TINFO_W-1:0] dma_chn_fill_info;
@@ -290,6 +294,7 @@ module ms_dma (
       .tile_vec_fill_ready(tile_vec_fill_ready),
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
+      .dma_vec_run_done   (dma_vec_run_done),
       .axi_arid           (axi_arid),
       .axi_araddr         (axi_araddr),
       .axi_arlen          (axi_arlen),
@@ -305,6 +310,7 @@ module ms_dma (
       .dma_vec_wr_half    (dma_vec_wr_half),
       .dma_vec_wr_row     (dma_vec_wr_row),
       .dma_vec_wr_data    (dma_vec_wr_data),
+      .dma_vec_wr_sym     (dma_vec_wr_sym),
       .dma_chn_wr_en      (dma_chn_wr_en),
       .dma_chn_wr_half    (dma_chn_wr_half),
       .dma_chn_wr_row     (dma_chn_wr_row),

@@ -20,6 +20,7 @@ module ms_dma_rd (
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_fill_info,
+    dma_vec_run_done,
     axi_arid,
     axi_araddr,
     axi_arlen,
@@ -35,6 +36,7 @@ module ms_dma_rd (
     dma_vec_wr_half,
     dma_vec_wr_row,
     dma_vec_wr_data,
+    dma_vec_wr_sym,
     dma_chn_wr_en,
     dma_chn_wr_half,
     dma_chn_wr_row,
@@ -92,6 +94,7 @@ module ms_dma_rd (
   input wire tile_vec_fill_ready;
   output wire dma_vec_fill_done;
   output wire [MS_TINFO_W-1:0] dma_vec_fill_info;
+  output wire [MS_SYMBOLS-1:0] dma_vec_run_done;
   output wire [TAG_W-1:0] axi_arid;
   output wire [MS_AXI_AW-1:0] axi_araddr;
   output wire [MS_DMA_AXLEN_W-1:0] axi_arlen;
@@ -107,6 +110,7 @@ module ms_dma_rd (
   output wire dma_vec_wr_half;
   output wire [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   output wire [MS_AXI_DW-1:0] dma_vec_wr_data;
+  output wire [MS_SYM_W-1:0] dma_vec_wr_sym;
   output wire [MS_BANKS-1:0] dma_chn_wr_en;
   output wire dma_chn_wr_half;
   output wire [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
@@ -156,6 +160,17 @@ module ms_dma_rd (
   wire [      MS_DMA_OFS_W-1:0] rd_vec_low;
   wire [      MS_DMA_OFS_W-1:0] rd_vec_high;
   wire [          MS_TAG_W-1:0] rd_vec_slot;
+  wire [          MS_SYM_W-1:0] rd_vec_sym;
+  wire                          rd_vec_end;
+  wire                          rd_chn_req;
+  // The channel queue hands its store over whole, and its tag entries carry
+  // no run
+  // slang lint_off unused-but-set-net
+  wire                          unused_rd_chn;
+  // slang lint_on unused-but-set-net
+  wire [          MS_SYM_W-1:0] rd_chn_sym;
+  wire                          rd_chn_end;
+  wire [        MS_SYMBOLS-1:0] rd_chn_run_done;
 
   reg  [    MS_DMA_BEAT_AW-1:0] rd_sel_addr;
   reg  [MS_DMA_RUN_BEATS_W-1:0] rd_sel_remaining;
@@ -165,6 +180,7 @@ module ms_dma_rd (
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_low;
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_high;
   reg  [          MS_TAG_W-1:0] rd_sel_id;
+  reg  [          MS_SYM_W-1:0] rd_sel_sym;
   wire [      MS_DMA_LEN_W-1:0] rd_len;
   wire [    MS_DMA_BURST_W-1:0] rd_arlen;
   wire [       MS_DMA_TT_W-1:0] rd_entry;
@@ -178,6 +194,7 @@ module ms_dma_rd (
   wire [             TAG_W-1:0] rd_free_tag;
   wire                          rd_chn_done;
   wire                          rd_vec_done;
+  wire [          MS_SYM_W-1:0] rd_burst_sym;
   wire                          rd_burst_error;
 
   wire                          rd_ar_ready;
@@ -207,14 +224,15 @@ module ms_dma_rd (
   // --------------------------------------------------------------------------
   // Reads busy per slot
   // --------------------------------------------------------------------------
-  // A tile counts twice from its command until each store's handover.
+  // A tile counts twice from its command until each store's handover, which
+  // for the vector store is the handover of its last run.
   genvar slot;
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_busy
       localparam [MS_TAG_W-1:0] SLOT_ID = slot;
       wire add = rd_tile_fire & (jobq_tile_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
       wire chn_sub = dma_chn_fill_done & (dma_chn_fill_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
-      wire vec_sub = dma_vec_fill_done & (dma_vec_fill_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
+      wire vec_sub = rd_vec_end & (dma_vec_fill_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
       wire [PEND_W-1:0] sub = {{(PEND_W - 1) {1'b0}}, chn_sub} + {{(PEND_W - 1) {1'b0}}, vec_sub};
       reg [PEND_W-1:0] pending_q;
 
@@ -263,7 +281,9 @@ module ms_dma_rd (
       .fill_ready    (tile_chn_fill_ready),
       .fill_done     (dma_chn_fill_done),
       .fill_info     (dma_chn_fill_info),
-      .req_valid     (rd_req[SRC_CHN]),
+      .fill_end      (rd_chn_end),
+      .run_done      (rd_chn_run_done),
+      .req_valid     (rd_chn_req),
       .req_addr      (rd_chn_addr),
       .req_remaining (rd_chn_remaining),
       .req_half      (rd_chn_half),
@@ -271,9 +291,11 @@ module ms_dma_rd (
       .req_low       (rd_chn_low),
       .req_high      (rd_chn_high),
       .req_slot      (rd_chn_slot),
+      .req_sym       (rd_chn_sym),
       .grant         (rd_grant[SRC_CHN]),
       .grant_len     (rd_len),
       .burst_done    (rd_chn_done),
+      .burst_sym     ({MS_SYM_W{1'b0}}),
       .burst_error   (rd_burst_error)
   );
 
@@ -291,6 +313,8 @@ module ms_dma_rd (
       .fill_ready    (tile_vec_fill_ready),
       .fill_done     (dma_vec_fill_done),
       .fill_info     (dma_vec_fill_info),
+      .fill_end      (rd_vec_end),
+      .run_done      (dma_vec_run_done),
       .req_valid     (rd_req[SRC_VEC]),
       .req_addr      (rd_vec_addr),
       .req_remaining (rd_vec_remaining),
@@ -299,18 +323,25 @@ module ms_dma_rd (
       .req_low       (rd_vec_low),
       .req_high      (rd_vec_high),
       .req_slot      (rd_vec_slot),
+      .req_sym       (rd_vec_sym),
       .grant         (rd_grant[SRC_VEC]),
       .grant_len     (rd_len),
       .burst_done    (rd_vec_done),
+      .burst_sym     (rd_burst_sym),
       .burst_error   (rd_burst_error)
   );
+
+  assign unused_rd_chn    = ^{rd_chn_sym, rd_chn_end, rd_chn_run_done};
 
   // --------------------------------------------------------------------------
   // Burst arbitration
   // --------------------------------------------------------------------------
-  // Round robin over fetches, channel and vector bursts. A burst needs a free
-  // tag and room in the address register.
+  // Round robin over fetches and store bursts, in which the vector queue goes
+  // ahead of the channel queue. The channel queue works a tile or more ahead,
+  // and the early runs of a vector half are needed first. A burst needs a
+  // free tag and room in the address register.
   assign rd_req[SRC_DESC] = rd_fetch_valid;
+  assign rd_req[SRC_CHN]  = rd_chn_req & ~rd_req[SRC_VEC];
   assign rd_can_issue     = rd_tag_ready & rd_ar_ready;
 
   ms_dma_arb u_arb (
@@ -333,6 +364,7 @@ module ms_dma_rd (
     rd_sel_low       = {MS_DMA_OFS_W{1'b0}};
     rd_sel_high      = FETCH_HIGH;
     rd_sel_id        = rd_fetch_data[MS_DMA_BEAT_AW+:MS_TAG_W];
+    rd_sel_sym       = {MS_SYM_W{1'b0}};
     if (rd_pick[SRC_CHN]) begin
       rd_sel_addr      = rd_chn_addr;
       rd_sel_remaining = rd_chn_remaining;
@@ -352,6 +384,7 @@ module ms_dma_rd (
       rd_sel_low       = rd_vec_low;
       rd_sel_high      = rd_vec_high;
       rd_sel_id        = rd_vec_slot;
+      rd_sel_sym       = rd_vec_sym;
     end
   end
 
@@ -363,7 +396,14 @@ module ms_dma_rd (
 
   assign rd_arlen = rd_len[MS_DMA_BURST_W-1:0] - BURST_ONE;
   assign rd_entry = {
-    rd_sel_dest, rd_sel_half, rd_sel_id, rd_sel_base, rd_sel_high, rd_sel_low, rd_sel_addr
+    rd_sel_sym,
+    rd_sel_dest,
+    rd_sel_half,
+    rd_sel_id,
+    rd_sel_base,
+    rd_sel_high,
+    rd_sel_low,
+    rd_sel_addr
   };
 
   // --------------------------------------------------------------------------
@@ -424,11 +464,13 @@ module ms_dma_rd (
       .free_tag       (rd_free_tag),
       .chn_done       (rd_chn_done),
       .vec_done       (rd_vec_done),
+      .burst_sym      (rd_burst_sym),
       .burst_error    (rd_burst_error),
       .dma_vec_wr_en  (dma_vec_wr_en),
       .dma_vec_wr_half(dma_vec_wr_half),
       .dma_vec_wr_row (dma_vec_wr_row),
       .dma_vec_wr_data(dma_vec_wr_data),
+      .dma_vec_wr_sym (dma_vec_wr_sym),
       .dma_chn_wr_en  (dma_chn_wr_en),
       .dma_chn_wr_half(dma_chn_wr_half),
       .dma_chn_wr_row (dma_chn_wr_row),

@@ -13,6 +13,8 @@ module ms_dma_rdq (
     fill_ready,
     fill_done,
     fill_info,
+    fill_end,
+    run_done,
     req_valid,
     req_addr,
     req_remaining,
@@ -21,9 +23,11 @@ module ms_dma_rdq (
     req_low,
     req_high,
     req_slot,
+    req_sym,
     grant,
     grant_len,
     burst_done,
+    burst_sym,
     burst_error
 );
 
@@ -48,6 +52,8 @@ module ms_dma_rdq (
   input wire fill_ready;
   output wire fill_done;
   output wire [MS_TINFO_W-1:0] fill_info;
+  output wire fill_end;
+  output wire [MS_SYMBOLS-1:0] run_done;
   output wire req_valid;
   output wire [MS_DMA_BEAT_AW-1:0] req_addr;
   output wire [MS_DMA_RUN_BEATS_W-1:0] req_remaining;
@@ -56,9 +62,11 @@ module ms_dma_rdq (
   output wire [MS_DMA_OFS_W-1:0] req_low;
   output wire [MS_DMA_OFS_W-1:0] req_high;
   output wire [MS_TAG_W-1:0] req_slot;
+  output wire [MS_SYM_W-1:0] req_sym;
   input wire grant;
   input wire [MS_DMA_LEN_W-1:0] grant_len;
   input wire burst_done;
+  input wire [MS_SYM_W-1:0] burst_sym;
   input wire burst_error;
 
   // --------------------------------------------------------------------------
@@ -92,7 +100,8 @@ module ms_dma_rdq (
   localparam GRANT_PAD_W = MS_DMA_OFS_W - MS_DMA_LEN_W - WORD_SEL_W;
 
   localparam [WORDS_W-1:0] CHN_RELOAD_WORDS = MS_SUBCARRIERS * MS_RREC_WORDS;
-  localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_TILE_VECTORS * MS_YREC_WORDS;
+  localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_SUBCARRIERS * MS_YREC_WORDS;
+  localparam [ADDR_LO_W-1:0] VEC_RELOAD_PITCH = MS_SUBCARRIERS * MS_YREC_WORDS * 4;
   localparam [ADDR_LO_W-1:0] YREC_OFFSET = MS_CTX_YREC_OFFSET;
   localparam [MS_DMA_OFS_W-1:0] NOISE_OFFSET = MS_NOISE_OFFSET;
   localparam [RUN_INDEX_W-1:0] LAST_SYMBOL = MS_SYMBOLS - 1;
@@ -137,6 +146,12 @@ module ms_dma_rdq (
   reg  [            PEND_W-1:0] rdq_pend_q;
   reg                           rdq_error_q;
   reg  [        MS_TINFO_W-1:0] rdq_hand_info_q;
+  reg                           rdq_fill_done_q;
+  reg  [        MS_SYMBOLS-1:0] rdq_issued_q;
+  reg  [        MS_SYMBOLS-1:0] rdq_handed_q;
+  reg  [        MS_SYMBOLS-1:0] rdq_run_done_q;
+  wire [        MS_SYMBOLS-1:0] rdq_run_ready;
+  wire                          rdq_runs_handed;
 
   wire [          MS_TAG_W-1:0] rdq_tag;
   wire [           MS_RB_W-1:0] rdq_tile;
@@ -233,9 +248,11 @@ module ms_dma_rdq (
   assign rdq_beat_sum  = {1'b0, rdq_beat_q} +
                          {{(MS_DMA_PAGE_BEAT_W + 1 - MS_DMA_LEN_W) {1'b0}}, grant_len};
 
-  // Channel tiles have the H block then the noise word, vector tiles 14 runs
-  assign rdq_more_runs = !rdq_reload_q &&
-                         (VECTOR ? (rdq_run_index_q != LAST_SYMBOL) : (rdq_run_index_q == 0));
+  // Channel tiles have the H block then the noise word, vector tiles 14 runs.
+  // The y' records of a reloaded tile are read in the same 14 runs of 12
+  // records, so that every read writes one run.
+  assign rdq_more_runs = VECTOR ? (rdq_run_index_q != LAST_SYMBOL) :
+                                  (!rdq_reload_q && (rdq_run_index_q == 0));
   assign rdq_run_end = (rdq_left_q == {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len});
   assign rdq_skip = rdq_info_q[MS_TINFO_EMPTY] | rdq_info_q[MS_TINFO_KILL] | rdq_kill_now;
 
@@ -253,15 +270,19 @@ module ms_dma_rdq (
       rdq_half_q      <= 1'b0;
       rdq_error_q     <= 1'b0;
       rdq_hand_info_q <= {MS_TINFO_W{1'b0}};
+      rdq_fill_done_q <= 1'b0;
+      rdq_issued_q    <= {MS_SYMBOLS{1'b0}};
       rdq_run_index_q <= {RUN_INDEX_W{1'b0}};
       rdq_left_q      <= {MS_DMA_RUN_BEATS_W{1'b0}};
     end else begin
+      rdq_fill_done_q <= 1'b0;
       case (rdq_state_q)
         ST_IDLE: begin
           if (cmd_valid) begin
-            rdq_info_q  <= cmd_info;
-            rdq_error_q <= 1'b0;
-            rdq_state_q <= ST_LOAD;
+            rdq_info_q   <= cmd_info;
+            rdq_error_q  <= 1'b0;
+            rdq_issued_q <= {MS_SYMBOLS{1'b0}};
+            rdq_state_q  <= ST_LOAD;
           end
         end
         ST_LOAD:    rdq_state_q <= ST_PROD;
@@ -278,12 +299,16 @@ module ms_dma_rdq (
         end
         // The part is free for the whole tile once fill_ready is seen, and
         // fill_ready is not sampled before the eighth cycle after fill_done.
+        // A vector half is handed over with its record before its first
+        // read, and its runs follow one by one.
         ST_OWN: begin
           if (fill_ready) begin
-            rdq_owned_q <= 1'b1;
+            rdq_owned_q     <= 1'b1;
+            rdq_hand_info_q <= rdq_kill_info;
+            rdq_fill_done_q <= (VECTOR != 0);
             if (rdq_skip) begin
-              rdq_hand_info_q <= rdq_kill_info;
-              rdq_state_q     <= ST_HAND;
+              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
+              rdq_state_q  <= (VECTOR != 0) ? ST_DRAIN : ST_HAND;
             end else begin
               rdq_state_q <= ST_ISSUE;
             end
@@ -291,10 +316,12 @@ module ms_dma_rdq (
         end
         ST_ISSUE: begin
           if (rdq_kill_now) begin
-            rdq_state_q <= ST_DRAIN;
+            rdq_issued_q <= {MS_SYMBOLS{1'b1}};
+            rdq_state_q  <= ST_DRAIN;
           end else if (grant) begin
             rdq_left_q <= rdq_left_q - {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len};
             if (rdq_run_end) begin
+              rdq_issued_q[rdq_run_index_q] <= 1'b1;
               rdq_state_q <= rdq_more_runs ? ST_NEXT_LO : ST_DRAIN;
             end
           end
@@ -305,7 +332,11 @@ module ms_dma_rdq (
         end
         ST_NEXT_HI: rdq_state_q <= ST_RUN;
         ST_DRAIN: begin
-          if (rdq_pend_q == {PEND_W{1'b0}}) begin
+          if (VECTOR != 0) begin
+            if (rdq_runs_handed) begin
+              rdq_state_q <= ST_HAND;
+            end
+          end else if (rdq_pend_q == {PEND_W{1'b0}}) begin
             rdq_hand_info_q <= rdq_kill_info;
             rdq_state_q     <= ST_HAND;
           end
@@ -336,6 +367,54 @@ module ms_dma_rdq (
   end
 
   // --------------------------------------------------------------------------
+  // Run handover
+  // --------------------------------------------------------------------------
+  // Bursts are counted per run, since they return in any order of runs. A
+  // run is handed over once its last burst was issued and every burst of it
+  // has returned. After a read error the runs wait for the slot's kill flag,
+  // so ms_rot sees the kill before it could read a run that holds the
+  // failed beats.
+  genvar run;
+  generate
+    for (run = 0; run < MS_SYMBOLS; run = run + 1) begin : g_run
+      localparam [MS_SYM_W-1:0] RUN_ID = run;
+      wire add = grant & (rdq_run_index_q == RUN_ID);
+      wire sub = burst_done & (burst_sym == RUN_ID);
+      reg [PEND_W-1:0] pend_q;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pend_q <= {PEND_W{1'b0}};
+        end else if (add != sub) begin
+          pend_q <= add ? pend_q + PEND_ONE : pend_q - PEND_ONE;
+        end
+      end
+
+      assign rdq_run_ready[run] = rdq_issued_q[run] & ~rdq_handed_q[run] &
+                                  (pend_q == {PEND_W{1'b0}});
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
+      rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
+    end else begin
+      if (rdq_state_q == ST_IDLE) begin
+        rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
+        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
+      end else if (!rdq_error_q || rdq_kill_now) begin
+        rdq_handed_q   <= rdq_handed_q | rdq_run_ready;
+        rdq_run_done_q <= rdq_run_ready;
+      end else begin
+        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
+      end
+    end
+  end
+
+  assign rdq_runs_handed = &rdq_handed_q;
+
+  // --------------------------------------------------------------------------
   // Tile setup and run addresses
   // --------------------------------------------------------------------------
   // Every 40-bit address sum is split over two cycles, low word then carry,
@@ -350,7 +429,7 @@ module ms_dma_rdq (
         rdq_base_hi_q   <= rdq_desc_reload ? rdq_desc_ctx_hi : rdq_desc_base_hi;
         rdq_second_lo_q <= rdq_desc_noise_lo;
         rdq_second_hi_q <= rdq_desc_noise_hi;
-        rdq_pitch_q     <= rdq_desc_pitch;
+        rdq_pitch_q     <= (VECTOR && rdq_desc_reload) ? VEC_RELOAD_PITCH : rdq_desc_pitch;
       end
       ST_PROD: begin
         if (rdq_reload_q) begin
@@ -425,8 +504,10 @@ module ms_dma_rdq (
   // Outputs
   // --------------------------------------------------------------------------
   assign cmd_pop       = (rdq_state_q == ST_IDLE) & cmd_valid;
-  assign fill_done     = (rdq_state_q == ST_HAND);
+  assign fill_done     = (VECTOR != 0) ? rdq_fill_done_q : (rdq_state_q == ST_HAND);
   assign fill_info     = rdq_hand_info_q;
+  assign fill_end      = (rdq_state_q == ST_HAND);
+  assign run_done      = rdq_run_done_q;
   assign req_valid     = (rdq_state_q == ST_ISSUE) & ~rdq_kill_now;
   assign req_addr      = {rdq_page_q, rdq_beat_q};
   assign req_remaining = rdq_left_q;
@@ -435,5 +516,6 @@ module ms_dma_rdq (
   assign req_low       = rdq_cur_low_q;
   assign req_high      = rdq_cur_high_q;
   assign req_slot      = rdq_tag;
+  assign req_sym       = rdq_run_index_q;
 
 endmodule

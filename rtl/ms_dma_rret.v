@@ -18,11 +18,13 @@ module ms_dma_rret (
     free_tag,
     chn_done,
     vec_done,
+    burst_sym,
     burst_error,
     dma_vec_wr_en,
     dma_vec_wr_half,
     dma_vec_wr_row,
     dma_vec_wr_data,
+    dma_vec_wr_sym,
     dma_chn_wr_en,
     dma_chn_wr_half,
     dma_chn_wr_row,
@@ -63,11 +65,13 @@ module ms_dma_rret (
   output wire [TAG_W-1:0] free_tag;
   output wire chn_done;
   output wire vec_done;
+  output wire [MS_SYM_W-1:0] burst_sym;
   output wire burst_error;
   output wire [MS_BANKS-1:0] dma_vec_wr_en;
   output wire dma_vec_wr_half;
   output wire [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   output wire [MS_AXI_DW-1:0] dma_vec_wr_data;
+  output wire [MS_SYM_W-1:0] dma_vec_wr_sym;
   output wire [MS_BANKS-1:0] dma_chn_wr_en;
   output wire dma_chn_wr_half;
   output wire [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
@@ -106,6 +110,7 @@ module ms_dma_rret (
   reg  [             MS_BANKS-1:0] ret_vec_en_s2;
   reg  [             MS_BANKS-1:0] ret_chn_en_s2;
   reg                              ret_half_s2;
+  reg  [             MS_SYM_W-1:0] ret_sym_s2;
   reg  [MS_BANKS*MS_VEC_ROW_W-1:0] ret_vec_row_s2;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] ret_chn_row_s2;
   reg  [            MS_AXI_DW-1:0] ret_bank_data_s2;
@@ -135,6 +140,7 @@ module ms_dma_rret (
 
   wire [        MS_DMA_DEST_W-1:0] ret_dest_s1;
   wire                             ret_half_s1;
+  wire [             MS_SYM_W-1:0] ret_sym_s1;
   wire [             MS_TAG_W-1:0] ret_owner_s1;
   wire [       MS_DMA_BEAT_AW-1:0] ret_addr_s1;
   wire [         MS_DMA_OFS_W-1:0] ret_low_s1;
@@ -249,6 +255,7 @@ module ms_dma_rret (
   // zero, so they pass unrotated.
   assign ret_dest_s1 = lookup_entry[MS_DMA_TT_DEST_LSB+:MS_DMA_DEST_W];
   assign ret_half_s1 = lookup_entry[MS_DMA_TT_HALF];
+  assign ret_sym_s1 = lookup_entry[MS_DMA_TT_SYM_LSB+:MS_SYM_W];
   assign ret_owner_s1 = lookup_entry[MS_DMA_TT_ID_LSB+:MS_TAG_W];
   assign ret_addr_s1 = lookup_entry[MS_DMA_TT_ADDR_LSB+:MS_DMA_BEAT_AW];
   assign ret_low_s1 = lookup_entry[MS_DMA_TT_LOW_LSB+:MS_DMA_OFS_W];
@@ -327,6 +334,7 @@ module ms_dma_rret (
   always @(posedge clk) begin
     if (ret_valid_s1) begin
       ret_half_s2        <= ret_half_s1;
+      ret_sym_s2         <= ret_sym_s1;
       ret_bank_data_s2   <= ret_bank_data_s1;
       ret_owner_s2       <= ret_owner_s1;
       ret_desc_beat_s2   <= ret_count_s1[0];
@@ -345,12 +353,14 @@ module ms_dma_rret (
   assign free_tag        = ret_id_s2;
   assign chn_done        = ret_chn_done_s2;
   assign vec_done        = ret_vec_done_s2;
+  assign burst_sym       = ret_sym_s2;
   assign burst_error     = ret_burst_error_s2;
 
   assign dma_vec_wr_en   = ret_vec_en_s2;
   assign dma_vec_wr_half = ret_half_s2;
   assign dma_vec_wr_row  = ret_vec_row_s2;
   assign dma_vec_wr_data = ret_bank_data_s2;
+  assign dma_vec_wr_sym  = ret_sym_s2;
   assign dma_chn_wr_en   = ret_chn_en_s2;
   assign dma_chn_wr_half = ret_half_s2;
   assign dma_chn_wr_row  = ret_chn_row_s2;

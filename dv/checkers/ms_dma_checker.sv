@@ -53,9 +53,11 @@ module ms_dma_checker (
     rot_spill_last,
     rot_spill_addr,
     dma_vec_wr_en,
+    dma_vec_wr_sym,
     dma_chn_wr_en,
     tile_vec_fill_ready,
     dma_vec_fill_done,
+    dma_vec_run_done,
     tile_chn_fill_ready,
     dma_chn_fill_done,
     dma_desc_valid,
@@ -122,9 +124,11 @@ module ms_dma_checker (
   input logic rot_spill_last;
   input logic [MS_AXI_AW-1:0] rot_spill_addr;
   input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic [MS_SYM_W-1:0] dma_vec_wr_sym;
   input logic [MS_BANKS-1:0] dma_chn_wr_en;
   input logic tile_vec_fill_ready;
   input logic dma_vec_fill_done;
+  input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
   input logic tile_chn_fill_ready;
   input logic dma_chn_fill_done;
   input logic dma_desc_valid;
@@ -254,6 +258,7 @@ module ms_dma_checker (
         dma_vec_wr_en,
         dma_chn_wr_en,
         dma_vec_fill_done,
+        dma_vec_run_done,
         dma_chn_fill_done,
         dma_desc_valid,
         dma_err_valid,
@@ -345,10 +350,50 @@ module ms_dma_checker (
   assert property (@(posedge clk) disable iff (!rst_n) b_fire |-> writes_open != '0);
 
   // --------------------------------------------------------------------------
+  // Vector runs
+  // --------------------------------------------------------------------------
+  // The half whose record went to the drainer stays open until every one of
+  // its runs has been handed over
+  logic                  vec_open;
+  logic [MS_SYMBOLS-1:0] vec_handed;
+  logic [MS_SYMBOLS-1:0] vec_handed_next;
+
+  assign vec_handed_next = (dma_vec_fill_done ? '0 : vec_handed) | dma_vec_run_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      vec_open   <= 1'b0;
+      vec_handed <= '0;
+    end else if (dma_vec_fill_done || vec_open) begin
+      vec_open   <= !(&vec_handed_next);
+      vec_handed <= vec_handed_next;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Tile ownership
   // --------------------------------------------------------------------------
+  // A vector run is the filler's until its handover, also after the half's
+  // record went to the drainer
   a_vec_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) |dma_vec_wr_en |-> tile_vec_fill_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) |dma_vec_wr_en |->
+                   (vec_open ? !vec_handed[dma_vec_wr_sym] : tile_vec_fill_ready) &&
+                   !dma_vec_run_done[dma_vec_wr_sym]);
+
+  a_vec_sym_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |dma_vec_wr_en |-> dma_vec_wr_sym < MS_SYM_W'(MS_SYMBOLS));
+
+  a_run_after_fill :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   |dma_vec_run_done |-> vec_open || dma_vec_fill_done);
+
+  a_run_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vec_open |-> (dma_vec_run_done & vec_handed) == '0);
+
+  a_vec_fill_after_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done |-> !vec_open);
 
   a_chn_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) |dma_chn_wr_en |-> tile_chn_fill_ready);
@@ -421,6 +466,26 @@ module ms_dma_checker (
   c_write_error :
   cover property (@(posedge clk) disable iff (!rst_n) dma_err_valid && dma_err_code == 3'd2);
 
+  c_runs_together :
+  cover property (@(posedge clk) disable iff (!rst_n) !$onehot0(dma_vec_run_done));
+
+  // A run handed over while an earlier run of its half is still filling
+  logic run_overtakes;
+
+  always_comb begin
+    run_overtakes = 1'b0;
+    for (int late = 1; late < MS_SYMBOLS; late++) begin
+      for (int early = 0; early < late; early++) begin
+        if (dma_vec_run_done[late] && !vec_handed[early] && !dma_vec_run_done[early]) begin
+          run_overtakes = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_run_overtakes :
+  cover property (@(posedge clk) disable iff (!rst_n) vec_open && run_overtakes);
+
 endmodule
 
 bind ms_dma ms_dma_checker #(
@@ -476,9 +541,11 @@ bind ms_dma ms_dma_checker #(
     .rot_spill_last     (rot_spill_last),
     .rot_spill_addr     (rot_spill_addr),
     .dma_vec_wr_en      (dma_vec_wr_en),
+    .dma_vec_wr_sym     (dma_vec_wr_sym),
     .dma_chn_wr_en      (dma_chn_wr_en),
     .tile_vec_fill_ready(tile_vec_fill_ready),
     .dma_vec_fill_done  (dma_vec_fill_done),
+    .dma_vec_run_done   (dma_vec_run_done),
     .tile_chn_fill_ready(tile_chn_fill_ready),
     .dma_chn_fill_done  (dma_chn_fill_done),
     .dma_desc_valid     (dma_desc_valid),
@@ -486,4 +553,68 @@ bind ms_dma ms_dma_checker #(
     .dma_err_code       (dma_err_code),
     .dma_end_valid      (dma_end_valid),
     .dma_cmpl_done      (dma_cmpl_done)
+);
+
+// ============================================================================
+// Run handover against the bursts of each run
+// ============================================================================
+module ms_dma_run_checker (
+    clk,
+    rst_n,
+    vec_grant,
+    vec_sym,
+    vec_done,
+    done_sym,
+    run_done
+);
+
+  `include "ms_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic vec_grant;
+  input logic [MS_SYM_W-1:0] vec_sym;
+  input logic vec_done;
+  input logic [MS_SYM_W-1:0] done_sym;
+  input logic [MS_SYMBOLS-1:0] run_done;
+
+  localparam int COUNT_W = $clog2(MS_READ_TAGS + 1);
+
+  logic [COUNT_W-1:0] in_flight[MS_SYMBOLS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int run = 0; run < MS_SYMBOLS; run++) in_flight[run] <= '0;
+    end else begin
+      for (int run = 0; run < MS_SYMBOLS; run++) begin
+        in_flight[run] <= in_flight[run] + COUNT_W'(vec_grant && vec_sym == MS_SYM_W'(run)) -
+                          COUNT_W'(vec_done && done_sym == MS_SYM_W'(run));
+      end
+    end
+  end
+
+  a_burst_sym_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vec_grant |-> vec_sym < MS_SYM_W'(MS_SYMBOLS));
+
+  a_burst_known :
+  assert property (@(posedge clk) disable iff (!rst_n) vec_done |-> in_flight[done_sym] != '0);
+
+  generate
+    for (genvar run = 0; run < MS_SYMBOLS; run++) begin : g_run
+      a_run_returned :
+      assert property (@(posedge clk) disable iff (!rst_n) run_done[run] |-> in_flight[run] == '0);
+    end
+  endgenerate
+
+endmodule
+
+bind ms_dma_rd ms_dma_run_checker u_ms_dma_run_checker (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .vec_grant(rd_grant[2]),
+    .vec_sym  (rd_vec_sym),
+    .vec_done (rd_vec_done),
+    .done_sym (rd_burst_sym),
+    .run_done (dma_vec_run_done)
 );

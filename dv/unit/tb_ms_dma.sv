@@ -106,6 +106,7 @@ module tb_ms_dma;
   logic                             dma_vec_wr_half;
   logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   logic [            MS_AXI_DW-1:0] dma_vec_wr_data;
+  logic [             MS_SYM_W-1:0] dma_vec_wr_sym;
   logic [             MS_BANKS-1:0] dma_chn_wr_en;
   logic                             dma_chn_wr_half;
   logic [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
@@ -113,6 +114,7 @@ module tb_ms_dma;
   logic                             tile_vec_fill_ready;
   logic                             dma_vec_fill_done;
   logic [           MS_TINFO_W-1:0] dma_vec_fill_info;
+  logic [           MS_SYMBOLS-1:0] dma_vec_run_done;
   logic                             tile_chn_fill_ready;
   logic                             dma_chn_fill_done;
   logic [           MS_TINFO_W-1:0] dma_chn_fill_info;
@@ -209,6 +211,7 @@ module tb_ms_dma;
       .dma_vec_wr_half    (dma_vec_wr_half),
       .dma_vec_wr_row     (dma_vec_wr_row),
       .dma_vec_wr_data    (dma_vec_wr_data),
+      .dma_vec_wr_sym     (dma_vec_wr_sym),
       .dma_chn_wr_en      (dma_chn_wr_en),
       .dma_chn_wr_half    (dma_chn_wr_half),
       .dma_chn_wr_row     (dma_chn_wr_row),
@@ -216,6 +219,7 @@ module tb_ms_dma;
       .tile_vec_fill_ready(tile_vec_fill_ready),
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
+      .dma_vec_run_done   (dma_vec_run_done),
       .tile_chn_fill_ready(tile_chn_fill_ready),
       .dma_chn_fill_done  (dma_chn_fill_done),
       .dma_chn_fill_info  (dma_chn_fill_info),
@@ -397,32 +401,41 @@ module tb_ms_dma;
     logic [MS_DMA_RESP_W-1:0] resp;
   } err_t;
 
-  job_t                    job                  [4];
-  int                      job_hand             [4]       [2];
-  int                      job_beats            [4]       [2];
-  bit                      job_tile_error       [4]       [2];
-  logic    [MS_DESC_W-1:0] slot_desc            [4];
-  bit                      kill_request         [4];
+  job_t                     job                  [4];
+  int                       job_hand             [4]       [2];
+  int                       job_beats            [4]       [2];
+  bit                       job_tile_error       [4]       [2];
+  logic    [ MS_DESC_W-1:0] slot_desc            [4];
+  bit                       kill_request         [4];
 
-  region_t                 rd_regions           [$];
-  region_t                 wr_regions           [$];
-  tile_t                   tile_expect_chn      [$];
-  tile_t                   tile_expect_vec      [$];
-  run_t                    wr_runs              [$];
-  err_t                    err_expect           [$];
-  logic    [          7:0] wr_expect            [longint];
-  bit                      wr_seen              [longint];
+  region_t                  rd_regions           [$];
+  region_t                  wr_regions           [$];
+  tile_t                    tile_expect_chn      [$];
+  tile_t                    tile_expect_vec      [$];
+  run_t                     wr_runs              [$];
+  err_t                     err_expect           [$];
+  logic    [           7:0] wr_expect            [longint];
+  bit                       wr_seen              [longint];
 
-  int                      epoch = 0;
-  int                      next_slot = 0;
-  int                      next_id = 0;
-  int                      job_seq              [$];
-  int                      jobs_done = 0;
-  int                      fetches_done = 0;
-  int                      seen_rd_errors = 0;
-  int                      seen_wr_errors = 0;
-  int                      seen_kills = 0;
-  int                      seen_error_clash = 0;
+  int                       epoch = 0;
+  int                       next_slot = 0;
+  int                       next_id = 0;
+  int                       job_seq              [$];
+  int                       jobs_done = 0;
+  int                       fetches_done = 0;
+  int                       seen_rd_errors = 0;
+  int                       seen_wr_errors = 0;
+  int                       seen_kills = 0;
+  int                       seen_error_clash = 0;
+
+  // Vector half whose record went to the drainer, until its last run
+  bit                       vec_open = 1'b0;
+  tile_t                    vec_item;
+  int                       vec_half = 0;
+  logic    [MS_SYMBOLS-1:0] vec_handed;
+  bit                       run_failed           [longint];
+  int                       runs_overtaken = 0;
+  int                       runs_together = 0;
 
   assign regs_slot_desc = {slot_desc[3], slot_desc[2], slot_desc[1], slot_desc[0]};
 
@@ -552,10 +565,10 @@ module tb_ms_dma;
     beats = 0;
     if (store == S_VEC) begin
       if (item.reload) begin
-        return run_beats(
-            item.ctx_base + MS_CTX_TILE_BYTES * tile + MS_CTX_YREC_OFFSET,
-            MS_TILE_VECTORS * MS_YREC_WORDS
-        );
+        for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
+          beats += run_beats(run_low(slot, tile, symbol), run_words(slot));
+        end
+        return beats;
       end
       for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
         beats += run_beats(item.y_base + item.y_pitch * symbol + 48 * item.m * tile, 12 * item.m);
@@ -570,6 +583,24 @@ module tb_ms_dma;
     ) + run_beats(
         item.noise_base + 4 * tile, 1
     );
+  endfunction
+
+  // Words of one symbol run in a vector half, and the first byte of run t of
+  // a tile in memory. A reloaded tile has 14 runs of 12 y' records.
+  function automatic int run_words(int slot);
+    return job[slot].reload ? MS_SUBCARRIERS * MS_YREC_WORDS : 12 * job[slot].m;
+  endfunction
+
+  function automatic longint run_low(int slot, int tile, int run);
+    if (job[slot].reload) begin
+      return job[slot].ctx_base + MS_CTX_TILE_BYTES * tile + MS_CTX_YREC_OFFSET +
+          4 * run_words(slot) * run;
+    end
+    return job[slot].y_base + job[slot].y_pitch * run + 48 * job[slot].m * tile;
+  endfunction
+
+  function automatic longint run_key(int slot, int tile, int run);
+    return (longint'(slot) << 20) | (longint'(tile) << 4) | longint'(run);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -588,6 +619,15 @@ module tb_ms_dma;
   logic [MS_BANK_DW-1:0] store_word     [2]           [2] [VEC_WORDS];
   int                    store_count    [2]           [2] [VEC_WORDS];
 
+  // Vector runs handed over per half, as the drainer sees them. At the rated
+  // clock the drainer reads run t in cycles 48 t to 48 t + 47 of its tile
+  // and waits while that run is not handed over.
+  localparam int RUN_CYCLES = VEC_TILE_CYCLES / MS_SYMBOLS;
+  logic [MS_SYMBOLS-1:0] store_runs         [2];
+  int                    store_run_half = 0;
+  int                    drain_pos = 0;
+  int                    run_waits = 0;
+
   assign tile_chn_fill_ready = rst_n && (half_state[S_CHN][half_fill[S_CHN]] == H_FILLING);
   assign tile_vec_fill_ready = rst_n && (half_state[S_VEC][half_fill[S_VEC]] == H_FILLING);
 
@@ -600,7 +640,21 @@ module tb_ms_dma;
         half_drain[store]    <= 0;
         half_timer[store]    <= 0;
       end
+      store_runs     <= '{'0, '0};
+      store_run_half <= 0;
+      drain_pos      <= 0;
     end else begin
+      begin
+        logic [MS_SYMBOLS-1:0] runs[2];
+        runs = store_runs;
+        if (dma_vec_fill_done) begin
+          runs[half_fill[S_VEC]] = '0;
+          store_run_half <= half_fill[S_VEC];
+        end
+        runs[dma_vec_fill_done?half_fill[S_VEC] : store_run_half] |= dma_vec_run_done;
+        store_runs <= runs;
+      end
+
       for (int store = 0; store < 2; store++) begin
         int next_state [2];
         int next_fill;
@@ -616,21 +670,38 @@ module tb_ms_dma;
           next_state[half_fill[store]] = H_FULL;
           next_fill = 1 - half_fill[store];
         end
-        // A drain takes its time from the cycle its half is full
-        if (half_state[store][half_drain[store]] == H_FULL) begin
+        // A drain takes its time from the cycle its half is full. A vector
+        // half is free only once every run of it has been handed over too.
+        if (store == S_VEC && drain_fixed[store] > 0) begin
+          if (half_state[store][half_drain[store]] != H_FULL ||
+              !store_runs[half_drain[store]][drain_pos/RUN_CYCLES]) begin
+            if (drained[store] > 0 && drained[store] < rate_tiles) run_waits <= run_waits + 1;
+          end else if (drain_pos + 1 < VEC_TILE_CYCLES) begin
+            drain_pos <= drain_pos + 1;
+          end else begin
+            next_state[half_drain[store]] = H_FREE;
+            next_drain = 1 - half_drain[store];
+            drain_pos <= 0;
+            drained[store] <= drained[store] + 1;
+          end
+        end else if (half_state[store][half_drain[store]] == H_FULL) begin
           if (half_timer[store] == 0) begin
             next_timer = (drain_fixed[store] > 0) ? drain_fixed[store] :
                 rand_range(1, knob_drain_max);
           end else if (half_timer[store] == 1) begin
-            next_state[half_drain[store]] = H_FREE;
-            next_drain = 1 - half_drain[store];
-            next_timer = 0;
-            // At the rated clock the next tile is full before this one drains
-            if (drain_fixed[store] > 0 && drained[store] + 1 < rate_tiles &&
+            if (store == S_VEC && !(&store_runs[half_drain[store]])) begin
+              next_timer = 1;
+            end else begin
+              next_state[half_drain[store]] = H_FREE;
+              next_drain = 1 - half_drain[store];
+              next_timer = 0;
+              // At the rated clock the next tile is full before this one drains
+              if (drain_fixed[store] > 0 && drained[store] + 1 < rate_tiles &&
                 half_state[store][1-half_drain[store]] != H_FULL) begin
-              starved[store] <= starved[store] + 1;
+                starved[store] <= starved[store] + 1;
+              end
+              drained[store] <= drained[store] + 1;
             end
-            drained[store] <= drained[store] + 1;
           end else begin
             next_timer = half_timer[store] - 1;
           end
@@ -658,6 +729,9 @@ module tb_ms_dma;
   logic   [MS_DMA_RESP_W-1:0] rd_error_resp          [32];
   int                         rd_kind                [32];
   int                         rd_slot                [32];
+  int                         rd_vtile               [32];
+  int                         rd_run                 [32];
+  int                         runs_unplaced = 0;
   int                         rd_outstanding = 0;
   int                         rd_outstanding_max = 0;
   bit                         rd_hold = 1'b0;
@@ -831,6 +905,7 @@ module tb_ms_dma;
       slot  = rd_slot[tag];
       store = (rd_kind[tag] == K_VEC) ? S_VEC : S_CHN;
       job_beats[slot][store] += len + 1;
+      if (store == S_VEC) place_read(tag, slot, addr, len);
       if (job[slot].killed && job[slot].kill_cycle < cycle) begin
         job[slot].ar_after_kill++;
         check(job[slot].ar_after_kill <= job[slot].ar_allowed, $sformatf(
@@ -846,7 +921,51 @@ module tb_ms_dma;
         err_expect.push_back(item);
         job[slot].read_error = 1'b1;
         job_tile_error[slot][store] = 1'b1;
+        if (store == S_VEC && rd_run[tag] >= 0) begin
+          run_failed[run_key(slot, rd_vtile[tag], rd_run[tag])] = 1'b1;
+        end
       end
+    end
+  endfunction
+
+  // A vector read belongs to the tile in fill, and its run is the one whose
+  // bytes it overlaps most. A burst of one beat that two adjacent runs share
+  // equally stays unplaced and is left out of the run checks.
+  function automatic void place_read(int tag, int slot, longint addr, int len);
+    longint high;
+    longint best_bytes;
+    bit     tie;
+    int     tile;
+    high          = addr + 32 * (len + 1);
+    best_bytes    = 0;
+    tie           = 1'b0;
+    tile          = -1;
+    rd_run[tag]   = -1;
+    rd_vtile[tag] = -1;
+    if (vec_open && vec_item.slot == slot) begin
+      tile = int'(vec_item.info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+    end else if (tile_expect_vec.size() > 0 && tile_expect_vec[0].slot == slot) begin
+      tile = int'(tile_expect_vec[0].info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+    end
+    check(tile >= 0, $sformatf("vector read %h of slot %0d with no tile in fill", addr, slot));
+    for (int run = 0; run < MS_SYMBOLS && tile >= 0; run++) begin
+      longint low;
+      longint bytes;
+      low = run_low(slot, tile, run);
+      bytes = ((high < low + 4 * run_words(slot)) ? high : low + 4 * run_words(slot)) -
+          ((addr > low) ? addr : low);
+      if (bytes > best_bytes) begin
+        best_bytes  = bytes;
+        tie         = 1'b0;
+        rd_run[tag] = run;
+      end else if (bytes == best_bytes && bytes > 0) begin
+        tie = 1'b1;
+      end
+    end
+    rd_vtile[tag] = tile;
+    if (tie || rd_run[tag] < 0) begin
+      rd_run[tag] = -1;
+      runs_unplaced++;
     end
   endfunction
 
@@ -973,8 +1092,16 @@ module tb_ms_dma;
     half     = (store == S_VEC) ? int'(dma_vec_wr_half) : int'(dma_chn_wr_half);
     row_bits = (store == S_VEC) ? MS_VEC_ROW_W : MS_CHN_ROW_W;
     if (enable == 8'd0) return;
-    check(half == half_fill[store] && half_state[store][half] == H_FILLING, $sformatf(
-          "store %0d write into half %0d, which the DMA does not own", store, half));
+    if (store == S_VEC && vec_open) begin
+      check(
+          half == vec_half && !vec_handed[dma_vec_wr_sym] && !dma_vec_run_done[dma_vec_wr_sym],
+          $sformatf(
+          "vector write into run %0d of half %0d, which the DMA does not own", dma_vec_wr_sym, half
+          ));
+    end else begin
+      check(half == half_fill[store] && half_state[store][half] == H_FILLING, $sformatf(
+            "store %0d write into half %0d, which the DMA does not own", store, half));
+    end
     for (int bank = 0; bank < 8; bank++) begin
       if (enable[bank]) begin
         int                    row;
@@ -986,6 +1113,13 @@ module tb_ms_dma;
         if (offset >= ((store == S_VEC) ? VEC_WORDS : CHN_WORDS)) begin
           fail($sformatf("store %0d write at offset %0d past the half", store, offset));
         end else begin
+          if (store == S_VEC) begin
+            int slot;
+            slot = vec_open ? vec_item.slot :
+                (tile_expect_vec.size() > 0) ? tile_expect_vec[0].slot : 0;
+            check(offset / run_words(slot) == int'(dma_vec_wr_sym), $sformatf(
+                  "vector word %0d written as run %0d", offset, dma_vec_wr_sym));
+          end
           store_word[store][half][offset] = data;
           store_count[store][half][offset]++;
         end
@@ -1080,6 +1214,141 @@ module tb_ms_dma;
     job_tile_error[slot][store] = 1'b0;
   endfunction
 
+  // The vector record goes to the drainer once per half, before or with the
+  // first run of the half
+  function automatic void on_vec_fill();
+    logic [MS_TINFO_W-1:0] info;
+    int                    slot;
+    bit                    must_kill;
+    bit                    may_kill;
+    info = dma_vec_fill_info;
+    check(!vec_open, "vector record before every run of the last half was handed over");
+    if (tile_expect_vec.size() == 0) begin
+      fail("vector record with no tile sent");
+      return;
+    end
+    vec_item = tile_expect_vec.pop_front();
+    slot = vec_item.slot;
+    check(half_state[S_VEC][half_fill[S_VEC]] == H_FILLING,
+          "vector record for a half the DMA does not own");
+    check((info & ~KILL_BIT) == (vec_item.info & ~KILL_BIT), $sformatf(
+          "vector record %h, sent %h", info, vec_item.info));
+
+    // A kill seen before the record must be in it. Later kills and read
+    // errors reach ms_rot through the slot flags.
+    must_kill = vec_item.info[MS_TINFO_KILL] || (job[slot].killed && job[slot].kill_cycle + 2 < cycle);
+    may_kill = must_kill || job[slot].killed || job_tile_error[slot][S_VEC];
+    check(info[MS_TINFO_KILL] ? may_kill : !must_kill, $sformatf(
+          "vector KILL %0d for slot %0d", info[MS_TINFO_KILL], slot));
+
+    vec_open   = 1'b1;
+    vec_half   = half_fill[S_VEC];
+    vec_handed = '0;
+  endfunction
+
+  // A run is handed over when every read that writes it has returned, with
+  // each of its words in place unless the tile was skipped or killed
+  function automatic void on_vec_runs();
+    int slot;
+    int tile;
+    int words;
+    bit skipped;
+    if (!vec_open) begin
+      fail($sformatf("runs %h handed over with no vector record", dma_vec_run_done));
+      return;
+    end
+    slot  = vec_item.slot;
+    tile  = int'(vec_item.info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+    words = run_words(slot);
+    if (!$onehot(dma_vec_run_done)) runs_together++;
+    for (int run = 0; run < MS_SYMBOLS; run++) begin
+      int pending;
+      if (!dma_vec_run_done[run]) continue;
+      check(!vec_handed[run], $sformatf(
+            "run %0d of slot %0d tile %0d handed over twice", run, slot, tile));
+      for (int early = 0; early < run; early++) begin
+        if (!vec_handed[early] && !dma_vec_run_done[early]) begin
+          runs_overtaken++;
+          break;
+        end
+      end
+
+      pending = 0;
+      for (int tag = 0; tag < 32; tag++) begin
+        if (rd_busy_tag[tag] && rd_kind[tag] == K_VEC && rd_slot[tag] == slot &&
+            rd_vtile[tag] == tile && rd_run[tag] == run) begin
+          pending++;
+        end
+      end
+      check(pending == 0, $sformatf(
+            "run %0d of slot %0d tile %0d handed over with %0d reads in flight",
+            run,
+            slot,
+            tile,
+            pending
+            ));
+      if (run_failed.exists(run_key(slot, tile, run))) begin
+        check(regs_slot_kill[slot], $sformatf(
+              "run %0d of slot %0d with a failed read handed over before the kill", run, slot));
+        run_failed.delete(run_key(slot, tile, run));
+      end
+
+      skipped = vec_item.info[MS_TINFO_EMPTY] || vec_item.info[MS_TINFO_KILL] || job[slot].killed;
+      for (int offset = words * run; offset < words * (run + 1); offset++) begin
+        longint source;
+        source = vec_item.info[MS_TINFO_EMPTY] ? -1 : word_source(slot, S_VEC, tile, offset);
+        if (store_count[S_VEC][vec_half][offset] == 0) begin
+          if (!skipped) begin
+            fail($sformatf("run %0d offset %0d never written", run, offset));
+          end
+        end else if (source < 0) begin
+          fail($sformatf("vector offset %0d written outside the tile", offset));
+        end else begin
+          check(
+              store_count[S_VEC][vec_half][offset] == 1 &&
+                store_word[S_VEC][vec_half][offset] == mem_word(
+              source), $sformatf(
+              "run %0d offset %0d: %h x%0d, expected %h",
+              run,
+              offset,
+              store_word[S_VEC][vec_half][offset],
+              store_count[S_VEC][vec_half][offset],
+              mem_word(
+                  source
+              )
+              ));
+        end
+        store_count[S_VEC][vec_half][offset] = 0;
+      end
+      vec_handed[run] = 1'b1;
+    end
+
+    if (!(&vec_handed)) return;
+
+    // Last run of the half: nothing outside the runs, and the whole tile read
+    for (int offset = words * MS_SYMBOLS; offset < VEC_WORDS; offset++) begin
+      if (store_count[S_VEC][vec_half][offset] != 0) begin
+        fail($sformatf("vector offset %0d written outside the tile", offset));
+      end
+      store_count[S_VEC][vec_half][offset] = 0;
+    end
+    if (vec_item.info[MS_TINFO_EMPTY]) begin
+      check(job_beats[slot][S_VEC] == 0, "an empty tile issued reads");
+    end else if (!skipped && !job_tile_error[slot][S_VEC]) begin
+      check(job_beats[slot][S_VEC] == tile_beats(slot, S_VEC, tile), $sformatf(
+            "vector tile read %0d beats, layout needs %0d",
+            job_beats[slot][S_VEC],
+            tile_beats(
+                slot, S_VEC, tile
+            )
+            ));
+    end
+    job_hand[slot][S_VEC]++;
+    job_beats[slot][S_VEC]      = 0;
+    job_tile_error[slot][S_VEC] = 1'b0;
+    vec_open                    = 1'b0;
+  endfunction
+
   function automatic void on_desc();
     int entry;
     int beat;
@@ -1171,7 +1440,8 @@ module tb_ms_dma;
       on_store_write(S_CHN);
       on_store_write(S_VEC);
       if (dma_chn_fill_done) on_hand(S_CHN);
-      if (dma_vec_fill_done) on_hand(S_VEC);
+      if (dma_vec_fill_done) on_vec_fill();
+      if (|dma_vec_run_done) on_vec_runs();
       if (dma_desc_valid) on_desc();
       if (dma_err_valid) on_err();
       if (dma_end_valid) on_end();
@@ -1602,8 +1872,10 @@ module tb_ms_dma;
         for (int offset = 0; offset < VEC_WORDS; offset++) store_count[store][half][offset] = 0;
       end
     end
-    rd_outstanding  = 0;
-    wr_open         = 0;
+    rd_outstanding = 0;
+    wr_open        = 0;
+    vec_open       = 1'b0;
+    run_failed.delete();
     rd_hold         = 1'b0;
     aw_queue        = {};
     b_queue         = {};
@@ -1637,12 +1909,15 @@ module tb_ms_dma;
   task automatic finish_episode(string name);
     check(err_expect.size() == 0, $sformatf(
           "%s: %0d failed bursts never reported", name, err_expect.size()));
-    check(tile_expect_chn.size() == 0 && tile_expect_vec.size() == 0, $sformatf(
+    check(tile_expect_chn.size() == 0 && tile_expect_vec.size() == 0 && !vec_open, $sformatf(
           "%s: tiles never handed over", name));
     $display(
         "episode %s done at cycle %0d: %0d checks, peak %0d reads in flight, %0d read and %0d %s",
         name, cycle, checks, rd_outstanding_max, seen_rd_errors, seen_wr_errors,
-        $sformatf("write errors (%0d together), %0d kills", seen_error_clash, seen_kills));
+        $sformatf("write errors (%0d together), %0d kills, %0d runs ahead of an earlier one, %s",
+                  seen_error_clash, seen_kills, runs_overtaken,
+                  $sformatf("%0d handovers of several runs, %0d reads unplaced", runs_together,
+                            runs_unplaced)));
   endtask
 
   task automatic episode_mixed(string name, int jobs, int mode, int aborts);
@@ -1734,14 +2009,14 @@ module tb_ms_dma;
     drain_fixed = '{CHN_TILE_CYCLES, VEC_TILE_CYCLES};
     drained     = '{0, 0};
     starved     = '{0, 0};
+    run_waits   = 0;
     rate_tiles  = RATE_TILES;
     episode_mixed("rate", 1, MODE_RATE, 0);
     while (drained[S_CHN] < RATE_TILES || drained[S_VEC] < RATE_TILES) @(negedge clk);
     check(drained[S_CHN] == RATE_TILES && drained[S_VEC] == RATE_TILES, "rate: tiles drained");
     check(starved[S_CHN] == 0, $sformatf(
           "rate: channel half empty %0d times at the tile switch", starved[S_CHN]));
-    check(starved[S_VEC] == 0, $sformatf(
-          "rate: vector half empty %0d times at the tile switch", starved[S_VEC]));
+    check(run_waits == 0, $sformatf("rate: vector drainer waited %0d cycles for a run", run_waits));
     drain_fixed   = '{0, 0};
     rate_tiles    = 0;
     knob_lat_min  = saved[0];
