@@ -9,10 +9,12 @@ module ms_rot (
     regs_slot_kill,
     tile_vec_drain_valid,
     tile_vec_drain_info,
+    tile_vec_run_full,
     rot_vec_drain_done,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
+    rot_vec_rd_sym,
     tile_vec_rd_data,
     tile_dec_drain_valid,
     tile_dec_drain_info,
@@ -62,10 +64,12 @@ module ms_rot (
   input wire [MS_SLOTS-1:0] regs_slot_kill;
   input wire tile_vec_drain_valid;
   input wire [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input wire [MS_SYMBOLS-1:0] tile_vec_run_full;
   output wire rot_vec_drain_done;
   output wire rot_vec_rd_en;
   output wire rot_vec_rd_half;
   output wire [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  output wire [MS_SYM_W-1:0] rot_vec_rd_sym;
   input wire [MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
   input wire tile_dec_drain_valid;
   input wire [MS_TINFO_W-1:0] tile_dec_drain_info;
@@ -145,10 +149,12 @@ module ms_rot (
       .regs_slot_kill      (regs_slot_kill),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (tile_vec_run_full),
       .rot_vec_drain_done  (rot_vec_drain_done),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
+      .rot_vec_rd_sym      (rot_vec_rd_sym),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
       .tile_dec_drain_part (tile_dec_drain_part),

@@ -9,10 +9,12 @@ module ms_rot_issue (
     regs_slot_kill,
     tile_vec_drain_valid,
     tile_vec_drain_info,
+    tile_vec_run_full,
     rot_vec_drain_done,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
+    rot_vec_rd_sym,
     tile_dec_drain_valid,
     tile_dec_drain_info,
     tile_dec_drain_part,
@@ -62,10 +64,12 @@ module ms_rot_issue (
   input wire [MS_SLOTS-1:0] regs_slot_kill;
   input wire tile_vec_drain_valid;
   input wire [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input wire [MS_SYMBOLS-1:0] tile_vec_run_full;
   output wire rot_vec_drain_done;
   output wire rot_vec_rd_en;
   output wire rot_vec_rd_half;
   output wire [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  output wire [MS_SYM_W-1:0] rot_vec_rd_sym;
   input wire tile_dec_drain_valid;
   input wire [MS_TINFO_W-1:0] tile_dec_drain_info;
   input wire [MS_PART_W-1:0] tile_dec_drain_part;
@@ -124,6 +128,7 @@ module ms_rot_issue (
   localparam [INDEX_W-1:0] LAST_INDEX = MS_TILE_VECTORS - 1;
   localparam [INDEX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
   localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
+  localparam [MS_SYM_W-1:0] SYM_ONE = 1;
   localparam [ROW_W-1:0] LAST_ROW = MS_SUBCARRIERS - 1;
   localparam [SUM_W-1:0] PART_COUNT = MS_DEC_PARTS;
   localparam [MS_PART_W-1:0] PART_WRAP = MS_DEC_PARTS;
@@ -149,6 +154,8 @@ module ms_rot_issue (
   reg                      rot_tile_apri_q;
   reg  [      INDEX_W-1:0] rot_index_q;
   reg  [      MS_SC_W-1:0] rot_sc_q;
+  reg  [     MS_SYM_W-1:0] rot_sym_q;
+  reg                      rot_run_full_q;
   reg  [    MS_PASS_W-1:0] rot_pass_q;
   reg  [        ROW_W-1:0] rot_row_q;
   reg  [    MS_PART_W-1:0] rot_part_q;
@@ -165,6 +172,7 @@ module ms_rot_issue (
   reg  [        ROW_W-1:0] rot_slot_row_q;
   reg  [    MS_PART_W-1:0] rot_slot_part_q;
   reg  [      INDEX_W-1:0] rot_slot_index_q;
+  reg  [     MS_SYM_W-1:0] rot_slot_sym_q;
   reg  [MS_BANK_SEL_W-1:0] rot_slot_shift_q;
   reg  [     MS_D_M_W-1:0] rot_slot_ports_q;
   reg  [     MS_D_N_W-1:0] rot_slot_layers_q;
@@ -296,8 +304,8 @@ module ms_rot_issue (
   assign rot_live_order = (rot_live_r | (rot_live_y & (rot_sc_q == LAST_SC))) |
                           (rot_last_index & rot_info[MS_TINFO_LAST]);
 
-  assign rot_live_room = rot_issue_open & (~rot_live_y | room_y) & (~rot_live_r | room_r) &
-                         (~rot_live_order | room_order);
+  assign rot_live_room = rot_issue_open & rot_run_full_q & (~rot_live_y | room_y) &
+                         (~rot_live_r | room_r) & (~rot_live_order | room_order);
   assign rot_issue_live = rot_live_room & (~rot_apri | rot_apri_word);
   assign rot_issue_marker = rot_issue_open & (~rot_info[MS_TINFO_LAST] | room_order);
 
@@ -321,6 +329,24 @@ module ms_rot_issue (
   assign take_y = ~rot_next_pass & rot_need_y;
   assign take_r = ~rot_next_pass & rot_need_r;
   assign take_order = ~rot_next_pass & rot_need_order;
+
+  // --------------------------------------------------------------------------
+  // Vector runs
+  // --------------------------------------------------------------------------
+  // A vector issues only once the run of its symbol is handed over. The run
+  // bit of the next issue is registered, so a run that lands late costs one
+  // cycle and the store's run bits reach no read enable through logic. The
+  // register is cleared with drain_done, because in the cycle after it the
+  // store still shows the runs of the old half. The next tile issues three
+  // cycles after drain_done at the earliest, by when the bit is that of the
+  // new half. A marker reads no vector and waits for no run.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_run_full_q <= 1'b0;
+    end else begin
+      rot_run_full_q <= tile_vec_run_full[rot_sym_q] & ~rot_vec_drain_done;
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Decomposition parts
@@ -382,6 +408,7 @@ module ms_rot_issue (
       rot_tile_q        <= 1'b0;
       rot_index_q       <= {INDEX_W{1'b0}};
       rot_sc_q          <= {MS_SC_W{1'b0}};
+      rot_sym_q         <= {MS_SYM_W{1'b0}};
       rot_pass_q        <= {MS_PASS_W{1'b0}};
       rot_row_q         <= {ROW_W{1'b0}};
       rot_word_q        <= {WORD_W{1'b0}};
@@ -405,10 +432,12 @@ module ms_rot_issue (
         if (rot_issue_final) begin
           rot_index_q <= {INDEX_W{1'b0}};
           rot_sc_q    <= {MS_SC_W{1'b0}};
+          rot_sym_q   <= {MS_SYM_W{1'b0}};
           rot_pass_q  <= {MS_PASS_W{1'b0}};
         end else if (rot_vector_end) begin
           rot_index_q <= rot_index_q + 1'b1;
           rot_sc_q    <= (rot_sc_q == LAST_SC) ? {MS_SC_W{1'b0}} : rot_sc_q + 1'b1;
+          rot_sym_q   <= (rot_sc_q == LAST_SC) ? rot_sym_q + SYM_ONE : rot_sym_q;
           rot_pass_q  <= {MS_PASS_W{1'b0}};
         end else begin
           rot_pass_q <= rot_pass_q + 1'b1;
@@ -441,6 +470,7 @@ module ms_rot_issue (
       rot_slot_row_q    <= rot_row_q;
       rot_slot_part_q   <= rot_part_q;
       rot_slot_index_q  <= rot_index_q;
+      rot_slot_sym_q    <= rot_sym_q;
       rot_slot_shift_q  <= rot_word_q[MS_BANK_SEL_W-1:0];
       rot_slot_ports_q  <= rot_ports;
       rot_slot_layers_q <= rot_layers;
@@ -556,6 +586,7 @@ module ms_rot_issue (
   assign rot_vec_rd_en = rot_apri_word ? rot_read_word | rot_reload_read | rot_read_pass :
                                          rot_read_free | rot_reload_read | rot_read_pass;
   assign rot_vec_rd_half = rot_half_q;
+  assign rot_vec_rd_sym = rot_reload_read ? rot_slot_sym_q : rot_sym_q;
   assign rot_r_rd_en = rot_r_rd_en_q;
   assign rot_r_rd_part = rot_slot_part_q;
   assign rot_r_rd_addr = rot_slot_row_q;

@@ -287,8 +287,10 @@ module ms_rot_issue_checker (
     rst_n,
     tile_vec_drain_valid,
     tile_vec_drain_info,
+    tile_vec_run_full,
     rot_vec_drain_done,
     rot_vec_rd_en,
+    rot_vec_rd_sym,
     tile_dec_drain_valid,
     tile_dec_drain_info,
     tile_dec_drain_part,
@@ -332,8 +334,10 @@ module ms_rot_issue_checker (
   input logic rst_n;
   input logic tile_vec_drain_valid;
   input logic [MS_TINFO_W-1:0] tile_vec_drain_info;
+  input logic [MS_SYMBOLS-1:0] tile_vec_run_full;
   input logic rot_vec_drain_done;
   input logic rot_vec_rd_en;
+  input logic [MS_SYM_W-1:0] rot_vec_rd_sym;
   input logic tile_dec_drain_valid;
   input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
   input logic [MS_PART_W-1:0] tile_dec_drain_part;
@@ -375,12 +379,14 @@ module ms_rot_issue_checker (
   int         issue_offset;
   int         q_offset;
   int         r_offset;
+  int         issue_symbol;
 
   // Parts of the held tile, taken at each new vector or marker, and the
   // decomposition and part that the issue reads
   always_comb begin
     issue_decomposition = (permute ? int'(layers) : 1) * int'(sc) + int'(pass);
     issue_offset = issue_decomposition / MS_SUBCARRIERS;
+    issue_symbol = int'(index) / MS_SUBCARRIERS;
     q_offset = (int'(rot_q_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
     r_offset = (int'(rot_r_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
   end
@@ -427,6 +433,21 @@ module ms_rot_issue_checker (
   // --------------------------------------------------------------------------
   a_vec_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) rot_vec_rd_en |-> tile_vec_drain_valid);
+
+  // Vector reads and issues fall on runs that the store has handed over
+  a_vec_read_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_vec_rd_en |-> rot_vec_rd_sym < MS_SYM_W'(MS_SYMBOLS) && tile_vec_run_full[rot_vec_rd_sym])
+  else $error("ms_rot: read of run %0d, runs %h handed over", rot_vec_rd_sym, tile_vec_run_full);
+
+  a_issue_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && !issue_marker |-> tile_vec_run_full[issue_symbol])
+  else $error("ms_rot: issue of vector %0d, runs %h handed over", index, tile_vec_run_full);
+
+  a_issue_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    issue && !issue_marker && !reload |-> rot_vec_rd_en && int'(rot_vec_rd_sym) == issue_symbol);
 
   a_dec_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -523,6 +544,11 @@ module ms_rot_issue_checker (
     apri_tile && !killed && !issue && !rot_apri_next && index >= llr_apri_avail &&
     tile_vec_drain_valid && tile_dec_drain_valid && credit != '0 && !next_pass);
 
+  c_run_wait :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    tile_vec_drain_valid && tile_dec_drain_valid && !slot_busy && !next_pass && !killed &&
+      credit != '0 && !tile_vec_run_full[issue_symbol]);
+
   c_no_credit :
   cover property (@(posedge clk) disable iff (!rst_n)
     credit == '0 && tile_vec_drain_valid && tile_dec_drain_valid);
@@ -575,8 +601,10 @@ bind ms_rot_issue ms_rot_issue_checker #(
     .rst_n               (rst_n),
     .tile_vec_drain_valid(tile_vec_drain_valid),
     .tile_vec_drain_info (tile_vec_drain_info),
+    .tile_vec_run_full   (tile_vec_run_full),
     .rot_vec_drain_done  (rot_vec_drain_done),
     .rot_vec_rd_en       (rot_vec_rd_en),
+    .rot_vec_rd_sym      (rot_vec_rd_sym),
     .tile_dec_drain_valid(tile_dec_drain_valid),
     .tile_dec_drain_info (tile_dec_drain_info),
     .tile_dec_drain_part (tile_dec_drain_part),

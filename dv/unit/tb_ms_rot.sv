@@ -119,8 +119,31 @@ module tb_ms_rot;
     return dec_drain_valid && int'(part) < PARTS && (int'(part) + PARTS - ddp) % PARTS < dec_head_parts;
   endfunction
 
+  // A vector half is shown at its fill, and its symbol runs land later, each
+  // at its own time. The words of a run are written only when it lands, so a
+  // read ahead of the landing gives the wrong y'. The half is filled again
+  // once it is drained and every run of it has landed. Run modes: 0 lands
+  // every run with the fill, 1 lands each run at a random time up to
+  // run_late cycles after the fill, 2 lands them in reverse order over
+  // run_late cycles.
+  typedef struct {
+    int half;
+    int run;
+    int due;
+    int tile;
+  } landing_t;
+  logic [MS_SYMBOLS-1:0] vruns[2] = '{'0, '0};
+  int run_left[2] = '{0, 0};
+  int land_cycle[2][MS_SYMBOLS];
+  int run_mode = 0, run_late = 0;
+  landing_t landings[$];
+  int read_runs[$];
+  int run_waits = 0, runs_ahead = 0, reads_checked = 0;
+
   wire vec_drain_valid = vfull[vdp];
   wire [INFO_W-1:0] vec_drain_info = vinfo[vdp];
+  wire [MS_SYMBOLS-1:0] vec_run_full = vruns[vdp];
+  wire [MS_SYM_W-1:0] vec_rd_sym;
   wire [MS_PART_W-1:0] dec_drain_part = MS_PART_W'(ddp);
   wire vec_done, dec_done, vec_rd_en, vec_rd_half, q_rd_en, r_rd_en;
   wire [63:0] vec_rd_row;
@@ -157,10 +180,12 @@ module tb_ms_rot;
       .regs_slot_kill      (kill),
       .tile_vec_drain_valid(vec_drain_valid),
       .tile_vec_drain_info (vec_drain_info),
+      .tile_vec_run_full   (vec_run_full),
       .rot_vec_drain_done  (vec_done),
       .rot_vec_rd_en       (vec_rd_en),
       .rot_vec_rd_half     (vec_rd_half),
       .rot_vec_rd_row      (vec_rd_row),
+      .rot_vec_rd_sym      (vec_rd_sym),
       .tile_vec_rd_data    (vec_rd_data),
       .tile_dec_drain_valid(dec_drain_valid),
       .tile_dec_drain_info (dec_drain_info),
@@ -202,6 +227,15 @@ module tb_ms_rot;
     if (vec_rd_en) begin
       if (rst_n && (!vfull[vec_rd_half] || vec_rd_half != vdp))
         fail("vec read of a half not owned");
+      if (rst_n) begin
+        if (int'(vec_rd_sym) >= MS_SYMBOLS || !vruns[vec_rd_half][vec_rd_sym]) begin
+          fail($sformatf(
+               "vec read of run %0d before it landed (runs %h)", vec_rd_sym, vruns[vec_rd_half]));
+        end else if (cycle - land_cycle[vec_rd_half][vec_rd_sym] <= 3) begin
+          run_waits++;
+        end
+        read_runs.push_back(int'(vec_rd_sym));
+      end
       for (int b = 0; b < 8; b++)
       vec_ram_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
     end
@@ -240,23 +274,67 @@ module tb_ms_rot;
         parts_held -= dec_head_parts;
         dec_tiles_freed++;
       end
-      if (!vfull[vfp] && vec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
-        tile_t t;
-        t = tiles[vec_fill];
-        if (t.info[MS_TINFO_RELOAD]) begin
-          for (int v = 0; v < 168; v++) for (int l = 0; l < 8; l++) vmem[vfp][l][v] = t.yrec[v][l];
-        end else begin
-          for (int v = 0; v < 168; v++)
-          for (int m = 0; m < t.m; m++) begin
-            int w;
-            w = v * t.m + m;
-            vmem[vfp][w%8][w/8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
+      begin
+        logic     [MS_SYMBOLS-1:0] landed [2];
+        landing_t                  waiting[$];
+        landed  = vruns;
+        waiting = {};
+        if (!vfull[vfp] && run_left[vfp] == 0 && vec_fill < tiles.size() && $urandom_range(
+                99
+            ) < fill_delay) begin
+          for (int b = 0; b < 8; b++) for (int r = 0; r < 168; r++) vmem[vfp][b][r] = $urandom;
+          landed[vfp]   = '0;
+          run_left[vfp] = MS_SYMBOLS;
+          for (int run = 0; run < MS_SYMBOLS; run++) begin
+            landing_t item;
+            item.half = vfp;
+            item.run  = run;
+            item.due  = cycle;
+            item.tile = vec_fill;
+            if (run_mode == 1) item.due = cycle + $urandom_range(run_late);
+            if (run_mode == 2)
+              item.due = cycle + (MS_SYMBOLS - 1 - run) * run_late / (MS_SYMBOLS - 1);
+            landings.push_back(item);
           end
+          vfull[vfp] <= 1;
+          vinfo[vfp] <= tiles[vec_fill].info;
+          vfp <= 1 - vfp;
+          vec_fill++;
         end
-        vfull[vfp] <= 1;
-        vinfo[vfp] <= t.info;
-        vfp <= 1 - vfp;
-        vec_fill++;
+
+        // Runs that land in this cycle
+        foreach (landings[index]) begin
+          landing_t item;
+          tile_t    t;
+          item = landings[index];
+          if (item.due > cycle) begin
+            waiting.push_back(item);
+            continue;
+          end
+          t = tiles[item.tile];
+          for (int early = 0; early < item.run; early++) begin
+            if (!landed[item.half][early]) begin
+              runs_ahead++;
+              break;
+            end
+          end
+          for (int v = MS_SUBCARRIERS * item.run; v < MS_SUBCARRIERS * (item.run + 1); v++) begin
+            if (t.info[MS_TINFO_RELOAD]) begin
+              for (int l = 0; l < 8; l++) vmem[item.half][l][v] = t.yrec[v][l];
+            end else begin
+              for (int m = 0; m < t.m; m++) begin
+                int w;
+                w = v * t.m + m;
+                vmem[item.half][w%8][w/8] = {t.y[v][2*m+1][15:0], t.y[v][2*m][15:0]};
+              end
+            end
+          end
+          landed[item.half][item.run] = 1'b1;
+          land_cycle[item.half][item.run] = cycle;
+          run_left[item.half]--;
+        end
+        landings = waiting;
+        vruns <= landed;
       end
       // One part at a time, the last part of each tile marked
       if (!dfull[dfp] && dec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
@@ -358,6 +436,16 @@ module tb_ms_rot;
                ));
         sc = expect_index % 12;
         d  = passes * sc + expect_pass;
+        if (read_runs.size() == 0) begin
+          fail($sformatf("tile %0d vec %0d launched with no vector read", ti, expect_index));
+        end else begin
+          int run;
+          run = read_runs.pop_front();
+          reads_checked++;
+          if (run != expect_index / MS_SUBCARRIERS)
+            fail($sformatf(
+                 "tile %0d vec %0d pass %0d read as run %0d", ti, expect_index, expect_pass, run));
+        end
         if (tiles[ti].info[MS_TINFO_RELOAD]) begin
           for (int l = 0; l < 8; l++) yp[l] = tiles[ti].yrec[expect_index][l];
           reloads++;
@@ -709,6 +797,10 @@ module tb_ms_rot;
     dfull = '{default: 0};
     vfp = 0;
     vdp = 0;
+    vruns = '{'0, '0};
+    run_left = '{0, 0};
+    landings.delete();
+    read_runs.delete();
     dfp = 0;
     ddp = 0;
     dec_part_no = 0;
@@ -831,6 +923,67 @@ module tb_ms_rot;
     if (most_parts_held != PARTS) fail($sformatf("at most %0d parts held", most_parts_held));
     if (dec_wraps == 0) fail("no tile across the last part");
 
+    // phase R1: runs that land late and out of order, then in reverse order,
+    // with normal and PERMUTE tiles and plenty of credits
+    credit_delay = 30;
+    fill_delay   = 100;
+    set_slot(0, 0, 0, 0);
+    set_slot(1, 0, 0, 1, 2);
+    set_slot(2, 0, 0, 0);
+    set_slot(3, 0, 0, 0);
+    run_mode = 1;
+    run_late = 900;
+    make_tile(0, '0, 30);
+    make_tile(1, '0, 31);
+    make_tile(2, '0, 32);
+    make_tile(3, LAST, 33);
+    wait_tiles(base + 4, 60000);
+    base += 4;
+    run_mode = 2;
+    run_late = 700;
+    make_tile(2, '0, 34);
+    make_tile(1, '0, 35);
+    make_tile(0, LAST, 36);
+    wait_tiles(base + 3, 60000);
+    base += 3;
+
+    // phase R2: a kill while ms_rot waits for run 0 of the tile, which lands
+    // after the tile has been drained with a marker
+    run_late = 1300;
+    make_tile(3, '0, 37);
+    make_tile(3, LAST, 38);
+    make_tile(0, '0, 39);
+    wait (expect_tile == base && vfull[vdp] && !vruns[vdp][0]);
+    repeat (20) @(negedge clk);
+    kill[3] = 1;
+    kill_cycle[3] = cycle;
+    wait (expect_tile == base + 2);
+    kill[3] = 0;
+    kill_cycle = '{default: 1 << 30};
+    wait_tiles(base + 3, 60000);
+    base += 3;
+    $display("runs: %0d launches right after their run landed, %0d runs ahead of an earlier one",
+             run_waits, runs_ahead);
+    if (run_waits == 0) fail("no launch waited for its run");
+    if (runs_ahead == 0) fail("no run landed ahead of an earlier one");
+
+    // phase R3: runs that land late and out of order but in time, at full
+    // rate from the second tile
+    run_mode = 1;
+    run_late = 250;
+    make_tile(0, '0, 40);
+    make_tile(1, '0, 41);
+    make_tile(2, '0, 42);
+    make_tile(1, '0, 43);
+    make_tile(0, LAST, 44);
+    wait (expect_tile == base + 1);
+    steady_start();
+    wait_tiles(base + 5, 40000);
+    steady = 0;
+    check_gaps("phase R3");
+    base += 5;
+    run_mode = 0;
+
     if (ITERATIVE) begin
       // phase 3: reloaded tiles between computed ones at full rate
       credit_delay = 30;
@@ -930,6 +1083,8 @@ module tb_ms_rot;
     $display(
         "tb_ms_rot: %0d launches (%0d data, %0d markers), passes of N = 1 to 4 vectors: %0d %0d %0d %0d",
         launches, data, markers, passes_seen[1], passes_seen[2], passes_seen[3], passes_seen[4]);
+    if (reads_checked != data)
+      fail($sformatf("%0d vector reads for %0d launches", reads_checked, data));
     $display("tb_ms_rot: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");
