@@ -157,12 +157,14 @@ module ms_top #(
   wire                                         dma_vec_wr_half;
   wire [            MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   wire [              MS_BANKS*MS_BANK_DW-1:0] dma_vec_wr_data;
+  wire [                         MS_SYM_W-1:0] dma_vec_wr_sym;
   wire [                         MS_BANKS-1:0] dma_chn_wr_en;
   wire                                         dma_chn_wr_half;
   wire [            MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
   wire [              MS_BANKS*MS_BANK_DW-1:0] dma_chn_wr_data;
   wire                                         dma_vec_fill_done;
   wire [                       MS_TINFO_W-1:0] dma_vec_fill_info;
+  wire [                       MS_SYMBOLS-1:0] dma_vec_run_done;
   wire                                         dma_chn_fill_done;
   wire [                       MS_TINFO_W-1:0] dma_chn_fill_info;
   wire                                         dma_wr_ready;
@@ -177,6 +179,7 @@ module ms_top #(
   wire                                         tile_vec_fill_ready;
   wire                                         tile_vec_drain_valid;
   wire [                       MS_TINFO_W-1:0] tile_vec_drain_info;
+  wire [                       MS_SYMBOLS-1:0] tile_vec_run_full;
   wire [              MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
   wire                                         tile_chn_fill_ready;
   wire                                         tile_chn_drain_valid;
@@ -211,6 +214,7 @@ module ms_top #(
   wire                                         rot_vec_rd_en;
   wire                                         rot_vec_rd_half;
   wire [            MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  wire [                         MS_SYM_W-1:0] rot_vec_rd_sym;
   wire                                         rot_dec_drain_done;
   wire                                         rot_q_rd_en;
   wire [                        MS_PART_W-1:0] rot_q_rd_part;
@@ -450,6 +454,7 @@ module ms_top #(
       .dma_vec_wr_half    (dma_vec_wr_half),
       .dma_vec_wr_row     (dma_vec_wr_row),
       .dma_vec_wr_data    (dma_vec_wr_data),
+      .dma_vec_wr_sym     (dma_vec_wr_sym),
       .dma_chn_wr_en      (dma_chn_wr_en),
       .dma_chn_wr_half    (dma_chn_wr_half),
       .dma_chn_wr_row     (dma_chn_wr_row),
@@ -457,6 +462,7 @@ module ms_top #(
       .tile_vec_fill_ready(tile_vec_fill_ready),
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
+      .dma_vec_run_done   (dma_vec_run_done),
       .tile_chn_fill_ready(tile_chn_fill_ready),
       .dma_chn_fill_done  (dma_chn_fill_done),
       .dma_chn_fill_info  (dma_chn_fill_info),
@@ -530,15 +536,19 @@ module ms_top #(
       .dma_vec_wr_half     (dma_vec_wr_half),
       .dma_vec_wr_row      (dma_vec_wr_row),
       .dma_vec_wr_data     (dma_vec_wr_data),
+      .dma_vec_wr_sym      (dma_vec_wr_sym),
       .tile_vec_fill_ready (tile_vec_fill_ready),
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
+      .dma_vec_run_done    (dma_vec_run_done),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
+      .rot_vec_rd_sym      (rot_vec_rd_sym),
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (tile_vec_run_full),
       .rot_vec_drain_done  (rot_vec_drain_done),
       .dma_chn_wr_en       (dma_chn_wr_en),
       .dma_chn_wr_half     (dma_chn_wr_half),
@@ -621,10 +631,12 @@ module ms_top #(
       .regs_slot_kill      (regs_slot_kill),
       .tile_vec_drain_valid(tile_vec_drain_valid),
       .tile_vec_drain_info (tile_vec_drain_info),
+      .tile_vec_run_full   (tile_vec_run_full),
       .rot_vec_drain_done  (rot_vec_drain_done),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
+      .rot_vec_rd_sym      (rot_vec_rd_sym),
       .tile_vec_rd_data    (tile_vec_rd_data),
       .tile_dec_drain_valid(tile_dec_drain_valid),
       .tile_dec_drain_info (tile_dec_drain_info),
