@@ -348,8 +348,34 @@ tile_vec_run_full      14     Runs of the drainer's half handed over
 rot_vec_rd_sym         4      Run of the row read with rot_vec_rd_en
 =====================  =====  ==================================================
 
+ms_dma gives the record of a vector half in the cycle after it finds the half
+free, before the first read of the tile, with the kill bit as known then. Kills
+and read errors that come later reach ms_rot through the slot flags. The vector
+queue reads the 14 runs in symbol order. A reloaded tile is read as 14 runs of
+12 y' records, so that every read of the vector store writes words of one run.
+The tag entry of each read names its run, and the queue counts the bursts in
+flight per run. A run is handed over two cycles after the last write of its
+bursts, once every burst of it has been issued. The runs that a kill leaves
+unread, and every run of a killed or EMPTY tile, are handed over without reads.
+After a read error in the tile the remaining runs wait for the slot's kill
+flag, so that ms_rot sees the kill before it can read a run that holds failed
+beats. The queue takes its next tile only when every run of the current one has
+been handed over, so dma_vec_run_done always refers to the half of the last
+record.
+
 The read engine gives the vector queue priority over the channel queue, whose
-reads run a tile or more ahead, so that early symbols land first.
+reads run a tile or more ahead, so that early symbols land first. Descriptor
+fetches keep their turn in the round robin.
+
+ms_rot registers the bit of tile_vec_run_full for the symbol of its next
+vector every cycle and issues a vector only while the registered bit is set,
+so a run that lands just in time costs one cycle and no run bit reaches a
+store read enable through logic. The register is cleared in the cycle of
+rot_vec_drain_done, because in the cycle after it the store still shows the
+runs of the old half. The next tile issues two cycles after drain_done at
+the earliest, by when the bit is that of the new half. Markers and passes 1
+to N - 1 of a PERMUTE vector wait for no run, because a marker reads no
+vector and a later pass follows a pass 0 whose run was handed over.
 
 The decomposition store is filled part by part and drained tile by tile. A
 normal tile owns one part and a PERMUTE tile owns N parts, the last of which
@@ -667,13 +693,14 @@ alone limit how far ahead of ms_rot it runs.
 ms_rot searches each vector (t, sc) of a PERMUTE tile as N launches in
 consecutive 4-cycle slots, pass rho = 0 to N - 1. Pass rho reads the vector's
 y words and the Q^H rows and R record of decomposition N sc + rho, in part
-(tile_dec_drain_part + d div 12) mod 9. Every launch condition (tile halves
-full, output credit, a-priori word on chip) is checked once, before pass 0,
-and the credit is taken once per vector. The kill flag is tested only before
-pass 0, so a vector is always searched whole or not at all. Each launch
-carries rot_vec_pass and rot_vec_pass_last, and rot_vec_index is the same on
-every pass. A PERMUTE tile therefore takes 168 N vector slots. A killed
-PERMUTE tile sends its single marker as any killed tile does.
+(tile_dec_drain_part + d div 12) mod 9. Every launch condition (tile shown
+by both stores, run of the vector handed over, output credit, a-priori word
+on chip) is checked once, before pass 0, and the credit is taken once per
+vector. The kill flag is tested only before pass 0, so a vector is always
+searched whole or not at all. Each launch carries rot_vec_pass and
+rot_vec_pass_last, and rot_vec_index is the same on every pass. A PERMUTE
+tile therefore takes 168 N vector slots. A killed PERMUTE tile sends its
+single marker as any killed tile does.
 
 ms_rot keeps its own copy of the next tile's first part, which it predicts
 from the part count of the tile it holds, so that the part number of its
