@@ -129,6 +129,7 @@ module ms_rot_issue (
   localparam [INDEX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
   localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
   localparam [MS_SYM_W-1:0] SYM_ONE = 1;
+  localparam RUN_BITS = 1 << MS_SYM_W;
   localparam [ROW_W-1:0] LAST_ROW = MS_SUBCARRIERS - 1;
   localparam [SUM_W-1:0] PART_COUNT = MS_DEC_PARTS;
   localparam [MS_PART_W-1:0] PART_WRAP = MS_DEC_PARTS;
@@ -333,18 +334,20 @@ module ms_rot_issue (
   // --------------------------------------------------------------------------
   // Vector runs
   // --------------------------------------------------------------------------
-  // A vector issues only once the run of its symbol is handed over. The run
-  // bit of the next issue is registered, so a run that lands late costs one
-  // cycle and the store's run bits reach no read enable through logic. The
-  // register is cleared with drain_done, because in the cycle after it the
-  // store still shows the runs of the old half. The next tile issues three
-  // cycles after drain_done at the earliest, by when the bit is that of the
-  // new half. A marker reads no vector and waits for no run.
+  // A vector issues only once the run of its symbol is handed over. The bit
+  // of the next issue is registered, which costs one cycle when a run lands
+  // late. It is cleared with drain_done, because in the next cycle the store
+  // still shows the old half, and the next tile issues two cycles after
+  // drain_done at the earliest. Markers wait for no run.
+  wire [RUN_BITS-1:0] rot_run_bits;
+
+  assign rot_run_bits = {{(RUN_BITS - MS_SYMBOLS) {1'b0}}, tile_vec_run_full};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_run_full_q <= 1'b0;
     end else begin
-      rot_run_full_q <= tile_vec_run_full[rot_sym_q] & ~rot_vec_drain_done;
+      rot_run_full_q <= rot_run_bits[rot_sym_q] & ~rot_vec_drain_done;
     end
   end
 
