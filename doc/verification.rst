@@ -1918,6 +1918,35 @@ then. The gate is then removed, the job must complete READ_ERROR with the
 burst address of its run, its written runs must be whole and counted
 (section 1.4), and the good job posted after it must be bit-exact.
 
+The results of the last run are given in the following table. The
+validity tests were run with the model's decode of the new fields.
+
+==================  ==========================================================
+Test                Result
+==================  ==========================================================
+top_validity        9 jobs with N of 9 to 15, 17 with M of 17 to 31, 4 with M
+                    below N, 3 with M of 16 and 5 PERMUTE jobs with M above 8,
+                    all INVALID with two read beats and one write beat alone.
+                    18 jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
+                    descriptors bit-exact, 164,724 cycles
+top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
+                    error came 4 times before the clear, once in its cycle
+                    and twice after it, with 2 tries off their aim
+top_reverse_fill    17 of 17 tiles returned from symbol 13 down, every LLR
+                    bit-exact, 14,523 cycles
+iter_reverse_fill   17 of 17 tiles, 14,551 cycles
+top_late_run_error  24, 192 and 360 vectors of the three jobs launched while
+                    the failing run was held, all three READ_ERROR and the
+                    good jobs bit-exact
+top_throughput      Unchanged at 4.000 cycles per vector
+==================  ==========================================================
+
+Every new check of these sequences, the run checks of the memory model, the
+exact count of iter_random under the clear by count and the validity check
+of the scoreboard was shown to fail with its expectation reversed, in a copy
+of the testbench with the error limit raised, on top_validity, top_log_clear,
+top_reverse_fill, top_late_run_error and iter_random_1.
+
 3 Test Plan
 ===========
 
