@@ -1932,6 +1932,7 @@ top_validity        9 jobs with N of 9 to 15, 17 with M of 17 to 31, 4 with M
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
                     and twice after it, with 2 tries off their aim
+iter_validity       The same counts, 165,016 cycles
 top_reverse_fill    17 of 17 tiles returned from symbol 13 down, every LLR
                     bit-exact, 14,523 cycles
 iter_reverse_fill   17 of 17 tiles, 14,551 cycles
