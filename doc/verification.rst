@@ -78,7 +78,11 @@ highest symbol down, and a run waits until the last beat of the run before
 it has gone. A burst must not span two runs, and a beat may belong to one
 run only, so grouped runs must not share a beat. The model counts the
 groups whose every run was asked for before the first went out and that
-went out from symbol 13 down to symbol 0.
+went out from symbol 13 down to symbol 0. A sequence can also have the
+model note grouped runs without holding them. Either way the model records
+the cycle in which the last beat of each run went out, once every beat of
+the run has been asked for, and the order in which the groups got their
+first read.
 
 A beat can also be marked for EXOKAY. A read returns it with the beat's data,
 and a write burst that holds it and no injected error writes its data and gets
@@ -1909,14 +1913,25 @@ wait must not expire, and at least one tile must have had every run asked
 for and returned from symbol 13 down. iter_reverse_fill runs the same case
 on the iterative build.
 
+Tiles reach ms_rot in the order in which they got their first y read, so
+the k-th tile record that ms_rot launches belongs to the k-th group of the
+memory, and its tile field must name the group's tile. In both fill tests
+every pass of every vector of symbol t must be launched after the last
+beat of run t went out. The reverse fill must launch every tile of the
+case. There symbol 0 lands last, so the check can only catch a launch of
+symbol 0 before its run, and it has its full reach in top_late_run_error,
+where the runs land in about their order.
+
 top_late_run_error fails one y run of a late symbol (13 of tile 0, 11 of
 tile 1 and 12 of tile 2 in three jobs) with SLVERR. The sequence gates the
 error beat and waits until ms_rot has launched the earlier tiles of the job
 and 24 vectors of the failing tile, so at least two of its symbols are in
 the search while the run is held. The held burst must not have returned by
-then. The gate is then removed, the job must complete READ_ERROR with the
-burst address of its run, its written runs must be whole and counted
-(section 1.4), and the good job posted after it must be bit-exact.
+then. The memory notes the runs of every tile without holding them, so the
+launches are checked against the runs as above. The gate is then removed,
+the job must complete READ_ERROR with the burst address of its run, its
+written runs must be whole and counted (section 1.4), and the good job
+posted after it must be bit-exact.
 
 The results of the last run are given in the following table. The
 validity tests were run with the model's decode of the new fields.
@@ -1929,16 +1944,18 @@ top_validity        9 jobs with N of 9 to 15, 17 with M of 17 to 31, 4 with M
                     all INVALID with two read beats and one write beat alone.
                     18 jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
                     descriptors bit-exact, 164,724 cycles
+iter_validity       The same counts, 165,016 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
                     and twice after it, with 2 tries off their aim
-iter_validity       The same counts, 165,016 cycles
-top_reverse_fill    17 of 17 tiles returned from symbol 13 down, every LLR
+top_reverse_fill    17 of 17 tiles returned from symbol 13 down, 3,192
+                    launches checked against their runs, every LLR
                     bit-exact, 14,523 cycles
 iter_reverse_fill   17 of 17 tiles, 14,551 cycles
 top_late_run_error  24, 192 and 360 vectors of the three jobs launched while
                     the failing run was held, all three READ_ERROR and the
-                    good jobs bit-exact
+                    good jobs bit-exact, 1,266 launches of 10 tiles checked
+                    against their runs
 top_throughput      Unchanged at 4.000 cycles per vector
 ==================  ==========================================================
 
@@ -2301,11 +2318,6 @@ response.
 
 The rule that apri_tready stays low while no frame is owed is checked only
 after a reset of the block alone (iter_reset_alone).
-
-That ms_rot launches the vectors of a symbol only once every read of its run
-has returned is checked through the LLRs alone. In top_reverse_fill a vector
-launched early would be searched with the y of an older tile and differ from
-the model, but the launches are not compared with the returns of the runs.
 
 4 Reference Model
 =================

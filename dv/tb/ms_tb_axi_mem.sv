@@ -73,6 +73,7 @@ module ms_tb_axi_mem (
   int          hold_gap_max;
   bit          gate_first;
   bit          reverse_runs;
+  bit          track_runs;
   int          reverse_wait;
 
   initial begin
@@ -94,6 +95,7 @@ module ms_tb_axi_mem (
     if (!$value$plusargs("axi_hold_gap=%d", hold_gap_max)) hold_gap_max = 4000;
     if (!$value$plusargs("axi_reverse_runs=%d", reverse_runs)) reverse_runs = 1'b0;
     if (!$value$plusargs("axi_reverse_wait=%d", reverse_wait)) reverse_wait = 3000;
+    track_runs = 1'b0;
     gate_first = 1'b0;
   end
 
@@ -135,12 +137,16 @@ module ms_tb_axi_mem (
   bit                    b_busy;
   bit                    b_gate_seen;
 
-  // Reverse run order: beats requested per group, the last request and the
-  // runs in the order they were let go
+  // Reverse run order: beats requested per group, the last request, the
+  // runs in the order they were let go, the cycle each run's last beat went
+  // out, and the groups in the order of their first read
   int                    group_requested    [int];
   longint unsigned       group_last         [int];
   bit                    group_whole        [int];
   int                    group_order        [int]   [$];
+  int                    group_run_asked    [int]   [int];
+  longint unsigned       group_landed       [int]   [int];
+  int                    group_seq          [  $];
 
   // Hold-off stretches and the stalls they caused
   longint unsigned       hold_end           [HOLDS];
@@ -256,38 +262,45 @@ module ms_tb_axi_mem (
     rd_order[id]  = rd_accepted++;
     rd_held[id]   = 1'b0;
     rd_group[id]  = -1;
-    if (reverse_runs) hold_run(id, addr, int'(axi_arlen) + 1);
+    if (reverse_runs || track_runs) hold_run(id, addr, int'(axi_arlen) + 1);
     rd_outstanding++;
     if (rd_outstanding > rd_outstanding_max) rd_outstanding_max = rd_outstanding;
   endfunction
 
   // --------------------------------------------------------------------------
-  // Reverse run order
+  // Grouped runs and the reverse run order
   // --------------------------------------------------------------------------
-  // A burst of a grouped run is held. Once every beat of the group has been
-  // asked for, or no burst of it has come for reverse_wait cycles, the held
-  // runs go out one run at a time, the highest symbol first, and the next
-  // run waits until the last beat of the one before has gone.
+  // A burst of a grouped run is noted, and held in reverse run order. Once
+  // every beat of the group has been asked for, or no burst of it has come
+  // for reverse_wait cycles, the held runs go out one run at a time, the
+  // highest symbol first, and the next run waits until the last beat of the
+  // one before has gone.
   function automatic void hold_run(int id, longint unsigned addr, int beats);
     int group;
+    int run;
     if (!mem.run_group.exists(addr)) return;
     group = mem.run_group[addr];
     if (!group_requested.exists(group)) begin
       group_requested[group] = 0;
       group_whole[group]     = 1'b0;
+      group_seq.push_back(group);
+    end
+    run = mem.run_symbol[addr];
+    if (!(group_run_asked.exists(group) && group_run_asked[group].exists(run))) begin
+      group_run_asked[group][run] = 0;
     end
     for (int beat = 0; beat < beats; beat++) begin
       if (mem.run_group.exists(addr + BEAT * beat)) begin
-        tb_check(mem.run_group[addr+BEAT*beat] == group
-                 && mem.run_symbol[addr+BEAT*beat] == mem.run_symbol[addr], $sformatf(
-                 "read %010h spans two runs of the reverse order", addr));
+        tb_check(mem.run_group[addr+BEAT*beat] == group && mem.run_symbol[addr+BEAT*beat] == run,
+                 $sformatf("read %010h spans two grouped runs", addr));
         group_requested[group]++;
+        group_run_asked[group][run]++;
       end
     end
     group_last[group] = cycle;
-    rd_held[id]       = 1'b1;
+    rd_held[id]       = reverse_runs;
     rd_group[id]      = group;
-    rd_run[id]        = mem.run_symbol[addr];
+    rd_run[id]        = run;
   endfunction
 
   function automatic void step_reverse();
@@ -311,7 +324,7 @@ module ms_tb_axi_mem (
       if (!held || busy) continue;
       if (group_requested[group] < mem.group_beats[group] && cycle - group_last[group] < reverse_wait)
         continue;
-      if (group_order[group].size() == 0) begin
+      if (!group_order.exists(group)) begin
         group_whole[group] = group_requested[group] == mem.group_beats[group];
       end
       for (int id = 0; id < IDS; id++) begin
@@ -331,7 +344,7 @@ module ms_tb_axi_mem (
     count = 0;
     foreach (group_order[group]) begin
       reversed = group_whole[group] && group_order[group].size() == runs;
-      foreach (group_order[group][k]) begin
+      for (int k = 0; k < group_order[group].size(); k++) begin
         if (group_order[group][k] != runs - 1 - k) reversed = 1'b0;
       end
       if (reversed) count++;
@@ -339,11 +352,14 @@ module ms_tb_axi_mem (
     return count;
   endfunction
 
-  function automatic void clear_groups();
-    group_requested.delete();
-    group_last.delete();
-    group_whole.delete();
-    group_order.delete();
+  // A run has landed once every beat of it was asked for and no burst of it
+  // is left in flight
+  function automatic void note_landed(int group, int run);
+    if (group_run_asked[group][run] < mem.run_beats[group][run]) return;
+    for (int id = 0; id < IDS; id++) begin
+      if (rd_active[id] && rd_group[id] == group && rd_run[id] == run) return;
+    end
+    group_landed[group][run] = cycle;
   endfunction
 
   // Oldest burst first at fixed latency, otherwise any ready burst, switching
@@ -530,6 +546,7 @@ module ms_tb_axi_mem (
           rd_active[id]   = 1'b0;
           rd_released[id] = 1'b0;
           rd_outstanding--;
+          if (rd_group[id] >= 0) note_landed(rd_group[id], rd_run[id]);
         end
         r_busy = 1'b0;
         axi_rvalid <= 1'b0;

@@ -32,10 +32,12 @@ class ms_tb_memory;
   int                   werr_beats                    [$];
   int unsigned          werr_resp                     [$];
 
-  // Symbol runs whose reads return in reverse run order, grouped by tile
+  // Symbol runs grouped by tile, for the reverse run order and the record of
+  // when each run landed
   int                   run_group[longint unsigned];
   int                   run_symbol[longint unsigned];
   int                   group_beats[int];
+  int                   run_beats[int][int];
 
   longint unsigned      watch_base                    [$];
   longint unsigned      watch_size                    [$];
@@ -202,13 +204,11 @@ class ms_tb_memory;
       run_group[beat]  = group;
       run_symbol[beat] = symbol;
       group_beats[group]++;
+      if (!(run_beats.exists(group) && run_beats[group].exists(symbol))) begin
+        run_beats[group][symbol] = 0;
+      end
+      run_beats[group][symbol]++;
     end
-  endfunction
-
-  function void clear_runs();
-    run_group.delete();
-    run_symbol.delete();
-    group_beats.delete();
   endfunction
 
   // --------------------------------------------------------------------------

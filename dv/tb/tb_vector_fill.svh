@@ -10,7 +10,55 @@ covergroup cg_fill with function sample (int reversed, int late_error);
   cp_late_error: coverpoint late_error {bins launching = {1};}
 endgroup
 
-cg_fill fill_coverage = new();
+cg_fill                           fill_coverage = new();
+
+// ----------------------------------------------------------------------------
+// Launches against the runs returned
+// ----------------------------------------------------------------------------
+// Tiles reach ms_rot in the order in which the memory saw their first y
+// read, so the k-th tile record launched is the k-th group, and the two must
+// name the same tile of the job. Every pass of a vector of symbol t must
+// come after the last beat of run t went out.
+bit                               fill_watch = 1'b0;
+int                               fill_tile = -1;
+logic            [MS_TINFO_W-1:0] fill_info;
+longint unsigned                  fill_launches = 0;
+
+always @(posedge clk) begin
+  int              group;
+  int              symbol;
+  bit              landed;
+  longint unsigned now;
+  if (fill_watch && rst_n && `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1
+      && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0) begin
+    if (fill_tile < 0 || `TB_LAUNCH_SCOPE.rot_vec_info !== fill_info) begin
+      fill_tile++;
+      fill_info = `TB_LAUNCH_SCOPE.rot_vec_info;
+    end
+    symbol = int'(`TB_LAUNCH_SCOPE.rot_vec_index) / MS_SUBCARRIERS;
+    now = u_axi.cycle;
+    group = fill_tile < u_axi.group_seq.size() ? u_axi.group_seq[fill_tile] : -1;
+    landed = group >= 0 && u_axi.group_landed.exists(group) &&
+        u_axi.group_landed[group].exists(symbol);
+    fill_launches++;
+    tb_check(group >= 0 && group % MS_MAX_RB == int'(fill_info[MS_TINFO_TILE_LSB+:MS_RB_W]),
+             $sformatf(
+             "tile record %h launched as tile %0d, whose first y read was group %0d",
+             fill_info,
+             fill_tile,
+             group
+             ));
+    tb_check(landed && u_axi.group_landed[group][symbol] < now, $sformatf(
+             "vector %0d of tile record %h launched in memory cycle %0d, its run %s",
+             `TB_LAUNCH_SCOPE.rot_vec_index,
+             fill_info,
+             now,
+             landed ? $sformatf(
+                 "landed in cycle %0d", u_axi.group_landed[group][symbol]
+             ) : "had not landed"
+             ));
+  end
+end
 
 // Tiles of a job whose y reads the memory returns in reverse run order
 function automatic int fill_group(ms_tb_job job, int tile);
@@ -26,14 +74,10 @@ function automatic bit runs_apart(ms_tb_job job);
          && (run % 32 == 0 || job.rb_count() == 1);
 endfunction
 
-// ----------------------------------------------------------------------------
-// Every tile's y reads returned from the last symbol's run to the first
-// ----------------------------------------------------------------------------
-task automatic test_reverse_fill();
+// The y runs of every tile of the case, grouped by tile
+function automatic int group_case_runs();
   int run;
   int groups;
-  int reversed;
-
   groups = 0;
   foreach (tc.jobs[i]) begin
     tb_check(runs_apart(tc.jobs[i]), $sformatf(
@@ -49,14 +93,35 @@ task automatic test_reverse_fill();
       groups++;
     end
   end
-  u_axi.reverse_runs = 1'b1;
-  test_run();
+  return groups;
+endfunction
 
-  reversed = u_axi.reversed_groups(MS_SYMBOLS);
+// ----------------------------------------------------------------------------
+// Every tile's y reads returned from the last symbol's run to the first
+// ----------------------------------------------------------------------------
+task automatic test_reverse_fill();
+  int groups;
+  int reversed;
+
+  groups             = group_case_runs();
+  u_axi.reverse_runs = 1'b1;
+  fill_watch         = 1'b1;
+  test_run();
+  fill_watch = 1'b0;
+
+  reversed   = u_axi.reversed_groups(MS_SYMBOLS);
   fill_coverage.sample(reversed, 0);
   $display("reverse fill: %0d of %0d tiles had every run asked for and returned in reverse order",
            reversed, groups);
   tb_check(reversed > 0, "reverse fill: no tile had its runs returned in reverse order");
+  $display("reverse fill: %0d vector launches of %0d tiles checked against the runs returned",
+           fill_launches, fill_tile + 1);
+  tb_check(fill_tile + 1 == groups && fill_launches != 0, $sformatf(
+           "reverse fill: %0d tiles launched, %0d launches checked, the case has %0d tiles",
+           fill_tile + 1,
+           fill_launches,
+           groups
+           ));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -117,17 +182,31 @@ task automatic late_run_error(ms_tb_job job, ms_tb_job good);
 endtask
 
 task automatic test_late_run_error();
-  ms_tb_job late[$];
-  ms_tb_job good[$];
+  ms_tb_job late   [$];
+  ms_tb_job good   [$];
+  int       groups;
 
   select_jobs("late", late);
   select_jobs("good", good);
   tb_check(late.size() != 0 && late.size() == good.size(), $sformatf(
            "case: %0d jobs with a late read error and %0d good ones", late.size(), good.size()));
+  groups           = group_case_runs();
+  u_axi.track_runs = 1'b1;
+  fill_watch       = 1'b1;
   setup_rings();
   fork
     sw.service_loop();
   join_none
   for (int i = 0; i < late.size() && i < good.size(); i++) late_run_error(late[i], good[i]);
+  fill_watch = 1'b0;
+
+  $display("late run error: %0d vector launches of %0d tiles checked against the runs returned",
+           fill_launches, fill_tile + 1);
+  tb_check(fill_launches != 0 && fill_tile + 1 <= groups, $sformatf(
+           "late run error: %0d launches checked in %0d tiles, the case has %0d tiles",
+           fill_launches,
+           fill_tile + 1,
+           groups
+           ));
   closing_checks(0);
 endtask
