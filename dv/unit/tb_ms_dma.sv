@@ -732,6 +732,9 @@ module tb_ms_dma;
   int                         rd_vtile               [32];
   int                         rd_run                 [32];
   int                         runs_unplaced = 0;
+  int                         rd_seq                 [32];
+  int                         rd_seq_next = 0;
+  bit                         rd_newest = 1'b0;
   int                         rd_outstanding = 0;
   int                         rd_outstanding_max = 0;
   bit                         rd_hold = 1'b0;
@@ -803,7 +806,12 @@ module tb_ms_dma;
           if (r_candidates.size() > 0) begin
             int tag;
             int beat;
-            tag       = r_candidates[$urandom_range(r_candidates.size()-1)];
+            tag = r_candidates[$urandom_range(r_candidates.size()-1)];
+            if (rd_newest) begin
+              foreach (r_candidates[index]) begin
+                if (rd_seq[r_candidates[index]] > rd_seq[tag]) tag = r_candidates[index];
+              end
+            end
             beat      = rd_beat[tag];
             axi_rid   = 5'(tag);
             axi_rdata = mem_beat(rd_addr[tag] + 32 * beat);
@@ -883,6 +891,7 @@ module tb_ms_dma;
     rd_kind[tag]       = rd_regions[index].kind;
     rd_slot[tag]       = rd_regions[index].slot;
     rd_error_beat[tag] = -1;
+    rd_seq[tag]        = rd_seq_next++;
     rd_outstanding++;
     if (rd_outstanding > rd_outstanding_max) rd_outstanding_max = rd_outstanding;
 
@@ -1127,7 +1136,8 @@ module tb_ms_dma;
     end
   endfunction
 
-  function automatic void on_hand(int store);
+  function automatic void on_chn_hand();
+    int                     store;
     tile_t                  item;
     logic  [MS_TINFO_W-1:0] info;
     int                     half;
@@ -1138,14 +1148,15 @@ module tb_ms_dma;
     bit                     may_kill;
     bit                     skipped;
     int                     pending;
-    info  = (store == S_VEC) ? dma_vec_fill_info : dma_chn_fill_info;
+    store = S_CHN;
+    info  = dma_chn_fill_info;
     half  = half_fill[store];
-    words = (store == S_VEC) ? VEC_WORDS : CHN_WORDS;
-    if (store == S_VEC ? tile_expect_vec.size() == 0 : tile_expect_chn.size() == 0) begin
+    words = CHN_WORDS;
+    if (tile_expect_chn.size() == 0) begin
       fail($sformatf("store %0d handover with no tile sent", store));
       return;
     end
-    item = (store == S_VEC) ? tile_expect_vec.pop_front() : tile_expect_chn.pop_front();
+    item = tile_expect_chn.pop_front();
     slot = item.slot;
     tile = int'(item.info[MS_TINFO_TILE_LSB+:MS_RB_W]);
     check(half_state[store][half] == H_FILLING, "handover of a half the DMA does not own");
@@ -1162,8 +1173,7 @@ module tb_ms_dma;
     // Every read of the tile has returned
     pending = 0;
     for (int tag = 0; tag < 32; tag++) begin
-      if (rd_busy_tag[tag] && rd_slot[tag] == slot &&
-          rd_kind[tag] == ((store == S_VEC) ? K_VEC : K_CHN)) begin
+      if (rd_busy_tag[tag] && rd_slot[tag] == slot && rd_kind[tag] == K_CHN) begin
         pending++;
       end
     end
@@ -1439,7 +1449,7 @@ module tb_ms_dma;
       if (axi_arvalid && axi_arready) on_ar();
       on_store_write(S_CHN);
       on_store_write(S_VEC);
-      if (dma_chn_fill_done) on_hand(S_CHN);
+      if (dma_chn_fill_done) on_chn_hand();
       if (dma_vec_fill_done) on_vec_fill();
       if (|dma_vec_run_done) on_vec_runs();
       if (dma_desc_valid) on_desc();
@@ -1981,6 +1991,54 @@ module tb_ms_dma;
     finish_episode("tags");
   endtask
 
+  // Read data is held until the reads in flight stop growing, and then the
+  // newest burst returns first, so that the runs of the first tile land in
+  // reverse order
+  task automatic episode_reverse();
+    int my_epoch;
+    int saved_ready;
+    int saved_err;
+    int saved_wr_err;
+    int overtaken;
+    my_epoch = epoch;
+    new_episode();
+    saved_ready   = knob_ar_ready;
+    saved_err     = knob_rd_err;
+    saved_wr_err  = knob_wr_err;
+    knob_ar_ready = 100;
+    knob_rd_err   = 0;
+    knob_wr_err   = 0;
+    overtaken     = runs_overtaken;
+    rd_hold       = 1'b1;
+    fork
+      run_tiles(my_epoch, 1, MODE_TAGS);
+      run_llr(my_epoch, 1);
+      if (ITERATIVE != 0) run_spill(my_epoch, 1);
+      run_cmpl(my_epoch, 1);
+      begin
+        int stable;
+        int last;
+        stable = 0;
+        last   = -1;
+        while (stable < 200) begin
+          @(negedge clk);
+          stable = (rd_outstanding == last && rd_outstanding > 0) ? stable + 1 : 0;
+          last   = rd_outstanding;
+        end
+        rd_newest = 1'b1;
+        rd_hold   = 1'b0;
+      end
+      wait_quiet(my_epoch, 1, 0);
+    join
+    rd_newest     = 1'b0;
+    knob_ar_ready = saved_ready;
+    knob_rd_err   = saved_err;
+    knob_wr_err   = saved_wr_err;
+    check(runs_overtaken - overtaken >= MS_SYMBOLS - 1, $sformatf(
+          "reverse: %0d runs handed over ahead of an earlier one", runs_overtaken - overtaken));
+    finish_episode("reverse");
+  endtask
+
   // A 24-RB job at 4 layers and 8 ports with 200 cycles of read latency. The
   // drainers hold each half for a search or decomposition tile time, and
   // neither may find its next half empty.
@@ -2111,6 +2169,7 @@ module tb_ms_dma;
 
     episode_mixed("mixed", knob_jobs, MODE_MIXED, knob_aborts);
     episode_tags();
+    episode_reverse();
     episode_rate();
     episode_mixed("pages", knob_jobs / 2, MODE_PAGES, 0);
     episode_errors();
