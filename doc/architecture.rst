@@ -351,17 +351,19 @@ rot_vec_rd_sym         4      Run of the row read with rot_vec_rd_en
 ms_dma gives the record of a vector half in the cycle after it finds the half
 free, before the first read of the tile, with the kill bit as known then. Kills
 and read errors that come later reach ms_rot through the slot flags. The vector
-queue reads the 14 runs in symbol order. A reloaded tile is read as 14 runs of
-12 y' records, so that every read of the vector store writes words of one run.
-The tag entry of each read names its run, and the queue counts the bursts in
-flight per run. A run is handed over two cycles after the last write of its
-bursts, once every burst of it has been issued. The runs that a kill leaves
-unread, and every run of a killed or EMPTY tile, are handed over without reads.
-After a read error in the tile the remaining runs wait for the slot's kill
-flag, so that ms_rot sees the kill before it can read a run that holds failed
-beats. The queue takes its next tile only when every run of the current one has
-been handed over, so dma_vec_run_done always refers to the half of the last
-record.
+queue reads the 14 runs in symbol order, and every read of a run writes words
+of that run only. The tag entry of each read names its run, and the queue
+counts the bursts in flight per run. A run is handed over two cycles after the
+last write of its bursts, once every burst of it has been issued. The runs that
+a kill leaves unread, and every run of a killed or EMPTY tile, are handed over
+without reads. The y' records of a reloaded tile are read as one block, because
+the error address of a job names a burst of that block. Its bursts can cross
+runs, so its 14 runs are handed over together once the last burst has returned,
+and each beat, which holds one record, names the run of its record. After a
+read error in the tile the remaining runs wait for the slot's kill flag, so
+that ms_rot sees the kill before it can read a run that holds failed beats. The
+queue takes its next tile only when every run of the current one has been
+handed over, so dma_vec_run_done always refers to the half of the last record.
 
 The read engine gives the vector queue priority over the channel queue, whose
 reads run a tile or more ahead, so that early symbols land first. Descriptor

@@ -161,6 +161,7 @@ module ms_dma_rd (
   wire [      MS_DMA_OFS_W-1:0] rd_vec_high;
   wire [          MS_TAG_W-1:0] rd_vec_slot;
   wire [          MS_SYM_W-1:0] rd_vec_sym;
+  wire                          rd_vec_yrec;
   wire                          rd_vec_end;
   wire                          rd_chn_req;
   // The channel queue hands its store over whole, and its tag entries carry
@@ -169,6 +170,7 @@ module ms_dma_rd (
   wire                          unused_rd_chn;
   // slang lint_on unused-but-set-net
   wire [          MS_SYM_W-1:0] rd_chn_sym;
+  wire                          rd_chn_yrec;
   wire                          rd_chn_end;
   wire [        MS_SYMBOLS-1:0] rd_chn_run_done;
 
@@ -181,6 +183,7 @@ module ms_dma_rd (
   reg  [      MS_DMA_OFS_W-1:0] rd_sel_high;
   reg  [          MS_TAG_W-1:0] rd_sel_id;
   reg  [          MS_SYM_W-1:0] rd_sel_sym;
+  reg                           rd_sel_yrec;
   wire [      MS_DMA_LEN_W-1:0] rd_len;
   wire [    MS_DMA_BURST_W-1:0] rd_arlen;
   wire [       MS_DMA_TT_W-1:0] rd_entry;
@@ -292,6 +295,7 @@ module ms_dma_rd (
       .req_high      (rd_chn_high),
       .req_slot      (rd_chn_slot),
       .req_sym       (rd_chn_sym),
+      .req_yrec      (rd_chn_yrec),
       .grant         (rd_grant[SRC_CHN]),
       .grant_len     (rd_len),
       .burst_done    (rd_chn_done),
@@ -324,6 +328,7 @@ module ms_dma_rd (
       .req_high      (rd_vec_high),
       .req_slot      (rd_vec_slot),
       .req_sym       (rd_vec_sym),
+      .req_yrec      (rd_vec_yrec),
       .grant         (rd_grant[SRC_VEC]),
       .grant_len     (rd_len),
       .burst_done    (rd_vec_done),
@@ -331,7 +336,7 @@ module ms_dma_rd (
       .burst_error   (rd_burst_error)
   );
 
-  assign unused_rd_chn    = ^{rd_chn_sym, rd_chn_end, rd_chn_run_done};
+  assign unused_rd_chn    = ^{rd_chn_sym, rd_chn_yrec, rd_chn_end, rd_chn_run_done};
 
   // --------------------------------------------------------------------------
   // Burst arbitration
@@ -365,6 +370,7 @@ module ms_dma_rd (
     rd_sel_high      = FETCH_HIGH;
     rd_sel_id        = rd_fetch_data[MS_DMA_BEAT_AW+:MS_TAG_W];
     rd_sel_sym       = {MS_SYM_W{1'b0}};
+    rd_sel_yrec      = 1'b0;
     if (rd_pick[SRC_CHN]) begin
       rd_sel_addr      = rd_chn_addr;
       rd_sel_remaining = rd_chn_remaining;
@@ -385,6 +391,7 @@ module ms_dma_rd (
       rd_sel_high      = rd_vec_high;
       rd_sel_id        = rd_vec_slot;
       rd_sel_sym       = rd_vec_sym;
+      rd_sel_yrec      = rd_vec_yrec;
     end
   end
 
@@ -396,6 +403,7 @@ module ms_dma_rd (
 
   assign rd_arlen = rd_len[MS_DMA_BURST_W-1:0] - BURST_ONE;
   assign rd_entry = {
+    rd_sel_yrec,
     rd_sel_sym,
     rd_sel_dest,
     rd_sel_half,

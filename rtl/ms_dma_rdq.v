@@ -24,6 +24,7 @@ module ms_dma_rdq (
     req_high,
     req_slot,
     req_sym,
+    req_yrec,
     grant,
     grant_len,
     burst_done,
@@ -63,6 +64,7 @@ module ms_dma_rdq (
   output wire [MS_DMA_OFS_W-1:0] req_high;
   output wire [MS_TAG_W-1:0] req_slot;
   output wire [MS_SYM_W-1:0] req_sym;
+  output wire req_yrec;
   input wire grant;
   input wire [MS_DMA_LEN_W-1:0] grant_len;
   input wire burst_done;
@@ -100,8 +102,7 @@ module ms_dma_rdq (
   localparam GRANT_PAD_W = MS_DMA_OFS_W - MS_DMA_LEN_W - WORD_SEL_W;
 
   localparam [WORDS_W-1:0] CHN_RELOAD_WORDS = MS_SUBCARRIERS * MS_RREC_WORDS;
-  localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_SUBCARRIERS * MS_YREC_WORDS;
-  localparam [ADDR_LO_W-1:0] VEC_RELOAD_PITCH = MS_SUBCARRIERS * MS_YREC_WORDS * 4;
+  localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_TILE_VECTORS * MS_YREC_WORDS;
   localparam [ADDR_LO_W-1:0] YREC_OFFSET = MS_CTX_YREC_OFFSET;
   localparam [MS_DMA_OFS_W-1:0] NOISE_OFFSET = MS_NOISE_OFFSET;
   localparam [RUN_INDEX_W-1:0] LAST_SYMBOL = MS_SYMBOLS - 1;
@@ -248,11 +249,9 @@ module ms_dma_rdq (
   assign rdq_beat_sum  = {1'b0, rdq_beat_q} +
                          {{(MS_DMA_PAGE_BEAT_W + 1 - MS_DMA_LEN_W) {1'b0}}, grant_len};
 
-  // Channel tiles have the H block then the noise word, vector tiles 14 runs.
-  // The y' records of a reloaded tile are read in the same 14 runs of 12
-  // records, so that every read writes one run.
-  assign rdq_more_runs = VECTOR ? (rdq_run_index_q != LAST_SYMBOL) :
-                                  (!rdq_reload_q && (rdq_run_index_q == 0));
+  // Channel tiles have the H block then the noise word, vector tiles 14 runs
+  assign rdq_more_runs = !rdq_reload_q &&
+                         (VECTOR ? (rdq_run_index_q != LAST_SYMBOL) : (rdq_run_index_q == 0));
   assign rdq_run_end = (rdq_left_q == {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len});
   assign rdq_skip = rdq_info_q[MS_TINFO_EMPTY] | rdq_info_q[MS_TINFO_KILL] | rdq_kill_now;
 
@@ -320,9 +319,12 @@ module ms_dma_rdq (
             rdq_state_q  <= ST_DRAIN;
           end else if (grant) begin
             rdq_left_q <= rdq_left_q - {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len};
-            if (rdq_run_end) begin
+            if (rdq_run_end && rdq_more_runs) begin
               rdq_issued_q[rdq_run_index_q] <= 1'b1;
-              rdq_state_q <= rdq_more_runs ? ST_NEXT_LO : ST_DRAIN;
+              rdq_state_q <= ST_NEXT_LO;
+            end else if (rdq_run_end) begin
+              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
+              rdq_state_q  <= ST_DRAIN;
             end
           end
         end
@@ -371,9 +373,10 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   // Bursts are counted per run, since they return in any order of runs. A
   // run is handed over once its last burst was issued and every burst of it
-  // has returned. After a read error the runs wait for the slot's kill flag,
-  // so ms_rot sees the kill before it could read a run that holds the
-  // failed beats.
+  // has returned. The y' records of a reloaded tile are read as one block
+  // whose bursts cross runs, so its runs all wait for the last burst. After a
+  // read error the runs wait for the slot's kill flag, so ms_rot sees the
+  // kill before it could read a run that holds the failed beats.
   genvar run;
   generate
     for (run = 0; run < MS_SYMBOLS; run = run + 1) begin : g_run
@@ -391,7 +394,8 @@ module ms_dma_rdq (
       end
 
       assign rdq_run_ready[run] = rdq_issued_q[run] & ~rdq_handed_q[run] &
-                                  (pend_q == {PEND_W{1'b0}});
+                                  (pend_q == {PEND_W{1'b0}}) &
+                                  (~rdq_reload_q | (rdq_pend_q == {PEND_W{1'b0}}));
     end
   endgenerate
 
@@ -429,7 +433,7 @@ module ms_dma_rdq (
         rdq_base_hi_q   <= rdq_desc_reload ? rdq_desc_ctx_hi : rdq_desc_base_hi;
         rdq_second_lo_q <= rdq_desc_noise_lo;
         rdq_second_hi_q <= rdq_desc_noise_hi;
-        rdq_pitch_q     <= (VECTOR && rdq_desc_reload) ? VEC_RELOAD_PITCH : rdq_desc_pitch;
+        rdq_pitch_q     <= rdq_desc_pitch;
       end
       ST_PROD: begin
         if (rdq_reload_q) begin
@@ -517,5 +521,6 @@ module ms_dma_rdq (
   assign req_high      = rdq_cur_high_q;
   assign req_slot      = rdq_tag;
   assign req_sym       = rdq_run_index_q;
+  assign req_yrec      = (VECTOR != 0) & rdq_reload_q;
 
 endmodule

@@ -111,6 +111,8 @@ module ms_dma_rret (
   reg  [             MS_BANKS-1:0] ret_chn_en_s2;
   reg                              ret_half_s2;
   reg  [             MS_SYM_W-1:0] ret_sym_s2;
+  reg                              ret_yrec_s2;
+  reg  [             MS_SYM_W-1:0] ret_yrec_sym;
   reg  [MS_BANKS*MS_VEC_ROW_W-1:0] ret_vec_row_s2;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] ret_chn_row_s2;
   reg  [            MS_AXI_DW-1:0] ret_bank_data_s2;
@@ -141,6 +143,7 @@ module ms_dma_rret (
   wire [        MS_DMA_DEST_W-1:0] ret_dest_s1;
   wire                             ret_half_s1;
   wire [             MS_SYM_W-1:0] ret_sym_s1;
+  wire                             ret_yrec_s1;
   wire [             MS_TAG_W-1:0] ret_owner_s1;
   wire [       MS_DMA_BEAT_AW-1:0] ret_addr_s1;
   wire [         MS_DMA_OFS_W-1:0] ret_low_s1;
@@ -256,6 +259,7 @@ module ms_dma_rret (
   assign ret_dest_s1 = lookup_entry[MS_DMA_TT_DEST_LSB+:MS_DMA_DEST_W];
   assign ret_half_s1 = lookup_entry[MS_DMA_TT_HALF];
   assign ret_sym_s1 = lookup_entry[MS_DMA_TT_SYM_LSB+:MS_SYM_W];
+  assign ret_yrec_s1 = lookup_entry[MS_DMA_TT_YREC];
   assign ret_owner_s1 = lookup_entry[MS_DMA_TT_ID_LSB+:MS_TAG_W];
   assign ret_addr_s1 = lookup_entry[MS_DMA_TT_ADDR_LSB+:MS_DMA_BEAT_AW];
   assign ret_low_s1 = lookup_entry[MS_DMA_TT_LOW_LSB+:MS_DMA_OFS_W];
@@ -335,6 +339,7 @@ module ms_dma_rret (
     if (ret_valid_s1) begin
       ret_half_s2        <= ret_half_s1;
       ret_sym_s2         <= ret_sym_s1;
+      ret_yrec_s2        <= ret_yrec_s1;
       ret_bank_data_s2   <= ret_bank_data_s1;
       ret_owner_s2       <= ret_owner_s1;
       ret_desc_beat_s2   <= ret_count_s1[0];
@@ -343,6 +348,28 @@ module ms_dma_rret (
       ret_burst_error_s2 <= ret_any_error_s1;
       ret_addr_s2        <= ret_addr_s1;
       ret_error_resp_s2  <= ret_error_resp_s1;
+    end
+  end
+
+  // --------------------------------------------------------------------------
+  // Run of a reloaded beat
+  // --------------------------------------------------------------------------
+  // The y' records of a reloaded tile are read as one block, so a burst can
+  // cross runs. Each beat holds one record, vector r of the half in row r,
+  // and names run r div 12.
+  localparam INT_W = 32;
+
+  integer             run;
+  wire    [INT_W-1:0] ret_yrec_row;
+
+  assign ret_yrec_row = {{(INT_W - MS_VEC_ROW_W) {1'b0}}, ret_vec_row_s2[MS_VEC_ROW_W-1:0]};
+
+  always @(*) begin
+    ret_yrec_sym = {MS_SYM_W{1'b0}};
+    for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
+      if (ret_yrec_row >= $unsigned(run * MS_SUBCARRIERS)) begin
+        ret_yrec_sym = run[MS_SYM_W-1:0];
+      end
     end
   end
 
@@ -360,7 +387,7 @@ module ms_dma_rret (
   assign dma_vec_wr_half = ret_half_s2;
   assign dma_vec_wr_row  = ret_vec_row_s2;
   assign dma_vec_wr_data = ret_bank_data_s2;
-  assign dma_vec_wr_sym  = ret_sym_s2;
+  assign dma_vec_wr_sym  = ret_yrec_s2 ? ret_yrec_sym : ret_sym_s2;
   assign dma_chn_wr_en   = ret_chn_en_s2;
   assign dma_chn_wr_half = ret_half_s2;
   assign dma_chn_wr_row  = ret_chn_row_s2;

@@ -938,8 +938,9 @@ module tb_ms_dma;
   endfunction
 
   // A vector read belongs to the tile in fill, and its run is the one whose
-  // bytes it overlaps most. A burst of one beat that two adjacent runs share
-  // equally stays unplaced and is left out of the run checks.
+  // bytes it overlaps most. A burst that two runs share equally stays
+  // unplaced and is left out of the run checks: a beat that adjacent runs
+  // share, or a burst of reloaded y' records split evenly between two runs.
   function automatic void place_read(int tag, int slot, longint addr, int len);
     longint high;
     longint best_bytes;

@@ -378,7 +378,8 @@ localparam MS_DMA_TT_ID_LSB    = 71;
 localparam MS_DMA_TT_HALF      = 73;
 localparam MS_DMA_TT_DEST_LSB  = 74;
 localparam MS_DMA_TT_SYM_LSB   = 76;
-localparam MS_DMA_TT_W         = 80;
+localparam MS_DMA_TT_YREC      = 80;
+localparam MS_DMA_TT_W         = 81;
 
 // Write sources
 localparam [1:0] MS_DMA_SRC_LLR   = 2'd0;
