@@ -1681,6 +1681,49 @@ check, and a half freed at its drain with runs outstanding failed
 tile_vec_fill_ready in the testbench and a_fill_ready and a_free_released in
 the checker.
 
+2.17 Vector Runs in the Read Engine and the Launches
+----------------------------------------------------
+
+dma_iterative and dma_uplink (dv/unit/tb_ms_dma.sv) keep their own record of
+every vector read, placed at AR time in the run of the tile in fill whose
+bytes it overlaps most. At each bit of dma_vec_run_done the testbench checks
+that the half's record was given before or with it, that the run was not
+handed over before, that no read placed in it is still in flight, that a run
+with a failed read is handed over only after the slot's kill flag is set, and
+that every word of the run holds its memory word once, unless the tile is
+EMPTY or killed. Every vector write must fall into a run not yet handed over
+and carry that run on dma_vec_wr_sym. A burst that two runs share equally is
+left unplaced and checked only through the words it writes. The memory model
+returns reads out of order across IDs, fails reads at random and aborts jobs,
+and a reverse episode holds every read until the vector queue stops, then
+returns the newest burst first, so that the runs of the tile are handed over
+in reverse order. In the rate episode the drainer reads run t in cycles 48 t
+to 48 t + 47 of its tile and must never wait for a run after the first tile.
+
+rot_unit and rot_iterative (dv/unit/tb_ms_rot.sv) show a vector half with its
+record and land its 14 runs later, writing the words of a run into the half
+only when it lands, so a read ahead of the landing gives the wrong y'. Every
+vector read must name a run that has landed, and the run it names must be
+that of the launched vector. The landing phases hand runs over at random
+times up to 900 cycles after the fill, in reverse order, and late enough that
+a kill arrives while ms_rot waits for run 0, which must end the tile with a
+marker. A last phase lands the runs out of order within 250 cycles and
+checks 4 cycles a launch from the second tile on. The counts of one run of
+each test, with its seed in dv/tests.mk, are listed in the following table.
+
+============================  =============  ==========  ========  =============
+Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
+============================  =============  ==========  ========  =============
+Runs ahead of an earlier run  1,126          1,180       125       114
+Cycles with several runs      72             56          \-        \-
+Reads unplaced                34             0           \-        \-
+Launches right after landing  \-             \-          8         9
+============================  =============  ==========  ========  =============
+
+Every new check of the two testbenches and of the bound checkers of ms_dma
+and ms_rot was shown to fail with its expectation reversed in a scratch
+copy, on dma_iterative and rot_iterative.
+
 3 Test Plan
 ===========
 
