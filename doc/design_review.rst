@@ -7,8 +7,11 @@ muleshoe-lsd Design Review Record
 
 The plan was reviewed before design work by reviewers who had no part in it,
 working concrete cases through it. A second review of the plan added rows 11
-to 14, and the review of the layer-permutation mode added rows 15 to 18. The findings, their severity, the change made and the test or run that
-covers each are listed in the following table.
+to 14, the review of the layer-permutation mode added rows 15 to 18, and the
+review of eight layers over sixteen ports added rows 19 to 22. The findings,
+their severity, the change made and the test or run that covers each are
+listed in the following table. Rows 20 and 21 concern the search side of eight
+layers, which is not built yet, so their tests do not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -109,3 +112,23 @@ covers each are listed in the following table.
      - Low
      - No change. PERMUTE with SPILL or RELOAD is INVALID, and the interface specification states the limitation and its reason.
      - iter_permute_valid, jobq_iterative, jobq_uplink
+   * - 19
+     - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
+     - High
+     - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. The rate at M = 16 comes with sixteen ports and is not measured yet.
+   * - 20
+     - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
+     - Low
+     - The budget states the burst. The spill queue is to be sized in beats of 8-layer records, and the interface specification is to fix the record sizes by N and the tile stride.
+     - Not built yet. The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload are to cover it.
+   * - 21
+     - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
+     - Low
+     - The budget and the interface specification are to state the gap at this switch, and the promise of the layer-permutation mode is limited to normal jobs of N <= 4 ahead of it.
+     - Not built yet. A switch test from an N = 8 job to a PERMUTE N = 4 job that reports the idle cycles is to cover it.
+   * - 22
+     - M cannot take bit 8 as its fifth bit, because MOD sits there, and a driver that set reserved bits in release 1.1 would turn N = 4 into N = 12.
+     - Low
+     - N takes word 1 bits 3:0, M keeps bits 7:4 with bit 10 as its fifth bit, and SPAN[8] to SPAN[15] take words 14 and 15. The interface specification says reserved bits are written as zero and names the bits that changed meaning.
+     - top_validity, iter_validity (N of 9 to 15, M of 17 to 31, M below N, M = 16 refused in this release, a release 1.1 descriptor replayed), jobq_uplink, jobq_iterative
