@@ -31,8 +31,16 @@ tool_sources = $(foreach source,$(1),$(if $(filter %.f,$(source)),-F $(source),$
 # Compiles and runs in the current folder, which also receives the
 # simulator's own build folder. Each instance of a random-start module
 # begins in a random two-state value drawn from the seed instead of X.
+#
+# Each run takes one thread, because make already runs a test on every
+# core. The default build threads nearly doubled the CPU time of a
+# top-level test and did not shorten it.
+SIM_THREADS ?= 1
+
 SIM_RUN = $(SIM_TOOL) sim \
           --timescale $(SIM_TIMESCALE) \
+          --threads $(SIM_THREADS) \
+          --build-threads $(SIM_THREADS) \
           $(call tool_sources,$(2)) \
           $(foreach folder,$(sort $(dir $(3))),--c-include $(folder)) $(3) \
           --top $(1) \
