@@ -14,6 +14,11 @@ read_verilog -lib -Igate/rtl/include gate/rtl/ms_llr_metric.v gate/rtl/ms_llr_ap
 read_verilog -Igate/rtl/include gate/rtl/ms_llr.v
 prep -top ms_llr
 
+# Joining the matched nets cuts the partitions from about 6,250 to about
+# 1,200, and the CPU time of the proof from about 15 minutes to 6
+[collect *]
+join *
+
 [strategy sat]
 use sat
 depth 5
