@@ -15,9 +15,15 @@ RTL_LIST       = rtl/$(1).f
 VERILATOR_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS     := rtl/lint/slang.f
 
+# NumPy's BLAS starts a thread on every core by default, which costs CPU
+# time in each case generator and model self-test and gives the same
+# numbers on one thread. OMP_NUM_THREADS is left alone, because nproc reads
+# it.
+export OPENBLAS_NUM_THREADS := 1
+
 include tools/tools.mk
 
-.PHONY: all lint lint-macros test test-sim test-model elab clean tools-check tools-versions check-header
+.PHONY: all lint lint-macros test test-sim test-model regress elab clean tools-check tools-versions check-header
 .PHONY: synth synth-uplink synth-iterative synth-unit pnr check-flow-home coverage formal mutants
 
 all: lint test elab
@@ -62,6 +68,16 @@ test-sim:
 
 check-header:
 	$(PYTHON) dv/py/check_header.py rtl/include/ms_defs.vh sw/ms_regs.h
+
+# Outside CI: extra seeds and long runs of the checks of make test, and
+# every test of make test under Verilator with the coverage of all of them
+regress:
+	@mkdir -p $(BUILD); status=0; \
+	$(MAKE) -C dv regress BUILD=$(abspath $(BUILD)) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) || status=1; \
+	flock $(abspath $(BUILD))/coverage.lock \
+	  $(MAKE) -C dv/coverage coverage COVERAGE_ALL=1 BUILD=$(abspath $(BUILD)) \
+	  $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS)) || status=1; \
+	exit $$status
 
 # The mixed random test of the iterative build over more seeds, outside CI.
 # Fails if any seed fails or gives no result.
@@ -168,11 +184,14 @@ pnr-%: check-flow-home
 # ----------------------------------------------------------------------------
 # Coverage
 # ----------------------------------------------------------------------------
-# Line and branch coverage of the RTL from every top-level and unit test
-# under Verilator. Fails on a failed run, a run without coverage data, a
-# stale exclusion, and a line or branch total of the uplink build below 90%.
+# Line and branch coverage of the RTL from the Verilator runs of make test,
+# which are made here if make test has not made them. Fails on a failed run,
+# a run without coverage data, a stale exclusion, a cover property never
+# hit, and a line or branch total of either build below 90%.
 coverage:
-	$(MAKE) -C dv/coverage coverage BUILD=$(abspath $(BUILD)) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
+	@mkdir -p $(BUILD)
+	flock $(abspath $(BUILD))/coverage.lock \
+	  $(MAKE) -C dv/coverage coverage BUILD=$(abspath $(BUILD)) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
 # ----------------------------------------------------------------------------
 # Mutants
@@ -202,7 +221,8 @@ FORMAL_SBY.cmpl       := cmpl.sby
 
 .PHONY: $(FORMAL_PROOFS:%=formal-%)
 
-formal: $(FORMAL_PROOFS:%=formal-%)
+formal:
+	@$(MAKE) --no-print-directory $(FORMAL_PROOFS:%=formal-%) $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
 $(FORMAL_PROOFS:%=formal-%): formal-%:
 	@mkdir -p $(FORMAL_BUILD)

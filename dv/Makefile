@@ -8,27 +8,16 @@ TEST_BUILD    := $(abspath $(BUILD))/tests
 KNOWN_ISSUES  := $(ROOT)/dv/known_issues.txt
 
 SIM_TIMESCALE := 1ns/1ps
-# Wall-clock limits in seconds. A hang is caught by the testbench's cycle
-# watchdog, so these only stop a stuck tool and allow for a loaded machine.
+# Wall-clock limit in seconds. A hang is caught by the testbench's cycle
+# watchdog, so this only stops a stuck tool and allows for a loaded machine.
 TEST_TIMEOUT  ?= 1800
-BUILD_TIMEOUT ?= 1800
-
-CC            ?= cc
-C_FLAGS       := -O2
-VLT_JOBS      ?= 2
-VLT_ROOT      := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
-# The C++ of a Verilator model is compiled without optimization, because the
-# build of the whole block takes far longer than its runs.
-VLT_FLAGS     := --binary --timing --assert \
-                 --timescale $(SIM_TIMESCALE) \
-                 --x-initial unique --x-assign unique \
-                 -Wno-fatal \
-                 -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-VLT_RUN_FLAGS := +verilator+rand+reset+2
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: test list clean FORCE
+# One BLAS thread for the case generator of each run
+export OPENBLAS_NUM_THREADS ?= 1
+
+.PHONY: test regress verilator-runs list clean FORCE
 
 # ----------------------------------------------------------------------------
 # Test declaration
@@ -39,6 +28,7 @@ include $(ROOT)/tools/tools.mk
 # .f is a file list whose paths are relative to the list.
 TESTS           :=
 VERILATOR_TESTS :=
+REGRESS_TESTS   :=
 
 root_paths = $(addprefix $(ROOT)/,$(1))
 
@@ -59,6 +49,10 @@ sim_test = $(eval $(call sim_test_rules,$(strip $(1)),$(strip $(2)),$(3),$(4),$(
 include $(ROOT)/dv/tests.mk
 
 $(foreach test,$(filter-out $(TESTS),$(VERILATOR_TESTS)),$(error VERILATOR_TESTS names $(test), which is not a test))
+$(foreach test,$(filter-out $(TESTS),$(REGRESS_TESTS)),$(error REGRESS_TESTS names $(test), which is not a test))
+$(foreach test,$(filter $(REGRESS_TESTS),$(VERILATOR_TESTS)),$(error $(test) is in both VERILATOR_TESTS and REGRESS_TESTS))
+
+SUITE_TESTS := $(filter-out $(REGRESS_TESTS),$(TESTS))
 
 # ----------------------------------------------------------------------------
 # Verdict
@@ -97,28 +91,19 @@ $(foreach test,$(TESTS),$(eval $(call sim_run_rules,$(test))))
 # ----------------------------------------------------------------------------
 # Verilator runs
 # ----------------------------------------------------------------------------
-# C files are compiled as C, not C++, so the DPI names stay unmangled.
-define vlt_run_rules
-$(TEST_BUILD)/verilator/$(1)/result: FORCE
-	@rm -rf $$(@D) && mkdir -p $$(@D)/obj
-	@cd $$(@D) && { \
-	  for source in $(TEST_C.$(1)); do \
-	    $(CC) $(C_FLAGS) -I$(VLT_ROOT)/include/vltstd -c $$$$source \
-	      -o obj/$$$$(basename $$$$source .c).o || exit 1; \
-	  done; \
-	  timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
-	    -Mdir obj --top-module $(TEST_TOP.$(1)) -o simv \
-	    $(call tool_sources,$(TEST_SOURCES.$(1))) \
-	    $(foreach source,$(notdir $(TEST_C.$(1):.c=.o)),$$(@D)/obj/$(source)); \
-	} > build.log 2>&1 || echo "build failed, see build.log" > build.failed
-	@cd $$(@D) && if [ ! -f build.failed ]; then \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) ./obj/simv \
-	    +verilator+seed+$(TEST_SEED.$(1)) $(VLT_RUN_FLAGS) $(TEST_ARGS.$(1)) \
-	    > sim.log 2>&1; echo $$$$? > exit_code; fi
-	$$(call judge,$$(@D),$(1) (verilator))
-endef
+# The Verilator runs are the coverage runs of dv/coverage, made once by
+# whichever of make test and make coverage comes first. The lock keeps the
+# two from building the same model at once under make -j.
+VLT_RUNS    := $(abspath $(BUILD))/coverage/run
+VLT_RESULTS := $(VERILATOR_TESTS:%=$(VLT_RUNS)/%/result)
+VLT_LOCK    := $(abspath $(BUILD))/coverage.lock
 
-$(foreach test,$(VERILATOR_TESTS),$(eval $(call vlt_run_rules,$(test))))
+verilator-runs:
+	@mkdir -p $(dir $(VLT_LOCK))
+	@flock $(VLT_LOCK) $(MAKE) --no-print-directory -C $(ROOT)/dv/coverage runs \
+	  BUILD=$(abspath $(BUILD)) RUNS="$(VERILATOR_TESTS)"
+
+$(VLT_RESULTS): verilator-runs ;
 
 # ----------------------------------------------------------------------------
 # Summary
@@ -126,43 +111,54 @@ $(foreach test,$(VERILATOR_TESTS),$(eval $(call vlt_run_rules,$(test))))
 # Every known issue line is a test name and a reason. A listed test that
 # fails is reported as KNOWN-FAIL and does not fail the run. A listed test
 # that passes is reported as KNOWN-PASS, so its line can be removed.
-RESULTS := $(TESTS:%=$(TEST_BUILD)/sim/%/result) \
-           $(VERILATOR_TESTS:%=$(TEST_BUILD)/verilator/%/result)
+# $(call summary,result-files)
+define summary
+@status=0; passed=0; failed=0; known_fail=0; known_pass=0; \
+if [ ! -f $(KNOWN_ISSUES) ]; then \
+  echo "missing $(KNOWN_ISSUES)"; exit 1; \
+fi; \
+while read -r name reason; do \
+  case "$$name" in ''|'#'*) continue ;; esac; \
+  if [ -z "$$reason" ]; then \
+    echo "known issue $$name has no reason"; status=1; \
+  elif ! echo " $(TESTS) " | grep -q " $$name "; then \
+    echo "known issue $$name is not a test"; status=1; \
+  fi; \
+done < $(KNOWN_ISSUES); \
+echo; \
+echo "Test results"; \
+for result in $(1); do \
+  case $$result in $(VLT_RUNS)/*) flow=verilator ;; *) flow=sim ;; esac; \
+  name=$$(basename $$(dirname $$result)); \
+  verdict=$$(cat $$result 2>/dev/null || echo "FAIL no result"); \
+  known=$$(awk -v n="$$name" '$$1 == n' $(KNOWN_ISSUES)); \
+  case "$$verdict" in \
+    PASS) reason=""; \
+          if [ -n "$$known" ]; then label=KNOWN-PASS; known_pass=$$((known_pass + 1)); \
+          else label=PASS; fi; passed=$$((passed + 1)) ;; \
+    *)    reason="$${verdict#FAIL }"; \
+          if [ -n "$$known" ]; then label=KNOWN-FAIL; known_fail=$$((known_fail + 1)); \
+          else label=FAIL; failed=$$((failed + 1)); status=1; fi ;; \
+  esac; \
+  printf '  %-10s %-10s %-32s %s\n' "$$label" "$$flow" "$$name" "$$reason"; \
+done; \
+echo "known issues: $$known_fail still failing, $$known_pass now passing"; \
+echo "tests: $$passed passed, $$failed failed"; \
+if [ $(words $(1)) = 0 ]; then echo "no tests are declared"; status=1; fi; \
+exit $$status
+endef
 
-test: $(RESULTS)
-	@status=0; passed=0; failed=0; known_fail=0; known_pass=0; \
-	if [ ! -f $(KNOWN_ISSUES) ]; then \
-	  echo "missing $(KNOWN_ISSUES)"; exit 1; \
-	fi; \
-	while read -r name reason; do \
-	  case "$$name" in ''|'#'*) continue ;; esac; \
-	  if [ -z "$$reason" ]; then \
-	    echo "known issue $$name has no reason"; status=1; \
-	  elif ! echo " $(TESTS) " | grep -q " $$name "; then \
-	    echo "known issue $$name is not a test"; status=1; \
-	  fi; \
-	done < $(KNOWN_ISSUES); \
-	echo; \
-	echo "Test results"; \
-	for result in $(RESULTS); do \
-	  flow=$$(basename $$(dirname $$(dirname $$result))); \
-	  name=$$(basename $$(dirname $$result)); \
-	  verdict=$$(cat $$result 2>/dev/null || echo "FAIL no result"); \
-	  known=$$(awk -v n="$$name" '$$1 == n' $(KNOWN_ISSUES)); \
-	  case "$$verdict" in \
-	    PASS) reason=""; \
-	          if [ -n "$$known" ]; then label=KNOWN-PASS; known_pass=$$((known_pass + 1)); \
-	          else label=PASS; fi; passed=$$((passed + 1)) ;; \
-	    *)    reason="$${verdict#FAIL }"; \
-	          if [ -n "$$known" ]; then label=KNOWN-FAIL; known_fail=$$((known_fail + 1)); \
-	          else label=FAIL; failed=$$((failed + 1)); status=1; fi ;; \
-	  esac; \
-	  printf '  %-10s %-10s %-32s %s\n' "$$label" "$$flow" "$$name" "$$reason"; \
-	done; \
-	echo "known issues: $$known_fail still failing, $$known_pass now passing"; \
-	echo "tests: $$passed passed, $$failed failed"; \
-	if [ $(words $(RESULTS)) = 0 ]; then echo "no tests are declared"; status=1; fi; \
-	exit $$status
+RESULTS         := $(SUITE_TESTS:%=$(TEST_BUILD)/sim/%/result) $(VLT_RESULTS)
+REGRESS_RESULTS := $(REGRESS_TESTS:%=$(TEST_BUILD)/sim/%/result)
+
+# The Verilator runs are asked for first, so that their long builds start
+# early under make -j
+test: $(VLT_RESULTS) $(SUITE_TESTS:%=$(TEST_BUILD)/sim/%/result)
+	$(call summary,$(RESULTS))
+
+# Extra seeds and long runs of checks that make test already makes
+regress: $(REGRESS_RESULTS)
+	$(call summary,$(REGRESS_RESULTS))
 
 list:
 	@$(foreach test,$(TESTS),echo "$(test) $(TEST_TOP.$(test)) seed $(TEST_SEED.$(test))";)

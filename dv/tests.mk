@@ -5,7 +5,12 @@
 # One line per test:
 #   $(call sim_test,name,top,sources,c-files,seed,plusargs,random-start-modules)
 # Paths are from the repository root, and a .f source is read relative to
-# its own folder. Tests named in VERILATOR_TESTS also run under Verilator.
+# its own folder. Tests named in VERILATOR_TESTS also run under Verilator
+# in make test, and make coverage measures those runs, so they must reach
+# every cover property and every point that all tests reach (make regress
+# runs all of them under Verilator). Tests named in REGRESS_TESTS repeat a
+# check of a shorter test on more cycles or another seed, and run only in
+# make regress.
 
 # ----------------------------------------------------------------------------
 # Shared primitives
@@ -16,6 +21,8 @@ $(call sim_test, fifo_random, tb_ms_fifo, $(FIFO_SOURCES), , 1, +cycles=5000, ms
 $(call sim_test, fifo_long,   tb_ms_fifo, $(FIFO_SOURCES), , 7, +cycles=40000, ms_fifo ms_skid)
 
 VERILATOR_TESTS += fifo_random
+VERILATOR_TESTS += ram_macro
+REGRESS_TESTS   += fifo_long
 
 # RAM wrappers of the layout builds, on simulation models of the macros
 $(call sim_test, ram_macro, tb_ms_ram_macro, dv/unit/tb_ms_ram_macro.f, , 5, +cycles=20000, )
@@ -106,6 +113,8 @@ $(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate
 $(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
+VERILATOR_TESTS += top_sweep_n3 top_sweep_n4 top_apb top_stats top_corners top_fence top_cmpl_error \
+                   top_write_error top_permute_n1 top_permute_invalid top_permute_kill top_permute_switch
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
@@ -116,6 +125,7 @@ $(call sim_test, jobq_uplink,    tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 1, , $(JOBQ
 $(call sim_test, jobq_iterative, tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 2, -G ITERATIVE=1, $(JOBQ_RANDOM))
 
 VERILATOR_TESTS += jobq_uplink
+VERILATOR_TESTS += jobq_iterative
 
 # ----------------------------------------------------------------------------
 # AXI master
@@ -134,6 +144,8 @@ $(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 
 $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 
 VERILATOR_TESTS += span_unit
+VERILATOR_TESTS += rot_iterative
+REGRESS_TESTS   += span_long
 
 # ----------------------------------------------------------------------------
 # LLR
@@ -150,6 +162,7 @@ $(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.
 $(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
 VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
+REGRESS_TESTS   += llr_apri_in_long
 
 # ----------------------------------------------------------------------------
 # Decomposition
@@ -160,6 +173,7 @@ $(call sim_test, sqrd_unit, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 1, ,
 $(call sim_test, sqrd_long, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 7, +tiles=300, )
 
 VERILATOR_TESTS += sqrd_unit
+REGRESS_TESTS   += sqrd_long
 
 # ----------------------------------------------------------------------------
 # Tile stores
@@ -170,6 +184,7 @@ $(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms
 $(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_tile_dec_own ms_ram_1rw)
 
 VERILATOR_TESTS += tile_random
+REGRESS_TESTS   += tile_long
 
 # ----------------------------------------------------------------------------
 # Output packing
@@ -178,6 +193,7 @@ $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERA
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
+VERILATOR_TESTS += pack_iterative
 
 # ----------------------------------------------------------------------------
 # Top level, iterative build
@@ -228,6 +244,10 @@ $(call iter_test, iter_permute_streams, 138, iter_permute, iter_permute_streams,
 $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,   +watchdog=1000000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
+VERILATOR_TESTS += iter_tlast_early iter_spill_write_error iter_reset iter_stream_counts \
+                   iter_frames_killed iter_stream_ring iter_stream_counts_framing iter_reload_read_error \
+                   iter_modulation iter_spill_reload iter_torn_read_error iter_reset_alone \
+                   iter_permute_valid iter_throughput iter_torn_abort iter_permute_streams
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
@@ -238,6 +258,8 @@ iter_random_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
 $(call iter_random_test, iter_random_1, 141)
 $(call iter_random_test, iter_random_2, 142)
 $(call iter_random_test, iter_random_3, 143)
+
+REGRESS_TESTS += iter_random_3
 
 $(foreach seed,$(ITER_RANDOM_SEEDS),$(call iter_random_test,iter_random_seed_$(seed),$(seed)))
 

@@ -19,28 +19,44 @@ BRANCH_GOAL    ?= 90
 
 CC             ?= cc
 C_FLAGS        := -O2
+# Two compilers a build, because one compiler of a top-level model takes
+# up to 2 GB and make already runs a build or run on every core
 VLT_JOBS       ?= 2
 VLT_ROOT       := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
+# The C++ of a model is compiled without optimization. At -O1 the main file
+# of the top-level model alone compiled for over 20 minutes, where the whole
+# build takes about 4 at -O0. Builds share the compiled Verilator runtime
+# through ccache where it is installed.
+VLT_OPT        ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VLT_CACHE      ?= $(if $(shell command -v ccache),OBJCACHE=ccache)
 VLT_FLAGS      := --binary --timing --assert \
                   --timescale $(SIM_TIMESCALE) \
                   --x-initial unique --x-assign unique \
                   --coverage-line --coverage-user \
                   -Wno-fatal \
-                  -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+                  $(addprefix -MAKEFLAGS ,$(VLT_OPT) $(VLT_CACHE))
 VLT_RUN_FLAGS  := +verilator+rand+reset+2
 
-.PHONY: coverage report FORCE
+export CCACHE_DIR ?= $(COVERAGE_BUILD)/ccache
+export OPENBLAS_NUM_THREADS ?= 1
+
+.PHONY: coverage runs report FORCE
 
 # ----------------------------------------------------------------------------
 # Test list
 # ----------------------------------------------------------------------------
-# The declarations of dv/tests.mk are read as they are. axi_mem_model and
-# decoder_model are left out because they exercise the behavioral models and
-# no RTL. The top-level tests
-# of the uplink build (top_*) and of the iterative build (iter_*) each tell
-# which points their build elaborates.
+# The declarations of dv/tests.mk are read as they are, and any of them can
+# run here. make test takes its Verilator runs (VERILATOR_TESTS) from this
+# file, and coverage merges the same runs, so no test runs twice under
+# Verilator. VERILATOR_TESTS is chosen to reach every point that the runs of
+# all tests reach. With COVERAGE_ALL=1, which make regress sets, coverage
+# merges every test of make test instead. axi_mem_model and decoder_model
+# are left out, because they exercise the behavioral models and no RTL. The
+# top-level tests of the uplink build (top_*) and of the iterative build
+# (iter_*) each tell which points their build elaborates.
 TESTS           :=
 VERILATOR_TESTS :=
+REGRESS_TESTS   :=
 
 root_paths = $(addprefix $(ROOT)/,$(1))
 
@@ -57,11 +73,36 @@ sim_test = $(eval $(call sim_test_rules,$(strip $(1)),$(strip $(2)),$(3),$(4),$(
 
 include $(ROOT)/dv/tests.mk
 
+COVERAGE_ALL   ?= 0
 COVERAGE_SKIP  := axi_mem_model decoder_model
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(TESTS))
+
+ifeq ($(COVERAGE_ALL),1)
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP) $(REGRESS_TESTS),$(TESTS))
+else
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(VERILATOR_TESTS))
+endif
+
 TOP_TESTS      := $(filter top_%,$(COVERAGE_TESTS))
 ITER_TESTS     := $(filter iter_%,$(COVERAGE_TESTS))
 UNIT_TESTS     := $(filter-out $(TOP_TESTS) $(ITER_TESTS),$(COVERAGE_TESTS))
+
+# ----------------------------------------------------------------------------
+# Reuse
+# ----------------------------------------------------------------------------
+# A build or run is kept only while the fingerprint of its inputs is
+# unchanged: every file of rtl/, dv/ and tools/, the top Makefile, the
+# flags, and the versions of Verilator and the C compiler. A failed or
+# missing build or run is always redone.
+INPUTS_STAMP := $(COVERAGE_BUILD)/inputs
+INPUTS       := $(shell cd $(ROOT) && { \
+                  find Makefile rtl dv tools -name __pycache__ -prune -o -type f -print | \
+                    LC_ALL=C sort | xargs sha1sum; \
+                  echo '$(VLT_FLAGS) $(VLT_RUN_FLAGS) $(C_FLAGS)'; \
+                  verilator --version; $(CC) --version; \
+                } 2>&1 | sha1sum | cut -d' ' -f1)
+
+$(shell mkdir -p $(COVERAGE_BUILD) && \
+  { [ "$$(cat $(INPUTS_STAMP) 2>/dev/null)" = "$(INPUTS)" ] || echo "$(INPUTS)" > $(INPUTS_STAMP); })
 
 # ----------------------------------------------------------------------------
 # Builds
@@ -76,16 +117,16 @@ test_params   = $(filter -G%,$(subst -G$(space),-G,$(strip $(TEST_ARGS.$(1)))))
 test_plusargs = $(filter-out -G%,$(subst -G$(space),-G,$(strip $(TEST_ARGS.$(1)))))
 test_key      = $(subst $(space),|,$(strip $(TEST_TOP.$(1)) $(TEST_SOURCES.$(1)) $(TEST_C.$(1)) $(call test_params,$(1))))
 
-$(foreach test,$(COVERAGE_TESTS),$(eval KEY.$(test) := $(call test_key,$(test))))
-$(foreach test,$(COVERAGE_TESTS),$(eval BUILD_OF.$(test) := $(firstword $(foreach other,$(COVERAGE_TESTS),$(if $(filter $(KEY.$(other)),$(KEY.$(test))),$(other))))))
+$(foreach test,$(TESTS),$(eval KEY.$(test) := $(call test_key,$(test))))
+$(foreach test,$(TESTS),$(eval BUILD_OF.$(test) := $(firstword $(foreach other,$(TESTS),$(if $(filter $(KEY.$(other)),$(KEY.$(test))),$(other))))))
 
-BUILDS := $(sort $(foreach test,$(COVERAGE_TESTS),$(BUILD_OF.$(test))))
+BUILDS := $(sort $(foreach test,$(TESTS),$(BUILD_OF.$(test))))
 
 tool_sources = $(foreach source,$(1),$(if $(filter %.f,$(source)),-F $(source),$(source)))
 
 # C files are compiled as C, not C++, so the DPI names stay unmangled.
 define build_rules
-$(COVERAGE_BUILD)/build/$(1)/status: FORCE
+$(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP)
 	@rm -rf $$(@D) && mkdir -p $$(@D)/obj
 	@cd $$(@D) && ( \
 	  for source in $(TEST_C.$(1)); do \
@@ -106,10 +147,11 @@ $(foreach build,$(BUILDS),$(eval $(call build_rules,$(build))))
 # ----------------------------------------------------------------------------
 # Runs
 # ----------------------------------------------------------------------------
-# A run passes only if its build did, the model exited 0, the log holds
-# exactly one TEST PASSED and no TEST FAILED, and coverage data was written.
+# The verdict is that of the simulator runs: the model exited 0 and the log
+# holds exactly one TEST PASSED and no TEST FAILED. The report also requires
+# the coverage data of every run that it merges.
 define run_rules
-$(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/status
+$(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/status $(INPUTS_STAMP)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
 	@cd $$(@D) && if [ "$$$$(cat $$<)" = 0 ]; then \
 	  timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
@@ -119,19 +161,36 @@ $(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/stat
 	    > sim.log 2>&1; echo $$$$? > exit_code; fi
 	@dir=$$(@D); \
 	code=$$$$(cat $$$$dir/exit_code 2>/dev/null); \
-	if [ "$$$$(cat $$<)" != 0 ]; then verdict="FAIL build"; \
+	if [ "$$$$(cat $$<)" != 0 ]; then verdict="FAIL build, see build.log of $(BUILD_OF.$(1))"; \
 	elif [ -z "$$$$code" ]; then verdict="FAIL did not run"; \
 	elif [ "$$$$code" = 124 ] || [ "$$$$code" = 137 ]; then verdict="FAIL time-out"; \
 	elif [ "$$$$code" != 0 ]; then verdict="FAIL exit $$$$code"; \
+	elif [ ! -s $$$$dir/sim.log ]; then verdict="FAIL empty log"; \
 	elif grep -q 'TEST FAILED' $$$$dir/sim.log; then verdict="FAIL TEST FAILED"; \
 	elif [ "$$$$(grep -c -x 'TEST PASSED' $$$$dir/sim.log)" != 1 ]; then verdict="FAIL TEST PASSED missing or repeated"; \
-	elif [ ! -s $$$$dir/coverage.dat ]; then verdict="FAIL no coverage data"; \
 	else verdict=PASS; fi; \
 	echo "$$$$verdict" > $$@; \
-	printf '%-6s %s\n' "$$$${verdict%% *}" "$(1)"
+	printf '%-6s %s (verilator)  %s\n' "$$$${verdict%% *}" "$(1)" "$$$$dir"
 endef
 
-$(foreach test,$(COVERAGE_TESTS),$(eval $(call run_rules,$(test))))
+$(foreach test,$(TESTS),$(eval $(call run_rules,$(test))))
+
+# Failed builds and runs are redone
+REDO := $(shell cd $(COVERAGE_BUILD) && \
+          for build in $(BUILDS); do \
+            [ "$$(cat build/$$build/status 2>/dev/null)" = 0 ] || echo build/$$build/status; \
+          done; \
+          for test in $(TESTS); do \
+            [ "$$(cat run/$$test/result 2>/dev/null)" = PASS ] || echo run/$$test/result; \
+          done)
+
+$(REDO:%=$(COVERAGE_BUILD)/%): FORCE
+
+# make test asks for the runs of VERILATOR_TESTS by name
+RUNS ?=
+$(foreach test,$(filter-out $(TESTS),$(RUNS)),$(error RUNS names $(test), which is not a test))
+
+runs: $(RUNS:%=$(COVERAGE_BUILD)/run/%/result)
 
 # ----------------------------------------------------------------------------
 # Merge and report
@@ -150,11 +209,12 @@ report:
 	echo; echo "Coverage runs"; \
 	for test in $(COVERAGE_TESTS); do \
 	  result=$(COVERAGE_BUILD)/run/$$test/result; \
+	  data=$(COVERAGE_BUILD)/run/$$test/coverage.dat; \
 	  verdict=$$(cat $$result 2>/dev/null || echo "FAIL no result"); \
+	  if [ "$$verdict" = PASS ] && [ ! -s $$data ]; then verdict="FAIL no coverage data"; fi; \
 	  known=$$(awk -v n="$$test" '$$1 == n' $(KNOWN_ISSUES) 2>/dev/null); \
 	  if [ "$$verdict" = PASS ]; then \
 	    label=PASS; \
-	    data=$(COVERAGE_BUILD)/run/$$test/coverage.dat; \
 	    case " $(TOP_TESTS) " in *" $$test "*) top_data="$$top_data $$data" ;; esac; \
 	    case " $(ITER_TESTS) " in *" $$test "*) iter_data="$$iter_data $$data" ;; esac; \
 	    case " $(UNIT_TESTS) " in *" $$test "*) unit_data="$$unit_data $$data" ;; esac; \

@@ -154,7 +154,11 @@ def print_cover_properties(points):
         return False
     for (source, name), count in sorted(hits.items()):
         print(f"  {'hit ' if count else 'MISS'}  {source:<24} {name:<26} {count}")
-    print(f"  {sum(1 for count in hits.values() if count)} of {len(hits)} hit")
+    missed = sum(1 for count in hits.values() if not count)
+    print(f"  {len(hits) - missed} of {len(hits)} hit")
+    if missed:
+        print(f"coverage report: {missed} cover properties never hit")
+        return False
     return True
 
 
