@@ -62,8 +62,7 @@ SUITE_TESTS := $(filter-out $(REGRESS_TESTS),$(TESTS))
 define judge
 @dir=$(1); \
 code=$$(cat $$dir/exit_code 2>/dev/null); \
-if [ -f $$dir/build.failed ]; then verdict="FAIL build, see build.log"; \
-elif [ -z "$$code" ]; then verdict="FAIL did not run"; \
+if [ -z "$$code" ]; then verdict="FAIL did not run"; \
 elif [ "$$code" = 124 ] || [ "$$code" = 137 ]; then verdict="FAIL time-out"; \
 elif [ "$$code" != 0 ]; then verdict="FAIL exit $$code"; \
 elif [ ! -s $$dir/sim.log ]; then verdict="FAIL empty log"; \

@@ -124,9 +124,14 @@ BUILDS := $(sort $(foreach test,$(TESTS),$(BUILD_OF.$(test))))
 
 tool_sources = $(foreach source,$(1),$(if $(filter %.f,$(source)),-F $(source),$(source)))
 
+# With ccache, one small build goes first, so that the others find the
+# Verilator runtime compiled instead of all compiling it at once.
+VLT_FIRST := $(if $(VLT_CACHE),$(filter fifo_random,$(BUILDS)))
+first_build = $(if $(VLT_FIRST),$(if $(filter $(VLT_FIRST),$(1)),,| $(COVERAGE_BUILD)/build/$(VLT_FIRST)/status))
+
 # C files are compiled as C, not C++, so the DPI names stay unmangled.
 define build_rules
-$(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP)
+$(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP) $(call first_build,$(1))
 	@rm -rf $$(@D) && mkdir -p $$(@D)/obj
 	@cd $$(@D) && ( \
 	  for source in $(TEST_C.$(1)); do \
