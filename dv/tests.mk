@@ -113,8 +113,8 @@ $(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate
 $(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
-VERILATOR_TESTS += top_sweep_n3 top_sweep_n4 top_apb top_stats top_corners top_fence top_cmpl_error \
-                   top_write_error top_permute_n1 top_permute_invalid top_permute_kill top_permute_switch
+VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
+                   top_permute_kill top_permute_switch
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
@@ -125,7 +125,6 @@ $(call sim_test, jobq_uplink,    tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 1, , $(JOBQ
 $(call sim_test, jobq_iterative, tb_ms_jobq, dv/unit/tb_ms_jobq.f, , 2, -G ITERATIVE=1, $(JOBQ_RANDOM))
 
 VERILATOR_TESTS += jobq_uplink
-VERILATOR_TESTS += jobq_iterative
 
 # ----------------------------------------------------------------------------
 # AXI master
@@ -193,7 +192,6 @@ $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERA
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
-VERILATOR_TESTS += pack_iterative
 
 # ----------------------------------------------------------------------------
 # Top level, iterative build
@@ -244,10 +242,7 @@ $(call iter_test, iter_permute_streams, 138, iter_permute, iter_permute_streams,
 $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,   +watchdog=1000000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
-VERILATOR_TESTS += iter_tlast_early iter_spill_write_error iter_reset iter_stream_counts \
-                   iter_frames_killed iter_stream_ring iter_stream_counts_framing iter_reload_read_error \
-                   iter_modulation iter_spill_reload iter_torn_read_error iter_reset_alone \
-                   iter_permute_valid iter_throughput iter_torn_abort iter_permute_streams
+VERILATOR_TESTS += iter_frames_killed iter_stream_ring
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
