@@ -114,7 +114,7 @@ $(call top_test, top_permute_switch,       465, permute_switch,     permute_swit
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
-                   top_permute_kill top_permute_switch
+                   top_permute_kill top_permute_switch top_permute_reset top_permute_corners top_permute_mix
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
