@@ -5,7 +5,12 @@
 # One line per test:
 #   $(call sim_test,name,top,sources,c-files,seed,plusargs,random-start-modules)
 # Paths are from the repository root, and a .f source is read relative to
-# its own folder. Tests named in VERILATOR_TESTS also run under Verilator.
+# its own folder. Tests named in VERILATOR_TESTS also run under Verilator
+# in make test, and make coverage measures those runs, so they must reach
+# every cover property and every point that all tests reach (make regress
+# runs all of them under Verilator). Tests named in REGRESS_TESTS repeat a
+# check of a shorter test on more cycles or another seed, and run only in
+# make regress.
 
 # ----------------------------------------------------------------------------
 # Shared primitives
@@ -16,6 +21,8 @@ $(call sim_test, fifo_random, tb_ms_fifo, $(FIFO_SOURCES), , 1, +cycles=5000, ms
 $(call sim_test, fifo_long,   tb_ms_fifo, $(FIFO_SOURCES), , 7, +cycles=40000, ms_fifo ms_skid)
 
 VERILATOR_TESTS += fifo_random
+VERILATOR_TESTS += ram_macro
+REGRESS_TESTS   += fifo_long
 
 # RAM wrappers of the layout builds, on simulation models of the macros
 $(call sim_test, ram_macro, tb_ms_ram_macro, dv/unit/tb_ms_ram_macro.f, , 5, +cycles=20000, )
@@ -113,6 +120,8 @@ $(call top_test, top_reverse_fill,   603, reverse_fill,   reverse_fill,   +watch
 $(call top_test, top_late_run_error, 604, late_run_error, late_run_error, +watchdog=600000)
 
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
+VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
+                   top_permute_kill top_permute_switch top_permute_reset top_permute_corners top_permute_mix
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
@@ -141,6 +150,8 @@ $(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 
 $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 
 VERILATOR_TESTS += span_unit
+VERILATOR_TESTS += rot_iterative
+REGRESS_TESTS   += span_long
 
 # ----------------------------------------------------------------------------
 # LLR
@@ -157,6 +168,7 @@ $(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.
 $(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
 VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
+REGRESS_TESTS   += llr_apri_in_long
 
 # ----------------------------------------------------------------------------
 # Decomposition
@@ -167,6 +179,7 @@ $(call sim_test, sqrd_unit, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 1, ,
 $(call sim_test, sqrd_long, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 7, +tiles=300, )
 
 VERILATOR_TESTS += sqrd_unit
+REGRESS_TESTS   += sqrd_long
 
 # ----------------------------------------------------------------------------
 # Tile stores
@@ -177,6 +190,7 @@ $(call sim_test, tile_random, tb_ms_tile, $(TILE_SOURCES), , 1, +cycles=6000, ms
 $(call sim_test, tile_long,   tb_ms_tile, $(TILE_SOURCES), , 5, +cycles=20000, ms_tile ms_tile_own ms_ram_1rw ms_ram_1r1w)
 
 VERILATOR_TESTS += tile_random
+REGRESS_TESTS   += tile_long
 
 # ----------------------------------------------------------------------------
 # Output packing
@@ -240,6 +254,7 @@ $(call iter_test, iter_validity,     611, validity,     validity,     +watchdog=
 $(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=600000)
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
+VERILATOR_TESTS += iter_frames_killed iter_stream_ring
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
@@ -250,6 +265,8 @@ iter_random_test = $(call sim_test,$(1),tb,$(ITER_SOURCES),$(TOP_MODEL),$(2), \
 $(call iter_random_test, iter_random_1, 141)
 $(call iter_random_test, iter_random_2, 142)
 $(call iter_random_test, iter_random_3, 143)
+
+REGRESS_TESTS += iter_random_3
 
 $(foreach seed,$(ITER_RANDOM_SEEDS),$(call iter_random_test,iter_random_seed_$(seed),$(seed)))
 
