@@ -1460,12 +1460,12 @@ reached the log one cycle after a completion write error had started a read
 of the log, and a completion write error that landed between the read and
 the clear and left its ring's DONE waiting.
 
-Seeds 141 to 143 run in the suite (iter_random_1 to iter_random_3). With
-PERMUTE in the draw a seed runs 95,877 to 120,674 cycles and took 45 to 55
-seconds under the simulator, with three simulations sharing the machine.
-That is about as many cycles as iter_decoder_stalls, which takes over two
-minutes under Verilator (section 7.3), so the test is not run there. ``make
-regress-iter
+Seeds 141 and 142 run in the suite (iter_random_1 and iter_random_2), and
+seed 143 (iter_random_3) runs in make regress (section 2.16). With PERMUTE
+in the draw a seed runs 95,877 to 120,674 cycles and took 45 to 55 seconds
+under the simulator, with three simulations sharing the machine. That is
+about as many cycles as iter_decoder_stalls, which takes over two minutes
+under Verilator, so the test is not run there in CI. ``make regress-iter
 SEEDS="..."`` runs it on more seeds (1 to 10 by default), each in its own
 run folder iter_random_seed_<seed>, prints the number of jobs and the result
 of every seed, and fails if one fails.
@@ -1627,6 +1627,64 @@ top_permute_kill, top_permute_invalid and top_permute_reset_points. The
 check of the tiles in top_permute_mix passed with the descriptor rules
 also reversed, because the expected tiles then change with them, and it
 failed in a second run with it reversed alone.
+
+2.16 Runs in CI and in the Regress Targets
+------------------------------------------
+
+CI runs make test, in which every test of dv/tests.mk runs once under the
+simulator on its own seed, except the tests named in REGRESS_TESTS. The
+tests named in VERILATOR_TESTS run under Verilator as well, on the same seed
+and plusargs, and make coverage measures those runs (section 7). They are
+listed in the following table.
+
+=================  ==========================================================
+Group              Tests under Verilator
+=================  ==========================================================
+Models             axi_mem_model, decoder_model
+Units              fifo_random, ram_macro, jobq_uplink, dma_iterative,
+                   span_unit, rot_iterative, llr_uplink, llr_iterative,
+                   llr_apri_in, sqrd_unit, tile_random, pack_uplink
+Uplink build       top_sweep_n2, top_sweep_n4, top_apb, top_stats,
+                   top_cmpl_last, top_permute_n1, top_permute_invalid,
+                   top_permute_kill, top_permute_switch,
+                   top_permute_reset, top_permute_corners,
+                   top_permute_mix
+Iterative build    iter_sweep_n2, iter_decoder_stalls, iter_frames_killed,
+                   iter_stream_ring
+=================  ==========================================================
+
+Besides the tests that ran under Verilator in release 1.1, the table holds
+the tests that a run of every test under Verilator showed to be needed.
+They were added one at a time, each time the test that reached the most
+missing points for its run time, until the runs of the table reached every
+line, branch, cover property and covergroup bin that the runs of all tests
+reached (section 7).
+
+Each test that runs only in the regress targets repeats the checks of a
+shorter test of make test on more cycles or on another seed, with the same
+testbench and plusargs otherwise. These tests are listed in the following
+table.
+
+=================  ====  ==========================  ==========================
+Test               Seed  Run                         Same checks in CI
+=================  ====  ==========================  ==========================
+fifo_long          7     40,000 cycles               fifo_random, 5,000 cycles
+tile_long          5     20,000 cycles               tile_random, 6,000 cycles
+span_long          7     1,200 vectors               span_unit, 400 vectors
+sqrd_long          7     300 random tiles, no        sqrd_unit, 16 random
+                         random start state          tiles after the planned
+                                                     ones
+llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
+                                                     10 jobs
+iter_random_3      143   95,877 cycles               iter_random_1 and
+                                                     iter_random_2
+=================  ====  ==========================  ==========================
+
+iter_random_2 stays in CI, because its seed found the fault of ms_pack
+described in section 2.14. ``make regress`` runs the tests of this table
+under the simulator, and then every test of make test under Verilator, and
+measures coverage on all of those runs. ``make regress-iter`` runs
+iter_random on more seeds (section 2.14).
 
 3 Test Plan
 ===========
@@ -1899,10 +1957,44 @@ Proved    2      M34, M52
 Waived    2      M10, M36
 ========  =====  ==============================================================
 
+Every row that its draw gave a top-level test was later run against the
+unit tests of its unit, shortest first, and then against one or two
+top-level tests shorter than its own. It now names the first of them that
+killed it, so that make mutants runs each fault against the shortest test
+that kills it. 42 rows moved to a unit test in this way, as listed in the
+following table, and the Test columns of the draw tables above keep the
+tests that the draws gave.
+
+==============  ==================================
+Test            Rows
+==============  ==================================
+dma_uplink      M02, M05, M07, M08, M28, M29, M32
+dma_iterative   M16, M37, M38
+jobq_uplink     M03, M09, M15, M25
+llr_uplink      M01, M12, M21, M47
+llr_iterative   M41, M43
+llr_apri_in     M35
+pack_uplink     M20, M22, M23
+pack_iterative  M39, M40, M42
+rot_unit        M27, M31, M51
+rot_iterative   M44, M45
+span_unit       M14, M33, M48, M53
+sqrd_unit       M13, M30, M49, M54
+tile_random     M50, M55
+==============  ==================================
+
+M24 keeps top_pages, because its fault changes only the carry of a read run
+across a 4 GB boundary, and neither unit test of ms_dma nor top_fetch_error
+or top_read_error failed on it. The rows already on a unit test (M11, M18,
+M19 and M46) keep theirs.
+
 With the fourth draw, ``make mutants JOBS=3`` ran the whole table on the
 shared build machine in 10 minutes. The proof of M34 took 6 minutes 34
 seconds of it, that of M52 about a minute, and each simulated fault less
-than half a minute.
+than half a minute. The proof of M34 then split ms_llr into about 6,250
+partitions and took 878 seconds of CPU time. Its script now joins the
+matched nets, which leaves about 1,200 partitions and took 328 seconds,
+and the same script still fails with the pointer reset to one instead.
 
 Nine faults survived the tests first named for them. Their resolutions are
 listed in the following table.
@@ -2525,24 +2617,42 @@ a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
 7 Coverage
 ==========
 
-``make coverage`` builds every top-level test of both builds (top_* for the
-uplink build, iter_* for the iterative build) and every unit test of
-dv/tests.mk under Verilator with line and user coverage, runs each on its
-own seed and plusargs, and merges the coverage data of the passing runs with
-verilator_coverage. axi_mem_model and decoder_model are left out because
-they exercise the behavioral models and no RTL. dv/coverage/report.py then
-prints line and branch figures for every file of rtl/ in each build, the
-cover properties and the covergroup bins. Tests with the same top, sources
-and parameters share one build, so the iterative tests share one model, and
-a ``-G NAME=VALUE`` plusarg of dv/tests.mk is applied when the model is
-built. Everything is written below build/coverage, and the points never
-reached are listed in build/coverage/missed.txt.
+Coverage is measured on the Verilator runs of make test. Every test named
+in VERILATOR_TESTS (section 2.16) is built under Verilator with line and
+user coverage and run on its own seed and plusargs, and make test judges
+the run as it judges a simulator run. ``make coverage`` merges the coverage
+data of the passing runs with verilator_coverage, and makes any run that
+make test has not made. axi_mem_model and decoder_model are not merged,
+because they exercise the behavioral models and no RTL.
+dv/coverage/report.py then prints line and branch figures for every file of
+rtl/ in each build, the cover properties and the covergroup bins. Tests
+with the same top, sources and parameters share one build, so the
+iterative tests share one model, and a ``-G NAME=VALUE`` plusarg of
+dv/tests.mk is applied when the model is built. Everything is written below
+build/coverage, and the points never reached are listed in
+build/coverage/missed.txt.
+
+The tests of VERILATOR_TESTS together reach every line, branch, cover
+property and covergroup bin that the runs of all tests of make test reach,
+so they give the same figures as all tests. ``make regress`` runs every
+test of make test under Verilator and measures coverage on all of them
+(COVERAGE_ALL=1). A test added to the suite runs under the simulator
+only. It must join VERILATOR_TESTS when it reaches a cover property or a
+point that no test there reaches, which make regress shows.
+
+A build or run is kept while the fingerprint of its inputs is unchanged:
+every file of rtl/, dv/ and tools/, the top Makefile, the Verilator and C
+flags, and the versions of Verilator and the C compiler. A failed build or
+run is always made again. make test and make coverage in one CI run
+therefore share every Verilator run, and a second make coverage only merges
+and reports. The C++ of a model is compiled at -O0, and builds share the
+compiled Verilator runtime through ccache where it is installed.
 
 The target fails on a failed build or run, a run that writes no coverage
 data, a build without a passing top-level run, an exclusion that matches no
-line or no coverage point, and a line or branch total below 90 % in either
-build. A failed run that dv/known_issues.txt lists does not fail the target,
-but its data is left out of the merge.
+line or no coverage point, a cover property never hit, and a line or branch
+total below 90 % in either build. A failed run that dv/known_issues.txt
+lists does not fail the target, but its data is left out of the merge.
 
 7.1 Measurement
 ---------------
@@ -2590,18 +2700,18 @@ ms_sqrd_recip.v    Default arm of the seed table. The 64 seeds enumerate every
 7.3 Results
 -----------
 
-The CI run of ``make coverage`` on the RTL with the layer-permutation mode
-(inside a whole CI run of 45 minutes 31 seconds on a machine that layout
-runs were also loading) passed every test under Verilator. It gave 3,193 of
-3,194 lines (99.97%) and 1,447 of 1,451 branches (99.72%) of the uplink RTL,
-3,604 of 3,605 lines (99.97%) and 1,657 of 1,661 branches (99.76%) of the
-iterative RTL, with the two exclusions, and 54 of 54 cover properties. The
-CI run of release 1.0 gave 2,987 of 2,988 lines and
-1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396 lines and 1,549
-of 1,553 branches of the iterative RTL. The per-unit tables below come from
-an earlier run on the RTL before the release changes (named widths,
-registered store read data, the side record of ms_span, the run hold of
-ms_pack), and are kept for the split by unit only.
+A run of every test of the suite under Verilator on the RTL with the
+layer-permutation mode, as make regress now makes it, passed every test. It gave
+3,193 of 3,194 lines (99.97%) and 1,447 of 1,451 branches (99.72%) of the
+uplink RTL, 3,604 of 3,605 lines (99.97%) and 1,657 of 1,661 branches
+(99.76%) of the iterative RTL, with the two exclusions, and 54 of 54 cover
+properties. Coverage measured on the Verilator runs of CI (section 2.16) on
+the same RTL gave the same figures. The CI run of release 1.0 gave 2,987 of
+2,988 lines and 1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396
+lines and 1,549 of 1,553 branches of the iterative RTL. The per-unit tables
+below come from an earlier run on the RTL before the release changes (named
+widths, registered store read data, the side record of ms_span, the run hold
+of ms_pack), and are kept for the split by unit only.
 
 The uplink figures per unit are listed in the following table.
 
@@ -2682,7 +2792,9 @@ ms_tile, and the port checker's points listed in section 3.2.
 Every bin of the eight coverpoints of cg_job was hit, and so was every bin
 of the crosses N by modulation, modulation by leaf count, PERMUTE by N and
 PERMUTE by modulation. The cross N by M hit 27 of 32 bins. The five missing
-bins have M below N, which no valid job has. The span checker's covergroups
+bins have M below N, which no valid job has. In CI the cross hits 26, because
+its bin of N = 3 and M = 2, an INVALID descriptor, is drawn only by
+iter_random_3, which runs in make regress. The span checker's covergroups
 count every PERMUTE launch by N and modulation (16 of 16 bins in each
 build) and every root index 0 to P of each modulation that a valid leaf
 carried out of ms_span (34 of 34 bins in each build).
