@@ -1525,7 +1525,7 @@ of the log, and a completion write error that landed between the read and
 the clear and left its ring's DONE waiting.
 
 Seeds 141 and 142 run in the suite (iter_random_1 and iter_random_2), and
-seed 143 (iter_random_3) runs in make regress (section 2.16). With PERMUTE
+seed 143 (iter_random_3) runs in make regress (section 2.20). With PERMUTE
 in the draw a seed runs 95,877 to 120,674 cycles and took 45 to 55 seconds
 under the simulator, with three simulations sharing the machine. That is
 about as many cycles as iter_decoder_stalls, which takes over two minutes
@@ -3207,7 +3207,7 @@ reversed.
 ==========
 
 Coverage is measured on the Verilator runs of make test. Every test named
-in VERILATOR_TESTS (section 2.16) is built under Verilator with line and
+in VERILATOR_TESTS (section 2.20) is built under Verilator with line and
 user coverage and run on its own seed and plusargs, and make test judges
 the run as it judges a simulator run. ``make coverage`` merges the coverage
 data of the passing runs with verilator_coverage, and makes any run that
@@ -3294,7 +3294,7 @@ layer-permutation mode, as make regress now makes it, passed every test. It gave
 3,193 of 3,194 lines (99.97%) and 1,447 of 1,451 branches (99.72%) of the
 uplink RTL, 3,604 of 3,605 lines (99.97%) and 1,657 of 1,661 branches
 (99.76%) of the iterative RTL, with the two exclusions, and 54 of 54 cover
-properties. Coverage measured on the Verilator runs of CI (section 2.16) on
+properties. Coverage measured on the Verilator runs of CI (section 2.20) on
 the same RTL gave the same figures. The CI run of release 1.0 gave 2,987 of
 2,988 lines and 1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396
 lines and 1,549 of 1,553 branches of the iterative RTL. The per-unit tables
