@@ -122,6 +122,7 @@ $(call top_test, top_late_run_error, 604, late_run_error, late_run_error, +watch
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
                    top_permute_kill top_permute_switch top_permute_reset top_permute_corners top_permute_mix
+VERILATOR_TESTS += top_validity top_log_clear top_reverse_fill top_late_run_error
 
 # ----------------------------------------------------------------------------
 # Registers and job queue
