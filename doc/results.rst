@@ -156,13 +156,26 @@ and ms_pack, and the 24 fakeregfile_64x64 of the a-priori frame buffer,
 which only the iterative build has. The channel store is built from
 flip-flops, because each of its 16 bank halves holds 1,568 bits.
 
-The vector RAMs have since gained a read port and a write port, because
-their halves are handed over run by run (muleshoe-lsd Microarchitecture,
-section 4), and the ms_tile row above predates that. synth-unit UNIT=ms_tile
-at its default medium effort then gave 122,427 cells, 67,836.3 um^2 and a
-slack of +1 ps by the layout estimate (+33.4 ps in the netlist), with 32
-fakeregfile_128x64 (two per vector bank half) in place of the 16
-fakeram7_256x32. ms_tile has not been laid out again since.
+Five units have changed since the rows above were measured: ms_regs (the
+error log clear by count), ms_jobq (the descriptor fields), ms_dma, ms_tile
+and ms_rot (the run-by-run vector fill). The vector RAMs of ms_tile gained a
+read port and a write port, because a half is filled and drained at once
+(muleshoe-lsd Microarchitecture, section 4), so 32 fakeregfile_128x64 (two per
+vector bank half) replace the 16 fakeram7_256x32. The synthesis of these
+units on the current RTL, run as the rows above, is given in the following
+table. None of them has been laid out again, and make synth of the two builds
+was not run on this RTL.
+
+=================================  =======  =======  =========  =========  ======
+Target                             Slack    Netlist  Area       Cells      Macros
+                                   (ps)     (ps)     (um^2)
+=================================  =======  =======  =========  =========  ======
+synth-unit UNIT=ms_regs            +42      +134.0   1,871.9    11,160     0
+synth-unit UNIT=ms_jobq            +3       +68.1    2,385.7    15,891     0
+synth-unit UNIT=ms_dma             +17      -11.5    6,363.9    34,492     14
+synth-unit UNIT=ms_tile            +1       +33.4    67,836.3   122,427    32
+synth-unit UNIT=ms_rot             +6       -144.5   9,219.2    59,541     4
+=================================  =======  =======  =========  =========  ======
 
 The worst path between two units of each build, as ``make synth`` reports
 it (section 1.2), is given in the following table. It is timed on the
