@@ -2078,6 +2078,34 @@ under the simulator, and then every test of make test under Verilator, and
 measures coverage on all of those runs. ``make regress-iter`` runs
 iter_random on more seeds (section 2.14).
 
+The checks of CI were timed one make target at a time on a clean clone with
+an empty HOME, on the eight-core build machine, before the changes above
+(revision e6a2eab, which other work was loading) and after them (the RTL of
+this version, with the tests added since). CPU time is the user and system
+time of every process that a target starts. The figures are listed in the
+following table.
+
+=========  ==========  ==========  ==========  ==========
+Target     Wall        CPU         Wall        CPU
+           before (s)  before (s)  after (s)   after (s)
+=========  ==========  ==========  ==========  ==========
+lint       63          63          69          69
+test       1,009       6,104       752         5,231
+elab       4           4           3           3
+formal     335         336         160         305
+mutants    1,070       3,200       157         634
+coverage   3,208       8,236       5           4
+Total      5,689       17,943      1,145       6,248
+=========  ==========  ==========  ==========  ==========
+
+The total CPU time fell from 299 to 104 minutes, so a machine of two cores
+needs about an hour. In the run before, make test failed on the model
+self-test alone, because py3gpp was installed under the HOME of the build
+machine and the timing script did not install it as .ci/run does. The
+self-test takes about a minute of CPU time. make coverage now only reads
+the Verilator runs that make test made, and the mutants run against the
+shortest test that kills each fault.
+
 3 Test Plan
 ===========
 
@@ -2266,7 +2294,12 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 51 rows, 26 of them in control logic. The first draw gave
+The table holds 61 rows, 31 of them in control logic. The fifth draw
+(``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
+the descriptor fields, the error log clear by count and the run-by-run
+vector store. Eight were killed by the unit tests of their units, M65 is
+proved equivalent by eqy, and M60, which survived rot_unit, is proved
+equivalent as well (muleshoe-lsd Mutants, section 1). The first draw gave
 M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
 a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
 seed 3, at most two faults of a class per unit) added M35 to M44 from the
@@ -2452,6 +2485,13 @@ M45    R records spilled       Killed by iter_spill_reload, whose spill
 M52    Reset value of          Proved equivalent by eqy. The two extra zero
        ring_fetch_plus_q 2     bits are cut off by the assignment.
        bits wider
+M60    Reset value of the run  Survived rot_unit. Proved equivalent by eqy.
+       bit of ms_rot_issue     The value holds for one cycle after reset, in
+       set to 1                which no issue is open. The same proof fails
+                               on a reset value of the symbol counter.
+M65    Zero extension of the   Proved equivalent by eqy. The wider extension
+       last-step compare       widens the subtraction it is compared with
+       wider                   alike, and N less one never wraps.
 =====  ======================  ================================================
 
 3.4 Not Covered Yet
@@ -3295,7 +3335,11 @@ layer-permutation mode, as make regress now makes it, passed every test. It gave
 uplink RTL, 3,604 of 3,605 lines (99.97%) and 1,657 of 1,661 branches
 (99.76%) of the iterative RTL, with the two exclusions, and 54 of 54 cover
 properties. Coverage measured on the Verilator runs of CI (section 2.20) on
-the same RTL gave the same figures. The CI run of release 1.0 gave 2,987 of
+the same RTL gave the same figures. The CI run of this version, with the
+descriptor fields, the error log clear by count and the run-by-run vector
+store, gave 3,267 of 3,268 lines and 1,479 of 1,482 branches of the uplink
+RTL, 3,676 of 3,677 lines and 1,687 of 1,690 branches of the iterative RTL,
+and 64 of 64 cover properties. The CI run of release 1.0 gave 2,987 of
 2,988 lines and 1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396
 lines and 1,549 of 1,553 branches of the iterative RTL. The per-unit tables
 below come from an earlier run on the RTL before the release changes (named
@@ -3362,7 +3406,8 @@ ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data, 54 of 54. Those of the layer-permutation mode are
+in the merged data of release 1.1, 54 of 54, and in the CI run of this
+version 64 of 64. Those of the layer-permutation mode are
 c_permute_n1 to c_permute_n4, c_nine_held, c_part_wait, c_part_wrap,
 c_normal_to_permute and c_permute_to_normal of ms_sqrd, c_tile_parts,
 c_drain_wrap, c_kill_between_parts, c_mode_switch and c_nine_held of
