@@ -791,6 +791,26 @@ def rnd_shift(v, sh):
     return v if sh <= 0 else (v + (1 << (sh - 1))) >> sh
 
 
+def slice_level(n, pam, rec, r, yp, xq, l, rank, orders):
+    # One real level of the contract: cancel the layers above, scale by the
+    # reciprocal and take the symbol of the given Schnorr-Euchner rank. The
+    # cancelled value is returned unclamped for the distance.
+    k = l // 2
+    e = int(yp[l])
+    for j in range(k + 1, n):
+        a, b = int(r[k, j].real), int(r[k, j].imag)
+        if l & 1:
+            e -= a * xq[2 * j + 1] - b * xq[2 * j]
+        else:
+            e -= b * xq[2 * j + 1] + a * xq[2 * j]
+    e20 = max(-(1 << 19), min((1 << 19) - 1, e))
+    eps = rnd_shift(e20 * rec["recip"][k], 21 - rec["lz"][k])
+    eps = max(-32768, min(32767, eps))
+    if eps not in orders:
+        orders[eps] = brute_order(pam, eps)
+    return e, orders[eps][rank]
+
+
 def ref_search_root(n, mod, span, rec, yp):
     """Slot symbols of the root cross from the contract, in Python."""
     pam = fr.PAM[mod]
@@ -809,20 +829,7 @@ def ref_search_root(n, mod, span, rec, yp):
     x = np.zeros((64, 8), dtype=int)
     for q in range(64):
         for l in range(2 * n - 1, -1, -1):
-            k = l // 2
-            e = int(yp[l])
-            for j in range(k + 1, n):
-                a, b = int(r[k, j].real), int(r[k, j].imag)
-                if l & 1:
-                    e -= a * x[q, 2 * j + 1] - b * x[q, 2 * j]
-                else:
-                    e -= b * x[q, 2 * j + 1] + a * x[q, 2 * j]
-            e = max(-(1 << 19), min((1 << 19) - 1, e))
-            eps = rnd_shift(e * rec["recip"][k], 21 - rec["lz"][k])
-            eps = max(-32768, min(32767, eps))
-            if eps not in orders:
-                orders[eps] = brute_order(pam, eps)
-            x[q, l] = orders[eps][ranks[q, l]]
+            _, x[q, l] = slice_level(n, pam, rec, r, yp, x[q], l, ranks[q, l], orders)
     return x
 
 
@@ -1370,19 +1377,7 @@ def ref_search(n, mod, span, rec, yp):
         d = 0
         for l in range(2 * n - 1, -1, -1):
             k = l // 2
-            e = int(yp[l])
-            for j in range(k + 1, n):
-                a, b = int(r[k, j].real), int(r[k, j].imag)
-                if l & 1:
-                    e -= a * x[q, 2 * j + 1] - b * x[q, 2 * j]
-                else:
-                    e -= b * x[q, 2 * j + 1] + a * x[q, 2 * j]
-            e20 = max(-(1 << 19), min((1 << 19) - 1, e))
-            eps = rnd_shift(e20 * rec["recip"][k], 21 - rec["lz"][k])
-            eps = max(-32768, min(32767, eps))
-            if eps not in orders:
-                orders[eps] = brute_order(pam, eps)
-            x[q, l] = orders[eps][(q // weight[l]) % span[l]]
+            e, x[q, l] = slice_level(n, pam, rec, r, yp, x[q], l, (q // weight[l]) % span[l], orders)
             diff = max(-32768, min(32767, e - int(r[k, k].real) * x[q, l]))
             d = min(DIST_MAX, d + min(DIST_MAX, (diff * diff + 512) >> 10))
         dist[q] = d
