@@ -23,7 +23,7 @@ ms_jobq    Four rings, weighted round robin, prefetch queue, start, completions
 ms_dma     AXI4 master: tile gather, descriptor fetch, LLR, spill and
            completion writes, 32 read tags, one burst splitter
 ms_tile    Vector and channel stores of two halves, decomposition store of
-           nine parts, ownership handshakes, vector halves handed over by run
+           twelve parts, ownership handshakes, vector halves handed over by run
 ms_sqrd    Sorted MMSE QR by CORDIC Givens rotations, reciprocals, exponent
 ms_rot     y' = Q^H y, real-valued split, vector launch against credits
 ms_span    Eight real levels by 16 path lanes, Schnorr-Euchner slicing, PEDs
@@ -296,11 +296,11 @@ Signal                 Width  Meaning
 =====================  =====  ==================================================
 dma_vec_wr_en          8      Bank write enables
 dma_vec_wr_half        1      Half
-dma_vec_wr_row         64     Row per bank, 8 bits each
+dma_vec_wr_row         72     Row per bank, 9 bits each
 dma_vec_wr_data        256    Word per bank
 dma_chn_wr_en          8      As above for the channel store
 dma_chn_wr_half        1
-dma_chn_wr_row         48     Row per bank, 6 bits each
+dma_chn_wr_row         64     Row per bank, 8 bits each
 dma_chn_wr_data        256
 =====================  =====  ==================================================
 
@@ -392,8 +392,12 @@ to N - 1 of a PERMUTE vector wait for no run, because a marker reads no
 vector and a later pass follows a pass 0 whose run was handed over.
 
 The decomposition store is filled part by part and drained tile by tile. A
-normal tile owns one part and a PERMUTE tile owns N parts, the last of which
-ms_sqrd hands over with PART_LAST set. The store shows a tile to ms_rot once
+tile owns the number of parts given in section 4, the last of which ms_sqrd
+hands over with PART_LAST set. ms_sqrd takes the parts of a tile with
+sqrd_dec_fill_take before its first write to any of them, all parts of a wide
+tile at once and the parts of a PERMUTE tile one at a time, and hands each
+part over with its own sqrd_dec_fill_done in part order. ms_tile asserts that
+every part taken is free and that ms_sqrd writes only parts it has taken. The store shows a tile to ms_rot once
 every part from its drain pointer up to and including the first part with
 PART_LAST is full. tile_dec_drain_info is the record of that last part and
 tile_dec_drain_part the first part of the tile. rot_dec_drain_done frees all
@@ -407,6 +411,9 @@ Signal                 Width  Meaning
 tile_dec_drain_part    4      First part of the tile shown on drain_valid
 tile_dec_freed         3      Parts freed, 0 to 4, in the cycle after
                               rot_dec_drain_done and 0 otherwise
+sqrd_dec_fill_take     1      Pulse: ms_sqrd takes the next parts from its
+                              fill pointer
+sqrd_dec_fill_count    3      Parts taken with sqrd_dec_fill_take, 1, 2 or 4
 =====================  =====  ==================================================
 
 ms_sqrd works ahead of ms_rot with one fill pointer. It writes every Q^H row
@@ -427,7 +434,7 @@ Port                   Width  Use
 =====================  =====  ==================================================
 sqrd_chn_rd_en         1      ms_sqrd reads a channel half
 sqrd_chn_rd_half       1
-sqrd_chn_rd_row        48     Row per bank
+sqrd_chn_rd_row        64     Row per bank
 tile_chn_rd_data       256    Word per bank
 sqrd_q_wr_en           1      ms_sqrd writes Q^H, one layer of one subcarrier
 sqrd_q_wr_part         4
@@ -439,22 +446,25 @@ sqrd_r_wr_addr         4      Row i of the decomposition in its part
 sqrd_r_wr_data         512    R record
 rot_vec_rd_en          1      ms_rot reads a vector half
 rot_vec_rd_half        1
-rot_vec_rd_row         64
+rot_vec_rd_row         72
 tile_vec_rd_data       256
-rot_q_rd_en            1      ms_rot reads one layer of Q^H
+rot_q_rd_en            2      ms_rot reads one layer of Q^H, bit g from part
+                              (rot_q_rd_part + g) mod 12
 rot_q_rd_part          4
 rot_q_rd_addr          6
-tile_q_rd_data         256
-rot_r_rd_en            1      ms_rot reads one R record
+tile_q_rd_data         512    Part + g in bits 256 g + 255 to 256 g
+rot_r_rd_en            4      ms_rot reads one R record, bit j from part
+                              (rot_r_rd_part + j) mod 12
 rot_r_rd_part          4
 rot_r_rd_addr          4
-tile_r_rd_data         512
+tile_r_rd_data         2048   Part + j in bits 512 j + 511 to 512 j
 =====================  =====  ==================================================
 
 3.7 Search Pipeline
 -------------------
 
-ms_rot launches at most one vector every 4 cycles. A launch is a single-cycle
+ms_rot launches at most one vector every 4 cycles for N up to 4 and every 8
+cycles for N above 4, at every M. A launch is a single-cycle
 pulse that carries the whole vector. ms_span answers with 16 leaves a cycle in
 four consecutive cycles, and ms_llr with the whole LLR vector in a single-cycle
 pulse. From launch to ms_pack the latencies are fixed (table below) and nothing
@@ -470,8 +480,9 @@ rot_vec_index          8      Vector in tile, 12 t + sc
 rot_vec_pass           2      Pass rho of a PERMUTE vector, 0 otherwise
 rot_vec_pass_last      1      Last pass of the vector (1 for a normal vector
                               and a marker)
-rot_vec_y              160    Eight 20-bit y' values, level l at 20 l
-rot_vec_r              512    R record of the subcarrier
+rot_vec_y              320    Sixteen 20-bit y' values, level l at 20 l
+rot_vec_r              2048   R record of the subcarrier, the 512-bit record
+                              in bits 511:0 for N up to 4
 span_leaf_valid        1      One group of 16 leaves
 span_leaf_group        2      Group 0 to 3, slots 16 g to 16 g + 15
 span_leaf_x            640    Per leaf, per level: 5-bit odd symbol, leaf j
@@ -494,7 +505,8 @@ llr_vec_miss           32     Bit had no counter-hypothesis
 llr_vec_perm           8      Permutation from the R record
 =====================  =====  ==================================================
 
-ms_span keeps the side band of each launch in a 16-entry queue and holds it
+ms_span searches N up to 4 and takes levels 0 to 7 of rot_vec_y and bits
+511:0 of rot_vec_r. ms_span keeps the side band of each launch in a 16-entry queue and holds it
 on its outputs for the four groups. Of the R record only the fields that ms_llr
 reads are kept, packed into span_vec_side as listed in the following table.
 
@@ -707,7 +719,7 @@ alone limit how far ahead of ms_rot it runs.
 ms_rot searches each vector (t, sc) of a PERMUTE tile as N launches in
 consecutive 4-cycle slots, pass rho = 0 to N - 1. Pass rho reads the vector's
 y words and the Q^H rows and R record of decomposition N sc + rho, in part
-(tile_dec_drain_part + d div 12) mod 9. Every launch condition (tile shown
+(tile_dec_drain_part + d div 12) mod 12. Every launch condition (tile shown
 by both stores, run of the vector handed over, output credit, a-priori word
 on chip) is checked once, before pass 0, and the credit is taken once per
 vector. The kill flag is tested only before pass 0, so a vector is always
@@ -737,19 +749,43 @@ passes.
 4 Stores and Ownership
 ======================
 
-ms_tile holds three stores. The vector store has two halves of 168 rows by 8
-banks of 32 bits. A tile's y runs (or its y' records on reload) are packed one
-after another, so the run of symbol t starts at word 12 M t and vector (t, sc)
-occupies words (12 t + sc) M to (12 t + sc) M + M - 1. On reload each y' record
-takes 8 words at word 8 (12 t + sc). The channel store has two halves of 49
-rows by 8 banks. It holds the 12 channels at word sc N M + m N + n (port m,
-layer n) and the noise word at word 384. On reload it holds the 12 R records of
-16 words at word 16 sc, and the noise word is taken from the records. The
-decomposition store has nine parts. Each holds 12 decompositions, Q^H as 48
-rows of 256 bits (row 4 i + k, complex word m) and the R records as 12 rows of
-512 bits (row i). A normal tile keeps decomposition sc in row sc of its one
-part, and a PERMUTE tile decomposition d in row d mod 12 of its part d div 12
-(section 3.10).
+ms_tile holds three stores. The vector store has two halves of 336 rows by 8
+banks of 32 bits (2,688 words, enough for 168 vectors of 16 ports). A tile's y
+runs (or its y' records on reload) are packed one after another, so the run of
+symbol t starts at word 12 M t and vector (t, sc) occupies words (12 t + sc) M
+to (12 t + sc) M + M - 1. A vector of 16 ports is read in two cycles. On
+reload each y' record takes 8 words at word 8 (12 t + sc) for N up to 4, and
+16 words at word 16 (12 t + sc) for N above 4. The channel store has two
+halves of 193 rows by 8 banks (1,537 words). It holds the 12 channels at word
+sc N M + m N + n (port m, layer n) and the noise word at word 1,536. On reload
+it holds the 12 R records at word 16 sc (16 words, N up to 4) or 64 sc (64
+words, N above 4), and the noise word is taken from the records.
+
+The decomposition store has twelve parts. Each holds 12 decompositions, Q^H as
+48 rows of 256 bits and the R records as 12 rows of 512 bits (row i). The
+parts that a tile takes are given in the following table. The count is fixed
+when ms_sqrd takes the channel half.
+
+===========================================  =====
+Tile                                         Parts
+===========================================  =====
+Killed or EMPTY when ms_sqrd takes it        1
+PERMUTE (N up to 4, M up to 8)               N
+N up to 4, M up to 8                         1
+N up to 4, M from 9 to 16                    2
+N from 5 to 8                                4
+===========================================  =====
+
+A RELOAD tile takes the parts of a normal tile of its N and M. In a tile of
+one, two or four parts, decomposition sc keeps its Q^H entry (k, m) in part
+j = 2 (k div 4) + (m div 8) of the tile, row 4 sc + (k mod 4), word m mod 8,
+so the tile's parts hold the column groups of 8 ports and the row groups of 4
+layers. Its R record of 512 bits (N up to 4) is row sc of part 0, and its
+8-layer R record of 2,048 bits (N above 4) is split into four words of 512
+bits, word j in row sc of part j. ms_rot reads two parts side by side for
+Q^H and four for the R record, and uses the words of the parts that the tile
+has. A PERMUTE tile keeps decomposition d in row d mod 12 of its part d div 12
+(section 3.10), one part wide.
 
 The read engine fills the vector and channel stores. It hands a channel half
 over when every read of the channel queue for the tile has returned, and a
@@ -774,7 +810,7 @@ instance per store. Its parameters are listed in the following table.
 ==========  ====  ====  ====  ===============================================
 Parameter   vec   chn   dec   Meaning
 ==========  ====  ====  ====  ===============================================
-PARTS       2     2     9     Halves or parts in rotation
+PARTS       2     2     12    Halves or parts in rotation
 RUNS        14    0     0     Runs per part handed over one by one, 0 for a
                               part handed over whole
 TILE_DRAIN  0     0     1     1 drains the parts of a tile together
@@ -981,6 +1017,26 @@ NOISE       384    32     The RB's noise word as read
 ==========  =====  =====  =====================================================
 
 Entries for layers at or above N are zero. All other bits are zero.
+
+A subcarrier of N above 4 has an 8-layer R record of 2,048 bits instead, with
+the fields of the following table (names MS_RR8_<field>_LSB). OFF holds the 28
+entries r_kj (k < j) row by row, r_01 to r_07, then r_12 to r_17, and so on to
+r_67.
+
+==========  =====  =====  =====================================================
+Field       LSB    Bits   Content
+==========  =====  =====  =====================================================
+DIAG        0      128    r_kk at 16 k, k = 0 to 7
+OFF         128    896    r_kj, 32 bits each with I in 15:0 and Q in 31:16
+RECIP       1024   128    recip_k at 16 k
+LZ          1152   32     lz_k at 4 k
+PERM        1184   24     perm_k at 3 k
+EXP         1208   5      Block exponent s
+SIG2        1216   20     As in the 512-bit record
+NOISE       1248   32     The RB's noise word as read
+==========  =====  =====  =====================================================
+
+Entries for layers at or above N are zero, and bits 1,280 and above are zero.
 
 5.6 Rotation
 ------------

@@ -403,8 +403,11 @@ H            RB j, subcarrier sc, port m, layer n at
 Noise        RB j at NOISE_BASE + 4 j
 LLR          Symbol t, subcarrier f, layer n, bit b at
              LLR_BASE + t LLR_PITCH + (f N + n) Q + b, one signed byte
-Context      Tile j at CTX_BASE + 6144 j: 12 R records of 64 bytes, then 168
-             y' records of 32 bytes at 768 + 32 (12 t + sc)
+Context      N up to 4: tile j at CTX_BASE + 6144 j, 12 R records of 64
+             bytes at 64 sc, then 168 y' records of 32 bytes at
+             768 + 32 (12 t + sc). N above 4: tile j at CTX_BASE + 13824 j,
+             12 R records of 256 bytes at 256 sc, then 168 y' records of 64
+             bytes at 3072 + 64 (12 t + sc)
 ===========  ===================================================================
 
 Q is the bits per symbol (2, 4, 6, 8). The noise word has sigma in bits 15:0
@@ -418,8 +421,10 @@ including the unit-energy normalization of the constellation in H.
 -------------------
 
 An R record is the 512-bit record of the microarchitecture (section 5.5) in 16
-little-endian words. A y' record holds the eight 20-bit y' levels, level l
-sign-extended in word l. A spilled tile is reloaded by a job with the same N,
+little-endian words for N up to 4, and its 2,048-bit 8-layer record in 64
+words for N above 4. A y' record holds the 2N 20-bit y' levels, level l
+sign-extended in word l, in 8 words for N up to 4 and 16 words for N above 4,
+with zero in the words of levels 2N and above. A spilled tile is reloaded by a job with the same N,
 M, MOD and RB_COUNT, which software must ensure.
 
 6.3 LLR Sign and Scale

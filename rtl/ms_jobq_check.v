@@ -14,7 +14,7 @@ module ms_jobq_check #(
 
   `include "ms_defs.vh"
 
-  localparam LEVELS = MS_MAX_LEVELS;
+  localparam LEVELS = 2 * MS_JOB_MAX_LAYERS;
   localparam PAIRS = LEVELS / 2;
   localparam SPAN_W = 5;
   localparam PAIR_W = 2 * SPAN_W;
@@ -24,8 +24,8 @@ module ms_jobq_check #(
   localparam [2*SAT_W-1:0] QUAD_MAX = MS_MAX_LEAVES;
   localparam [MS_RB_W:0] RB_LIMIT = MS_MAX_RB;
   localparam M_FULL_W = MS_D_M_W + 1;
-  localparam [MS_D_N_W-1:0] N_MAX = MS_MAX_LAYERS;
-  localparam [M_FULL_W-1:0] M_MAX = MS_MAX_PORTS;
+  localparam [MS_D_N_W-1:0] N_MAX = MS_JOB_MAX_LAYERS;
+  localparam [M_FULL_W-1:0] M_MAX = MS_JOB_MAX_PORTS;
   localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
   localparam [SPAN_W-1:0] PAM_QPSK = 2;
   localparam LEVEL_W = MS_D_N_W + 1;

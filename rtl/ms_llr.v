@@ -36,7 +36,7 @@ module ms_llr #(
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LAYERS = MS_MAX_LAYERS;
+  localparam LAYERS = MS_SEARCH_LAYERS;
   localparam LAYER_W = $clog2(LAYERS);
   localparam POS_BITS = MS_LLR_POS_BITS;
   localparam BITS = MS_LLR_BITS;
@@ -77,7 +77,7 @@ module ms_llr #(
   input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input wire span_leaf_valid;
   input wire [GROUP_W-1:0] span_leaf_group;
-  input wire [LEAVES*MS_MAX_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  input wire [LEAVES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
   input wire [LEAVES*MS_DIST_W-1:0] span_leaf_dist;
   input wire [LEAVES-1:0] span_leaf_ok;
   input wire span_vec_marker;

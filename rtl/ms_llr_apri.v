@@ -34,7 +34,7 @@ module ms_llr_apri (
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LEVELS = MS_MAX_LEVELS;
+  localparam LEVELS = MS_SEARCH_LEVELS;
   localparam POS_BITS = MS_LLR_POS_BITS;
   localparam BITS = MS_LLR_BITS;
   localparam AXIS_BITS = POS_BITS / 2;

@@ -34,7 +34,7 @@ module ms_llr_apri_unpack (
   localparam POS_W = 3;
   localparam FILL_W = 5;
   localparam NQ_W = 6;
-  localparam LAYERS = MS_MAX_LAYERS;
+  localparam LAYERS = MS_SEARCH_LAYERS;
   localparam POS_BITS = 8;
 
   localparam [NQ_W-1:0] BEAT_SIZE = BEAT_BYTES[NQ_W-1:0];

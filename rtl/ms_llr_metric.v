@@ -37,8 +37,8 @@ module ms_llr_metric (
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LEVELS = MS_MAX_LEVELS;
-  localparam LAYERS = MS_MAX_LAYERS;
+  localparam LEVELS = MS_SEARCH_LEVELS;
+  localparam LAYERS = MS_SEARCH_LAYERS;
   localparam LAYER_W = $clog2(LAYERS);
   localparam ORDER_W = LAYERS * LAYER_W;
   localparam POS_BITS = MS_LLR_POS_BITS;

@@ -38,11 +38,11 @@ module ms_span (
   input wire [MS_VEC_IDX_W-1:0] rot_vec_index;
   input wire [MS_PASS_W-1:0] rot_vec_pass;
   input wire rot_vec_pass_last;
-  input wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  input wire [MS_SEARCH_LEVELS*MS_YP_W-1:0] rot_vec_y;
   input wire [MS_RREC_W-1:0] rot_vec_r;
   output wire span_leaf_valid;
   output wire [MS_SPAN_GROUP_W-1:0] span_leaf_group;
-  output wire [MS_LANES*MS_MAX_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  output wire [MS_LANES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
   output wire [MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
   output wire [MS_LANES-1:0] span_leaf_ok;
   output wire span_vec_marker;
@@ -61,7 +61,7 @@ module ms_span (
   // stage offsets of ms_span_level. The levels of one layer run side by side
   // because the real form of R has no coupling inside a layer.
   localparam LANES = MS_LANES;
-  localparam LAYERS = MS_MAX_LAYERS;
+  localparam LAYERS = MS_SEARCH_LAYERS;
   localparam TOP_LAYER = LAYERS - 1;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam SLOT_W = MS_SPAN_SLOT_W;

@@ -228,7 +228,7 @@ module ms_top #(
   wire [                     MS_VEC_IDX_W-1:0] rot_vec_index;
   wire [                        MS_PASS_W-1:0] rot_vec_pass;
   wire                                         rot_vec_pass_last;
-  wire [            MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  wire [         MS_SEARCH_LEVELS*MS_YP_W-1:0] rot_vec_y;
   wire [                        MS_RREC_W-1:0] rot_vec_r;
   wire                                         rot_spill_valid;
   wire                                         rot_spill_end;
@@ -244,7 +244,7 @@ module ms_top #(
   // ms_span
   wire                                         span_leaf_valid;
   wire [                  MS_SPAN_GROUP_W-1:0] span_leaf_group;
-  wire [MS_LANES*MS_MAX_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  wire [MS_LANES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
   wire [               MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
   wire [                         MS_LANES-1:0] span_leaf_ok;
   wire                                         span_vec_marker;

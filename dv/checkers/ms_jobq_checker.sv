@@ -348,8 +348,8 @@ module ms_jobq_checker (
   // a job that starts OK must have M bit 4 clear
   wire [MS_D_N_W-1:0] start_n = head_desc_q[MS_D_N_LSB+:MS_D_N_W];
   wire [MS_D_M_W:0] start_m = {head_desc_q[MS_D_M_HI], head_desc_q[MS_D_M_LSB+:MS_D_M_W]};
-  wire start_shape_ok = (start_n >= 1) && (start_n <= MS_MAX_LAYERS) &&
-      (start_m >= (MS_D_M_W + 1)'(start_n)) && (start_m <= MS_MAX_PORTS);
+  wire start_shape_ok = (start_n >= 1) && (start_n <= MS_JOB_MAX_LAYERS) &&
+      (start_m >= (MS_D_M_W + 1)'(start_n)) && (start_m <= MS_JOB_MAX_PORTS);
 
   a_start_shape :
   assert property (@(posedge clk) disable iff (!rst_n)

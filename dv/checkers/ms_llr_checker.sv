@@ -304,7 +304,7 @@ module ms_llr_checker #(
   assign output_desc = regs_slot_desc[MS_DESC_W*llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+:MS_DESC_W];
 
   // A merged PERMUTE vector of every N and modulation
-  for (genvar n = 1; n <= MS_MAX_LAYERS; n++) begin : g_cover_n
+  for (genvar n = 1; n <= MS_SEARCH_LAYERS; n++) begin : g_cover_n
     for (genvar m = 0; m < 4; m++) begin : g_cover_mod
       c_permute :
       cover property (@(posedge clk) disable iff (!rst_n)

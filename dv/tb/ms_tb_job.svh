@@ -119,9 +119,9 @@ class ms_tb_job;
   endfunction
 
   function int span(int level);
-    if (level >= 2 * MS_MAX_LEVELS) return 0;
-    if (level >= MS_MAX_LEVELS) begin
-      return int'(desc[MS_D_SPAN_HI_LSB+MS_D_SPAN_W*(level-MS_MAX_LEVELS)+:MS_D_SPAN_W]);
+    if (level >= MS_MAX_LEVELS) return 0;
+    if (level >= MS_MAX_LEVELS / 2) begin
+      return int'(desc[MS_D_SPAN_HI_LSB+MS_D_SPAN_W*(level-MS_MAX_LEVELS/2)+:MS_D_SPAN_W]);
     end
     return int'(desc[MS_D_SPAN_LSB+MS_D_SPAN_W*level+:MS_D_SPAN_W]);
   endfunction
@@ -199,8 +199,8 @@ class ms_tb_job;
     longint product;
     n = layers();
     m = ports();
-    if (n == 0 || n > MS_MAX_LAYERS) return REASON_N_RANGE;
-    if (m > MS_MAX_PORTS) return REASON_M_RANGE;
+    if (n == 0 || n > MS_JOB_MAX_LAYERS) return REASON_N_RANGE;
+    if (m > MS_JOB_MAX_PORTS) return REASON_M_RANGE;
     if (m < n) return REASON_M_BELOW_N;
     if (rb_count() == 0 || rb_start() + rb_count() > MS_MAX_RB) return REASON_RB_RANGE;
     if (clip() == 0 || clip() > 127) return REASON_CLIP;

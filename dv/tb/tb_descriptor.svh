@@ -18,10 +18,10 @@ localparam longint unsigned DESC_SETTLE_CYCLES = 200;
 function automatic int descriptor_kind(ms_tb_job job);
   ms_tb_reason_e reason;
   reason = job.invalid_reason(ITERATIVE);
-  if (reason == REASON_N_RANGE && job.layers() > MS_MAX_LEVELS) return DESC_N_WIDE;
+  if (reason == REASON_N_RANGE && job.layers() > MS_MAX_LAYERS) return DESC_N_WIDE;
   if (reason == REASON_M_RANGE && job.permute()) return DESC_PERMUTE_M_WIDE;
-  if (reason == REASON_M_RANGE && job.ports() == 2 * MS_MAX_PORTS) return DESC_M_SIXTEEN;
-  if (reason == REASON_M_RANGE && job.ports() > 2 * MS_MAX_PORTS) return DESC_M_WIDE;
+  if (reason == REASON_M_RANGE && job.ports() == MS_MAX_PORTS) return DESC_M_SIXTEEN;
+  if (reason == REASON_M_RANGE && job.ports() > MS_MAX_PORTS) return DESC_M_WIDE;
   if (reason == REASON_M_BELOW_N) return DESC_M_BELOW_N;
   if (reason == REASON_NONE && job.word(14) != 0 && job.word(15) != 0) return DESC_SPAN_HIGH;
   if (reason == REASON_NONE && job.role == "release_1_1" && job.new_fields_zero()) begin

@@ -5,9 +5,9 @@
 // ----------------------------------------------------------------------------
 // Block sizes
 // ----------------------------------------------------------------------------
-localparam MS_MAX_LAYERS     = 4;
-localparam MS_MAX_PORTS      = 8;
-localparam MS_MAX_LEVELS     = 8;
+localparam MS_MAX_LAYERS     = 8;
+localparam MS_MAX_PORTS      = 16;
+localparam MS_MAX_LEVELS     = 16;
 localparam MS_MAX_LEAVES     = 64;
 localparam MS_LANES          = 16;
 localparam MS_SUBCARRIERS    = 12;
@@ -20,6 +20,15 @@ localparam MS_PREFETCH       = 4;
 localparam MS_READ_TAGS      = 32;
 localparam MS_BURST_BEATS    = 16;
 localparam MS_VECTOR_CYCLES  = 4;
+localparam MS_VECTOR_CYCLES8 = 8;
+
+// Reach of the search side (ms_span, ms_llr, ms_pack and the a-priori input)
+localparam MS_SEARCH_LAYERS  = 4;
+localparam MS_SEARCH_LEVELS  = 8;
+
+// Layers and ports that the validity check accepts
+localparam MS_JOB_MAX_LAYERS = 4;
+localparam MS_JOB_MAX_PORTS  = 8;
 
 // ----------------------------------------------------------------------------
 // Port widths
@@ -291,12 +300,12 @@ localparam [7:0] MS_INVA2_QAM256  = 8'd170;
 // ----------------------------------------------------------------------------
 localparam MS_BANKS          = 8;
 localparam MS_BANK_DW        = 32;
-localparam MS_VEC_ROWS       = 168;
-localparam MS_VEC_ROW_W      = 8;
-localparam MS_CHN_ROWS       = 49;
-localparam MS_CHN_ROW_W      = 6;
-localparam MS_NOISE_OFFSET   = 384;
-localparam MS_DEC_PARTS      = 9;
+localparam MS_VEC_ROWS       = 336;
+localparam MS_VEC_ROW_W      = 9;
+localparam MS_CHN_ROWS       = 193;
+localparam MS_CHN_ROW_W      = 8;
+localparam MS_NOISE_OFFSET   = 1536;
+localparam MS_DEC_PARTS      = 12;
 localparam MS_QH_ROWS        = 48;
 localparam MS_QH_W           = 256;
 localparam MS_RREC_W         = 512;
@@ -305,7 +314,19 @@ localparam MS_YREC_WORDS     = 8;
 localparam MS_CTX_TILE_BYTES = 6144;
 localparam MS_CTX_YREC_OFFSET = 768;
 
-// R record fields (bit positions in the 512-bit record)
+// Wide tiles: Q^H of two parts and the R record of four parts side by side
+localparam MS_QH_READ_PARTS  = 2;
+localparam MS_QH_READ_W      = MS_QH_READ_PARTS * MS_QH_W;
+localparam MS_RREC_PARTS     = 4;
+localparam MS_RREC8_W        = MS_RREC_PARTS * MS_RREC_W;
+localparam MS_RREC8_WORDS    = 64;
+localparam MS_YREC8_WORDS    = 16;
+localparam MS_CTX8_TILE_BYTES = 13824;
+localparam MS_CTX8_YREC_OFFSET = 3072;
+localparam MS_PART_PORTS     = 8;
+localparam MS_PART_LAYERS    = 4;
+
+// R record fields (bit positions in the 512-bit record, N up to 4)
 localparam MS_RR_DIAG_LSB    = 0;
 localparam MS_RR_OFF_LSB     = 64;
 localparam MS_RR_RECIP_LSB   = 256;
@@ -314,6 +335,19 @@ localparam MS_RR_PERM_LSB    = 336;
 localparam MS_RR_EXP_LSB     = 344;
 localparam MS_RR_SIG2_LSB    = 352;
 localparam MS_RR_NOISE_LSB   = 384;
+
+// 8-layer R record fields (bit positions in the 2048-bit record, N above 4)
+localparam MS_RR8_DIAG_LSB   = 0;
+localparam MS_RR8_OFF_LSB    = 128;
+localparam MS_RR8_OFFS       = 28;
+localparam MS_RR8_RECIP_LSB  = 1024;
+localparam MS_RR8_LZ_LSB     = 1152;
+localparam MS_RR8_PERM_LSB   = 1184;
+localparam MS_RR8_PERM_W     = 3;
+localparam MS_RR8_EXP_LSB    = 1208;
+localparam MS_RR8_SIG2_LSB   = 1216;
+localparam MS_RR8_NOISE_LSB  = 1248;
+localparam MS_RR8_USED_W     = 1280;
 
 // Noise word fields
 localparam MS_NW_SIGMA_LSB   = 0;
@@ -331,7 +365,7 @@ localparam MS_VSIDE_IMANT_LSB = MS_VSIDE_SIG2_LSB + MS_SIG2_W;
 localparam MS_VSIDE_IEXP_LSB  = MS_VSIDE_IMANT_LSB + MS_NW_IMANT_W;
 localparam MS_VSIDE_EXP_LSB   = MS_VSIDE_IEXP_LSB + MS_NW_IEXP_W;
 localparam MS_VSIDE_PERM_LSB  = MS_VSIDE_EXP_LSB + MS_EXP_W;
-localparam MS_VSIDE_PERM_W    = 2 * MS_MAX_LAYERS;
+localparam MS_VSIDE_PERM_W    = 2 * MS_SEARCH_LAYERS;
 localparam MS_VSIDE_W         = MS_VSIDE_PERM_LSB + MS_VSIDE_PERM_W;
 
 // Output buffer
@@ -352,9 +386,9 @@ localparam MS_QH_ADDR_W            = 6;
 localparam MS_RREC_ADDR_W          = MS_SC_W;
 localparam MS_BANK_SEL_W           = 3;
 
-// Decomposition parts of one tile, at most one per layer, and the count of
-// parts freed by one drain
-localparam MS_TILE_PARTS           = MS_MAX_LAYERS;
+// Decomposition parts of one tile (1, 2 or 4, or N of a PERMUTE tile of at
+// most 4 layers), and the count of parts taken or freed at once
+localparam MS_TILE_PARTS           = 4;
 localparam MS_DEC_COUNT_W          = 3;
 
 // ----------------------------------------------------------------------------
@@ -411,7 +445,7 @@ localparam MS_DMA_ERR_CODE_W   = 3;
 // ----------------------------------------------------------------------------
 // LLRs of a vector, at most 8 bits of each of 4 layers
 localparam MS_PACK_SYMBOL_BITS = 8;
-localparam MS_PACK_BITS        = MS_MAX_LAYERS * MS_PACK_SYMBOL_BITS;
+localparam MS_PACK_BITS        = MS_SEARCH_LAYERS * MS_PACK_SYMBOL_BITS;
 localparam MS_PACK_LLR_W       = MS_PACK_BITS * MS_LLR_W;
 localparam MS_PACK_BYTES_W     = 6;
 localparam MS_PACK_PITCH_W     = 32;
@@ -454,7 +488,7 @@ localparam MS_ROOT_W           = 5;
 // metric with room for the sentinel, and the 1/sigma^2 mantissa with its
 // leading one
 localparam MS_LLR_POS_BITS     = 8;
-localparam MS_LLR_BITS         = MS_MAX_LAYERS * MS_LLR_POS_BITS;
+localparam MS_LLR_BITS         = MS_SEARCH_LAYERS * MS_LLR_POS_BITS;
 localparam MS_LLR_CAND_W       = MS_METRIC_W + 1;
 localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 
