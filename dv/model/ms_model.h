@@ -189,6 +189,9 @@ void ms_model_mem_reset(void);
 void ms_model_mem_write(uint64_t addr, int byte);
 int  ms_model_mem_read(uint64_t addr);
 void ms_model_set_build(int iterative);
+/* Largest N and M that the descriptor check accepts, 4 and 8 unless set;
+ * returns 0 and keeps them for a pair beyond 8 layers or 16 ports */
+int  ms_model_set_job_limits(int layers, int ports);
 void ms_model_read_error(uint64_t addr, int resp);
 int  ms_model_run_job(int ring, int slot, int index, uint64_t desc_addr,
                       uint64_t cmpl_addr);

@@ -293,6 +293,11 @@ import "DPI-C" function int ms_model_mem_read(input longint unsigned addr);
 
 import "DPI-C" function void ms_model_set_build(input int iterative);
 
+import "DPI-C" function int ms_model_set_job_limits(
+  input int layers,
+  input int ports
+);
+
 import "DPI-C" function void ms_model_read_error(
   input longint unsigned addr,
   input int              resp

@@ -33,9 +33,12 @@
 #define MS_RR_LEVELS     8
 #define MS_RR_WORDS      16
 
-/* Limits of the descriptor check of this release */
+/* Limits of the descriptor check, the first two settable per build, and
+ * the reach of the layer-permutation mode */
 #define MS_JOB_LAYERS    4
 #define MS_JOB_PORTS     8
+#define MS_PERM_LAYERS   4
+#define MS_PERM_PORTS    8
 
 /* Wide record of the model, one value per word */
 #define MS_WR_DIAG       0

@@ -286,6 +286,8 @@ int ms_model_extr_pop(unsigned int *beat)
 #define MAX_ERR_BURSTS 4096
 
 static int iterative;
+static int job_layers = MS_JOB_LAYERS;
+static int job_ports = MS_JOB_PORTS;
 static unsigned int last_rec[8];
 static int last_fail_tile = -1;
 static uint64_t err_addr[MAX_ERR_BURSTS];
@@ -299,6 +301,16 @@ static signed char vec_missing[MS_MAX_RB * MS_TILE_VECTORS];
 void ms_model_set_build(int it)
 {
     iterative = it != 0;
+}
+
+int ms_model_set_job_limits(int layers, int ports)
+{
+    if (layers < 1 || layers > MS_MAX_LAYERS || ports < 1 ||
+        ports > MS_MAX_PORTS)
+        return 0;
+    job_layers = layers;
+    job_ports = ports;
+    return 1;
 }
 
 void ms_model_job_record(unsigned int *rec)
@@ -381,8 +393,7 @@ static void parse_desc(desc_t *d)
 
 static int desc_valid(const desc_t *d, int ring)
 {
-    if (d->n < 1 || d->n > MS_JOB_LAYERS || d->m < d->n ||
-        d->m > MS_JOB_PORTS)
+    if (d->n < 1 || d->n > job_layers || d->m < d->n || d->m > job_ports)
         return 0;
     if (d->rb_count == 0 || d->rb_start + d->rb_count > MS_MAX_RB)
         return 0;
@@ -402,6 +413,8 @@ static int desc_valid(const desc_t *d, int ring)
     if ((d->apriori || d->stream) && ring != 0)
         return 0;
     if (d->permute && (d->spill || d->reload))
+        return 0;
+    if (d->permute && (d->n > MS_PERM_LAYERS || d->m > MS_PERM_PORTS))
         return 0;
     if (d->permute && ms_model_leaves_permute(d->n, d->mod, d->span) < 0)
         return 0;

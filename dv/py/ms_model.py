@@ -100,6 +100,7 @@ _SIGNATURES = {
     "ms_model_mem_write": (None, [ctypes.c_uint64, ctypes.c_int]),
     "ms_model_mem_read": (ctypes.c_int, [ctypes.c_uint64]),
     "ms_model_set_build": (None, [ctypes.c_int]),
+    "ms_model_set_job_limits": (ctypes.c_int, [ctypes.c_int] * 2),
     "ms_model_read_error": (None, [ctypes.c_uint64, ctypes.c_int]),
     "ms_model_run_job": (ctypes.c_int, [ctypes.c_int] * 3 + [
         ctypes.c_uint64, ctypes.c_uint64]),
@@ -552,6 +553,10 @@ def mem_read_bytes(addr, length):
 
 def set_build(iterative):
     _lib.ms_model_set_build(1 if iterative else 0)
+
+
+def set_job_limits(layers, ports):
+    return bool(_lib.ms_model_set_job_limits(layers, ports))
 
 
 def read_error(addr, resp):

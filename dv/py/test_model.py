@@ -1588,6 +1588,70 @@ def test_wide_mapping():
     check(mm.invariant_errors() == 0, "wide mapping invariants")
 
 
+def test_job_wide():
+    """Jobs of 9 to 16 ports against the wide stage functions, placed by the
+    interface layout: y rows of 12 M words per RB and H blocks of 12 M N
+    words per RB."""
+    rng = np.random.default_rng(131)
+    mm.set_build(False)
+    mm.lib.ms_model_invariant_reset()
+    check(mm.set_job_limits(4, 16), "job limits of 4 layers and 16 ports")
+    for n, m, mod, rbs, span in ((4, 16, 3, 2, [2, 2, 2, 2, 2, 2, 1, 1]),
+                                 (2, 13, 1, 1, [4, 2, 2, 1]),
+                                 (1, 9, 2, 2, [8, 8])):
+        mm.mem_reset()
+        q = fr.BITS[mod]
+        base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs)
+        llr_pitch = 12 * rbs * n * q + 4
+        desc = desc_words(rb_start=200, rb_count=rbs, n=n, m=m, mod=mod,
+                          clip=70, span=span, y=base["y"], llr=base["llr"],
+                          h=base["h"], noise=base["noise"], y_pitch=y_pitch,
+                          llr_pitch=llr_pitch)
+        write_words(0x2000, desc)
+        status = mm.run_job(1, 0, 9, 0x2000, 0x3000)
+        rec = mm.job_record()
+        check(status == 0 and rec[2] == 168 * rbs,
+              "%dx%d job status %d, %d vectors" % (n, m, status, rec[2]))
+        bad = clipped = missing = 0
+        for j in range(rbs):
+            for sc in range(12):
+                f = 12 * j + sc
+                _, wrec, qh, _ = mm.qr_wide(n, m, mod, chans[f], noises[j])
+                for t in range(14):
+                    yp = mm.rot_wide(n, m, wrec, qh, ys[(t, f)])
+                    _, x, dist, ok = mm.search_wide(n, mod, span, wrec, yp)
+                    llr, clipf, missf = mm.llr_wide(n, mod, 70, wrec, x,
+                                                    dist, ok)
+                    clipped += int(clipf.sum())
+                    missing += int(missf.sum())
+                    out = mm.pack_wide(n, mod, wrec, llr)
+                    got = mm.mem_read_bytes(
+                        base["llr"] + t * llr_pitch + f * n * q, n * q)
+                    bad += sum(1 for i in range(n * q)
+                               if got[i] != out[i] & 0xFF)
+        check(bad == 0, "%dx%d job LLR bytes at the interface layout "
+              "(%d wrong)" % (n, m, bad))
+        check(rec[3] == clipped and rec[4] == missing,
+              "%dx%d job clip and miss counts" % (n, m))
+        check(not mm.job_wrote(base["llr"] + 12 * rbs * n * q)
+              and not mm.job_wrote(base["llr"] - 1),
+              "%dx%d job writes inside its LLR rows" % (n, m))
+
+        # a read error on the second H burst of tile 1 at M = 16, where the
+        # 24 beats of a tile's y row take two bursts
+        if m == 16 and rbs > 1:
+            h_tile = base["h"] + 4 * 12 * m * n
+            mm.read_error(h_tile + 16 * 32 + 64, 3)
+            status = mm.run_job(1, 0, 9, 0x2000, 0x3000)
+            burst = mm.job_err_bursts()
+            check(status == 3 and mm.job_fail_tile() == 1
+                  and burst == [((h_tile & ~31) + 16 * 32, 3)],
+                  "H read error of tile 1 at M = 16: %s" % burst)
+            mm.read_error(h_tile + 16 * 32 + 64, 0)
+    check(mm.set_job_limits(4, 8), "job limits back to 4 layers and 8 ports")
+    check(mm.invariant_errors() == 0, "wide job invariants")
+
+
 def test_descriptor_fields():
     rng = np.random.default_rng(97)
     mm.mem_reset()
@@ -1638,6 +1702,34 @@ def test_descriptor_fields():
     check(run(desc_words(flags=1 << 6, **dict(fields, m=16,
                                               span=[3, 1, 1, 1])))[0] == 1,
           "PERMUTE with M = 16 is invalid")
+
+    # Limits raised to 16 ports: M from N to 16 accepted at N up to 4, the
+    # rest of the range still refused, PERMUTE kept to 8 ports
+    check(not mm.set_job_limits(4, 17) and not mm.set_job_limits(9, 16),
+          "job limits beyond 8 layers or 16 ports refused")
+    check(mm.set_job_limits(4, 16), "job limits of 4 layers and 16 ports")
+    for layers in range(1, 5):
+        for ports in range(9, 17):
+            check(run(desc_words(**dict(fields, n=layers, m=ports,
+                                        span=[2, 2, 2, 1, 1, 1, 1, 1])))[0]
+                  == 0,
+                  "N = %d, M = %d valid at 16 ports" % (layers, ports))
+    words = desc_words(**dict(fields, n=4, m=16))
+    check((words[1] >> 4) & 15 == 0 and (words[1] >> 10) & 1 == 1,
+          "M = 16 has bits 7:4 zero and bit 10 set")
+    invalid = [dict(n=layers, m=16) for layers in range(5, 16)] + \
+        [dict(n=4, m=ports) for ports in range(17, 32)] + \
+        [dict(n=3, m=2), dict(n=4, m=3)]
+    for change in invalid:
+        status, rec, _ = run(desc_words(**dict(fields, **change)))
+        check(status == 1 and rec[2:] == [0] * 6,
+              "invalid at 16 ports %s" % change)
+    for ports in (8, 9, 12, 16):
+        check(run(desc_words(flags=1 << 6, **dict(fields, m=ports,
+                                                  span=[2, 2, 1, 1])))[0]
+              == (1 if ports > 8 else 0),
+              "PERMUTE with M = %d at 16 ports" % ports)
+    check(mm.set_job_limits(4, 8), "job limits back to 4 layers and 8 ports")
     check(mm.invariant_errors() == 0, "descriptor field invariants")
 
 
@@ -1673,7 +1765,8 @@ def main():
                  test_permute_missing, test_permute_job, test_maxlog_ref,
                  test_wide_narrow, test_wide_qr, test_wide_rot,
                  test_wide_search, test_wide_llr, test_wide_ml,
-                 test_wide_mapping, test_descriptor_fields, test_corners):
+                 test_wide_mapping, test_job_wide, test_descriptor_fields,
+                 test_corners):
         before = FAILS
         test()
         print("%-16s %s" % (test.__name__, "ok" if FAILS == before
