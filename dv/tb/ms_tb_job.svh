@@ -25,6 +25,11 @@ typedef enum int {
   REASON_PERMUTE
 } ms_tb_reason_e;
 
+// The layer-permutation mode keeps to 4 layers over 8 ports whatever the
+// limits of the descriptor check
+localparam int PERMUTE_MAX_LAYERS = 4;
+localparam int PERMUTE_MAX_PORTS = 8;
+
 // What the scoreboard holds the job's LLR area to
 typedef enum int {
   CHECK_NONE,
@@ -193,14 +198,15 @@ class ms_tb_job;
   // Validity rules of the descriptor, read straight from the interface
   // specification so the result does not depend on the model
   // --------------------------------------------------------------------------
-  function ms_tb_reason_e invalid_reason(bit iterative);
+  function ms_tb_reason_e invalid_reason(bit iterative, int max_layers = MS_JOB_MAX_LAYERS,
+                                        int max_ports = MS_JOB_MAX_PORTS);
     int     n;
     int     m;
     longint product;
     n = layers();
     m = ports();
-    if (n == 0 || n > MS_JOB_MAX_LAYERS) return REASON_N_RANGE;
-    if (m > MS_JOB_MAX_PORTS) return REASON_M_RANGE;
+    if (n == 0 || n > max_layers) return REASON_N_RANGE;
+    if (m > max_ports) return REASON_M_RANGE;
     if (m < n) return REASON_M_BELOW_N;
     if (rb_count() == 0 || rb_start() + rb_count() > MS_MAX_RB) return REASON_RB_RANGE;
     if (clip() == 0 || clip() > 127) return REASON_CLIP;
@@ -224,6 +230,7 @@ class ms_tb_job;
     end
     if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return REASON_RING;
     if (permute()) begin
+      if (n > PERMUTE_MAX_LAYERS || m > PERMUTE_MAX_PORTS) return REASON_PERMUTE;
       if (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) return REASON_PERMUTE;
       if (span(2 * n - 1) != 1 || span(2 * n - 2) != 1) return REASON_PERMUTE;
       if (leaves() > MS_MAX_LEAVES) return REASON_PERMUTE;
@@ -231,8 +238,9 @@ class ms_tb_job;
     return REASON_NONE;
   endfunction
 
-  function bit spec_invalid(bit iterative);
-    return invalid_reason(iterative) != REASON_NONE;
+  function bit spec_invalid(bit iterative, int max_layers = MS_JOB_MAX_LAYERS,
+                            int max_ports = MS_JOB_MAX_PORTS);
+    return invalid_reason(iterative, max_layers, max_ports) != REASON_NONE;
   endfunction
 
   // Fields that release 1.1 left reserved: N bit 3, M bit 4 and SPAN[8] to

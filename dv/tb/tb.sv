@@ -407,14 +407,27 @@ module tb;
 
   cg_job job_coverage = new();
 
+  // Jobs of 9 to 16 ports that completed OK
+  covergroup cg_wide_job with function sample (int n, int m, int modulation);
+    cp_n: coverpoint n {bins layers[] = {[1 : 4]};}
+    cp_m: coverpoint m {bins ports[] = {[9 : 16]};}
+    cp_modulation: coverpoint modulation {bins codes[] = {[0 : 3]};}
+  endgroup
+
+  cg_wide_job wide_job_coverage = new();
+
   always @(posedge clk) begin
     ms_tb_job job;
+    int       status;
     if (sb != null) begin
       while (sb.sampled.size() != 0) begin
-        job = sb.sampled.pop_front();
-        job_coverage.sample(job.layers(), job.ports(), job.modulation(), job.leaves(),
-                            int'(job.record[MS_C_STATUS_LSB+:8]), job.ring, job.rb_count(),
-                            job.permute());
+        job    = sb.sampled.pop_front();
+        status = int'(job.record[MS_C_STATUS_LSB+:8]);
+        job_coverage.sample(job.layers(), job.ports(), job.modulation(), job.leaves(), status,
+                            job.ring, job.rb_count(), job.permute());
+        if (status == MS_ST_OK && job.ports() > 8) begin
+          wide_job_coverage.sample(job.layers(), job.ports(), job.modulation());
+        end
       end
     end
   end
@@ -672,6 +685,14 @@ module tb;
     end
     ms_model_mem_reset();
     ms_model_set_build(int'(ITERATIVE));
+
+    // The model's descriptor check takes the limits of this build
+    if (ms_model_set_job_limits(MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS) == 0) begin
+      tb_fail($sformatf("the model refuses the limits of %0d layers and %0d ports",
+                        MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS));
+    end
+    $display("tb: descriptor check limits MS_JOB_MAX_LAYERS %0d, MS_JOB_MAX_PORTS %0d",
+             MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS);
 
     $display("tb: start");
     if (!$value$plusargs("test=%s", test_name)) test_name = "run";
