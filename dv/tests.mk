@@ -119,10 +119,34 @@ $(call top_test, top_log_clear,      602, log_clear,      log_clear,      +watch
 $(call top_test, top_reverse_fill,   603, reverse_fill,   reverse_fill,   +watchdog=600000)
 $(call top_test, top_late_run_error, 604, late_run_error, late_run_error, +watchdog=600000)
 
+# Jobs of 9 to 16 ports. Each needs the descriptor check to accept 16
+# ports, and fails while it accepts fewer, because every job of these cases
+# must complete as if it were accepted.
+TOP_AXI_WIDE_RATE := +axi_latency=0 +axi_latency_min=200 +axi_latency_max=250 \
+                     +axi_ar_ready=100 +axi_aw_ready=100 +axi_w_ready=100 \
+                     +axi_r_valid=100 +axi_b_valid=100 +axi_b_delay=0
+
+$(call top_test, top_sweep_wide_n1,       621, run,            sweep_wide_n1,       +watchdog=1000000 +all_ok)
+$(call top_test, top_sweep_wide_n2,       622, run,            sweep_wide_n2,       +watchdog=1000000 +all_ok)
+$(call top_test, top_sweep_wide_n3,       623, run,            sweep_wide_n3,       +watchdog=1000000 +all_ok)
+$(call top_test, top_sweep_wide_n4,       624, run,            sweep_wide_n4,       +watchdog=1000000 +all_ok)
+$(call top_test, top_throughput_wide,     625, throughput,     throughput_wide,     +watchdog=200000 $(TOP_AXI_WIDE_RATE))
+$(call top_test, top_reverse_fill_wide,   626, reverse_fill,   reverse_fill_wide,   +watchdog=600000 +all_ok +wide_tiles)
+$(call top_test, top_late_run_error_wide, 627, late_run_error, late_run_error_wide, +watchdog=600000 +wide_tiles)
+$(call top_test, top_abort_wide,          628, abort,          abort_wide,          +watchdog=1000000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
+
+# The same checks on other seeds
+$(call top_test, top_sweep_wide_n2_2,     632, run,            sweep_wide_n2,       +watchdog=1000000 +all_ok)
+$(call top_test, top_sweep_wide_n4_2,     634, run,            sweep_wide_n4,       +watchdog=1000000 +all_ok)
+$(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide,     +watchdog=200000 $(TOP_AXI_WIDE_RATE))
+
+REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
+
 VERILATOR_TESTS += axi_mem_model top_sweep_n2
 VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
                    top_permute_kill top_permute_switch top_permute_reset top_permute_corners top_permute_mix
 VERILATOR_TESTS += top_validity top_log_clear top_reverse_fill top_late_run_error
+VERILATOR_TESTS += top_reverse_fill_wide top_late_run_error_wide
 
 # ----------------------------------------------------------------------------
 # Registers and job queue

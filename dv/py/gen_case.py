@@ -329,9 +329,10 @@ def error_beat(job, spec):
     """Beat of an injected read error and the burst that must report it.
 
     A y error hits the second beat of the tile's run, which no other run
-    shares. The run is at most 13 beats, so its burst starts at the run's
-    first beat, or at the page boundary when the run crosses one before the
-    error beat.
+    shares. The run takes 25 beats at most (16 ports, unaligned), and its
+    first burst starts at the run's first beat, or at the page boundary
+    when the run crosses one before the error beat. A burst holds up to 16
+    beats, so the error beat lies in that first burst.
     """
     tile = spec.get("tile", 0)
     if spec["what"] == "y":

@@ -22,12 +22,34 @@ task automatic closing_checks(int extra_errors);
   check_interrupts_quiet();
 endtask
 
+// With +all_ok every job of the case must complete OK, so a case of jobs
+// that the descriptor check of the build refuses fails instead of passing
+// on INVALID records
+task automatic check_all_ok();
+  int ok;
+  ok = 0;
+  foreach (tc.jobs[i]) begin
+    tb_check(tc.jobs[i].state == JOB_DONE && status_of(tc.jobs[i]) == MS_ST_OK, $sformatf(
+             "%s: status %s, every job of the case must complete OK (limits %0d layers, %0d ports)",
+             tc.jobs[i].describe(),
+             ms_tb_scoreboard::status_name(
+                 status_of(tc.jobs[i])
+             ),
+             MS_JOB_MAX_LAYERS,
+             MS_JOB_MAX_PORTS
+             ));
+    if (tc.jobs[i].state == JOB_DONE && status_of(tc.jobs[i]) == MS_ST_OK) ok++;
+  end
+  $display("all ok: %0d of %0d jobs completed OK", ok, tc.jobs.size());
+endtask
+
 task automatic test_run();
   setup_rings();
   fork
     sw.service_loop();
   join_none
   run_case_jobs("");
+  if ($test$plusargs("all_ok")) check_all_ok();
   closing_checks(0);
 endtask
 

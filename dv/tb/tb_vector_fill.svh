@@ -12,6 +12,18 @@ endgroup
 
 cg_fill                           fill_coverage = new();
 
+// Order in which the 14 runs of a tile landed, by the ports of its job
+localparam int FILL_REVERSE = 0;
+localparam int FILL_OTHER = 1;
+
+covergroup cg_fill_order with function sample (int order, bit wide);
+  cp_order: coverpoint order {bins reverse = {FILL_REVERSE}; bins other = {FILL_OTHER};}
+  cp_wide: coverpoint wide {bins narrow = {1'b0}; bins wide = {1'b1};}
+  x_order_wide: cross cp_order, cp_wide;
+endgroup
+
+cg_fill_order                     fill_order_coverage = new();
+
 // ----------------------------------------------------------------------------
 // Launches against the runs returned
 // ----------------------------------------------------------------------------
@@ -96,12 +108,46 @@ function automatic int group_case_runs();
   return groups;
 endfunction
 
+// Every grouped tile whose 14 runs all landed, sampled once by its order.
+// A tile is reversed when each run landed before the run of the symbol
+// below it.
+function automatic void sample_fill_orders(output int wide_tiles, output int wide_reversed);
+  int  job;
+  bit  whole;
+  bit  reversed;
+  bit  wide;
+  wide_tiles    = 0;
+  wide_reversed = 0;
+  foreach (u_axi.group_landed[group]) begin
+    whole    = u_axi.group_landed[group].size() == MS_SYMBOLS;
+    reversed = whole;
+    for (int t = 1; t < MS_SYMBOLS && whole; t++) begin
+      if (!u_axi.group_landed[group].exists(t) || !u_axi.group_landed[group].exists(t - 1)) begin
+        whole = 1'b0;
+      end else if (u_axi.group_landed[group][t] >= u_axi.group_landed[group][t-1]) begin
+        reversed = 1'b0;
+      end
+    end
+    job = group / MS_MAX_RB;
+    if (whole && job < tc.jobs.size()) begin
+      wide = tc.jobs[job].ports() > DESC_OLD_PORTS;
+      fill_order_coverage.sample(reversed ? FILL_REVERSE : FILL_OTHER, wide);
+      if (wide) begin
+        wide_tiles++;
+        if (reversed) wide_reversed++;
+      end
+    end
+  end
+endfunction
+
 // ----------------------------------------------------------------------------
 // Every tile's y reads returned from the last symbol's run to the first
 // ----------------------------------------------------------------------------
 task automatic test_reverse_fill();
   int groups;
   int reversed;
+  int wide_tiles;
+  int wide_reversed;
 
   groups             = group_case_runs();
   u_axi.reverse_runs = 1'b1;
@@ -111,9 +157,15 @@ task automatic test_reverse_fill();
 
   reversed   = u_axi.reversed_groups(MS_SYMBOLS);
   fill_coverage.sample(reversed, 0);
+  sample_fill_orders(wide_tiles, wide_reversed);
   $display("reverse fill: %0d of %0d tiles had every run asked for and returned in reverse order",
            reversed, groups);
+  $display("reverse fill: %0d tiles of more than 8 ports landed whole, %0d of them in reverse order",
+           wide_tiles, wide_reversed);
   tb_check(reversed > 0, "reverse fill: no tile had its runs returned in reverse order");
+  if ($test$plusargs("wide_tiles")) begin
+    tb_check(wide_reversed > 0, "reverse fill: no tile of more than 8 ports landed in reverse order");
+  end
   $display("reverse fill: %0d vector launches of %0d tiles checked against the runs returned",
            fill_launches, fill_tile + 1);
   tb_check(fill_tile + 1 == groups && fill_launches != 0, $sformatf(
@@ -185,6 +237,8 @@ task automatic test_late_run_error();
   ms_tb_job late   [$];
   ms_tb_job good   [$];
   int       groups;
+  int       wide_tiles;
+  int       wide_reversed;
 
   select_jobs("late", late);
   select_jobs("good", good);
@@ -199,6 +253,11 @@ task automatic test_late_run_error();
   join_none
   for (int i = 0; i < late.size() && i < good.size(); i++) late_run_error(late[i], good[i]);
   fill_watch = 1'b0;
+  sample_fill_orders(wide_tiles, wide_reversed);
+  $display("late run error: %0d tiles of more than 8 ports landed whole", wide_tiles);
+  if ($test$plusargs("wide_tiles")) begin
+    tb_check(wide_tiles > 0, "late run error: no tile of more than 8 ports landed whole");
+  end
 
   $display("late run error: %0d vector launches of %0d tiles checked against the runs returned",
            fill_launches, fill_tile + 1);
