@@ -116,7 +116,7 @@ layers, which is not built yet, so their tests do not exist yet.
      - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
      - High
      - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
-     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. The rate at M = 16 comes with sixteen ports and is not measured yet.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. At M = 16, top_throughput_wide (4.000 cycles per vector and no launch interval above 4 under 200 to 250 cycles of random read latency with reordering), top_reverse_fill_wide and top_late_run_error_wide, which wait for the 16-port data path.
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
@@ -131,4 +131,4 @@ layers, which is not built yet, so their tests do not exist yet.
      - M cannot take bit 8 as its fifth bit, because MOD sits there, and a driver that set reserved bits in release 1.1 would turn N = 4 into N = 12.
      - Low
      - N takes word 1 bits 3:0, M keeps bits 7:4 with bit 10 as its fifth bit, and SPAN[8] to SPAN[15] take words 14 and 15. The interface specification says reserved bits are written as zero and names the bits that changed meaning.
-     - top_validity, iter_validity (N of 9 to 15, M of 17 to 31, M below N, M = 16 refused in this release, a release 1.1 descriptor replayed), jobq_uplink, jobq_iterative
+     - top_validity, iter_validity (N of 9 to 15 and of 5 to 8, M of 17 to 31, M above 16 with bits 7:4 below N, M below N, PERMUTE above 8 ports, M of 9 to 16 judged by the limits of the build, release 1.1 descriptors replayed), jobq_uplink, jobq_iterative

@@ -336,6 +336,7 @@ following holds:
 * any of SPILL, RELOAD, APRIORI and STREAM_OUT is set in the uplink build;
 * APRIORI or STREAM_OUT is set on a ring other than ring 0;
 * PERMUTE is set together with SPILL or RELOAD;
+* PERMUTE is set and N is above 4 or M above 8;
 * PERMUTE is set and SPAN[2N - 1] or SPAN[2N - 2] is not 1, or (P + 1) times
   the product of SPAN[l] over l below 2N - 2 is above 64.
 

@@ -189,7 +189,10 @@ must have the expected cookie, ring, slot and index and zero error fields. An
 INVALID descriptor that an abort kills before it starts may complete ABORTED,
 and its counts must then be zero as well. INVALID is also checked against the
 descriptor rules of the interface specification, independently of the model,
-including the rules of a PERMUTE descriptor.
+including the rules of a PERMUTE descriptor. The largest N and M that the
+check accepts are MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS of ms_defs.vh. The
+testbench gives the model's check the same two limits before reset, and the
+log of every test names them before the test starts.
 
 A PERMUTE job has a counter-hypothesis for every bit, so its record must hold
 MISSING zero whatever its status, and the model's run of it must count no
@@ -345,6 +348,9 @@ reset_points   see 2.4      Reset points in order, separated by colons
 reset_cycles   5            Cycles of rst_n low at each reset point
 kill_tile      1            Tile T searched while the kill of permute_kill
                             lands, with tile T + 1 taken (section 2.15)
+all_ok         (off)        Every job of a run test must complete OK
+wide_tiles     (off)        A fill test must see a tile of more than 8 ports
+                            land whole (section 2.21)
 =============  ===========  ===================================================
 
 2 Tests
@@ -503,6 +509,14 @@ top_reverse_fill          reverse_fill        Every y run returned in reverse ru
 top_late_run_error        late_run_error      SLVERR on a late y run held while the
                                               tile's earlier symbols launch, each
                                               followed by a good job (section 2.18)
+top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.21)
+top_sweep_wide_n2         run                 The same for N = 2
+top_sweep_wide_n3         run                 The same for N = 3
+top_sweep_wide_n4         run                 The same for N = 4
+top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.21)
+top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.21)
+top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.21)
+top_abort_wide            abort               Abort of 32 reads at M = 16 (2.21)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
@@ -1859,29 +1873,47 @@ every record.
 top_validity posts each refused descriptor alone and then a good job alone.
 The refused job must complete INVALID with zero counts, and the memory must
 see two read beats (its descriptor) and one write beat (its record) while it
-runs. The good job must complete OK and be bit-exact. The refused cases are
-listed in the following table, and each one is a bin of a covergroup that
-must be hit.
+runs. The good job must complete OK and be bit-exact. The descriptors of the
+case are listed in the following table, and each case is a bin of a
+covergroup that must be hit. The cases marked "any" are refused at every
+limit that the descriptor format allows (8 layers, 16 ports). The cases
+marked "build" are judged by the limits of the build, MS_JOB_MAX_LAYERS and
+MS_JOB_MAX_PORTS. With 4 layers and 8 ports every one of them is refused and
+followed by a good job. With 16 ports the jobs of N up to 4 run alone and
+must complete OK and be bit-exact. The good jobs left over then run alone.
+The log names the limits and counts the jobs of the "build" cases that were
+accepted and refused.
 
-====================  =========================================================
-Case                  Descriptors
-====================  =========================================================
-N 8 to 15             N from 8 to 15 with M of 4 (bit 3 of N set)
-M 17 to 31            M from 17 to 31 with N of 1 or 4 (bit 10 set)
-M 16                  Bit 10 set and bits 7:4 zero, N of 1 and 4
-M below N             N of 2, 3 and 4 with M one less
-PERMUTE, M above 8    M of 9, 12, 16 and 31, spans valid for the mode
-====================  =========================================================
+==========================  ============================================  =====
+Case                        Descriptors                                   Rule
+==========================  ============================================  =====
+N 9 to 15                   N from 9 to 15 with M of 4 (bit 3 of N set)   any
+M 17 to 31                  M from 17 to 31 with N of 1 or 4 (bit 10      any
+                            set)
+M above 16, bits 7:4 below  N of 4 with M of 17, 18 and 19, below N when  any
+N                           bit 10 is ignored
+M below N                   N of 2, 3 and 4 with M one less               any
+PERMUTE, M above 8          M of 9, 12, 16 and 31, spans valid for the    any
+                            mode
+N 5 to 8                    N of 5, 6 and 7 over 8 ports, N of 8 over 16  build
+M 16                        Bit 10 set and bits 7:4 zero, below N when    build
+                            bit 10 is ignored, N of 1 to 4
+M 9 to 15                   Each M from 9 to 15 once, N of 1 to 4,        build
+                            every modulation
+==========================  ============================================  =====
 
-The good jobs cover every N with M of 4 and 8 and every modulation. Half of
-them set SPAN[8] to SPAN[15] to random nonzero bytes, which must be ignored,
-and eight are PERMUTE jobs. Sixteen more jobs are encoded as release 1.1
+The jobs of the "build" cases are generated with their own N and M, so that
+an accepted one reads a memory image of its own shape. The good jobs cover
+every N with M of 4, 5, 7 and 8 and every modulation. Sixteen of them set
+SPAN[8] to SPAN[15] to random nonzero bytes, which must be ignored, and
+eight are PERMUTE jobs. Sixteen more jobs are encoded as release 1.1
 software encoded them, with word 1 bits 3 and 10 and words 14 and 15 zero,
-and run alone. Twelve jobs of every kind then run back to back, and each
-must complete with the status that the descriptor check gives. In two of
-them the generator sets M bit 4 or N bit 3 after encoding a good job, which
-makes it INVALID. iter_validity runs
-the same case on the iterative build.
+and run alone, among them M of 8 with 256-QAM, whose MOD field would read
+as a third bit of M if M had grown in place. Thirteen jobs of every kind
+then run back to back, and each must complete with the status that the
+descriptor check gives. Two of them have M of 16 and 13. In two others the
+generator sets M bit 4 or N bit 3 after encoding a good job, which makes it
+INVALID. iter_validity runs the same case on the iterative build.
 
 top_log_clear drives the log as software does, with IRQ_ENABLE holding ERROR
 alone and each error timed by a read gate on its y beat. After each error the
@@ -1951,12 +1983,15 @@ validity tests were run with the model's decode of the new fields.
 ==================  ==========================================================
 Test                Result
 ==================  ==========================================================
-top_validity        9 jobs with N of 9 to 15, 17 with M of 17 to 31, 4 with M
-                    below N, 3 with M of 16 and 5 PERMUTE jobs with M above 8,
-                    all INVALID with two read beats and one write beat alone.
-                    18 jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
-                    descriptors bit-exact, 164,724 cycles
-iter_validity       The same counts, 165,016 cycles
+top_validity        9 jobs with N of 9 to 15, 4 with N of 5 to 8, 20 with M of
+                    17 to 31 (3 with bits 7:4 below N), 4 with M below N, 5
+                    with M of 16, 8 with M of 9 to 15 and 5 PERMUTE jobs with
+                    M above 8. At the limits of 4 layers and 8 ports all of
+                    them INVALID with two read beats and one write beat
+                    alone, the 15 jobs of the "build" cases among them. 18
+                    jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
+                    descriptors bit-exact, 214,433 cycles (section 2.21)
+iter_validity       The same counts, 214,039 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
                     and twice after it, with 2 tries off their aim
@@ -2040,7 +2075,9 @@ Uplink build       top_sweep_n2, top_sweep_n4, top_apb, top_stats,
                    top_cmpl_last, top_permute_n1, top_permute_invalid,
                    top_permute_kill, top_permute_switch,
                    top_permute_reset, top_permute_corners,
-                   top_permute_mix
+                   top_permute_mix, top_validity, top_log_clear,
+                   top_reverse_fill, top_late_run_error,
+                   top_reverse_fill_wide, top_late_run_error_wide
 Iterative build    iter_sweep_n2, iter_decoder_stalls, iter_frames_killed,
                    iter_stream_ring
 =================  ==========================================================
@@ -2057,20 +2094,24 @@ shorter test of make test on more cycles or on another seed, with the same
 testbench and plusargs otherwise. These tests are listed in the following
 table.
 
-=================  ====  ==========================  ==========================
-Test               Seed  Run                         Same checks in CI
-=================  ====  ==========================  ==========================
-fifo_long          7     40,000 cycles               fifo_random, 5,000 cycles
-tile_long          5     20,000 cycles               tile_random, 6,000 cycles
-span_long          7     1,200 vectors               span_unit, 400 vectors
-sqrd_long          7     300 random tiles, no        sqrd_unit, 16 random
-                         random start state          tiles after the planned
-                                                     ones
-llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
-                                                     10 jobs
-iter_random_3      143   95,877 cycles               iter_random_1 and
-                                                     iter_random_2
-=================  ====  ==========================  ==========================
+=====================  ====  ==========================  ==========================
+Test                   Seed  Run                         Same checks in CI
+=====================  ====  ==========================  ==========================
+fifo_long              7     40,000 cycles               fifo_random, 5,000 cycles
+tile_long              5     20,000 cycles               tile_random, 6,000 cycles
+span_long              7     1,200 vectors               span_unit, 400 vectors
+sqrd_long              7     300 random tiles, no        sqrd_unit, 16 random
+                             random start state          tiles after the planned
+                                                         ones
+llr_apri_in_long       9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
+                                                         10 jobs
+iter_random_3          143   95,877 cycles               iter_random_1 and
+                                                         iter_random_2
+top_sweep_wide_n2_2    632   104 jobs of N = 2           top_sweep_wide_n2, seed 622
+top_sweep_wide_n4_2    634   104 jobs of N = 4           top_sweep_wide_n4, seed 624
+top_throughput_wide_2  635   Two 24-RB jobs              top_throughput_wide, seed
+                                                         625
+=====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
 described in section 2.14. ``make regress`` runs the tests of this table
@@ -2105,6 +2146,102 @@ machine and the timing script did not install it as .ci/run does. The
 self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
+
+2.21 Jobs of 9 to 16 Ports
+--------------------------
+
+The tests of this section run jobs of 9 to 16 ports on the uplink build with
+the sequences of the tests at 8 ports and fewer. The case generator lays out
+y rows of 12·M words per RB and H blocks of 12·M·N words per RB for every M
+up to 16, and the model's job self-test checks that layout at 9, 13 and 16
+ports (section 4.5). The tests are listed in the following table.
+
+=======================  ======================================================
+Test                     Case
+=======================  ======================================================
+top_sweep_wide_n1 to n4  N fixed, every M from 9 to 16 and every modulation
+                         with all-ones, full (64 leaves or the most below) and
+                         random spanning vectors, 96 jobs of 1 RB, and one job
+                         of 3 RBs per M with random modulation and spans, at
+                         random SNR and channel model, shuffled on a ring
+                         that wraps
+top_throughput_wide      Two 24-RB jobs, N = 4, M = 16, 256-QAM, 64 leaves.
+                         Every read takes 200 to 250 cycles at random, bursts
+                         return in any order across IDs and interleaved beat
+                         by beat, and every ready and valid of the memory is
+                         high
+top_reverse_fill_wide    Seven jobs of 1 or 2 RBs on two rings, five of them
+                         with M from 9 to 16, one with M of 8 and one PERMUTE
+                         job, every y run returned in reverse run order
+top_late_run_error_wide  SLVERR on symbol 13 of tile 0 at N = 4, M = 16 and
+                         DECERR on symbol 11 of tile 1 at N = 2, M = 12, held
+                         while the earlier symbols launch, each followed by a
+                         good job of 16 and 10 ports
+top_abort_wide           Abort of ring 0 with 32 reads in flight, four 4-RB
+                         jobs at N = 4, M = 16 whose runs cross pages, then
+                         five jobs of 12 and 16 ports on ring 1 and the rest
+                         of ring 0
+=======================  ======================================================
+
+top_throughput_wide counts launches as top_throughput does (section 1.6). The
+interval before the last pass of every vector must be at most 4 cycles, and
+every vector of the two jobs must be launched, which gives 4.000 cycles per
+vector across the tile and job switches. top_throughput is unchanged and
+keeps its fixed latency of 200 cycles at 8 ports.
+
+A test of this section must not pass on INVALID records while the descriptor
+check refuses the jobs. The sweeps and top_reverse_fill_wide therefore take
+all_ok, so every job must complete OK. top_throughput_wide needs every
+vector launched, top_late_run_error_wide needs its READ_ERROR records, and
+top_abort_wide needs 32 reads in flight. The two fill tests take wide_tiles,
+so a tile of more than 8 ports must land whole, in reverse run order in
+top_reverse_fill_wide.
+
+cg_wide_job samples every OK record of more than 8 ports by N, M and
+modulation. cg_fill_order samples, at the end of either fill sequence,
+every grouped tile whose 14 runs all landed, by its order (reverse, or any
+other) and by whether its job has more than 8 ports, crossed. Both fill
+tests of this section run under Verilator as well, so make coverage reads
+the bins of tiles of more than 8 ports.
+
+The tests need the 16-port data path and MS_JOB_MAX_PORTS of 16. In this
+version the descriptor check accepts 8 ports, every job of more than 8
+ports completes INVALID, and each of these tests fails, so all of them are
+listed in dv/known_issues.txt. Their sequences and cases were run on the
+RTL of release 1.1 with M lowered by 8 (to no less than N) in every case,
+where every check passed. The figures of those runs are listed in the
+following table.
+
+=======================  ======================================================
+Test                     Result with M lowered by 8
+=======================  ======================================================
+top_sweep_wide_n4        65 jobs, all OK and bit-exact, 52,194 cycles, 34 s of
+                         CPU time
+top_throughput_wide      8,064 vectors at N = 4, M = 8 under 200 to 250 cycles
+                         of random latency, largest interval 4 cycles, 4.000
+                         cycles per vector, 34,424 cycles, 31 s
+top_reverse_fill_wide    10 of 10 tiles returned from symbol 13 down, 1,848
+                         launches checked against their runs, 9,125 cycles,
+                         20 s
+top_late_run_error_wide  24 and 192 vectors launched while the failing run was
+                         held, both READ_ERROR and the good jobs bit-exact,
+                         18 s
+top_abort_wide           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
+                         fetched before it, every later job bit-exact, 24 s
+=======================  ======================================================
+
+With MS_JOB_MAX_PORTS of 16 in the testbench against the RTL of release 1.1,
+whose check accepts 8 ports, top_validity failed on each job of 9 to 16
+ports ("status INVALID, model OK") and top_sweep_wide_n4 on every job.
+Every new check of the testbench and of the model's self-test was shown to
+fail with its expectation reversed, in a copy with the error limit raised:
+the PERMUTE reach of the descriptor check, the cases of top_validity (a
+job of the "any" cases valid at some limit, a job of the "build" cases that
+breaks another rule), the status that the limits give a job of the "build"
+cases, all_ok, the model's limits refused, and in the self-test the LLR
+bytes, counts, limits and PERMUTE reach of test_job_wide and
+test_descriptor_fields. The wide_tiles checks failed in the runs with M
+lowered, where no tile has more than 8 ports.
 
 3 Test Plan
 ===========
@@ -2221,6 +2358,17 @@ error kept, and a named count of 0             to 3
 Vector store filled run by run in any order    top_reverse_fill,
 of runs, a read error on a run not landed      iter_reverse_fill,
 while earlier symbols launch                   top_late_run_error
+Every LLR bit-exact over N 1 to 4, M 9 to 16,  top_sweep_wide_n1 to
+every modulation and spanning vectors up to    top_sweep_wide_n4
+64 leaves
+One vector every 4 cycles at N = 4, M = 16     top_throughput_wide
+under random read latency and reordering
+Vector store at 16 ports filled in reverse     top_reverse_fill_wide,
+run order, a read error on a run not landed    top_late_run_error_wide
+Abort with 32 reads in flight at 16 ports      top_abort_wide
+N 5 to 8 and M 9 to 16 judged by the limits    top_validity
+of the build, M above 16 with bits 7:4 below
+N refused
 =============================================  ================================
 
 3.2 Cover Points
@@ -2237,8 +2385,12 @@ modulation.
 =======================  ======================================================
 Cover point              Event
 =======================  ======================================================
-cg_descriptor            Each refused case of top_validity, SPAN[8] to SPAN[15]
-                         set on a good job, a release 1.1 descriptor
+cg_descriptor            Each case of top_validity, SPAN[8] to SPAN[15] set on
+                         a good job, a release 1.1 descriptor
+cg_wide_job              An OK job of each M from 9 to 16, of each N and of
+                         each modulation over more than 8 ports
+cg_fill_order            A tile landed in reverse run order and one in any
+                         other order, each with 8 ports or fewer and with more
 cg_log_clear             A clear emptied by 0, emptied and partial, and a newer
                          error before, in and after the clear cycle
 cg_fill                  A tile returned in full reverse run order, and a late
@@ -2628,10 +2780,13 @@ writes, streams and counts its vectors as a normal job does.
 
 The descriptor is decoded with N from word 1 bits 3:0, M from word 1 bit 10
 and bits 7:4, and SPAN[8] to SPAN[15] from words 14 and 15. The job check
-accepts N from 1 to 4 and M from N to 8, as the interface specification does
-in this release, although the stage functions run up to 8 layers and 16
-ports. A job therefore never reads the spans of levels 8 to 15, and spill and
-reload keep the 512-bit R record.
+accepts N from 1 to 4 and M from N to 8 unless ms_model_set_job_limits gives
+it other limits, up to 8 layers and 16 ports, and the testbench gives it
+MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS of ms_defs.vh. A PERMUTE job is
+refused above 4 layers or 8 ports at any limits. A job of up to 4 layers
+reads its y and H words for every M up to 16 by the layout of the interface
+specification (section 6.1) and never reads the spans of levels 8 to 15,
+and spill and reload keep the 512-bit R record.
 
 The read bursts are formed as the interface specification describes them:
 each run is read as whole 32-byte beats from its first beat, cut at 16 beats
@@ -2790,11 +2945,20 @@ test_wide_mapping  Bits of 8 by 16, 8 by 8, 4 by 16 and 6 by 11 vectors of
                    every modulation, mapped by py3gpp's nrSymbolModulate and
                    detected noise-free, equal the model's LLR signs in
                    codeword order, and ms_model_pack_wide gives that order
+test_job_wide      Jobs at 4 by 16 (2 RBs, 256-QAM, 64 leaves), 2 by 13 and 1
+                   by 9 with the limit of 16 ports: every LLR byte at the
+                   interface layout equals the wide stage functions, clip
+                   and miss counts, no write outside the LLR rows, and an H
+                   read error in tile 1 at 16 ports reported at the second
+                   burst of the tile's H block
 test_descriptor\_  N from word 1 bits 3:0 and M with bit 10: N 5 to 15, M 9
 fields             to 31 and M 16 INVALID, word 1 bits 3 and 10 decoded as N
                    and M bits, words 14 and 15 and the spans above 2N ignored,
                    a release 1.1 descriptor unchanged, PERMUTE with M = 16
-                   INVALID
+                   INVALID. With the limit of 16 ports: every N up to 4 with
+                   M 9 to 16 valid, N 5 to 15, M 17 to 31 and M below N
+                   INVALID, PERMUTE valid at 8 ports and INVALID at 9, 12
+                   and 16, limits beyond 8 layers or 16 ports refused
 =================  ============================================================
 
 In test_wide_ml the model detected all 80 vectors as exhaustive ML did and
