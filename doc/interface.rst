@@ -336,10 +336,15 @@ following holds:
 * any of SPILL, RELOAD, APRIORI and STREAM_OUT is set in the uplink build;
 * APRIORI or STREAM_OUT is set on a ring other than ring 0;
 * PERMUTE is set together with SPILL or RELOAD;
+* PERMUTE is set with N above 4 or M above 8;
 * PERMUTE is set and SPAN[2N - 1] or SPAN[2N - 2] is not 1, or (P + 1) times
   the product of SPAN[l] over l below 2N - 2 is above 64.
 
-The SPAN checks of the first list apply to a PERMUTE job as well, so each
+A PERMUTE tile takes N parts of the decomposition store, one per root layer,
+and keeps each to the size of one part (4 layers over 8 ports). A PERMUTE tile
+of 4 layers over 16 ports would take 8 parts and two tiles in flight 16, more
+than the store holds, so PERMUTE is limited to N up to 4 and M up to 8. The
+SPAN checks of the first list apply to a PERMUTE job as well, so each
 SPAN[l] below 2N is between 1 and P and their product is at most 64.
 
 SPAN bytes of levels 2N and above are ignored. An INVALID job reads nothing,

@@ -26,6 +26,8 @@ module ms_jobq_check #(
   localparam M_FULL_W = MS_D_M_W + 1;
   localparam [MS_D_N_W-1:0] N_MAX = MS_JOB_MAX_LAYERS;
   localparam [M_FULL_W-1:0] M_MAX = MS_JOB_MAX_PORTS;
+  localparam [MS_D_N_W-1:0] PERMUTE_N_MAX = MS_PART_LAYERS;
+  localparam [M_FULL_W-1:0] PERMUTE_M_MAX = MS_PART_PORTS;
   localparam [MS_D_CLIP_W-1:0] CLIP_MAX = 127;
   localparam [SPAN_W-1:0] PAM_QPSK = 2;
   localparam LEVEL_W = MS_D_N_W + 1;
@@ -76,11 +78,15 @@ module ms_jobq_check #(
                         (check_desc[MS_D_LLR_PITCH_LSB+:MS_WORD_OFS_W] != {MS_WORD_OFS_W{1'b0}});
   wire bad_ctx_align = (d_spill | d_reload) & (check_desc[MS_D_CTX_LO_LSB+:MS_CTX_ALIGN_W] != {MS_CTX_ALIGN_W{1'b0}});
 
+  // A PERMUTE tile takes N parts of the decomposition store, so it keeps to
+  // one part's shape
+  wire bad_permute_shape = (d_n > PERMUTE_N_MAX) | (d_m > PERMUTE_M_MAX);
+
   wire iter_flags = d_spill | d_reload | d_apriori | d_stream;
   wire bad_flags = (d_spill & d_reload) |
                    ((ITERATIVE == 0) & iter_flags) |
                    ((check_ring != 0) & (d_apriori | d_stream)) |
-                   (d_permute & (d_spill | d_reload));
+                   (d_permute & (d_spill | d_reload | bad_permute_shape));
 
   // --------------------------------------------------------------------------
   // Spanning vector

@@ -438,7 +438,7 @@ module tb_ms_jobq;
     bit permute = d[D_PERMUTE];
     int leaves = 1;
     int lower = 1;
-    if (n == 0 || n > 4 || m < n || m > 8) return 0;
+    if (n == 0 || n > MS_JOB_MAX_LAYERS || m < n || m > MS_JOB_MAX_PORTS) return 0;
     if (rb_count == 0 || rb_start + rb_count > 273) return 0;
     if (clip == 0 || clip > 127) return 0;
     for (int l = 0; l < 2 * n; l++) begin
@@ -455,6 +455,7 @@ module tb_ms_jobq;
     if (ITERATIVE == 0 && (spill || reload || apriori || stream)) return 0;
     if (ring != 0 && (apriori || stream)) return 0;
     if (permute && (spill || reload)) return 0;
+    if (permute && (n > 4 || m > 8)) return 0;
     if (permute && (d[64+8*(2*n-1)+:8] != 1 || d[64+8*(2*n-2)+:8] != 1)) return 0;
     if (permute && (pam + 1) * lower > 64) return 0;
     return 1;
@@ -505,7 +506,7 @@ module tb_ms_jobq;
   function automatic logic [511:0] make_desc(int ring, bit want_valid, int max_rb, int fence_pct);
     logic [511:0] d;
     int n = $urandom_range(1, 4);
-    int m = $urandom_range(n, 8);
+    int m = $urandom_range(n, MS_JOB_MAX_PORTS);
     int modulation = $urandom_range(0, 3);
     int pam = 2 << modulation;
     int leaves = 1;
@@ -515,8 +516,8 @@ module tb_ms_jobq;
     d[8:0] = 9'(rb_start);
     d[24:16] = 9'(rb_count);
     d[35:32] = 4'(n);
-    d[39:36] = 4'(m);
-    d[D_M_HI] = 1'b0;
+    d[39:36] = 4'(m % 16);
+    d[D_M_HI] = (m >= 16);
     d[41:40] = 2'(modulation);
     d[55:48] = chance(10) ? 8'd127 : 8'($urandom_range(1, 127));
     d[57] = ($urandom_range(0, 99) < fence_pct);
@@ -549,7 +550,7 @@ module tb_ms_jobq;
     d[293:288] = 6'd0;
     d[385:384] = 2'b00;
     d[417:416] = 2'b00;
-    if (chance(25)) begin
+    if (m <= 8 && chance(25)) begin
       d = permute_spans(d);
       d[59:58] = 2'b00;
     end
@@ -1388,12 +1389,18 @@ module tb_ms_jobq;
   function automatic logic [511:0] permute_base();
     logic [511:0] d = make_desc(0, 1, 3, 0);
     d[62:58] = 5'b00000;
+    // a PERMUTE job keeps M at 8 or below
+    if (d[D_M_HI] || d[39:36] > 4'd8) begin
+      d[39:36]  = 4'd8;
+      d[D_M_HI] = 1'b0;
+    end
     return d;
   endfunction
 
   function automatic logic [511:0] permute_shape(logic [511:0] d, int n, int modulation);
     d[35:32] = 4'(n);
     d[39:36] = 4'($urandom_range(n, 8));
+    d[D_M_HI] = 1'b0;
     d[41:40] = 2'(modulation);
     d[D_PERMUTE] = 1'b1;
     for (int l = 0; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
@@ -1538,7 +1545,17 @@ module tb_ms_jobq;
     for (int m = 16; m < 32; m++) begin
       d = field_shape(1, m % 16);
       d[D_M_HI] = 1'b1;
-      post_field_case(d, 0, $sformatf("N = 1, M = %0d", m));
+      post_field_case(d, (m <= MS_JOB_MAX_PORTS), $sformatf("N = 1, M = %0d", m));
+    end
+
+    // M of 9 to 16 at N = 4, normal and PERMUTE, which keeps M at 8 or below
+    for (int m = 9; m <= 16; m++) begin
+      d = field_shape(4, m % 16);
+      d[D_M_HI] = (m >= 16);
+      post_field_case(d, (m <= MS_JOB_MAX_PORTS), $sformatf("N = 4, M = %0d", m));
+      d = permute_spans(d);
+      d[59:58] = 2'b00;
+      post_field_case(d, 0, $sformatf("PERMUTE N = 4, M = %0d", m));
     end
     for (int m = 4; m <= 8; m++) begin
       d = field_shape(4, m);
