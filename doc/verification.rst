@@ -84,6 +84,9 @@ the cycle in which the last beat of each run went out, once every beat of
 the run has been asked for, and the order in which the groups got their
 first read.
 
+The model counts the read bursts that completed while an older burst was
+still in flight, and the beats that left a burst before its last beat.
+
 A beat can also be marked for EXOKAY. A read returns it with the beat's data,
 and a write burst that holds it and no injected error writes its data and gets
 EXOKAY as its response.
@@ -349,6 +352,8 @@ reset_cycles   5            Cycles of rst_n low at each reset point
 kill_tile      1            Tile T searched while the kill of permute_kill
                             lands, with tile T + 1 taken (section 2.15)
 all_ok         (off)        Every job of a run test must complete OK
+reordered      (off)        A throughput test must see reads complete out of
+                            order and bursts interleaved
 wide_tiles     (off)        A fill test must see a tile of more than 8 ports
                             land whole (section 2.21)
 =============  ===========  ===================================================
@@ -2186,7 +2191,9 @@ top_abort_wide           Abort of ring 0 with 32 reads in flight, four 4-RB
 top_throughput_wide counts launches as top_throughput does (section 1.6). The
 interval before the last pass of every vector must be at most 4 cycles, and
 every vector of the two jobs must be launched, which gives 4.000 cycles per
-vector across the tile and job switches. top_throughput is unchanged and
+vector across the tile and job switches. With reordered, the memory must
+also have completed reads out of their order and switched bursts beat by
+beat, so the rate is measured under reordering and not only under latency. top_throughput is unchanged and
 keeps its fixed latency of 200 cycles at 8 ports.
 
 A test of this section must not pass on INVALID records while the descriptor
@@ -2218,8 +2225,9 @@ Test                     Result with M lowered by 8
 top_sweep_wide_n4        65 jobs, all OK and bit-exact, 52,194 cycles, 34 s of
                          CPU time
 top_throughput_wide      8,064 vectors at N = 4, M = 8 under 200 to 250 cycles
-                         of random latency, largest interval 4 cycles, 4.000
-                         cycles per vector, 34,424 cycles, 31 s
+                         of random latency, 672 reads completed ahead of an
+                         older one and 7,252 burst switches, largest interval
+                         4 cycles, 4.000 cycles per vector, 34,424 cycles, 31 s
 top_reverse_fill_wide    10 of 10 tiles returned from symbol 13 down, 1,848
                          launches checked against their runs, 9,125 cycles,
                          20 s
@@ -2235,6 +2243,7 @@ whose check accepts 8 ports, top_validity failed on each job of 9 to 16
 ports ("status INVALID, model OK") and top_sweep_wide_n4 on every job.
 Every new check of the testbench and of the model's self-test was shown to
 fail with its expectation reversed, in a copy with the error limit raised:
+reordered (on top_throughput, whose fixed latency keeps reads in order),
 the PERMUTE reach of the descriptor check, the cases of top_validity (a
 job of the "any" cases valid at some limit, a job of the "build" cases that
 breaks another rule), the status that the limits give a job of the "build"

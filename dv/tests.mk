@@ -130,7 +130,7 @@ $(call top_test, top_sweep_wide_n1,       621, run,            sweep_wide_n1,   
 $(call top_test, top_sweep_wide_n2,       622, run,            sweep_wide_n2,       +watchdog=1000000 +all_ok)
 $(call top_test, top_sweep_wide_n3,       623, run,            sweep_wide_n3,       +watchdog=1000000 +all_ok)
 $(call top_test, top_sweep_wide_n4,       624, run,            sweep_wide_n4,       +watchdog=1000000 +all_ok)
-$(call top_test, top_throughput_wide,     625, throughput,     throughput_wide,     +watchdog=200000 $(TOP_AXI_WIDE_RATE))
+$(call top_test, top_throughput_wide,     625, throughput,     throughput_wide,     +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
 $(call top_test, top_reverse_fill_wide,   626, reverse_fill,   reverse_fill_wide,   +watchdog=600000 +all_ok +wide_tiles)
 $(call top_test, top_late_run_error_wide, 627, late_run_error, late_run_error_wide, +watchdog=600000 +wide_tiles)
 $(call top_test, top_abort_wide,          628, abort,          abort_wide,          +watchdog=1000000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
@@ -138,7 +138,7 @@ $(call top_test, top_abort_wide,          628, abort,          abort_wide,      
 # The same checks on other seeds
 $(call top_test, top_sweep_wide_n2_2,     632, run,            sweep_wide_n2,       +watchdog=1000000 +all_ok)
 $(call top_test, top_sweep_wide_n4_2,     634, run,            sweep_wide_n4,       +watchdog=1000000 +all_ok)
-$(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide,     +watchdog=200000 $(TOP_AXI_WIDE_RATE))
+$(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide,     +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 

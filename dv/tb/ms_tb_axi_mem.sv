@@ -122,6 +122,12 @@ module ms_tb_axi_mem (
   int                    rd_current;
   bit                    r_busy;
 
+  // Reads that completed while an older one was still in flight, and beats
+  // that left a burst before its last beat
+  int                    rd_last_beat;
+  longint unsigned       rd_overtaken;
+  longint unsigned       rd_switches;
+
   longint unsigned       aw_addr_q          [  $];
   int                    aw_len_q           [  $];
   int                    w_beat;
@@ -542,7 +548,15 @@ module ms_tb_axi_mem (
         id = rd_current;
         rd_addr[id] += BEAT;
         rd_left[id]--;
+        if (rd_last_beat >= 0 && rd_last_beat != id && rd_active[rd_last_beat]) rd_switches++;
+        rd_last_beat = rd_left[id] == 0 ? -1 : id;
         if (rd_left[id] == 0) begin
+          for (int older = 0; older < IDS; older++) begin
+            if (older != id && rd_active[older] && rd_order[older] < rd_order[id]) begin
+              rd_overtaken++;
+              break;
+            end
+          end
           rd_active[id]   = 1'b0;
           rd_released[id] = 1'b0;
           rd_outstanding--;
@@ -623,6 +637,9 @@ module ms_tb_axi_mem (
     wr_outstanding_max = 0;
     wr_bursts          = 0;
     rd_current         = -1;
+    rd_last_beat       = -1;
+    rd_overtaken       = 0;
+    rd_switches        = 0;
     for (int id = 0; id < IDS; id++) rd_group[id] = -1;
     for (int channel = 0; channel < HOLDS; channel++) stall_longest[channel] = 0;
   end

@@ -73,6 +73,16 @@ task automatic test_throughput();
            "%0d vectors launched, the jobs hold %0d", launch_count, vectors));
   tb_check(launch_over == 0, $sformatf(
            "%0d launch intervals above %0d cycles", launch_over, VECTOR_INTERVAL));
+
+  // With +reordered the memory must also have returned reads out of order
+  // across IDs and interleaved beat by beat
+  $display("throughput: %0d reads overtook an older one, %0d beats switched bursts",
+           u_axi.rd_overtaken, u_axi.rd_switches);
+  if ($test$plusargs("reordered")) begin
+    tb_check(u_axi.rd_overtaken != 0 && u_axi.rd_switches != 0, $sformatf(
+             "%0d reads out of order and %0d burst switches, both expected",
+             u_axi.rd_overtaken, u_axi.rd_switches));
+  end
 endtask
 
 // ----------------------------------------------------------------------------
