@@ -199,7 +199,7 @@ class ms_tb_job;
   // specification so the result does not depend on the model
   // --------------------------------------------------------------------------
   function ms_tb_reason_e invalid_reason(bit iterative, int max_layers = MS_JOB_MAX_LAYERS,
-                                        int max_ports = MS_JOB_MAX_PORTS);
+                                         int max_ports = MS_JOB_MAX_PORTS);
     int     n;
     int     m;
     longint product;

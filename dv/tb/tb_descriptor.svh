@@ -139,11 +139,11 @@ endtask
 // role limit only by the limits of this build. Both run before the good jobs
 // that are left over, and each refused job is followed by one good job.
 task automatic test_validity();
-  ms_tb_job refused    [$];
-  ms_tb_job limited    [$];
-  ms_tb_job good       [$];
-  ms_tb_job mixed      [$];
-  ms_tb_job old        [$];
+  ms_tb_job refused   [$];
+  ms_tb_job limited   [$];
+  ms_tb_job good      [$];
+  ms_tb_job mixed     [$];
+  ms_tb_job old       [$];
   int       expected;
   int       next_good;
   int       accepted;
@@ -154,13 +154,14 @@ task automatic test_validity();
   select_jobs("good", good);
   select_jobs("mixed", mixed);
   select_jobs("release_1_1", old);
-  tb_check(refused.size() != 0 && limited.size() != 0
-           && good.size() >= refused.size() + limited.size(), $sformatf(
-           "case: %0d refused jobs and %0d limited ones, %0d good ones",
-           refused.size(),
-           limited.size(),
-           good.size()
-           ));
+  tb_check(
+      refused.size() != 0 && limited.size() != 0 && good.size() >= refused.size() + limited.size(),
+      $sformatf(
+      "case: %0d refused jobs and %0d limited ones, %0d good ones",
+      refused.size(),
+      limited.size(),
+      good.size()
+      ));
   foreach (refused[i]) begin
     tb_check(refused[i].spec_invalid(ITERATIVE) && refused[i].spec_invalid(
              ITERATIVE, MS_MAX_LAYERS, MS_MAX_PORTS), $sformatf(
@@ -223,10 +224,11 @@ task automatic test_validity();
     sample_descriptor(mixed[i]);
   end
 
-  $display("validity: N 9 to 15 %0d, N 5 to 8 %0d, M 17 to 31 %0d, of them with bits 7:4 below N %0d",
-           descriptor_hits[DESC_N_WIDE], descriptor_hits[DESC_N_ROUND],
-           descriptor_hits[DESC_M_WIDE] + descriptor_hits[DESC_M_HIGH_BELOW_N],
-           descriptor_hits[DESC_M_HIGH_BELOW_N]);
+  $display(
+      "validity: N 9 to 15 %0d, N 5 to 8 %0d, M 17 to 31 %0d, of them with bits 7:4 below N %0d",
+      descriptor_hits[DESC_N_WIDE], descriptor_hits[DESC_N_ROUND],
+      descriptor_hits[DESC_M_WIDE] + descriptor_hits[DESC_M_HIGH_BELOW_N],
+      descriptor_hits[DESC_M_HIGH_BELOW_N]);
   $display("validity: M below N %0d, M 16 %0d, M 9 to 15 %0d, PERMUTE M above 8 %0d",
            descriptor_hits[DESC_M_BELOW_N], descriptor_hits[DESC_M_SIXTEEN],
            descriptor_hits[DESC_M_NEW], descriptor_hits[DESC_PERMUTE_M_WIDE]);

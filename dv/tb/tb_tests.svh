@@ -81,7 +81,9 @@ task automatic test_throughput();
   if ($test$plusargs("reordered")) begin
     tb_check(u_axi.rd_overtaken != 0 && u_axi.rd_switches != 0, $sformatf(
              "%0d reads out of order and %0d burst switches, both expected",
-             u_axi.rd_overtaken, u_axi.rd_switches));
+             u_axi.rd_overtaken,
+             u_axi.rd_switches
+             ));
   end
 endtask
 

@@ -10,7 +10,7 @@ covergroup cg_fill with function sample (int reversed, int late_error);
   cp_late_error: coverpoint late_error {bins launching = {1};}
 endgroup
 
-cg_fill                           fill_coverage = new();
+cg_fill fill_coverage = new();
 
 // Order in which the 14 runs of a tile landed, by the ports of its job
 localparam int FILL_REVERSE = 0;
@@ -112,10 +112,10 @@ endfunction
 // A tile is reversed when each run landed before the run of the symbol
 // below it.
 function automatic void sample_fill_orders(output int wide_tiles, output int wide_reversed);
-  int  job;
-  bit  whole;
-  bit  reversed;
-  bit  wide;
+  int job;
+  bit whole;
+  bit reversed;
+  bit wide;
   wide_tiles    = 0;
   wide_reversed = 0;
   foreach (u_axi.group_landed[group]) begin
@@ -160,11 +160,13 @@ task automatic test_reverse_fill();
   sample_fill_orders(wide_tiles, wide_reversed);
   $display("reverse fill: %0d of %0d tiles had every run asked for and returned in reverse order",
            reversed, groups);
-  $display("reverse fill: %0d tiles of more than 8 ports landed whole, %0d of them in reverse order",
-           wide_tiles, wide_reversed);
+  $display(
+      "reverse fill: %0d tiles of more than 8 ports landed whole, %0d of them in reverse order",
+      wide_tiles, wide_reversed);
   tb_check(reversed > 0, "reverse fill: no tile had its runs returned in reverse order");
   if ($test$plusargs("wide_tiles")) begin
-    tb_check(wide_reversed > 0, "reverse fill: no tile of more than 8 ports landed in reverse order");
+    tb_check(wide_reversed > 0,
+             "reverse fill: no tile of more than 8 ports landed in reverse order");
   end
   $display("reverse fill: %0d vector launches of %0d tiles checked against the runs returned",
            fill_launches, fill_tile + 1);
@@ -234,8 +236,8 @@ task automatic late_run_error(ms_tb_job job, ms_tb_job good);
 endtask
 
 task automatic test_late_run_error();
-  ms_tb_job late   [$];
-  ms_tb_job good   [$];
+  ms_tb_job late          [$];
+  ms_tb_job good          [$];
   int       groups;
   int       wide_tiles;
   int       wide_reversed;
