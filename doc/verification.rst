@@ -2193,8 +2193,9 @@ interval before the last pass of every vector must be at most 4 cycles, and
 every vector of the two jobs must be launched, which gives 4.000 cycles per
 vector across the tile and job switches. With reordered, the memory must
 also have completed reads out of their order and switched bursts beat by
-beat, so the rate is measured under reordering and not only under latency. top_throughput is unchanged and
-keeps its fixed latency of 200 cycles at 8 ports.
+beat, so the rate is measured under reordering and not only under latency.
+top_throughput is unchanged and keeps its fixed latency of 200 cycles at 8
+ports.
 
 A test of this section must not pass on INVALID records while the descriptor
 check refuses the jobs. The sweeps and top_reverse_fill_wide therefore take
@@ -2243,14 +2244,14 @@ whose check accepts 8 ports, top_validity failed on each job of 9 to 16
 ports ("status INVALID, model OK") and top_sweep_wide_n4 on every job.
 Every new check of the testbench and of the model's self-test was shown to
 fail with its expectation reversed, in a copy with the error limit raised:
-reordered (on top_throughput, whose fixed latency keeps reads in order),
 the PERMUTE reach of the descriptor check, the cases of top_validity (a
 job of the "any" cases valid at some limit, a job of the "build" cases that
 breaks another rule), the status that the limits give a job of the "build"
 cases, all_ok, the model's limits refused, and in the self-test the LLR
 bytes, counts, limits and PERMUTE reach of test_job_wide and
 test_descriptor_fields. The wide_tiles checks failed in the runs with M
-lowered, where no tile has more than 8 ports.
+lowered, where no tile has more than 8 ports, and reordered failed on
+top_throughput, whose fixed latency keeps reads in order.
 
 3 Test Plan
 ===========
