@@ -180,6 +180,23 @@
 #define MS_RR_EXP_W              5
 
 /* -------------------------------------------------------------------------- */
+/* Context of N above 4 (bit positions in the 2048-bit 8-layer R record)      */
+/* -------------------------------------------------------------------------- */
+#define MS_RREC8_WORDS           64
+#define MS_YREC8_WORDS           16
+#define MS_CTX8_TILE_BYTES       13824
+#define MS_CTX8_YREC_OFFSET      3072
+#define MS_RR8_DIAG_LSB          0
+#define MS_RR8_OFF_LSB           128
+#define MS_RR8_RECIP_LSB         1024
+#define MS_RR8_LZ_LSB            1152
+#define MS_RR8_PERM_LSB          1184
+#define MS_RR8_PERM_W            3
+#define MS_RR8_EXP_LSB           1208
+#define MS_RR8_SIG2_LSB          1216
+#define MS_RR8_NOISE_LSB         1248
+
+/* -------------------------------------------------------------------------- */
 /* Noise word fields                                                          */
 /* -------------------------------------------------------------------------- */
 #define MS_NW_SIGMA_LSB          0
