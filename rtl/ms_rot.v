@@ -75,14 +75,14 @@ module ms_rot (
   input wire [MS_TINFO_W-1:0] tile_dec_drain_info;
   input wire [MS_PART_W-1:0] tile_dec_drain_part;
   output wire rot_dec_drain_done;
-  output wire rot_q_rd_en;
+  output wire [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   output wire [MS_PART_W-1:0] rot_q_rd_part;
   output wire [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  input wire [MS_QH_W-1:0] tile_q_rd_data;
-  output wire rot_r_rd_en;
+  input wire [MS_QH_READ_W-1:0] tile_q_rd_data;
+  output wire [MS_RREC_PARTS-1:0] rot_r_rd_en;
   output wire [MS_PART_W-1:0] rot_r_rd_part;
   output wire [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
-  input wire [MS_RREC_W-1:0] tile_r_rd_data;
+  input wire [MS_RREC8_W-1:0] tile_r_rd_data;
   input wire pack_credit;
   output wire rot_vec_valid;
   output wire rot_vec_marker;
@@ -91,7 +91,7 @@ module ms_rot (
   output wire [MS_PASS_W-1:0] rot_vec_pass;
   output wire rot_vec_pass_last;
   output wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
-  output wire [MS_RREC_W-1:0] rot_vec_r;
+  output wire [MS_RREC8_W-1:0] rot_vec_r;
   output wire rot_spill_valid;
   input wire dma_spill_ready;
   output wire rot_spill_end;
@@ -105,14 +105,18 @@ module ms_rot (
   input wire [MS_VEC_IDX_W-1:0] llr_apri_avail;
   output wire rot_apri_next;
 
-  // The launch follows the issue by MS_ROT_LATENCY cycles
+  // The launch follows the issue by MS_ROT_LATENCY cycles, or by
+  // MS_ROT_LATENCY8 for a vector of more than four layers
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
   localparam Y_W = MS_MAX_LEVELS * MS_YP_W;
-  localparam RECORDS = 2;
+  localparam R_W = MS_RREC8_W;
+  localparam PORTS_W = MS_ROT_PORTS_W;
+  localparam RECORDS = MS_ROT_RECORDS;
+  localparam RECORD_PTR_W = $clog2(RECORDS);
   localparam LAUNCH_DEPTH = 4;
   localparam LAUNCH_COUNT_W = $clog2(LAUNCH_DEPTH + 1);
-  localparam LAUNCH_W = 1 + INFO_W + INDEX_W + MS_SC_W + MS_PASS_W + 1;
+  localparam LAUNCH_W = 2 + INFO_W + INDEX_W + MS_SC_W + MS_PASS_W + 1 + MS_D_N_W;
 
   // --------------------------------------------------------------------------
   // Issue and store reads
@@ -124,6 +128,8 @@ module ms_rot (
   wire [       MS_SC_W-1:0] rot_issue_sc;
   wire [     MS_PASS_W-1:0] rot_issue_pass;
   wire                      rot_issue_pass_last;
+  wire [      MS_D_N_W-1:0] rot_issue_layers;
+  wire                      rot_issue_wide;
   wire                      rot_need_y;
   wire                      rot_need_r;
   wire                      rot_need_order;
@@ -132,12 +138,14 @@ module ms_rot (
   wire                      rot_room_order;
   wire                      rot_read_y;
   wire [ MS_BANK_SEL_W-1:0] rot_read_shift;
-  wire [      MS_D_M_W-1:0] rot_read_ports;
+  wire [       PORTS_W-1:0] rot_read_ports;
+  wire                      rot_read_q;
   wire [MS_ROT_LAYER_W-1:0] rot_read_layer;
-  wire [      MS_D_N_W-1:0] rot_read_layers;
-  wire                      rot_record_end;
+  wire [       PORTS_W-1:0] rot_read_q_ports;
+  wire                      rot_record_read;
   wire                      rot_record_data;
   wire                      rot_record_reload;
+  wire                      rot_record_wide;
   wire                      rot_launch;
 
   ms_rot_issue #(
@@ -181,131 +189,138 @@ module ms_rot (
       .issue_sc            (rot_issue_sc),
       .issue_pass          (rot_issue_pass),
       .issue_pass_last     (rot_issue_pass_last),
+      .issue_layers        (rot_issue_layers),
+      .issue_wide          (rot_issue_wide),
       .read_y              (rot_read_y),
       .read_shift          (rot_read_shift),
       .read_ports          (rot_read_ports),
+      .read_q              (rot_read_q),
       .read_layer          (rot_read_layer),
-      .read_layers         (rot_read_layers),
-      .record_end          (rot_record_end),
+      .read_q_ports        (rot_read_q_ports),
+      .record_read         (rot_record_read),
       .record_data         (rot_record_data),
-      .record_reload       (rot_record_reload)
+      .record_reload       (rot_record_reload),
+      .record_wide         (rot_record_wide)
   );
 
   // --------------------------------------------------------------------------
   // Rotation
   // --------------------------------------------------------------------------
-  // Store read data arrives two cycles after its read. The read flags and
-  // the layer of each Q^H row are carried through both cycles, and the
-  // load flags of the second cycle qualify the data.
-  reg                       rot_vec_read_q;
-  reg                       rot_q_read_q;
-  reg                       rot_r_read_q;
-  reg                       rot_r_slot_q;
+  // Store read data arrives two cycles after its read. The read flags, the
+  // layer and the port count of each Q^H row are carried through both
+  // cycles, and the flags of the second cycle qualify the data.
+  reg                       rot_y_read_q;
+  reg                       rot_y_stage_q;
   reg                       rot_y_load_q;
-  reg                       rot_qh_load_q;
-  reg                       rot_exp_load_q;
+  reg                       rot_q_read_q;
+  reg                       rot_q_load_q;
+  reg                       rot_record_read_q;
   reg                       rot_record_load_q;
   reg  [MS_ROT_LAYER_W-1:0] rot_q_layer_q;
-  reg  [      MS_D_N_W-1:0] rot_q_layers_q;
+  reg  [       PORTS_W-1:0] rot_q_ports_q;
   reg  [MS_ROT_LAYER_W-1:0] rot_qh_layer_q;
-  reg  [      MS_D_N_W-1:0] rot_qh_layers_q;
+  reg  [       PORTS_W-1:0] rot_qh_ports_q;
   reg                       rot_r_data_q;
   reg                       rot_r_reload_q;
+  reg                       rot_r_wide_q;
   wire [           Y_W-1:0] rot_y;
+  wire [           Y_W-1:0] rot_direct_y;
+  wire [   MS_RR_EXP_W-1:0] rot_exp;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_vec_read_q    <= 1'b0;
-      rot_q_read_q      <= 1'b0;
-      rot_r_read_q      <= 1'b0;
-      rot_r_slot_q      <= 1'b0;
+      rot_y_read_q      <= 1'b0;
+      rot_y_stage_q     <= 1'b0;
       rot_y_load_q      <= 1'b0;
-      rot_qh_load_q     <= 1'b0;
-      rot_exp_load_q    <= 1'b0;
+      rot_q_read_q      <= 1'b0;
+      rot_q_load_q      <= 1'b0;
+      rot_record_read_q <= 1'b0;
       rot_record_load_q <= 1'b0;
     end else begin
-      rot_vec_read_q    <= rot_read_y;
-      rot_q_read_q      <= rot_q_rd_en;
-      rot_r_read_q      <= rot_r_rd_en;
-      rot_r_slot_q      <= rot_record_end;
-      rot_y_load_q      <= rot_vec_read_q;
-      rot_qh_load_q     <= rot_q_read_q;
-      rot_exp_load_q    <= rot_r_read_q;
-      rot_record_load_q <= rot_r_slot_q;
+      rot_y_read_q      <= rot_read_y;
+      rot_y_stage_q     <= rot_y_read_q;
+      rot_y_load_q      <= rot_y_stage_q;
+      rot_q_read_q      <= rot_read_q;
+      rot_q_load_q      <= rot_q_read_q;
+      rot_record_read_q <= rot_record_read;
+      rot_record_load_q <= rot_record_read_q;
     end
   end
 
   // The layer of a Q^H read is taken in every cycle and used only after a
   // read, which keeps rot_q_rd_en free of register enables
   always @(posedge clk) begin
-    rot_q_layer_q  <= rot_read_layer;
-    rot_q_layers_q <= rot_read_layers;
+    rot_q_layer_q <= rot_read_layer;
+    rot_q_ports_q <= rot_read_q_ports;
     if (rot_q_read_q) begin
-      rot_qh_layer_q  <= rot_q_layer_q;
-      rot_qh_layers_q <= rot_q_layers_q;
+      rot_qh_layer_q <= rot_q_layer_q;
+      rot_qh_ports_q <= rot_q_ports_q;
     end
-    if (rot_record_end) begin
+    if (rot_record_read) begin
       rot_r_data_q   <= rot_record_data;
       rot_r_reload_q <= rot_record_reload;
+      rot_r_wide_q   <= rot_record_wide;
     end
   end
 
+  assign rot_exp = rot_r_wide_q ? tile_r_rd_data[MS_RR8_EXP_LSB+:MS_RR_EXP_W] :
+                                  tile_r_rd_data[MS_RR_EXP_LSB+:MS_RR_EXP_W];
+
   ms_rot_mac u_mac (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .y_load   (rot_y_load_q),
-      .y_shift  (rot_read_shift),
-      .y_ports  (rot_read_ports),
-      .y_data   (tile_vec_rd_data),
-      .q_load   (rot_qh_load_q),
-      .q_layer  (rot_qh_layer_q),
-      .q_layers (rot_qh_layers_q),
-      .q_data   (tile_q_rd_data),
-      .exp_load (rot_exp_load_q),
-      .exp_value(tile_r_rd_data[MS_RR_EXP_LSB+:MS_RR_EXP_W]),
-      .out_y    (rot_y)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .y_stage   (rot_y_stage_q),
+      .y_load    (rot_y_load_q),
+      .y_shift   (rot_read_shift),
+      .y_ports   (rot_read_ports),
+      .y_data    (tile_vec_rd_data),
+      .q_load    (rot_q_load_q),
+      .q_layer   (rot_qh_layer_q),
+      .q_ports   (rot_qh_ports_q),
+      .q_data    (tile_q_rd_data),
+      .exp_load  (rot_record_load_q & rot_r_data_q),
+      .exp_value (rot_exp),
+      .out_y     (rot_y),
+      .out_levels(rot_direct_y)
   );
 
   // --------------------------------------------------------------------------
   // R records in flight
   // --------------------------------------------------------------------------
   // Each slot leaves one entry, zero for a marker, so entries and launches
-  // stay in order. The record of a vector waits at most two slots. A
-  // reloaded vector's y' levels, the low 20 bits of each bank word, wait in
-  // the same entry.
-  reg  [MS_RREC_W-1:0] rot_record_q      [0:RECORDS-1];
-  reg  [      Y_W-1:0] rot_direct_q      [0:RECORDS-1];
-  reg  [  RECORDS-1:0] rot_direct_flag_q;
-  reg                  rot_record_wr_q;
-  reg                  rot_record_rd_q;
-  wire [      Y_W-1:0] rot_direct_y;
+  // stay in order. The record of a vector waits at most three slots. A
+  // reloaded vector's y' levels, the low 20 bits of each word, wait in the
+  // same entry. A record of four layers takes bits 511:0 and clears the
+  // rest, which the store does not read.
+  reg  [         R_W-1:0] rot_record_q      [0:RECORDS-1];
+  reg  [         Y_W-1:0] rot_direct_q      [0:RECORDS-1];
+  reg  [     RECORDS-1:0] rot_direct_flag_q;
+  reg  [RECORD_PTR_W-1:0] rot_record_wr_q;
+  reg  [RECORD_PTR_W-1:0] rot_record_rd_q;
+  wire [         R_W-1:0] rot_record_mask;
 
-  genvar level;
-  generate
-    for (level = 0; level < MS_MAX_LEVELS; level = level + 1) begin : g_direct
-      assign rot_direct_y[level*MS_YP_W+:MS_YP_W] = tile_vec_rd_data[level*MS_BANK_DW+:MS_YP_W];
-    end
-  endgenerate
+  assign rot_record_mask = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_record_wr_q   <= 1'b0;
-      rot_record_rd_q   <= 1'b0;
+      rot_record_wr_q   <= {RECORD_PTR_W{1'b0}};
+      rot_record_rd_q   <= {RECORD_PTR_W{1'b0}};
       rot_direct_flag_q <= {RECORDS{1'b0}};
     end else begin
       if (rot_record_load_q) begin
-        rot_record_wr_q                    <= ~rot_record_wr_q;
+        rot_record_wr_q                    <= rot_record_wr_q + 1'b1;
         rot_direct_flag_q[rot_record_wr_q] <= rot_r_reload_q;
       end
       if (rot_launch) begin
-        rot_record_rd_q <= ~rot_record_rd_q;
+        rot_record_rd_q <= rot_record_rd_q + 1'b1;
       end
     end
   end
 
   always @(posedge clk) begin
     if (rot_record_load_q) begin
-      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? tile_r_rd_data : {MS_RREC_W{1'b0}};
+      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? (tile_r_rd_data & rot_record_mask) :
+                                                      {R_W{1'b0}};
     end
     if (rot_record_load_q && rot_r_reload_q) begin
       rot_direct_q[rot_record_wr_q] <= rot_direct_y;
@@ -315,34 +330,42 @@ module ms_rot (
   // --------------------------------------------------------------------------
   // Launch
   // --------------------------------------------------------------------------
-  reg  [MS_ROT_LATENCY-2:0] rot_launch_q;
-  wire [      LAUNCH_W-1:0] rot_launch_push;
-  wire [      LAUNCH_W-1:0] rot_launch_head;
-  wire                      rot_launch_ready;
-  wire                      rot_launch_present;
-  wire [LAUNCH_COUNT_W-1:0] rot_launch_count;
-  wire [       MS_SC_W-1:0] rot_launch_sc;
+  // A vector of eight-cycle slots launches four cycles later than one of
+  // four-cycle slots, so a launch never passes an earlier one and launches
+  // stay four cycles apart
+  reg  [ MS_ROT_LATENCY-2:0] rot_launch_q;
+  reg  [MS_ROT_LATENCY8-2:0] rot_launch8_q;
+  wire [       LAUNCH_W-1:0] rot_launch_push;
+  wire [       LAUNCH_W-1:0] rot_launch_head;
+  wire                       rot_launch_ready;
+  wire                       rot_launch_present;
+  wire [ LAUNCH_COUNT_W-1:0] rot_launch_count;
+  wire [        MS_SC_W-1:0] rot_launch_sc;
   // slang lint_off unused-but-set-net
-  wire                      unused_rot_launch;
+  wire                       unused_rot_launch;
   // slang lint_on unused-but-set-net
 
   // rot_launch loads the output registers, so the vector leaves the unit one
   // cycle later
-  assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2];
+  assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2] | rot_launch8_q[MS_ROT_LATENCY8-2];
   assign rot_launch_push = {
     rot_issue_marker,
     rot_issue_info,
     rot_issue_index,
     rot_issue_sc,
     rot_issue_pass,
-    rot_issue_pass_last
+    rot_issue_pass_last,
+    rot_issue_layers,
+    rot_issue_wide
   };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_launch_q <= {(MS_ROT_LATENCY - 1) {1'b0}};
+      rot_launch_q  <= {(MS_ROT_LATENCY - 1) {1'b0}};
+      rot_launch8_q <= {(MS_ROT_LATENCY8 - 1) {1'b0}};
     end else begin
-      rot_launch_q <= {rot_launch_q[MS_ROT_LATENCY-3:0], rot_issue};
+      rot_launch_q  <= {rot_launch_q[MS_ROT_LATENCY-3:0], rot_issue & ~rot_issue_wide};
+      rot_launch8_q <= {rot_launch8_q[MS_ROT_LATENCY8-3:0], rot_issue & rot_issue_wide};
     end
   end
 
@@ -363,8 +386,6 @@ module ms_rot (
       .count     (rot_launch_count)
   );
 
-  assign unused_rot_launch = ^{rot_launch_ready, rot_launch_present, rot_launch_count};
-
   // Output registers
   reg                  rot_out_valid_q;
   reg                  rot_out_marker_q;
@@ -373,17 +394,34 @@ module ms_rot (
   reg  [  MS_SC_W-1:0] rot_out_sc_q;
   reg  [MS_PASS_W-1:0] rot_out_pass_q;
   reg                  rot_out_pass_last_q;
+  reg                  rot_out_wide_q;
   reg  [      Y_W-1:0] rot_out_y_q;
-  reg  [MS_RREC_W-1:0] rot_out_r_q;
+  reg  [      R_W-1:0] rot_out_r_q;
   wire                 rot_head_marker;
   wire [   INFO_W-1:0] rot_head_info;
   wire [  INDEX_W-1:0] rot_head_index;
   wire [  MS_SC_W-1:0] rot_head_sc;
   wire [MS_PASS_W-1:0] rot_head_pass;
   wire                 rot_head_pass_last;
+  wire [ MS_D_N_W-1:0] rot_head_layers;
+  wire                 rot_head_wide;
+  wire [      Y_W-1:0] rot_head_y;
+  wire [      Y_W-1:0] rot_level_mask;
 
   assign {rot_head_marker, rot_head_info, rot_head_index, rot_head_sc, rot_head_pass,
-          rot_head_pass_last} = rot_launch_head;
+          rot_head_pass_last, rot_head_layers, rot_head_wide} = rot_launch_head;
+  assign unused_rot_launch = ^{rot_launch_ready, rot_launch_present, rot_launch_count};
+
+  // Levels at or above 2N are zero
+  genvar layer;
+  generate
+    for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_level_mask
+      localparam [MS_D_N_W-1:0] LAYER_ID = layer;
+      assign rot_level_mask[2*layer*MS_YP_W+:2*MS_YP_W] = {(2 * MS_YP_W) {LAYER_ID < rot_head_layers}};
+    end
+  endgenerate
+
+  assign rot_head_y = rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -394,6 +432,7 @@ module ms_rot (
       rot_out_sc_q        <= {MS_SC_W{1'b0}};
       rot_out_pass_q      <= {MS_PASS_W{1'b0}};
       rot_out_pass_last_q <= 1'b0;
+      rot_out_wide_q      <= 1'b0;
     end else begin
       rot_out_valid_q <= rot_launch;
       if (rot_launch) begin
@@ -403,14 +442,14 @@ module ms_rot (
         rot_out_sc_q        <= rot_head_sc;
         rot_out_pass_q      <= rot_head_pass;
         rot_out_pass_last_q <= rot_head_pass_last;
+        rot_out_wide_q      <= rot_head_wide;
       end
     end
   end
 
   always @(posedge clk) begin
     if (rot_launch) begin
-      rot_out_y_q <= rot_head_marker ? {Y_W{1'b0}} :
-                     rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
+      rot_out_y_q <= rot_head_marker ? {Y_W{1'b0}} : (rot_head_y & rot_level_mask);
       rot_out_r_q <= rot_record_q[rot_record_rd_q];
     end
   end
@@ -452,6 +491,7 @@ module ms_rot (
           .launch_info    (rot_vec_info),
           .launch_index   (rot_vec_index),
           .launch_sc      (rot_launch_sc),
+          .launch_wide    (rot_out_wide_q),
           .launch_y       (rot_vec_y),
           .launch_r       (rot_vec_r),
           .rot_spill_valid(rot_spill_valid),
@@ -472,7 +512,7 @@ module ms_rot (
       // slang lint_on unused-but-set-net
 
       assign unused_rot_iterative = ^{dma_spill_ready, llr_apri_avail, rot_need_y, rot_need_r,
-                                      rot_need_order, rot_launch_sc};
+                                      rot_need_order, rot_launch_sc, rot_out_wide_q};
 
       assign rot_room_y = 1'b1;
       assign rot_room_r = 1'b1;

@@ -41,14 +41,18 @@ module ms_rot_issue (
     issue_sc,
     issue_pass,
     issue_pass_last,
+    issue_layers,
+    issue_wide,
     read_y,
     read_shift,
     read_ports,
+    read_q,
     read_layer,
-    read_layers,
-    record_end,
+    read_q_ports,
+    record_read,
     record_data,
-    record_reload
+    record_reload,
+    record_wide
 );
 
   `include "ms_defs.vh"
@@ -74,10 +78,10 @@ module ms_rot_issue (
   input wire [MS_TINFO_W-1:0] tile_dec_drain_info;
   input wire [MS_PART_W-1:0] tile_dec_drain_part;
   output wire rot_dec_drain_done;
-  output wire rot_q_rd_en;
+  output wire [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   output wire [MS_PART_W-1:0] rot_q_rd_part;
   output wire [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  output wire rot_r_rd_en;
+  output wire [MS_RREC_PARTS-1:0] rot_r_rd_en;
   output wire [MS_PART_W-1:0] rot_r_rd_part;
   output wire [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
   input wire pack_credit;
@@ -96,32 +100,40 @@ module ms_rot_issue (
   output wire [MS_SC_W-1:0] issue_sc;
   output wire [MS_PASS_W-1:0] issue_pass;
   output wire issue_pass_last;
+  output wire [MS_D_N_W-1:0] issue_layers;
+  output wire issue_wide;
   output wire read_y;
   output wire [MS_BANK_SEL_W-1:0] read_shift;
-  output wire [MS_D_M_W-1:0] read_ports;
+  output wire [MS_ROT_PORTS_W-1:0] read_ports;
+  output wire read_q;
   output wire [MS_ROT_LAYER_W-1:0] read_layer;
-  output wire [MS_D_N_W-1:0] read_layers;
-  output wire record_end;
+  output wire [MS_ROT_PORTS_W-1:0] read_q_ports;
+  output wire record_read;
   output wire record_data;
   output wire record_reload;
+  output wire record_wide;
 
   // --------------------------------------------------------------------------
   // Slot plan
   // --------------------------------------------------------------------------
-  // Every launch, vector, pass or marker, owns a slot of four cycles. In
-  // phase 0 (the issue cycle) the y words and layer 0 of Q^H are read, in
-  // phases 1 to 3 layers 1 to 3, and in phase 3 the R record. The last slot
-  // of a tile frees the vector half in phase 1 and the decomposition parts
-  // in phase 3, so the next tile can issue in the following cycle. A
-  // reloaded vector reads no Q^H and takes its y' record from the vector
-  // half in phase 2, which is kept with the R record, so its half is freed
-  // in phase 2. A vector of a PERMUTE tile takes N slots in a row, pass rho
+  // Every launch, vector, pass or marker, owns a slot of four cycles, or of
+  // eight for a vector of more than four layers. In phase 0 (the issue
+  // cycle) the first eight y words and layer 0 of Q^H are read, in phase 1
+  // the second eight words when the vector has more than eight, and in
+  // phase k layer k of Q^H, from the two parts of the layer's row group side
+  // by side. The R record is read in phase 3 of every slot, from four parts
+  // for a record of eight layers. The last slot of a tile frees the vector
+  // half in phase 1 and the decomposition parts in its last phase, so the
+  // next tile can issue in the following cycle. A reloaded vector reads its
+  // y' record as 8 or 16 words in phases 0 and 1, like a received vector,
+  // and no Q^H. A vector of a PERMUTE tile takes N slots in a row, pass rho
   // reading the same y words and the Q^H rows and R record of decomposition
   // N sc + rho.
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
   localparam WORD_W = MS_ROT_WORD_W;
   localparam PHASE_W = MS_ROT_PHASE_W;
+  localparam PORTS_W = MS_ROT_PORTS_W;
   localparam ROW_W = MS_RREC_ADDR_W;
   localparam SUM_W = MS_PART_W + 1;
   localparam CREDIT_W = $clog2(MS_PACK_SLOTS + 1);
@@ -134,14 +146,22 @@ module ms_rot_issue (
   localparam [SUM_W-1:0] PART_COUNT = MS_DEC_PARTS;
   localparam [MS_PART_W-1:0] PART_WRAP = MS_DEC_PARTS;
   localparam [MS_D_N_W-1:0] ONE_PART = 1;
+  localparam [MS_D_N_W-1:0] TWO_PARTS = 2;
+  localparam [MS_D_N_W-1:0] FOUR_PARTS = MS_RREC_PARTS;
+  localparam [MS_D_N_W-1:0] PART_LAYERS = MS_PART_LAYERS;
+  localparam [PORTS_W-1:0] PART_PORTS = MS_PART_PORTS;
+  localparam [PORTS_W-1:0] WIDE_WORDS = MS_YREC8_WORDS;
   localparam [INFO_W-1:0] KILL_BIT = 1 << MS_TINFO_KILL;
 
-  // Phases of a slot: the issue, the vector half freed, the reload read and
-  // the R record read
+  // Phases of a slot: the issue, the second y read and the vector half
+  // freed, the R record read, and the last phase of either slot length
   localparam [PHASE_W-1:0] PHASE_ISSUE = 0;
   localparam [PHASE_W-1:0] PHASE_VEC_DONE = 1;
-  localparam [PHASE_W-1:0] PHASE_RELOAD = 2;
   localparam [PHASE_W-1:0] PHASE_RECORD = 3;
+  localparam LAST_CYCLE = MS_VECTOR_CYCLES - 1;
+  localparam LAST_CYCLE8 = MS_VECTOR_CYCLES8 - 1;
+  localparam [PHASE_W-1:0] PHASE_LAST = LAST_CYCLE[PHASE_W-1:0];
+  localparam [PHASE_W-1:0] PHASE_LAST8 = LAST_CYCLE8[PHASE_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_RESET = MS_PACK_SLOTS;
 
   // --------------------------------------------------------------------------
@@ -150,7 +170,7 @@ module ms_rot_issue (
   reg                      rot_run_q;
   reg                      rot_tile_q;
   reg  [       INFO_W-1:0] rot_tile_info_q;
-  reg  [     MS_D_M_W-1:0] rot_tile_ports_q;
+  reg  [      PORTS_W-1:0] rot_tile_ports_q;
   reg  [     MS_D_N_W-1:0] rot_tile_layers_q;
   reg                      rot_tile_apri_q;
   reg  [      INDEX_W-1:0] rot_index_q;
@@ -170,13 +190,15 @@ module ms_rot_issue (
   reg                      rot_slot_data_q;
   reg                      rot_slot_reload_q;
   reg                      rot_slot_final_q;
+  reg                      rot_slot_wide_q;
+  reg                      rot_slot_pair_q;
   reg  [        ROW_W-1:0] rot_slot_row_q;
   reg  [    MS_PART_W-1:0] rot_slot_part_q;
-  reg  [      INDEX_W-1:0] rot_slot_index_q;
+  reg  [    MS_PART_W-1:0] rot_slot_upper_q;
   reg  [     MS_SYM_W-1:0] rot_slot_sym_q;
   reg  [MS_BANK_SEL_W-1:0] rot_slot_shift_q;
-  reg  [     MS_D_M_W-1:0] rot_slot_ports_q;
-  reg  [     MS_D_N_W-1:0] rot_slot_layers_q;
+  reg  [      PORTS_W-1:0] rot_slot_words_q;
+  reg  [      PORTS_W-1:0] rot_slot_ports_q;
 
   // --------------------------------------------------------------------------
   // Tile and its job
@@ -193,15 +215,19 @@ module ms_rot_issue (
   reg  [     MS_SLOTS-1:0] rot_kill_q;
   reg                      rot_new_seen_q;
   reg  [       INFO_W-1:0] rot_new_info_q;
-  reg  [     MS_D_M_W-1:0] rot_new_ports_q;
+  reg  [      PORTS_W-1:0] rot_new_ports_q;
   reg  [     MS_D_N_W-1:0] rot_new_layers_q;
   reg                      rot_new_apri_q;
   wire [    MS_DESC_W-1:0] rot_drain_desc;
   wire [       INFO_W-1:0] rot_new_info;
   wire [       INFO_W-1:0] rot_info;
   wire [     MS_TAG_W-1:0] rot_tag;
-  wire [     MS_D_M_W-1:0] rot_ports;
+  wire [      PORTS_W-1:0] rot_ports;
   wire [     MS_D_N_W-1:0] rot_layers;
+  wire [      PORTS_W-1:0] rot_words;
+  wire [     MS_D_N_W-1:0] rot_parts;
+  wire                     rot_wide;
+  wire                     rot_pair;
   wire                     rot_apri;
   wire                     rot_killed;
   wire                     rot_reload;
@@ -220,14 +246,14 @@ module ms_rot_issue (
       rot_kill_q       <= {MS_SLOTS{1'b0}};
       rot_new_seen_q   <= 1'b0;
       rot_new_info_q   <= {INFO_W{1'b0}};
-      rot_new_ports_q  <= {MS_D_M_W{1'b0}};
+      rot_new_ports_q  <= {PORTS_W{1'b0}};
       rot_new_layers_q <= {MS_D_N_W{1'b0}};
       rot_new_apri_q   <= 1'b0;
     end else begin
       rot_kill_q       <= regs_slot_kill;
       rot_new_seen_q   <= tile_vec_drain_valid & ~rot_vec_drain_done;
       rot_new_info_q   <= tile_vec_drain_info;
-      rot_new_ports_q  <= rot_drain_desc[MS_D_M_LSB+:MS_D_M_W];
+      rot_new_ports_q  <= {rot_drain_desc[MS_D_M_HI], rot_drain_desc[MS_D_M_LSB+:MS_D_M_W]};
       rot_new_layers_q <= rot_drain_desc[MS_D_N_LSB+:MS_D_N_W];
       rot_new_apri_q   <= rot_drain_desc[MS_D_FLAG_APRIORI] & ~tile_vec_drain_info[MS_TINFO_EMPTY];
     end
@@ -241,6 +267,16 @@ module ms_rot_issue (
   assign rot_killed = rot_info[MS_TINFO_KILL] | rot_info[MS_TINFO_EMPTY] | rot_kill_q[rot_tag];
   assign rot_apri = (ITERATIVE != 0) & (rot_tile_q ? rot_tile_apri_q : rot_new_apri_q);
   assign rot_reload = (ITERATIVE != 0) & rot_info[MS_TINFO_RELOAD];
+
+  // Slot length, words per vector and parts of the tile. A vector of more
+  // than four layers takes an eight-cycle slot, and a y' record on reload
+  // is 8 words, or 16 for more than four layers. A tile reads Q^H from two
+  // parts when it has more than eight ports or more than four layers.
+  assign rot_wide = (rot_layers > PART_LAYERS);
+  assign rot_pair = ~rot_info[MS_TINFO_PERMUTE] & (rot_wide | (rot_ports > PART_PORTS));
+  assign rot_words = ~rot_reload ? rot_ports : rot_wide ? WIDE_WORDS : PART_PORTS;
+  assign rot_parts = rot_info[MS_TINFO_PERMUTE] ? rot_layers :
+                     rot_wide ? FOUR_PARTS : rot_pair ? TWO_PARTS : ONE_PART;
 
   // The decomposition record only adds its kill bit, and only N, M and the
   // APRIORI flag of the descriptor are used.
@@ -265,6 +301,8 @@ module ms_rot_issue (
   wire rot_read_word;
   wire rot_read_free;
   wire rot_read_pass;
+  wire rot_read_first;
+  wire rot_read_q_first;
   wire rot_slot_q_read;
   wire rot_last_index;
   wire rot_live_y;
@@ -315,13 +353,13 @@ module ms_rot_issue (
   assign rot_issue_final = rot_stop | (rot_last_index & rot_pass_end);
   assign rot_vector_end = rot_stop | rot_pass_end;
   assign rot_row_restart = rot_issue_final | (rot_pass_end & (rot_sc_q == LAST_SC));
-  assign rot_slot_end = rot_slot_q & (&rot_phase_q);
+  assign rot_slot_end = rot_slot_q & (rot_phase_q == (rot_slot_wide_q ? PHASE_LAST8 : PHASE_LAST));
 
   // First word of the next vector
   assign rot_word_d = !rot_issue ? rot_word_q :
                       rot_issue_final ? {WORD_W{1'b0}} :
                       !rot_vector_end ? rot_word_q :
-                      rot_word_q + {{(WORD_W - MS_D_M_W) {1'b0}}, rot_ports};
+                      rot_word_q + {{(WORD_W - PORTS_W) {1'b0}}, rot_words};
 
   // A later pass takes no room, since its vector took room once
   assign rot_need_y = ~rot_killed & rot_live_y;
@@ -358,11 +396,13 @@ module ms_rot_issue (
   // of part d div 12 of the tile, counted on from the tile's first part.
   // rot_part_q holds the part of the next issue, so that the part port
   // leaves from registers. Between tiles it follows tile_dec_drain_part.
-  // At the final issue of a tile it moves past the tile's parts, because
-  // the next tile can issue in the cycle after drain_done, before the store's
-  // pointer reaches a register here. A PERMUTE tile that is killed before
-  // its first vector may own one part or N, so its marker leaves the part
-  // unknown and the next tile waits one cycle for the store's pointer.
+  // At the final issue of a tile it moves past the tile's parts (1, 2 or
+  // 4 by N and M, or N for PERMUTE), because the next tile can issue in the
+  // cycle after drain_done, before the store's pointer reaches a register
+  // here. A tile of more than one part that is killed before its first
+  // vector may own one part or all of them, so its marker leaves the part
+  // unknown and the next tile waits one cycle for the store's pointer. An
+  // EMPTY tile always owns one part.
   function [MS_PART_W-1:0] rot_part_add;
     input [MS_PART_W-1:0] part;
     input [MS_D_N_W-1:0] count;
@@ -380,11 +420,13 @@ module ms_rot_issue (
     rot_part_d      = rot_part_q;
     rot_part_lost_d = rot_part_lost_q;
     if (rot_issue) begin
-      if (rot_issue_final && rot_stop && rot_info[MS_TINFO_PERMUTE] && !rot_tile_q) begin
+      if (rot_issue_final && !rot_tile_q && !rot_info[MS_TINFO_EMPTY] && rot_parts != ONE_PART) begin
         rot_part_lost_d = 1'b1;
-      end else if (rot_issue_final && rot_stop && rot_info[MS_TINFO_PERMUTE]) begin
-        rot_part_d = rot_part_add(rot_first_q, rot_layers);
-      end else if (rot_issue_final || (!rot_row_restart && rot_row_q == LAST_ROW)) begin
+      end else if (rot_issue_final && !rot_tile_q) begin
+        rot_part_d = rot_part_add(rot_part_q, ONE_PART);
+      end else if (rot_issue_final) begin
+        rot_part_d = rot_part_add(rot_first_q, rot_parts);
+      end else if (!rot_row_restart && rot_row_q == LAST_ROW) begin
         rot_part_d = rot_part_add(rot_part_q, ONE_PART);
       end else if (rot_row_restart) begin
         rot_part_d = rot_tile_q ? rot_first_q : rot_part_q;
@@ -420,6 +462,7 @@ module ms_rot_issue (
       rot_slot_data_q   <= 1'b0;
       rot_slot_reload_q <= 1'b0;
       rot_slot_final_q  <= 1'b0;
+      rot_slot_wide_q   <= 1'b0;
     end else begin
       rot_run_q  <= 1'b1;
       rot_word_q <= rot_word_d;
@@ -430,6 +473,7 @@ module ms_rot_issue (
         rot_slot_data_q   <= ~rot_stop;
         rot_slot_reload_q <= rot_reload & ~rot_stop;
         rot_slot_final_q  <= rot_issue_final;
+        rot_slot_wide_q   <= rot_wide & ~rot_stop;
 
         // Vector and pass
         if (rot_issue_final) begin
@@ -470,13 +514,14 @@ module ms_rot_issue (
       rot_tile_ports_q  <= rot_ports;
       rot_tile_layers_q <= rot_layers;
       rot_tile_apri_q   <= rot_apri;
+      rot_slot_pair_q   <= rot_pair;
       rot_slot_row_q    <= rot_row_q;
       rot_slot_part_q   <= rot_part_q;
-      rot_slot_index_q  <= rot_index_q;
+      rot_slot_upper_q  <= rot_part_add(rot_part_q, TWO_PARTS);
       rot_slot_sym_q    <= rot_sym_q;
       rot_slot_shift_q  <= rot_word_q[MS_BANK_SEL_W-1:0];
+      rot_slot_words_q  <= rot_words;
       rot_slot_ports_q  <= rot_ports;
-      rot_slot_layers_q <= rot_layers;
     end
   end
 
@@ -494,13 +539,14 @@ module ms_rot_issue (
   assign issue_sc = rot_sc_q;
   assign issue_pass = rot_pass_q;
   assign issue_pass_last = rot_vector_end;
+  assign issue_layers = rot_layers;
+  assign issue_wide = rot_wide & ~rot_stop;
 
   // --------------------------------------------------------------------------
   // Parts and credits
   // --------------------------------------------------------------------------
   // The credit is taken once per vector, at pass 0 or the marker
-  assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q &
-                              (rot_phase_q == (rot_slot_reload_q ? PHASE_RELOAD : PHASE_VEC_DONE));
+  assign rot_vec_drain_done = rot_slot_q & rot_slot_final_q & (rot_phase_q == PHASE_VEC_DONE);
   assign rot_dec_drain_done = rot_slot_end & rot_slot_final_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -520,13 +566,13 @@ module ms_rot_issue (
   // Store reads
   // --------------------------------------------------------------------------
   // Word w of the vector lies in bank w mod 8 at row w div 8, so bank b
-  // reads row (w + 7 - b) div 8 for the first word w. The rows are kept in
-  // registers beside rot_word_q, and the reload read is registered in phase
-  // 1, so that the read ports leave through one multiplexer. The y' record
-  // of a reloaded vector fills one row of the eight banks.
-  reg  [MS_BANKS*MS_VEC_ROW_W-1:0] rot_bank_row_q;
-  reg                              rot_reload_read_q;
-  wire                             rot_reload_read;
+  // reads row (w + 7 - b) div 8 for the first word w, and one row more for
+  // the second read. The rows are kept in registers beside rot_word_q, so
+  // that the read ports leave through one multiplexer. A y' record of 8
+  // words fills one row of the eight banks, and one of 16 words two rows.
+  reg [MS_BANKS*MS_VEC_ROW_W-1:0] rot_bank_row_q;
+  reg [MS_BANKS*MS_VEC_ROW_W-1:0] rot_second_row_q;
+  reg                             rot_second_read_q;
 
   genvar bank;
   generate
@@ -537,32 +583,26 @@ module ms_rot_issue (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WORD_W-1:0] word;
       /* verilator lint_on UNUSEDSIGNAL */
+      wire [MS_VEC_ROW_W-1:0] row;
 
       assign word = rot_word_d + BANK_OFFSET;
+      assign row  = rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= {MS_VEC_ROW_W{1'b0}};
+          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W]   <= {MS_VEC_ROW_W{1'b0}};
+          rot_second_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= {MS_VEC_ROW_W{1'b0}};
         end else begin
-          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= word[WORD_W-1:3];
+          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= word[WORD_W-1:MS_BANK_SEL_W];
+          if (rot_issue) begin
+            rot_second_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] <= row + 1'b1;
+          end
         end
       end
-
-      assign rot_vec_rd_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] = rot_reload_read ? rot_slot_index_q :
-          rot_bank_row_q[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W];
     end
   endgenerate
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rot_reload_read_q <= 1'b0;
-    end else begin
-      rot_reload_read_q <= rot_slot_q & (rot_phase_q == PHASE_RELOAD - 1'b1) & rot_slot_data_q &
-                           rot_slot_reload_q;
-    end
-  end
-
-  assign rot_reload_read = rot_reload_read_q;
+  assign rot_vec_rd_row = rot_second_read_q ? rot_second_row_q : rot_bank_row_q;
 
   // The R record is read in phase 3, so its read enable is registered in
   // phase 2
@@ -570,47 +610,61 @@ module ms_rot_issue (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rot_r_rd_en_q <= 1'b0;
+      rot_r_rd_en_q     <= 1'b0;
+      rot_second_read_q <= 1'b0;
     end else begin
-      rot_r_rd_en_q <= rot_slot_q & (rot_phase_q == PHASE_RECORD - 1'b1) & rot_slot_data_q;
+      rot_r_rd_en_q     <= rot_slot_q & (rot_phase_q == PHASE_RECORD - 1'b1) & rot_slot_data_q;
+      rot_second_read_q <= rot_read_first & (rot_words > PART_PORTS);
     end
   end
 
   // The a-priori count reaches the read enables through logic, so its
   // compare selects between the reads with and without the word on chip in
   // the last gate. A later pass reads as soon as the slot before it ends.
-  assign rot_read_word = ~rot_killed & ~rot_reload & rot_live_room;
+  assign rot_read_word = ~rot_killed & rot_live_room;
   assign rot_read_free = rot_read_word & ~rot_apri;
   assign rot_read_pass = rot_next_pass & ~rot_slot_q;
+  assign rot_read_first = rot_apri_word ? rot_read_word | rot_read_pass :
+                                          rot_read_free | rot_read_pass;
+  assign rot_read_q_first = rot_apri_word ? (rot_read_word & ~rot_reload) | rot_read_pass :
+                                            (rot_read_free & ~rot_reload) | rot_read_pass;
 
   // A reloaded vector reads no Q^H
   assign rot_slot_q_read = rot_slot_q & rot_slot_data_q & ~rot_slot_reload_q;
 
-  assign rot_vec_rd_en = rot_apri_word ? rot_read_word | rot_reload_read | rot_read_pass :
-                                         rot_read_free | rot_reload_read | rot_read_pass;
+  assign rot_vec_rd_en = rot_read_first | rot_second_read_q;
   assign rot_vec_rd_half = rot_half_q;
-  assign rot_vec_rd_sym = rot_reload_read ? rot_slot_sym_q : rot_sym_q;
-  assign rot_r_rd_en = rot_r_rd_en_q;
+  assign rot_vec_rd_sym = rot_second_read_q ? rot_slot_sym_q : rot_sym_q;
+  assign rot_r_rd_en = {{(MS_RREC_PARTS - 1) {rot_r_rd_en_q & rot_slot_wide_q}}, rot_r_rd_en_q};
   assign rot_r_rd_part = rot_slot_part_q;
   assign rot_r_rd_addr = rot_slot_row_q;
-  assign rot_q_rd_part = rot_slot_q ? rot_slot_part_q : rot_part_q;
-  assign rot_q_rd_addr = rot_slot_q ? {rot_slot_row_q, rot_phase_q} : {rot_row_q, PHASE_ISSUE};
 
-  assign rot_q_rd_en = rot_apri_word ? rot_read_word | rot_slot_q_read | rot_read_pass :
-                                       rot_read_free | rot_slot_q_read | rot_read_pass;
+  // Layer k of a wide tile lies in the row group k div 4, two parts on
+  assign rot_q_rd_part = !rot_slot_q ? rot_part_q :
+                         rot_phase_q[MS_ROT_PHASE_W-1] ? rot_slot_upper_q : rot_slot_part_q;
+  assign rot_q_rd_addr = rot_slot_q ? {rot_slot_row_q, rot_phase_q[1:0]} : {rot_row_q, 2'b00};
+
+  wire rot_q_read;
+  wire rot_q_pair;
+
+  assign rot_q_read = rot_read_q_first | rot_slot_q_read;
+  assign rot_q_pair = rot_slot_q ? rot_slot_pair_q : rot_pair;
+  assign rot_q_rd_en = {rot_q_read & rot_q_pair, rot_q_read};
 
   // --------------------------------------------------------------------------
   // Rotation controls
   // --------------------------------------------------------------------------
-  // The layer of a Q^H read follows the slot phase, and the record of a slot
-  // is kept at its end
-  assign read_y = rot_vec_rd_en & ~rot_reload_read;
+  // The layer of a Q^H read follows the slot phase. Each slot leaves one
+  // record entry, read in phase 3.
+  assign read_y = rot_read_first;
   assign read_shift = rot_slot_shift_q;
-  assign read_ports = rot_slot_ports_q;
+  assign read_ports = rot_slot_words_q;
+  assign read_q = rot_q_read;
   assign read_layer = rot_slot_q ? rot_phase_q : {MS_ROT_LAYER_W{1'b0}};
-  assign read_layers = rot_slot_q ? rot_slot_layers_q : rot_layers;
-  assign record_end = rot_slot_end;
+  assign read_q_ports = rot_slot_q ? rot_slot_ports_q : rot_ports;
+  assign record_read = rot_slot_q & (rot_phase_q == PHASE_RECORD);
   assign record_data = rot_slot_data_q;
   assign record_reload = rot_slot_data_q & rot_slot_reload_q;
+  assign record_wide = rot_slot_wide_q;
 
 endmodule

@@ -18,6 +18,7 @@ module ms_rot_spill (
     launch_info,
     launch_index,
     launch_sc,
+    launch_wide,
     launch_y,
     launch_r,
     rot_spill_valid,
@@ -52,8 +53,9 @@ module ms_rot_spill (
   input wire [MS_TINFO_W-1:0] launch_info;
   input wire [MS_VEC_IDX_W-1:0] launch_index;
   input wire [MS_SC_W-1:0] launch_sc;
+  input wire launch_wide;
   input wire [MS_MAX_LEVELS*MS_YP_W-1:0] launch_y;
-  input wire [MS_RREC_W-1:0] launch_r;
+  input wire [MS_RREC8_W-1:0] launch_r;
   output wire rot_spill_valid;
   input wire dma_spill_ready;
   output wire rot_spill_end;
@@ -70,31 +72,36 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Room is taken at issue and returned when a record leaves for the queue,
   // so the buffers never overflow. The y' buffer holds the run being built,
-  // the run being sent and the vectors between issue and launch.
+  // the run being sent and the vectors between issue and launch. Records
+  // are kept at the size of eight layers, 2 beats of y' and 8 beats of R,
+  // so 32 y' records and 8 R records are 64 beats each.
   localparam Y_DEPTH = 32;
   localparam Y_PTR_W = 5;
   localparam Y_CREDIT_W = 6;
-  localparam R_DEPTH = 8;
-  localparam R_PTR_W = 3;
-  localparam R_CREDIT_W = 4;
-  localparam ORDER_DEPTH = 8;
-  localparam ORDER_CREDIT_W = 4;
+  localparam R_DEPTH = 16;
+  localparam R_PTR_W = 4;
+  localparam R_CREDIT_W = 5;
+  localparam ORDER_DEPTH = 16;
+  localparam ORDER_CREDIT_W = 5;
   localparam OUT_DEPTH = 4;
   localparam OUT_COUNT_W = 3;
   localparam BEAT_AW = MS_DMA_BEAT_AW;
   localparam YREC_W = MS_MAX_LEVELS * MS_YP_W;
-  localparam ORDER_W = MS_TAG_W + 2 * BEAT_AW + 3;
+  localparam RREC_W = MS_RREC8_W;
+  localparam ORDER_W = MS_TAG_W + 2 * BEAT_AW + 4;
   localparam OUT_W = 3 + MS_TAG_W + BEAT_AW + MS_AXI_DW;
   localparam TILE3_W = MS_RB_W + 2;
-  localparam FLAGS_W = 3;
-  localparam STEP_W = 4;
-  localparam R_OFFSET_W = MS_SC_W + 1;
-  localparam Y_OFFSET_W = MS_VEC_IDX_W;
+  localparam TILE27_W = MS_RB_W + 5;
+  localparam TILE_BEATS_W = TILE27_W + 4;
+  localparam FLAGS_W = 4;
+  localparam BEAT_W = 5;
+  localparam R_OFFSET_W = MS_SC_W + 3;
+  localparam Y_OFFSET_W = MS_VEC_IDX_W + 1;
   localparam ORDER_COUNT_W = $clog2(ORDER_DEPTH + 1);
   localparam BYTE_W = MS_AXI_AW - BEAT_AW;
   localparam DESC_WORD_W = MS_DESC_W / MS_DESC_WORDS;
   localparam CTX_HI_W = MS_AXI_AW - DESC_WORD_W;
-  localparam TILE_SHIFT = 6;
+  localparam LEVELS_PER_BEAT = MS_AXI_DW / MS_BANK_DW;
 
   localparam [Y_CREDIT_W-1:0] Y_CREDIT_RESET = Y_DEPTH;
   localparam [R_CREDIT_W-1:0] R_CREDIT_RESET = R_DEPTH;
@@ -104,17 +111,27 @@ module ms_rot_spill (
   localparam [MS_VEC_IDX_W-1:0] FIRST_SYMBOL_END = MS_SUBCARRIERS;
   localparam [MS_SC_W-1:0] LAST_SC = MS_SUBCARRIERS - 1;
 
-  // The y' run of symbol t starts at beat 24 + 12 t of the tile, which is
-  // the index of its last vector plus 13.
-  localparam Y_RUN_OFFSET = MS_CTX_YREC_OFFSET / 32 - (MS_SUBCARRIERS - 1);
+  // The y' run of symbol t starts at beat 24 + 12 t of the tile for N up to
+  // 4, which is the index of its last vector plus 13, and at beat 96 + 24 t
+  // for N above 4, twice that index plus 74
+  localparam RUN_OFFSET = MS_CTX_YREC_OFFSET / 32 - (MS_SUBCARRIERS - 1);
+  localparam RUN_OFFSET8 = MS_CTX8_YREC_OFFSET / 32 - 2 * (MS_SUBCARRIERS - 1);
+  localparam [Y_OFFSET_W-1:0] Y_RUN_OFFSET = RUN_OFFSET[Y_OFFSET_W-1:0];
+  localparam [Y_OFFSET_W-1:0] Y_RUN_OFFSET8 = RUN_OFFSET8[Y_OFFSET_W-1:0];
 
-  // Beat steps of one queue entry: the two R beats, the twelve y' beats of a
-  // run and the job end
-  localparam [STEP_W-1:0] STEP_R_FIRST = 0;
-  localparam [STEP_W-1:0] STEP_R_LAST = 1;
-  localparam [STEP_W-1:0] STEP_Y_FIRST = 2;
-  localparam [STEP_W-1:0] STEP_Y_LAST = 13;
-  localparam [STEP_W-1:0] STEP_END = 14;
+  // Beats of a run: an R record is 2 beats (8 for N above 4) and the y' run
+  // of a symbol 12 beats (24)
+  localparam R_BEATS = MS_RREC_W / MS_AXI_DW;
+  localparam R_BEATS8 = MS_RREC8_W / MS_AXI_DW;
+  localparam [BEAT_W-1:0] R_LAST = R_BEATS[BEAT_W-1:0] - 1'b1;
+  localparam [BEAT_W-1:0] R_LAST8 = R_BEATS8[BEAT_W-1:0] - 1'b1;
+  localparam [BEAT_W-1:0] Y_LAST = MS_SUBCARRIERS - 1;
+  localparam [BEAT_W-1:0] Y_LAST8 = 2 * MS_SUBCARRIERS - 1;
+
+  // Stages of one queue entry: its R record, its y' run and its job end
+  localparam [1:0] STAGE_R = 2'd0;
+  localparam [1:0] STAGE_Y = 2'd1;
+  localparam [1:0] STAGE_END = 2'd2;
 
   // --------------------------------------------------------------------------
   // Room
@@ -183,28 +200,39 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Run addresses
   // --------------------------------------------------------------------------
-  // Tile j starts at beat 192 j of the context area. The tile term and the
-  // base are added in separate stages, then each run start in a third.
-  reg                   spill_s1_valid;
-  reg  [  MS_TAG_W-1:0] spill_s1_tag;
-  reg  [   TILE3_W-1:0] spill_s1_tile3;
-  reg  [   BEAT_AW-1:0] spill_s1_ctx;
-  reg  [   FLAGS_W-1:0] spill_s1_flags;
-  reg  [R_OFFSET_W-1:0] spill_s1_r_offset;
-  reg  [Y_OFFSET_W-1:0] spill_s1_y_offset;
-  reg                   spill_s2_valid;
-  reg  [  MS_TAG_W-1:0] spill_s2_tag;
-  reg  [   BEAT_AW-1:0] spill_s2_base;
-  reg  [   FLAGS_W-1:0] spill_s2_flags;
-  reg  [R_OFFSET_W-1:0] spill_s2_r_offset;
-  reg  [Y_OFFSET_W-1:0] spill_s2_y_offset;
-  wire [ MS_DESC_W-1:0] spill_desc;
-  wire [   BEAT_AW-1:0] spill_ctx;
-  wire [   BEAT_AW-1:0] spill_r_addr;
-  wire [   BEAT_AW-1:0] spill_y_addr;
+  // Tile j starts at beat 192 j of the context area for N up to 4 and at
+  // beat 432 j for N above 4. 3 j, then 27 j = 3 j + 24 j, the tile term
+  // and the base are formed in separate stages, then each run start in a
+  // fourth.
+  reg                     spill_s1_valid;
+  reg  [    MS_TAG_W-1:0] spill_s1_tag;
+  reg  [     TILE3_W-1:0] spill_s1_tile3;
+  reg  [     BEAT_AW-1:0] spill_s1_ctx;
+  reg  [     FLAGS_W-1:0] spill_s1_flags;
+  reg  [  R_OFFSET_W-1:0] spill_s1_r_offset;
+  reg  [  Y_OFFSET_W-1:0] spill_s1_y_offset;
+  reg                     spill_s2_valid;
+  reg  [    MS_TAG_W-1:0] spill_s2_tag;
+  reg  [TILE_BEATS_W-1:0] spill_s2_tile;
+  reg  [     BEAT_AW-1:0] spill_s2_ctx;
+  reg  [     FLAGS_W-1:0] spill_s2_flags;
+  reg  [  R_OFFSET_W-1:0] spill_s2_r_offset;
+  reg  [  Y_OFFSET_W-1:0] spill_s2_y_offset;
+  reg                     spill_s3_valid;
+  reg  [    MS_TAG_W-1:0] spill_s3_tag;
+  reg  [     BEAT_AW-1:0] spill_s3_base;
+  reg  [     FLAGS_W-1:0] spill_s3_flags;
+  reg  [  R_OFFSET_W-1:0] spill_s3_r_offset;
+  reg  [  Y_OFFSET_W-1:0] spill_s3_y_offset;
+  wire [   MS_DESC_W-1:0] spill_desc;
+  wire [     BEAT_AW-1:0] spill_ctx;
+  wire [     BEAT_AW-1:0] spill_r_addr;
+  wire [     BEAT_AW-1:0] spill_y_addr;
+  wire [    TILE27_W-1:0] spill_s1_tile27;
+  wire                    spill_s1_wide;
   // Only CTX_BASE of the descriptor is used
   // slang lint_off unused-but-set-net
-  wire                  unused_spill_desc;
+  wire                    unused_spill_desc;
   // slang lint_on unused-but-set-net
 
   assign spill_desc = regs_slot_desc[spill_launch_tag*MS_DESC_W+:MS_DESC_W];
@@ -217,33 +245,49 @@ module ms_rot_spill (
     if (!rst_n) begin
       spill_s1_valid <= 1'b0;
       spill_s2_valid <= 1'b0;
+      spill_s3_valid <= 1'b0;
     end else begin
       spill_s1_valid <= spill_entry;
       spill_s2_valid <= spill_s1_valid;
+      spill_s3_valid <= spill_s2_valid;
     end
   end
+
+  assign spill_s1_wide   = spill_s1_flags[0];
+  assign spill_s1_tile27 = {3'b000, spill_s1_tile3} + {spill_s1_tile3, 3'b000};
 
   always @(posedge clk) begin
     if (spill_entry) begin
       spill_s1_tag <= spill_launch_tag;
       spill_s1_tile3 <= {2'b00, spill_launch_tile} + {1'b0, spill_launch_tile, 1'b0};
       spill_s1_ctx <= spill_ctx;
-      spill_s1_flags <= {spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end};
-      spill_s1_r_offset <= {launch_index[MS_SC_W-1:0], 1'b0};
-      spill_s1_y_offset <= launch_index + Y_RUN_OFFSET[Y_OFFSET_W-1:0];
+      spill_s1_flags <= {
+        spill_vec & spill_first_symbol, spill_vec & spill_run_end, spill_job_end, launch_wide
+      };
+      spill_s1_r_offset <= launch_wide ? {launch_sc, 3'b000} : {2'b00, launch_sc, 1'b0};
+      spill_s1_y_offset <= launch_wide ? {launch_index, 1'b0} + Y_RUN_OFFSET8 :
+                                         {1'b0, launch_index} + Y_RUN_OFFSET;
     end
     if (spill_s1_valid) begin
       spill_s2_tag <= spill_s1_tag;
-      spill_s2_base     <= spill_s1_ctx + {{(BEAT_AW - TILE3_W - TILE_SHIFT) {1'b0}}, spill_s1_tile3,
-                                           {TILE_SHIFT{1'b0}}};
+      spill_s2_tile     <= spill_s1_wide ? {spill_s1_tile27, 4'b0000} :
+                                           {1'b0, spill_s1_tile3, 6'b000000};
+      spill_s2_ctx <= spill_s1_ctx;
       spill_s2_flags <= spill_s1_flags;
       spill_s2_r_offset <= spill_s1_r_offset;
       spill_s2_y_offset <= spill_s1_y_offset;
     end
+    if (spill_s2_valid) begin
+      spill_s3_tag      <= spill_s2_tag;
+      spill_s3_base     <= spill_s2_ctx + {{(BEAT_AW - TILE_BEATS_W) {1'b0}}, spill_s2_tile};
+      spill_s3_flags    <= spill_s2_flags;
+      spill_s3_r_offset <= spill_s2_r_offset;
+      spill_s3_y_offset <= spill_s2_y_offset;
+    end
   end
 
-  assign spill_r_addr = spill_s2_base + {{(BEAT_AW - R_OFFSET_W) {1'b0}}, spill_s2_r_offset};
-  assign spill_y_addr = spill_s2_base + {{(BEAT_AW - Y_OFFSET_W) {1'b0}}, spill_s2_y_offset};
+  assign spill_r_addr = spill_s3_base + {{(BEAT_AW - R_OFFSET_W) {1'b0}}, spill_s3_r_offset};
+  assign spill_y_addr = spill_s3_base + {{(BEAT_AW - Y_OFFSET_W) {1'b0}}, spill_s3_y_offset};
 
   // --------------------------------------------------------------------------
   // Queue entries
@@ -258,6 +302,7 @@ module ms_rot_spill (
   wire                     spill_head_r;
   wire                     spill_head_y;
   wire                     spill_head_end;
+  wire                     spill_head_wide;
   // Room is counted by the order credit, so only the handshakes are used
   // slang lint_off unused-but-set-net
   wire [ORDER_COUNT_W-1:0] unused_spill_order_count;
@@ -270,9 +315,9 @@ module ms_rot_spill (
   ) u_order (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(spill_s2_valid),
+      .push_valid(spill_s3_valid),
       .push_ready(spill_order_ready),
-      .push_data ({spill_s2_tag, spill_r_addr, spill_y_addr, spill_s2_flags}),
+      .push_data ({spill_s3_tag, spill_r_addr, spill_y_addr, spill_s3_flags}),
       .pop_valid (spill_order_valid),
       .pop_ready (spill_order_pop),
       .pop_data  (spill_order_head),
@@ -281,35 +326,43 @@ module ms_rot_spill (
 
   assign unused_spill_order_ready = spill_order_ready;
   assign {spill_head_tag, spill_head_r_addr, spill_head_y_addr, spill_head_r, spill_head_y,
-          spill_head_end} = spill_order_head;
+          spill_head_end, spill_head_wide} = spill_order_head;
 
   // --------------------------------------------------------------------------
   // Beat sequencer
   // --------------------------------------------------------------------------
   reg                    spill_started_q;
-  reg  [     STEP_W-1:0] spill_step_q;
-  wire [     STEP_W-1:0] spill_first_step;
-  wire [     STEP_W-1:0] spill_step;
-  wire [     STEP_W-1:0] spill_next_step;
-  wire                   spill_step_r;
-  wire                   spill_step_end;
-  wire                   spill_step_y;
+  reg  [            1:0] spill_stage_q;
+  reg  [     BEAT_W-1:0] spill_count_q;
+  wire [            1:0] spill_first_stage;
+  wire [            1:0] spill_stage;
+  wire [     BEAT_W-1:0] spill_count;
+  wire [            1:0] spill_next_stage;
+  wire                   spill_stage_r;
+  wire                   spill_stage_y;
+  wire                   spill_stage_end;
+  wire                   spill_r_last;
+  wire                   spill_y_last;
+  wire                   spill_stage_done;
   wire                   spill_step_done;
   wire                   spill_go;
-  wire [     STEP_W-1:0] spill_beat;
   wire [OUT_COUNT_W-1:0] spill_out_count;
   reg                    spill_d_valid;
 
-  assign spill_first_step = spill_head_r ? STEP_R_FIRST : spill_head_y ? STEP_Y_FIRST : STEP_END;
-  assign spill_step = spill_started_q ? spill_step_q : spill_first_step;
-  assign spill_step_r = spill_step <= STEP_R_LAST;
-  assign spill_step_end = spill_step == STEP_END;
-  assign spill_step_y = ~spill_step_r & ~spill_step_end;
-  assign spill_step_done  = spill_step_end |
-                            ((spill_step == STEP_R_LAST) & ~spill_head_y & ~spill_head_end) |
-                            ((spill_step == STEP_Y_LAST) & ~spill_head_end);
-  assign spill_next_step  = (spill_step == STEP_R_LAST) ? (spill_head_y ? STEP_Y_FIRST : STEP_END) :
-                            (spill_step == STEP_Y_LAST) ? STEP_END : spill_step + 1'b1;
+  assign spill_first_stage = spill_head_r ? STAGE_R : spill_head_y ? STAGE_Y : STAGE_END;
+  assign spill_stage = spill_started_q ? spill_stage_q : spill_first_stage;
+  assign spill_count = spill_started_q ? spill_count_q : {BEAT_W{1'b0}};
+  assign spill_stage_r = spill_stage == STAGE_R;
+  assign spill_stage_y = spill_stage == STAGE_Y;
+  assign spill_stage_end = spill_stage == STAGE_END;
+  assign spill_r_last = spill_count == (spill_head_wide ? R_LAST8 : R_LAST);
+  assign spill_y_last = spill_count == (spill_head_wide ? Y_LAST8 : Y_LAST);
+  assign spill_stage_done = spill_stage_end | (spill_stage_r & spill_r_last) |
+                            (spill_stage_y & spill_y_last);
+  assign spill_step_done  = spill_stage_end |
+                            (spill_stage_r & spill_r_last & ~spill_head_y & ~spill_head_end) |
+                            (spill_stage_y & spill_y_last & ~spill_head_end);
+  assign spill_next_stage = (spill_stage_r && spill_head_y) ? STAGE_Y : STAGE_END;
 
   // A beat is read only while the output FIFO holds room for it and for the
   // beat already on its way from the buffers.
@@ -318,39 +371,42 @@ module ms_rot_spill (
                      {1'b0, OUT_LIMIT});
   assign spill_order_pop = spill_go & spill_step_done;
 
-  assign spill_beat = spill_step_r ? spill_step : spill_step - STEP_Y_FIRST;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spill_started_q <= 1'b0;
-      spill_step_q    <= STEP_R_FIRST;
+      spill_stage_q   <= STAGE_R;
+      spill_count_q   <= {BEAT_W{1'b0}};
     end else if (spill_go) begin
       spill_started_q <= ~spill_step_done;
-      spill_step_q    <= spill_next_step;
+      spill_stage_q   <= spill_stage_done ? spill_next_stage : spill_stage;
+      spill_count_q   <= spill_stage_done ? {BEAT_W{1'b0}} : spill_count + 1'b1;
     end
   end
 
   // --------------------------------------------------------------------------
   // Record buffers
   // --------------------------------------------------------------------------
-  reg  [  Y_PTR_W-1:0] spill_y_rd_ptr_q;
-  reg  [  R_PTR_W-1:0] spill_r_rd_ptr_q;
-  wire                 spill_y_read;
-  wire                 spill_r_read;
-  wire                 spill_r_free;
-  wire [   YREC_W-1:0] spill_y_data;
-  wire [MS_RREC_W-1:0] spill_r_data;
+  // A y' record of eight layers is read twice, once per beat
+  reg  [Y_PTR_W-1:0] spill_y_rd_ptr_q;
+  reg  [R_PTR_W-1:0] spill_r_rd_ptr_q;
+  wire               spill_y_read;
+  wire               spill_y_free;
+  wire               spill_r_read;
+  wire               spill_r_free;
+  wire [ YREC_W-1:0] spill_y_data;
+  wire [ RREC_W-1:0] spill_r_data;
 
-  assign spill_y_read = spill_go & spill_step_y;
-  assign spill_r_read = spill_go & spill_step_r;
-  assign spill_r_free = spill_go & (spill_step == STEP_R_LAST);
+  assign spill_y_read = spill_go & spill_stage_y;
+  assign spill_y_free = spill_y_read & (~spill_head_wide | spill_count[0]);
+  assign spill_r_read = spill_go & spill_stage_r;
+  assign spill_r_free = spill_r_read & spill_r_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       spill_y_rd_ptr_q <= {Y_PTR_W{1'b0}};
       spill_r_rd_ptr_q <= {R_PTR_W{1'b0}};
     end else begin
-      if (spill_y_read) begin
+      if (spill_y_free) begin
         spill_y_rd_ptr_q <= spill_y_rd_ptr_q + 1'b1;
       end
       if (spill_r_free) begin
@@ -374,7 +430,7 @@ module ms_rot_spill (
 
   ms_ram_1r1w #(
       .DEPTH(R_DEPTH),
-      .WIDTH(MS_RREC_W)
+      .WIDTH(RREC_W)
   ) u_r_buffer (
       .clk  (clk),
       .re   (spill_r_read),
@@ -399,7 +455,7 @@ module ms_rot_spill (
       spill_order_credit_q <= ORDER_CREDIT_RESET;
     end else begin
       spill_y_credit_q <= spill_y_credit_q - {{(Y_CREDIT_W - 1) {1'b0}}, take_y_used}
-                                           + {{(Y_CREDIT_W - 1) {1'b0}}, spill_y_read}
+                                           + {{(Y_CREDIT_W - 1) {1'b0}}, spill_y_free}
                                            + {1'b0, spill_y_dropped};
       spill_r_credit_q <= spill_r_credit_q - {{(R_CREDIT_W - 1) {1'b0}}, take_r_used}
                                            + {{(R_CREDIT_W - 1) {1'b0}}, spill_r_free};
@@ -413,15 +469,16 @@ module ms_rot_spill (
   // Beat assembly
   // --------------------------------------------------------------------------
   reg                  spill_d_r;
-  reg                  spill_d_half;
   reg                  spill_d_end;
   reg                  spill_d_first;
   reg                  spill_d_last;
   reg  [ MS_TAG_W-1:0] spill_d_tag;
   reg  [  BEAT_AW-1:0] spill_d_start;
-  reg  [   STEP_W-1:0] spill_d_beat;
+  reg  [   BEAT_W-1:0] spill_d_beat;
+  reg                  spill_d_upper;
   wire [  BEAT_AW-1:0] spill_d_addr;
   wire [MS_AXI_DW-1:0] spill_d_y_beat;
+  wire [MS_AXI_DW-1:0] spill_d_r_beat;
   wire [MS_AXI_DW-1:0] spill_d_data;
 
   always @(posedge clk or negedge rst_n) begin
@@ -434,36 +491,39 @@ module ms_rot_spill (
 
   always @(posedge clk) begin
     if (spill_go) begin
-      spill_d_r <= spill_step_r;
-      spill_d_half <= spill_step[0];
-      spill_d_end <= spill_step_end;
-      spill_d_first <= (spill_step == STEP_R_FIRST) | (spill_step == STEP_Y_FIRST);
-      spill_d_last <= (spill_step == STEP_R_LAST) | (spill_step == STEP_Y_LAST);
+      spill_d_r <= spill_stage_r;
+      spill_d_end <= spill_stage_end;
+      spill_d_first <= ~spill_stage_end & (spill_count == {BEAT_W{1'b0}});
+      spill_d_last <= (spill_stage_r & spill_r_last) | (spill_stage_y & spill_y_last);
       spill_d_tag <= spill_head_tag;
-      spill_d_start <= spill_step_end ? {BEAT_AW{1'b0}} :
-                       spill_step_r ? spill_head_r_addr : spill_head_y_addr;
-      spill_d_beat <= spill_step_end ? {STEP_W{1'b0}} : spill_beat;
+      spill_d_start <= spill_stage_end ? {BEAT_AW{1'b0}} :
+                       spill_stage_r ? spill_head_r_addr : spill_head_y_addr;
+      spill_d_beat <= spill_stage_end ? {BEAT_W{1'b0}} : spill_count;
+      spill_d_upper <= spill_head_wide & spill_count[0];
     end
   end
 
   // The beat's place in its run is added a stage after the run is chosen
-  assign spill_d_addr = spill_d_start + {{(BEAT_AW - STEP_W) {1'b0}}, spill_d_beat};
+  assign spill_d_addr = spill_d_start + {{(BEAT_AW - BEAT_W) {1'b0}}, spill_d_beat};
 
-  // Level l of a y' record goes to word l, sign-extended
+  // Level l of a y' record goes to word l mod 8 of beat l div 8,
+  // sign-extended
   genvar level;
   generate
-    for (level = 0; level < MS_MAX_LEVELS; level = level + 1) begin : g_level
+    for (level = 0; level < LEVELS_PER_BEAT; level = level + 1) begin : g_level
+      wire [MS_YP_W-1:0] value;
+
+      assign value = spill_d_upper ? spill_y_data[(LEVELS_PER_BEAT+level)*MS_YP_W+:MS_YP_W] :
+                                     spill_y_data[level*MS_YP_W+:MS_YP_W];
       assign spill_d_y_beat[level*MS_BANK_DW+:MS_BANK_DW] = {
-        {(MS_BANK_DW - MS_YP_W) {spill_y_data[level*MS_YP_W+MS_YP_W-1]}},
-        spill_y_data[level*MS_YP_W+:MS_YP_W]
+        {(MS_BANK_DW - MS_YP_W) {value[MS_YP_W-1]}}, value
       };
     end
   endgenerate
 
+  assign spill_d_r_beat = spill_r_data[spill_d_beat[2:0]*MS_AXI_DW+:MS_AXI_DW];
   assign spill_d_data = spill_d_end ? {MS_AXI_DW{1'b0}} :
-                        ~spill_d_r ? spill_d_y_beat :
-                        spill_d_half ? spill_r_data[MS_RREC_W-1:MS_AXI_DW] :
-                        spill_r_data[MS_AXI_DW-1:0];
+                        spill_d_r ? spill_d_r_beat : spill_d_y_beat;
 
   // --------------------------------------------------------------------------
   // Output queue

@@ -311,6 +311,7 @@ module ms_rot_issue_checker (
     pass,
     sc,
     layers,
+    ports,
     permute,
     tile_taken,
     killed,
@@ -342,10 +343,10 @@ module ms_rot_issue_checker (
   input logic [MS_TINFO_W-1:0] tile_dec_drain_info;
   input logic [MS_PART_W-1:0] tile_dec_drain_part;
   input logic rot_dec_drain_done;
-  input logic rot_q_rd_en;
+  input logic [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   input logic [MS_PART_W-1:0] rot_q_rd_part;
   input logic [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  input logic rot_r_rd_en;
+  input logic [MS_RREC_PARTS-1:0] rot_r_rd_en;
   input logic [MS_PART_W-1:0] rot_r_rd_part;
   input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
   input logic pack_credit;
@@ -358,6 +359,7 @@ module ms_rot_issue_checker (
   input logic [MS_PASS_W-1:0] pass;
   input logic [MS_SC_W-1:0] sc;
   input logic [MS_D_N_W-1:0] layers;
+  input logic [MS_ROT_PORTS_W-1:0] ports;
   input logic permute;
   input logic tile_taken;
   input logic killed;
@@ -380,6 +382,7 @@ module ms_rot_issue_checker (
   int         q_offset;
   int         r_offset;
   int         issue_symbol;
+  int         held_parts;
 
   // Parts of the held tile, taken at each new vector or marker, and the
   // decomposition and part that the issue reads
@@ -389,7 +392,13 @@ module ms_rot_issue_checker (
     issue_symbol = int'(index) / MS_SUBCARRIERS;
     q_offset = (int'(rot_q_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
     r_offset = (int'(rot_r_rd_part) + MS_DEC_PARTS - int'(tile_dec_drain_part)) % MS_DEC_PARTS;
+    held_parts = (issue && !next_pass) ? live_parts(killed, permute, layers, ports) : tile_parts;
   end
+
+  function automatic int live_parts(logic killed, logic permute, logic [MS_D_N_W-1:0] layers,
+                                    logic [MS_ROT_PORTS_W-1:0] ports);
+    return killed ? 1 : permute ? int'(layers) : (layers > 4) ? 4 : (ports > 8) ? 2 : 1;
+  endfunction
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,7 +409,7 @@ module ms_rot_issue_checker (
         since_reset <= since_reset + 1'b1;
       end
       if (issue && !next_pass) begin
-        tile_parts <= (permute && !killed) ? int'(layers) : 1;
+        tile_parts <= live_parts(killed, permute, layers, ports);
       end
     end
   end
@@ -451,7 +460,11 @@ module ms_rot_issue_checker (
 
   a_dec_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rot_q_rd_en || rot_r_rd_en |-> tile_dec_drain_valid);
+    rot_q_rd_en != '0 || rot_r_rd_en != '0 |-> tile_dec_drain_valid);
+
+  a_part_enables :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!rot_q_rd_en[1] || rot_q_rd_en[0]) && (rot_r_rd_en[3:1] == '0 || rot_r_rd_en[0]));
 
   a_vec_done_owned :
   assert property (@(posedge clk) disable iff (!rst_n) rot_vec_drain_done |-> tile_vec_drain_valid);
@@ -466,32 +479,37 @@ module ms_rot_issue_checker (
     issue && !tile_taken |->
       (tile_vec_drain_info & ~KILL) == (tile_dec_drain_info & ~(KILL | PART_LAST)));
 
-  // Reads fall on the parts of the held tile, N parts of a PERMUTE tile
-  // counted from the tile's first part, and one part otherwise
+  // Reads fall on the parts of the held tile, counted from the tile's first
+  // part: N parts of a PERMUTE tile, 4 for more than four layers, 2 for
+  // more than eight ports and one otherwise. A second Q^H part and the
+  // upper parts of the R record are read only from a tile that has them.
   a_q_part_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_q_rd_en |-> q_offset < tile_parts)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_q_rd_en[0] |-> q_offset + (rot_q_rd_en[1] ? 1 : 0) < held_parts)
   else
     $error(
         "ms_rot: Q^H read of part %0d, tile of %0d parts from part %0d",
         rot_q_rd_part,
-        tile_parts,
+        held_parts,
         tile_dec_drain_part
     );
 
   a_r_part_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rot_r_rd_en |-> r_offset < tile_parts)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rot_r_rd_en[0] |-> r_offset + (rot_r_rd_en[3] ? 3 : 0) < held_parts &&
+      (rot_r_rd_en == 4'b0001 || rot_r_rd_en == 4'b1111))
   else
     $error(
         "ms_rot: R read of part %0d, tile of %0d parts from part %0d",
         rot_r_rd_part,
-        tile_parts,
+        held_parts,
         tile_dec_drain_part
     );
 
   // The issue reads layer 0 of decomposition N sc + rho
   a_issue_decomposition :
   assert property (@(posedge clk) disable iff (!rst_n)
-    issue && !issue_marker && !reload |-> rot_q_rd_en &&
+    issue && !issue_marker && !reload |-> rot_q_rd_en[0] &&
       int'(rot_q_rd_addr) == QH_LAYERS * (issue_decomposition % MS_SUBCARRIERS) &&
       int'(rot_q_rd_part) == (int'(tile_dec_drain_part) + issue_offset) % MS_DEC_PARTS)
   else
@@ -625,6 +643,7 @@ bind ms_rot_issue ms_rot_issue_checker #(
     .pass                (rot_pass_q),
     .sc                  (rot_sc_q),
     .layers              (rot_layers),
+    .ports               (rot_ports),
     .permute             (rot_info[MS_TINFO_PERMUTE]),
     .tile_taken          (rot_tile_q),
     .killed              (rot_killed),

@@ -50,10 +50,12 @@ module ms_rot_spill_checker (
   assert property (@(posedge clk) disable iff (!rst_n) y_credit <= 6'(Y_DEPTH));
 
   a_r_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) r_credit <= 4'(R_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) r_credit <= $bits(r_credit)'(R_DEPTH));
 
   a_order_credit_range :
-  assert property (@(posedge clk) disable iff (!rst_n) order_credit <= 4'(ORDER_DEPTH));
+  assert property (@(posedge clk) disable iff (!rst_n) order_credit <= $bits(
+      order_credit
+  )'(ORDER_DEPTH));
 
   // --------------------------------------------------------------------------
   // Buffers
@@ -95,7 +97,7 @@ bind ms_rot_spill ms_rot_spill_checker #(
     .y_wr_ptr     (spill_y_wr_ptr_q),
     .y_commit     (spill_y_commit_q),
     .y_dropped    (spill_y_dropped),
-    .order_push   (spill_s2_valid),
+    .order_push   (spill_s3_valid),
     .order_ready  (spill_order_ready),
     .out_push     (spill_d_valid),
     .out_ready    (unused_spill_out_ready)

@@ -6,37 +6,31 @@ module tb_ms_rot;
   parameter int ITERATIVE = 0;
   `include "ms_defs.vh"
 
-  import "DPI-C" function int ms_model_qr(
+  import "DPI-C" function int ms_model_qr_wide(
     input int n,
     input int m,
     input int mod,
-    input int h[64],
-    input int unsigned noise,
-    output int unsigned rrec[16],
-    output int qh[64]
-  );
-  import "DPI-C" function int ms_model_qr_root(
-    input int n,
-    input int m,
-    input int mod,
-    input int h[64],
+    input int h[256],
     input int unsigned noise,
     input int root,
-    output int unsigned rrec[16],
-    output int qh[64]
+    output int unsigned wrec[96],
+    output int qh[256],
+    output int q2h[128]
   );
-  import "DPI-C" function void ms_model_rot(
+  import "DPI-C" function void ms_model_rot_wide(
     input int n,
     input int m,
-    input int unsigned rrec[16],
-    input int qh[64],
-    input int y[16],
-    output int yp[8]
+    input int unsigned wrec[96],
+    input int qh[256],
+    input int y[32],
+    output int yp[16]
   );
 
   localparam int INFO_W = MS_TINFO_W;
   localparam int PARTS = MS_DEC_PARTS;
-  localparam int DECOMPOSITIONS = MS_SUBCARRIERS * MS_MAX_LAYERS;
+  localparam int DECOMPOSITIONS = MS_SUBCARRIERS * MS_SEARCH_LAYERS;
+  localparam int VEC_ROWS = MS_VEC_ROWS;
+  localparam int WIDE_PORTS[4] = '{9, 11, 13, 16};
   localparam logic [INFO_W-1:0] RELOAD = 1 << MS_TINFO_RELOAD;
   localparam logic [INFO_W-1:0] SPILL = 1 << MS_TINFO_SPILL;
   localparam logic [INFO_W-1:0] KILL = 1 << MS_TINFO_KILL;
@@ -65,16 +59,20 @@ module tb_ms_rot;
 
   // A tile holds one decomposition per subcarrier, or N per subcarrier in a
   // PERMUTE tile (decomposition d = N sc + rho, root rho), and as many
-  // parts of the decomposition store as it fills
+  // parts of the decomposition store as it fills. rrec is the R record in
+  // its memory format, 512 bits for N up to 4 and 2048 bits above, and
+  // wrec the model's own record of the same decomposition.
   typedef struct {
     logic [INFO_W-1:0] info;
     int n, m, mod;
     int passes;
     int parts;
-    int unsigned rrec[DECOMPOSITIONS][16];
-    int qh[DECOMPOSITIONS][64];
-    int y[168][16];
-    int yrec[168][8];
+    int live_parts;
+    logic [2047:0] rrec[DECOMPOSITIONS];
+    int unsigned wrec[DECOMPOSITIONS][96];
+    int qh[DECOMPOSITIONS][256];
+    int y[168][32];
+    logic [31:0] yrec[168][16];
   } tile_t;
   tile_t tiles[$];
   int vec_fill = 0, dec_fill = 0;  // next tile index to fill
@@ -83,14 +81,16 @@ module tb_ms_rot;
   // --------------------------------------------------------------------------
   // Stores
   // --------------------------------------------------------------------------
-  // The vector store has two halves. The decomposition store has nine parts,
-  // filled one at a time and shown to ms_rot a tile at a time once the part
-  // marked PART_LAST is full, as ms_tile does.
-  logic [31:0] vmem[2][8][168];
+  // The vector store has two halves. The decomposition store has twelve
+  // parts, filled one at a time and shown to ms_rot a tile at a time once
+  // the part marked PART_LAST is full, as ms_tile does. Each part lane of
+  // the Q^H and R ports keeps its read data until that lane reads again.
+  logic [31:0] vmem[2][8][VEC_ROWS];
   logic [255:0] qmem[PARTS][48];
   logic [511:0] rmem[PARTS][12];
   bit vfull[2], dfull[PARTS];
   logic [INFO_W-1:0] vinfo[2], dinfo[PARTS];
+  int dtile[PARTS];
   int vfp = 0, vdp = 0, dfp = 0, ddp = 0, dec_part_no = 0;
   int parts_held = 0, most_parts_held = 0, dec_wraps = 0, dec_tiles_freed = 0;
 
@@ -112,6 +112,19 @@ module tb_ms_rot;
         dec_head_parts = j + 1;
         open = 1'b0;
       end
+    end
+  end
+
+  // Part enables that the held tile calls for: two Q^H parts for a tile of
+  // more than 8 ports or 4 layers, four R parts for more than 4 layers
+  bit dec_head_wide, dec_head_eight;
+  always_comb begin
+    dec_head_wide  = 0;
+    dec_head_eight = 0;
+    if (dec_drain_valid && dtile[ddp] < tiles.size()) begin
+      dec_head_eight = tiles[dtile[ddp]].n > 4;
+      dec_head_wide  = !tiles[dtile[ddp]].info[MS_TINFO_PERMUTE] &&
+                       (tiles[dtile[ddp]].n > 4 || tiles[dtile[ddp]].m > 8);
     end
   end
 
@@ -145,22 +158,26 @@ module tb_ms_rot;
   wire [MS_SYMBOLS-1:0] vec_run_full = vruns[vdp];
   wire [MS_SYM_W-1:0] vec_rd_sym;
   wire [MS_PART_W-1:0] dec_drain_part = MS_PART_W'(ddp);
-  wire vec_done, dec_done, vec_rd_en, vec_rd_half, q_rd_en, r_rd_en;
-  wire [63:0] vec_rd_row;
+  wire vec_done, dec_done, vec_rd_en, vec_rd_half;
+  wire [ 1:0] q_rd_en;
+  wire [ 3:0] r_rd_en;
+  wire [71:0] vec_rd_row;
   wire [MS_PART_W-1:0] q_rd_part, r_rd_part;
   wire [5:0] q_rd_addr;
   wire [3:0] r_rd_addr;
-  logic [255:0] vec_rd_data, q_rd_data;
-  logic [511:0] r_rd_data;
-  logic [255:0] vec_ram_data, q_ram_data;
-  logic [511:0] r_ram_data;
+  logic [255:0] vec_rd_data;
+  logic [511:0] q_rd_data;
+  logic [2047:0] r_rd_data;
+  logic [255:0] vec_ram_data;
+  logic [511:0] q_ram_data;
+  logic [2047:0] r_ram_data;
   logic pack_credit = 0;
   wire vvalid, vmarker, vpass_last;
   wire [INFO_W-1:0] vinfo_o;
   wire [7:0] vindex;
   wire [MS_PASS_W-1:0] vpass;
-  wire [159:0] vy;
-  wire [511:0] vr;
+  wire [319:0] vy;
+  wire [2047:0] vr;
   wire spill_valid, spill_end, spill_first, spill_last;
   wire [1:0] spill_tag;
   wire [39:0] spill_addr;
@@ -236,21 +253,43 @@ module tb_ms_rot;
         end
         read_runs.push_back(int'(vec_rd_sym));
       end
-      for (int b = 0; b < 8; b++)
-      vec_ram_data[32*b+:32] <= vmem[vec_rd_half][b][vec_rd_row[8*b+:8]];
+      for (int b = 0; b < 8; b++) begin
+        int row;
+        row = int'(vec_rd_row[9*b+:9]);
+        vec_ram_data[32*b+:32] <= (row < VEC_ROWS) ? vmem[vec_rd_half][b][row] : 32'hxxxxxxxx;
+      end
     end
-    if (q_rd_en) begin
-      if (rst_n && !dec_part_held(q_rd_part))
-        fail($sformatf(
-             "Q^H read of part %0d, held %0d parts from %0d", q_rd_part, dec_head_parts, ddp));
-      if (rst_n && dinfo[ddp][MS_TINFO_RELOAD]) fail("Q^H read on a reloaded tile");
-      q_ram_data <= qmem[q_rd_part][q_rd_addr];
+    for (int g = 0; g < 2; g++) begin
+      if (q_rd_en[g]) begin
+        int part;
+        part = (int'(q_rd_part) + g) % PARTS;
+        if (rst_n && !dec_part_held(MS_PART_W'(part)))
+          fail($sformatf("Q^H read of part %0d, held %0d parts from %0d", part, dec_head_parts, ddp
+               ));
+        if (rst_n && dinfo[ddp][MS_TINFO_RELOAD]) fail("Q^H read on a reloaded tile");
+        q_ram_data[256*g+:256] <= qmem[part][q_rd_addr];
+      end
     end
-    if (r_rd_en) begin
-      if (rst_n && !dec_part_held(r_rd_part))
-        fail($sformatf("R read of part %0d, held %0d parts from %0d", r_rd_part, dec_head_parts, ddp
-             ));
-      r_ram_data <= rmem[r_rd_part][r_rd_addr];
+    for (int j = 0; j < 4; j++) begin
+      if (r_rd_en[j]) begin
+        int part;
+        part = (int'(r_rd_part) + j) % PARTS;
+        if (rst_n && !dec_part_held(MS_PART_W'(part)))
+          fail($sformatf("R read of part %0d, held %0d parts from %0d", part, dec_head_parts, ddp));
+        r_ram_data[512*j+:512] <= rmem[part][r_rd_addr];
+      end
+    end
+    if (rst_n && (q_rd_en[1] && !q_rd_en[0] || r_rd_en[3:1] != 0 && !r_rd_en[0]))
+      fail($sformatf("part enables Q^H %b R %b", q_rd_en, r_rd_en));
+    if (rst_n && q_rd_en != 0) begin
+      checks++;
+      if (q_rd_en != (dec_head_wide ? 2'b11 : 2'b01))
+        fail($sformatf("Q^H part enables %b for a tile of %0d parts", q_rd_en, dec_head_parts));
+    end
+    if (rst_n && r_rd_en != 0) begin
+      checks++;
+      if (r_rd_en != (dec_head_eight ? 4'b1111 : 4'b0001))
+        fail($sformatf("R part enables %b for a tile of %0d parts", r_rd_en, dec_head_parts));
     end
     vec_rd_data <= vec_ram_data;
     q_rd_data   <= q_ram_data;
@@ -282,7 +321,7 @@ module tb_ms_rot;
         if (!vfull[vfp] && run_left[vfp] == 0 && vec_fill < tiles.size() && $urandom_range(
                 99
             ) < fill_delay) begin
-          for (int b = 0; b < 8; b++) for (int r = 0; r < 168; r++) vmem[vfp][b][r] = $urandom;
+          for (int b = 0; b < 8; b++) for (int r = 0; r < VEC_ROWS; r++) vmem[vfp][b][r] = $urandom;
           landed[vfp]   = '0;
           run_left[vfp] = MS_SYMBOLS;
           for (int run = 0; run < MS_SYMBOLS; run++) begin
@@ -319,8 +358,10 @@ module tb_ms_rot;
             end
           end
           for (int v = MS_SUBCARRIERS * item.run; v < MS_SUBCARRIERS * (item.run + 1); v++) begin
-            if (t.info[MS_TINFO_RELOAD]) begin
+            if (t.info[MS_TINFO_RELOAD] && t.n <= 4) begin
               for (int l = 0; l < 8; l++) vmem[item.half][l][v] = t.yrec[v][l];
+            end else if (t.info[MS_TINFO_RELOAD]) begin
+              for (int l = 0; l < 16; l++) vmem[item.half][l%8][2*v+l/8] = t.yrec[v][l];
             end else begin
               for (int m = 0; m < t.m; m++) begin
                 int w;
@@ -336,21 +377,40 @@ module tb_ms_rot;
         landings = waiting;
         vruns <= landed;
       end
-      // One part at a time, the last part of each tile marked
+      // One part at a time, the last part of each tile marked. A normal
+      // tile of 2 or 4 parts keeps Q^H entry (k, m) in part 2 (k div 4) +
+      // (m div 8), row 4 sc + (k mod 4), word m mod 8, and the 512-bit word
+      // j of an 8-layer R record in part j. Entries of ports at or above M,
+      // layers at or above N and R words past the record are filled with
+      // noise, which ms_rot must not use.
       if (!dfull[dfp] && dec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
         tile_t t;
+        bit wide_tile;
         t = tiles[dec_fill];
+        wide_tile = !t.info[MS_TINFO_PERMUTE] && t.parts > 1;
         for (int row = 0; row < 12; row++) begin
           int d;
-          d = 12 * dec_part_no + row;
-          for (int k = 0; k < 4; k++)
-          for (int m = 0; m < 8; m++)
-          qmem[dfp][4*row+k][32*m+:32] = t.info[MS_TINFO_RELOAD] ? 32'hxxxxxxxx :
-                {t.qh[d][2*(8*k+m)+1][15:0], t.qh[d][2*(8*k+m)][15:0]};
-          for (int w = 0; w < 16; w++) rmem[dfp][row][32*w+:32] = t.rrec[d][w];
+          d = wide_tile ? row : 12 * dec_part_no + row;
+          for (int kk = 0; kk < 4; kk++)
+          for (int mm = 0; mm < 8; mm++) begin
+            int k, m;
+            k = wide_tile ? 4 * (dec_part_no / 2) + kk : kk;
+            m = wide_tile ? 8 * (dec_part_no % 2) + mm : mm;
+            if (t.info[MS_TINFO_RELOAD]) qmem[dfp][4*row+kk][32*mm+:32] = 32'hxxxxxxxx;
+            else if (k >= t.n || m >= t.m) qmem[dfp][4*row+kk][32*mm+:32] = $urandom;
+            else
+              qmem[dfp][4*row+kk][32*mm+:32] = {
+                t.qh[d][2*(16*k+m)+1][15:0], t.qh[d][2*(16*k+m)][15:0]
+              };
+          end
+          if (!wide_tile) rmem[dfp][row] = t.rrec[d][511:0];
+          else if (t.n > 4) rmem[dfp][row] = t.rrec[d][512*dec_part_no+:512];
+          else if (dec_part_no == 0) rmem[dfp][row] = t.rrec[d][511:0];
+          else rmem[dfp][row] = {16{$urandom}};
         end
         dfull[dfp] <= 1;
         dinfo[dfp] <= t.info | ((dec_part_no == t.parts - 1) ? PART_LAST : '0);
+        dtile[dfp] <= dec_fill;
         dfp <= (dfp + 1) % PARTS;
         parts_held++;
         if (parts_held > most_parts_held) most_parts_held = parts_held;
@@ -379,10 +439,12 @@ module tb_ms_rot;
   // Every pass of a vector carries its index, passes follow each other in
   // consecutive slots, and y' and the R record of pass rho come from
   // decomposition N sc + rho. A steady phase also checks the time of a
-  // whole tile, 4 cycles per launch.
+  // whole tile, 4 cycles per launch for N up to 4 and 8 above, and that
+  // each launch follows the one before it by the interval of its own tile.
   int last_launch = -100, gaps_bad = 0, launches = 0, phase_launches = 0, steady = 0, markers = 0;
   int data = 0, reloads = 0, tile_start = 0, tile_times_bad = 0, passes_seen[5];
-  int permute_tiles[5];
+  int permute_tiles[5], wide_data = 0, wide_reloads = 0, wide_tiles = 0;
+  int layer_vectors[9], port_vectors[17];
   int kill_cycle[4] = '{default: 1 << 30};
   always @(negedge clk) begin
     if (rst_n && vvalid) begin
@@ -390,7 +452,7 @@ module tb_ms_rot;
       ti = expect_tile;
       launches++;
       phase_launches++;
-      if (steady && last_launch >= 0 && cycle - last_launch != 4) begin
+      if (steady && last_launch >= 0 && cycle - last_launch != tile_interval(ti)) begin
         gaps_bad++;
         $display("gap %0d at %0d (tile %0d index %0d pass %0d)", cycle - last_launch, cycle, ti,
                  vindex, vpass);
@@ -415,13 +477,16 @@ module tb_ms_rot;
         expect_tile++;
         expect_index = 0;
       end else begin
-        int yp[8];
+        int yp[16];
         int sc, d, passes;
         data++;
         passes = tiles[ti].passes;
+        layer_vectors[tiles[ti].n]++;
+        port_vectors[tiles[ti].m]++;
+        if (tiles[ti].n > 4) wide_data++;
         if (tiles[ti].info[MS_TINFO_KILL] || tiles[ti].info[MS_TINFO_EMPTY])
           fail("data of a killed tile");
-        if (expect_pass == 0 && kill_cycle[tiles[ti].info[1:0]] + MS_ROT_LATENCY + 2 < cycle)
+        if (expect_pass == 0 && kill_cycle[tiles[ti].info[1:0]] + MS_ROT_LATENCY8 + 2 < cycle)
           fail("data long after kill");
         if (vinfo_o !== tiles[ti].info) fail("data info");
         if (vpass != expect_pass || vpass_last != (expect_pass == passes - 1))
@@ -436,25 +501,38 @@ module tb_ms_rot;
                ));
         sc = expect_index % 12;
         d  = passes * sc + expect_pass;
-        if (read_runs.size() == 0) begin
-          fail($sformatf("tile %0d vec %0d launched with no vector read", ti, expect_index));
-        end else begin
-          int run;
-          run = read_runs.pop_front();
+        // One vector read, or two for a vector of more than 8 words
+        begin
+          int words, reads;
+          words = !tiles[ti].info[MS_TINFO_RELOAD] ? tiles[ti].m : (tiles[ti].n > 4) ? 16 : 8;
+          reads = (words > 8) ? 2 : 1;
+          for (int r = 0; r < reads; r++) begin
+            if (read_runs.size() == 0) begin
+              fail($sformatf("tile %0d vec %0d launched with %0d vector reads", ti, expect_index, r
+                   ));
+              break;
+            end else begin
+              int run;
+              run = read_runs.pop_front();
+              if (run != expect_index / MS_SUBCARRIERS)
+                fail($sformatf(
+                     "tile %0d vec %0d pass %0d read as run %0d", ti, expect_index, expect_pass, run
+                     ));
+            end
+          end
           reads_checked++;
-          if (run != expect_index / MS_SUBCARRIERS)
-            fail($sformatf(
-                 "tile %0d vec %0d pass %0d read as run %0d", ti, expect_index, expect_pass, run));
         end
         if (tiles[ti].info[MS_TINFO_RELOAD]) begin
-          for (int l = 0; l < 8; l++) yp[l] = tiles[ti].yrec[expect_index][l];
+          for (int l = 0; l < 16; l++)
+          yp[l] = (l < 2 * tiles[ti].n) ? int'($signed(tiles[ti].yrec[expect_index][l][19:0])) : 0;
           reloads++;
+          if (tiles[ti].n > 4) wide_reloads++;
         end else begin
-          ms_model_rot(tiles[ti].n, tiles[ti].m, tiles[ti].rrec[d], tiles[ti].qh[d],
-                       tiles[ti].y[expect_index], yp);
+          ms_model_rot_wide(tiles[ti].n, tiles[ti].m, tiles[ti].wrec[d], tiles[ti].qh[d],
+                            tiles[ti].y[expect_index], yp);
         end
         if (ITERATIVE && tiles[ti].info[MS_TINFO_SPILL]) expect_spill(ti, expect_index, yp);
-        for (int l = 0; l < 8; l++) begin
+        for (int l = 0; l < 16; l++) begin
           checks++;
           if ($signed(vy[20*l+:20]) != yp[l])
             fail($sformatf(
@@ -469,11 +547,10 @@ module tb_ms_rot;
                  yp[l]
                  ));
         end
-        for (int w = 0; w < 16; w++)
-        if (vr[32*w+:32] !== tiles[ti].rrec[d][w]) begin
-          fail($sformatf("R record of vec %0d pass %0d", expect_index, expect_pass));
-          break;
-        end
+        checks++;
+        if (vr !== tiles[ti].rrec[d])
+          fail($sformatf(
+               "R record of vec %0d pass %0d (N = %0d)", expect_index, expect_pass, tiles[ti].n));
         if (expect_pass < passes - 1) begin
           expect_pass++;
         end else begin
@@ -484,11 +561,12 @@ module tb_ms_rot;
           expect_pass = 0;
           expect_index++;
           if (expect_index == 168) begin
-            if (steady && cycle - tile_start != 4 * (168 * passes - 1)) begin
+            if (steady && cycle - tile_start != tile_interval(ti) * (168 * passes - 1)) begin
               tile_times_bad++;
               $display("tile %0d of %0d passes took %0d cycles", ti, passes, cycle - tile_start);
             end
             if (tiles[ti].info[MS_TINFO_PERMUTE]) permute_tiles[passes]++;
+            if (tiles[ti].n > 4) wide_tiles++;
             expect_tile++;
             expect_index = 0;
           end
@@ -496,6 +574,10 @@ module tb_ms_rot;
       end
     end
   end
+
+  function automatic int tile_interval(int ti);
+    return (tiles[ti].n > 4) ? MS_VECTOR_CYCLES8 : MS_VECTOR_CYCLES;
+  endfunction
 
   // --------------------------------------------------------------------------
   // Spill queue: expected entries from the launches, layout of the context
@@ -517,29 +599,42 @@ module tb_ms_rot;
   int head_frame = 0, apri_pct = 0, apri_pulses = 0;
   bit apri_switch = 0;
 
+  // Context of tile j: N up to 4 at 6144 j, R records of 2 beats at 64 sc
+  // and y' records of 1 beat at 768 + 32 (12 t + sc); N above 4 at
+  // 13824 j, R records of 8 beats at 256 sc and y' records of 2 beats at
+  // 3072 + 64 (12 t + sc)
   function automatic logic [39:0] tile_base(int ti);
-    return slot_ctx[tiles[ti].info[1:0]] + 40'd6144 * tiles[ti].info[10:2];
+    return slot_ctx[tiles[ti].info[1:0]] +
+        ((tiles[ti].n > 4) ? 40'd13824 : 40'd6144) * tiles[ti].info[10:2];
   endfunction
 
-  function automatic void expect_spill(int ti, int index, int yp[8]);
+  int spill_wide_beats = 0;
+  function automatic void expect_spill(int ti, int index, int yp[16]);
     beat_t b;
-    int sc;
+    int sc, r_beats, y_beats;
+    bit wide;
     sc = index % 12;
+    wide = tiles[ti].n > 4;
+    r_beats = wide ? 8 : 2;
+    y_beats = wide ? 2 : 1;
     b.is_end = 0;
     b.tag = tiles[ti].info[1:0];
     if (index < 12)
-      for (int half = 0; half < 2; half++) begin
-        b.first = (half == 0);
-        b.last  = (half == 1);
-        b.addr  = tile_base(ti) + 64 * sc + 32 * half;
-        for (int w = 0; w < 8; w++) b.data[32*w+:32] = tiles[ti].rrec[sc][8*half+w];
+      for (int beat = 0; beat < r_beats; beat++) begin
+        b.first = (beat == 0);
+        b.last  = (beat == r_beats - 1);
+        b.addr  = tile_base(ti) + 32 * r_beats * sc + 32 * beat;
+        b.data  = tiles[ti].rrec[sc][256*beat+:256];
         spill_expect.push_back(b);
       end
-    b.first = (sc == 0);
-    b.last  = (sc == 11);
-    b.addr  = tile_base(ti) + 768 + 32 * index;
-    for (int l = 0; l < 8; l++) b.data[32*l+:32] = yp[l];
-    run_pending.push_back(b);
+    for (int beat = 0; beat < y_beats; beat++) begin
+      b.first = (sc == 0 && beat == 0);
+      b.last  = (sc == 11 && beat == y_beats - 1);
+      b.addr  = tile_base(ti) + (wide ? 3072 : 768) + 32 * y_beats * index + 32 * beat;
+      for (int l = 0; l < 8; l++) b.data[32*l+:32] = yp[8*beat+l];
+      run_pending.push_back(b);
+    end
+    if (wide) spill_wide_beats += y_beats + ((index < 12) ? r_beats : 0);
     if (sc == 11) begin
       while (run_pending.size() > 0) spill_expect.push_back(run_pending.pop_front());
     end
@@ -558,11 +653,12 @@ module tb_ms_rot;
 
   // A tile killed part way through queues no partial y' run. The frame of
   // a tile that owns one must have had the vector's word at issue, which
-  // is MS_ROT_LATENCY cycles before the launch, at every pass.
+  // is MS_ROT_LATENCY cycles before the launch (MS_ROT_LATENCY8 for N
+  // above 4), at every pass.
   int hist_frame[64], hist_avail[64];
   task automatic note_launch(int ti);
     int c;
-    c = (cycle - MS_ROT_LATENCY) % 64;
+    c = (cycle - ((tiles[ti].n > 4 && !vmarker) ? MS_ROT_LATENCY8 : MS_ROT_LATENCY)) % 64;
     if (vmarker) begin
       run_pending.delete();
       if (tiles[ti].info[MS_TINFO_LAST]) expect_end(tiles[ti].info[1:0]);
@@ -672,7 +768,8 @@ module tb_ms_rot;
   // comes later does not change that.
   function automatic void make_tile(int tag, logic [INFO_W-1:0] flags, int tile_no, bit hold = 0);
     tile_t t;
-    int h[64];
+    int h[256];
+    int q2h[128];
     int amp;
     int unsigned noise;
     t.info = flags;
@@ -685,28 +782,29 @@ module tb_ms_rot;
     t.m = slot_m[tag];
     t.mod = desc[512*tag+40+:2];
     t.passes = t.info[MS_TINFO_PERMUTE] ? t.n : 1;
-    t.parts = (t.info[MS_TINFO_PERMUTE] && !flags[MS_TINFO_KILL]) ? t.n : 1;
+    t.live_parts = t.info[MS_TINFO_PERMUTE] ? t.n : (t.n > 4) ? 4 : (t.m > 8) ? 2 : 1;
+    t.parts = (flags[MS_TINFO_KILL] || flags[MS_TINFO_EMPTY]) ? 1 : t.live_parts;
     for (int sc = 0; sc < 12; sc++) begin
       amp = 1 << $urandom_range(15, 4);
-      for (int i = 0; i < 64; i++) begin
+      for (int i = 0; i < 256; i++) begin
         h[i] = $signed($urandom_range(2 * amp)) - amp;
         if (h[i] > 32767) h[i] = 32767;
       end
       noise = ($urandom & 32'hFFFF0000) | $urandom_range(4000, 1);
       for (int rho = 0; rho < t.passes; rho++) begin
-        if (t.info[MS_TINFO_PERMUTE])
-          void'(ms_model_qr_root(
-              t.n, t.m, t.mod, h, noise, rho, t.rrec[t.passes*sc+rho], t.qh[t.passes*sc+rho]
-          ));
-        else void'(ms_model_qr(t.n, t.m, t.mod, h, noise, t.rrec[sc], t.qh[sc]));
+        int d;
+        d = t.passes * sc + rho;
+        void'(ms_model_qr_wide(
+            t.n, t.m, t.mod, h, noise, t.info[MS_TINFO_PERMUTE] ? rho : -1, t.wrec[d], t.qh[d], q2h
+        ));
+        t.rrec[d] = pack_record(t.n, t.wrec[d]);
       end
     end
     for (int v = 0; v < 168; v++)
-    for (int i = 0; i < 16; i++) t.y[v][i] = $signed($urandom_range(65535)) - 32768;
-    // y' records: 20-bit levels, sign-extended, zero above 2N
-    for (int v = 0; v < 168; v++)
-    for (int l = 0; l < 8; l++)
-    t.yrec[v][l] = (l < 2 * t.n) ? $signed($urandom_range((1 << 20) - 1)) - (1 << 19) : 0;
+    for (int i = 0; i < 32; i++) t.y[v][i] = $signed($urandom_range(65535)) - 32768;
+    // y' records: 20-bit levels under noise in bits 31:20 and in the levels
+    // at or above 2N, which ms_rot ignores
+    for (int v = 0; v < 168; v++) for (int l = 0; l < 16; l++) t.yrec[v][l] = $urandom;
     if (ITERATIVE && slot_apri[tag] && !flags[MS_TINFO_EMPTY]) begin
       tile_frame.push_back(frame_words.size());
       frame_words.push_back(0);
@@ -715,14 +813,65 @@ module tb_ms_rot;
     tiles.push_back(t);
   endfunction
 
+  // The R record in its memory format from the model's record: 512 bits for
+  // N up to 4 and 2048 bits above, bits past the fields zero
+  function automatic logic [2047:0] pack_record(int n, int unsigned wrec[96]);
+    logic [2047:0] r;
+    int pair;
+    r = '0;
+    pair = 0;
+    if (n <= 4) begin
+      for (int k = 0; k < 4; k++) begin
+        r[16*k+:16] = wrec[k][15:0];
+        r[256+16*k+:16] = wrec[8+k][15:0];
+        r[320+4*k+:4] = wrec[16+k][3:0];
+        r[336+2*k+:2] = wrec[24+k][1:0];
+      end
+      for (int k = 0; k < 4; k++)
+      for (int j = k + 1; j < 4; j++) begin
+        r[64+32*pair+:32] = {wrec[36+2*wide_pair(k, j)+1][15:0], wrec[36+2*wide_pair(k, j)][15:0]};
+        pair++;
+      end
+      r[344+:5]  = wrec[32][4:0];
+      r[352+:20] = wrec[33][19:0];
+      r[384+:32] = wrec[34];
+    end else begin
+      for (int k = 0; k < 8; k++) begin
+        r[16*k+:16] = wrec[k][15:0];
+        r[1024+16*k+:16] = wrec[8+k][15:0];
+        r[1152+4*k+:4] = wrec[16+k][3:0];
+        r[1184+3*k+:3] = wrec[24+k][2:0];
+      end
+      for (int k = 0; k < 8; k++)
+      for (int j = k + 1; j < 8; j++) begin
+        r[128+32*pair+:32] = {wrec[36+2*wide_pair(k, j)+1][15:0], wrec[36+2*wide_pair(k, j)][15:0]};
+        pair++;
+      end
+      r[1208+:5]  = wrec[32][4:0];
+      r[1216+:20] = wrec[33][19:0];
+      r[1248+:32] = wrec[34];
+    end
+    return r;
+  endfunction
+
+  // Place of r_kj (k < j < 8) in the model's record, row by row
+  function automatic int wide_pair(int k, int j);
+    int index;
+    index = 0;
+    for (int row = 0; row < k; row++) index += 7 - row;
+    return index + j - k - 1;
+  endfunction
+
   // N = 0 picks N at random
-  task automatic set_slot(int s, bit spill = 0, bit apri = 0, bit permute = 0, int n = 0);
+  // M = 0 picks M at random from N to 8, or to 16 when N is above 4
+  task automatic set_slot(int s, bit spill = 0, bit apri = 0, bit permute = 0, int n = 0,
+                          int m = 0);
     slot_n[s] = (n > 0) ? n : $urandom_range(4, 1);
-    slot_m[s] = $urandom_range(8, slot_n[s]);
+    slot_m[s] = (m > 0) ? m : $urandom_range((slot_n[s] > 4) ? 16 : 8, slot_n[s]);
     desc[512*s+:512] = {16{$urandom}};
     desc[512*s+MS_D_N_LSB+:MS_D_N_W] = MS_D_N_W'(slot_n[s]);
-    desc[512*s+MS_D_M_LSB+:MS_D_M_W] = MS_D_M_W'(slot_m[s]);
-    desc[512*s+MS_D_M_HI] = 1'b0;
+    desc[512*s+MS_D_M_LSB+:MS_D_M_W] = MS_D_M_W'(slot_m[s] % 16);
+    desc[512*s+MS_D_M_HI] = slot_m[s] / 16;
     desc[512*s+MS_D_FLAG_PERMUTE] = permute;
     slot_permute[s] = permute;
     if (ITERATIVE) begin
@@ -746,10 +895,10 @@ module tb_ms_rot;
   endtask
 
   task automatic check_gaps(string phase);
-    $display("%s: %0d launches, %0d bad gaps, %0d tiles off 4 cycles a launch", phase,
-             phase_launches, gaps_bad, tile_times_bad);
+    $display("%s: %0d launches, %0d bad gaps, %0d tiles off their interval", phase, phase_launches,
+             gaps_bad, tile_times_bad);
     if (gaps_bad != 0) fail($sformatf("launch gaps at full rate in %s", phase));
-    if (tile_times_bad != 0) fail($sformatf("tile times off 4 cycles a launch in %s", phase));
+    if (tile_times_bad != 0) fail($sformatf("tile times off their interval in %s", phase));
   endtask
 
   task automatic steady_start();
@@ -984,6 +1133,73 @@ module tb_ms_rot;
     base += 5;
     run_mode = 0;
 
+    // phase W1: tiles of more than 4 layers or 8 ports at full rate, with
+    // switches between 4- and 8-cycle intervals both ways and a tile of
+    // release 1.1 size between them
+    credit_delay = 30;
+    fill_delay = 100;
+    for (int w = 0; w < 20000 && credit_due.size() != 0; w++) @(negedge clk);
+    set_slot(0, 0, 0, 0, 8, 16);
+    set_slot(1, 0, 0, 0, 4, 16);
+    set_slot(2, 0, 0, 0, 6, 11);
+    set_slot(3, 0, 0, 0, 3, 9);
+    make_tile(0, '0, 50);
+    make_tile(1, '0, 51);
+    make_tile(2, LAST, 52);
+    make_tile(3, '0, 53);
+    make_tile(0, LAST, 54);
+    make_tile(3, LAST, 55);
+    steady_start();
+    wait_tiles(base + 6, 60000);
+    steady = 0;
+    check_gaps("phase W1");
+    base += 6;
+    set_slot(2, 0, 0, 0, 4, 8);
+    set_slot(3, 0, 0, 0, 5, 5);
+    make_tile(1, LAST, 56);
+    make_tile(2, LAST, 57);
+    make_tile(3, '0, 58);
+    make_tile(2, '0, 59);
+    make_tile(3, LAST, 60);
+    steady_start();
+    wait_tiles(base + 5, 60000);
+    steady = 0;
+    check_gaps("phase W1, switches");
+    base += 5;
+
+    // phase W2: wide tiles killed by their record (one part, which ms_rot
+    // learns from the store), killed after their parts were taken, killed
+    // part way through, and EMPTY; slow fills and scarce credits, so that
+    // the twelve parts fill and the store wraps
+    credit_delay = 150;
+    fill_delay = 20;
+    most_parts_held = 0;
+    dec_wraps = 0;
+    set_slot(0, 0, 0, 0, 8, 16);
+    set_slot(1, 0, 0, 0, 2, 13);
+    set_slot(2, 0, 0, 0, 7, 8);
+    set_slot(3, 0, 0, 0, 4, 7);
+    make_tile(0, '0, 0);
+    make_tile(1, KILL, 1);
+    make_tile(0, KILL, 2);
+    make_tile(2, '0, 3);
+    make_tile(1, '0, 4);
+    make_tile(0, '0, 5);
+    make_tile(3, '0, 6);
+    make_tile(2, KILL | LAST | EMPTY, 7);
+    make_tile(2, '0, 8);
+    make_tile(1, LAST, 9);
+    make_tile(0, LAST, 10);
+    make_tile(2, LAST, 11);
+    make_tile(3, LAST, 12);
+    kill_at(base + 3, 0, 0, 2, base + 3);
+    kill_at(base + 5, 70, 0, 0, base + 5);
+    wait_tiles(base + 13, 400000);
+    base += 13;
+    $display("wide: at most %0d parts held, %0d wraps", most_parts_held, dec_wraps);
+    if (most_parts_held != PARTS) fail($sformatf("at most %0d parts held", most_parts_held));
+    if (dec_wraps == 0) fail("no wide tile across the last part");
+
     if (ITERATIVE) begin
       // phase 3: reloaded tiles between computed ones at full rate
       credit_delay = 30;
@@ -1031,6 +1247,52 @@ module tb_ms_rot;
         fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
       $display("spill: %0d entries, %0d job ends; a-priori: %0d frames", spill_beats, spill_ends,
                apri_pulses);
+
+      // phase W3: 8-layer and 16-port SPILL tiles at full rate with the
+      // spill queue always ready, so the spill buffer must never hold back
+      // an issue at either interval, and a reloaded tile of 6 layers with
+      // its y' records of 16 words
+      credit_delay = 30;
+      fill_delay = 100;
+      spill_ready_pct = 100;
+      apri_pct = 0;
+      for (int w = 0; w < 20000 && (spill_expect.size() != 0 || credit_due.size() != 0); w++)
+      @(negedge clk);
+      set_slot(0, 1, 0, 0, 8, 16);
+      set_slot(1, 1, 0, 0, 5, 7);
+      set_slot(2, 0, 0, 0, 6, 12);
+      set_slot(3, 1, 0, 0, 4, 16);
+      make_tile(0, '0, 3);
+      make_tile(1, LAST, 4);
+      make_tile(3, '0, 5);
+      make_tile(2, RELOAD, 6);
+      make_tile(0, LAST, 7);
+      make_tile(2, RELOAD | LAST, 8);
+      make_tile(3, LAST, 9);
+      steady_start();
+      wait_tiles(base + 7, 60000);
+      steady = 0;
+      check_gaps("phase W3");
+      base += 7;
+      // and with spill stalls and a wide SPILL tile killed part way through
+      spill_ready_pct = 40;
+      make_tile(0, '0, 10);
+      make_tile(0, '0, 11);
+      make_tile(1, '0, 12);
+      make_tile(0, LAST, 13);
+      make_tile(1, LAST, 14);
+      kill_at(base + 1, 50, 0, 0, base + 1);
+      wait_tiles(base + 5, 200000);
+      base += 5;
+      for (int w = 0; w < 40000 && spill_expect.size() != 0; w++) @(negedge clk);
+      if (spill_expect.size() != 0)
+        fail($sformatf("%0d spill entries never sent in phase W3", spill_expect.size()));
+      if (spill_ends != last_tiles)
+        fail($sformatf("%0d job ends on the spill queue, %0d expected", spill_ends, last_tiles));
+      $display("spill of 8-layer records: %0d beats; %0d vectors of 8-layer tiles reloaded",
+               spill_wide_beats, wide_reloads);
+      if (spill_wide_beats == 0) fail("no spill beat of an 8-layer tile");
+      if (wide_reloads != 2 * 168) fail($sformatf("%0d wide vectors reloaded", wide_reloads));
       // phase 5: reset with launches and spill entries in flight, and tiles
       // waiting in the stores from the first cycle after the release
       set_slot(0, 1, 0);
@@ -1083,8 +1345,17 @@ module tb_ms_rot;
     $display(
         "tb_ms_rot: %0d launches (%0d data, %0d markers), passes of N = 1 to 4 vectors: %0d %0d %0d %0d",
         launches, data, markers, passes_seen[1], passes_seen[2], passes_seen[3], passes_seen[4]);
-    if (reads_checked != data)
-      fail($sformatf("%0d vector reads for %0d launches", reads_checked, data));
+    $display("tb_ms_rot: %0d vectors of more than 4 layers in %0d whole tiles", wide_data,
+             wide_tiles);
+    for (int n = 1; n <= 8; n++)
+    if (layer_vectors[n] == 0) fail($sformatf("no vector of %0d layers", n));
+    foreach (WIDE_PORTS[i])
+    if (port_vectors[WIDE_PORTS[i]] == 0) fail($sformatf("no vector of %0d ports", WIDE_PORTS[i]));
+    if (reads_checked != data || read_runs.size() != 0)
+      fail(
+          $sformatf(
+          "%0d vectors read for %0d launches, %0d reads left", reads_checked, data, read_runs.size()
+          ));
     $display("tb_ms_rot: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) $display("TEST PASSED");
     else $display("TEST FAILED");

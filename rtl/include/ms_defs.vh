@@ -463,9 +463,11 @@ localparam MS_TOP_STATUS_W     = 8;
 // ----------------------------------------------------------------------------
 localparam MS_RR_OFF_W         = 32;
 localparam MS_RR_EXP_W         = 5;
-localparam MS_ROT_LAYER_W      = 2;
-localparam MS_ROT_PHASE_W      = 2;
-localparam MS_ROT_WORD_W       = 11;
+localparam MS_ROT_LAYER_W      = 3;
+localparam MS_ROT_PHASE_W      = 3;
+localparam MS_ROT_WORD_W       = 12;
+localparam MS_ROT_PORTS_W      = MS_D_M_W + 1;
+localparam MS_ROT_RECORDS      = 4;
 localparam MS_ACC_W            = 36;
 localparam MS_SPAN_GROUP_W     = 2;
 localparam MS_SPAN_SLOT_W      = 6;
@@ -476,7 +478,9 @@ localparam MS_SPAN_SIDE_DEPTH  = 16;
 localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
-localparam MS_ROT_LATENCY      = 14;
+// Issue to launch: 4-cycle slots (N up to 4 and markers) and 8-cycle slots
+localparam MS_ROT_LATENCY      = 16;
+localparam MS_ROT_LATENCY8     = 20;
 
 // Layer-permutation mode: the pass of a launch, and the root candidates of a
 // pass (P + 1, at most 17)
