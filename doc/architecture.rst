@@ -520,11 +520,39 @@ EXP    36     5      EXP, block exponent s
 PERM   41     8      PERM
 =====  =====  =====  ==========================================================
 
+ms_rot gives every launch a slot of 4 cycles, or of 8 cycles for a vector of
+more than four layers. A marker and each pass of a PERMUTE vector take a slot
+of 4 cycles. N and M (the 5-bit field of word 1 bit 10 and bits 7:4) come from
+the descriptor of the tile's slot. The reads of a slot are listed in the
+following table, phase 0 being the issue.
+
+======  ====================================================================
+Phase   Reads
+======  ====================================================================
+0       y words 0 to 7 of the vector, Q^H layer 0
+1       y words 8 to 15 when the vector has more than 8 words, Q^H layer 1
+2       Q^H layer 2
+3       Q^H layer 3, R record
+4 to 7  Q^H layers 4 to 7 (8-cycle slots only)
+======  ====================================================================
+
+Layer k of Q^H is read from row 4 sc + (k mod 4) of the tile's part
+2 (k div 4) and the part after it (rot_q_rd_en 11), or from the one part of a
+tile of one part and of a PERMUTE tile (rot_q_rd_en 01). The R record is read
+from part 0 alone for N up to 4 (rot_r_rd_en 0001) and from all four parts for
+N above 4 (1111), and bits 2,047:512 of rot_vec_r are zero for N up to 4. The
+last slot of a tile gives rot_vec_drain_done in phase 1 and rot_dec_drain_done
+in its last phase. The launch leaves MS_ROT_LATENCY (16) cycles after its
+issue, or MS_ROT_LATENCY8 (20) for an 8-cycle slot, so a launch never passes
+the one before it. At full rate consecutive launches are 4 cycles apart, and 8
+cycles apart when the later one is a vector of more than four layers.
+
 ms_pack holds MS_PACK_SLOTS vectors. ms_rot keeps a credit counter that
 starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
-(markers included), 14 cycles before the launch, and gets one back on each
-pack_credit pulse. The credit loop, together with a run held in ms_pack
-(section 3.8), must stay within 32 vector times (128 cycles).
+(markers included), MS_ROT_LATENCY or MS_ROT_LATENCY8 cycles before the
+launch, and gets one back on each pack_credit pulse. The credit loop,
+together with a run held in ms_pack (section 3.8), must stay within 32 vector
+times (128 cycles at N up to 4).
 
 The latencies are listed in the following table. A marker occupies four group
 cycles in ms_span with span_leaf_ok low, and ms_llr also accepts a marker of
@@ -583,11 +611,24 @@ specification defines (section 9.2).
 ------------------------------------
 
 In the iterative build ms_rot is the source of the spill queue. For a tile of a
-SPILL job that is not killed, it writes each of the tile's 12 R records as a
-run of 2 beats and each vector's y' record as one beat, at the context
-addresses of the interface specification (section 6.1). The y' records of one
-symbol form one run of 12 beats. The R record of subcarrier sc is queued with
-the vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry
+SPILL job that is not killed, it writes each of the tile's 12 R records as one
+run and each vector's y' record, at the context addresses of the interface
+specification (section 6.1). The y' records of one symbol form one run. The
+formats depend on N as listed in the following table, with byte offsets from
+the tile's context base.
+
+==================  ===========================  ===============================
+Entry               N up to 4                    N above 4
+==================  ===========================  ===============================
+Tile stride         6,144 bytes                  13,824 bytes
+R record run        2 beats at 64 sc             8 beats at 256 sc
+y' record           1 beat at 768 + 32 i         2 beats at 3,072 + 64 i
+y' run of symbol t  12 beats                     24 beats
+==================  ===========================  ===============================
+
+Here i = 12 t + sc. Level l of y' goes to word l mod 8 of beat l div 8,
+sign-extended, and the words of levels 2N and above are zero. The R record of
+subcarrier sc is queued with the vector (0, sc), and a run is queued whole. ms_rot queues one job-end entry
 for every job, SPILL or not, after the job's last spill beat, so that ms_dma
 can pair it with the LLR copy. An issue that would queue a spill run waits
 until the spill buffer of ms_rot has room for it, as a vector waits for an
@@ -600,18 +641,23 @@ y' run of symbol 0. The job-end entry follows the final launch (vector 167 or
 a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
 part way through still queues the whole runs of the vectors launched before
 the kill, which the write engine drops because the job is killed, but never
-part of a y' run. The spill buffer holds 32 y' records, 8 R records and 8
-entries of runs and job ends. Its room is taken at the issue, 14 cycles before
-the launch, and returned as each record leaves, so while dma_spill_ready stays
-high the buffer never holds back an issue.
+part of a y' run. The spill buffer keeps every record at the size of eight
+layers. It holds 32 y' records (64 beats), 16 R records (128 beats) and 16
+entries of runs and job ends. Its room is taken at the issue and returned as
+each record leaves. While dma_spill_ready stays high the buffer never holds
+back an issue at either interval. The tightest case is the first tile of N up
+to 4 behind a SPILL tile of more than four layers, where up to 11 R records of
+the new tile wait behind the last y' run of 24 beats of the tile before.
 
 On a RELOAD tile the channel half holds the 12 R records, which ms_sqrd copies
-into the decomposition part, one per interval. ms_rot reads no Q^H and takes
-y' from the vector half, where the y' record of vector 12 t + sc is row
-12 t + sc of the eight banks (level l in bank l). The row is read in phase 2
-of the vector's slot and kept with the R record read in phase 3, so the vector
-half of a reloaded tile is freed in phase 2 of its last slot rather than in
-phase 1. The launch latency does not change.
+into the decomposition parts of the tile (an 8-layer record split over four
+parts as in section 4), one per interval. ms_rot reads no Q^H and takes y'
+from the vector half. The y' record of vector i = 12 t + sc is read as a
+vector of 8 words at word 8 i (N up to 4, row i of the eight banks) or of 16
+words at word 16 i (N above 4, rows 2 i and 2 i + 1), in phases 0 and 1 like
+received words, and level l is bits 19:0 of word l. It is kept with the R
+record until the launch. The launch latency does not change, and the vector
+half of a reloaded tile is freed in phase 1 of its last slot like any other.
 
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
 takes the a-priori stream and unpacks each frame into one 256-bit word per
@@ -729,11 +775,12 @@ tile therefore takes 168 N vector slots. A killed PERMUTE tile sends its
 single marker as any killed tile does.
 
 ms_rot keeps its own copy of the next tile's first part, which it predicts
-from the part count of the tile it holds, so that the part number of its
-store reads leaves a register. The prediction fails only after a PERMUTE
-tile that was killed before its first vector, because ms_rot cannot tell
-whether ms_sqrd gave that tile one part or N. The next tile then starts one
-cycle later, from tile_dec_drain_part. The decomposition store ends a tile
+from the part count of the tile it holds (section 4: 1, 2 or 4 parts by N and
+M, N parts for PERMUTE), so that the part number of its store reads leaves a
+register. The prediction fails only after a tile of more than one part that
+was killed before its first vector, because ms_rot cannot tell whether
+ms_sqrd gave that tile one part or all of them. The next tile then starts one
+cycle later, from tile_dec_drain_part. An EMPTY tile always has one part. The decomposition store ends a tile
 at its fourth part if no part up to it carries PART_LAST, so a faulty filler
 cannot hang the drain, and the bound checker reports such a tile.
 
@@ -1050,7 +1097,13 @@ y' record (interface specification, section 6.2), and bits 31:20 are
 ignored.
 
 acc_k is formed exactly. For any 16-bit Q^H and y each of its parts lies
-within the 35-bit signed range at M = 8 and the 36-bit signed range at M = 16.
+within the 35-bit signed range at M = 8 and the 36-bit signed range at M = 16
+(MS_ACC_W). ms_rot forms the 16 complex products of one layer in one cycle,
+four 16 by 16 multiplies each, and splits every product into an unsigned low
+half and a signed high half, which are summed in two adder trees of four
+levels, so that no add is wider than 23 bits. The rounding term of rnd joins
+the last level and the halves are joined after it. Words of Q^H and y for
+ports at or above M are taken as zero, whatever the store holds there.
 
 5.7 Real-Valued Search
 ----------------------
