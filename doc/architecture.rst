@@ -540,7 +540,8 @@ Layer k of Q^H is read from row 4 sc + (k mod 4) of the tile's part
 2 (k div 4) and the part after it (rot_q_rd_en 11), or from the one part of a
 tile of one part and of a PERMUTE tile (rot_q_rd_en 01). The R record is read
 from part 0 alone for N up to 4 (rot_r_rd_en 0001) and from all four parts for
-N above 4 (1111), and bits 2,047:512 of rot_vec_r are zero for N up to 4. The
+N above 4 (1111). Bits 2,047:512 of rot_vec_r are zero for N up to 4, and
+bits 2,047:1,280 for N above 4, whatever the store holds there. The
 last slot of a tile gives rot_vec_drain_done in phase 1 and rot_dec_drain_done
 in its last phase. The launch leaves MS_ROT_LATENCY (16) cycles after its
 issue, or MS_ROT_LATENCY8 (20) for an 8-cycle slot, so a launch never passes
@@ -642,8 +643,8 @@ a marker) of the job's last tile, EMPTY or killed ones included. A tile killed
 part way through still queues the whole runs of the vectors launched before
 the kill, which the write engine drops because the job is killed, but never
 part of a y' run. The spill buffer keeps every record at the size of eight
-layers. It holds 32 y' records (64 beats), 16 R records (128 beats) and 16
-entries of runs and job ends. Its room is taken at the issue and returned as
+layers. It holds 32 y' records, 16 R records and 16 entries of runs and job
+ends. Its room is taken at the issue and returned as
 each record leaves. While dma_spill_ready stays high the buffer never holds
 back an issue at either interval. The tightest case is the first tile of N up
 to 4 behind a SPILL tile of more than four layers, where up to 11 R records of

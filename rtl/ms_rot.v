@@ -110,7 +110,7 @@ module ms_rot (
   localparam INFO_W = MS_TINFO_W;
   localparam INDEX_W = MS_VEC_IDX_W;
   localparam Y_W = MS_MAX_LEVELS * MS_YP_W;
-  localparam R_W = MS_RREC8_W;
+  localparam R_W = MS_RR8_USED_W;
   localparam PORTS_W = MS_ROT_PORTS_W;
   localparam RECORDS = MS_ROT_RECORDS;
   localparam RECORD_PTR_W = $clog2(RECORDS);
@@ -291,7 +291,9 @@ module ms_rot (
   // stay in order. The record of a vector waits at most three slots. A
   // reloaded vector's y' levels, the low 20 bits of each word, wait in the
   // same entry. A record of four layers takes bits 511:0 and clears the
-  // rest, which the store does not read.
+  // rest, which the store does not read. Bits 1279:0 hold every field of
+  // the 8-layer record, and the bits above them are zero, so only those
+  // are kept.
   reg  [         R_W-1:0] rot_record_q      [0:RECORDS-1];
   reg  [         Y_W-1:0] rot_direct_q      [0:RECORDS-1];
   reg  [     RECORDS-1:0] rot_direct_flag_q;
@@ -299,7 +301,12 @@ module ms_rot (
   reg  [RECORD_PTR_W-1:0] rot_record_rd_q;
   wire [         R_W-1:0] rot_record_mask;
 
-  assign rot_record_mask = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
+  // slang lint_off unused-but-set-net
+  wire                    unused_rot_record;
+  // slang lint_on unused-but-set-net
+
+  assign rot_record_mask   = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
+  assign unused_rot_record = ^tile_r_rd_data[MS_RREC8_W-1:R_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -319,7 +326,7 @@ module ms_rot (
 
   always @(posedge clk) begin
     if (rot_record_load_q) begin
-      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? (tile_r_rd_data & rot_record_mask) :
+      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? (tile_r_rd_data[R_W-1:0] & rot_record_mask) :
                                                       {R_W{1'b0}};
     end
     if (rot_record_load_q && rot_r_reload_q) begin
@@ -462,7 +469,7 @@ module ms_rot (
   assign rot_vec_pass_last = rot_out_pass_last_q;
   assign rot_launch_sc     = rot_out_sc_q;
   assign rot_vec_y         = rot_out_y_q;
-  assign rot_vec_r         = rot_out_r_q;
+  assign rot_vec_r         = {{(MS_RREC8_W - R_W) {1'b0}}, rot_out_r_q};
 
   // --------------------------------------------------------------------------
   // Spill queue

@@ -73,8 +73,8 @@ module ms_rot_spill (
   // Room is taken at issue and returned when a record leaves for the queue,
   // so the buffers never overflow. The y' buffer holds the run being built,
   // the run being sent and the vectors between issue and launch. Records
-  // are kept at the size of eight layers, 2 beats of y' and 8 beats of R,
-  // so 32 y' records and 8 R records are 64 beats each.
+  // are kept at the size of eight layers, 2 beats of y' and 8 beats of R.
+  // Only bits 1279:0 of an R record are stored, because the rest is zero.
   localparam Y_DEPTH = 32;
   localparam Y_PTR_W = 5;
   localparam Y_CREDIT_W = 6;
@@ -87,7 +87,7 @@ module ms_rot_spill (
   localparam OUT_COUNT_W = 3;
   localparam BEAT_AW = MS_DMA_BEAT_AW;
   localparam YREC_W = MS_MAX_LEVELS * MS_YP_W;
-  localparam RREC_W = MS_RREC8_W;
+  localparam RREC_W = MS_RR8_USED_W;
   localparam ORDER_W = MS_TAG_W + 2 * BEAT_AW + 4;
   localparam OUT_W = 3 + MS_TAG_W + BEAT_AW + MS_AXI_DW;
   localparam TILE3_W = MS_RB_W + 2;
@@ -438,7 +438,7 @@ module ms_rot_spill (
       .rdata(spill_r_data),
       .we   (spill_vec & spill_first_symbol),
       .waddr(spill_r_wr_ptr_q),
-      .wdata(launch_r)
+      .wdata(launch_r[RREC_W-1:0])
   );
 
   // --------------------------------------------------------------------------
@@ -521,7 +521,14 @@ module ms_rot_spill (
     end
   endgenerate
 
-  assign spill_d_r_beat = spill_r_data[spill_d_beat[2:0]*MS_AXI_DW+:MS_AXI_DW];
+  wire [MS_RREC8_W-1:0] spill_r_whole;
+  // slang lint_off unused-but-set-net
+  wire                  unused_spill_r_upper;
+  // slang lint_on unused-but-set-net
+
+  assign spill_r_whole = {{(MS_RREC8_W - RREC_W) {1'b0}}, spill_r_data};
+  assign spill_d_r_beat = spill_r_whole[spill_d_beat[2:0]*MS_AXI_DW+:MS_AXI_DW];
+  assign unused_spill_r_upper = ^launch_r[MS_RREC8_W-1:RREC_W];
   assign spill_d_data = spill_d_end ? {MS_AXI_DW{1'b0}} :
                         spill_d_r ? spill_d_r_beat : spill_d_y_beat;
 
