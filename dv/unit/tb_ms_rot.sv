@@ -381,8 +381,8 @@ module tb_ms_rot;
       // tile of 2 or 4 parts keeps Q^H entry (k, m) in part 2 (k div 4) +
       // (m div 8), row 4 sc + (k mod 4), word m mod 8, and the 512-bit word
       // j of an 8-layer R record in part j. Entries of ports at or above M,
-      // layers at or above N and R words past the record are filled with
-      // noise, which ms_rot must not use.
+      // layers at or above N, R words past the record and bits 2047:1280 of
+      // an 8-layer record are filled with noise, which ms_rot must not use.
       if (!dfull[dfp] && dec_fill < tiles.size() && $urandom_range(99) < fill_delay) begin
         tile_t t;
         bit wide_tile;
@@ -404,8 +404,12 @@ module tb_ms_rot;
               };
           end
           if (!wide_tile) rmem[dfp][row] = t.rrec[d][511:0];
-          else if (t.n > 4) rmem[dfp][row] = t.rrec[d][512*dec_part_no+:512];
-          else if (dec_part_no == 0) rmem[dfp][row] = t.rrec[d][511:0];
+          else if (t.n > 4) begin
+            logic [2047:0] stored;
+            stored = t.rrec[d];
+            for (int w = 40; w < 64; w++) stored[32*w+:32] = $urandom;
+            rmem[dfp][row] = stored[512*dec_part_no+:512];
+          end else if (dec_part_no == 0) rmem[dfp][row] = t.rrec[d][511:0];
           else rmem[dfp][row] = {16{$urandom}};
         end
         dfull[dfp] <= 1;
