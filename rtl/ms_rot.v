@@ -293,19 +293,26 @@ module ms_rot (
   // same entry. A record of four layers takes bits 511:0 and clears the
   // rest, which the store does not read. Bits 1279:0 hold every field of
   // the 8-layer record, and the bits above them are zero, so only those
-  // are kept.
-  reg  [         R_W-1:0] rot_record_q      [0:RECORDS-1];
-  reg  [         Y_W-1:0] rot_direct_q      [0:RECORDS-1];
+  // are kept. The entry is read in the cycle before its launch.
+  localparam ENTRY_W = Y_W + R_W;
+
   reg  [     RECORDS-1:0] rot_direct_flag_q;
+  reg                     rot_head_direct_q;
   reg  [RECORD_PTR_W-1:0] rot_record_wr_q;
   reg  [RECORD_PTR_W-1:0] rot_record_rd_q;
   wire [         R_W-1:0] rot_record_mask;
+  wire [         R_W-1:0] rot_record_in;
+  wire [     ENTRY_W-1:0] rot_entry;
+  wire [         Y_W-1:0] rot_entry_y;
+  wire [         R_W-1:0] rot_entry_r;
+  wire                    rot_launch_next;
 
   // slang lint_off unused-but-set-net
   wire                    unused_rot_record;
   // slang lint_on unused-but-set-net
 
-  assign rot_record_mask   = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
+  assign rot_record_mask = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
+  assign rot_record_in = rot_r_data_q ? (tile_r_rd_data[R_W-1:0] & rot_record_mask) : {R_W{1'b0}};
   assign unused_rot_record = ^tile_r_rd_data[MS_RREC8_W-1:R_W];
 
   always @(posedge clk or negedge rst_n) begin
@@ -313,26 +320,33 @@ module ms_rot (
       rot_record_wr_q   <= {RECORD_PTR_W{1'b0}};
       rot_record_rd_q   <= {RECORD_PTR_W{1'b0}};
       rot_direct_flag_q <= {RECORDS{1'b0}};
+      rot_head_direct_q <= 1'b0;
     end else begin
       if (rot_record_load_q) begin
         rot_record_wr_q                    <= rot_record_wr_q + 1'b1;
         rot_direct_flag_q[rot_record_wr_q] <= rot_r_reload_q;
       end
-      if (rot_launch) begin
-        rot_record_rd_q <= rot_record_rd_q + 1'b1;
+      if (rot_launch_next) begin
+        rot_record_rd_q   <= rot_record_rd_q + 1'b1;
+        rot_head_direct_q <= rot_direct_flag_q[rot_record_rd_q];
       end
     end
   end
 
-  always @(posedge clk) begin
-    if (rot_record_load_q) begin
-      rot_record_q[rot_record_wr_q] <= rot_r_data_q ? (tile_r_rd_data[R_W-1:0] & rot_record_mask) :
-                                                      {R_W{1'b0}};
-    end
-    if (rot_record_load_q && rot_r_reload_q) begin
-      rot_direct_q[rot_record_wr_q] <= rot_direct_y;
-    end
-  end
+  ms_ram_1r1w #(
+      .DEPTH(RECORDS),
+      .WIDTH(ENTRY_W)
+  ) u_records (
+      .clk  (clk),
+      .re   (rot_launch_next),
+      .raddr(rot_record_rd_q),
+      .rdata(rot_entry),
+      .we   (rot_record_load_q),
+      .waddr(rot_record_wr_q),
+      .wdata({rot_direct_y, rot_record_in})
+  );
+
+  assign {rot_entry_y, rot_entry_r} = rot_entry;
 
   // --------------------------------------------------------------------------
   // Launch
@@ -355,6 +369,7 @@ module ms_rot (
   // rot_launch loads the output registers, so the vector leaves the unit one
   // cycle later
   assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2] | rot_launch8_q[MS_ROT_LATENCY8-2];
+  assign rot_launch_next = rot_launch_q[MS_ROT_LATENCY-3] | rot_launch8_q[MS_ROT_LATENCY8-3];
   assign rot_launch_push = {
     rot_issue_marker,
     rot_issue_info,
@@ -428,7 +443,7 @@ module ms_rot (
     end
   endgenerate
 
-  assign rot_head_y = rot_direct_flag_q[rot_record_rd_q] ? rot_direct_q[rot_record_rd_q] : rot_y;
+  assign rot_head_y = rot_head_direct_q ? rot_entry_y : rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -457,7 +472,7 @@ module ms_rot (
   always @(posedge clk) begin
     if (rot_launch) begin
       rot_out_y_q <= rot_head_marker ? {Y_W{1'b0}} : (rot_head_y & rot_level_mask);
-      rot_out_r_q <= rot_record_q[rot_record_rd_q];
+      rot_out_r_q <= rot_entry_r;
     end
   end
 
