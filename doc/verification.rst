@@ -2010,10 +2010,10 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       125       114
+Runs ahead of an earlier run  1,126          1,180       123       121
 Cycles with several runs      72             56          \-        \-
 Reads unplaced                34             0           \-        \-
-Launches right after landing  \-             \-          8         9
+Launches right after landing  \-             \-          9         6
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
@@ -2105,6 +2105,60 @@ machine and the timing script did not install it as .ci/run does. The
 self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
+
+2.21 Rotation of Eight Layers over Sixteen Ports
+------------------------------------------------
+
+rot_unit and rot_iterative also run tiles of up to 8 layers and 16 ports
+against the model's stage functions of that size (ms_model_qr_wide and
+ms_model_rot_wide). The testbench packs the model's record into the R record
+of 512 or 2,048 bits (architecture, section 5.5) and fills the tile's parts
+by the wide-tile mapping of architecture section 4. It puts noise where
+ms_rot must not look: the Q^H words of ports at or above M and of layers at or
+above N, the R words of part 1 of a two-part tile, bits 2,047:1,280 of an
+8-layer record, bits 31:20 of reloaded y' words and the words of levels 2N and
+above. Every launch is compared with the model on all 16 levels of y' and with
+all 2,048 bits of the R record. Every Q^H and R read must fall on a part of
+the held tile and enable exactly the parts that the tile calls for, and a
+vector of more than 8 words must be read in two reads of its own run. The
+phases are listed in the following table.
+
+=====  =========  ===============================================  ==========================
+Phase  Build      Tiles (N, M)                                     Checks
+=====  =========  ===============================================  ==========================
+W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
+                  (4, 8) and (5, 5) at full rate, with switches    the one before, 8 for N
+                  of interval both ways                            above 4, and whole tiles
+                                                                   of 168 intervals
+W2     Both       13 tiles of (8, 16), (2, 13), (7, 8) and (4, 7)  All 12 parts held and the
+                  killed by their record, after their parts were   store wrapped, the parts
+                  taken and part way through, and one EMPTY, with  of every tile freed
+                  slow fills and scarce credits
+W3     Iterative  SPILL tiles of (8, 16), (5, 7) and (4, 16) and   No interval above the
+                  RELOAD tiles of (6, 12) at full rate with the    tile's own, spill entries
+                  spill queue always ready, then spill stalls and  of both formats at their
+                  a SPILL tile of (8, 16) killed at vector 50      addresses, 336 vectors
+                                                                   reloaded from 16-word
+                                                                   records
+=====  =========  ===============================================  ==========================
+
+The figures of one run of each test are listed in the following table.
+
+==================================  ========  =============
+Figure                              rot_unit  rot_iterative
+==================================  ========  =============
+Launches                            15,062    19,531
+Vectors of more than 4 layers       1,586     3,149
+Whole tiles of more than 4 layers   9         18
+Spill beats of 8-layer tiles        \-        3,224
+Most parts held in phase W2         12        12
+==================================  ========  =============
+
+In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
+its 32 y' records, in the first tile of N = 4 behind a tile of N = 5, as
+measured once with an instrumented copy of the spill checker. Each new check
+of the testbench and of the bound checkers of ms_rot was shown to fail with
+its expectation reversed in a scratch copy, on rot_unit or rot_iterative.
 
 3 Test Plan
 ===========
