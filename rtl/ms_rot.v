@@ -293,60 +293,75 @@ module ms_rot (
   // same entry. A record of four layers takes bits 511:0 and clears the
   // rest, which the store does not read. Bits 1279:0 hold every field of
   // the 8-layer record, and the bits above them are zero, so only those
-  // are kept. The entry is read in the cycle before its launch.
-  localparam ENTRY_W = Y_W + R_W;
+  // are kept. The upper part of the record and levels 8 to 15 are queued
+  // apart, because slots of eight layers are eight cycles long, so that no
+  // more than two of them are in flight.
+  localparam LOW_R_W = MS_RREC_W;
+  localparam HIGH_R_W = R_W - MS_RREC_W;
+  localparam HALF_Y_W = Y_W / 2;
+  localparam WIDE_RECORDS = 2;
 
-  reg  [     RECORDS-1:0] rot_direct_flag_q;
-  reg                     rot_head_direct_q;
-  reg  [RECORD_PTR_W-1:0] rot_record_wr_q;
-  reg  [RECORD_PTR_W-1:0] rot_record_rd_q;
-  wire [         R_W-1:0] rot_record_mask;
-  wire [         R_W-1:0] rot_record_in;
-  wire [     ENTRY_W-1:0] rot_entry;
-  wire [         Y_W-1:0] rot_entry_y;
-  wire [         R_W-1:0] rot_entry_r;
-  wire                    rot_launch_next;
+  reg  [ LOW_R_W+HALF_Y_W-1:0] rot_low_q         [     0:RECORDS-1];
+  reg  [HIGH_R_W+HALF_Y_W-1:0] rot_high_q        [0:WIDE_RECORDS-1];
+  reg  [          RECORDS-1:0] rot_direct_flag_q;
+  reg  [     RECORD_PTR_W-1:0] rot_record_wr_q;
+  reg  [     RECORD_PTR_W-1:0] rot_record_rd_q;
+  reg                          rot_high_wr_q;
+  reg                          rot_high_rd_q;
+  wire [              R_W-1:0] rot_record_in;
+  wire                         rot_head_wide;
+  wire [ LOW_R_W+HALF_Y_W-1:0] rot_low_head;
+  wire [HIGH_R_W+HALF_Y_W-1:0] rot_high_head;
+  wire [              Y_W-1:0] rot_entry_y;
+  wire [              R_W-1:0] rot_entry_r;
+  wire                         rot_head_direct;
 
   // slang lint_off unused-but-set-net
-  wire                    unused_rot_record;
+  wire                         unused_rot_record;
   // slang lint_on unused-but-set-net
 
-  assign rot_record_mask = {{(R_W - MS_RREC_W) {rot_r_wide_q}}, {MS_RREC_W{1'b1}}};
-  assign rot_record_in = rot_r_data_q ? (tile_r_rd_data[R_W-1:0] & rot_record_mask) : {R_W{1'b0}};
+  assign rot_record_in = rot_r_data_q ? tile_r_rd_data[R_W-1:0] : {R_W{1'b0}};
   assign unused_rot_record = ^tile_r_rd_data[MS_RREC8_W-1:R_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rot_record_wr_q   <= {RECORD_PTR_W{1'b0}};
       rot_record_rd_q   <= {RECORD_PTR_W{1'b0}};
+      rot_high_wr_q     <= 1'b0;
+      rot_high_rd_q     <= 1'b0;
       rot_direct_flag_q <= {RECORDS{1'b0}};
-      rot_head_direct_q <= 1'b0;
     end else begin
       if (rot_record_load_q) begin
         rot_record_wr_q                    <= rot_record_wr_q + 1'b1;
         rot_direct_flag_q[rot_record_wr_q] <= rot_r_reload_q;
       end
-      if (rot_launch_next) begin
-        rot_record_rd_q   <= rot_record_rd_q + 1'b1;
-        rot_head_direct_q <= rot_direct_flag_q[rot_record_rd_q];
+      if (rot_record_load_q && rot_r_wide_q) begin
+        rot_high_wr_q <= ~rot_high_wr_q;
+      end
+      if (rot_launch) begin
+        rot_record_rd_q <= rot_record_rd_q + 1'b1;
+      end
+      if (rot_launch && rot_head_wide) begin
+        rot_high_rd_q <= ~rot_high_rd_q;
       end
     end
   end
 
-  ms_ram_1r1w #(
-      .DEPTH(RECORDS),
-      .WIDTH(ENTRY_W)
-  ) u_records (
-      .clk  (clk),
-      .re   (rot_launch_next),
-      .raddr(rot_record_rd_q),
-      .rdata(rot_entry),
-      .we   (rot_record_load_q),
-      .waddr(rot_record_wr_q),
-      .wdata({rot_direct_y, rot_record_in})
-  );
+  always @(posedge clk) begin
+    if (rot_record_load_q) begin
+      rot_low_q[rot_record_wr_q] <= {rot_direct_y[HALF_Y_W-1:0], rot_record_in[LOW_R_W-1:0]};
+    end
+    if (rot_record_load_q && rot_r_wide_q) begin
+      rot_high_q[rot_high_wr_q] <= {rot_direct_y[Y_W-1:HALF_Y_W], rot_record_in[R_W-1:LOW_R_W]};
+    end
+  end
 
-  assign {rot_entry_y, rot_entry_r} = rot_entry;
+  // A record of four layers leaves its upper bits and levels as zero
+  assign rot_low_head = rot_low_q[rot_record_rd_q];
+  assign rot_high_head = rot_head_wide ? rot_high_q[rot_high_rd_q] : {(HIGH_R_W + HALF_Y_W) {1'b0}};
+  assign rot_entry_y = {rot_high_head[HIGH_R_W+:HALF_Y_W], rot_low_head[LOW_R_W+:HALF_Y_W]};
+  assign rot_entry_r = {rot_high_head[HIGH_R_W-1:0], rot_low_head[LOW_R_W-1:0]};
+  assign rot_head_direct = rot_direct_flag_q[rot_record_rd_q];
 
   // --------------------------------------------------------------------------
   // Launch
@@ -369,7 +384,6 @@ module ms_rot (
   // rot_launch loads the output registers, so the vector leaves the unit one
   // cycle later
   assign rot_launch = rot_launch_q[MS_ROT_LATENCY-2] | rot_launch8_q[MS_ROT_LATENCY8-2];
-  assign rot_launch_next = rot_launch_q[MS_ROT_LATENCY-3] | rot_launch8_q[MS_ROT_LATENCY8-3];
   assign rot_launch_push = {
     rot_issue_marker,
     rot_issue_info,
@@ -426,7 +440,6 @@ module ms_rot (
   wire [MS_PASS_W-1:0] rot_head_pass;
   wire                 rot_head_pass_last;
   wire [ MS_D_N_W-1:0] rot_head_layers;
-  wire                 rot_head_wide;
   wire [      Y_W-1:0] rot_head_y;
   wire [      Y_W-1:0] rot_level_mask;
 
@@ -443,7 +456,7 @@ module ms_rot (
     end
   endgenerate
 
-  assign rot_head_y = rot_head_direct_q ? rot_entry_y : rot_y;
+  assign rot_head_y = rot_head_direct ? rot_entry_y : rot_y;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -16,6 +16,8 @@ module ms_rot_checker (
     launch,
     launch_ready,
     launch_present,
+    wide_load,
+    wide_launch,
     rot_apri_next,
     rot_spill_valid,
     dma_spill_ready,
@@ -49,6 +51,8 @@ module ms_rot_checker (
   input logic launch;
   input logic launch_ready;
   input logic launch_present;
+  input logic wide_load;
+  input logic wide_launch;
   input logic rot_apri_next;
   input logic rot_spill_valid;
   input logic dma_spill_ready;
@@ -118,6 +122,22 @@ module ms_rot_checker (
 
   a_launch_queue_push :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> launch_ready);
+
+  // The records of 8-layer vectors in flight, loaded two slots after their
+  // issue and taken at their launch, fit the queue of two
+  int wide_records;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wide_records <= 0;
+    end else begin
+      wide_records <= wide_records + int'(wide_load) - int'(wide_launch);
+    end
+  end
+
+  a_wide_records :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wide_records <= 2 && (!wide_launch || wide_records + int'(wide_load) >= 1));
 
   a_launch_queue_pop :
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> launch_present);
@@ -598,6 +618,8 @@ bind ms_rot ms_rot_checker #(
     .launch           (rot_launch),
     .launch_ready     (rot_launch_ready),
     .launch_present   (rot_launch_present),
+    .wide_load        (rot_record_load_q && rot_r_wide_q),
+    .wide_launch      (rot_launch && rot_head_wide),
     .rot_apri_next    (rot_apri_next),
     .rot_spill_valid  (rot_spill_valid),
     .dma_spill_ready  (dma_spill_ready),
