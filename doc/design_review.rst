@@ -120,8 +120,8 @@ layers, which is not built yet, so their tests do not exist yet.
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
-     - The budget states the burst. The spill queue is to be sized in beats of 8-layer records, and the interface specification is to fix the record sizes by N and the tile stride.
-     - Not built yet. The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload are to cover it.
+     - The budget states the burst. The interface specification fixes the record sizes by N and the tile stride. The spill buffer of ms_rot keeps records at the 8-layer size and holds 32 y' records, 16 R records and 16 queue entries, so that it never holds back an issue at either interval while the spill queue is ready.
+     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact). The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload at the top level are to cover it once the chain runs 8 layers.
    * - 21
      - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
      - Low
