@@ -297,13 +297,14 @@ module ms_rot_mac (
       assign prod_ri = q_cross_real * y_cross_imag;
       assign prod_ir = q_cross_imag * y_cross_real;
 
+      // The product registers load in every cycle, because a load enable
+      // on them would lengthen the multiply stage, the slowest of the unit.
+      // Only mac_valid_p qualifies them.
       always @(posedge clk) begin
-        if (mac_valid_q) begin
-          mac_prod_p[(4*index+0)*PROD_W+:PROD_W] <= $unsigned(prod_rr);
-          mac_prod_p[(4*index+1)*PROD_W+:PROD_W] <= $unsigned(prod_ii);
-          mac_prod_p[(4*index+2)*PROD_W+:PROD_W] <= $unsigned(prod_ri);
-          mac_prod_p[(4*index+3)*PROD_W+:PROD_W] <= $unsigned(prod_ir);
-        end
+        mac_prod_p[(4*index+0)*PROD_W+:PROD_W] <= $unsigned(prod_rr);
+        mac_prod_p[(4*index+1)*PROD_W+:PROD_W] <= $unsigned(prod_ii);
+        mac_prod_p[(4*index+2)*PROD_W+:PROD_W] <= $unsigned(prod_ri);
+        mac_prod_p[(4*index+3)*PROD_W+:PROD_W] <= $unsigned(prod_ir);
       end
 
       // Complex product: re = rr - ii, im = ri + ir, per half
