@@ -448,7 +448,7 @@ module tb_ms_rot;
   int last_launch = -100, gaps_bad = 0, launches = 0, phase_launches = 0, steady = 0, markers = 0;
   int data = 0, reloads = 0, tile_start = 0, tile_times_bad = 0, passes_seen[5];
   int permute_tiles[5], wide_data = 0, wide_reloads = 0, wide_tiles = 0;
-  int layer_vectors[9], port_vectors[17];
+  int layer_vectors[9], port_vectors[17], small_exponents = 0;
   int kill_cycle[4] = '{default: 1 << 30};
   always @(negedge clk) begin
     if (rst_n && vvalid) begin
@@ -486,6 +486,8 @@ module tb_ms_rot;
         data++;
         passes = tiles[ti].passes;
         layer_vectors[tiles[ti].n]++;
+        if (!tiles[ti].info[MS_TINFO_RELOAD] && tiles[ti].wrec[passes*(expect_index%12)+expect_pass][32] < 2)
+          small_exponents++;
         port_vectors[tiles[ti].m]++;
         if (tiles[ti].n > 4) wide_data++;
         if (tiles[ti].info[MS_TINFO_KILL] || tiles[ti].info[MS_TINFO_EMPTY])
@@ -775,6 +777,7 @@ module tb_ms_rot;
     int h[256];
     int q2h[128];
     int amp;
+    bit tiny;
     int unsigned noise;
     t.info = flags;
     t.info[1:0] = tag;
@@ -789,12 +792,15 @@ module tb_ms_rot;
     t.live_parts = t.info[MS_TINFO_PERMUTE] ? t.n : (t.n > 4) ? 4 : (t.m > 8) ? 2 : 1;
     t.parts = (flags[MS_TINFO_KILL] || flags[MS_TINFO_EMPTY]) ? 1 : t.live_parts;
     for (int sc = 0; sc < 12; sc++) begin
-      amp = 1 << $urandom_range(15, 4);
+      // One subcarrier in about 16 has a channel and sigma so small that the
+      // block exponent is 0 or 1, where y' is shifted left
+      tiny = ($urandom_range(15) == 0);
+      amp  = tiny ? 1 : 1 << $urandom_range(15, 4);
       for (int i = 0; i < 256; i++) begin
         h[i] = $signed($urandom_range(2 * amp)) - amp;
         if (h[i] > 32767) h[i] = 32767;
       end
-      noise = ($urandom & 32'hFFFF0000) | $urandom_range(4000, 1);
+      noise = ($urandom & 32'hFFFF0000) | (tiny ? $urandom_range(8, 1) : $urandom_range(4000, 1));
       for (int rho = 0; rho < t.passes; rho++) begin
         int d;
         d = t.passes * sc + rho;
@@ -1353,6 +1359,8 @@ module tb_ms_rot;
              wide_tiles);
     for (int n = 1; n <= 8; n++)
     if (layer_vectors[n] == 0) fail($sformatf("no vector of %0d layers", n));
+    $display("tb_ms_rot: %0d vectors rotated with a block exponent below 2", small_exponents);
+    if (small_exponents == 0) fail("no vector with a block exponent below 2");
     foreach (WIDE_PORTS[i])
     if (port_vectors[WIDE_PORTS[i]] == 0) fail($sformatf("no vector of %0d ports", WIDE_PORTS[i]));
     if (reads_checked != data || read_runs.size() != 0)
