@@ -174,17 +174,17 @@ synth-unit UNIT=ms_regs            +42      +134.0   1,871.9    11,160     0
 synth-unit UNIT=ms_jobq            +3       +68.1    2,385.7    15,891     0
 synth-unit UNIT=ms_dma             +17      -11.5    6,363.9    34,492     14
 synth-unit UNIT=ms_tile            +1       +33.4    67,836.3   122,427    32
-synth-unit UNIT=ms_rot             0        -165.9   16,619.1   93,934     35
+synth-unit UNIT=ms_rot             +5       -166.8   15,505.6   94,764     11
 =================================  =======  =======  =========  =========  ======
 
 The ms_rot row was measured again on the RTL of 8 layers over 16 ports
 (rotation of 16 ports in one cycle per layer, records of the 8-layer size in
 flight and in the spill buffer), with no other unit measured on it. Its worst
-path by the layout estimate is the 16x16 product of Q^H and y. Its 35
-fakeregfile_32x46 hold the spill buffer, 7 for the y' records and 28 for the
-R records, of which the uplink build has none: there ``make synth-unit
-UNIT=ms_rot`` meets the clock with 0 ps by the layout estimate at 10,593.4
-um^2 and 73,848 cells.
+path by the layout estimate is the 16x16 product of Q^H and y. Its macros
+hold the spill buffer, 7 fakeregfile_32x46 for the y' records and 4
+fakeregfile_128x64 for the R records, one beat per row, of which the uplink
+build has none: there ``make synth-unit UNIT=ms_rot`` meets the clock with
+0 ps by the layout estimate at 10,593.4 um^2 and 73,848 cells.
 
 The worst path between two units of each build, as ``make synth`` reports
 it (section 1.2), is given in the following table. It is timed on the

@@ -386,20 +386,59 @@ module ms_rot_spill (
   // --------------------------------------------------------------------------
   // Record buffers
   // --------------------------------------------------------------------------
-  // A y' record of eight layers is read twice, once per beat
-  reg  [Y_PTR_W-1:0] spill_y_rd_ptr_q;
-  reg  [R_PTR_W-1:0] spill_r_rd_ptr_q;
-  wire               spill_y_read;
-  wire               spill_y_free;
-  wire               spill_r_read;
-  wire               spill_r_free;
-  wire [ YREC_W-1:0] spill_y_data;
-  wire [ RREC_W-1:0] spill_r_data;
+  // A y' record of eight layers is read twice, once per beat. The R buffer
+  // holds one beat per row, eight rows per record, so that it maps to few
+  // macros. A record is written from a staging register one beat a cycle
+  // after its launch: 2 beats for N up to 4, and 5 for N above 4, since the
+  // beats past bit 1279 are zero and are not stored. The next R record is
+  // launched 4 cycles later at the earliest, and 8 cycles after a record of
+  // eight layers, so the staging register is free again in time.
+  localparam STORED_BEATS8 = (RREC_W + MS_AXI_DW - 1) / MS_AXI_DW;
+  localparam [2:0] R_STORED = R_BEATS[2:0];
+  localparam [2:0] R_STORED8 = STORED_BEATS8[2:0];
 
-  assign spill_y_read = spill_go & spill_stage_y;
-  assign spill_y_free = spill_y_read & (~spill_head_wide | spill_count[0]);
-  assign spill_r_read = spill_go & spill_stage_r;
-  assign spill_r_free = spill_r_read & spill_r_last;
+  reg  [  Y_PTR_W-1:0] spill_y_rd_ptr_q;
+  reg  [  R_PTR_W-1:0] spill_r_rd_ptr_q;
+  reg  [   RREC_W-1:0] spill_r_stage_q;
+  reg  [          2:0] spill_r_left_q;
+  reg  [          2:0] spill_r_beat_q;
+  reg  [  R_PTR_W-1:0] spill_r_slot_q;
+  wire                 spill_y_read;
+  wire                 spill_y_free;
+  wire                 spill_r_read;
+  wire                 spill_r_free;
+  wire                 spill_r_load;
+  wire                 spill_r_write;
+  wire [   YREC_W-1:0] spill_y_data;
+  wire [MS_AXI_DW-1:0] spill_r_data;
+
+  assign spill_y_read  = spill_go & spill_stage_y;
+  assign spill_y_free  = spill_y_read & (~spill_head_wide | spill_count[0]);
+  assign spill_r_read  = spill_go & spill_stage_r;
+  assign spill_r_free  = spill_r_read & spill_r_last;
+
+  assign spill_r_load  = spill_vec & spill_first_symbol;
+  assign spill_r_write = (spill_r_left_q != 3'd0);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      spill_r_left_q <= 3'd0;
+      spill_r_beat_q <= 3'd0;
+    end else if (spill_r_load) begin
+      spill_r_left_q <= launch_wide ? R_STORED8 : R_STORED;
+      spill_r_beat_q <= 3'd0;
+    end else if (spill_r_write) begin
+      spill_r_left_q <= spill_r_left_q - 1'b1;
+      spill_r_beat_q <= spill_r_beat_q + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (spill_r_load) begin
+      spill_r_stage_q <= launch_r[RREC_W-1:0];
+      spill_r_slot_q  <= spill_r_wr_ptr_q;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -429,16 +468,16 @@ module ms_rot_spill (
   );
 
   ms_ram_1r1w #(
-      .DEPTH(R_DEPTH),
-      .WIDTH(RREC_W)
+      .DEPTH(R_DEPTH * 8),
+      .WIDTH(MS_AXI_DW)
   ) u_r_buffer (
       .clk  (clk),
       .re   (spill_r_read),
-      .raddr(spill_r_rd_ptr_q),
+      .raddr({spill_r_rd_ptr_q, spill_count[2:0]}),
       .rdata(spill_r_data),
-      .we   (spill_vec & spill_first_symbol),
-      .waddr(spill_r_wr_ptr_q),
-      .wdata(launch_r[RREC_W-1:0])
+      .we   (spill_r_write),
+      .waddr({spill_r_slot_q, spill_r_beat_q}),
+      .wdata(spill_r_stage_q[spill_r_beat_q*MS_AXI_DW+:MS_AXI_DW])
   );
 
   // --------------------------------------------------------------------------
@@ -521,13 +560,13 @@ module ms_rot_spill (
     end
   endgenerate
 
-  wire [MS_RREC8_W-1:0] spill_r_whole;
+  // The beats past bit 1279 of an 8-layer record are zero. Their rows were
+  // never written.
   // slang lint_off unused-but-set-net
-  wire                  unused_spill_r_upper;
+  wire unused_spill_r_upper;
   // slang lint_on unused-but-set-net
 
-  assign spill_r_whole = {{(MS_RREC8_W - RREC_W) {1'b0}}, spill_r_data};
-  assign spill_d_r_beat = spill_r_whole[spill_d_beat[2:0]*MS_AXI_DW+:MS_AXI_DW];
+  assign spill_d_r_beat = (spill_d_beat[2:0] < R_STORED8) ? spill_r_data : {MS_AXI_DW{1'b0}};
   assign unused_spill_r_upper = ^launch_r[MS_RREC8_W-1:RREC_W];
   assign spill_d_data = spill_d_end ? {MS_AXI_DW{1'b0}} :
                         spill_d_r ? spill_d_r_beat : spill_d_y_beat;

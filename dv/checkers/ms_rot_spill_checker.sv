@@ -16,7 +16,9 @@ module ms_rot_spill_checker (
     order_push,
     order_ready,
     out_push,
-    out_ready
+    out_ready,
+    r_load,
+    r_left
 );
 
   `include "ms_defs.vh"
@@ -42,6 +44,8 @@ module ms_rot_spill_checker (
   input logic order_ready;
   input logic out_push;
   input logic out_ready;
+  input logic r_load;
+  input logic [2:0] r_left;
 
   // --------------------------------------------------------------------------
   // Room
@@ -74,6 +78,11 @@ module ms_rot_spill_checker (
   a_out_push :
   assert property (@(posedge clk) disable iff (!rst_n) out_push |-> out_ready);
 
+  // An R record is staged only once the one before it has been written,
+  // up to its last beat in the same cycle
+  a_r_stage_free :
+  assert property (@(posedge clk) disable iff (!rst_n) r_load |-> r_left <= 3'd1);
+
   c_y_drop :
   cover property (@(posedge clk) disable iff (!rst_n) y_dropped != 5'd0);
 
@@ -100,5 +109,7 @@ bind ms_rot_spill ms_rot_spill_checker #(
     .order_push   (spill_s3_valid),
     .order_ready  (spill_order_ready),
     .out_push     (spill_d_valid),
-    .out_ready    (unused_spill_out_ready)
+    .out_ready    (unused_spill_out_ready),
+    .r_load       (spill_r_load),
+    .r_left       (spill_r_left_q)
 );
