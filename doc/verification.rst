@@ -2010,10 +2010,10 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       123       121
+Runs ahead of an earlier run  1,126          1,180       122       123
 Cycles with several runs      72             56          \-        \-
 Reads unplaced                34             0           \-        \-
-Launches right after landing  \-             \-          9         6
+Launches right after landing  \-             \-          8         6
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
@@ -2152,6 +2152,7 @@ Vectors of more than 4 layers       1,586     3,149
 Whole tiles of more than 4 layers   9         18
 Spill beats of 8-layer tiles        \-        3,224
 Most parts held in phase W2         12        12
+Vectors with a block exponent < 2   84        252
 ==================================  ========  =============
 
 In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
