@@ -2070,6 +2070,8 @@ llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
                                                      10 jobs
 iter_random_3      143   95,877 cycles               iter_random_1 and
                                                      iter_random_2
+rot_unit_2         11    As rot_unit                 rot_unit, seed 3
+rot_iterative_2    13    As rot_iterative            rot_iterative, seed 4
 =================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
