@@ -2479,7 +2479,7 @@ llr_iterative   M41, M43
 llr_apri_in     M35
 pack_uplink     M20, M22, M23
 pack_iterative  M39, M40, M42
-rot_unit        M27, M31, M51
+rot_unit        M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
 sqrd_unit       M13, M30, M49, M54
