@@ -2162,6 +2162,11 @@ its 32 y' records, in the first tile of N = 4 behind a tile of N = 5, as
 measured once with an instrumented copy of the spill checker. Each new check
 of the testbench and of the bound checkers of ms_rot was shown to fail with
 its expectation reversed in a scratch copy, on rot_unit or rot_iterative.
+The mutants of ms_rot were run one at a time on this RTL against their unit
+tests: rot_unit killed M31, M51 and M62, rot_iterative killed M44 and M45, and
+the proof of M60 still holds. M27 left the table, because its line is gone.
+make mutants was not run, since the whole build does not elaborate until
+ms_tile and ms_sqrd take the new store ports.
 
 3 Test Plan
 ===========
