@@ -355,7 +355,7 @@ all_ok         (off)        Every job of a run test must complete OK
 reordered      (off)        A throughput test must see reads complete out of
                             order and bursts interleaved
 wide_tiles     (off)        A fill test must see a tile of more than 8 ports
-                            land whole (section 2.21)
+                            land whole (section 2.22)
 =============  ===========  ===================================================
 
 2 Tests
@@ -514,14 +514,14 @@ top_reverse_fill          reverse_fill        Every y run returned in reverse ru
 top_late_run_error        late_run_error      SLVERR on a late y run held while the
                                               tile's earlier symbols launch, each
                                               followed by a good job (section 2.18)
-top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.21)
+top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.22)
 top_sweep_wide_n2         run                 The same for N = 2
 top_sweep_wide_n3         run                 The same for N = 3
 top_sweep_wide_n4         run                 The same for N = 4
-top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.21)
-top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.21)
-top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.21)
-top_abort_wide            abort               Abort of 32 reads at M = 16 (2.21)
+top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.22)
+top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.22)
+top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.22)
+top_abort_wide            abort               Abort of 32 reads at M = 16 (2.22)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
@@ -1995,7 +1995,7 @@ top_validity        9 jobs with N of 9 to 15, 4 with N of 5 to 8, 20 with M of
                     them INVALID with two read beats and one write beat
                     alone, the 15 jobs of the "build" cases among them. 18
                     jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
-                    descriptors bit-exact, 214,433 cycles (section 2.21)
+                    descriptors bit-exact, 214,433 cycles (section 2.22)
 iter_validity       The same counts, 214,039 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
@@ -2050,10 +2050,10 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       125       114
+Runs ahead of an earlier run  1,126          1,180       122       123
 Cycles with several runs      72             56          \-        \-
 Reads unplaced                34             0           \-        \-
-Launches right after landing  \-             \-          8         9
+Launches right after landing  \-             \-          8         6
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
@@ -2112,6 +2112,8 @@ llr_apri_in_long       9     24 epochs of 12 jobs        llr_apri_in, 6 epochs o
                                                          10 jobs
 iter_random_3          143   95,877 cycles               iter_random_1 and
                                                          iter_random_2
+rot_unit_2             11    As rot_unit                 rot_unit, seed 3
+rot_iterative_2        13    As rot_iterative            rot_iterative, seed 4
 top_sweep_wide_n2_2    632   104 jobs of N = 2           top_sweep_wide_n2, seed 622
 top_sweep_wide_n4_2    634   104 jobs of N = 4           top_sweep_wide_n4, seed 624
 top_throughput_wide_2  635   Two 24-RB jobs              top_throughput_wide, seed
@@ -2152,7 +2154,67 @@ self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
 
-2.21 Jobs of 9 to 16 Ports
+2.21 Rotation of Eight Layers over Sixteen Ports
+------------------------------------------------
+
+rot_unit and rot_iterative also run tiles of up to 8 layers and 16 ports
+against the model's stage functions of that size (ms_model_qr_wide and
+ms_model_rot_wide). The testbench packs the model's record into the R record
+of 512 or 2,048 bits (architecture, section 5.5) and fills the tile's parts
+by the wide-tile mapping of architecture section 4. It puts noise where
+ms_rot must not look: the Q^H words of ports at or above M and of layers at or
+above N, the R words of part 1 of a two-part tile, bits 2,047:1,280 of an
+8-layer record, bits 31:20 of reloaded y' words and the words of levels 2N and
+above. Every launch is compared with the model on all 16 levels of y' and with
+all 2,048 bits of the R record. Every Q^H and R read must fall on a part of
+the held tile and enable exactly the parts that the tile calls for, and a
+vector of more than 8 words must be read in two reads of its own run. The
+phases are listed in the following table.
+
+=====  =========  ===============================================  ==========================
+Phase  Build      Tiles (N, M)                                     Checks
+=====  =========  ===============================================  ==========================
+W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
+                  (4, 8) and (5, 5) at full rate, with switches    the one before, 8 for N
+                  of interval both ways                            above 4, and whole tiles
+                                                                   of 168 intervals
+W2     Both       13 tiles of (8, 16), (2, 13), (7, 8) and (4, 7)  All 12 parts held and the
+                  killed by their record, after their parts were   store wrapped, the parts
+                  taken and part way through, and one EMPTY, with  of every tile freed
+                  slow fills and scarce credits
+W3     Iterative  SPILL tiles of (8, 16), (5, 7) and (4, 16) and   No interval above the
+                  RELOAD tiles of (6, 12) at full rate with the    tile's own, spill entries
+                  spill queue always ready, then spill stalls and  of both formats at their
+                  a SPILL tile of (8, 16) killed at vector 50      addresses, 336 vectors
+                                                                   reloaded from 16-word
+                                                                   records
+=====  =========  ===============================================  ==========================
+
+The figures of one run of each test are listed in the following table.
+
+==================================  ========  =============
+Figure                              rot_unit  rot_iterative
+==================================  ========  =============
+Launches                            15,062    19,531
+Vectors of more than 4 layers       1,586     3,149
+Whole tiles of more than 4 layers   9         18
+Spill beats of 8-layer tiles        \-        3,224
+Most parts held in phase W2         12        12
+Vectors with a block exponent < 2   84        252
+==================================  ========  =============
+
+In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
+its 32 y' records, in the first tile of N = 4 behind a tile of N = 5, as
+measured once with an instrumented copy of the spill checker. Each new check
+of the testbench and of the bound checkers of ms_rot was shown to fail with
+its expectation reversed in a scratch copy, on rot_unit or rot_iterative.
+The mutants of ms_rot were run one at a time on this RTL against their unit
+tests: rot_unit killed M31, M51 and M62, rot_iterative killed M44 and M45, and
+the proof of M60 still holds. M27 left the table, because its line is gone.
+make mutants was not run, since the whole build does not elaborate until
+ms_tile and ms_sqrd take the new store ports.
+
+2.22 Jobs of 9 to 16 Ports
 --------------------------
 
 The tests of this section run jobs of 9 to 16 ports on the uplink build with
@@ -2584,7 +2646,7 @@ llr_iterative   M41, M43
 llr_apri_in     M35
 pack_uplink     M20, M22, M23
 pack_iterative  M39, M40, M42
-rot_unit        M27, M31, M51
+rot_unit        M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
 sqrd_unit       M13, M30, M49, M54
