@@ -2313,7 +2313,10 @@ On the same RTL, three more seeds of the sweeps, three of the rate test
 (one with 150 to 300 cycles of read latency, 1,248 reads out of order, still
 4.000 cycles per vector), two each of the reverse fill and the abort, and
 one of the late run error passed as well, and top_throughput and
-top_late_run_error passed unchanged. With
+top_late_run_error passed unchanged. Under Verilator, top_reverse_fill_wide
+and top_late_run_error_wide passed on the same RTL in 32 s and 24 s of CPU
+time and hit the bins of cg_fill_order of tiles of more than 8 ports, the
+reverse order in the first and the other in the second. With
 M lowered by 8 in every case, the sequences also passed on the RTL of
 release 1.1, where top_throughput_wide held 4.000 cycles per vector at
 M = 8 under the same random latency.
