@@ -712,9 +712,10 @@ Decomposition d is written to row i = d mod 12 of the tile's part j = d div
 12, so the tile fills N parts. ms_sqrd decides the part count once, when it
 takes the channel half: one part if the tile is killed (kill bit or slot kill
 flag) or EMPTY at that moment or has no PERMUTE, otherwise N. A kill that
-arrives later never changes the count. ms_sqrd admits the first decomposition
-of each part only while fewer than MS_DEC_PARTS parts are held, so parts
-alone limit how far ahead of ms_rot it runs.
+arrives later never changes the count. ms_sqrd takes each part with the first
+decomposition that it admits into it (sqrd_dec_fill_take with a count of 1),
+only while fewer than MS_DEC_PARTS parts are held, so parts alone limit how
+far ahead of ms_rot it runs.
 
 ms_rot searches each vector (t, sc) of a PERMUTE tile as N launches in
 consecutive 4-cycle slots, pass rho = 0 to N - 1. Pass rho reads the vector's
@@ -1172,7 +1173,8 @@ interface specification (sections 5.3, 8.1 and 9.2).
 
 The decomposition must run at most 48 cycles per subcarrier on average, 576
 per tile, against 672 cycles of search per tile. In the normal mode three
-parts hide its latency L while 11·48 + L <= 1344.
+tiles in flight hide its latency L while 11·48 + L <= 1344, so L must stay
+within 816 cycles at 16 ports.
 
 The figures of the layer-permutation mode are listed in the following table.
 
@@ -1185,10 +1187,10 @@ Decompositions per tile         12 N at 48 cycles, 576 N cycles against 672 N
                                 cycles of search
 Latency hiding                  The last decomposition of a tile is written
                                 (12 N - 1)·48 + L cycles after its first is
-                                admitted, 2,818 at N = 4 against a tile time of
+                                admitted, 2,995 at N = 4 against a tile time of
                                 2,688. Its first part is admitted while the
                                 tile two ahead still holds its parts, which the
-                                ninth part allows.
+                                twelve parts allow.
 First tile behind a short job   (12 N - 1)·48 + L cycles before its first
                                 launch, hidden behind a normal job that has
                                 let ms_sqrd run ahead
@@ -1204,50 +1206,96 @@ Extrinsic stream at N = 4,      one 64-bit beat every 4 cycles
 ==================
 
 ms_sqrd admits one subcarrier every 48 cycles, so a tile takes 576 cycles at
-every N and M. The interval is split into four windows of 12 cycles, and each
-window runs one step of one subcarrier. In interval J, window 0 runs step 0 of
-subcarrier J, window 1 step 3 of subcarrier J - 8, window 2 step 2 of J - 5 and
-window 3 step 1 of J - 2. The steps of a subcarrier are thus 132 cycles apart,
-enough for the last rotation of a step, the downdate and the next pivot, and
-about 12 subcarriers are in flight.
+every N up to 4 and every M up to 16. The steps run on two lanes, each with a
+phase array of 24 lanes, a Givens array of 47 lanes and a list RAM, so a lane
+row holds the pivot, 7 other columns and 16 ports. Subcarrier J runs all its
+steps on lane J mod 2, and a lane therefore takes a subcarrier every 96
+cycles. A lane runs one step in a lane window of 24 cycles, and lane 1 runs
+12 cycles behind lane 0, so a step starts on one of the lanes every 12
+cycles. Step k of a subcarrier starts 7 lane windows (168 cycles) after step
+k - 1, which leaves time for five tree rounds, the downdate and the next
+pivot. Because 7 and the 4 lane windows per subcarrier have no common
+factor, every window is used exactly once at N = 4.
 
-Both CORDIC arrays have a latency of 19 cycles. The phase array (12 lanes)
-takes one row per cycle and the Givens array (23 lanes) one row pair per cycle.
-Every step uses the arrays at the cycles in the following table, counted from
-the start of its window. No two cycles of one array are equal modulo 12, so
-no operation ever waits for an array. Operations beyond the M of the
-subcarrier are left idle.
+The step that starts in a window of interval J' is given in the following
+table, with the window named by its offset in the interval.
 
-==============  ============  ===========  ====================================
-Operation       List rows     Issue cycle  Operands
-==============  ============  ===========  ====================================
-Phase q         q < M         q            Normalized H or list RAM
-Round 1 pair i  2i, 2i + 1    20 + 2i      Phase outputs
-Round 2         (0,2), (4,6)  41, 45       Held A row, array output
-Round 3         (0,4)         64           Held A row, array output
-Round 4         (0,8)         83           Array output, sigma row
-==============  ============  ===========  ====================================
+======  ====  ======================  ======================
+Offset  Lane  J' even                 J' odd
+======  ====  ======================  ======================
+0       0     Step 3 of J' - 12       Step 1 of J' - 5
+12      1     Step 0 of J' - 1        Step 2 of J' - 8
+24      0     Step 2 of J' - 8        Step 0 of J' - 1
+36      1     Step 3 of J' - 11       Step 1 of J' - 4
+======  ====  ======================  ======================
 
-The sigma row after its phase rotation is one real value in the pivot column.
-It is computed once per subcarrier by a one-lane CORDIC and inserted wherever
-list position M is paired. Remainders wait for the next step in a list RAM at
-the position of the order in which they were made.
+Both CORDIC arrays have a latency of 19 cycles. The phase array of a lane
+takes row q of the list at cycle q of the lane window (q < M), and the
+Givens array one row pair per cycle in the tree slots of the following
+table, counted from the start of the window. A slot pairs the rows at
+positions p and p + 1 of its round as section 5.3 defines them.
+
+=============  ======================  =====  ====================================
+Slot           Pair                    Cycle  Operands
+=============  ======================  =====  ====================================
+0 to 7         List rows 2p, 2p + 1    20+2p  Held phase output, phase output or
+                                              sigma row
+8 to 11        Round 1 results 2p,     41+4p  Held result, array output or sigma
+               2p + 1                         row
+12             Round 2 results 0, 1    64     Held result, array output (M >= 6),
+                                              held slot 2 result (M = 5) or sigma
+                                              row (M = 4)
+13             Round 2 results 2, 3    75     Held results (M >= 14), held slot 6
+                                              result (M = 13) or sigma row
+                                              (M = 12)
+14             Round 3 results 0, 1    95     Held results (M >= 12), held slot
+                                              10 result (M = 10, 11), held slot 4
+                                              result (M = 9) or sigma row (M = 8)
+15             Round 4 result, sigma   114    Array output and sigma row (M = 16)
+=============  ======================  =====  ====================================
+
+No two slots are equal modulo 24, so no operation ever waits for an array,
+and slots beyond the list of the subcarrier are left idle. A round whose last
+row has no partner passes it on, so the sigma row, or a result that contains
+it, can meet a later round, as the table shows. The results of slots 4 and
+10 are held for up to 48 and 27 cycles, longer than a lane window, so they
+are kept in two copies selected by the parity of the lane window. The
+survivor of a step leaves the Givens array at cycle 39, 60, 83, 114 or 133
+for M of 1, 2 to 3, 4 to 7, 8 to 15 and 16. These cycles never meet modulo 24
+between the two lanes, so one pivot unit serves both. The sigma row after
+its phase rotation is one real value in the pivot column. It is computed once
+per subcarrier by a one-lane CORDIC and inserted wherever list position M is
+paired. Remainders wait for the next step in the list RAM of the lane at the
+position of the order in which they were made.
+
+The input reads the channel rows of a subcarrier at offsets 0 to 7 of its
+interval and the noise word at offset 8, normalizes its M rows into the row
+buffer of its lane and chooses the first pivot at offset 40. Step 0 starts at
+offset 12 (lane 1) or 24 (lane 0) of the next interval. All Q^H rows and the
+R record of a decomposition are written from a result buffer at its end, 15
+intervals after its admission. The rows are read at offsets 0 to 15, the
+lower half of each Q^H row goes to the first part of the tile and the upper
+half, for M above 8, to the second. The R record is written at offset 20,
+and the fill_done pulses of a part group follow from offset 21, one per part.
 
 A tile is taken when its channel half is full, and its part count is decided
-then (section 3.10). Each part is admitted with its first decomposition, when
-fewer than nine parts are held between admission and tile_dec_freed. All Q^H
-rows and the R record of a decomposition are written from a result buffer at
-its end, 10 intervals after its step 0. The writes of two parts therefore
-never overlap, and a part is free before its first write. Killed and EMPTY
-tiles take one interval, RELOAD tiles one interval per subcarrier, normal
-tiles one interval per subcarrier and PERMUTE tiles one interval per
-decomposition, 12 N in all. The channel half is freed after the reads of the
-tile's last decomposition.
+then (section 4). The parts of a normal or RELOAD tile are taken together
+with its first decomposition, and each part of a PERMUTE tile with its own
+first decomposition, by sqrd_dec_fill_take. A take waits until the held parts
+and the new ones are at most twelve, counting the parts held between the take
+and tile_dec_freed. The writes of two part groups therefore never overlap,
+and a part is free before its first write. Killed and EMPTY tiles take one
+interval, RELOAD tiles one interval per subcarrier, normal tiles one interval
+per subcarrier and PERMUTE tiles one interval per decomposition, 12 N in all.
+The channel half is freed at offset 11 of the interval of the tile's last
+decomposition, after its reads.
 
-The first channel read of a subcarrier is issued at its admission offset,
-with the kind and base being admitted, so that the registered read data
-arrives at the offsets the schedule uses. The latency L from the first channel
-read of a subcarrier to its R record is 562 cycles, so 11·48 + L = 1090
-cycles, within the 1344 that three parts hide. A PERMUTE tile of N layers
-takes (12 N - 1)·48 + L cycles from its first admission to its last R record.
-The unit testbench measures an interval of 48.0 cycles and this latency.
+The first channel read of a subcarrier is issued at its admission offset, with
+the kind and base being admitted, so that the registered read data arrives at
+the offsets the schedule uses. The latency L from the first channel read of a
+subcarrier to its R record is 739 cycles at every N up to 4 and every M, so
+11·48 + L = 1,267 cycles, within the 1,344 that three tiles in flight hide,
+and L is below the bound of 816 cycles at 16 ports. A PERMUTE tile of N
+layers takes (12 N - 1)·48 + L cycles from its first admission to its last R
+record. The unit testbench measures an interval of 48.0 cycles and this
+latency.

@@ -177,7 +177,7 @@ REGRESS_TESTS   += llr_apri_in_long
 SQRD_RANDOM := ms_sqrd ms_sqrd_array ms_sqrd_input ms_sqrd_output ms_sqrd_pivot ms_sqrd_cordic ms_sqrd_recip ms_sqrd_comp
 
 $(call sim_test, sqrd_unit, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 1, , $(SQRD_RANDOM))
-$(call sim_test, sqrd_long, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 7, +tiles=300, )
+$(call sim_test, sqrd_long, tb_ms_sqrd, dv/unit/tb_ms_sqrd.f, $(TOP_MODEL), 7, +tiles=300 +full, )
 
 VERILATOR_TESTS += sqrd_unit
 REGRESS_TESTS   += sqrd_long

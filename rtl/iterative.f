@@ -37,6 +37,7 @@ ms_sqrd_input.v
 ms_sqrd_output.v
 ms_sqrd_pivot.v
 ms_sqrd_recip.v
+ms_sqrd_tree.v
 ms_sqrd.v
 ms_rot_issue.v
 ms_rot_mac.v

@@ -23,6 +23,8 @@ module ms_sqrd (
     sqrd_r_wr_part,
     sqrd_r_wr_addr,
     sqrd_r_wr_data,
+    sqrd_dec_fill_take,
+    sqrd_dec_fill_count,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
     tile_dec_freed
@@ -37,7 +39,7 @@ module ms_sqrd (
   input wire rst_n;
 
   // Slot table
-  // Only N, M and MOD of each descriptor are used here
+  // Only N, M, MOD and PERMUTE of each descriptor are used here
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -68,66 +70,74 @@ module ms_sqrd (
   output wire [MS_PART_W-1:0] sqrd_r_wr_part;
   output wire [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
   output wire [MS_RREC_W-1:0] sqrd_r_wr_data;
+  output wire sqrd_dec_fill_take;
+  output wire [MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
   output wire sqrd_dec_fill_done;
   output wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
   input wire [MS_DEC_COUNT_W-1:0] tile_dec_freed;
 
-  localparam RES_W = MS_SQRD_RES_W;
   localparam OFS_W = MS_SQRD_OFS_W;
+  localparam RES_W = MS_SQRD_RES_W;
   localparam SLOT_W = MS_SQRD_SLOT_W;
   localparam TASK_W = MS_SQRD_TASK_W;
   localparam AGES = MS_SQRD_AGES;
   localparam W = MS_QR_W;
   localparam NUS_W = MS_SQRD_NUS_W;
   localparam KIND_W = MS_SQRD_KIND_W;
-  localparam integer RES_LAST = MS_SQRD_WINDOW - 1;
-  localparam integer RES_TASK = MS_SQRD_WINDOW - 2;
+  localparam K_W = MS_SQRD_K_W;
+  localparam M_W = MS_D_M_W + 1;
+  localparam COUNT_W = MS_DEC_COUNT_W;
   localparam integer OFS_LAST = MS_SQRD_INTERVAL - 1;
-  localparam integer WIN_LAST = MS_SQRD_WINDOWS - 1;
+  localparam integer RES_LAST = MS_SQRD_LANE_WINDOW - 1;
+  localparam integer RES_TASK = MS_SQRD_LANE_WINDOW - 2;
+  localparam [RES_W-1:0] LANE1_RES_AFTER_RESET = MS_SQRD_WINDOW;
   localparam [MS_SC_W-1:0] SC_LAST = MS_SUBCARRIERS - 1;
   localparam [MS_SC_W-1:0] FIRST_SC_NEXT = 1;
   localparam [MS_SC_W-1:0] FIRST_ROW_NEXT = 1;
-  localparam [MS_SQRD_K_W-1:0] FIRST_ROOT_NEXT = 1;
+  localparam [K_W-1:0] FIRST_ROOT_NEXT = 1;
   localparam [MS_TINFO_W-1:0] NO_FLAG = 0;
   localparam [MS_TINFO_W-1:0] KILL_FLAG = 1 << MS_TINFO_KILL;
   localparam [MS_TINFO_W-1:0] PART_LAST_FLAG = 1 << MS_TINFO_PART_LAST;
   localparam [MS_D_N_W-1:0] ONE_LAYER = 1;
   localparam [MS_D_N_W-1:0] MAX_LAYERS = MS_MAX_LAYERS;
-  localparam [MS_D_M_W-1:0] MAX_PORTS = MS_MAX_PORTS;
+  localparam [MS_D_N_W-1:0] PART_LAYERS = MS_PART_LAYERS;
+  localparam [M_W-1:0] MAX_PORTS = MS_MAX_PORTS;
+  localparam [M_W-1:0] PART_PORTS = MS_PART_PORTS;
+  localparam [COUNT_W-1:0] ONE_PART = 1;
+  localparam [COUNT_W-1:0] TWO_PARTS = 2;
+  localparam [COUNT_W-1:0] FOUR_PARTS = 4;
+  localparam [MS_PART_W:0] ALL_PARTS = MS_DEC_PARTS;
 
   // Interval offsets and the age of a subcarrier at its end
   localparam [OFS_W-1:0] OFS_ADMIT = 0;
-  localparam [OFS_W-1:0] OFS_DRAIN = 6;
-  localparam [OFS_W-1:0] OFS_CONTEXT = 35;
-  localparam [SLOT_W-1:0] END_BACK = 10;
+  localparam [OFS_W-1:0] OFS_HALF = MS_SQRD_LANE_WINDOW;
+  localparam [OFS_W-1:0] OFS_DRAIN = 10;
+  localparam [OFS_W-1:0] OFS_CONTEXT = 41;
+  localparam [SLOT_W-1:0] END_BACK = 15;
 
   // ==========================================================================
   // Schedule counters
   // ==========================================================================
-  // Offset within the interval of one subcarrier, the step window and its
-  // residue, and the slot of the subcarrier whose step 0 runs in this
-  // interval. They run freely from reset.
-  reg [        OFS_W-1:0] sqrd_ofs_q;
-  reg [        RES_W-1:0] sqrd_res_q;
-  reg [MS_SQRD_WIN_W-1:0] sqrd_win_q;
-  reg [       SLOT_W-1:0] sqrd_slot_q;
+  // Offset within the interval of one subcarrier, the residue of each lane
+  // window and the slot of the subcarrier admitted in this interval. Lane 1
+  // runs half a lane window behind lane 0. They run freely from reset.
+  reg [ OFS_W-1:0] sqrd_ofs_q;
+  reg [ RES_W-1:0] sqrd_res0_q;
+  reg [ RES_W-1:0] sqrd_res1_q;
+  reg [SLOT_W-1:0] sqrd_slot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sqrd_ofs_q  <= {OFS_W{1'b0}};
-      sqrd_res_q  <= {RES_W{1'b0}};
-      sqrd_win_q  <= {MS_SQRD_WIN_W{1'b0}};
+      sqrd_res0_q <= {RES_W{1'b0}};
+      sqrd_res1_q <= LANE1_RES_AFTER_RESET;
       sqrd_slot_q <= {SLOT_W{1'b0}};
     end else begin
-      sqrd_ofs_q <= (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) ? {OFS_W{1'b0}} : sqrd_ofs_q + 1'b1;
-      if (sqrd_res_q == RES_LAST[RES_W-1:0]) begin
-        sqrd_res_q <= {RES_W{1'b0}};
-        sqrd_win_q <= sqrd_win_q + 1'b1;
-        if (sqrd_win_q == WIN_LAST[MS_SQRD_WIN_W-1:0]) begin
-          sqrd_slot_q <= sqrd_slot_q + 1'b1;
-        end
-      end else begin
-        sqrd_res_q <= sqrd_res_q + 1'b1;
+      sqrd_ofs_q  <= (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) ? {OFS_W{1'b0}} : sqrd_ofs_q + 1'b1;
+      sqrd_res0_q <= (sqrd_res0_q == RES_LAST[RES_W-1:0]) ? {RES_W{1'b0}} : sqrd_res0_q + 1'b1;
+      sqrd_res1_q <= (sqrd_res1_q == RES_LAST[RES_W-1:0]) ? {RES_W{1'b0}} : sqrd_res1_q + 1'b1;
+      if (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) begin
+        sqrd_slot_q <= sqrd_slot_q + 1'b1;
       end
     end
   end
@@ -136,41 +146,49 @@ module ms_sqrd (
   // Admission
   // ==========================================================================
   // One decomposition is admitted per interval. A tile is taken when its
-  // channel half is full, and its part count is fixed then. The first
-  // decomposition of every part waits until fewer than MS_DEC_PARTS parts
-  // are held, so that a part is always free before its first write and
-  // nothing in the pipeline ever waits.
+  // channel half is full, and its part count is fixed then. The parts of a
+  // wide tile are taken together with its first decomposition, those of a
+  // PERMUTE tile one by one with the first decomposition of each. Parts are
+  // taken only while the held parts leave room for them, so that a part is
+  // always free before its first write and nothing in the pipeline waits.
   wire [       MS_TAG_W-1:0] adm_tag;
   wire [     MS_D_MOD_W-1:0] adm_desc_mod;
   wire [       MS_D_N_W-1:0] adm_desc_n;
-  wire [       MS_D_M_W-1:0] adm_desc_m;
+  wire [            M_W-1:0] adm_desc_m;
   wire [       MS_D_N_W-1:0] adm_new_n;
-  wire [       MS_D_M_W-1:0] adm_new_m;
+  wire [            M_W-1:0] adm_new_m;
   wire                       adm_kill;
   wire [     MS_TINFO_W-1:0] adm_record;
   wire                       adm_permute;
   wire                       adm_new_roots;
   wire                       adm_new_reload;
   wire                       adm_one_part;
-  wire                       adm_room;
+  wire [        COUNT_W-1:0] adm_new_width;
+  wire [        COUNT_W-1:0] adm_new_parts;
+  wire                       adm_room_start;
+  wire                       adm_room_part;
   wire                       adm_start;
   wire                       adm_wait;
   wire                       adm_step;
   wire                       adm_part_admit;
+  wire [        COUNT_W-1:0] adm_admit_count;
   wire [MS_SQRD_WORDS_W-1:0] adm_words;
   wire [MS_SQRD_WORDS_W-1:0] adm_new_words;
   reg  [      MS_PART_W-1:0] adm_held_q;
+  reg                        adm_take_q;
+  reg  [        COUNT_W-1:0] adm_take_count_q;
 
   reg                        adm_active_q;
   reg  [        MS_SC_W-1:0] adm_next_sc_q;
-  reg  [    MS_SQRD_K_W-1:0] adm_next_root_q;
+  reg  [            K_W-1:0] adm_next_root_q;
   reg  [        MS_SC_W-1:0] adm_next_row_q;
-  reg  [    MS_SQRD_K_W-1:0] adm_next_part_q;
+  reg  [            K_W-1:0] adm_next_part_q;
   reg  [ MS_SQRD_BASE_W-1:0] adm_next_base_q;
   reg  [     MS_TINFO_W-1:0] adm_tile_info_q;
   reg  [       MS_D_N_W-1:0] adm_tile_n_q;
-  reg  [       MS_D_M_W-1:0] adm_tile_m_q;
+  reg  [            M_W-1:0] adm_tile_m_q;
   reg  [     MS_D_MOD_W-1:0] adm_tile_mod_q;
+  reg  [        COUNT_W-1:0] adm_tile_width_q;
   wire                       adm_tile_permute;
   wire                       adm_tile_reload;
   wire                       adm_root_last;
@@ -185,9 +203,10 @@ module ms_sqrd (
   reg  [ MS_SQRD_BASE_W-1:0] adm_base_q;
   reg                        adm_last_q;
   reg                        adm_part_end_q;
+  reg  [        COUNT_W-1:0] adm_parts_q;
   reg  [     MS_TINFO_W-1:0] adm_info_q;
   reg  [       MS_D_N_W-1:0] adm_n_q;
-  reg  [       MS_D_M_W-1:0] adm_m_q;
+  reg  [            M_W-1:0] adm_m_q;
   reg  [     MS_D_MOD_W-1:0] adm_mod_q;
   reg  [  MS_MAX_LAYERS-1:0] adm_exclude_q;
   reg                        adm_half_q;
@@ -197,7 +216,10 @@ module ms_sqrd (
 
   assign adm_tag = tile_chn_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign adm_desc_n = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_N_LSB+:MS_D_N_W];
-  assign adm_desc_m = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_M_LSB+:MS_D_M_W];
+  assign adm_desc_m = {
+    regs_slot_desc[adm_tag*MS_DESC_W+MS_D_M_HI],
+    regs_slot_desc[adm_tag*MS_DESC_W+MS_D_M_LSB+:MS_D_M_W]
+  };
   assign adm_desc_mod = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_MOD_LSB+:MS_D_MOD_W];
   assign adm_kill   = tile_chn_drain_info[MS_TINFO_KILL] | tile_chn_drain_info[MS_TINFO_EMPTY] |
                       regs_slot_kill[adm_tag];
@@ -206,18 +228,11 @@ module ms_sqrd (
   // decomposition below
   assign adm_record = (tile_chn_drain_info | (adm_kill ? KILL_FLAG : NO_FLAG)) & ~PART_LAST_FLAG;
 
-  // Held parts
-  assign adm_room = (adm_held_q != MS_DEC_PARTS[MS_PART_W-1:0]);
-  assign adm_start = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid && adm_room;
-  assign adm_wait = adm_active_q && (adm_next_row_q == {MS_SC_W{1'b0}}) && !adm_room;
-  assign adm_step = (sqrd_ofs_q == OFS_ADMIT) && adm_active_q && !adm_wait;
-  assign adm_part_admit = adm_start || (adm_step && (adm_next_row_q == {MS_SC_W{1'b0}}));
-
-  // Valid jobs have 1 <= N <= 4 and N <= M <= 8. The clamps only keep a
+  // Valid jobs have 1 <= N <= 8 and N <= M <= 16. The clamps only keep a
   // corrupt slot from driving the schedule out of range.
   assign adm_new_n  = (adm_desc_n == {MS_D_N_W{1'b0}}) ? ONE_LAYER :
                       (adm_desc_n > MAX_LAYERS) ? MAX_LAYERS : adm_desc_n;
-  assign adm_new_m  = (adm_desc_m < adm_new_n) ? adm_new_n :
+  assign adm_new_m  = ({1'b0, adm_new_n} > adm_desc_m) ? {1'b0, adm_new_n} :
                       (adm_desc_m > MAX_PORTS) ? MAX_PORTS : adm_desc_m;
   assign adm_words = adm_tile_n_q * adm_tile_m_q;
   assign adm_new_words = adm_new_n * adm_new_m;
@@ -230,14 +245,30 @@ module ms_sqrd (
   assign adm_new_reload = tile_chn_drain_info[MS_TINFO_RELOAD] && !adm_permute;
   assign adm_one_part = !adm_permute || (adm_new_n == ONE_LAYER);
 
+  // Parts of the take: one when killed, N one by one for PERMUTE, otherwise
+  // the column groups of 4 layers by 8 ports
+  assign adm_new_width = (adm_kill || adm_permute) ? ONE_PART :
+                         (adm_new_n > PART_LAYERS) ? FOUR_PARTS :
+                         (adm_new_m > PART_PORTS) ? TWO_PARTS : ONE_PART;
+  assign adm_new_parts = adm_new_width;
+
+  // Held parts
+  assign adm_room_start = ({1'b0, adm_held_q} + {{(MS_PART_W - COUNT_W + 1) {1'b0}}, adm_new_parts} <= ALL_PARTS);
+  assign adm_room_part = (adm_held_q != MS_DEC_PARTS[MS_PART_W-1:0]);
+  assign adm_start = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid && adm_room_start;
+  assign adm_wait = adm_active_q && (adm_next_row_q == {MS_SC_W{1'b0}}) && !adm_room_part;
+  assign adm_step = (sqrd_ofs_q == OFS_ADMIT) && adm_active_q && !adm_wait;
+  assign adm_part_admit = adm_start || (adm_step && (adm_next_row_q == {MS_SC_W{1'b0}}));
+  assign adm_admit_count = adm_start ? adm_new_parts : ONE_PART;
+
   // Next decomposition of the active tile, d = N sc + root in row d mod 12
   // of part d div 12
   assign adm_tile_permute = adm_tile_info_q[MS_TINFO_PERMUTE];
   assign adm_tile_reload = adm_tile_info_q[MS_TINFO_RELOAD] && !adm_tile_permute;
-  assign adm_root_last = !adm_tile_permute || ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, adm_next_root_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_root_last = !adm_tile_permute || ({{(MS_D_N_W - K_W) {1'b0}}, adm_next_root_q} == adm_tile_n_q - ONE_LAYER);
   assign adm_row_last = (adm_next_row_q == SC_LAST);
   assign adm_tile_last = (adm_next_sc_q == SC_LAST) && adm_root_last;
-  assign adm_part_final = !adm_tile_permute || ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, adm_next_part_q} == adm_tile_n_q - ONE_LAYER);
+  assign adm_part_final = !adm_tile_permute || ({{(MS_D_N_W - K_W) {1'b0}}, adm_next_part_q} == adm_tile_n_q - ONE_LAYER);
   assign adm_root_mask    = (adm_tile_permute && (adm_tile_n_q != ONE_LAYER)) ?
                             {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << adm_next_root_q :
                             {MS_MAX_LAYERS{1'b0}};
@@ -250,17 +281,19 @@ module ms_sqrd (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_active_q    <= 1'b0;
-      adm_kind_q      <= MS_SQRD_BUBBLE;
-      adm_last_q      <= 1'b0;
-      adm_part_end_q  <= 1'b0;
-      adm_held_q      <= {MS_PART_W{1'b0}};
-      adm_next_sc_q   <= {MS_SC_W{1'b0}};
-      adm_next_root_q <= {MS_SQRD_K_W{1'b0}};
-      adm_next_row_q  <= {MS_SC_W{1'b0}};
-      adm_next_part_q <= {MS_SQRD_K_W{1'b0}};
-      adm_half_q      <= 1'b0;
-      adm_drain_q     <= 1'b0;
+      adm_active_q     <= 1'b0;
+      adm_kind_q       <= MS_SQRD_BUBBLE;
+      adm_last_q       <= 1'b0;
+      adm_part_end_q   <= 1'b0;
+      adm_held_q       <= {MS_PART_W{1'b0}};
+      adm_take_q       <= 1'b0;
+      adm_take_count_q <= {COUNT_W{1'b0}};
+      adm_next_sc_q    <= {MS_SC_W{1'b0}};
+      adm_next_root_q  <= {K_W{1'b0}};
+      adm_next_row_q   <= {MS_SC_W{1'b0}};
+      adm_next_part_q  <= {K_W{1'b0}};
+      adm_half_q       <= 1'b0;
+      adm_drain_q      <= 1'b0;
     end else begin
       if (adm_step) begin
         adm_kind_q      <= adm_tile_reload ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
@@ -268,25 +301,28 @@ module ms_sqrd (
         adm_part_end_q  <= adm_row_last;
         adm_active_q    <= !adm_tile_last;
         adm_next_sc_q   <= adm_next_sc_q + {{(MS_SC_W - 1) {1'b0}}, adm_root_last};
-        adm_next_root_q <= adm_root_last ? {MS_SQRD_K_W{1'b0}} : adm_next_root_q + 1'b1;
+        adm_next_root_q <= adm_root_last ? {K_W{1'b0}} : adm_next_root_q + 1'b1;
         adm_next_row_q  <= adm_row_last ? {MS_SC_W{1'b0}} : adm_next_row_q + 1'b1;
-        adm_next_part_q <= adm_next_part_q + {{(MS_SQRD_K_W - 1) {1'b0}}, adm_row_last};
+        adm_next_part_q <= adm_next_part_q + {{(K_W - 1) {1'b0}}, adm_row_last};
       end else if (adm_start) begin
         adm_kind_q <= adm_kill ? MS_SQRD_MARKER : adm_new_reload ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
         adm_last_q <= adm_kill;
         adm_part_end_q <= adm_kill;
         adm_active_q <= !adm_kill;
         adm_next_sc_q <= adm_new_roots ? {MS_SC_W{1'b0}} : FIRST_SC_NEXT;
-        adm_next_root_q <= adm_new_roots ? FIRST_ROOT_NEXT : {MS_SQRD_K_W{1'b0}};
+        adm_next_root_q <= adm_new_roots ? FIRST_ROOT_NEXT : {K_W{1'b0}};
         adm_next_row_q <= FIRST_ROW_NEXT;
-        adm_next_part_q <= {MS_SQRD_K_W{1'b0}};
+        adm_next_part_q <= {K_W{1'b0}};
       end else if (sqrd_ofs_q == OFS_ADMIT) begin
         adm_kind_q     <= MS_SQRD_BUBBLE;
         adm_last_q     <= 1'b0;
         adm_part_end_q <= 1'b0;
       end
-      adm_held_q <= adm_held_q + {{(MS_PART_W - 1) {1'b0}}, adm_part_admit} -
-                    {{(MS_PART_W - MS_DEC_COUNT_W) {1'b0}}, tile_dec_freed};
+      adm_held_q <= adm_held_q +
+                    (adm_part_admit ? {{(MS_PART_W - COUNT_W) {1'b0}}, adm_admit_count} : {MS_PART_W{1'b0}}) -
+                    {{(MS_PART_W - COUNT_W) {1'b0}}, tile_dec_freed};
+      adm_take_q <= adm_part_admit;
+      adm_take_count_q <= adm_part_admit ? adm_admit_count : {COUNT_W{1'b0}};
       adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE);
       if (adm_drain_q) begin
         adm_half_q <= !adm_half_q;
@@ -300,6 +336,7 @@ module ms_sqrd (
       adm_row_q <= adm_next_row_q;
       adm_base_q <= adm_next_base_q;
       adm_info_q <= adm_tile_info_q | (adm_part_final ? PART_LAST_FLAG : NO_FLAG);
+      adm_parts_q <= adm_tile_width_q;
       adm_n_q <= adm_tile_n_q;
       adm_m_q <= adm_tile_m_q;
       adm_mod_q <= adm_tile_mod_q;
@@ -312,6 +349,7 @@ module ms_sqrd (
       adm_row_q <= {MS_SC_W{1'b0}};
       adm_base_q <= {MS_SQRD_BASE_W{1'b0}};
       adm_info_q <= adm_record | (adm_one_part ? PART_LAST_FLAG : NO_FLAG);
+      adm_parts_q <= adm_new_width;
       adm_n_q <= adm_new_n;
       adm_m_q <= adm_new_m;
       adm_mod_q <= adm_desc_mod;
@@ -320,22 +358,26 @@ module ms_sqrd (
       adm_tile_n_q <= adm_new_n;
       adm_tile_m_q <= adm_new_m;
       adm_tile_mod_q <= adm_desc_mod;
+      adm_tile_width_q <= adm_new_width;
       adm_next_base_q <= adm_new_roots ? {MS_SQRD_BASE_W{1'b0}} :
                                          {{(MS_SQRD_BASE_W - MS_SQRD_WORDS_W) {1'b0}}, adm_new_words};
     end
   end
 
   assign sqrd_chn_drain_done = adm_drain_q;
+  assign sqrd_dec_fill_take  = adm_take_q;
+  assign sqrd_dec_fill_count = adm_take_count_q;
 
   // ==========================================================================
   // Subcarrier contexts
   // ==========================================================================
   reg     [        KIND_W-1:0] ctx_kind_q    [0:MS_SQRD_SLOTS-1];
   reg                          ctx_part_end_q[0:MS_SQRD_SLOTS-1];
+  reg     [       COUNT_W-1:0] ctx_parts_q   [0:MS_SQRD_SLOTS-1];
   reg     [       MS_SC_W-1:0] ctx_row_q     [0:MS_SQRD_SLOTS-1];
   reg     [    MS_TINFO_W-1:0] ctx_info_q    [0:MS_SQRD_SLOTS-1];
   reg     [      MS_D_N_W-1:0] ctx_n_q       [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_D_M_W-1:0] ctx_m_q       [0:MS_SQRD_SLOTS-1];
+  reg     [           M_W-1:0] ctx_m_q       [0:MS_SQRD_SLOTS-1];
   reg     [      MS_EXP_W-1:0] ctx_exp_q     [0:MS_SQRD_SLOTS-1];
   reg     [     MS_SIG2_W-1:0] ctx_sig2_q    [0:MS_SQRD_SLOTS-1];
   reg     [    MS_BANK_DW-1:0] ctx_noise_q   [0:MS_SQRD_SLOTS-1];
@@ -352,19 +394,19 @@ module ms_sqrd (
   wire    [    MS_BANK_DW-1:0] in_noise;
   wire    [             W-1:0] in_sigma;
   wire    [         NUS_W-1:0] in_nu;
-  wire    [   MS_SQRD_K_W-1:0] in_pivot;
+  wire    [           K_W-1:0] in_pivot;
 
   wire    [        SLOT_W-1:0] pv_rd_slot;
   wire                         pv_wr_en;
   wire    [        SLOT_W-1:0] pv_wr_slot;
-  wire    [   MS_SQRD_K_W-1:0] pv_wr_k;
-  wire    [   MS_SQRD_K_W-1:0] pv_wr_pivot;
+  wire    [           K_W-1:0] pv_wr_k;
+  wire    [           K_W-1:0] pv_wr_pivot;
   wire    [         NUS_W-1:0] pv_wr_nu;
   wire    [ MS_MAX_LAYERS-1:0] pv_wr_mask;
 
   integer                      slot;
 
-  assign ctx_in_slot = sqrd_slot_q + 1'b1;
+  assign ctx_in_slot = sqrd_slot_q;
   assign ctx_in_en   = (sqrd_ofs_q == OFS_CONTEXT);
 
   // Only the kind is control state. The other fields are written before a
@@ -383,6 +425,7 @@ module ms_sqrd (
 
   always @(posedge clk) begin
     if (ctx_in_en) begin
+      ctx_parts_q[ctx_in_slot]   <= adm_parts_q;
       ctx_row_q[ctx_in_slot]     <= adm_row_q;
       ctx_info_q[ctx_in_slot]    <= adm_info_q;
       ctx_n_q[ctx_in_slot]       <= adm_n_q;
@@ -394,92 +437,133 @@ module ms_sqrd (
       ctx_nu_q[ctx_in_slot]      <= in_nu;
       ctx_mask_q[ctx_in_slot]    <= {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << in_pivot;
       ctx_exclude_q[ctx_in_slot] <= adm_exclude_q;
-      ctx_perm_q[ctx_in_slot]    <= {{(MS_SQRD_PERM_W - MS_SQRD_K_W) {1'b0}}, in_pivot};
+      ctx_perm_q[ctx_in_slot]    <= {{(MS_SQRD_PERM_W - K_W) {1'b0}}, in_pivot};
     end
     if (pv_wr_en) begin
-      ctx_nu_q[pv_wr_slot]                 <= pv_wr_nu;
-      ctx_mask_q[pv_wr_slot]               <= pv_wr_mask;
-      ctx_perm_q[pv_wr_slot][2*pv_wr_k+:2] <= pv_wr_pivot;
+      ctx_nu_q[pv_wr_slot]                     <= pv_wr_nu;
+      ctx_mask_q[pv_wr_slot]                   <= pv_wr_mask;
+      ctx_perm_q[pv_wr_slot][K_W*pv_wr_k+:K_W] <= pv_wr_pivot;
     end
   end
 
   // ==========================================================================
   // Step tasks
   // ==========================================================================
-  // Window 0 of an interval runs step 0 of its own subcarrier, and windows
-  // 1, 2 and 3 run steps 3, 2 and 1 of the subcarriers 8, 5 and 2 intervals
-  // back. The steps of one subcarrier are thus 11 windows apart, which
-  // leaves time for the pivot of the step before. The task of the next
-  // window is looked up two cycles before it starts.
-  reg  [MS_SQRD_WIN_W-1:0] task_win;
-  reg  [       SLOT_W-1:0] task_back;
-  reg  [  MS_SQRD_K_W-1:0] task_k;
-  wire [       SLOT_W-1:0] task_slot;
-  wire [     MS_D_N_W-1:0] task_n;
-  wire                     task_valid;
-  wire [       TASK_W-1:0] task_word;
-  reg  [       TASK_W-1:0] task_next_q;
-  reg  [  AGES*TASK_W-1:0] task_q;
+  // Subcarrier J runs on lane J mod 2. Its step k starts 7 lane windows
+  // after step k - 1, which leaves time for the tree of five rounds and
+  // the next pivot. Every window of 12 cycles starts a step on one lane:
+  // the table below gives it for the interval J' in which the window
+  // starts, as the step and the intervals back to its subcarrier. The task
+  // of the next window of a lane is looked up two cycles before it starts.
+  wire [     TASK_W-1:0] task_word  [0:MS_SQRD_LANES-1];
+  reg  [     TASK_W-1:0] task_next_q[0:MS_SQRD_LANES-1];
+  reg  [AGES*TASK_W-1:0] task_q     [0:MS_SQRD_LANES-1];
+  wire [      RES_W-1:0] lane_res   [0:MS_SQRD_LANES-1];
 
-  always @(*) begin
-    task_win = sqrd_win_q + 1'b1;
-    case (task_win)
-      2'd0: begin
-        task_back = 4'd15;
-        task_k    = 2'd0;
-      end
-      2'd1: begin
-        task_back = 4'd8;
-        task_k    = 2'd3;
-      end
-      2'd2: begin
-        task_back = 4'd5;
-        task_k    = 2'd2;
-      end
-      default: begin
-        task_back = 4'd2;
-        task_k    = 2'd1;
-      end
-    endcase
-  end
+  assign lane_res[0] = sqrd_res0_q;
+  assign lane_res[1] = sqrd_res1_q;
 
-  // Window 0 of the next interval belongs to the slot after this one, so
-  // its back count is -1
-  assign task_slot = sqrd_slot_q - task_back;
-  assign task_n = ctx_n_q[task_slot];
-  assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) && ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, task_k} < task_n);
-  assign task_word = {
-    ctx_sigma_q[task_slot],
-    task_win[0],
-    ({{(MS_D_N_W - MS_SQRD_K_W) {1'b0}}, task_k} == task_n - ONE_LAYER),
-    ctx_perm_q[task_slot][2*task_k+:2],
-    ctx_m_q[task_slot],
-    task_k,
-    task_slot,
-    task_valid
-  };
+  genvar lane;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      task_next_q <= {TASK_W{1'b0}};
-      task_q      <= {(AGES * TASK_W) {1'b0}};
-    end else begin
-      if (sqrd_res_q == RES_TASK[RES_W-1:0]) begin
-        task_next_q <= task_word;
+  generate
+    for (lane = 0; lane < MS_SQRD_LANES; lane = lane + 1) begin : g_task
+      localparam [0:0] LANE_BIT = lane;
+      reg  [  SLOT_W-1:0] window_slot;
+      reg  [  SLOT_W-1:0] back;
+      reg  [     K_W-1:0] step;
+      reg                 upper;
+      wire [  SLOT_W-1:0] task_slot;
+      wire [MS_D_N_W-1:0] task_n;
+      wire                task_valid;
+
+      // Lane 0 looks up at offsets 22 and 46 for its windows at 24 and at 0
+      // of the next interval, lane 1 at 10 and 34 for its windows at 12 and
+      // 36. upper marks the second window of the lane in its interval,
+      // which is also the window parity.
+      always @(*) begin
+        if (lane == 0) begin
+          upper = (sqrd_ofs_q < OFS_HALF);
+          window_slot = upper ? sqrd_slot_q : sqrd_slot_q + 1'b1;
+        end else begin
+          upper = (sqrd_ofs_q >= OFS_HALF);
+          window_slot = sqrd_slot_q;
+        end
+        case ({
+          LANE_BIT, upper, window_slot[0]
+        })
+          3'b001: begin
+            step = 3'd1;
+            back = 5'd5;
+          end
+          3'b000: begin
+            step = 3'd3;
+            back = 5'd12;
+          end
+          3'b011: begin
+            step = 3'd0;
+            back = 5'd1;
+          end
+          3'b010: begin
+            step = 3'd2;
+            back = 5'd8;
+          end
+          3'b100: begin
+            step = 3'd0;
+            back = 5'd1;
+          end
+          3'b101: begin
+            step = 3'd2;
+            back = 5'd8;
+          end
+          3'b111: begin
+            step = 3'd1;
+            back = 5'd4;
+          end
+          default: begin
+            step = 3'd3;
+            back = 5'd11;
+          end
+        endcase
       end
-      if (sqrd_res_q == RES_LAST[RES_W-1:0]) begin
-        task_q <= {task_q[(AGES-1)*TASK_W-1:0], task_next_q};
+
+      assign task_slot = window_slot - back;
+      assign task_n = ctx_n_q[task_slot];
+      assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) &&
+                          ({{(MS_D_N_W - K_W) {1'b0}}, step} < task_n);
+      assign task_word[lane] = {
+        ctx_sigma_q[task_slot],
+        upper,
+        ({{(MS_D_N_W - K_W) {1'b0}}, step} == task_n - ONE_LAYER),
+        ctx_perm_q[task_slot][K_W*step+:K_W],
+        ctx_m_q[task_slot],
+        step,
+        task_slot,
+        task_valid
+      };
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          task_next_q[lane] <= {TASK_W{1'b0}};
+          task_q[lane]      <= {(AGES * TASK_W) {1'b0}};
+        end else begin
+          if (lane_res[lane] == RES_TASK[RES_W-1:0]) begin
+            task_next_q[lane] <= task_word[lane];
+          end
+          if (lane_res[lane] == RES_LAST[RES_W-1:0]) begin
+            task_q[lane] <= {task_q[lane][(AGES-1)*TASK_W-1:0], task_next_q[lane]};
+          end
+        end
       end
     end
-  end
+  endgenerate
 
   // ==========================================================================
   // Units
   // ==========================================================================
-  wire [MS_SQRD_HNORM_ROWS_W-1:0] in_hn_rows;
-  wire                            in_reload_en;
-  wire                            in_reload_row;
-  wire [             MS_QH_W-1:0] in_reload_data;
+  wire [MS_SQRD_LANES*MS_SQRD_HNORM_ROWS_W-1:0] in_hn_rows;
+  wire                                          in_reload_en;
+  wire                                          in_reload_row;
+  wire [               MS_BANKS*MS_BANK_DW-1:0] in_reload_data;
 
   ms_sqrd_input #(
       .OFS_W    (OFS_W),
@@ -498,6 +582,7 @@ module ms_sqrd (
       .adm_mod         (adm_mod_q),
       .adm_exclude     (adm_exclude_q),
       .adm_half        (adm_half_q),
+      .adm_lane        (sqrd_slot_q[0]),
       .admit_normal    (adm_admit_normal),
       .admit_base      (adm_admit_base),
       .sqrd_chn_rd_en  (sqrd_chn_rd_en),
@@ -516,31 +601,49 @@ module ms_sqrd (
       .ctx_pivot       (in_pivot)
   );
 
+  // Survivors of the two lanes never meet in one cycle, which the checker
+  // asserts, so the pivot unit takes whichever is valid
+  wire [MS_SQRD_LANES-1:0] lane_surv_valid;
+  wire [MS_SQRD_ROW_W-1:0] lane_surv_row   [0:MS_SQRD_LANES-1];
+  wire [       SLOT_W-1:0] lane_surv_slot  [0:MS_SQRD_LANES-1];
+  wire [          K_W-1:0] lane_surv_k     [0:MS_SQRD_LANES-1];
+  wire [MS_SQRD_LANES-1:0] lane_surv_last;
+
+  generate
+    for (lane = 0; lane < MS_SQRD_LANES; lane = lane + 1) begin : g_lane
+      ms_sqrd_array #(
+          .RES_W    (RES_W),
+          .TASK_W   (TASK_W),
+          .AGES     (AGES),
+          .ROW_W    (MS_SQRD_ROW_W),
+          .HN_ROWS_W(MS_SQRD_HNORM_ROWS_W)
+      ) u_array (
+          .clk       (clk),
+          .rst_n     (rst_n),
+          .res       (lane_res[lane]),
+          .task_next (task_next_q[lane]),
+          .tasks     (task_q[lane]),
+          .hn_rows   (in_hn_rows[lane*MS_SQRD_HNORM_ROWS_W+:MS_SQRD_HNORM_ROWS_W]),
+          .surv_valid(lane_surv_valid[lane]),
+          .surv_row  (lane_surv_row[lane]),
+          .surv_slot (lane_surv_slot[lane]),
+          .surv_k    (lane_surv_k[lane]),
+          .surv_last (lane_surv_last[lane])
+      );
+    end
+  endgenerate
+
   wire                     surv_valid;
   wire [MS_SQRD_ROW_W-1:0] surv_row;
   wire [       SLOT_W-1:0] surv_slot;
-  wire [  MS_SQRD_K_W-1:0] surv_k;
+  wire [          K_W-1:0] surv_k;
   wire                     surv_last;
 
-  ms_sqrd_array #(
-      .RES_W    (RES_W),
-      .TASK_W   (TASK_W),
-      .AGES     (AGES),
-      .ROW_W    (MS_SQRD_ROW_W),
-      .HN_ROWS_W(MS_SQRD_HNORM_ROWS_W)
-  ) u_array (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .res       (sqrd_res_q),
-      .task_next (task_next_q),
-      .tasks     (task_q),
-      .hn_rows   (in_hn_rows),
-      .surv_valid(surv_valid),
-      .surv_row  (surv_row),
-      .surv_slot (surv_slot),
-      .surv_k    (surv_k),
-      .surv_last (surv_last)
-  );
+  assign surv_valid = |lane_surv_valid;
+  assign surv_row   = lane_surv_valid[1] ? lane_surv_row[1] : lane_surv_row[0];
+  assign surv_slot  = lane_surv_valid[1] ? lane_surv_slot[1] : lane_surv_slot[0];
+  assign surv_k     = lane_surv_valid[1] ? lane_surv_k[1] : lane_surv_k[0];
+  assign surv_last  = lane_surv_valid[1] ? lane_surv_last[1] : lane_surv_last[0];
 
   wire                       pv_rbuf_en;
   wire [MS_SQRD_RBUF_AW-1:0] pv_rbuf_addr;
@@ -590,13 +693,15 @@ module ms_sqrd (
       .pivot_wr_addr     (pv_rbuf_addr),
       .pivot_wr_data     (pv_rbuf_data),
       .reload_wr_en      (in_reload_en),
-      .reload_wr_addr    ({ctx_in_slot, 1'b0, in_reload_row}),
+      .reload_wr_addr    ({ctx_in_slot, {(K_W - 1) {1'b0}}, in_reload_row}),
       .reload_wr_data    (in_reload_data),
       .ctx_kind          (ctx_kind_q[end_slot]),
       .ctx_part_end      (ctx_part_end_q[end_slot]),
+      .ctx_parts         (ctx_parts_q[end_slot]),
       .ctx_row           (ctx_row_q[end_slot]),
       .ctx_info          (ctx_info_q[end_slot]),
       .ctx_n             (ctx_n_q[end_slot]),
+      .ctx_m             (ctx_m_q[end_slot]),
       .ctx_perm          (ctx_perm_q[end_slot]),
       .ctx_exp           (ctx_exp_q[end_slot]),
       .ctx_sig2          (ctx_sig2_q[end_slot]),

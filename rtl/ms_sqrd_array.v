@@ -1,13 +1,13 @@
 // ============================================================================
-// ms_sqrd_array.v : phase and Givens CORDIC arrays with their row routing
+// ms_sqrd_array.v : one lane of phase and Givens CORDIC arrays
 // ============================================================================
 
 module ms_sqrd_array #(
-    parameter RES_W     = 4,
-    parameter TASK_W    = 37,
-    parameter AGES      = 7,
-    parameter ROW_W     = 528,
-    parameter HN_ROWS_W = 896
+    parameter RES_W     = 5,
+    parameter TASK_W    = 41,
+    parameter AGES      = 5,
+    parameter ROW_W     = 1056,
+    parameter HN_ROWS_W = 3584
 ) (
     clk,
     rst_n,
@@ -45,48 +45,52 @@ module ms_sqrd_array #(
   localparam GV_LANES = MS_SQRD_GIVENS_LANES;
   localparam HN_ROW_W = 2 * LAYERS * HN_W;
   localparam [W-1:0] Q_ONE = MS_SQRD_Q_ONE;
-  localparam integer RES_LAST = MS_SQRD_WINDOW - 1;
-  localparam integer LAST_LIST_READ = MS_MAX_PORTS - 1;
+  localparam integer RES_LAST = MS_SQRD_LANE_WINDOW - 1;
   localparam K_W = MS_SQRD_K_W;
-  localparam M_W = MS_D_M_W;
+  localparam M_W = MS_D_M_W + 1;
   localparam SLOT_W = MS_SQRD_SLOT_W;
-  localparam PORT_W = 3;
+  localparam PORT_W = MS_SQRD_PORT_W;
   localparam LIST_SLOT_W = MS_SQRD_LIST_AW - PORT_W;
-  localparam OP_W = 3;
-  localparam SEL_W = 2;
-  localparam ROUND_W = 3;
+  localparam TS_W = MS_SQRD_TREE_W;
+  localparam SEL_W = 4;
+  localparam AGE_W = 3;
+  localparam AGE_SLOTS = 8;
 
-  // Givens operations of one step, in the order their remainders are made
-  localparam [OP_W-1:0] OP_R1_0 = 0;
-  localparam [OP_W-1:0] OP_R1_1 = 1;
-  localparam [OP_W-1:0] OP_R1_2 = 2;
-  localparam [OP_W-1:0] OP_R1_3 = 3;
-  localparam [OP_W-1:0] OP_R2_0 = 4;
-  localparam [OP_W-1:0] OP_R2_1 = 5;
-  localparam [OP_W-1:0] OP_R3 = 6;
-  localparam [OP_W-1:0] OP_R4 = 7;
-
-  // Operand sources
+  // Operand sources, as decoded by ms_sqrd_tree
   localparam [SEL_W-1:0] LO_PREV = 0;
   localparam [SEL_W-1:0] LO_HOLD1 = 1;
-  localparam [SEL_W-1:0] LO_HOLD2 = 2;
-  localparam [SEL_W-1:0] LO_GIVENS = 3;
+  localparam [SEL_W-1:0] LO_H20 = 2;
+  localparam [SEL_W-1:0] LO_H22 = 3;
+  localparam [SEL_W-1:0] LO_H30 = 4;
   localparam [SEL_W-1:0] HI_PHASE = 0;
   localparam [SEL_W-1:0] HI_SIGMA = 1;
   localparam [SEL_W-1:0] HI_GIVENS = 2;
-  localparam [SEL_W-1:0] HI_HOLD5 = 3;
+  localparam [SEL_W-1:0] HI_L12 = 3;
+  localparam [SEL_W-1:0] HI_H23 = 4;
+  localparam [SEL_W-1:0] HI_L16 = 5;
+  localparam [SEL_W-1:0] HI_H31 = 6;
+  localparam [SEL_W-1:0] HI_H22 = 7;
+
+  // Tree slots whose results are held
+  localparam [TS_W-1:0] TS_R1_2 = 2;
+  localparam [TS_W-1:0] TS_R1_4 = 4;
+  localparam [TS_W-1:0] TS_R1_6 = 6;
+  localparam [TS_W-1:0] TS_R2_0 = 8;
+  localparam [TS_W-1:0] TS_R2_2 = 10;
+  localparam [TS_W-1:0] TS_R2_3 = 11;
+  localparam [TS_W-1:0] TS_R3_0 = 12;
+  localparam [TS_W-1:0] TS_R3_1 = 13;
 
   // Givens tag
   localparam GT_SLOT = 0;
-  localparam GT_K = 4;
-  localparam GT_OP = 6;
-  localparam GT_QB = 9;
-  localparam GT_C = 12;
-  localparam GT_LAST = 14;
-  localparam GT_PAR = 15;
-  localparam GT_FINAL = 16;
-  localparam GT_W = 17;
-  localparam QB_W = GT_C - GT_QB;
+  localparam GT_K = GT_SLOT + SLOT_W;
+  localparam GT_TS = GT_K + K_W;
+  localparam GT_MADE = GT_TS + TS_W;
+  localparam GT_C = GT_MADE + TS_W;
+  localparam GT_LAST = GT_C + K_W;
+  localparam GT_PAR = GT_LAST + 1;
+  localparam GT_FINAL = GT_PAR + 1;
+  localparam GT_W = GT_FINAL + 1;
 
   // ==========================================================================
   // Issue decode
@@ -94,8 +98,6 @@ module ms_sqrd_array #(
   // The operation of every array in the next cycle is decoded from the
   // residue and the step tasks as they will be then, and registered, so the
   // operand multiplexers see settled selects.
-  localparam AGE_SLOTS = 8;
-  localparam AGE_W = 3;
   localparam [RES_W-1:0] RES_AFTER_RESET = 1;
 
   wire [      RES_W-1:0] next_res;
@@ -167,67 +169,96 @@ module ms_sqrd_array #(
   // --------------------------------------------------------------------------
   // Givens operations
   // --------------------------------------------------------------------------
-  // Each operation runs at a fixed residue of the step window and a fixed
+  // Each tree slot runs at a fixed residue of the lane window and a fixed
   // age of its step, so that one operand always arrives from the array
-  // output in the cycle of issue and the other waits at most in one hold.
-  reg  [  AGE_W-1:0] ahead_age;
-  reg  [   OP_W-1:0] ahead_op;
-  reg                ahead_slot;
-  reg  [  AGE_W-1:0] dec_age_q;
-  reg  [   OP_W-1:0] dec_op_q;
-  reg                dec_slot_q;
-  wire [ TASK_W-1:0] dec_gv_task;
-  wire [    M_W-1:0] dec_m;
-  wire [ROUND_W-1:0] dec_round1;
-  wire [ROUND_W-1:0] dec_round2;
-  reg  [  SEL_W-1:0] dec_lo_sel;
-  reg  [  SEL_W-1:0] dec_hi_sel;
-  reg                dec_enough;
-  reg                dec_final;
-  reg  [   QB_W-1:0] dec_qb;
+  // output in the cycle of issue or waits in a hold of its own.
+  reg  [ AGE_W-1:0] ahead_age;
+  reg  [  TS_W-1:0] ahead_ts;
+  reg               ahead_slot;
+  reg  [ AGE_W-1:0] dec_age_q;
+  reg  [  TS_W-1:0] dec_ts_q;
+  reg               dec_slot_q;
+  wire [TASK_W-1:0] dec_gv_task;
+  wire              dec_enable;
+  wire [ SEL_W-1:0] dec_lo_sel;
+  wire [ SEL_W-1:0] dec_hi_sel;
+  wire              dec_final;
+  wire [  TS_W-1:0] dec_made;
 
-  reg                gv_issue_q;
-  reg  [   GT_W-1:0] gv_tag_q;
-  reg  [  SEL_W-1:0] gv_lo_sel_q;
-  reg  [  SEL_W-1:0] gv_hi_sel_q;
-  reg  [      W-1:0] gv_sigma_q;
+  reg               gv_issue_q;
+  reg  [  GT_W-1:0] gv_tag_q;
+  reg  [ SEL_W-1:0] gv_lo_sel_q;
+  reg  [ SEL_W-1:0] gv_hi_sel_q;
+  reg  [     W-1:0] gv_sigma_q;
 
   always @(*) begin
     ahead_slot = 1'b1;
-    ahead_age  = 0;
-    ahead_op   = OP_R1_0;
+    ahead_age  = 3'd0;
+    ahead_ts   = 4'd0;
     case (ahead_res)
-      8: begin
-        ahead_age = 1;
-        ahead_op  = OP_R1_0;
+      5'd20: begin
+        ahead_age = 3'd0;
+        ahead_ts  = 4'd0;
       end
-      10: begin
-        ahead_age = 1;
-        ahead_op  = OP_R1_1;
+      5'd22: begin
+        ahead_age = 3'd0;
+        ahead_ts  = 4'd1;
       end
-      0: begin
-        ahead_age = 2;
-        ahead_op  = OP_R1_2;
+      5'd0: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd2;
       end
-      2: begin
-        ahead_age = 2;
-        ahead_op  = OP_R1_3;
+      5'd2: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd3;
       end
-      5: begin
-        ahead_age = 3;
-        ahead_op  = OP_R2_0;
+      5'd4: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd4;
       end
-      9: begin
-        ahead_age = 3;
-        ahead_op  = OP_R2_1;
+      5'd6: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd5;
       end
-      4: begin
-        ahead_age = 5;
-        ahead_op  = OP_R3;
+      5'd8: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd6;
       end
-      11: begin
-        ahead_age = 6;
-        ahead_op  = OP_R4;
+      5'd10: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd7;
+      end
+      5'd17: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd8;
+      end
+      5'd21: begin
+        ahead_age = 3'd1;
+        ahead_ts  = 4'd9;
+      end
+      5'd1: begin
+        ahead_age = 3'd2;
+        ahead_ts  = 4'd10;
+      end
+      5'd5: begin
+        ahead_age = 3'd2;
+        ahead_ts  = 4'd11;
+      end
+      5'd16: begin
+        ahead_age = 3'd2;
+        ahead_ts  = 4'd12;
+      end
+      5'd3: begin
+        ahead_age = 3'd3;
+        ahead_ts  = 4'd13;
+      end
+      5'd23: begin
+        ahead_age = 3'd3;
+        ahead_ts  = 4'd14;
+      end
+      5'd18: begin
+        ahead_age = 3'd4;
+        ahead_ts  = 4'd15;
       end
       default: begin
         ahead_slot = 1'b0;
@@ -239,80 +270,31 @@ module ms_sqrd_array #(
     if (!rst_n) begin
       dec_slot_q <= 1'b0;
       dec_age_q  <= {AGE_W{1'b0}};
-      dec_op_q   <= OP_R1_0;
+      dec_ts_q   <= {TS_W{1'b0}};
     end else begin
       dec_slot_q <= ahead_slot;
       dec_age_q  <= ahead_age;
-      dec_op_q   <= ahead_op;
+      dec_ts_q   <= ahead_ts;
     end
   end
 
   assign dec_gv_task = dec_task[dec_age_q];
-  assign dec_m = dec_gv_task[MS_SQRD_T_M_LSB+:M_W];
-  assign dec_round1 = dec_m[M_W-1:1] + {{(ROUND_W - 1) {1'b0}}, dec_m[0]};
-  assign dec_round2  = {{(ROUND_W - 1) {1'b0}}, (dec_m >= 2)} + {{(ROUND_W - 1) {1'b0}}, (dec_m >= 6)};
 
-  // Pair of list positions (A, B) of each operation and the position M of
-  // the sigma row give the operand sources, the last operation of the tree
-  // and the made order of the remainder B.
-  always @(*) begin
-    dec_lo_sel = LO_PREV;
-    dec_hi_sel = HI_SIGMA;
-    dec_enough = 1'b0;
-    dec_final  = 1'b0;
-    dec_qb     = dec_op_q;
-    case (dec_op_q)
-      OP_R1_0: begin
-        dec_enough = (dec_m >= 1);
-        dec_hi_sel = (dec_m > 1) ? HI_PHASE : HI_SIGMA;
-        dec_final  = (dec_m == 1);
-      end
-      OP_R1_1: begin
-        dec_enough = (dec_m >= 3);
-        dec_hi_sel = (dec_m > 3) ? HI_PHASE : HI_SIGMA;
-      end
-      OP_R1_2: begin
-        dec_enough = (dec_m >= 5);
-        dec_hi_sel = (dec_m > 5) ? HI_PHASE : HI_SIGMA;
-      end
-      OP_R1_3: begin
-        dec_enough = (dec_m >= 7);
-        dec_hi_sel = (dec_m > 7) ? HI_PHASE : HI_SIGMA;
-      end
-      OP_R2_0: begin
-        dec_enough = (dec_m >= 2);
-        dec_lo_sel = LO_HOLD1;
-        dec_hi_sel = (dec_m > 2) ? HI_GIVENS : HI_SIGMA;
-        dec_final  = (dec_m <= 3);
-        dec_qb     = dec_round1;
-      end
-      OP_R2_1: begin
-        dec_enough = (dec_m >= 6);
-        dec_lo_sel = LO_HOLD1;
-        dec_hi_sel = (dec_m > 6) ? HI_GIVENS : HI_SIGMA;
-        dec_qb     = dec_round1 + 1'b1;
-      end
-      OP_R3: begin
-        dec_enough = (dec_m >= 4);
-        dec_lo_sel = LO_HOLD2;
-        dec_hi_sel = (dec_m > 5) ? HI_GIVENS : (dec_m == 5) ? HI_HOLD5 : HI_SIGMA;
-        dec_final  = (dec_m <= 7);
-        dec_qb     = dec_round1 + dec_round2;
-      end
-      default: begin
-        dec_enough = (dec_m >= 8);
-        dec_lo_sel = LO_GIVENS;
-        dec_final  = 1'b1;
-        dec_qb     = {QB_W{1'b1}};
-      end
-    endcase
-  end
+  ms_sqrd_tree u_tree (
+      .slot  (dec_ts_q),
+      .ports (dec_gv_task[MS_SQRD_T_M_LSB+:M_W]),
+      .enable(dec_enable),
+      .lo_sel(dec_lo_sel),
+      .hi_sel(dec_hi_sel),
+      .last  (dec_final),
+      .made  (dec_made)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gv_issue_q <= 1'b0;
     end else begin
-      gv_issue_q <= dec_slot_q && dec_gv_task[MS_SQRD_T_VALID] && dec_enough;
+      gv_issue_q <= dec_slot_q && dec_gv_task[MS_SQRD_T_VALID] && dec_enable;
     end
   end
 
@@ -322,8 +304,8 @@ module ms_sqrd_array #(
       dec_gv_task[MS_SQRD_T_PAR],
       dec_gv_task[MS_SQRD_T_LAST],
       dec_gv_task[MS_SQRD_T_C_LSB+:K_W],
-      dec_qb,
-      dec_op_q,
+      dec_made,
+      dec_ts_q,
       dec_gv_task[MS_SQRD_T_K_LSB+:K_W],
       dec_gv_task[MS_SQRD_T_SLOT_LSB+:SLOT_W]
     };
@@ -368,7 +350,7 @@ module ms_sqrd_array #(
     end
   end
 
-  // Lane 0 is the pivot column, lanes 1 to 3 the other layers in turn
+  // Lane 0 is the pivot column, lanes 1 to 7 the other layers in turn
   always @(*) begin : b_phase_map
     integer lane;
     reg [K_W-1:0] col;
@@ -437,16 +419,17 @@ module ms_sqrd_array #(
   wire                       gv_out_valid;
   wire [           GT_W-1:0] gv_out_tag;
 
+  // The slot's lowest bit names the lane, so the next bits name its list
   assign lr_first = (res == RES_LAST[RES_W-1:0]);
   assign lr_task = lr_first ? task_next : tasks[TASK_W-1:0];
   assign lr_rd_index = lr_first ? {PORT_W{1'b0}} : res[PORT_W-1:0] + 1'b1;
   assign lr_rd_en    = lr_task[MS_SQRD_T_VALID] && (lr_task[MS_SQRD_T_K_LSB+:K_W] != {K_W{1'b0}}) &&
-                       (lr_first || ((res < LAST_LIST_READ[RES_W-1:0]) &&
+                       (lr_first || ((res < PORTS[RES_W-1:0] - 1'b1) &&
                                      ({1'b0, lr_rd_index} < lr_task[MS_SQRD_T_M_LSB+:M_W])));
-  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+:LIST_SLOT_W], lr_rd_index};
+  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+1+:LIST_SLOT_W], lr_rd_index};
 
   assign lr_wr_en = gv_out_valid && !gv_out_tag[GT_LAST];
-  assign lr_wr_addr = {gv_out_tag[GT_SLOT+:LIST_SLOT_W], gv_out_tag[GT_QB+:QB_W]};
+  assign lr_wr_addr = {gv_out_tag[GT_SLOT+1+:LIST_SLOT_W], gv_out_tag[GT_MADE+:TS_W]};
 
   ms_ram_1r1w #(
       .DEPTH(MS_SQRD_LIST_DEPTH),
@@ -465,6 +448,7 @@ module ms_sqrd_array #(
   // Givens array
   // ==========================================================================
   wire [       K_W-1:0] gv_c;
+  wire                  gv_par;
   reg  [     ROW_W-1:0] gv_lo;
   reg  [     ROW_W-1:0] gv_hi;
   reg  [     ROW_W-1:0] gv_sigma;
@@ -474,11 +458,21 @@ module ms_sqrd_array #(
   wire [GV_LANES*W-1:0] gv_out_y;
   reg  [     ROW_W-1:0] gv_result_a;
   reg  [     ROW_W-1:0] gv_result_b_row;
-  reg  [     ROW_W-1:0] gv_hold1_q;
-  reg  [     ROW_W-1:0] gv_hold2_q;
-  reg  [     ROW_W-1:0] gv_hold5_q      [0:1];
 
-  assign gv_c = gv_tag_q[GT_C+:K_W];
+  // Results held for later slots. Holds read more than a window after
+  // their write keep one copy per window parity.
+  reg  [     ROW_W-1:0] gv_hold1_q;
+  reg  [     ROW_W-1:0] gv_h20_q;
+  reg  [     ROW_W-1:0] gv_h22_q        [0:1];
+  reg  [     ROW_W-1:0] gv_h23_q;
+  reg  [     ROW_W-1:0] gv_h30_q;
+  reg  [     ROW_W-1:0] gv_h31_q;
+  reg  [     ROW_W-1:0] gv_l12_q;
+  reg  [     ROW_W-1:0] gv_l14_q        [0:1];
+  reg  [     ROW_W-1:0] gv_l16_q;
+
+  assign gv_c   = gv_tag_q[GT_C+:K_W];
+  assign gv_par = gv_tag_q[GT_PAR];
 
   // --------------------------------------------------------------------------
   // Operands
@@ -489,19 +483,26 @@ module ms_sqrd_array #(
     case (gv_lo_sel_q)
       LO_PREV:  gv_lo = ph_prev_q;
       LO_HOLD1: gv_lo = gv_hold1_q;
-      LO_HOLD2: gv_lo = gv_hold2_q;
+      LO_H20:   gv_lo = gv_h20_q;
+      LO_H22:   gv_lo = gv_h22_q[gv_par];
+      LO_H30:   gv_lo = gv_h30_q;
       default:  gv_lo = gv_result_a;
     endcase
     case (gv_hi_sel_q)
       HI_PHASE:  gv_hi = ph_result;
       HI_SIGMA:  gv_hi = gv_sigma;
       HI_GIVENS: gv_hi = gv_result_a;
-      default:   gv_hi = gv_hold5_q[gv_tag_q[GT_PAR]];
+      HI_L12:    gv_hi = gv_l12_q;
+      HI_H23:    gv_hi = gv_h23_q;
+      HI_L16:    gv_hi = gv_l16_q;
+      HI_H31:    gv_hi = gv_h31_q;
+      HI_H22:    gv_hi = gv_h22_q[gv_par];
+      default:   gv_hi = gv_l14_q[gv_par];
     endcase
   end
 
-  // Lane 0 pairs the real pivot entries, lanes 1 to 6 the real and then the
-  // imaginary parts of the other layers, lanes 7 to 22 the Q part
+  // Lane 0 pairs the real pivot entries, lanes 1 to 14 the real and then the
+  // imaginary parts of the other layers, lanes 15 to 46 the Q part
   always @(*) begin : b_givens_map
     integer lane;
     reg [K_W-1:0] col;
@@ -565,16 +566,37 @@ module ms_sqrd_array #(
 
   assign gv_result_b = gv_result_b_row;
 
+  // Holds
+  wire [TS_W-1:0] gv_out_ts = gv_out_tag[GT_TS+:TS_W];
+  wire            gv_out_par = gv_out_tag[GT_PAR];
+
   always @(posedge clk) begin
-    if (gv_out_valid && ((gv_out_tag[GT_OP+:OP_W] == OP_R1_0) ||
-                         (gv_out_tag[GT_OP+:OP_W] == OP_R1_2))) begin
+    if (gv_out_valid && (gv_out_ts[3] == 1'b0) && (gv_out_ts[0] == 1'b0)) begin
       gv_hold1_q <= gv_result_a;
     end
-    if (gv_out_valid && (gv_out_tag[GT_OP+:OP_W] == OP_R2_0)) begin
-      gv_hold2_q <= gv_result_a;
+    if (gv_out_valid && (gv_out_ts == TS_R1_2)) begin
+      gv_l12_q <= gv_result_a;
     end
-    if (gv_out_valid && (gv_out_tag[GT_OP+:OP_W] == OP_R1_2)) begin
-      gv_hold5_q[gv_out_tag[GT_PAR]] <= gv_result_a;
+    if (gv_out_valid && (gv_out_ts == TS_R1_4)) begin
+      gv_l14_q[gv_out_par] <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R1_6)) begin
+      gv_l16_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R2_0)) begin
+      gv_h20_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R2_2)) begin
+      gv_h22_q[gv_out_par] <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R2_3)) begin
+      gv_h23_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R3_0)) begin
+      gv_h30_q <= gv_result_a;
+    end
+    if (gv_out_valid && (gv_out_ts == TS_R3_1)) begin
+      gv_h31_q <= gv_result_a;
     end
   end
 

@@ -14,6 +14,7 @@ module ms_sqrd_input (
     adm_mod,
     adm_exclude,
     adm_half,
+    adm_lane,
     admit_normal,
     admit_base,
     sqrd_chn_rd_en,
@@ -35,8 +36,8 @@ module ms_sqrd_input (
   `include "ms_defs.vh"
 
   parameter OFS_W = 6;
-  parameter HN_ROWS_W = 896;
-  parameter NUS_W = 128;
+  parameter HN_ROWS_W = 3584;
+  parameter NUS_W = 256;
   parameter WORD_W = 22;
 
   // --------------------------------------------------------------------------
@@ -49,10 +50,11 @@ module ms_sqrd_input (
   input wire [MS_SC_W-1:0] adm_sc;
   input wire [MS_SQRD_BASE_W-1:0] adm_base;
   input wire [MS_D_N_W-1:0] adm_n;
-  input wire [MS_D_M_W-1:0] adm_m;
+  input wire [MS_D_M_W:0] adm_m;
   input wire [MS_D_MOD_W-1:0] adm_mod;
   input wire [MS_MAX_LAYERS-1:0] adm_exclude;
   input wire adm_half;
+  input wire adm_lane;
   input wire admit_normal;
   input wire [MS_SQRD_BASE_W-1:0] admit_base;
   output wire sqrd_chn_rd_en;
@@ -62,7 +64,7 @@ module ms_sqrd_input (
   output wire reload_wr_en;
   output wire reload_wr_row;
   output wire [MS_BANKS*MS_BANK_DW-1:0] reload_wr_data;
-  output wire [HN_ROWS_W-1:0] hn_rows;
+  output wire [MS_SQRD_LANES*HN_ROWS_W-1:0] hn_rows;
   output wire [MS_EXP_W-1:0] ctx_exp;
   output wire [MS_SIG2_W-1:0] ctx_sig2;
   output wire [MS_BANK_DW-1:0] ctx_noise;
@@ -74,29 +76,30 @@ module ms_sqrd_input (
   // Offsets within the interval
   // --------------------------------------------------------------------------
   localparam [OFS_W-1:0] OFS_READ_FIRST = 0;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 3;
-  localparam [OFS_W-1:0] OFS_READ_NOISE = 4;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 7;
+  localparam [OFS_W-1:0] OFS_READ_NOISE = 8;
   localparam [OFS_W-1:0] OFS_DATA_FIRST = 3;
-  localparam [OFS_W-1:0] OFS_DATA_LAST = 6;
+  localparam [OFS_W-1:0] OFS_DATA_LAST = 10;
   localparam [OFS_W-1:0] OFS_MAX_FIRST = 6;
-  localparam [OFS_W-1:0] OFS_MAX_LAST = 9;
-  localparam [OFS_W-1:0] OFS_NOISE = 7;
-  localparam [OFS_W-1:0] OFS_SIGMA_A = 8;
-  localparam [OFS_W-1:0] OFS_HMAX_A = 10;
-  localparam [OFS_W-1:0] OFS_MX = 11;
-  localparam [OFS_W-1:0] OFS_EXP = 12;
-  localparam [OFS_W-1:0] OFS_SN_SUM = 13;
-  localparam [OFS_W-1:0] OFS_SN = 14;
-  localparam [OFS_W-1:0] OFS_SN2 = 15;
-  localparam [OFS_W-1:0] OFS_SIG2 = 16;
-  localparam [OFS_W-1:0] OFS_ROW_FIRST = 12;
-  localparam [OFS_W-1:0] OFS_HN_FIRST = 15;
-  localparam [OFS_W-1:0] OFS_NU_INIT = 17;
-  localparam [OFS_W-1:0] OFS_NU_FIRST = 18;
-  localparam [OFS_W-1:0] OFS_NU_LAST = 25;
-  localparam [OFS_W-1:0] OFS_PAIR = 26;
-  localparam [OFS_W-1:0] OFS_PIVOT = 27;
-  localparam [OFS_W-1:0] OFS_SIGMA_START = 15;
+  localparam [OFS_W-1:0] OFS_MAX_LAST = 13;
+  localparam [OFS_W-1:0] OFS_NOISE = 11;
+  localparam [OFS_W-1:0] OFS_SIGMA_A = 12;
+  localparam [OFS_W-1:0] OFS_HMAX_A = 14;
+  localparam [OFS_W-1:0] OFS_MX = 15;
+  localparam [OFS_W-1:0] OFS_EXP = 16;
+  localparam [OFS_W-1:0] OFS_SN_SUM = 17;
+  localparam [OFS_W-1:0] OFS_SN = 18;
+  localparam [OFS_W-1:0] OFS_SN2 = 19;
+  localparam [OFS_W-1:0] OFS_SIG2 = 20;
+  localparam [OFS_W-1:0] OFS_ROW_FIRST = 16;
+  localparam [OFS_W-1:0] OFS_HN_FIRST = 19;
+  localparam [OFS_W-1:0] OFS_NU_INIT = 21;
+  localparam [OFS_W-1:0] OFS_NU_FIRST = 22;
+  localparam [OFS_W-1:0] OFS_NU_LAST = 37;
+  localparam [OFS_W-1:0] OFS_PAIR = 38;
+  localparam [OFS_W-1:0] OFS_QUAD = 39;
+  localparam [OFS_W-1:0] OFS_PIVOT = 40;
+  localparam [OFS_W-1:0] OFS_SIGMA_START = 19;
   localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 1;
   localparam [OFS_W-1:0] OFS_RELOAD_LAST = 2;
   localparam [OFS_W-1:0] OFS_RELOAD_DATA = 4;
@@ -113,6 +116,7 @@ module ms_sqrd_input (
   localparam MSB_W = 5;
   localparam [MSB_W-1:0] NORM_MSB = MS_NORM_BITS;
   localparam integer NOISE_ROW = MS_NOISE_OFFSET / MS_BANKS;
+  localparam RELOAD_PAD_W = MS_CHN_ROW_W - MS_SC_W - 1;
   localparam SN_SUM_W = 33;
 
   genvar part;
@@ -187,7 +191,9 @@ module ms_sqrd_input (
     integer index;
     for (index = 0; index < MS_BANKS; index = index + 1) begin
       if (in_rd_reload) begin
-        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = {1'b0, adm_sc, in_rd_index[0]};
+        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = {
+          {RELOAD_PAD_W{1'b0}}, adm_sc, in_rd_index[0]
+        };
       end else if (in_rd_noise) begin
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = NOISE_ROW[MS_CHN_ROW_W-1:0];
       end else begin
@@ -239,7 +245,7 @@ module ms_sqrd_input (
     if (in_h_data) begin
       for (index = 0; index < MS_BANKS; index = index + 1) begin
         in_raw_q[{
-          in_data_index, index[MS_BANK_SEL_W-1:0]
+          in_data_index[RAW_INDEX_W-MS_BANK_SEL_W-1:0], index[MS_BANK_SEL_W-1:0]
         }] <= in_words_ordered[index*MS_BANK_DW+:MS_BANK_DW];
       end
     end
@@ -371,7 +377,7 @@ module ms_sqrd_input (
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_q;
   (* keep *)
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_copy_q;
-  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_MAX_PORTS-1];
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_SQRD_LANES*MS_MAX_PORTS-1];
   reg  [        ROW_PARTS*PROD_W-1:0] in_p;
   reg  [          ROW_PARTS*HN_W-1:0] in_hn;
   // The exponent keeps a shifted product within +-4096, which takes 14 bits
@@ -385,8 +391,9 @@ module ms_sqrd_input (
   reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words_q;
   reg                                 in_row_sel_ok_q;
   reg  [          MS_SQRD_PORT_W-1:0] in_row_sel_q;
-  reg                                 in_row_ok_q     [             0:4];
-  reg  [          MS_SQRD_PORT_W-1:0] in_row_q        [             0:2];
+  reg                                 in_row_ok_q     [                           0:4];
+  reg  [          MS_SQRD_PORT_W-1:0] in_row_q        [                           0:2];
+  reg                                 in_lane_q;
   wire [          MS_SQRD_PORT_W-1:0] in_row_step;
   wire                                in_row_issue;
 
@@ -416,7 +423,7 @@ module ms_sqrd_input (
     end
     for (index = 0; index < ROW_PARTS; index = index + 1) begin
       in_shifted = $unsigned($signed(in_pr_q[index*PROD_W+:PROD_W]) >>> in_exp_q);
-      if (in_row_ok_q[1] && ({{(MS_D_N_W - 2) {1'b0}}, index[2:1]} < adm_n)) begin
+      if (in_row_ok_q[1] && ({{(MS_D_N_W - 3) {1'b0}}, index[3:1]} < adm_n)) begin
         in_hn[index*HN_W+:HN_W] = in_shifted[HN_W-1:0];
       end else begin
         in_hn[index*HN_W+:HN_W] = {HN_W{1'b0}};
@@ -442,6 +449,7 @@ module ms_sqrd_input (
     end
     in_row_sel_ok_q <= in_row_issue && ({1'b0, in_row_step} < adm_m);
     in_row_sel_q    <= in_row_step;
+    in_lane_q       <= adm_lane;
     in_row_ok_q[0]  <= in_row_sel_ok_q;
     in_row_q[0]     <= in_row_sel_q;
     for (index = 1; index < 5; index = index + 1) begin
@@ -451,7 +459,7 @@ module ms_sqrd_input (
       in_row_q[index] <= in_row_q[index-1];
     end
     if ((ofs >= OFS_HN_FIRST) && (ofs < OFS_HN_FIRST + MS_MAX_PORTS)) begin
-      in_hn_buf_q[in_row_q[1]] <= in_hn;
+      in_hn_buf_q[{in_lane_q, in_row_q[1]}] <= in_hn;
     end
     // The norm accumulators feed only their own adds. The pivot search and
     // the context port read a kept copy, so that their loads stay off the
@@ -470,7 +478,7 @@ module ms_sqrd_input (
   end
 
   generate
-    for (part = 0; part < MS_MAX_PORTS; part = part + 1) begin : g_hn_rows
+    for (part = 0; part < MS_SQRD_LANES * MS_MAX_PORTS; part = part + 1) begin : g_hn_rows
       assign hn_rows[part*ROW_PARTS*HN_W+:ROW_PARTS*HN_W] = in_hn_buf_q[part];
     end
   endgenerate
@@ -478,37 +486,61 @@ module ms_sqrd_input (
   // --------------------------------------------------------------------------
   // First pivot
   // --------------------------------------------------------------------------
-  reg  [         NU_W-1:0] in_pair_nu_q [0:1];
-  reg  [  MS_SQRD_K_W-1:0] in_pair_col_q[0:1];
-  reg  [              1:0] in_pair_ok_q;
+  localparam PAIRS = MS_MAX_LAYERS / 2;
+  localparam QUADS = MS_MAX_LAYERS / 4;
+
+  reg  [         NU_W-1:0] in_pair_nu_q [0:PAIRS-1];
+  reg  [  MS_SQRD_K_W-1:0] in_pair_col_q[0:PAIRS-1];
+  reg  [        PAIRS-1:0] in_pair_ok_q;
+  reg  [         NU_W-1:0] in_quad_nu_q [0:QUADS-1];
+  reg  [  MS_SQRD_K_W-1:0] in_quad_col_q[0:QUADS-1];
+  reg  [        QUADS-1:0] in_quad_ok_q;
   reg  [  MS_SQRD_K_W-1:0] in_pivot_q;
   wire [MS_MAX_LAYERS-1:0] in_layers;
   wire [MS_MAX_LAYERS-1:0] in_candidate;
 
   // The root of a PERMUTE decomposition is kept for the last step
-  assign in_layers = (adm_n == 4'd1) ? 4'b0001 :
-                     (adm_n == 4'd2) ? 4'b0011 :
-                     (adm_n == 4'd3) ? 4'b0111 : 4'b1111;
+  genvar layer;
+
+  generate
+    for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_layer
+      assign in_layers[layer] = (layer < adm_n);
+    end
+  endgenerate
+
   assign in_candidate = in_layers & ~adm_exclude;
 
   always @(posedge clk) begin : b_pivot
     integer index;
     if (ofs == OFS_PAIR) begin
-      for (index = 0; index < 2; index = index + 1) begin
+      for (index = 0; index < PAIRS; index = index + 1) begin
         if (in_candidate[2*index+1] && (!in_candidate[2*index] ||
             (in_nu_copy_q[(2*index+1)*NU_W+:NU_W] < in_nu_copy_q[(2*index)*NU_W+:NU_W]))) begin
           in_pair_nu_q[index]  <= in_nu_copy_q[(2*index+1)*NU_W+:NU_W];
-          in_pair_col_q[index] <= {index[0], 1'b1};
+          in_pair_col_q[index] <= {index[MS_SQRD_K_W-2:0], 1'b1};
         end else begin
           in_pair_nu_q[index]  <= in_nu_copy_q[(2*index)*NU_W+:NU_W];
-          in_pair_col_q[index] <= {index[0], 1'b0};
+          in_pair_col_q[index] <= {index[MS_SQRD_K_W-2:0], 1'b0};
         end
         in_pair_ok_q[index] <= in_candidate[2*index] | in_candidate[2*index+1];
       end
     end
+    if (ofs == OFS_QUAD) begin
+      for (index = 0; index < QUADS; index = index + 1) begin
+        if (in_pair_ok_q[2*index+1] && (!in_pair_ok_q[2*index] ||
+            (in_pair_nu_q[2*index+1] < in_pair_nu_q[2*index]))) begin
+          in_quad_nu_q[index]  <= in_pair_nu_q[2*index+1];
+          in_quad_col_q[index] <= in_pair_col_q[2*index+1];
+        end else begin
+          in_quad_nu_q[index]  <= in_pair_nu_q[2*index];
+          in_quad_col_q[index] <= in_pair_col_q[2*index];
+        end
+        in_quad_ok_q[index] <= in_pair_ok_q[2*index] | in_pair_ok_q[2*index+1];
+      end
+    end
     if (ofs == OFS_PIVOT) begin
-      in_pivot_q <= (in_pair_ok_q[1] && (!in_pair_ok_q[0] || (in_pair_nu_q[1] < in_pair_nu_q[0]))) ?
-                    in_pair_col_q[1] : in_pair_col_q[0];
+      in_pivot_q <= (in_quad_ok_q[1] && (!in_quad_ok_q[0] || (in_quad_nu_q[1] < in_quad_nu_q[0]))) ?
+                    in_quad_col_q[1] : in_quad_col_q[0];
     end
   end
 

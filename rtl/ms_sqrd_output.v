@@ -4,7 +4,7 @@
 
 module ms_sqrd_output #(
     parameter OFS_W  = 6,
-    parameter RBUF_W = 384
+    parameter RBUF_W = 768
 ) (
     clk,
     rst_n,
@@ -18,9 +18,11 @@ module ms_sqrd_output #(
     reload_wr_data,
     ctx_kind,
     ctx_part_end,
+    ctx_parts,
     ctx_row,
     ctx_info,
     ctx_n,
+    ctx_m,
     ctx_perm,
     ctx_exp,
     ctx_sig2,
@@ -48,19 +50,21 @@ module ms_sqrd_output #(
   input wire [RBUF_W-1:0] pivot_wr_data;
   input wire reload_wr_en;
   input wire [MS_SQRD_RBUF_AW-1:0] reload_wr_addr;
-  input wire [MS_QH_W-1:0] reload_wr_data;
+  input wire [MS_BANKS*MS_BANK_DW-1:0] reload_wr_data;
   input wire [MS_SQRD_KIND_W-1:0] ctx_kind;
   input wire ctx_part_end;
+  input wire [MS_DEC_COUNT_W-1:0] ctx_parts;
   input wire [MS_SC_W-1:0] ctx_row;
   input wire [MS_TINFO_W-1:0] ctx_info;
   input wire [MS_D_N_W-1:0] ctx_n;
+  input wire [MS_D_M_W:0] ctx_m;
   input wire [MS_SQRD_PERM_W-1:0] ctx_perm;
   input wire [MS_EXP_W-1:0] ctx_exp;
   input wire [MS_SIG2_W-1:0] ctx_sig2;
   input wire [MS_SQRD_NOISE_W-1:0] ctx_noise;
   output wire sqrd_q_wr_en;
   output wire [MS_PART_W-1:0] sqrd_q_wr_part;
-  output wire [MS_SQRD_Q_AW-1:0] sqrd_q_wr_addr;
+  output wire [MS_QH_ADDR_W-1:0] sqrd_q_wr_addr;
   output wire [MS_QH_W-1:0] sqrd_q_wr_data;
   output wire sqrd_r_wr_en;
   output wire [MS_PART_W-1:0] sqrd_r_wr_part;
@@ -72,14 +76,16 @@ module ms_sqrd_output #(
   // --------------------------------------------------------------------------
   // Offsets within the interval
   // --------------------------------------------------------------------------
-  // The last survivor of the subcarrier is written at offset 19, so the
-  // record is read from offset 20.
-  localparam [OFS_W-1:0] OFS_READ_FIRST = 20;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 23;
-  localparam [OFS_W-1:0] OFS_ROW_FIRST = 21;
-  localparam [OFS_W-1:0] OFS_ROW_LAST = 24;
-  localparam [OFS_W-1:0] OFS_RECORD = 34;
-  localparam [OFS_W-1:0] OFS_HANDOVER = 35;
+  // The last survivor of the subcarrier is written at offset 38 of the
+  // interval before, so the rows are read from offset 0. Read e takes row
+  // e mod 8 and the upper half of its Q^H row for e from 8.
+  localparam [OFS_W-1:0] OFS_READ_FIRST = 0;
+  localparam [OFS_W-1:0] OFS_READ_LAST = 15;
+  localparam [OFS_W-1:0] OFS_ROW_FIRST = 1;
+  localparam [OFS_W-1:0] OFS_ROW_LAST = 16;
+  localparam [OFS_W-1:0] OFS_RECORD = 19;
+  localparam [OFS_W-1:0] OFS_HANDOVER = 20;
+  localparam READ_W = 4;
 
   localparam R_W = MS_R_W;
   localparam integer LAST_PART = MS_DEC_PARTS - 1;
@@ -89,10 +95,31 @@ module ms_sqrd_output #(
   localparam integer HALVES = MS_RREC_W / ROW_HALF_W;
   localparam K_W = MS_SQRD_K_W;
   localparam FIELD_W = 3;
+  localparam [MS_D_M_W:0] PART_PORTS = MS_PART_PORTS;
+  localparam PERM4_W = 2;
 
-  wire                       out_normal = (ctx_kind == MS_SQRD_NORMAL);
-  wire                       out_reload = (ctx_kind == MS_SQRD_RELOAD);
-  wire                       out_pass = (ctx_kind != MS_SQRD_BUBBLE);
+  wire out_normal = (ctx_kind == MS_SQRD_NORMAL);
+  wire out_reload = (ctx_kind == MS_SQRD_RELOAD);
+  wire out_pass = (ctx_kind != MS_SQRD_BUBBLE);
+
+  localparam [MS_TINFO_W-1:0] PART_LAST_FLAG = 1 << MS_TINFO_PART_LAST;
+
+  reg                      out_r_en_q;
+  reg                      out_done_q;
+  reg [MS_DEC_COUNT_W-1:0] out_left_q;
+  reg [     MS_PART_W-1:0] out_part_q;
+
+  // Part j of the group that starts at the fill pointer
+  function automatic [MS_PART_W-1:0] out_wr_part;
+    input [MS_PART_W-1:0] base;
+    input [1:0] offset;
+    reg [MS_PART_W:0] sum;
+    begin
+      sum = {1'b0, base} + {{(MS_PART_W - 1) {1'b0}}, offset};
+      out_wr_part = (sum > LAST_PART[MS_PART_W:0]) ? sum[MS_PART_W-1:0] - MS_DEC_PARTS[MS_PART_W-1:0] :
+                                                      sum[MS_PART_W-1:0];
+    end
+  endfunction
 
   // --------------------------------------------------------------------------
   // Result buffer
@@ -107,7 +134,7 @@ module ms_sqrd_output #(
   wire [MS_SQRD_RBUF_AW-1:0] out_wr_addr;
   wire [         RBUF_W-1:0] out_wr_data;
 
-  assign out_rd_en = (ofs >= OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
+  assign out_rd_en = (ofs <= OFS_READ_LAST);
   assign out_rd_k = ofs[K_W-1:0] - OFS_READ_FIRST[K_W-1:0];
   assign out_rd_addr = {end_slot, out_rd_k};
 
@@ -133,9 +160,13 @@ module ms_sqrd_output #(
   // Rows of the record
   // --------------------------------------------------------------------------
   wire                    out_row;
+  wire [      READ_W-1:0] out_row_e;
   wire [         K_W-1:0] out_row_k;
+  wire                    out_row_upper;
+  wire                    out_row_first;
   reg                     out_q_en_q;
-  reg  [MS_SQRD_Q_AW-1:0] out_q_addr_q;
+  reg  [MS_QH_ADDR_W-1:0] out_q_addr_q;
+  reg  [   MS_PART_W-1:0] out_q_part_q;
   reg  [  ROW_HALF_W-1:0] out_q_data_q;
   reg                     out_diag_valid_q;
   reg  [         K_W-1:0] out_diag_k_q;
@@ -144,9 +175,13 @@ module ms_sqrd_output #(
   wire [     ENTRY_W-1:0] out_entry        [0:LAYERS-1];
   wire                    out_layer;
 
-  assign out_row   = (ofs >= OFS_ROW_FIRST) && (ofs <= OFS_ROW_LAST);
-  assign out_row_k = ofs[K_W-1:0] - OFS_ROW_FIRST[K_W-1:0];
-  assign out_layer = ({{(MS_D_N_W - K_W) {1'b0}}, out_row_k} < ctx_n);
+  assign out_row = (ofs >= OFS_ROW_FIRST) && (ofs <= OFS_ROW_LAST);
+  assign out_row_e = ofs[READ_W-1:0] - OFS_ROW_FIRST[READ_W-1:0];
+  assign out_row_k = out_row_e[K_W-1:0];
+  assign out_row_upper = out_row_e[READ_W-1];
+  assign out_row_first = out_row && !out_row_upper;
+  assign out_layer = ({{(MS_D_N_W - K_W) {1'b0}}, out_row_k} < ctx_n) &&
+                     (!out_row_upper || (ctx_m > PART_PORTS));
 
   genvar column;
 
@@ -162,15 +197,16 @@ module ms_sqrd_output #(
       out_diag_valid_q <= 1'b0;
     end else begin
       out_q_en_q       <= out_row && out_normal && out_layer;
-      out_diag_valid_q <= out_row && out_normal && out_layer;
+      out_diag_valid_q <= out_row_first && out_normal && out_layer;
     end
   end
 
   always @(posedge clk) begin
-    out_q_addr_q <= {ctx_row, out_row_k};
-    out_q_data_q <= out_rd_data[ROW_HALF_W-1:0];
+    out_q_addr_q <= {ctx_row, out_row_k[1:0]};
+    out_q_part_q <= out_wr_part(out_part_q, {out_row_k[2], out_row_upper});
+    out_q_data_q <= out_row_upper ? out_rd_data[ROW_HALF_W+:ROW_HALF_W] : out_rd_data[ROW_HALF_W-1:0];
     out_diag_k_q <= out_row_k;
-    out_diag_q   <= out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
+    out_diag_q <= out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
   end
 
   assign sqrd_q_wr_en   = out_q_en_q;
@@ -225,13 +261,13 @@ module ms_sqrd_output #(
         out_record_q[MS_RR_NOISE_LSB+:MS_SQRD_NOISE_W] <= ctx_noise;
       end
     end
-    if (out_row && out_reload && (out_row_k < HALVES[K_W-1:0])) begin
+    if (out_row_first && out_reload && (out_row_k < HALVES[K_W-1:0])) begin
       out_record_q[out_row_k[0]*ROW_HALF_W+:ROW_HALF_W] <= out_rd_data[ROW_HALF_W-1:0];
     end
-    if (out_row && out_normal && out_layer) begin
+    if (out_row_first && out_normal && out_layer) begin
       out_record_q[MS_RR_DIAG_LSB+out_row_k*R_W+:R_W] <=
           out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
-      out_record_q[MS_RR_PERM_LSB+out_row_k*K_W+:K_W] <= ctx_perm[K_W*out_row_k+:K_W];
+      out_record_q[MS_RR_PERM_LSB+out_row_k*PERM4_W+:PERM4_W] <= ctx_perm[K_W*out_row_k+:PERM4_W];
       for (later = 1; later < LAYERS; later = later + 1) begin
         if ((later[K_W-1:0] > out_row_k) && ({{(MS_D_N_W - K_W) {1'b0}}, later[K_W-1:0]} < ctx_n)) begin
           field = out_field_base + later[FIELD_W-1:0] - 1'b1;
@@ -248,35 +284,44 @@ module ms_sqrd_output #(
   // --------------------------------------------------------------------------
   // Record write and handover
   // --------------------------------------------------------------------------
-  reg                  out_r_en_q;
+  // A part group ends with one fill_done per part in part order, and only
+  // the last of them may carry PART_LAST.
   reg [   MS_SC_W-1:0] out_r_addr_q;
-  reg                  out_done_q;
   reg [MS_TINFO_W-1:0] out_info_q;
-  reg [ MS_PART_W-1:0] out_part_q;
+  reg [MS_TINFO_W-1:0] out_group_info_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       out_r_en_q <= 1'b0;
       out_done_q <= 1'b0;
+      out_left_q <= {MS_DEC_COUNT_W{1'b0}};
       out_part_q <= {MS_PART_W{1'b0}};
     end else begin
       out_r_en_q <= (ofs == OFS_RECORD) && (out_normal || out_reload);
-      out_done_q <= (ofs == OFS_HANDOVER) && out_pass && ctx_part_end;
+      out_done_q <= (out_left_q != {MS_DEC_COUNT_W{1'b0}});
+      if ((ofs == OFS_HANDOVER) && out_pass && ctx_part_end) begin
+        out_left_q <= ctx_parts;
+      end else if (out_left_q != {MS_DEC_COUNT_W{1'b0}}) begin
+        out_left_q <= out_left_q - 1'b1;
+      end
       if (out_done_q) begin
-        out_part_q <= (out_part_q == LAST_PART[MS_PART_W-1:0]) ? {MS_PART_W{1'b0}} : out_part_q + 1'b1;
+        out_part_q <= out_wr_part(out_part_q, 2'd1);
       end
     end
   end
 
   always @(posedge clk) begin
     out_r_addr_q <= ctx_row;
-    out_info_q   <= ctx_info;
+    if ((ofs == OFS_HANDOVER) && out_pass && ctx_part_end) begin
+      out_group_info_q <= ctx_info;
+    end
+    out_info_q <= (out_left_q == 3'd1) ? out_group_info_q : out_group_info_q & ~PART_LAST_FLAG;
   end
 
   assign sqrd_r_wr_en       = out_r_en_q;
   assign sqrd_r_wr_addr     = out_r_addr_q;
   assign sqrd_r_wr_data     = out_record_q;
-  assign sqrd_q_wr_part     = out_part_q;
+  assign sqrd_q_wr_part     = out_q_part_q;
   assign sqrd_r_wr_part     = out_part_q;
   assign sqrd_dec_fill_done = out_done_q;
   assign sqrd_dec_fill_info = out_info_q;

@@ -3,9 +3,9 @@
 // ============================================================================
 
 module ms_sqrd_pivot #(
-    parameter ROW_W  = 528,
-    parameter RBUF_W = 384,
-    parameter NUS_W  = 128
+    parameter ROW_W  = 1056,
+    parameter RBUF_W = 768,
+    parameter NUS_W  = 256
 ) (
     clk,
     rst_n,
@@ -65,8 +65,9 @@ module ms_sqrd_pivot #(
   localparam [W:0] HALF = 1 << (MS_QR_FRAC - 1);
   localparam [ROUNDED_W-1:0] R_MAX = (1 << (R_W - 1)) - 1;
   localparam [ROUNDED_W-1:0] R_MIN = {{(ROUNDED_W - R_W + 1) {1'b1}}, {(R_W - 1) {1'b0}}};
-  localparam STAGES = 5;
+  localparam STAGES = 6;
   localparam PAIRS = LAYERS / 2;
+  localparam QUADS = LAYERS / 4;
   localparam K_W = MS_SQRD_K_W;
   localparam SLOT_W = MS_SQRD_SLOT_W;
 
@@ -92,6 +93,11 @@ module ms_sqrd_pivot #(
   reg     [         NU_W-1:0] pv_pair_nu_q  [0:PAIRS-1];
   reg     [          K_W-1:0] pv_pair_col_q [0:PAIRS-1];
   reg     [        PAIRS-1:0] pv_pair_ok_q;
+  reg     [         NU_W-1:0] pv_quad_nu_q  [0:QUADS-1];
+  reg     [          K_W-1:0] pv_quad_col_q [0:QUADS-1];
+  reg     [        QUADS-1:0] pv_quad_ok_q;
+  reg     [  LAYERS*NU_W-1:0] pv_nu6_q;
+  reg     [       LAYERS-1:0] pv_mask6_q;
   reg                         pv_wr_en_q;
   reg     [       SLOT_W-1:0] pv_wr_slot_q;
   reg     [          K_W-1:0] pv_wr_k_q;
@@ -164,7 +170,7 @@ module ms_sqrd_pivot #(
 
   // A PERMUTE root stays out of the choice until the last step, when it is
   // the only column left
-  assign pv_root_step = ({1'b0, pv_k_q[2]} + 3'd2 == ctx_n);
+  assign pv_root_step = ({1'b0, pv_k_q[2]} + 4'd2 == ctx_n);
   assign pv_allowed   = pv_root_step ? {LAYERS{1'b1}} : ~ctx_exclude;
 
   always @(posedge clk) begin : b_downdate
@@ -212,7 +218,7 @@ module ms_sqrd_pivot #(
   end
 
   // --------------------------------------------------------------------------
-  // Stages 5 and 6: smallest remaining norm, lowest index on a tie
+  // Stages 5 to 7: smallest remaining norm, lowest index on a tie
   // --------------------------------------------------------------------------
   always @(posedge clk) begin : b_pair
     integer pair;
@@ -220,10 +226,10 @@ module ms_sqrd_pivot #(
       if (pv_cand4_q[2*pair+1] && (!pv_cand4_q[2*pair] ||
           (pv_nu4_q[(2*pair+1)*NU_W+:NU_W] < pv_nu4_q[(2*pair)*NU_W+:NU_W]))) begin
         pv_pair_nu_q[pair]  <= pv_nu4_q[(2*pair+1)*NU_W+:NU_W];
-        pv_pair_col_q[pair] <= {pair[0], 1'b1};
+        pv_pair_col_q[pair] <= {pair[K_W-2:0], 1'b1};
       end else begin
         pv_pair_nu_q[pair]  <= pv_nu4_q[(2*pair)*NU_W+:NU_W];
-        pv_pair_col_q[pair] <= {pair[0], 1'b0};
+        pv_pair_col_q[pair] <= {pair[K_W-2:0], 1'b0};
       end
       pv_pair_ok_q[pair] <= pv_cand4_q[2*pair] | pv_cand4_q[2*pair+1];
     end
@@ -231,23 +237,40 @@ module ms_sqrd_pivot #(
     pv_mask5_q <= pv_mask4_q;
   end
 
-  assign pv_pivot = (pv_pair_ok_q[1] && (!pv_pair_ok_q[0] || (pv_pair_nu_q[1] < pv_pair_nu_q[0]))) ?
-                    pv_pair_col_q[1] : pv_pair_col_q[0];
+  always @(posedge clk) begin : b_quad
+    integer quad;
+    for (quad = 0; quad < QUADS; quad = quad + 1) begin
+      if (pv_pair_ok_q[2*quad+1] && (!pv_pair_ok_q[2*quad] ||
+          (pv_pair_nu_q[2*quad+1] < pv_pair_nu_q[2*quad]))) begin
+        pv_quad_nu_q[quad]  <= pv_pair_nu_q[2*quad+1];
+        pv_quad_col_q[quad] <= pv_pair_col_q[2*quad+1];
+      end else begin
+        pv_quad_nu_q[quad]  <= pv_pair_nu_q[2*quad];
+        pv_quad_col_q[quad] <= pv_pair_col_q[2*quad];
+      end
+      pv_quad_ok_q[quad] <= pv_pair_ok_q[2*quad] | pv_pair_ok_q[2*quad+1];
+    end
+    pv_nu6_q   <= pv_nu5_q;
+    pv_mask6_q <= pv_mask5_q;
+  end
+
+  assign pv_pivot = (pv_quad_ok_q[1] && (!pv_quad_ok_q[0] || (pv_quad_nu_q[1] < pv_quad_nu_q[0]))) ?
+                    pv_quad_col_q[1] : pv_quad_col_q[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pv_wr_en_q <= 1'b0;
     end else begin
-      pv_wr_en_q <= pv_valid_q[5] && !pv_last_q[5];
+      pv_wr_en_q <= pv_valid_q[6] && !pv_last_q[6];
     end
   end
 
   always @(posedge clk) begin
-    pv_wr_slot_q  <= pv_slot_q[5];
-    pv_wr_k_q     <= pv_k_q[5] + 1'b1;
+    pv_wr_slot_q  <= pv_slot_q[6];
+    pv_wr_k_q     <= pv_k_q[6] + 1'b1;
     pv_wr_pivot_q <= pv_pivot;
-    pv_wr_nu_q    <= pv_nu5_q;
-    pv_wr_mask_q  <= pv_mask5_q | ({{(LAYERS - 1) {1'b0}}, 1'b1} << pv_pivot);
+    pv_wr_nu_q    <= pv_nu6_q;
+    pv_wr_mask_q  <= pv_mask6_q | ({{(LAYERS - 1) {1'b0}}, 1'b1} << pv_pivot);
   end
 
   assign ctx_wr_en    = pv_wr_en_q;

@@ -5,25 +5,33 @@
 module tb_ms_sqrd;
 
   localparam int SUBCARRIERS = 12;
-  localparam int LAYERS = 4;
-  localparam int PORTS = 8;
+  localparam int LAYERS = 8;
+  localparam int PORTS = 16;
   localparam int BANKS = 8;
-  localparam int CHN_ROWS = 49;
+  localparam int CHN_ROWS = 193;
   localparam int CHN_WORDS = CHN_ROWS * BANKS;
-  localparam int NOISE_WORD = 384;
+  localparam int NOISE_WORD = 1536;
   localparam int RREC_WORDS = 16;
-  localparam int DEC_PARTS = 9;
+  localparam int RREC8_WORDS = 64;
+  localparam int DEC_PARTS = 12;
   localparam int QH_ROWS = 48;
-  localparam int DECOMPOSITIONS = SUBCARRIERS * LAYERS;
+  localparam int PART_LAYERS = 4;
+  localparam int PART_PORTS = 8;
+  localparam int DECOMPOSITIONS = SUBCARRIERS * 4;
   localparam int DESC_W = 512;
   localparam int ERROR_LIMIT = 20;
   localparam real TWO_PI = 6.283185307179586;
 
+  // Layers that the decomposition schedule covers
+  localparam int TEST_LAYERS = 4;
+
   // Schedule of the microarchitecture specification (section 7): one
   // decomposition every 48 cycles, latency L from the first channel read to
-  // the R record, and the 1344 cycles within which three parts hide it
+  // the R record, the bound on L at 16 ports, and the 1344 cycles within
+  // which three tiles in flight hide it
   localparam int INTERVAL = 48;
-  localparam int LATENCY = 562;
+  localparam int LATENCY = 739;
+  localparam int LATENCY_LIMIT = 816;
   localparam int HIDE_LIMIT = 1344;
 
   // Tile record fields
@@ -39,6 +47,7 @@ module tb_ms_sqrd;
   localparam int D_N = 32;
   localparam int D_M = 36;
   localparam int D_MOD = 40;
+  localparam int D_M_HI = 42;
 
   typedef enum int {
     KIND_NORMAL,
@@ -68,25 +77,16 @@ module tb_ms_sqrd;
     OWN_FULL
   } own_e;
 
-  import "DPI-C" function int ms_model_qr(
+  import "DPI-C" function int ms_model_qr_wide(
     input int n,
     input int m,
     input int mod,
-    input int h[64],
-    input int unsigned noise,
-    output int unsigned rrec[16],
-    output int qh[64]
-  );
-
-  import "DPI-C" function int ms_model_qr_root(
-    input int n,
-    input int m,
-    input int mod,
-    input int h[64],
+    input int h[256],
     input int unsigned noise,
     input int root,
-    output int unsigned rrec[16],
-    output int qh[64]
+    output int unsigned wrec[96],
+    output int qh[256],
+    output int q2h[128]
   );
 
   import "DPI-C" function int ms_model_invariant_errors();
@@ -100,21 +100,9 @@ module tb_ms_sqrd;
   logic [2047:0] regs_slot_desc = '0;
   logic [   3:0] regs_slot_kill = '0;
 
-  logic          tile_vec_fill_ready;
-  logic          tile_vec_drain_valid;
-  logic [  17:0] tile_vec_drain_info;
-  logic [ 255:0] tile_vec_rd_data;
-
-  logic [   7:0] dma_chn_wr_en = '0;
-  logic          dma_chn_wr_half = 1'b0;
-  logic [  47:0] dma_chn_wr_row = '0;
-  logic [ 255:0] dma_chn_wr_data = '0;
-  logic          tile_chn_fill_ready;
-  logic          dma_chn_fill_done = 1'b0;
-  logic [  17:0] dma_chn_fill_info = '0;
   logic          sqrd_chn_rd_en;
   logic          sqrd_chn_rd_half;
-  logic [  47:0] sqrd_chn_rd_row;
+  logic [  63:0] sqrd_chn_rd_row;
   logic [ 255:0] tile_chn_rd_data;
   logic          tile_chn_drain_valid;
   logic [  17:0] tile_chn_drain_info;
@@ -129,81 +117,13 @@ module tb_ms_sqrd;
   logic [   3:0] sqrd_r_wr_addr;
   logic [ 511:0] sqrd_r_wr_data;
   logic          tile_dec_fill_ready;
+  logic          sqrd_dec_fill_take;
+  logic [   2:0] sqrd_dec_fill_count;
   logic          sqrd_dec_fill_done;
   logic [  17:0] sqrd_dec_fill_info;
   logic [   2:0] tile_dec_freed = '0;
 
-  // The decomposition store is the harness's own model below, so the dec
-  // side of ms_tile stays idle
-  logic          unused_fill_ready;
-  logic [ 255:0] unused_q_rd_data;
-  logic [ 511:0] unused_r_rd_data;
-  logic          unused_drain_valid;
-  logic [  17:0] unused_drain_info;
-  logic [  13:0] unused_run_full;
-
   always #1 clk = ~clk;
-
-  ms_tile u_tile (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .dma_vec_wr_en       (8'd0),
-      .dma_vec_wr_half     (1'b0),
-      .dma_vec_wr_row      (64'd0),
-      .dma_vec_wr_data     (256'd0),
-      .dma_vec_wr_sym      (4'd0),
-      .tile_vec_fill_ready (tile_vec_fill_ready),
-      .dma_vec_fill_done   (1'b0),
-      .dma_vec_fill_info   (18'd0),
-      .dma_vec_run_done    (14'd0),
-      .rot_vec_rd_en       (1'b0),
-      .rot_vec_rd_half     (1'b0),
-      .rot_vec_rd_row      (64'd0),
-      .rot_vec_rd_sym      (4'd0),
-      .tile_vec_rd_data    (tile_vec_rd_data),
-      .tile_vec_drain_valid(tile_vec_drain_valid),
-      .tile_vec_drain_info (tile_vec_drain_info),
-      .tile_vec_run_full   (unused_run_full),
-      .rot_vec_drain_done  (1'b0),
-      .dma_chn_wr_en       (dma_chn_wr_en),
-      .dma_chn_wr_half     (dma_chn_wr_half),
-      .dma_chn_wr_row      (dma_chn_wr_row),
-      .dma_chn_wr_data     (dma_chn_wr_data),
-      .tile_chn_fill_ready (tile_chn_fill_ready),
-      .dma_chn_fill_done   (dma_chn_fill_done),
-      .dma_chn_fill_info   (dma_chn_fill_info),
-      .sqrd_chn_rd_en      (sqrd_chn_rd_en),
-      .sqrd_chn_rd_half    (sqrd_chn_rd_half),
-      .sqrd_chn_rd_row     (sqrd_chn_rd_row),
-      .tile_chn_rd_data    (tile_chn_rd_data),
-      .tile_chn_drain_valid(tile_chn_drain_valid),
-      .tile_chn_drain_info (tile_chn_drain_info),
-      .sqrd_chn_drain_done (sqrd_chn_drain_done),
-      .sqrd_q_wr_en        (1'b0),
-      .sqrd_q_wr_part      (4'd0),
-      .sqrd_q_wr_addr      (6'd0),
-      .sqrd_q_wr_data      (256'd0),
-      .sqrd_r_wr_en        (1'b0),
-      .sqrd_r_wr_part      (4'd0),
-      .sqrd_r_wr_addr      (4'd0),
-      .sqrd_r_wr_data      (512'd0),
-      .tile_dec_fill_ready (unused_fill_ready),
-      .sqrd_dec_fill_done  (1'b0),
-      .sqrd_dec_fill_info  (18'd0),
-      .rot_q_rd_en         (1'b0),
-      .rot_q_rd_part       (4'd0),
-      .rot_q_rd_addr       (6'd0),
-      .tile_q_rd_data      (unused_q_rd_data),
-      .rot_r_rd_en         (1'b0),
-      .rot_r_rd_part       (4'd0),
-      .rot_r_rd_addr       (4'd0),
-      .tile_r_rd_data      (unused_r_rd_data),
-      .tile_dec_drain_valid(unused_drain_valid),
-      .tile_dec_drain_info (unused_drain_info),
-      .tile_dec_drain_part (),
-      .tile_dec_freed      (),
-      .rot_dec_drain_done  (1'b0)
-  );
 
   ms_sqrd u_dut (
       .clk                 (clk),
@@ -226,6 +146,8 @@ module tb_ms_sqrd;
       .sqrd_r_wr_part      (sqrd_r_wr_part),
       .sqrd_r_wr_addr      (sqrd_r_wr_addr),
       .sqrd_r_wr_data      (sqrd_r_wr_data),
+      .sqrd_dec_fill_take  (sqrd_dec_fill_take),
+      .sqrd_dec_fill_count (sqrd_dec_fill_count),
       .sqrd_dec_fill_done  (sqrd_dec_fill_done),
       .sqrd_dec_fill_info  (sqrd_dec_fill_info),
       .tile_dec_freed      (tile_dec_freed)
@@ -255,6 +177,73 @@ module tb_ms_sqrd;
   endfunction
 
   // --------------------------------------------------------------------------
+  // Channel store
+  // --------------------------------------------------------------------------
+  // Two halves of 193 rows by 8 banks. A half is filled whole by the
+  // harness, shown to ms_sqrd and freed by its drain. Reads have two cycles
+  // of latency and the data register holds until the next read, as in the
+  // store of the specification (section 3.6).
+  logic [ 31:0] chn_mem         [2] [CHN_WORDS];
+  bit           chn_full        [2];
+  logic [ 17:0] chn_info        [2];
+  int           chn_fill_half;
+  int           chn_drain_half;
+  logic         chn_read_q;
+  logic         chn_read_half_q;
+  logic [ 63:0] chn_read_row_q;
+  logic [255:0] chn_data_q;
+
+  assign tile_chn_drain_valid = rst_n && chn_full[chn_drain_half];
+  assign tile_chn_drain_info  = chn_info[chn_drain_half];
+  assign tile_chn_rd_data     = chn_data_q;
+
+  function automatic void chn_reset();
+    chn_full[0] = 1'b0;
+    chn_full[1] = 1'b0;
+    chn_fill_half = 0;
+    chn_drain_half = 0;
+  endfunction
+
+  always @(posedge clk) begin : b_chn
+    if (!rst_n) begin
+      chn_read_q <= 1'b0;
+    end else begin
+      chn_read_q      <= sqrd_chn_rd_en;
+      chn_read_half_q <= sqrd_chn_rd_half;
+      chn_read_row_q  <= sqrd_chn_rd_row;
+      if (sqrd_chn_rd_en) begin
+        checks++;
+        if (!chn_full[chn_drain_half] || int'(sqrd_chn_rd_half) != chn_drain_half) begin
+          fail($sformatf(
+               "channel read of half %0d, the drainer owns half %0d (full %0d)",
+               sqrd_chn_rd_half,
+               chn_drain_half,
+               chn_full[chn_drain_half]
+               ));
+        end
+        for (int bank = 0; bank < BANKS; bank++) begin
+          if (int'(sqrd_chn_rd_row[8*bank+:8]) >= CHN_ROWS) begin
+            fail($sformatf("channel read of row %0d in bank %0d", sqrd_chn_rd_row[8*bank+:8], bank
+                 ));
+          end
+        end
+      end
+      if (chn_read_q) begin
+        for (int bank = 0; bank < BANKS; bank++) begin
+          chn_data_q[32*bank+:32] <=
+              chn_mem[chn_read_half_q][BANKS*int'(chn_read_row_q[8*bank+:8])%CHN_WORDS+bank];
+        end
+      end
+      if (sqrd_chn_drain_done) begin
+        checks++;
+        if (!chn_full[chn_drain_half]) fail("channel drain of a half that is not full");
+        chn_full[chn_drain_half] = 1'b0;
+        chn_drain_half = 1 - chn_drain_half;
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Random numbers
   // --------------------------------------------------------------------------
   function automatic real uniform();
@@ -281,7 +270,7 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // A PERMUTE tile has 12 N decompositions, d = N sc + root, and hands over
   // N parts. Every other tile has one decomposition per subcarrier, or none,
-  // in one part.
+  // in one part, or in two or four parts side by side when it is wide.
   class tile_c;
     kind_e              kind;
     chan_e              chan;
@@ -299,8 +288,8 @@ module tb_ms_sqrd;
     logic        [17:0] info;
     logic        [17:0] expect_info;
     logic        [31:0] words       [     CHN_WORDS];
-    int unsigned        rrec        [DECOMPOSITIONS] [RREC_WORDS];
-    int                 qh          [DECOMPOSITIONS] [        64];
+    int unsigned        rrec        [DECOMPOSITIONS] [RREC8_WORDS];
+    int                 qh          [DECOMPOSITIONS] [        256];
     longint             first_read;
     longint             latency;
     longint             span;
@@ -318,6 +307,7 @@ module tb_ms_sqrd;
   tile_c plan[$];
   tile_c to_drain[$];
   tile_c in_fill[$];
+  tile_c in_take[$];
   int tiles_made = 0;
 
   // Complex M by N matrix of reals, entry (m, n) at 2 (LAYERS m + n)
@@ -477,31 +467,80 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // The N roots of a PERMUTE subcarrier come from the forced-root model, the
   // one decomposition of a normal subcarrier from the sorted one
-  function automatic void decompose(input tile_c t, input int sc, input int hw[64],
+  function automatic void decompose(input tile_c t, input int sc, input int hw[256],
                                     input int unsigned noise);
-    int unsigned rrec   [16];
-    int          qh     [64];
+    int unsigned wrec   [ 96];
+    int          qh     [256];
+    int          q2h    [128];
     int          status;
     int          roots;
     int          d;
     roots = t.permute ? t.n : 1;
     for (int root = 0; root < roots; root++) begin
       d = t.permute ? t.n * sc + root : sc;
-      if (t.permute) begin
-        status = ms_model_qr_root(t.n, t.m, t.mod, hw, noise, root, rrec, qh);
-      end else begin
-        status = ms_model_qr(t.n, t.m, t.mod, hw, noise, rrec, qh);
-      end
+      status = ms_model_qr_wide(t.n, t.m, t.mod, hw, noise, t.permute ? root : -1, wrec, qh, q2h);
       if (status < 0) fail($sformatf("model refused n %0d m %0d root %0d", t.n, t.m, root));
-      for (int w = 0; w < RREC_WORDS; w++) t.rrec[d][w] = rrec[w];
-      for (int i = 0; i < 64; i++) t.qh[d][i] = qh[i];
+      pack_record(t.n, wrec, t.rrec[d]);
+      for (int i = 0; i < 256; i++) t.qh[d][i] = qh[i];
     end
+  endfunction
+
+  // The memory formats of the R record (section 5.5), from the model's
+  // fields
+  function automatic void pack_record(input int n, input int unsigned wrec[96],
+                                      ref int unsigned words[RREC8_WORDS]);
+    logic [2047:0] record;
+    int            field;
+    record = '0;
+    field  = 0;
+    if (n <= PART_LAYERS) begin
+      for (int k = 0; k < n; k++) begin
+        record[16*k+:16]     = wrec[k][15:0];
+        record[256+16*k+:16] = wrec[8+k][15:0];
+        record[320+4*k+:4]   = wrec[16+k][3:0];
+        record[336+2*k+:2]   = wrec[24+k][1:0];
+      end
+      for (int k = 0; k < PART_LAYERS; k++) begin
+        for (int j = k + 1; j < PART_LAYERS; j++) begin
+          if (j < n) begin
+            record[64+32*field+:16]    = wrec[36+2*wide_off(k, j)][15:0];
+            record[64+32*field+16+:16] = wrec[37+2*wide_off(k, j)][15:0];
+          end
+          field++;
+        end
+      end
+      record[344+:5]  = wrec[32][4:0];
+      record[352+:20] = wrec[33][19:0];
+      record[384+:32] = wrec[34];
+    end else begin
+      for (int k = 0; k < n; k++) begin
+        record[16*k+:16]      = wrec[k][15:0];
+        record[1024+16*k+:16] = wrec[8+k][15:0];
+        record[1152+4*k+:4]   = wrec[16+k][3:0];
+        record[1184+3*k+:3]   = wrec[24+k][2:0];
+        for (int j = k + 1; j < n; j++) begin
+          record[128+32*wide_off(k, j)+:16]    = wrec[36+2*wide_off(k, j)][15:0];
+          record[128+32*wide_off(k, j)+16+:16] = wrec[37+2*wide_off(k, j)][15:0];
+        end
+      end
+      record[1208+:5]  = wrec[32][4:0];
+      record[1216+:20] = wrec[33][19:0];
+      record[1248+:32] = wrec[34];
+    end
+    for (int w = 0; w < RREC8_WORDS; w++) words[w] = record[32*w+:32];
+  endfunction
+
+  // Index of r_kj among the entries k < j < 8 taken row by row
+  function automatic int wide_off(input int k, input int j);
+    int index = 0;
+    for (int i = 0; i < k; i++) index += LAYERS - 1 - i;
+    return index + j - k - 1;
   endfunction
 
   // Every subcarrier puts its largest part (or sigma) on the edge, at a
   // random entry and mostly with a positive sign
   function automatic void edge_tile(input tile_c t, input bit on_sigma);
-    int          hw        [64];
+    int          hw        [256];
     int          scale;
     int          magnitude;
     int          bound;
@@ -530,7 +569,7 @@ module tb_ms_sqrd;
     t.words[NOISE_WORD] = noise;
 
     for (int sc = 0; sc < SUBCARRIERS; sc++) begin
-      for (int i = 0; i < 64; i++) hw[i] = 0;
+      for (int i = 0; i < 256; i++) hw[i] = 0;
       for (int r = 0; r < t.m; r++) begin
         for (int c = 0; c < t.n; c++) begin
           hw[2*(r*t.n+c)]   = bounded_sample(bound);
@@ -552,13 +591,26 @@ module tb_ms_sqrd;
     end
   endfunction
 
+  function automatic int record_words(input int n);
+    return (n > PART_LAYERS) ? RREC8_WORDS : RREC_WORDS;
+  endfunction
+
+  // Parts of a tile by the table of the specification (section 4)
+  function automatic int tile_parts(input kind_e kind, input bit permute, input int n, input int m);
+    if (kind == KIND_KILLED || kind == KIND_EMPTY || kind == KIND_SLOT_KILL) return 1;
+    if (permute && kind != KIND_RELOAD) return n;
+    if (n > PART_LAYERS) return 4;
+    if (m > PART_PORTS) return 2;
+    return 1;
+  endfunction
+
   // Builds a tile and its expected results from the model
   function automatic tile_c make_tile(input kind_e kind, input chan_e chan, input int n,
                                       input int m, input int mod, input bit permute = 1'b0,
                                       input bit no_noise = 1'b0);
     tile_c       t = new();
     cmat_t       h;
-    int          hw         [64];
+    int          hw         [256];
     real         amp;
     real         level;
     real         sigma;
@@ -567,21 +619,22 @@ module tb_ms_sqrd;
     int unsigned noise;
     bit          decomposed;
 
-    t.kind       = kind;
-    t.chan       = chan;
-    t.n          = n;
-    t.m          = m;
-    t.mod        = mod;
-    t.permute    = permute && (kind != KIND_EMPTY) && (kind != KIND_RELOAD);
-    t.tag        = tiles_made % 4;
-    t.index      = tiles_made % 273;
-    t.group      = -1;
+    t.kind = kind;
+    t.chan = chan;
+    t.n = n;
+    t.m = m;
+    t.mod = mod;
+    t.permute    = permute && (kind != KIND_EMPTY) && (kind != KIND_RELOAD) &&
+                   (n <= PART_LAYERS) && (m <= PART_PORTS);
+    t.tag = tiles_made % 4;
+    t.index = tiles_made % 273;
+    t.group = -1;
     t.kill_after = -1;
-    t.latency    = -1;
-    t.span       = -1;
+    t.latency = -1;
+    t.span = -1;
     tiles_made++;
     decomposed = (kind == KIND_NORMAL || kind == KIND_LATE_KILL);
-    t.parts = (t.permute && decomposed) ? n : 1;
+    t.parts = tile_parts(kind, t.permute, n, m);
     t.info = '0;
     t.info[1:0] = t.tag[1:0];
     t.info[TI_TILE+:9] = t.index[8:0];
@@ -593,7 +646,7 @@ module tb_ms_sqrd;
       KIND_RELOAD: begin
         t.info[TI_RELOAD] = 1'b1;
         for (int sc = 0; sc < SUBCARRIERS; sc++) begin
-          for (int w = 0; w < RREC_WORDS; w++) t.rrec[sc][w] = t.words[RREC_WORDS*sc+w];
+          for (int w = 0; w < record_words(n); w++) t.rrec[sc][w] = t.words[record_words(n)*sc+w];
         end
       end
       KIND_KILLED: t.info[TI_KILL] = 1'b1;
@@ -634,7 +687,7 @@ module tb_ms_sqrd;
       for (int sc = 0; sc < SUBCARRIERS; sc++) begin
         channel(chan, n, m, h);
         amp = level * (0.7 + 0.6 * uniform());
-        for (int i = 0; i < 64; i++) hw[i] = 0;
+        for (int i = 0; i < 256; i++) hw[i] = 0;
         for (int r = 0; r < m; r++) begin
           for (int c = 0; c < n; c++) begin
             re = quantize(amp * h[2*(LAYERS*r+c)]);
@@ -653,39 +706,30 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // Channel store filler
   // --------------------------------------------------------------------------
-  logic fill_half = 1'b0;
-  int   tiles_filled = 0;
-  int   late_kills = 0;
+  int tiles_filled = 0;
+  int late_kills = 0;
 
   task automatic fill_tile(input tile_c t);
     repeat (t.fill_gap) @(negedge clk);
-    while (!tile_chn_fill_ready) @(negedge clk);
+    while (chn_full[chn_fill_half]) @(negedge clk);
     if (t.kind == KIND_NORMAL || t.kind == KIND_RELOAD || t.kind == KIND_LATE_KILL) begin
-      for (int row = 0; row < CHN_ROWS; row++) begin
-        dma_chn_wr_en   = '1;
-        dma_chn_wr_half = fill_half;
-        dma_chn_wr_row  = {BANKS{row[5:0]}};
-        for (int bank = 0; bank < BANKS; bank++) begin
-          dma_chn_wr_data[32*bank+:32] = t.words[BANKS*row+bank];
-        end
-        @(negedge clk);
-      end
-      dma_chn_wr_en = '0;
+      for (int i = 0; i < CHN_WORDS; i++) chn_mem[chn_fill_half][i] = t.words[i];
     end
 
     // The slot of a tile is set while no earlier tile of that tag is left
     // ahead of the decomposition
-    regs_slot_desc[DESC_W*t.tag+D_N+:3]   = t.n[2:0];
+    regs_slot_desc[DESC_W*t.tag+D_N+:4]   = t.n[3:0];
     regs_slot_desc[DESC_W*t.tag+D_M+:4]   = t.m[3:0];
+    regs_slot_desc[DESC_W*t.tag+D_M_HI]   = t.m[4];
     regs_slot_desc[DESC_W*t.tag+D_MOD+:2] = t.mod[1:0];
     regs_slot_kill[t.tag]                 = (t.kind == KIND_SLOT_KILL);
 
     in_fill.push_back(t);
-    dma_chn_fill_done = 1'b1;
-    dma_chn_fill_info = t.info;
+    in_take.push_back(t);
+    chn_info[chn_fill_half] = t.info;
+    chn_full[chn_fill_half] = 1'b1;
+    chn_fill_half = 1 - chn_fill_half;
     @(negedge clk);
-    dma_chn_fill_done = 1'b0;
-    fill_half = !fill_half;
     tiles_filled++;
 
     // A kill within the first part, long before the next tile of the tag is
@@ -704,34 +748,38 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // Decomposition store
   // --------------------------------------------------------------------------
-  // Parts are filled and drained in rotation as in ms_tile. A part becomes
-  // the filler's once it is free and the fill pointer reaches it, and a tile
-  // is drained whole once every one of its parts is full. The harness
-  // returns the parts of a drained tile on tile_dec_freed in the cycle after
-  // the drain.
+  // Twelve parts in rotation as in the specification (section 3.5). ms_sqrd
+  // takes parts from the take pointer, writes only parts it has taken,
+  // hands them over in part order and the harness drains a tile once every
+  // one of its parts is full. The parts of a drained tile return on
+  // tile_dec_freed in the cycle after the drain.
   own_e         dec_state       [DEC_PARTS];
   logic [255:0] dec_q           [DEC_PARTS] [    QH_ROWS];
   logic [511:0] dec_r           [DEC_PARTS] [SUBCARRIERS];
   bit           dec_q_written   [DEC_PARTS] [    QH_ROWS];
   bit           dec_r_written   [DEC_PARTS] [SUBCARRIERS];
   logic [ 17:0] dec_info        [DEC_PARTS];
+  int           dec_take_part;
   int           dec_fill_part;
   int           dec_drain_part;
   int           fill_tile_parts;
+  int           take_tile_parts;
 
-  assign tile_dec_fill_ready = (dec_state[dec_fill_part] == OWN_FILLING);
+  assign tile_dec_fill_ready = (dec_state[dec_take_part] == OWN_FREE);
 
   function automatic void free_part(input int part);
     dec_state[part] = OWN_FREE;
     for (int row = 0; row < QH_ROWS; row++) dec_q_written[part][row] = 1'b0;
     for (int row = 0; row < SUBCARRIERS; row++) dec_r_written[part][row] = 1'b0;
-    if (part == dec_fill_part) dec_state[part] = OWN_FILLING;
   endfunction
 
   function automatic void store_reset();
+    dec_take_part   = 0;
     dec_fill_part   = 0;
     dec_drain_part  = 0;
     fill_tile_parts = 0;
+    take_tile_parts = 0;
+    in_take.delete();
     for (int part = 0; part < DEC_PARTS; part++) free_part(part);
   endfunction
 
@@ -753,7 +801,8 @@ module tb_ms_sqrd;
   int     handovers = 0;
   int     part_waits = 0;
   int     tile_gaps = 0;
-  int     nine_held = 0;
+  int     all_held = 0;
+  int     wide_takes = 0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -762,6 +811,7 @@ module tb_ms_sqrd;
   always @(posedge clk) begin : b_store
     tile_c t;
     int    d;
+    int    expected_count;
     logic [17:0] expected_info;
     if (rst_n) begin
       if (sqrd_chn_rd_en && first_read_open) begin
@@ -770,49 +820,76 @@ module tb_ms_sqrd;
       end
       if (sqrd_chn_drain_done) first_read_open = 1'b1;
       if (tile_chn_drain_valid && held_parts() == DEC_PARTS) part_waits++;
-      if (held_parts() == DEC_PARTS) nine_held++;
+      if (held_parts() == DEC_PARTS) all_held++;
+
+      // Takes: every part of a tile at once, a PERMUTE tile's one by one
+      if (sqrd_dec_fill_take) begin
+        checks++;
+        if (in_take.size() == 0) begin
+          fail("parts taken with no tile filled");
+        end else begin
+          t = in_take[0];
+          expected_count = (t.permute && t.decompositions() > 0) ? 1 : t.parts;
+          if (int'(sqrd_dec_fill_count) != expected_count) begin
+            fail($sformatf(
+                 "tile %0d took %0d parts at once, expected %0d",
+                 t.index,
+                 sqrd_dec_fill_count,
+                 expected_count
+                 ));
+          end
+          if (expected_count > 1) wide_takes++;
+          take_tile_parts += int'(sqrd_dec_fill_count);
+          if (take_tile_parts >= t.parts) begin
+            void'(in_take.pop_front());
+            take_tile_parts = 0;
+          end
+        end
+        for (int j = 0; j < int'(sqrd_dec_fill_count); j++) begin
+          if (dec_state[dec_take_part] != OWN_FREE) begin
+            fail($sformatf(
+                 "part %0d taken in state %s", dec_take_part, dec_state[dec_take_part].name()));
+          end
+          dec_state[dec_take_part] = OWN_FILLING;
+          dec_take_part = (dec_take_part + 1) % DEC_PARTS;
+        end
+      end
 
       if (sqrd_q_wr_en) begin
         checks++;
-        if (int'(sqrd_q_wr_part) != dec_fill_part || dec_state[dec_fill_part] != OWN_FILLING) begin
+        if (dec_state[sqrd_q_wr_part] != OWN_FILLING) begin
           fail($sformatf(
-               "Q^H write to part %0d, the filler owns part %0d in state %s",
-               sqrd_q_wr_part,
-               dec_fill_part,
-               dec_state[dec_fill_part].name()
+               "Q^H write to part %0d in state %s", sqrd_q_wr_part, dec_state[sqrd_q_wr_part].name()
                ));
-        end else if (dec_q_written[dec_fill_part][sqrd_q_wr_addr]) begin
-          fail($sformatf("Q^H row %0d of part %0d written twice", sqrd_q_wr_addr, dec_fill_part));
+        end else if (dec_q_written[sqrd_q_wr_part][sqrd_q_wr_addr]) begin
+          fail($sformatf("Q^H row %0d of part %0d written twice", sqrd_q_wr_addr, sqrd_q_wr_part));
         end else begin
-          dec_q[dec_fill_part][sqrd_q_wr_addr] = sqrd_q_wr_data;
-          dec_q_written[dec_fill_part][sqrd_q_wr_addr] = 1'b1;
+          dec_q[sqrd_q_wr_part][sqrd_q_wr_addr] = sqrd_q_wr_data;
+          dec_q_written[sqrd_q_wr_part][sqrd_q_wr_addr] = 1'b1;
         end
       end
 
       if (sqrd_r_wr_en) begin
         checks++;
-        if (int'(sqrd_r_wr_part) != dec_fill_part || dec_state[dec_fill_part] != OWN_FILLING) begin
+        if (dec_state[sqrd_r_wr_part] != OWN_FILLING) begin
           fail($sformatf(
-               "R write to part %0d, the filler owns part %0d in state %s",
-               sqrd_r_wr_part,
-               dec_fill_part,
-               dec_state[dec_fill_part].name()
+               "R write to part %0d in state %s", sqrd_r_wr_part, dec_state[sqrd_r_wr_part].name()
                ));
         end else if (int'(sqrd_r_wr_addr) >= SUBCARRIERS ||
-                     dec_r_written[dec_fill_part][sqrd_r_wr_addr]) begin
+                     dec_r_written[sqrd_r_wr_part][sqrd_r_wr_addr]) begin
           fail($sformatf(
-               "R row %0d of part %0d out of range or written twice", sqrd_r_wr_addr, dec_fill_part
+               "R row %0d of part %0d out of range or written twice", sqrd_r_wr_addr, sqrd_r_wr_part
                ));
         end else begin
-          dec_r[dec_fill_part][sqrd_r_wr_addr] = sqrd_r_wr_data;
-          dec_r_written[dec_fill_part][sqrd_r_wr_addr] = 1'b1;
+          dec_r[sqrd_r_wr_part][sqrd_r_wr_addr] = sqrd_r_wr_data;
+          dec_r_written[sqrd_r_wr_part][sqrd_r_wr_addr] = 1'b1;
         end
         if (in_fill.size() == 0) begin
           fail("R record written with no tile in the store");
         end else begin
           t = in_fill[0];
-          d = SUBCARRIERS * fill_tile_parts + int'(sqrd_r_wr_addr);
-          if (d == 0) begin
+          d = t.records / ((t.n > PART_LAYERS) ? 4 : 1);
+          if (t.records == 0) begin
             if (first_read_time.size() == 0) begin
               fail("R record written before any channel read");
             end else begin
@@ -854,7 +931,6 @@ module tb_ms_sqrd;
           end
         end
         dec_fill_part = (dec_fill_part + 1) % DEC_PARTS;
-        if (dec_state[dec_fill_part] == OWN_FREE) dec_state[dec_fill_part] = OWN_FILLING;
       end
     end
   end
@@ -865,6 +941,7 @@ module tb_ms_sqrd;
   int tiles_drained = 0;
   int decomposed_tiles = 0;
   int permute_tiles = 0;
+  int wide_tiles = 0;
 
   function automatic bit tile_full(input int parts);
     for (int j = 0; j < parts; j++) begin
@@ -873,24 +950,38 @@ module tb_ms_sqrd;
     return 1'b1;
   endfunction
 
+  // Expected Q^H word of decomposition d in row k, port group g
+  function automatic logic [255:0] qh_word(input tile_c t, input int d, input int k, input int g);
+    logic [255:0] word = '0;
+    for (int port = 0; port < PART_PORTS; port++) begin
+      word[32*port+:16]    = 16'(t.qh[d][2*(PORTS*k+PART_PORTS*g+port)]);
+      word[32*port+16+:16] = 16'(t.qh[d][2*(PORTS*k+PART_PORTS*g+port)+1]);
+    end
+    return word;
+  endfunction
+
   task automatic drain_tile(input tile_c t);
     logic  [511:0] expected;
     logic  [ 17:0] expected_info;
     string         name;
     int            part;
     int            row;
+    int            d;
+    int            k;
     bit            written;
+    bit            wanted;
 
     while (!tile_full(t.parts)) @(negedge clk);
     repeat (t.drain_delay) @(negedge clk);
     name = $sformatf(
-        "tile %0d (n %0d m %0d mod %0d chan %s%s)",
+        "tile %0d (n %0d m %0d mod %0d chan %s%s%s)",
         t.index,
         t.n,
         t.m,
         t.mod,
         t.chan.name(),
-        t.permute ? " PERMUTE" : ""
+        t.permute ? " PERMUTE" : "",
+        t.kind == KIND_RELOAD ? " RELOAD" : ""
     );
 
     // Records of the parts
@@ -902,46 +993,54 @@ module tb_ms_sqrd;
                    512'(expected_info));
     end
 
-    // Every decomposition of the tile, and nothing else, is in its parts
-    for (int d = 0; d < SUBCARRIERS * t.parts; d++) begin
-      part = (dec_drain_part + d / SUBCARRIERS) % DEC_PARTS;
-      row  = d % SUBCARRIERS;
-      if (d < t.decompositions()) begin
-        for (int w = 0; w < RREC_WORDS; w++) expected[32*w+:32] = t.rrec[d][w];
-        checks++;
-        if (!dec_r_written[part][row]) begin
-          fail($sformatf("%s decomposition %0d R record never written", name, d));
-        end else begin
-          expect_value($sformatf("%s decomposition %0d R record", name, d), dec_r[part][row],
-                       expected);
-        end
-      end else begin
-        checks++;
-        if (dec_r_written[part][row]) fail($sformatf("%s R row %0d written", name, row));
-      end
-      for (int k = 0; k < LAYERS; k++) begin
-        written = dec_q_written[part][4*row+k];
-        if (d < t.decompositions() && t.kind != KIND_RELOAD && k < t.n) begin
-          expected = '0;
-          for (int port = 0; port < PORTS; port++) begin
-            expected[32*port+:16]    = 16'(t.qh[d][2*(8*k+port)]);
-            expected[32*port+16+:16] = 16'(t.qh[d][2*(8*k+port)+1]);
-          end
+    // Every decomposition of the tile, and nothing else, is in its parts. A
+    // PERMUTE tile keeps decomposition d in row d mod 12 of part d div 12,
+    // a wide tile splits each decomposition over its parts by column group.
+    for (int j = 0; j < t.parts; j++) begin
+      part = (dec_drain_part + j) % DEC_PARTS;
+      for (row = 0; row < SUBCARRIERS; row++) begin
+        d = t.permute ? SUBCARRIERS * j + row : row;
+        wanted = (d < t.decompositions()) && (t.permute || j == 0 || t.n > PART_LAYERS);
+        if (wanted) begin
+          for (int w = 0; w < RREC_WORDS; w++)
+          expected[32*w+:32] = t.rrec[d][RREC_WORDS*j*(t.permute?0 : 1)+w];
           checks++;
-          if (!written) begin
-            fail($sformatf("%s decomposition %0d Q^H row %0d never written", name, d, k));
+          if (!dec_r_written[part][row]) begin
+            fail($sformatf("%s decomposition %0d R record word %0d never written", name, d, j));
           end else begin
-            expect_value($sformatf("%s decomposition %0d Q^H row %0d", name, d, k), {
-                         256'd0, dec_q[part][4*row+k]}, expected);
+            expect_value($sformatf("%s decomposition %0d R record word %0d", name, d, j),
+                         dec_r[part][row], expected);
           end
         end else begin
           checks++;
-          if (written) fail($sformatf("%s Q^H row %0d of row %0d written", name, k, row));
+          if (dec_r_written[part][row])
+            fail($sformatf("%s R row %0d of part %0d written", name, row, j));
+        end
+        for (int kk = 0; kk < PART_LAYERS; kk++) begin
+          written = dec_q_written[part][4*row+kk];
+          k = t.permute ? kk : PART_LAYERS * (j / 2) + kk;
+          if (d < t.decompositions() && t.kind != KIND_RELOAD && k < t.n &&
+              (t.permute || t.m > PART_PORTS * (j % 2))) begin
+            checks++;
+            if (!written) begin
+              fail($sformatf(
+                   "%s decomposition %0d Q^H row %0d group %0d never written", name, d, k, j));
+            end else begin
+              expect_value($sformatf("%s decomposition %0d Q^H row %0d group %0d", name, d, k, j), {
+                           256'd0, dec_q[part][4*row+kk]}, {
+                           256'd0, qh_word(t, d, k, t.permute ? 0 : j % 2)});
+            end
+          end else begin
+            checks++;
+            if (written)
+              fail($sformatf("%s Q^H row %0d of row %0d of part %0d written", name, kk, row, j));
+          end
         end
       end
     end
     if (t.decompositions() > 0) decomposed_tiles++;
     if (t.permute && t.decompositions() > 0) permute_tiles++;
+    if (t.parts > 1 && !t.permute) wide_tiles++;
 
     // Free every part of the tile at once
     for (int j = 0; j < t.parts; j++) free_part((dec_drain_part + j) % DEC_PARTS);
@@ -957,11 +1056,12 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // Tiles of one group run back to back with the store never full and the
   // channels always in, so that their handovers give the interval.
-  localparam int GROUPS = 5;
+  localparam int GROUPS = 6;
 
   int group_first[GROUPS];
   int group_last[GROUPS];
   int random_count = 16;
+  bit full_sweep = 1'b0;
   int sweep_ports[] = '{2, 6, 1, 6, 3, 8, 1, 7, 4, 2, 5, 1};
 
   function automatic void add(input tile_c t, input int gap = 0, input int delay = 0);
@@ -970,11 +1070,11 @@ module tb_ms_sqrd;
     plan.push_back(t);
   endfunction
 
-  function automatic void add_group(input int group, input int n, input bit permute,
+  function automatic void add_group(input int group, input int n, input int m, input bit permute,
                                     input int count);
     group_first[group] = plan.size();
     for (int i = 0; i < count; i++) begin
-      add(make_tile(KIND_NORMAL, CHAN_IID, n, 8, (n + i) % 4, permute));
+      add(make_tile(KIND_NORMAL, CHAN_IID, n, m, (n + i) % 4, permute));
       plan[$].group = group;
     end
     group_last[group] = plan.size() - 1;
@@ -987,12 +1087,13 @@ module tb_ms_sqrd;
     chan_e chan;
     kind_e kind;
 
-    // Throughput at the largest size, then in the PERMUTE mode at every N
-    add_group(0, 4, 1'b0, 6);
-    for (n = 1; n <= LAYERS; n++) add_group(n, n, 1'b1, 3);
+    // Throughput at 16 and at 8 ports, then in the PERMUTE mode at every N
+    add_group(0, 4, 16, 1'b0, 5);
+    add_group(1, 4, 8, 1'b0, 3);
+    for (n = 1; n <= PART_LAYERS; n++) add_group(n + 1, n, PART_PORTS, 1'b1, 2);
 
     // Every N and M back to back, modulation and channel kind in turn
-    for (n = 1; n <= LAYERS; n++) begin
+    for (n = 1; n <= TEST_LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
         mod  = (n + m) % 4;
         chan = chan_e'((n * 3 + m) % CHAN_KINDS);
@@ -1000,11 +1101,12 @@ module tb_ms_sqrd;
       end
     end
 
-    // Every N, M and modulation in the PERMUTE mode, switching with normal
-    // tiles of the same N now and then
-    for (n = 1; n <= LAYERS; n++) begin
-      for (m = n; m <= PORTS; m++) begin
+    // Every N and M of the PERMUTE mode, with every modulation in the full
+    // sweep, switching with normal tiles of the same N now and then
+    for (n = 1; n <= PART_LAYERS; n++) begin
+      for (m = n; m <= PART_PORTS; m++) begin
         for (mod = 0; mod < 4; mod++) begin
+          if (!full_sweep && mod != (n + m) % 4) continue;
           chan = chan_e'((n + 5 * m + mod) % CHAN_KINDS);
           add(make_tile(KIND_NORMAL, chan, n, m, mod, 1'b1));
           if ((m + mod) % 7 == 0) add(make_tile(KIND_NORMAL, CHAN_IID, n, m, mod));
@@ -1027,14 +1129,20 @@ module tb_ms_sqrd;
     add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 3, 2, 1'b1));
     add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 8, 0, 1'b1));
     add(make_tile(KIND_NORMAL, CHAN_IID, 1, 1, 0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 4, 16, 1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 4, 16, 3, 1'b0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 16, 0));
+    add(make_tile(KIND_NORMAL, CHAN_TINY, 3, 13, 1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 11, 2));
 
     // Inputs that normalize to +4096, with N and M changing from tile to
     // tile as in a job sweep
     foreach (sweep_ports[i]) begin
       add(make_tile(KIND_NORMAL, CHAN_EDGE, 1, sweep_ports[i], i % 4));
     end
-    for (n = 1; n <= LAYERS; n++) begin
+    for (n = 1; n <= TEST_LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
+        if (!full_sweep && m > PART_PORTS && (m + n) % 3 != 0) continue;
         add(make_tile(
             KIND_NORMAL,
             (m % 3 == 0) ? CHAN_SIGMA_EDGE : CHAN_EDGE,
@@ -1055,6 +1163,13 @@ module tb_ms_sqrd;
     add(make_tile(KIND_RELOAD, CHAN_IID, 4, 8, 3));
     add(make_tile(KIND_NORMAL, CHAN_CONDITION, 2, 8, 3, 1'b1));
     add(make_tile(KIND_RELOAD, CHAN_IID, 2, 2, 1));
+    add(make_tile(KIND_RELOAD, CHAN_IID, 4, 16, 2));
+    add(make_tile(KIND_KILLED, CHAN_IID, 4, 16, 3));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 3, 12, 1));
+    add(make_tile(KIND_SLOT_KILL, CHAN_IID, 4, 12, 2));
+    add(make_tile(KIND_LATE_KILL, CHAN_IID, 4, 14, 0));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 2, 9, 3));
+    add(make_tile(KIND_EMPTY, CHAN_IID, 4, 16, 1));
     add(make_tile(KIND_KILLED, CHAN_IID, 4, 8, 3, 1'b1));
     add(make_tile(KIND_NORMAL, CHAN_IID, 3, 6, 1, 1'b1));
     add(make_tile(KIND_SLOT_KILL, CHAN_IID, 3, 4, 2, 1'b1));
@@ -1073,12 +1188,14 @@ module tb_ms_sqrd;
     add(make_tile(KIND_NORMAL, CHAN_IID, 3, 5, 2, 1'b1));
 
     // The drain held back until later tiles wait for parts, between their
-    // parts and at their take. With four parts a tile, the third tile's
-    // second part waits for the first tile's drain.
+    // parts and at their take. Behind a wide tile of two parts, the third
+    // PERMUTE tile of four parts waits for the wide tile's drain after its
+    // second part.
     for (int i = 0; i < 8; i++) begin
       n = (i < 6) ? 4 : 2 + i % 2;
+      m = (i == 0) ? PORTS : (i < 6) ? pick(n, PART_PORTS) : pick(n, PORTS);
       add(make_tile(
-          KIND_NORMAL, chan_e'(pick(0, CHAN_KINDS - 1)), n, pick(n, PORTS), pick(0, 3), i != 7), 0,
+          KIND_NORMAL, chan_e'(pick(0, CHAN_KINDS - 1)), n, m, pick(0, 3), i != 0 && i != 7), 0,
           pick(4000, 6000));
     end
 
@@ -1086,7 +1203,7 @@ module tb_ms_sqrd;
     // late kill is followed by three decomposed tiles, so that the kill is
     // raised before the next tile of its tag is filled.
     for (int i = 0; i < random_count; i++) begin
-      n = pick(1, LAYERS);
+      n = pick(1, TEST_LAYERS);
       m = pick(n, PORTS);
       mod = pick(0, 3);
       chan = chan_e'(pick(0, CHAN_KINDS - 1));
@@ -1101,7 +1218,7 @@ module tb_ms_sqrd;
           pick(0, 2) == 0 ? 0 : pick(0, 5000));
       if (kind == KIND_LATE_KILL) begin
         for (int j = 0; j < 3; j++) begin
-          n = pick(2, LAYERS);
+          n = pick(2, TEST_LAYERS);
           add(make_tile(KIND_NORMAL, CHAN_IID, n, pick(n, PORTS), pick(0, 3)), 0, pick(0, 1) * pick(
               0, 2500));
         end
@@ -1133,23 +1250,21 @@ module tb_ms_sqrd;
 
   // Reset in the middle of traffic, with every driver back at rest
   task automatic reset_now();
-    rst_n             = 1'b0;
-    dma_chn_wr_en     = '0;
-    dma_chn_fill_done = 1'b0;
-    tile_dec_freed    = '0;
-    regs_slot_kill    = '0;
-    fill_half         = 1'b0;
-    first_read_open   = 1'b1;
+    rst_n           = 1'b0;
+    tile_dec_freed  = '0;
+    regs_slot_kill  = '0;
+    first_read_open = 1'b1;
     first_read_time.delete();
     to_drain.delete();
     in_fill.delete();
     store_reset();
+    chn_reset();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
   endtask
 
   function automatic tile_c random_tile();
-    int n = pick(1, LAYERS);
+    int n = pick(1, TEST_LAYERS);
     return make_tile(
         KIND_NORMAL,
         chan_e'(pick(
@@ -1220,6 +1335,7 @@ module tb_ms_sqrd;
     end
     if ($value$plusargs("tiles=%d", random_count)) begin
     end
+    full_sweep = $test$plusargs("full");
     build_plan();
     planned = plan.size();
     planned_parts = 0;
@@ -1233,6 +1349,7 @@ module tb_ms_sqrd;
              planned_parts, reset_tiles.size() + later_tiles.size());
 
     store_reset();
+    chn_reset();
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     run_tiles(plan);
@@ -1260,7 +1377,11 @@ module tb_ms_sqrd;
              latency_max);
     checks++;
     if (latency_min < 0 || longint'((SUBCARRIERS - 1) * INTERVAL) + latency_max > longint'(HIDE_LIMIT)) begin
-      fail($sformatf("latency %0d is not hidden by three parts", latency_max));
+      fail($sformatf("latency %0d is not hidden by three tiles in flight", latency_max));
+    end
+    checks++;
+    if (latency_max > LATENCY_LIMIT) begin
+      fail($sformatf("latency %0d is above the bound of %0d", latency_max, LATENCY_LIMIT));
     end
     checks++;
     if (handovers != planned_parts) begin
@@ -1272,6 +1393,7 @@ module tb_ms_sqrd;
     if (part_waits == 0) fail("the decomposition store never held a channel back");
     if (tile_gaps == 0) fail("no tile waited for a part between its parts");
     if (late_kills == 0) fail("no slot was killed after its take");
+    if (wide_tiles == 0 || wide_takes == 0) fail("no wide tile was decomposed");
 
     // Reset while tiles are in flight, then a checked run from reset
     fork
@@ -1297,8 +1419,9 @@ module tb_ms_sqrd;
     $display("tb_ms_sqrd: %0d tiles, %0d decomposed, %0d PERMUTE, %0d cycles", tiles_drained,
              decomposed_tiles, permute_tiles, cycle);
     $display(
-        "tb_ms_sqrd: %0d cycles with nine parts held, %0d of them holding a channel back, %0d waits between parts, %0d late kills",
-        nine_held, part_waits, tile_gaps, late_kills);
+        "tb_ms_sqrd: %0d cycles with all parts held, %0d of them holding a channel back, %0d waits between parts, %0d late kills",
+        all_held, part_waits, tile_gaps, late_kills);
+    $display("tb_ms_sqrd: %0d wide tiles, %0d takes of several parts", wide_tiles, wide_takes);
     $display("tb_ms_sqrd: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");

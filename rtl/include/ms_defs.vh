@@ -495,16 +495,17 @@ localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 // ----------------------------------------------------------------------------
 // ms_sqrd
 // ----------------------------------------------------------------------------
-// Schedule: one subcarrier per interval of four step windows
-localparam MS_SQRD_WINDOW       = 12;
-localparam MS_SQRD_WINDOWS      = 4;
+// Schedule: one subcarrier per interval, four step windows of 12 cycles that
+// alternate between two lanes, each lane running a step in 24 cycles
 localparam MS_SQRD_INTERVAL     = 48;
-localparam MS_SQRD_RES_W        = 4;
-localparam MS_SQRD_WIN_W        = 2;
 localparam MS_SQRD_OFS_W        = 6;
-localparam MS_SQRD_SLOTS        = 16;
-localparam MS_SQRD_SLOT_W       = 4;
-localparam MS_SQRD_AGES         = 7;
+localparam MS_SQRD_WINDOW       = 12;
+localparam MS_SQRD_LANES        = 2;
+localparam MS_SQRD_LANE_WINDOW  = 24;
+localparam MS_SQRD_RES_W        = 5;
+localparam MS_SQRD_SLOTS        = 32;
+localparam MS_SQRD_SLOT_W       = 5;
+localparam MS_SQRD_AGES         = 5;
 localparam MS_SQRD_CORDIC_DEPTH = 19;
 localparam MS_SQRD_RECIP_DEPTH  = 9;
 
@@ -517,45 +518,49 @@ localparam [1:0] MS_SQRD_MARKER = 2'd3;
 
 // Admission and channel reads: word offset of a subcarrier in its half, its
 // words (N times M), the index of a read, a port, and a step or column
-localparam MS_SQRD_BASE_W       = 9;
-localparam MS_SQRD_WORDS_W      = 6;
-localparam MS_SQRD_READ_W       = 2;
-localparam MS_SQRD_PORT_W       = 3;
-localparam MS_SQRD_K_W          = 2;
+localparam MS_SQRD_BASE_W       = 11;
+localparam MS_SQRD_WORDS_W      = 8;
+localparam MS_SQRD_READ_W       = 4;
+localparam MS_SQRD_PORT_W       = 4;
+localparam MS_SQRD_K_W          = 3;
 localparam MS_SQRD_PERM_W       = MS_MAX_LAYERS * MS_SQRD_K_W;
 
-// Working row: H entries of 4 layers, then Q entries of 8 ports
-localparam MS_SQRD_ROW_WORDS    = 24;
-localparam MS_SQRD_ROW_W        = 528;
-localparam MS_SQRD_Q_WORD0      = 8;
+// Working row: H entries of 8 layers, then Q entries of 16 ports
+localparam MS_SQRD_ROW_WORDS    = 48;
+localparam MS_SQRD_ROW_W        = 1056;
+localparam MS_SQRD_Q_WORD0      = 16;
 localparam MS_SQRD_Q_ONE        = 262144;
-localparam MS_SQRD_PHASE_LANES  = 12;
-localparam MS_SQRD_GIVENS_LANES = 23;
+localparam MS_SQRD_PHASE_LANES  = 24;
+localparam MS_SQRD_GIVENS_LANES = 47;
 localparam MS_SQRD_NU_W         = 32;
-localparam MS_SQRD_NUS_W        = 128;
-localparam MS_SQRD_LIST_DEPTH   = 64;
-localparam MS_SQRD_LIST_AW      = 6;
+localparam MS_SQRD_NUS_W        = 256;
 
-// Result buffer row: Q^H row in 255:0, R entries by column in 383:256
-localparam MS_SQRD_RBUF_DEPTH   = 64;
-localparam MS_SQRD_RBUF_AW      = 6;
-localparam MS_SQRD_RBUF_W       = 384;
-localparam MS_SQRD_RENT_LSB     = 256;
-localparam MS_SQRD_RENT_W       = 128;
+// Tree of one step: 16 Givens slots in five rounds
+localparam MS_SQRD_TREE_SLOTS   = 16;
+localparam MS_SQRD_TREE_W       = 4;
+
+// List RAM of a lane: 8 subcarriers of 16 remainders
+localparam MS_SQRD_LIST_DEPTH   = 128;
+localparam MS_SQRD_LIST_AW      = 7;
+
+// Result buffer row: Q^H row in 511:0, R entries by column in 767:512
+localparam MS_SQRD_RBUF_DEPTH   = 256;
+localparam MS_SQRD_RBUF_AW      = 8;
+localparam MS_SQRD_RBUF_W       = 768;
+localparam MS_SQRD_RENT_LSB     = 512;
 
 // Step task word
 localparam MS_SQRD_T_VALID      = 0;
 localparam MS_SQRD_T_SLOT_LSB   = 1;
-localparam MS_SQRD_T_K_LSB      = 5;
-localparam MS_SQRD_T_M_LSB      = 7;
-localparam MS_SQRD_T_C_LSB      = 11;
-localparam MS_SQRD_T_LAST       = 13;
-localparam MS_SQRD_T_PAR        = 14;
-localparam MS_SQRD_T_SIGMA_LSB  = 15;
-localparam MS_SQRD_TASK_W       = 37;
+localparam MS_SQRD_T_K_LSB      = 6;
+localparam MS_SQRD_T_M_LSB      = 9;
+localparam MS_SQRD_T_C_LSB      = 14;
+localparam MS_SQRD_T_LAST       = 17;
+localparam MS_SQRD_T_PAR        = 18;
+localparam MS_SQRD_T_SIGMA_LSB  = 19;
+localparam MS_SQRD_TASK_W       = 41;
 
-// Q^H store address and noise word of the output
-localparam MS_SQRD_Q_AW         = MS_SC_W + MS_SQRD_K_W;
+// Noise word of the output
 localparam MS_SQRD_NOISE_W      = 32;
 
 // ----------------------------------------------------------------------------
@@ -563,4 +568,4 @@ localparam MS_SQRD_NOISE_W      = 32;
 // ----------------------------------------------------------------------------
 // A normalized part can round up to +4096, so it needs 14 bits with sign
 localparam MS_SQRD_HNORM_W      = 14;
-localparam MS_SQRD_HNORM_ROWS_W = 896;
+localparam MS_SQRD_HNORM_ROWS_W = 3584;
