@@ -2294,13 +2294,14 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 61 rows, 31 of them in control logic. The fifth draw
+The table holds 58 rows, 29 of them in control logic. The fifth draw
 (``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
 the descriptor fields, the error log clear by count and the run-by-run
 vector store. Eight were killed by the unit tests of their units, M65 is
 proved equivalent by eqy, and M60, which survived rot_unit, is proved
 equivalent as well (muleshoe-lsd Mutants, section 1). The first draw gave
-M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
+M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, as
+did M13, M49 and M65 when ms_sqrd was rewritten for 16 ports and 8 layers, and
 a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
 seed 3, at most two faults of a class per unit) added M35 to M44 from the
 iterative build, five of them in control logic, as listed in the following
@@ -2364,8 +2365,6 @@ M47    ms_llr.v               Layer order takes the   top_permute_mix
                               non-matching position
 M48    ms_span.v              Root cross on every     top_permute_mix
                               layer but the root
-M49    ms_sqrd.v              Part admission at the   top_permute_mix
-                              wrong offset
 M50    ms_tile.v              Q^H part select         top_permute_mix
                               inverted
 M51    ms_rot_issue.v         Vector index counts     top_permute_mix
@@ -2425,7 +2424,7 @@ pack_iterative  M39, M40, M42
 rot_unit        M27, M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
-sqrd_unit       M13, M30, M49, M54
+sqrd_unit       M30, M54
 tile_random     M50, M55
 ==============  ==================================
 
@@ -2489,9 +2488,6 @@ M60    Reset value of the run  Survived rot_unit. Proved equivalent by eqy.
        bit of ms_rot_issue     The value holds for one cycle after reset, in
        set to 1                which no issue is open. The same proof fails
                                on a reset value of the symbol counter.
-M65    Zero extension of the   Proved equivalent by eqy. The wider extension
-       last-step compare       widens the subtraction it is compared with
-       wider                   alike, and N less one never wraps.
 =====  ======================  ================================================
 
 3.4 Not Covered Yet
