@@ -1172,9 +1172,11 @@ interface specification (sections 5.3, 8.1 and 9.2).
 =========
 
 The decomposition must run at most 48 cycles per subcarrier on average, 576
-per tile, against 672 cycles of search per tile. In the normal mode three
-tiles in flight hide its latency L while 11·48 + L <= 1344, so L must stay
-within 816 cycles at 16 ports.
+per tile, against 672 cycles of search per tile, and for N above 4 at most
+96 cycles, 1,152 per tile, against 1,344. In the normal mode three tiles in
+flight hide its latency L while 11·48 + L <= 1344 (11·96 + L <= 2688 above
+4 layers), so L must stay within 816 cycles (1,632 above 4 layers) at 16
+ports.
 
 The figures of the layer-permutation mode are listed in the following table.
 
@@ -1205,29 +1207,27 @@ Extrinsic stream at N = 4,      one 64-bit beat every 4 cycles
 7 ms_sqrd Schedule
 ==================
 
-ms_sqrd admits one subcarrier every 48 cycles, so a tile takes 576 cycles at
-every N up to 4 and every M up to 16. The steps run on two lanes, each with a
-phase array of 24 lanes, a Givens array of 47 lanes and a list RAM, so a lane
-row holds the pivot, 7 other columns and 16 ports. Subcarrier J runs all its
-steps on lane J mod 2, and a lane therefore takes a subcarrier every 96
-cycles. A lane runs one step in a lane window of 24 cycles, and lane 1 runs
-12 cycles behind lane 0, so a step starts on one of the lanes every 12
-cycles. Step k of a subcarrier starts 7 lane windows (168 cycles) after step
-k - 1, which leaves time for five tree rounds, the downdate and the next
-pivot. Because 7 and the 4 lane windows per subcarrier have no common
-factor, every window is used exactly once at N = 4.
+ms_sqrd admits one subcarrier every 48 cycles for N up to 4 and every 96
+cycles for N from 5 to 8, at every M up to 16, so a tile takes 576 or 1,152
+cycles. The steps run on two lanes, each with a phase array of 24 lanes, a
+Givens array of 47 lanes and a list RAM, so a lane row holds the pivot, 7
+other columns and 16 ports. A lane runs one step in a lane window of 24
+cycles, and lane 1 runs 12 cycles behind lane 0, so a step starts on one of
+the lanes every 12 cycles. All steps of a decomposition run on one lane.
+Step k starts 3 + 7 k lane windows after the lane window that is current at
+its admission, which leaves time for the input before step 0 and, between
+steps (168 cycles), for five tree rounds, the downdate and the next pivot.
 
-The step that starts in a window of interval J' is given in the following
-table, with the window named by its offset in the interval.
-
-======  ====  ======================  ======================
-Offset  Lane  J' even                 J' odd
-======  ====  ======================  ======================
-0       0     Step 3 of J' - 12       Step 1 of J' - 5
-12      1     Step 0 of J' - 1        Step 2 of J' - 8
-24      0     Step 2 of J' - 8        Step 0 of J' - 1
-36      1     Step 3 of J' - 11       Step 1 of J' - 4
-======  ====  ======================  ======================
+Each lane keeps a table of its next 64 lane windows. A decomposition books
+the windows of its N steps when it is admitted and is admitted only while
+all of them are free, so no step ever waits for a lane. Decompositions take
+the lanes in turn. A decomposition may take the same lane as the one before
+when the other lane is busy and the one before was admitted at least two
+intervals earlier, because it has then read its rows from the lane's row
+buffer. At one decomposition of up to 4 layers every 48 cycles, or of more
+every 96 cycles, a lane receives one every 4 or 8 lane windows, and because
+7 has no common factor with either, every window is used exactly once. After
+a change of N a decomposition can wait a few intervals for its windows.
 
 Both CORDIC arrays have a latency of 19 cycles. The phase array of a lane
 takes row q of the list at cycle q of the lane window (q < M), and the
@@ -1265,18 +1265,35 @@ for M of 1, 2 to 3, 4 to 7, 8 to 15 and 16. These cycles never meet modulo 24
 between the two lanes, so one pivot unit serves both. The sigma row after
 its phase rotation is one real value in the pivot column. It is computed once
 per subcarrier by a one-lane CORDIC and inserted wherever list position M is
-paired. Remainders wait for the next step in the list RAM of the lane at the
-position of the order in which they were made.
+paired. Remainders wait for the next step in the list RAM of the lane, in
+one of 8 regions that the lane hands out in turn, at the position of the
+order in which they were made.
 
 The input reads the channel rows of a subcarrier at offsets 0 to 7 of its
 interval and the noise word at offset 8, normalizes its M rows into the row
-buffer of its lane and chooses the first pivot at offset 40. Step 0 starts at
-offset 12 (lane 1) or 24 (lane 0) of the next interval. All Q^H rows and the
-R record of a decomposition are written from a result buffer at its end, 15
-intervals after its admission. The rows are read at offsets 0 to 15, the
-lower half of each Q^H row goes to the first part of the tile and the upper
-half, for M above 8, to the second. The R record is written at offset 20,
-and the fill_done pulses of a part group follow from offset 21, one per part.
+buffer of its lane and chooses the first pivot at offset 40. A decomposition
+of more than 4 layers reads 16 rows at offsets 0 to 15 and the noise word at
+16, and each later input step runs 8 cycles later. The interval after its
+admission is a rest interval that admits nothing, in which its input
+chooses the first pivot at offset 0 and writes its context at offset 1. A
+RELOAD tile of more than 4 layers reads the 8 rows of each record at offsets
+4 to 7 and 16 to 19, so that its copies into the result buffer never meet a
+survivor.
+
+All Q^H rows and the R record of a decomposition are written from a result
+buffer at its end, 15 intervals after its admission for N up to 4 and 29
+for N above 4. The rows are read at offsets 0 to 15. The Q^H entries of
+layers 0 to 3 go to the first two parts of the tile and those of layers 4 to
+7 to the other two, each lower half to the even part and, for M above 8, each
+upper half to the odd one. A 512-bit R record is written at offset 20, and an
+8-layer record as four words at offsets 20 to 23, word j to part j of the
+tile. The fill_done pulses of a part group follow from offset 24, one per
+part. The parts are filled in admission order, so outputs must leave in that
+order. A decomposition of up to 4 layers is therefore admitted only once every
+output interval reserved by a decomposition of more layers lies before its
+own. After a job of more than 4 layers the next job of up to 4 layers waits
+up to 14 intervals (about 670 cycles) for its first decomposition, once per
+change.
 
 A tile is taken when its channel half is full, and its part count is decided
 then (section 4). The parts of a normal or RELOAD tile are taken together
@@ -1286,16 +1303,22 @@ and the new ones are at most twelve, counting the parts held between the take
 and tile_dec_freed. The writes of two part groups therefore never overlap,
 and a part is free before its first write. Killed and EMPTY tiles take one
 interval, RELOAD tiles one interval per subcarrier, normal tiles one interval
-per subcarrier and PERMUTE tiles one interval per decomposition, 12 N in all.
-The channel half is freed at offset 11 of the interval of the tile's last
-decomposition, after its reads.
+per subcarrier (two above 4 layers) and PERMUTE tiles one interval per
+decomposition, 12 N in all. The channel half is freed at offset 23 of the
+interval of the tile's last decomposition, after its reads.
 
 The first channel read of a subcarrier is issued at its admission offset, with
 the kind and base being admitted, so that the registered read data arrives at
 the offsets the schedule uses. The latency L from the first channel read of a
-subcarrier to its R record is 739 cycles at every N up to 4 and every M, so
-11·48 + L = 1,267 cycles, within the 1,344 that three tiles in flight hide,
-and L is below the bound of 816 cycles at 16 ports. A PERMUTE tile of N
-layers takes (12 N - 1)·48 + L cycles from its first admission to its last R
-record. The unit testbench measures an interval of 48.0 cycles and this
-latency.
+subcarrier to its R record is given in the following table for every M.
+
+=============  ========  ==================  ==========
+N              L         11 intervals + L    Bound on L
+=============  ========  ==================  ==========
+1 to 4         739       1,267 (of 1,344)    816
+5 to 8         1,411     2,467 (of 2,688)    1,632
+=============  ========  ==================  ==========
+
+A PERMUTE tile of N layers takes (12 N - 1)·48 + L cycles from its first
+admission to its last R record. The unit testbench measures the intervals of
+48.0 and 96.0 cycles and these latencies.

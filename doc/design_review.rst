@@ -26,7 +26,7 @@ layers, which is not built yet, so their tests do not exist yet.
      - At the acceptance job the last decomposition of the next tile lands after its first vector is due, so the rate falls to 5 to 8 cycles per vector.
      - High
      - A channel read queue that runs ahead, channel handover on its own reads, a decomposition store of three parts and L in the budget.
-     - top_throughput (4.000 cycles per vector), sqrd_unit (L = 562)
+     - top_throughput (4.000 cycles per vector), sqrd_unit (L = 739, and 1,411 above 4 layers)
    * - 2
      - A completion wins the write channel ahead of the last spill bursts, so a FENCE reload pass reads unwritten records.
      - High

@@ -110,10 +110,19 @@ module ms_sqrd (
 
   // Interval offsets and the age of a subcarrier at its end
   localparam [OFS_W-1:0] OFS_ADMIT = 0;
-  localparam [OFS_W-1:0] OFS_HALF = MS_SQRD_LANE_WINDOW;
-  localparam [OFS_W-1:0] OFS_DRAIN = 10;
+  localparam [OFS_W-1:0] OFS_DRAIN = 22;
   localparam [OFS_W-1:0] OFS_CONTEXT = 41;
+  localparam [OFS_W-1:0] OFS_CONTEXT8 = 1;
   localparam [SLOT_W-1:0] END_BACK = 15;
+  localparam [SLOT_W-1:0] END_BACK8 = 29;
+  localparam integer OUT_RESV_W = 30;
+  localparam integer OUT_CHECK = 16;
+  localparam integer OUT_LATER_W = OUT_RESV_W - OUT_CHECK;
+  localparam LIST_W = MS_SQRD_LIST_AW - MS_SQRD_PORT_W;
+  localparam LW_W = MS_SQRD_TASK_AW;
+  localparam integer TASK_WINDOWS = 1 << LW_W;
+  localparam integer STEP0_WINDOWS = 3;
+  localparam integer STEP_WINDOWS = 7;
 
   // ==========================================================================
   // Schedule counters
@@ -151,6 +160,10 @@ module ms_sqrd (
   // PERMUTE tile one by one with the first decomposition of each. Parts are
   // taken only while the held parts leave room for them, so that a part is
   // always free before its first write and nothing in the pipeline waits.
+  // A decomposition of more than 4 layers takes two intervals, so the
+  // interval after its admission is a rest that admits nothing. Each
+  // decomposition also reserves the lane windows of its steps, and its
+  // output interval, before it is admitted.
   wire [       MS_TAG_W-1:0] adm_tag;
   wire [     MS_D_MOD_W-1:0] adm_desc_mod;
   wire [       MS_D_N_W-1:0] adm_desc_n;
@@ -214,6 +227,31 @@ module ms_sqrd (
   wire                       adm_admit_normal;
   wire [ MS_SQRD_BASE_W-1:0] adm_admit_base;
 
+  reg                        adm_rest_q;
+  reg                        adm_second_q;
+  reg                        adm_eight_q;
+  reg                        adm_lane_q;
+  reg                        adm_sub_lane_q;
+  reg  [         LIST_W-1:0] adm_list_q       [0:MS_SQRD_LANES-1];
+  reg  [         LIST_W-1:0] adm_sub_list_q;
+  // Bit i marks the output interval i after the current one. Only the bits
+  // past the output interval of a new decomposition are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [     OUT_RESV_W-1:0] adm_out_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire                       adm_new_eight;
+  wire                       adm_tile_eight;
+  wire                       adm_cand_normal;
+  wire                       adm_cand_eight;
+  wire [       MS_D_N_W-1:0] adm_cand_n;
+  wire                       adm_lane_free;
+  wire                       adm_out_free;
+  wire                       adm_slot_ok;
+  wire                       adm_admit_lane;
+  wire                       adm_pick_lane;
+  reg                        adm_recent_q;
+  wire [  MS_SQRD_LANES-1:0] lane_free;
+
   assign adm_tag = tile_chn_drain_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign adm_desc_n = regs_slot_desc[adm_tag*MS_DESC_W+MS_D_N_LSB+:MS_D_N_W];
   assign adm_desc_m = {
@@ -252,11 +290,33 @@ module ms_sqrd (
                          (adm_new_m > PART_PORTS) ? TWO_PARTS : ONE_PART;
   assign adm_new_parts = adm_new_width;
 
+  // Lanes and output interval. A decomposition runs on the lane after that
+  // of the last one, or on the same lane when that one is busy and the last
+  // one is at least two intervals old, since only then has the last one read
+  // its rows from the lane's row buffer. Those of more than 4 layers write their output 29
+  // intervals after their admission and the others 15. Outputs must leave
+  // in admission order, because the parts are filled in that order, so the
+  // others wait until every output interval reserved by the former lies
+  // before their own.
+  assign adm_new_eight = (adm_new_n > PART_LAYERS) && !adm_kill && !adm_new_reload;
+  assign adm_tile_eight = (adm_tile_n_q > PART_LAYERS) && !adm_tile_reload;
+  assign adm_cand_normal = adm_active_q ? !adm_tile_reload : !adm_kill && !adm_new_reload;
+  assign adm_cand_eight = adm_active_q ? adm_tile_eight : adm_new_eight;
+  assign adm_cand_n = adm_active_q ? adm_tile_n_q : adm_new_n;
+  assign adm_pick_lane = lane_free[adm_lane_q] ? adm_lane_q : !adm_lane_q;
+  assign adm_lane_free = !adm_cand_normal || lane_free[adm_lane_q] ||
+                         (lane_free[!adm_lane_q] && !adm_recent_q);
+  assign adm_out_free = adm_cand_eight || (adm_out_q[OUT_RESV_W-1:OUT_CHECK] == {OUT_LATER_W{1'b0}});
+  assign adm_slot_ok = !adm_rest_q && adm_lane_free && adm_out_free;
+  assign adm_admit_lane = (adm_start || adm_step) && adm_cand_normal;
+
   // Held parts
   assign adm_room_start = ({1'b0, adm_held_q} + {{(MS_PART_W - COUNT_W + 1) {1'b0}}, adm_new_parts} <= ALL_PARTS);
   assign adm_room_part = (adm_held_q != MS_DEC_PARTS[MS_PART_W-1:0]);
-  assign adm_start = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid && adm_room_start;
-  assign adm_wait = adm_active_q && (adm_next_row_q == {MS_SC_W{1'b0}}) && !adm_room_part;
+  assign adm_start = (sqrd_ofs_q == OFS_ADMIT) && !adm_active_q && tile_chn_drain_valid &&
+                     adm_room_start && adm_slot_ok;
+  assign adm_wait = adm_active_q &&
+                    (((adm_next_row_q == {MS_SC_W{1'b0}}) && !adm_room_part) || !adm_slot_ok);
   assign adm_step = (sqrd_ofs_q == OFS_ADMIT) && adm_active_q && !adm_wait;
   assign adm_part_admit = adm_start || (adm_step && (adm_next_row_q == {MS_SC_W{1'b0}}));
   assign adm_admit_count = adm_start ? adm_new_parts : ONE_PART;
@@ -275,7 +335,7 @@ module ms_sqrd (
 
   // Kind and base that the admission offset loads, for the channel read
   // issued in the same cycle
-  assign adm_admit_normal = adm_active_q ? !adm_tile_reload && !adm_wait :
+  assign adm_admit_normal = adm_active_q ? adm_step && !adm_tile_reload :
                             adm_start && !adm_kill && !adm_new_reload;
   assign adm_admit_base = adm_active_q ? adm_next_base_q : {MS_SQRD_BASE_W{1'b0}};
 
@@ -294,6 +354,16 @@ module ms_sqrd (
       adm_next_part_q  <= {K_W{1'b0}};
       adm_half_q       <= 1'b0;
       adm_drain_q      <= 1'b0;
+      adm_rest_q       <= 1'b0;
+      adm_second_q     <= 1'b0;
+      adm_eight_q      <= 1'b0;
+      adm_lane_q       <= 1'b0;
+      adm_recent_q     <= 1'b0;
+      adm_sub_lane_q   <= 1'b0;
+      adm_sub_list_q   <= {LIST_W{1'b0}};
+      adm_list_q[0]    <= {LIST_W{1'b0}};
+      adm_list_q[1]    <= {LIST_W{1'b0}};
+      adm_out_q        <= {OUT_RESV_W{1'b0}};
     end else begin
       if (adm_step) begin
         adm_kind_q      <= adm_tile_reload ? MS_SQRD_RELOAD : MS_SQRD_NORMAL;
@@ -313,17 +383,39 @@ module ms_sqrd (
         adm_next_root_q <= adm_new_roots ? FIRST_ROOT_NEXT : {K_W{1'b0}};
         adm_next_row_q <= FIRST_ROW_NEXT;
         adm_next_part_q <= {K_W{1'b0}};
-      end else if (sqrd_ofs_q == OFS_ADMIT) begin
+      end else if ((sqrd_ofs_q == OFS_ADMIT) && !adm_rest_q) begin
         adm_kind_q     <= MS_SQRD_BUBBLE;
         adm_last_q     <= 1'b0;
         adm_part_end_q <= 1'b0;
+      end
+      // The rest interval starts with the offset, so its mark is set in the
+      // last cycle of the interval before
+      if (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) begin
+        adm_second_q <= adm_rest_q;
+      end
+      if (sqrd_ofs_q == OFS_ADMIT) begin
+        adm_rest_q <= (adm_start || adm_step) && adm_cand_eight;
+        adm_out_q  <= {(adm_start || adm_step) && adm_cand_eight, adm_out_q[OUT_RESV_W-1:1]};
+        if (!adm_rest_q) begin
+          adm_eight_q <= (adm_start || adm_step) && adm_cand_eight;
+        end
+      end
+      if (sqrd_ofs_q == OFS_ADMIT) begin
+        adm_recent_q <= adm_admit_lane;
+      end
+      if (adm_admit_lane) begin
+        adm_lane_q                <= !adm_pick_lane;
+        adm_sub_lane_q            <= adm_pick_lane;
+        adm_sub_list_q            <= adm_list_q[adm_pick_lane];
+        adm_list_q[adm_pick_lane] <= adm_list_q[adm_pick_lane] + 1'b1;
       end
       adm_held_q <= adm_held_q +
                     (adm_part_admit ? {{(MS_PART_W - COUNT_W) {1'b0}}, adm_admit_count} : {MS_PART_W{1'b0}}) -
                     {{(MS_PART_W - COUNT_W) {1'b0}}, tile_dec_freed};
       adm_take_q <= adm_part_admit;
       adm_take_count_q <= adm_part_admit ? adm_admit_count : {COUNT_W{1'b0}};
-      adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE);
+      adm_drain_q <= (sqrd_ofs_q == OFS_DRAIN) && adm_last_q && (adm_kind_q != MS_SQRD_BUBBLE) &&
+                     !adm_second_q;
       if (adm_drain_q) begin
         adm_half_q <= !adm_half_q;
       end
@@ -386,6 +478,8 @@ module ms_sqrd (
   reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q    [0:MS_SQRD_SLOTS-1];
   reg     [ MS_MAX_LAYERS-1:0] ctx_exclude_q [0:MS_SQRD_SLOTS-1];
   reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q    [0:MS_SQRD_SLOTS-1];
+  reg                          ctx_eight_q   [0:MS_SQRD_SLOTS-1];
+  reg     [        LIST_W-1:0] ctx_list_q    [0:MS_SQRD_SLOTS-1];
 
   wire    [        SLOT_W-1:0] ctx_in_slot;
   wire                         ctx_in_en;
@@ -406,8 +500,15 @@ module ms_sqrd (
 
   integer                      slot;
 
-  assign ctx_in_slot = sqrd_slot_q;
-  assign ctx_in_en   = (sqrd_ofs_q == OFS_CONTEXT);
+  // A decomposition of more than 4 layers writes its context at offset 1 of
+  // its rest interval, into the slot of the interval before, and the rest
+  // interval's own slot stays a bubble
+  wire                         ctx_rest_en;
+
+  assign ctx_in_en = ((sqrd_ofs_q == OFS_CONTEXT) && !adm_eight_q && !adm_second_q) ||
+                     ((sqrd_ofs_q == OFS_CONTEXT8) && adm_second_q);
+  assign ctx_rest_en = (sqrd_ofs_q == OFS_CONTEXT) && adm_second_q;
+  assign ctx_in_slot = adm_second_q ? sqrd_slot_q - 1'b1 : sqrd_slot_q;
 
   // Only the kind is control state. The other fields are written before a
   // subcarrier of any other kind can read them.
@@ -416,15 +517,22 @@ module ms_sqrd (
       for (slot = 0; slot < MS_SQRD_SLOTS; slot = slot + 1) begin
         ctx_kind_q[slot]     <= MS_SQRD_BUBBLE;
         ctx_part_end_q[slot] <= 1'b0;
+        ctx_eight_q[slot]    <= 1'b0;
       end
     end else if (ctx_in_en) begin
       ctx_kind_q[ctx_in_slot]     <= adm_kind_q;
       ctx_part_end_q[ctx_in_slot] <= adm_part_end_q;
+      ctx_eight_q[ctx_in_slot]    <= adm_eight_q;
+    end else if (ctx_rest_en) begin
+      ctx_kind_q[sqrd_slot_q]     <= MS_SQRD_BUBBLE;
+      ctx_part_end_q[sqrd_slot_q] <= 1'b0;
+      ctx_eight_q[sqrd_slot_q]    <= 1'b0;
     end
   end
 
   always @(posedge clk) begin
     if (ctx_in_en) begin
+      ctx_list_q[ctx_in_slot]    <= adm_sub_list_q;
       ctx_parts_q[ctx_in_slot]   <= adm_parts_q;
       ctx_row_q[ctx_in_slot]     <= adm_row_q;
       ctx_info_q[ctx_in_slot]    <= adm_info_q;
@@ -449,12 +557,15 @@ module ms_sqrd (
   // ==========================================================================
   // Step tasks
   // ==========================================================================
-  // Subcarrier J runs on lane J mod 2. Its step k starts 7 lane windows
-  // after step k - 1, which leaves time for the tree of five rounds and
-  // the next pivot. Every window of 12 cycles starts a step on one lane:
-  // the table below gives it for the interval J' in which the window
-  // starts, as the step and the intervals back to its subcarrier. The task
-  // of the next window of a lane is looked up two cycles before it starts.
+  // Each lane keeps a table of its next 64 lane windows. A decomposition
+  // admitted on a lane enters step k in the window 3 + 7 k windows after the
+  // lane's current one, which leaves time for the input before step 0 and
+  // for five tree rounds, the downdate and the next pivot between steps. It
+  // is admitted only while all of its windows are free. At 4 lane windows
+  // per decomposition of up to 4 layers, or 8 per decomposition of more, no
+  // two steps ever ask for one window, because 7 has no common factor with
+  // either. The task of the next window of a lane is looked up two cycles
+  // before it starts.
   wire [     TASK_W-1:0] task_word  [0:MS_SQRD_LANES-1];
   reg  [     TASK_W-1:0] task_next_q[0:MS_SQRD_LANES-1];
   reg  [AGES*TASK_W-1:0] task_q     [0:MS_SQRD_LANES-1];
@@ -467,72 +578,72 @@ module ms_sqrd (
 
   generate
     for (lane = 0; lane < MS_SQRD_LANES; lane = lane + 1) begin : g_task
-      localparam [0:0] LANE_BIT = lane;
-      reg  [  SLOT_W-1:0] window_slot;
-      reg  [  SLOT_W-1:0] back;
-      reg  [     K_W-1:0] step;
-      reg                 upper;
-      wire [  SLOT_W-1:0] task_slot;
-      wire [MS_D_N_W-1:0] task_n;
-      wire                task_valid;
+      reg     [         LW_W-1:0] window_q;
+      reg     [ TASK_WINDOWS-1:0] booked_q;
+      reg     [       SLOT_W-1:0] booked_slot_q[0:TASK_WINDOWS-1];
+      reg     [          K_W-1:0] booked_step_q[0:TASK_WINDOWS-1];
+      reg     [MS_MAX_LAYERS-1:0] step_free;
+      wire    [         LW_W-1:0] next_window;
+      wire                        admit;
+      wire    [       SLOT_W-1:0] task_slot;
+      wire    [          K_W-1:0] step;
+      wire    [     MS_D_N_W-1:0] task_n;
+      wire                        task_valid;
+      integer                     index;
 
-      // Lane 0 looks up at offsets 22 and 46 for its windows at 24 and at 0
-      // of the next interval, lane 1 at 10 and 34 for its windows at 12 and
-      // 36. upper marks the second window of the lane in its interval,
-      // which is also the window parity.
+      // Windows asked for by a decomposition admitted now
       always @(*) begin
-        if (lane == 0) begin
-          upper = (sqrd_ofs_q < OFS_HALF);
-          window_slot = upper ? sqrd_slot_q : sqrd_slot_q + 1'b1;
-        end else begin
-          upper = (sqrd_ofs_q >= OFS_HALF);
-          window_slot = sqrd_slot_q;
+        for (index = 0; index < MS_MAX_LAYERS; index = index + 1) begin
+          step_free[index] = !booked_q[window_q+STEP0_WINDOWS[LW_W-1:0]+
+                                       (STEP_WINDOWS[LW_W-1:0]*index[LW_W-1:0])] ||
+                             (index[MS_D_N_W-1:0] >= adm_cand_n);
         end
-        case ({
-          LANE_BIT, upper, window_slot[0]
-        })
-          3'b001: begin
-            step = 3'd1;
-            back = 5'd5;
-          end
-          3'b000: begin
-            step = 3'd3;
-            back = 5'd12;
-          end
-          3'b011: begin
-            step = 3'd0;
-            back = 5'd1;
-          end
-          3'b010: begin
-            step = 3'd2;
-            back = 5'd8;
-          end
-          3'b100: begin
-            step = 3'd0;
-            back = 5'd1;
-          end
-          3'b101: begin
-            step = 3'd2;
-            back = 5'd8;
-          end
-          3'b111: begin
-            step = 3'd1;
-            back = 5'd4;
-          end
-          default: begin
-            step = 3'd3;
-            back = 5'd11;
-          end
-        endcase
       end
 
-      assign task_slot = window_slot - back;
+      assign lane_free[lane] = &step_free;
+      assign admit = adm_admit_lane && (adm_pick_lane == lane);
+      assign next_window = window_q + 1'b1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          window_q <= {LW_W{1'b0}};
+          booked_q <= {TASK_WINDOWS{1'b0}};
+        end else begin
+          if (lane_res[lane] == RES_LAST[RES_W-1:0]) begin
+            window_q <= next_window;
+          end
+          if (lane_res[lane] == RES_TASK[RES_W-1:0]) begin
+            booked_q[next_window] <= 1'b0;
+          end
+          if (admit) begin
+            for (index = 0; index < MS_MAX_LAYERS; index = index + 1) begin
+              if (index[MS_D_N_W-1:0] < adm_cand_n) begin
+                booked_q[window_q+STEP0_WINDOWS[LW_W-1:0]+(STEP_WINDOWS[LW_W-1:0]*index[LW_W-1:0])] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (admit) begin
+          for (index = 0; index < MS_MAX_LAYERS; index = index + 1) begin
+            booked_slot_q[window_q+STEP0_WINDOWS[LW_W-1:0]+(STEP_WINDOWS[LW_W-1:0]*index[LW_W-1:0])] <=
+                sqrd_slot_q;
+            booked_step_q[window_q+STEP0_WINDOWS[LW_W-1:0]+(STEP_WINDOWS[LW_W-1:0]*index[LW_W-1:0])] <=
+                index[K_W-1:0];
+          end
+        end
+      end
+
+      assign task_slot = booked_slot_q[next_window];
+      assign step = booked_step_q[next_window];
       assign task_n = ctx_n_q[task_slot];
-      assign task_valid = (ctx_kind_q[task_slot] == MS_SQRD_NORMAL) &&
-                          ({{(MS_D_N_W - K_W) {1'b0}}, step} < task_n);
+      assign task_valid = booked_q[next_window] && (ctx_kind_q[task_slot] == MS_SQRD_NORMAL);
       assign task_word[lane] = {
         ctx_sigma_q[task_slot],
-        upper,
+        ctx_list_q[task_slot],
+        next_window[0],
         ({{(MS_D_N_W - K_W) {1'b0}}, step} == task_n - ONE_LAYER),
         ctx_perm_q[task_slot][K_W*step+:K_W],
         ctx_m_q[task_slot],
@@ -562,7 +673,7 @@ module ms_sqrd (
   // ==========================================================================
   wire [MS_SQRD_LANES*MS_SQRD_HNORM_ROWS_W-1:0] in_hn_rows;
   wire                                          in_reload_en;
-  wire                                          in_reload_row;
+  wire [                               K_W-1:0] in_reload_row;
   wire [               MS_BANKS*MS_BANK_DW-1:0] in_reload_data;
 
   ms_sqrd_input #(
@@ -582,7 +693,9 @@ module ms_sqrd (
       .adm_mod         (adm_mod_q),
       .adm_exclude     (adm_exclude_q),
       .adm_half        (adm_half_q),
-      .adm_lane        (sqrd_slot_q[0]),
+      .adm_lane        (adm_sub_lane_q),
+      .adm_eight       (adm_eight_q),
+      .adm_second      (adm_second_q),
       .admit_normal    (adm_admit_normal),
       .admit_base      (adm_admit_base),
       .sqrd_chn_rd_en  (sqrd_chn_rd_en),
@@ -677,9 +790,21 @@ module ms_sqrd (
       .ctx_wr_mask (pv_wr_mask)
   );
 
+  // The subcarrier whose output runs in this interval: one of more than 4
+  // layers admitted 29 intervals back, or any other admitted 15 back. The
+  // admission keeps the two from meeting.
+  wire [SLOT_W-1:0] short_slot;
+  wire [SLOT_W-1:0] long_slot;
+  wire              long_end;
   wire [SLOT_W-1:0] end_slot;
+  wire [KIND_W-1:0] end_kind;
 
-  assign end_slot = sqrd_slot_q - END_BACK;
+  assign short_slot = sqrd_slot_q - END_BACK;
+  assign long_slot = sqrd_slot_q - END_BACK8;
+  assign long_end = (ctx_kind_q[long_slot] == MS_SQRD_NORMAL) && ctx_eight_q[long_slot];
+  assign end_slot = long_end ? long_slot : short_slot;
+  assign end_kind = long_end ? MS_SQRD_NORMAL :
+                    ctx_eight_q[short_slot] ? MS_SQRD_BUBBLE : ctx_kind_q[short_slot];
 
   ms_sqrd_output #(
       .OFS_W (OFS_W),
@@ -693,9 +818,9 @@ module ms_sqrd (
       .pivot_wr_addr     (pv_rbuf_addr),
       .pivot_wr_data     (pv_rbuf_data),
       .reload_wr_en      (in_reload_en),
-      .reload_wr_addr    ({ctx_in_slot, {(K_W - 1) {1'b0}}, in_reload_row}),
+      .reload_wr_addr    ({sqrd_slot_q, in_reload_row}),
       .reload_wr_data    (in_reload_data),
-      .ctx_kind          (ctx_kind_q[end_slot]),
+      .ctx_kind          (end_kind),
       .ctx_part_end      (ctx_part_end_q[end_slot]),
       .ctx_parts         (ctx_parts_q[end_slot]),
       .ctx_row           (ctx_row_q[end_slot]),

@@ -4,7 +4,7 @@
 
 module ms_sqrd_array #(
     parameter RES_W     = 5,
-    parameter TASK_W    = 41,
+    parameter TASK_W    = 44,
     parameter AGES      = 5,
     parameter ROW_W     = 1056,
     parameter HN_ROWS_W = 3584
@@ -90,7 +90,8 @@ module ms_sqrd_array #(
   localparam GT_LAST = GT_C + K_W;
   localparam GT_PAR = GT_LAST + 1;
   localparam GT_FINAL = GT_PAR + 1;
-  localparam GT_W = GT_FINAL + 1;
+  localparam GT_LIST = GT_FINAL + 1;
+  localparam GT_W = GT_LIST + LIST_SLOT_W;
 
   // ==========================================================================
   // Issue decode
@@ -300,6 +301,7 @@ module ms_sqrd_array #(
 
   always @(posedge clk) begin
     gv_tag_q <= {
+      dec_gv_task[MS_SQRD_T_LIST_LSB+:LIST_SLOT_W],
       dec_final,
       dec_gv_task[MS_SQRD_T_PAR],
       dec_gv_task[MS_SQRD_T_LAST],
@@ -419,17 +421,16 @@ module ms_sqrd_array #(
   wire                       gv_out_valid;
   wire [           GT_W-1:0] gv_out_tag;
 
-  // The slot's lowest bit names the lane, so the next bits name its list
   assign lr_first = (res == RES_LAST[RES_W-1:0]);
   assign lr_task = lr_first ? task_next : tasks[TASK_W-1:0];
   assign lr_rd_index = lr_first ? {PORT_W{1'b0}} : res[PORT_W-1:0] + 1'b1;
   assign lr_rd_en    = lr_task[MS_SQRD_T_VALID] && (lr_task[MS_SQRD_T_K_LSB+:K_W] != {K_W{1'b0}}) &&
                        (lr_first || ((res < PORTS[RES_W-1:0] - 1'b1) &&
                                      ({1'b0, lr_rd_index} < lr_task[MS_SQRD_T_M_LSB+:M_W])));
-  assign lr_rd_addr = {lr_task[MS_SQRD_T_SLOT_LSB+1+:LIST_SLOT_W], lr_rd_index};
+  assign lr_rd_addr = {lr_task[MS_SQRD_T_LIST_LSB+:LIST_SLOT_W], lr_rd_index};
 
   assign lr_wr_en = gv_out_valid && !gv_out_tag[GT_LAST];
-  assign lr_wr_addr = {gv_out_tag[GT_SLOT+1+:LIST_SLOT_W], gv_out_tag[GT_MADE+:TS_W]};
+  assign lr_wr_addr = {gv_out_tag[GT_LIST+:LIST_SLOT_W], gv_out_tag[GT_MADE+:TS_W]};
 
   ms_ram_1r1w #(
       .DEPTH(MS_SQRD_LIST_DEPTH),

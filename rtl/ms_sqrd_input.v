@@ -15,6 +15,8 @@ module ms_sqrd_input (
     adm_exclude,
     adm_half,
     adm_lane,
+    adm_eight,
+    adm_second,
     admit_normal,
     admit_base,
     sqrd_chn_rd_en,
@@ -55,6 +57,8 @@ module ms_sqrd_input (
   input wire [MS_MAX_LAYERS-1:0] adm_exclude;
   input wire adm_half;
   input wire adm_lane;
+  input wire adm_eight;
+  input wire adm_second;
   input wire admit_normal;
   input wire [MS_SQRD_BASE_W-1:0] admit_base;
   output wire sqrd_chn_rd_en;
@@ -62,7 +66,7 @@ module ms_sqrd_input (
   output wire [MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
   input wire [MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
   output wire reload_wr_en;
-  output wire reload_wr_row;
+  output wire [MS_SQRD_K_W-1:0] reload_wr_row;
   output wire [MS_BANKS*MS_BANK_DW-1:0] reload_wr_data;
   output wire [MS_SQRD_LANES*HN_ROWS_W-1:0] hn_rows;
   output wire [MS_EXP_W-1:0] ctx_exp;
@@ -75,35 +79,54 @@ module ms_sqrd_input (
   // --------------------------------------------------------------------------
   // Offsets within the interval
   // --------------------------------------------------------------------------
-  localparam [OFS_W-1:0] OFS_READ_FIRST = 0;
-  localparam [OFS_W-1:0] OFS_READ_LAST = 7;
-  localparam [OFS_W-1:0] OFS_READ_NOISE = 8;
-  localparam [OFS_W-1:0] OFS_DATA_FIRST = 3;
-  localparam [OFS_W-1:0] OFS_DATA_LAST = 10;
-  localparam [OFS_W-1:0] OFS_MAX_FIRST = 6;
-  localparam [OFS_W-1:0] OFS_MAX_LAST = 13;
-  localparam [OFS_W-1:0] OFS_NOISE = 11;
-  localparam [OFS_W-1:0] OFS_SIGMA_A = 12;
-  localparam [OFS_W-1:0] OFS_HMAX_A = 14;
-  localparam [OFS_W-1:0] OFS_MX = 15;
-  localparam [OFS_W-1:0] OFS_EXP = 16;
-  localparam [OFS_W-1:0] OFS_SN_SUM = 17;
-  localparam [OFS_W-1:0] OFS_SN = 18;
-  localparam [OFS_W-1:0] OFS_SN2 = 19;
-  localparam [OFS_W-1:0] OFS_SIG2 = 20;
-  localparam [OFS_W-1:0] OFS_ROW_FIRST = 16;
-  localparam [OFS_W-1:0] OFS_HN_FIRST = 19;
-  localparam [OFS_W-1:0] OFS_NU_INIT = 21;
-  localparam [OFS_W-1:0] OFS_NU_FIRST = 22;
-  localparam [OFS_W-1:0] OFS_NU_LAST = 37;
-  localparam [OFS_W-1:0] OFS_PAIR = 38;
-  localparam [OFS_W-1:0] OFS_QUAD = 39;
-  localparam [OFS_W-1:0] OFS_PIVOT = 40;
-  localparam [OFS_W-1:0] OFS_SIGMA_START = 19;
-  localparam [OFS_W-1:0] OFS_RELOAD_FIRST = 1;
-  localparam [OFS_W-1:0] OFS_RELOAD_LAST = 2;
-  localparam [OFS_W-1:0] OFS_RELOAD_DATA = 4;
-  localparam [OFS_W-1:0] OFS_RELOAD_END = 5;
+  // A subcarrier of more than 4 layers reads 16 rows over two intervals, the
+  // second of which admits nothing. Its offset runs on to 95, and every step
+  // after the reads runs 8 cycles later than for up to 4 layers.
+  localparam IOFS_W = OFS_W + 1;
+  localparam [IOFS_W-1:0] HALF_INTERVAL = MS_SQRD_INTERVAL;
+  localparam [IOFS_W-1:0] EIGHT_DELAY = 8;
+  localparam [IOFS_W-1:0] OFS_READ_LAST8 = 15;
+  localparam [IOFS_W-1:0] OFS_READ_NOISE8 = 16;
+  localparam [IOFS_W-1:0] OFS_DATA_LAST8 = 18;
+  localparam [IOFS_W-1:0] OFS_MAX_LAST8 = 21;
+  localparam [IOFS_W-1:0] OFS_NOISE8 = 19;
+  localparam [IOFS_W-1:0] OFS_RELOAD8_LOW = 4;
+  localparam [IOFS_W-1:0] OFS_RELOAD8_HIGH = 16;
+  localparam [IOFS_W-1:0] RELOAD8_GROUP = 4;
+  localparam RELOAD_DELAY = 4;
+
+  wire [IOFS_W-1:0] in_ofs;
+  wire [IOFS_W-1:0] in_late;
+
+  assign in_ofs  = adm_second ? {1'b0, ofs} + HALF_INTERVAL : {1'b0, ofs};
+  assign in_late = adm_eight ? in_ofs - EIGHT_DELAY : in_ofs;
+  localparam [IOFS_W-1:0] OFS_READ_FIRST = 0;
+  localparam [IOFS_W-1:0] OFS_READ_LAST = 7;
+  localparam [IOFS_W-1:0] OFS_READ_NOISE = 8;
+  localparam [IOFS_W-1:0] OFS_DATA_FIRST = 3;
+  localparam [IOFS_W-1:0] OFS_DATA_LAST = 10;
+  localparam [IOFS_W-1:0] OFS_MAX_FIRST = 6;
+  localparam [IOFS_W-1:0] OFS_MAX_LAST = 13;
+  localparam [IOFS_W-1:0] OFS_NOISE = 11;
+  localparam [IOFS_W-1:0] OFS_SIGMA_A = 12;
+  localparam [IOFS_W-1:0] OFS_HMAX_A = 14;
+  localparam [IOFS_W-1:0] OFS_MX = 15;
+  localparam [IOFS_W-1:0] OFS_EXP = 16;
+  localparam [IOFS_W-1:0] OFS_SN_SUM = 17;
+  localparam [IOFS_W-1:0] OFS_SN = 18;
+  localparam [IOFS_W-1:0] OFS_SN2 = 19;
+  localparam [IOFS_W-1:0] OFS_SIG2 = 20;
+  localparam [IOFS_W-1:0] OFS_ROW_FIRST = 16;
+  localparam [IOFS_W-1:0] OFS_HN_FIRST = 19;
+  localparam [IOFS_W-1:0] OFS_NU_INIT = 21;
+  localparam [IOFS_W-1:0] OFS_NU_FIRST = 22;
+  localparam [IOFS_W-1:0] OFS_NU_LAST = 37;
+  localparam [IOFS_W-1:0] OFS_PAIR = 38;
+  localparam [IOFS_W-1:0] OFS_QUAD = 39;
+  localparam [IOFS_W-1:0] OFS_PIVOT = 40;
+  localparam [IOFS_W-1:0] OFS_SIGMA_START = 19;
+  localparam [IOFS_W-1:0] OFS_RELOAD_FIRST = 1;
+  localparam [IOFS_W-1:0] OFS_RELOAD_LAST = 2;
 
   localparam SAMPLE_W = MS_SAMPLE_W;
   localparam HN_W = MS_SQRD_HNORM_W;
@@ -117,12 +140,24 @@ module ms_sqrd_input (
   localparam [MSB_W-1:0] NORM_MSB = MS_NORM_BITS;
   localparam integer NOISE_ROW = MS_NOISE_OFFSET / MS_BANKS;
   localparam RELOAD_PAD_W = MS_CHN_ROW_W - MS_SC_W - 1;
+  localparam RELOAD8_PAD_W = MS_CHN_ROW_W - MS_SC_W - MS_SQRD_K_W;
   localparam SN_SUM_W = 33;
 
   genvar part;
 
   wire in_normal = (adm_kind == MS_SQRD_NORMAL);
   wire in_reload = (adm_kind == MS_SQRD_RELOAD);
+
+  // An 8-layer record is 8 rows long, read in two groups of four so that
+  // its copies into the result buffer miss the survivor writes
+  wire in_reload8 = (adm_n > MS_PART_LAYERS[MS_D_N_W-1:0]);
+  wire in_reload8_low = (in_ofs >= OFS_RELOAD8_LOW) && (in_ofs < OFS_RELOAD8_LOW + RELOAD8_GROUP);
+  wire in_reload8_high = (in_ofs >= OFS_RELOAD8_HIGH) && (in_ofs < OFS_RELOAD8_HIGH + RELOAD8_GROUP);
+  wire in_reload8_read = in_reload8_low || in_reload8_high;
+  wire [MS_SQRD_READ_W-1:0] in_reload_index =
+      !in_reload8 ? in_ofs[MS_SQRD_READ_W-1:0] - OFS_RELOAD_FIRST[MS_SQRD_READ_W-1:0] :
+      in_reload8_low ? in_ofs[MS_SQRD_READ_W-1:0] - OFS_RELOAD8_LOW[MS_SQRD_READ_W-1:0] :
+                       in_ofs[MS_SQRD_READ_W-1:0] - OFS_RELOAD8_HIGH[MS_SQRD_READ_W-1:0] + 3'd4;
   wire [MS_SQRD_WORDS_W-1:0] in_words = adm_n * adm_m;
 
   // --------------------------------------------------------------------------
@@ -174,13 +209,15 @@ module ms_sqrd_input (
   wire [        MS_BANK_SEL_W-1:0] in_rd_bank;
   wire [        MS_BANK_SEL_W-1:0] in_base_bank;
 
-  assign in_rd_admit = (ofs == OFS_READ_FIRST);
+  assign in_rd_admit = (in_ofs == OFS_READ_FIRST);
   assign in_rd_h = in_rd_admit ? admit_normal :
-                   in_normal && (ofs > OFS_READ_FIRST) && (ofs <= OFS_READ_LAST);
-  assign in_rd_noise = in_normal && (ofs == OFS_READ_NOISE);
-  assign in_rd_reload = in_reload && (ofs >= OFS_RELOAD_FIRST) && (ofs <= OFS_RELOAD_LAST);
-  assign in_rd_index  = in_rd_reload ? ofs[MS_SQRD_READ_W-1:0] - OFS_RELOAD_FIRST[MS_SQRD_READ_W-1:0] :
-                                       ofs[MS_SQRD_READ_W-1:0] - OFS_READ_FIRST[MS_SQRD_READ_W-1:0];
+                   in_normal && (in_ofs > OFS_READ_FIRST) &&
+                   (in_ofs <= (adm_eight ? OFS_READ_LAST8 : OFS_READ_LAST));
+  assign in_rd_noise = in_normal && (in_ofs == (adm_eight ? OFS_READ_NOISE8 : OFS_READ_NOISE));
+  assign in_rd_reload = in_reload && (in_reload8 ? in_reload8_read :
+                                      (in_ofs >= OFS_RELOAD_FIRST) && (in_ofs <= OFS_RELOAD_LAST));
+  assign in_rd_index  = in_rd_reload ? in_reload_index :
+                                       in_ofs[MS_SQRD_READ_W-1:0] - OFS_READ_FIRST[MS_SQRD_READ_W-1:0];
   assign in_rd_word = in_rd_admit ? admit_base : adm_base;
   assign in_rd_base = in_rd_word[MS_SQRD_BASE_W-1:MS_BANK_SEL_W] +
                       {{(MS_CHN_ROW_W - MS_SQRD_READ_W) {1'b0}}, in_rd_index};
@@ -191,9 +228,9 @@ module ms_sqrd_input (
     integer index;
     for (index = 0; index < MS_BANKS; index = index + 1) begin
       if (in_rd_reload) begin
-        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = {
-          {RELOAD_PAD_W{1'b0}}, adm_sc, in_rd_index[0]
-        };
+        in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = in_reload8 ?
+            {{RELOAD8_PAD_W{1'b0}}, adm_sc, in_rd_index[MS_SQRD_K_W-1:0]} :
+            {{RELOAD_PAD_W{1'b0}}, adm_sc, in_rd_index[0]};
       end else if (in_rd_noise) begin
         in_rd_row[index*MS_CHN_ROW_W+:MS_CHN_ROW_W] = NOISE_ROW[MS_CHN_ROW_W-1:0];
       end else begin
@@ -228,8 +265,9 @@ module ms_sqrd_input (
   wire [     MS_SQRD_READ_W-1:0] in_data_index;
   reg  [      MS_BANK_SEL_W-1:0] in_bank_pick;
 
-  assign in_h_data     = in_normal && (ofs >= OFS_DATA_FIRST) && (ofs <= OFS_DATA_LAST);
-  assign in_data_index = ofs[MS_SQRD_READ_W-1:0] - OFS_DATA_FIRST[MS_SQRD_READ_W-1:0];
+  assign in_h_data     = in_normal && (in_ofs >= OFS_DATA_FIRST) &&
+                         (in_ofs <= (adm_eight ? OFS_DATA_LAST8 : OFS_DATA_LAST));
+  assign in_data_index = in_ofs[MS_SQRD_READ_W-1:0] - OFS_DATA_FIRST[MS_SQRD_READ_W-1:0];
 
   always @(*) begin : b_order
     integer index;
@@ -296,9 +334,10 @@ module ms_sqrd_input (
     in_max4_q <= in_max4;
     in_max1_q <= (in_max2[0+:SAMPLE_W] > in_max2[SAMPLE_W+:SAMPLE_W]) ? in_max2[0+:SAMPLE_W] :
                                                                        in_max2[SAMPLE_W+:SAMPLE_W];
-    if (ofs == OFS_MAX_FIRST) begin
+    if (in_ofs == OFS_MAX_FIRST) begin
       in_hmax_q <= in_max1_q;
-    end else if ((ofs > OFS_MAX_FIRST) && (ofs <= OFS_MAX_LAST) && (in_max1_q > in_hmax_q)) begin
+    end else if ((in_ofs > OFS_MAX_FIRST) && (in_ofs <= (adm_eight ? OFS_MAX_LAST8 : OFS_MAX_LAST)) &&
+                 (in_max1_q > in_hmax_q)) begin
       in_hmax_q <= in_max1_q;
     end
   end
@@ -335,31 +374,31 @@ module ms_sqrd_input (
   assign in_sn_shifted = in_sn_sum_q >> (in_exp_q + MS_NW_SIGMA_FRAC);
 
   always @(posedge clk) begin
-    if (ofs == OFS_NOISE) begin
+    if (in_ofs == (adm_eight ? OFS_NOISE8 : OFS_NOISE)) begin
       in_noise_q <= tile_chn_rd_data[MS_BANK_DW-1:0];
     end
-    if (ofs == OFS_SIGMA_A) begin
+    if (in_late == OFS_SIGMA_A) begin
       in_sigma_a_q <= in_noise_q[MS_NW_SIGMA_LSB+:MS_NW_SIGMA_W] * in_scale_q;
     end
-    if (ofs == OFS_HMAX_A) begin
+    if (in_late == OFS_HMAX_A) begin
       in_hmax_a_q <= in_hmax_q * in_scale_q;
     end
-    if (ofs == OFS_MX) begin
+    if (in_late == OFS_MX) begin
       in_mx_q <= (in_hmax_a_q > in_sigma_ps) ? in_hmax_a_q : in_sigma_ps;
     end
-    if (ofs == OFS_EXP) begin
+    if (in_late == OFS_EXP) begin
       in_exp_q <= (in_msb > NORM_MSB) ? in_msb - NORM_MSB : {MS_EXP_W{1'b0}};
     end
-    if (ofs == OFS_SN_SUM) begin
+    if (in_late == OFS_SN_SUM) begin
       in_sn_sum_q <= {1'b0, in_sigma_a_q} + ({{(SN_SUM_W - 1) {1'b0}}, 1'b1} << (in_exp_q + 3));
     end
-    if (ofs == OFS_SN) begin
+    if (in_late == OFS_SN) begin
       in_sn_q <= in_sn_shifted[HN_W-1:0];
     end
-    if (ofs == OFS_SN2) begin
+    if (in_late == OFS_SN2) begin
       in_sn2_q <= in_sn_q * in_sn_q;
     end
-    if (ofs == OFS_SIG2) begin
+    if (in_late == OFS_SIG2) begin
       in_sig2_q <= in_sn2_q[6+:MS_SIG2_W] + {{(MS_SIG2_W - 1) {1'b0}}, in_sn2_q[5]};
     end
   end
@@ -397,8 +436,8 @@ module ms_sqrd_input (
   wire [          MS_SQRD_PORT_W-1:0] in_row_step;
   wire                                in_row_issue;
 
-  assign in_row_step  = ofs[MS_SQRD_PORT_W-1:0] - OFS_ROW_FIRST[MS_SQRD_PORT_W-1:0];
-  assign in_row_issue = (ofs >= OFS_ROW_FIRST) && (ofs < OFS_ROW_FIRST + MS_MAX_PORTS);
+  assign in_row_step  = in_late[MS_SQRD_PORT_W-1:0] - OFS_ROW_FIRST[MS_SQRD_PORT_W-1:0];
+  assign in_row_issue = (in_late >= OFS_ROW_FIRST) && (in_late < OFS_ROW_FIRST + MS_MAX_PORTS);
 
   // A product of a sample and the scale needs 32 bits with its sign
   /* verilator lint_off UNUSEDSIGNAL */
@@ -458,18 +497,18 @@ module ms_sqrd_input (
     for (index = 1; index < 3; index = index + 1) begin
       in_row_q[index] <= in_row_q[index-1];
     end
-    if ((ofs >= OFS_HN_FIRST) && (ofs < OFS_HN_FIRST + MS_MAX_PORTS)) begin
+    if (in_normal && (in_late >= OFS_HN_FIRST) && (in_late < OFS_HN_FIRST + MS_MAX_PORTS)) begin
       in_hn_buf_q[{in_lane_q, in_row_q[1]}] <= in_hn;
     end
     // The norm accumulators feed only their own adds. The pivot search and
     // the context port read a kept copy, so that their loads stay off the
     // accumulating path.
-    if (ofs == OFS_NU_INIT) begin
+    if (in_late == OFS_NU_INIT) begin
       for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
         in_nu_q[column*NU_W+:NU_W]      <= in_sn2_q;
         in_nu_copy_q[column*NU_W+:NU_W] <= in_sn2_q;
       end
-    end else if ((ofs >= OFS_NU_FIRST) && (ofs <= OFS_NU_LAST) && in_row_ok_q[4]) begin
+    end else if ((in_late >= OFS_NU_FIRST) && (in_late <= OFS_NU_LAST) && in_row_ok_q[4]) begin
       for (column = 0; column < MS_MAX_LAYERS; column = column + 1) begin
         in_nu_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
         in_nu_copy_q[column*NU_W+:NU_W] <= in_nu_q[column*NU_W+:NU_W] + in_col_q[column*NU_W+:NU_W];
@@ -512,7 +551,7 @@ module ms_sqrd_input (
 
   always @(posedge clk) begin : b_pivot
     integer index;
-    if (ofs == OFS_PAIR) begin
+    if (in_late == OFS_PAIR) begin
       for (index = 0; index < PAIRS; index = index + 1) begin
         if (in_candidate[2*index+1] && (!in_candidate[2*index] ||
             (in_nu_copy_q[(2*index+1)*NU_W+:NU_W] < in_nu_copy_q[(2*index)*NU_W+:NU_W]))) begin
@@ -525,7 +564,7 @@ module ms_sqrd_input (
         in_pair_ok_q[index] <= in_candidate[2*index] | in_candidate[2*index+1];
       end
     end
-    if (ofs == OFS_QUAD) begin
+    if (in_late == OFS_QUAD) begin
       for (index = 0; index < QUADS; index = index + 1) begin
         if (in_pair_ok_q[2*index+1] && (!in_pair_ok_q[2*index] ||
             (in_pair_nu_q[2*index+1] < in_pair_nu_q[2*index]))) begin
@@ -538,7 +577,7 @@ module ms_sqrd_input (
         in_quad_ok_q[index] <= in_pair_ok_q[2*index] | in_pair_ok_q[2*index+1];
       end
     end
-    if (ofs == OFS_PIVOT) begin
+    if (in_late == OFS_PIVOT) begin
       in_pivot_q <= (in_quad_ok_q[1] && (!in_quad_ok_q[0] || (in_quad_nu_q[1] < in_quad_nu_q[0]))) ?
                     in_quad_col_q[1] : in_quad_col_q[0];
     end
@@ -568,7 +607,7 @@ module ms_sqrd_input (
   ) u_sigma_cordic (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ofs == OFS_SIGMA_START),
+      .in_valid (in_late == OFS_SIGMA_START),
       .in_tag   (in_normal),
       .in_x     ({{(WORD_W - HN_W - MS_QR_FRAC) {1'b0}}, in_sn_q, {MS_QR_FRAC{1'b0}}}),
       .in_y     ({WORD_W{1'b0}}),
@@ -587,25 +626,31 @@ module ms_sqrd_input (
   // --------------------------------------------------------------------------
   // Reload records
   // --------------------------------------------------------------------------
-  reg                           in_reload_en_q;
-  reg                           in_reload_row_q;
-  reg [MS_BANKS*MS_BANK_DW-1:0] in_reload_data_q;
+  // The record row read at offset r is written at r + 4, after the store's
+  // two cycles and the data register
+  reg     [       RELOAD_DELAY-1:0] in_reload_en_q;
+  reg     [        MS_SQRD_K_W-1:0] in_reload_row_q  [0:RELOAD_DELAY-1];
+  reg     [MS_BANKS*MS_BANK_DW-1:0] in_reload_data_q;
+  integer                           stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      in_reload_en_q <= 1'b0;
+      in_reload_en_q <= {RELOAD_DELAY{1'b0}};
     end else begin
-      in_reload_en_q <= in_reload && (ofs >= OFS_RELOAD_DATA) && (ofs <= OFS_RELOAD_END);
+      in_reload_en_q <= {in_reload_en_q[RELOAD_DELAY-2:0], in_rd_reload};
     end
   end
 
   always @(posedge clk) begin
-    in_reload_row_q  <= ofs[0] ^ OFS_RELOAD_DATA[0];
+    in_reload_row_q[0] <= in_rd_index[MS_SQRD_K_W-1:0];
+    for (stage = 1; stage < RELOAD_DELAY; stage = stage + 1) begin
+      in_reload_row_q[stage] <= in_reload_row_q[stage-1];
+    end
     in_reload_data_q <= tile_chn_rd_data;
   end
 
-  assign reload_wr_en   = in_reload_en_q;
-  assign reload_wr_row  = in_reload_row_q;
+  assign reload_wr_en   = in_reload_en_q[RELOAD_DELAY-1];
+  assign reload_wr_row  = in_reload_row_q[RELOAD_DELAY-1];
   assign reload_wr_data = in_reload_data_q;
 
   // --------------------------------------------------------------------------

@@ -84,7 +84,8 @@ module ms_sqrd_output #(
   localparam [OFS_W-1:0] OFS_ROW_FIRST = 1;
   localparam [OFS_W-1:0] OFS_ROW_LAST = 16;
   localparam [OFS_W-1:0] OFS_RECORD = 19;
-  localparam [OFS_W-1:0] OFS_HANDOVER = 20;
+  localparam [OFS_W-1:0] OFS_RECORD_LAST = 22;
+  localparam [OFS_W-1:0] OFS_HANDOVER = 23;
   localparam READ_W = 4;
 
   localparam R_W = MS_R_W;
@@ -282,11 +283,70 @@ module ms_sqrd_output #(
   end
 
   // --------------------------------------------------------------------------
+  // 8-layer record
+  // --------------------------------------------------------------------------
+  // Entry (k, j) of the 28 off-diagonal entries sits at field base(k) +
+  // j - k - 1, row by row.
+  localparam FIELD8_W = 5;
+
+  reg  [MS_RREC8_W-1:0] out_record8_q;
+  reg  [  FIELD8_W-1:0] out_field8_base;
+  wire                  out_eight;
+
+  assign out_eight = (ctx_n > MS_PART_LAYERS[MS_D_N_W-1:0]);
+
+  always @(*) begin
+    case (out_row_k)
+      3'd0:    out_field8_base = 5'd0;
+      3'd1:    out_field8_base = 5'd7;
+      3'd2:    out_field8_base = 5'd13;
+      3'd3:    out_field8_base = 5'd18;
+      3'd4:    out_field8_base = 5'd22;
+      3'd5:    out_field8_base = 5'd25;
+      default: out_field8_base = 5'd27;
+    endcase
+  end
+
+  always @(posedge clk) begin : b_record8
+    integer later;
+    reg [FIELD8_W-1:0] field;
+    if (ofs == OFS_READ_FIRST) begin
+      out_record8_q <= {MS_RREC8_W{1'b0}};
+      if (out_normal) begin
+        out_record8_q[MS_RR8_EXP_LSB+:MS_EXP_W]          <= ctx_exp;
+        out_record8_q[MS_RR8_SIG2_LSB+:MS_SIG2_W]        <= ctx_sig2;
+        out_record8_q[MS_RR8_NOISE_LSB+:MS_SQRD_NOISE_W] <= ctx_noise;
+      end
+    end
+    if (out_row_first && out_reload) begin
+      out_record8_q[out_row_k*ROW_HALF_W+:ROW_HALF_W] <= out_rd_data[ROW_HALF_W-1:0];
+    end
+    if (out_row_first && out_normal && out_layer) begin
+      out_record8_q[MS_RR8_DIAG_LSB+out_row_k*R_W+:R_W] <=
+          out_entry[ctx_perm[K_W*out_row_k+:K_W]][R_W-1:0];
+      out_record8_q[MS_RR8_PERM_LSB+out_row_k*K_W+:K_W] <= ctx_perm[K_W*out_row_k+:K_W];
+      for (later = 1; later < LAYERS; later = later + 1) begin
+        if ((later[K_W-1:0] > out_row_k) &&
+            ({{(MS_D_N_W - K_W) {1'b0}}, later[K_W-1:0]} < ctx_n)) begin
+          field = out_field8_base + later[FIELD8_W-1:0] - {2'b00, out_row_k} - 1'b1;
+          out_record8_q[MS_RR8_OFF_LSB+field*ENTRY_W+:ENTRY_W] <= out_entry[ctx_perm[K_W*later+:K_W]];
+        end
+      end
+    end
+    if (out_recip_valid) begin
+      out_record8_q[MS_RR8_RECIP_LSB+out_recip_k*R_W+:R_W] <= out_recip;
+      out_record8_q[MS_RR8_LZ_LSB+out_recip_k*MS_LZ_W+:MS_LZ_W] <= out_lz;
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Record write and handover
   // --------------------------------------------------------------------------
   // A part group ends with one fill_done per part in part order, and only
   // the last of them may carry PART_LAST.
   reg [   MS_SC_W-1:0] out_r_addr_q;
+  reg [ MS_RREC_W-1:0] out_r_data_q;
+  reg [ MS_PART_W-1:0] out_r_part_q;
   reg [MS_TINFO_W-1:0] out_info_q;
   reg [MS_TINFO_W-1:0] out_group_info_q;
 
@@ -297,7 +357,8 @@ module ms_sqrd_output #(
       out_left_q <= {MS_DEC_COUNT_W{1'b0}};
       out_part_q <= {MS_PART_W{1'b0}};
     end else begin
-      out_r_en_q <= (ofs == OFS_RECORD) && (out_normal || out_reload);
+      out_r_en_q <= (out_normal || out_reload) &&
+                    ((ofs == OFS_RECORD) || (out_eight && (ofs > OFS_RECORD) && (ofs <= OFS_RECORD_LAST)));
       out_done_q <= (out_left_q != {MS_DEC_COUNT_W{1'b0}});
       if ((ofs == OFS_HANDOVER) && out_pass && ctx_part_end) begin
         out_left_q <= ctx_parts;
@@ -310,8 +371,14 @@ module ms_sqrd_output #(
     end
   end
 
+  // A record of 8 layers goes out as four words of 512 bits, word j to part
+  // j of the tile
+  wire [1:0] out_r_word = ofs[1:0] - OFS_RECORD[1:0];
+
   always @(posedge clk) begin
     out_r_addr_q <= ctx_row;
+    out_r_part_q <= out_wr_part(out_part_q, out_r_word);
+    out_r_data_q <= !out_eight ? out_record_q : out_record8_q[out_r_word*MS_RREC_W+:MS_RREC_W];
     if ((ofs == OFS_HANDOVER) && out_pass && ctx_part_end) begin
       out_group_info_q <= ctx_info;
     end
@@ -320,9 +387,9 @@ module ms_sqrd_output #(
 
   assign sqrd_r_wr_en       = out_r_en_q;
   assign sqrd_r_wr_addr     = out_r_addr_q;
-  assign sqrd_r_wr_data     = out_record_q;
+  assign sqrd_r_wr_data     = out_r_data_q;
   assign sqrd_q_wr_part     = out_q_part_q;
-  assign sqrd_r_wr_part     = out_part_q;
+  assign sqrd_r_wr_part     = out_r_part_q;
   assign sqrd_dec_fill_done = out_done_q;
   assign sqrd_dec_fill_info = out_info_q;
 

@@ -23,16 +23,21 @@ module tb_ms_sqrd;
   localparam real TWO_PI = 6.283185307179586;
 
   // Layers that the decomposition schedule covers
-  localparam int TEST_LAYERS = 4;
+  localparam int TEST_LAYERS = 8;
 
   // Schedule of the microarchitecture specification (section 7): one
-  // decomposition every 48 cycles, latency L from the first channel read to
-  // the R record, the bound on L at 16 ports, and the 1344 cycles within
-  // which three tiles in flight hide it
+  // decomposition every 48 cycles up to 4 layers and every 96 above, the
+  // latency L from the first channel read to the R record, the bound on L
+  // at 16 ports, and the two tile times within which three tiles in flight
+  // hide it
   localparam int INTERVAL = 48;
+  localparam int INTERVAL8 = 96;
   localparam int LATENCY = 739;
+  localparam int LATENCY8 = 1411;
   localparam int LATENCY_LIMIT = 816;
+  localparam int LATENCY_LIMIT8 = 1632;
   localparam int HIDE_LIMIT = 1344;
+  localparam int HIDE_LIMIT8 = 2688;
 
   // Tile record fields
   localparam int TI_TILE = 2;
@@ -591,6 +596,18 @@ module tb_ms_sqrd;
     end
   endfunction
 
+  function automatic int record_writes(input int n);
+    return (n > PART_LAYERS) ? 4 : 1;
+  endfunction
+
+  function automatic int interval_of(input int n);
+    return (n > PART_LAYERS) ? INTERVAL8 : INTERVAL;
+  endfunction
+
+  function automatic int latency_of(input int n);
+    return (n > PART_LAYERS) ? LATENCY8 : LATENCY;
+  endfunction
+
   function automatic int record_words(input int n);
     return (n > PART_LAYERS) ? RREC8_WORDS : RREC_WORDS;
   endfunction
@@ -888,7 +905,7 @@ module tb_ms_sqrd;
           fail("R record written with no tile in the store");
         end else begin
           t = in_fill[0];
-          d = t.records / ((t.n > PART_LAYERS) ? 4 : 1);
+          d = t.records / record_writes(t.n);
           if (t.records == 0) begin
             if (first_read_time.size() == 0) begin
               fail("R record written before any channel read");
@@ -896,12 +913,18 @@ module tb_ms_sqrd;
               t.first_read = first_read_time.pop_front();
               t.latency    = cycle - t.first_read;
             end
-          end else if (cycle - last_record > INTERVAL) begin
+          end else if (t.records % record_writes(
+                  t.n
+              ) == 0 && cycle - last_record > interval_of(
+                  t.n
+              )) begin
             tile_gaps++;
           end
-          if (d == t.decompositions() - 1) t.span = cycle - t.first_read;
+          if (d == t.decompositions() - 1 && t.records % record_writes(t.n) == 0) begin
+            t.span = cycle - t.first_read;
+          end
+          if (t.records % record_writes(t.n) == 0) last_record = cycle;
           t.records++;
-          last_record = cycle;
         end
       end
 
@@ -1056,7 +1079,7 @@ module tb_ms_sqrd;
   // --------------------------------------------------------------------------
   // Tiles of one group run back to back with the store never full and the
   // channels always in, so that their handovers give the interval.
-  localparam int GROUPS = 6;
+  localparam int GROUPS = 8;
 
   int group_first[GROUPS];
   int group_last[GROUPS];
@@ -1091,10 +1114,14 @@ module tb_ms_sqrd;
     add_group(0, 4, 16, 1'b0, 5);
     add_group(1, 4, 8, 1'b0, 3);
     for (n = 1; n <= PART_LAYERS; n++) add_group(n + 1, n, PART_PORTS, 1'b1, 2);
+    add_group(6, 8, 16, 1'b0, 3);
+    add_group(7, 6, 11, 1'b0, 3);
 
-    // Every N and M back to back, modulation and channel kind in turn
+    // Every N and M back to back, modulation and channel kind in turn, and
+    // every other M above 8 ports or 4 layers outside the full sweep
     for (n = 1; n <= TEST_LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
+        if (!full_sweep && (m > PART_PORTS || n > PART_LAYERS) && (m + n) % 2 == 1) continue;
         mod  = (n + m) % 4;
         chan = chan_e'((n * 3 + m) % CHAN_KINDS);
         add(make_tile(KIND_NORMAL, chan, n, m, mod));
@@ -1134,6 +1161,12 @@ module tb_ms_sqrd;
     add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 4, 16, 0));
     add(make_tile(KIND_NORMAL, CHAN_TINY, 3, 13, 1));
     add(make_tile(KIND_NORMAL, CHAN_ZERO, 2, 11, 2));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO_COLUMN, 8, 16, 1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 8, 16, 3, 1'b0, 1'b1));
+    add(make_tile(KIND_NORMAL, CHAN_CONDITION, 7, 9, 2));
+    add(make_tile(KIND_NORMAL, CHAN_FULL_SCALE, 8, 8, 0));
+    add(make_tile(KIND_NORMAL, CHAN_TINY, 6, 14, 1));
+    add(make_tile(KIND_NORMAL, CHAN_ZERO, 5, 5, 2));
 
     // Inputs that normalize to +4096, with N and M changing from tile to
     // tile as in a job sweep
@@ -1142,7 +1175,7 @@ module tb_ms_sqrd;
     end
     for (n = 1; n <= TEST_LAYERS; n++) begin
       for (m = n; m <= PORTS; m++) begin
-        if (!full_sweep && m > PART_PORTS && (m + n) % 3 != 0) continue;
+        if (!full_sweep && (m > PART_PORTS || n > PART_LAYERS) && (m + n) % 3 != 0) continue;
         add(make_tile(
             KIND_NORMAL,
             (m % 3 == 0) ? CHAN_SIGMA_EDGE : CHAN_EDGE,
@@ -1170,6 +1203,18 @@ module tb_ms_sqrd;
     add(make_tile(KIND_LATE_KILL, CHAN_IID, 4, 14, 0));
     add(make_tile(KIND_NORMAL, CHAN_IID, 2, 9, 3));
     add(make_tile(KIND_EMPTY, CHAN_IID, 4, 16, 1));
+    add(make_tile(KIND_RELOAD, CHAN_IID, 8, 16, 2));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 2, 3, 1));
+    add(make_tile(KIND_KILLED, CHAN_IID, 8, 12, 3));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 8, 16, 0));
+    add(make_tile(KIND_SLOT_KILL, CHAN_IID, 6, 10, 2));
+    add(make_tile(KIND_RELOAD, CHAN_IID, 5, 7, 1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 4, 12, 1, 1'b1));
+    add(make_tile(KIND_LATE_KILL, CHAN_IID, 7, 15, 0));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 5, 16, 3));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 3, 4, 2, 1'b1));
+    add(make_tile(KIND_EMPTY, CHAN_IID, 8, 16, 1));
+    add(make_tile(KIND_NORMAL, CHAN_IID, 6, 6, 3));
     add(make_tile(KIND_KILLED, CHAN_IID, 4, 8, 3, 1'b1));
     add(make_tile(KIND_NORMAL, CHAN_IID, 3, 6, 1, 1'b1));
     add(make_tile(KIND_SLOT_KILL, CHAN_IID, 3, 4, 2, 1'b1));
@@ -1289,12 +1334,15 @@ module tb_ms_sqrd;
     longint decompositions;
     longint cycles;
     longint span;
+    longint expected;
     real    interval;
     first = plan[group_first[group]];
     last = plan[group_last[group]];
     decompositions = 0;
+    expected = 0;
     for (int i = group_first[group] + 1; i <= group_last[group]; i++) begin
       decompositions += plan[i].decompositions();
+      expected += longint'(plan[i].decompositions()) * interval_of(plan[i].n);
     end
     cycles = last.done_time - first.done_time;
     interval = real'(cycles) / real'(decompositions);
@@ -1304,18 +1352,23 @@ module tb_ms_sqrd;
         first.permute ? "PERMUTE" : "normal", first.n, group_last[group] - group_first[group] + 1,
         interval, last.latency, span);
     checks++;
-    if (cycles != longint'(INTERVAL) * decompositions) begin
-      fail($sformatf("group %0d interval %0.2f, expected %0d cycles", group, interval, INTERVAL));
+    if (cycles != expected) begin
+      fail($sformatf(
+           "group %0d interval %0.2f, expected %0d cycles", group, interval, interval_of(first.n)));
     end
     for (int i = group_first[group]; i <= group_last[group]; i++) begin
       checks++;
-      if (plan[i].span != longint'(plan[i].decompositions() - 1) * INTERVAL + plan[i].latency) begin
+      if (plan[i].span != longint'(plan[i].decompositions() - 1) * interval_of(
+              plan[i].n
+          ) + plan[i].latency) begin
         fail($sformatf(
              "tile %0d of group %0d: %0d cycles from first read to last record, expected %0d",
              i,
              group,
              plan[i].span,
-             (plan[i].decompositions() - 1) * INTERVAL + plan[i].latency
+             (plan[i].decompositions() - 1) * interval_of(
+                 plan[i].n
+             ) + plan[i].latency
              ));
       end
     end
@@ -1359,29 +1412,39 @@ module tb_ms_sqrd;
 
     // L is fixed by the schedule for every decomposed tile, and three parts
     // hide it in the normal mode
-    latency_min = -1;
-    latency_max = 0;
-    foreach (plan[i]) begin
-      if (plan[i].kind == KIND_NORMAL || plan[i].kind == KIND_LATE_KILL) begin
-        checks++;
-        if (plan[i].latency != LATENCY) begin
-          fail($sformatf("tile %0d latency L %0d, expected %0d", i, plan[i].latency, LATENCY));
+    for (int eight = 0; eight < 2; eight++) begin
+      latency_min = -1;
+      latency_max = 0;
+      foreach (plan[i]) begin
+        if ((plan[i].n > PART_LAYERS) != eight) continue;
+        if (plan[i].kind == KIND_NORMAL || plan[i].kind == KIND_LATE_KILL) begin
+          checks++;
+          if (plan[i].latency != latency_of(plan[i].n)) begin
+            fail($sformatf(
+                 "tile %0d latency L %0d, expected %0d", i, plan[i].latency, latency_of(plan[i].n)
+                 ));
+          end
+        end
+        if (plan[i].latency >= 0) begin
+          if (latency_min < 0 || plan[i].latency < latency_min) latency_min = plan[i].latency;
+          if (plan[i].latency > latency_max) latency_max = plan[i].latency;
         end
       end
-      if (plan[i].latency >= 0) begin
-        if (latency_min < 0 || plan[i].latency < latency_min) latency_min = plan[i].latency;
-        if (plan[i].latency > latency_max) latency_max = plan[i].latency;
+      $display("tb_ms_sqrd: latency L from %0d to %0d cycles over the decomposed tiles of %s",
+               latency_min, latency_max, eight ? "5 to 8 layers" : "up to 4 layers");
+      checks++;
+      if (latency_min < 0 || longint'((SUBCARRIERS - 1) * (eight ? INTERVAL8 : INTERVAL)) +
+          latency_max > longint'(eight ? HIDE_LIMIT8 : HIDE_LIMIT)) begin
+        fail($sformatf("latency %0d is not hidden by three tiles in flight", latency_max));
       end
-    end
-    $display("tb_ms_sqrd: latency L from %0d to %0d cycles over the decomposed tiles", latency_min,
-             latency_max);
-    checks++;
-    if (latency_min < 0 || longint'((SUBCARRIERS - 1) * INTERVAL) + latency_max > longint'(HIDE_LIMIT)) begin
-      fail($sformatf("latency %0d is not hidden by three tiles in flight", latency_max));
-    end
-    checks++;
-    if (latency_max > LATENCY_LIMIT) begin
-      fail($sformatf("latency %0d is above the bound of %0d", latency_max, LATENCY_LIMIT));
+      checks++;
+      if (latency_max > (eight ? LATENCY_LIMIT8 : LATENCY_LIMIT)) begin
+        fail($sformatf(
+             "latency %0d is above the bound of %0d",
+             latency_max,
+             eight ? LATENCY_LIMIT8 : LATENCY_LIMIT
+             ));
+      end
     end
     checks++;
     if (handovers != planned_parts) begin

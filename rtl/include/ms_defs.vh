@@ -495,8 +495,9 @@ localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 // ----------------------------------------------------------------------------
 // ms_sqrd
 // ----------------------------------------------------------------------------
-// Schedule: one subcarrier per interval, four step windows of 12 cycles that
-// alternate between two lanes, each lane running a step in 24 cycles
+// Schedule: one subcarrier per interval (two above 4 layers), four step
+// windows of 12 cycles that alternate between two lanes, each lane running a
+// step in 24 cycles
 localparam MS_SQRD_INTERVAL     = 48;
 localparam MS_SQRD_OFS_W        = 6;
 localparam MS_SQRD_WINDOW       = 12;
@@ -549,7 +550,7 @@ localparam MS_SQRD_RBUF_AW      = 8;
 localparam MS_SQRD_RBUF_W       = 768;
 localparam MS_SQRD_RENT_LSB     = 512;
 
-// Step task word
+// Step task word, and the lane windows that a lane books ahead
 localparam MS_SQRD_T_VALID      = 0;
 localparam MS_SQRD_T_SLOT_LSB   = 1;
 localparam MS_SQRD_T_K_LSB      = 6;
@@ -557,8 +558,10 @@ localparam MS_SQRD_T_M_LSB      = 9;
 localparam MS_SQRD_T_C_LSB      = 14;
 localparam MS_SQRD_T_LAST       = 17;
 localparam MS_SQRD_T_PAR        = 18;
-localparam MS_SQRD_T_SIGMA_LSB  = 19;
-localparam MS_SQRD_TASK_W       = 41;
+localparam MS_SQRD_T_LIST_LSB   = 19;
+localparam MS_SQRD_T_SIGMA_LSB  = 22;
+localparam MS_SQRD_TASK_W       = 44;
+localparam MS_SQRD_TASK_AW      = 6;
 
 // Noise word of the output
 localparam MS_SQRD_NOISE_W      = 32;
