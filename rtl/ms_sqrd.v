@@ -463,23 +463,26 @@ module ms_sqrd (
   // ==========================================================================
   // Subcarrier contexts
   // ==========================================================================
-  reg     [        KIND_W-1:0] ctx_kind_q    [0:MS_SQRD_SLOTS-1];
-  reg                          ctx_part_end_q[0:MS_SQRD_SLOTS-1];
-  reg     [       COUNT_W-1:0] ctx_parts_q   [0:MS_SQRD_SLOTS-1];
-  reg     [       MS_SC_W-1:0] ctx_row_q     [0:MS_SQRD_SLOTS-1];
-  reg     [    MS_TINFO_W-1:0] ctx_info_q    [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_D_N_W-1:0] ctx_n_q       [0:MS_SQRD_SLOTS-1];
-  reg     [           M_W-1:0] ctx_m_q       [0:MS_SQRD_SLOTS-1];
-  reg     [      MS_EXP_W-1:0] ctx_exp_q     [0:MS_SQRD_SLOTS-1];
-  reg     [     MS_SIG2_W-1:0] ctx_sig2_q    [0:MS_SQRD_SLOTS-1];
-  reg     [    MS_BANK_DW-1:0] ctx_noise_q   [0:MS_SQRD_SLOTS-1];
-  reg     [             W-1:0] ctx_sigma_q   [0:MS_SQRD_SLOTS-1];
-  reg     [         NUS_W-1:0] ctx_nu_q      [0:MS_SQRD_SLOTS-1];
-  reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q    [0:MS_SQRD_SLOTS-1];
-  reg     [ MS_MAX_LAYERS-1:0] ctx_exclude_q [0:MS_SQRD_SLOTS-1];
-  reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q    [0:MS_SQRD_SLOTS-1];
-  reg                          ctx_eight_q   [0:MS_SQRD_SLOTS-1];
-  reg     [        LIST_W-1:0] ctx_list_q    [0:MS_SQRD_SLOTS-1];
+  reg     [        KIND_W-1:0] ctx_kind_q    [  0:MS_SQRD_SLOTS-1];
+  reg                          ctx_part_end_q[  0:MS_SQRD_SLOTS-1];
+  reg     [       COUNT_W-1:0] ctx_parts_q   [  0:MS_SQRD_SLOTS-1];
+  reg     [       MS_SC_W-1:0] ctx_row_q     [  0:MS_SQRD_SLOTS-1];
+  reg     [    MS_TINFO_W-1:0] ctx_info_q    [  0:MS_SQRD_SLOTS-1];
+  reg     [      MS_D_N_W-1:0] ctx_n_q       [  0:MS_SQRD_SLOTS-1];
+  reg     [           M_W-1:0] ctx_m_q       [  0:MS_SQRD_SLOTS-1];
+  reg     [      MS_EXP_W-1:0] ctx_exp_q     [  0:MS_SQRD_SLOTS-1];
+  reg     [     MS_SIG2_W-1:0] ctx_sig2_q    [  0:MS_SQRD_SLOTS-1];
+  reg     [    MS_BANK_DW-1:0] ctx_noise_q   [  0:MS_SQRD_SLOTS-1];
+  reg     [             W-1:0] ctx_sigma_q   [  0:MS_SQRD_SLOTS-1];
+  // The norms are kept in two banks by slot parity, so that each bank stays
+  // within the size that synthesis builds from flip-flops
+  reg     [         NUS_W-1:0] ctx_nu_even_q [0:MS_SQRD_SLOTS/2-1];
+  reg     [         NUS_W-1:0] ctx_nu_odd_q  [0:MS_SQRD_SLOTS/2-1];
+  reg     [ MS_MAX_LAYERS-1:0] ctx_mask_q    [  0:MS_SQRD_SLOTS-1];
+  reg     [ MS_MAX_LAYERS-1:0] ctx_exclude_q [  0:MS_SQRD_SLOTS-1];
+  reg     [MS_SQRD_PERM_W-1:0] ctx_perm_q    [  0:MS_SQRD_SLOTS-1];
+  reg                          ctx_eight_q   [  0:MS_SQRD_SLOTS-1];
+  reg     [        LIST_W-1:0] ctx_list_q    [  0:MS_SQRD_SLOTS-1];
 
   wire    [        SLOT_W-1:0] ctx_in_slot;
   wire                         ctx_in_en;
@@ -532,23 +535,31 @@ module ms_sqrd (
 
   always @(posedge clk) begin
     if (ctx_in_en) begin
-      ctx_list_q[ctx_in_slot]    <= adm_sub_list_q;
-      ctx_parts_q[ctx_in_slot]   <= adm_parts_q;
-      ctx_row_q[ctx_in_slot]     <= adm_row_q;
-      ctx_info_q[ctx_in_slot]    <= adm_info_q;
-      ctx_n_q[ctx_in_slot]       <= adm_n_q;
-      ctx_m_q[ctx_in_slot]       <= adm_m_q;
-      ctx_exp_q[ctx_in_slot]     <= in_exp;
-      ctx_sig2_q[ctx_in_slot]    <= in_sig2;
-      ctx_noise_q[ctx_in_slot]   <= in_noise;
-      ctx_sigma_q[ctx_in_slot]   <= in_sigma;
-      ctx_nu_q[ctx_in_slot]      <= in_nu;
+      ctx_list_q[ctx_in_slot]  <= adm_sub_list_q;
+      ctx_parts_q[ctx_in_slot] <= adm_parts_q;
+      ctx_row_q[ctx_in_slot]   <= adm_row_q;
+      ctx_info_q[ctx_in_slot]  <= adm_info_q;
+      ctx_n_q[ctx_in_slot]     <= adm_n_q;
+      ctx_m_q[ctx_in_slot]     <= adm_m_q;
+      ctx_exp_q[ctx_in_slot]   <= in_exp;
+      ctx_sig2_q[ctx_in_slot]  <= in_sig2;
+      ctx_noise_q[ctx_in_slot] <= in_noise;
+      ctx_sigma_q[ctx_in_slot] <= in_sigma;
+      if (ctx_in_slot[0]) begin
+        ctx_nu_odd_q[ctx_in_slot[SLOT_W-1:1]] <= in_nu;
+      end else begin
+        ctx_nu_even_q[ctx_in_slot[SLOT_W-1:1]] <= in_nu;
+      end
       ctx_mask_q[ctx_in_slot]    <= {{(MS_MAX_LAYERS - 1) {1'b0}}, 1'b1} << in_pivot;
       ctx_exclude_q[ctx_in_slot] <= adm_exclude_q;
       ctx_perm_q[ctx_in_slot]    <= {{(MS_SQRD_PERM_W - K_W) {1'b0}}, in_pivot};
     end
     if (pv_wr_en) begin
-      ctx_nu_q[pv_wr_slot]                     <= pv_wr_nu;
+      if (pv_wr_slot[0]) begin
+        ctx_nu_odd_q[pv_wr_slot[SLOT_W-1:1]] <= pv_wr_nu;
+      end else begin
+        ctx_nu_even_q[pv_wr_slot[SLOT_W-1:1]] <= pv_wr_nu;
+      end
       ctx_mask_q[pv_wr_slot]                   <= pv_wr_mask;
       ctx_perm_q[pv_wr_slot][K_W*pv_wr_k+:K_W] <= pv_wr_pivot;
     end
@@ -767,27 +778,28 @@ module ms_sqrd (
       .RBUF_W(MS_SQRD_RBUF_W),
       .NUS_W (NUS_W)
   ) u_pivot (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .surv_valid  (surv_valid),
-      .surv_row    (surv_row),
-      .surv_slot   (surv_slot),
-      .surv_k      (surv_k),
-      .surv_last   (surv_last),
-      .rbuf_wr_en  (pv_rbuf_en),
+      .clk(clk),
+      .rst_n(rst_n),
+      .surv_valid(surv_valid),
+      .surv_row(surv_row),
+      .surv_slot(surv_slot),
+      .surv_k(surv_k),
+      .surv_last(surv_last),
+      .rbuf_wr_en(pv_rbuf_en),
       .rbuf_wr_addr(pv_rbuf_addr),
       .rbuf_wr_data(pv_rbuf_data),
-      .ctx_rd_slot (pv_rd_slot),
-      .ctx_nu      (ctx_nu_q[pv_rd_slot]),
-      .ctx_mask    (ctx_mask_q[pv_rd_slot]),
-      .ctx_exclude (ctx_exclude_q[pv_rd_slot]),
-      .ctx_n       (ctx_n_q[pv_rd_slot]),
-      .ctx_wr_en   (pv_wr_en),
-      .ctx_wr_slot (pv_wr_slot),
-      .ctx_wr_k    (pv_wr_k),
+      .ctx_rd_slot(pv_rd_slot),
+      .ctx_nu      (pv_rd_slot[0] ? ctx_nu_odd_q[pv_rd_slot[SLOT_W-1:1]] :
+                                     ctx_nu_even_q[pv_rd_slot[SLOT_W-1:1]]),
+      .ctx_mask(ctx_mask_q[pv_rd_slot]),
+      .ctx_exclude(ctx_exclude_q[pv_rd_slot]),
+      .ctx_n(ctx_n_q[pv_rd_slot]),
+      .ctx_wr_en(pv_wr_en),
+      .ctx_wr_slot(pv_wr_slot),
+      .ctx_wr_k(pv_wr_k),
       .ctx_wr_pivot(pv_wr_pivot),
-      .ctx_wr_nu   (pv_wr_nu),
-      .ctx_wr_mask (pv_wr_mask)
+      .ctx_wr_nu(pv_wr_nu),
+      .ctx_wr_mask(pv_wr_mask)
   );
 
   // The subcarrier whose output runs in this interval: one of more than 4

@@ -416,7 +416,10 @@ module ms_sqrd_input (
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_q;
   (* keep *)
   reg  [      MS_MAX_LAYERS*NU_W-1:0] in_nu_copy_q;
-  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf_q     [0:MS_SQRD_LANES*MS_MAX_PORTS-1];
+  // One row buffer per lane, each within the size that synthesis builds
+  // from flip-flops
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf0_q    [0:MS_MAX_PORTS-1];
+  reg  [          ROW_PARTS*HN_W-1:0] in_hn_buf1_q    [0:MS_MAX_PORTS-1];
   reg  [        ROW_PARTS*PROD_W-1:0] in_p;
   reg  [          ROW_PARTS*HN_W-1:0] in_hn;
   // The exponent keeps a shifted product within +-4096, which takes 14 bits
@@ -430,8 +433,8 @@ module ms_sqrd_input (
   reg  [MS_MAX_LAYERS*MS_BANK_DW-1:0] in_row_words_q;
   reg                                 in_row_sel_ok_q;
   reg  [          MS_SQRD_PORT_W-1:0] in_row_sel_q;
-  reg                                 in_row_ok_q     [                           0:4];
-  reg  [          MS_SQRD_PORT_W-1:0] in_row_q        [                           0:2];
+  reg                                 in_row_ok_q     [             0:4];
+  reg  [          MS_SQRD_PORT_W-1:0] in_row_q        [             0:2];
   reg                                 in_lane_q;
   wire [          MS_SQRD_PORT_W-1:0] in_row_step;
   wire                                in_row_issue;
@@ -498,7 +501,11 @@ module ms_sqrd_input (
       in_row_q[index] <= in_row_q[index-1];
     end
     if (in_normal && (in_late >= OFS_HN_FIRST) && (in_late < OFS_HN_FIRST + MS_MAX_PORTS)) begin
-      in_hn_buf_q[{in_lane_q, in_row_q[1]}] <= in_hn;
+      if (in_lane_q) begin
+        in_hn_buf1_q[in_row_q[1]] <= in_hn;
+      end else begin
+        in_hn_buf0_q[in_row_q[1]] <= in_hn;
+      end
     end
     // The norm accumulators feed only their own adds. The pivot search and
     // the context port read a kept copy, so that their loads stay off the
@@ -518,7 +525,8 @@ module ms_sqrd_input (
 
   generate
     for (part = 0; part < MS_SQRD_LANES * MS_MAX_PORTS; part = part + 1) begin : g_hn_rows
-      assign hn_rows[part*ROW_PARTS*HN_W+:ROW_PARTS*HN_W] = in_hn_buf_q[part];
+      assign hn_rows[part*ROW_PARTS*HN_W+:ROW_PARTS*HN_W] =
+          (part < MS_MAX_PORTS) ? in_hn_buf0_q[part%MS_MAX_PORTS] : in_hn_buf1_q[part%MS_MAX_PORTS];
     end
   endgenerate
 
