@@ -292,12 +292,12 @@ module ms_sqrd (
 
   // Lanes and output interval. A decomposition runs on the lane after that
   // of the last one, or on the same lane when that one is busy and the last
-  // one is at least two intervals old, since only then has the last one read
-  // its rows from the lane's row buffer. Those of more than 4 layers write their output 29
-  // intervals after their admission and the others 15. Outputs must leave
-  // in admission order, because the parts are filled in that order, so the
-  // others wait until every output interval reserved by the former lies
-  // before their own.
+  // one is at least two intervals old, since only then has the last one
+  // read its rows from the lane's row buffer. Decompositions of more than 4
+  // layers write their output 29 intervals after their admission and the
+  // others 15. Outputs must leave in admission order, because the parts are
+  // filled in that order, so the others wait until every output interval
+  // reserved by the former lies before their own.
   assign adm_new_eight = (adm_new_n > PART_LAYERS) && !adm_kill && !adm_new_reload;
   assign adm_tile_eight = (adm_tile_n_q > PART_LAYERS) && !adm_tile_reload;
   assign adm_cand_normal = adm_active_q ? !adm_tile_reload : !adm_kill && !adm_new_reload;

@@ -22,6 +22,8 @@ module ms_sqrd_checker (
     tile_dec_freed,
     adm_held_q,
     adm_start,
+    adm_step,
+    adm_rest_q,
     adm_wait,
     adm_part_admit,
     adm_admit_count,
@@ -55,6 +57,8 @@ module ms_sqrd_checker (
   input logic [MS_DEC_COUNT_W-1:0] tile_dec_freed;
   input logic [MS_PART_W-1:0] adm_held_q;
   input logic adm_start;
+  input logic adm_step;
+  input logic adm_rest_q;
   input logic adm_wait;
   input logic adm_part_admit;
   input logic [MS_DEC_COUNT_W-1:0] adm_admit_count;
@@ -274,6 +278,11 @@ module ms_sqrd_checker (
       adm_start && adm_permute |-> adm_new_n <= 4'd4 && adm_new_m <= 5'd8)
   else $error("ms_sqrd: PERMUTE tile with N %0d and M %0d", adm_new_n, adm_new_m);
 
+  // A decomposition of more than 4 layers owns the interval after it
+  a_rest_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_rest_q |-> !adm_start && !adm_step)
+  else $error("ms_sqrd: admission in the rest interval of a decomposition of more than 4 layers");
+
   // --------------------------------------------------------------------------
   // Lanes
   // --------------------------------------------------------------------------
@@ -299,6 +308,12 @@ module ms_sqrd_checker (
 
   c_start_m16 :
   cover property (@(posedge clk) disable iff (!rst_n) adm_start && !adm_kill && adm_new_m == 5'd16);
+
+  c_start_eight :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_start && !adm_kill && adm_new_n > 4'd4);
+
+  c_rest :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_rest_q && adm_wait);
 
   c_start_killed_wide :
   cover property (@(posedge clk) disable iff (!rst_n) adm_start && adm_kill && adm_new_m > 5'd8);
@@ -380,6 +395,8 @@ bind ms_sqrd ms_sqrd_checker u_ms_sqrd_checker (
     .tile_dec_freed      (tile_dec_freed),
     .adm_held_q          (adm_held_q),
     .adm_start           (adm_start),
+    .adm_step            (adm_step),
+    .adm_rest_q          (adm_rest_q),
     .adm_wait            (adm_wait),
     .adm_part_admit      (adm_part_admit),
     .adm_admit_count     (adm_admit_count),
