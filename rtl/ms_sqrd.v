@@ -802,21 +802,33 @@ module ms_sqrd (
       .ctx_wr_mask(pv_wr_mask)
   );
 
-  // The subcarrier whose output runs in this interval: one of more than 4
-  // layers admitted 29 intervals back, or any other admitted 15 back. The
-  // admission keeps the two from meeting.
+  // The subcarrier whose output runs in the next interval: one of more
+  // than 4 layers admitted 29 intervals before it, or any other admitted 15
+  // before it. The admission keeps the two from meeting. The choice is
+  // registered in the last cycle of the interval before, which keeps the
+  // context reads of the choice off the record paths.
+  wire [SLOT_W-1:0] next_slot;
   wire [SLOT_W-1:0] short_slot;
   wire [SLOT_W-1:0] long_slot;
   wire              long_end;
-  wire [SLOT_W-1:0] end_slot;
-  wire [KIND_W-1:0] end_kind;
+  reg  [SLOT_W-1:0] end_slot_q;
+  reg  [KIND_W-1:0] end_kind_q;
 
-  assign short_slot = sqrd_slot_q - END_BACK;
-  assign long_slot = sqrd_slot_q - END_BACK8;
-  assign long_end = (ctx_kind_q[long_slot] == MS_SQRD_NORMAL) && ctx_eight_q[long_slot];
-  assign end_slot = long_end ? long_slot : short_slot;
-  assign end_kind = long_end ? MS_SQRD_NORMAL :
+  assign next_slot  = sqrd_slot_q + 1'b1;
+  assign short_slot = next_slot - END_BACK;
+  assign long_slot  = next_slot - END_BACK8;
+  assign long_end   = (ctx_kind_q[long_slot] == MS_SQRD_NORMAL) && ctx_eight_q[long_slot];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_slot_q <= {SLOT_W{1'b0}};
+      end_kind_q <= MS_SQRD_BUBBLE;
+    end else if (sqrd_ofs_q == OFS_LAST[OFS_W-1:0]) begin
+      end_slot_q <= long_end ? long_slot : short_slot;
+      end_kind_q <= long_end ? MS_SQRD_NORMAL :
                     ctx_eight_q[short_slot] ? MS_SQRD_BUBBLE : ctx_kind_q[short_slot];
+    end
+  end
 
   ms_sqrd_output #(
       .OFS_W (OFS_W),
@@ -825,24 +837,24 @@ module ms_sqrd (
       .clk               (clk),
       .rst_n             (rst_n),
       .ofs               (sqrd_ofs_q),
-      .end_slot          (end_slot),
+      .end_slot          (end_slot_q),
       .pivot_wr_en       (pv_rbuf_en),
       .pivot_wr_addr     (pv_rbuf_addr),
       .pivot_wr_data     (pv_rbuf_data),
       .reload_wr_en      (in_reload_en),
       .reload_wr_addr    ({sqrd_slot_q, in_reload_row}),
       .reload_wr_data    (in_reload_data),
-      .ctx_kind          (end_kind),
-      .ctx_part_end      (ctx_part_end_q[end_slot]),
-      .ctx_parts         (ctx_parts_q[end_slot]),
-      .ctx_row           (ctx_row_q[end_slot]),
-      .ctx_info          (ctx_info_q[end_slot]),
-      .ctx_n             (ctx_n_q[end_slot]),
-      .ctx_m             (ctx_m_q[end_slot]),
-      .ctx_perm          (ctx_perm_q[end_slot]),
-      .ctx_exp           (ctx_exp_q[end_slot]),
-      .ctx_sig2          (ctx_sig2_q[end_slot]),
-      .ctx_noise         (ctx_noise_q[end_slot]),
+      .ctx_kind          (end_kind_q),
+      .ctx_part_end      (ctx_part_end_q[end_slot_q]),
+      .ctx_parts         (ctx_parts_q[end_slot_q]),
+      .ctx_row           (ctx_row_q[end_slot_q]),
+      .ctx_info          (ctx_info_q[end_slot_q]),
+      .ctx_n             (ctx_n_q[end_slot_q]),
+      .ctx_m             (ctx_m_q[end_slot_q]),
+      .ctx_perm          (ctx_perm_q[end_slot_q]),
+      .ctx_exp           (ctx_exp_q[end_slot_q]),
+      .ctx_sig2          (ctx_sig2_q[end_slot_q]),
+      .ctx_noise         (ctx_noise_q[end_slot_q]),
       .sqrd_q_wr_en      (sqrd_q_wr_en),
       .sqrd_q_wr_part    (sqrd_q_wr_part),
       .sqrd_q_wr_addr    (sqrd_q_wr_addr),
