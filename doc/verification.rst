@@ -2106,6 +2106,48 @@ self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
 
+2.21 Decomposition Unit Test
+----------------------------
+
+tb_ms_sqrd runs ms_sqrd against a channel store and a decomposition store of
+its own, both written from the interface specification, and takes every
+expected R record and Q^H row from the model's wide decomposition, packed
+into the 512-bit record for N up to 4 and the 2,048-bit record above. The
+channel store has two halves of 193 rows with two cycles of read latency.
+The decomposition store has twelve parts. It checks every take (its count
+of 1, 2 or 4 parts, every part free), that every write lands in a part
+taken, that no row is written twice and that the parts of a tile hold
+exactly the rows of its decompositions by the wide-tile mapping, and the
+record and PART_LAST of every fill_done. The bound checker asserts the same
+take, write and handover rules, the held count, the rest interval of a
+decomposition of more than 4 layers and that the survivors of the two lanes
+never meet.
+
+The plan runs every N from 1 to 8 with every M from N to 16 (every other M
+above 8 ports or 4 layers, all with +full), the PERMUTE mode at every N and
+M it allows, channels of every kind including rounding edges, RELOAD, killed,
+EMPTY and late-killed tiles of both record formats, drains held back until
+the store is full, random tiles, and a reset in mid-traffic. Groups of tiles
+run back to back measure the interval from their handovers and the latency L
+of every decomposed tile against the figures of the microarchitecture
+specification. The figures of one run (seed 1) are given in the following
+table.
+
+=============================================  ===========================
+Figure                                         sqrd_unit
+=============================================  ===========================
+Tiles, decomposed, PERMUTE                     278, 263, 71
+Wide tiles (two or four parts)                 113
+Interval at N = 4, M = 16 and M = 8            48.00 cycles
+Interval at N = 8, M = 16 and N = 6, M = 11    96.00 cycles
+L up to 4 layers, above 4 layers               739, 1,411 cycles
+Checks                                         143,447
+=============================================  ===========================
+
+Each check that the 16-port and 8-layer decomposition added was seen to fail
+once on a copy of the testbench or checker with its expectation reversed.
+sqrd_long repeats the plan with every M and modulation and 300 random tiles.
+
 3 Test Plan
 ===========
 
@@ -2118,6 +2160,9 @@ table.
 =============================================  ================================
 Requirement                                    Tests
 =============================================  ================================
+Sorted QR bit-exact at every N to 8 and M to  sqrd_unit, sqrd_long
+16, at 48 cycles (96 above 4 layers) and L
+within 816 cycles (1,632)
 Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
 spanning vectors up to 64 leaves
 One vector every 4 cycles at the acceptance    top_throughput
