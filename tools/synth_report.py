@@ -37,6 +37,9 @@ class ReportError(Exception):
     pass
 
 
+PROGRESS = re.compile(r"^Note: \[BASE-010\] ")
+
+
 def split_sections(lines):
     sections = {}
     current = None
@@ -47,6 +50,10 @@ def split_sections(lines):
             if current in sections:
                 raise ReportError(f"section '{current}' appears twice")
             sections[current] = []
+        elif PROGRESS.match(line):
+            # gatesyn writes its progress notes (BASE-010) while it runs, so
+            # one can land inside any section of a long run
+            continue
         elif current is not None:
             sections[current].append(line)
     missing = [name for name in SECTIONS if name not in sections]
