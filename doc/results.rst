@@ -175,7 +175,15 @@ synth-unit UNIT=ms_jobq            +3       +68.1    2,385.7    15,891     0
 synth-unit UNIT=ms_dma             +17      -11.5    6,363.9    34,492     14
 synth-unit UNIT=ms_tile            +1       +33.4    67,836.3   122,427    32
 synth-unit UNIT=ms_rot             +6       -144.5   9,219.2    59,541     4
+synth-unit UNIT=ms_sqrd            +0       -1031.1  143,917.2  810,386    58
 =================================  =======  =======  =========  =========  ======
+
+ms_sqrd was synthesized again on its RTL for 8 layers over 16 ports, with two
+lanes of CORDIC arrays of 24 and 47 lanes. Its worst paths by the layout
+estimate are CORDIC iterations, and its worst netlist path is the list read
+enable of a lane, which fans out to the 17 fakeregfile_128x64 of that list
+before buffering. The 58 macros are the two list RAMs (17 each) and the
+result buffer (24).
 
 The worst path between two units of each build, as ``make synth`` reports
 it (section 1.2), is given in the following table. It is timed on the
