@@ -2171,7 +2171,7 @@ the held tile and enable exactly the parts that the tile calls for, and a
 vector of more than 8 words must be read in two reads of its own run. The
 phases are listed in the following table.
 
-=====  =========  ===============================================  ==========================
+=====  =========  ===============================================  ===================
 Phase  Build      Tiles (N, M)                                     Checks
 =====  =========  ===============================================  ==========================
 W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
@@ -2213,6 +2213,48 @@ tests: rot_unit killed M31, M51 and M62, rot_iterative killed M44 and M45, and
 the proof of M60 still holds. M27 left the table, because its line is gone.
 make mutants was not run, since the whole build does not elaborate until
 ms_tile and ms_sqrd take the new store ports.
+=======
+2.22 Decomposition Unit Test
+----------------------------
+
+tb_ms_sqrd runs ms_sqrd against a channel store and a decomposition store of
+its own, both written from the interface specification, and takes every
+expected R record and Q^H row from the model's wide decomposition, packed
+into the 512-bit record for N up to 4 and the 2,048-bit record above. The
+channel store has two halves of 193 rows with two cycles of read latency.
+The decomposition store has twelve parts. It checks every take (its count
+of 1, 2 or 4 parts, every part free), that every write lands in a part
+taken, that no row is written twice and that the parts of a tile hold
+exactly the rows of its decompositions by the wide-tile mapping, and the
+record and PART_LAST of every fill_done. The bound checker asserts the same
+take, write and handover rules, the held count, the rest interval of a
+decomposition of more than 4 layers and that the survivors of the two lanes
+never meet.
+
+The plan runs every N from 1 to 8 with every M from N to 16 (every other M
+above 8 ports or 4 layers, all with +full), the PERMUTE mode at every N and
+M it allows, channels of every kind including rounding edges, RELOAD, killed,
+EMPTY and late-killed tiles of both record formats, drains held back until
+the store is full, random tiles, and a reset in mid-traffic. Groups of tiles
+run back to back measure the interval from their handovers and the latency L
+of every decomposed tile against the figures of the microarchitecture
+specification. The figures of one run (seed 1) are given in the following
+table.
+
+=============================================  ===========================
+Figure                                         sqrd_unit
+=============================================  ===========================
+Tiles, decomposed, PERMUTE                     278, 263, 71
+Wide tiles (two or four parts)                 113
+Interval at N = 4, M = 16 and M = 8            48.00 cycles
+Interval at N = 8, M = 16 and N = 6, M = 11    96.00 cycles
+L up to 4 layers, above 4 layers               739, 1,411 cycles
+Checks                                         143,447
+=============================================  ===========================
+
+Each check that the 16-port and 8-layer decomposition added was seen to fail
+once on a copy of the testbench or checker with its expectation reversed.
+sqrd_long repeats the plan with every M and modulation and 300 random tiles.
 
 2.22 Jobs of 9 to 16 Ports
 --------------------------
@@ -2347,6 +2389,9 @@ table.
 =============================================  ================================
 Requirement                                    Tests
 =============================================  ================================
+Sorted QR bit-exact at every N to 8 and M to  sqrd_unit, sqrd_long
+16, at 48 cycles (96 above 4 layers) and L
+within 816 cycles (1,632)
 Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
 spanning vectors up to 64 leaves
 One vector every 4 cycles at the acceptance    top_throughput
@@ -2538,13 +2583,14 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 61 rows, 31 of them in control logic. The fifth draw
+The table holds 58 rows, 29 of them in control logic. The fifth draw
 (``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
 the descriptor fields, the error log clear by count and the run-by-run
 vector store. Eight were killed by the unit tests of their units, M65 is
 proved equivalent by eqy, and M60, which survived rot_unit, is proved
 equivalent as well (muleshoe-lsd Mutants, section 1). The first draw gave
-M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
+M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, as
+did M13, M49 and M65 when ms_sqrd was rewritten for 16 ports and 8 layers, and
 a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
 seed 3, at most two faults of a class per unit) added M35 to M44 from the
 iterative build, five of them in control logic, as listed in the following
@@ -2608,8 +2654,6 @@ M47    ms_llr.v               Layer order takes the   top_permute_mix
                               non-matching position
 M48    ms_span.v              Root cross on every     top_permute_mix
                               layer but the root
-M49    ms_sqrd.v              Part admission at the   top_permute_mix
-                              wrong offset
 M50    ms_tile.v              Q^H part select         top_permute_mix
                               inverted
 M51    ms_rot_issue.v         Vector index counts     top_permute_mix
@@ -2669,7 +2713,7 @@ pack_iterative  M39, M40, M42
 rot_unit        M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
-sqrd_unit       M13, M30, M49, M54
+sqrd_unit       M30, M54
 tile_random     M50, M55
 ==============  ==================================
 
@@ -2733,9 +2777,6 @@ M60    Reset value of the run  Survived rot_unit. Proved equivalent by eqy.
        bit of ms_rot_issue     The value holds for one cycle after reset, in
        set to 1                which no issue is open. The same proof fails
                                on a reset value of the symbol counter.
-M65    Zero extension of the   Proved equivalent by eqy. The wider extension
-       last-step compare       widens the subtraction it is compared with
-       wider                   alike, and N less one never wraps.
 =====  ======================  ================================================
 
 3.4 Not Covered Yet
