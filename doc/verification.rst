@@ -355,7 +355,7 @@ all_ok         (off)        Every job of a run test must complete OK
 reordered      (off)        A throughput test must see reads complete out of
                             order and bursts interleaved
 wide_tiles     (off)        A fill test must see a tile of more than 8 ports
-                            land whole (section 2.22)
+                            land whole (section 2.23)
 =============  ===========  ===================================================
 
 2 Tests
@@ -514,14 +514,14 @@ top_reverse_fill          reverse_fill        Every y run returned in reverse ru
 top_late_run_error        late_run_error      SLVERR on a late y run held while the
                                               tile's earlier symbols launch, each
                                               followed by a good job (section 2.18)
-top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.22)
+top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.23)
 top_sweep_wide_n2         run                 The same for N = 2
 top_sweep_wide_n3         run                 The same for N = 3
 top_sweep_wide_n4         run                 The same for N = 4
-top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.22)
-top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.22)
-top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.22)
-top_abort_wide            abort               Abort of 32 reads at M = 16 (2.22)
+top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.23)
+top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.23)
+top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.23)
+top_abort_wide            abort               Abort of 32 reads at M = 16 (2.23)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
@@ -1995,7 +1995,7 @@ top_validity        9 jobs with N of 9 to 15, 4 with N of 5 to 8, 20 with M of
                     them INVALID with two read beats and one write beat
                     alone, the 15 jobs of the "build" cases among them. 18
                     jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
-                    descriptors bit-exact, 214,433 cycles (section 2.22)
+                    descriptors bit-exact, 214,433 cycles (section 2.23)
 iter_validity       The same counts, 214,039 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
@@ -2256,7 +2256,7 @@ Each check that the 16-port and 8-layer decomposition added was seen to fail
 once on a copy of the testbench or checker with its expectation reversed.
 sqrd_long repeats the plan with every M and modulation and 300 random tiles.
 
-2.22 Jobs of 9 to 16 Ports
+2.23 Jobs of 9 to 16 Ports
 --------------------------
 
 The tests of this section run jobs of 9 to 16 ports on the uplink build with
