@@ -46,6 +46,8 @@ module ms_tile (
     sqrd_r_wr_addr,
     sqrd_r_wr_data,
     tile_dec_fill_ready,
+    sqrd_dec_fill_take,
+    sqrd_dec_fill_count,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
     rot_q_rd_en,
@@ -130,18 +132,20 @@ module ms_tile (
   input wire [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
   input wire [MS_RREC_W-1:0] sqrd_r_wr_data;
   output wire tile_dec_fill_ready;
+  input wire sqrd_dec_fill_take;
+  input wire [MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
   input wire sqrd_dec_fill_done;
   input wire [MS_TINFO_W-1:0] sqrd_dec_fill_info;
 
   // Decomposition store drain
-  input wire rot_q_rd_en;
+  input wire [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   input wire [MS_PART_W-1:0] rot_q_rd_part;
   input wire [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  output wire [MS_QH_W-1:0] tile_q_rd_data;
-  input wire rot_r_rd_en;
+  output wire [MS_QH_READ_W-1:0] tile_q_rd_data;
+  input wire [MS_RREC_PARTS-1:0] rot_r_rd_en;
   input wire [MS_PART_W-1:0] rot_r_rd_part;
   input wire [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
-  output wire [MS_RREC_W-1:0] tile_r_rd_data;
+  output wire [MS_RREC8_W-1:0] tile_r_rd_data;
   output wire tile_dec_drain_valid;
   output wire [MS_TINFO_W-1:0] tile_dec_drain_info;
   output wire [MS_PART_W-1:0] tile_dec_drain_part;
@@ -170,6 +174,9 @@ module ms_tile (
   wire [MS_PART_W-1:0] tile_chn_fill_part;
   wire [MS_PART_W-1:0] tile_chn_drain_part;
   wire [MS_PART_W-1:0] tile_dec_fill_part;
+  wire [MS_PART_W-1:0] tile_dec_take_part;
+  wire [MS_PART_W-1:0] tile_vec_take_part;
+  wire [MS_PART_W-1:0] tile_chn_take_part;
   // slang lint_on unused-net
   // slang lint_on unused-but-set-net
   /* verilator lint_on UNUSEDSIGNAL */
@@ -177,12 +184,8 @@ module ms_tile (
   // Read data selects and registers
   reg tile_vec_read_q;
   reg tile_chn_read_q;
-  reg tile_q_read_q;
-  reg tile_r_read_q;
   reg tile_vec_rd_half_q;
   reg tile_chn_rd_half_q;
-  reg [MS_PART_W-1:0] tile_q_rd_part_q;
-  reg [MS_PART_W-1:0] tile_r_rd_part_q;
 
   // RAM outputs, one word per half or part
   localparam ROW_W = MS_BANKS * MS_BANK_DW;
@@ -193,17 +196,29 @@ module ms_tile (
   wire [MS_DEC_PARTS*MS_RREC_W-1:0] tile_r_rd_word;
   wire [ROW_W-1:0] tile_vec_rd_select;
   wire [ROW_W-1:0] tile_chn_rd_select;
-  reg [MS_QH_W-1:0] tile_q_rd_select;
-  reg [MS_RREC_W-1:0] tile_r_rd_select;
   reg [ROW_W-1:0] tile_vec_rd_data_q;
   reg [ROW_W-1:0] tile_chn_rd_data_q;
-  reg [MS_QH_W-1:0] tile_q_rd_data_q;
-  reg [MS_RREC_W-1:0] tile_r_rd_data_q;
+
+  // Parts read side by side, as a one-hot part per lane
+  wire [MS_DEC_PARTS-1:0] tile_q_read;
+  wire [MS_DEC_PARTS-1:0] tile_r_read;
+  wire [MS_QH_READ_PARTS*MS_DEC_PARTS-1:0] tile_q_lane_part;
+  wire [MS_RREC_PARTS*MS_DEC_PARTS-1:0] tile_r_lane_part;
+  reg [MS_QH_READ_PARTS*MS_DEC_PARTS-1:0] tile_q_lane_part_q;
+  reg [MS_RREC_PARTS*MS_DEC_PARTS-1:0] tile_r_lane_part_q;
+  reg [MS_QH_READ_PARTS-1:0] tile_q_lane_read_q;
+  reg [MS_RREC_PARTS-1:0] tile_r_lane_read_q;
+  reg [MS_QH_READ_W-1:0] tile_q_rd_select;
+  reg [MS_RREC8_W-1:0] tile_r_rd_select;
+  reg [MS_QH_READ_W-1:0] tile_q_rd_data_q;
+  reg [MS_RREC8_W-1:0] tile_r_rd_data_q;
 
   genvar half;
   genvar bank;
   genvar part;
+  genvar lane;
   integer select;
+  integer word;
 
   // --------------------------------------------------------------------------
   // Ownership
@@ -216,6 +231,8 @@ module ms_tile (
   ) u_vec_own (
       .clk        (clk),
       .rst_n      (rst_n),
+      .fill_take  (1'b0),
+      .fill_count ({MS_DEC_COUNT_W{1'b0}}),
       .fill_done  (dma_vec_fill_done),
       .fill_info  (dma_vec_fill_info),
       .run_done   (dma_vec_run_done),
@@ -226,6 +243,7 @@ module ms_tile (
       .drain_runs (tile_vec_run_full),
       .drain_freed(tile_vec_freed),
       .fill_part  (tile_vec_fill_part),
+      .take_part  (tile_vec_take_part),
       .drain_part (tile_vec_drain_part),
       .own_state  (tile_vec_state),
       .own_runs   (tile_vec_runs)
@@ -238,6 +256,8 @@ module ms_tile (
   ) u_chn_own (
       .clk        (clk),
       .rst_n      (rst_n),
+      .fill_take  (1'b0),
+      .fill_count ({MS_DEC_COUNT_W{1'b0}}),
       .fill_done  (dma_chn_fill_done),
       .fill_info  (dma_chn_fill_info),
       .run_done   (1'b0),
@@ -248,19 +268,24 @@ module ms_tile (
       .drain_runs (tile_chn_run_full),
       .drain_freed(tile_chn_freed),
       .fill_part  (tile_chn_fill_part),
+      .take_part  (tile_chn_take_part),
       .drain_part (tile_chn_drain_part),
       .own_state  (tile_chn_state),
       .own_runs   (tile_chn_runs)
   );
 
-  // The decomposition store is filled part by part and drained tile by tile
+  // The decomposition store is taken by the filler up to a tile at a time,
+  // handed over part by part and drained tile by tile
   ms_tile_own #(
       .PARTS     (MS_DEC_PARTS),
       .RUNS      (0),
-      .TILE_DRAIN(1)
+      .TILE_DRAIN(1),
+      .FILL_TAKE (1)
   ) u_dec_own (
       .clk        (clk),
       .rst_n      (rst_n),
+      .fill_take  (sqrd_dec_fill_take),
+      .fill_count (sqrd_dec_fill_count),
       .fill_done  (sqrd_dec_fill_done),
       .fill_info  (sqrd_dec_fill_info),
       .run_done   (1'b0),
@@ -271,6 +296,7 @@ module ms_tile (
       .drain_runs (tile_dec_run_full),
       .drain_freed(tile_dec_freed),
       .fill_part  (tile_dec_fill_part),
+      .take_part  (tile_dec_take_part),
       .drain_part (tile_dec_drain_part),
       .own_state  (tile_dec_state),
       .own_runs   (tile_dec_runs)
@@ -335,24 +361,52 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // Decomposition parts
   // --------------------------------------------------------------------------
+  // Lane g of a read takes part (rot_q_rd_part + g) mod MS_DEC_PARTS, found by
+  // comparing the first part with a constant per lane and part. A first part
+  // past the last part matches none, so its lanes read no RAM and give zero.
   generate
-    for (part = 0; part < MS_DEC_PARTS; part = part + 1) begin : g_part
-      wire q_write;
-      wire q_read;
-      wire r_write;
-      wire r_read;
+    for (lane = 0; lane < MS_QH_READ_PARTS; lane = lane + 1) begin : g_q_lane
+      for (part = 0; part < MS_DEC_PARTS; part = part + 1) begin : g_match
+        localparam [MS_PART_W-1:0] FIRST = (part + MS_DEC_PARTS - lane) % MS_DEC_PARTS;
 
-      assign q_write = sqrd_q_wr_en & (sqrd_q_wr_part == part);
-      assign q_read  = rot_q_rd_en & (rot_q_rd_part == part);
-      assign r_write = sqrd_r_wr_en & (sqrd_r_wr_part == part);
-      assign r_read  = rot_r_rd_en & (rot_r_rd_part == part);
+        assign tile_q_lane_part[MS_DEC_PARTS*lane+part] = rot_q_rd_en[lane] &
+                                                          (rot_q_rd_part == FIRST);
+      end
+    end
+
+    for (lane = 0; lane < MS_RREC_PARTS; lane = lane + 1) begin : g_r_lane
+      for (part = 0; part < MS_DEC_PARTS; part = part + 1) begin : g_match
+        localparam [MS_PART_W-1:0] FIRST = (part + MS_DEC_PARTS - lane) % MS_DEC_PARTS;
+
+        assign tile_r_lane_part[MS_DEC_PARTS*lane+part] = rot_r_rd_en[lane] &
+                                                          (rot_r_rd_part == FIRST);
+      end
+    end
+
+    for (part = 0; part < MS_DEC_PARTS; part = part + 1) begin : g_part
+      wire                        q_write;
+      wire                        r_write;
+      wire [MS_QH_READ_PARTS-1:0] q_lanes;
+      wire [   MS_RREC_PARTS-1:0] r_lanes;
+
+      for (lane = 0; lane < MS_QH_READ_PARTS; lane = lane + 1) begin : g_q_hit
+        assign q_lanes[lane] = tile_q_lane_part[MS_DEC_PARTS*lane+part];
+      end
+      for (lane = 0; lane < MS_RREC_PARTS; lane = lane + 1) begin : g_r_hit
+        assign r_lanes[lane] = tile_r_lane_part[MS_DEC_PARTS*lane+part];
+      end
+
+      assign tile_q_read[part] = |q_lanes;
+      assign tile_r_read[part] = |r_lanes;
+      assign q_write           = sqrd_q_wr_en & (sqrd_q_wr_part == part);
+      assign r_write           = sqrd_r_wr_en & (sqrd_r_wr_part == part);
 
       ms_ram_1rw #(
           .DEPTH(MS_QH_ROWS),
           .WIDTH(MS_QH_W)
       ) u_q_ram (
           .clk  (clk),
-          .en   (q_write | q_read),
+          .en   (q_write | tile_q_read[part]),
           .we   (q_write),
           .addr (q_write ? sqrd_q_wr_addr : rot_q_rd_addr),
           .wdata(sqrd_q_wr_data),
@@ -364,7 +418,7 @@ module ms_tile (
           .WIDTH(MS_RREC_W)
       ) u_r_ram (
           .clk  (clk),
-          .en   (r_write | r_read),
+          .en   (r_write | tile_r_read[part]),
           .we   (r_write),
           .addr (r_write ? sqrd_r_wr_addr : rot_r_rd_addr),
           .wdata(sqrd_r_wr_data),
@@ -379,47 +433,52 @@ module ms_tile (
   // The select follows the read by one cycle and the read data register by
   // two. The RAM macros see a late clock, so their data is registered after
   // the select before it leaves the unit. Like the RAM output, the register
-  // holds between reads.
+  // holds between reads, lane by lane for the decomposition store.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tile_vec_read_q    <= 1'b0;
       tile_chn_read_q    <= 1'b0;
-      tile_q_read_q      <= 1'b0;
-      tile_r_read_q      <= 1'b0;
+      tile_q_lane_read_q <= {MS_QH_READ_PARTS{1'b0}};
+      tile_r_lane_read_q <= {MS_RREC_PARTS{1'b0}};
+      tile_q_lane_part_q <= {(MS_QH_READ_PARTS * MS_DEC_PARTS) {1'b0}};
+      tile_r_lane_part_q <= {(MS_RREC_PARTS * MS_DEC_PARTS) {1'b0}};
       tile_vec_rd_half_q <= 1'b0;
       tile_chn_rd_half_q <= 1'b0;
-      tile_q_rd_part_q   <= {MS_PART_W{1'b0}};
-      tile_r_rd_part_q   <= {MS_PART_W{1'b0}};
     end else begin
-      tile_vec_read_q <= rot_vec_rd_en;
-      tile_chn_read_q <= sqrd_chn_rd_en;
-      tile_q_read_q   <= rot_q_rd_en;
-      tile_r_read_q   <= rot_r_rd_en;
+      tile_vec_read_q    <= rot_vec_rd_en;
+      tile_chn_read_q    <= sqrd_chn_rd_en;
+      tile_q_lane_read_q <= rot_q_rd_en;
+      tile_r_lane_read_q <= rot_r_rd_en;
+      tile_q_lane_part_q <= tile_q_lane_part;
+      tile_r_lane_part_q <= tile_r_lane_part;
       if (rot_vec_rd_en) begin
         tile_vec_rd_half_q <= rot_vec_rd_half;
       end
       if (sqrd_chn_rd_en) begin
         tile_chn_rd_half_q <= sqrd_chn_rd_half;
       end
-      if (rot_q_rd_en) begin
-        tile_q_rd_part_q <= rot_q_rd_part;
-      end
-      if (rot_r_rd_en) begin
-        tile_r_rd_part_q <= rot_r_rd_part;
-      end
     end
   end
 
-  // Part select by decode, so a part number past the last part reads zero
+  // Lane selects by AND-OR over the one-hot parts
   always @(*) begin
-    tile_q_rd_select = {MS_QH_W{1'b0}};
-    tile_r_rd_select = {MS_RREC_W{1'b0}};
-    for (select = 0; select < MS_DEC_PARTS; select = select + 1) begin
-      if (tile_q_rd_part_q == select[MS_PART_W-1:0]) begin
-        tile_q_rd_select = tile_q_rd_word[select*MS_QH_W+:MS_QH_W];
+    tile_q_rd_select = {MS_QH_READ_W{1'b0}};
+    tile_r_rd_select = {MS_RREC8_W{1'b0}};
+    for (word = 0; word < MS_QH_READ_PARTS; word = word + 1) begin
+      for (select = 0; select < MS_DEC_PARTS; select = select + 1) begin
+        if (tile_q_lane_part_q[MS_DEC_PARTS*word+select]) begin
+          tile_q_rd_select[MS_QH_W*word+:MS_QH_W] = tile_q_rd_select[MS_QH_W*word+:MS_QH_W] |
+                                                    tile_q_rd_word[MS_QH_W*select+:MS_QH_W];
+        end
       end
-      if (tile_r_rd_part_q == select[MS_PART_W-1:0]) begin
-        tile_r_rd_select = tile_r_rd_word[select*MS_RREC_W+:MS_RREC_W];
+    end
+    for (word = 0; word < MS_RREC_PARTS; word = word + 1) begin
+      for (select = 0; select < MS_DEC_PARTS; select = select + 1) begin
+        if (tile_r_lane_part_q[MS_DEC_PARTS*word+select]) begin
+          tile_r_rd_select[MS_RREC_W*word+:MS_RREC_W] =
+              tile_r_rd_select[MS_RREC_W*word+:MS_RREC_W] |
+              tile_r_rd_word[MS_RREC_W*select+:MS_RREC_W];
+        end
       end
     end
   end
@@ -434,13 +493,25 @@ module ms_tile (
     if (tile_chn_read_q) begin
       tile_chn_rd_data_q <= tile_chn_rd_select;
     end
-    if (tile_q_read_q) begin
-      tile_q_rd_data_q <= tile_q_rd_select;
-    end
-    if (tile_r_read_q) begin
-      tile_r_rd_data_q <= tile_r_rd_select;
-    end
   end
+
+  generate
+    for (lane = 0; lane < MS_QH_READ_PARTS; lane = lane + 1) begin : g_q_data
+      always @(posedge clk) begin
+        if (tile_q_lane_read_q[lane]) begin
+          tile_q_rd_data_q[MS_QH_W*lane+:MS_QH_W] <= tile_q_rd_select[MS_QH_W*lane+:MS_QH_W];
+        end
+      end
+    end
+
+    for (lane = 0; lane < MS_RREC_PARTS; lane = lane + 1) begin : g_r_data
+      always @(posedge clk) begin
+        if (tile_r_lane_read_q[lane]) begin
+          tile_r_rd_data_q[MS_RREC_W*lane+:MS_RREC_W] <= tile_r_rd_select[MS_RREC_W*lane+:MS_RREC_W];
+        end
+      end
+    end
+  endgenerate
 
   assign tile_vec_rd_data = tile_vec_rd_data_q;
   assign tile_chn_rd_data = tile_chn_rd_data_q;

@@ -5,6 +5,8 @@
 module ms_tile_own (
     clk,
     rst_n,
+    fill_take,
+    fill_count,
     fill_done,
     fill_info,
     run_done,
@@ -15,6 +17,7 @@ module ms_tile_own (
     drain_runs,
     drain_freed,
     fill_part,
+    take_part,
     drain_part,
     own_state,
     own_runs
@@ -28,6 +31,9 @@ module ms_tile_own (
   // 1 to drain tile by tile: the parts from the drain pointer up to the
   // first one marked PART_LAST, at most MS_TILE_PARTS, go together
   parameter TILE_DRAIN = 0;
+  // 1 for a filler that takes its parts with fill_take, up to MS_TILE_PARTS
+  // at once, where 0 gives it each free part as its fill pointer reaches it
+  parameter FILL_TAKE = 0;
 
   localparam RUN_W = (RUNS > 0) ? RUNS : 1;
 
@@ -36,6 +42,8 @@ module ms_tile_own (
   // --------------------------------------------------------------------------
   input wire clk;
   input wire rst_n;
+  input wire fill_take;
+  input wire [MS_DEC_COUNT_W-1:0] fill_count;
   input wire fill_done;
   input wire [MS_TINFO_W-1:0] fill_info;
   input wire [RUN_W-1:0] run_done;
@@ -46,6 +54,7 @@ module ms_tile_own (
   output wire [RUN_W-1:0] drain_runs;
   output wire [MS_DEC_COUNT_W-1:0] drain_freed;
   output wire [MS_PART_W-1:0] fill_part;
+  output wire [MS_PART_W-1:0] take_part;
   output wire [MS_PART_W-1:0] drain_part;
   output wire [MS_OWN_W*PARTS-1:0] own_state;
   output wire [RUN_W*PARTS-1:0] own_runs;
@@ -58,6 +67,8 @@ module ms_tile_own (
   reg     [           RUN_W-1:0] own_drain_runs_q;
 
   wire    [           PARTS-1:0] own_filling;
+  wire    [           PARTS-1:0] own_free;
+  wire    [           PARTS-1:0] own_take;
   wire    [           PARTS-1:0] own_fill_here;
   wire    [           PARTS-1:0] own_drain_take;
   wire    [           PARTS-1:0] own_drain_free;
@@ -83,9 +94,9 @@ module ms_tile_own (
   // --------------------------------------------------------------------------
   // Fill
   // --------------------------------------------------------------------------
-  // The filler takes parts one at a time in rotation. A done pulse counts
-  // only while its part is owned by the pulsing side, so a protocol fault
-  // cannot hand a part to both sides. The checker flags it.
+  // The filler hands parts over one at a time in rotation. A done pulse
+  // counts only while its part is owned by the pulsing side, so a protocol
+  // fault cannot hand a part to both sides. The checker flags it.
   assign fill_ready = |(own_filling & own_fill_here);
   assign fill_part = own_fill_part_q;
   assign own_fill_fire = fill_done & fill_ready;
@@ -133,6 +144,69 @@ module ms_tile_own (
       own_drain_runs_q <= own_drain_runs_d;
     end
   end
+
+  // --------------------------------------------------------------------------
+  // Take
+  // --------------------------------------------------------------------------
+  // A take covers fill_count parts from the take pointer and counts only if
+  // every one of them is free, so a filler that miscounts its parts can
+  // never take one that is still full. The checker flags such a take.
+  generate
+    if (FILL_TAKE != 0) begin : g_take
+      localparam SUM_W = MS_PART_W + 1;
+      localparam [SUM_W-1:0] PART_COUNT = PARTS;
+      localparam [MS_DEC_COUNT_W-1:0] MOST_PARTS = MS_TILE_PARTS;
+
+      reg  [MS_PART_W-1:0] take_part_q;
+      wire [    PARTS-1:0] take_window;
+      wire                 take_size_ok;
+      wire                 take_fire;
+      wire [    SUM_W-1:0] take_sum;
+      wire [MS_PART_W-1:0] take_after;
+
+      for (index = 0; index < PARTS; index = index + 1) begin : g_window
+        localparam [SUM_W-1:0] PART_ID = index;
+
+        wire [SUM_W-1:0] offset;
+
+        // Distance from the take pointer in rotation
+        assign offset = (PART_ID >= {1'b0, take_part_q}) ? PART_ID - {1'b0, take_part_q} :
+                                                           PART_ID + PART_COUNT - {1'b0, take_part_q};
+        assign take_window[index] = offset < {{(SUM_W - MS_DEC_COUNT_W) {1'b0}}, fill_count};
+      end
+
+      assign take_size_ok = (fill_count != {MS_DEC_COUNT_W{1'b0}}) && (fill_count <= MOST_PARTS);
+      assign take_fire = fill_take & take_size_ok & ((take_window & ~own_free) == {PARTS{1'b0}});
+      assign own_take = take_window & {PARTS{take_fire}};
+
+      assign take_sum = {1'b0, take_part_q} + {{(SUM_W - MS_DEC_COUNT_W) {1'b0}}, fill_count};
+      assign take_after = (take_sum >= PART_COUNT) ? take_sum[MS_PART_W-1:0] - PART_COUNT[MS_PART_W-1:0] :
+                                                     take_sum[MS_PART_W-1:0];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          take_part_q <= {MS_PART_W{1'b0}};
+        end else if (take_fire) begin
+          take_part_q <= take_after;
+        end
+      end
+
+      assign take_part = take_part_q;
+
+    end else begin : g_no_take
+      // Parts pass to the filler at its fill pointer, so the take inputs
+      // and the free parts go unread
+      /* verilator lint_off UNUSEDSIGNAL */
+      // slang lint_off unused-but-set-net
+      wire [MS_DEC_COUNT_W+PARTS:0] take_unused;
+      // slang lint_on unused-but-set-net
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign take_unused = {fill_take, fill_count, own_free};
+      assign own_take    = {PARTS{1'b0}};
+      assign take_part    = own_fill_part_q;
+    end
+  endgenerate
 
   // --------------------------------------------------------------------------
   // Drain
@@ -343,14 +417,15 @@ module ms_tile_own (
   // --------------------------------------------------------------------------
   // Part states
   // --------------------------------------------------------------------------
-  // A free part becomes the filler's as soon as the fill counter reaches it,
-  // and a full part the drainer's as soon as the drain side takes it. A part
+  // A free part becomes the filler's as soon as the fill counter reaches it
+  // (or as the filler takes it, with FILL_TAKE), and a full part the drainer's as soon as the drain side takes it. A part
   // that is drained while the filler still owns some of its runs waits in
   // DRAINED until the last of them is handed over.
   generate
     for (index = 0; index < PARTS; index = index + 1) begin : g_part
       localparam [MS_PART_W-1:0] PART_ID = index;
-      localparam [MS_OWN_W-1:0] RESET_STATE = (index == 0) ? MS_OWN_FILLING : MS_OWN_FREE;
+      localparam [MS_OWN_W-1:0] RESET_STATE = (index == 0 && FILL_TAKE == 0) ? MS_OWN_FILLING :
+                                                                                  MS_OWN_FREE;
 
       reg  [  MS_OWN_W-1:0] state_q;
       reg  [  MS_OWN_W-1:0] state_d;
@@ -364,6 +439,7 @@ module ms_tile_own (
 
       assign own_fill_here[index] = (own_fill_part_q == PART_ID);
       assign own_filling[index]   = (state_q == MS_OWN_FILLING);
+      assign own_free[index]      = (state_q == MS_OWN_FREE);
       assign filled               = own_fill_fire & own_fill_here[index];
       assign released             = (runs_taken == ALL_RUNS);
       assign info_d               = filled ? fill_info : info_q;
@@ -379,7 +455,10 @@ module ms_tile_own (
         if (state_q == MS_OWN_DRAINED && released) begin
           state_d = MS_OWN_FREE;
         end
-        if (state_d == MS_OWN_FREE && own_fill_part_d == PART_ID) begin
+        if (FILL_TAKE == 0 && state_d == MS_OWN_FREE && own_fill_part_d == PART_ID) begin
+          state_d = MS_OWN_FILLING;
+        end
+        if (own_take[index]) begin
           state_d = MS_OWN_FILLING;
         end
         if (state_d == MS_OWN_FULL && own_drain_take[index]) begin

@@ -619,6 +619,8 @@ module ms_tile_dec_checker (
     clk,
     rst_n,
     fill_ready,
+    fill_take,
+    fill_count,
     fill_done,
     fill_info,
     drain_valid,
@@ -626,6 +628,7 @@ module ms_tile_dec_checker (
     drain_done,
     freed,
     fill_part,
+    take_part,
     drain_part,
     state,
     q_write,
@@ -648,6 +651,8 @@ module ms_tile_dec_checker (
   input logic clk;
   input logic rst_n;
   input logic fill_ready;
+  input logic fill_take;
+  input logic [MS_DEC_COUNT_W-1:0] fill_count;
   input logic fill_done;
   input logic [MS_TINFO_W-1:0] fill_info;
   input logic drain_valid;
@@ -655,15 +660,16 @@ module ms_tile_dec_checker (
   input logic drain_done;
   input logic [MS_DEC_COUNT_W-1:0] freed;
   input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] take_part;
   input logic [MS_PART_W-1:0] drain_part;
   input logic [MS_OWN_W*PARTS-1:0] state;
   input logic q_write;
   input logic [MS_PART_W-1:0] q_write_part;
   input logic r_write;
   input logic [MS_PART_W-1:0] r_write_part;
-  input logic q_read;
+  input logic [MS_QH_READ_PARTS-1:0] q_read;
   input logic [MS_PART_W-1:0] q_read_part;
-  input logic r_read;
+  input logic [MS_RREC_PARTS-1:0] r_read;
   input logic [MS_PART_W-1:0] r_read_part;
 
   localparam logic [MS_OWN_W-1:0] FREE = MS_OWN_FREE;
@@ -677,16 +683,22 @@ module ms_tile_dec_checker (
   int                    draining_count;
   int                    held_count;
 
-  // Shadow of the store, kept apart from the design's counters: the records
-  // in fill order, and the size of every tile filled whole and not yet
-  // drained, with a flag for a kill that arrived between its parts
+  // Shadow of the store, kept apart from the design's counters: the take,
+  // fill and drain pointers, the parts taken and not yet handed over, the
+  // records in fill order, the take that gave each part, and the size of
+  // every tile filled whole and not yet drained, with a flag for a kill that
+  // arrived between its parts
   logic [MS_TINFO_W-1:0] shadow_info      [PARTS];
+  int                    shadow_take;
   int                    shadow_fill;
   int                    shadow_drain;
+  int                    shadow_taken;
   int                    shadow_held;
   int                    shadow_run;
   logic                  shadow_run_kill;
   logic                  shadow_run_mixed;
+  logic                  take_first       [PARTS];
+  int                    take_size        [PARTS];
   int                    tile_size        [PARTS];
   logic                  tile_mixed       [PARTS];
   int                    tile_head;
@@ -698,10 +710,23 @@ module ms_tile_dec_checker (
   logic                  last_permute;
   logic                  last_known;
   int                    freed_expect;
+  int                    free_count;
+  int                    tile_start;
+  logic                  take_ok;
+  logic                  tile_take_ok;
+  logic [     PARTS-1:0] take_cover;
+  logic                  take_fire;
   logic                  fill_fire;
   logic                  drain_fire;
+  logic                  q_lanes_owned;
+  logic                  r_lanes_owned;
+  logic                  read_wraps;
 
-  assign fill_fire  = fill_done && fill_ready;
+  assign free_count = PARTS - shadow_held - shadow_taken;
+  assign take_ok = (fill_count == 3'd1 || fill_count == 3'd2 || fill_count == 3'd4) &&
+      int'(fill_count) <= free_count;
+  assign take_fire = fill_take && take_ok;
+  assign fill_fire = fill_done && fill_ready;
   assign drain_fire = drain_done && drain_valid;
 
   always_comb begin
@@ -729,6 +754,41 @@ module ms_tile_dec_checker (
     end
   end
 
+  // Parts that this cycle's take covers, and whether the tile that the
+  // filler closes was taken by the rule of its kind: every part of a normal
+  // tile in one take, every part of a PERMUTE tile in a take of its own
+  always_comb begin
+    take_cover = '0;
+    if (take_fire) begin
+      for (int j = 0; j < int'(fill_count); j++) take_cover[(shadow_take+j)%PARTS] = 1'b1;
+    end
+    tile_start = (shadow_fill + PARTS - shadow_run) % PARTS;
+    if (fill_info[MS_TINFO_PERMUTE]) begin
+      tile_take_ok = take_size[shadow_fill] == 1;
+    end else begin
+      tile_take_ok = take_first[tile_start] && take_size[tile_start] == shadow_run + 1;
+    end
+  end
+
+  // Every lane of a read falls on a part of the drainer's tile
+  always_comb begin
+    q_lanes_owned = int'(q_read_part) < PARTS;
+    r_lanes_owned = int'(r_read_part) < PARTS;
+    read_wraps    = 1'b0;
+    for (int g = 0; g < MS_QH_READ_PARTS; g++) begin
+      if (q_read[g] && q_lanes_owned) begin
+        if (part_state[(int'(q_read_part)+g)%PARTS] != DRAINING) q_lanes_owned = 1'b0;
+        if (int'(q_read_part) + g >= PARTS) read_wraps = 1'b1;
+      end
+    end
+    for (int j = 0; j < MS_RREC_PARTS; j++) begin
+      if (r_read[j] && r_lanes_owned) begin
+        if (part_state[(int'(r_read_part)+j)%PARTS] != DRAINING) r_lanes_owned = 1'b0;
+        if (int'(r_read_part) + j >= PARTS) read_wraps = 1'b1;
+      end
+    end
+  end
+
   function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
                                                    input logic [MS_PART_W-1:0] part);
     return (int'(part) < PARTS) ? states[MS_OWN_W*part+:MS_OWN_W] : {MS_OWN_W{1'bx}};
@@ -736,8 +796,10 @@ module ms_tile_dec_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      shadow_take      <= 0;
       shadow_fill      <= 0;
       shadow_drain     <= 0;
+      shadow_taken     <= 0;
       shadow_held      <= 0;
       shadow_run       <= 0;
       shadow_run_kill  <= 1'b0;
@@ -748,9 +810,18 @@ module ms_tile_dec_checker (
       last_known       <= 1'b0;
       last_permute     <= 1'b0;
       for (int p = 0; p < PARTS; p++) begin
-        past_state[p] <= (p == 0) ? FILLING : FREE;
+        past_state[p] <= FREE;
+        take_first[p] <= 1'b0;
+        take_size[p]  <= 0;
       end
     end else begin
+      if (take_fire) begin
+        shadow_take <= (shadow_take + int'(fill_count)) % PARTS;
+        for (int j = 0; j < int'(fill_count); j++) begin
+          take_first[(shadow_take+j)%PARTS] <= (j == 0);
+          take_size[(shadow_take+j)%PARTS]  <= int'(fill_count);
+        end
+      end
       if (fill_fire) begin
         shadow_info[shadow_fill] <= fill_info;
         shadow_fill              <= (shadow_fill + 1) % PARTS;
@@ -773,6 +844,7 @@ module ms_tile_dec_checker (
         last_known   <= 1'b1;
         last_permute <= head_info[MS_TINFO_PERMUTE];
       end
+      shadow_taken <= shadow_taken + (take_fire ? int'(fill_count) : 0) - int'(fill_fire);
       tile_count <= tile_count + int'(fill_fire && fill_info[MS_TINFO_PART_LAST]) - int'(drain_fire);
       shadow_held <= shadow_held + int'(fill_fire) - (drain_fire ? head_size : 0);
       freed_expect <= drain_fire ? head_size : 0;
@@ -795,13 +867,18 @@ module ms_tile_dec_checker (
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fill_ready, drain_valid, fill_done, drain_done, freed, fill_part, drain_part, state}
+      {fill_ready, drain_valid, fill_take, fill_done, drain_done, freed, fill_part, take_part,
+       drain_part, state}
   ))
   else $error("dec store: unknown handshake or state");
 
   a_info_known :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
   else $error("dec store: fill_info unknown at fill_done");
+
+  a_count_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !$isunknown(fill_count))
+  else $error("dec store: fill_count unknown at fill_take");
 
   // The filler marks the last part of every tile within MS_TILE_PARTS parts
   a_tile_parts :
@@ -810,45 +887,55 @@ module ms_tile_dec_checker (
   else $error("dec store: tile of more than %0d parts", MS_TILE_PARTS);
 
   // --------------------------------------------------------------------------
+  // Takes
+  // --------------------------------------------------------------------------
+  // Every take is of 1, 2 or 4 parts, all of them free
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> take_ok)
+  else $error("dec store: take of %0d parts with %0d free", fill_count, free_count);
+
+  // A normal tile is taken whole by one take and a PERMUTE tile part by part
+  a_take_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && (fill_info[MS_TINFO_PART_LAST] || fill_info[MS_TINFO_PERMUTE]) |-> tile_take_ok)
+  else $error("dec store: tile ending at part %0d was not taken by the rule of its kind", fill_part);
+
+  // --------------------------------------------------------------------------
   // Accesses
   // --------------------------------------------------------------------------
   a_q_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      q_write |-> q_write_part == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) q_write |-> state_of(
       state, q_write_part
   ) == FILLING)
-  else $error("dec store: Q^H write into part %0d, which the filler does not own", q_write_part);
+  else $error("dec store: Q^H write into part %0d, which the filler has not taken", q_write_part);
 
   a_r_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_write |-> r_write_part == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) r_write |-> state_of(
       state, r_write_part
   ) == FILLING)
-  else $error("dec store: R write into part %0d, which the filler does not own", r_write_part);
+  else $error("dec store: R write into part %0d, which the filler has not taken", r_write_part);
 
   // A read may fall on any part of the tile that the drainer holds
   a_q_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) q_read |-> drain_valid && state_of(
-      state, q_read_part
-  ) == DRAINING)
-  else $error("dec store: Q^H read of part %0d, which the drainer does not own", q_read_part);
+  assert property (@(posedge clk) disable iff (!rst_n) q_read != '0 |-> drain_valid && q_lanes_owned)
+  else $error("dec store: Q^H read of parts %0d + %b, which the drainer does not own", q_read_part,
+              q_read);
 
   a_r_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) r_read |-> drain_valid && state_of(
-      state, r_read_part
-  ) == DRAINING)
-  else $error("dec store: R read of part %0d, which the drainer does not own", r_read_part);
+  assert property (@(posedge clk) disable iff (!rst_n) r_read != '0 |-> drain_valid && r_lanes_owned)
+  else $error("dec store: R read of parts %0d + %b, which the drainer does not own", r_read_part,
+              r_read);
 
   // --------------------------------------------------------------------------
   // Exclusive ownership
   // --------------------------------------------------------------------------
-  a_one_filler :
-  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
-  else $error("dec store: %0d parts owned by the filler", filling_count);
+  a_filler_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count == shadow_taken)
+  else $error("dec store: %0d parts owned by the filler, %0d taken", filling_count, shadow_taken);
 
   a_part_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(fill_part) < PARTS && int'(drain_part) < PARTS)
+      int'(fill_part) < PARTS && int'(take_part) < PARTS && int'(drain_part) < PARTS)
   else $error("dec store: part counter out of range");
 
   a_fill_part_state :
@@ -868,6 +955,10 @@ module ms_tile_dec_checker (
   // --------------------------------------------------------------------------
   // Rotation order
   // --------------------------------------------------------------------------
+  a_take_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(take_part) == shadow_take)
+  else $error("dec store: take pointer %0d, expected %0d", take_part, shadow_take);
+
   a_fill_rotation :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fill_part) == shadow_fill)
   else $error("dec store: fill counter %0d, expected %0d", fill_part, shadow_fill);
@@ -878,7 +969,7 @@ module ms_tile_dec_checker (
 
   a_held_parts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_count == shadow_held && fill_ready == (shadow_held < PARTS))
+      held_count == shadow_held && fill_ready == (shadow_taken > 0))
   else $error("dec store: %0d full parts, expected %0d", held_count, shadow_held);
 
   a_drain_info :
@@ -892,7 +983,16 @@ module ms_tile_dec_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(freed) == freed_expect)
   else $error("dec store: %0d parts freed, expected %0d", freed, freed_expect);
 
+  // A part enters the filler's hands only by a take, leaves them only by its
+  // fill_done, and leaves the drainer only by drain_done
   for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_fill_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] != FILLING && part_state[p] == FILLING |-> $past(
+        take_cover[p]
+    ))
+    else $error("dec store: part %0d passed to the filler without a take", p);
+
     a_fill_exit :
     assert property (@(posedge clk) disable iff (!rst_n)
         past_state[p] == FILLING && part_state[p] != FILLING |->
@@ -919,12 +1019,29 @@ module ms_tile_dec_checker (
     cover property (@(posedge clk) disable iff (!rst_n) drain_fire && head_size == n);
   end
 
-  c_nine_held :
+  for (genvar k = 0; k < 3; k++) begin : g_take
+    c_take_count :
+    cover property (@(posedge clk) disable iff (!rst_n) take_fire && int'(fill_count) == 1 << k);
+  end
+
+  c_all_held :
   cover property (@(posedge clk) disable iff (!rst_n) held_count == PARTS);
+
+  c_take_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) take_fire && shadow_taken > 0);
 
   c_drain_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
       drain_valid && head_size > 1 && shadow_drain + head_size > PARTS);
+
+  c_q_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) q_read == '1);
+
+  c_r_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) r_read == '1);
+
+  c_read_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) read_wraps);
 
   c_kill_between_parts :
   cover property (@(posedge clk) disable iff (!rst_n) drain_fire && tile_mixed[tile_head]);
@@ -976,6 +1093,8 @@ module ms_tile_checker (
     sqrd_r_wr_part,
     sqrd_r_wr_addr,
     tile_dec_fill_ready,
+    sqrd_dec_fill_take,
+    sqrd_dec_fill_count,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
     rot_q_rd_en,
@@ -998,8 +1117,9 @@ module ms_tile_checker (
     tile_chn_fill_part,
     tile_chn_drain_part,
     tile_dec_fill_part,
-    tile_q_rd_part_q,
-    tile_r_rd_part_q,
+    tile_dec_take_part,
+    tile_q_lane_part_q,
+    tile_r_lane_part_q,
     tile_q_rd_select,
     tile_r_rd_select
 );
@@ -1046,12 +1166,14 @@ module ms_tile_checker (
   input logic [MS_PART_W-1:0] sqrd_r_wr_part;
   input logic [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
   input logic tile_dec_fill_ready;
+  input logic sqrd_dec_fill_take;
+  input logic [MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
   input logic sqrd_dec_fill_done;
   input logic [MS_TINFO_W-1:0] sqrd_dec_fill_info;
-  input logic rot_q_rd_en;
+  input logic [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   input logic [MS_PART_W-1:0] rot_q_rd_part;
   input logic [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  input logic rot_r_rd_en;
+  input logic [MS_RREC_PARTS-1:0] rot_r_rd_en;
   input logic [MS_PART_W-1:0] rot_r_rd_part;
   input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
   input logic tile_dec_drain_valid;
@@ -1068,17 +1190,18 @@ module ms_tile_checker (
   input logic [MS_PART_W-1:0] tile_chn_fill_part;
   input logic [MS_PART_W-1:0] tile_chn_drain_part;
   input logic [MS_PART_W-1:0] tile_dec_fill_part;
-  input logic [MS_PART_W-1:0] tile_q_rd_part_q;
-  input logic [MS_PART_W-1:0] tile_r_rd_part_q;
-  input logic [MS_QH_W-1:0] tile_q_rd_select;
-  input logic [MS_RREC_W-1:0] tile_r_rd_select;
+  input logic [MS_PART_W-1:0] tile_dec_take_part;
+  input logic [MS_QH_READ_PARTS*MS_DEC_PARTS-1:0] tile_q_lane_part_q;
+  input logic [MS_RREC_PARTS*MS_DEC_PARTS-1:0] tile_r_lane_part_q;
+  input logic [MS_QH_READ_W-1:0] tile_q_rd_select;
+  input logic [MS_RREC8_W-1:0] tile_r_rd_select;
 
-  localparam int BANKS = 8;
+  localparam int BANKS = MS_BANKS;
   localparam int HALF_PART = MS_PART_W;
-  localparam int VEC_ROWS = 168;
-  localparam int CHN_ROWS = 49;
-  localparam int QH_ROWS = 48;
-  localparam int RREC_ROWS = 12;
+  localparam int VEC_ROWS = MS_VEC_ROWS;
+  localparam int CHN_ROWS = MS_CHN_ROWS;
+  localparam int QH_ROWS = MS_QH_ROWS;
+  localparam int RREC_ROWS = MS_SUBCARRIERS;
 
   logic vec_row_bad;
   logic vec_read_row_bad;
@@ -1162,6 +1285,8 @@ module ms_tile_checker (
       .clk         (clk),
       .rst_n       (rst_n),
       .fill_ready  (tile_dec_fill_ready),
+      .fill_take   (sqrd_dec_fill_take),
+      .fill_count  (sqrd_dec_fill_count),
       .fill_done   (sqrd_dec_fill_done),
       .fill_info   (sqrd_dec_fill_info),
       .drain_valid (tile_dec_drain_valid),
@@ -1169,6 +1294,7 @@ module ms_tile_checker (
       .drain_done  (rot_dec_drain_done),
       .freed       (tile_dec_freed),
       .fill_part   (tile_dec_fill_part),
+      .take_part   (tile_dec_take_part),
       .drain_part  (tile_dec_drain_part),
       .state       (tile_dec_state),
       .q_write     (sqrd_q_wr_en),
@@ -1222,12 +1348,31 @@ module ms_tile_checker (
       rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS)
   else $error("R record read past row %0d", RREC_ROWS - 1);
 
-  // A part number past the last part selects zero, never a RAM
+  // Each lane selects at most one part, and a lane that selects none, as
+  // after a first part past the last, gives zero
+  logic lanes_one_hot;
+  logic lanes_zero;
+
+  always_comb begin
+    lanes_one_hot = 1'b1;
+    lanes_zero    = 1'b1;
+    for (int g = 0; g < MS_QH_READ_PARTS; g++) begin
+      if (!$onehot0(tile_q_lane_part_q[MS_DEC_PARTS*g+:MS_DEC_PARTS])) lanes_one_hot = 1'b0;
+      if (tile_q_lane_part_q[MS_DEC_PARTS*g+:MS_DEC_PARTS] == '0 &&
+          tile_q_rd_select[MS_QH_W*g+:MS_QH_W] != '0)
+        lanes_zero = 1'b0;
+    end
+    for (int j = 0; j < MS_RREC_PARTS; j++) begin
+      if (!$onehot0(tile_r_lane_part_q[MS_DEC_PARTS*j+:MS_DEC_PARTS])) lanes_one_hot = 1'b0;
+      if (tile_r_lane_part_q[MS_DEC_PARTS*j+:MS_DEC_PARTS] == '0 &&
+          tile_r_rd_select[MS_RREC_W*j+:MS_RREC_W] != '0)
+        lanes_zero = 1'b0;
+    end
+  end
+
   a_dec_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(tile_q_rd_part_q) < MS_DEC_PARTS || tile_q_rd_select == '0) &&
-      (int'(tile_r_rd_part_q) < MS_DEC_PARTS || tile_r_rd_select == '0))
-  else $error("decomposition read select past the last part is not zero");
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_one_hot && lanes_zero)
+  else $error("decomposition read lane selects several parts, or data without a part");
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -1284,6 +1429,8 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .sqrd_r_wr_part      (sqrd_r_wr_part),
     .sqrd_r_wr_addr      (sqrd_r_wr_addr),
     .tile_dec_fill_ready (tile_dec_fill_ready),
+    .sqrd_dec_fill_take  (sqrd_dec_fill_take),
+    .sqrd_dec_fill_count (sqrd_dec_fill_count),
     .sqrd_dec_fill_done  (sqrd_dec_fill_done),
     .sqrd_dec_fill_info  (sqrd_dec_fill_info),
     .rot_q_rd_en         (rot_q_rd_en),
@@ -1306,8 +1453,9 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .tile_chn_fill_part  (tile_chn_fill_part),
     .tile_chn_drain_part (tile_chn_drain_part),
     .tile_dec_fill_part  (tile_dec_fill_part),
-    .tile_q_rd_part_q    (tile_q_rd_part_q),
-    .tile_r_rd_part_q    (tile_r_rd_part_q),
+    .tile_dec_take_part  (tile_dec_take_part),
+    .tile_q_lane_part_q  (tile_q_lane_part_q),
+    .tile_r_lane_part_q  (tile_r_lane_part_q),
     .tile_q_rd_select    (tile_q_rd_select),
     .tile_r_rd_select    (tile_r_rd_select)
 );

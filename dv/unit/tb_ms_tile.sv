@@ -5,7 +5,7 @@
 module tb_ms_tile;
 
   localparam int HALVES = 2;
-  localparam int DEC_PARTS = 9;
+  localparam int DEC_PARTS = 12;
   localparam int TILE_PARTS = 4;
   localparam int INFO_W = 18;
   localparam int PART_W = 4;
@@ -13,8 +13,10 @@ module tb_ms_tile;
   localparam int PERMUTE = 16;
   localparam int KILL = 13;
   localparam int BANKS = 8;
-  localparam int VEC_ROWS = 168;
-  localparam int CHN_ROWS = 49;
+  localparam int VEC_ROWS = 336;
+  localparam int VEC_ROW_W = 9;
+  localparam int CHN_ROWS = 193;
+  localparam int CHN_ROW_W = 8;
   localparam int QH_ROWS = 48;
   localparam int RREC_ROWS = 12;
   localparam int MAX_WRITES = 24;
@@ -31,7 +33,7 @@ module tb_ms_tile;
 
   logic [       7:0] dma_vec_wr_en = '0;
   logic              dma_vec_wr_half = 1'b0;
-  logic [      63:0] dma_vec_wr_row = '0;
+  logic [      71:0] dma_vec_wr_row = '0;
   logic [     255:0] dma_vec_wr_data = '0;
   logic [       3:0] dma_vec_wr_sym = '0;
   logic              tile_vec_fill_ready;
@@ -40,7 +42,7 @@ module tb_ms_tile;
   logic [      13:0] dma_vec_run_done = '0;
   logic              rot_vec_rd_en = 1'b0;
   logic              rot_vec_rd_half = 1'b0;
-  logic [      63:0] rot_vec_rd_row = '0;
+  logic [      71:0] rot_vec_rd_row = '0;
   logic [       3:0] rot_vec_rd_sym = '0;
   logic [     255:0] tile_vec_rd_data;
   logic              tile_vec_drain_valid;
@@ -50,14 +52,14 @@ module tb_ms_tile;
 
   logic [       7:0] dma_chn_wr_en = '0;
   logic              dma_chn_wr_half = 1'b0;
-  logic [      47:0] dma_chn_wr_row = '0;
+  logic [      63:0] dma_chn_wr_row = '0;
   logic [     255:0] dma_chn_wr_data = '0;
   logic              tile_chn_fill_ready;
   logic              dma_chn_fill_done = 1'b0;
   logic [INFO_W-1:0] dma_chn_fill_info = '0;
   logic              sqrd_chn_rd_en = 1'b0;
   logic              sqrd_chn_rd_half = 1'b0;
-  logic [      47:0] sqrd_chn_rd_row = '0;
+  logic [      63:0] sqrd_chn_rd_row = '0;
   logic [     255:0] tile_chn_rd_data;
   logic              tile_chn_drain_valid;
   logic [INFO_W-1:0] tile_chn_drain_info;
@@ -72,16 +74,18 @@ module tb_ms_tile;
   logic [       3:0] sqrd_r_wr_addr = '0;
   logic [     511:0] sqrd_r_wr_data = '0;
   logic              tile_dec_fill_ready;
+  logic              sqrd_dec_fill_take = 1'b0;
+  logic [       2:0] sqrd_dec_fill_count = '0;
   logic              sqrd_dec_fill_done = 1'b0;
   logic [INFO_W-1:0] sqrd_dec_fill_info = '0;
-  logic              rot_q_rd_en = 1'b0;
+  logic [       1:0] rot_q_rd_en = '0;
   logic [PART_W-1:0] rot_q_rd_part = '0;
   logic [       5:0] rot_q_rd_addr = '0;
-  logic [     255:0] tile_q_rd_data;
-  logic              rot_r_rd_en = 1'b0;
+  logic [     511:0] tile_q_rd_data;
+  logic [       3:0] rot_r_rd_en = '0;
   logic [PART_W-1:0] rot_r_rd_part = '0;
   logic [       3:0] rot_r_rd_addr = '0;
-  logic [     511:0] tile_r_rd_data;
+  logic [    2047:0] tile_r_rd_data;
   logic              tile_dec_drain_valid;
   logic [INFO_W-1:0] tile_dec_drain_info;
   logic [PART_W-1:0] tile_dec_drain_part;
@@ -134,6 +138,8 @@ module tb_ms_tile;
       .sqrd_r_wr_addr      (sqrd_r_wr_addr),
       .sqrd_r_wr_data      (sqrd_r_wr_data),
       .tile_dec_fill_ready (tile_dec_fill_ready),
+      .sqrd_dec_fill_take  (sqrd_dec_fill_take),
+      .sqrd_dec_fill_count (sqrd_dec_fill_count),
       .sqrd_dec_fill_done  (sqrd_dec_fill_done),
       .sqrd_dec_fill_info  (sqrd_dec_fill_info),
       .rot_q_rd_en         (rot_q_rd_en),
@@ -216,15 +222,17 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Vector store
   // --------------------------------------------------------------------------
-  // The filler writes the runs of a tile in random order and hands each one
-  // over once its writes are done, often several in one cycle. It gives the
-  // record before its first write, with its first run or in between. A tile
-  // can be EMPTY, with every run handed over at once, or be killed part way,
-  // after which its remaining runs follow without writes and late, so that
-  // the drainer ends the tile while the half is still held. The drainer
-  // reads only runs shown on tile_vec_run_full.
+  // A tile packs its 14 runs of 12 M words one after another, mostly at
+  // M = 16, so that run t fills rows 24 t to 24 t + 23 and the tile the
+  // whole half. The filler writes beats into the runs in random order and
+  // hands each run over once its writes are done, often several in one
+  // cycle. It gives the record before its first write, with its first run or
+  // in between. A tile can be EMPTY, with every run handed over at once, or
+  // be killed part way, after which its remaining runs follow without writes
+  // and late, so that the drainer ends the tile while the half is still held.
+  // The drainer reads eight words of a vector at a time, only from runs
+  // shown on tile_vec_run_full.
   localparam int SYMBOLS = 14;
-  localparam int RUN_ROWS = VEC_ROWS / SYMBOLS;
   localparam logic [SYMBOLS-1:0] ALL_RUNS = '1;
   localparam int EMPTY = 15;
   localparam int RECORD_FIRST = 0;
@@ -255,6 +263,9 @@ module tb_ms_tile;
   int                 vec_writes_done;
   int                 vec_kill_hold;
   bit                 vec_half_killed       [ HALVES];
+  int                 vec_half_ports        [ HALVES];
+  int                 vec_ports;
+  int                 vec_last_word;
   bit                 vec_close;
 
   // Drainer
@@ -398,12 +409,14 @@ module tb_ms_tile;
         vec_record_mode      = $urandom_range(2);
         vec_tile_info        = INFO_W'($urandom);
         vec_tile_info[EMPTY] = empty;
+        vec_ports            = ($urandom_range(3) == 0) ? $urandom_range(16, 1) : 16;
+        vec_half_ports[vec_model_fill] = vec_ports;
         vec_tile_info[KILL]  = 1'b0;
         vec_run_ready        = '0;
         vec_run_handed       = '0;
         vec_writes_done      = 0;
         for (int t = 0; t < SYMBOLS; t++) begin
-          vec_run_writes[t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(3, 1);
+          vec_run_writes[t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(4, 1);
           if (vec_run_writes[t] == 0) vec_run_ready[t] = 1'b1;
         end
         vec_kill_planned = !empty && $urandom_range(99) < vec_kill_percent;
@@ -419,26 +432,40 @@ module tb_ms_tile;
         logic [SYMBOLS-1:0] take;
         chance = vec_close ? 100 : fill_percent;
 
-        // One write of a run with writes left, up to eight banks of its rows
+        // One beat into a run with writes left: up to eight consecutive words
+        // of the run at any word alignment, each in bank (offset mod 8)
         if (vec_run_ready != ALL_RUNS && !vec_half_killed[vec_model_fill] && $urandom_range(
                 99
             ) < chance) begin
           int         run;
+          int         first;
+          int         last;
+          int         start;
           logic [7:0] enables;
           run     = random_run(~vec_run_ready);
-          enables = 8'($urandom_range(255, 1));
+          first   = 12 * vec_ports * run;
+          last    = first + 12 * vec_ports - 1;
+          start   = $urandom_range(last, first);
+          enables = '0;
           for (int b = 0; b < BANKS; b++) begin
-            int row;
-            logic [31:0] word;
-            row  = RUN_ROWS * run + $urandom_range(RUN_ROWS - 1);
-            word = $urandom;
-            dma_vec_wr_row[8*b+:8] <= 8'(row);
-            dma_vec_wr_data[32*b+:32] <= word;
-            if (enables[b]) begin
-              vec_mem[vec_model_fill][b][row]   = word;
-              vec_known[vec_model_fill][b][row] = 1'b1;
-            end
+            dma_vec_wr_row[VEC_ROW_W*b+:VEC_ROW_W] <= VEC_ROW_W'($urandom_range(VEC_ROWS - 1));
+            dma_vec_wr_data[32*b+:32] <= $urandom;
           end
+          for (int offset = start; offset <= last && offset < start + 8; offset++) begin
+            int          bank;
+            int          row;
+            logic [31:0] word;
+            if (offset > start && $urandom_range(7) == 0) break;
+            bank = offset % BANKS;
+            row  = offset / BANKS;
+            word = $urandom;
+            dma_vec_wr_row[VEC_ROW_W*bank+:VEC_ROW_W] <= VEC_ROW_W'(row);
+            dma_vec_wr_data[32*bank+:32] <= word;
+            enables[bank] = 1'b1;
+            vec_mem[vec_model_fill][bank][row]   = word;
+            vec_known[vec_model_fill][bank][row] = 1'b1;
+          end
+          if (last == VEC_ROWS * BANKS - 1 && start + 8 > last) vec_last_word++;
           dma_vec_wr_en   <= enables;
           dma_vec_wr_half <= 1'(vec_model_fill);
           dma_vec_wr_sym  <= 4'(run);
@@ -502,14 +529,26 @@ module tb_ms_tile;
                 99
             ) < drain_percent) begin
           int run;
-          run = random_run(tile_vec_run_full);
+          int ports;
+          int vector;
+          int base;
+          run    = random_run(tile_vec_run_full);
+          ports  = vec_half_ports[vec_model_drain];
+          vector = 12 * run + $urandom_range(11);
+          base   = vector * ports + 8 * $urandom_range((ports - 1) / 8);
           vec_read_mask = '0;
           for (int b = 0; b < BANKS; b++) begin
+            rot_vec_rd_row[VEC_ROW_W*b+:VEC_ROW_W] <= VEC_ROW_W'($urandom_range(VEC_ROWS - 1));
+          end
+          // One cycle of a vector: the words of its next eight, one per bank
+          for (int offset = base; offset < base + 8 && offset < (vector + 1) * ports; offset++) begin
+            int bank;
             int row;
-            row = RUN_ROWS * run + $urandom_range(RUN_ROWS - 1);
-            rot_vec_rd_row[8*b+:8] <= 8'(row);
-            vec_read_expect[32*b+:32] = vec_mem[vec_model_drain][b][row];
-            vec_read_mask[b]          = vec_known[vec_model_drain][b][row];
+            bank = offset % BANKS;
+            row  = offset / BANKS;
+            rot_vec_rd_row[VEC_ROW_W*bank+:VEC_ROW_W] <= VEC_ROW_W'(row);
+            vec_read_expect[32*bank+:32] = vec_mem[vec_model_drain][bank][row];
+            vec_read_mask[bank]          = vec_known[vec_model_drain][bank][row];
           end
           rot_vec_rd_en   <= 1'b1;
           rot_vec_rd_half <= 1'(vec_model_drain);
@@ -614,7 +653,7 @@ module tb_ms_tile;
             logic [31:0] word;
             row  = $urandom_range(CHN_ROWS - 1);
             word = $urandom;
-            dma_chn_wr_row[6*b+:6]    <= 6'(row);
+            dma_chn_wr_row[CHN_ROW_W*b+:CHN_ROW_W] <= CHN_ROW_W'(row);
             dma_chn_wr_data[32*b+:32] <= word;
             if (enables[b]) begin
               chn_mem[chn_fill_part][b][row]   = word;
@@ -651,7 +690,7 @@ module tb_ms_tile;
           for (int b = 0; b < BANKS; b++) begin
             int row;
             row = $urandom_range(CHN_ROWS - 1);
-            sqrd_chn_rd_row[6*b+:6] <= 6'(row);
+            sqrd_chn_rd_row[CHN_ROW_W*b+:CHN_ROW_W] <= CHN_ROW_W'(row);
             chn_read_expect[32*b+:32] = chn_mem[chn_drain_part][b][row];
             chn_read_mask[b]          = chn_known[chn_drain_part][b][row];
           end
@@ -674,10 +713,27 @@ module tb_ms_tile;
   // --------------------------------------------------------------------------
   // Decomposition store
   // --------------------------------------------------------------------------
-  // The filler builds tiles of one to four parts and marks the last part of
-  // each. At times a kill arrives part way through a tile, so that its later
-  // records carry KILL. The drainer reads any part of the tile it holds and
-  // frees the whole tile with one done pulse.
+  // The filler plays ms_sqrd. It counts the parts it holds as those taken
+  // less tile_dec_freed, plans tiles of the kinds of the store (one part,
+  // wide tiles of two and four, PERMUTE tiles of one to four parts, and
+  // tiles killed when taken), takes a normal tile's parts in one take and a
+  // PERMUTE tile's one at a time, and may run up to three tiles ahead. Its
+  // writes fall on any part taken and not yet handed over, and it hands the
+  // parts over in order. At times a kill arrives part way through a tile, so
+  // that its later records carry KILL. The drainer reads the parts of the
+  // tile it holds side by side, two lanes of Q^H and four of R records, and
+  // frees the whole tile with one done pulse. Each lane's read data is
+  // checked against the reference in every cycle until the lane is read
+  // again, because the register holds between reads.
+  localparam int Q_LANES = 2;
+  localparam int R_LANES = 4;
+  localparam int DEC_FLIGHT = 3;
+  localparam int KIND_ONE = 0;
+  localparam int KIND_WIDE2 = 1;
+  localparam int KIND_WIDE4 = 2;
+  localparam int KIND_PERMUTE = 3;
+  localparam int KIND_KILLED = 4;
+
   typedef struct {
     int                first;
     int                parts;
@@ -685,44 +741,84 @@ module tb_ms_tile;
     logic [INFO_W-1:0] info;
   } dec_tile_t;
 
+  typedef struct {
+    int part;
+    int tile;
+    int writes;
+    bit last;
+  } dec_entry_t;
+
   logic      [     255:0] q_mem              [   DEC_PARTS] [  QH_ROWS];
   bit                     q_known            [   DEC_PARTS] [  QH_ROWS];
   logic      [     511:0] r_mem              [   DEC_PARTS] [RREC_ROWS];
   bit                     r_known            [   DEC_PARTS] [RREC_ROWS];
+
+  // Store as the specification gives it
   dec_tile_t              dec_tiles          [           $];
-  dec_tile_t              dec_held;
-  int                     dec_fill_part;
-  int                     dec_tile_first;
+  int                     dec_model_taken;
+  int                     dec_model_fill;
+  int                     dec_run_first;
+  int                     dec_run_parts;
+  bit                     dec_run_kill;
+  bit                     dec_run_mixed;
+
+  // Filler
+  dec_entry_t             dec_pending        [           $];
+  int                     dec_held_parts;
+  int                     dec_take_part;
+  int                     dec_tile_id;
+  int                     dec_tile_kind;
   int                     dec_tile_parts;
-  int                     dec_tile_filled;
-  bit                     dec_tile_kill;
-  bit                     dec_tile_mixed;
-  logic      [INFO_W-1:0] dec_tile_info;
-  bit                     dec_filling;
+  int                     dec_tile_taken;
+  bit                     dec_tile_open;
+  bit                     dec_kill_tile      [DEC_FLIGHT+1];
+  logic      [INFO_W-1:0] dec_info_tile      [DEC_FLIGHT+1];
+  bit                     dec_close;
+  int                     dec_fill_chance;
+
+  // Drainer and read lanes, two cycles of latency
+  dec_tile_t              dec_drained;
   bit                     dec_draining;
-  int                     dec_writes_left;
   int                     dec_reads_left;
   int                     dec_freed_parts;
-  bit                     q_read_pending;
-  bit                     r_read_pending;
-  logic      [     255:0] q_read_expect;
-  logic      [     511:0] r_read_expect;
-  bit                     q_check_pending;
-  bit                     r_check_pending;
-  logic      [     255:0] q_check_expect;
-  logic      [     511:0] r_check_expect;
+  logic      [     255:0] q_lane_read        [    Q_LANES];
+  bit                     q_lane_read_known  [    Q_LANES];
+  logic      [     255:0] q_lane_flight      [    Q_LANES];
+  bit                     q_lane_flight_en   [    Q_LANES];
+  bit                     q_lane_flight_known[    Q_LANES];
+  logic      [     255:0] q_lane_expect      [    Q_LANES];
+  bit                     q_lane_known       [    Q_LANES];
+  logic      [     511:0] r_lane_read        [    R_LANES];
+  bit                     r_lane_read_known  [    R_LANES];
+  logic      [     511:0] r_lane_flight      [    R_LANES];
+  bit                     r_lane_flight_en   [    R_LANES];
+  bit                     r_lane_flight_known[    R_LANES];
+  logic      [     511:0] r_lane_expect      [    R_LANES];
+  bit                     r_lane_known       [    R_LANES];
+  logic      [Q_LANES-1:0] q_lanes_read;
+  logic      [R_LANES-1:0] r_lanes_read;
+
+  // Cases reached
   int                     multi_percent = 60;
   int                     kill_percent = 15;
   int                     dec_size_drained   [TILE_PARTS+1];
+  int                     dec_takes          [TILE_PARTS+1];
+  int                     dec_permute_tiles;
+  int                     dec_killed_tiles;
   int                     dec_wraps;
+  int                     dec_read_wraps;
   int                     dec_kills_between;
   int                     dec_most_held;
-  bit                     dec_close;
-  int                     dec_fill_chance;
+  int                     dec_takes_ahead;
+  int                     dec_take_waits;
+  int                     dec_q_side;
+  int                     dec_r_side;
 
   task automatic dec_forget();
     foreach (q_known[p, r]) q_known[p][r] = 1'b0;
     foreach (r_known[p, r]) r_known[p][r] = 1'b0;
+    foreach (q_lane_known[g]) q_lane_known[g] = 1'b0;
+    foreach (r_lane_known[g]) r_lane_known[g] = 1'b0;
   endtask
 
   function automatic logic [511:0] random_record();
@@ -731,197 +827,304 @@ module tb_ms_tile;
     return record;
   endfunction
 
+  // Lanes of a read of a tile of the given size from part offset first:
+  // a random non-empty set of the lanes that stay within the tile, mostly
+  // all of them
+  function automatic int random_lanes(input int lanes, input int first, input int parts);
+    int fit;
+    int set;
+    fit = 0;
+    for (int g = 0; g < lanes; g++) if (first + g < parts) fit |= 1 << g;
+    set = ($urandom_range(3) == 0) ? (fit & $urandom) : fit;
+    if (set == 0) set = 1;
+    return set;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       sqrd_q_wr_en       <= 1'b0;
       sqrd_r_wr_en       <= 1'b0;
+      sqrd_dec_fill_take <= 1'b0;
       sqrd_dec_fill_done <= 1'b0;
-      rot_q_rd_en        <= 1'b0;
-      rot_r_rd_en        <= 1'b0;
+      rot_q_rd_en        <= '0;
+      rot_r_rd_en        <= '0;
       rot_dec_drain_done <= 1'b0;
       dec_tiles.delete();
+      dec_pending.delete();
       held[2]         = 0;
-      dec_fill_part   = 0;
-      dec_tile_filled = 0;
-      dec_filling     = 1'b0;
+      dec_model_taken = 0;
+      dec_model_fill  = 0;
+      dec_run_first   = 0;
+      dec_run_parts   = 0;
+      dec_run_kill    = 1'b0;
+      dec_run_mixed   = 1'b0;
+      dec_held_parts  = 0;
+      dec_take_part   = 0;
+      dec_tile_open   = 1'b0;
       dec_draining    = 1'b0;
-      q_read_pending  = 1'b0;
-      r_read_pending  = 1'b0;
-      q_check_pending = 1'b0;
-      r_check_pending = 1'b0;
+      foreach (q_lane_flight_en[g]) q_lane_flight_en[g] = 1'b0;
+      foreach (r_lane_flight_en[g]) r_lane_flight_en[g] = 1'b0;
     end else begin
-      // Previous cycle
+      // Previous cycle: takes, records and the drain as the store saw them
+      if (sqrd_dec_fill_take) begin
+        dec_model_taken += int'(sqrd_dec_fill_count);
+        dec_takes[sqrd_dec_fill_count]++;
+      end
       if (sqrd_dec_fill_done) begin
-        held[2]++;
-        tiles_filled[2]++;
+        dec_model_taken--;
+        if (dec_run_parts == 0) begin
+          dec_run_first = dec_model_fill;
+          dec_run_kill  = sqrd_dec_fill_info[KILL];
+          dec_run_mixed = 1'b0;
+        end else if (sqrd_dec_fill_info[KILL] != dec_run_kill) begin
+          dec_run_mixed = 1'b1;
+        end
+        dec_run_parts++;
+        dec_model_fill = (dec_model_fill + 1) % DEC_PARTS;
+        if (sqrd_dec_fill_info[PART_LAST]) begin
+          dec_tiles.push_back('{dec_run_first, dec_run_parts, dec_run_mixed, sqrd_dec_fill_info});
+          dec_run_parts = 0;
+          tiles_filled[2]++;
+        end
         if (rot_dec_drain_done) same_cycle_done[2]++;
       end
-      if (rot_dec_drain_done) begin
-        held[2] -= dec_freed_parts;
-        tiles_drained[2]++;
-      end
+      if (rot_dec_drain_done) tiles_drained[2]++;
       expect_word("dec freed", 512'(tile_dec_freed),
                   512'(rot_dec_drain_done ? dec_freed_parts : 0));
-      if (held[2] > dec_most_held) dec_most_held = held[2];
-      if (q_check_pending) begin
-        expect_word("Q^H read", 512'(tile_q_rd_data), 512'(q_check_expect));
-      end
-      if (r_check_pending) begin
-        expect_word("R record read", tile_r_rd_data, r_check_expect);
-      end
-      q_check_pending = q_read_pending;
-      r_check_pending = r_read_pending;
-      q_check_expect  = q_read_expect;
-      r_check_expect  = r_read_expect;
-      q_read_pending  = 1'b0;
-      r_read_pending  = 1'b0;
 
-      // This cycle: a tile is shown once its last part is full
-      expect_bit("dec fill_ready", tile_dec_fill_ready, held[2] < DEC_PARTS);
+      // The filler learns of freed parts from tile_dec_freed alone
+      dec_held_parts -= int'(tile_dec_freed);
+      held[2] = dec_held_parts;
+      if (dec_held_parts > dec_most_held) dec_most_held = dec_held_parts;
+
+      // Read lanes: data of a read leaves two cycles later and then holds
+      for (int g = 0; g < Q_LANES; g++) begin
+        if (q_lane_flight_en[g]) begin
+          q_lane_expect[g] = q_lane_flight[g];
+          q_lane_known[g]  = q_lane_flight_known[g];
+        end
+        if (q_lane_known[g])
+          expect_word($sformatf("Q^H lane %0d", g), 512'(tile_q_rd_data[256*g+:256]),
+                      512'(q_lane_expect[g]));
+        q_lane_flight_en[g]    = q_lanes_read[g];
+        q_lane_flight[g]       = q_lane_read[g];
+        q_lane_flight_known[g] = q_lane_read_known[g];
+      end
+      for (int g = 0; g < R_LANES; g++) begin
+        if (r_lane_flight_en[g]) begin
+          r_lane_expect[g] = r_lane_flight[g];
+          r_lane_known[g]  = r_lane_flight_known[g];
+        end
+        if (r_lane_known[g])
+          expect_word($sformatf("R lane %0d", g), tile_r_rd_data[512*g+:512], r_lane_expect[g]);
+        r_lane_flight_en[g]    = r_lanes_read[g];
+        r_lane_flight[g]       = r_lane_read[g];
+        r_lane_flight_known[g] = r_lane_read_known[g];
+      end
+      q_lanes_read = '0;
+      r_lanes_read = '0;
+
+      // This cycle: the filler holds a part to hand over once it has taken
+      // one, and a tile is shown once its last part is full
+      expect_bit("dec fill_ready", tile_dec_fill_ready, dec_model_taken > 0);
       expect_bit("dec drain_valid", tile_dec_drain_valid, dec_tiles.size() > 0);
-      if (!tile_dec_fill_ready) wait_full[2]++;
       if (!tile_dec_drain_valid) wait_empty[2]++;
       if (tile_dec_drain_valid && dec_tiles.size() > 0) begin
         expect_word("dec drain_info", 512'(tile_dec_drain_info), 512'(dec_tiles[0].info));
         expect_word("dec drain_part", 512'(tile_dec_drain_part), 512'(dec_tiles[0].first));
       end
 
-      // Filler. Once told to close, it only completes the tile it has begun.
+      // Filler. Once told to close, it only completes the tiles it has begun.
       sqrd_q_wr_en       <= 1'b0;
       sqrd_r_wr_en       <= 1'b0;
+      sqrd_dec_fill_take <= 1'b0;
       sqrd_dec_fill_done <= 1'b0;
-      dec_fill_chance = (dec_close && (dec_filling || dec_tile_filled > 0)) ? 100 : fill_percent;
-      if (!dec_filling && tile_dec_fill_ready && !(dec_close && dec_tile_filled == 0) &&
-          $urandom_range(
-              99
-          ) < dec_fill_chance) begin
-        dec_filling     = 1'b1;
-        dec_writes_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_WRITES, 1);
-        if (dec_tile_filled == 0) begin
-          dec_tile_first = dec_fill_part;
-          dec_tile_parts = ($urandom_range(99) < multi_percent) ? $urandom_range(TILE_PARTS, 1) : 1;
-          dec_tile_info = INFO_W'($urandom);
-          dec_tile_info[PART_LAST] = 1'b0;
-          dec_tile_info[PERMUTE] = (dec_tile_parts > 1) || ($urandom_range(3) == 0);
-          dec_tile_kill = dec_tile_info[KILL];
-          dec_tile_mixed = 1'b0;
-        end else if (!dec_tile_kill && $urandom_range(99) < kill_percent) begin
-          dec_tile_kill  = 1'b1;
-          dec_tile_mixed = 1'b1;
-        end
+      dec_fill_chance = (dec_close && (dec_tile_open || dec_pending.size() > 0)) ? 100 :
+          fill_percent;
+
+      // Plan the next tile once every part of the last one is taken
+      if (!dec_tile_open && !dec_close && dec_tile_id - (dec_pending.size() > 0 ?
+          dec_pending[0].tile : dec_tile_id) < DEC_FLIGHT && $urandom_range(99) < fill_percent) begin
+        int pick;
+        int slot;
+        pick = $urandom_range(99);
+        dec_tile_kind = (pick < 10) ? KIND_KILLED : (pick < 30) ? KIND_WIDE2 :
+            (pick < 50) ? KIND_WIDE4 : (pick < 10 + multi_percent) ? KIND_PERMUTE : KIND_ONE;
+        dec_tile_parts = (dec_tile_kind == KIND_WIDE2) ? 2 : (dec_tile_kind == KIND_WIDE4) ? 4 :
+            (dec_tile_kind == KIND_PERMUTE) ? $urandom_range(TILE_PARTS, 1) : 1;
+        dec_tile_taken = 0;
+        dec_tile_open = 1'b1;
+        dec_tile_id++;
+        slot = dec_tile_id % (DEC_FLIGHT + 1);
+        dec_info_tile[slot] = INFO_W'($urandom);
+        dec_info_tile[slot][PART_LAST] = 1'b0;
+        dec_info_tile[slot][PERMUTE] = (dec_tile_kind == KIND_PERMUTE) ||
+            (dec_tile_kind == KIND_KILLED && $urandom_range(1) == 0);
+        dec_info_tile[slot][KILL] = (dec_tile_kind == KIND_KILLED);
+        dec_kill_tile[slot] = dec_info_tile[slot][KILL];
+        if (dec_tile_kind == KIND_PERMUTE) dec_permute_tiles++;
+        if (dec_tile_kind == KIND_KILLED) dec_killed_tiles++;
       end
-      if (dec_filling) begin
-        bit finish;
-        finish = (dec_writes_left == 0);
-        if (dec_writes_left > 0 && $urandom_range(99) < dec_fill_chance) begin
+
+      // A kill reaches the tile being filled between two of its parts
+      if (dec_pending.size() > 0 && $urandom_range(99) < kill_percent / 4) begin
+        int slot;
+        slot = dec_pending[0].tile % (DEC_FLIGHT + 1);
+        dec_kill_tile[slot] = 1'b1;
+      end
+
+      // Write any part taken and not yet handed over
+      if (dec_pending.size() > 0 && $urandom_range(99) < dec_fill_chance) begin
+        int index;
+        index = $urandom_range(dec_pending.size() - 1);
+        if (dec_pending[index].writes > 0) begin
+          int part;
           int q_row;
           int r_row;
           logic [511:0] record;
+          part   = dec_pending[index].part;
           q_row  = $urandom_range(QH_ROWS - 1);
           r_row  = $urandom_range(RREC_ROWS - 1);
           record = random_record();
           // Q^H and R record writes go together or alone
-          case ($urandom_range(
-              2
-          ))
+          case ($urandom_range(2))
             0: begin
               sqrd_q_wr_en <= 1'b1;
-              q_mem[dec_fill_part][q_row]   = record[255:0];
-              q_known[dec_fill_part][q_row] = 1'b1;
+              q_mem[part][q_row]   = record[255:0];
+              q_known[part][q_row] = 1'b1;
             end
             1: begin
               sqrd_r_wr_en <= 1'b1;
-              r_mem[dec_fill_part][r_row]   = record;
-              r_known[dec_fill_part][r_row] = 1'b1;
+              r_mem[part][r_row]   = record;
+              r_known[part][r_row] = 1'b1;
             end
             default: begin
               sqrd_q_wr_en <= 1'b1;
               sqrd_r_wr_en <= 1'b1;
-              q_mem[dec_fill_part][q_row]   = record[255:0];
-              q_known[dec_fill_part][q_row] = 1'b1;
-              r_mem[dec_fill_part][r_row]   = record;
-              r_known[dec_fill_part][r_row] = 1'b1;
+              q_mem[part][q_row]   = record[255:0];
+              q_known[part][q_row] = 1'b1;
+              r_mem[part][r_row]   = record;
+              r_known[part][r_row] = 1'b1;
             end
           endcase
-          sqrd_q_wr_part <= PART_W'(dec_fill_part);
+          sqrd_q_wr_part <= PART_W'(part);
           sqrd_q_wr_addr <= 6'(q_row);
           sqrd_q_wr_data <= record[255:0];
-          sqrd_r_wr_part <= PART_W'(dec_fill_part);
+          sqrd_r_wr_part <= PART_W'(part);
           sqrd_r_wr_addr <= 4'(r_row);
           sqrd_r_wr_data <= record;
-          dec_writes_left--;
-          finish = (dec_writes_left == 0) && ($urandom_range(99) < merge_percent);
-        end
-        if (finish) begin
-          logic [INFO_W-1:0] info;
-          info = dec_tile_info;
-          info[KILL] = dec_tile_kill;
-          dec_tile_filled++;
-          if (dec_tile_filled == dec_tile_parts) begin
-            info[PART_LAST] = 1'b1;
-            dec_tiles.push_back('{dec_tile_first, dec_tile_parts, dec_tile_mixed, info});
-            dec_tile_filled = 0;
-          end
-          sqrd_dec_fill_done <= 1'b1;
-          sqrd_dec_fill_info <= info;
-          dec_filling   = 1'b0;
-          dec_fill_part = (dec_fill_part + 1) % DEC_PARTS;
+          dec_pending[index].writes--;
         end
       end
 
-      // Drainer
-      rot_q_rd_en        <= 1'b0;
-      rot_r_rd_en        <= 1'b0;
+      // Hand over the oldest part once its writes are done
+      if (dec_pending.size() > 0 && dec_pending[0].writes == 0 &&
+          $urandom_range(99) < (dec_close ? 100 : 100 - merge_percent)) begin
+        logic [INFO_W-1:0] info;
+        int                slot;
+        slot = dec_pending[0].tile % (DEC_FLIGHT + 1);
+        info = dec_info_tile[slot];
+        info[KILL] = dec_kill_tile[slot];
+        info[PART_LAST] = dec_pending[0].last;
+        sqrd_dec_fill_done <= 1'b1;
+        sqrd_dec_fill_info <= info;
+        void'(dec_pending.pop_front());
+      end
+
+      // Take: a normal tile whole, a PERMUTE tile one part at a time, each
+      // only while the parts held leave room for it. The parts taken are
+      // written and handed over from the next cycle on.
+      if (dec_tile_open && $urandom_range(99) < dec_fill_chance) begin
+        int count;
+        count = (dec_tile_kind == KIND_PERMUTE) ? 1 : dec_tile_parts;
+        if (dec_held_parts + count <= DEC_PARTS) begin
+          if (dec_pending.size() > 0) dec_takes_ahead++;
+          sqrd_dec_fill_take  <= 1'b1;
+          sqrd_dec_fill_count <= 3'(count);
+          for (int j = 0; j < count; j++) begin
+            dec_pending.push_back('{(dec_take_part + j) % DEC_PARTS, dec_tile_id,
+                                   (dec_tile_kind == KIND_KILLED || $urandom_range(99) < empty_percent) ?
+                                       0 : $urandom_range(MAX_WRITES / 4, 1),
+                                   dec_tile_taken + j == dec_tile_parts - 1});
+          end
+          dec_take_part  = (dec_take_part + count) % DEC_PARTS;
+          dec_held_parts += count;
+          dec_tile_taken += count;
+          if (dec_tile_taken == dec_tile_parts) dec_tile_open = 1'b0;
+        end else begin
+          dec_take_waits++;
+          wait_full[2]++;
+        end
+      end
+
+      // Drainer: reads of the held tile, lanes side by side from a part
+      // offset, then the done pulse
+      rot_q_rd_en        <= '0;
+      rot_r_rd_en        <= '0;
       rot_dec_drain_done <= 1'b0;
       if (!dec_draining && tile_dec_drain_valid && dec_tiles.size() > 0 && $urandom_range(
               99
           ) < drain_percent) begin
         dec_draining = 1'b1;
-        dec_held = dec_tiles[0];
-        dec_reads_left = ($urandom_range(99) < empty_percent) ? 0 :
-            $urandom_range(MAX_READS, dec_held.parts);
+        dec_drained = dec_tiles[0];
+        dec_reads_left = ($urandom_range(99) < empty_percent) ? 0 : $urandom_range(MAX_READS, 1);
       end
       if (dec_draining) begin
         bit finish;
         finish = (dec_reads_left == 0);
         if (dec_reads_left > 0 && $urandom_range(99) < drain_percent) begin
+          int q_offset;
+          int r_offset;
           int q_row;
           int r_row;
-          int q_part;
-          int r_part;
-          q_row  = $urandom_range(QH_ROWS - 1);
-          r_row  = $urandom_range(RREC_ROWS - 1);
-          q_part = (dec_held.first + $urandom_range(dec_held.parts - 1)) % DEC_PARTS;
-          r_part = (dec_held.first + $urandom_range(dec_held.parts - 1)) % DEC_PARTS;
-          rot_q_rd_part <= PART_W'(q_part);
+          int q_set;
+          int r_set;
+          q_offset = $urandom_range(dec_drained.parts - 1);
+          r_offset = $urandom_range(dec_drained.parts - 1);
+          q_row    = $urandom_range(QH_ROWS - 1);
+          r_row    = $urandom_range(RREC_ROWS - 1);
+          q_set    = ($urandom_range(3) != 0) ? random_lanes(Q_LANES, q_offset, dec_drained.parts) : 0;
+          r_set    = ($urandom_range(3) != 0) ? random_lanes(R_LANES, r_offset, dec_drained.parts) : 0;
+          rot_q_rd_en   <= Q_LANES'(q_set);
+          rot_q_rd_part <= PART_W'((dec_drained.first + q_offset) % DEC_PARTS);
           rot_q_rd_addr <= 6'(q_row);
-          rot_r_rd_part <= PART_W'(r_part);
+          rot_r_rd_en   <= R_LANES'(r_set);
+          rot_r_rd_part <= PART_W'((dec_drained.first + r_offset) % DEC_PARTS);
           rot_r_rd_addr <= 4'(r_row);
-          if ($urandom_range(3) != 0) begin
-            rot_q_rd_en <= 1'b1;
-            q_read_expect  = q_mem[q_part][q_row];
-            q_read_pending = q_known[q_part][q_row];
+          q_lanes_read = Q_LANES'(q_set);
+          r_lanes_read = R_LANES'(r_set);
+          for (int g = 0; g < Q_LANES; g++) begin
+            int part;
+            part = (dec_drained.first + q_offset + g) % DEC_PARTS;
+            q_lane_read[g]       = q_mem[part][q_row];
+            q_lane_read_known[g] = q_known[part][q_row];
+            if (q_set[g] && dec_drained.first + q_offset + g >= DEC_PARTS) dec_read_wraps++;
           end
-          if ($urandom_range(3) != 0) begin
-            rot_r_rd_en <= 1'b1;
-            r_read_expect  = r_mem[r_part][r_row];
-            r_read_pending = r_known[r_part][r_row];
+          for (int g = 0; g < R_LANES; g++) begin
+            int part;
+            part = (dec_drained.first + r_offset + g) % DEC_PARTS;
+            r_lane_read[g]       = r_mem[part][r_row];
+            r_lane_read_known[g] = r_known[part][r_row];
+            if (r_set[g] && dec_drained.first + r_offset + g >= DEC_PARTS) dec_read_wraps++;
           end
+          if (q_set == 3) dec_q_side++;
+          if (r_set == 15) dec_r_side++;
           dec_reads_left--;
           finish = (dec_reads_left == 0) && ($urandom_range(99) < merge_percent);
         end
         if (finish) begin
           void'(dec_tiles.pop_front());
-          dec_size_drained[dec_held.parts]++;
-          if (dec_held.first + dec_held.parts > DEC_PARTS) dec_wraps++;
-          if (dec_held.mixed) dec_kills_between++;
-          dec_freed_parts = dec_held.parts;
+          dec_size_drained[dec_drained.parts]++;
+          if (dec_drained.first + dec_drained.parts > DEC_PARTS) dec_wraps++;
+          if (dec_drained.mixed) dec_kills_between++;
+          dec_freed_parts = dec_drained.parts;
           rot_dec_drain_done <= 1'b1;
           dec_draining = 1'b0;
         end
       end
     end
   end
+
   // --------------------------------------------------------------------------
   // Sequence
   // --------------------------------------------------------------------------
@@ -949,7 +1152,7 @@ module tb_ms_tile;
     #0;
     expect_bit("vec fill_ready after reset", tile_vec_fill_ready, 1'b1);
     expect_bit("chn fill_ready after reset", tile_chn_fill_ready, 1'b1);
-    expect_bit("dec fill_ready after reset", tile_dec_fill_ready, 1'b1);
+    expect_bit("dec fill_ready after reset", tile_dec_fill_ready, 1'b0);
     expect_bit("vec drain_valid after reset", tile_vec_drain_valid, 1'b0);
     expect_bit("chn drain_valid after reset", tile_chn_drain_valid, 1'b0);
     expect_bit("dec drain_valid after reset", tile_dec_drain_valid, 1'b0);
@@ -964,8 +1167,17 @@ module tb_ms_tile;
       cycles = 6000;
     end
     dec_wraps           = 0;
+    dec_read_wraps      = 0;
     dec_kills_between   = 0;
     dec_most_held       = 0;
+    dec_tile_id         = 0;
+    dec_permute_tiles   = 0;
+    dec_killed_tiles    = 0;
+    dec_takes_ahead     = 0;
+    dec_take_waits      = 0;
+    dec_q_side          = 0;
+    dec_r_side          = 0;
+    vec_last_word       = 0;
     dec_close           = 1'b0;
     vec_close           = 1'b0;
     vec_runs_together   = 0;
@@ -976,7 +1188,10 @@ module tb_ms_tile;
     vec_early_drains    = 0;
     vec_held_cycles     = 0;
     vec_overlaps        = 0;
-    foreach (dec_size_drained[n]) dec_size_drained[n] = 0;
+    foreach (dec_size_drained[n]) begin
+      dec_size_drained[n] = 0;
+      dec_takes[n]        = 0;
+    end
     foreach (held[s]) begin
       tiles_filled[s]    = 0;
       tiles_drained[s]   = 0;
@@ -998,7 +1213,7 @@ module tb_ms_tile;
     run_phase("random", cycles, 60, 60);
 
     // Stop filling and let the drainers empty every store. The filler of
-    // the decomposition store completes the tile it has begun.
+    // the decomposition store completes the tiles it has begun.
     fill_percent  = 0;
     drain_percent = 100;
     dec_close     = 1'b1;
@@ -1031,18 +1246,35 @@ module tb_ms_tile;
     if (vec_record_first == 0) fail("no vec record before the first write");
     if (vec_record_with_run == 0) fail("no vec record with the first run");
     if (vec_overlaps == 0) fail("no write and read of one vec half in one cycle");
+    if (vec_last_word == 0) fail("no vec write reached the last word of a half");
 
     $display(
         "tb_ms_tile: dec tiles of 1 to 4 parts drained %0d %0d %0d %0d, %0d across the last part,",
         dec_size_drained[1], dec_size_drained[2], dec_size_drained[3], dec_size_drained[4],
         dec_wraps);
-    $display("tb_ms_tile: %0d with a kill between parts, at most %0d parts held",
-             dec_kills_between, dec_most_held);
+    $display("tb_ms_tile: dec takes of 1, 2 and 4 parts %0d %0d %0d, %0d while parts were open,",
+             dec_takes[1], dec_takes[2], dec_takes[4], dec_takes_ahead);
+    $display("tb_ms_tile: dec %0d PERMUTE tiles, %0d killed when taken, %0d with a kill between parts,",
+             dec_permute_tiles, dec_killed_tiles, dec_kills_between);
+    $display("tb_ms_tile: dec %0d reads of two Q^H lanes, %0d of four R lanes, %0d lanes wrapped,",
+             dec_q_side, dec_r_side, dec_read_wraps);
+    $display("tb_ms_tile: dec %0d takes waited for free parts, at most %0d parts held",
+             dec_take_waits, dec_most_held);
     for (int n = 1; n <= TILE_PARTS; n++) begin
       if (dec_size_drained[n] == 0) fail($sformatf("no dec tile of %0d parts drained", n));
     end
+    foreach (dec_takes[n]) begin
+      if ((n == 1 || n == 2 || n == 4) && dec_takes[n] == 0)
+        fail($sformatf("no dec take of %0d parts", n));
+    end
     if (dec_wraps == 0) fail("no dec tile wrapped past the last part");
+    if (dec_read_wraps == 0) fail("no dec read lane wrapped past the last part");
     if (dec_kills_between == 0) fail("no dec tile with a kill between its parts");
+    if (dec_permute_tiles == 0) fail("no PERMUTE dec tile");
+    if (dec_killed_tiles == 0) fail("no dec tile killed when taken");
+    if (dec_takes_ahead == 0) fail("no dec take while earlier parts were open");
+    if (dec_q_side == 0) fail("no Q^H read of two parts side by side");
+    if (dec_r_side == 0) fail("no R read of four parts side by side");
     if (dec_most_held != DEC_PARTS) fail($sformatf("at most %0d dec parts held", dec_most_held));
 
     $display("tb_ms_tile: %0d checks, %0d errors", checks, errors);
