@@ -20,6 +20,7 @@ module ms_own_formal #(
   logic               drain_valid;
   logic [       17:0] drain_info;
   logic [        3:0] fill_part;
+  logic [        3:0] take_part;
   logic [        3:0] drain_part;
   logic [3*PARTS-1:0] own_state;
   logic               drain_runs;
@@ -34,6 +35,8 @@ module ms_own_formal #(
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
+      .fill_take  (1'b0),
+      .fill_count (3'd0),
       .fill_done  (fill_done),
       .fill_info  (fill_info),
       .run_done   (1'b0),
@@ -44,6 +47,7 @@ module ms_own_formal #(
       .drain_runs (drain_runs),
       .drain_freed(drain_freed),
       .fill_part  (fill_part),
+      .take_part  (take_part),
       .drain_part (drain_part),
       .own_state  (own_state),
       .own_runs   (own_runs)

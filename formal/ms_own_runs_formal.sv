@@ -23,6 +23,7 @@ module ms_own_runs_formal #(
   logic [      RUNS-1:0] drain_runs;
   logic [           2:0] drain_freed;
   logic [           3:0] fill_part;
+  logic [           3:0] take_part;
   logic [           3:0] drain_part;
   logic [   3*PARTS-1:0] own_state;
   logic [RUNS*PARTS-1:0] own_runs;
@@ -37,6 +38,8 @@ module ms_own_runs_formal #(
   ) u_dut (
       .clk        (clk),
       .rst_n      (rst_n),
+      .fill_take  (1'b0),
+      .fill_count (3'd0),
       .fill_done  (fill_done),
       .fill_info  (fill_info),
       .run_done   (run_done),
@@ -47,6 +50,7 @@ module ms_own_runs_formal #(
       .drain_runs (drain_runs),
       .drain_freed(drain_freed),
       .fill_part  (fill_part),
+      .take_part  (take_part),
       .drain_part (drain_part),
       .own_state  (own_state),
       .own_runs   (own_runs)

@@ -7,7 +7,7 @@ module ms_tile_formal (
     input logic         rst_n,
     input logic [  7:0] dma_vec_wr_en,
     input logic         dma_vec_wr_half,
-    input logic [ 63:0] dma_vec_wr_row,
+    input logic [ 71:0] dma_vec_wr_row,
     input logic [255:0] dma_vec_wr_data,
     input logic [  3:0] dma_vec_wr_sym,
     input logic         dma_vec_fill_done,
@@ -15,18 +15,18 @@ module ms_tile_formal (
     input logic [ 13:0] dma_vec_run_done,
     input logic         rot_vec_rd_en,
     input logic         rot_vec_rd_half,
-    input logic [ 63:0] rot_vec_rd_row,
+    input logic [ 71:0] rot_vec_rd_row,
     input logic [  3:0] rot_vec_rd_sym,
     input logic         rot_vec_drain_done,
     input logic [  7:0] dma_chn_wr_en,
     input logic         dma_chn_wr_half,
-    input logic [ 47:0] dma_chn_wr_row,
+    input logic [ 63:0] dma_chn_wr_row,
     input logic [255:0] dma_chn_wr_data,
     input logic         dma_chn_fill_done,
     input logic [ 17:0] dma_chn_fill_info,
     input logic         sqrd_chn_rd_en,
     input logic         sqrd_chn_rd_half,
-    input logic [ 47:0] sqrd_chn_rd_row,
+    input logic [ 63:0] sqrd_chn_rd_row,
     input logic         sqrd_chn_drain_done,
     input logic         sqrd_q_wr_en,
     input logic [  3:0] sqrd_q_wr_part,
@@ -36,12 +36,14 @@ module ms_tile_formal (
     input logic [  3:0] sqrd_r_wr_part,
     input logic [  3:0] sqrd_r_wr_addr,
     input logic [511:0] sqrd_r_wr_data,
+    input logic         sqrd_dec_fill_take,
+    input logic [  2:0] sqrd_dec_fill_count,
     input logic         sqrd_dec_fill_done,
     input logic [ 17:0] sqrd_dec_fill_info,
-    input logic         rot_q_rd_en,
+    input logic [  1:0] rot_q_rd_en,
     input logic [  3:0] rot_q_rd_part,
     input logic [  5:0] rot_q_rd_addr,
-    input logic         rot_r_rd_en,
+    input logic [  3:0] rot_r_rd_en,
     input logic [  3:0] rot_r_rd_part,
     input logic [  3:0] rot_r_rd_addr,
     input logic         rot_dec_drain_done
@@ -49,8 +51,8 @@ module ms_tile_formal (
 
   logic [255:0] tile_vec_rd_data;
   logic [255:0] tile_chn_rd_data;
-  logic [255:0] tile_q_rd_data;
-  logic [511:0] tile_r_rd_data;
+  logic [ 511:0] tile_q_rd_data;
+  logic [2047:0] tile_r_rd_data;
   logic         tile_vec_fill_ready;
   logic         tile_vec_drain_valid;
   logic [ 17:0] tile_vec_drain_info;
@@ -109,6 +111,8 @@ module ms_tile_formal (
       .sqrd_r_wr_addr      (sqrd_r_wr_addr),
       .sqrd_r_wr_data      (sqrd_r_wr_data),
       .tile_dec_fill_ready (tile_dec_fill_ready),
+      .sqrd_dec_fill_take  (sqrd_dec_fill_take),
+      .sqrd_dec_fill_count (sqrd_dec_fill_count),
       .sqrd_dec_fill_done  (sqrd_dec_fill_done),
       .sqrd_dec_fill_info  (sqrd_dec_fill_info),
       .rot_q_rd_en         (rot_q_rd_en),
@@ -166,13 +170,18 @@ module ms_tile_formal (
   logic [ 3:0] chn_fill;
   logic [ 3:0] chn_drain;
   logic [ 2:0] chn_held;
+  logic [ 3:0] dec_take;
   logic [ 3:0] dec_fill;
   logic [ 3:0] dec_drain;
+  logic [ 3:0] dec_taken;
   logic [ 3:0] dec_held;
   logic        dec_tile;
   logic [ 2:0] dec_head_size;
   logic [17:0] dec_head_info;
   logic [ 2:0] dec_freed;
+  logic [11:0] dec_filler;
+  logic [11:0] dec_kept;
+  logic [11:0] dec_drainer;
 
   ms_own_run_shadow #(
       .PARTS(2),
@@ -213,22 +222,27 @@ module ms_tile_formal (
   );
 
   ms_dec_shadow #(
-      .PARTS(9)
+      .PARTS(12)
   ) u_dec (
       .clk             (clk),
       .rst_n           (rst_n),
+      .fill_take       (sqrd_dec_fill_take),
+      .fill_count      (sqrd_dec_fill_count),
       .fill_done       (sqrd_dec_fill_done),
       .fill_info       (sqrd_dec_fill_info),
-      .fill_ready      (tile_dec_fill_ready),
       .drain_done      (rot_dec_drain_done),
-      .drain_valid     (tile_dec_drain_valid),
+      .shadow_take     (dec_take),
       .shadow_fill     (dec_fill),
       .shadow_drain    (dec_drain),
+      .shadow_taken    (dec_taken),
       .shadow_held     (dec_held),
       .shadow_tile     (dec_tile),
       .shadow_head_size(dec_head_size),
       .shadow_head_info(dec_head_info),
-      .shadow_freed    (dec_freed)
+      .shadow_freed    (dec_freed),
+      .shadow_filler   (dec_filler),
+      .shadow_kept     (dec_kept),
+      .shadow_drainer  (dec_drainer)
   );
 
   // Runs that the vector store gives each side, from its half states
@@ -279,7 +293,8 @@ module ms_tile_formal (
 
   a_dec_parts :
   assert property (@(posedge clk) !rst_n ||
-      (u_dut.tile_dec_fill_part == dec_fill && tile_dec_drain_part == dec_drain));
+      (u_dut.tile_dec_take_part == dec_take && u_dut.tile_dec_fill_part == dec_fill &&
+       tile_dec_drain_part == dec_drain));
 
   // The decomposition store shows the oldest whole tile with the record of
   // its last part, and frees all of its parts at once
@@ -288,12 +303,107 @@ module ms_tile_formal (
       (tile_dec_drain_valid == dec_tile &&
        (!tile_dec_drain_valid || tile_dec_drain_info == dec_head_info) &&
        tile_dec_freed == dec_freed &&
-       tile_dec_fill_ready == (dec_held != 4'd9)));
+       tile_dec_fill_ready == (dec_taken != 4'd0)));
 
-  // A read of a part number past the last part selects zero, never a RAM
+  // Every decomposition part has exactly the owner of the reference
+  logic dec_owners_ok;
+
+  always_comb begin
+    dec_owners_ok = 1'b1;
+    for (int p = 0; p < 12; p++) begin
+      if ((u_dut.tile_dec_state[3*p+:3] == 3'd1) != dec_filler[p] ||
+          (u_dut.tile_dec_state[3*p+:3] == 3'd3) != dec_drainer[p] ||
+          (u_dut.tile_dec_state[3*p+:3] == 3'd2 || u_dut.tile_dec_state[3*p+:3] == 3'd3) !=
+          dec_kept[p] ||
+          (u_dut.tile_dec_state[3*p+:3] == 3'd0) != !(dec_filler[p] || dec_kept[p]))
+        dec_owners_ok = 1'b0;
+    end
+  end
+
+  a_dec_owners :
+  assert property (@(posedge clk) !rst_n || dec_owners_ok);
+
+  // A read lane selects at most one part, and none for a first part past
+  // the last, which then gives zero, never a RAM
+  logic        dec_lanes_ok;
+  logic [11:0] dec_lane;
+
+  always_comb begin
+    dec_lanes_ok = 1'b1;
+    for (int g = 0; g < 2; g++) begin
+      dec_lane = u_dut.tile_q_lane_part_q[12*g+:12];
+      if ((dec_lane & (dec_lane - 12'd1)) != '0 ||
+          (dec_lane == '0 && u_dut.tile_q_rd_select[256*g+:256] != '0))
+        dec_lanes_ok = 1'b0;
+    end
+    for (int j = 0; j < 4; j++) begin
+      dec_lane = u_dut.tile_r_lane_part_q[12*j+:12];
+      if ((dec_lane & (dec_lane - 12'd1)) != '0 ||
+          (dec_lane == '0 && u_dut.tile_r_rd_select[512*j+:512] != '0))
+        dec_lanes_ok = 1'b0;
+    end
+  end
+
   a_dec_select :
+  assert property (@(posedge clk) !rst_n || dec_lanes_ok);
+
+  // --------------------------------------------------------------------------
+  // Invariants for the induction
+  // --------------------------------------------------------------------------
+  // Each store's part states, runs and records follow its reference, a
+  // store handed over whole leaves nothing open, and the span of the shown
+  // decomposition tile is its part count
+  logic [7:0] vec_state_ok;
+  logic [1:0] chn_state_ok;
+
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      logic [2:0] state;
+      logic [2:0] vec_expect;
+      logic [2:0] chn_expect;
+      logic       chn_kept;
+      state = u_dut.tile_vec_state[3*h+:3];
+      if (u_vec.shadow_record[h]) vec_expect = (int'(vec_drain) == h) ? 3'd3 : 3'd2;
+      else if (int'(vec_fill) == h) vec_expect = u_vec.shadow_open ? 3'd4 : 3'd1;
+      else vec_expect = 3'd0;
+      vec_state_ok[4*h] = state == vec_expect;
+      vec_state_ok[4*h+1] = u_dut.tile_vec_runs[14*h+:14] == u_vec.shadow_runs[14*h+:14];
+      vec_state_ok[4*h+3] = !u_vec.shadow_record[h] ||
+          (u_vec.shadow_open && int'(vec_fill) == h) || u_vec.shadow_runs[14*h+:14] == '1;
+      vec_state_ok[4*h+2] = !u_vec.shadow_record[h] ||
+          (h == 0 ? u_dut.u_vec_own.g_part[0].info_q : u_dut.u_vec_own.g_part[1].info_q) ==
+          u_vec.shadow_info[18*h+:18];
+      chn_kept = (h >= int'(chn_drain) ? h - int'(chn_drain) : h + 2 - int'(chn_drain)) <
+          int'(chn_held);
+      if (chn_kept) chn_expect = (int'(chn_drain) == h) ? 3'd3 : 3'd2;
+      else chn_expect = (int'(chn_fill) == h) ? 3'd1 : 3'd0;
+      chn_state_ok[h] = u_dut.tile_chn_state[3*h+:3] == chn_expect && (!chn_kept ||
+          (h == 0 ? u_dut.u_chn_own.g_part[0].info_q : u_dut.u_chn_own.g_part[1].info_q) ==
+          u_chn.shadow_info[18*h+:18]);
+    end
+  end
+
+  a_vec_states :
   assert property (@(posedge clk) !rst_n ||
-      ((u_dut.tile_q_rd_part_q < 4'd9 || u_dut.tile_q_rd_select == '0) &&
-       (u_dut.tile_r_rd_part_q < 4'd9 || u_dut.tile_r_rd_select == '0)));
+      (vec_state_ok == '1 && u_dut.u_vec_own.own_fill_open_q == u_vec.shadow_open &&
+       vec_fill < 4'd2 && vec_drain < 4'd2));
+
+  a_chn_states :
+  assert property (@(posedge clk) !rst_n ||
+      (chn_state_ok == '1 && !u_dut.u_chn_own.own_fill_open_q && chn_held <= 3'd2 &&
+       chn_drain < 4'd2 &&
+       int'(chn_fill) == (int'(chn_drain) + int'(chn_held)) % 2));
+
+  a_dec_range :
+  assert property (@(posedge clk) !rst_n ||
+      (dec_drain < 4'd12 && 5'(dec_held) + 5'(dec_taken) <= 5'd12 &&
+       !u_dut.u_dec_own.own_fill_open_q &&
+       (!tile_dec_drain_valid || u_dut.u_dec_own.g_tile.span_q == dec_head_size)));
+
+  for (genvar p = 0; p < 12; p++) begin : g_dec_kept
+    a_dec_info_kept :
+    assert property (@(posedge clk) !rst_n || !dec_kept[p] ||
+        u_dut.u_dec_own.g_part[p].info_q == u_dec.shadow_info[18*p+:18]);
+  end
 
 endmodule

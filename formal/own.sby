@@ -9,14 +9,17 @@ parts
 
 [options]
 mode prove
+parts: depth 2
 
 [engines]
-abc pdr
+halves: abc pdr
+runs: abc pdr
+parts: smtbmc bitwuzla
 
 [script]
 halves: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_shadow.sv ms_own_formal.sv --top ms_own_formal -G PARTS=2
 runs: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_own_run_shadow.sv ms_own_runs_formal.sv --top ms_own_runs_formal -G PARTS=2 -G RUNS=14
-parts: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_dec_shadow.sv ms_dec_formal.sv --top ms_dec_formal -G PARTS=9
+parts: read_slang --std 1800-2017 -I ms_defs ms_tile_own.v ms_dec_shadow.sv ms_dec_formal.sv --top ms_dec_formal -G PARTS=12
 halves: prep -top ms_own_formal
 runs: prep -top ms_own_runs_formal
 parts: prep -top ms_dec_formal

@@ -4,9 +4,10 @@
 
 [options]
 mode prove
+depth 2
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --std 1800-2017 -I ms_defs --blackboxed-module ms_ram_1rw --blackboxed-module ms_ram_1r1w ms_ram_1rw.v ms_ram_1r1w.v ms_tile_own.v ms_tile.v ms_own_shadow.sv ms_own_run_shadow.sv ms_dec_shadow.sv ms_tile_formal.sv --top ms_tile_formal

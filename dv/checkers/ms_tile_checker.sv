@@ -983,9 +983,32 @@ module ms_tile_dec_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(freed) == freed_expect)
   else $error("dec store: %0d parts freed, expected %0d", freed, freed_expect);
 
+  // Owner of every part by its distance from the drain pointer: held parts
+  // first, then the parts taken and not handed over, then the free ones
+  logic [PARTS-1:0] shadow_kept;
+  logic [PARTS-1:0] shadow_filler;
+  logic [PARTS-1:0] state_owner_ok;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      int distance;
+      distance = (p - shadow_drain + PARTS) % PARTS;
+      shadow_kept[p] = distance < shadow_held;
+      shadow_filler[p] = !shadow_kept[p] && distance < shadow_held + shadow_taken;
+      state_owner_ok[p] = (part_state[p] == FILLING) == shadow_filler[p] &&
+          (part_state[p] == FULL || part_state[p] == DRAINING) == shadow_kept[p] &&
+          (part_state[p] == FREE) == !(shadow_filler[p] || shadow_kept[p]);
+    end
+  end
+
   // A part enters the filler's hands only by a take, leaves them only by its
   // fill_done, and leaves the drainer only by drain_done
   for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_part_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) state_owner_ok[p])
+    else $error("dec store: part %0d in state %0d, not the owner of the reference", p,
+                part_state[p]);
+
     a_fill_entry :
     assert property (@(posedge clk) disable iff (!rst_n)
         past_state[p] != FILLING && part_state[p] == FILLING |-> $past(

@@ -209,12 +209,12 @@ endmodule
 module tb_ms_ram_macro;
 
   localparam int SHAPES_1RW = 6;
-  localparam int SHAPES_1R1W = 8;
-  localparam int DEPTH_1RW[SHAPES_1RW] = '{168, 48, 12, 300, 2048, 4100};
+  localparam int SHAPES_1R1W = 9;
+  localparam int DEPTH_1RW[SHAPES_1RW] = '{193, 48, 12, 300, 2048, 4100};
   localparam int WIDTH_1RW[SHAPES_1RW] = '{32, 256, 512, 70, 39, 3};
-  localparam int DEPTH_1R1W[SHAPES_1R1W] = '{16, 8, 64, 32, 200, 64, 64, 200};
-  localparam int WIDTH_1R1W[SHAPES_1R1W] = '{560, 600, 90, 46, 130, 64, 256, 130};
-  localparam int HOLD_1R1W[SHAPES_1R1W] = '{1, 1, 1, 1, 1, 1, 0, 0};
+  localparam int DEPTH_1R1W[SHAPES_1R1W] = '{16, 8, 64, 32, 200, 64, 64, 200, 336};
+  localparam int WIDTH_1R1W[SHAPES_1R1W] = '{560, 600, 90, 46, 130, 64, 256, 130, 32};
+  localparam int HOLD_1R1W[SHAPES_1R1W] = '{1, 1, 1, 1, 1, 1, 0, 0, 0};
 
   logic clk = 1'b0;
   int   cycles = 0;
