@@ -324,7 +324,9 @@ free of bubbles.
 =====================  =====  ==================================================
 Signal                 Width  Meaning
 =====================  =====  ==================================================
-fill_ready             1      The filler's next part is free
+fill_ready             1      The filler's next part is free (dec: the
+                              filler holds a part that it has taken and not
+                              yet handed over)
 fill_done              1      Pulse from the filler: part is full
 fill_info              18     Tile record of the fill (with fill_done)
 drain_valid            1      The drainer's next part is full (dec: every
@@ -418,8 +420,21 @@ sqrd_dec_fill_count    3      Parts taken with sqrd_dec_fill_take, 1, 2 or 4
 
 ms_sqrd works ahead of ms_rot with one fill pointer. It writes every Q^H row
 and R record of a decomposition at the end of that decomposition, and it
-counts the parts it has admitted less tile_dec_freed to know how many parts
-are held.
+counts the parts it has taken less tile_dec_freed to know how many parts are
+held. It may take the parts of a later tile while parts of earlier tiles are
+still open, and write any part that it holds, but it hands the parts over in
+the order taken.
+
+ms_tile keeps a take pointer beside the fill pointer. A take covers
+sqrd_dec_fill_count parts from the take pointer and counts only if it asks for
+one to four parts and every one of them is free. The parts become ms_sqrd's
+in the next cycle, so its first write to them and its first fill_done come one
+cycle after the take at the earliest. Any other take is ignored and moves
+nothing, so a filler that miscounts can never take a part that is still full,
+and the bound checker flags it. A part freed by rot_dec_drain_done can be
+taken from the cycle in which tile_dec_freed counts it.
+tile_dec_fill_ready is high while ms_sqrd holds a part taken and not yet
+handed over. ms_sqrd has no need of it, because it counts its own parts.
 
 3.6 Store Read and Write Ports
 ------------------------------
@@ -428,6 +443,15 @@ The store ports have two cycles of read latency. ms_tile registers the read
 data of each port after its half or part select, and the register holds its
 value until the next read of that port. The drain records also leave ms_tile
 from registers. The table lists the ports and their owners.
+
+A read of the decomposition store names its first part and one address for
+all of its lanes. Lane g of a Q^H read (bit g of rot_q_rd_en) reads part
+(rot_q_rd_part + g) mod 12 and loads word g of tile_q_rd_data, and lane j of an
+R read does the same for rot_r_rd_en and tile_r_rd_data. Each lane keeps its
+word until that lane is read again, so a read of one lane leaves the words of
+the others unchanged. A first part of 12 or above reads no RAM and loads zero
+into the lanes read. ms_rot reads the lanes that the tile has (section 4), so
+a PERMUTE pass or a one-part tile reads lane 0 alone.
 
 =====================  =====  ==================================================
 Port                   Width  Use
@@ -794,12 +818,34 @@ fills the decomposition store. ms_rot drains the vector and decomposition
 stores. A part of the channel or decomposition store, and a run of the vector
 store, is owned by exactly one of filler and drainer or by neither.
 
-Each half of each bank is a RAM of its own. The filler and the drainer work
-on one vector half at the same time, so the vector RAMs have a read port and
-a write port (ms_ram_1r1w). A word of the vector store belongs to one run, so
-the two ports never address one word in the same cycle. The channel and
-decomposition RAMs keep one port, because their filler and drainer never
-share a half or part.
+Each half of each bank is a RAM of its own, and so are the Q^H and the R
+records of each part. The filler and the drainer work on one vector half at
+the same time, so the vector RAMs have a read port and a write port
+(ms_ram_1r1w). A word of the vector store belongs to one run, so the two ports
+never address one word in the same cycle. At M = 16 the 14 runs of 192 words
+fill a half exactly, run t in rows 24 t to 24 t + 23 of every bank. The
+channel and decomposition RAMs keep one port (ms_ram_1rw), because their
+filler and drainer never share a half or part.
+
+Every store RAM holds more than 4,096 bits, so in a layout build the wrapper
+tiles it with the ASAP7 macros of the following table, the cheapest tiling of
+footprint and pin access among the macros that the layout configuration
+lists. The vector RAMs need a read and a write port, which only the
+fakeregfile macros have.
+
+=================  =========  ======  =====  ==================================
+RAM                Words      Bits    Count  Macros per RAM
+=================  =========  ======  =====  ==================================
+Vector bank half   336        32      16     3 fakeregfile_128x64, 32 bits used
+Channel bank half  193        32      16     1 fakeram7_256x32
+Q^H part           48         256     12     1 fakeram7_64x256
+R record part      12         512     12     2 fakeram7_64x256 side by side
+=================  =========  ======  =====  ==================================
+
+The stores therefore hold 48 fakeregfile_128x64, 16 fakeram7_256x32 and 36
+fakeram7_64x256 macros. The R record parts use 12 of the 64 rows of their
+macros, because no listed single-port macro is shallower at 256 bits or
+more.
 
 4.1 Ownership Module
 --------------------
@@ -814,15 +860,22 @@ PARTS       2     2     12    Halves or parts in rotation
 RUNS        14    0     0     Runs per part handed over one by one, 0 for a
                               part handed over whole
 TILE_DRAIN  0     0     1     1 drains the parts of a tile together
+FILL_TAKE   0     0     1     1 lets the filler take parts with fill_take and
+                              fill_count, 0 gives it the free part at its
+                              fill pointer
 ==========  ====  ====  ====  ===============================================
 
-The filler takes the parts one at a time in rotation in every store. With
-TILE_DRAIN at 0 the drainer does the same, and with TILE_DRAIN at 1 it takes
-the parts from its pointer up to the first part marked PART_LAST, at most
-four, once all of them are full (section 3.5). A done pulse counts only while
-the pulsing side owns a part, so a protocol fault cannot give one part or run
-to both sides. The bound checker flags such a pulse. Each part is in one of
-the states of the following table.
+With FILL_TAKE at 0 the filler gets each part as its fill pointer reaches it
+free, one at a time in rotation. With FILL_TAKE at 1 the parts stay free until
+the filler takes them, one to four at once from a take pointer of its own,
+and only if every one of them is free (section 3.5). In both cases the filler
+hands the parts over one at a time in rotation. With TILE_DRAIN at 0 the
+drainer takes the parts one at a time as well, and with TILE_DRAIN at 1 it
+takes the parts from its pointer up to the first part marked PART_LAST, at
+most four, once all of them are full. A done pulse counts only while the
+pulsing side owns a part, so a protocol fault cannot give one part or run to
+both sides. The bound checker flags such a pulse. Each part is in one of the
+states of the following table.
 
 ========  ===========================================  ========================
 State     Owner                                        Entered
@@ -831,7 +884,8 @@ FREE      Neither                                      At the drain, or at the
                                                        last run of a DRAINED
                                                        part
 FILLING   Filler                                       When the fill pointer
-                                                       reaches a FREE part
+                                                       reaches a FREE part,
+                                                       or by a take
 FULL      Filler for the runs not handed over          At fill_done
 DRAINING  Drainer for the runs handed over, filler     When the drain side
           for the others                               takes a FULL part

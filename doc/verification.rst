@@ -1804,21 +1804,39 @@ They run in phases of balanced, slow-drainer and slow-filler traffic, a reset
 with every store busy followed by full-rate traffic from the first cycle, a
 random phase, and a closing drain that must leave every store empty.
 
-The vector filler writes the runs of a tile in random order into the 12 rows
-of each run, and hands a run over once its writes are done, in the cycle of
-its last write or later, often several runs in one cycle. It gives the record
-before its first write, with its first run, or at a random cycle between.
-Some tiles are EMPTY and hand their runs over without writes, and some are
-killed after a random number of writes. The remaining runs of a killed tile
-follow without writes after up to 40 cycles, and its drainer may end the
-drain at any time, so the half is drained while the filler still holds runs.
-The vector drainer reads only runs shown on tile_vec_run_full and ends a tile
-that was not killed only after all 14 runs are shown. The model expects
-tile_vec_fill_ready only while the filler's half is free and its record not
-yet given, tile_vec_drain_valid and tile_vec_drain_info for the oldest
-record not drained, and tile_vec_run_full as the runs handed over in that
-half. The channel store is checked as two halves in rotation, and the
-decomposition store with tiles of one to four parts and kills between parts.
+The vector filler packs each tile's 14 runs of 12 M words one after another,
+mostly at M = 16, where run t fills rows 24 t to 24 t + 23 and the tile the
+whole 2,688-word half. It writes beats of up to eight consecutive words at any
+word alignment into the runs in random order, each word in bank (offset mod
+8), and hands a run over once its writes are done, in the cycle of its last
+write or later, often several runs in one cycle. It gives the record before
+its first write, with its first run, or at a random cycle between. Some tiles
+are EMPTY and hand their runs over without writes, and some are killed after
+a random number of writes. The remaining runs of a killed tile follow without
+writes after up to 40 cycles, and its drainer may end the drain at any time,
+so the half is drained while the filler still holds runs. The vector drainer
+reads eight words of a vector at a time, only from runs shown on
+tile_vec_run_full, and ends a tile that was not killed only after all 14 runs
+are shown. The model expects tile_vec_fill_ready only while the filler's half
+is free and its record not yet given, tile_vec_drain_valid and
+tile_vec_drain_info for the oldest record not drained, and tile_vec_run_full
+as the runs handed over in that half. The channel store is checked as two
+halves in rotation.
+
+The decomposition filler plays ms_sqrd. It counts the parts it holds as
+those taken less tile_dec_freed and plans tiles of one part, wide tiles of
+two and four parts, PERMUTE tiles of one to four parts and tiles killed when
+taken. It takes a normal tile's parts in one take as soon as enough parts are
+free, and a PERMUTE tile's parts one at a time, runs up to three tiles ahead,
+writes any part it holds and hands the parts over in order. A kill can reach
+a tile between its parts. The drainer reads the tile it holds with two Q^H
+lanes and four R lanes side by side from any part offset within the tile,
+often across part 11, and the testbench checks every lane's read data
+against its own copy of the store in every cycle until that lane is read
+again, because the lane holds its word between reads. The model expects
+tile_dec_fill_ready while a taken part is not yet handed over,
+tile_dec_drain_valid, tile_dec_drain_info and tile_dec_drain_part for the
+oldest whole tile, and tile_dec_freed as its part count.
 
 Each test fails if one of the cases of the following table never occurred.
 The counts are those of the two seeds in dv/tests.mk.
@@ -1826,25 +1844,38 @@ The counts are those of the two seeds in dv/tests.mk.
 ====================================================  ===========  =========
 Case                                                  tile_random  tile_long
 ====================================================  ===========  =========
-Vector tiles drained                                  410          1,411
-EMPTY vector tiles                                    15           81
-Vector tiles killed during their fill                 37           155
-Vector tiles drained before their last run            30           138
-Cycles with a vector half drained and still held      756          3,244
-Cycles with several runs handed over                  886          3,065
-Records before the first write                        148          419
-Records with the first run                            125          512
-Cycles with a write and a read of one vector half     2,335        8,287
+Vector tiles drained                                  359          1,166
+EMPTY vector tiles                                    14           53
+Vector tiles killed during their fill                 48           132
+Vector tiles drained before their last run            44           118
+Cycles with a vector half drained and still held      1,007        2,869
+Cycles with several runs handed over                  686          2,162
+Records before the first write                        124          421
+Records with the first run                            127          411
+Cycles with a write and a read of one vector half     2,126        7,127
+Decomposition tiles of 1, 2, 3 and 4 parts drained    297, 184,    1,028, 575,
+                                                      36, 178      96, 593
+Takes of 1, 2 and 4 parts                             588, 153,    1,979, 463,
+                                                      150          486
+Takes while earlier parts were open                   714          2,357
+PERMUTE tiles                                         128          448
+Tiles killed when taken                               64           213
+Tiles with a kill between parts                       74           230
+Reads of two Q^H lanes side by side                   1,740        5,755
+Reads of four R lanes side by side                    286          955
+Read lanes across part 11                             1,098        4,138
+Parts held at most                                    12           12
 ====================================================  ===========  =========
 
-Every new check of the vector store, in the testbench and in its bound
-checker, was shown to fail with its expectation reversed in a scratch copy,
-each on tile_random. Two faults planted in the RTL failed the test as well:
-a vector read dropped when the filler writes the same half in that cycle,
-which the RAM ports of one-port RAMs would cause, failed the read data
-check, and a half freed at its drain with runs outstanding failed
-tile_vec_fill_ready in the testbench and a_fill_ready and a_free_released in
-the checker.
+Every new check of the stores, in the testbench and in the bound checker, was
+shown to fail with its expectation reversed in a scratch copy, each on
+tile_random. Faults planted in the RTL failed the test as well: a vector read
+dropped when the filler writes the same half in that cycle, which the RAM
+ports of one-port RAMs would cause, failed the read data check, a half freed
+at its drain with runs outstanding failed tile_vec_fill_ready in the
+testbench and a_fill_ready and a_free_released in the checker, R lanes
+mapped to the wrong parts failed the R lane check, and Q^H lanes loaded
+together on a read of either failed the Q^H lane check.
 
 2.18 Descriptor Fields, Error Log Clear and Run-by-Run Fill
 -----------------------------------------------------------
@@ -3000,12 +3031,15 @@ Proof       Design under proof                 Engine                Time
 slicer      ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
 own_halves  ms_tile_own, 2 halves              abc pdr               1 s
 own_runs    ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
-own_parts   ms_tile_own, 9 parts, tile drain   abc pdr               132 s
-tile        ms_tile, RAMs black boxes          abc pdr               211 s
+own_parts   ms_tile_own, 12 parts, takes,      smtbmc bitwuzla, k=2  13 s
+            tile drain
+tile        ms_tile, RAMs black boxes          smtbmc bitwuzla, k=2  26 s
 cmpl        ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
 ==========  =================================  ====================  ==========
 
-All six took 7 min 12 s in series.
+The other four took their times in one series of all six before the store
+grew to twelve parts. own_parts and tile were measured alone on the
+twelve-part store.
 
 6.1 Slicer
 ----------
@@ -3088,6 +3122,52 @@ a_fill_rotation   The filler's half is the next one in rotation
 a_drain_rotation  The drainer's half is the next one in rotation
 ================  =============================================================
 
+In own_parts the filler also takes parts at will, with any fill_count. The
+reference keeps the drain pointer, the parts held (full or in the drainer's
+tile) and the parts taken and not yet handed over, and the fill and take
+pointers follow from them. A take counts if it asks for one to four parts and
+that many are free, and the oldest tile runs from the drain pointer to its
+first part marked PART_LAST, or to its fourth part. The free inputs reach
+takes of one part (PERMUTE tiles and tiles of one part), of two and four
+parts (wide tiles), takes ahead of earlier parts still open, refused takes,
+tiles of one to four parts with a kill on any of them, and drains of whole
+tiles. The proof is by induction of depth 2. Its assertions are listed in the
+following table.
+
+================  =============================================================
+Assertion         Property
+================  =============================================================
+a_filler_parts    The FILLING parts are exactly the parts taken and not yet
+                  handed over
+a_kept_parts      The FULL and DRAINING parts are exactly the parts handed
+                  over and not yet freed
+a_drainer_parts   The DRAINING parts are exactly the parts of the oldest whole
+                  tile
+a_free_parts      Every other part is FREE, so each part has exactly one owner
+a_fill_owned      fill_ready exactly while a part taken is not handed over
+a_take_rotation   The take pointer, fill pointer and drain pointer follow the
+a_fill_rotation   reference, so no part is skipped or used twice
+a_drain_rotation
+a_drain_valid     drain_valid exactly while the oldest tile is whole
+a_drain_info      drain_info is the record of that tile's last part
+a_freed           drain_freed is that tile's part count in the cycle after
+                  drain_done, and 0 otherwise
+================  =============================================================
+
+The induction also needs four invariants of the store's own registers, which
+are asserted beside the properties: the reference stays in range
+(a_shadow_range), nothing stays open after a part is handed over whole
+(a_fill_closed), the span register of a shown tile is its part count
+(a_span), and every held part keeps the record of the reference
+(a_info_kept). The bound checker holds the same properties as concurrent SVA
+(a_part_owner, a_filler_parts, a_held_parts, a_drain_tile, the three
+rotation assertions, a_drain_info and a_freed), and adds the rules of the
+filler that the store does not enforce: every take is of 1, 2 or 4 free parts
+(a_take_free), a normal tile is taken whole and a PERMUTE tile one part at a
+time (a_take_tile), and every write and read falls on a part of the side
+that owns it (a_q_write_owned, a_r_write_owned, a_q_read_owned and
+a_r_read_owned, lane by lane).
+
 The merged ms_tile_own was also proved cycle-equal, by a one-off proof with
 abc pdr, to the two modules it replaced (the whole-part module at two parts
 and the tile-drain module at nine parts), on every output and every part
@@ -3096,6 +3176,12 @@ state.
 The tile proof takes ms_tile whole, with its RAM wrappers as black boxes,
 and checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all
 three stores, and the internal part counters against each store's rotation.
+For the decomposition store it uses the reference of own_parts, with free
+takes, and checks the owner of every part (a_dec_owners) and that every read
+lane selects at most one part and gives zero for a first part past the last
+(a_dec_select). It is proved by induction of depth 2, with the part states,
+runs and records of each store tied to its reference by four invariants
+(a_vec_states, a_chn_states, a_dec_range and a_dec_info_kept).
 For the vector store it uses the run reference of own_runs and checks
 tile_vec_run_full and the run sets of both sides (a_vec_handshake,
 a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out

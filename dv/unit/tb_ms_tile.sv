@@ -1237,7 +1237,8 @@ module tb_ms_tile;
         vec_empty_tiles, vec_kills, vec_early_drains, vec_held_cycles);
     $display("tb_ms_tile: vec %0d cycles of several runs, %0d records first, %0d with a run,",
              vec_runs_together, vec_record_first, vec_record_with_run);
-    $display("tb_ms_tile: vec %0d cycles of a write and a read of one half", vec_overlaps);
+    $display("tb_ms_tile: vec %0d cycles of a write and a read of one half, %0d beats to its last word",
+             vec_overlaps, vec_last_word);
     if (vec_empty_tiles == 0) fail("no EMPTY vec tile");
     if (vec_kills == 0) fail("no vec tile killed during its fill");
     if (vec_early_drains == 0) fail("no vec tile drained before all its runs were handed over");

@@ -372,10 +372,11 @@ localparam MS_VSIDE_W         = MS_VSIDE_PERM_LSB + MS_VSIDE_PERM_W;
 localparam MS_PACK_SLOTS     = 32;
 
 // ----------------------------------------------------------------------------
-// ms_tile: part ownership states
+// ms_tile: part ownership states and part numbers
 // ----------------------------------------------------------------------------
 localparam MS_OWN_W                = 3;
 localparam [2:0] MS_OWN_FREE       = 3'd0;
+// Reached at the fill pointer, or by a take in the decomposition store
 localparam [2:0] MS_OWN_FILLING    = 3'd1;
 localparam [2:0] MS_OWN_FULL       = 3'd2;
 localparam [2:0] MS_OWN_DRAINING   = 3'd3;
@@ -387,7 +388,8 @@ localparam MS_RREC_ADDR_W          = MS_SC_W;
 localparam MS_BANK_SEL_W           = 3;
 
 // Decomposition parts of one tile (1, 2 or 4, or N of a PERMUTE tile of at
-// most 4 layers), and the count of parts taken or freed at once
+// most 4 layers), and the width of a count of parts taken at once
+// (sqrd_dec_fill_count) or freed at once (tile_dec_freed)
 localparam MS_TILE_PARTS           = 4;
 localparam MS_DEC_COUNT_W          = 3;
 
