@@ -2325,7 +2325,7 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 61 rows, 31 of them in control logic. The fifth draw
+The table holds 60 rows, 30 of them in control logic, since M50 left it. The fifth draw
 (``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
 the descriptor fields, the error log clear by count and the run-by-run
 vector store. Eight were killed by the unit tests of their units, M65 is
@@ -2423,13 +2423,15 @@ drawn for them, by a MISSING count, a checker of ms_span, ms_sqrd, ms_rot or
 the decomposition store, or a status that the job queue testbench did not
 expect.
 
+M50 has since left the table, because its line went when the read select of
+the decomposition store was rebuilt for reads of several parts side by side.
 The outcome of the table as it stands is given in the following table, and
 the CI run of ``make mutants`` repeats it.
 
 ========  =====  ==============================================================
 Outcome   Rows   Faults
 ========  =====  ==============================================================
-Killed    47     Every row not listed below
+Killed    46     Every row not listed below
 Proved    2      M34, M52
 Waived    2      M10, M36
 ========  =====  ==============================================================
@@ -2438,7 +2440,7 @@ Every row that its draw gave a top-level test was later run against the
 unit tests of its unit, shortest first, and then against one or two
 top-level tests shorter than its own. It now names the first of them that
 killed it, so that make mutants runs each fault against the shortest test
-that kills it. 42 rows moved to a unit test in this way, as listed in the
+that kills it. 41 rows moved to a unit test in this way, as listed in the
 following table, and the Test columns of the draw tables above keep the
 tests that the draws gave.
 
@@ -2457,7 +2459,7 @@ rot_unit        M27, M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
 sqrd_unit       M13, M30, M49, M54
-tile_random     M50, M55
+tile_random     M55
 ==============  ==================================
 
 M24 keeps top_pages, because its fault changes only the carry of a read run
