@@ -845,7 +845,12 @@ R record part      12         512     12     2 fakeram7_64x256 side by side
 The stores therefore hold 48 fakeregfile_128x64, 16 fakeram7_256x32 and 36
 fakeram7_64x256 macros. The R record parts use 12 of the 64 rows of their
 macros, because no listed single-port macro is shallower at 256 bits or
-more.
+more. Two rows of a vector bank could share one macro word under the write
+mask, which would save a third of the vector macros, but at an M that is not
+a multiple of 4 a run boundary falls between the two rows, so the filler and
+the drainer could write and read one macro word in the same cycle. The
+macros do not define that case, so each vector row keeps a macro word of its
+own.
 
 4.1 Ownership Module
 --------------------
