@@ -5,15 +5,15 @@
 module ms_dec_formal #(
     parameter int PARTS = 12
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        fill_take,
-    input logic [ 2:0] fill_count,
-    input logic        fill_done,
-    input logic        fill_tag,
-    input logic        fill_kill,
-    input logic        fill_last,
-    input logic        drain_done
+    input logic       clk,
+    input logic       rst_n,
+    input logic       fill_take,
+    input logic [2:0] fill_count,
+    input logic       fill_done,
+    input logic       fill_tag,
+    input logic       fill_kill,
+    input logic       fill_last,
+    input logic       drain_done
 );
 
   localparam logic [2:0] FREE = 3'd0;
@@ -84,15 +84,15 @@ module ms_dec_formal #(
   // --------------------------------------------------------------------------
   // Shadow store
   // --------------------------------------------------------------------------
-  logic [     3:0] shadow_take;
-  logic [     3:0] shadow_fill;
-  logic [     3:0] shadow_drain;
-  logic [     3:0] shadow_taken;
-  logic [     3:0] shadow_held;
-  logic            shadow_tile;
-  logic [     2:0] shadow_head_size;
-  logic [    17:0] shadow_head_info;
-  logic [     2:0] shadow_freed;
+  logic [      3:0] shadow_take;
+  logic [      3:0] shadow_fill;
+  logic [      3:0] shadow_drain;
+  logic [      3:0] shadow_taken;
+  logic [      3:0] shadow_held;
+  logic             shadow_tile;
+  logic [      2:0] shadow_head_size;
+  logic [     17:0] shadow_head_info;
+  logic [      2:0] shadow_freed;
   logic [PARTS-1:0] shadow_filler;
   logic [PARTS-1:0] shadow_kept;
   logic [PARTS-1:0] shadow_drainer;
@@ -155,8 +155,7 @@ module ms_dec_formal #(
   assert property (@(posedge clk) !rst_n || state_drainer == shadow_drainer);
 
   a_free_parts :
-  assert property (@(posedge clk) !rst_n ||
-      state_free == ~(shadow_filler | shadow_kept));
+  assert property (@(posedge clk) !rst_n || state_free == ~(shadow_filler | shadow_kept));
 
   a_fill_owned :
   assert property (@(posedge clk) !rst_n || fill_ready == (shadow_taken != 4'd0));

@@ -46,12 +46,12 @@ module ms_dec_shadow #(
     return (int'(value) >= PARTS) ? 4'(int'(value) - PARTS) : value[3:0];
   endfunction
 
-  assign shadow_fill  = wrap({1'b0, shadow_drain} + {1'b0, shadow_held});
-  assign shadow_take  = wrap({1'b0, shadow_fill} + {1'b0, shadow_taken});
+  assign shadow_fill = wrap({1'b0, shadow_drain} + {1'b0, shadow_held});
+  assign shadow_take = wrap({1'b0, shadow_fill} + {1'b0, shadow_taken});
   assign take_fire    = fill_take && fill_count != 3'd0 && int'(fill_count) <= TILE_PARTS &&
       int'(fill_count) <= PARTS - int'(shadow_held) - int'(shadow_taken);
-  assign fill_fire    = fill_done && shadow_taken != 4'd0;
-  assign drain_fire   = drain_done && shadow_tile;
+  assign fill_fire = fill_done && shadow_taken != 4'd0;
+  assign drain_fire = drain_done && shadow_tile;
 
   always_comb begin
     logic [3:0] part;
@@ -82,9 +82,9 @@ module ms_dec_shadow #(
       int distance;
       distance          = (p >= int'(shadow_drain)) ? p - int'(shadow_drain) :
           p + PARTS - int'(shadow_drain);
-      shadow_kept[p]    = distance < int'(shadow_held);
+      shadow_kept[p] = distance < int'(shadow_held);
       shadow_drainer[p] = distance < int'(shadow_head_size);
-      shadow_filler[p]  = !shadow_kept[p] && distance < int'(shadow_held) + int'(shadow_taken);
+      shadow_filler[p] = !shadow_kept[p] && distance < int'(shadow_held) + int'(shadow_taken);
     end
   end
 

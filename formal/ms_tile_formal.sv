@@ -49,22 +49,22 @@ module ms_tile_formal (
     input logic         rot_dec_drain_done
 );
 
-  logic [255:0] tile_vec_rd_data;
-  logic [255:0] tile_chn_rd_data;
+  logic [ 255:0] tile_vec_rd_data;
+  logic [ 255:0] tile_chn_rd_data;
   logic [ 511:0] tile_q_rd_data;
   logic [2047:0] tile_r_rd_data;
-  logic         tile_vec_fill_ready;
-  logic         tile_vec_drain_valid;
-  logic [ 17:0] tile_vec_drain_info;
-  logic [ 13:0] tile_vec_run_full;
-  logic         tile_chn_fill_ready;
-  logic         tile_chn_drain_valid;
-  logic [ 17:0] tile_chn_drain_info;
-  logic         tile_dec_fill_ready;
-  logic         tile_dec_drain_valid;
-  logic [ 17:0] tile_dec_drain_info;
-  logic [  3:0] tile_dec_drain_part;
-  logic [  2:0] tile_dec_freed;
+  logic          tile_vec_fill_ready;
+  logic          tile_vec_drain_valid;
+  logic [  17:0] tile_vec_drain_info;
+  logic [  13:0] tile_vec_run_full;
+  logic          tile_chn_fill_ready;
+  logic          tile_chn_drain_valid;
+  logic [  17:0] tile_chn_drain_info;
+  logic          tile_dec_fill_ready;
+  logic          tile_dec_drain_valid;
+  logic [  17:0] tile_dec_drain_info;
+  logic [   3:0] tile_dec_drain_part;
+  logic [   2:0] tile_dec_freed;
 
   // RAMs are black boxes here, so only the handshakes are in the proof
   ms_tile u_dut (

@@ -867,8 +867,18 @@ module ms_tile_dec_checker (
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fill_ready, drain_valid, fill_take, fill_done, drain_done, freed, fill_part, take_part,
-       drain_part, state}
+      {
+        fill_ready,
+        drain_valid,
+        fill_take,
+        fill_done,
+        drain_done,
+        freed,
+        fill_part,
+        take_part,
+        drain_part,
+        state
+      }
   ))
   else $error("dec store: unknown handshake or state");
 
@@ -898,7 +908,8 @@ module ms_tile_dec_checker (
   a_take_tile :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_fire && (fill_info[MS_TINFO_PART_LAST] || fill_info[MS_TINFO_PERMUTE]) |-> tile_take_ok)
-  else $error("dec store: tile ending at part %0d was not taken by the rule of its kind", fill_part);
+  else
+    $error("dec store: tile ending at part %0d was not taken by the rule of its kind", fill_part);
 
   // --------------------------------------------------------------------------
   // Accesses
@@ -918,13 +929,17 @@ module ms_tile_dec_checker (
   // A read may fall on any part of the tile that the drainer holds
   a_q_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) q_read != '0 |-> drain_valid && q_lanes_owned)
-  else $error("dec store: Q^H read of parts %0d + %b, which the drainer does not own", q_read_part,
-              q_read);
+  else
+    $error(
+        "dec store: Q^H read of parts %0d + %b, which the drainer does not own", q_read_part, q_read
+    );
 
   a_r_read_owned :
   assert property (@(posedge clk) disable iff (!rst_n) r_read != '0 |-> drain_valid && r_lanes_owned)
-  else $error("dec store: R read of parts %0d + %b, which the drainer does not own", r_read_part,
-              r_read);
+  else
+    $error(
+        "dec store: R read of parts %0d + %b, which the drainer does not own", r_read_part, r_read
+    );
 
   // --------------------------------------------------------------------------
   // Exclusive ownership
@@ -1006,8 +1021,8 @@ module ms_tile_dec_checker (
   for (genvar p = 0; p < PARTS; p++) begin : g_part
     a_part_owner :
     assert property (@(posedge clk) disable iff (!rst_n) state_owner_ok[p])
-    else $error("dec store: part %0d in state %0d, not the owner of the reference", p,
-                part_state[p]);
+    else
+      $error("dec store: part %0d in state %0d, not the owner of the reference", p, part_state[p]);
 
     a_fill_entry :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -403,18 +403,18 @@ module tb_ms_tile;
               99
           ) < fill_percent) begin
         bit empty;
-        empty                = $urandom_range(99) < empty_percent;
-        vec_filling          = 1'b1;
-        vec_record_given     = 1'b0;
-        vec_record_mode      = $urandom_range(2);
-        vec_tile_info        = INFO_W'($urandom);
-        vec_tile_info[EMPTY] = empty;
-        vec_ports            = ($urandom_range(3) == 0) ? $urandom_range(16, 1) : 16;
+        empty                          = $urandom_range(99) < empty_percent;
+        vec_filling                    = 1'b1;
+        vec_record_given               = 1'b0;
+        vec_record_mode                = $urandom_range(2);
+        vec_tile_info                  = INFO_W'($urandom);
+        vec_tile_info[EMPTY]           = empty;
+        vec_ports                      = ($urandom_range(3) == 0) ? $urandom_range(16, 1) : 16;
         vec_half_ports[vec_model_fill] = vec_ports;
-        vec_tile_info[KILL]  = 1'b0;
-        vec_run_ready        = '0;
-        vec_run_handed       = '0;
-        vec_writes_done      = 0;
+        vec_tile_info[KILL]            = 1'b0;
+        vec_run_ready                  = '0;
+        vec_run_handed                 = '0;
+        vec_writes_done                = 0;
         for (int t = 0; t < SYMBOLS; t++) begin
           vec_run_writes[t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(4, 1);
           if (vec_run_writes[t] == 0) vec_run_ready[t] = 1'b1;
@@ -462,7 +462,7 @@ module tb_ms_tile;
             dma_vec_wr_row[VEC_ROW_W*bank+:VEC_ROW_W] <= VEC_ROW_W'(row);
             dma_vec_wr_data[32*bank+:32] <= word;
             enables[bank] = 1'b1;
-            vec_mem[vec_model_fill][bank][row]   = word;
+            vec_mem[vec_model_fill][bank][row] = word;
             vec_known[vec_model_fill][bank][row] = 1'b1;
           end
           if (last == VEC_ROWS * BANKS - 1 && start + 8 > last) vec_last_word++;
@@ -541,7 +541,9 @@ module tb_ms_tile;
             rot_vec_rd_row[VEC_ROW_W*b+:VEC_ROW_W] <= VEC_ROW_W'($urandom_range(VEC_ROWS - 1));
           end
           // One cycle of a vector: the words of its next eight, one per bank
-          for (int offset = base; offset < base + 8 && offset < (vector + 1) * ports; offset++) begin
+          for (
+              int offset = base; offset < base + 8 && offset < (vector + 1) * ports; offset++
+          ) begin
             int bank;
             int row;
             bank = offset % BANKS;
@@ -748,71 +750,71 @@ module tb_ms_tile;
     bit last;
   } dec_entry_t;
 
-  logic      [     255:0] q_mem              [   DEC_PARTS] [  QH_ROWS];
-  bit                     q_known            [   DEC_PARTS] [  QH_ROWS];
-  logic      [     511:0] r_mem              [   DEC_PARTS] [RREC_ROWS];
-  bit                     r_known            [   DEC_PARTS] [RREC_ROWS];
+  logic       [      255:0] q_mem              [   DEC_PARTS] [  QH_ROWS];
+  bit                       q_known            [   DEC_PARTS] [  QH_ROWS];
+  logic       [      511:0] r_mem              [   DEC_PARTS] [RREC_ROWS];
+  bit                       r_known            [   DEC_PARTS] [RREC_ROWS];
 
   // Store as the specification gives it
-  dec_tile_t              dec_tiles          [           $];
-  int                     dec_model_taken;
-  int                     dec_model_fill;
-  int                     dec_run_first;
-  int                     dec_run_parts;
-  bit                     dec_run_kill;
-  bit                     dec_run_mixed;
+  dec_tile_t                dec_tiles          [           $];
+  int                       dec_model_taken;
+  int                       dec_model_fill;
+  int                       dec_run_first;
+  int                       dec_run_parts;
+  bit                       dec_run_kill;
+  bit                       dec_run_mixed;
 
   // Filler
-  dec_entry_t             dec_pending        [           $];
-  int                     dec_held_parts;
-  int                     dec_take_part;
-  int                     dec_tile_id;
-  int                     dec_tile_kind;
-  int                     dec_tile_parts;
-  int                     dec_tile_taken;
-  bit                     dec_tile_open;
-  bit                     dec_kill_tile      [DEC_FLIGHT+1];
-  logic      [INFO_W-1:0] dec_info_tile      [DEC_FLIGHT+1];
-  bit                     dec_close;
-  int                     dec_fill_chance;
+  dec_entry_t               dec_pending        [           $];
+  int                       dec_held_parts;
+  int                       dec_take_part;
+  int                       dec_tile_id;
+  int                       dec_tile_kind;
+  int                       dec_tile_parts;
+  int                       dec_tile_taken;
+  bit                       dec_tile_open;
+  bit                       dec_kill_tile      [DEC_FLIGHT+1];
+  logic       [ INFO_W-1:0] dec_info_tile      [DEC_FLIGHT+1];
+  bit                       dec_close;
+  int                       dec_fill_chance;
 
   // Drainer and read lanes, two cycles of latency
-  dec_tile_t              dec_drained;
-  bit                     dec_draining;
-  int                     dec_reads_left;
-  int                     dec_freed_parts;
-  logic      [     255:0] q_lane_read        [    Q_LANES];
-  bit                     q_lane_read_known  [    Q_LANES];
-  logic      [     255:0] q_lane_flight      [    Q_LANES];
-  bit                     q_lane_flight_en   [    Q_LANES];
-  bit                     q_lane_flight_known[    Q_LANES];
-  logic      [     255:0] q_lane_expect      [    Q_LANES];
-  bit                     q_lane_known       [    Q_LANES];
-  logic      [     511:0] r_lane_read        [    R_LANES];
-  bit                     r_lane_read_known  [    R_LANES];
-  logic      [     511:0] r_lane_flight      [    R_LANES];
-  bit                     r_lane_flight_en   [    R_LANES];
-  bit                     r_lane_flight_known[    R_LANES];
-  logic      [     511:0] r_lane_expect      [    R_LANES];
-  bit                     r_lane_known       [    R_LANES];
-  logic      [Q_LANES-1:0] q_lanes_read;
-  logic      [R_LANES-1:0] r_lanes_read;
+  dec_tile_t                dec_drained;
+  bit                       dec_draining;
+  int                       dec_reads_left;
+  int                       dec_freed_parts;
+  logic       [      255:0] q_lane_read        [     Q_LANES];
+  bit                       q_lane_read_known  [     Q_LANES];
+  logic       [      255:0] q_lane_flight      [     Q_LANES];
+  bit                       q_lane_flight_en   [     Q_LANES];
+  bit                       q_lane_flight_known[     Q_LANES];
+  logic       [      255:0] q_lane_expect      [     Q_LANES];
+  bit                       q_lane_known       [     Q_LANES];
+  logic       [      511:0] r_lane_read        [     R_LANES];
+  bit                       r_lane_read_known  [     R_LANES];
+  logic       [      511:0] r_lane_flight      [     R_LANES];
+  bit                       r_lane_flight_en   [     R_LANES];
+  bit                       r_lane_flight_known[     R_LANES];
+  logic       [      511:0] r_lane_expect      [     R_LANES];
+  bit                       r_lane_known       [     R_LANES];
+  logic       [Q_LANES-1:0] q_lanes_read;
+  logic       [R_LANES-1:0] r_lanes_read;
 
   // Cases reached
-  int                     multi_percent = 60;
-  int                     kill_percent = 15;
-  int                     dec_size_drained   [TILE_PARTS+1];
-  int                     dec_takes          [TILE_PARTS+1];
-  int                     dec_permute_tiles;
-  int                     dec_killed_tiles;
-  int                     dec_wraps;
-  int                     dec_read_wraps;
-  int                     dec_kills_between;
-  int                     dec_most_held;
-  int                     dec_takes_ahead;
-  int                     dec_take_waits;
-  int                     dec_q_side;
-  int                     dec_r_side;
+  int                       multi_percent = 60;
+  int                       kill_percent = 15;
+  int                       dec_size_drained   [TILE_PARTS+1];
+  int                       dec_takes          [TILE_PARTS+1];
+  int                       dec_permute_tiles;
+  int                       dec_killed_tiles;
+  int                       dec_wraps;
+  int                       dec_read_wraps;
+  int                       dec_kills_between;
+  int                       dec_most_held;
+  int                       dec_takes_ahead;
+  int                       dec_take_waits;
+  int                       dec_q_side;
+  int                       dec_r_side;
 
   task automatic dec_forget();
     foreach (q_known[p, r]) q_known[p][r] = 1'b0;
@@ -944,7 +946,9 @@ module tb_ms_tile;
 
       // Plan the next tile once every part of the last one is taken
       if (!dec_tile_open && !dec_close && dec_tile_id - (dec_pending.size() > 0 ?
-          dec_pending[0].tile : dec_tile_id) < DEC_FLIGHT && $urandom_range(99) < fill_percent) begin
+          dec_pending[0].tile : dec_tile_id) < DEC_FLIGHT && $urandom_range(
+              99
+          ) < fill_percent) begin
         int pick;
         int slot;
         pick = $urandom_range(99);
@@ -987,7 +991,9 @@ module tb_ms_tile;
           r_row  = $urandom_range(RREC_ROWS - 1);
           record = random_record();
           // Q^H and R record writes go together or alone
-          case ($urandom_range(2))
+          case ($urandom_range(
+              2
+          ))
             0: begin
               sqrd_q_wr_en <= 1'b1;
               q_mem[part][q_row]   = record[255:0];
@@ -1018,8 +1024,9 @@ module tb_ms_tile;
       end
 
       // Hand over the oldest part once its writes are done
-      if (dec_pending.size() > 0 && dec_pending[0].writes == 0 &&
-          $urandom_range(99) < (dec_close ? 100 : 100 - merge_percent)) begin
+      if (dec_pending.size() > 0 && dec_pending[0].writes == 0 && $urandom_range(
+              99
+          ) < (dec_close ? 100 : 100 - merge_percent)) begin
         logic [INFO_W-1:0] info;
         int                slot;
         slot = dec_pending[0].tile % (DEC_FLIGHT + 1);
@@ -1043,11 +1050,16 @@ module tb_ms_tile;
           sqrd_dec_fill_count <= 3'(count);
           for (int j = 0; j < count; j++) begin
             dec_pending.push_back('{(dec_take_part + j) % DEC_PARTS, dec_tile_id,
-                                   (dec_tile_kind == KIND_KILLED || $urandom_range(99) < empty_percent) ?
-                                       0 : $urandom_range(MAX_WRITES / 4, 1),
-                                   dec_tile_taken + j == dec_tile_parts - 1});
+                                  (
+                                  dec_tile_kind == KIND_KILLED || $urandom_range(99) < empty_percent
+                                  ) ?
+                                  0
+                                  : $urandom_range(
+                                      MAX_WRITES / 4, 1
+                                  ),
+                                  dec_tile_taken + j == dec_tile_parts - 1});
           end
-          dec_take_part  = (dec_take_part + count) % DEC_PARTS;
+          dec_take_part = (dec_take_part + count) % DEC_PARTS;
           dec_held_parts += count;
           dec_tile_taken += count;
           if (dec_tile_taken == dec_tile_parts) dec_tile_open = 1'b0;
@@ -1081,10 +1093,10 @@ module tb_ms_tile;
           int r_set;
           q_offset = $urandom_range(dec_drained.parts - 1);
           r_offset = $urandom_range(dec_drained.parts - 1);
-          q_row    = $urandom_range(QH_ROWS - 1);
-          r_row    = $urandom_range(RREC_ROWS - 1);
-          q_set    = ($urandom_range(3) != 0) ? random_lanes(Q_LANES, q_offset, dec_drained.parts) : 0;
-          r_set    = ($urandom_range(3) != 0) ? random_lanes(R_LANES, r_offset, dec_drained.parts) : 0;
+          q_row = $urandom_range(QH_ROWS - 1);
+          r_row = $urandom_range(RREC_ROWS - 1);
+          q_set = ($urandom_range(3) != 0) ? random_lanes(Q_LANES, q_offset, dec_drained.parts) : 0;
+          r_set = ($urandom_range(3) != 0) ? random_lanes(R_LANES, r_offset, dec_drained.parts) : 0;
           rot_q_rd_en   <= Q_LANES'(q_set);
           rot_q_rd_part <= PART_W'((dec_drained.first + q_offset) % DEC_PARTS);
           rot_q_rd_addr <= 6'(q_row);
@@ -1095,14 +1107,14 @@ module tb_ms_tile;
           r_lanes_read = R_LANES'(r_set);
           for (int g = 0; g < Q_LANES; g++) begin
             int part;
-            part = (dec_drained.first + q_offset + g) % DEC_PARTS;
+            part                 = (dec_drained.first + q_offset + g) % DEC_PARTS;
             q_lane_read[g]       = q_mem[part][q_row];
             q_lane_read_known[g] = q_known[part][q_row];
             if (q_set[g] && dec_drained.first + q_offset + g >= DEC_PARTS) dec_read_wraps++;
           end
           for (int g = 0; g < R_LANES; g++) begin
             int part;
-            part = (dec_drained.first + r_offset + g) % DEC_PARTS;
+            part                 = (dec_drained.first + r_offset + g) % DEC_PARTS;
             r_lane_read[g]       = r_mem[part][r_row];
             r_lane_read_known[g] = r_known[part][r_row];
             if (r_set[g] && dec_drained.first + r_offset + g >= DEC_PARTS) dec_read_wraps++;
@@ -1237,8 +1249,9 @@ module tb_ms_tile;
         vec_empty_tiles, vec_kills, vec_early_drains, vec_held_cycles);
     $display("tb_ms_tile: vec %0d cycles of several runs, %0d records first, %0d with a run,",
              vec_runs_together, vec_record_first, vec_record_with_run);
-    $display("tb_ms_tile: vec %0d cycles of a write and a read of one half, %0d beats to its last word",
-             vec_overlaps, vec_last_word);
+    $display(
+        "tb_ms_tile: vec %0d cycles of a write and a read of one half, %0d beats to its last word",
+        vec_overlaps, vec_last_word);
     if (vec_empty_tiles == 0) fail("no EMPTY vec tile");
     if (vec_kills == 0) fail("no vec tile killed during its fill");
     if (vec_early_drains == 0) fail("no vec tile drained before all its runs were handed over");
@@ -1255,8 +1268,9 @@ module tb_ms_tile;
         dec_wraps);
     $display("tb_ms_tile: dec takes of 1, 2 and 4 parts %0d %0d %0d, %0d while parts were open,",
              dec_takes[1], dec_takes[2], dec_takes[4], dec_takes_ahead);
-    $display("tb_ms_tile: dec %0d PERMUTE tiles, %0d killed when taken, %0d with a kill between parts,",
-             dec_permute_tiles, dec_killed_tiles, dec_kills_between);
+    $display(
+        "tb_ms_tile: dec %0d PERMUTE tiles, %0d killed when taken, %0d with a kill between parts,",
+        dec_permute_tiles, dec_killed_tiles, dec_kills_between);
     $display("tb_ms_tile: dec %0d reads of two Q^H lanes, %0d of four R lanes, %0d lanes wrapped,",
              dec_q_side, dec_r_side, dec_read_wraps);
     $display("tb_ms_tile: dec %0d takes waited for free parts, at most %0d parts held",
