@@ -399,13 +399,13 @@ hands over with PART_LAST set. ms_sqrd takes the parts of a tile with
 sqrd_dec_fill_take before its first write to any of them, all parts of a wide
 tile at once and the parts of a PERMUTE tile one at a time, and hands each
 part over with its own sqrd_dec_fill_done in part order. ms_tile asserts that
-every part taken is free and that ms_sqrd writes only parts it has taken. The store shows a tile to ms_rot once
-every part from its drain pointer up to and including the first part with
-PART_LAST is full. tile_dec_drain_info is the record of that last part and
-tile_dec_drain_part the first part of the tile. rot_dec_drain_done frees all
-of the tile's parts at once and moves the drain pointer past them, whatever
-the kill bit of the records. The two added signals are listed in the
-following table.
+every part taken is free and that ms_sqrd writes only parts it has taken.
+The store shows a tile to ms_rot once every part from its drain pointer up to
+and including the first part with PART_LAST is full. tile_dec_drain_info is
+the record of that last part and tile_dec_drain_part the first part of the
+tile. rot_dec_drain_done frees all of the tile's parts at once and moves the
+drain pointer past them, whatever the kill bit of the records. The added
+signals are listed in the following table.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -413,8 +413,8 @@ Signal                 Width  Meaning
 tile_dec_drain_part    4      First part of the tile shown on drain_valid
 tile_dec_freed         3      Parts freed, 0 to 4, in the cycle after
                               rot_dec_drain_done and 0 otherwise
-sqrd_dec_fill_take     1      Pulse: ms_sqrd takes the next parts from its
-                              fill pointer
+sqrd_dec_fill_take     1      Pulse: ms_sqrd takes the next parts in
+                              rotation
 sqrd_dec_fill_count    3      Parts taken with sqrd_dec_fill_take, 1, 2 or 4
 =====================  =====  ==================================================
 
