@@ -1251,8 +1251,8 @@ Latency hiding                  The last decomposition of a tile is written
 First tile behind a short job   (12 N - 1)·48 + L cycles before its first
                                 launch, hidden behind a normal job that has
                                 let ms_sqrd run ahead
-Decomposition store             9 parts, Q^H 9 x 12 kbit and R records
-                                9 x 6 kbit
+Decomposition store             12 parts, Q^H 12 x 12 kbit and R records
+                                12 x 6 kbit
 Leaves per pass                 (P + 1) times the product of the lower spans,
                                 at most 64
 Extrinsic stream at N = 4,      one 64-bit beat every 4 cycles
