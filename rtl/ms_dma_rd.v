@@ -162,6 +162,7 @@ module ms_dma_rd (
   wire [          MS_TAG_W-1:0] rd_vec_slot;
   wire [          MS_SYM_W-1:0] rd_vec_sym;
   wire                          rd_vec_yrec;
+  wire                          rd_vec_yrec_wide;
   wire                          rd_vec_end;
   wire                          rd_chn_req;
   // The channel queue hands its store over whole, and its tag entries carry
@@ -171,6 +172,7 @@ module ms_dma_rd (
   // slang lint_on unused-but-set-net
   wire [          MS_SYM_W-1:0] rd_chn_sym;
   wire                          rd_chn_yrec;
+  wire                          rd_chn_yrec_wide;
   wire                          rd_chn_end;
   wire [        MS_SYMBOLS-1:0] rd_chn_run_done;
 
@@ -184,6 +186,7 @@ module ms_dma_rd (
   reg  [          MS_TAG_W-1:0] rd_sel_id;
   reg  [          MS_SYM_W-1:0] rd_sel_sym;
   reg                           rd_sel_yrec;
+  reg                           rd_sel_yrec_wide;
   wire [      MS_DMA_LEN_W-1:0] rd_len;
   wire [    MS_DMA_BURST_W-1:0] rd_arlen;
   wire [       MS_DMA_TT_W-1:0] rd_entry;
@@ -296,6 +299,7 @@ module ms_dma_rd (
       .req_slot      (rd_chn_slot),
       .req_sym       (rd_chn_sym),
       .req_yrec      (rd_chn_yrec),
+      .req_yrec_wide (rd_chn_yrec_wide),
       .grant         (rd_grant[SRC_CHN]),
       .grant_len     (rd_len),
       .burst_done    (rd_chn_done),
@@ -329,6 +333,7 @@ module ms_dma_rd (
       .req_slot      (rd_vec_slot),
       .req_sym       (rd_vec_sym),
       .req_yrec      (rd_vec_yrec),
+      .req_yrec_wide (rd_vec_yrec_wide),
       .grant         (rd_grant[SRC_VEC]),
       .grant_len     (rd_len),
       .burst_done    (rd_vec_done),
@@ -336,7 +341,7 @@ module ms_dma_rd (
       .burst_error   (rd_burst_error)
   );
 
-  assign unused_rd_chn    = ^{rd_chn_sym, rd_chn_yrec, rd_chn_end, rd_chn_run_done};
+  assign unused_rd_chn = ^{rd_chn_sym, rd_chn_yrec, rd_chn_yrec_wide, rd_chn_end, rd_chn_run_done};
 
   // --------------------------------------------------------------------------
   // Burst arbitration
@@ -371,6 +376,7 @@ module ms_dma_rd (
     rd_sel_id        = rd_fetch_data[MS_DMA_BEAT_AW+:MS_TAG_W];
     rd_sel_sym       = {MS_SYM_W{1'b0}};
     rd_sel_yrec      = 1'b0;
+    rd_sel_yrec_wide = 1'b0;
     if (rd_pick[SRC_CHN]) begin
       rd_sel_addr      = rd_chn_addr;
       rd_sel_remaining = rd_chn_remaining;
@@ -392,6 +398,7 @@ module ms_dma_rd (
       rd_sel_id        = rd_vec_slot;
       rd_sel_sym       = rd_vec_sym;
       rd_sel_yrec      = rd_vec_yrec;
+      rd_sel_yrec_wide = rd_vec_yrec_wide;
     end
   end
 
@@ -403,6 +410,7 @@ module ms_dma_rd (
 
   assign rd_arlen = rd_len[MS_DMA_BURST_W-1:0] - BURST_ONE;
   assign rd_entry = {
+    rd_sel_yrec_wide,
     rd_sel_yrec,
     rd_sel_sym,
     rd_sel_dest,

@@ -25,6 +25,7 @@ module ms_dma_rdq (
     req_slot,
     req_sym,
     req_yrec,
+    req_yrec_wide,
     grant,
     grant_len,
     burst_done,
@@ -65,6 +66,7 @@ module ms_dma_rdq (
   output wire [MS_TAG_W-1:0] req_slot;
   output wire [MS_SYM_W-1:0] req_sym;
   output wire req_yrec;
+  output wire req_yrec_wide;
   input wire grant;
   input wire [MS_DMA_LEN_W-1:0] grant_len;
   input wire burst_done;
@@ -93,17 +95,26 @@ module ms_dma_rdq (
   localparam ADDR_HI_W = MS_AXI_AW - ADDR_LO_W;
   localparam PAGE_W = MS_AXI_AW - MS_DMA_PAGE_W;
   localparam WORD_SEL_W = $clog2(MS_BANKS);
-  localparam WORDS_W = 11;
+  localparam WORDS_W = 12;
   localparam PROD_W = 16;
-  localparam MN_W = MS_D_M_W + MS_D_N_W;
+  localparam MN_W = MS_DMA_M_W + MS_D_N_W;
+  localparam CTX_UNIT_W = 8;
   localparam PEND_W = 6;
   localparam RUN_INDEX_W = MS_SYM_W;
   localparam SUM_W = WORDS_W;
   localparam GRANT_PAD_W = MS_DMA_OFS_W - MS_DMA_LEN_W - WORD_SEL_W;
 
+  // Context blocks by N, with the tile stride and the y' record offset in
+  // units of 256 bytes
   localparam [WORDS_W-1:0] CHN_RELOAD_WORDS = MS_SUBCARRIERS * MS_RREC_WORDS;
+  localparam [WORDS_W-1:0] CHN_RELOAD8_WORDS = MS_SUBCARRIERS * MS_RREC8_WORDS;
   localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_TILE_VECTORS * MS_YREC_WORDS;
-  localparam [ADDR_LO_W-1:0] YREC_OFFSET = MS_CTX_YREC_OFFSET;
+  localparam [WORDS_W-1:0] VEC_RELOAD8_WORDS = MS_TILE_VECTORS * MS_YREC8_WORDS;
+  localparam [PROD_W-1:0] CTX_STRIDE = MS_CTX_TILE_BYTES >> CTX_UNIT_W;
+  localparam [PROD_W-1:0] CTX8_STRIDE = MS_CTX8_TILE_BYTES >> CTX_UNIT_W;
+  localparam [PROD_W-1:0] YREC_OFFSET = VECTOR ? (MS_CTX_YREC_OFFSET >> CTX_UNIT_W) : 0;
+  localparam [PROD_W-1:0] YREC8_OFFSET = VECTOR ? (MS_CTX8_YREC_OFFSET >> CTX_UNIT_W) : 0;
+  localparam [MS_D_N_W-1:0] NARROW_LAYERS = MS_PART_LAYERS;
   localparam [MS_DMA_OFS_W-1:0] NOISE_OFFSET = MS_NOISE_OFFSET;
   localparam [RUN_INDEX_W-1:0] LAST_SYMBOL = MS_SYMBOLS - 1;
   localparam [PEND_W-1:0] PEND_ONE = 1;
@@ -119,7 +130,8 @@ module ms_dma_rdq (
   reg  [           STATE_W-1:0] rdq_state_q;
   reg  [        MS_TINFO_W-1:0] rdq_info_q;
   reg                           rdq_reload_q;
-  reg  [          MS_D_M_W-1:0] rdq_m_q;
+  reg                           rdq_wide_q;
+  reg  [        MS_DMA_M_W-1:0] rdq_m_q;
   reg  [              MN_W-1:0] rdq_mn_q;
   reg  [         ADDR_LO_W-1:0] rdq_base_lo_q;
   reg  [         ADDR_HI_W-1:0] rdq_base_hi_q;
@@ -161,7 +173,7 @@ module ms_dma_rdq (
   wire                          rdq_more_runs;
   wire                          rdq_run_end;
   wire [        MS_TINFO_W-1:0] rdq_kill_info;
-  wire [          MS_D_M_W-1:0] rdq_desc_m;
+  wire [        MS_DMA_M_W-1:0] rdq_desc_m;
   wire [          MS_D_N_W-1:0] rdq_desc_n;
   wire [         ADDR_LO_W-1:0] rdq_desc_base_lo;
   wire [         ADDR_HI_W-1:0] rdq_desc_base_hi;
@@ -171,7 +183,7 @@ module ms_dma_rdq (
   wire [         ADDR_HI_W-1:0] rdq_desc_noise_hi;
   wire [         ADDR_LO_W-1:0] rdq_desc_pitch;
   wire                          rdq_desc_reload;
-  wire [          MS_D_M_W-1:0] rdq_slot_m          [0:MS_SLOTS-1];
+  wire [        MS_DMA_M_W-1:0] rdq_slot_m          [0:MS_SLOTS-1];
   wire [          MS_D_N_W-1:0] rdq_slot_n          [0:MS_SLOTS-1];
   wire [         ADDR_LO_W-1:0] rdq_slot_base_lo    [0:MS_SLOTS-1];
   wire [         ADDR_HI_W-1:0] rdq_slot_base_hi    [0:MS_SLOTS-1];
@@ -186,10 +198,9 @@ module ms_dma_rdq (
   wire [             SUM_W-1:0] rdq_beats_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  MS_DMA_PAGE_BEAT_W:0] rdq_beat_sum;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x2048;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x4096;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x2048_ctx;
   wire [      MS_DMA_OFS_W-1:0] rdq_grant_words;
+  wire [            PROD_W-1:0] rdq_factor;
+  wire [            PROD_W-1:0] rdq_ctx_units;
   wire [         ADDR_LO_W-1:0] rdq_prod_x16;
   wire [         ADDR_LO_W-1:0] rdq_prod_x32;
   wire [            PROD_W-1:0] rdq_m_wide;
@@ -207,7 +218,9 @@ module ms_dma_rdq (
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_slot
       localparam DESC_LSB = MS_DESC_W * slot;
-      assign rdq_slot_m[slot]        = regs_slot_desc[DESC_LSB+MS_D_M_LSB+:MS_D_M_W];
+      assign rdq_slot_m[slot]        = {
+        regs_slot_desc[DESC_LSB+MS_D_M_HI], regs_slot_desc[DESC_LSB+MS_D_M_LSB+:MS_D_M_W]
+      };
       assign rdq_slot_n[slot]        = regs_slot_desc[DESC_LSB+MS_D_N_LSB+:MS_D_N_W];
       assign rdq_slot_base_lo[slot]  = regs_slot_desc[DESC_LSB+BASE_LO_LSB+:ADDR_LO_W];
       assign rdq_slot_base_hi[slot]  = regs_slot_desc[DESC_LSB+BASE_HI_LSB+:ADDR_HI_W];
@@ -233,16 +246,18 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   // Run arithmetic
   // --------------------------------------------------------------------------
-  assign rdq_tile_x2048 = {{(ADDR_LO_W - MS_RB_W - 11) {1'b0}}, rdq_tile, 11'd0};
-  assign rdq_tile_x4096 = {{(ADDR_LO_W - MS_RB_W - 12) {1'b0}}, rdq_tile, 12'd0};
   assign rdq_grant_words = {{GRANT_PAD_W{1'b0}}, grant_len, {WORD_SEL_W{1'b0}}};
-  assign rdq_tile_x2048_ctx = VECTOR ? (rdq_tile_x2048 | YREC_OFFSET) : rdq_tile_x2048;
   assign rdq_prod_x16 = {{(ADDR_LO_W - PROD_W - 4) {1'b0}}, rdq_prod_q, 4'd0};
   assign rdq_prod_x32 = {{(ADDR_LO_W - PROD_W - 5) {1'b0}}, rdq_prod_q, 5'd0};
 
-  assign rdq_m_wide = {{(PROD_W - MS_D_M_W) {1'b0}}, rdq_m_q};
+  // A context tile starts at a multiple of 256 bytes from CTX_BASE
+  assign rdq_ctx_units = rdq_prod_q + (rdq_wide_q ? YREC8_OFFSET : YREC_OFFSET);
+
+  assign rdq_m_wide = {{(PROD_W - MS_DMA_M_W) {1'b0}}, rdq_m_q};
   assign rdq_mn_wide = {{(PROD_W - MN_W) {1'b0}}, rdq_mn_q};
   assign rdq_tile_wide = {{(PROD_W - MS_RB_W) {1'b0}}, rdq_tile};
+  assign rdq_factor = rdq_reload_q ? (rdq_wide_q ? CTX8_STRIDE : CTX_STRIDE) :
+                      VECTOR ? rdq_m_wide : rdq_mn_wide;
 
   assign rdq_word0 = rdq_run_lo_q[MS_DMA_BYTE_W-1-:WORD_SEL_W];
   assign rdq_beats_sum = {{(SUM_W - WORD_SEL_W) {1'b0}}, rdq_word0} + rdq_words_q + BEAT_ROUND;
@@ -427,8 +442,9 @@ module ms_dma_rdq (
     case (rdq_state_q)
       ST_LOAD: begin
         rdq_reload_q    <= rdq_desc_reload;
+        rdq_wide_q      <= (rdq_desc_n > NARROW_LAYERS);
         rdq_m_q         <= rdq_desc_m;
-        rdq_mn_q        <= {{MS_D_N_W{1'b0}}, rdq_desc_m} * {{MS_D_M_W{1'b0}}, rdq_desc_n};
+        rdq_mn_q        <= {{MS_D_N_W{1'b0}}, rdq_desc_m} * {{MS_DMA_M_W{1'b0}}, rdq_desc_n};
         rdq_base_lo_q   <= rdq_desc_reload ? rdq_desc_ctx_lo : rdq_desc_base_lo;
         rdq_base_hi_q   <= rdq_desc_reload ? rdq_desc_ctx_hi : rdq_desc_base_hi;
         rdq_second_lo_q <= rdq_desc_noise_lo;
@@ -436,21 +452,21 @@ module ms_dma_rdq (
         rdq_pitch_q     <= rdq_desc_pitch;
       end
       ST_PROD: begin
-        if (rdq_reload_q) begin
-          rdq_prod_q  <= rdq_tile_wide;
+        rdq_prod_q <= rdq_factor * rdq_tile_wide;
+        if (rdq_reload_q && rdq_wide_q) begin
+          rdq_words_q <= VECTOR ? VEC_RELOAD8_WORDS : CHN_RELOAD8_WORDS;
+        end else if (rdq_reload_q) begin
           rdq_words_q <= VECTOR ? VEC_RELOAD_WORDS : CHN_RELOAD_WORDS;
         end else if (VECTOR) begin
-          rdq_prod_q  <= rdq_m_wide * rdq_tile_wide;
-          rdq_words_q <= {{(WORDS_W - MS_D_M_W - 2) {1'b0}}, rdq_m_q, 2'd0} * 3'd3;
+          rdq_words_q <= {{(WORDS_W - MS_DMA_M_W - 2) {1'b0}}, rdq_m_q, 2'd0} * 3'd3;
         end else begin
-          rdq_prod_q  <= rdq_mn_wide * rdq_tile_wide;
           rdq_words_q <= {{(WORDS_W - MN_W - 2) {1'b0}}, rdq_mn_q, 2'd0} * 3'd3;
         end
         rdq_second_offset_q <= {{(ADDR_LO_W - MS_RB_W - 2) {1'b0}}, rdq_tile, 2'd0};
       end
       ST_SCALE: begin
         if (rdq_reload_q) begin
-          rdq_offset_q <= rdq_tile_x4096 + rdq_tile_x2048_ctx;
+          rdq_offset_q <= {{(ADDR_LO_W - PROD_W - CTX_UNIT_W) {1'b0}}, rdq_ctx_units, {CTX_UNIT_W{1'b0}}};
         end else begin
           rdq_offset_q <= rdq_prod_x32 + rdq_prod_x16;
         end
@@ -522,5 +538,6 @@ module ms_dma_rdq (
   assign req_slot      = rdq_tag;
   assign req_sym       = rdq_run_index_q;
   assign req_yrec      = (VECTOR != 0) & rdq_reload_q;
+  assign req_yrec_wide = (VECTOR != 0) & rdq_reload_q & rdq_wide_q;
 
 endmodule

@@ -112,6 +112,7 @@ module ms_dma_rret (
   reg                              ret_half_s2;
   reg  [             MS_SYM_W-1:0] ret_sym_s2;
   reg                              ret_yrec_s2;
+  reg                              ret_yrec_wide_s2;
   reg  [             MS_SYM_W-1:0] ret_yrec_sym;
   reg  [MS_BANKS*MS_VEC_ROW_W-1:0] ret_vec_row_s2;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] ret_chn_row_s2;
@@ -144,6 +145,7 @@ module ms_dma_rret (
   wire                             ret_half_s1;
   wire [             MS_SYM_W-1:0] ret_sym_s1;
   wire                             ret_yrec_s1;
+  wire                             ret_yrec_wide_s1;
   wire [             MS_TAG_W-1:0] ret_owner_s1;
   wire [       MS_DMA_BEAT_AW-1:0] ret_addr_s1;
   wire [         MS_DMA_OFS_W-1:0] ret_low_s1;
@@ -260,6 +262,7 @@ module ms_dma_rret (
   assign ret_half_s1 = lookup_entry[MS_DMA_TT_HALF];
   assign ret_sym_s1 = lookup_entry[MS_DMA_TT_SYM_LSB+:MS_SYM_W];
   assign ret_yrec_s1 = lookup_entry[MS_DMA_TT_YREC];
+  assign ret_yrec_wide_s1 = lookup_entry[MS_DMA_TT_YREC8];
   assign ret_owner_s1 = lookup_entry[MS_DMA_TT_ID_LSB+:MS_TAG_W];
   assign ret_addr_s1 = lookup_entry[MS_DMA_TT_ADDR_LSB+:MS_DMA_BEAT_AW];
   assign ret_low_s1 = lookup_entry[MS_DMA_TT_LOW_LSB+:MS_DMA_OFS_W];
@@ -340,6 +343,7 @@ module ms_dma_rret (
       ret_half_s2        <= ret_half_s1;
       ret_sym_s2         <= ret_sym_s1;
       ret_yrec_s2        <= ret_yrec_s1;
+      ret_yrec_wide_s2   <= ret_yrec_wide_s1;
       ret_bank_data_s2   <= ret_bank_data_s1;
       ret_owner_s2       <= ret_owner_s1;
       ret_desc_beat_s2   <= ret_count_s1[0];
@@ -355,9 +359,12 @@ module ms_dma_rret (
   // Run of a reloaded beat
   // --------------------------------------------------------------------------
   // The y' records of a reloaded tile are read as one block, so a burst can
-  // cross runs. Each beat holds one record, vector r of the half in row r,
-  // and names run r div 12.
+  // cross runs. A beat holds one record of up to 4 layers, vector r of the
+  // half in row r, or half of an 8-layer record, vector r in rows 2 r and
+  // 2 r + 1. It names run r div 12.
   localparam INT_W = 32;
+  localparam RUN_ROWS = MS_SUBCARRIERS * MS_YREC_WORDS / MS_BANKS;
+  localparam RUN_ROWS8 = MS_SUBCARRIERS * MS_YREC8_WORDS / MS_BANKS;
 
   integer             run;
   wire    [INT_W-1:0] ret_yrec_row;
@@ -367,7 +374,7 @@ module ms_dma_rret (
   always @(*) begin
     ret_yrec_sym = {MS_SYM_W{1'b0}};
     for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
-      if (ret_yrec_row >= $unsigned(run * MS_SUBCARRIERS)) begin
+      if (ret_yrec_row >= $unsigned(run * (ret_yrec_wide_s2 ? RUN_ROWS8 : RUN_ROWS))) begin
         ret_yrec_sym = run[MS_SYM_W-1:0];
       end
     end

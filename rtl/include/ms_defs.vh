@@ -397,10 +397,13 @@ localparam MS_DEC_COUNT_W          = 3;
 localparam MS_DMA_BEAT_AW      = 35;
 localparam MS_DMA_PAGE_BEAT_W  = 7;
 localparam MS_DMA_LEN_W        = 5;
-localparam MS_DMA_RUN_BEATS_W  = 8;
-localparam MS_DMA_OFS_W        = 12;
+localparam MS_DMA_RUN_BEATS_W  = 9;
+localparam MS_DMA_OFS_W        = 13;
 localparam MS_DMA_STATS_W      = 96;
 localparam MS_DMA_WQ_DEPTH     = 32;
+
+// M of the slot, word 1 bit 10 above bits 7:4
+localparam MS_DMA_M_W          = MS_D_M_W + 1;
 
 // Read destinations
 localparam [1:0] MS_DMA_DEST_DESC = 2'd0;
@@ -410,14 +413,15 @@ localparam [1:0] MS_DMA_DEST_VEC  = 2'd2;
 // Read tag table entry
 localparam MS_DMA_TT_ADDR_LSB  = 0;
 localparam MS_DMA_TT_LOW_LSB   = 35;
-localparam MS_DMA_TT_HIGH_LSB  = 47;
-localparam MS_DMA_TT_BASE_LSB  = 59;
-localparam MS_DMA_TT_ID_LSB    = 71;
-localparam MS_DMA_TT_HALF      = 73;
-localparam MS_DMA_TT_DEST_LSB  = 74;
-localparam MS_DMA_TT_SYM_LSB   = 76;
-localparam MS_DMA_TT_YREC      = 80;
-localparam MS_DMA_TT_W         = 81;
+localparam MS_DMA_TT_HIGH_LSB  = 48;
+localparam MS_DMA_TT_BASE_LSB  = 61;
+localparam MS_DMA_TT_ID_LSB    = 74;
+localparam MS_DMA_TT_HALF      = 76;
+localparam MS_DMA_TT_DEST_LSB  = 77;
+localparam MS_DMA_TT_SYM_LSB   = 79;
+localparam MS_DMA_TT_YREC      = 83;
+localparam MS_DMA_TT_YREC8     = 84;
+localparam MS_DMA_TT_W         = 85;
 
 // Write sources
 localparam [1:0] MS_DMA_SRC_LLR   = 2'd0;
