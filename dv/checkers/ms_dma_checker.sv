@@ -53,8 +53,10 @@ module ms_dma_checker (
     rot_spill_last,
     rot_spill_addr,
     dma_vec_wr_en,
+    dma_vec_wr_row,
     dma_vec_wr_sym,
     dma_chn_wr_en,
+    dma_chn_wr_row,
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_run_done,
@@ -124,8 +126,10 @@ module ms_dma_checker (
   input logic rot_spill_last;
   input logic [MS_AXI_AW-1:0] rot_spill_addr;
   input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   input logic [MS_SYM_W-1:0] dma_vec_wr_sym;
   input logic [MS_BANKS-1:0] dma_chn_wr_en;
+  input logic [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
   input logic tile_vec_fill_ready;
   input logic dma_vec_fill_done;
   input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
@@ -395,6 +399,19 @@ module ms_dma_checker (
   a_vec_fill_after_runs :
   assert property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done |-> !vec_open);
 
+  // Every bank write stays inside its half
+  generate
+    for (genvar bank = 0; bank < MS_BANKS; bank++) begin : g_rows
+      a_vec_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n) dma_vec_wr_en[bank] |->
+                       dma_vec_wr_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] < MS_VEC_ROW_W'(MS_VEC_ROWS));
+
+      a_chn_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n) dma_chn_wr_en[bank] |->
+                       dma_chn_wr_row[bank*MS_CHN_ROW_W+:MS_CHN_ROW_W] < MS_CHN_ROW_W'(MS_CHN_ROWS));
+    end
+  endgenerate
+
   a_chn_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) |dma_chn_wr_en |-> tile_chn_fill_ready);
 
@@ -541,8 +558,10 @@ bind ms_dma ms_dma_checker #(
     .rot_spill_last     (rot_spill_last),
     .rot_spill_addr     (rot_spill_addr),
     .dma_vec_wr_en      (dma_vec_wr_en),
+    .dma_vec_wr_row     (dma_vec_wr_row),
     .dma_vec_wr_sym     (dma_vec_wr_sym),
     .dma_chn_wr_en      (dma_chn_wr_en),
+    .dma_chn_wr_row     (dma_chn_wr_row),
     .tile_vec_fill_ready(tile_vec_fill_ready),
     .dma_vec_fill_done  (dma_vec_fill_done),
     .dma_vec_run_done   (dma_vec_run_done),

@@ -29,8 +29,13 @@ module tb_ms_dma;
   localparam int H_FILLING = 1;
   localparam int H_FULL = 2;
 
-  localparam int VEC_WORDS = MS_VEC_ROWS * MS_BANKS;
-  localparam int CHN_WORDS = MS_CHN_ROWS * MS_BANKS;
+  // Store halves of the microarchitecture (section 4): 336 and 193 rows of
+  // eight banks, the noise word after 12 channels of 16 by 8
+  localparam int VEC_WORDS = 2688;
+  localparam int CHN_WORDS = 1537;
+  localparam int NOISE_WORD = 1536;
+  localparam int VEC_ROW_BITS = 9;
+  localparam int CHN_ROW_BITS = 8;
   localparam int ERROR_LIMIT = 20;
   localparam logic [MS_TINFO_W-1:0] KILL_BIT = MS_TINFO_W'(1) << MS_TINFO_KILL;
 
@@ -42,12 +47,22 @@ module tb_ms_dma;
   localparam int MODE_TAGS = 1;
   localparam int MODE_PAGES = 2;
   localparam int MODE_RATE = 3;
+  localparam int MODE_PORTS16 = 4;
+  localparam int MODE_SPILL8 = 5;
 
   // Tile times of the search and the decomposition at one vector per 4 cycles
   localparam int VEC_TILE_CYCLES = MS_TILE_VECTORS * MS_VECTOR_CYCLES;
   localparam int CHN_TILE_CYCLES = 576;
   localparam int RATE_TILES = 24;
   localparam int RATE_LATENCY = 200;
+
+  // The decomposition of a tile ends 11 intervals of 48 cycles and its
+  // latency after ms_sqrd takes the channel half, at most two tile times
+  // (microarchitecture, section 6). A tile's first launch waits for it.
+  localparam int DECOMPOSITION_LEAD = 2 * VEC_TILE_CYCLES;
+
+  // Cycles from the first spill beat until the write channel moves
+  localparam int SPILL_START = 8;
 
   // --------------------------------------------------------------------------
   // Knobs
@@ -67,6 +82,12 @@ module tb_ms_dma;
   int     knob_drain_max = 80;
   int     knob_fetches = 24;
   int     knob_aborts = 3;
+
+  // Ports of the rate episode, gaps in the spill stream, and LLR runs held
+  // until the job's spill has been sent
+  int     rate_ports = 8;
+  bit     spill_gaps = 1'b1;
+  bit     llr_after_spill = 1'b0;
 
   // --------------------------------------------------------------------------
   // Clock, reset and DUT
@@ -437,6 +458,21 @@ module tb_ms_dma;
   int                       runs_overtaken = 0;
   int                       runs_together = 0;
 
+  // Return cycle of the last read of each run and of the first failed vector
+  // read of each tile, by job, tile and run
+  longint                   run_return           [longint];
+  longint                   tile_fail_return     [longint];
+  int                       runs_after_fail = 0;
+  int                       reloads_narrow = 0;
+  int                       reloads_wide = 0;
+  int                       largest_chn_tiles = 0;
+
+  // One read of this vector run of the first tile fails, and the runs
+  // landed by the time it returns
+  int                       force_error_run = -1;
+  logic    [MS_SYMBOLS-1:0] landed_at_fail;
+  bit                       fail_seen = 1'b0;
+
   assign regs_slot_desc = {slot_desc[3], slot_desc[2], slot_desc[1], slot_desc[0]};
 
   function automatic int find_rd_region(longint addr);
@@ -505,6 +541,7 @@ module tb_ms_dma;
     desc[MS_D_RB_COUNT_LSB+:MS_D_RB_COUNT_W] = 9'(item.rb);
     desc[MS_D_N_LSB+:MS_D_N_W] = MS_D_N_W'(item.n);
     desc[MS_D_M_LSB+:MS_D_M_W] = 4'(item.m);
+    desc[MS_D_M_HI] = item.m[4];
     desc[MS_D_FLAG_SPILL] = item.spill;
     desc[MS_D_FLAG_RELOAD] = item.reload;
     desc[MS_D_FLAG_PERMUTE] = item.permute;
@@ -529,6 +566,28 @@ module tb_ms_dma;
   // --------------------------------------------------------------------------
   // Tile layout rules
   // --------------------------------------------------------------------------
+  // Context tile of a job, from the interface specification (section 6.1):
+  // 12 R records and then 168 y' records, both sized by N
+  function automatic int ctx_stride(int slot);
+    return (job[slot].n > 4) ? 13824 : 6144;
+  endfunction
+
+  function automatic int ctx_yrec_offset(int slot);
+    return (job[slot].n > 4) ? 3072 : 768;
+  endfunction
+
+  function automatic int rrec_words(int slot);
+    return (job[slot].n > 4) ? 64 : 16;
+  endfunction
+
+  function automatic int yrec_words(int slot);
+    return (job[slot].n > 4) ? 16 : 8;
+  endfunction
+
+  function automatic longint ctx_tile(int slot, int tile);
+    return job[slot].ctx_base + longint'(ctx_stride(slot)) * tile;
+  endfunction
+
   // Memory byte address of the word at an offset of a tile half, or -1 when
   // the offset holds no word of the tile.
   function automatic longint word_source(int slot, int store, int tile, int offset);
@@ -537,8 +596,8 @@ module tb_ms_dma;
     item = job[slot];
     if (store == S_VEC) begin
       if (item.reload) begin
-        if (offset >= MS_TILE_VECTORS * MS_YREC_WORDS) return -1;
-        return item.ctx_base + MS_CTX_TILE_BYTES * tile + MS_CTX_YREC_OFFSET + 4 * offset;
+        if (offset >= MS_TILE_VECTORS * yrec_words(slot)) return -1;
+        return ctx_tile(slot, tile) + ctx_yrec_offset(slot) + 4 * offset;
       end
       run_words = 12 * item.m;
       if (offset >= MS_SYMBOLS * run_words) return -1;
@@ -546,10 +605,10 @@ module tb_ms_dma;
              4 * (offset % run_words);
     end
     if (item.reload) begin
-      if (offset >= MS_SUBCARRIERS * MS_RREC_WORDS) return -1;
-      return item.ctx_base + MS_CTX_TILE_BYTES * tile + 4 * offset;
+      if (offset >= MS_SUBCARRIERS * rrec_words(slot)) return -1;
+      return ctx_tile(slot, tile) + 4 * offset;
     end
-    if (offset == MS_NOISE_OFFSET) return item.noise_base + 4 * tile;
+    if (offset == NOISE_WORD) return item.noise_base + 4 * tile;
     if (offset >= 12 * item.m * item.n) return -1;
     return item.h_base + 48 * item.m * item.n * tile + 4 * offset;
   endfunction
@@ -565,10 +624,8 @@ module tb_ms_dma;
     beats = 0;
     if (store == S_VEC) begin
       if (item.reload) begin
-        for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
-          beats += run_beats(run_low(slot, tile, symbol), run_words(slot));
-        end
-        return beats;
+        return run_beats(ctx_tile(slot, tile) + ctx_yrec_offset(slot),
+                         MS_TILE_VECTORS * yrec_words(slot));
       end
       for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
         beats += run_beats(item.y_base + item.y_pitch * symbol + 48 * item.m * tile, 12 * item.m);
@@ -576,7 +633,7 @@ module tb_ms_dma;
       return beats;
     end
     if (item.reload) begin
-      return run_beats(item.ctx_base + MS_CTX_TILE_BYTES * tile, MS_SUBCARRIERS * MS_RREC_WORDS);
+      return run_beats(ctx_tile(slot, tile), MS_SUBCARRIERS * rrec_words(slot));
     end
     return run_beats(
         item.h_base + 48 * item.m * item.n * tile, 12 * item.m * item.n
@@ -588,19 +645,23 @@ module tb_ms_dma;
   // Words of one symbol run in a vector half, and the first byte of run t of
   // a tile in memory. A reloaded tile has 14 runs of 12 y' records.
   function automatic int run_words(int slot);
-    return job[slot].reload ? MS_SUBCARRIERS * MS_YREC_WORDS : 12 * job[slot].m;
+    return job[slot].reload ? MS_SUBCARRIERS * yrec_words(slot) : 12 * job[slot].m;
   endfunction
 
   function automatic longint run_low(int slot, int tile, int run);
     if (job[slot].reload) begin
-      return job[slot].ctx_base + MS_CTX_TILE_BYTES * tile + MS_CTX_YREC_OFFSET +
-          4 * run_words(slot) * run;
+      return ctx_tile(slot, tile) + ctx_yrec_offset(slot) + 4 * run_words(slot) * run;
     end
     return job[slot].y_base + job[slot].y_pitch * run + 48 * job[slot].m * tile;
   endfunction
 
   function automatic longint run_key(int slot, int tile, int run);
     return (longint'(slot) << 20) | (longint'(tile) << 4) | longint'(run);
+  endfunction
+
+  // The same by job, with run 15 standing for the whole tile
+  function automatic longint job_key(int slot, int tile, int run);
+    return (longint'(job[slot].id) << 20) | (longint'(tile) << 4) | longint'(run);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -621,12 +682,21 @@ module tb_ms_dma;
 
   // Vector runs handed over per half, as the drainer sees them. At the rated
   // clock the drainer reads run t in cycles 48 t to 48 t + 47 of its tile
-  // and waits while that run is not handed over.
+  // and waits while that run is not handed over. Its first tile starts at
+  // the job's first launch.
   localparam int RUN_CYCLES = VEC_TILE_CYCLES / MS_SYMBOLS;
   logic [MS_SYMBOLS-1:0] store_runs         [2];
   int                    store_run_half = 0;
   int                    drain_pos = 0;
   int                    run_waits = 0;
+
+  // Landing cycle of each run, and the least lead of a run over the cycle
+  // in which the drainer first reads it
+  longint                land_cycle         [2]              [MS_SYMBOLS];
+  longint                run_lead_min = -1;
+  longint                first_launch = -1;
+  longint                chn_start          [RATE_TILES];
+  longint                vec_start          [RATE_TILES];
 
   assign tile_chn_fill_ready = rst_n && (half_state[S_CHN][half_fill[S_CHN]] == H_FILLING);
   assign tile_vec_fill_ready = rst_n && (half_state[S_VEC][half_fill[S_VEC]] == H_FILLING);
@@ -653,6 +723,11 @@ module tb_ms_dma;
         end
         runs[dma_vec_fill_done?half_fill[S_VEC] : store_run_half] |= dma_vec_run_done;
         store_runs <= runs;
+        for (int run = 0; run < MS_SYMBOLS; run++) begin
+          if (dma_vec_run_done[run]) begin
+            land_cycle[dma_vec_fill_done?half_fill[S_VEC] : store_run_half][run] <= cycle;
+          end
+        end
       end
 
       for (int store = 0; store < 2; store++) begin
@@ -673,21 +748,37 @@ module tb_ms_dma;
         // A drain takes its time from the cycle its half is full. A vector
         // half is free only once every run of it has been handed over too.
         if (store == S_VEC && drain_fixed[store] > 0) begin
-          if (half_state[store][half_drain[store]] != H_FULL ||
-              !store_runs[half_drain[store]][drain_pos/RUN_CYCLES]) begin
-            if (drained[store] > 0 && drained[store] < rate_tiles) run_waits <= run_waits + 1;
-          end else if (drain_pos + 1 < VEC_TILE_CYCLES) begin
-            drain_pos <= drain_pos + 1;
-          end else begin
-            next_state[half_drain[store]] = H_FREE;
-            next_drain = 1 - half_drain[store];
-            drain_pos <= 0;
-            drained[store] <= drained[store] + 1;
+          if (first_launch >= 0 && cycle >= first_launch) begin
+            if (half_state[store][half_drain[store]] != H_FULL ||
+                !store_runs[half_drain[store]][drain_pos/RUN_CYCLES]) begin
+              if (drained[store] < rate_tiles) run_waits <= run_waits + 1;
+            end else if (drain_pos + 1 < VEC_TILE_CYCLES) begin
+              if (drain_pos == 0 && drained[store] < rate_tiles) begin
+                vec_start[drained[store]] <= cycle;
+              end
+              if (drain_pos % RUN_CYCLES == 0 && drained[store] < rate_tiles) begin
+                longint lead;
+                lead = cycle - land_cycle[half_drain[store]][drain_pos/RUN_CYCLES];
+                if (run_lead_min < 0 || lead < run_lead_min) run_lead_min <= lead;
+              end
+              drain_pos <= drain_pos + 1;
+            end else begin
+              next_state[half_drain[store]] = H_FREE;
+              next_drain = 1 - half_drain[store];
+              drain_pos <= 0;
+              drained[store] <= drained[store] + 1;
+            end
           end
         end else if (half_state[store][half_drain[store]] == H_FULL) begin
           if (half_timer[store] == 0) begin
             next_timer = (drain_fixed[store] > 0) ? drain_fixed[store] :
                 rand_range(1, knob_drain_max);
+            // ms_sqrd takes the channel half, and the job's first launch
+            // follows its first decomposition tile
+            if (store == S_CHN && drain_fixed[store] > 0 && drained[store] < rate_tiles) begin
+              chn_start[drained[store]] <= cycle;
+              if (first_launch < 0) first_launch <= cycle + DECOMPOSITION_LEAD;
+            end
           end else if (half_timer[store] == 1) begin
             if (store == S_VEC && !(&store_runs[half_drain[store]])) begin
               next_timer = 1;
@@ -920,7 +1011,10 @@ module tb_ms_dma;
         check(job[slot].ar_after_kill <= job[slot].ar_allowed, $sformatf(
               "slot %0d reads after its kill", slot));
       end
-      if (int'($urandom_range(999)) < knob_rd_err && !(split_errors && job[slot].id % 2 == 1)) begin
+      if ((int'($urandom_range(999)) < knob_rd_err && !(split_errors && job[slot].id % 2 == 1)) ||
+          (store == S_VEC && force_error_run >= 0 && rd_run[tag] == force_error_run &&
+           rd_vtile[tag] == 0)) begin
+        force_error_run = -1;
         rd_error_beat[tag] = rand_range(0, len);
         rd_error_resp[tag] = chance(50) ? MS_RESP_SLVERR : MS_RESP_DECERR;
         item.code          = 1;
@@ -999,6 +1093,18 @@ module tb_ms_dma;
         b_release_at = cycle + b_sweep;
       end
       b_sweep = (b_sweep + 1) % 9;
+    end
+    if (axi_rlast && rd_kind[tag] == K_VEC && rd_vtile[tag] >= 0) begin
+      int slot;
+      slot = rd_slot[tag];
+      if (rd_run[tag] >= 0) run_return[job_key(slot, rd_vtile[tag], rd_run[tag])] = cycle;
+      if (rd_error_beat[tag] >= 0 && !tile_fail_return.exists(job_key(slot, rd_vtile[tag], 15))) begin
+        tile_fail_return[job_key(slot, rd_vtile[tag], 15)] = cycle;
+        if (!fail_seen && vec_open && vec_item.slot == slot) begin
+          fail_seen      = 1'b1;
+          landed_at_fail = vec_handed;
+        end
+      end
     end
     if (axi_rlast) begin
       check(rd_beat[tag] == rd_len[tag] + 1, "read burst beat count");
@@ -1117,7 +1223,8 @@ module tb_ms_dma;
         int                    row;
         int                    offset;
         logic [MS_BANK_DW-1:0] data;
-        row = (store == S_VEC) ? int'(dma_vec_wr_row[8*bank+:8]) : int'(dma_chn_wr_row[6*bank+:6]);
+        row = (store == S_VEC) ? int'(dma_vec_wr_row[VEC_ROW_BITS*bank+:VEC_ROW_BITS]) :
+            int'(dma_chn_wr_row[CHN_ROW_BITS*bank+:CHN_ROW_BITS]);
         offset = 8 * row + bank;
         data = (store == S_VEC) ? dma_vec_wr_data[32*bank+:32] : dma_chn_wr_data[32*bank+:32];
         if (offset >= ((store == S_VEC) ? VEC_WORDS : CHN_WORDS)) begin
@@ -1220,6 +1327,9 @@ module tb_ms_dma;
       store_count[store][half][offset] = 0;
     end
 
+    if (!skipped && !job[slot].reload && 12 * job[slot].m * job[slot].n == NOISE_WORD) begin
+      largest_chn_tiles++;
+    end
     job_hand[slot][store]++;
     job_beats[slot][store]      = 0;
     job_tile_error[slot][store] = 1'b0;
@@ -1304,6 +1414,18 @@ module tb_ms_dma;
         run_failed.delete(run_key(slot, tile, run));
       end
 
+      // A run whose reads ended after a failed read of its tile waits for
+      // the kill as well
+      if (tile_fail_return.exists(job_key(slot, tile, 15)) &&
+          run_return.exists(job_key(slot, tile, run)) &&
+          run_return[job_key(slot, tile, run)] >= tile_fail_return[job_key(slot, tile, 15)]) begin
+        check(regs_slot_kill[slot], $sformatf(
+              "run %0d of slot %0d, read after a failed read of its tile, handed over before the kill",
+              run, slot));
+        runs_after_fail++;
+      end
+      run_return.delete(job_key(slot, tile, run));
+
       skipped = vec_item.info[MS_TINFO_EMPTY] || vec_item.info[MS_TINFO_KILL] || job[slot].killed;
       for (int offset = words * run; offset < words * (run + 1); offset++) begin
         longint source;
@@ -1358,6 +1480,7 @@ module tb_ms_dma;
     job_beats[slot][S_VEC]      = 0;
     job_tile_error[slot][S_VEC] = 1'b0;
     vec_open                    = 1'b0;
+    tile_fail_return.delete(job_key(slot, tile, 15));
   endfunction
 
   function automatic void on_desc();
@@ -1469,8 +1592,8 @@ module tb_ms_dma;
     item       = '{default: 0};
     item.valid = 1'b1;
     item.id    = next_id++;
-    item.n     = rand_range(1, 4);
-    item.m     = rand_range(item.n, 8);
+    item.n     = rand_range(1, 8);
+    item.m     = rand_range(item.n, 16);
     item.q     = 2 * rand_range(1, 4);
     item.rb    = rand_range(1, 3);
     if (ITERATIVE != 0) begin
@@ -1479,10 +1602,11 @@ module tb_ms_dma;
     end
     item.empty   = (mode == MODE_MIXED) && chance(6);
     item.prekill = (mode == MODE_MIXED) && !item.empty && chance(5);
-    item.permute = !item.empty && !item.reload && !item.spill && chance(30);
+    item.permute = !item.empty && !item.reload && !item.spill && item.n <= 4 && item.m <= 8 &&
+        chance(30);
     if (mode == MODE_RATE) begin
       item.n      = 4;
-      item.m      = 8;
+      item.m      = rate_ports;
       item.q      = 8;
       item.rb     = RATE_TILES;
       item.reload = 1'b0;
@@ -1495,6 +1619,22 @@ module tb_ms_dma;
       item.reload = 1'b0;
       item.spill  = 1'b0;
     end
+    if (mode == MODE_PORTS16) begin
+      item.n       = 8;
+      item.m       = 16;
+      item.rb      = 2;
+      item.reload  = 1'b0;
+      item.spill   = 1'b0;
+      item.permute = 1'b0;
+    end
+    if (mode == MODE_SPILL8) begin
+      item.n       = 8;
+      item.m       = 16;
+      item.rb      = 2;
+      item.reload  = 1'b0;
+      item.spill   = 1'b1;
+      item.permute = 1'b0;
+    end
 
     row_bytes = 48 * item.m * item.rb;
     if (mode == MODE_RATE) begin
@@ -1503,6 +1643,10 @@ module tb_ms_dma;
     end else if (mode == MODE_TAGS) begin
       item.y_pitch = PAGE;
       item.y_base  = window(slot, 0) + PAGE * 8 - 100;
+    end else if (mode == MODE_PORTS16) begin
+      // Runs of 24 beats in two bursts each, none across a page
+      item.y_pitch = PAGE / 2;
+      item.y_base  = window(slot, 0) + PAGE * 8;
     end else if (mode == MODE_PAGES || chance(30)) begin
       item.y_pitch = PAGE * rand_range(1, 3) + 4 * rand_range(0, 8) - 16;
       item.y_base  = pick_base(slot, 0, 4, 1'b1);
@@ -1521,6 +1665,10 @@ module tb_ms_dma;
     };
     item.stats = {$urandom, $urandom, $urandom};
     item.tiles = item.empty ? 1 : item.rb;
+    if (item.reload && !item.empty) begin
+      if (item.n > 4) reloads_wide++;
+      else reloads_narrow++;
+    end
 
     job[slot] = item;
     slot_desc[slot] = build_desc(item);
@@ -1540,9 +1688,9 @@ module tb_ms_dma;
       if (item.reload) begin
         for (int tile = 0; tile < item.rb; tile++) begin
           longint base;
-          base = item.ctx_base + MS_CTX_TILE_BYTES * tile;
-          add_region(1'b0, base, base + MS_CTX_YREC_OFFSET, K_CHN, slot);
-          add_region(1'b0, base + MS_CTX_YREC_OFFSET, base + MS_CTX_TILE_BYTES, K_VEC, slot);
+          base = ctx_tile(slot, tile);
+          add_region(1'b0, base, base + ctx_yrec_offset(slot), K_CHN, slot);
+          add_region(1'b0, base + ctx_yrec_offset(slot), base + ctx_stride(slot), K_VEC, slot);
         end
       end else begin
         add_region(1'b0, item.y_base, item.y_base + item.y_pitch * 13 + row_bytes, K_VEC, slot);
@@ -1554,7 +1702,7 @@ module tb_ms_dma;
     // Write regions
     add_region(1'b1, item.llr_base,
                item.llr_base + item.llr_pitch * 13 + 12 * item.n * item.q * item.rb, K_LLR, slot);
-    add_region(1'b1, item.ctx_base, item.ctx_base + MS_CTX_TILE_BYTES * item.rb, K_SPILL, slot);
+    add_region(1'b1, item.ctx_base, ctx_tile(slot, item.rb), K_SPILL, slot);
     add_region(1'b1, item.cmpl_addr, item.cmpl_addr + 32, K_CMPL, slot);
   endfunction
 
@@ -1622,7 +1770,7 @@ module tb_ms_dma;
   task automatic send_beat(int my_epoch, bit spill, bit is_end, bit first, bit last, int slot,
                            longint addr, logic [MS_AXI_DW-1:0] data, logic [MS_AXI_SW-1:0] strb,
                            logic [MS_DMA_STATS_W-1:0] stats);
-    if (chance(30)) idle_cycles(rand_range(1, 4));
+    if ((!spill || spill_gaps) && chance(30)) idle_cycles(rand_range(1, 4));
     if (epoch != my_epoch) return;
     if (spill) begin
       rot_spill_end   = is_end;
@@ -1725,6 +1873,10 @@ module tb_ms_dma;
       int length;
       wait_job(my_epoch, index, slot);
       if (slot < 0) return;
+      while (llr_after_spill && job[slot].spill && !job[slot].spill_end_sent) begin
+        @(negedge clk);
+        if (epoch != my_epoch) return;
+      end
       length = 12 * job[slot].n * job[slot].q;
       if (!job[slot].empty) begin
         for (int tile = 0; tile < job[slot].rb; tile++) begin
@@ -1747,15 +1899,26 @@ module tb_ms_dma;
       int slot;
       wait_job(my_epoch, index, slot);
       if (slot < 0) return;
+      // ms_rot's order: the 12 R records of a tile, then its y' records one
+      // symbol run at a time
       if (job[slot].spill) begin
         for (int tile = 0; tile < job[slot].rb; tile++) begin
           longint base;
-          base = job[slot].ctx_base + MS_CTX_TILE_BYTES * tile;
-          send_run(my_epoch, 1'b1, slot, base, MS_CTX_YREC_OFFSET);
-          if (epoch != my_epoch) return;
-          send_run(my_epoch, 1'b1, slot, base + MS_CTX_YREC_OFFSET,
-                   MS_CTX_TILE_BYTES - MS_CTX_YREC_OFFSET);
-          if (epoch != my_epoch) return;
+          int     r_bytes;
+          int     y_bytes;
+          base    = ctx_tile(slot, tile);
+          r_bytes = 4 * rrec_words(slot);
+          y_bytes = 4 * yrec_words(slot);
+          for (int sc = 0; sc < MS_SUBCARRIERS; sc++) begin
+            send_run(my_epoch, 1'b1, slot, base + r_bytes * sc, r_bytes);
+            if (epoch != my_epoch) return;
+          end
+          for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
+            send_run(my_epoch, 1'b1, slot,
+                     base + ctx_yrec_offset(slot) + MS_SUBCARRIERS * y_bytes * symbol,
+                     MS_SUBCARRIERS * y_bytes);
+            if (epoch != my_epoch) return;
+          end
         end
       end
       send_beat(my_epoch, 1'b1, 1'b1, 1'b0, 1'b0, slot, 0, '0, '0, {$urandom, $urandom, $urandom});
@@ -1778,6 +1941,14 @@ module tb_ms_dma;
       end
       check(job_hand[slot][S_CHN] == job[slot].tiles && job_hand[slot][S_VEC] == job[slot].tiles,
             $sformatf("slot %0d reads idle before its handovers", slot));
+      begin
+        int in_flight;
+        in_flight = 0;
+        for (int tag = 0; tag < 32; tag++) begin
+          if (rd_busy_tag[tag] && rd_kind[tag] != K_DESC && rd_slot[tag] == slot) in_flight++;
+        end
+        check(in_flight == 0, $sformatf("slot %0d reads idle with %0d in flight", slot, in_flight));
+      end
 
       // A job that ran clean has every LLR and spill byte in memory once its
       // end has been seen and its writes are idle
@@ -1887,6 +2058,8 @@ module tb_ms_dma;
     wr_open        = 0;
     vec_open       = 1'b0;
     run_failed.delete();
+    run_return.delete();
+    tile_fail_return.delete();
     rd_hold         = 1'b0;
     aw_queue        = {};
     b_queue         = {};
@@ -1995,7 +2168,7 @@ module tb_ms_dma;
   // Read data is held until the reads in flight stop growing, and then the
   // newest burst returns first, so that the runs of the first tile land in
   // reverse order
-  task automatic episode_reverse();
+  task automatic episode_reverse(string name, int mode);
     int my_epoch;
     int saved_ready;
     int saved_err;
@@ -2012,7 +2185,7 @@ module tb_ms_dma;
     overtaken     = runs_overtaken;
     rd_hold       = 1'b1;
     fork
-      run_tiles(my_epoch, 1, MODE_TAGS);
+      run_tiles(my_epoch, 1, mode);
       run_llr(my_epoch, 1);
       if (ITERATIVE != 0) run_spill(my_epoch, 1);
       run_cmpl(my_epoch, 1);
@@ -2036,15 +2209,17 @@ module tb_ms_dma;
     knob_rd_err   = saved_err;
     knob_wr_err   = saved_wr_err;
     check(runs_overtaken - overtaken >= MS_SYMBOLS - 1, $sformatf(
-          "reverse: %0d runs handed over ahead of an earlier one", runs_overtaken - overtaken));
-    finish_episode("reverse");
+          "%s: %0d runs handed over ahead of an earlier one", name, runs_overtaken - overtaken));
+    finish_episode(name);
   endtask
 
   // A 24-RB job at 4 layers and 8 ports with 200 cycles of read latency. The
   // drainers hold each half for a search or decomposition tile time, and
   // neither may find its next half empty.
-  task automatic episode_rate();
-    int saved[7];
+  task automatic episode_rate(int ports);
+    int    saved[7];
+    string name;
+    name = $sformatf("rate M=%0d", ports);
     saved = '{
         knob_lat_min,
         knob_lat_max,
@@ -2065,17 +2240,41 @@ module tb_ms_dma;
            half_state[S_VEC][0] == H_FULL || half_state[S_VEC][1] == H_FULL) begin
       @(negedge clk);
     end
-    drain_fixed = '{CHN_TILE_CYCLES, VEC_TILE_CYCLES};
-    drained     = '{0, 0};
-    starved     = '{0, 0};
-    run_waits   = 0;
-    rate_tiles  = RATE_TILES;
-    episode_mixed("rate", 1, MODE_RATE, 0);
+    drain_fixed  = '{CHN_TILE_CYCLES, VEC_TILE_CYCLES};
+    drained      = '{0, 0};
+    starved      = '{0, 0};
+    run_waits    = 0;
+    run_lead_min = -1;
+    first_launch = -1;
+    rate_tiles   = RATE_TILES;
+    rate_ports   = ports;
+    episode_mixed(name, 1, MODE_RATE, 0);
     while (drained[S_CHN] < RATE_TILES || drained[S_VEC] < RATE_TILES) @(negedge clk);
-    check(drained[S_CHN] == RATE_TILES && drained[S_VEC] == RATE_TILES, "rate: tiles drained");
-    check(starved[S_CHN] == 0, $sformatf(
-          "rate: channel half empty %0d times at the tile switch", starved[S_CHN]));
-    check(run_waits == 0, $sformatf("rate: vector drainer waited %0d cycles for a run", run_waits));
+    check(drained[S_CHN] == RATE_TILES && drained[S_VEC] == RATE_TILES, $sformatf(
+          "%s: tiles drained", name));
+    check(run_waits == 0, $sformatf(
+          "%s: vector drainer waited %0d cycles for a run", name, run_waits));
+    $display("%s: every run landed at least %0d cycles before its first read", name,
+             run_lead_min);
+
+    // ms_sqrd takes each channel half as soon as it is full, at most one a
+    // decomposition tile time. A half may come later than that pace, but
+    // early enough for its decomposition to end before the tile's first
+    // launch.
+    begin
+      longint lead_min;
+      lead_min = -1;
+      for (int tile = 0; tile < RATE_TILES; tile++) begin
+        longint lead;
+        lead = vec_start[tile] - chn_start[tile];
+        if (lead_min < 0 || lead < lead_min) lead_min = lead;
+      end
+      check(lead_min >= DECOMPOSITION_LEAD, $sformatf(
+            "%s: a channel half was taken only %0d cycles before the tile's first launch", name,
+            lead_min));
+      $display("%s: channel halves taken at least %0d cycles before the first launch, %0d %s",
+               name, lead_min, starved[S_CHN], "late for the decomposition's own pace");
+    end
     drain_fixed   = '{0, 0};
     rate_tiles    = 0;
     knob_lat_min  = saved[0];
@@ -2112,6 +2311,171 @@ module tb_ms_dma;
     knob_rd_err  = saved_rd;
     knob_wr_err  = saved_wr;
     knob_b_delay = saved_delay;
+  endtask
+
+  // Sixteen ports with every read held until the vector queue stops. One
+  // read of run 6 of the first tile fails, and the newest bursts return
+  // first, so the failure meets a half whose later runs have landed.
+  task automatic episode_run_error();
+    int my_epoch;
+    int saved[3];
+    int checked;
+    my_epoch = epoch;
+    new_episode();
+    saved           = '{knob_ar_ready, knob_rd_err, knob_wr_err};
+    knob_ar_ready   = 100;
+    knob_rd_err     = 0;
+    knob_wr_err     = 0;
+    fail_seen       = 1'b0;
+    checked         = runs_after_fail;
+    force_error_run = 6;
+    rd_hold         = 1'b1;
+    fork
+      run_tiles(my_epoch, 1, MODE_PORTS16);
+      run_llr(my_epoch, 1);
+      if (ITERATIVE != 0) run_spill(my_epoch, 1);
+      run_cmpl(my_epoch, 1);
+      begin
+        int stable;
+        int last;
+        stable = 0;
+        last   = -1;
+        while (stable < 200) begin
+          @(negedge clk);
+          stable = (rd_outstanding == last && rd_outstanding > 0) ? stable + 1 : 0;
+          last   = rd_outstanding;
+        end
+        rd_newest = 1'b1;
+        rd_hold   = 1'b0;
+      end
+      wait_quiet(my_epoch, 1, 0);
+    join
+    rd_newest       = 1'b0;
+    force_error_run = -1;
+    knob_ar_ready   = saved[0];
+    knob_rd_err     = saved[1];
+    knob_wr_err     = saved[2];
+    check(fail_seen && !landed_at_fail[6] && landed_at_fail != '0, $sformatf(
+          "run error: runs %h landed when the read of run 6 failed", landed_at_fail));
+    check(runs_after_fail > checked, "run error: no run returned after the failed read");
+    finish_episode("run error");
+  endtask
+
+  // Sixteen ports with every read held until 32 are in flight, then an
+  // abort of the job before any data returns
+  task automatic episode_abort_full();
+    int my_epoch;
+    int saved[3];
+    my_epoch = epoch;
+    new_episode();
+    saved         = '{knob_ar_ready, knob_rd_err, knob_wr_err};
+    knob_ar_ready = 100;
+    knob_rd_err   = 0;
+    knob_wr_err   = 0;
+    rd_hold       = 1'b1;
+    fork
+      run_tiles(my_epoch, 1, MODE_PORTS16);
+      run_llr(my_epoch, 1);
+      if (ITERATIVE != 0) run_spill(my_epoch, 1);
+      run_cmpl(my_epoch, 1);
+      begin
+        int waited;
+        int slot;
+        waited = 0;
+        while (rd_outstanding < 32 && waited < 5000) begin
+          @(negedge clk);
+          waited++;
+        end
+        check(rd_outstanding == 32, $sformatf(
+              "abort: only %0d reads in flight with data held", rd_outstanding));
+        wait_job(my_epoch, 0, slot);
+        kill_request[slot] = 1'b1;
+        idle_cycles(100);
+        check(rd_outstanding == 32 && dma_rd_busy[slot], "abort: reads in flight after the kill");
+        rd_hold = 1'b0;
+      end
+      wait_quiet(my_epoch, 1, 0);
+    join
+    knob_ar_ready = saved[0];
+    knob_rd_err   = saved[1];
+    knob_wr_err   = saved[2];
+    finish_episode("abort");
+  endtask
+
+  // A spilled job of 8 layers: 12 R records of 8 beats at each tile start,
+  // then y' runs of 24 beats, offered back to back with the write channel
+  // open. The write path moves a beat a cycle with at most one idle cycle
+  // between bursts, so the stream may stall only that often.
+  int spill_stalls = 0;
+  bit spill_measure = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && spill_measure && rot_spill_valid && !dma_spill_ready) spill_stalls++;
+  end
+
+  function automatic int run_bursts(longint addr, int bytes);
+    int     bursts;
+    longint beat;
+    longint last;
+    bursts = 0;
+    beat   = addr & ~longint'(31);
+    last   = (addr + bytes - 1) & ~longint'(31);
+    while (beat <= last) begin
+      longint page_end;
+      longint burst_end;
+      page_end  = (beat & ~(PAGE - 1)) + PAGE - 32;
+      burst_end = beat + 32 * 15;
+      if (burst_end > page_end) burst_end = page_end;
+      if (burst_end > last) burst_end = last;
+      bursts++;
+      beat = burst_end + 32;
+    end
+    return bursts;
+  endfunction
+
+  task automatic episode_spill_rate();
+    int saved[6];
+    int bursts;
+    int beats;
+    int slot;
+    saved = '{knob_aw_ready, knob_w_ready, knob_b_delay, knob_rd_err, knob_wr_err, knob_fetches};
+    knob_aw_ready   = 100;
+    knob_w_ready    = 100;
+    knob_b_delay    = 4;
+    knob_rd_err     = 0;
+    knob_wr_err     = 0;
+    knob_fetches    = 0;
+    spill_gaps      = 1'b0;
+    llr_after_spill = 1'b1;
+    spill_stalls    = 0;
+    spill_measure   = 1'b1;
+    slot            = next_slot;
+    episode_mixed("spill rate", 1, MODE_SPILL8, 0);
+    spill_measure   = 1'b0;
+    spill_gaps      = 1'b1;
+    llr_after_spill = 1'b0;
+    bursts          = 0;
+    beats           = 0;
+    for (int tile = 0; tile < 2; tile++) begin
+      for (int sc = 0; sc < MS_SUBCARRIERS; sc++) begin
+        bursts += run_bursts(ctx_tile(slot, tile) + 256 * sc, 256);
+        beats += 8;
+      end
+      for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
+        bursts += run_bursts(ctx_tile(slot, tile) + 3072 + 768 * symbol, 768);
+        beats += 24;
+      end
+    end
+    check(spill_stalls <= bursts + SPILL_START, $sformatf(
+          "spill rate: %0d beats in %0d bursts stalled %0d cycles", beats, bursts, spill_stalls));
+    $display("spill rate: %0d beats in %0d bursts stalled %0d cycles", beats, bursts,
+             spill_stalls);
+    knob_aw_ready = saved[0];
+    knob_w_ready  = saved[1];
+    knob_b_delay  = saved[2];
+    knob_rd_err   = saved[3];
+    knob_wr_err   = saved[4];
+    knob_fetches  = saved[5];
   endtask
 
   // Reset in mid-traffic, then a clean episode from the first cycle after
@@ -2170,12 +2534,24 @@ module tb_ms_dma;
 
     episode_mixed("mixed", knob_jobs, MODE_MIXED, knob_aborts);
     episode_tags();
-    episode_reverse();
-    episode_rate();
+    episode_reverse("reverse", MODE_TAGS);
+    episode_reverse("reverse M=16", MODE_PORTS16);
+    episode_run_error();
+    episode_abort_full();
+    episode_rate(8);
+    episode_rate(16);
+    if (ITERATIVE != 0) episode_spill_rate();
     episode_mixed("pages", knob_jobs / 2, MODE_PAGES, 0);
     episode_errors();
     episode_reset(rand_range(500, 4000));
     episode_mixed("after reset", knob_jobs / 2, MODE_MIXED, 1);
+
+    if (ITERATIVE != 0) begin
+      check(reloads_narrow > 0 && reloads_wide > 0, $sformatf(
+            "%0d reloads of up to 4 layers and %0d of more ran", reloads_narrow, reloads_wide));
+    end
+    $display("%0d runs checked against a failed read of their tile", runs_after_fail);
+    check(largest_chn_tiles > 0, "no channel tile of 16 ports and 8 layers was checked");
 
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
