@@ -304,6 +304,18 @@ dma_chn_wr_row         64     Row per bank, 8 bits each
 dma_chn_wr_data        256
 =====================  =====  ==================================================
 
+The read engine takes N and M from the tile's slot, M as word 1 bit 10 above
+bits 7:4, and reads each tile into the offsets of section 4. A normal tile is
+read as 14 y runs of 12 M words (192 words, 24 beats when aligned, at M = 16)
+and one H block of 12 M N words (up to 1,536) with the noise word behind it
+at offset 1,536. A RELOAD tile is read from its context tile at CTX_BASE +
+6,144 j for N up to 4 or CTX_BASE + 13,824 j for N above 4 (interface
+specification, section 6.1), as two blocks: the 12 R records into the
+channel half (192 or 768 words) and the 168 y' records into the vector half
+(1,344 or 2,688 words). Every run and block is cut into bursts at 16 beats
+and at 4 KB, and a run that starts or ends inside a beat reads the whole
+beat but writes only its own words.
+
 3.5 Ownership Handshakes
 ------------------------
 
@@ -371,11 +383,23 @@ a kill leaves unread, and every run of a killed or EMPTY tile, are handed over
 without reads. The y' records of a reloaded tile are read as one block, because
 the error address of a job names a burst of that block. Its bursts can cross
 runs, so its 14 runs are handed over together once the last burst has returned,
-and each beat, which holds one record, names the run of its record. After a
-read error in the tile the remaining runs wait for the slot's kill flag, so
-that ms_rot sees the kill before it can read a run that holds failed beats. The
-queue takes its next tile only when every run of the current one has been
-handed over, so dma_vec_run_done always refers to the half of the last record.
+and each beat names the run of its record. A beat holds one record for N up
+to 4 (vector r in row r) and half of one for N above 4 (vector r in rows 2 r
+and 2 r + 1). After a read error in the tile the remaining runs wait for the
+slot's kill flag, so that ms_rot sees the kill before it can read a run that
+holds failed beats. The queue takes its next tile only when every run of the
+current one has been handed over, so dma_vec_run_done always refers to the
+half of the last record.
+
+This rule costs no launch at the rated load. A half becomes free only at the
+first launch of the tile before it, and by then that tile has landed, because
+a tile's reads take less than a tile time: at N = 4, M = 16 and 200 cycles of
+read latency the 336 beats of y and the 97 beats of H that share the read
+channel with them arrive within about 640 of the 672 cycles. The reads of a
+tile therefore start when its half becomes free, all within a few cycles, and
+run 0 is the one with the least time to spare, because the memory's
+reordering across IDs can return it among the last beats of the tile.
+Reading a tile earlier would need a third half, so the rule stays.
 
 The read engine gives the vector queue priority over the channel queue, whose
 reads run a tile or more ahead, so that early symbols land first. Descriptor
@@ -564,6 +588,11 @@ dma_err_resp           2      Response
 =====================  =====  ==================================================
 
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
+Each queue holds 32 beats and 8 bursts, and a burst is offered once its last
+beat is queued. The write data moves one beat a cycle with one idle cycle
+between bursts, so the spill of an 8-layer tile (12 R records of 8 beats at
+the tile start, then y' runs of 24 beats) passes at 8 beats in 9 cycles or
+better, and the queue formats need no change for it.
 In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.

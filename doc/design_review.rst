@@ -116,12 +116,12 @@ layers, which is not built yet, so their tests do not exist yet.
      - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
      - High
      - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
-     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. The rate at M = 16 comes with sixteen ports and is not measured yet.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 70 cycles). The top-level rate at M = 16 comes with sixteen ports and is not measured yet.
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
      - The budget states the burst. The spill queue is to be sized in beats of 8-layer records, and the interface specification is to fix the record sizes by N and the tile stride.
-     - Not built yet. The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload are to cover it.
+     - dma_iterative passes the 8-layer spill stream through the unchanged spill queue (32 beats, 8 bursts) at one stall per burst at most, and reloads both record sizes at their strides. The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload are not built yet.
    * - 21
      - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
      - Low

@@ -1994,7 +1994,60 @@ returns reads out of order across IDs, fails reads at random and aborts jobs,
 and a reverse episode holds every read until the vector queue stops, then
 returns the newest burst first, so that the runs of the tile are handed over
 in reverse order. In the rate episode the drainer reads run t in cycles 48 t
-to 48 t + 47 of its tile and must never wait for a run after the first tile.
+to 48 t + 47 of its tile and must never wait for a run.
+
+Jobs draw N from 1 to 8 and M from N to 16, M written as word 1 bit 10 and
+bits 7:4, and the testbench computes every expected word and burst from the
+layouts of the interface specification (section 6.1), context tiles of
+6,144 and 13,824 bytes included. A run with a read that returned after a
+failed read of its tile must wait for the slot's kill flag. The episodes
+added for 16 ports and 8 layers are listed in the following table.
+
+=================  ============================================================
+Episode            Checks
+=================  ============================================================
+reverse M=16       A 2-RB job of 8 layers over 16 ports held and returned
+                   newest first. At least 13 runs land ahead of an earlier
+                   one, and its H blocks of 1,536 words and noise words are
+                   checked word by word
+run error          The same job with one read of run 6 failing while later
+                   runs have landed. Run 6 and every run read after it wait
+                   for the kill, and the error names the burst
+abort              The same job aborted with 32 reads in flight. No read
+                   leaves after the kill, every run and half is handed over
+                   once the reads return, and dma_rd_busy stays high until
+                   then
+rate M=8, M=16     24 RBs at N = 4, 200-cycle reads. The first launch comes
+                   two tile times after ms_sqrd takes the first channel
+                   half, and ms_sqrd takes a half at most every 576 cycles.
+                   No run is late, and every channel half is taken at least
+                   two tile times before its tile's first launch
+spill rate         dma_iterative only. A spilled 2-RB job of 8 layers sent
+                   back to back with the write channel open. The stream
+                   stalls at most once per burst and 8 cycles more
+=================  ============================================================
+
+The two tests must also see a RELOAD tile of each record size (iterative
+build) and a channel tile of 16 ports and 8 layers checked whole. The
+figures of one run of each under the simulator are listed in the following
+table.
+
+===========================================  =============  ==========
+Figure                                       dma_iterative  dma_uplink
+===========================================  =============  ==========
+Least lead of a run, M = 8                   310            280
+Least lead of a run, M = 16                  70             71
+Channel halves late at 576 cycles, M = 8     2              2
+Channel halves late at 576 cycles, M = 16    12             12
+Spill stalls, 864 beats in 85 bursts         61             \-
+Runs checked against a failed read           248            271
+===========================================  =============  ==========
+
+The lead of a run is the cycles from its handover to the drainer's first read
+of it. At 16 ports the least lead is that of run 0, which the memory model can
+return among the last beats of its tile. A channel half that comes later than
+the decomposition's own pace of 576 cycles still comes more than two tile
+times before its tile's first launch, which is all that the launches need.
 
 rot_unit and rot_iterative (dv/unit/tb_ms_rot.sv) show a vector half with its
 record and land its 14 runs later, writing the words of a run into the half
@@ -2010,15 +2063,18 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       125       114
-Cycles with several runs      72             56          \-        \-
-Reads unplaced                34             0           \-        \-
+Runs ahead of an earlier run  1,222          1,505       125       114
+Cycles with several runs      99             60          \-        \-
+Reads unplaced                44             0           \-        \-
 Launches right after landing  \-             \-          8         9
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
 and ms_rot was shown to fail with its expectation reversed in a scratch
-copy, on dma_iterative and rot_iterative.
+copy, on dma_iterative and rot_iterative. The checks added for 16 ports and
+8 layers, the row bounds of the ms_dma checker and the context strides and
+record sizes of the testbench were shown to fail in the same way, on
+dma_uplink and dma_iterative.
 
 2.20 Runs in CI and in the Regress Targets
 ------------------------------------------
