@@ -111,9 +111,8 @@ module ms_dma_rret (
   reg  [             MS_BANKS-1:0] ret_chn_en_s2;
   reg                              ret_half_s2;
   reg  [             MS_SYM_W-1:0] ret_sym_s2;
-  reg                              ret_yrec_s2;
-  reg                              ret_yrec_wide_s2;
-  reg  [             MS_SYM_W-1:0] ret_yrec_sym;
+  reg  [             MS_SYM_W-1:0] ret_wr_sym_s2;
+  reg  [             MS_SYM_W-1:0] ret_yrec_sym_s1;
   reg  [MS_BANKS*MS_VEC_ROW_W-1:0] ret_vec_row_s2;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] ret_chn_row_s2;
   reg  [            MS_AXI_DW-1:0] ret_bank_data_s2;
@@ -303,6 +302,32 @@ module ms_dma_rret (
   endgenerate
 
   // --------------------------------------------------------------------------
+  // Run of a reloaded beat
+  // --------------------------------------------------------------------------
+  // The y' records of a reloaded tile are read as one block, so a burst can
+  // cross runs. A beat holds one record of up to 4 layers, vector r of the
+  // half in row r, or half of an 8-layer record, vector r in rows 2 r and
+  // 2 r + 1. It names run r div 12. The run is found in stage 1, so the
+  // write's run leaves from a register.
+  localparam INT_W = 32;
+  localparam RUN_ROWS = MS_SUBCARRIERS * MS_YREC_WORDS / MS_BANKS;
+  localparam RUN_ROWS8 = MS_SUBCARRIERS * MS_YREC8_WORDS / MS_BANKS;
+
+  integer             run;
+  wire    [INT_W-1:0] ret_yrec_row_s1;
+
+  assign ret_yrec_row_s1 = {{(INT_W - MS_VEC_ROW_W) {1'b0}}, ret_bank_row_s1[MS_VEC_ROW_W-1:0]};
+
+  always @(*) begin
+    ret_yrec_sym_s1 = {MS_SYM_W{1'b0}};
+    for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
+      if (ret_yrec_row_s1 >= $unsigned(run * (ret_yrec_wide_s1 ? RUN_ROWS8 : RUN_ROWS))) begin
+        ret_yrec_sym_s1 = run[MS_SYM_W-1:0];
+      end
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Stage 2: bank writes, descriptor beats and burst completion
   // --------------------------------------------------------------------------
   always @(posedge clk or negedge rst_n) begin
@@ -342,8 +367,7 @@ module ms_dma_rret (
     if (ret_valid_s1) begin
       ret_half_s2        <= ret_half_s1;
       ret_sym_s2         <= ret_sym_s1;
-      ret_yrec_s2        <= ret_yrec_s1;
-      ret_yrec_wide_s2   <= ret_yrec_wide_s1;
+      ret_wr_sym_s2      <= ret_yrec_s1 ? ret_yrec_sym_s1 : ret_sym_s1;
       ret_bank_data_s2   <= ret_bank_data_s1;
       ret_owner_s2       <= ret_owner_s1;
       ret_desc_beat_s2   <= ret_count_s1[0];
@@ -352,31 +376,6 @@ module ms_dma_rret (
       ret_burst_error_s2 <= ret_any_error_s1;
       ret_addr_s2        <= ret_addr_s1;
       ret_error_resp_s2  <= ret_error_resp_s1;
-    end
-  end
-
-  // --------------------------------------------------------------------------
-  // Run of a reloaded beat
-  // --------------------------------------------------------------------------
-  // The y' records of a reloaded tile are read as one block, so a burst can
-  // cross runs. A beat holds one record of up to 4 layers, vector r of the
-  // half in row r, or half of an 8-layer record, vector r in rows 2 r and
-  // 2 r + 1. It names run r div 12.
-  localparam INT_W = 32;
-  localparam RUN_ROWS = MS_SUBCARRIERS * MS_YREC_WORDS / MS_BANKS;
-  localparam RUN_ROWS8 = MS_SUBCARRIERS * MS_YREC8_WORDS / MS_BANKS;
-
-  integer             run;
-  wire    [INT_W-1:0] ret_yrec_row;
-
-  assign ret_yrec_row = {{(INT_W - MS_VEC_ROW_W) {1'b0}}, ret_vec_row_s2[MS_VEC_ROW_W-1:0]};
-
-  always @(*) begin
-    ret_yrec_sym = {MS_SYM_W{1'b0}};
-    for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
-      if (ret_yrec_row >= $unsigned(run * (ret_yrec_wide_s2 ? RUN_ROWS8 : RUN_ROWS))) begin
-        ret_yrec_sym = run[MS_SYM_W-1:0];
-      end
     end
   end
 
@@ -394,7 +393,7 @@ module ms_dma_rret (
   assign dma_vec_wr_half = ret_half_s2;
   assign dma_vec_wr_row  = ret_vec_row_s2;
   assign dma_vec_wr_data = ret_bank_data_s2;
-  assign dma_vec_wr_sym  = ret_yrec_s2 ? ret_yrec_sym : ret_sym_s2;
+  assign dma_vec_wr_sym  = ret_wr_sym_s2;
   assign dma_chn_wr_en   = ret_chn_en_s2;
   assign dma_chn_wr_half = ret_half_s2;
   assign dma_chn_wr_row  = ret_chn_row_s2;
