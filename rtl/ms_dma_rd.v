@@ -351,8 +351,8 @@ module ms_dma_rd (
   // and the early runs of a vector half are needed first. A burst needs a
   // free tag and room in the address register.
   assign rd_req[SRC_DESC] = rd_fetch_valid;
-  assign rd_req[SRC_CHN]  = rd_chn_req & ~rd_req[SRC_VEC];
-  assign rd_can_issue     = rd_tag_ready & rd_ar_ready;
+  assign rd_req[SRC_CHN] = rd_chn_req & ~rd_req[SRC_VEC];
+  assign rd_can_issue = rd_tag_ready & rd_ar_ready;
 
   ms_dma_arb u_arb (
       .clk     (clk),

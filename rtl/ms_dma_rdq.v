@@ -218,17 +218,17 @@ module ms_dma_rdq (
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_slot
       localparam DESC_LSB = MS_DESC_W * slot;
-      assign rdq_slot_m[slot]        = {
+      assign rdq_slot_m[slot] = {
         regs_slot_desc[DESC_LSB+MS_D_M_HI], regs_slot_desc[DESC_LSB+MS_D_M_LSB+:MS_D_M_W]
       };
-      assign rdq_slot_n[slot]        = regs_slot_desc[DESC_LSB+MS_D_N_LSB+:MS_D_N_W];
-      assign rdq_slot_base_lo[slot]  = regs_slot_desc[DESC_LSB+BASE_LO_LSB+:ADDR_LO_W];
-      assign rdq_slot_base_hi[slot]  = regs_slot_desc[DESC_LSB+BASE_HI_LSB+:ADDR_HI_W];
-      assign rdq_slot_ctx_lo[slot]   = regs_slot_desc[DESC_LSB+MS_D_CTX_LO_LSB+:ADDR_LO_W];
-      assign rdq_slot_ctx_hi[slot]   = regs_slot_desc[DESC_LSB+MS_D_CTX_HI_LSB+:ADDR_HI_W];
+      assign rdq_slot_n[slot] = regs_slot_desc[DESC_LSB+MS_D_N_LSB+:MS_D_N_W];
+      assign rdq_slot_base_lo[slot] = regs_slot_desc[DESC_LSB+BASE_LO_LSB+:ADDR_LO_W];
+      assign rdq_slot_base_hi[slot] = regs_slot_desc[DESC_LSB+BASE_HI_LSB+:ADDR_HI_W];
+      assign rdq_slot_ctx_lo[slot] = regs_slot_desc[DESC_LSB+MS_D_CTX_LO_LSB+:ADDR_LO_W];
+      assign rdq_slot_ctx_hi[slot] = regs_slot_desc[DESC_LSB+MS_D_CTX_HI_LSB+:ADDR_HI_W];
       assign rdq_slot_noise_lo[slot] = regs_slot_desc[DESC_LSB+MS_D_NOISE_LO_LSB+:ADDR_LO_W];
       assign rdq_slot_noise_hi[slot] = regs_slot_desc[DESC_LSB+MS_D_NOISE_HI_LSB+:ADDR_HI_W];
-      assign rdq_slot_pitch[slot]    = regs_slot_desc[DESC_LSB+MS_D_Y_PITCH_LSB+:ADDR_LO_W];
+      assign rdq_slot_pitch[slot] = regs_slot_desc[DESC_LSB+MS_D_Y_PITCH_LSB+:ADDR_LO_W];
     end
   endgenerate
 
@@ -466,7 +466,9 @@ module ms_dma_rdq (
       end
       ST_SCALE: begin
         if (rdq_reload_q) begin
-          rdq_offset_q <= {{(ADDR_LO_W - PROD_W - CTX_UNIT_W) {1'b0}}, rdq_ctx_units, {CTX_UNIT_W{1'b0}}};
+          rdq_offset_q <= {
+            {(ADDR_LO_W - PROD_W - CTX_UNIT_W) {1'b0}}, rdq_ctx_units, {CTX_UNIT_W{1'b0}}
+          };
         end else begin
           rdq_offset_q <= rdq_prod_x32 + rdq_prod_x16;
         end

@@ -422,26 +422,26 @@ module tb_ms_dma;
     logic [MS_DMA_RESP_W-1:0] resp;
   } err_t;
 
-  job_t                     job                  [4];
-  int                       job_hand             [4]       [2];
-  int                       job_beats            [4]       [2];
-  bit                       job_tile_error       [4]       [2];
-  logic    [ MS_DESC_W-1:0] slot_desc            [4];
-  bit                       kill_request         [4];
+  job_t                     job                   [4];
+  int                       job_hand              [4]       [2];
+  int                       job_beats             [4]       [2];
+  bit                       job_tile_error        [4]       [2];
+  logic    [ MS_DESC_W-1:0] slot_desc             [4];
+  bit                       kill_request          [4];
 
-  region_t                  rd_regions           [$];
-  region_t                  wr_regions           [$];
-  tile_t                    tile_expect_chn      [$];
-  tile_t                    tile_expect_vec      [$];
-  run_t                     wr_runs              [$];
-  err_t                     err_expect           [$];
-  logic    [           7:0] wr_expect            [longint];
-  bit                       wr_seen              [longint];
+  region_t                  rd_regions            [$];
+  region_t                  wr_regions            [$];
+  tile_t                    tile_expect_chn       [$];
+  tile_t                    tile_expect_vec       [$];
+  run_t                     wr_runs               [$];
+  err_t                     err_expect            [$];
+  logic    [           7:0] wr_expect             [longint];
+  bit                       wr_seen               [longint];
 
   int                       epoch = 0;
   int                       next_slot = 0;
   int                       next_id = 0;
-  int                       job_seq              [$];
+  int                       job_seq               [$];
   int                       jobs_done = 0;
   int                       fetches_done = 0;
   int                       seen_rd_errors = 0;
@@ -454,14 +454,14 @@ module tb_ms_dma;
   tile_t                    vec_item;
   int                       vec_half = 0;
   logic    [MS_SYMBOLS-1:0] vec_handed;
-  bit                       run_failed           [longint];
+  bit                       run_failed            [longint];
   int                       runs_overtaken = 0;
   int                       runs_together = 0;
 
   // Return cycle of the last read of each run and of the first failed vector
   // read of each tile, by job, tile and run
-  longint                   run_return           [longint];
-  longint                   tile_fail_return     [longint];
+  longint                   run_return            [longint];
+  longint                   tile_fail_return      [longint];
   int                       runs_after_fail = 0;
   int                       reloads_narrow = 0;
   int                       reloads_wide = 0;
@@ -685,18 +685,18 @@ module tb_ms_dma;
   // and waits while that run is not handed over. Its first tile starts at
   // the job's first launch.
   localparam int RUN_CYCLES = VEC_TILE_CYCLES / MS_SYMBOLS;
-  logic [MS_SYMBOLS-1:0] store_runs         [2];
-  int                    store_run_half = 0;
-  int                    drain_pos = 0;
-  int                    run_waits = 0;
+  logic   [MS_SYMBOLS-1:0] store_runs         [         2];
+  int                      store_run_half = 0;
+  int                      drain_pos = 0;
+  int                      run_waits = 0;
 
   // Landing cycle of each run, and the least lead of a run over the cycle
   // in which the drainer first reads it
-  longint                land_cycle         [2]              [MS_SYMBOLS];
-  longint                run_lead_min = -1;
-  longint                first_launch = -1;
-  longint                chn_start          [RATE_TILES];
-  longint                vec_start          [RATE_TILES];
+  longint                  land_cycle         [         2] [MS_SYMBOLS];
+  longint                  run_lead_min = -1;
+  longint                  first_launch = -1;
+  longint                  chn_start          [RATE_TILES];
+  longint                  vec_start          [RATE_TILES];
 
   assign tile_chn_fill_ready = rst_n && (half_state[S_CHN][half_fill[S_CHN]] == H_FILLING);
   assign tile_vec_fill_ready = rst_n && (half_state[S_VEC][half_fill[S_VEC]] == H_FILLING);
@@ -1011,10 +1011,12 @@ module tb_ms_dma;
         check(job[slot].ar_after_kill <= job[slot].ar_allowed, $sformatf(
               "slot %0d reads after its kill", slot));
       end
-      if ((int'($urandom_range(999)) < knob_rd_err && !(split_errors && job[slot].id % 2 == 1)) ||
-          (store == S_VEC && force_error_run >= 0 && rd_run[tag] == force_error_run &&
-           rd_vtile[tag] == 0)) begin
-        force_error_run = -1;
+      if ((int'($urandom_range(
+              999
+          )) < knob_rd_err && !(split_errors && job[slot].id % 2 == 1)) ||
+              (store == S_VEC && force_error_run >= 0 && rd_run[tag] == force_error_run &&
+               rd_vtile[tag] == 0)) begin
+        force_error_run    = -1;
         rd_error_beat[tag] = rand_range(0, len);
         rd_error_resp[tag] = chance(50) ? MS_RESP_SLVERR : MS_RESP_DECERR;
         item.code          = 1;
@@ -1098,7 +1100,9 @@ module tb_ms_dma;
       int slot;
       slot = rd_slot[tag];
       if (rd_run[tag] >= 0) run_return[job_key(slot, rd_vtile[tag], rd_run[tag])] = cycle;
-      if (rd_error_beat[tag] >= 0 && !tile_fail_return.exists(job_key(slot, rd_vtile[tag], 15))) begin
+      if (rd_error_beat[tag] >= 0 && !tile_fail_return.exists(
+              job_key(slot, rd_vtile[tag], 15)
+          )) begin
         tile_fail_return[job_key(slot, rd_vtile[tag], 15)] = cycle;
         if (!fail_seen && vec_open && vec_item.slot == slot) begin
           fail_seen      = 1'b1;
@@ -1416,12 +1420,20 @@ module tb_ms_dma;
 
       // A run whose reads ended after a failed read of its tile waits for
       // the kill as well
-      if (tile_fail_return.exists(job_key(slot, tile, 15)) &&
-          run_return.exists(job_key(slot, tile, run)) &&
-          run_return[job_key(slot, tile, run)] >= tile_fail_return[job_key(slot, tile, 15)]) begin
+      if (tile_fail_return.exists(
+              job_key(slot, tile, 15)
+          ) && run_return.exists(
+              job_key(slot, tile, run)
+          ) && run_return[job_key(
+              slot, tile, run
+          )] >= tile_fail_return[job_key(
+              slot, tile, 15
+          )]) begin
         check(regs_slot_kill[slot], $sformatf(
               "run %0d of slot %0d, read after a failed read of its tile, handed over before the kill",
-              run, slot));
+              run,
+              slot
+              ));
         runs_after_fail++;
       end
       run_return.delete(job_key(slot, tile, run));
@@ -1600,7 +1612,7 @@ module tb_ms_dma;
       item.reload = chance(15);
       item.spill  = !item.reload && chance(25);
     end
-    item.empty   = (mode == MODE_MIXED) && chance(6);
+    item.empty = (mode == MODE_MIXED) && chance(6);
     item.prekill = (mode == MODE_MIXED) && !item.empty && chance(5);
     item.permute = !item.empty && !item.reload && !item.spill && item.n <= 4 && item.m <= 8 &&
         chance(30);
@@ -1914,9 +1926,8 @@ module tb_ms_dma;
             if (epoch != my_epoch) return;
           end
           for (int symbol = 0; symbol < MS_SYMBOLS; symbol++) begin
-            send_run(my_epoch, 1'b1, slot,
-                     base + ctx_yrec_offset(slot) + MS_SUBCARRIERS * y_bytes * symbol,
-                     MS_SUBCARRIERS * y_bytes);
+            send_run(my_epoch, 1'b1, slot, base + ctx_yrec_offset(slot
+                     ) + MS_SUBCARRIERS * y_bytes * symbol, MS_SUBCARRIERS * y_bytes);
             if (epoch != my_epoch) return;
           end
         end
@@ -2254,8 +2265,7 @@ module tb_ms_dma;
           "%s: tiles drained", name));
     check(run_waits == 0, $sformatf(
           "%s: vector drainer waited %0d cycles for a run", name, run_waits));
-    $display("%s: every run landed at least %0d cycles before its first read", name,
-             run_lead_min);
+    $display("%s: every run landed at least %0d cycles before its first read", name, run_lead_min);
 
     // ms_sqrd takes each channel half as soon as it is full, at most one a
     // decomposition tile time. A half may come later than that pace, but
@@ -2270,8 +2280,10 @@ module tb_ms_dma;
         if (lead_min < 0 || lead < lead_min) lead_min = lead;
       end
       check(lead_min >= DECOMPOSITION_LEAD, $sformatf(
-            "%s: a channel half was taken only %0d cycles before the tile's first launch", name,
-            lead_min));
+            "%s: a channel half was taken only %0d cycles before the tile's first launch",
+            name,
+            lead_min
+            ));
       $display("%s: channel halves taken at least %0d cycles before the first launch, %0d %s",
                name, lead_min, starved[S_CHN], "late for the decomposition's own pace");
     end
@@ -2434,22 +2446,22 @@ module tb_ms_dma;
   endfunction
 
   task automatic episode_spill_rate();
-    int saved[6];
+    int saved  [6];
     int bursts;
     int beats;
     int slot;
     saved = '{knob_aw_ready, knob_w_ready, knob_b_delay, knob_rd_err, knob_wr_err, knob_fetches};
-    knob_aw_ready   = 100;
-    knob_w_ready    = 100;
-    knob_b_delay    = 4;
-    knob_rd_err     = 0;
-    knob_wr_err     = 0;
-    knob_fetches    = 0;
-    spill_gaps      = 1'b0;
+    knob_aw_ready = 100;
+    knob_w_ready = 100;
+    knob_b_delay = 4;
+    knob_rd_err = 0;
+    knob_wr_err = 0;
+    knob_fetches = 0;
+    spill_gaps = 1'b0;
     llr_after_spill = 1'b1;
-    spill_stalls    = 0;
-    spill_measure   = 1'b1;
-    slot            = next_slot;
+    spill_stalls = 0;
+    spill_measure = 1'b1;
+    slot = next_slot;
     episode_mixed("spill rate", 1, MODE_SPILL8, 0);
     spill_measure   = 1'b0;
     spill_gaps      = 1'b1;
@@ -2468,8 +2480,7 @@ module tb_ms_dma;
     end
     check(spill_stalls <= bursts + SPILL_START, $sformatf(
           "spill rate: %0d beats in %0d bursts stalled %0d cycles", beats, bursts, spill_stalls));
-    $display("spill rate: %0d beats in %0d bursts stalled %0d cycles", beats, bursts,
-             spill_stalls);
+    $display("spill rate: %0d beats in %0d bursts stalled %0d cycles", beats, bursts, spill_stalls);
     knob_aw_ready = saved[0];
     knob_w_ready  = saved[1];
     knob_b_delay  = saved[2];
