@@ -21,6 +21,7 @@ ms_jobq.v
 ms_dma_arb.v
 ms_dma_cmdq.v
 ms_dma_rd.v
+ms_dma_runs.v
 ms_dma_rdq.v
 ms_dma_rret.v
 ms_dma_split.v

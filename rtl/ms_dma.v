@@ -43,6 +43,7 @@ module ms_dma (
     dma_vec_fill_done,
     dma_vec_fill_info,
     dma_vec_run_done,
+    dma_vec_run_half,
     tile_chn_fill_ready,
     dma_chn_fill_done,
     dma_chn_fill_info,
@@ -159,6 +160,7 @@ module ms_dma (
   output wire dma_vec_fill_done;
   output wire [MS_TINFO_W-1:0] dma_vec_fill_info;
   output wire [MS_SYMBOLS-1:0] dma_vec_run_done;
+  output wire dma_vec_run_half;
   input wire tile_chn_fill_ready;
   output wire dma_chn_fill_done;
   output wire [MS_TINFO_W-1:0] dma_chn_fill_info;
@@ -295,6 +297,7 @@ module ms_dma (
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
       .dma_vec_run_done   (dma_vec_run_done),
+      .dma_vec_run_half   (dma_vec_run_half),
       .axi_arid           (axi_arid),
       .axi_araddr         (axi_araddr),
       .axi_arlen          (axi_arlen),

@@ -21,6 +21,7 @@ module ms_dma_rd (
     dma_vec_fill_done,
     dma_vec_fill_info,
     dma_vec_run_done,
+    dma_vec_run_half,
     axi_arid,
     axi_araddr,
     axi_arlen,
@@ -70,6 +71,9 @@ module ms_dma_rd (
   localparam [MS_DMA_OFS_W-1:0] FETCH_HIGH = MS_DESC_WORDS;
   localparam [PEND_W-1:0] PEND_TWO = 2;
   localparam [MS_DMA_BURST_W-1:0] BURST_ONE = 1;
+  localparam PACE_W = MS_DMA_LEN_W + 1;
+  localparam [PACE_W-1:0] PACE_LIMIT = MS_BURST_BEATS;
+  localparam [PACE_W-1:0] PACE_ONE = 1;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -95,6 +99,7 @@ module ms_dma_rd (
   output wire dma_vec_fill_done;
   output wire [MS_TINFO_W-1:0] dma_vec_fill_info;
   output wire [MS_SYMBOLS-1:0] dma_vec_run_done;
+  output wire dma_vec_run_half;
   output wire [TAG_W-1:0] axi_arid;
   output wire [MS_AXI_AW-1:0] axi_araddr;
   output wire [MS_DMA_AXLEN_W-1:0] axi_arlen;
@@ -164,7 +169,10 @@ module ms_dma_rd (
   wire                          rd_vec_yrec;
   wire                          rd_vec_yrec_wide;
   wire                          rd_vec_end;
+  wire [          MS_TAG_W-1:0] rd_vec_end_tag;
   wire                          rd_chn_req;
+  wire                          rd_vec_req;
+  reg  [            PACE_W-1:0] rd_vec_ahead_q;
   // The channel queue hands its store over whole, and its tag entries carry
   // no run
   // slang lint_off unused-but-set-net
@@ -174,7 +182,9 @@ module ms_dma_rd (
   wire                          rd_chn_yrec;
   wire                          rd_chn_yrec_wide;
   wire                          rd_chn_end;
+  wire [          MS_TAG_W-1:0] rd_chn_end_tag;
   wire [        MS_SYMBOLS-1:0] rd_chn_run_done;
+  wire                          rd_chn_run_half;
 
   reg  [    MS_DMA_BEAT_AW-1:0] rd_sel_addr;
   reg  [MS_DMA_RUN_BEATS_W-1:0] rd_sel_remaining;
@@ -200,6 +210,7 @@ module ms_dma_rd (
   wire [             TAG_W-1:0] rd_free_tag;
   wire                          rd_chn_done;
   wire                          rd_vec_done;
+  wire                          rd_burst_half;
   wire [          MS_SYM_W-1:0] rd_burst_sym;
   wire                          rd_burst_error;
 
@@ -238,7 +249,7 @@ module ms_dma_rd (
       localparam [MS_TAG_W-1:0] SLOT_ID = slot;
       wire add = rd_tile_fire & (jobq_tile_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
       wire chn_sub = dma_chn_fill_done & (dma_chn_fill_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
-      wire vec_sub = rd_vec_end & (dma_vec_fill_info[MS_TINFO_TAG_LSB+:MS_TAG_W] == SLOT_ID);
+      wire vec_sub = rd_vec_end & (rd_vec_end_tag == SLOT_ID);
       wire [PEND_W-1:0] sub = {{(PEND_W - 1) {1'b0}}, chn_sub} + {{(PEND_W - 1) {1'b0}}, vec_sub};
       reg [PEND_W-1:0] pending_q;
 
@@ -288,7 +299,9 @@ module ms_dma_rd (
       .fill_done     (dma_chn_fill_done),
       .fill_info     (dma_chn_fill_info),
       .fill_end      (rd_chn_end),
+      .fill_end_tag  (rd_chn_end_tag),
       .run_done      (rd_chn_run_done),
+      .run_half      (rd_chn_run_half),
       .req_valid     (rd_chn_req),
       .req_addr      (rd_chn_addr),
       .req_remaining (rd_chn_remaining),
@@ -303,6 +316,7 @@ module ms_dma_rd (
       .grant         (rd_grant[SRC_CHN]),
       .grant_len     (rd_len),
       .burst_done    (rd_chn_done),
+      .burst_half    (1'b0),
       .burst_sym     ({MS_SYM_W{1'b0}}),
       .burst_error   (rd_burst_error)
   );
@@ -322,8 +336,10 @@ module ms_dma_rd (
       .fill_done     (dma_vec_fill_done),
       .fill_info     (dma_vec_fill_info),
       .fill_end      (rd_vec_end),
+      .fill_end_tag  (rd_vec_end_tag),
       .run_done      (dma_vec_run_done),
-      .req_valid     (rd_req[SRC_VEC]),
+      .run_half      (dma_vec_run_half),
+      .req_valid     (rd_vec_req),
       .req_addr      (rd_vec_addr),
       .req_remaining (rd_vec_remaining),
       .req_half      (rd_vec_half),
@@ -337,11 +353,15 @@ module ms_dma_rd (
       .grant         (rd_grant[SRC_VEC]),
       .grant_len     (rd_len),
       .burst_done    (rd_vec_done),
+      .burst_half    (rd_burst_half),
       .burst_sym     (rd_burst_sym),
       .burst_error   (rd_burst_error)
   );
 
-  assign unused_rd_chn = ^{rd_chn_sym, rd_chn_yrec, rd_chn_yrec_wide, rd_chn_end, rd_chn_run_done};
+  assign unused_rd_chn = ^{
+    rd_chn_sym, rd_chn_yrec, rd_chn_yrec_wide, rd_chn_end, rd_chn_end_tag, rd_chn_run_done,
+    rd_chn_run_half
+  };
 
   // --------------------------------------------------------------------------
   // Burst arbitration
@@ -350,7 +370,14 @@ module ms_dma_rd (
   // ahead of the channel queue. The channel queue works a tile or more ahead,
   // and the early runs of a vector half are needed first. A burst needs a
   // free tag and room in the address register.
+  //
+  // Vector bursts are issued no faster than the read channel returns beats.
+  // rd_vec_ahead_q counts the beats granted to the vector queue less one a
+  // cycle, and the queue asks only while it is less than a full burst ahead.
+  // The reads of a tile then fall due in run order, so a memory that serves
+  // its due reads in any order still returns the early runs first.
   assign rd_req[SRC_DESC] = rd_fetch_valid;
+  assign rd_req[SRC_VEC] = rd_vec_req & (rd_vec_ahead_q < PACE_LIMIT);
   assign rd_req[SRC_CHN] = rd_chn_req & ~rd_req[SRC_VEC];
   assign rd_can_issue = rd_tag_ready & rd_ar_ready;
 
@@ -364,6 +391,16 @@ module ms_dma_rd (
 
   assign rd_grant = rd_can_issue ? rd_pick : {SOURCES{1'b0}};
   assign rd_issue = |rd_grant;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_vec_ahead_q <= {PACE_W{1'b0}};
+    end else begin
+      rd_vec_ahead_q <= rd_vec_ahead_q -
+                        ((rd_vec_ahead_q != {PACE_W{1'b0}}) ? PACE_ONE : {PACE_W{1'b0}}) +
+                        (rd_grant[SRC_VEC] ? {1'b0, rd_len} : {PACE_W{1'b0}});
+    end
+  end
 
   always @(*) begin
     rd_sel_addr      = rd_fetch_data[MS_DMA_BEAT_AW-1:0];
@@ -480,6 +517,7 @@ module ms_dma_rd (
       .free_tag       (rd_free_tag),
       .chn_done       (rd_chn_done),
       .vec_done       (rd_vec_done),
+      .burst_half     (rd_burst_half),
       .burst_sym      (rd_burst_sym),
       .burst_error    (rd_burst_error),
       .dma_vec_wr_en  (dma_vec_wr_en),

@@ -14,7 +14,9 @@ module ms_dma_rdq (
     fill_done,
     fill_info,
     fill_end,
+    fill_end_tag,
     run_done,
+    run_half,
     req_valid,
     req_addr,
     req_remaining,
@@ -29,6 +31,7 @@ module ms_dma_rdq (
     grant,
     grant_len,
     burst_done,
+    burst_half,
     burst_sym,
     burst_error
 );
@@ -55,7 +58,9 @@ module ms_dma_rdq (
   output wire fill_done;
   output wire [MS_TINFO_W-1:0] fill_info;
   output wire fill_end;
+  output wire [MS_TAG_W-1:0] fill_end_tag;
   output wire [MS_SYMBOLS-1:0] run_done;
+  output wire run_half;
   output wire req_valid;
   output wire [MS_DMA_BEAT_AW-1:0] req_addr;
   output wire [MS_DMA_RUN_BEATS_W-1:0] req_remaining;
@@ -70,6 +75,7 @@ module ms_dma_rdq (
   input wire grant;
   input wire [MS_DMA_LEN_W-1:0] grant_len;
   input wire burst_done;
+  input wire burst_half;
   input wire [MS_SYM_W-1:0] burst_sym;
   input wire burst_error;
 
@@ -160,11 +166,9 @@ module ms_dma_rdq (
   reg                           rdq_error_q;
   reg  [        MS_TINFO_W-1:0] rdq_hand_info_q;
   reg                           rdq_fill_done_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_issued_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_handed_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_run_done_q;
-  wire [        MS_SYMBOLS-1:0] rdq_run_ready;
-  wire                          rdq_runs_handed;
+  wire                          rdq_start;
+  wire                          rdq_issue_run;
+  wire                          rdq_issue_all;
 
   wire [          MS_TAG_W-1:0] rdq_tag;
   wire [           MS_RB_W-1:0] rdq_tile;
@@ -285,7 +289,6 @@ module ms_dma_rdq (
       rdq_error_q     <= 1'b0;
       rdq_hand_info_q <= {MS_TINFO_W{1'b0}};
       rdq_fill_done_q <= 1'b0;
-      rdq_issued_q    <= {MS_SYMBOLS{1'b0}};
       rdq_run_index_q <= {RUN_INDEX_W{1'b0}};
       rdq_left_q      <= {MS_DMA_RUN_BEATS_W{1'b0}};
     end else begin
@@ -293,10 +296,9 @@ module ms_dma_rdq (
       case (rdq_state_q)
         ST_IDLE: begin
           if (cmd_valid) begin
-            rdq_info_q   <= cmd_info;
-            rdq_error_q  <= 1'b0;
-            rdq_issued_q <= {MS_SYMBOLS{1'b0}};
-            rdq_state_q  <= ST_LOAD;
+            rdq_info_q  <= cmd_info;
+            rdq_error_q <= 1'b0;
+            rdq_state_q <= ST_LOAD;
           end
         end
         ST_LOAD:    rdq_state_q <= ST_PROD;
@@ -314,32 +316,26 @@ module ms_dma_rdq (
         // The part is free for the whole tile once fill_ready is seen, and
         // fill_ready is not sampled before the eighth cycle after fill_done.
         // A vector half is handed over with its record before its first
-        // read, and its runs follow one by one.
+        // read, and its runs follow one by one. The vector queue moves on to
+        // the next tile once every read of this one has been issued, and the
+        // runs of both halves are handed over by ms_dma_runs.
         ST_OWN: begin
           if (fill_ready) begin
             rdq_owned_q     <= 1'b1;
             rdq_hand_info_q <= rdq_kill_info;
             rdq_fill_done_q <= (VECTOR != 0);
-            if (rdq_skip) begin
-              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-              rdq_state_q  <= (VECTOR != 0) ? ST_DRAIN : ST_HAND;
-            end else begin
-              rdq_state_q <= ST_ISSUE;
-            end
+            rdq_state_q     <= rdq_skip ? ST_HAND : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
           if (rdq_kill_now) begin
-            rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-            rdq_state_q  <= ST_DRAIN;
+            rdq_state_q <= (VECTOR != 0) ? ST_HAND : ST_DRAIN;
           end else if (grant) begin
             rdq_left_q <= rdq_left_q - {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len};
             if (rdq_run_end && rdq_more_runs) begin
-              rdq_issued_q[rdq_run_index_q] <= 1'b1;
               rdq_state_q <= ST_NEXT_LO;
             end else if (rdq_run_end) begin
-              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-              rdq_state_q  <= ST_DRAIN;
+              rdq_state_q <= (VECTOR != 0) ? ST_HAND : ST_DRAIN;
             end
           end
         end
@@ -349,11 +345,7 @@ module ms_dma_rdq (
         end
         ST_NEXT_HI: rdq_state_q <= ST_RUN;
         ST_DRAIN: begin
-          if (VECTOR != 0) begin
-            if (rdq_runs_handed) begin
-              rdq_state_q <= ST_HAND;
-            end
-          end else if (rdq_pend_q == {PEND_W{1'b0}}) begin
+          if (rdq_pend_q == {PEND_W{1'b0}}) begin
             rdq_hand_info_q <= rdq_kill_info;
             rdq_state_q     <= ST_HAND;
           end
@@ -366,7 +358,9 @@ module ms_dma_rdq (
         default:    rdq_state_q <= ST_IDLE;
       endcase
 
-      if (burst_done && burst_error) begin
+      // The errors of a vector half are kept with its runs, because the
+      // bursts of two vector tiles can be in flight
+      if (burst_done && burst_error && (VECTOR == 0)) begin
         rdq_error_q <= 1'b1;
       end
     end
@@ -386,52 +380,51 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   // Run handover
   // --------------------------------------------------------------------------
-  // Bursts are counted per run, since they return in any order of runs. A
-  // run is handed over once its last burst was issued and every burst of it
-  // has returned. The y' records of a reloaded tile are read as one block
-  // whose bursts cross runs, so its runs all wait for the last burst. After a
-  // read error the runs wait for the slot's kill flag, so ms_rot sees the
-  // kill before it could read a run that holds the failed beats.
-  genvar run;
+  assign rdq_start = (rdq_state_q == ST_OWN) & fill_ready;
+  assign rdq_issue_run = (rdq_state_q == ST_ISSUE) & grant & rdq_run_end & rdq_more_runs;
+  assign rdq_issue_all = (rdq_start & rdq_skip) |
+                         ((rdq_state_q == ST_ISSUE) &
+                          (rdq_kill_now | (grant & rdq_run_end & ~rdq_more_runs)));
+
   generate
-    for (run = 0; run < MS_SYMBOLS; run = run + 1) begin : g_run
-      localparam [MS_SYM_W-1:0] RUN_ID = run;
-      wire add = grant & (rdq_run_index_q == RUN_ID);
-      wire sub = burst_done & (burst_sym == RUN_ID);
-      reg [PEND_W-1:0] pend_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pend_q <= {PEND_W{1'b0}};
-        end else if (add != sub) begin
-          pend_q <= add ? pend_q + PEND_ONE : pend_q - PEND_ONE;
-        end
-      end
-
-      assign rdq_run_ready[run] = rdq_issued_q[run] & ~rdq_handed_q[run] &
-                                  (pend_q == {PEND_W{1'b0}}) &
-                                  (~rdq_reload_q | (rdq_pend_q == {PEND_W{1'b0}}));
+    if (VECTOR != 0) begin : g_runs
+      ms_dma_runs u_runs (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .regs_slot_kill(regs_slot_kill),
+          .start         (rdq_start),
+          .start_half    (rdq_half_q),
+          .start_tag     (rdq_tag),
+          .start_reload  (rdq_reload_q),
+          .issue_run     (rdq_issue_run),
+          .issue_all     (rdq_issue_all),
+          .issue_half    (rdq_half_q),
+          .issue_sym     (rdq_run_index_q),
+          .grant         (grant),
+          .grant_half    (rdq_half_q),
+          .grant_sym     (rdq_run_index_q),
+          .burst_done    (burst_done),
+          .burst_half    (burst_half),
+          .burst_sym     (burst_sym),
+          .burst_error   (burst_error),
+          .run_done      (run_done),
+          .run_half      (run_half),
+          .end_valid     (fill_end),
+          .end_tag       (fill_end_tag)
+      );
+    end else begin : g_no_runs
+      // The channel store is handed over whole, with its record, and its
+      // bursts name no run
+      // slang lint_off unused-but-set-net
+      wire unused_runs;
+      // slang lint_on unused-but-set-net
+      assign unused_runs  = ^{burst_half, burst_sym, rdq_issue_run, rdq_issue_all};
+      assign run_done     = {MS_SYMBOLS{1'b0}};
+      assign run_half     = 1'b0;
+      assign fill_end     = (rdq_state_q == ST_HAND);
+      assign fill_end_tag = rdq_tag;
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
-      rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-    end else begin
-      if (rdq_state_q == ST_IDLE) begin
-        rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
-        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-      end else if (!rdq_error_q || rdq_kill_now) begin
-        rdq_handed_q   <= rdq_handed_q | rdq_run_ready;
-        rdq_run_done_q <= rdq_run_ready;
-      end else begin
-        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-      end
-    end
-  end
-
-  assign rdq_runs_handed = &rdq_handed_q;
 
   // --------------------------------------------------------------------------
   // Tile setup and run addresses
@@ -528,8 +521,6 @@ module ms_dma_rdq (
   assign cmd_pop       = (rdq_state_q == ST_IDLE) & cmd_valid;
   assign fill_done     = (VECTOR != 0) ? rdq_fill_done_q : (rdq_state_q == ST_HAND);
   assign fill_info     = rdq_hand_info_q;
-  assign fill_end      = (rdq_state_q == ST_HAND);
-  assign run_done      = rdq_run_done_q;
   assign req_valid     = (rdq_state_q == ST_ISSUE) & ~rdq_kill_now;
   assign req_addr      = {rdq_page_q, rdq_beat_q};
   assign req_remaining = rdq_left_q;

@@ -18,6 +18,7 @@ module ms_dma_rret (
     free_tag,
     chn_done,
     vec_done,
+    burst_half,
     burst_sym,
     burst_error,
     dma_vec_wr_en,
@@ -65,6 +66,7 @@ module ms_dma_rret (
   output wire [TAG_W-1:0] free_tag;
   output wire chn_done;
   output wire vec_done;
+  output wire burst_half;
   output wire [MS_SYM_W-1:0] burst_sym;
   output wire burst_error;
   output wire [MS_BANKS-1:0] dma_vec_wr_en;
@@ -386,6 +388,7 @@ module ms_dma_rret (
   assign free_tag        = ret_id_s2;
   assign chn_done        = ret_chn_done_s2;
   assign vec_done        = ret_vec_done_s2;
+  assign burst_half      = ret_half_s2;
   assign burst_sym       = ret_sym_s2;
   assign burst_error     = ret_burst_error_s2;
 

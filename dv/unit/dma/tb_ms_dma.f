@@ -6,6 +6,7 @@
 ../../../rtl/ms_dma_arb.v
 ../../../rtl/ms_dma_cmdq.v
 ../../../rtl/ms_dma_tags.v
+../../../rtl/ms_dma_runs.v
 ../../../rtl/ms_dma_rdq.v
 ../../../rtl/ms_dma_rret.v
 ../../../rtl/ms_dma_rd.v
