@@ -139,8 +139,11 @@ VERILATOR_TESTS += jobq_uplink
 # ----------------------------------------------------------------------------
 $(call sim_test, dma_iterative, tb_ms_dma, dv/unit/dma/tb_ms_dma.f, , 1, , ms_dma)
 $(call sim_test, dma_uplink,    tb_ms_dma, dv/unit/dma/tb_ms_dma_uplink.f, , 2, , ms_dma)
+# The rate episodes again at one and a half times the rated read latency
+$(call sim_test, dma_latency,   tb_ms_dma, dv/unit/dma/tb_ms_dma_uplink.f, , 3, +rate_latency=300, ms_dma)
 
 VERILATOR_TESTS += dma_iterative
+REGRESS_TESTS   += dma_latency
 
 # ----------------------------------------------------------------------------
 # Search

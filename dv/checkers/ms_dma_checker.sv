@@ -53,6 +53,7 @@ module ms_dma_checker (
     rot_spill_last,
     rot_spill_addr,
     dma_vec_wr_en,
+    dma_vec_wr_half,
     dma_vec_wr_row,
     dma_vec_wr_sym,
     dma_chn_wr_en,
@@ -60,6 +61,7 @@ module ms_dma_checker (
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_run_done,
+    dma_vec_run_half,
     tile_chn_fill_ready,
     dma_chn_fill_done,
     dma_desc_valid,
@@ -126,6 +128,7 @@ module ms_dma_checker (
   input logic rot_spill_last;
   input logic [MS_AXI_AW-1:0] rot_spill_addr;
   input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic dma_vec_wr_half;
   input logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   input logic [MS_SYM_W-1:0] dma_vec_wr_sym;
   input logic [MS_BANKS-1:0] dma_chn_wr_en;
@@ -133,6 +136,7 @@ module ms_dma_checker (
   input logic tile_vec_fill_ready;
   input logic dma_vec_fill_done;
   input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
+  input logic dma_vec_run_half;
   input logic tile_chn_fill_ready;
   input logic dma_chn_fill_done;
   input logic dma_desc_valid;
@@ -356,21 +360,38 @@ module ms_dma_checker (
   // --------------------------------------------------------------------------
   // Vector runs
   // --------------------------------------------------------------------------
-  // The half whose record went to the drainer stays open until every one of
-  // its runs has been handed over
-  logic                  vec_open;
-  logic [MS_SYMBOLS-1:0] vec_handed;
-  logic [MS_SYMBOLS-1:0] vec_handed_next;
+  // The halves are filled in rotation. A half whose record went to the
+  // drainer stays open until every one of its runs has been handed over, and
+  // the next record may come while the other half is still open.
+  logic                  vec_fill_half;
+  logic [           1:0] vec_open;
+  logic [MS_SYMBOLS-1:0] vec_handed     [2];
+  logic [MS_SYMBOLS-1:0] vec_handed_next[2];
+  logic [MS_SYMBOLS-1:0] vec_run_done   [2];
 
-  assign vec_handed_next = (dma_vec_fill_done ? '0 : vec_handed) | dma_vec_run_done;
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      vec_run_done[half] = (dma_vec_run_half == half[0]) ? dma_vec_run_done : '0;
+      vec_handed_next[half] = ((dma_vec_fill_done && vec_fill_half == half[0]) ? '0 :
+                               vec_handed[half]) | vec_run_done[half];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vec_open   <= 1'b0;
-      vec_handed <= '0;
-    end else if (dma_vec_fill_done || vec_open) begin
-      vec_open   <= !(&vec_handed_next);
-      vec_handed <= vec_handed_next;
+      vec_fill_half <= 1'b0;
+      vec_open      <= '0;
+      vec_handed    <= '{default: '0};
+    end else begin
+      if (dma_vec_fill_done) begin
+        vec_fill_half <= ~vec_fill_half;
+      end
+      for (int half = 0; half < 2; half++) begin
+        if ((dma_vec_fill_done && vec_fill_half == half[0]) || vec_open[half]) begin
+          vec_open[half]   <= !(&vec_handed_next[half]);
+          vec_handed[half] <= vec_handed_next[half];
+        end
+      end
     end
   end
 
@@ -381,8 +402,9 @@ module ms_dma_checker (
   // record went to the drainer
   a_vec_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) |dma_vec_wr_en |->
-                   (vec_open ? !vec_handed[dma_vec_wr_sym] : tile_vec_fill_ready) &&
-                   !dma_vec_run_done[dma_vec_wr_sym]);
+                   (vec_open[dma_vec_wr_half] ? !vec_handed[dma_vec_wr_half][dma_vec_wr_sym] :
+                                                tile_vec_fill_ready) &&
+                   !vec_run_done[dma_vec_wr_half][dma_vec_wr_sym]);
 
   a_vec_sym_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -390,14 +412,15 @@ module ms_dma_checker (
 
   a_run_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   |dma_vec_run_done |-> vec_open || dma_vec_fill_done);
+                   |dma_vec_run_done |-> vec_open[dma_vec_run_half]);
 
   a_run_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vec_open |-> (dma_vec_run_done & vec_handed) == '0);
+                   (dma_vec_run_done & vec_handed[dma_vec_run_half]) == '0);
 
   a_vec_fill_after_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done |-> !vec_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_vec_fill_done |-> !vec_open[vec_fill_half]);
 
   // Every bank write stays inside its half
   generate
@@ -493,7 +516,8 @@ module ms_dma_checker (
     run_overtakes = 1'b0;
     for (int late = 1; late < MS_SYMBOLS; late++) begin
       for (int early = 0; early < late; early++) begin
-        if (dma_vec_run_done[late] && !vec_handed[early] && !dma_vec_run_done[early]) begin
+        if (dma_vec_run_done[late] && !vec_handed[dma_vec_run_half][early] &&
+            !dma_vec_run_done[early]) begin
           run_overtakes = 1'b1;
         end
       end
@@ -501,7 +525,11 @@ module ms_dma_checker (
   end
 
   c_run_overtakes :
-  cover property (@(posedge clk) disable iff (!rst_n) vec_open && run_overtakes);
+  cover property (@(posedge clk) disable iff (!rst_n) vec_open[dma_vec_run_half] && run_overtakes);
+
+  // The next half's record while runs of the other half are still open
+  c_fill_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done && vec_open[~vec_fill_half]);
 
 endmodule
 
@@ -558,6 +586,7 @@ bind ms_dma ms_dma_checker #(
     .rot_spill_last     (rot_spill_last),
     .rot_spill_addr     (rot_spill_addr),
     .dma_vec_wr_en      (dma_vec_wr_en),
+    .dma_vec_wr_half    (dma_vec_wr_half),
     .dma_vec_wr_row     (dma_vec_wr_row),
     .dma_vec_wr_sym     (dma_vec_wr_sym),
     .dma_chn_wr_en      (dma_chn_wr_en),
@@ -565,6 +594,7 @@ bind ms_dma ms_dma_checker #(
     .tile_vec_fill_ready(tile_vec_fill_ready),
     .dma_vec_fill_done  (dma_vec_fill_done),
     .dma_vec_run_done   (dma_vec_run_done),
+    .dma_vec_run_half   (dma_vec_run_half),
     .tile_chn_fill_ready(tile_chn_fill_ready),
     .dma_chn_fill_done  (dma_chn_fill_done),
     .dma_desc_valid     (dma_desc_valid),
@@ -581,10 +611,13 @@ module ms_dma_run_checker (
     clk,
     rst_n,
     vec_grant,
+    vec_half,
     vec_sym,
     vec_done,
+    done_half,
     done_sym,
-    run_done
+    run_done,
+    run_half
 );
 
   `include "ms_defs.vh"
@@ -592,22 +625,29 @@ module ms_dma_run_checker (
   input logic clk;
   input logic rst_n;
   input logic vec_grant;
+  input logic vec_half;
   input logic [MS_SYM_W-1:0] vec_sym;
   input logic vec_done;
+  input logic done_half;
   input logic [MS_SYM_W-1:0] done_sym;
   input logic [MS_SYMBOLS-1:0] run_done;
+  input logic run_half;
 
   localparam int COUNT_W = $clog2(MS_READ_TAGS + 1);
 
-  logic [COUNT_W-1:0] in_flight[MS_SYMBOLS];
+  // Bursts in flight by half and run, since two tiles can be in flight
+  logic [COUNT_W-1:0] in_flight[2][MS_SYMBOLS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int run = 0; run < MS_SYMBOLS; run++) in_flight[run] <= '0;
+      in_flight <= '{default: '0};
     end else begin
-      for (int run = 0; run < MS_SYMBOLS; run++) begin
-        in_flight[run] <= in_flight[run] + COUNT_W'(vec_grant && vec_sym == MS_SYM_W'(run)) -
-                          COUNT_W'(vec_done && done_sym == MS_SYM_W'(run));
+      for (int half = 0; half < 2; half++) begin
+        for (int run = 0; run < MS_SYMBOLS; run++) begin
+          in_flight[half][run] <= in_flight[half][run] +
+              COUNT_W'(vec_grant && vec_half == half[0] && vec_sym == MS_SYM_W'(run)) -
+              COUNT_W'(vec_done && done_half == half[0] && done_sym == MS_SYM_W'(run));
+        end
       end
     end
   end
@@ -617,12 +657,14 @@ module ms_dma_run_checker (
                    vec_grant |-> vec_sym < MS_SYM_W'(MS_SYMBOLS));
 
   a_burst_known :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_done |-> in_flight[done_sym] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vec_done |-> in_flight[done_half][done_sym] != '0);
 
   generate
     for (genvar run = 0; run < MS_SYMBOLS; run++) begin : g_run
       a_run_returned :
-      assert property (@(posedge clk) disable iff (!rst_n) run_done[run] |-> in_flight[run] == '0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       run_done[run] |-> in_flight[run_half][run] == '0);
     end
   endgenerate
 
@@ -632,8 +674,11 @@ bind ms_dma_rd ms_dma_run_checker u_ms_dma_run_checker (
     .clk      (clk),
     .rst_n    (rst_n),
     .vec_grant(rd_grant[2]),
+    .vec_half (rd_vec_half),
     .vec_sym  (rd_vec_sym),
     .vec_done (rd_vec_done),
+    .done_half(rd_burst_half),
     .done_sym (rd_burst_sym),
-    .run_done (dma_vec_run_done)
+    .run_done (dma_vec_run_done),
+    .run_half (dma_vec_run_half)
 );

@@ -54,7 +54,6 @@ module tb_ms_dma;
   localparam int VEC_TILE_CYCLES = MS_TILE_VECTORS * MS_VECTOR_CYCLES;
   localparam int CHN_TILE_CYCLES = 576;
   localparam int RATE_TILES = 24;
-  localparam int RATE_LATENCY = 200;
 
   // The decomposition of a tile ends 11 intervals of 48 cycles and its
   // latency after ms_sqrd takes the channel half, at most two tile times
@@ -82,6 +81,7 @@ module tb_ms_dma;
   int     knob_drain_max = 80;
   int     knob_fetches = 24;
   int     knob_aborts = 3;
+  int     knob_rate_latency = 200;
 
   // Ports of the rate episode, gaps in the spill stream, and LLR runs held
   // until the job's spill has been sent
@@ -136,6 +136,7 @@ module tb_ms_dma;
   logic                             dma_vec_fill_done;
   logic [           MS_TINFO_W-1:0] dma_vec_fill_info;
   logic [           MS_SYMBOLS-1:0] dma_vec_run_done;
+  logic                             dma_vec_run_half;
   logic                             tile_chn_fill_ready;
   logic                             dma_chn_fill_done;
   logic [           MS_TINFO_W-1:0] dma_chn_fill_info;
@@ -241,6 +242,7 @@ module tb_ms_dma;
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
       .dma_vec_run_done   (dma_vec_run_done),
+      .dma_vec_run_half   (dma_vec_run_half),
       .tile_chn_fill_ready(tile_chn_fill_ready),
       .dma_chn_fill_done  (dma_chn_fill_done),
       .dma_chn_fill_info  (dma_chn_fill_info),
@@ -423,9 +425,9 @@ module tb_ms_dma;
   } err_t;
 
   job_t                     job                   [4];
-  int                       job_hand              [4]       [2];
-  int                       job_beats             [4]       [2];
-  bit                       job_tile_error        [4]       [2];
+  int                       job_hand              [4]                 [2];
+  int                       job_beats             [4]                 [2];
+  bit                       job_tile_error        [4]                 [2];
   logic    [ MS_DESC_W-1:0] slot_desc             [4];
   bit                       kill_request          [4];
 
@@ -450,10 +452,15 @@ module tb_ms_dma;
   int                       seen_error_clash = 0;
 
   // Vector half whose record went to the drainer, until its last run
-  bit                       vec_open = 1'b0;
-  tile_t                    vec_item;
-  int                       vec_half = 0;
-  logic    [MS_SYMBOLS-1:0] vec_handed;
+  bit                       vec_open              [2] = '{1'b0, 1'b0};
+  tile_t                    vec_item              [2];
+  logic    [MS_SYMBOLS-1:0] vec_handed            [2];
+  int                       vec_fill_half = 0;
+  int                       halves_both_open = 0;
+
+  // Vector beats and failed reads of each tile, by job and tile
+  int                       vec_tile_beats        [longint];
+  bit                       vec_tile_error        [longint];
   bit                       run_failed            [longint];
   int                       runs_overtaken = 0;
   int                       runs_together = 0;
@@ -685,18 +692,17 @@ module tb_ms_dma;
   // and waits while that run is not handed over. Its first tile starts at
   // the job's first launch.
   localparam int RUN_CYCLES = VEC_TILE_CYCLES / MS_SYMBOLS;
-  logic   [MS_SYMBOLS-1:0] store_runs         [         2];
-  int                      store_run_half = 0;
+  logic   [MS_SYMBOLS-1:0] store_runs        [         2];
   int                      drain_pos = 0;
   int                      run_waits = 0;
 
   // Landing cycle of each run, and the least lead of a run over the cycle
   // in which the drainer first reads it
-  longint                  land_cycle         [         2] [MS_SYMBOLS];
+  longint                  land_cycle        [         2] [MS_SYMBOLS];
   longint                  run_lead_min = -1;
   longint                  first_launch = -1;
-  longint                  chn_start          [RATE_TILES];
-  longint                  vec_start          [RATE_TILES];
+  longint                  chn_start         [RATE_TILES];
+  longint                  vec_start         [RATE_TILES];
 
   assign tile_chn_fill_ready = rst_n && (half_state[S_CHN][half_fill[S_CHN]] == H_FILLING);
   assign tile_vec_fill_ready = rst_n && (half_state[S_VEC][half_fill[S_VEC]] == H_FILLING);
@@ -710,22 +716,20 @@ module tb_ms_dma;
         half_drain[store]    <= 0;
         half_timer[store]    <= 0;
       end
-      store_runs     <= '{'0, '0};
-      store_run_half <= 0;
-      drain_pos      <= 0;
+      store_runs <= '{'0, '0};
+      drain_pos  <= 0;
     end else begin
       begin
         logic [MS_SYMBOLS-1:0] runs[2];
         runs = store_runs;
         if (dma_vec_fill_done) begin
           runs[half_fill[S_VEC]] = '0;
-          store_run_half <= half_fill[S_VEC];
         end
-        runs[dma_vec_fill_done?half_fill[S_VEC] : store_run_half] |= dma_vec_run_done;
+        runs[dma_vec_run_half] |= dma_vec_run_done;
         store_runs <= runs;
         for (int run = 0; run < MS_SYMBOLS; run++) begin
           if (dma_vec_run_done[run]) begin
-            land_cycle[dma_vec_fill_done?half_fill[S_VEC] : store_run_half][run] <= cycle;
+            land_cycle[dma_vec_run_half][run] <= cycle;
           end
         end
       end
@@ -1004,8 +1008,12 @@ module tb_ms_dma;
       err_t item;
       slot  = rd_slot[tag];
       store = (rd_kind[tag] == K_VEC) ? S_VEC : S_CHN;
-      job_beats[slot][store] += len + 1;
-      if (store == S_VEC) place_read(tag, slot, addr, len);
+      if (store == S_VEC) begin
+        place_read(tag, slot, addr, len);
+        if (rd_vtile[tag] >= 0) vec_tile_beats[job_key(slot, rd_vtile[tag], 15)] += len + 1;
+      end else begin
+        job_beats[slot][store] += len + 1;
+      end
       if (job[slot].killed && job[slot].kill_cycle < cycle) begin
         job[slot].ar_after_kill++;
         check(job[slot].ar_after_kill <= job[slot].ar_allowed, $sformatf(
@@ -1025,7 +1033,11 @@ module tb_ms_dma;
         item.resp          = rd_error_resp[tag];
         err_expect.push_back(item);
         job[slot].read_error = 1'b1;
-        job_tile_error[slot][store] = 1'b1;
+        if (store == S_VEC && rd_vtile[tag] >= 0) begin
+          vec_tile_error[job_key(slot, rd_vtile[tag], 15)] = 1'b1;
+        end else begin
+          job_tile_error[slot][store] = 1'b1;
+        end
         if (store == S_VEC && rd_run[tag] >= 0) begin
           run_failed[run_key(slot, rd_vtile[tag], rd_run[tag])] = 1'b1;
         end
@@ -1048,8 +1060,8 @@ module tb_ms_dma;
     tile          = -1;
     rd_run[tag]   = -1;
     rd_vtile[tag] = -1;
-    if (vec_open && vec_item.slot == slot) begin
-      tile = int'(vec_item.info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+    if (vec_open[vec_fill_half] && vec_item[vec_fill_half].slot == slot) begin
+      tile = int'(vec_item[vec_fill_half].info[MS_TINFO_TILE_LSB+:MS_RB_W]);
     end else if (tile_expect_vec.size() > 0 && tile_expect_vec[0].slot == slot) begin
       tile = int'(tile_expect_vec[0].info[MS_TINFO_TILE_LSB+:MS_RB_W]);
     end
@@ -1104,9 +1116,12 @@ module tb_ms_dma;
               job_key(slot, rd_vtile[tag], 15)
           )) begin
         tile_fail_return[job_key(slot, rd_vtile[tag], 15)] = cycle;
-        if (!fail_seen && vec_open && vec_item.slot == slot) begin
-          fail_seen      = 1'b1;
-          landed_at_fail = vec_handed;
+        for (int half = 0; half < 2; half++) begin
+          if (!fail_seen && vec_open[half] && vec_item[half].slot == slot &&
+              int'(vec_item[half].info[MS_TINFO_TILE_LSB+:MS_RB_W]) == rd_vtile[tag]) begin
+            fail_seen      = 1'b1;
+            landed_at_fail = vec_handed[half];
+          end
         end
       end
     end
@@ -1212,9 +1227,10 @@ module tb_ms_dma;
     half     = (store == S_VEC) ? int'(dma_vec_wr_half) : int'(dma_chn_wr_half);
     row_bits = (store == S_VEC) ? MS_VEC_ROW_W : MS_CHN_ROW_W;
     if (enable == 8'd0) return;
-    if (store == S_VEC && vec_open) begin
+    if (store == S_VEC && vec_open[half]) begin
       check(
-          half == vec_half && !vec_handed[dma_vec_wr_sym] && !dma_vec_run_done[dma_vec_wr_sym],
+          !vec_handed[half][dma_vec_wr_sym] &&
+              !(dma_vec_run_done[dma_vec_wr_sym] && int'(dma_vec_run_half) == half),
           $sformatf(
           "vector write into run %0d of half %0d, which the DMA does not own", dma_vec_wr_sym, half
           ));
@@ -1236,7 +1252,7 @@ module tb_ms_dma;
         end else begin
           if (store == S_VEC) begin
             int slot;
-            slot = vec_open ? vec_item.slot :
+            slot = vec_open[half] ? vec_item[half].slot :
                 (tile_expect_vec.size() > 0) ? tile_expect_vec[0].slot : 0;
             check(offset / run_words(slot) == int'(dma_vec_wr_sym), $sformatf(
                   "vector word %0d written as run %0d", offset, dma_vec_wr_sym));
@@ -1340,59 +1356,73 @@ module tb_ms_dma;
   endfunction
 
   // The vector record goes to the drainer once per half, before or with the
-  // first run of the half
+  // first run of the half. The halves are filled in rotation, and the next
+  // record may come while runs of the other half are still open.
   function automatic void on_vec_fill();
     logic [MS_TINFO_W-1:0] info;
     int                    slot;
+    int                    half;
     bit                    must_kill;
     bit                    may_kill;
     info = dma_vec_fill_info;
-    check(!vec_open, "vector record before every run of the last half was handed over");
+    half = half_fill[S_VEC];
+    check(!vec_open[half], $sformatf(
+          "vector record for half %0d before every run of its last tile was handed over", half));
     if (tile_expect_vec.size() == 0) begin
       fail("vector record with no tile sent");
       return;
     end
-    vec_item = tile_expect_vec.pop_front();
-    slot = vec_item.slot;
-    check(half_state[S_VEC][half_fill[S_VEC]] == H_FILLING,
-          "vector record for a half the DMA does not own");
-    check((info & ~KILL_BIT) == (vec_item.info & ~KILL_BIT), $sformatf(
-          "vector record %h, sent %h", info, vec_item.info));
+    vec_item[half] = tile_expect_vec.pop_front();
+    slot = vec_item[half].slot;
+    check(half_state[S_VEC][half] == H_FILLING, "vector record for a half the DMA does not own");
+    check((info & ~KILL_BIT) == (vec_item[half].info & ~KILL_BIT), $sformatf(
+          "vector record %h, sent %h", info, vec_item[half].info));
 
     // A kill seen before the record must be in it. Later kills and read
     // errors reach ms_rot through the slot flags.
-    must_kill = vec_item.info[MS_TINFO_KILL] || (job[slot].killed && job[slot].kill_cycle + 2 < cycle);
-    may_kill = must_kill || job[slot].killed || job_tile_error[slot][S_VEC];
+    must_kill = vec_item[half].info[MS_TINFO_KILL] ||
+        (job[slot].killed && job[slot].kill_cycle + 2 < cycle);
+    may_kill = must_kill || job[slot].killed || job[slot].read_error;
     check(info[MS_TINFO_KILL] ? may_kill : !must_kill, $sformatf(
           "vector KILL %0d for slot %0d", info[MS_TINFO_KILL], slot));
 
-    vec_open   = 1'b1;
-    vec_half   = half_fill[S_VEC];
-    vec_handed = '0;
+    vec_open[half]   = 1'b1;
+    vec_handed[half] = '0;
+    vec_fill_half    = half;
+    if (vec_open[1-half]) halves_both_open++;
   endfunction
 
   // A run is handed over when every read that writes it has returned, with
   // each of its words in place unless the tile was skipped or killed
   function automatic void on_vec_runs();
-    int slot;
-    int tile;
-    int words;
-    bit skipped;
-    if (!vec_open) begin
-      fail($sformatf("runs %h handed over with no vector record", dma_vec_run_done));
+    int     half;
+    int     slot;
+    int     tile;
+    int     words;
+    bit     skipped;
+    longint tile_key;
+    half = int'(dma_vec_run_half);
+    if (!vec_open[half]) begin
+      fail($sformatf("runs %h of half %0d handed over with no vector record", dma_vec_run_done, half
+           ));
       return;
     end
-    slot  = vec_item.slot;
-    tile  = int'(vec_item.info[MS_TINFO_TILE_LSB+:MS_RB_W]);
+    slot = vec_item[half].slot;
+    tile = int'(vec_item[half].info[MS_TINFO_TILE_LSB+:MS_RB_W]);
     words = run_words(slot);
+    tile_key = job_key(slot, tile, 15);
+    skipped  = vec_item[half].info[MS_TINFO_EMPTY] || vec_item[half].info[MS_TINFO_KILL] ||
+        job[slot].killed;
     if (!$onehot(dma_vec_run_done)) runs_together++;
     for (int run = 0; run < MS_SYMBOLS; run++) begin
-      int pending;
+      int     pending;
+      longint key;
       if (!dma_vec_run_done[run]) continue;
-      check(!vec_handed[run], $sformatf(
+      key = job_key(slot, tile, run);
+      check(!vec_handed[half][run], $sformatf(
             "run %0d of slot %0d tile %0d handed over twice", run, slot, tile));
       for (int early = 0; early < run; early++) begin
-        if (!vec_handed[early] && !dma_vec_run_done[early]) begin
+        if (!vec_handed[half][early] && !dma_vec_run_done[early]) begin
           runs_overtaken++;
           break;
         end
@@ -1421,28 +1451,24 @@ module tb_ms_dma;
       // A run whose reads ended after a failed read of its tile waits for
       // the kill as well
       if (tile_fail_return.exists(
-              job_key(slot, tile, 15)
+              tile_key
           ) && run_return.exists(
-              job_key(slot, tile, run)
-          ) && run_return[job_key(
-              slot, tile, run
-          )] >= tile_fail_return[job_key(
-              slot, tile, 15
-          )]) begin
+              key
+          ) && run_return[key] >= tile_fail_return[tile_key]) begin
         check(regs_slot_kill[slot], $sformatf(
-              "run %0d of slot %0d, read after a failed read of its tile, handed over before the kill",
+              "run %0d of slot %0d, read after a failed read of its tile, %s",
               run,
-              slot
+              slot,
+              "handed over before the kill"
               ));
         runs_after_fail++;
       end
-      run_return.delete(job_key(slot, tile, run));
+      run_return.delete(key);
 
-      skipped = vec_item.info[MS_TINFO_EMPTY] || vec_item.info[MS_TINFO_KILL] || job[slot].killed;
       for (int offset = words * run; offset < words * (run + 1); offset++) begin
         longint source;
-        source = vec_item.info[MS_TINFO_EMPTY] ? -1 : word_source(slot, S_VEC, tile, offset);
-        if (store_count[S_VEC][vec_half][offset] == 0) begin
+        source = vec_item[half].info[MS_TINFO_EMPTY] ? -1 : word_source(slot, S_VEC, tile, offset);
+        if (store_count[S_VEC][half][offset] == 0) begin
           if (!skipped) begin
             fail($sformatf("run %0d offset %0d never written", run, offset));
           end
@@ -1450,49 +1476,51 @@ module tb_ms_dma;
           fail($sformatf("vector offset %0d written outside the tile", offset));
         end else begin
           check(
-              store_count[S_VEC][vec_half][offset] == 1 &&
-                store_word[S_VEC][vec_half][offset] == mem_word(
+              store_count[S_VEC][half][offset] == 1 && store_word[S_VEC][half][offset] == mem_word(
               source), $sformatf(
               "run %0d offset %0d: %h x%0d, expected %h",
               run,
               offset,
-              store_word[S_VEC][vec_half][offset],
-              store_count[S_VEC][vec_half][offset],
+              store_word[S_VEC][half][offset],
+              store_count[S_VEC][half][offset],
               mem_word(
                   source
               )
               ));
         end
-        store_count[S_VEC][vec_half][offset] = 0;
+        store_count[S_VEC][half][offset] = 0;
       end
-      vec_handed[run] = 1'b1;
+      vec_handed[half][run] = 1'b1;
     end
 
-    if (!(&vec_handed)) return;
+    if (!(&vec_handed[half])) return;
 
     // Last run of the half: nothing outside the runs, and the whole tile read
     for (int offset = words * MS_SYMBOLS; offset < VEC_WORDS; offset++) begin
-      if (store_count[S_VEC][vec_half][offset] != 0) begin
+      if (store_count[S_VEC][half][offset] != 0) begin
         fail($sformatf("vector offset %0d written outside the tile", offset));
       end
-      store_count[S_VEC][vec_half][offset] = 0;
+      store_count[S_VEC][half][offset] = 0;
     end
-    if (vec_item.info[MS_TINFO_EMPTY]) begin
-      check(job_beats[slot][S_VEC] == 0, "an empty tile issued reads");
-    end else if (!skipped && !job_tile_error[slot][S_VEC]) begin
-      check(job_beats[slot][S_VEC] == tile_beats(slot, S_VEC, tile), $sformatf(
+    if (vec_item[half].info[MS_TINFO_EMPTY]) begin
+      check(!vec_tile_beats.exists(tile_key), "an empty tile issued reads");
+    end else if (!skipped && !vec_tile_error.exists(tile_key)) begin
+      check(vec_tile_beats.exists(tile_key) && vec_tile_beats[tile_key] == tile_beats(
+            slot, S_VEC, tile), $sformatf(
             "vector tile read %0d beats, layout needs %0d",
-            job_beats[slot][S_VEC],
+            vec_tile_beats.exists(
+                tile_key
+            ) ? vec_tile_beats[tile_key] : 0,
             tile_beats(
                 slot, S_VEC, tile
             )
             ));
     end
     job_hand[slot][S_VEC]++;
-    job_beats[slot][S_VEC]      = 0;
-    job_tile_error[slot][S_VEC] = 1'b0;
-    vec_open                    = 1'b0;
-    tile_fail_return.delete(job_key(slot, tile, 15));
+    vec_tile_beats.delete(tile_key);
+    vec_tile_error.delete(tile_key);
+    vec_open[half] = 1'b0;
+    tile_fail_return.delete(tile_key);
   endfunction
 
   function automatic void on_desc();
@@ -2067,7 +2095,9 @@ module tb_ms_dma;
     end
     rd_outstanding = 0;
     wr_open        = 0;
-    vec_open       = 1'b0;
+    vec_open       = '{1'b0, 1'b0};
+    vec_tile_beats.delete();
+    vec_tile_error.delete();
     run_failed.delete();
     run_return.delete();
     tile_fail_return.delete();
@@ -2104,8 +2134,9 @@ module tb_ms_dma;
   task automatic finish_episode(string name);
     check(err_expect.size() == 0, $sformatf(
           "%s: %0d failed bursts never reported", name, err_expect.size()));
-    check(tile_expect_chn.size() == 0 && tile_expect_vec.size() == 0 && !vec_open, $sformatf(
-          "%s: tiles never handed over", name));
+    check(
+        tile_expect_chn.size() == 0 && tile_expect_vec.size() == 0 && !vec_open[0] && !vec_open[1],
+        $sformatf("%s: tiles never handed over", name));
     $display(
         "episode %s done at cycle %0d: %0d checks, peak %0d reads in flight, %0d read and %0d %s",
         name, cycle, checks, rd_outstanding_max, seen_rd_errors, seen_wr_errors,
@@ -2230,7 +2261,7 @@ module tb_ms_dma;
   task automatic episode_rate(int ports);
     int    saved[7];
     string name;
-    name = $sformatf("rate M=%0d", ports);
+    name = $sformatf("rate M=%0d at %0d cycles", ports, knob_rate_latency);
     saved = '{
         knob_lat_min,
         knob_lat_max,
@@ -2240,8 +2271,8 @@ module tb_ms_dma;
         knob_wr_err,
         knob_fetches
     };
-    knob_lat_min = RATE_LATENCY;
-    knob_lat_max = RATE_LATENCY;
+    knob_lat_min = knob_rate_latency;
+    knob_lat_max = knob_rate_latency;
     knob_ar_ready = 100;
     knob_r_valid = 100;
     knob_rd_err = 0;
@@ -2534,6 +2565,7 @@ module tb_ms_dma;
     void'($value$plusargs("rd_err=%d", knob_rd_err));
     void'($value$plusargs("wr_err=%d", knob_wr_err));
     void'($value$plusargs("fetches=%d", knob_fetches));
+    void'($value$plusargs("rate_latency=%d", knob_rate_latency));
 
     // The reset falls before the first clock edge so every flop starts known
     #0.1 rst_n = 1'b0;
@@ -2563,6 +2595,8 @@ module tb_ms_dma;
     end
     $display("%0d runs checked against a failed read of their tile", runs_after_fail);
     check(largest_chn_tiles > 0, "no channel tile of 16 ports and 8 layers was checked");
+    check(halves_both_open > 0, "no vector record came while runs of the other half were open");
+    $display("%0d vector records while runs of the other half were open", halves_both_open);
 
     if (errors == 0 && checks > 0) begin
       $display("%0d checks", checks);
