@@ -352,7 +352,8 @@ the tile record with dma_vec_fill_done once per half, no later than the first
 handover of one of its runs, and from then on the half is shown to the drainer
 with tile_vec_drain_valid. A run is handed over by its bit of dma_vec_run_done
 when every read that writes it has returned, in any order of runs and with any
-number of runs in one cycle. The runs of a killed, EMPTY or RELOAD tile are
+number of runs in one cycle. dma_vec_run_half names the half of the runs, and
+the runs of one cycle belong to one half. The runs of a killed, EMPTY or RELOAD tile are
 handed over in the same way, a run without reads at once. ms_tile shows the
 runs handed over so far on tile_vec_run_full, and ms_rot issues the vectors of
 symbol t only while bit t is set. rot_vec_drain_done ends the drain of the
@@ -368,6 +369,7 @@ Signal                 Width  Meaning
 =====================  =====  ==================================================
 dma_vec_wr_sym         4      Run of the words written with dma_vec_wr_en
 dma_vec_run_done       14     Pulse per run: every read of run t returned
+dma_vec_run_half       1      Half of the runs in dma_vec_run_done
 tile_vec_run_full      14     Runs of the drainer's half handed over
 rot_vec_rd_sym         4      Run of the row read with rot_vec_rd_en
 =====================  =====  ==================================================
@@ -376,8 +378,8 @@ ms_dma gives the record of a vector half in the cycle after it finds the half
 free, before the first read of the tile, with the kill bit as known then. Kills
 and read errors that come later reach ms_rot through the slot flags. The vector
 queue reads the 14 runs in symbol order, and every read of a run writes words
-of that run only. The tag entry of each read names its run, and the queue
-counts the bursts in flight per run. A run is handed over two cycles after the
+of that run only. The tag entry of each read names its half and run, and the
+queue counts the bursts in flight. A run is handed over two cycles after the
 last write of its bursts, once every burst of it has been issued. The runs that
 a kill leaves unread, and every run of a killed or EMPTY tile, are handed over
 without reads. The y' records of a reloaded tile are read as one block, because
@@ -387,23 +389,31 @@ and each beat names the run of its record. A beat holds one record for N up
 to 4 (vector r in row r) and half of one for N above 4 (vector r in rows 2 r
 and 2 r + 1). After a read error in the tile the remaining runs wait for the
 slot's kill flag, so that ms_rot sees the kill before it can read a run that
-holds failed beats. The queue takes its next tile only when every run of the
-current one has been handed over, so dma_vec_run_done always refers to the
-half of the last record.
+holds failed beats.
 
-This rule costs no launch at the rated load. A half becomes free only at the
-first launch of the tile before it, and by then that tile has landed, because
-a tile's reads take less than a tile time: at N = 4, M = 16 and 200 cycles of
-read latency the 336 beats of y and the 97 beats of H that share the read
-channel with them arrive within about 640 of the 672 cycles. The reads of a
-tile therefore start when its half becomes free, all within a few cycles, and
-run 0 is the one with the least time to spare, because the memory's
-reordering across IDs can return it among the last beats of the tile.
-Reading a tile earlier would need a third half, so the rule stays.
+The queue takes its next tile once every read of the current one has been
+issued, so the reads of two tiles, one in each half, can be in flight. ms_tile
+moves its fill pointer to the next half at dma_vec_fill_done and raises
+tile_vec_fill_ready once that half is free, while the runs of the half just
+recorded are still handed over. The queue counts the bursts in flight by half
+and run, and when runs of both halves are ready, those of the older half go
+first. A half becomes free only at the first launch of the tile before it,
+so a tile that waited for every run of the tile before it would start its
+reads late whenever those runs returned after that point. At N = 4, M = 16 a
+tile's reads (336 beats of y and the 97 beats of H that share the read
+channel with them) take nearly a tile time at 200 cycles of read latency, so
+that wait would leave almost no room for a longer latency.
+
+The vector queue also issues its bursts no faster than the read channel can
+return them, one beat a cycle. The reads of a tile then fall due in run
+order, so the early runs land first even where the memory serves its due
+reads in any order across IDs.
 
 The read engine gives the vector queue priority over the channel queue, whose
-reads run a tile or more ahead, so that early symbols land first. Descriptor
-fetches keep their turn in the round robin.
+reads run a tile or more ahead, so that early symbols land first. A vector
+burst waits while the vector queue is a full burst ahead of the read channel,
+and the channel queue can take the grant then. Descriptor fetches keep their
+turn in the round robin.
 
 ms_rot registers the bit of tile_vec_run_full for the symbol of its next
 vector every cycle and issues a vector only while the registered bit is set,
@@ -877,8 +887,8 @@ part in the cycle after a done pulse, and the timing of section 3.5 is kept.
 4.2 Vector Store Runs
 ---------------------
 
-Each vector half keeps one bit per run, set by its bit of dma_vec_run_done and
-cleared when the half becomes FREE. The filler owns the runs of its half
+Each vector half keeps one bit per run, set by its bit of dma_vec_run_done
+while dma_vec_run_half names the half, and cleared when the half becomes FREE. The filler owns the runs of its half
 whose bits are clear, and the drainer owns the runs whose bits are set while
 the half is DRAINING. tile_vec_run_full is the set of bits of the drainer's half and
 shows a run in the cycle after its pulse.
@@ -886,21 +896,21 @@ shows a run in the cycle after its pulse.
 tile_vec_fill_ready is high while the filler's half is FILLING, so from the
 cycle in which the filler finds the half free until dma_vec_fill_done. The
 filler may write the half from then on, before and after its record, into
-every run not yet handed over. The fill pointer stays on the half after
-fill_done and moves on in the cycle after the record has been given and every
-run handed over. A run pulse counts only while the filler holds its half in
-this way. The events of a half are listed in the following table.
+every run not yet handed over. The fill pointer moves on to the next half at
+fill_done, so the filler can hold two halves, the one it fills and the one
+whose record it has given and whose runs it still hands over. A run pulse
+counts only for a half whose record has been given and only for a run not yet
+handed over. The events of a half are listed in the following table.
 
 ================================  =============================================
 Event                             Result
 ================================  =============================================
 dma_vec_fill_done                 The half is FULL and shown on drain_valid in
                                   the next cycle once it is the drainer's half.
-                                  fill_ready is low until the fill pointer has
-                                  moved on and the next half is free
-Bit t of dma_vec_run_done         Run t passes to the drainer side, and several
-                                  runs may pass in one cycle
-Last run with the record given    The fill pointer moves to the next half
+                                  The fill pointer moves to the next half, and
+                                  fill_ready is low until that half is free
+Bit t of dma_vec_run_done, with   Run t passes to the drainer side, and several
+dma_vec_run_half naming the half  runs may pass in one cycle
 rot_vec_drain_done, runs remain   The half is DRAINED (a killed tile) and the
                                   drain pointer moves on
 rot_vec_drain_done, no run left   The half is FREE

@@ -116,7 +116,7 @@ layers, which is not built yet, so their tests do not exist yet.
      - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
      - High
      - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
-     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 70 cycles). The top-level rate at M = 16 comes with sixteen ports and is not measured yet.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 216 cycles), and dma_latency with 300-cycle reads. The top-level rate at M = 16 comes with sixteen ports and is not measured yet.
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low

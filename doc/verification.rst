@@ -1982,14 +1982,17 @@ top_reverse_fill, top_late_run_error and iter_random_1.
 
 dma_iterative and dma_uplink (dv/unit/tb_ms_dma.sv) keep their own record of
 every vector read, placed at AR time in the run of the tile in fill whose
-bytes it overlaps most. At each bit of dma_vec_run_done the testbench checks
-that the half's record was given before or with it, that the run was not
-handed over before, that no read placed in it is still in flight, that a run
-with a failed read is handed over only after the slot's kill flag is set, and
-that every word of the run holds its memory word once, unless the tile is
-EMPTY or killed. Every vector write must fall into a run not yet handed over
-and carry that run on dma_vec_wr_sym. A burst that two runs share equally is
-left unplaced and checked only through the words it writes. The memory model
+bytes it overlaps most. At each bit of dma_vec_run_done the testbench checks,
+in the half that dma_vec_run_half names, that the half's record was given
+before or with it, that the run was not handed over before, that no read
+placed in it is still in flight, that a run with a failed read is handed over
+only after the slot's kill flag is set, and that every word of the run holds
+its memory word once, unless the tile is EMPTY or killed. Every vector write
+must fall into a run not yet handed over and carry that run on
+dma_vec_wr_sym. The record of a half may come while runs of the other half
+are still open, never while runs of its own half are, and each test must see
+it come that way at least once. A burst that two runs share equally is left
+unplaced and checked only through the words it writes. The memory model
 returns reads out of order across IDs, fails reads at random and aborts jobs,
 and a reverse episode holds every read until the vector queue stops, then
 returns the newest burst first, so that the runs of the tile are handed over
@@ -2017,11 +2020,12 @@ abort              The same job aborted with 32 reads in flight. No read
                    leaves after the kill, every run and half is handed over
                    once the reads return, and dma_rd_busy stays high until
                    then
-rate M=8, M=16     24 RBs at N = 4, 200-cycle reads. The first launch comes
-                   two tile times after ms_sqrd takes the first channel
-                   half, and ms_sqrd takes a half at most every 576 cycles.
-                   No run is late, and every channel half is taken at least
-                   two tile times before its tile's first launch
+rate M=8, M=16     24 RBs at N = 4, 200-cycle reads (300 in dma_latency).
+                   The first launch comes two tile times after ms_sqrd
+                   takes the first channel half, and ms_sqrd takes a half
+                   at most every 576 cycles. No run is late, and every
+                   channel half is taken at least two tile times before its
+                   tile's first launch
 spill rate         dma_iterative only. A spilled 2-RB job of 8 layers sent
                    back to back with the write channel open. The stream
                    stalls at most once per burst and 8 cycles more
@@ -2035,19 +2039,32 @@ table.
 ===========================================  =============  ==========
 Figure                                       dma_iterative  dma_uplink
 ===========================================  =============  ==========
-Least lead of a run, M = 8                   310            280
-Least lead of a run, M = 16                  70             71
-Channel halves late at 576 cycles, M = 8     2              2
-Channel halves late at 576 cycles, M = 16    12             12
+Least lead of a run, M = 8                   369            395
+Least lead of a run, M = 16                  216            250
+Channel halves late at 576 cycles, M = 8     0              0
+Channel halves late at 576 cycles, M = 16    3              3
 Spill stalls, 864 beats in 85 bursts         61             \-
-Runs checked against a failed read           248            271
+Runs checked against a failed read           228            241
+Records while the other half was open        105            99
 ===========================================  =============  ==========
 
 The lead of a run is the cycles from its handover to the drainer's first read
-of it. At 16 ports the least lead is that of run 0, which the memory model can
-return among the last beats of its tile. A channel half that comes later than
-the decomposition's own pace of 576 cycles still comes more than two tile
-times before its tile's first launch, which is all that the launches need.
+of it. A channel half that comes later than the decomposition's own pace of
+576 cycles still comes two tile times or more before its tile's first
+launch, which is all that the launches need.
+
+The read latency of the rate episodes was also raised in scratch runs of
+dma_uplink. While the vector queue took a tile only after every run of the
+tile before it had been handed over, runs at M = 16 were late from about
+210 cycles of read latency on (11 cycles of waiting at 212, 292 at 250),
+with a least lead of about 70 cycles at 200. Each tile's reads then took
+nearly a tile time, and a tile that started late made the next one start
+later. With the next tile taken once the reads of the last one are issued,
+and vector bursts paced to the read channel, no run is late up to 400
+cycles (least lead 84 cycles at 400). At 500 cycles the runs still land, but
+a channel half of M = 16 comes less than two tile times ahead of its tile,
+and at 400 cycles this happened on seed 3 as well, so dma_latency runs at
+300 cycles.
 
 rot_unit and rot_iterative (dv/unit/tb_ms_rot.sv) show a vector half with its
 record and land its 14 runs later, writing the words of a run into the half
@@ -2063,18 +2080,18 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,222          1,505       125       114
-Cycles with several runs      99             60          \-        \-
-Reads unplaced                44             0           \-        \-
+Runs ahead of an earlier run  990            1,144       125       114
+Cycles with several runs      100            66          \-        \-
+Reads unplaced                65             0           \-        \-
 Launches right after landing  \-             \-          8         9
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
 and ms_rot was shown to fail with its expectation reversed in a scratch
 copy, on dma_iterative and rot_iterative. The checks added for 16 ports and
-8 layers, the row bounds of the ms_dma checker and the context strides and
-record sizes of the testbench were shown to fail in the same way, on
-dma_uplink and dma_iterative.
+8 layers, the checks of the runs by half, the row bounds of the ms_dma
+checker and the context strides and record sizes of the testbench were shown
+to fail in the same way, on dma_uplink and dma_iterative.
 
 2.20 Runs in CI and in the Regress Targets
 ------------------------------------------
@@ -2124,6 +2141,8 @@ sqrd_long          7     300 random tiles, no        sqrd_unit, 16 random
                                                      ones
 llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
                                                      10 jobs
+dma_latency        3     dma_uplink with 300-cycle   dma_uplink, 200-cycle
+                         reads in the rate episodes  reads
 iter_random_3      143   95,877 cycles               iter_random_1 and
                                                      iter_random_2
 =================  ====  ==========================  ==========================
@@ -2350,12 +2369,13 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 61 rows, 31 of them in control logic. The fifth draw
+The table holds 59 rows, 30 of them in control logic. The fifth draw
 (``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
 the descriptor fields, the error log clear by count and the run-by-run
 vector store. Eight were killed by the unit tests of their units, M65 is
 proved equivalent by eqy, and M60, which survived rot_unit, is proved
-equivalent as well (muleshoe-lsd Mutants, section 1). The first draw gave
+equivalent as well (muleshoe-lsd Mutants, section 1). M56 and M61 left when
+their lines in ms_dma_rdq.v were rewritten. The first draw gave
 M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
 a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
 seed 3, at most two faults of a class per unit) added M35 to M44 from the
