@@ -93,12 +93,12 @@ module ms_dma_runs (
   genvar run;
   generate
     for (half = 0; half < HALVES; half = half + 1) begin : g_half
-      localparam HALF_ID = half;
-      wire                  take = start & (start_half == HALF_ID[0]);
-      wire                  mark = (issue_run | issue_all) & (issue_half == HALF_ID[0]);
-      wire                  add = grant & (grant_half == HALF_ID[0]);
-      wire                  sub = burst_done & (burst_half == HALF_ID[0]);
-      wire                  hand = (runs_out_half == HALF_ID[0]);
+      localparam [0:0] HALF_ID = half;
+      wire                  take = start & (start_half == HALF_ID);
+      wire                  mark = (issue_run | issue_all) & (issue_half == HALF_ID);
+      wire                  add = grant & (grant_half == HALF_ID);
+      wire                  sub = burst_done & (burst_half == HALF_ID);
+      wire                  hand = (runs_out_half == HALF_ID);
       wire [MS_SYMBOLS-1:0] handed_next;
       reg                   active_q;
       reg  [MS_SYMBOLS-1:0] issued_q;

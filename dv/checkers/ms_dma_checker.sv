@@ -682,3 +682,37 @@ bind ms_dma_rd ms_dma_run_checker u_ms_dma_run_checker (
     .run_done (dma_vec_run_done),
     .run_half (dma_vec_run_half)
 );
+
+// ============================================================================
+// Vector halves of the run handover
+// ============================================================================
+module ms_dma_runs_checker (
+    clk,
+    rst_n,
+    start,
+    start_half,
+    runs_active
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic start;
+  input logic start_half;
+  input logic [1:0] runs_active;
+
+  // A tile takes only a half whose runs have all been handed over
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !runs_active[start_half]);
+
+  c_both_active :
+  cover property (@(posedge clk) disable iff (!rst_n) &runs_active);
+
+endmodule
+
+bind ms_dma_runs ms_dma_runs_checker u_ms_dma_runs_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .start_half (start_half),
+    .runs_active(runs_active)
+);
