@@ -879,10 +879,11 @@ DRAINED   Filler for the runs not handed over          At a drain while runs
 ========  ===========================================  ========================
 
 With RUNS at 0 a part counts as handed over whole at fill_done, so DRAINED
-never occurs and the fill pointer moves on at fill_done. The drain record,
-the drain valid of a tile drain and the runs of the drainer's half are
-registered from the next state of every part, so the drainer sees its next
-part in the cycle after a done pulse, and the timing of section 3.5 is kept.
+never occurs. The fill pointer moves on at fill_done, also with RUNS above 0
+(section 4.2). The drain record, the drain valid of a tile drain and the runs
+of the drainer's half are registered from the next state of every part, so
+the drainer sees its next part in the cycle after a done pulse, and the
+timing of section 3.5 is kept.
 
 4.2 Vector Store Runs
 ---------------------
