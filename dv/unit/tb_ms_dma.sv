@@ -1109,13 +1109,15 @@ module tb_ms_dma;
       b_sweep = (b_sweep + 1) % 9;
     end
     if (axi_rlast && rd_kind[tag] == K_VEC && rd_vtile[tag] >= 0) begin
-      int slot;
-      slot = rd_slot[tag];
+      int     slot;
+      longint tile_key;
+      bit     first_fail;
+      slot       = rd_slot[tag];
+      tile_key   = job_key(slot, rd_vtile[tag], 15);
+      first_fail = rd_error_beat[tag] >= 0 && !tile_fail_return.exists(tile_key);
       if (rd_run[tag] >= 0) run_return[job_key(slot, rd_vtile[tag], rd_run[tag])] = cycle;
-      if (rd_error_beat[tag] >= 0 && !tile_fail_return.exists(
-              job_key(slot, rd_vtile[tag], 15)
-          )) begin
-        tile_fail_return[job_key(slot, rd_vtile[tag], 15)] = cycle;
+      if (first_fail) begin
+        tile_fail_return[tile_key] = cycle;
         for (int half = 0; half < 2; half++) begin
           if (!fail_seen && vec_open[half] && vec_item[half].slot == slot &&
               int'(vec_item[half].info[MS_TINFO_TILE_LSB+:MS_RB_W]) == rd_vtile[tag]) begin
@@ -1417,6 +1419,7 @@ module tb_ms_dma;
     for (int run = 0; run < MS_SYMBOLS; run++) begin
       int     pending;
       longint key;
+      bit     late;
       if (!dma_vec_run_done[run]) continue;
       key = job_key(slot, tile, run);
       check(!vec_handed[half][run], $sformatf(
@@ -1450,17 +1453,13 @@ module tb_ms_dma;
 
       // A run whose reads ended after a failed read of its tile waits for
       // the kill as well
-      if (tile_fail_return.exists(
-              tile_key
-          ) && run_return.exists(
-              key
-          ) && run_return[key] >= tile_fail_return[tile_key]) begin
-        check(regs_slot_kill[slot], $sformatf(
-              "run %0d of slot %0d, read after a failed read of its tile, %s",
-              run,
-              slot,
-              "handed over before the kill"
-              ));
+      late = tile_fail_return.exists(tile_key) && run_return.exists(key);
+      if (late) late = run_return[key] >= tile_fail_return[tile_key];
+      if (late) begin
+        check(
+            regs_slot_kill[slot], $sformatf(
+            "run %0d of slot %0d, read after a failed read, handed over before the kill", run, slot
+            ));
         runs_after_fail++;
       end
       run_return.delete(key);
@@ -1505,16 +1504,10 @@ module tb_ms_dma;
     if (vec_item[half].info[MS_TINFO_EMPTY]) begin
       check(!vec_tile_beats.exists(tile_key), "an empty tile issued reads");
     end else if (!skipped && !vec_tile_error.exists(tile_key)) begin
-      check(vec_tile_beats.exists(tile_key) && vec_tile_beats[tile_key] == tile_beats(
-            slot, S_VEC, tile), $sformatf(
-            "vector tile read %0d beats, layout needs %0d",
-            vec_tile_beats.exists(
-                tile_key
-            ) ? vec_tile_beats[tile_key] : 0,
-            tile_beats(
-                slot, S_VEC, tile
-            )
-            ));
+      int beats;
+      beats = vec_tile_beats.exists(tile_key) ? vec_tile_beats[tile_key] : 0;
+      check(beats == tile_beats(slot, S_VEC, tile), $sformatf(
+            "vector tile read %0d beats, layout needs %0d", beats, tile_beats(slot, S_VEC, tile)));
     end
     job_hand[slot][S_VEC]++;
     vec_tile_beats.delete(tile_key);
