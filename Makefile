@@ -211,14 +211,15 @@ FORMAL_BUILD   = $(abspath $(BUILD))/formal
 # The tile proof takes up to about 200 s on an idle machine, so the limit
 # leaves room for a loaded one
 FORMAL_TIMEOUT ?= 900
-FORMAL_PROOFS  := slicer own_halves own_runs own_parts tile cmpl
+FORMAL_PROOFS  := slicer own_halves own_runs own_runs_cover own_parts tile cmpl
 
-FORMAL_SBY.slicer     := slicer.sby
-FORMAL_SBY.own_halves := own.sby halves
-FORMAL_SBY.own_runs   := own.sby runs
-FORMAL_SBY.own_parts  := own.sby parts
-FORMAL_SBY.tile       := tile.sby
-FORMAL_SBY.cmpl       := cmpl.sby
+FORMAL_SBY.slicer         := slicer.sby
+FORMAL_SBY.own_halves     := own.sby halves
+FORMAL_SBY.own_runs       := own.sby runs
+FORMAL_SBY.own_runs_cover := own.sby runs_cover
+FORMAL_SBY.own_parts      := own.sby parts
+FORMAL_SBY.tile           := tile.sby
+FORMAL_SBY.cmpl           := cmpl.sby
 
 .PHONY: $(FORMAL_PROOFS:%=formal-%)
 

@@ -56,6 +56,7 @@ module ms_dec_formal #(
       .fill_done  (fill_done),
       .fill_info  (fill_info),
       .run_done   (1'b0),
+      .run_part   (4'd0),
       .drain_done (drain_done),
       .fill_ready (fill_ready),
       .drain_valid(drain_valid),
@@ -184,15 +185,11 @@ module ms_dec_formal #(
   // --------------------------------------------------------------------------
   // Invariants for the induction
   // --------------------------------------------------------------------------
-  // The reference stays in range, a part handed over whole leaves nothing
-  // open, the span of the shown tile is its part count, and every held part
-  // keeps the record of the reference
+  // The reference stays in range, the span of the shown tile is its part
+  // count, and every held part keeps the record of the reference
   a_shadow_range :
   assert property (@(posedge clk) !rst_n ||
       (shadow_drain < 4'(PARTS) && 5'(shadow_held) + 5'(shadow_taken) <= 5'(PARTS)));
-
-  a_fill_closed :
-  assert property (@(posedge clk) !rst_n || !u_dut.own_fill_open_q);
 
   a_span :
   assert property (@(posedge clk) !rst_n || !drain_valid || u_dut.g_tile.span_q == shadow_head_size);

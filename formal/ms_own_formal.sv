@@ -40,6 +40,7 @@ module ms_own_formal #(
       .fill_done  (fill_done),
       .fill_info  (fill_info),
       .run_done   (1'b0),
+      .run_part   (4'd0),
       .drain_done (drain_done),
       .fill_ready (fill_ready),
       .drain_valid(drain_valid),

@@ -11,11 +11,14 @@ module ms_own_runs_formal #(
     input logic            fill_done,
     input logic [    17:0] fill_info,
     input logic [RUNS-1:0] run_done,
+    input logic [     3:0] run_half,
     input logic            drain_done
 );
 
   localparam logic [2:0] FREE = 3'd0;
+  localparam logic [2:0] FILLING = 3'd1;
   localparam logic [2:0] DRAINING = 3'd3;
+  localparam logic [2:0] DRAINED = 3'd4;
 
   logic                  fill_ready;
   logic                  drain_valid;
@@ -29,8 +32,9 @@ module ms_own_runs_formal #(
   logic [RUNS*PARTS-1:0] own_runs;
 
   // Every pulse is free, so records, runs and drains come in any order and
-  // also where the protocol forbids them. A drain_done before the last run
-  // is the kill of a tile during its fill.
+  // also where the protocol forbids them, and runs may name any half, also
+  // one past the last. A drain_done before the last run is the kill of a
+  // tile during its fill.
   ms_tile_own #(
       .PARTS     (PARTS),
       .RUNS      (RUNS),
@@ -43,6 +47,7 @@ module ms_own_runs_formal #(
       .fill_done  (fill_done),
       .fill_info  (fill_info),
       .run_done   (run_done),
+      .run_part   (run_half),
       .drain_done (drain_done),
       .fill_ready (fill_ready),
       .drain_valid(drain_valid),
@@ -77,6 +82,8 @@ module ms_own_runs_formal #(
   logic                  expect_valid;
   logic [          17:0] shadow_head;
   logic [      RUNS-1:0] shadow_head_runs;
+  logic [     PARTS-1:0] shadow_given;
+  logic [     PARTS-1:0] shadow_record;
   logic [RUNS*PARTS-1:0] filler_runs;
   logic [RUNS*PARTS-1:0] drainer_runs;
 
@@ -90,6 +97,7 @@ module ms_own_runs_formal #(
       .fill_info       (fill_info),
       .fill_ready      (fill_ready),
       .run_done        (run_done),
+      .run_half        (run_half),
       .drain_done      (drain_done),
       .drain_valid     (drain_valid),
       .shadow_fill     (shadow_fill),
@@ -98,6 +106,8 @@ module ms_own_runs_formal #(
       .expect_valid    (expect_valid),
       .shadow_head     (shadow_head),
       .shadow_head_runs(shadow_head_runs),
+      .shadow_given    (shadow_given),
+      .shadow_record   (shadow_record),
       .filler_runs     (filler_runs),
       .drainer_runs    (drainer_runs)
   );
@@ -105,19 +115,21 @@ module ms_own_runs_formal #(
   // --------------------------------------------------------------------------
   // Runs owned in the store
   // --------------------------------------------------------------------------
-  // The filler may write the runs of its part that are not handed over, as
-  // long as the part is not free, and the drainer may read the handed-over
-  // runs of its part while it is DRAINING.
+  // The filler may write the runs not handed over of every part that is not
+  // free, the one it fills and those whose runs it still hands over, and
+  // the drainer may read the handed-over runs of its part while it is
+  // DRAINING.
   logic [RUNS*PARTS-1:0] store_filler_runs;
   logic [RUNS*PARTS-1:0] store_drainer_runs;
+  int                    filling_count;
 
   always_comb begin
     store_filler_runs  = '0;
     store_drainer_runs = '0;
+    filling_count      = 0;
     for (int p = 0; p < PARTS; p++) begin
-      if (int'(fill_part) == p && own_state[3*p+:3] != FREE) begin
-        store_filler_runs[RUNS*p+:RUNS] = ~own_runs[RUNS*p+:RUNS];
-      end
+      if (own_state[3*p+:3] != FREE) store_filler_runs[RUNS*p+:RUNS] = ~own_runs[RUNS*p+:RUNS];
+      if (own_state[3*p+:3] == FILLING) filling_count++;
       if (int'(drain_part) == p && own_state[3*p+:3] == DRAINING) begin
         store_drainer_runs[RUNS*p+:RUNS] = own_runs[RUNS*p+:RUNS];
       end
@@ -154,5 +166,39 @@ module ms_own_runs_formal #(
 
   a_drain_rotation :
   assert property (@(posedge clk) !rst_n || drain_part == shadow_drain);
+
+  a_one_filling :
+  assert property (@(posedge clk) !rst_n || filling_count <= 1);
+
+  // --------------------------------------------------------------------------
+  // Cover points
+  // --------------------------------------------------------------------------
+  // With both halves given, the fill pointer names the older one. The first
+  // point is a run of the older half after the record of the newer one, the
+  // second a run of a half killed during its fill, drained while the filler
+  // holds the next half.
+`ifdef RUN_COVERS
+  logic run_counted;
+  logic older;
+  logic killed;
+
+  always_comb begin
+    run_counted = run_done != '0 && int'(run_half) < PARTS;
+    older = 1'b0;
+    killed = 1'b0;
+    for (int p = 0; p < PARTS; p++) begin
+      if (int'(run_half) == p && int'(shadow_fill) == p && shadow_given == '1) older = 1'b1;
+      if (int'(run_half) == p && int'(shadow_fill) != p && own_state[3*p+:3] == DRAINED) begin
+        killed = 1'b1;
+      end
+    end
+  end
+
+  c_older_runs :
+  cover property (@(posedge clk) rst_n && run_counted && older);
+
+  c_killed_runs :
+  cover property (@(posedge clk) rst_n && run_counted && killed);
+`endif
 
 endmodule

@@ -13,6 +13,7 @@ module ms_tile_formal (
     input logic         dma_vec_fill_done,
     input logic [ 17:0] dma_vec_fill_info,
     input logic [ 13:0] dma_vec_run_done,
+    input logic         dma_vec_run_half,
     input logic         rot_vec_rd_en,
     input logic         rot_vec_rd_half,
     input logic [ 71:0] rot_vec_rd_row,
@@ -79,6 +80,7 @@ module ms_tile_formal (
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
       .dma_vec_run_done    (dma_vec_run_done),
+      .dma_vec_run_half    (dma_vec_run_half),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
@@ -165,6 +167,8 @@ module ms_tile_formal (
   logic        vec_valid;
   logic [17:0] vec_head;
   logic [13:0] vec_head_runs;
+  logic [ 1:0] vec_given;
+  logic [ 1:0] vec_record;
   logic [27:0] vec_filler_runs;
   logic [27:0] vec_drainer_runs;
   logic [ 3:0] chn_fill;
@@ -193,6 +197,7 @@ module ms_tile_formal (
       .fill_info       (dma_vec_fill_info),
       .fill_ready      (tile_vec_fill_ready),
       .run_done        (dma_vec_run_done),
+      .run_half        ({3'd0, dma_vec_run_half}),
       .drain_done      (rot_vec_drain_done),
       .drain_valid     (tile_vec_drain_valid),
       .shadow_fill     (vec_fill),
@@ -201,6 +206,8 @@ module ms_tile_formal (
       .expect_valid    (vec_valid),
       .shadow_head     (vec_head),
       .shadow_head_runs(vec_head_runs),
+      .shadow_given    (vec_given),
+      .shadow_record   (vec_record),
       .filler_runs     (vec_filler_runs),
       .drainer_runs    (vec_drainer_runs)
   );
@@ -253,7 +260,7 @@ module ms_tile_formal (
     vec_store_filler_runs  = '0;
     vec_store_drainer_runs = '0;
     for (int h = 0; h < 2; h++) begin
-      if (int'(u_dut.tile_vec_fill_part) == h && u_dut.tile_vec_state[3*h+:3] != 3'd0) begin
+      if (u_dut.tile_vec_state[3*h+:3] != 3'd0) begin
         vec_store_filler_runs[14*h+:14] = ~u_dut.tile_vec_runs[14*h+:14];
       end
       if (int'(u_dut.tile_vec_drain_part) == h && u_dut.tile_vec_state[3*h+:3] == 3'd3) begin
@@ -350,11 +357,13 @@ module ms_tile_formal (
   // --------------------------------------------------------------------------
   // Invariants for the induction
   // --------------------------------------------------------------------------
-  // Each store's part states, runs and records follow its reference, a
-  // store handed over whole leaves nothing open, and the span of the shown
-  // decomposition tile is its part count
+  // Each store's part states, runs and records follow its reference, the
+  // vector halves recorded and not drained lie from the drain pointer up to
+  // the fill pointer, and the span of the shown decomposition tile is its
+  // part count
   logic [7:0] vec_state_ok;
   logic [1:0] chn_state_ok;
+  logic [1:0] vec_recorded;
 
   always_comb begin
     for (int h = 0; h < 2; h++) begin
@@ -363,14 +372,14 @@ module ms_tile_formal (
       logic [2:0] chn_expect;
       logic       chn_kept;
       state = u_dut.tile_vec_state[3*h+:3];
-      if (u_vec.shadow_record[h]) vec_expect = (int'(vec_drain) == h) ? 3'd3 : 3'd2;
-      else if (int'(vec_fill) == h) vec_expect = u_vec.shadow_open ? 3'd4 : 3'd1;
+      if (vec_record[h]) vec_expect = (int'(vec_drain) == h) ? 3'd3 : 3'd2;
+      else if (vec_given[h]) vec_expect = 3'd4;
+      else if (int'(vec_fill) == h) vec_expect = 3'd1;
       else vec_expect = 3'd0;
       vec_state_ok[4*h] = state == vec_expect;
       vec_state_ok[4*h+1] = u_dut.tile_vec_runs[14*h+:14] == u_vec.shadow_runs[14*h+:14];
-      vec_state_ok[4*h+3] = !u_vec.shadow_record[h] ||
-          (u_vec.shadow_open && int'(vec_fill) == h) || u_vec.shadow_runs[14*h+:14] == '1;
-      vec_state_ok[4*h+2] = !u_vec.shadow_record[h] ||
+      vec_state_ok[4*h+3] = vec_given[h] || (!vec_record[h] && u_vec.shadow_runs[14*h+:14] == '0);
+      vec_state_ok[4*h+2] = !vec_record[h] ||
           (h == 0 ? u_dut.u_vec_own.g_part[0].info_q : u_dut.u_vec_own.g_part[1].info_q) ==
           u_vec.shadow_info[18*h+:18];
       chn_kept = (h >= int'(chn_drain) ? h - int'(chn_drain) : h + 2 - int'(chn_drain)) <
@@ -383,21 +392,22 @@ module ms_tile_formal (
     end
   end
 
+  assign vec_recorded = 2'(vec_record[0]) + 2'(vec_record[1]);
+
   a_vec_states :
   assert property (@(posedge clk) !rst_n ||
-      (vec_state_ok == '1 && u_dut.u_vec_own.own_fill_open_q == u_vec.shadow_open &&
-       vec_fill < 4'd2 && vec_drain < 4'd2));
+      (vec_state_ok == '1 && vec_fill < 4'd2 && vec_drain < 4'd2 &&
+       int'(vec_fill) == (int'(vec_drain) + int'(vec_recorded)) % 2));
 
   a_chn_states :
   assert property (@(posedge clk) !rst_n ||
-      (chn_state_ok == '1 && !u_dut.u_chn_own.own_fill_open_q && chn_held <= 3'd2 &&
+      (chn_state_ok == '1 && chn_held <= 3'd2 &&
        chn_drain < 4'd2 &&
        int'(chn_fill) == (int'(chn_drain) + int'(chn_held)) % 2));
 
   a_dec_range :
   assert property (@(posedge clk) !rst_n ||
       (dec_drain < 4'd12 && 5'(dec_held) + 5'(dec_taken) <= 5'd12 &&
-       !u_dut.u_dec_own.own_fill_open_q &&
        (!tile_dec_drain_valid || u_dut.u_dec_own.g_tile.span_q == dec_head_size)));
 
   for (genvar p = 0; p < 12; p++) begin : g_dec_kept

@@ -14,6 +14,7 @@ module ms_tile (
     dma_vec_fill_done,
     dma_vec_fill_info,
     dma_vec_run_done,
+    dma_vec_run_half,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
@@ -88,6 +89,7 @@ module ms_tile (
   input wire dma_vec_fill_done;
   input wire [MS_TINFO_W-1:0] dma_vec_fill_info;
   input wire [MS_SYMBOLS-1:0] dma_vec_run_done;
+  input wire dma_vec_run_half;
 
   // Vector store drain
   input wire rot_vec_rd_en;
@@ -154,6 +156,7 @@ module ms_tile (
 
   localparam HALVES = 2;
   localparam RREC_ROWS = MS_SUBCARRIERS;
+  localparam [MS_PART_W-1:0] NO_PART = {MS_PART_W{1'b0}};
 
   // Part states, runs and counters, read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -223,7 +226,8 @@ module ms_tile (
   // --------------------------------------------------------------------------
   // Ownership
   // --------------------------------------------------------------------------
-  // The vector store is handed over run by run
+  // The vector store is handed over run by run, and the runs of a half
+  // can still be handed over while the next half is filled
   ms_tile_own #(
       .PARTS     (HALVES),
       .RUNS      (MS_SYMBOLS),
@@ -236,6 +240,7 @@ module ms_tile (
       .fill_done  (dma_vec_fill_done),
       .fill_info  (dma_vec_fill_info),
       .run_done   (dma_vec_run_done),
+      .run_part   ({{(MS_PART_W - 1) {1'b0}}, dma_vec_run_half}),
       .drain_done (rot_vec_drain_done),
       .fill_ready (tile_vec_fill_ready),
       .drain_valid(tile_vec_drain_valid),
@@ -261,6 +266,7 @@ module ms_tile (
       .fill_done  (dma_chn_fill_done),
       .fill_info  (dma_chn_fill_info),
       .run_done   (1'b0),
+      .run_part   (NO_PART),
       .drain_done (sqrd_chn_drain_done),
       .fill_ready (tile_chn_fill_ready),
       .drain_valid(tile_chn_drain_valid),
@@ -289,6 +295,7 @@ module ms_tile (
       .fill_done  (sqrd_dec_fill_done),
       .fill_info  (sqrd_dec_fill_info),
       .run_done   (1'b0),
+      .run_part   (NO_PART),
       .drain_done (rot_dec_drain_done),
       .fill_ready (tile_dec_fill_ready),
       .drain_valid(tile_dec_drain_valid),

@@ -10,6 +10,7 @@ module ms_tile_own (
     fill_done,
     fill_info,
     run_done,
+    run_part,
     drain_done,
     fill_ready,
     drain_valid,
@@ -47,6 +48,7 @@ module ms_tile_own (
   input wire fill_done;
   input wire [MS_TINFO_W-1:0] fill_info;
   input wire [RUN_W-1:0] run_done;
+  input wire [MS_PART_W-1:0] run_part;
   input wire drain_done;
   output wire fill_ready;
   output wire drain_valid;
@@ -63,7 +65,6 @@ module ms_tile_own (
   localparam [RUN_W-1:0] ALL_RUNS = {RUN_W{1'b1}};
 
   reg     [       MS_PART_W-1:0] own_fill_part_q;
-  reg                            own_fill_open_q;
   reg     [           RUN_W-1:0] own_drain_runs_q;
 
   wire    [           PARTS-1:0] own_filling;
@@ -73,53 +74,30 @@ module ms_tile_own (
   wire    [           PARTS-1:0] own_drain_take;
   wire    [           PARTS-1:0] own_drain_free;
   wire    [PARTS*MS_TINFO_W-1:0] own_info_next;
-  wire    [     PARTS*RUN_W-1:0] own_runs_taken;
   wire    [     PARTS*RUN_W-1:0] own_runs_next;
   wire                           own_fill_fire;
-  wire                           own_fill_hold;
-  // Unused where parts are handed over whole
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire    [           RUN_W-1:0] own_run_take;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg     [           RUN_W-1:0] own_fill_runs;
-  wire                           own_fill_release;
   wire    [       MS_PART_W-1:0] own_fill_part_d;
   wire    [       MS_PART_W-1:0] own_drain_part_d;
   reg     [           RUN_W-1:0] own_drain_runs_d;
 
-  integer                        part;
   integer                        next;
   genvar index;
 
   // --------------------------------------------------------------------------
   // Fill
   // --------------------------------------------------------------------------
-  // The filler hands parts over one at a time in rotation. A done pulse
-  // counts only while its part is owned by the pulsing side, so a protocol
-  // fault cannot hand a part to both sides. The checker flags it.
+  // The filler hands parts over one at a time in rotation, and the fill
+  // pointer moves on at fill_done. The runs of a part not yet handed over
+  // stay with the filler, so it can hold the part it fills and earlier parts
+  // whose runs are still out. A done pulse counts only while its part is
+  // owned by the pulsing side, so a protocol fault cannot hand a part to
+  // both sides. The checker flags it.
   assign fill_ready = |(own_filling & own_fill_here);
   assign fill_part = own_fill_part_q;
   assign own_fill_fire = fill_done & fill_ready;
-
-  // A part handed over run by run stays the filler's after fill_done until
-  // every run has gone, and only then does the fill counter move on. With
-  // RUNS = 0 every run counts as gone, so the counter moves at fill_done.
-  assign own_fill_hold = fill_ready | own_fill_open_q;
-  assign own_run_take = run_done & {RUN_W{own_fill_hold}};
-
-  always @(*) begin
-    own_fill_runs = {RUN_W{1'b0}};
-    for (part = 0; part < PARTS; part = part + 1) begin
-      if (own_fill_part_q == part[MS_PART_W-1:0]) begin
-        own_fill_runs = own_runs_taken[RUN_W*part+:RUN_W];
-      end
-    end
-  end
-
-  assign own_fill_release = (own_fill_fire | own_fill_open_q) & (own_fill_runs == ALL_RUNS);
-  assign own_fill_part_d  = !own_fill_release ? own_fill_part_q :
-                            (own_fill_part_q == LAST_PART) ? {MS_PART_W{1'b0}} :
-                            own_fill_part_q + 1'b1;
+  assign own_fill_part_d = !own_fill_fire ? own_fill_part_q :
+                           (own_fill_part_q == LAST_PART) ? {MS_PART_W{1'b0}} :
+                           own_fill_part_q + 1'b1;
 
   // The runs of the next drain part leave from a register, as the record does
   always @(*) begin
@@ -136,11 +114,9 @@ module ms_tile_own (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       own_fill_part_q  <= {MS_PART_W{1'b0}};
-      own_fill_open_q  <= 1'b0;
       own_drain_runs_q <= {RUN_W{1'b0}};
     end else begin
       own_fill_part_q  <= own_fill_part_d;
-      own_fill_open_q  <= (own_fill_fire | own_fill_open_q) & ~own_fill_release;
       own_drain_runs_q <= own_drain_runs_d;
     end
   end
@@ -418,9 +394,10 @@ module ms_tile_own (
   // Part states
   // --------------------------------------------------------------------------
   // A free part becomes the filler's as soon as the fill counter reaches it
-  // (or as the filler takes it, with FILL_TAKE), and a full part the drainer's as soon as the drain side takes it. A part
-  // that is drained while the filler still owns some of its runs waits in
-  // DRAINED until the last of them is handed over.
+  // (or as the filler takes it, with FILL_TAKE), and a full part the
+  // drainer's as soon as the drain side takes it. A part that is drained
+  // while the filler still owns some of its runs waits in DRAINED until the
+  // last of them is handed over.
   generate
     for (index = 0; index < PARTS; index = index + 1) begin : g_part
       localparam [MS_PART_W-1:0] PART_ID = index;
@@ -477,15 +454,25 @@ module ms_tile_own (
           end
         end
 
-        // A part starts empty each time it becomes free
+        // The runs of a part stay clear while it is free or filling, so a run
+        // pulse counts only once the record has been given, at the latest
+        // with the pulse
         assign runs_held = runs_q;
-        assign runs_taken = runs_q | (own_run_take & {RUN_W{own_fill_here[index]}});
-        assign runs_d = (state_d == MS_OWN_FREE || state_d == MS_OWN_FILLING) &&
-                        state_q != MS_OWN_FILLING ? {RUN_W{1'b0}} : runs_taken;
+        assign runs_taken = runs_q | (run_done & {RUN_W{run_part == PART_ID}});
+        assign runs_d = (state_d == MS_OWN_FREE || state_d == MS_OWN_FILLING) ? {RUN_W{1'b0}} :
+                                                                                runs_taken;
       end else begin : g_whole
-        assign runs_held  = ALL_RUNS;
-        assign runs_taken = ALL_RUNS;
-        assign runs_d     = ALL_RUNS;
+        // Handed over whole, so the run pulse and its part go unread
+        /* verilator lint_off UNUSEDSIGNAL */
+        // slang lint_off unused-but-set-net
+        wire [RUN_W+MS_PART_W-1:0] runs_unused;
+        // slang lint_on unused-but-set-net
+        /* verilator lint_on UNUSEDSIGNAL */
+
+        assign runs_unused = {run_done, run_part};
+        assign runs_held   = ALL_RUNS;
+        assign runs_taken  = ALL_RUNS;
+        assign runs_d      = ALL_RUNS;
       end
 
       always @(posedge clk or negedge rst_n) begin
@@ -498,7 +485,6 @@ module ms_tile_own (
         end
       end
 
-      assign own_runs_taken[RUN_W*index+:RUN_W]          = runs_taken;
       assign own_runs_next[RUN_W*index+:RUN_W]           = runs_d;
       assign own_info_next[MS_TINFO_W*index+:MS_TINFO_W] = info_d;
       assign own_state[MS_OWN_W*index+:MS_OWN_W]         = state_q;

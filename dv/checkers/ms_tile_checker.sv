@@ -268,6 +268,7 @@ module ms_tile_run_checker (
     fill_done,
     fill_info,
     run_done,
+    run_half,
     drain_valid,
     drain_info,
     drain_done,
@@ -298,6 +299,7 @@ module ms_tile_run_checker (
   input logic fill_done;
   input logic [MS_TINFO_W-1:0] fill_info;
   input logic [RUNS-1:0] run_done;
+  input logic [MS_PART_W-1:0] run_half;
   input logic drain_valid;
   input logic [MS_TINFO_W-1:0] drain_info;
   input logic drain_done;
@@ -321,20 +323,24 @@ module ms_tile_run_checker (
 
   logic fill_fire;
   logic drain_fire;
+  logic run_given;
 
   assign fill_fire  = fill_done && fill_ready;
   assign drain_fire = drain_done && drain_valid;
 
-  // Shadow of the store, kept apart from the design's counters: the record
-  // of every half not yet drained, the runs handed over, and the filler's
-  // half with a flag for a record given while some of its runs are out
+  // Shadow of the store, kept apart from the design's counters. A half is
+  // given from its record until it is drained and every run handed over,
+  // and recorded from its record until its drain. The filler holds the half
+  // at its fill pointer while that half is not given, and the runs not yet
+  // handed over of every given half.
   logic [MS_TINFO_W-1:0] shadow_info        [PARTS];
+  logic                  shadow_given       [PARTS];
   logic                  shadow_record      [PARTS];
   logic [      RUNS-1:0] shadow_runs        [PARTS];
   logic                  shadow_written     [PARTS];
   int                    shadow_fill;
   int                    shadow_drain;
-  logic                  shadow_open;
+  int                    shadow_newest;
   logic                  expect_ready;
   logic                  expect_valid;
   logic [      RUNS-1:0] expect_full;
@@ -342,6 +348,8 @@ module ms_tile_run_checker (
   logic [RUNS*PARTS-1:0] drainer_runs;
   logic [RUNS*PARTS-1:0] store_filler_runs;
   logic [RUNS*PARTS-1:0] store_drainer_runs;
+  int                    filling_count;
+  int                    filler_halves;
 
   // Design state, one cycle back
   logic [  MS_OWN_W-1:0] part_state         [PARTS];
@@ -349,35 +357,34 @@ module ms_tile_run_checker (
   logic [  MS_OWN_W-1:0] past_state         [PARTS];
   logic [      RUNS-1:0] past_taken         [PARTS];
   logic                  past_drained       [PARTS];
-  logic                  drained_waiting;
 
   always_comb begin
-    drained_waiting = 1'b0;
+    filling_count = 0;
     for (int p = 0; p < PARTS; p++) begin
       part_state[p] = state[MS_OWN_W*p+:MS_OWN_W];
       part_runs[p]  = runs[RUNS*p+:RUNS];
-      if (part_state[p] == DRAINED) drained_waiting = 1'b1;
+      if (part_state[p] == FILLING) filling_count++;
     end
-    expect_ready       = !shadow_open && !shadow_record[shadow_fill];
-    expect_valid       = shadow_record[shadow_drain];
-    expect_full        = shadow_runs[shadow_drain];
+    expect_ready = !shadow_given[shadow_fill];
+    expect_valid = shadow_record[shadow_drain];
+    expect_full = shadow_runs[shadow_drain];
+    run_given    = (int'(run_half) < PARTS) &&
+                   (shadow_given[run_half] || (fill_fire && int'(run_half) == shadow_fill));
 
     // Runs each side owns, by the reference and by the store's own states
-    filler_runs        = '0;
-    drainer_runs       = '0;
-    store_filler_runs  = '0;
+    filler_runs = '0;
+    drainer_runs = '0;
+    store_filler_runs = '0;
     store_drainer_runs = '0;
+    filler_halves = 0;
     for (int p = 0; p < PARTS; p++) begin
-      if (p == shadow_fill && (expect_ready || shadow_open)) begin
-        filler_runs[RUNS*p+:RUNS] = ~shadow_runs[p];
-      end
+      if (shadow_given[p] || p == shadow_fill) filler_runs[RUNS*p+:RUNS] = ~shadow_runs[p];
       if (p == shadow_drain && shadow_record[p]) drainer_runs[RUNS*p+:RUNS] = shadow_runs[p];
-      if (int'(fill_part) == p && part_state[p] != FREE) begin
-        store_filler_runs[RUNS*p+:RUNS] = ~part_runs[p];
-      end
+      if (part_state[p] != FREE) store_filler_runs[RUNS*p+:RUNS] = ~part_runs[p];
       if (int'(drain_part) == p && part_state[p] == DRAINING) begin
         store_drainer_runs[RUNS*p+:RUNS] = part_runs[p];
       end
+      if (store_filler_runs[RUNS*p+:RUNS] != '0) filler_halves++;
     end
   end
 
@@ -391,12 +398,18 @@ module ms_tile_run_checker (
     return (int'(part) < PARTS && int'(sym) < RUNS) ? held[RUNS*part+sym] : 1'bx;
   endfunction
 
+  function automatic logic [RUNS-1:0] runs_of(input logic [RUNS*PARTS-1:0] held,
+                                              input logic [MS_PART_W-1:0] part);
+    return (int'(part) < PARTS) ? held[RUNS*part+:RUNS] : '0;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_fill  <= 0;
-      shadow_drain <= 0;
-      shadow_open  <= 1'b0;
+      shadow_fill   <= 0;
+      shadow_drain  <= 0;
+      shadow_newest <= PARTS - 1;
       for (int p = 0; p < PARTS; p++) begin
+        shadow_given[p]   <= 1'b0;
         shadow_record[p]  <= 1'b0;
         shadow_runs[p]    <= '0;
         shadow_written[p] <= 1'b0;
@@ -405,29 +418,25 @@ module ms_tile_run_checker (
         past_drained[p]   <= 1'b0;
       end
     end else begin
-      automatic int              fill = shadow_fill;
-      automatic logic            open = shadow_open;
-      automatic logic            record             [PARTS];
-      automatic logic [RUNS-1:0] held               [PARTS];
+      automatic logic            given [PARTS];
+      automatic logic            record[PARTS];
+      automatic logic [RUNS-1:0] held  [PARTS];
 
       for (int p = 0; p < PARTS; p++) begin
+        given[p]  = shadow_given[p];
         record[p] = shadow_record[p];
         held[p]   = shadow_runs[p];
       end
 
-      // Record, runs and release of the filler's half
+      // Record, then the runs of the named half, which may be that record's
       if (fill_fire) begin
-        record[fill] = 1'b1;
-        shadow_info[fill] <= fill_info;
-        open = 1'b1;
+        given[shadow_fill]  = 1'b1;
+        record[shadow_fill] = 1'b1;
+        shadow_info[shadow_fill] <= fill_info;
+        shadow_fill <= (shadow_fill + 1) % PARTS;
+        shadow_newest <= shadow_fill;
       end
-      if (open) begin
-        held[fill] = held[fill] | run_done;
-      end
-      if (open && held[fill] == ALL_RUNS) begin
-        open = 1'b0;
-        fill = (fill + 1) % PARTS;
-      end
+      if (run_given) held[run_half] = held[run_half] | run_done;
 
       // Drain
       if (drain_fire) begin
@@ -435,20 +444,21 @@ module ms_tile_run_checker (
         shadow_drain <= (shadow_drain + 1) % PARTS;
       end
 
-      // A half that is neither recorded nor the filler's is free
+      // A half drained with every run handed over is free
       for (int p = 0; p < PARTS; p++) begin
-        if (!record[p] && !(open && p == fill)) held[p] = '0;
+        if (given[p] && !record[p] && held[p] == ALL_RUNS) given[p] = 1'b0;
+        if (!given[p]) held[p] = '0;
+        shadow_given[p]  <= given[p];
         shadow_record[p] <= record[p];
         shadow_runs[p]   <= held[p];
-        if (write && int'(write_half) == p) shadow_written[p] <= 1'b1;
-        else if (!record[p] && !(open && p == fill)) shadow_written[p] <= 1'b0;
+        if (shadow_given[p] && !given[p]) shadow_written[p] <= 1'b0;
+        else if (write && int'(write_half) == p) shadow_written[p] <= 1'b1;
+        else if (!given[p] && p != shadow_fill) shadow_written[p] <= 1'b0;
       end
-      shadow_fill <= fill;
-      shadow_open <= open;
 
       for (int p = 0; p < PARTS; p++) begin
         past_state[p]   <= part_state[p];
-        past_taken[p]   <= part_runs[p] | ((int'(fill_part) == p) ? run_done : '0);
+        past_taken[p]   <= part_runs[p] | ((int'(run_half) == p) ? run_done : '0);
         past_drained[p] <= drain_fire && int'(drain_part) == p;
       end
     end
@@ -465,14 +475,16 @@ module ms_tile_run_checker (
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_valid)
   else $error("vec store: drain_done while the drainer owns no half");
 
-  // The record comes no later than the first run, and a run goes once
+  // Runs go only in a half whose record has been given, at the latest with
+  // them, and each run goes once
   a_run_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> shadow_open || fill_fire)
-  else $error("vec store: runs %h handed over before the record of their half", run_done);
+  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> run_given)
+  else $error("vec store: runs %h of half %0d handed over before its record", run_done, run_half);
 
   a_run_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (run_done & shadow_runs[shadow_fill]) == '0)
-  else $error("vec store: runs %h handed over twice", run_done & shadow_runs[shadow_fill]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && run_given |-> (run_done & shadow_runs[run_half]) == '0)
+  else $error("vec store: runs %h of half %0d handed over twice", run_done, run_half);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -491,6 +503,10 @@ module ms_tile_run_checker (
   ))
   else $error("vec store: unknown handshake or state");
 
+  a_half_known :
+  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> !$isunknown(run_half))
+  else $error("vec store: run half unknown with runs %h", run_done);
+
   a_info_known :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
   else $error("vec store: fill_info unknown at fill_done");
@@ -498,15 +514,15 @@ module ms_tile_run_checker (
   // --------------------------------------------------------------------------
   // Run ownership
   // --------------------------------------------------------------------------
-  // The filler writes only runs of its own half that it has not handed
-  // over, and the drainer reads only runs of its half that it has been given
+  // The filler writes only runs that it holds, in the half it fills or in a
+  // half whose record it has given, and the drainer reads only runs of its
+  // half that it has been given
   a_write_run_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write |-> write_half == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> state_of(
       state, write_half
   ) != FREE && run_of(
-      runs, write_half, write_sym
-  ) == 1'b0)
+      filler_runs, write_half, write_sym
+  ) == 1'b1)
   else
     $error(
         "vec store: write of run %0d of half %0d, which the filler does not own",
@@ -518,7 +534,7 @@ module ms_tile_run_checker (
   assert property (@(posedge clk) disable iff (!rst_n) read |-> read_half == drain_part && state_of(
       state, read_half
   ) == DRAINING && run_of(
-      runs, read_half, read_sym
+      drainer_runs, read_half, read_sym
   ) == 1'b1)
   else
     $error(
@@ -538,6 +554,10 @@ module ms_tile_run_checker (
   a_drainer_runs :
   assert property (@(posedge clk) disable iff (!rst_n) store_drainer_runs == drainer_runs)
   else $error("vec store: drainer owns runs %h, expected %h", store_drainer_runs, drainer_runs);
+
+  a_one_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
+  else $error("vec store: %0d halves filling", filling_count);
 
   // A run handed over stays with the drainer side until its half is free
   for (genvar p = 0; p < PARTS; p++) begin : g_part
@@ -593,25 +613,49 @@ module ms_tile_run_checker (
   // --------------------------------------------------------------------------
   c_kill_mid_fill :
   cover property (@(posedge clk) disable iff (!rst_n)
-      drain_fire && shadow_open && shadow_drain == shadow_fill);
+      drain_fire && shadow_runs[shadow_drain] != ALL_RUNS);
 
   c_runs_together :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(run_done) > 1);
 
   c_record_with_run :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done != '0 && int'(run_half) == shadow_fill);
+
+  c_record_with_older_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done != '0 && int'(run_half) != shadow_fill);
 
   c_record_before_write :
   cover property (@(posedge clk) disable iff (!rst_n) fill_fire && !shadow_written[shadow_fill]);
 
   c_all_runs_at_once :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done == ALL_RUNS);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done == ALL_RUNS && int'(run_half) == shadow_fill);
 
   c_read_while_filling :
-  cover property (@(posedge clk) disable iff (!rst_n) read && shadow_open && read_half == fill_part);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read && run_given && run_half == read_half && runs_of(
+      filler_runs, read_half
+  ) != '0);
 
   c_fill_and_drain :
   cover property (@(posedge clk) disable iff (!rst_n) fill_fire && drain_fire);
+
+  // The filler holds two halves: runs of the older one go after the record
+  // and first writes of the newer one, also when the older one was killed
+  c_two_halves :
+  cover property (@(posedge clk) disable iff (!rst_n) filler_halves == PARTS);
+
+  c_older_runs_after_next :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && int'(run_half) != shadow_newest && shadow_given[shadow_newest] &&
+      shadow_written[shadow_newest]);
+
+  c_killed_runs_while_filling :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && run_given && !shadow_record[run_half] && int'(run_half) != shadow_fill &&
+      shadow_written[shadow_fill]);
 
 endmodule
 
@@ -1104,6 +1148,7 @@ module ms_tile_checker (
     dma_vec_fill_done,
     dma_vec_fill_info,
     dma_vec_run_done,
+    dma_vec_run_half,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
@@ -1177,6 +1222,7 @@ module ms_tile_checker (
   input logic dma_vec_fill_done;
   input logic [MS_TINFO_W-1:0] dma_vec_fill_info;
   input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
+  input logic dma_vec_run_half;
   input logic rot_vec_rd_en;
   input logic rot_vec_rd_half;
   input logic [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
@@ -1276,6 +1322,7 @@ module ms_tile_checker (
       .fill_done  (dma_vec_fill_done),
       .fill_info  (dma_vec_fill_info),
       .run_done   (dma_vec_run_done),
+      .run_half   (HALF_PART'(dma_vec_run_half)),
       .drain_valid(tile_vec_drain_valid),
       .drain_info (tile_vec_drain_info),
       .drain_done (rot_vec_drain_done),
@@ -1440,6 +1487,7 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .dma_vec_fill_done   (dma_vec_fill_done),
     .dma_vec_fill_info   (dma_vec_fill_info),
     .dma_vec_run_done    (dma_vec_run_done),
+    .dma_vec_run_half    (dma_vec_run_half),
     .rot_vec_rd_en       (rot_vec_rd_en),
     .rot_vec_rd_half     (rot_vec_rd_half),
     .rot_vec_rd_row      (rot_vec_rd_row),

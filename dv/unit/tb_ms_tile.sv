@@ -40,6 +40,7 @@ module tb_ms_tile;
   logic              dma_vec_fill_done = 1'b0;
   logic [INFO_W-1:0] dma_vec_fill_info = '0;
   logic [      13:0] dma_vec_run_done = '0;
+  logic              dma_vec_run_half = 1'b0;
   logic              rot_vec_rd_en = 1'b0;
   logic              rot_vec_rd_half = 1'b0;
   logic [      71:0] rot_vec_rd_row = '0;
@@ -106,6 +107,7 @@ module tb_ms_tile;
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
       .dma_vec_run_done    (dma_vec_run_done),
+      .dma_vec_run_half    (dma_vec_run_half),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
@@ -227,11 +229,14 @@ module tb_ms_tile;
   // whole half. The filler writes beats into the runs in random order and
   // hands each run over once its writes are done, often several in one
   // cycle. It gives the record before its first write, with its first run or
-  // in between. A tile can be EMPTY, with every run handed over at once, or
-  // be killed part way, after which its remaining runs follow without writes
-  // and late, so that the drainer ends the tile while the half is still held.
-  // The drainer reads eight words of a vector at a time, only from runs
-  // shown on tile_vec_run_full.
+  // in between, and starts the next tile in the other half as soon as that
+  // half is free, while the runs of the last one are still out. Each cycle
+  // carries one write and the runs of one half, of either tile. A tile can be
+  // EMPTY, with every run handed over at once, or be killed part way, after
+  // which a beat already in flight may still land in a run and the
+  // remaining runs follow late, so that the drainer ends the tile while the
+  // half is still held. The drainer reads eight words of a vector at a time,
+  // only from runs shown on tile_vec_run_full.
   localparam int SYMBOLS = 14;
   localparam logic [SYMBOLS-1:0] ALL_RUNS = '1;
   localparam int EMPTY = 15;
@@ -239,32 +244,33 @@ module tb_ms_tile;
   localparam int RECORD_WITH_RUN = 1;
   localparam int RECORD_BETWEEN = 2;
 
-  logic [       31:0] vec_mem               [ HALVES] [BANKS][VEC_ROWS];
-  bit                 vec_known             [ HALVES] [BANKS][VEC_ROWS];
+  logic [       31:0] vec_mem               [HALVES] [  BANKS] [VEC_ROWS];
+  bit                 vec_known             [HALVES] [  BANKS] [VEC_ROWS];
 
   // Store as the specification gives it
   int                 vec_model_fill;
   int                 vec_model_drain;
-  bit                 vec_model_open;
-  bit                 vec_model_record      [ HALVES];
-  logic [ INFO_W-1:0] vec_model_info        [ HALVES];
-  logic [SYMBOLS-1:0] vec_model_runs        [ HALVES];
+  bit                 vec_model_given       [HALVES];
+  bit                 vec_model_record      [HALVES];
+  logic [ INFO_W-1:0] vec_model_info        [HALVES];
+  logic [SYMBOLS-1:0] vec_model_runs        [HALVES];
 
-  // Filler
-  bit                 vec_filling;
-  bit                 vec_record_given;
-  int                 vec_record_mode;
-  logic [ INFO_W-1:0] vec_tile_info;
-  int                 vec_run_writes        [SYMBOLS];
-  logic [SYMBOLS-1:0] vec_run_ready;
-  logic [SYMBOLS-1:0] vec_run_handed;
-  bit                 vec_kill_planned;
-  int                 vec_kill_after;
-  int                 vec_writes_done;
-  int                 vec_kill_hold;
-  bit                 vec_half_killed       [ HALVES];
-  int                 vec_half_ports        [ HALVES];
-  int                 vec_ports;
+  // Filler, one tile per half it holds
+  bit                 vec_active            [HALVES];
+  bit                 vec_record_given      [HALVES];
+  int                 vec_record_mode       [HALVES];
+  logic [ INFO_W-1:0] vec_tile_info         [HALVES];
+  int                 vec_run_writes        [HALVES] [SYMBOLS];
+  logic [SYMBOLS-1:0] vec_run_ready         [HALVES];
+  logic [SYMBOLS-1:0] vec_run_handed        [HALVES];
+  bit                 vec_kill_planned      [HALVES];
+  int                 vec_kill_after        [HALVES];
+  int                 vec_writes_done       [HALVES];
+  int                 vec_kill_hold         [HALVES];
+  bit                 vec_written           [HALVES];
+  bit                 vec_half_killed       [HALVES];
+  int                 vec_half_ports        [HALVES];
+  int                 vec_newest;
   int                 vec_last_word;
   bit                 vec_close;
 
@@ -287,6 +293,10 @@ module tb_ms_tile;
   int                 vec_early_drains;
   int                 vec_held_cycles;
   int                 vec_overlaps;
+  int                 vec_two_halves;
+  int                 vec_older_runs;
+  int                 vec_killed_runs;
+  int                 vec_drained_writes;
   int                 handover_percent = 40;
   int                 vec_kill_percent = 12;
 
@@ -315,6 +325,13 @@ module tb_ms_tile;
     return subset;
   endfunction
 
+  // One of the halves set in a two-bit mask, -1 for none
+  function automatic int random_half(input logic [HALVES-1:0] halves);
+    if (halves == '0) return -1;
+    if (halves == 2'b11) return $urandom_range(1);
+    return halves[1] ? 1 : 0;
+  endfunction
+
   always @(negedge clk) begin
     if (!rst_n) begin
       dma_vec_wr_en      <= '0;
@@ -325,31 +342,31 @@ module tb_ms_tile;
       held[0]         = 0;
       vec_model_fill  = 0;
       vec_model_drain = 0;
-      vec_model_open  = 1'b0;
+      vec_newest      = 1;
       foreach (vec_model_record[h]) begin
+        vec_model_given[h]  = 1'b0;
         vec_model_record[h] = 1'b0;
         vec_model_runs[h]   = '0;
         vec_half_killed[h]  = 1'b0;
+        vec_active[h]       = 1'b0;
       end
-      vec_filling       = 1'b0;
       vec_draining      = 1'b0;
       vec_read_pending  = 1'b0;
       vec_check_pending = 1'b0;
     end else begin
-      // Previous cycle
+      // Previous cycle: the record moves the fill pointer on, runs count in
+      // the half named, and a half is free once drained with every run in
       if (dma_vec_fill_done) begin
+        vec_model_given[vec_model_fill]  = 1'b1;
         vec_model_record[vec_model_fill] = 1'b1;
         vec_model_info[vec_model_fill]   = dma_vec_fill_info;
-        vec_model_open                   = 1'b1;
+        vec_model_fill                   = (vec_model_fill + 1) % HALVES;
         tiles_filled[0]++;
         if (rot_vec_drain_done) same_cycle_done[0]++;
       end
-      if (vec_model_open) begin
-        vec_model_runs[vec_model_fill] |= dma_vec_run_done;
-        if (vec_model_runs[vec_model_fill] == ALL_RUNS) begin
-          vec_model_open = 1'b0;
-          vec_model_fill = (vec_model_fill + 1) % HALVES;
-        end
+      if (dma_vec_run_done != '0) begin
+        if (!vec_model_given[dma_vec_run_half]) fail("vec runs handed over before their record");
+        vec_model_runs[dma_vec_run_half] |= dma_vec_run_done;
       end
       if (rot_vec_drain_done) begin
         if (vec_model_runs[vec_model_drain] != ALL_RUNS) vec_early_drains++;
@@ -359,15 +376,17 @@ module tb_ms_tile;
       end
       held[0] = 0;
       for (int h = 0; h < HALVES; h++) begin
-        bit filler_half;
-        filler_half = vec_model_open && h == vec_model_fill;
-        if (!vec_model_record[h] && !filler_half) vec_model_runs[h] = '0;
-        if (vec_model_record[h] || filler_half) held[0]++;
-        if (!vec_model_record[h] && filler_half) vec_held_cycles++;
+        if (vec_model_given[h] && !vec_model_record[h] && vec_model_runs[h] == ALL_RUNS) begin
+          vec_model_given[h] = 1'b0;
+          vec_model_runs[h]  = '0;
+        end
+        if (vec_model_given[h]) held[0]++;
+        if (vec_model_given[h] && !vec_model_record[h]) vec_held_cycles++;
       end
       if ($countones(dma_vec_run_done) > 1) vec_runs_together++;
       if (dma_vec_wr_en != '0 && rot_vec_rd_en && dma_vec_wr_half == rot_vec_rd_half)
         vec_overlaps++;
+      if (vec_active[0] && vec_active[1]) vec_two_halves++;
 
       // Read data leaves the store's register two cycles after the read
       if (vec_check_pending) begin
@@ -383,9 +402,8 @@ module tb_ms_tile;
       vec_check_mask    = vec_read_mask;
       vec_read_pending  = 1'b0;
 
-      // This cycle: a half is free once drained and every run handed over
-      expect_bit("vec fill_ready", tile_vec_fill_ready,
-                 !vec_model_open && !vec_model_record[vec_model_fill]);
+      // This cycle
+      expect_bit("vec fill_ready", tile_vec_fill_ready, !vec_model_given[vec_model_fill]);
       expect_bit("vec drain_valid", tile_vec_drain_valid, vec_model_record[vec_model_drain]);
       if (tile_vec_drain_valid && vec_model_record[vec_model_drain]) begin
         expect_word("vec drain_info", 512'(tile_vec_drain_info),
@@ -399,52 +417,60 @@ module tb_ms_tile;
       dma_vec_wr_en     <= '0;
       dma_vec_fill_done <= 1'b0;
       dma_vec_run_done  <= '0;
-      if (!vec_filling && !vec_close && tile_vec_fill_ready && $urandom_range(
+      if (!vec_active[vec_model_fill] && !vec_close && tile_vec_fill_ready && $urandom_range(
               99
           ) < fill_percent) begin
+        int h;
         bit empty;
-        empty                          = $urandom_range(99) < empty_percent;
-        vec_filling                    = 1'b1;
-        vec_record_given               = 1'b0;
-        vec_record_mode                = $urandom_range(2);
-        vec_tile_info                  = INFO_W'($urandom);
-        vec_tile_info[EMPTY]           = empty;
-        vec_ports                      = ($urandom_range(3) == 0) ? $urandom_range(16, 1) : 16;
-        vec_half_ports[vec_model_fill] = vec_ports;
-        vec_tile_info[KILL]            = 1'b0;
-        vec_run_ready                  = '0;
-        vec_run_handed                 = '0;
-        vec_writes_done                = 0;
+        h                       = vec_model_fill;
+        empty                   = $urandom_range(99) < empty_percent;
+        vec_active[h]           = 1'b1;
+        vec_record_given[h]     = 1'b0;
+        vec_record_mode[h]      = $urandom_range(2);
+        vec_tile_info[h]        = INFO_W'($urandom);
+        vec_tile_info[h][EMPTY] = empty;
+        vec_tile_info[h][KILL]  = 1'b0;
+        vec_half_ports[h]       = ($urandom_range(3) == 0) ? $urandom_range(16, 1) : 16;
+        vec_run_ready[h]        = '0;
+        vec_run_handed[h]       = '0;
+        vec_writes_done[h]      = 0;
+        vec_written[h]          = 1'b0;
         for (int t = 0; t < SYMBOLS; t++) begin
-          vec_run_writes[t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(4, 1);
-          if (vec_run_writes[t] == 0) vec_run_ready[t] = 1'b1;
+          vec_run_writes[h][t] = (empty || $urandom_range(9) == 0) ? 0 : $urandom_range(4, 1);
+          if (vec_run_writes[h][t] == 0) vec_run_ready[h][t] = 1'b1;
         end
-        vec_kill_planned = !empty && $urandom_range(99) < vec_kill_percent;
-        vec_kill_after   = $urandom_range(12);
-        vec_kill_hold    = 0;
-        vec_half_killed[vec_model_fill] = 1'b0;
+        vec_kill_planned[h] = !empty && $urandom_range(99) < vec_kill_percent;
+        vec_kill_after[h]   = $urandom_range(12);
+        vec_kill_hold[h]    = 0;
+        vec_half_killed[h]  = 1'b0;
         if (empty) vec_empty_tiles++;
-        if (vec_record_mode == RECORD_FIRST) vec_record_first++;
+        if (vec_record_mode[h] == RECORD_FIRST) vec_record_first++;
       end
-      if (vec_filling) begin
+
+      begin
         int                 chance;
-        logic [SYMBOLS-1:0] handable;
+        int                 half;
+        logic [ HALVES-1:0] writable;
+        logic [ HALVES-1:0] handing;
         logic [SYMBOLS-1:0] take;
         chance = vec_close ? 100 : fill_percent;
 
-        // One beat into a run with writes left: up to eight consecutive words
-        // of the run at any word alignment, each in bank (offset mod 8)
-        if (vec_run_ready != ALL_RUNS && !vec_half_killed[vec_model_fill] && $urandom_range(
-                99
-            ) < chance) begin
+        // One beat into a run with writes left, in either half held: up to
+        // eight consecutive words of the run at any word alignment, each in
+        // bank (offset mod 8)
+        for (int h = 0; h < HALVES; h++) begin
+          writable[h] = vec_active[h] && vec_run_ready[h] != ALL_RUNS;
+        end
+        half = random_half(writable);
+        if (half >= 0 && $urandom_range(99) < chance) begin
           int         run;
           int         first;
           int         last;
           int         start;
           logic [7:0] enables;
-          run     = random_run(~vec_run_ready);
-          first   = 12 * vec_ports * run;
-          last    = first + 12 * vec_ports - 1;
+          run     = random_run(~vec_run_ready[half]);
+          first   = 12 * vec_half_ports[half] * run;
+          last    = first + 12 * vec_half_ports[half] - 1;
           start   = $urandom_range(last, first);
           enables = '0;
           for (int b = 0; b < BANKS; b++) begin
@@ -462,53 +488,90 @@ module tb_ms_tile;
             dma_vec_wr_row[VEC_ROW_W*bank+:VEC_ROW_W] <= VEC_ROW_W'(row);
             dma_vec_wr_data[32*bank+:32] <= word;
             enables[bank] = 1'b1;
-            vec_mem[vec_model_fill][bank][row] = word;
-            vec_known[vec_model_fill][bank][row] = 1'b1;
+            vec_mem[half][bank][row] = word;
+            vec_known[half][bank][row] = 1'b1;
           end
           if (last == VEC_ROWS * BANKS - 1 && start + 8 > last) vec_last_word++;
+          if (vec_half_killed[half] && !vec_model_record[half]) vec_drained_writes++;
           dma_vec_wr_en   <= enables;
-          dma_vec_wr_half <= 1'(vec_model_fill);
+          dma_vec_wr_half <= 1'(half);
           dma_vec_wr_sym  <= 4'(run);
-          vec_writes_done++;
-          vec_run_writes[run]--;
-          if (vec_run_writes[run] == 0) vec_run_ready[run] = 1'b1;
+          vec_writes_done[half]++;
+          vec_written[half] = 1'b1;
+          vec_run_writes[half][run]--;
+          if (vec_run_writes[half][run] == 0) vec_run_ready[half][run] = 1'b1;
         end
 
-        // A kill ends the writes. The remaining runs have no reads left and
-        // are handed over after a while.
-        if (vec_kill_planned && !vec_half_killed[vec_model_fill] &&
-            vec_writes_done >= vec_kill_after) begin
-          vec_half_killed[vec_model_fill] = 1'b1;
-          vec_tile_info[KILL] = 1'b1;
-          vec_run_ready = ALL_RUNS;
-          vec_kill_hold = $urandom_range(40);
-          vec_kills++;
+        // A kill ends the reads of a tile. A run may still take the one beat
+        // that was in flight, and the remaining runs are handed over after a
+        // while.
+        for (int h = 0; h < HALVES; h++) begin
+          if (vec_active[h] && vec_kill_planned[h] && !vec_half_killed[h] &&
+              vec_writes_done[h] >= vec_kill_after[h]) begin
+            vec_half_killed[h]     = 1'b1;
+            vec_tile_info[h][KILL] = 1'b1;
+            for (int t = 0; t < SYMBOLS; t++) begin
+              if (!vec_run_ready[h][t]) begin
+                vec_run_writes[h][t] = $urandom_range(1);
+                if (vec_run_writes[h][t] == 0) vec_run_ready[h][t] = 1'b1;
+              end
+            end
+            vec_kill_hold[h] = $urandom_range(40);
+            vec_kills++;
+          end
+          if (vec_kill_hold[h] > 0) vec_kill_hold[h]--;
         end
-        if (vec_kill_hold > 0) vec_kill_hold--;
 
-        // Runs handed over, the record no later than the first of them
-        handable = vec_run_ready & ~vec_run_handed;
-        take     = '0;
-        if (handable != '0 && vec_kill_hold == 0 &&
-            (vec_record_given || vec_record_mode != RECORD_BETWEEN) &&
-            $urandom_range(
-                99
-            ) < (vec_close ? 100 : handover_percent)) begin
-          take = (vec_tile_info[EMPTY] && $urandom_range(1) == 0) ? handable :
+        // Runs of one half handed over, the record of a half no later than
+        // the first of its runs
+        for (int h = 0; h < HALVES; h++) begin
+          handing[h] = vec_active[h] && (vec_run_ready[h] & ~vec_run_handed[h]) != '0 &&
+                       vec_kill_hold[h] == 0 &&
+                       (vec_record_given[h] || vec_record_mode[h] != RECORD_BETWEEN) &&
+                       $urandom_range(99) < (vec_close ? 100 : handover_percent);
+        end
+        half = random_half(handing);
+        take = '0;
+        if (half >= 0) begin
+          logic [SYMBOLS-1:0] handable;
+          handable = vec_run_ready[half] & ~vec_run_handed[half];
+          take = (vec_tile_info[half][EMPTY] && $urandom_range(1) == 0) ? handable :
               random_subset(handable);
         end
-        if (!vec_record_given && (vec_record_mode == RECORD_FIRST || take != '0 ||
-            (vec_record_mode == RECORD_BETWEEN && $urandom_range(
-                99
-            ) < 20))) begin
-          dma_vec_fill_done <= 1'b1;
-          dma_vec_fill_info <= vec_tile_info;
-          vec_record_given = 1'b1;
-          if (take != '0 && vec_record_mode == RECORD_WITH_RUN) vec_record_with_run++;
+
+        // Only the half at the fill pointer can be held without its record
+        if (vec_active[vec_model_fill] && !vec_record_given[vec_model_fill]) begin
+          int h;
+          h = vec_model_fill;
+          if (vec_record_mode[h] == RECORD_FIRST || (take != '0 && half == h) ||
+              (vec_record_mode[h] == RECORD_BETWEEN && $urandom_range(
+                  99
+              ) < 20)) begin
+            dma_vec_fill_done <= 1'b1;
+            dma_vec_fill_info <= vec_tile_info[h];
+            vec_record_given[h] = 1'b1;
+            vec_newest = h;
+            if (take != '0 && half == h && vec_record_mode[h] == RECORD_WITH_RUN)
+              vec_record_with_run++;
+          end
         end
-        dma_vec_run_done <= take;
-        vec_run_handed = vec_run_handed | take;
-        if (vec_record_given && vec_run_handed == ALL_RUNS) vec_filling = 1'b0;
+
+        if (take != '0) begin
+          int other;
+          other = 1 - half;
+          if (!vec_record_given[half]) fail("vec filler hands over runs of a half without record");
+          // The older half's runs after the newer half's record and writes,
+          // and the runs of a half already drained while the next one fills
+          if (vec_newest == other && vec_record_given[other] && vec_written[other])
+            vec_older_runs++;
+          if (vec_half_killed[half] && !vec_model_record[half] && vec_active[other] &&
+              vec_written[other])
+            vec_killed_runs++;
+          dma_vec_run_done <= take;
+          dma_vec_run_half <= 1'(half);
+          vec_run_handed[half] = vec_run_handed[half] | take;
+          if (vec_run_handed[half] == ALL_RUNS) vec_active[half] = 1'b0;
+        end
       end
 
       // Drainer. A killed tile may end at any time, any other only once
@@ -1200,6 +1263,10 @@ module tb_ms_tile;
     vec_early_drains    = 0;
     vec_held_cycles     = 0;
     vec_overlaps        = 0;
+    vec_two_halves      = 0;
+    vec_older_runs      = 0;
+    vec_killed_runs     = 0;
+    vec_drained_writes  = 0;
     foreach (dec_size_drained[n]) begin
       dec_size_drained[n] = 0;
       dec_takes[n]        = 0;
@@ -1261,6 +1328,15 @@ module tb_ms_tile;
     if (vec_record_with_run == 0) fail("no vec record with the first run");
     if (vec_overlaps == 0) fail("no write and read of one vec half in one cycle");
     if (vec_last_word == 0) fail("no vec write reached the last word of a half");
+    $display(
+        "tb_ms_tile: vec %0d cycles with two halves held, %0d older runs after the next record,",
+        vec_two_halves, vec_older_runs);
+    $display("tb_ms_tile: vec %0d runs of a drained half while the next fills, %0d drained writes",
+             vec_killed_runs, vec_drained_writes);
+    if (vec_two_halves == 0) fail("the vec filler never held two halves");
+    if (vec_older_runs == 0) fail("no vec runs of the older half after the next record and writes");
+    if (vec_killed_runs == 0) fail("no vec runs of a drained half while the next one filled");
+    if (vec_drained_writes == 0) fail("no vec write into a drained half");
 
     $display(
         "tb_ms_tile: dec tiles of 1 to 4 parts drained %0d %0d %0d %0d, %0d across the last part,",
