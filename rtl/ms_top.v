@@ -165,6 +165,7 @@ module ms_top #(
   wire                                         dma_vec_fill_done;
   wire [                       MS_TINFO_W-1:0] dma_vec_fill_info;
   wire [                       MS_SYMBOLS-1:0] dma_vec_run_done;
+  wire                                         dma_vec_run_half;
   wire                                         dma_chn_fill_done;
   wire [                       MS_TINFO_W-1:0] dma_chn_fill_info;
   wire                                         dma_wr_ready;
@@ -463,6 +464,7 @@ module ms_top #(
       .dma_vec_fill_done  (dma_vec_fill_done),
       .dma_vec_fill_info  (dma_vec_fill_info),
       .dma_vec_run_done   (dma_vec_run_done),
+      .dma_vec_run_half   (dma_vec_run_half),
       .tile_chn_fill_ready(tile_chn_fill_ready),
       .dma_chn_fill_done  (dma_chn_fill_done),
       .dma_chn_fill_info  (dma_chn_fill_info),
@@ -541,6 +543,7 @@ module ms_top #(
       .dma_vec_fill_done   (dma_vec_fill_done),
       .dma_vec_fill_info   (dma_vec_fill_info),
       .dma_vec_run_done    (dma_vec_run_done),
+      .dma_vec_run_half    (dma_vec_run_half),
       .rot_vec_rd_en       (rot_vec_rd_en),
       .rot_vec_rd_half     (rot_vec_rd_half),
       .rot_vec_rd_row      (rot_vec_rd_row),
