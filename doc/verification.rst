@@ -2401,19 +2401,18 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 58 rows, 29 of them in control logic, since M50, M56 and M61
-left it. The fifth draw
-(``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
-the descriptor fields, the error log clear by count and the run-by-run
-vector store. Eight were killed by the unit tests of their units, M65 is
-proved equivalent by eqy, and M60, which survived rot_unit, is proved
-equivalent as well (muleshoe-lsd Mutants, section 1). M56 and M61 left when
-their lines in ms_dma_rdq.v were rewritten. The first draw gave
-M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, and
-a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
-seed 3, at most two faults of a class per unit) added M35 to M44 from the
-iterative build, five of them in control logic, as listed in the following
-table.
+The table holds 57 rows, 29 of them in control logic, since M50, M56, M61 and
+M64 left it. The fifth draw (``draw.sh --changed e6a2eab 12 5 1``) added M56
+to M65 over the lines of the descriptor fields, the error log clear by count
+and the run-by-run vector store. Eight were killed by the unit tests of their
+units, M65 is proved equivalent by eqy, and M60, which survived rot_unit, is
+proved equivalent as well (muleshoe-lsd Mutants, section 1). M56 and M61 left
+when their lines in ms_dma_rdq.v were rewritten, and M64 when its line in
+ms_tile_own.v was. The first draw gave M01 to M30. M04, M06, M17 and M26 left
+when their lines were rewritten, and a second draw added M31 to M34. A third
+draw (``draw.sh --iterative 10 3 2``, seed 3, at most two faults of a class
+per unit) added M35 to M44 from the iterative build, five of them in control
+logic, as listed in the following table.
 
 =====  =====================  ======================  =====================
 Fault  Location               Change                  Test
