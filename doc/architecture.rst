@@ -355,16 +355,17 @@ handover of one of its runs, and from then on the half is shown to the drainer
 with tile_vec_drain_valid. A run is handed over by its bit of dma_vec_run_done
 when every read that writes it has returned, in any order of runs and with any
 number of runs in one cycle. dma_vec_run_half names the half of the runs, and
-the runs of one cycle belong to one half. The runs of a killed, EMPTY or RELOAD tile are
-handed over in the same way, a run without reads at once. ms_tile shows the
-runs handed over so far on tile_vec_run_full, and ms_rot issues the vectors of
-symbol t only while bit t is set. rot_vec_drain_done ends the drain of the
-half, and the half is free again only once it is drained and every one of its
-14 runs has been handed over, so a tile that is killed before its reads return
-holds its half until they have. Every write and every read of the vector store
-names its run (dma_vec_wr_sym and rot_vec_rd_sym), and ms_tile asserts that
-the filler writes only runs it still owns and that the drainer reads only runs
-handed over. The added signals are listed in the following table.
+the runs of one cycle belong to one half. The runs of a killed, EMPTY or
+RELOAD tile are handed over in the same way, a run without reads at once.
+ms_tile shows the runs handed over so far on tile_vec_run_full, and ms_rot
+issues the vectors of symbol t only while bit t is set. rot_vec_drain_done
+ends the drain of the half, and the half is free again only once it is drained
+and every one of its 14 runs has been handed over, so a tile that is killed
+before its reads return holds its half until they have. Every write and every
+read of the vector store names its run (dma_vec_wr_sym and rot_vec_rd_sym),
+and ms_tile asserts that the filler writes only runs it still owns and that
+the drainer reads only runs handed over. The added signals are listed in the
+following table.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -916,10 +917,13 @@ and only if every one of them is free (section 3.5). In both cases the filler
 hands the parts over one at a time in rotation. With TILE_DRAIN at 0 the
 drainer takes the parts one at a time as well, and with TILE_DRAIN at 1 it
 takes the parts from its pointer up to the first part marked PART_LAST, at
-most four, once all of them are full. A done pulse counts only while the
-pulsing side owns a part, so a protocol fault cannot give one part or run to
-both sides. The bound checker flags such a pulse. Each part is in one of the
-states of the following table.
+most four, once all of them are full. The fill pointer moves on at every
+fill_done. With RUNS above 0 a run pulse on run_done names its part on
+run_part, so the filler can hand over the runs of an earlier part while it
+fills the next one. A done pulse counts only while the pulsing side owns the
+part or run, so a protocol fault cannot give one part or run to both sides.
+The bound checker flags such a pulse. Each part is in one of the states of the
+following table.
 
 ========  ===========================================  ========================
 State     Owner                                        Entered
@@ -938,8 +942,7 @@ DRAINED   Filler for the runs not handed over          At a drain while runs
 ========  ===========================================  ========================
 
 With RUNS at 0 a part counts as handed over whole at fill_done, so DRAINED
-never occurs. The fill pointer moves on at fill_done, also with RUNS above 0
-(section 4.2). The drain record, the drain valid of a tile drain and the runs
+never occurs. The drain record, the drain valid of a tile drain and the runs
 of the drainer's half are registered from the next state of every part, so
 the drainer sees its next part in the cycle after a done pulse, and the
 timing of section 3.5 is kept.
@@ -948,19 +951,24 @@ timing of section 3.5 is kept.
 ---------------------
 
 Each vector half keeps one bit per run, set by its bit of dma_vec_run_done
-while dma_vec_run_half names the half, and cleared when the half becomes FREE. The filler owns the runs of its half
-whose bits are clear, and the drainer owns the runs whose bits are set while
-the half is DRAINING. tile_vec_run_full is the set of bits of the drainer's half and
-shows a run in the cycle after its pulse.
+while dma_vec_run_half names the half, and cleared when the half becomes FREE.
+The filler owns every run of a FILLING half and the runs whose bits are clear
+in a FULL, DRAINING or DRAINED half. The drainer owns the runs whose bits are
+set while the half is DRAINING. tile_vec_run_full is the set of bits of the
+drainer's half and shows a run in the cycle after its pulse.
 
 tile_vec_fill_ready is high while the filler's half is FILLING, so from the
 cycle in which the filler finds the half free until dma_vec_fill_done. The
 filler may write the half from then on, before and after its record, into
 every run not yet handed over. The fill pointer moves on to the next half at
 fill_done, so the filler can hold two halves, the one it fills and the one
-whose record it has given and whose runs it still hands over. A run pulse
-counts only for a half whose record has been given and only for a run not yet
-handed over. The events of a half are listed in the following table.
+whose record it has given and whose runs it still hands over. It may write
+both in any order, and a beat of a killed tile may still land in its half
+after the drain, in a run not yet handed over. A run pulse counts only for a
+half whose record has been given, in an earlier cycle or in the cycle of the
+pulse, and only for a run not yet handed over. Any other pulse is ignored,
+and the bound checker flags it. The events of a half are listed in the
+following table.
 
 ================================  =============================================
 Event                             Result

@@ -1810,18 +1810,25 @@ whole 2,688-word half. It writes beats of up to eight consecutive words at any
 word alignment into the runs in random order, each word in bank (offset mod
 8), and hands a run over once its writes are done, in the cycle of its last
 write or later, often several runs in one cycle. It gives the record before
-its first write, with its first run, or at a random cycle between. Some tiles
-are EMPTY and hand their runs over without writes, and some are killed after
-a random number of writes. The remaining runs of a killed tile follow without
-writes after up to 40 cycles, and its drainer may end the drain at any time,
-so the half is drained while the filler still holds runs. The vector drainer
-reads eight words of a vector at a time, only from runs shown on
-tile_vec_run_full, and ends a tile that was not killed only after all 14 runs
-are shown. The model expects tile_vec_fill_ready only while the filler's half
-is free and its record not yet given, tile_vec_drain_valid and
-tile_vec_drain_info for the oldest record not drained, and tile_vec_run_full
-as the runs handed over in that half. The channel store is checked as two
-halves in rotation.
+its first write, with its first run, or at a random cycle between. As soon as
+the next half is free it starts the next tile there, so it often holds two
+halves. Each cycle carries one write, into either half, and the runs of one
+half, named on dma_vec_run_half, so the runs of the older half are handed over
+in any order after the record and the first writes of the newer one. Some
+tiles are EMPTY and hand their runs over without writes, and some are killed
+after a random number of writes. A run of a killed tile may still take one
+beat, as a read in flight would give it, and the remaining runs follow after
+up to 40 cycles. Its drainer may end the drain at any time, so the half is
+drained while the filler still holds runs, and a late beat can land in a
+drained half while the next half fills. The vector drainer reads eight words
+of a vector at a time, only from runs shown on tile_vec_run_full, and ends a
+tile that was not killed only after all 14 runs are shown. The model moves its
+fill pointer at each record and counts the runs of a pulse in the half it
+names. It expects tile_vec_fill_ready only while the half at the fill pointer
+is free, which is once it is drained and all its runs are handed over,
+tile_vec_drain_valid and tile_vec_drain_info for the oldest record not
+drained, and tile_vec_run_full as the runs handed over in that half. The
+channel store is checked as two halves in rotation.
 
 The decomposition filler plays ms_sqrd. It counts the parts it holds as
 those taken less tile_dec_freed and plans tiles of one part, wide tiles of
@@ -1844,15 +1851,19 @@ The counts are those of the two seeds in dv/tests.mk.
 ====================================================  ===========  =========
 Case                                                  tile_random  tile_long
 ====================================================  ===========  =========
-Vector tiles drained                                  359          1,166
-EMPTY vector tiles                                    14           53
-Vector tiles killed during their fill                 48           132
-Vector tiles drained before their last run            44           118
-Cycles with a vector half drained and still held      1,007        2,869
-Cycles with several runs handed over                  686          2,162
-Records before the first write                        124          421
-Records with the first run                            127          411
-Cycles with a write and a read of one vector half     2,126        7,127
+Vector tiles drained                                  404          1,287
+EMPTY vector tiles                                    24           57
+Vector tiles killed during their fill                 45           143
+Vector tiles drained before their last run            24           67
+Cycles with a vector half drained and still held      518          1,584
+Cycles with several runs handed over                  548          1,851
+Records before the first write                        128          427
+Records with the first run                            130          430
+Cycles with a write and a read of one vector half     1,074        3,576
+Cycles with two vector halves held by the filler      15,058       50,958
+Older half's runs after the next record and write     1,929        6,311
+Runs of a drained half while the next half fills      94           235
+Beats written into a drained half                     59           229
 Decomposition tiles of 1, 2, 3 and 4 parts drained    297, 184,    1,028, 575,
                                                       36, 178      96, 593
 Takes of 1, 2 and 4 parts                             588, 153,    1,979, 463,
@@ -1869,13 +1880,19 @@ Parts held at most                                    12           12
 
 Every new check of the stores, in the testbench and in the bound checker, was
 shown to fail with its expectation reversed in a scratch copy, each on
-tile_random. Faults planted in the RTL failed the test as well: a vector read
-dropped when the filler writes the same half in that cycle, which the RAM
-ports of one-port RAMs would cause, failed the read data check, a half freed
-at its drain with runs outstanding failed tile_vec_fill_ready in the
-testbench and a_fill_ready and a_free_released in the checker, R lanes
-mapped to the wrong parts failed the R lane check, and Q^H lanes loaded
-together on a read of either failed the Q^H lane check.
+tile_random. This was repeated for every vector check that changed when the
+filler began to hold two halves, each new count of the table above and the
+model's check that a run comes only after the record of its half. Faults
+planted in the RTL failed the test as well: a vector read dropped when the
+filler writes the same half in that cycle, which the RAM ports of one-port
+RAMs would cause, failed the read data check, a half freed at its drain with
+runs outstanding failed tile_vec_fill_ready in the testbench and a_fill_ready
+and a_free_released in the checker, R lanes mapped to the wrong parts failed
+the R lane check, and Q^H lanes loaded together on a read of either failed the
+Q^H lane check. A run pulse counted in the half at the fill pointer instead of
+the half it names, and run bits kept when a half becomes free, each failed
+tile_vec_run_full in the testbench and a_run_full, a_filler_runs,
+a_drainer_runs and a_read_run_owned in the checker.
 
 2.18 Descriptor Fields, Error Log Clear and Run-by-Run Fill
 -----------------------------------------------------------
@@ -3093,32 +3110,39 @@ its distance or a difference.
 
 ``make formal`` proves the three properties that simulation misses most
 easily: the slicer's rank order, exclusive ownership of the tile store parts
-and runs, and the order of completion records. Each proof runs SymbiYosys on a small
-harness in formal/ that drives the unit from free inputs, keeps a reference
-model of its own beside it and checks one expression per assertion. Every
-proof is unbounded (k-induction or PDR), so none of them states a depth. The
-target fails when SymbiYosys exits with anything but 0 or its status file
-does not read PASS, so a failed, undecided, crashed or timed-out proof
-(``FORMAL_TIMEOUT``, 900 s per proof) never passes.
+and runs, and the order of completion records. Each proof runs SymbiYosys on a
+small harness in formal/ that drives the unit from free inputs, keeps a
+reference model of its own beside it and checks one expression per assertion.
+Every proof is unbounded (k-induction or PDR), so none of them states a depth.
+own_runs_cover is no proof but a bounded cover run of depth 12, which shows
+that the free inputs of own_runs reach two cases of the vector store (section
+6.2). The target fails when SymbiYosys exits with anything but 0 or its status
+file does not read PASS, so a failed, undecided, crashed or timed-out proof
+(``FORMAL_TIMEOUT``, 900 s per proof) and a cover point not reached never
+pass.
 
 The proofs are listed in the following table, with their run times in one
 ``make formal`` on the 8-core build machine while other jobs shared it.
 
-==========  =================================  ====================  ==========
-Proof       Design under proof                 Engine                Time
-==========  =================================  ====================  ==========
-slicer      ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
-own_halves  ms_tile_own, 2 halves              abc pdr               1 s
-own_runs    ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
-own_parts   ms_tile_own, 12 parts, takes,      smtbmc bitwuzla, k=2  13 s
-            tile drain
-tile        ms_tile, RAMs black boxes          smtbmc bitwuzla, k=2  26 s
-cmpl        ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
-==========  =================================  ====================  ==========
+==============  =================================  ====================  =====
+Proof           Design under proof                 Engine                Time
+==============  =================================  ====================  =====
+slicer          ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
+own_halves      ms_tile_own, 2 halves              abc pdr               1 s
+own_runs        ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
+own_runs_cover  ms_tile_own, 2 halves of 14 runs,  smtbmc bitwuzla,      1 s
+                cover points                       depth 12
+own_parts       ms_tile_own, 12 parts, takes,      smtbmc bitwuzla, k=2  13 s
+                tile drain
+tile            ms_tile, RAMs black boxes          smtbmc bitwuzla, k=2  26 s
+cmpl            ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
+==============  =================================  ====================  =====
 
-The other four took their times in one series of all six before the store
-grew to twelve parts. own_parts and tile were measured alone on the
-twelve-part store.
+slicer, own_halves, own_runs and cmpl took the times of the table in one
+series of the six proofs of that time, before the store grew to twelve parts,
+and own_parts and tile were measured alone on the twelve-part store. With the
+vector filler holding two halves, own_halves, own_runs, own_runs_cover,
+own_parts and tile were run again one at a time and took 1, 3, 1, 11 and 28 s.
 
 6.1 Slicer
 ----------
@@ -3173,12 +3197,16 @@ a_drain_info      drain_info is the record of the oldest fill not drained,
                   so no tile is lost, duplicated or reordered
 ================  =============================================================
 
-In own_runs the reference keeps the filler's half, the record of every half
-not yet drained and the runs handed over in each half. The filler holds its
-half from the cycle it finds it free until the record is given and every run
-is handed over, and a half is free when neither side holds it. A drain_done
-before the last run is the kill of a tile during its fill, and the free
-inputs reach it. The assertions are listed in the following table.
+In own_runs the run pulse also names a half on a free input of four bits,
+which may name a half past the last. The reference moves its fill pointer at
+each record and keeps, for each half, whether it is given, its record while
+it is not drained, and the runs handed over. A half is given from its
+record until it is drained with every run handed over. The filler holds the
+half at its fill pointer while that half is not given, and the runs not yet
+handed over of every given half, so it can hold two halves. A run pulse counts
+only in the half it names, once that half's record has been given. A
+drain_done before the last run is the kill of a tile during its fill, and the
+free inputs reach it. The assertions are listed in the following table.
 
 ================  =============================================================
 Assertion         Property
@@ -3186,20 +3214,28 @@ Assertion         Property
 a_run_exclusive   No run is owned by the filler and the drainer at once, by
                   the store's own half states and run bits
 a_filler_runs     The runs that the store gives the filler are those of the
-                  reference: the runs of its half not yet handed over
+                  reference: every run of the half it fills and the runs not
+                  yet handed over of every half whose record it has given
 a_drainer_runs    The runs that the store gives the drainer are those of the
                   reference: the runs handed over in its half
 a_run_full        drain_runs is the set of runs handed over in the drainer's
                   half
-a_fill_ready      fill_ready exactly while the filler's half is free and its
-                  record not yet given, so a half drained with runs left stays
-                  held until its last run
+a_fill_ready      fill_ready exactly while the half at the fill pointer is
+                  free, so a half drained with runs left stays held until its
+                  last run
 a_drain_valid     drain_valid exactly while the drainer's half has a record
                   not yet drained
 a_drain_info      drain_info is the record of that half
 a_fill_rotation   The filler's half is the next one in rotation
 a_drain_rotation  The drainer's half is the next one in rotation
+a_one_filling     At most one half is FILLING
 ================  =============================================================
+
+own_runs_cover runs the same harness with two cover points, in cover mode to a
+depth of 12 cycles. c_older_runs is a run pulse of the older half while the
+newer half's record has been given, and c_killed_runs a run pulse of a half
+that was drained with runs left while the filler holds the next half. Both are
+reached at step 4.
 
 In own_parts the filler also takes parts at will, with any fill_count. The
 reference keeps the drain pointer, the parts held (full or in the drainer's
@@ -3233,41 +3269,42 @@ a_freed           drain_freed is that tile's part count in the cycle after
                   drain_done, and 0 otherwise
 ================  =============================================================
 
-The induction also needs four invariants of the store's own registers, which
+The induction also needs three invariants of the store's own registers, which
 are asserted beside the properties: the reference stays in range
-(a_shadow_range), nothing stays open after a part is handed over whole
-(a_fill_closed), the span register of a shown tile is its part count
-(a_span), and every held part keeps the record of the reference
-(a_info_kept). The bound checker holds the same properties as concurrent SVA
-(a_part_owner, a_filler_parts, a_held_parts, a_drain_tile, the three
-rotation assertions, a_drain_info and a_freed), and adds the rules of the
-filler that the store does not enforce: every take is of 1, 2 or 4 free parts
-(a_take_free), a normal tile is taken whole and a PERMUTE tile one part at a
-time (a_take_tile), and every write and read falls on a part of the side
-that owns it (a_q_write_owned, a_r_write_owned, a_q_read_owned and
-a_r_read_owned, lane by lane).
+(a_shadow_range), the span register of a shown tile is its part count
+(a_span), and every held part keeps the record of the reference (a_info_kept).
+The bound checker holds the same properties as concurrent SVA (a_part_owner,
+a_filler_parts, a_held_parts, a_drain_tile, the three rotation assertions,
+a_drain_info and a_freed), and adds the rules of the filler that the store
+does not enforce: every take is of 1, 2 or 4 free parts (a_take_free), a
+normal tile is taken whole and a PERMUTE tile one part at a time
+(a_take_tile), and every write and read falls on a part of the side that owns
+it (a_q_write_owned, a_r_write_owned, a_q_read_owned and a_r_read_owned, lane
+by lane).
 
 The merged ms_tile_own was also proved cycle-equal, by a one-off proof with
 abc pdr, to the two modules it replaced (the whole-part module at two parts
 and the tile-drain module at nine parts), on every output and every part
 state.
 
-The tile proof takes ms_tile whole, with its RAM wrappers as black boxes,
-and checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all
-three stores, and the internal part counters against each store's rotation.
-For the decomposition store it uses the reference of own_parts, with free
-takes, and checks the owner of every part (a_dec_owners) and that every read
-lane selects at most one part and gives zero for a first part past the last
-(a_dec_select). It is proved by induction of depth 2, with the part states,
-runs and records of each store tied to its reference by four invariants
-(a_vec_states, a_chn_states, a_dec_range and a_dec_info_kept).
-For the vector store it uses the run reference of own_runs and checks
+The tile proof takes ms_tile whole, with its RAM wrappers as black boxes, and
+checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all three
+stores, and the internal part counters against each store's rotation. For the
+decomposition store it uses the reference of own_parts, with free takes, and
+checks the owner of every part (a_dec_owners) and that every read lane selects
+at most one part and gives zero for a first part past the last (a_dec_select).
+It is proved by induction of depth 2, with the part states, runs and records
+of each store tied to its reference by four invariants (a_vec_states,
+a_chn_states, a_dec_range and a_dec_info_kept). For the vector store it uses
+the run reference of own_runs, with the run half as a free input, and checks
 tile_vec_run_full and the run sets of both sides (a_vec_handshake,
-a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out
-the RAM contents. Whether a filler writes only a part or run it owns, and a
+a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out the
+RAM contents. Whether a filler writes only a part or run it owns, and a
 drainer reads only one, is decided outside ms_tile, and the bound checker of
 ms_tile checks every write and read in simulation (a_write_run_owned and
-a_read_run_owned for the vector store).
+a_read_run_owned for the vector store). a_vec_states also ties the vector fill
+pointer to the drain pointer and the number of halves whose record is not yet
+drained.
 
 6.3 Completion Order
 --------------------
@@ -3343,8 +3380,8 @@ Other ownership        a_one_filler, a_one_drainer, a_ready_state,
                        a_drain_info (ms_tile checker)
 Run ownership          a_run_exclusive, a_filler_runs, a_drainer_runs,
                        a_run_full, a_fill_ready, a_drain_valid,
-                       a_drain_info, a_fill_rotation, a_drain_rotation
-                       (vector store of the ms_tile checker)
+                       a_drain_info, a_fill_rotation, a_drain_rotation,
+                       a_one_filling (vector store of the ms_tile checker)
 a_record_slot          a_cmpl_oldest, a_free_in_order (ms_jobq checker)
 a_record_ring, index   a_record_job (ms_formal_checker)
 a_record_after_end     a_cmpl_after_end (ms_jobq checker)
@@ -3383,13 +3420,12 @@ ms_tile.v           Channel store drained by             a_drain_valid,
                     rot_vec_drain_done                   a_drain_info, a_fill_ready,
                                                          a_chn_parts
 ms_tile_own.v       A vector half freed at its drain     a_fill_ready, a_filler_runs,
-                    with runs left                       a_drainer_runs, a_run_full,
-                                                         a_drain_valid,
-                                                         a_fill_rotation
-ms_tile_own.v       Fill pointer moved on by the last    a_fill_ready, a_filler_runs,
-                    run before the record                a_drainer_runs, a_run_full,
-                                                         a_drain_valid, a_drain_info,
-                                                         a_fill_rotation
+                    with runs left                       a_drainer_runs, a_run_full
+ms_tile_own.v       A run pulse counted in the half at   a_fill_ready, a_filler_runs,
+                    the fill pointer, not the half it    a_drainer_runs, a_run_full
+                    names
+ms_tile_own.v       Run bits kept when a half becomes    a_fill_ready, a_filler_runs,
+                    free                                 a_drainer_runs, a_run_full
 ms_jobq_cmpl.v      slot_q - 1 after a response          a_record_slot,
                                                          a_record_ring,
                                                          a_record_index,
@@ -3401,12 +3437,14 @@ ms_jobq_cmpl.v      job_ready without end_seen_q         a_record_after_end
 ==================  ===================================  ===========================
 
 The tie, fill_ready and DONE faults were also run in top_corners, where
-a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
-The two faults of the vector store ran against own_runs. The first also
-failed the tile proof itself (a_vec_filler_runs and a_vec_parts), and
-tile_random (section 2.17). Each assertion of own_runs, and each of the four
-vector assertions of the tile proof, also failed with its expectation
-reversed.
+a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed. The
+three faults of the vector store were run against own_runs on the store that
+lets the filler hold two halves, and each also failed tile_random (section
+2.17). The first also failed the tile proof itself (a_vec_filler_runs, in a
+bounded check of depth 5). Each assertion of own_runs, and each of the four
+vector assertions of the tile proof and a_vec_states, also failed with its
+expectation reversed, and each cover point of own_runs_cover, turned into an
+assertion of its negation in own_runs, failed as well.
 
 7 Coverage
 ==========
@@ -3588,12 +3626,13 @@ c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
 c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
 ms_tile, and the port checker's points listed in section 3.2.
 
-The cover points of the vector store's runs (c_drained_wait,
-c_kill_mid_fill, c_runs_together, c_record_with_run, c_record_before_write,
-c_all_runs_at_once, c_read_while_filling and c_fill_and_drain of the run
-checker) came after this measurement. tile_random alone hit each of them
-under Verilator, and the merged count over every test has not been taken
-again.
+The cover points of the vector store's runs (c_drained_wait, c_kill_mid_fill,
+c_runs_together, c_record_with_run, c_record_before_write, c_all_runs_at_once,
+c_read_while_filling and c_fill_and_drain of the run checker) came after this
+measurement, and so did those of the filler's two halves
+(c_record_with_older_run, c_two_halves, c_older_runs_after_next and
+c_killed_runs_while_filling). tile_random alone hit each of them under
+Verilator, and the merged count over every test has not been taken again.
 
 Every bin of the eight coverpoints of cg_job was hit, and so was every bin
 of the crosses N by modulation, modulation by leaf count, PERMUTE by N and
