@@ -1804,21 +1804,46 @@ They run in phases of balanced, slow-drainer and slow-filler traffic, a reset
 with every store busy followed by full-rate traffic from the first cycle, a
 random phase, and a closing drain that must leave every store empty.
 
-The vector filler writes the runs of a tile in random order into the 12 rows
-of each run, and hands a run over once its writes are done, in the cycle of
-its last write or later, often several runs in one cycle. It gives the record
-before its first write, with its first run, or at a random cycle between.
-Some tiles are EMPTY and hand their runs over without writes, and some are
-killed after a random number of writes. The remaining runs of a killed tile
-follow without writes after up to 40 cycles, and its drainer may end the
-drain at any time, so the half is drained while the filler still holds runs.
-The vector drainer reads only runs shown on tile_vec_run_full and ends a tile
-that was not killed only after all 14 runs are shown. The model expects
-tile_vec_fill_ready only while the filler's half is free and its record not
-yet given, tile_vec_drain_valid and tile_vec_drain_info for the oldest
-record not drained, and tile_vec_run_full as the runs handed over in that
-half. The channel store is checked as two halves in rotation, and the
-decomposition store with tiles of one to four parts and kills between parts.
+The vector filler packs each tile's 14 runs of 12 M words one after another,
+mostly at M = 16, where run t fills rows 24 t to 24 t + 23 and the tile the
+whole 2,688-word half. It writes beats of up to eight consecutive words at any
+word alignment into the runs in random order, each word in bank (offset mod
+8), and hands a run over once its writes are done, in the cycle of its last
+write or later, often several runs in one cycle. It gives the record before
+its first write, with its first run, or at a random cycle between. As soon as
+the next half is free it starts the next tile there, so it often holds two
+halves. Each cycle carries one write, into either half, and the runs of one
+half, named on dma_vec_run_half, so the runs of the older half are handed over
+in any order after the record and the first writes of the newer one. Some
+tiles are EMPTY and hand their runs over without writes, and some are killed
+after a random number of writes. A run of a killed tile may still take one
+beat, as a read in flight would give it, and the remaining runs follow after
+up to 40 cycles. Its drainer may end the drain at any time, so the half is
+drained while the filler still holds runs, and a late beat can land in a
+drained half while the next half fills. The vector drainer reads eight words
+of a vector at a time, only from runs shown on tile_vec_run_full, and ends a
+tile that was not killed only after all 14 runs are shown. The model moves its
+fill pointer at each record and counts the runs of a pulse in the half it
+names. It expects tile_vec_fill_ready only while the half at the fill pointer
+is free, which is once it is drained and all its runs are handed over,
+tile_vec_drain_valid and tile_vec_drain_info for the oldest record not
+drained, and tile_vec_run_full as the runs handed over in that half. The
+channel store is checked as two halves in rotation.
+
+The decomposition filler plays ms_sqrd. It counts the parts it holds as
+those taken less tile_dec_freed and plans tiles of one part, wide tiles of
+two and four parts, PERMUTE tiles of one to four parts and tiles killed when
+taken. It takes a normal tile's parts in one take as soon as enough parts are
+free, and a PERMUTE tile's parts one at a time, runs up to three tiles ahead,
+writes any part it holds and hands the parts over in order. A kill can reach
+a tile between its parts. The drainer reads the tile it holds with two Q^H
+lanes and four R lanes side by side from any part offset within the tile,
+often across part 11, and the testbench checks every lane's read data
+against its own copy of the store in every cycle until that lane is read
+again, because the lane holds its word between reads. The model expects
+tile_dec_fill_ready while a taken part is not yet handed over,
+tile_dec_drain_valid, tile_dec_drain_info and tile_dec_drain_part for the
+oldest whole tile, and tile_dec_freed as its part count.
 
 Each test fails if one of the cases of the following table never occurred.
 The counts are those of the two seeds in dv/tests.mk.
@@ -1826,25 +1851,48 @@ The counts are those of the two seeds in dv/tests.mk.
 ====================================================  ===========  =========
 Case                                                  tile_random  tile_long
 ====================================================  ===========  =========
-Vector tiles drained                                  410          1,411
-EMPTY vector tiles                                    15           81
-Vector tiles killed during their fill                 37           155
-Vector tiles drained before their last run            30           138
-Cycles with a vector half drained and still held      756          3,244
-Cycles with several runs handed over                  886          3,065
-Records before the first write                        148          419
-Records with the first run                            125          512
-Cycles with a write and a read of one vector half     2,335        8,287
+Vector tiles drained                                  404          1,287
+EMPTY vector tiles                                    24           57
+Vector tiles killed during their fill                 45           143
+Vector tiles drained before their last run            24           67
+Cycles with a vector half drained and still held      518          1,584
+Cycles with several runs handed over                  548          1,851
+Records before the first write                        128          427
+Records with the first run                            130          430
+Cycles with a write and a read of one vector half     1,074        3,576
+Cycles with two vector halves held by the filler      15,058       50,958
+Older half's runs after the next record and write     1,929        6,311
+Runs of a drained half while the next half fills      94           235
+Beats written into a drained half                     59           229
+Decomposition tiles of 1, 2, 3 and 4 parts drained    297, 184,    1,028, 575,
+                                                      36, 178      96, 593
+Takes of 1, 2 and 4 parts                             588, 153,    1,979, 463,
+                                                      150          486
+Takes while earlier parts were open                   714          2,357
+PERMUTE tiles                                         128          448
+Tiles killed when taken                               64           213
+Tiles with a kill between parts                       74           230
+Reads of two Q^H lanes side by side                   1,740        5,755
+Reads of four R lanes side by side                    286          955
+Read lanes across part 11                             1,098        4,138
+Parts held at most                                    12           12
 ====================================================  ===========  =========
 
-Every new check of the vector store, in the testbench and in its bound
-checker, was shown to fail with its expectation reversed in a scratch copy,
-each on tile_random. Two faults planted in the RTL failed the test as well:
-a vector read dropped when the filler writes the same half in that cycle,
-which the RAM ports of one-port RAMs would cause, failed the read data
-check, and a half freed at its drain with runs outstanding failed
-tile_vec_fill_ready in the testbench and a_fill_ready and a_free_released in
-the checker.
+Every new check of the stores, in the testbench and in the bound checker, was
+shown to fail with its expectation reversed in a scratch copy, each on
+tile_random. This was repeated for every vector check that changed when the
+filler began to hold two halves, each new count of the table above and the
+model's check that a run comes only after the record of its half. Faults
+planted in the RTL failed the test as well: a vector read dropped when the
+filler writes the same half in that cycle, which the RAM ports of one-port
+RAMs would cause, failed the read data check, a half freed at its drain with
+runs outstanding failed tile_vec_fill_ready in the testbench and a_fill_ready
+and a_free_released in the checker, R lanes mapped to the wrong parts failed
+the R lane check, and Q^H lanes loaded together on a read of either failed the
+Q^H lane check. A run pulse counted in the half at the fill pointer instead of
+the half it names, and run bits kept when a half becomes free, each failed
+tile_vec_run_full in the testbench and a_run_full, a_filler_runs,
+a_drainer_runs and a_read_run_owned in the checker.
 
 2.18 Descriptor Fields, Error Log Clear and Run-by-Run Fill
 -----------------------------------------------------------
@@ -1982,19 +2030,90 @@ top_reverse_fill, top_late_run_error and iter_random_1.
 
 dma_iterative and dma_uplink (dv/unit/tb_ms_dma.sv) keep their own record of
 every vector read, placed at AR time in the run of the tile in fill whose
-bytes it overlaps most. At each bit of dma_vec_run_done the testbench checks
-that the half's record was given before or with it, that the run was not
-handed over before, that no read placed in it is still in flight, that a run
-with a failed read is handed over only after the slot's kill flag is set, and
-that every word of the run holds its memory word once, unless the tile is
-EMPTY or killed. Every vector write must fall into a run not yet handed over
-and carry that run on dma_vec_wr_sym. A burst that two runs share equally is
-left unplaced and checked only through the words it writes. The memory model
+bytes it overlaps most. At each bit of dma_vec_run_done the testbench checks,
+in the half that dma_vec_run_half names, that the half's record was given
+before or with it, that the run was not handed over before, that no read
+placed in it is still in flight, that a run with a failed read is handed over
+only after the slot's kill flag is set, and that every word of the run holds
+its memory word once, unless the tile is EMPTY or killed. Every vector write
+must fall into a run not yet handed over and carry that run on
+dma_vec_wr_sym. The record of a half may come while runs of the other half
+are still open, never while runs of its own half are, and each test must see
+it come that way at least once. A burst that two runs share equally is left
+unplaced and checked only through the words it writes. The memory model
 returns reads out of order across IDs, fails reads at random and aborts jobs,
 and a reverse episode holds every read until the vector queue stops, then
 returns the newest burst first, so that the runs of the tile are handed over
 in reverse order. In the rate episode the drainer reads run t in cycles 48 t
-to 48 t + 47 of its tile and must never wait for a run after the first tile.
+to 48 t + 47 of its tile and must never wait for a run.
+
+Jobs draw N from 1 to 8 and M from N to 16, M written as word 1 bit 10 and
+bits 7:4, and the testbench computes every expected word and burst from the
+layouts of the interface specification (section 6.1), context tiles of
+6,144 and 13,824 bytes included. A run with a read that returned after a
+failed read of its tile must wait for the slot's kill flag. The episodes
+added for 16 ports and 8 layers are listed in the following table.
+
+=================  ============================================================
+Episode            Checks
+=================  ============================================================
+reverse M=16       A 2-RB job of 8 layers over 16 ports held and returned
+                   newest first. At least 13 runs land ahead of an earlier
+                   one, and its H blocks of 1,536 words and noise words are
+                   checked word by word
+run error          The same job with one read of run 6 failing while later
+                   runs have landed. Run 6 and every run read after it wait
+                   for the kill, and the error names the burst
+abort              The same job aborted with 32 reads in flight. No read
+                   leaves after the kill, every run and half is handed over
+                   once the reads return, and dma_rd_busy stays high until
+                   then
+rate M=8, M=16     24 RBs at N = 4, 200-cycle reads (300 in dma_latency).
+                   The first launch comes two tile times after ms_sqrd
+                   takes the first channel half, and ms_sqrd takes a half
+                   at most every 576 cycles. No run is late, and every
+                   channel half is taken at least two tile times before its
+                   tile's first launch
+spill rate         dma_iterative only. A spilled 2-RB job of 8 layers sent
+                   back to back with the write channel open. The stream
+                   stalls at most once per burst and 8 cycles more
+=================  ============================================================
+
+The two tests must also see a RELOAD tile of each record size (iterative
+build) and a channel tile of 16 ports and 8 layers checked whole. The
+figures of one run of each under the simulator are listed in the following
+table.
+
+===========================================  =============  ==========
+Figure                                       dma_iterative  dma_uplink
+===========================================  =============  ==========
+Least lead of a run, M = 8                   369            395
+Least lead of a run, M = 16                  216            250
+Channel halves late at 576 cycles, M = 8     0              0
+Channel halves late at 576 cycles, M = 16    3              3
+Spill stalls, 864 beats in 85 bursts         61             \-
+Runs checked against a failed read           228            241
+Records while the other half was open        105            99
+===========================================  =============  ==========
+
+The lead of a run is the cycles from its handover to the drainer's first read
+of it. Both tests also passed on seeds 11 to 14, with least leads of 116 to
+253 cycles at M = 16. A channel half that comes later than the
+decomposition's own pace of 576 cycles still comes two tile times or more
+before its tile's first launch, which is all that the launches need.
+
+The read latency of the rate episodes was also raised in scratch runs of
+dma_uplink. While the vector queue took a tile only after every run of the
+tile before it had been handed over, runs at M = 16 were late from about
+210 cycles of read latency on (11 cycles of waiting at 212, 292 at 250),
+with a least lead of about 70 cycles at 200. Each tile's reads then took
+nearly a tile time, and a tile that started late made the next one start
+later. With the next tile taken once the reads of the last one are issued,
+and vector bursts paced to the read channel, no run is late up to 400
+cycles (least lead 84 cycles at 400). At 500 cycles the runs still land, but
+a channel half of M = 16 comes less than two tile times ahead of its tile,
+and at 400 cycles this happened on seed 3 as well, so dma_latency runs at
+300 cycles.
 
 rot_unit and rot_iterative (dv/unit/tb_ms_rot.sv) show a vector half with its
 record and land its 14 runs later, writing the words of a run into the half
@@ -2010,15 +2129,18 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       122       123
-Cycles with several runs      72             56          \-        \-
-Reads unplaced                34             0           \-        \-
-Launches right after landing  \-             \-          8         6
+Runs ahead of an earlier run  990            1,144       125       114
+Cycles with several runs      100            66          \-        \-
+Reads unplaced                65             0           \-        \-
+Launches right after landing  \-             \-          8         9
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
 and ms_rot was shown to fail with its expectation reversed in a scratch
-copy, on dma_iterative and rot_iterative.
+copy, on dma_iterative and rot_iterative. The checks added for 16 ports and
+8 layers, the checks of the runs by half, the row bounds of the ms_dma
+checker and the context strides and record sizes of the testbench were shown
+to fail in the same way, on dma_uplink and dma_iterative.
 
 2.20 Runs in CI and in the Regress Targets
 ------------------------------------------
@@ -2068,6 +2190,8 @@ sqrd_long          7     300 random tiles, no        sqrd_unit, 16 random
                                                      ones
 llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
                                                      10 jobs
+dma_latency        3     dma_uplink with 300-cycle   dma_uplink, 200-cycle
+                         reads in the rate episodes  reads
 iter_random_3      143   95,877 cycles               iter_random_1 and
                                                      iter_random_2
 rot_unit_2         11    As rot_unit                 rot_unit, seed 3
@@ -2401,18 +2525,20 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 58 rows, 29 of them in control logic. The fifth draw
-(``draw.sh --changed e6a2eab 12 5 1``) added M56 to M65 over the lines of
-the descriptor fields, the error log clear by count and the run-by-run
-vector store. Eight were killed by the unit tests of their units, M65 is
-proved equivalent by eqy, and M60, which survived rot_unit, is proved
-equivalent as well (muleshoe-lsd Mutants, section 1). The first draw gave
-M01 to M30. M04, M06, M17 and M26 left when their lines were rewritten, as
-did M13, M49 and M65 when ms_sqrd was rewritten for 16 ports and 8 layers, and
-a second draw added M31 to M34. A third draw (``draw.sh --iterative 10 3 2``,
-seed 3, at most two faults of a class per unit) added M35 to M44 from the
-iterative build, five of them in control logic, as listed in the following
-table.
+The table holds 53 rows, 27 of them in control logic. The first draw gave
+M01 to M30, a second draw added M31 to M34, and a third draw (``draw.sh
+--iterative 10 3 2``, seed 3, at most two faults of a class per unit) added
+M35 to M44 from the iterative build, five of them in control logic, as listed
+in the following table. The fifth draw (``draw.sh --changed e6a2eab 12 5 1``)
+added M56 to M65 over the lines of the descriptor fields, the error log clear
+by count and the run-by-run vector store. M60, which survived rot_unit, is
+proved equivalent by eqy (muleshoe-lsd Mutants, section 1). Rows leave the
+table only when their lines are gone: M04, M06, M17 and M26 with the first
+rewrites, M13, M49 and M65 with the rewrite of ms_sqrd for 16 ports and 8
+layers, M27 with that of ms_rot_issue.v, M50 with the side-by-side reads of
+the decomposition store, M56 and M61 when the run handover of ms_dma moved
+into ms_dma_runs.v, and M64 when ms_tile_own began to count each run pulse in
+the half that it names.
 
 =====  =====================  ======================  =====================
 Fault  Location               Change                  Test
@@ -2498,13 +2624,15 @@ drawn for them, by a MISSING count, a checker of ms_span, ms_sqrd, ms_rot or
 the decomposition store, or a status that the job queue testbench did not
 expect.
 
+M50 has since left the table, because its line went when the read select of
+the decomposition store was rebuilt for reads of several parts side by side.
 The outcome of the table as it stands is given in the following table, and
 the CI run of ``make mutants`` repeats it.
 
 ========  =====  ==============================================================
 Outcome   Rows   Faults
 ========  =====  ==============================================================
-Killed    47     Every row not listed below
+Killed    46     Every row not listed below
 Proved    2      M34, M52
 Waived    2      M10, M36
 ========  =====  ==============================================================
@@ -2513,7 +2641,7 @@ Every row that its draw gave a top-level test was later run against the
 unit tests of its unit, shortest first, and then against one or two
 top-level tests shorter than its own. It now names the first of them that
 killed it, so that make mutants runs each fault against the shortest test
-that kills it. 42 rows moved to a unit test in this way, as listed in the
+that kills it. 41 rows moved to a unit test in this way, as listed in the
 following table, and the Test columns of the draw tables above keep the
 tests that the draws gave.
 
@@ -2532,7 +2660,7 @@ rot_unit        M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
 sqrd_unit       M30, M54
-tile_random     M50, M55
+tile_random     M55
 ==============  ==================================
 
 M24 keeps top_pages, because its fault changes only the carry of a read run
@@ -3086,29 +3214,39 @@ its distance or a difference.
 
 ``make formal`` proves the three properties that simulation misses most
 easily: the slicer's rank order, exclusive ownership of the tile store parts
-and runs, and the order of completion records. Each proof runs SymbiYosys on a small
-harness in formal/ that drives the unit from free inputs, keeps a reference
-model of its own beside it and checks one expression per assertion. Every
-proof is unbounded (k-induction or PDR), so none of them states a depth. The
-target fails when SymbiYosys exits with anything but 0 or its status file
-does not read PASS, so a failed, undecided, crashed or timed-out proof
-(``FORMAL_TIMEOUT``, 900 s per proof) never passes.
+and runs, and the order of completion records. Each proof runs SymbiYosys on a
+small harness in formal/ that drives the unit from free inputs, keeps a
+reference model of its own beside it and checks one expression per assertion.
+Every proof is unbounded (k-induction or PDR), so none of them states a depth.
+own_runs_cover is no proof but a bounded cover run of depth 12, which shows
+that the free inputs of own_runs reach two cases of the vector store (section
+6.2). The target fails when SymbiYosys exits with anything but 0 or its status
+file does not read PASS, so a failed, undecided, crashed or timed-out proof
+(``FORMAL_TIMEOUT``, 900 s per proof) and a cover point not reached never
+pass.
 
 The proofs are listed in the following table, with their run times in one
 ``make formal`` on the 8-core build machine while other jobs shared it.
 
-==========  =================================  ====================  ==========
-Proof       Design under proof                 Engine                Time
-==========  =================================  ====================  ==========
-slicer      ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
-own_halves  ms_tile_own, 2 halves              abc pdr               1 s
-own_runs    ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
-own_parts   ms_tile_own, 9 parts, tile drain   abc pdr               132 s
-tile        ms_tile, RAMs black boxes          abc pdr               211 s
-cmpl        ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
-==========  =================================  ====================  ==========
+==============  =================================  ====================  =====
+Proof           Design under proof                 Engine                Time
+==============  =================================  ====================  =====
+slicer          ms_span_slicer                     smtbmc bitwuzla, k=1  1 s
+own_halves      ms_tile_own, 2 halves              abc pdr               1 s
+own_runs        ms_tile_own, 2 halves of 14 runs   abc pdr               4 s
+own_runs_cover  ms_tile_own, 2 halves of 14 runs,  smtbmc bitwuzla,      1 s
+                cover points                       depth 12
+own_parts       ms_tile_own, 12 parts, takes,      smtbmc bitwuzla, k=2  13 s
+                tile drain
+tile            ms_tile, RAMs black boxes          smtbmc bitwuzla, k=2  26 s
+cmpl            ms_jobq_cmpl                       smtbmc bitwuzla, k=2  78 s
+==============  =================================  ====================  =====
 
-All six took 7 min 12 s in series.
+slicer, own_halves, own_runs and cmpl took the times of the table in one
+series of the six proofs of that time, before the store grew to twelve parts,
+and own_parts and tile were measured alone on the twelve-part store. With the
+vector filler holding two halves, own_halves, own_runs, own_runs_cover,
+own_parts and tile were run again one at a time and took 1, 3, 1, 11 and 28 s.
 
 6.1 Slicer
 ----------
@@ -3163,12 +3301,16 @@ a_drain_info      drain_info is the record of the oldest fill not drained,
                   so no tile is lost, duplicated or reordered
 ================  =============================================================
 
-In own_runs the reference keeps the filler's half, the record of every half
-not yet drained and the runs handed over in each half. The filler holds its
-half from the cycle it finds it free until the record is given and every run
-is handed over, and a half is free when neither side holds it. A drain_done
-before the last run is the kill of a tile during its fill, and the free
-inputs reach it. The assertions are listed in the following table.
+In own_runs the run pulse also names a half on a free input of four bits,
+which may name a half past the last. The reference moves its fill pointer at
+each record and keeps, for each half, whether it is given, its record while
+it is not drained, and the runs handed over. A half is given from its
+record until it is drained with every run handed over. The filler holds the
+half at its fill pointer while that half is not given, and the runs not yet
+handed over of every given half, so it can hold two halves. A run pulse counts
+only in the half it names, once that half's record has been given. A
+drain_done before the last run is the kill of a tile during its fill, and the
+free inputs reach it. The assertions are listed in the following table.
 
 ================  =============================================================
 Assertion         Property
@@ -3176,36 +3318,97 @@ Assertion         Property
 a_run_exclusive   No run is owned by the filler and the drainer at once, by
                   the store's own half states and run bits
 a_filler_runs     The runs that the store gives the filler are those of the
-                  reference: the runs of its half not yet handed over
+                  reference: every run of the half it fills and the runs not
+                  yet handed over of every half whose record it has given
 a_drainer_runs    The runs that the store gives the drainer are those of the
                   reference: the runs handed over in its half
 a_run_full        drain_runs is the set of runs handed over in the drainer's
                   half
-a_fill_ready      fill_ready exactly while the filler's half is free and its
-                  record not yet given, so a half drained with runs left stays
-                  held until its last run
+a_fill_ready      fill_ready exactly while the half at the fill pointer is
+                  free, so a half drained with runs left stays held until its
+                  last run
 a_drain_valid     drain_valid exactly while the drainer's half has a record
                   not yet drained
 a_drain_info      drain_info is the record of that half
 a_fill_rotation   The filler's half is the next one in rotation
 a_drain_rotation  The drainer's half is the next one in rotation
+a_one_filling     At most one half is FILLING
 ================  =============================================================
+
+own_runs_cover runs the same harness with two cover points, in cover mode to a
+depth of 12 cycles. c_older_runs is a run pulse of the older half while the
+newer half's record has been given, and c_killed_runs a run pulse of a half
+that was drained with runs left while the filler holds the next half. Both are
+reached at step 4.
+
+In own_parts the filler also takes parts at will, with any fill_count. The
+reference keeps the drain pointer, the parts held (full or in the drainer's
+tile) and the parts taken and not yet handed over, and the fill and take
+pointers follow from them. A take counts if it asks for one to four parts and
+that many are free, and the oldest tile runs from the drain pointer to its
+first part marked PART_LAST, or to its fourth part. The free inputs reach
+takes of one part (PERMUTE tiles and tiles of one part), of two and four
+parts (wide tiles), takes ahead of earlier parts still open, refused takes,
+tiles of one to four parts with a kill on any of them, and drains of whole
+tiles. The proof is by induction of depth 2. Its assertions are listed in the
+following table.
+
+================  =============================================================
+Assertion         Property
+================  =============================================================
+a_filler_parts    The FILLING parts are exactly the parts taken and not yet
+                  handed over
+a_kept_parts      The FULL and DRAINING parts are exactly the parts handed
+                  over and not yet freed
+a_drainer_parts   The DRAINING parts are exactly the parts of the oldest whole
+                  tile
+a_free_parts      Every other part is FREE, so each part has exactly one owner
+a_fill_owned      fill_ready exactly while a part taken is not handed over
+a_take_rotation   The take pointer, fill pointer and drain pointer follow the
+a_fill_rotation   reference, so no part is skipped or used twice
+a_drain_rotation
+a_drain_valid     drain_valid exactly while the oldest tile is whole
+a_drain_info      drain_info is the record of that tile's last part
+a_freed           drain_freed is that tile's part count in the cycle after
+                  drain_done, and 0 otherwise
+================  =============================================================
+
+The induction also needs three invariants of the store's own registers, which
+are asserted beside the properties: the reference stays in range
+(a_shadow_range), the span register of a shown tile is its part count
+(a_span), and every held part keeps the record of the reference (a_info_kept).
+The bound checker holds the same properties as concurrent SVA (a_part_owner,
+a_filler_parts, a_held_parts, a_drain_tile, the three rotation assertions,
+a_drain_info and a_freed), and adds the rules of the filler that the store
+does not enforce: every take is of 1, 2 or 4 free parts (a_take_free), a
+normal tile is taken whole and a PERMUTE tile one part at a time
+(a_take_tile), and every write and read falls on a part of the side that owns
+it (a_q_write_owned, a_r_write_owned, a_q_read_owned and a_r_read_owned, lane
+by lane).
 
 The merged ms_tile_own was also proved cycle-equal, by a one-off proof with
 abc pdr, to the two modules it replaced (the whole-part module at two parts
 and the tile-drain module at nine parts), on every output and every part
 state.
 
-The tile proof takes ms_tile whole, with its RAM wrappers as black boxes,
-and checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all
-three stores, and the internal part counters against each store's rotation.
-For the vector store it uses the run reference of own_runs and checks
+The tile proof takes ms_tile whole, with its RAM wrappers as black boxes, and
+checks a_fill_ready, a_drain_valid and a_drain_info on the ports of all three
+stores, and the internal part counters against each store's rotation. For the
+decomposition store it uses the reference of own_parts, with free takes, and
+checks the owner of every part (a_dec_owners) and that every read lane selects
+at most one part and gives zero for a first part past the last (a_dec_select).
+It is proved by induction of depth 2, with the part states, runs and records
+of each store tied to its reference by four invariants (a_vec_states,
+a_chn_states, a_dec_range and a_dec_info_kept). For the vector store it uses
+the run reference of own_runs, with the run half as a free input, and checks
 tile_vec_run_full and the run sets of both sides (a_vec_handshake,
-a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out
-the RAM contents. Whether a filler writes only a part or run it owns, and a
+a_vec_runs_apart, a_vec_filler_runs and a_vec_drainer_runs). It leaves out the
+RAM contents. Whether a filler writes only a part or run it owns, and a
 drainer reads only one, is decided outside ms_tile, and the bound checker of
 ms_tile checks every write and read in simulation (a_write_run_owned and
-a_read_run_owned for the vector store).
+a_read_run_owned for the vector store). a_vec_states also ties the vector fill
+pointer to the drain pointer and the number of halves whose record is not yet
+drained.
 
 6.3 Completion Order
 --------------------
@@ -3281,8 +3484,8 @@ Other ownership        a_one_filler, a_one_drainer, a_ready_state,
                        a_drain_info (ms_tile checker)
 Run ownership          a_run_exclusive, a_filler_runs, a_drainer_runs,
                        a_run_full, a_fill_ready, a_drain_valid,
-                       a_drain_info, a_fill_rotation, a_drain_rotation
-                       (vector store of the ms_tile checker)
+                       a_drain_info, a_fill_rotation, a_drain_rotation,
+                       a_one_filling (vector store of the ms_tile checker)
 a_record_slot          a_cmpl_oldest, a_free_in_order (ms_jobq checker)
 a_record_ring, index   a_record_job (ms_formal_checker)
 a_record_after_end     a_cmpl_after_end (ms_jobq checker)
@@ -3321,13 +3524,12 @@ ms_tile.v           Channel store drained by             a_drain_valid,
                     rot_vec_drain_done                   a_drain_info, a_fill_ready,
                                                          a_chn_parts
 ms_tile_own.v       A vector half freed at its drain     a_fill_ready, a_filler_runs,
-                    with runs left                       a_drainer_runs, a_run_full,
-                                                         a_drain_valid,
-                                                         a_fill_rotation
-ms_tile_own.v       Fill pointer moved on by the last    a_fill_ready, a_filler_runs,
-                    run before the record                a_drainer_runs, a_run_full,
-                                                         a_drain_valid, a_drain_info,
-                                                         a_fill_rotation
+                    with runs left                       a_drainer_runs, a_run_full
+ms_tile_own.v       A run pulse counted in the half at   a_fill_ready, a_filler_runs,
+                    the fill pointer, not the half it    a_drainer_runs, a_run_full
+                    names
+ms_tile_own.v       Run bits kept when a half becomes    a_fill_ready, a_filler_runs,
+                    free                                 a_drainer_runs, a_run_full
 ms_jobq_cmpl.v      slot_q - 1 after a response          a_record_slot,
                                                          a_record_ring,
                                                          a_record_index,
@@ -3339,12 +3541,14 @@ ms_jobq_cmpl.v      job_ready without end_seen_q         a_record_after_end
 ==================  ===================================  ===========================
 
 The tie, fill_ready and DONE faults were also run in top_corners, where
-a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed.
-The two faults of the vector store ran against own_runs. The first also
-failed the tile proof itself (a_vec_filler_runs and a_vec_parts), and
-tile_random (section 2.17). Each assertion of own_runs, and each of the four
-vector assertions of the tile proof, also failed with its expectation
-reversed.
+a_slicer_order, a_own_exclusive, a_done_step and a_done_by_one failed. The
+three faults of the vector store were run against own_runs on the store that
+lets the filler hold two halves, and each also failed tile_random (section
+2.17). The first also failed the tile proof itself (a_vec_filler_runs, in a
+bounded check of depth 5). Each assertion of own_runs, and each of the four
+vector assertions of the tile proof and a_vec_states, also failed with its
+expectation reversed, and each cover point of own_runs_cover, turned into an
+assertion of its negation in own_runs, failed as well.
 
 7 Coverage
 ==========
@@ -3526,12 +3730,13 @@ c_y_drop and c_y_no_room of ms_rot_spill, c_marker, c_full_list and
 c_back_to_back of ms_span, c_full_wait, c_store_full and c_fill_and_drain of
 ms_tile, and the port checker's points listed in section 3.2.
 
-The cover points of the vector store's runs (c_drained_wait,
-c_kill_mid_fill, c_runs_together, c_record_with_run, c_record_before_write,
-c_all_runs_at_once, c_read_while_filling and c_fill_and_drain of the run
-checker) came after this measurement. tile_random alone hit each of them
-under Verilator, and the merged count over every test has not been taken
-again.
+The cover points of the vector store's runs (c_drained_wait, c_kill_mid_fill,
+c_runs_together, c_record_with_run, c_record_before_write, c_all_runs_at_once,
+c_read_while_filling and c_fill_and_drain of the run checker) came after this
+measurement, and so did those of the filler's two halves
+(c_record_with_older_run, c_two_halves, c_older_runs_after_next and
+c_killed_runs_while_filling). tile_random alone hit each of them under
+Verilator, and the merged count over every test has not been taken again.
 
 Every bin of the eight coverpoints of cg_job was hit, and so was every bin
 of the crosses N by modulation, modulation by leaf count, PERMUTE by N and

@@ -53,11 +53,15 @@ module ms_dma_checker (
     rot_spill_last,
     rot_spill_addr,
     dma_vec_wr_en,
+    dma_vec_wr_half,
+    dma_vec_wr_row,
     dma_vec_wr_sym,
     dma_chn_wr_en,
+    dma_chn_wr_row,
     tile_vec_fill_ready,
     dma_vec_fill_done,
     dma_vec_run_done,
+    dma_vec_run_half,
     tile_chn_fill_ready,
     dma_chn_fill_done,
     dma_desc_valid,
@@ -124,11 +128,15 @@ module ms_dma_checker (
   input logic rot_spill_last;
   input logic [MS_AXI_AW-1:0] rot_spill_addr;
   input logic [MS_BANKS-1:0] dma_vec_wr_en;
+  input logic dma_vec_wr_half;
+  input logic [MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
   input logic [MS_SYM_W-1:0] dma_vec_wr_sym;
   input logic [MS_BANKS-1:0] dma_chn_wr_en;
+  input logic [MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
   input logic tile_vec_fill_ready;
   input logic dma_vec_fill_done;
   input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
+  input logic dma_vec_run_half;
   input logic tile_chn_fill_ready;
   input logic dma_chn_fill_done;
   input logic dma_desc_valid;
@@ -352,21 +360,38 @@ module ms_dma_checker (
   // --------------------------------------------------------------------------
   // Vector runs
   // --------------------------------------------------------------------------
-  // The half whose record went to the drainer stays open until every one of
-  // its runs has been handed over
-  logic                  vec_open;
-  logic [MS_SYMBOLS-1:0] vec_handed;
-  logic [MS_SYMBOLS-1:0] vec_handed_next;
+  // The halves are filled in rotation. A half whose record went to the
+  // drainer stays open until every one of its runs has been handed over, and
+  // the next record may come while the other half is still open.
+  logic                  vec_fill_half;
+  logic [           1:0] vec_open;
+  logic [MS_SYMBOLS-1:0] vec_handed     [2];
+  logic [MS_SYMBOLS-1:0] vec_handed_next[2];
+  logic [MS_SYMBOLS-1:0] vec_run_done   [2];
 
-  assign vec_handed_next = (dma_vec_fill_done ? '0 : vec_handed) | dma_vec_run_done;
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      vec_run_done[half] = (dma_vec_run_half == half[0]) ? dma_vec_run_done : '0;
+      vec_handed_next[half] = ((dma_vec_fill_done && vec_fill_half == half[0]) ? '0 :
+                               vec_handed[half]) | vec_run_done[half];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      vec_open   <= 1'b0;
-      vec_handed <= '0;
-    end else if (dma_vec_fill_done || vec_open) begin
-      vec_open   <= !(&vec_handed_next);
-      vec_handed <= vec_handed_next;
+      vec_fill_half <= 1'b0;
+      vec_open      <= '0;
+      vec_handed    <= '{default: '0};
+    end else begin
+      if (dma_vec_fill_done) begin
+        vec_fill_half <= ~vec_fill_half;
+      end
+      for (int half = 0; half < 2; half++) begin
+        if ((dma_vec_fill_done && vec_fill_half == half[0]) || vec_open[half]) begin
+          vec_open[half]   <= !(&vec_handed_next[half]);
+          vec_handed[half] <= vec_handed_next[half];
+        end
+      end
     end
   end
 
@@ -377,8 +402,9 @@ module ms_dma_checker (
   // record went to the drainer
   a_vec_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) |dma_vec_wr_en |->
-                   (vec_open ? !vec_handed[dma_vec_wr_sym] : tile_vec_fill_ready) &&
-                   !dma_vec_run_done[dma_vec_wr_sym]);
+                   (vec_open[dma_vec_wr_half] ? !vec_handed[dma_vec_wr_half][dma_vec_wr_sym] :
+                                                tile_vec_fill_ready) &&
+                   !vec_run_done[dma_vec_wr_half][dma_vec_wr_sym]);
 
   a_vec_sym_range :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -386,14 +412,28 @@ module ms_dma_checker (
 
   a_run_after_fill :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   |dma_vec_run_done |-> vec_open || dma_vec_fill_done);
+                   |dma_vec_run_done |-> vec_open[dma_vec_run_half]);
 
   a_run_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-                   vec_open |-> (dma_vec_run_done & vec_handed) == '0);
+                   (dma_vec_run_done & vec_handed[dma_vec_run_half]) == '0);
 
   a_vec_fill_after_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done |-> !vec_open);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   dma_vec_fill_done |-> !vec_open[vec_fill_half]);
+
+  // Every bank write stays inside its half
+  generate
+    for (genvar bank = 0; bank < MS_BANKS; bank++) begin : g_rows
+      a_vec_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n) dma_vec_wr_en[bank] |->
+                       dma_vec_wr_row[bank*MS_VEC_ROW_W+:MS_VEC_ROW_W] < MS_VEC_ROW_W'(MS_VEC_ROWS));
+
+      a_chn_row_range :
+      assert property (@(posedge clk) disable iff (!rst_n) dma_chn_wr_en[bank] |->
+                       dma_chn_wr_row[bank*MS_CHN_ROW_W+:MS_CHN_ROW_W] < MS_CHN_ROW_W'(MS_CHN_ROWS));
+    end
+  endgenerate
 
   a_chn_write_owned :
   assert property (@(posedge clk) disable iff (!rst_n) |dma_chn_wr_en |-> tile_chn_fill_ready);
@@ -476,7 +516,8 @@ module ms_dma_checker (
     run_overtakes = 1'b0;
     for (int late = 1; late < MS_SYMBOLS; late++) begin
       for (int early = 0; early < late; early++) begin
-        if (dma_vec_run_done[late] && !vec_handed[early] && !dma_vec_run_done[early]) begin
+        if (dma_vec_run_done[late] && !vec_handed[dma_vec_run_half][early] &&
+            !dma_vec_run_done[early]) begin
           run_overtakes = 1'b1;
         end
       end
@@ -484,7 +525,11 @@ module ms_dma_checker (
   end
 
   c_run_overtakes :
-  cover property (@(posedge clk) disable iff (!rst_n) vec_open && run_overtakes);
+  cover property (@(posedge clk) disable iff (!rst_n) vec_open[dma_vec_run_half] && run_overtakes);
+
+  // The next half's record while runs of the other half are still open
+  c_fill_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) dma_vec_fill_done && vec_open[~vec_fill_half]);
 
 endmodule
 
@@ -541,11 +586,15 @@ bind ms_dma ms_dma_checker #(
     .rot_spill_last     (rot_spill_last),
     .rot_spill_addr     (rot_spill_addr),
     .dma_vec_wr_en      (dma_vec_wr_en),
+    .dma_vec_wr_half    (dma_vec_wr_half),
+    .dma_vec_wr_row     (dma_vec_wr_row),
     .dma_vec_wr_sym     (dma_vec_wr_sym),
     .dma_chn_wr_en      (dma_chn_wr_en),
+    .dma_chn_wr_row     (dma_chn_wr_row),
     .tile_vec_fill_ready(tile_vec_fill_ready),
     .dma_vec_fill_done  (dma_vec_fill_done),
     .dma_vec_run_done   (dma_vec_run_done),
+    .dma_vec_run_half   (dma_vec_run_half),
     .tile_chn_fill_ready(tile_chn_fill_ready),
     .dma_chn_fill_done  (dma_chn_fill_done),
     .dma_desc_valid     (dma_desc_valid),
@@ -562,10 +611,13 @@ module ms_dma_run_checker (
     clk,
     rst_n,
     vec_grant,
+    vec_half,
     vec_sym,
     vec_done,
+    done_half,
     done_sym,
-    run_done
+    run_done,
+    run_half
 );
 
   `include "ms_defs.vh"
@@ -573,22 +625,29 @@ module ms_dma_run_checker (
   input logic clk;
   input logic rst_n;
   input logic vec_grant;
+  input logic vec_half;
   input logic [MS_SYM_W-1:0] vec_sym;
   input logic vec_done;
+  input logic done_half;
   input logic [MS_SYM_W-1:0] done_sym;
   input logic [MS_SYMBOLS-1:0] run_done;
+  input logic run_half;
 
   localparam int COUNT_W = $clog2(MS_READ_TAGS + 1);
 
-  logic [COUNT_W-1:0] in_flight[MS_SYMBOLS];
+  // Bursts in flight by half and run, since two tiles can be in flight
+  logic [COUNT_W-1:0] in_flight[2][MS_SYMBOLS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int run = 0; run < MS_SYMBOLS; run++) in_flight[run] <= '0;
+      in_flight <= '{default: '0};
     end else begin
-      for (int run = 0; run < MS_SYMBOLS; run++) begin
-        in_flight[run] <= in_flight[run] + COUNT_W'(vec_grant && vec_sym == MS_SYM_W'(run)) -
-                          COUNT_W'(vec_done && done_sym == MS_SYM_W'(run));
+      for (int half = 0; half < 2; half++) begin
+        for (int run = 0; run < MS_SYMBOLS; run++) begin
+          in_flight[half][run] <= in_flight[half][run] +
+              COUNT_W'(vec_grant && vec_half == half[0] && vec_sym == MS_SYM_W'(run)) -
+              COUNT_W'(vec_done && done_half == half[0] && done_sym == MS_SYM_W'(run));
+        end
       end
     end
   end
@@ -598,12 +657,14 @@ module ms_dma_run_checker (
                    vec_grant |-> vec_sym < MS_SYM_W'(MS_SYMBOLS));
 
   a_burst_known :
-  assert property (@(posedge clk) disable iff (!rst_n) vec_done |-> in_flight[done_sym] != '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   vec_done |-> in_flight[done_half][done_sym] != '0);
 
   generate
     for (genvar run = 0; run < MS_SYMBOLS; run++) begin : g_run
       a_run_returned :
-      assert property (@(posedge clk) disable iff (!rst_n) run_done[run] |-> in_flight[run] == '0);
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       run_done[run] |-> in_flight[run_half][run] == '0);
     end
   endgenerate
 
@@ -613,8 +674,45 @@ bind ms_dma_rd ms_dma_run_checker u_ms_dma_run_checker (
     .clk      (clk),
     .rst_n    (rst_n),
     .vec_grant(rd_grant[2]),
+    .vec_half (rd_vec_half),
     .vec_sym  (rd_vec_sym),
     .vec_done (rd_vec_done),
+    .done_half(rd_burst_half),
     .done_sym (rd_burst_sym),
-    .run_done (dma_vec_run_done)
+    .run_done (dma_vec_run_done),
+    .run_half (dma_vec_run_half)
+);
+
+// ============================================================================
+// Vector halves of the run handover
+// ============================================================================
+module ms_dma_runs_checker (
+    clk,
+    rst_n,
+    start,
+    start_half,
+    runs_active
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic start;
+  input logic start_half;
+  input logic [1:0] runs_active;
+
+  // A tile takes only a half whose runs have all been handed over
+  a_start_free :
+  assert property (@(posedge clk) disable iff (!rst_n) start |-> !runs_active[start_half]);
+
+  c_both_active :
+  cover property (@(posedge clk) disable iff (!rst_n) &runs_active);
+
+endmodule
+
+bind ms_dma_runs ms_dma_runs_checker u_ms_dma_runs_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (start),
+    .start_half (start_half),
+    .runs_active(runs_active)
 );
