@@ -14,7 +14,9 @@ module ms_dma_rdq (
     fill_done,
     fill_info,
     fill_end,
+    fill_end_tag,
     run_done,
+    run_half,
     req_valid,
     req_addr,
     req_remaining,
@@ -25,9 +27,11 @@ module ms_dma_rdq (
     req_slot,
     req_sym,
     req_yrec,
+    req_yrec_wide,
     grant,
     grant_len,
     burst_done,
+    burst_half,
     burst_sym,
     burst_error
 );
@@ -54,7 +58,9 @@ module ms_dma_rdq (
   output wire fill_done;
   output wire [MS_TINFO_W-1:0] fill_info;
   output wire fill_end;
+  output wire [MS_TAG_W-1:0] fill_end_tag;
   output wire [MS_SYMBOLS-1:0] run_done;
+  output wire run_half;
   output wire req_valid;
   output wire [MS_DMA_BEAT_AW-1:0] req_addr;
   output wire [MS_DMA_RUN_BEATS_W-1:0] req_remaining;
@@ -65,9 +71,11 @@ module ms_dma_rdq (
   output wire [MS_TAG_W-1:0] req_slot;
   output wire [MS_SYM_W-1:0] req_sym;
   output wire req_yrec;
+  output wire req_yrec_wide;
   input wire grant;
   input wire [MS_DMA_LEN_W-1:0] grant_len;
   input wire burst_done;
+  input wire burst_half;
   input wire [MS_SYM_W-1:0] burst_sym;
   input wire burst_error;
 
@@ -93,17 +101,26 @@ module ms_dma_rdq (
   localparam ADDR_HI_W = MS_AXI_AW - ADDR_LO_W;
   localparam PAGE_W = MS_AXI_AW - MS_DMA_PAGE_W;
   localparam WORD_SEL_W = $clog2(MS_BANKS);
-  localparam WORDS_W = 11;
+  localparam WORDS_W = 12;
   localparam PROD_W = 16;
-  localparam MN_W = MS_D_M_W + MS_D_N_W;
+  localparam MN_W = MS_DMA_M_W + MS_D_N_W;
+  localparam CTX_UNIT_W = 8;
   localparam PEND_W = 6;
   localparam RUN_INDEX_W = MS_SYM_W;
   localparam SUM_W = WORDS_W;
   localparam GRANT_PAD_W = MS_DMA_OFS_W - MS_DMA_LEN_W - WORD_SEL_W;
 
+  // Context blocks by N, with the tile stride and the y' record offset in
+  // units of 256 bytes
   localparam [WORDS_W-1:0] CHN_RELOAD_WORDS = MS_SUBCARRIERS * MS_RREC_WORDS;
+  localparam [WORDS_W-1:0] CHN_RELOAD8_WORDS = MS_SUBCARRIERS * MS_RREC8_WORDS;
   localparam [WORDS_W-1:0] VEC_RELOAD_WORDS = MS_TILE_VECTORS * MS_YREC_WORDS;
-  localparam [ADDR_LO_W-1:0] YREC_OFFSET = MS_CTX_YREC_OFFSET;
+  localparam [WORDS_W-1:0] VEC_RELOAD8_WORDS = MS_TILE_VECTORS * MS_YREC8_WORDS;
+  localparam [PROD_W-1:0] CTX_STRIDE = MS_CTX_TILE_BYTES >> CTX_UNIT_W;
+  localparam [PROD_W-1:0] CTX8_STRIDE = MS_CTX8_TILE_BYTES >> CTX_UNIT_W;
+  localparam [PROD_W-1:0] YREC_OFFSET = VECTOR ? (MS_CTX_YREC_OFFSET >> CTX_UNIT_W) : 0;
+  localparam [PROD_W-1:0] YREC8_OFFSET = VECTOR ? (MS_CTX8_YREC_OFFSET >> CTX_UNIT_W) : 0;
+  localparam [MS_D_N_W-1:0] NARROW_LAYERS = MS_PART_LAYERS;
   localparam [MS_DMA_OFS_W-1:0] NOISE_OFFSET = MS_NOISE_OFFSET;
   localparam [RUN_INDEX_W-1:0] LAST_SYMBOL = MS_SYMBOLS - 1;
   localparam [PEND_W-1:0] PEND_ONE = 1;
@@ -119,7 +136,8 @@ module ms_dma_rdq (
   reg  [           STATE_W-1:0] rdq_state_q;
   reg  [        MS_TINFO_W-1:0] rdq_info_q;
   reg                           rdq_reload_q;
-  reg  [          MS_D_M_W-1:0] rdq_m_q;
+  reg                           rdq_wide_q;
+  reg  [        MS_DMA_M_W-1:0] rdq_m_q;
   reg  [              MN_W-1:0] rdq_mn_q;
   reg  [         ADDR_LO_W-1:0] rdq_base_lo_q;
   reg  [         ADDR_HI_W-1:0] rdq_base_hi_q;
@@ -148,11 +166,9 @@ module ms_dma_rdq (
   reg                           rdq_error_q;
   reg  [        MS_TINFO_W-1:0] rdq_hand_info_q;
   reg                           rdq_fill_done_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_issued_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_handed_q;
-  reg  [        MS_SYMBOLS-1:0] rdq_run_done_q;
-  wire [        MS_SYMBOLS-1:0] rdq_run_ready;
-  wire                          rdq_runs_handed;
+  wire                          rdq_start;
+  wire                          rdq_issue_run;
+  wire                          rdq_issue_all;
 
   wire [          MS_TAG_W-1:0] rdq_tag;
   wire [           MS_RB_W-1:0] rdq_tile;
@@ -161,7 +177,7 @@ module ms_dma_rdq (
   wire                          rdq_more_runs;
   wire                          rdq_run_end;
   wire [        MS_TINFO_W-1:0] rdq_kill_info;
-  wire [          MS_D_M_W-1:0] rdq_desc_m;
+  wire [        MS_DMA_M_W-1:0] rdq_desc_m;
   wire [          MS_D_N_W-1:0] rdq_desc_n;
   wire [         ADDR_LO_W-1:0] rdq_desc_base_lo;
   wire [         ADDR_HI_W-1:0] rdq_desc_base_hi;
@@ -171,7 +187,7 @@ module ms_dma_rdq (
   wire [         ADDR_HI_W-1:0] rdq_desc_noise_hi;
   wire [         ADDR_LO_W-1:0] rdq_desc_pitch;
   wire                          rdq_desc_reload;
-  wire [          MS_D_M_W-1:0] rdq_slot_m          [0:MS_SLOTS-1];
+  wire [        MS_DMA_M_W-1:0] rdq_slot_m          [0:MS_SLOTS-1];
   wire [          MS_D_N_W-1:0] rdq_slot_n          [0:MS_SLOTS-1];
   wire [         ADDR_LO_W-1:0] rdq_slot_base_lo    [0:MS_SLOTS-1];
   wire [         ADDR_HI_W-1:0] rdq_slot_base_hi    [0:MS_SLOTS-1];
@@ -186,10 +202,9 @@ module ms_dma_rdq (
   wire [             SUM_W-1:0] rdq_beats_sum;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [  MS_DMA_PAGE_BEAT_W:0] rdq_beat_sum;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x2048;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x4096;
-  wire [         ADDR_LO_W-1:0] rdq_tile_x2048_ctx;
   wire [      MS_DMA_OFS_W-1:0] rdq_grant_words;
+  wire [            PROD_W-1:0] rdq_factor;
+  wire [            PROD_W-1:0] rdq_ctx_units;
   wire [         ADDR_LO_W-1:0] rdq_prod_x16;
   wire [         ADDR_LO_W-1:0] rdq_prod_x32;
   wire [            PROD_W-1:0] rdq_m_wide;
@@ -207,15 +222,17 @@ module ms_dma_rdq (
   generate
     for (slot = 0; slot < MS_SLOTS; slot = slot + 1) begin : g_slot
       localparam DESC_LSB = MS_DESC_W * slot;
-      assign rdq_slot_m[slot]        = regs_slot_desc[DESC_LSB+MS_D_M_LSB+:MS_D_M_W];
-      assign rdq_slot_n[slot]        = regs_slot_desc[DESC_LSB+MS_D_N_LSB+:MS_D_N_W];
-      assign rdq_slot_base_lo[slot]  = regs_slot_desc[DESC_LSB+BASE_LO_LSB+:ADDR_LO_W];
-      assign rdq_slot_base_hi[slot]  = regs_slot_desc[DESC_LSB+BASE_HI_LSB+:ADDR_HI_W];
-      assign rdq_slot_ctx_lo[slot]   = regs_slot_desc[DESC_LSB+MS_D_CTX_LO_LSB+:ADDR_LO_W];
-      assign rdq_slot_ctx_hi[slot]   = regs_slot_desc[DESC_LSB+MS_D_CTX_HI_LSB+:ADDR_HI_W];
+      assign rdq_slot_m[slot] = {
+        regs_slot_desc[DESC_LSB+MS_D_M_HI], regs_slot_desc[DESC_LSB+MS_D_M_LSB+:MS_D_M_W]
+      };
+      assign rdq_slot_n[slot] = regs_slot_desc[DESC_LSB+MS_D_N_LSB+:MS_D_N_W];
+      assign rdq_slot_base_lo[slot] = regs_slot_desc[DESC_LSB+BASE_LO_LSB+:ADDR_LO_W];
+      assign rdq_slot_base_hi[slot] = regs_slot_desc[DESC_LSB+BASE_HI_LSB+:ADDR_HI_W];
+      assign rdq_slot_ctx_lo[slot] = regs_slot_desc[DESC_LSB+MS_D_CTX_LO_LSB+:ADDR_LO_W];
+      assign rdq_slot_ctx_hi[slot] = regs_slot_desc[DESC_LSB+MS_D_CTX_HI_LSB+:ADDR_HI_W];
       assign rdq_slot_noise_lo[slot] = regs_slot_desc[DESC_LSB+MS_D_NOISE_LO_LSB+:ADDR_LO_W];
       assign rdq_slot_noise_hi[slot] = regs_slot_desc[DESC_LSB+MS_D_NOISE_HI_LSB+:ADDR_HI_W];
-      assign rdq_slot_pitch[slot]    = regs_slot_desc[DESC_LSB+MS_D_Y_PITCH_LSB+:ADDR_LO_W];
+      assign rdq_slot_pitch[slot] = regs_slot_desc[DESC_LSB+MS_D_Y_PITCH_LSB+:ADDR_LO_W];
     end
   endgenerate
 
@@ -233,16 +250,18 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   // Run arithmetic
   // --------------------------------------------------------------------------
-  assign rdq_tile_x2048 = {{(ADDR_LO_W - MS_RB_W - 11) {1'b0}}, rdq_tile, 11'd0};
-  assign rdq_tile_x4096 = {{(ADDR_LO_W - MS_RB_W - 12) {1'b0}}, rdq_tile, 12'd0};
   assign rdq_grant_words = {{GRANT_PAD_W{1'b0}}, grant_len, {WORD_SEL_W{1'b0}}};
-  assign rdq_tile_x2048_ctx = VECTOR ? (rdq_tile_x2048 | YREC_OFFSET) : rdq_tile_x2048;
   assign rdq_prod_x16 = {{(ADDR_LO_W - PROD_W - 4) {1'b0}}, rdq_prod_q, 4'd0};
   assign rdq_prod_x32 = {{(ADDR_LO_W - PROD_W - 5) {1'b0}}, rdq_prod_q, 5'd0};
 
-  assign rdq_m_wide = {{(PROD_W - MS_D_M_W) {1'b0}}, rdq_m_q};
+  // A context tile starts at a multiple of 256 bytes from CTX_BASE
+  assign rdq_ctx_units = rdq_prod_q + (rdq_wide_q ? YREC8_OFFSET : YREC_OFFSET);
+
+  assign rdq_m_wide = {{(PROD_W - MS_DMA_M_W) {1'b0}}, rdq_m_q};
   assign rdq_mn_wide = {{(PROD_W - MN_W) {1'b0}}, rdq_mn_q};
   assign rdq_tile_wide = {{(PROD_W - MS_RB_W) {1'b0}}, rdq_tile};
+  assign rdq_factor = rdq_reload_q ? (rdq_wide_q ? CTX8_STRIDE : CTX_STRIDE) :
+                      VECTOR ? rdq_m_wide : rdq_mn_wide;
 
   assign rdq_word0 = rdq_run_lo_q[MS_DMA_BYTE_W-1-:WORD_SEL_W];
   assign rdq_beats_sum = {{(SUM_W - WORD_SEL_W) {1'b0}}, rdq_word0} + rdq_words_q + BEAT_ROUND;
@@ -270,7 +289,6 @@ module ms_dma_rdq (
       rdq_error_q     <= 1'b0;
       rdq_hand_info_q <= {MS_TINFO_W{1'b0}};
       rdq_fill_done_q <= 1'b0;
-      rdq_issued_q    <= {MS_SYMBOLS{1'b0}};
       rdq_run_index_q <= {RUN_INDEX_W{1'b0}};
       rdq_left_q      <= {MS_DMA_RUN_BEATS_W{1'b0}};
     end else begin
@@ -278,10 +296,9 @@ module ms_dma_rdq (
       case (rdq_state_q)
         ST_IDLE: begin
           if (cmd_valid) begin
-            rdq_info_q   <= cmd_info;
-            rdq_error_q  <= 1'b0;
-            rdq_issued_q <= {MS_SYMBOLS{1'b0}};
-            rdq_state_q  <= ST_LOAD;
+            rdq_info_q  <= cmd_info;
+            rdq_error_q <= 1'b0;
+            rdq_state_q <= ST_LOAD;
           end
         end
         ST_LOAD:    rdq_state_q <= ST_PROD;
@@ -299,32 +316,26 @@ module ms_dma_rdq (
         // The part is free for the whole tile once fill_ready is seen, and
         // fill_ready is not sampled before the eighth cycle after fill_done.
         // A vector half is handed over with its record before its first
-        // read, and its runs follow one by one.
+        // read, and its runs follow one by one. The vector queue moves on to
+        // the next tile once every read of this one has been issued, and the
+        // runs of both halves are handed over by ms_dma_runs.
         ST_OWN: begin
           if (fill_ready) begin
             rdq_owned_q     <= 1'b1;
             rdq_hand_info_q <= rdq_kill_info;
             rdq_fill_done_q <= (VECTOR != 0);
-            if (rdq_skip) begin
-              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-              rdq_state_q  <= (VECTOR != 0) ? ST_DRAIN : ST_HAND;
-            end else begin
-              rdq_state_q <= ST_ISSUE;
-            end
+            rdq_state_q     <= rdq_skip ? ST_HAND : ST_ISSUE;
           end
         end
         ST_ISSUE: begin
           if (rdq_kill_now) begin
-            rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-            rdq_state_q  <= ST_DRAIN;
+            rdq_state_q <= (VECTOR != 0) ? ST_HAND : ST_DRAIN;
           end else if (grant) begin
             rdq_left_q <= rdq_left_q - {{(MS_DMA_RUN_BEATS_W - MS_DMA_LEN_W) {1'b0}}, grant_len};
             if (rdq_run_end && rdq_more_runs) begin
-              rdq_issued_q[rdq_run_index_q] <= 1'b1;
               rdq_state_q <= ST_NEXT_LO;
             end else if (rdq_run_end) begin
-              rdq_issued_q <= {MS_SYMBOLS{1'b1}};
-              rdq_state_q  <= ST_DRAIN;
+              rdq_state_q <= (VECTOR != 0) ? ST_HAND : ST_DRAIN;
             end
           end
         end
@@ -334,11 +345,7 @@ module ms_dma_rdq (
         end
         ST_NEXT_HI: rdq_state_q <= ST_RUN;
         ST_DRAIN: begin
-          if (VECTOR != 0) begin
-            if (rdq_runs_handed) begin
-              rdq_state_q <= ST_HAND;
-            end
-          end else if (rdq_pend_q == {PEND_W{1'b0}}) begin
+          if (rdq_pend_q == {PEND_W{1'b0}}) begin
             rdq_hand_info_q <= rdq_kill_info;
             rdq_state_q     <= ST_HAND;
           end
@@ -351,7 +358,9 @@ module ms_dma_rdq (
         default:    rdq_state_q <= ST_IDLE;
       endcase
 
-      if (burst_done && burst_error) begin
+      // The errors of a vector half are kept with its runs, because the
+      // bursts of two vector tiles can be in flight
+      if (burst_done && burst_error && (VECTOR == 0)) begin
         rdq_error_q <= 1'b1;
       end
     end
@@ -371,52 +380,51 @@ module ms_dma_rdq (
   // --------------------------------------------------------------------------
   // Run handover
   // --------------------------------------------------------------------------
-  // Bursts are counted per run, since they return in any order of runs. A
-  // run is handed over once its last burst was issued and every burst of it
-  // has returned. The y' records of a reloaded tile are read as one block
-  // whose bursts cross runs, so its runs all wait for the last burst. After a
-  // read error the runs wait for the slot's kill flag, so ms_rot sees the
-  // kill before it could read a run that holds the failed beats.
-  genvar run;
+  assign rdq_start = (rdq_state_q == ST_OWN) & fill_ready;
+  assign rdq_issue_run = (rdq_state_q == ST_ISSUE) & grant & rdq_run_end & rdq_more_runs;
+  assign rdq_issue_all = (rdq_start & rdq_skip) |
+                         ((rdq_state_q == ST_ISSUE) &
+                          (rdq_kill_now | (grant & rdq_run_end & ~rdq_more_runs)));
+
   generate
-    for (run = 0; run < MS_SYMBOLS; run = run + 1) begin : g_run
-      localparam [MS_SYM_W-1:0] RUN_ID = run;
-      wire add = grant & (rdq_run_index_q == RUN_ID);
-      wire sub = burst_done & (burst_sym == RUN_ID);
-      reg [PEND_W-1:0] pend_q;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          pend_q <= {PEND_W{1'b0}};
-        end else if (add != sub) begin
-          pend_q <= add ? pend_q + PEND_ONE : pend_q - PEND_ONE;
-        end
-      end
-
-      assign rdq_run_ready[run] = rdq_issued_q[run] & ~rdq_handed_q[run] &
-                                  (pend_q == {PEND_W{1'b0}}) &
-                                  (~rdq_reload_q | (rdq_pend_q == {PEND_W{1'b0}}));
+    if (VECTOR != 0) begin : g_runs
+      ms_dma_runs u_runs (
+          .clk           (clk),
+          .rst_n         (rst_n),
+          .regs_slot_kill(regs_slot_kill),
+          .start         (rdq_start),
+          .start_half    (rdq_half_q),
+          .start_tag     (rdq_tag),
+          .start_reload  (rdq_reload_q),
+          .issue_run     (rdq_issue_run),
+          .issue_all     (rdq_issue_all),
+          .issue_half    (rdq_half_q),
+          .issue_sym     (rdq_run_index_q),
+          .grant         (grant),
+          .grant_half    (rdq_half_q),
+          .grant_sym     (rdq_run_index_q),
+          .burst_done    (burst_done),
+          .burst_half    (burst_half),
+          .burst_sym     (burst_sym),
+          .burst_error   (burst_error),
+          .run_done      (run_done),
+          .run_half      (run_half),
+          .end_valid     (fill_end),
+          .end_tag       (fill_end_tag)
+      );
+    end else begin : g_no_runs
+      // The channel store is handed over whole, with its record, and its
+      // bursts name no run
+      // slang lint_off unused-but-set-net
+      wire unused_runs;
+      // slang lint_on unused-but-set-net
+      assign unused_runs  = ^{burst_half, burst_sym, rdq_issue_run, rdq_issue_all};
+      assign run_done     = {MS_SYMBOLS{1'b0}};
+      assign run_half     = 1'b0;
+      assign fill_end     = (rdq_state_q == ST_HAND);
+      assign fill_end_tag = rdq_tag;
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
-      rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-    end else begin
-      if (rdq_state_q == ST_IDLE) begin
-        rdq_handed_q   <= {MS_SYMBOLS{1'b0}};
-        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-      end else if (!rdq_error_q || rdq_kill_now) begin
-        rdq_handed_q   <= rdq_handed_q | rdq_run_ready;
-        rdq_run_done_q <= rdq_run_ready;
-      end else begin
-        rdq_run_done_q <= {MS_SYMBOLS{1'b0}};
-      end
-    end
-  end
-
-  assign rdq_runs_handed = &rdq_handed_q;
 
   // --------------------------------------------------------------------------
   // Tile setup and run addresses
@@ -427,8 +435,9 @@ module ms_dma_rdq (
     case (rdq_state_q)
       ST_LOAD: begin
         rdq_reload_q    <= rdq_desc_reload;
+        rdq_wide_q      <= (rdq_desc_n > NARROW_LAYERS);
         rdq_m_q         <= rdq_desc_m;
-        rdq_mn_q        <= {{MS_D_N_W{1'b0}}, rdq_desc_m} * {{MS_D_M_W{1'b0}}, rdq_desc_n};
+        rdq_mn_q        <= {{MS_D_N_W{1'b0}}, rdq_desc_m} * {{MS_DMA_M_W{1'b0}}, rdq_desc_n};
         rdq_base_lo_q   <= rdq_desc_reload ? rdq_desc_ctx_lo : rdq_desc_base_lo;
         rdq_base_hi_q   <= rdq_desc_reload ? rdq_desc_ctx_hi : rdq_desc_base_hi;
         rdq_second_lo_q <= rdq_desc_noise_lo;
@@ -436,21 +445,23 @@ module ms_dma_rdq (
         rdq_pitch_q     <= rdq_desc_pitch;
       end
       ST_PROD: begin
-        if (rdq_reload_q) begin
-          rdq_prod_q  <= rdq_tile_wide;
+        rdq_prod_q <= rdq_factor * rdq_tile_wide;
+        if (rdq_reload_q && rdq_wide_q) begin
+          rdq_words_q <= VECTOR ? VEC_RELOAD8_WORDS : CHN_RELOAD8_WORDS;
+        end else if (rdq_reload_q) begin
           rdq_words_q <= VECTOR ? VEC_RELOAD_WORDS : CHN_RELOAD_WORDS;
         end else if (VECTOR) begin
-          rdq_prod_q  <= rdq_m_wide * rdq_tile_wide;
-          rdq_words_q <= {{(WORDS_W - MS_D_M_W - 2) {1'b0}}, rdq_m_q, 2'd0} * 3'd3;
+          rdq_words_q <= {{(WORDS_W - MS_DMA_M_W - 2) {1'b0}}, rdq_m_q, 2'd0} * 3'd3;
         end else begin
-          rdq_prod_q  <= rdq_mn_wide * rdq_tile_wide;
           rdq_words_q <= {{(WORDS_W - MN_W - 2) {1'b0}}, rdq_mn_q, 2'd0} * 3'd3;
         end
         rdq_second_offset_q <= {{(ADDR_LO_W - MS_RB_W - 2) {1'b0}}, rdq_tile, 2'd0};
       end
       ST_SCALE: begin
         if (rdq_reload_q) begin
-          rdq_offset_q <= rdq_tile_x4096 + rdq_tile_x2048_ctx;
+          rdq_offset_q <= {
+            {(ADDR_LO_W - PROD_W - CTX_UNIT_W) {1'b0}}, rdq_ctx_units, {CTX_UNIT_W{1'b0}}
+          };
         end else begin
           rdq_offset_q <= rdq_prod_x32 + rdq_prod_x16;
         end
@@ -510,8 +521,6 @@ module ms_dma_rdq (
   assign cmd_pop       = (rdq_state_q == ST_IDLE) & cmd_valid;
   assign fill_done     = (VECTOR != 0) ? rdq_fill_done_q : (rdq_state_q == ST_HAND);
   assign fill_info     = rdq_hand_info_q;
-  assign fill_end      = (rdq_state_q == ST_HAND);
-  assign run_done      = rdq_run_done_q;
   assign req_valid     = (rdq_state_q == ST_ISSUE) & ~rdq_kill_now;
   assign req_addr      = {rdq_page_q, rdq_beat_q};
   assign req_remaining = rdq_left_q;
@@ -522,5 +531,6 @@ module ms_dma_rdq (
   assign req_slot      = rdq_tag;
   assign req_sym       = rdq_run_index_q;
   assign req_yrec      = (VECTOR != 0) & rdq_reload_q;
+  assign req_yrec_wide = (VECTOR != 0) & rdq_reload_q & rdq_wide_q;
 
 endmodule
