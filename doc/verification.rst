@@ -2043,8 +2043,8 @@ top_validity        9 jobs with N of 9 to 15, 4 with N of 5 to 8, 20 with M of
                     them INVALID with two read beats and one write beat
                     alone, the 15 jobs of the "build" cases among them. 18
                     jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
-                    descriptors bit-exact, 214,433 cycles (section 2.23)
-iter_validity       The same counts, 214,039 cycles
+                    descriptors bit-exact, 233,459 cycles (section 2.23)
+iter_validity       The same counts, 233,763 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
                     and twice after it, with 2 tries off their aim
@@ -2444,8 +2444,7 @@ The tests need the 16-port data path and MS_JOB_MAX_PORTS of 16. While the
 descriptor check accepts 8 ports, every job of more than 8 ports completes
 INVALID and each of these tests fails, so all of them are listed in
 dv/known_issues.txt until the limit is raised. They were run on the RTL of
-this feature's ms_dma, ms_tile, ms_sqrd and ms_rot merged ahead of their
-integration, with MS_JOB_MAX_PORTS raised to 16, where every test passed.
+this version with MS_JOB_MAX_PORTS raised to 16, where every test passed.
 The figures of those runs are listed in the following table, with the CPU
 time of each run on a loaded 8-core machine.
 
@@ -2453,39 +2452,40 @@ time of each run on a loaded 8-core machine.
 Test                     Result at 9 to 16 ports
 =======================  ======================================================
 top_sweep_wide_n1 to n4  104 of 104 jobs OK and bit-exact in each, 82,584 to
-                         82,847 cycles, 55 to 66 s
-top_throughput_wide      8,064 vectors at N = 4, M = 16, 966 reads completed
-                         ahead of an older one and 12,851 burst switches,
+                         82,847 cycles, 43 to 67 s
+top_throughput_wide      8,064 vectors at N = 4, M = 16, 977 reads completed
+                         ahead of an older one and 13,218 burst switches,
                          largest interval 4 cycles, 4.000 cycles per vector,
-                         34,710 cycles, 45 s
+                         34,710 cycles, 52 s
 top_reverse_fill_wide    10 of 10 tiles returned from symbol 13 down, 8 of
                          them of more than 8 ports, 1,848 launches checked
-                         against their runs, 9,328 cycles, 27 s
+                         against their runs, 9,328 cycles, 25 s
 top_late_run_error_wide  24 and 192 vectors launched while the failing run was
                          held, both READ_ERROR with the model's burst, the good
                          jobs bit-exact, 739 launches checked, 10,393 cycles,
-                         27 s
+                         22 s
 top_abort_wide           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
-                         fetched before it, every later job bit-exact, 15,142
-                         cycles, 34 s
+                         fetched before it, every later job bit-exact, 15,047
+                         cycles, 24 s
 top_validity             11 jobs of 9 to 16 ports accepted and bit-exact, the
-                         4 jobs of N 5 to 8 refused, 248,609 cycles, 99 s
-Regress seeds            top_sweep_wide_n2_2 and n4_2 bit-exact,
-                         top_throughput_wide_2 at 4.000 cycles per vector
-                         with 992 reads out of order
+                         4 jobs of N 5 to 8 refused, 248,609 cycles, 83 s
+Regress seeds            top_sweep_wide_n2_2 and n4_2 with 104 jobs each
+                         bit-exact, top_throughput_wide_2 at 4.000 cycles per
+                         vector with 1,027 reads out of order
 =======================  ======================================================
 
-On the same RTL, three more seeds of the sweeps, three of the rate test
-(one with 150 to 300 cycles of read latency, 1,248 reads out of order, still
-4.000 cycles per vector), two each of the reverse fill and the abort, and
-one of the late run error passed as well, and top_throughput and
-top_late_run_error passed unchanged. Under Verilator, top_reverse_fill_wide
-and top_late_run_error_wide passed on the same RTL in 32 s and 24 s of CPU
-time and hit the bins of cg_fill_order of tiles of more than 8 ports, the
-reverse order in the first and the other in the second. With
-M lowered by 8 in every case, the sequences also passed on the RTL of
-release 1.1, where top_throughput_wide held 4.000 cycles per vector at
-M = 8 under the same random latency.
+On the same RTL before its integration, three more seeds of the sweeps,
+three of the rate test (one with 150 to 300 cycles of read latency, 1,248
+reads out of order, still 4.000 cycles per vector), two each of the reverse
+fill and the abort, and one of the late run error passed as well, and
+top_throughput, top_reverse_fill and top_late_run_error passed unchanged.
+Under Verilator,
+top_reverse_fill_wide and top_late_run_error_wide passed in 32 s and 24 s of
+CPU time and hit the bins of cg_fill_order of tiles of more than 8 ports,
+the reverse order in the first and the other in the second. With M lowered
+by 8 in every case, the sequences also passed on the RTL of release 1.1,
+where top_throughput_wide held 4.000 cycles per vector at M = 8 under the
+same random latency.
 
 With MS_JOB_MAX_PORTS of 16 in the testbench against the RTL of release 1.1,
 whose check accepts 8 ports, top_validity failed on each job of 9 to 16
