@@ -2474,6 +2474,14 @@ Regress seeds            top_sweep_wide_n2_2 and n4_2 with 104 jobs each
                          vector with 1,027 reads out of order
 =======================  ======================================================
 
+The cases of top_b2b_rings, top_errors_mixed, top_read_hold,
+top_backpressure, top_corners, top_pages, top_noise_per_rb, top_stats,
+top_write_error and top_read_error, with M raised by 8 in every group that
+is not PERMUTE and stays within 16 ports, were also run once on that RTL
+with their own sequences and plusargs. Each passed, with 129 jobs of 9 to 16
+ports OK and bit-exact and 15 killed by their injected errors with the
+expected records. These cases are not part of the suite.
+
 On the same RTL before its integration, three more seeds of the sweeps,
 three of the rate test (one with 150 to 300 cycles of read latency, 1,248
 reads out of order, still 4.000 cycles per vector), two each of the reverse
