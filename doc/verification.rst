@@ -2505,9 +2505,10 @@ job of the "any" cases valid at some limit, a job of the "build" cases that
 breaks another rule), the status that the limits give a job of the "build"
 cases, all_ok, the model's limits refused, and in the self-test the LLR
 bytes, counts, limits and PERMUTE reach of test_job_wide and
-test_descriptor_fields. The wide_tiles checks failed in the runs with M
-lowered, where no tile has more than 8 ports, and reordered failed on
-top_throughput, whose fixed latency keeps reads in order.
+test_descriptor_fields. The wide_tiles and reordered checks failed with
+their expectations reversed at 16 ports, and also as they are in the runs
+with M lowered, where no tile has more than 8 ports, and on top_throughput,
+whose fixed latency keeps reads in order.
 
 3 Test Plan
 ===========
