@@ -2295,7 +2295,7 @@ the held tile and enable exactly the parts that the tile calls for, and a
 vector of more than 8 words must be read in two reads of its own run. The
 phases are listed in the following table.
 
-=====  =========  ===============================================  ===================
+=====  =========  ===============================================  ==========================
 Phase  Build      Tiles (N, M)                                     Checks
 =====  =========  ===============================================  ==========================
 W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
@@ -2522,9 +2522,9 @@ table.
 =============================================  ================================
 Requirement                                    Tests
 =============================================  ================================
-Sorted QR bit-exact at every N to 8 and M to  sqrd_unit, sqrd_long
-16, at 48 cycles (96 above 4 layers) and L
-within 816 cycles (1,632)
+Sorted QR bit-exact at every N to 8 and M      sqrd_unit, sqrd_long
+to 16, at 48 cycles (96 above 4 layers) and
+L within 816 cycles (1,632)
 Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
 spanning vectors up to 64 leaves
 One vector every 4 cycles at the acceptance    top_throughput
