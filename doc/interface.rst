@@ -138,7 +138,7 @@ The global registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  ==================================
 0x000    ID               RO      0x4D534C44  Block identifier
-0x004    BUILD            RO      see text    15:0 version 0x0102, 16 iterative
+0x004    BUILD            RO      see text    15:0 version 0x0103, 16 iterative
 0x010    IRQ_STATUS       W1C     0           Interrupt status, section 4.5
 0x014    IRQ_ENABLE       RW      0           Enable per status bit
 0x020    ERR_INFO         RO      0           Error log, section 4.6
@@ -324,7 +324,7 @@ accepts.
 A descriptor is checked when its job starts. It is INVALID if any of the
 following holds:
 
-* N is 0 or above 4, M is below N or above 8, with N from word 1 bits 3:0
+* N is 0 or above 4, M is below N or above 16, with N from word 1 bits 3:0
   and M from word 1 bit 10 and bits 7:4;
 * RB_COUNT is 0, or RB_START + RB_COUNT is above 273;
 * CLIP is 0 or above 127;
