@@ -576,6 +576,125 @@ void ms_model_widen_rrec(const unsigned int *rrec, unsigned int *wrec)
 }
 
 /* ==========================================================================
+ * Memory R records and context layout by N
+ * ========================================================================== */
+int ms_record_words(int n)
+{
+    return n > MS_RR_LAYERS ? MS_RR8_WORDS : MS_RR_WORDS;
+}
+
+void ms_context_layout(int n, int *tile_bytes, int *yrec_offset,
+                       int *yrec_words)
+{
+    int wide = n > MS_RR_LAYERS;
+
+    if (tile_bytes)
+        *tile_bytes = wide ? MS_CTX8_TILE : MS_CTX_TILE;
+    if (yrec_offset)
+        *yrec_offset = wide ? MS_CTX8_YREC : MS_CTX_YREC;
+    if (yrec_words)
+        *yrec_words = wide ? MS_CTX8_YWORDS : MS_CTX_YWORDS;
+}
+
+/* Entries of layers at or above N stay zero in both formats */
+void ms_record_pack(int n, const ms_rrec_t *r, unsigned int *rrec)
+{
+    ms_rrec_t cut;
+    int i = 0;
+    int k, j;
+
+    if (n < 1 || n > MS_MAX_LAYERS) {
+        ms_model_invariant_fail("record: bad shape n=%d", n);
+        n = 0;
+    }
+    memset(&cut, 0, sizeof(cut));
+    for (k = 0; k < n; k++) {
+        cut.diag[k] = r->diag[k];
+        cut.recip[k] = r->recip[k];
+        cut.lz[k] = r->lz[k];
+        cut.perm[k] = r->perm[k];
+        for (j = k + 1; j < n; j++) {
+            cut.off_re[k][j] = r->off_re[k][j];
+            cut.off_im[k][j] = r->off_im[k][j];
+        }
+    }
+    cut.exp = r->exp;
+    cut.sig2 = r->sig2;
+    cut.noise = r->noise;
+
+    memset(rrec, 0, MS_RR8_WORDS * sizeof(unsigned int));
+    if (n <= MS_RR_LAYERS) {
+        ms_model_pack_rrec(&cut, rrec);
+        return;
+    }
+
+    for (k = 0; k < MS_MAX_LAYERS; k++) {
+        ms_put(rrec, MS_RR8_DIAG + 16 * k, 16, (uint32_t)cut.diag[k]);
+        ms_put(rrec, MS_RR8_RECIP + 16 * k, 16, (uint32_t)cut.recip[k]);
+        ms_put(rrec, MS_RR8_LZ + 4 * k, 4, (uint32_t)cut.lz[k]);
+        ms_put(rrec, MS_RR8_PERM + MS_RR8_PERM_W * k, MS_RR8_PERM_W,
+               (uint32_t)cut.perm[k]);
+        for (j = k + 1; j < MS_MAX_LAYERS; j++, i++) {
+            ms_put(rrec, MS_RR8_OFF + 32 * i, 16, (uint32_t)cut.off_re[k][j]);
+            ms_put(rrec, MS_RR8_OFF + 32 * i + 16, 16,
+                   (uint32_t)cut.off_im[k][j]);
+        }
+    }
+    ms_put(rrec, MS_RR8_EXP, 5, (uint32_t)cut.exp);
+    ms_put(rrec, MS_RR8_SIG2, 20, (uint32_t)cut.sig2);
+    ms_put(rrec, MS_RR8_NOISE, 32, cut.noise);
+}
+
+void ms_record_unpack(int n, const unsigned int *rrec, ms_rrec_t *r)
+{
+    int i = 0;
+    int k, j;
+
+    if (n <= MS_RR_LAYERS) {
+        ms_model_unpack_rrec(rrec, r);
+        return;
+    }
+    memset(r, 0, sizeof(*r));
+    for (k = 0; k < MS_MAX_LAYERS; k++) {
+        r->diag[k] = (int)ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_DIAG + 16 * k,
+                                      16);
+        r->recip[k] = (int)ms_get_long(rrec, MS_RR8_WORDS,
+                                       MS_RR8_RECIP + 16 * k, 16);
+        r->lz[k] = (int)ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_LZ + 4 * k, 4);
+        r->perm[k] = (int)ms_get_long(rrec, MS_RR8_WORDS,
+                                      MS_RR8_PERM + MS_RR8_PERM_W * k,
+                                      MS_RR8_PERM_W);
+        for (j = k + 1; j < MS_MAX_LAYERS; j++, i++) {
+            r->off_re[k][j] = ms_sext(
+                ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_OFF + 32 * i, 16), 16);
+            r->off_im[k][j] = ms_sext(
+                ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_OFF + 32 * i + 16, 16),
+                16);
+        }
+    }
+    r->exp = (int)ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_EXP, 5);
+    r->sig2 = (int)ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_SIG2, 20);
+    r->noise = ms_get_long(rrec, MS_RR8_WORDS, MS_RR8_NOISE, 32);
+}
+
+void ms_model_pack_record(int n, const unsigned int *wrec, unsigned int *rrec)
+{
+    ms_rrec_t r;
+
+    ms_model_unpack_wrec(wrec, &r);
+    ms_record_pack(n, &r, rrec);
+}
+
+void ms_model_unpack_record(int n, const unsigned int *rrec,
+                            unsigned int *wrec)
+{
+    ms_rrec_t r;
+
+    ms_record_unpack(n, rrec, &r);
+    ms_model_pack_wrec(&r, wrec);
+}
+
+/* ==========================================================================
  * Rotation
  * ========================================================================== */
 void ms_rot_core(int n, int m, const ms_rrec_t *rr, const int *qh,
@@ -1077,6 +1196,21 @@ int ms_model_qr_wide(int n, int m, int mod, const int *h, unsigned int noise,
     if (s < 0)
         memset(&rr, 0, sizeof(rr));
     ms_model_pack_wrec(&rr, wrec);
+    return s;
+}
+
+int ms_model_qr_record(int n, int m, int mod, const int *h,
+                       unsigned int noise, int root, unsigned int *rrec,
+                       int *qh, int *q2h)
+{
+    ms_rrec_t rr;
+    int s = ms_qr_core(n, m, mod, h, noise, root, &rr, qh, q2h);
+
+    if (s < 0) {
+        memset(&rr, 0, sizeof(rr));
+        n = 1;
+    }
+    ms_record_pack(n, &rr, rrec);
     return s;
 }
 

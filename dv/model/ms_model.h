@@ -109,6 +109,23 @@ int  ms_model_detect_wide(int n, int m, int mod, const int *span, int clip,
 void ms_model_widen_rrec(const unsigned int *rrec, unsigned int *wrec);
 
 /* --------------------------------------------------------------------------
+ * R record of a subcarrier in the memory format by N
+ *
+ * rrec holds 64 words: the 512-bit record in words 0 to 15 for N up to 4,
+ * the 2,048-bit 8-layer record for N above 4, and zero in every word above
+ * the record. ms_model_qr_record decomposes as ms_model_qr_wide (h, qh and
+ * q2h in the wide layouts, root -1 for the normal mode) and packs the
+ * record. ms_model_pack_record and ms_model_unpack_record convert between
+ * the wide record and the memory format.
+ * -------------------------------------------------------------------------- */
+int  ms_model_qr_record(int n, int m, int mod, const int *h,
+                        unsigned int noise, int root, unsigned int *rrec,
+                        int *qh, int *q2h);
+void ms_model_pack_record(int n, const unsigned int *wrec, unsigned int *rrec);
+void ms_model_unpack_record(int n, const unsigned int *rrec,
+                            unsigned int *wrec);
+
+/* --------------------------------------------------------------------------
  * Layer-permutation mode
  *
  * ms_model_qr_root keeps layer root for the last step (root -1 gives the
@@ -189,6 +206,8 @@ void ms_model_mem_reset(void);
 void ms_model_mem_write(uint64_t addr, int byte);
 int  ms_model_mem_read(uint64_t addr);
 void ms_model_set_build(int iterative);
+/* Layers and ports that the descriptor check accepts, 4 and 8 after load */
+void ms_model_set_job_limits(int layers, int ports);
 void ms_model_read_error(uint64_t addr, int resp);
 int  ms_model_run_job(int ring, int slot, int index, uint64_t desc_addr,
                       uint64_t cmpl_addr);

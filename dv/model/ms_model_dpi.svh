@@ -192,6 +192,33 @@ import "DPI-C" function void ms_model_widen_rrec(
 );
 
 // ----------------------------------------------------------------------------
+// R record in the memory format by N
+// ----------------------------------------------------------------------------
+import "DPI-C" function int ms_model_qr_record(
+  input  int          n,
+  input  int          m,
+  input  int          modulation,
+  input  int          h         [256],
+  input  int unsigned noise,
+  input  int          root,
+  output int unsigned rrec      [ 64],
+  output int          qh        [256],
+  output int          q2h       [128]
+);
+
+import "DPI-C" function void ms_model_pack_record(
+  input  int          n,
+  input  int unsigned wrec[96],
+  output int unsigned rrec[64]
+);
+
+import "DPI-C" function void ms_model_unpack_record(
+  input  int          n,
+  input  int unsigned rrec[64],
+  output int unsigned wrec[96]
+);
+
+// ----------------------------------------------------------------------------
 // Layer-permutation mode
 // ----------------------------------------------------------------------------
 import "DPI-C" function int ms_model_qr_root(
@@ -292,6 +319,11 @@ import "DPI-C" function void ms_model_mem_write(
 import "DPI-C" function int ms_model_mem_read(input longint unsigned addr);
 
 import "DPI-C" function void ms_model_set_build(input int iterative);
+
+import "DPI-C" function void ms_model_set_job_limits(
+  input int layers,
+  input int ports
+);
 
 import "DPI-C" function void ms_model_read_error(
   input longint unsigned addr,

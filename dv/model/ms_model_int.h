@@ -33,9 +33,12 @@
 #define MS_RR_LEVELS     8
 #define MS_RR_WORDS      16
 
-/* Limits of the descriptor check of this release */
+/* Limits of the descriptor check of this release, the defaults of
+ * ms_model_set_job_limits, and the reach of the layer-permutation mode */
 #define MS_JOB_LAYERS    4
 #define MS_JOB_PORTS     8
+#define MS_PERM_LAYERS   4
+#define MS_PERM_PORTS    8
 
 /* Wide record of the model, one value per word */
 #define MS_WR_DIAG       0
@@ -57,6 +60,26 @@
 #define MS_RR_EXP        344
 #define MS_RR_SIG2       352
 #define MS_RR_NOISE      384
+
+/* 8-layer R record bit positions, N above 4 */
+#define MS_RR8_WORDS     64
+#define MS_RR8_DIAG      0
+#define MS_RR8_OFF       128
+#define MS_RR8_RECIP     1024
+#define MS_RR8_LZ        1152
+#define MS_RR8_PERM      1184
+#define MS_RR8_PERM_W    3
+#define MS_RR8_EXP       1208
+#define MS_RR8_SIG2      1216
+#define MS_RR8_NOISE     1248
+
+/* Context tile by N: R records, then y' records from the offset */
+#define MS_CTX_TILE      6144
+#define MS_CTX_YREC      768
+#define MS_CTX_YWORDS    8
+#define MS_CTX8_TILE     13824
+#define MS_CTX8_YREC     3072
+#define MS_CTX8_YWORDS   16
 
 /* Noise word fields */
 #define MS_NW_SIGMA_MASK 0xFFFFu
@@ -112,6 +135,16 @@ static inline uint32_t ms_get(const unsigned int *rec, int lsb, int w)
     return (uint32_t)(v & ((w == 32) ? 0xFFFFFFFFull : ((1ull << w) - 1)));
 }
 
+/* Field of a record of any length */
+static inline uint32_t ms_get_long(const unsigned int *rec, int words, int lsb,
+                                   int w)
+{
+    uint64_t lo = rec[lsb / 32];
+    uint64_t hi = (lsb / 32 + 1 < words) ? rec[lsb / 32 + 1] : 0;
+    uint64_t v = ((hi << 32) | lo) >> (lsb % 32);
+    return (uint32_t)(v & ((w == 32) ? 0xFFFFFFFFull : ((1ull << w) - 1)));
+}
+
 static inline void ms_put(unsigned int *rec, int lsb, int w, uint32_t v)
 {
     int b;
@@ -149,6 +182,14 @@ void ms_model_unpack_rrec(const unsigned int *rrec, ms_rrec_t *r);
 void ms_model_pack_rrec(const ms_rrec_t *r, unsigned int *rrec);
 void ms_model_unpack_wrec(const unsigned int *wrec, ms_rrec_t *r);
 void ms_model_pack_wrec(const ms_rrec_t *r, unsigned int *wrec);
+
+/* Memory R record by N (16 or 64 words, the words above the record zero)
+ * and the context layout by N */
+int  ms_record_words(int n);
+void ms_record_pack(int n, const ms_rrec_t *r, unsigned int *rrec);
+void ms_record_unpack(int n, const unsigned int *rrec, ms_rrec_t *r);
+void ms_context_layout(int n, int *tile_bytes, int *yrec_offset,
+                       int *yrec_words);
 
 /* --------------------------------------------------------------------------
  * Stage cores on unpacked records and wide arrays

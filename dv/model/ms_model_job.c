@@ -286,6 +286,8 @@ int ms_model_extr_pop(unsigned int *beat)
 #define MAX_ERR_BURSTS 4096
 
 static int iterative;
+static int job_layers = MS_JOB_LAYERS;
+static int job_ports = MS_JOB_PORTS;
 static unsigned int last_rec[8];
 static int last_fail_tile = -1;
 static uint64_t err_addr[MAX_ERR_BURSTS];
@@ -299,6 +301,12 @@ static signed char vec_missing[MS_MAX_RB * MS_TILE_VECTORS];
 void ms_model_set_build(int it)
 {
     iterative = it != 0;
+}
+
+void ms_model_set_job_limits(int layers, int ports)
+{
+    job_layers = layers < 1 ? 1 : (layers > MS_MAX_LAYERS ? MS_MAX_LAYERS : layers);
+    job_ports = ports < 1 ? 1 : (ports > MS_MAX_PORTS ? MS_MAX_PORTS : ports);
 }
 
 void ms_model_job_record(unsigned int *rec)
@@ -381,8 +389,7 @@ static void parse_desc(desc_t *d)
 
 static int desc_valid(const desc_t *d, int ring)
 {
-    if (d->n < 1 || d->n > MS_JOB_LAYERS || d->m < d->n ||
-        d->m > MS_JOB_PORTS)
+    if (d->n < 1 || d->n > job_layers || d->m < d->n || d->m > job_ports)
         return 0;
     if (d->rb_count == 0 || d->rb_start + d->rb_count > MS_MAX_RB)
         return 0;
@@ -402,6 +409,8 @@ static int desc_valid(const desc_t *d, int ring)
     if ((d->apriori || d->stream) && ring != 0)
         return 0;
     if (d->permute && (d->spill || d->reload))
+        return 0;
+    if (d->permute && (d->n > MS_PERM_LAYERS || d->m > MS_PERM_PORTS))
         return 0;
     if (d->permute && ms_model_leaves_permute(d->n, d->mod, d->span) < 0)
         return 0;
@@ -470,8 +479,12 @@ static int tile_errors(const desc_t *d, int j, uint64_t *addr, int *resp)
     *addr = 0;
     *resp = 0;
     if (d->reload) {
-        note_run(d->ctx_base + 6144ull * j, 768, &bad, addr, resp);
-        note_run(d->ctx_base + 6144ull * j + 768, 5376, &bad, addr, resp);
+        int tile, yrec;
+        ms_context_layout(d->n, &tile, &yrec, NULL);
+        note_run(d->ctx_base + (uint64_t)tile * j, (uint64_t)yrec, &bad, addr,
+                 resp);
+        note_run(d->ctx_base + (uint64_t)tile * j + yrec,
+                 (uint64_t)(tile - yrec), &bad, addr, resp);
         return bad;
     }
 
@@ -555,18 +568,23 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
     static int qh[MS_SUBCARRIERS][MS_RR_LAYERS][2 * MS_MAX_LAYERS *
                                                  MS_MAX_PORTS];
     static int x[MS_MAX_LEVELS * MS_LEAVES * MS_RR_LAYERS];
-    unsigned int words[MS_RR_WORDS];
+    unsigned int words[MS_RR8_WORDS];
     int passes = d->permute ? d->n : 1;
     int nq = d->n * d->qb;
+    int rwords = ms_record_words(d->n);
+    int tile_bytes, yrec, ywords;
+    uint64_t tile_base;
     int sc, t, i, k, b, p;
+
+    ms_context_layout(d->n, &tile_bytes, &yrec, &ywords);
+    tile_base = d->ctx_base + (uint64_t)tile_bytes * j;
 
     /* Decompositions */
     for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
         if (d->reload) {
-            for (i = 0; i < MS_RR_WORDS; i++)
-                words[i] =
-                    rd32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i);
-            ms_model_unpack_rrec(words, &rrec[sc][0]);
+            for (i = 0; i < rwords; i++)
+                words[i] = rd32(tile_base + 4ull * rwords * sc + 4 * i);
+            ms_record_unpack(d->n, words, &rrec[sc][0]);
         } else {
             int h[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
             uint32_t noise = rd32(d->noise_base + 4ull * j);
@@ -592,9 +610,9 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
     /* Spilled R records */
     if (d->spill)
         for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
-            ms_model_pack_rrec(&rrec[sc][0], words);
-            for (i = 0; i < MS_RR_WORDS; i++)
-                wr32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i, words[i]);
+            ms_record_pack(d->n, &rrec[sc][0], words);
+            for (i = 0; i < rwords; i++)
+                wr32(tile_base + 4ull * rwords * sc + 4 * i, words[i]);
         }
 
     /* Vectors */
@@ -620,9 +638,9 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
 
         memset(yp, 0, sizeof(yp));
         if (d->reload) {
-            for (k = 0; k < MS_RR_LEVELS; k++)
-                yp[0][k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
-                                        32ull * i + 4 * k), 20);
+            for (k = 0; k < ywords; k++)
+                yp[0][k] = ms_sext(rd32(tile_base + yrec + 4ull * ywords * i +
+                                        4 * k), 20);
         } else {
             int y[2 * MS_MAX_PORTS];
             memset(y, 0, sizeof(y));
@@ -637,8 +655,8 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
         }
 
         if (d->spill)
-            for (k = 0; k < MS_RR_LEVELS; k++)
-                wr32(d->ctx_base + 6144ull * j + 768 + 32ull * i + 4 * k,
+            for (k = 0; k < ywords; k++)
+                wr32(tile_base + yrec + 4ull * ywords * i + 4 * k,
                      (uint32_t)yp[0][k]);
 
         memset(la, 0, sizeof(la));

@@ -83,6 +83,11 @@ _SIGNATURES = {
     "ms_model_detect_wide": (ctypes.c_int, [ctypes.c_int] * 3 + [
         _int_p, ctypes.c_int, _int_p, ctypes.c_uint, _int_p, _int_p, _int_p]),
     "ms_model_widen_rrec": (None, [_uint_p, _uint_p]),
+    "ms_model_qr_record": (ctypes.c_int, [ctypes.c_int] * 3 + [
+        _int_p, ctypes.c_uint, ctypes.c_int, _uint_p, _int_p, _int_p]),
+    "ms_model_pack_record": (None, [ctypes.c_int, _uint_p, _uint_p]),
+    "ms_model_unpack_record": (None, [ctypes.c_int, _uint_p, _uint_p]),
+    "ms_model_set_job_limits": (None, [ctypes.c_int, ctypes.c_int]),
     "ms_model_set_truth_wide": (None, [_int_p]),
     "ms_model_qr_peak": (ctypes.c_uint, []),
     "ms_model_qr_peak_reset": (None, []),
@@ -339,6 +344,33 @@ def widen_rrec(rrec):
     return [int(v) for v in wrec]
 
 
+def qr_record(n, m, mod, h, noise, root=-1):
+    """h: complex integer M by N array. Returns (s, rrec, qh, q2h) with the
+    R record in the memory format of N as 64 words."""
+    hc = _buf(flat_h(h), 2 * MAX_LAYERS * MAX_PORTS)
+    rrec = np.zeros(64, dtype=np.uint32)
+    qh = np.zeros(2 * MAX_LAYERS * MAX_PORTS, dtype=np.int32)
+    q2h = np.zeros(2 * MAX_LAYERS * MAX_LAYERS, dtype=np.int32)
+    s = _lib.ms_model_qr_record(n, m, mod, _ip(hc), noise & 0xFFFFFFFF, root,
+                                _up(rrec), _ip(qh), _ip(q2h))
+    qh = qh.astype(np.int64).reshape(MAX_LAYERS, MAX_PORTS, 2)
+    q2h = q2h.astype(np.int64).reshape(MAX_LAYERS, MAX_LAYERS, 2)
+    return (s, [int(v) for v in rrec], qh[..., 0] + 1j * qh[..., 1],
+            q2h[..., 0] + 1j * q2h[..., 1])
+
+
+def pack_record(n, wrec):
+    rrec = np.zeros(64, dtype=np.uint32)
+    _lib.ms_model_pack_record(n, _up(_buf(wrec, 96, np.uint32)), _up(rrec))
+    return [int(v) for v in rrec]
+
+
+def unpack_record(n, rrec):
+    wrec = np.zeros(96, dtype=np.uint32)
+    _lib.ms_model_unpack_record(n, _up(_buf(rrec, 64, np.uint32)), _up(wrec))
+    return [int(v) for v in wrec]
+
+
 def rot_wide(n, m, wrec, qh, y):
     """qh: complex 8 by 16 array, y: complex vector of M entries."""
     qh = np.asarray(qh)
@@ -552,6 +584,10 @@ def mem_read_bytes(addr, length):
 
 def set_build(iterative):
     _lib.ms_model_set_build(1 if iterative else 0)
+
+
+def set_job_limits(layers, ports):
+    _lib.ms_model_set_job_limits(layers, ports)
 
 
 def read_error(addr, resp):

@@ -1642,6 +1642,256 @@ def test_descriptor_fields():
 
 
 # =============================================================================
+# R records and context by N
+# =============================================================================
+# Field positions typed from the record tables of the specification:
+# (LSB, bits per entry) for the 512-bit record and the 8-layer record
+RECORD_FIELDS = {
+    False: dict(diag=(0, 16), off=(64, 32), recip=(256, 16), lz=(320, 4),
+                perm=(336, 2), exp=(344, 5), sig2=(352, 20), noise=(384, 32),
+                layers=4, bits=512),
+    True: dict(diag=(0, 16), off=(128, 32), recip=(1024, 16), lz=(1152, 4),
+               perm=(1184, 3), exp=(1208, 5), sig2=(1216, 20),
+               noise=(1248, 32), layers=8, bits=2048),
+}
+
+
+def record_words(n, rec):
+    """Memory R record of N layers from unpacked fields, as 64 words."""
+    f = RECORD_FIELDS[n > 4]
+    value = 0
+
+    def put(lsb, width, v):
+        nonlocal value
+        value |= (int(v) & ((1 << width) - 1)) << lsb
+
+    k_max = f["layers"]
+    for k in range(n):
+        put(f["diag"][0] + 16 * k, 16, rec["r"][k, k].real)
+        put(f["recip"][0] + 16 * k, 16, rec["recip"][k])
+        put(f["lz"][0] + 4 * k, 4, rec["lz"][k])
+        put(f["perm"][0] + f["perm"][1] * k, f["perm"][1], rec["perm"][k])
+    pairs = [(k, j) for k in range(k_max) for j in range(k + 1, k_max)]
+    for i, (k, j) in enumerate(pairs):
+        if j < n:
+            put(f["off"][0] + 32 * i, 16, rec["r"][k, j].real)
+            put(f["off"][0] + 32 * i + 16, 16, rec["r"][k, j].imag)
+    put(f["exp"][0], 5, rec["exp"])
+    put(f["sig2"][0], 20, rec["sig2"])
+    put(f["noise"][0], 32, rec["noise"])
+    return [(value >> (32 * w)) & 0xFFFFFFFF for w in range(64)]
+
+
+def context_layout(n):
+    """Tile stride, R record bytes, y' offset and y' record bytes by N."""
+    return (6144, 64, 768, 32) if n <= 4 else (13824, 256, 3072, 64)
+
+
+def test_record_format():
+    rng = np.random.default_rng(73)
+    mm.lib.ms_model_invariant_reset()
+    seen = set()
+    for trial in range(200):
+        if trial % 4 == 0:
+            n = int(rng.integers(1, 5))
+            m = int(rng.integers(n, 9))
+        else:
+            n, m = wide_shape(rng)
+        mod = int(rng.integers(0, 4))
+        level = 2.0 ** rng.uniform(6, 14)
+        h_int = fr.to_int16(fr.rayleigh(rng, 1, m, n)[0] * level)
+        noise = fr.noise_word(level * 10 ** (-rng.uniform(0, 30) / 20))
+        root = int(rng.integers(0, n)) if n <= 4 and trial % 5 == 0 else -1
+        s, wrec, qh, q2h = mm.qr_wide(n, m, mod, h_int, noise, root)
+        rs, rrec, rqh, rq2h = mm.qr_record(n, m, mod, h_int, noise, root)
+        rec = mm.unpack_wrec(wrec)
+        want = record_words(n, rec)
+        check(rs == s and np.array_equal(rqh, qh) and np.array_equal(rq2h, q2h),
+              "record QR equals the wide QR (n=%d m=%d)" % (n, m))
+        check(rrec == want, "R record of n=%d m=%d in the memory format: "
+              "first difference at word %s" % (n, m, next(
+                  (i for i in range(64) if rrec[i] != want[i]), None)))
+        used = 16 if n <= 4 else 40
+        check(not any(rrec[used:]), "words above the record zero (n=%d)" % n)
+        check(mm.pack_record(n, wrec) == rrec, "packed wide record (n=%d)" % n)
+        back = mm.unpack_record(n, rrec)
+        check(back == wrec, "unpacked record equals the wide record (n=%d)"
+              % n)
+        if n <= 4 and m <= 8:
+            _, narrow, _, _ = mm.qr(n, m, mod, h_int, noise,
+                                    root=None if root < 0 else root)
+            check(narrow == rrec[:16], "512-bit record of the narrow QR")
+        seen.add((n > 4, m > 8))
+    check(seen == {(False, False), (False, True), (True, False), (True, True)},
+          "record shapes %s" % seen)
+    check(mm.invariant_errors() == 0, "record invariants")
+
+
+def sign_word(v):
+    return int(v) & 0xFFFFFFFF
+
+
+def run_context(rng, n, m, mod, rbs, label):
+    """A SPILL job and a RELOAD of its context; checks the image against the
+    stage functions and the layout by N."""
+    tile, rbytes, yoff, ybytes = context_layout(n)
+    q = fr.BITS[mod]
+    span = wide_span(rng, n, mod)
+    base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs)
+    llr_pitch = 12 * rbs * n * q + 4
+    fields = dict(rb_start=3, rb_count=rbs, n=n, m=m, mod=mod, clip=90,
+                  span=span, y=base["y"], llr=base["llr"], h=base["h"],
+                  noise=base["noise"], y_pitch=y_pitch, llr_pitch=llr_pitch,
+                  ctx=base["ctx"])
+    mm.mem_write_bytes(base["llr"], bytes(14 * llr_pitch))
+    write_words(0x2000, desc_words(flags=1 << 2, **fields))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0, "%s spill job" % label)
+    first = mm.mem_read_bytes(base["llr"], 14 * llr_pitch)
+    image = mm.mem_read_bytes(base["ctx"], tile * rbs)
+    check(all(mm.job_wrote(base["ctx"] + i) for i in range(0, tile * rbs, 4))
+          and not mm.job_wrote(base["ctx"] + tile * rbs)
+          and not mm.job_wrote(base["ctx"] - 1),
+          "%s spill fills exactly %d bytes per tile" % (label, tile))
+
+    bad_r = bad_y = bad_llr = 0
+    for j in range(rbs):
+        for sc in range(12):
+            f = 12 * j + sc
+            _, wrec, qh, _ = mm.qr_wide(n, m, mod, chans[f], noises[j])
+            rec = mm.unpack_wrec(wrec)
+            words = record_words(n, rec)[:rbytes // 4]
+            at = tile * j + rbytes * sc
+            bad_r += image[at:at + rbytes] != struct.pack(
+                "<%dI" % len(words), *words)
+            for t in range(14):
+                yp = mm.rot_wide(n, m, wrec, qh, ys[(t, f)])
+                at = tile * j + yoff + ybytes * (12 * t + sc)
+                want = [sign_word(v) for v in yp[:ybytes // 4]]
+                bad_y += image[at:at + ybytes] != struct.pack(
+                    "<%dI" % len(want), *want)
+                if sc % 5 == 0:
+                    llr = mm.detect_wide(n, m, mod, span, 90,
+                                         mm.flat_h(chans[f]), noises[j],
+                                         mm.flat_y(ys[(t, f)]))
+                    row = t * llr_pitch + f * n * q
+                    got = [b - 256 if b > 127 else b
+                           for b in first[row:row + n * q]]
+                    bad_llr += got != [int(llr[8 * layer + b])
+                                       for layer in range(n) for b in range(q)]
+    check(bad_r == 0, "%s R records at %d sc (%d wrong)" % (label, rbytes,
+                                                            bad_r))
+    check(bad_y == 0, "%s y' records at %d + %d (12 t + sc) (%d wrong)"
+          % (label, yoff, ybytes, bad_y))
+    check(bad_llr == 0, "%s spill LLRs against detection (%d vectors wrong)"
+          % (label, bad_llr))
+
+    # The reload of the model's own image, then of the image written here
+    write_words(0x2000, desc_words(flags=1 << 3, **fields))
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0
+          and mm.mem_read_bytes(base["llr"], 14 * llr_pitch) == first,
+          "%s reload gives the spill's LLRs" % label)
+    check(not any(mm.job_wrote(base["ctx"] + i)
+                  for i in range(0, tile * rbs, 64)),
+          "%s reload writes no context" % label)
+    for j in range(rbs):
+        mm.mem_write_bytes(base["ctx"] + tile * j + yoff, bytes(tile - yoff))
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0
+          and mm.mem_read_bytes(base["llr"], 14 * llr_pitch) != first,
+          "%s reload of cleared y' records differs" % label)
+    mm.mem_write_bytes(base["ctx"], image)
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    check(mm.run_job(0, 0, 0, 0x2000, 0x3000) == 0
+          and mm.mem_read_bytes(base["llr"], 14 * llr_pitch) == first,
+          "%s reload of the written image" % label)
+
+    # A read error in the last y' beat of the last tile kills only that tile
+    last = base["ctx"] + tile * rbs - 32
+    mm.read_error(last, 3)
+    mm.mem_write_bytes(base["llr"], bytes(len(first)))
+    status = mm.run_job(0, 0, 0, 0x2000, 0x3000)
+    bursts = mm.job_err_bursts()
+    mm.read_error(last, 0)
+    check(status == 3 and mm.job_fail_tile() == rbs - 1 and len(bursts) == 1
+          and bursts[0][0] <= last < bursts[0][0] + 512
+          and mm.job_record()[2] == 168 * (rbs - 1),
+          "%s context read error in the last tile: status %d, bursts %s"
+          % (label, status, [hex(a) for a, _ in bursts]))
+
+
+def test_context_by_n():
+    rng = np.random.default_rng(79)
+    mm.mem_reset()
+    mm.set_build(True)
+    mm.lib.ms_model_invariant_reset()
+    mm.set_job_limits(4, 16)
+    run_context(rng, 4, 16, 3, 2, "N=4 M=16")
+    run_context(rng, 2, 11, 1, 1, "N=2 M=11")
+    mm.set_job_limits(8, 16)
+    run_context(rng, 6, 12, 2, 1, "N=6 M=12")
+    run_context(rng, 8, 16, 0, 1, "N=8 M=16")
+    mm.set_job_limits(4, 8)
+    mm.set_build(False)
+    check(mm.invariant_errors() == 0, "context invariants")
+
+
+def test_job_limits():
+    rng = np.random.default_rng(83)
+    mm.mem_reset()
+    mm.set_build(True)
+    mm.lib.ms_model_invariant_reset()
+    base, _, _, _, y_pitch = build_job(rng, 1, 16, 0, 1)
+    fields = dict(rb_start=0, rb_count=1, n=1, m=16, mod=0, clip=50,
+                  span=[2, 2], y=base["y"], llr=base["llr"], h=base["h"],
+                  noise=base["noise"], y_pitch=y_pitch, llr_pitch=64,
+                  ctx=base["ctx"])
+
+    def status(limits, ring=0, **change):
+        mm.set_job_limits(*limits)
+        words = desc_words(**dict(fields, **change))
+        write_words(0x2000, words)
+        beats = 21 * change.get("n", 1) * fr.BITS[fields["mod"]]
+        mm.apri_reset()
+        for i in range(beats):
+            mm.apri_push(0, 0, i == beats - 1)
+        return mm.run_job(ring, 0, 0, 0x2000, 0x3000)
+
+    # The port limit decides M 9 to 16 for N up to 4, in every flag set
+    for flags in (0, 1 << 2, 1 << 5, 1 << 4 | 1 << 5):
+        for m in (9, 12, 16):
+            for n in (1, 4):
+                span = [2] * min(6, 2 * n) + [1] * max(0, 2 * n - 6)
+                check(status((4, 8), n=n, m=m, span=span, flags=flags) == 1,
+                      "M=%d N=%d flags %x refused at 8 ports" % (m, n, flags))
+                got = status((4, 16), n=n, m=m, span=span, flags=flags)
+                check(got == 0,
+                      "M=%d N=%d flags %x taken at 16 ports: %d"
+                      % (m, n, flags, got))
+    check(status((4, 16), ring=1, m=16, flags=1 << 5) == 1,
+          "stream job on ring 1 at M=16")
+    for n in range(5, 9):
+        check(status((4, 16), n=n, m=16, span=[1] * 16) == 1,
+              "N=%d refused at 4 layers" % n)
+    check(status((4, 16), m=17) == 1 and status((8, 16), n=8, m=7) == 1,
+          "M above 16 or below N")
+
+    # PERMUTE stays within 4 layers and 8 ports whatever the limits
+    for limits in ((4, 16), (8, 16)):
+        check(status(limits, n=2, m=9, span=[1, 2, 1, 1],
+                     flags=1 << 6) == 1, "PERMUTE at M=9 refused")
+        check(status(limits, n=2, m=8, span=[1, 2, 1, 1], flags=1 << 6) == 0,
+              "PERMUTE at M=8 taken")
+    check(status((8, 16), n=5, m=8, span=[1] * 10, flags=1 << 6) == 1,
+          "PERMUTE at N=5 refused")
+    check(status((8, 16), n=5, m=16, span=[1] * 10) == 0,
+          "N=5 taken at 8 layers")
+    mm.set_job_limits(4, 8)
+    mm.set_build(False)
+    check(mm.invariant_errors() == 0, "job limit invariants")
+
+
+# =============================================================================
 # Corner cases
 # =============================================================================
 def test_corners():
@@ -1673,7 +1923,9 @@ def main():
                  test_permute_missing, test_permute_job, test_maxlog_ref,
                  test_wide_narrow, test_wide_qr, test_wide_rot,
                  test_wide_search, test_wide_llr, test_wide_ml,
-                 test_wide_mapping, test_descriptor_fields, test_corners):
+                 test_wide_mapping, test_descriptor_fields,
+                 test_record_format, test_context_by_n, test_job_limits,
+                 test_corners):
         before = FAILS
         test()
         print("%-16s %s" % (test.__name__, "ok" if FAILS == before
