@@ -251,8 +251,17 @@ $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,  
 
 # The descriptor check with the stream flags of this build, and the vector
 # store filled run by run
-$(call iter_test, iter_validity,     611, validity,     validity,     +watchdog=2000000)
-$(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=600000)
+$(call iter_test, iter_validity,     611, iter_validity, iter_validity, +watchdog=2000000)
+$(call iter_test, iter_reverse_fill, 613, reverse_fill,  reverse_fill,  +watchdog=600000)
+
+# Sixteen ports: a spill pass and a reload pass at the full rate with the
+# spilled image checked, and jobs of both streams under decoder stalls
+$(call iter_test, iter_spill_rate_m16,      171, iter_spill_rate, iter_spill_rate_m16,      +watchdog=400000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_streams_m16,         172, iter_stalls,     iter_streams_m16,         +watchdog=1500000 +min_ports=9 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_spill_rate_m16_long, 173, iter_spill_rate, iter_spill_rate_m16_long, +watchdog=800000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_streams_m16_seed2,   174, iter_stalls,     iter_streams_m16,         +watchdog=1500000 +min_ports=9 +apri_valid=30 +extr_ready=30)
+
+REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 VERILATOR_TESTS += iter_frames_killed iter_stream_ring

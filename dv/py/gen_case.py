@@ -18,8 +18,9 @@ import ms_case_radio as radio  # noqa: E402
 
 MAX_LEAVES = 64
 MAX_RB = 273
-CONTEXT_TILE_BYTES = 6144
-CONTEXT_R_BYTES = 768
+# Context tile by N (interface specification, section 6.1): tile stride,
+# R record bytes, offset of the y' records and y' record bytes
+CONTEXT_LAYOUT = {False: (6144, 64, 768, 32), True: (13824, 256, 3072, 64)}
 RESP_CODES = {"slverr": 2, "decerr": 3}
 
 # Keys of a job and their defaults. A list value in a group expands into one
@@ -137,6 +138,10 @@ def pick(rng, value, low, high):
     if value == "random":
         return int(rng.integers(low, high + 1))
     return value
+
+
+def context_layout(layers):
+    return CONTEXT_LAYOUT[layers > 4]
 
 
 # ----------------------------------------------------------------------------
@@ -348,16 +353,18 @@ def error_beat(job, spec):
         beat = (job["noise_base"] + 4 * tile) & ~(image.BEAT_BYTES - 1)
         return beat, beat
     if spec["what"] in ("ctx_r", "ctx_y"):
-        # The R block of a tile is 24 beats and its y' block 168, read in
-        # bursts of 16 beats that restart at every page
+        # The R block and the y' block of a tile are each read in bursts of
+        # 16 beats that restart at every page
         if not job["reload"]:
             raise ValueError("a context read error needs a RELOAD job")
-        tile_base = job["ctx_base"] + CONTEXT_TILE_BYTES * tile
+        tile_bytes, r_bytes, y_offset, y_bytes = context_layout(job["n"])
+        tile_base = job["ctx_base"] + tile_bytes * tile
         if spec["what"] == "ctx_r":
-            block, offset = tile_base, 64 * spec.get("subcarrier", 0)
+            block, offset = tile_base, r_bytes * spec.get("subcarrier", 0)
         else:
-            block = tile_base + CONTEXT_R_BYTES
-            offset = 32 * (image.SUBCARRIERS * spec.get("symbol", 0) + spec.get("subcarrier", 0))
+            block = tile_base + y_offset
+            offset = y_bytes * (image.SUBCARRIERS * spec.get("symbol", 0)
+                                + spec.get("subcarrier", 0))
         beat = (block + offset) & ~(image.BEAT_BYTES - 1)
         burst = block
         while True:
@@ -375,8 +382,9 @@ def write_error_beat(job, spec):
     if spec.get("what", "llr") == "spill":
         if not job["spill"]:
             raise ValueError("a spill write error needs a SPILL job")
-        return (job["ctx_base"] + CONTEXT_TILE_BYTES * spec.get("tile", 0) + CONTEXT_R_BYTES
-                + 32 * (image.SUBCARRIERS * spec.get("symbol", 0) + 6))
+        tile_bytes, _, y_offset, y_bytes = context_layout(job["n"])
+        return (job["ctx_base"] + tile_bytes * spec.get("tile", 0) + y_offset
+                + y_bytes * (image.SUBCARRIERS * spec.get("symbol", 0) + 6))
     q = radio.BITS_PER_SYMBOL[job["mod"]]
     run = image.SUBCARRIERS * job["n"] * q
     if run < 3 * image.BEAT_BYTES:
@@ -472,7 +480,7 @@ def build(case, seed, out, truth=False):
             if label and label in contexts:
                 job["ctx_base"] = contexts[label]["ctx_base"]
             else:
-                job["ctx_base"] = alloc.take(CONTEXT_TILE_BYTES * job["rb_count"],
+                job["ctx_base"] = alloc.take(context_layout(job["n"])[0] * job["rb_count"],
                                              64 * int(rng.integers(0, 64)))
                 if label:
                     contexts[label] = dict(job)

@@ -5,7 +5,19 @@
 // A stream beat is {TLAST, TDATA}
 typedef bit [64:0] ms_tb_stream_beat;
 
-localparam int CONTEXT_TILE_BYTES = 6144;
+// Context tile by N (interface specification, section 6.1): stride, the
+// offset of the y' records and the size of one y' record, in bytes
+function automatic int context_tile_bytes(int layers);
+  return layers > 4 ? 13824 : 6144;
+endfunction
+
+function automatic int context_yrec_offset(int layers);
+  return layers > 4 ? 3072 : 768;
+endfunction
+
+function automatic int context_yrec_bytes(int layers);
+  return layers > 4 ? 64 : 32;
+endfunction
 
 class ms_tb_frames;
 

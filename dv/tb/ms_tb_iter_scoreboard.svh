@@ -32,6 +32,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     longint lower;
     n = job.layers();
     if (!job.permute() || n < 1 || n > MS_JOB_MAX_LAYERS) return 1'b0;
+    if (job.ports() > 8) return 1'b1;
     if (job.desc[MS_D_FLAG_SPILL] || job.desc[MS_D_FLAG_RELOAD]) return 1'b1;
     if (job.span(2 * n - 1) != 1 || job.span(2 * n - 2) != 1) return 1'b1;
     lower = 1;
@@ -49,7 +50,8 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
   function void note_context(ms_tb_job job);
     longint unsigned base;
     base = context_base(job);
-    for (longint unsigned i = 0; i < 64'(CONTEXT_TILE_BYTES * job.rb_count()); i++) begin
+    for (longint unsigned i = 0; i < 64'(context_tile_bytes(job.layers()) * job.rb_count()); i++)
+        begin
       expected[base+i] = 8'(ms_model_mem_read(base + i));
     end
     if (job.state inside {JOB_RECORDED, JOB_DONE} && job.model_status == MS_ST_OK
@@ -283,7 +285,8 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     missing = 0;
     foreach (spilled[j]) begin
       base = context_base(spilled[j]);
-      for (longint unsigned i = 0; i < 64'(CONTEXT_TILE_BYTES * spilled[j].rb_count()); i++) begin
+      for (longint unsigned i = 0;
+           i < 64'(context_tile_bytes(spilled[j].layers()) * spilled[j].rb_count()); i++) begin
         if (!mem.written.exists(base + i)) missing++;
       end
     end

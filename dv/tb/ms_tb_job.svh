@@ -224,6 +224,7 @@ class ms_tb_job;
     end
     if ((desc[MS_D_FLAG_APRIORI] || desc[MS_D_FLAG_STREAM]) && ring != 0) return REASON_RING;
     if (permute()) begin
+      if (n > 4 || m > 8) return REASON_PERMUTE;
       if (desc[MS_D_FLAG_SPILL] || desc[MS_D_FLAG_RELOAD]) return REASON_PERMUTE;
       if (span(2 * n - 1) != 1 || span(2 * n - 2) != 1) return REASON_PERMUTE;
       if (leaves() > MS_MAX_LEAVES) return REASON_PERMUTE;

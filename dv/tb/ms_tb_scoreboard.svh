@@ -23,6 +23,7 @@ class ms_tb_scoreboard;
     permute_records = 0;
     report_limit    = 10;
     reported       = 0;
+    ms_model_set_job_limits(MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS);
   endfunction
 
   task automatic run();

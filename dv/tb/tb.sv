@@ -415,6 +415,9 @@ module tb;
         job_coverage.sample(job.layers(), job.ports(), job.modulation(), job.leaves(),
                             int'(job.record[MS_C_STATUS_LSB+:8]), job.ring, job.rb_count(),
                             job.permute());
+`ifdef MS_TB_ITERATIVE
+        sample_iter_ports(job);
+`endif
       end
     end
   end
@@ -643,6 +646,7 @@ module tb;
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
   `include "tb_torn_runs.svh"
+  `include "tb_iter_wide.svh"
 `endif
 
   initial begin

@@ -132,7 +132,7 @@ function automatic random_job_t random_blank(int round, int ring, bit in_abort);
   job.round         = round;
   job.ring          = ring;
   job.layers        = $urandom_range(4, 1);
-  job.ports         = $urandom_range(8, job.layers);
+  job.ports         = $urandom_range(MS_JOB_MAX_PORTS, job.layers);
   job.modulation    = $urandom_range(3, 0);
   job.rb_count      = $urandom_range(3, 1);
   case ($urandom_range(99) / 20)
@@ -276,6 +276,7 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
     job.context_index = random_contexts.size();
   end else if (random_chance(30)) begin
     job.permute = 1'b1;
+    if (job.ports > 8) job.ports = $urandom_range(8, job.layers);
   end
 
   // Every APRIORI job of an aborted ring has a fault, mostly a framing
@@ -373,7 +374,13 @@ function automatic string random_group(random_job_t job);
   if (job.reload) begin
     text = {text, $sformatf(", \"reload\": 1, \"context\": \"c%0d\"", job.context_index)};
   end
-  if (job.invalid != "") text = {text, $sformatf(", \"invalid\": \"%s\"", job.invalid)};
+  // M one above the port limit, which may lie above 8
+  if (job.invalid == "m_big") begin
+    text = {text, $sformatf(", \"invalid\": \"m_value\", \"invalid_value\": %0d",
+                            MS_JOB_MAX_PORTS + 1)};
+  end else if (job.invalid != "") begin
+    text = {text, $sformatf(", \"invalid\": \"%s\"", job.invalid)};
+  end
   text = {text, random_fault_text(job.fault, job.tile, job.symbol, job.subcarrier, job.resp)};
   text = {text, random_fault_text(job.fault2, job.tile2, job.symbol2, job.subcarrier, job.resp)};
   return {text, "}"};

@@ -97,9 +97,10 @@ endfunction
 function automatic longint unsigned last_spill_burst(ms_tb_job job);
   longint unsigned first;
   longint unsigned page;
-  first = context_of(job) + longint'(CONTEXT_TILE_BYTES) * longint'(job.rb_count() - 1)
-          + 768 + 32 * MS_SUBCARRIERS * (MS_SYMBOLS - 1);
-  page = (first + 32 * MS_SUBCARRIERS - 1) & ~longint'(4095);
+  first = context_of(job) + longint'(context_tile_bytes(job.layers())) * longint'(job.rb_count() - 1)
+          + context_yrec_offset(job.layers())
+          + context_yrec_bytes(job.layers()) * MS_SUBCARRIERS * (MS_SYMBOLS - 1);
+  page = (first + context_yrec_bytes(job.layers()) * MS_SUBCARRIERS - 1) & ~longint'(4095);
   return page > first ? page : first;
 endfunction
 
@@ -108,8 +109,8 @@ function automatic longint unsigned first_context_read(ms_tb_job job);
   longint unsigned first;
   base  = context_of(job);
   first = 0;
-  for (longint unsigned a = base; a < base + longint'(CONTEXT_TILE_BYTES * job.rb_count());
-       a += 32) begin
+  for (longint unsigned a = base;
+       a < base + longint'(context_tile_bytes(job.layers()) * job.rb_count()); a += 32) begin
     if (memory.read_seen.exists(a) && (first == 0 || memory.read_seen[a] < first)) begin
       first = memory.read_seen[a];
     end
@@ -966,6 +967,9 @@ task automatic iter_test(string name);
     "iter_random":       iter_random();
     "iter_permute":      iter_permute();
     "iter_refused":      iter_permute_valid();
+    "iter_spill_rate":   iter_spill_rate();
+    "iter_stalls":       iter_stalls();
+    "iter_validity":     iter_validity_wide();
     default:             tb_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -1,0 +1,283 @@
+// ============================================================================
+// tb_iter_wide.svh : iterative jobs over up to sixteen ports
+// ============================================================================
+
+// ----------------------------------------------------------------------------
+// Context and stream jobs by port count, one sample per flag of an OK job
+// ----------------------------------------------------------------------------
+localparam int ITER_FLAG_SPILL = 0;
+localparam int ITER_FLAG_RELOAD = 1;
+localparam int ITER_FLAG_APRIORI = 2;
+localparam int ITER_FLAG_STREAM = 3;
+localparam int ITER_FLAGS = 4;
+
+// Ports that a PERMUTE job and a job of one decomposition part may have
+localparam int ITER_NARROW_PORTS = 8;
+
+covergroup cg_iter_ports with function sample (int flag, int ports);
+  cp_flag: coverpoint flag {
+    bins spill = {ITER_FLAG_SPILL};
+    bins reload = {ITER_FLAG_RELOAD};
+    bins apriori = {ITER_FLAG_APRIORI};
+    bins stream_out = {ITER_FLAG_STREAM};
+  }
+  cp_ports: coverpoint ports {bins narrow = {[1 : 8]}; bins wide = {[9 : 16]};}
+  x_flag_ports: cross cp_flag, cp_ports;
+endgroup
+
+cg_iter_ports iter_ports_coverage = new();
+int           iter_wide_done     [ITER_FLAGS];
+
+function automatic void sample_iter_ports(ms_tb_job job);
+  int flag_bit[ITER_FLAGS] = '{
+      MS_D_FLAG_SPILL,
+      MS_D_FLAG_RELOAD,
+      MS_D_FLAG_APRIORI,
+      MS_D_FLAG_STREAM
+  };
+  if (recorded_status(job) != MS_ST_OK) return;
+  foreach (flag_bit[k]) begin
+    if (!job.desc[flag_bit[k]]) continue;
+    iter_ports_coverage.sample(k, job.ports());
+    if (job.ports() > ITER_NARROW_PORTS) iter_wide_done[k]++;
+  end
+endfunction
+
+// Every job of the case has at least +min_ports ports
+function automatic void check_case_ports(ms_tb_job jobs[$]);
+  int least;
+  if (!$value$plusargs("min_ports=%d", least)) least = 1;
+  foreach (jobs[i]) begin
+    tb_check(jobs[i].ports() >= least, $sformatf(
+             "case: %s has fewer than %0d ports", jobs[i].describe(), least));
+  end
+endfunction
+
+// ----------------------------------------------------------------------------
+// Spill pass and reload pass at the full rate
+// ----------------------------------------------------------------------------
+// Every byte of the spilled context against the model's image of the job
+function automatic void check_context_image(ms_tb_job job);
+  longint unsigned base;
+  int              bytes;
+  int              differ;
+  int              unwritten;
+  base      = context_of(job);
+  bytes     = context_tile_bytes(job.layers()) * job.rb_count();
+  differ    = 0;
+  unwritten = 0;
+  for (int i = 0; i < bytes; i++) begin
+    if (!memory.written.exists(base + i)) unwritten++;
+    else if (memory.data[base+i] != 8'(ms_model_mem_read(base + i))) differ++;
+  end
+  $display("context %s: %0d bytes at %010h, %0d differ from the model, %0d never written",
+           job.describe(), bytes, base, differ, unwritten);
+  tb_check(differ == 0 && unwritten == 0, $sformatf(
+           "%s: %0d context bytes differ from the model's image and %0d were never written",
+           job.describe(), differ, unwritten));
+endfunction
+
+task automatic iter_spill_rate();
+  ms_tb_job spills [$];
+  ms_tb_job reloads[$];
+  ms_tb_job all    [$];
+  int       paired;
+
+  iter_start();
+  select_jobs("spill", spills);
+  select_jobs("reload", reloads);
+  select_jobs("", all);
+  check_case_ports(all);
+  tb_check(spills.size() != 0 && reloads.size() != 0, $sformatf(
+           "case: %0d spill jobs and %0d reload jobs", spills.size(), reloads.size()));
+
+  measure_pass("spill pass", spills);
+  foreach (spills[i]) check_context_image(spills[i]);
+  measure_pass("reload pass", reloads);
+
+  // A reload with the spill's search must give the spill's LLRs
+  paired = 0;
+  foreach (reloads[i]) begin
+    foreach (spills[j]) begin
+      if (context_of(spills[j]) == context_of(reloads[i])
+          && !ms_tb_iter_scoreboard::uses_stream(reloads[i])
+          && reloads[i].word(2) == spills[j].word(2) && reloads[i].word(3) == spills[j].word(3)
+          && reloads[i].clip() == spills[j].clip()) begin
+        check_same_llrs(spills[j], reloads[i]);
+        paired++;
+      end
+    end
+  end
+  tb_check(paired != 0, "case: no reload repeats the search of its spill");
+
+  check_statuses(all);
+  check_frame_counts(all);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Stream jobs under decoder stalls
+// ----------------------------------------------------------------------------
+task automatic iter_stalls();
+  ms_tb_job        jobs[$];
+  longint unsigned apri_before;
+  longint unsigned extr_before;
+
+  iter_start();
+  select_jobs("", jobs);
+  check_case_ports(jobs);
+  apri_before = apri_waited;
+  extr_before = extr_waited;
+  post_with_frames(jobs);
+  wait_jobs(JOB_CYCLES);
+  $display("stalls: %0d jobs, %0d a-priori and %0d extrinsic cycles stalled", jobs.size(),
+           apri_waited - apri_before, extr_waited - extr_before);
+  tb_check(apri_waited > apri_before && extr_waited > extr_before, $sformatf(
+           "the decoder stalled the a-priori stream for %0d cycles and the extrinsic for %0d",
+           apri_waited - apri_before, extr_waited - extr_before));
+  check_statuses(jobs);
+  check_frame_counts(jobs);
+  closing_checks(0);
+endtask
+
+// ----------------------------------------------------------------------------
+// Descriptor check of the iterative build beyond 8 ports and 4 layers
+// ----------------------------------------------------------------------------
+localparam int WIDE_PORTS = 0;
+localparam int WIDE_LAYERS = 1;
+localparam int WIDE_PERMUTE = 2;
+localparam int WIDE_RING = 3;
+localparam int WIDE_KINDS = 4;
+
+function automatic int wide_kind(ms_tb_job job);
+  if (job.permute()) return WIDE_PERMUTE;
+  if (job.layers() > 4) return WIDE_LAYERS;
+  if (ms_tb_iter_scoreboard::uses_stream(job) && job.ring != 0) return WIDE_RING;
+  return WIDE_PORTS;
+endfunction
+
+function automatic int wide_flags(ms_tb_job job);
+  return {job.desc[MS_D_FLAG_STREAM], job.desc[MS_D_FLAG_APRIORI], job.desc[MS_D_FLAG_RELOAD],
+          job.desc[MS_D_FLAG_SPILL]};
+endfunction
+
+covergroup cg_iter_validity with function sample (int kind, int flags, int status);
+  cp_kind: coverpoint kind {
+    bins ports = {WIDE_PORTS};
+    bins layers = {WIDE_LAYERS};
+    bins permute = {WIDE_PERMUTE};
+    bins ring = {WIDE_RING};
+  }
+  cp_flags: coverpoint flags {
+    bins spill = {1}; bins reload = {2}; bins apriori = {4}; bins stream_out = {8};
+    bins both = {12};
+  }
+  cp_status: coverpoint status {bins ok = {MS_ST_OK}; bins invalid = {MS_ST_INVALID};}
+  x_kind_status: cross cp_kind, cp_status;
+  x_flags_status: cross cp_flags, cp_status;
+endgroup
+
+cg_iter_validity iter_validity_coverage = new();
+
+// One job alone. A refused job reads its descriptor, writes its record and
+// moves nothing on either stream.
+task automatic wide_alone(ms_tb_job job, output int status);
+  ms_tb_job        single[$];
+  longint unsigned reads;
+  longint unsigned writes;
+  longint unsigned apri;
+  longint unsigned extr;
+  bit              refused;
+
+  refused      = job.spec_invalid(1'b1);
+  reads        = memory.read_beats;
+  writes       = memory.write_beats;
+  apri         = frames.apri_beats;
+  extr         = frames.extr_beats;
+  ready_cycles = 0;
+  ready_watch  = refused;
+  single       = {job};
+  post_with_frames(single);
+  wait_jobs(JOB_CYCLES);
+  if (refused) repeat (PERMUTE_SETTLE_CYCLES) @(posedge clk);
+  ready_watch = 1'b0;
+  status      = recorded_status(job);
+
+  tb_check(status == (refused ? MS_ST_INVALID : MS_ST_OK), $sformatf(
+           "%s with word 1 %08h: status %s, %s expected", job.describe(), job.word(1),
+           recorded_name(job), refused ? "INVALID" : "OK"));
+  if (refused) begin
+    tb_check(memory.read_beats - reads == 2 && memory.write_beats - writes == 1, $sformatf(
+             "%s: %0d read beats and %0d write beats, its descriptor and record expected",
+             job.describe(), memory.read_beats - reads, memory.write_beats - writes));
+    tb_check(frames.apri_beats == apri && ready_cycles == 0 && frames.extr_beats == extr,
+             $sformatf({"%s: %0d a-priori beats taken, apri_tready high in %0d cycles, ",
+                        "%0d extrinsic beats sent"}, job.describe(), frames.apri_beats - apri,
+                       ready_cycles, frames.extr_beats - extr));
+  end
+  iter_validity_coverage.sample(wide_kind(job), wide_flags(job), status);
+endtask
+
+task automatic iter_validity_wide();
+  ms_tb_job probes[$];
+  ms_tb_job good  [$];
+  ms_tb_job mixed [$];
+  ms_tb_job posted[$];
+  ms_tb_job single[$];
+  int       taken [WIDE_KINDS];
+  int       refused[WIDE_KINDS];
+  int       status;
+  int       expected;
+
+  iter_start();
+  select_jobs("probe", probes);
+  select_jobs("good", good);
+  select_jobs("mixed", mixed);
+  tb_check(probes.size() != 0 && good.size() != 0, $sformatf(
+           "case: %0d probe jobs and %0d good ones", probes.size(), good.size()));
+  taken   = '{default: 0};
+  refused = '{default: 0};
+
+  // Each probe alone, every fourth followed by a good job
+  foreach (probes[i]) begin
+    wide_alone(probes[i], status);
+    posted.push_back(probes[i]);
+    if (status == MS_ST_OK) taken[wide_kind(probes[i])]++;
+    else refused[wide_kind(probes[i])]++;
+    if (i % 4 == 3 && i / 4 < good.size()) begin
+      single = {good[i/4]};
+      posted.push_back(good[i/4]);
+      post_with_frames(single);
+      wait_jobs(JOB_CYCLES);
+      tb_check(recorded_status(single[0]) == MS_ST_OK, $sformatf(
+               "%s after a probe: status %s", single[0].describe(), recorded_name(single[0])));
+    end
+  end
+
+  // Back to back, frames offered only for the valid jobs
+  post_with_frames(mixed);
+  wait_jobs(JOB_CYCLES);
+  foreach (mixed[i]) begin
+    posted.push_back(mixed[i]);
+    expected = mixed[i].spec_invalid(1'b1) ? MS_ST_INVALID : MS_ST_OK;
+    tb_check(recorded_status(mixed[i]) == expected, $sformatf(
+             "%s posted back to back: status %s, expected %s", mixed[i].describe(),
+             recorded_name(mixed[i]), ms_tb_scoreboard::status_name(expected)));
+    iter_validity_coverage.sample(wide_kind(mixed[i]), wide_flags(mixed[i]),
+                                  recorded_status(mixed[i]));
+  end
+
+  $display("validity at %0d layers and %0d ports: ports above 8 %0d taken %0d refused",
+           MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS, taken[WIDE_PORTS], refused[WIDE_PORTS]);
+  $display("validity: layers above 4 %0d taken %0d refused", taken[WIDE_LAYERS],
+           refused[WIDE_LAYERS]);
+  $display("validity: PERMUTE %0d taken %0d refused, stream flags off ring 0 %0d refused",
+           taken[WIDE_PERMUTE], refused[WIDE_PERMUTE], refused[WIDE_RING]);
+  tb_check(taken[WIDE_PORTS] + refused[WIDE_PORTS] != 0 && refused[WIDE_PERMUTE] != 0
+           && refused[WIDE_RING] != 0, "case: a kind of probe is missing");
+  tb_check(MS_JOB_MAX_LAYERS > 4 || refused[WIDE_LAYERS] != 0,
+           "case: no probe above 4 layers");
+
+  check_frame_counts(posted);
+  closing_checks(0);
+endtask
