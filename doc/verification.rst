@@ -1125,6 +1125,8 @@ extr_ready     70           Percent of cycles with TREADY high
 spill_hold     3000         Cycles the last spill burst is held (spill_reload)
 extr_stall     4000         Cycles of each TREADY stall (iter_backpressure)
 extr_gap       1500         Longest gap between those stalls
+min_ports      1            Fewest ports that every job of the case must have
+                            (iter_spill_rate, iter_stalls)
 =============  ===========  ===================================================
 
 The iterative tests are listed in the following table.
@@ -1228,11 +1230,68 @@ iter_permute_valid          iter_refused       PERMUTE with SPILL, with RELOAD,
 iter_random_1 to 3          iter_random        Every kind of job, fault, abort and
                                                stall drawn at random from seeds 141
                                                to 143 (section 2.14)
-iter_validity               validity           The case of top_validity
-                                               (section 2.18)
+iter_validity               iter_validity      The descriptor check of this build
+                                               past 8 ports and 4 layers, with
+                                               stream, SPILL, RELOAD and PERMUTE
+                                               flags (see below)
 iter_reverse_fill           reverse_fill       The case of top_reverse_fill
                                                (section 2.18)
+iter_spill_rate_m16         iter_spill_rate    A 4-RB SPILL pass and a RELOAD pass
+                                               of its context with the same
+                                               search, N = 4, M = 16, 256-QAM, 64
+                                               leaves, 200-cycle reads: no launch
+                                               interval above 4 cycles in either
+                                               pass, the spilled image equal to
+                                               the model's, the reload's LLRs
+                                               equal to the spill's
+iter_streams_m16            iter_stalls        15 shuffled jobs of N = 1 to 4 over
+                                               M = 9 to 16 with APRIORI,
+                                               STREAM_OUT or both, TVALID 45% and
+                                               TREADY 40%: every job OK, every
+                                               extrinsic beat equal to the
+                                               model's, both streams stalled
 ==========================  =================  =====================================
+
+iter_spill_rate posts the spill jobs of its case and measures their launches
+as iter_throughput does, then compares every byte of each spilled context
+with the model's image of the job. The context takes 6,144 bytes per tile
+for N up to 4 and 13,824 for N above 4, with the y' records at 768 or 3,072
+(interface specification, section 6.1), so the testbench, the case
+generator and the model all take the layout from N. The sequence then
+measures the reload pass, and a reload without streams whose spanning vector
+and clip level equal those of its spill must give the spill's LLRs. iter_stalls
+posts its case as one batch under the decoder's stalls and requires that the
+block waited on the decoder on both streams. With ``+min_ports`` both
+sequences refuse a case that holds a job with fewer ports.
+
+iter_validity posts probe jobs one at a time and expects INVALID or OK from
+the rules of the interface specification (section 5.2) with the limits
+MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench
+also passes to the model with ms_model_set_job_limits. The probes are N = 1
+and 4 over M = 9 and 16 with each stream set, SPILL and a FENCE RELOAD of
+its context at M = 12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6,
+PERMUTE at M = 9 and 16 and a stream job on ring 1 at M = 16. While the
+limits are 4 layers and 8 ports every probe is refused. Once the port limit
+is 16 the probes of up to 4 layers over 9 to 16 ports must complete OK and
+bit-exact, and N above 4, PERMUTE above 8 ports and stream flags off ring 0
+stay INVALID. A refused probe must read its descriptor, write its record
+and move nothing on either stream, with apri_tready low throughout. Every
+fourth probe is followed by a good stream job, and six jobs of both kinds
+then run back to back.
+
+The 16-port tests cannot pass before the 16-port data path is in and the
+port limit of the validity check is 16, so they are listed in
+dv/known_issues.txt until then. Their M = 8 forms (the same cases with M
+set to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL of the
+previous version, in a copy outside the repository: the spill and reload
+passes each launched 672 vectors at 4.000 cycles per vector with no
+interval above 4 and 24,576 context bytes equal to the model's, and the
+stalls run took 16,327 cycles with 4,911 cycles of a-priori stalls and
+6,555 of extrinsic stalls. iter_validity passed there with every probe
+refused. Each new check (the context image, the spill pairing, the stalls
+on both streams, the status of a probe, the PERMUTE rule of the port limit
+and the port count of the case) was run once with its expectation reversed,
+and each then failed.
 
 iter_permute_streams checks that every pass of a PERMUTE vector takes its
 a-priori word from its own tile's frame, the last vector of a tile included,
@@ -1404,14 +1463,17 @@ Rings           All four, 2 to 16 entries, weight 0 to 4, and a new weight on
 Rounds          5 to 7 rounds of 5 to 9 jobs, each round posted as one batch
                 and waited for
 Job             Ring 0 for 40% of the jobs and each other ring for 20%, N 1
-                to 4, M from N to 8, every modulation, 1 to 3 RBs, a random,
+                to 4, M from N to MS_JOB_MAX_PORTS (8 in this version, 16
+                once the port limit is raised), every modulation, 1 to 3
+                RBs, a random,
                 full or all-ones spanning vector, random SNR and channel
                 model, FENCE on 10%
 Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
 SPILL           25% of the remaining jobs, each into a context of its own
 RELOAD          30% of the jobs while an intact context exists, with FENCE,
                 on the ring and in the round of its spill or later on any ring
-PERMUTE         30% of the valid jobs without SPILL or RELOAD, with the root
+PERMUTE         30% of the valid jobs without SPILL or RELOAD, M redrawn
+                from N to 8 when it is above 8, with the root
                 levels at span 1 and random, full or all-ones spans on the
                 lower levels, up to 64 leaves with the root candidates
 INVALID         8% of the jobs, one of 19 broken fields (five of them rules of
@@ -2070,6 +2132,10 @@ llr_apri_in_long   9     24 epochs of 12 jobs        llr_apri_in, 6 epochs of
                                                      10 jobs
 iter_random_3      143   95,877 cycles               iter_random_1 and
                                                      iter_random_2
+iter_spill_rate\_  173   24 RBs in each pass         iter_spill_rate_m16, 4 RBs
+m16_long
+iter_streams\_     174   TVALID and TREADY 30%       iter_streams_m16, 45% and
+m16_seed2                                            40%
 =================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
@@ -2152,8 +2218,15 @@ errors, aborts, memory latency and stalls
 Stream frames kept by killed and INVALID       iter_frames_killed,
 jobs, a-priori framing errors                  iter_tlast_early,
                                                iter_stream_ring
-One vector every 4 cycles in both passes of    iter_throughput
-the iterative build
+One vector every 4 cycles in both passes of    iter_throughput,
+the iterative build                            iter_spill_rate_m16
+Spill and reload of 4 layers over 16 ports     iter_spill_rate_m16,
+bit-exact, the context laid out by N           iter_spill_rate_m16_long
+Extrinsic LLRs over 9 to 16 ports match the    iter_streams_m16,
+model under decoder stalls                     iter_streams_m16_seed2
+Descriptor check of the iterative build with   iter_validity
+M up to 16, N up to 8 and PERMUTE past 8
+ports
 Reset in mid-traffic, access in the first      top_reset, top_reset_points,
 cycle after reset, random initial state        top_apb_reset, iter_reset
 Reset of the block alone with the decoder in   iter_reset_alone
@@ -2243,6 +2316,11 @@ cg_log_clear             A clear emptied by 0, emptied and partial, and a newer
                          error before, in and after the clear cycle
 cg_fill                  A tile returned in full reverse run order, and a late
                          run failed while its tile launched
+cg_iter_ports            A job completed OK with SPILL, RELOAD, APRIORI and
+                         STREAM_OUT, each over up to 8 ports and over 9 to 16
+cg_iter_validity         Probes of iter_validity by kind (over 8 ports, over 4
+                         layers, PERMUTE, stream flags off ring 0) and by
+                         flag set, each OK or INVALID
 c_aw_stall, c_w_stall,   A valid held against a low ready on AW, W and AR,
 c_ar_stall, c_b_stall    and BREADY waiting for a response
 c_partial_strobes        A write beat with partial strobes
@@ -2603,7 +2681,18 @@ ms_model_detect_wide   QR, rotation, search and      5.1 to 5.8
                        LLRs of one vector
 ms_model_widen_rrec    Wide record of a 512-bit R    5.5
                        record
+ms_model_qr_record     R record in the memory        5.1 to 5.5
+                       format of N (64 words), Q^H
+                       and its sigma-row block
+ms_model_pack_record,  Memory R record of N from a   5.5
+ms_model_unpack_record wide record, and back
 =====================  ============================  ==========================
+
+The memory R record is the 512-bit record in words 0 to 15 for N up to 4
+and the 2,048-bit 8-layer record for N above 4, with zero in every word
+above it. The narrow functions keep their arrays of 8 ports, so a stage
+over 9 to 16 ports runs through the wide functions, and the job model and
+ms_model_qr_record call the wide core directly.
 
 ms_model_qr_peak gives the largest CORDIC word seen since
 ms_model_qr_peak_reset, and ms_model_set_truth_wide sets the transmitted
@@ -2628,10 +2717,13 @@ writes, streams and counts its vectors as a normal job does.
 
 The descriptor is decoded with N from word 1 bits 3:0, M from word 1 bit 10
 and bits 7:4, and SPAN[8] to SPAN[15] from words 14 and 15. The job check
-accepts N from 1 to 4 and M from N to 8, as the interface specification does
-in this release, although the stage functions run up to 8 layers and 16
-ports. A job therefore never reads the spans of levels 8 to 15, and spill and
-reload keep the 512-bit R record.
+accepts N from 1 to the layer limit and M from N to the port limit, 4 and 8
+after the model is loaded. ms_model_set_job_limits sets them, and the
+testbench sets them from MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS. PERMUTE
+is refused above 4 layers or 8 ports whatever the limits. Spill and reload
+lay the context out by N: 12 R records of 64 bytes and 168 y' records of 32
+bytes from 768 in a tile of 6,144 bytes for N up to 4, and R records of 256
+bytes and y' records of 64 bytes from 3,072 in a tile of 13,824 bytes above.
 
 The read bursts are formed as the interface specification describes them:
 each run is read as whole 32-byte beats from its first beat, cut at 16 beats
@@ -2795,6 +2887,24 @@ fields             to 31 and M 16 INVALID, word 1 bits 3 and 10 decoded as N
                    and M bits, words 14 and 15 and the spans above 2N ignored,
                    a release 1.1 descriptor unchanged, PERMUTE with M = 16
                    INVALID
+test_record\_      200 decompositions of every shape up to 8 by 16, forced
+format             roots included: the memory R record of ms_model_qr_record
+                   equal to one packed in Python from the field tables of the
+                   specification and the wide record, zero above the record,
+                   pack and unpack inverse, and the 512-bit record equal to
+                   ms_model_qr's up to 4 by 8
+test_context\_     SPILL then RELOAD at 4 by 16, 2 by 11, 6 by 12 and 8 by
+by_n               16: every R record and y' record of the image at the
+                   offsets of its N against records built in Python from
+                   the wide stage functions, nothing written outside the
+                   tiles, spill LLRs against ms_model_detect_wide, reload
+                   equal to the spill from the model's image and from the
+                   image written back, a changed image giving other LLRs,
+                   and a context read error in the last tile
+test_job_limits    M 9, 12 and 16 at N 1 and 4 with each flag set refused at
+                   8 ports and taken at 16, N 5 to 8 refused at 4 layers and
+                   taken at 8, PERMUTE above 8 ports or 4 layers refused at
+                   every limit, stream flags off ring 0 refused
 =================  ============================================================
 
 In test_wide_ml the model detected all 80 vectors as exhaustive ML did and
