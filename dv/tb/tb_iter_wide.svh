@@ -43,6 +43,12 @@ function automatic void sample_iter_ports(ms_tb_job job);
   end
 endfunction
 
+function automatic void report_iter_ports();
+  $display("jobs OK over 9 to 16 ports: %0d SPILL, %0d RELOAD, %0d APRIORI, %0d STREAM_OUT",
+           iter_wide_done[ITER_FLAG_SPILL], iter_wide_done[ITER_FLAG_RELOAD],
+           iter_wide_done[ITER_FLAG_APRIORI], iter_wide_done[ITER_FLAG_STREAM]);
+endfunction
+
 // Every job of the case has at least +min_ports ports
 function automatic void check_case_ports(ms_tb_job jobs[$]);
   int least;
@@ -110,6 +116,7 @@ task automatic iter_spill_rate();
   end
   tb_check(paired != 0, "case: no reload repeats the search of its spill");
 
+  report_iter_ports();
   check_statuses(all);
   check_frame_counts(all);
   closing_checks(0);
@@ -135,6 +142,7 @@ task automatic iter_stalls();
   tb_check(apri_waited > apri_before && extr_waited > extr_before, $sformatf(
            "the decoder stalled the a-priori stream for %0d cycles and the extrinsic for %0d",
            apri_waited - apri_before, extr_waited - extr_before));
+  report_iter_ports();
   check_statuses(jobs);
   check_frame_counts(jobs);
   closing_checks(0);
