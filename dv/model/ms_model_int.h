@@ -33,8 +33,8 @@
 #define MS_RR_LEVELS     8
 #define MS_RR_WORDS      16
 
-/* Limits of the descriptor check of this release, the defaults of
- * ms_model_set_job_limits, and the reach of the layer-permutation mode */
+/* Limits of the descriptor check, the first two settable per build, and
+ * the reach of the layer-permutation mode */
 #define MS_JOB_LAYERS    4
 #define MS_JOB_PORTS     8
 #define MS_PERM_LAYERS   4

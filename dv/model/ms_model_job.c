@@ -303,10 +303,14 @@ void ms_model_set_build(int it)
     iterative = it != 0;
 }
 
-void ms_model_set_job_limits(int layers, int ports)
+int ms_model_set_job_limits(int layers, int ports)
 {
-    job_layers = layers < 1 ? 1 : (layers > MS_MAX_LAYERS ? MS_MAX_LAYERS : layers);
-    job_ports = ports < 1 ? 1 : (ports > MS_MAX_PORTS ? MS_MAX_PORTS : ports);
+    if (layers < 1 || layers > MS_MAX_LAYERS || ports < 1 ||
+        ports > MS_MAX_PORTS)
+        return 0;
+    job_layers = layers;
+    job_ports = ports;
+    return 1;
 }
 
 void ms_model_job_record(unsigned int *rec)

@@ -87,7 +87,6 @@ _SIGNATURES = {
         _int_p, ctypes.c_uint, ctypes.c_int, _uint_p, _int_p, _int_p]),
     "ms_model_pack_record": (None, [ctypes.c_int, _uint_p, _uint_p]),
     "ms_model_unpack_record": (None, [ctypes.c_int, _uint_p, _uint_p]),
-    "ms_model_set_job_limits": (None, [ctypes.c_int, ctypes.c_int]),
     "ms_model_set_truth_wide": (None, [_int_p]),
     "ms_model_qr_peak": (ctypes.c_uint, []),
     "ms_model_qr_peak_reset": (None, []),
@@ -105,6 +104,7 @@ _SIGNATURES = {
     "ms_model_mem_write": (None, [ctypes.c_uint64, ctypes.c_int]),
     "ms_model_mem_read": (ctypes.c_int, [ctypes.c_uint64]),
     "ms_model_set_build": (None, [ctypes.c_int]),
+    "ms_model_set_job_limits": (ctypes.c_int, [ctypes.c_int] * 2),
     "ms_model_read_error": (None, [ctypes.c_uint64, ctypes.c_int]),
     "ms_model_run_job": (ctypes.c_int, [ctypes.c_int] * 3 + [
         ctypes.c_uint64, ctypes.c_uint64]),
@@ -587,7 +587,7 @@ def set_build(iterative):
 
 
 def set_job_limits(layers, ports):
-    _lib.ms_model_set_job_limits(layers, ports)
+    return bool(_lib.ms_model_set_job_limits(layers, ports))
 
 
 def read_error(addr, resp):
