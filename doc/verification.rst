@@ -2172,6 +2172,12 @@ self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
 
+The iterative tests over 16 ports were timed in their M = 8 forms on the
+RTL of the previous version, compilation included: iter_spill_rate_m16 took
+18 seconds of CPU time, iter_streams_m16 25 and iter_validity 30. With the
+three model self-tests of section 4.5 they add under two minutes of CPU time
+to make test. Their times at 16 ports will be given once they run there.
+
 3 Test Plan
 ===========
 
