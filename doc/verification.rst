@@ -1230,12 +1230,14 @@ iter_permute_valid          iter_refused       PERMUTE with SPILL, with RELOAD,
 iter_random_1 to 3          iter_random        Every kind of job, fault, abort and
                                                stall drawn at random from seeds 141
                                                to 143 (section 2.14)
-iter_validity               iter_validity      The descriptor check of this build
-                                               past 8 ports and 4 layers, with
-                                               stream, SPILL, RELOAD and PERMUTE
-                                               flags (see below)
+iter_validity               validity           The case of top_validity
+                                               (section 2.18)
 iter_reverse_fill           reverse_fill       The case of top_reverse_fill
                                                (section 2.18)
+iter_validity_flags         iter_validity\_    The descriptor check of this build
+                            flags              past 8 ports and 4 layers, with
+                                               stream, SPILL, RELOAD and PERMUTE
+                                               flags (see below)
 iter_spill_rate_m16         iter_spill_rate    A 4-RB SPILL pass and a RELOAD pass
                                                of its context with the same
                                                search, N = 4, M = 16, 256-QAM, 64
@@ -1264,7 +1266,8 @@ posts its case as one batch under the decoder's stalls and requires that the
 block waited on the decoder on both streams. With ``+min_ports`` both
 sequences refuse a case that holds a job with fewer ports.
 
-iter_validity posts probe jobs one at a time and expects INVALID or OK from
+iter_validity_flags extends iter_validity to the flags of this build. It
+posts probe jobs one at a time and expects INVALID or OK from
 the rules of the interface specification (section 5.2) with the limits
 MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench
 also passes to the model with ms_model_set_job_limits. The probes are N = 1
@@ -1287,8 +1290,8 @@ previous version, in a copy outside the repository: the spill and reload
 passes each launched 672 vectors at 4.000 cycles per vector with no
 interval above 4 and 24,576 context bytes equal to the model's, and the
 stalls run took 16,327 cycles with 4,911 cycles of a-priori stalls and
-6,555 of extrinsic stalls. iter_validity passed there with every probe
-refused. Each new check (the context image, the spill pairing, the stalls
+6,555 of extrinsic stalls. iter_validity_flags passed there with every
+probe refused. Each new check (the context image, the spill pairing, the stalls
 on both streams, the status of a probe, the PERMUTE rule of the port limit
 and the port count of the case) was run once with its expectation reversed,
 and each then failed.
@@ -2174,7 +2177,7 @@ shortest test that kills each fault.
 
 The iterative tests over 16 ports were timed in their M = 8 forms on the
 RTL of the previous version, compilation included: iter_spill_rate_m16 took
-18 seconds of CPU time, iter_streams_m16 25 and iter_validity 30. With the
+18 seconds of CPU time, iter_streams_m16 25 and iter_validity_flags 30. With the
 three model self-tests of section 4.5 they add under two minutes of CPU time
 to make test. Their times at 16 ports will be given once they run there.
 
@@ -2230,7 +2233,7 @@ Spill and reload of 4 layers over 16 ports     iter_spill_rate_m16,
 bit-exact, the context laid out by N           iter_spill_rate_m16_long
 Extrinsic LLRs over 9 to 16 ports match the    iter_streams_m16,
 model under decoder stalls                     iter_streams_m16_seed2
-Descriptor check of the iterative build with   iter_validity
+Descriptor check of the iterative build with   iter_validity_flags
 M up to 16, N up to 8 and PERMUTE past 8
 ports
 Reset in mid-traffic, access in the first      top_reset, top_reset_points,
@@ -2324,7 +2327,7 @@ cg_fill                  A tile returned in full reverse run order, and a late
                          run failed while its tile launched
 cg_iter_ports            A job completed OK with SPILL, RELOAD, APRIORI and
                          STREAM_OUT, each over up to 8 ports and over 9 to 16
-cg_iter_validity         Probes of iter_validity by kind (over 8 ports, over 4
+cg_iter_validity         Probes of iter_validity_flags by kind (over 8 ports, over 4
                          layers, PERMUTE, stream flags off ring 0) and by
                          flag set, each OK or INVALID
 c_aw_stall, c_w_stall,   A valid held against a low ready on AW, W and AR,

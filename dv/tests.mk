@@ -275,11 +275,13 @@ $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,  
 
 # The descriptor check with the stream flags of this build, and the vector
 # store filled run by run
-$(call iter_test, iter_validity,     611, iter_validity, iter_validity, +watchdog=2000000)
-$(call iter_test, iter_reverse_fill, 613, reverse_fill,  reverse_fill,  +watchdog=600000)
+$(call iter_test, iter_validity,     611, validity,     validity,     +watchdog=2000000)
+$(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=600000)
 
 # Sixteen ports: a spill pass and a reload pass at the full rate with the
-# spilled image checked, and jobs of both streams under decoder stalls
+# spilled image checked, jobs of both streams under decoder stalls, and the
+# descriptor check of the stream, context and PERMUTE flags past 8 ports
+$(call iter_test, iter_validity_flags,      175, iter_validity_flags, iter_validity_flags, +watchdog=2000000)
 $(call iter_test, iter_spill_rate_m16,      171, iter_spill_rate, iter_spill_rate_m16,      +watchdog=400000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
 $(call iter_test, iter_streams_m16,         172, iter_stalls,     iter_streams_m16,         +watchdog=1500000 +min_ports=9 +apri_valid=45 +extr_ready=40)
 $(call iter_test, iter_spill_rate_m16_long, 173, iter_spill_rate, iter_spill_rate_m16_long, +watchdog=800000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))

@@ -969,7 +969,7 @@ task automatic iter_test(string name);
     "iter_refused":      iter_permute_valid();
     "iter_spill_rate":   iter_spill_rate();
     "iter_stalls":       iter_stalls();
-    "iter_validity":     iter_validity_wide();
+    "iter_validity_flags": iter_validity_flags();
     default:             tb_fail($sformatf("unknown test %s", name));
   endcase
 endtask

@@ -226,7 +226,7 @@ task automatic wide_alone(ms_tb_job job, output int status);
   iter_validity_coverage.sample(wide_kind(job), wide_flags(job), status);
 endtask
 
-task automatic iter_validity_wide();
+task automatic iter_validity_flags();
   ms_tb_job probes[$];
   ms_tb_job good  [$];
   ms_tb_job mixed [$];
