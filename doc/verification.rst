@@ -1255,7 +1255,9 @@ iter_validity_flags         iter_validity\_    The descriptor check of this buil
 iter_spill_rate_m16         iter_spill_rate    A 4-RB SPILL pass and a RELOAD pass
                                                of its context with the same
                                                search, N = 4, M = 16, 256-QAM, 64
-                                               leaves, 200-cycle reads: no launch
+                                               leaves, reads of 200 to 250 cycles
+                                               reordered and interleaved as in
+                                               top_throughput_wide: no launch
                                                interval above 4 cycles in either
                                                pass, the spilled image equal to
                                                the model's, the reload's LLRs
@@ -2180,6 +2182,10 @@ iter_spill_rate\_      173   24 RBs in each pass         iter_spill_rate_m16, 4 
 m16_long
 iter_streams_m16\_     174   TVALID and TREADY 30%       iter_streams_m16, 45% and
 seed2                                                    40%
+iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
+                             to 4 between stream jobs    iter_streams_m16
+                             of 10 to 16 ports, a spill
+                             and a reload at 16 ports
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack

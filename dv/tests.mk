@@ -282,12 +282,17 @@ $(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=
 # spilled image checked, jobs of both streams under decoder stalls, and the
 # descriptor check of the stream, context and PERMUTE flags past 8 ports
 $(call iter_test, iter_validity_flags,      175, iter_validity_flags, iter_validity_flags, +watchdog=2000000)
-$(call iter_test, iter_spill_rate_m16,      171, iter_spill_rate, iter_spill_rate_m16,      +watchdog=400000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_spill_rate_m16,      171, iter_spill_rate, iter_spill_rate_m16,      +watchdog=400000 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
 $(call iter_test, iter_streams_m16,         172, iter_stalls,     iter_streams_m16,         +watchdog=1500000 +min_ports=9 +apri_valid=45 +extr_ready=40)
-$(call iter_test, iter_spill_rate_m16_long, 173, iter_spill_rate, iter_spill_rate_m16_long, +watchdog=800000 +min_ports=16 $(TOP_AXI_FAST) $(ITER_DECODER_FAST))
+$(call iter_test, iter_spill_rate_m16_long, 173, iter_spill_rate, iter_spill_rate_m16_long, +watchdog=800000 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
 $(call iter_test, iter_streams_m16_seed2,   174, iter_stalls,     iter_streams_m16,         +watchdog=1500000 +min_ports=9 +apri_valid=30 +extr_ready=30)
 
-REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2
+
+# PERMUTE jobs, whose tiles take one part per layer, between stream jobs of
+# 10 to 16 ports, whose tiles take two parts, and a spill and reload at 16
+$(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_wide,        +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+
+REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
 
 VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
 VERILATOR_TESTS += iter_frames_killed iter_stream_ring
