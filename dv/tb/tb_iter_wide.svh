@@ -11,9 +11,6 @@ localparam int ITER_FLAG_APRIORI = 2;
 localparam int ITER_FLAG_STREAM = 3;
 localparam int ITER_FLAGS = 4;
 
-// Ports that a PERMUTE job and a job of one decomposition part may have
-localparam int ITER_NARROW_PORTS = 8;
-
 covergroup cg_iter_ports with function sample (int flag, int ports);
   cp_flag: coverpoint flag {
     bins spill = {ITER_FLAG_SPILL};
@@ -39,7 +36,7 @@ function automatic void sample_iter_ports(ms_tb_job job);
   foreach (flag_bit[k]) begin
     if (!job.desc[flag_bit[k]]) continue;
     iter_ports_coverage.sample(k, job.ports());
-    if (job.ports() > ITER_NARROW_PORTS) iter_wide_done[k]++;
+    if (job.ports() > MS_PART_PORTS) iter_wide_done[k]++;
   end
 endfunction
 
