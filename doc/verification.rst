@@ -1274,48 +1274,46 @@ iter_spill_rate posts the spill jobs of its case and measures their launches
 as iter_throughput does, then compares every byte of each spilled context
 with the model's image of the job. The context takes 6,144 bytes per tile
 for N up to 4 and 13,824 for N above 4, with the y' records at 768 or 3,072
-(interface specification, section 6.1), so the testbench, the case
-generator and the model all take the layout from N. The sequence then
-measures the reload pass, and a reload without streams whose spanning vector
-and clip level equal those of its spill must give the spill's LLRs. iter_stalls
-posts its case as one batch under the decoder's stalls and requires that the
-block waited on the decoder on both streams. With ``+min_ports`` both
-sequences refuse a case that holds a job with fewer ports.
+(interface specification, section 6.1), so the testbench, the case generator
+and the model all take the layout from N. The sequence then measures the
+reload pass, and a reload without streams whose spanning vector and clip
+level equal those of its spill must give the spill's LLRs. iter_stalls posts
+its case as one batch under the decoder's stalls and requires that the block
+waited on the decoder on both streams. With ``+min_ports`` both sequences
+refuse a case that holds a job with fewer ports.
 
 iter_validity_flags extends iter_validity to the flags of this build. It
-posts probe jobs one at a time and expects INVALID or OK from
-the rules of the interface specification (section 5.2) with the limits
-MS_JOB_MAX_LAYERS and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench
-also passes to the model with ms_model_set_job_limits. The probes are N = 1
-and 4 over M = 9 and 16 with each stream set, SPILL and a FENCE RELOAD of
-its context at M = 12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6,
-PERMUTE at M = 9 and 16 and a stream job on ring 1 at M = 16. While the
-limits are 4 layers and 8 ports every probe is refused. Once the port limit
-is 16 the probes of up to 4 layers over 9 to 16 ports must complete OK and
-bit-exact, and N above 4, PERMUTE above 8 ports and stream flags off ring 0
-stay INVALID. A refused probe must read its descriptor, write its record
-and move nothing on either stream, with apri_tready low throughout. Every
-fourth probe is followed by a good stream job, and six jobs of both kinds
-then run back to back.
+posts probe jobs one at a time and expects INVALID or OK from the rules of
+the interface specification (section 5.2) with the limits MS_JOB_MAX_LAYERS
+and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench also passes to the
+model with ms_model_set_job_limits. The probes are N = 1 and 4 over M = 9
+and 16 with each stream set, SPILL and a FENCE RELOAD of its context at M =
+12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6, PERMUTE at M = 9 and
+16 and a stream job on ring 1 at M = 16. While the limits are 4 layers and 8
+ports every probe is refused. Once the port limit is 16 the probes of up to
+4 layers over 9 to 16 ports must complete OK and bit-exact, and N above 4,
+PERMUTE above 8 ports and stream flags off ring 0 stay INVALID. A refused
+probe must read its descriptor, write its record and move nothing on either
+stream, with apri_tready low throughout. Every fourth probe is followed by a
+good stream job, and six jobs of both kinds then run back to back.
 
 The 16-port tests cannot pass before the 16-port data path is in and the
 port limit of the validity check is 16, so they are listed in
-dv/known_issues.txt until then. Their M = 8 forms (the same cases with M
-set to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL of the
-previous version, in a copy outside the repository: the spill and reload
-passes each launched 672 vectors at 4.000 cycles per vector with no
-interval above 4 and 24,576 context bytes equal to the model's, and the
-stalls run took 16,327 cycles with 4,911 cycles of a-priori stalls and
-6,555 of extrinsic stalls. iter_validity_flags passed there with every
-probe refused. Each new check (the context image, the spill pairing, the stalls
-on both streams, the status of a probe, the PERMUTE rule of the port limit
-and the port count of the case) was run once with its expectation reversed,
-and each then failed.
+dv/known_issues.txt until then. Their M = 8 forms (the same cases with M set
+to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL of the previous
+version, in a copy outside the repository: the spill and reload passes each
+launched 672 vectors at 4.000 cycles per vector with no interval above 4 and
+24,576 context bytes equal to the model's, and the stalls run took 16,327
+cycles with 4,911 cycles of a-priori stalls and 6,555 of extrinsic stalls.
+iter_validity_flags passed there with every probe refused. Each new check
+(the context image, the spill pairing, the stalls on both streams, the
+status of a probe, the PERMUTE rule of the port limit and the port count of
+the case) was run once with its expectation reversed, and each then failed.
 
-The 16-port tests were also run on the 16-port versions of ms_sqrd,
-ms_tile, ms_rot and ms_dma, which this version does not hold yet, with this
-testbench in a copy outside the repository and MS_JOB_MAX_PORTS set to 16. Every test of
-the iterative build that was run there passed. The figures are listed in
+The 16-port tests were also run on the 16-port versions of ms_sqrd, ms_tile,
+ms_rot and ms_dma, which this version does not hold yet, with this testbench
+in a copy outside the repository and MS_JOB_MAX_PORTS set to 16. Every test
+of the iterative build that was run there passed. The figures are listed in
 the following table.
 
 ==========================  ===================================================
