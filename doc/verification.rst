@@ -1338,15 +1338,18 @@ iter_validity_flags         16 probes over 9 to 16 ports OK and bit-exact, 5
 iter_permute_wide           6 PERMUTE jobs among 12, 13,689 and 25,395 cycles
                             of stalls, 56,056 cycles
 iter_random_1 to 3          Passed, with M drawn up to 16
-iter_random, seeds 901 to   Passed, 16 to 29 records of more than 8 ports
-906                         each
+iter_random, seeds 901 to   Passed, 12 to 24 records of more than 8 ports
+906 and 911 to 915          each
 iter_spill_reload           Passed on its own case
 iter_reload_read_error,     Passed on their cases with every M raised by 8, to
 iter_spill_write_error,     at most 16
 iter_frames_killed,
 iter_tlast_early,
 iter_backpressure,
-iter_reset
+iter_reset,
+iter_reset_alone,
+iter_stream_counts,
+iter_torn_abort
 ==========================  ===================================================
 
 iter_permute_streams checks that every pass of a PERMUTE vector takes its
