@@ -1310,6 +1310,13 @@ iter_validity_flags passed there with every probe refused. Each new check
 status of a probe, the PERMUTE rule of the port limit and the port count of
 the case) was run once with its expectation reversed, and each then failed.
 
+The iterative tests over 16 ports were timed in their M = 8 forms on the
+RTL of the previous version, compilation included: iter_spill_rate_m16 took
+18 seconds of CPU time, iter_streams_m16 25 and iter_validity_flags 30. At 16
+ports (below) iter_streams_m16 took 31 seconds and iter_validity_flags 66.
+With the three model self-tests of section 4.5 they add about two minutes of
+CPU time to make test.
+
 The 16-port tests were also run on the 16-port versions of ms_sqrd, ms_tile,
 ms_rot and ms_dma, which this version does not hold yet, with this testbench
 in a copy outside the repository and MS_JOB_MAX_PORTS set to 16. Every test
@@ -2261,12 +2268,6 @@ machine and the timing script did not install it as .ci/run does. The
 self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
-
-The iterative tests over 16 ports were timed in their M = 8 forms on the
-RTL of the previous version, compilation included: iter_spill_rate_m16 took
-18 seconds of CPU time, iter_streams_m16 25 and iter_validity_flags 30. With the
-three model self-tests of section 4.5 they add under two minutes of CPU time
-to make test. Their times at 16 ports will be given once they run there.
 
 2.21 Jobs of 9 to 16 Ports
 --------------------------
