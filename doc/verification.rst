@@ -2159,10 +2159,10 @@ each test, with its seed in dv/tests.mk, are listed in the following table.
 ============================  =============  ==========  ========  =============
 Case                          dma_iterative  dma_uplink  rot_unit  rot_iterative
 ============================  =============  ==========  ========  =============
-Runs ahead of an earlier run  1,126          1,180       125       114
+Runs ahead of an earlier run  1,126          1,180       122       123
 Cycles with several runs      72             56          \-        \-
 Reads unplaced                34             0           \-        \-
-Launches right after landing  \-             \-          8         9
+Launches right after landing  \-             \-          8         6
 ============================  =============  ==========  ========  =============
 
 Every new check of the two testbenches and of the bound checkers of ms_dma
@@ -2233,6 +2233,8 @@ iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
                              to 4 between stream jobs    iter_streams_m16
                              of 10 to 16 ports, a spill
                              and a reload at 16 ports
+rot_unit_2             11    As rot_unit                 rot_unit, seed 3
+rot_iterative_2        13    As rot_iterative            rot_iterative, seed 4
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
@@ -2364,6 +2366,66 @@ cases, all_ok, the model's limits refused, and in the self-test the LLR
 bytes, counts, limits and PERMUTE reach of test_job_wide and
 test_descriptor_fields. The wide_tiles checks failed in the runs with M
 lowered, where no tile has more than 8 ports.
+
+2.22 Rotation of Eight Layers over Sixteen Ports
+------------------------------------------------
+
+rot_unit and rot_iterative also run tiles of up to 8 layers and 16 ports
+against the model's stage functions of that size (ms_model_qr_wide and
+ms_model_rot_wide). The testbench packs the model's record into the R record
+of 512 or 2,048 bits (architecture, section 5.5) and fills the tile's parts
+by the wide-tile mapping of architecture section 4. It puts noise where
+ms_rot must not look: the Q^H words of ports at or above M and of layers at or
+above N, the R words of part 1 of a two-part tile, bits 2,047:1,280 of an
+8-layer record, bits 31:20 of reloaded y' words and the words of levels 2N and
+above. Every launch is compared with the model on all 16 levels of y' and with
+all 2,048 bits of the R record. Every Q^H and R read must fall on a part of
+the held tile and enable exactly the parts that the tile calls for, and a
+vector of more than 8 words must be read in two reads of its own run. The
+phases are listed in the following table.
+
+=====  =========  ===============================================  ==========================
+Phase  Build      Tiles (N, M)                                     Checks
+=====  =========  ===============================================  ==========================
+W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
+                  (4, 8) and (5, 5) at full rate, with switches    the one before, 8 for N
+                  of interval both ways                            above 4, and whole tiles
+                                                                   of 168 intervals
+W2     Both       13 tiles of (8, 16), (2, 13), (7, 8) and (4, 7)  All 12 parts held and the
+                  killed by their record, after their parts were   store wrapped, the parts
+                  taken and part way through, and one EMPTY, with  of every tile freed
+                  slow fills and scarce credits
+W3     Iterative  SPILL tiles of (8, 16), (5, 7) and (4, 16) and   No interval above the
+                  RELOAD tiles of (6, 12) at full rate with the    tile's own, spill entries
+                  spill queue always ready, then spill stalls and  of both formats at their
+                  a SPILL tile of (8, 16) killed at vector 50      addresses, 336 vectors
+                                                                   reloaded from 16-word
+                                                                   records
+=====  =========  ===============================================  ==========================
+
+The figures of one run of each test are listed in the following table.
+
+==================================  ========  =============
+Figure                              rot_unit  rot_iterative
+==================================  ========  =============
+Launches                            15,062    19,531
+Vectors of more than 4 layers       1,586     3,149
+Whole tiles of more than 4 layers   9         18
+Spill beats of 8-layer tiles        \-        3,224
+Most parts held in phase W2         12        12
+Vectors with a block exponent < 2   84        252
+==================================  ========  =============
+
+In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
+its 32 y' records, in the first tile of N = 4 behind a tile of N = 5, as
+measured once with an instrumented copy of the spill checker. Each new check
+of the testbench and of the bound checkers of ms_rot was shown to fail with
+its expectation reversed in a scratch copy, on rot_unit or rot_iterative.
+The mutants of ms_rot were run one at a time on this RTL against their unit
+tests: rot_unit killed M31, M51 and M62, rot_iterative killed M44 and M45, and
+the proof of M60 still holds. M27 left the table, because its line is gone.
+make mutants was not run, since the whole build does not elaborate until
+ms_tile and ms_sqrd take the new store ports.
 
 3 Test Plan
 ===========
@@ -2708,7 +2770,7 @@ llr_iterative   M41, M43
 llr_apri_in     M35
 pack_uplink     M20, M22, M23
 pack_iterative  M39, M40, M42
-rot_unit        M27, M31, M51
+rot_unit        M31, M51
 rot_iterative   M44, M45
 span_unit       M14, M33, M48, M53
 sqrd_unit       M13, M30, M49, M54
