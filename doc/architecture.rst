@@ -304,6 +304,18 @@ dma_chn_wr_row         64     Row per bank, 8 bits each
 dma_chn_wr_data        256
 =====================  =====  ==================================================
 
+The read engine takes N and M from the tile's slot, M as word 1 bit 10 above
+bits 7:4, and reads each tile into the offsets of section 4. A normal tile is
+read as 14 y runs of 12 M words (192 words, 24 beats when aligned, at M = 16)
+and one H block of 12 M N words (up to 1,536) with the noise word behind it
+at offset 1,536. A RELOAD tile is read from its context tile at CTX_BASE +
+6,144 j for N up to 4 or CTX_BASE + 13,824 j for N above 4 (interface
+specification, section 6.1), as two blocks: the 12 R records into the
+channel half (192 or 768 words) and the 168 y' records into the vector half
+(1,344 or 2,688 words). Every run and block is cut into bursts at 16 beats
+and at 4 KB, and a run that starts or ends inside a beat reads the whole
+beat but writes only its own words.
+
 3.5 Ownership Handshakes
 ------------------------
 
@@ -324,7 +336,9 @@ free of bubbles.
 =====================  =====  ==================================================
 Signal                 Width  Meaning
 =====================  =====  ==================================================
-fill_ready             1      The filler's next part is free
+fill_ready             1      The filler's next part is free (dec: the
+                              filler holds a part that it has taken and not
+                              yet handed over)
 fill_done              1      Pulse from the filler: part is full
 fill_info              18     Tile record of the fill (with fill_done)
 drain_valid            1      The drainer's next part is full (dec: every
@@ -340,22 +354,25 @@ the tile record with dma_vec_fill_done once per half, no later than the first
 handover of one of its runs, and from then on the half is shown to the drainer
 with tile_vec_drain_valid. A run is handed over by its bit of dma_vec_run_done
 when every read that writes it has returned, in any order of runs and with any
-number of runs in one cycle. The runs of a killed, EMPTY or RELOAD tile are
-handed over in the same way, a run without reads at once. ms_tile shows the
-runs handed over so far on tile_vec_run_full, and ms_rot issues the vectors of
-symbol t only while bit t is set. rot_vec_drain_done ends the drain of the
-half, and the half is free again only once it is drained and every one of its
-14 runs has been handed over, so a tile that is killed before its reads return
-holds its half until they have. Every write and every read of the vector store
-names its run (dma_vec_wr_sym and rot_vec_rd_sym), and ms_tile asserts that
-the filler writes only runs it still owns and that the drainer reads only runs
-handed over. The added signals are listed in the following table.
+number of runs in one cycle. dma_vec_run_half names the half of the runs, and
+the runs of one cycle belong to one half. The runs of a killed, EMPTY or
+RELOAD tile are handed over in the same way, a run without reads at once.
+ms_tile shows the runs handed over so far on tile_vec_run_full, and ms_rot
+issues the vectors of symbol t only while bit t is set. rot_vec_drain_done
+ends the drain of the half, and the half is free again only once it is drained
+and every one of its 14 runs has been handed over, so a tile that is killed
+before its reads return holds its half until they have. Every write and every
+read of the vector store names its run (dma_vec_wr_sym and rot_vec_rd_sym),
+and ms_tile asserts that the filler writes only runs it still owns and that
+the drainer reads only runs handed over. The added signals are listed in the
+following table.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
 =====================  =====  ==================================================
 dma_vec_wr_sym         4      Run of the words written with dma_vec_wr_en
 dma_vec_run_done       14     Pulse per run: every read of run t returned
+dma_vec_run_half       1      Half of the runs in dma_vec_run_done
 tile_vec_run_full      14     Runs of the drainer's half handed over
 rot_vec_rd_sym         4      Run of the row read with rot_vec_rd_en
 =====================  =====  ==================================================
@@ -364,22 +381,42 @@ ms_dma gives the record of a vector half in the cycle after it finds the half
 free, before the first read of the tile, with the kill bit as known then. Kills
 and read errors that come later reach ms_rot through the slot flags. The vector
 queue reads the 14 runs in symbol order, and every read of a run writes words
-of that run only. The tag entry of each read names its run, and the queue
-counts the bursts in flight per run. A run is handed over two cycles after the
+of that run only. The tag entry of each read names its half and run, and the
+queue counts the bursts in flight. A run is handed over two cycles after the
 last write of its bursts, once every burst of it has been issued. The runs that
 a kill leaves unread, and every run of a killed or EMPTY tile, are handed over
 without reads. The y' records of a reloaded tile are read as one block, because
 the error address of a job names a burst of that block. Its bursts can cross
 runs, so its 14 runs are handed over together once the last burst has returned,
-and each beat, which holds one record, names the run of its record. After a
-read error in the tile the remaining runs wait for the slot's kill flag, so
-that ms_rot sees the kill before it can read a run that holds failed beats. The
-queue takes its next tile only when every run of the current one has been
-handed over, so dma_vec_run_done always refers to the half of the last record.
+and each beat names the run of its record. A beat holds one record for N up
+to 4 (vector r in row r) and half of one for N above 4 (vector r in rows 2 r
+and 2 r + 1). After a read error in the tile the remaining runs wait for the
+slot's kill flag, so that ms_rot sees the kill before it can read a run that
+holds failed beats.
+
+The queue takes its next tile once every read of the current one has been
+issued, so the reads of two tiles, one in each half, can be in flight. ms_tile
+moves its fill pointer to the next half at dma_vec_fill_done and raises
+tile_vec_fill_ready once that half is free, while the runs of the half just
+recorded are still handed over. The queue counts the bursts in flight by half
+and run, and when runs of both halves are ready, those of the older half go
+first. A half becomes free only at the first launch of the tile before it,
+so a tile that waited for every run of the tile before it would start its
+reads late whenever those runs returned after that point. At N = 4, M = 16 a
+tile's reads (336 beats of y and the 97 beats of H that share the read
+channel with them) take nearly a tile time at 200 cycles of read latency, so
+that wait would leave almost no room for a longer latency.
+
+The vector queue also issues its bursts no faster than the read channel can
+return them, one beat a cycle. The reads of a tile then fall due in run
+order, so the early runs land first even where the memory serves its due
+reads in any order across IDs.
 
 The read engine gives the vector queue priority over the channel queue, whose
-reads run a tile or more ahead, so that early symbols land first. Descriptor
-fetches keep their turn in the round robin.
+reads run a tile or more ahead, so that early symbols land first. A vector
+burst waits while the vector queue is a full burst ahead of the read channel,
+and the channel queue can take the grant then. Descriptor fetches keep their
+turn in the round robin.
 
 ms_rot registers the bit of tile_vec_run_full for the symbol of its next
 vector every cycle and issues a vector only while the registered bit is set,
@@ -397,13 +434,13 @@ hands over with PART_LAST set. ms_sqrd takes the parts of a tile with
 sqrd_dec_fill_take before its first write to any of them, all parts of a wide
 tile at once and the parts of a PERMUTE tile one at a time, and hands each
 part over with its own sqrd_dec_fill_done in part order. ms_tile asserts that
-every part taken is free and that ms_sqrd writes only parts it has taken. The store shows a tile to ms_rot once
-every part from its drain pointer up to and including the first part with
-PART_LAST is full. tile_dec_drain_info is the record of that last part and
-tile_dec_drain_part the first part of the tile. rot_dec_drain_done frees all
-of the tile's parts at once and moves the drain pointer past them, whatever
-the kill bit of the records. The two added signals are listed in the
-following table.
+every part taken is free and that ms_sqrd writes only parts it has taken.
+The store shows a tile to ms_rot once every part from its drain pointer up to
+and including the first part with PART_LAST is full. tile_dec_drain_info is
+the record of that last part and tile_dec_drain_part the first part of the
+tile. rot_dec_drain_done frees all of the tile's parts at once and moves the
+drain pointer past them, whatever the kill bit of the records. The added
+signals are listed in the following table.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -411,15 +448,28 @@ Signal                 Width  Meaning
 tile_dec_drain_part    4      First part of the tile shown on drain_valid
 tile_dec_freed         3      Parts freed, 0 to 4, in the cycle after
                               rot_dec_drain_done and 0 otherwise
-sqrd_dec_fill_take     1      Pulse: ms_sqrd takes the next parts from its
-                              fill pointer
+sqrd_dec_fill_take     1      Pulse: ms_sqrd takes the next parts in
+                              rotation
 sqrd_dec_fill_count    3      Parts taken with sqrd_dec_fill_take, 1, 2 or 4
 =====================  =====  ==================================================
 
 ms_sqrd works ahead of ms_rot with one fill pointer. It writes every Q^H row
 and R record of a decomposition at the end of that decomposition, and it
-counts the parts it has admitted less tile_dec_freed to know how many parts
-are held.
+counts the parts it has taken less tile_dec_freed to know how many parts are
+held. It may take the parts of a later tile while parts of earlier tiles are
+still open, and write any part that it holds, but it hands the parts over in
+the order taken.
+
+ms_tile keeps a take pointer beside the fill pointer. A take covers
+sqrd_dec_fill_count parts from the take pointer and counts only if it asks for
+one to four parts and every one of them is free. The parts become ms_sqrd's
+in the next cycle, so its first write to them and its first fill_done come one
+cycle after the take at the earliest. Any other take is ignored and moves
+nothing, so a filler that miscounts can never take a part that is still full,
+and the bound checker flags it. A part freed by rot_dec_drain_done can be
+taken from the cycle in which tile_dec_freed counts it.
+tile_dec_fill_ready is high while ms_sqrd holds a part taken and not yet
+handed over. ms_sqrd has no need of it, because it counts its own parts.
 
 3.6 Store Read and Write Ports
 ------------------------------
@@ -428,6 +478,15 @@ The store ports have two cycles of read latency. ms_tile registers the read
 data of each port after its half or part select, and the register holds its
 value until the next read of that port. The drain records also leave ms_tile
 from registers. The table lists the ports and their owners.
+
+A read of the decomposition store names its first part and one address for
+all of its lanes. Lane g of a Q^H read (bit g of rot_q_rd_en) reads part
+(rot_q_rd_part + g) mod 12 and loads word g of tile_q_rd_data, and lane j of an
+R read does the same for rot_r_rd_en and tile_r_rd_data. Each lane keeps its
+word until that lane is read again, so a read of one lane leaves the words of
+the others unchanged. A first part of 12 or above reads no RAM and loads zero
+into the lanes read. ms_rot reads the lanes that the tile has (section 4), so
+a PERMUTE pass or a one-part tile reads lane 0 alone.
 
 =====================  =====  ==================================================
 Port                   Width  Use
@@ -593,6 +652,11 @@ dma_err_resp           2      Response
 =====================  =====  ==================================================
 
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
+Each queue holds 32 beats and 8 bursts, and a burst is offered once its last
+beat is queued. The write data moves one beat a cycle with one idle cycle
+between bursts, so the spill of an 8-layer tile (12 R records of 8 beats at
+the tile start, then y' runs of 24 beats) passes at 8 beats in 9 cycles or
+better, and the queue formats need no change for it.
 In the iterative build ms_pack holds a job's job-end entry until the
 extrinsic stream has passed every frame of the job, so that a job completes
 only after its frames.
@@ -843,12 +907,39 @@ fills the decomposition store. ms_rot drains the vector and decomposition
 stores. A part of the channel or decomposition store, and a run of the vector
 store, is owned by exactly one of filler and drainer or by neither.
 
-Each half of each bank is a RAM of its own. The filler and the drainer work
-on one vector half at the same time, so the vector RAMs have a read port and
-a write port (ms_ram_1r1w). A word of the vector store belongs to one run, so
-the two ports never address one word in the same cycle. The channel and
-decomposition RAMs keep one port, because their filler and drainer never
-share a half or part.
+Each half of each bank is a RAM of its own, and so are the Q^H and the R
+records of each part. The filler and the drainer work on one vector half at
+the same time, so the vector RAMs have a read port and a write port
+(ms_ram_1r1w). A word of the vector store belongs to one run, so the two ports
+never address one word in the same cycle. At M = 16 the 14 runs of 192 words
+fill a half exactly, run t in rows 24 t to 24 t + 23 of every bank. The
+channel and decomposition RAMs keep one port (ms_ram_1rw), because their
+filler and drainer never share a half or part.
+
+Every store RAM holds more than 4,096 bits, so in a layout build the wrapper
+tiles it with the ASAP7 macros of the following table, the cheapest tiling of
+footprint and pin access among the macros that the layout configuration
+lists. The vector RAMs need a read and a write port, which only the
+fakeregfile macros have.
+
+=================  =========  ======  =====  ==================================
+RAM                Words      Bits    Count  Macros per RAM
+=================  =========  ======  =====  ==================================
+Vector bank half   336        32      16     3 fakeregfile_128x64, 32 bits used
+Channel bank half  193        32      16     1 fakeram7_256x32
+Q^H part           48         256     12     1 fakeram7_64x256
+R record part      12         512     12     2 fakeram7_64x256 side by side
+=================  =========  ======  =====  ==================================
+
+The stores therefore hold 48 fakeregfile_128x64, 16 fakeram7_256x32 and 36
+fakeram7_64x256 macros. The R record parts use 12 of the 64 rows of their
+macros, because no listed single-port macro is shallower at 256 bits or
+more. Two rows of a vector bank could share one macro word under the write
+mask, which would save a third of the vector macros, but at an M that is not
+a multiple of 4 a run boundary falls between the two rows, so the filler and
+the drainer could write and read one macro word in the same cycle. The
+macros do not define that case, so each vector row keeps a macro word of its
+own.
 
 4.1 Ownership Module
 --------------------
@@ -863,15 +954,25 @@ PARTS       2     2     12    Halves or parts in rotation
 RUNS        14    0     0     Runs per part handed over one by one, 0 for a
                               part handed over whole
 TILE_DRAIN  0     0     1     1 drains the parts of a tile together
+FILL_TAKE   0     0     1     1 lets the filler take parts with fill_take and
+                              fill_count, 0 gives it the free part at its
+                              fill pointer
 ==========  ====  ====  ====  ===============================================
 
-The filler takes the parts one at a time in rotation in every store. With
-TILE_DRAIN at 0 the drainer does the same, and with TILE_DRAIN at 1 it takes
-the parts from its pointer up to the first part marked PART_LAST, at most
-four, once all of them are full (section 3.5). A done pulse counts only while
-the pulsing side owns a part, so a protocol fault cannot give one part or run
-to both sides. The bound checker flags such a pulse. Each part is in one of
-the states of the following table.
+With FILL_TAKE at 0 the filler gets each part as its fill pointer reaches it
+free, one at a time in rotation. With FILL_TAKE at 1 the parts stay free until
+the filler takes them, one to four at once from a take pointer of its own,
+and only if every one of them is free (section 3.5). In both cases the filler
+hands the parts over one at a time in rotation. With TILE_DRAIN at 0 the
+drainer takes the parts one at a time as well, and with TILE_DRAIN at 1 it
+takes the parts from its pointer up to the first part marked PART_LAST, at
+most four, once all of them are full. The fill pointer moves on at every
+fill_done. With RUNS above 0 a run pulse on run_done names its part on
+run_part, so the filler can hand over the runs of an earlier part while it
+fills the next one. A done pulse counts only while the pulsing side owns the
+part or run, so a protocol fault cannot give one part or run to both sides.
+The bound checker flags such a pulse. Each part is in one of the states of the
+following table.
 
 ========  ===========================================  ========================
 State     Owner                                        Entered
@@ -880,7 +981,8 @@ FREE      Neither                                      At the drain, or at the
                                                        last run of a DRAINED
                                                        part
 FILLING   Filler                                       When the fill pointer
-                                                       reaches a FREE part
+                                                       reaches a FREE part,
+                                                       or by a take
 FULL      Filler for the runs not handed over          At fill_done
 DRAINING  Drainer for the runs handed over, filler     When the drain side
           for the others                               takes a FULL part
@@ -889,38 +991,43 @@ DRAINED   Filler for the runs not handed over          At a drain while runs
 ========  ===========================================  ========================
 
 With RUNS at 0 a part counts as handed over whole at fill_done, so DRAINED
-never occurs and the fill pointer moves on at fill_done. The drain record,
-the drain valid of a tile drain and the runs of the drainer's half are
-registered from the next state of every part, so the drainer sees its next
-part in the cycle after a done pulse, and the timing of section 3.5 is kept.
+never occurs. The drain record, the drain valid of a tile drain and the runs
+of the drainer's half are registered from the next state of every part, so
+the drainer sees its next part in the cycle after a done pulse, and the
+timing of section 3.5 is kept.
 
 4.2 Vector Store Runs
 ---------------------
 
-Each vector half keeps one bit per run, set by its bit of dma_vec_run_done and
-cleared when the half becomes FREE. The filler owns the runs of its half
-whose bits are clear, and the drainer owns the runs whose bits are set while
-the half is DRAINING. tile_vec_run_full is the set of bits of the drainer's half and
-shows a run in the cycle after its pulse.
+Each vector half keeps one bit per run, set by its bit of dma_vec_run_done
+while dma_vec_run_half names the half, and cleared when the half becomes FREE.
+The filler owns every run of a FILLING half and the runs whose bits are clear
+in a FULL, DRAINING or DRAINED half. The drainer owns the runs whose bits are
+set while the half is DRAINING. tile_vec_run_full is the set of bits of the
+drainer's half and shows a run in the cycle after its pulse.
 
 tile_vec_fill_ready is high while the filler's half is FILLING, so from the
 cycle in which the filler finds the half free until dma_vec_fill_done. The
 filler may write the half from then on, before and after its record, into
-every run not yet handed over. The fill pointer stays on the half after
-fill_done and moves on in the cycle after the record has been given and every
-run handed over. A run pulse counts only while the filler holds its half in
-this way. The events of a half are listed in the following table.
+every run not yet handed over. The fill pointer moves on to the next half at
+fill_done, so the filler can hold two halves, the one it fills and the one
+whose record it has given and whose runs it still hands over. It may write
+both in any order, and a beat of a killed tile may still land in its half
+after the drain, in a run not yet handed over. A run pulse counts only for a
+half whose record has been given, in an earlier cycle or in the cycle of the
+pulse, and only for a run not yet handed over. Any other pulse is ignored,
+and the bound checker flags it. The events of a half are listed in the
+following table.
 
 ================================  =============================================
 Event                             Result
 ================================  =============================================
 dma_vec_fill_done                 The half is FULL and shown on drain_valid in
                                   the next cycle once it is the drainer's half.
-                                  fill_ready is low until the fill pointer has
-                                  moved on and the next half is free
-Bit t of dma_vec_run_done         Run t passes to the drainer side, and several
-                                  runs may pass in one cycle
-Last run with the record given    The fill pointer moves to the next half
+                                  The fill pointer moves to the next half, and
+                                  fill_ready is low until that half is free
+Bit t of dma_vec_run_done, with   Run t passes to the drainer side, and several
+dma_vec_run_half naming the half  runs may pass in one cycle
 rot_vec_drain_done, runs remain   The half is DRAINED (a killed tile) and the
                                   drain pointer moves on
 rot_vec_drain_done, no run left   The half is FREE
@@ -1250,8 +1357,8 @@ Latency hiding                  The last decomposition of a tile is written
 First tile behind a short job   (12 N - 1)·48 + L cycles before its first
                                 launch, hidden behind a normal job that has
                                 let ms_sqrd run ahead
-Decomposition store             9 parts, Q^H 9 x 12 kbit and R records
-                                9 x 6 kbit
+Decomposition store             12 parts, Q^H 12 x 12 kbit and R records
+                                12 x 6 kbit
 Leaves per pass                 (P + 1) times the product of the lower spans,
                                 at most 64
 Extrinsic stream at N = 4,      one 64-bit beat every 4 cycles

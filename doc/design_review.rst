@@ -116,12 +116,12 @@ layers, which is not built yet, so their tests do not exist yet.
      - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
      - High
      - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
-     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. At M = 16, top_throughput_wide (4.000 cycles per vector and no launch interval above 4 under 200 to 250 cycles of random read latency with reordering), top_reverse_fill_wide and top_late_run_error_wide, which wait for the 16-port data path.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 216 cycles), and dma_latency with 300-cycle reads. At M = 16, top_throughput_wide (4.000 cycles per vector and no launch interval above 4 under 200 to 250 cycles of random read latency with reordering), top_reverse_fill_wide and top_late_run_error_wide, which wait for the 16-port data path.
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
-     - The budget states the burst. The interface specification fixes the record sizes by N and the tile stride. The spill buffer of ms_rot keeps records at the 8-layer size and holds 32 y' records, 16 R records and 16 queue entries, so that it never holds back an issue at either interval while the spill queue is ready.
-     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact). The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload at the top level are to cover it once the chain runs 8 layers.
+     - The budget states the burst. The interface specification fixes the record sizes by N and the tile stride. The spill buffer of ms_rot keeps records at the 8-layer size and holds 32 y' records, 16 R records and 16 queue entries, so that it never holds back an issue at either interval while the spill queue is ready. The spill queue of ms_dma keeps its 32 beats and 8 bursts, which pass an 8-layer spill stream at one stall per burst at most.
+     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact), dma_iterative (the 8-layer spill stream through the spill queue, reload of both record sizes at their strides). The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload at the top level are to cover it once the chain runs 8 layers.
    * - 21
      - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
      - Low

@@ -18,6 +18,7 @@ module ms_dma_rret (
     free_tag,
     chn_done,
     vec_done,
+    burst_half,
     burst_sym,
     burst_error,
     dma_vec_wr_en,
@@ -65,6 +66,7 @@ module ms_dma_rret (
   output wire [TAG_W-1:0] free_tag;
   output wire chn_done;
   output wire vec_done;
+  output wire burst_half;
   output wire [MS_SYM_W-1:0] burst_sym;
   output wire burst_error;
   output wire [MS_BANKS-1:0] dma_vec_wr_en;
@@ -111,8 +113,8 @@ module ms_dma_rret (
   reg  [             MS_BANKS-1:0] ret_chn_en_s2;
   reg                              ret_half_s2;
   reg  [             MS_SYM_W-1:0] ret_sym_s2;
-  reg                              ret_yrec_s2;
-  reg  [             MS_SYM_W-1:0] ret_yrec_sym;
+  reg  [             MS_SYM_W-1:0] ret_wr_sym_s2;
+  reg  [             MS_SYM_W-1:0] ret_yrec_sym_s1;
   reg  [MS_BANKS*MS_VEC_ROW_W-1:0] ret_vec_row_s2;
   reg  [MS_BANKS*MS_CHN_ROW_W-1:0] ret_chn_row_s2;
   reg  [            MS_AXI_DW-1:0] ret_bank_data_s2;
@@ -144,6 +146,7 @@ module ms_dma_rret (
   wire                             ret_half_s1;
   wire [             MS_SYM_W-1:0] ret_sym_s1;
   wire                             ret_yrec_s1;
+  wire                             ret_yrec_wide_s1;
   wire [             MS_TAG_W-1:0] ret_owner_s1;
   wire [       MS_DMA_BEAT_AW-1:0] ret_addr_s1;
   wire [         MS_DMA_OFS_W-1:0] ret_low_s1;
@@ -260,6 +263,7 @@ module ms_dma_rret (
   assign ret_half_s1 = lookup_entry[MS_DMA_TT_HALF];
   assign ret_sym_s1 = lookup_entry[MS_DMA_TT_SYM_LSB+:MS_SYM_W];
   assign ret_yrec_s1 = lookup_entry[MS_DMA_TT_YREC];
+  assign ret_yrec_wide_s1 = lookup_entry[MS_DMA_TT_YREC8];
   assign ret_owner_s1 = lookup_entry[MS_DMA_TT_ID_LSB+:MS_TAG_W];
   assign ret_addr_s1 = lookup_entry[MS_DMA_TT_ADDR_LSB+:MS_DMA_BEAT_AW];
   assign ret_low_s1 = lookup_entry[MS_DMA_TT_LOW_LSB+:MS_DMA_OFS_W];
@@ -298,6 +302,32 @@ module ms_dma_rret (
       assign ret_bank_data_s1[bank*MS_BANK_DW+:MS_BANK_DW] = ret_word_s1[word];
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Run of a reloaded beat
+  // --------------------------------------------------------------------------
+  // The y' records of a reloaded tile are read as one block, so a burst can
+  // cross runs. A beat holds one record of up to 4 layers, vector r of the
+  // half in row r, or half of an 8-layer record, vector r in rows 2 r and
+  // 2 r + 1. It names run r div 12. The run is found in stage 1, so the
+  // write's run leaves from a register.
+  localparam INT_W = 32;
+  localparam RUN_ROWS = MS_SUBCARRIERS * MS_YREC_WORDS / MS_BANKS;
+  localparam RUN_ROWS8 = MS_SUBCARRIERS * MS_YREC8_WORDS / MS_BANKS;
+
+  integer             run;
+  wire    [INT_W-1:0] ret_yrec_row_s1;
+
+  assign ret_yrec_row_s1 = {{(INT_W - MS_VEC_ROW_W) {1'b0}}, ret_bank_row_s1[MS_VEC_ROW_W-1:0]};
+
+  always @(*) begin
+    ret_yrec_sym_s1 = {MS_SYM_W{1'b0}};
+    for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
+      if (ret_yrec_row_s1 >= $unsigned(run * (ret_yrec_wide_s1 ? RUN_ROWS8 : RUN_ROWS))) begin
+        ret_yrec_sym_s1 = run[MS_SYM_W-1:0];
+      end
+    end
+  end
 
   // --------------------------------------------------------------------------
   // Stage 2: bank writes, descriptor beats and burst completion
@@ -339,7 +369,7 @@ module ms_dma_rret (
     if (ret_valid_s1) begin
       ret_half_s2        <= ret_half_s1;
       ret_sym_s2         <= ret_sym_s1;
-      ret_yrec_s2        <= ret_yrec_s1;
+      ret_wr_sym_s2      <= ret_yrec_s1 ? ret_yrec_sym_s1 : ret_sym_s1;
       ret_bank_data_s2   <= ret_bank_data_s1;
       ret_owner_s2       <= ret_owner_s1;
       ret_desc_beat_s2   <= ret_count_s1[0];
@@ -352,34 +382,13 @@ module ms_dma_rret (
   end
 
   // --------------------------------------------------------------------------
-  // Run of a reloaded beat
-  // --------------------------------------------------------------------------
-  // The y' records of a reloaded tile are read as one block, so a burst can
-  // cross runs. Each beat holds one record, vector r of the half in row r,
-  // and names run r div 12.
-  localparam INT_W = 32;
-
-  integer             run;
-  wire    [INT_W-1:0] ret_yrec_row;
-
-  assign ret_yrec_row = {{(INT_W - MS_VEC_ROW_W) {1'b0}}, ret_vec_row_s2[MS_VEC_ROW_W-1:0]};
-
-  always @(*) begin
-    ret_yrec_sym = {MS_SYM_W{1'b0}};
-    for (run = 1; run < MS_SYMBOLS; run = run + 1) begin
-      if (ret_yrec_row >= $unsigned(run * MS_SUBCARRIERS)) begin
-        ret_yrec_sym = run[MS_SYM_W-1:0];
-      end
-    end
-  end
-
-  // --------------------------------------------------------------------------
   // Outputs
   // --------------------------------------------------------------------------
   assign free            = ret_free_s2;
   assign free_tag        = ret_id_s2;
   assign chn_done        = ret_chn_done_s2;
   assign vec_done        = ret_vec_done_s2;
+  assign burst_half      = ret_half_s2;
   assign burst_sym       = ret_sym_s2;
   assign burst_error     = ret_burst_error_s2;
 
@@ -387,7 +396,7 @@ module ms_dma_rret (
   assign dma_vec_wr_half = ret_half_s2;
   assign dma_vec_wr_row  = ret_vec_row_s2;
   assign dma_vec_wr_data = ret_bank_data_s2;
-  assign dma_vec_wr_sym  = ret_yrec_s2 ? ret_yrec_sym : ret_sym_s2;
+  assign dma_vec_wr_sym  = ret_wr_sym_s2;
   assign dma_chn_wr_en   = ret_chn_en_s2;
   assign dma_chn_wr_half = ret_half_s2;
   assign dma_chn_wr_row  = ret_chn_row_s2;

@@ -268,6 +268,7 @@ module ms_tile_run_checker (
     fill_done,
     fill_info,
     run_done,
+    run_half,
     drain_valid,
     drain_info,
     drain_done,
@@ -298,6 +299,7 @@ module ms_tile_run_checker (
   input logic fill_done;
   input logic [MS_TINFO_W-1:0] fill_info;
   input logic [RUNS-1:0] run_done;
+  input logic [MS_PART_W-1:0] run_half;
   input logic drain_valid;
   input logic [MS_TINFO_W-1:0] drain_info;
   input logic drain_done;
@@ -321,20 +323,24 @@ module ms_tile_run_checker (
 
   logic fill_fire;
   logic drain_fire;
+  logic run_given;
 
   assign fill_fire  = fill_done && fill_ready;
   assign drain_fire = drain_done && drain_valid;
 
-  // Shadow of the store, kept apart from the design's counters: the record
-  // of every half not yet drained, the runs handed over, and the filler's
-  // half with a flag for a record given while some of its runs are out
+  // Shadow of the store, kept apart from the design's counters. A half is
+  // given from its record until it is drained and every run handed over,
+  // and recorded from its record until its drain. The filler holds the half
+  // at its fill pointer while that half is not given, and the runs not yet
+  // handed over of every given half.
   logic [MS_TINFO_W-1:0] shadow_info        [PARTS];
+  logic                  shadow_given       [PARTS];
   logic                  shadow_record      [PARTS];
   logic [      RUNS-1:0] shadow_runs        [PARTS];
   logic                  shadow_written     [PARTS];
   int                    shadow_fill;
   int                    shadow_drain;
-  logic                  shadow_open;
+  int                    shadow_newest;
   logic                  expect_ready;
   logic                  expect_valid;
   logic [      RUNS-1:0] expect_full;
@@ -342,6 +348,8 @@ module ms_tile_run_checker (
   logic [RUNS*PARTS-1:0] drainer_runs;
   logic [RUNS*PARTS-1:0] store_filler_runs;
   logic [RUNS*PARTS-1:0] store_drainer_runs;
+  int                    filling_count;
+  int                    filler_halves;
 
   // Design state, one cycle back
   logic [  MS_OWN_W-1:0] part_state         [PARTS];
@@ -349,35 +357,34 @@ module ms_tile_run_checker (
   logic [  MS_OWN_W-1:0] past_state         [PARTS];
   logic [      RUNS-1:0] past_taken         [PARTS];
   logic                  past_drained       [PARTS];
-  logic                  drained_waiting;
 
   always_comb begin
-    drained_waiting = 1'b0;
+    filling_count = 0;
     for (int p = 0; p < PARTS; p++) begin
       part_state[p] = state[MS_OWN_W*p+:MS_OWN_W];
       part_runs[p]  = runs[RUNS*p+:RUNS];
-      if (part_state[p] == DRAINED) drained_waiting = 1'b1;
+      if (part_state[p] == FILLING) filling_count++;
     end
-    expect_ready       = !shadow_open && !shadow_record[shadow_fill];
-    expect_valid       = shadow_record[shadow_drain];
-    expect_full        = shadow_runs[shadow_drain];
+    expect_ready = !shadow_given[shadow_fill];
+    expect_valid = shadow_record[shadow_drain];
+    expect_full = shadow_runs[shadow_drain];
+    run_given    = (int'(run_half) < PARTS) &&
+                   (shadow_given[run_half] || (fill_fire && int'(run_half) == shadow_fill));
 
     // Runs each side owns, by the reference and by the store's own states
-    filler_runs        = '0;
-    drainer_runs       = '0;
-    store_filler_runs  = '0;
+    filler_runs = '0;
+    drainer_runs = '0;
+    store_filler_runs = '0;
     store_drainer_runs = '0;
+    filler_halves = 0;
     for (int p = 0; p < PARTS; p++) begin
-      if (p == shadow_fill && (expect_ready || shadow_open)) begin
-        filler_runs[RUNS*p+:RUNS] = ~shadow_runs[p];
-      end
+      if (shadow_given[p] || p == shadow_fill) filler_runs[RUNS*p+:RUNS] = ~shadow_runs[p];
       if (p == shadow_drain && shadow_record[p]) drainer_runs[RUNS*p+:RUNS] = shadow_runs[p];
-      if (int'(fill_part) == p && part_state[p] != FREE) begin
-        store_filler_runs[RUNS*p+:RUNS] = ~part_runs[p];
-      end
+      if (part_state[p] != FREE) store_filler_runs[RUNS*p+:RUNS] = ~part_runs[p];
       if (int'(drain_part) == p && part_state[p] == DRAINING) begin
         store_drainer_runs[RUNS*p+:RUNS] = part_runs[p];
       end
+      if (store_filler_runs[RUNS*p+:RUNS] != '0) filler_halves++;
     end
   end
 
@@ -391,12 +398,18 @@ module ms_tile_run_checker (
     return (int'(part) < PARTS && int'(sym) < RUNS) ? held[RUNS*part+sym] : 1'bx;
   endfunction
 
+  function automatic logic [RUNS-1:0] runs_of(input logic [RUNS*PARTS-1:0] held,
+                                              input logic [MS_PART_W-1:0] part);
+    return (int'(part) < PARTS) ? held[RUNS*part+:RUNS] : '0;
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      shadow_fill  <= 0;
-      shadow_drain <= 0;
-      shadow_open  <= 1'b0;
+      shadow_fill   <= 0;
+      shadow_drain  <= 0;
+      shadow_newest <= PARTS - 1;
       for (int p = 0; p < PARTS; p++) begin
+        shadow_given[p]   <= 1'b0;
         shadow_record[p]  <= 1'b0;
         shadow_runs[p]    <= '0;
         shadow_written[p] <= 1'b0;
@@ -405,29 +418,25 @@ module ms_tile_run_checker (
         past_drained[p]   <= 1'b0;
       end
     end else begin
-      automatic int              fill = shadow_fill;
-      automatic logic            open = shadow_open;
-      automatic logic            record             [PARTS];
-      automatic logic [RUNS-1:0] held               [PARTS];
+      automatic logic            given [PARTS];
+      automatic logic            record[PARTS];
+      automatic logic [RUNS-1:0] held  [PARTS];
 
       for (int p = 0; p < PARTS; p++) begin
+        given[p]  = shadow_given[p];
         record[p] = shadow_record[p];
         held[p]   = shadow_runs[p];
       end
 
-      // Record, runs and release of the filler's half
+      // Record, then the runs of the named half, which may be that record's
       if (fill_fire) begin
-        record[fill] = 1'b1;
-        shadow_info[fill] <= fill_info;
-        open = 1'b1;
+        given[shadow_fill]  = 1'b1;
+        record[shadow_fill] = 1'b1;
+        shadow_info[shadow_fill] <= fill_info;
+        shadow_fill <= (shadow_fill + 1) % PARTS;
+        shadow_newest <= shadow_fill;
       end
-      if (open) begin
-        held[fill] = held[fill] | run_done;
-      end
-      if (open && held[fill] == ALL_RUNS) begin
-        open = 1'b0;
-        fill = (fill + 1) % PARTS;
-      end
+      if (run_given) held[run_half] = held[run_half] | run_done;
 
       // Drain
       if (drain_fire) begin
@@ -435,20 +444,21 @@ module ms_tile_run_checker (
         shadow_drain <= (shadow_drain + 1) % PARTS;
       end
 
-      // A half that is neither recorded nor the filler's is free
+      // A half drained with every run handed over is free
       for (int p = 0; p < PARTS; p++) begin
-        if (!record[p] && !(open && p == fill)) held[p] = '0;
+        if (given[p] && !record[p] && held[p] == ALL_RUNS) given[p] = 1'b0;
+        if (!given[p]) held[p] = '0;
+        shadow_given[p]  <= given[p];
         shadow_record[p] <= record[p];
         shadow_runs[p]   <= held[p];
-        if (write && int'(write_half) == p) shadow_written[p] <= 1'b1;
-        else if (!record[p] && !(open && p == fill)) shadow_written[p] <= 1'b0;
+        if (shadow_given[p] && !given[p]) shadow_written[p] <= 1'b0;
+        else if (write && int'(write_half) == p) shadow_written[p] <= 1'b1;
+        else if (!given[p] && p != shadow_fill) shadow_written[p] <= 1'b0;
       end
-      shadow_fill <= fill;
-      shadow_open <= open;
 
       for (int p = 0; p < PARTS; p++) begin
         past_state[p]   <= part_state[p];
-        past_taken[p]   <= part_runs[p] | ((int'(fill_part) == p) ? run_done : '0);
+        past_taken[p]   <= part_runs[p] | ((int'(run_half) == p) ? run_done : '0);
         past_drained[p] <= drain_fire && int'(drain_part) == p;
       end
     end
@@ -465,14 +475,16 @@ module ms_tile_run_checker (
   assert property (@(posedge clk) disable iff (!rst_n) drain_done |-> drain_valid)
   else $error("vec store: drain_done while the drainer owns no half");
 
-  // The record comes no later than the first run, and a run goes once
+  // Runs go only in a half whose record has been given, at the latest with
+  // them, and each run goes once
   a_run_after_record :
-  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> shadow_open || fill_fire)
-  else $error("vec store: runs %h handed over before the record of their half", run_done);
+  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> run_given)
+  else $error("vec store: runs %h of half %0d handed over before its record", run_done, run_half);
 
   a_run_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (run_done & shadow_runs[shadow_fill]) == '0)
-  else $error("vec store: runs %h handed over twice", run_done & shadow_runs[shadow_fill]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && run_given |-> (run_done & shadow_runs[run_half]) == '0)
+  else $error("vec store: runs %h of half %0d handed over twice", run_done, run_half);
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -491,6 +503,10 @@ module ms_tile_run_checker (
   ))
   else $error("vec store: unknown handshake or state");
 
+  a_half_known :
+  assert property (@(posedge clk) disable iff (!rst_n) run_done != '0 |-> !$isunknown(run_half))
+  else $error("vec store: run half unknown with runs %h", run_done);
+
   a_info_known :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
   else $error("vec store: fill_info unknown at fill_done");
@@ -498,15 +514,15 @@ module ms_tile_run_checker (
   // --------------------------------------------------------------------------
   // Run ownership
   // --------------------------------------------------------------------------
-  // The filler writes only runs of its own half that it has not handed
-  // over, and the drainer reads only runs of its half that it has been given
+  // The filler writes only runs that it holds, in the half it fills or in a
+  // half whose record it has given, and the drainer reads only runs of its
+  // half that it has been given
   a_write_run_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      write |-> write_half == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) write |-> state_of(
       state, write_half
   ) != FREE && run_of(
-      runs, write_half, write_sym
-  ) == 1'b0)
+      filler_runs, write_half, write_sym
+  ) == 1'b1)
   else
     $error(
         "vec store: write of run %0d of half %0d, which the filler does not own",
@@ -518,7 +534,7 @@ module ms_tile_run_checker (
   assert property (@(posedge clk) disable iff (!rst_n) read |-> read_half == drain_part && state_of(
       state, read_half
   ) == DRAINING && run_of(
-      runs, read_half, read_sym
+      drainer_runs, read_half, read_sym
   ) == 1'b1)
   else
     $error(
@@ -538,6 +554,10 @@ module ms_tile_run_checker (
   a_drainer_runs :
   assert property (@(posedge clk) disable iff (!rst_n) store_drainer_runs == drainer_runs)
   else $error("vec store: drainer owns runs %h, expected %h", store_drainer_runs, drainer_runs);
+
+  a_one_filling :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
+  else $error("vec store: %0d halves filling", filling_count);
 
   // A run handed over stays with the drainer side until its half is free
   for (genvar p = 0; p < PARTS; p++) begin : g_part
@@ -593,25 +613,49 @@ module ms_tile_run_checker (
   // --------------------------------------------------------------------------
   c_kill_mid_fill :
   cover property (@(posedge clk) disable iff (!rst_n)
-      drain_fire && shadow_open && shadow_drain == shadow_fill);
+      drain_fire && shadow_runs[shadow_drain] != ALL_RUNS);
 
   c_runs_together :
   cover property (@(posedge clk) disable iff (!rst_n) $countones(run_done) > 1);
 
   c_record_with_run :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done != '0);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done != '0 && int'(run_half) == shadow_fill);
+
+  c_record_with_older_run :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done != '0 && int'(run_half) != shadow_fill);
 
   c_record_before_write :
   cover property (@(posedge clk) disable iff (!rst_n) fill_fire && !shadow_written[shadow_fill]);
 
   c_all_runs_at_once :
-  cover property (@(posedge clk) disable iff (!rst_n) fill_fire && run_done == ALL_RUNS);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && run_done == ALL_RUNS && int'(run_half) == shadow_fill);
 
   c_read_while_filling :
-  cover property (@(posedge clk) disable iff (!rst_n) read && shadow_open && read_half == fill_part);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      read && run_given && run_half == read_half && runs_of(
+      filler_runs, read_half
+  ) != '0);
 
   c_fill_and_drain :
   cover property (@(posedge clk) disable iff (!rst_n) fill_fire && drain_fire);
+
+  // The filler holds two halves: runs of the older one go after the record
+  // and first writes of the newer one, also when the older one was killed
+  c_two_halves :
+  cover property (@(posedge clk) disable iff (!rst_n) filler_halves == PARTS);
+
+  c_older_runs_after_next :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && int'(run_half) != shadow_newest && shadow_given[shadow_newest] &&
+      shadow_written[shadow_newest]);
+
+  c_killed_runs_while_filling :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      run_done != '0 && run_given && !shadow_record[run_half] && int'(run_half) != shadow_fill &&
+      shadow_written[shadow_fill]);
 
 endmodule
 
@@ -619,6 +663,8 @@ module ms_tile_dec_checker (
     clk,
     rst_n,
     fill_ready,
+    fill_take,
+    fill_count,
     fill_done,
     fill_info,
     drain_valid,
@@ -626,6 +672,7 @@ module ms_tile_dec_checker (
     drain_done,
     freed,
     fill_part,
+    take_part,
     drain_part,
     state,
     q_write,
@@ -648,6 +695,8 @@ module ms_tile_dec_checker (
   input logic clk;
   input logic rst_n;
   input logic fill_ready;
+  input logic fill_take;
+  input logic [MS_DEC_COUNT_W-1:0] fill_count;
   input logic fill_done;
   input logic [MS_TINFO_W-1:0] fill_info;
   input logic drain_valid;
@@ -655,15 +704,16 @@ module ms_tile_dec_checker (
   input logic drain_done;
   input logic [MS_DEC_COUNT_W-1:0] freed;
   input logic [MS_PART_W-1:0] fill_part;
+  input logic [MS_PART_W-1:0] take_part;
   input logic [MS_PART_W-1:0] drain_part;
   input logic [MS_OWN_W*PARTS-1:0] state;
   input logic q_write;
   input logic [MS_PART_W-1:0] q_write_part;
   input logic r_write;
   input logic [MS_PART_W-1:0] r_write_part;
-  input logic q_read;
+  input logic [MS_QH_READ_PARTS-1:0] q_read;
   input logic [MS_PART_W-1:0] q_read_part;
-  input logic r_read;
+  input logic [MS_RREC_PARTS-1:0] r_read;
   input logic [MS_PART_W-1:0] r_read_part;
 
   localparam logic [MS_OWN_W-1:0] FREE = MS_OWN_FREE;
@@ -677,16 +727,22 @@ module ms_tile_dec_checker (
   int                    draining_count;
   int                    held_count;
 
-  // Shadow of the store, kept apart from the design's counters: the records
-  // in fill order, and the size of every tile filled whole and not yet
-  // drained, with a flag for a kill that arrived between its parts
+  // Shadow of the store, kept apart from the design's counters: the take,
+  // fill and drain pointers, the parts taken and not yet handed over, the
+  // records in fill order, the take that gave each part, and the size of
+  // every tile filled whole and not yet drained, with a flag for a kill that
+  // arrived between its parts
   logic [MS_TINFO_W-1:0] shadow_info      [PARTS];
+  int                    shadow_take;
   int                    shadow_fill;
   int                    shadow_drain;
+  int                    shadow_taken;
   int                    shadow_held;
   int                    shadow_run;
   logic                  shadow_run_kill;
   logic                  shadow_run_mixed;
+  logic                  take_first       [PARTS];
+  int                    take_size        [PARTS];
   int                    tile_size        [PARTS];
   logic                  tile_mixed       [PARTS];
   int                    tile_head;
@@ -698,10 +754,23 @@ module ms_tile_dec_checker (
   logic                  last_permute;
   logic                  last_known;
   int                    freed_expect;
+  int                    free_count;
+  int                    tile_start;
+  logic                  take_ok;
+  logic                  tile_take_ok;
+  logic [     PARTS-1:0] take_cover;
+  logic                  take_fire;
   logic                  fill_fire;
   logic                  drain_fire;
+  logic                  q_lanes_owned;
+  logic                  r_lanes_owned;
+  logic                  read_wraps;
 
-  assign fill_fire  = fill_done && fill_ready;
+  assign free_count = PARTS - shadow_held - shadow_taken;
+  assign take_ok = (fill_count == 3'd1 || fill_count == 3'd2 || fill_count == 3'd4) &&
+      int'(fill_count) <= free_count;
+  assign take_fire = fill_take && take_ok;
+  assign fill_fire = fill_done && fill_ready;
   assign drain_fire = drain_done && drain_valid;
 
   always_comb begin
@@ -729,6 +798,41 @@ module ms_tile_dec_checker (
     end
   end
 
+  // Parts that this cycle's take covers, and whether the tile that the
+  // filler closes was taken by the rule of its kind: every part of a normal
+  // tile in one take, every part of a PERMUTE tile in a take of its own
+  always_comb begin
+    take_cover = '0;
+    if (take_fire) begin
+      for (int j = 0; j < int'(fill_count); j++) take_cover[(shadow_take+j)%PARTS] = 1'b1;
+    end
+    tile_start = (shadow_fill + PARTS - shadow_run) % PARTS;
+    if (fill_info[MS_TINFO_PERMUTE]) begin
+      tile_take_ok = take_size[shadow_fill] == 1;
+    end else begin
+      tile_take_ok = take_first[tile_start] && take_size[tile_start] == shadow_run + 1;
+    end
+  end
+
+  // Every lane of a read falls on a part of the drainer's tile
+  always_comb begin
+    q_lanes_owned = int'(q_read_part) < PARTS;
+    r_lanes_owned = int'(r_read_part) < PARTS;
+    read_wraps    = 1'b0;
+    for (int g = 0; g < MS_QH_READ_PARTS; g++) begin
+      if (q_read[g] && q_lanes_owned) begin
+        if (part_state[(int'(q_read_part)+g)%PARTS] != DRAINING) q_lanes_owned = 1'b0;
+        if (int'(q_read_part) + g >= PARTS) read_wraps = 1'b1;
+      end
+    end
+    for (int j = 0; j < MS_RREC_PARTS; j++) begin
+      if (r_read[j] && r_lanes_owned) begin
+        if (part_state[(int'(r_read_part)+j)%PARTS] != DRAINING) r_lanes_owned = 1'b0;
+        if (int'(r_read_part) + j >= PARTS) read_wraps = 1'b1;
+      end
+    end
+  end
+
   function automatic logic [MS_OWN_W-1:0] state_of(input logic [MS_OWN_W*PARTS-1:0] states,
                                                    input logic [MS_PART_W-1:0] part);
     return (int'(part) < PARTS) ? states[MS_OWN_W*part+:MS_OWN_W] : {MS_OWN_W{1'bx}};
@@ -736,8 +840,10 @@ module ms_tile_dec_checker (
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      shadow_take      <= 0;
       shadow_fill      <= 0;
       shadow_drain     <= 0;
+      shadow_taken     <= 0;
       shadow_held      <= 0;
       shadow_run       <= 0;
       shadow_run_kill  <= 1'b0;
@@ -748,9 +854,18 @@ module ms_tile_dec_checker (
       last_known       <= 1'b0;
       last_permute     <= 1'b0;
       for (int p = 0; p < PARTS; p++) begin
-        past_state[p] <= (p == 0) ? FILLING : FREE;
+        past_state[p] <= FREE;
+        take_first[p] <= 1'b0;
+        take_size[p]  <= 0;
       end
     end else begin
+      if (take_fire) begin
+        shadow_take <= (shadow_take + int'(fill_count)) % PARTS;
+        for (int j = 0; j < int'(fill_count); j++) begin
+          take_first[(shadow_take+j)%PARTS] <= (j == 0);
+          take_size[(shadow_take+j)%PARTS]  <= int'(fill_count);
+        end
+      end
       if (fill_fire) begin
         shadow_info[shadow_fill] <= fill_info;
         shadow_fill              <= (shadow_fill + 1) % PARTS;
@@ -773,6 +888,7 @@ module ms_tile_dec_checker (
         last_known   <= 1'b1;
         last_permute <= head_info[MS_TINFO_PERMUTE];
       end
+      shadow_taken <= shadow_taken + (take_fire ? int'(fill_count) : 0) - int'(fill_fire);
       tile_count <= tile_count + int'(fill_fire && fill_info[MS_TINFO_PART_LAST]) - int'(drain_fire);
       shadow_held <= shadow_held + int'(fill_fire) - (drain_fire ? head_size : 0);
       freed_expect <= drain_fire ? head_size : 0;
@@ -795,13 +911,28 @@ module ms_tile_dec_checker (
 
   a_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
-      {fill_ready, drain_valid, fill_done, drain_done, freed, fill_part, drain_part, state}
+      {
+        fill_ready,
+        drain_valid,
+        fill_take,
+        fill_done,
+        drain_done,
+        freed,
+        fill_part,
+        take_part,
+        drain_part,
+        state
+      }
   ))
   else $error("dec store: unknown handshake or state");
 
   a_info_known :
   assert property (@(posedge clk) disable iff (!rst_n) fill_done |-> !$isunknown(fill_info))
   else $error("dec store: fill_info unknown at fill_done");
+
+  a_count_known :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> !$isunknown(fill_count))
+  else $error("dec store: fill_count unknown at fill_take");
 
   // The filler marks the last part of every tile within MS_TILE_PARTS parts
   a_tile_parts :
@@ -810,45 +941,60 @@ module ms_tile_dec_checker (
   else $error("dec store: tile of more than %0d parts", MS_TILE_PARTS);
 
   // --------------------------------------------------------------------------
+  // Takes
+  // --------------------------------------------------------------------------
+  // Every take is of 1, 2 or 4 parts, all of them free
+  a_take_free :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_take |-> take_ok)
+  else $error("dec store: take of %0d parts with %0d free", fill_count, free_count);
+
+  // A normal tile is taken whole by one take and a PERMUTE tile part by part
+  a_take_tile :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_fire && (fill_info[MS_TINFO_PART_LAST] || fill_info[MS_TINFO_PERMUTE]) |-> tile_take_ok)
+  else
+    $error("dec store: tile ending at part %0d was not taken by the rule of its kind", fill_part);
+
+  // --------------------------------------------------------------------------
   // Accesses
   // --------------------------------------------------------------------------
   a_q_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      q_write |-> q_write_part == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) q_write |-> state_of(
       state, q_write_part
   ) == FILLING)
-  else $error("dec store: Q^H write into part %0d, which the filler does not own", q_write_part);
+  else $error("dec store: Q^H write into part %0d, which the filler has not taken", q_write_part);
 
   a_r_write_owned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      r_write |-> r_write_part == fill_part && state_of(
+  assert property (@(posedge clk) disable iff (!rst_n) r_write |-> state_of(
       state, r_write_part
   ) == FILLING)
-  else $error("dec store: R write into part %0d, which the filler does not own", r_write_part);
+  else $error("dec store: R write into part %0d, which the filler has not taken", r_write_part);
 
   // A read may fall on any part of the tile that the drainer holds
   a_q_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) q_read |-> drain_valid && state_of(
-      state, q_read_part
-  ) == DRAINING)
-  else $error("dec store: Q^H read of part %0d, which the drainer does not own", q_read_part);
+  assert property (@(posedge clk) disable iff (!rst_n) q_read != '0 |-> drain_valid && q_lanes_owned)
+  else
+    $error(
+        "dec store: Q^H read of parts %0d + %b, which the drainer does not own", q_read_part, q_read
+    );
 
   a_r_read_owned :
-  assert property (@(posedge clk) disable iff (!rst_n) r_read |-> drain_valid && state_of(
-      state, r_read_part
-  ) == DRAINING)
-  else $error("dec store: R read of part %0d, which the drainer does not own", r_read_part);
+  assert property (@(posedge clk) disable iff (!rst_n) r_read != '0 |-> drain_valid && r_lanes_owned)
+  else
+    $error(
+        "dec store: R read of parts %0d + %b, which the drainer does not own", r_read_part, r_read
+    );
 
   // --------------------------------------------------------------------------
   // Exclusive ownership
   // --------------------------------------------------------------------------
-  a_one_filler :
-  assert property (@(posedge clk) disable iff (!rst_n) filling_count <= 1)
-  else $error("dec store: %0d parts owned by the filler", filling_count);
+  a_filler_parts :
+  assert property (@(posedge clk) disable iff (!rst_n) filling_count == shadow_taken)
+  else $error("dec store: %0d parts owned by the filler, %0d taken", filling_count, shadow_taken);
 
   a_part_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      int'(fill_part) < PARTS && int'(drain_part) < PARTS)
+      int'(fill_part) < PARTS && int'(take_part) < PARTS && int'(drain_part) < PARTS)
   else $error("dec store: part counter out of range");
 
   a_fill_part_state :
@@ -868,6 +1014,10 @@ module ms_tile_dec_checker (
   // --------------------------------------------------------------------------
   // Rotation order
   // --------------------------------------------------------------------------
+  a_take_rotation :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(take_part) == shadow_take)
+  else $error("dec store: take pointer %0d, expected %0d", take_part, shadow_take);
+
   a_fill_rotation :
   assert property (@(posedge clk) disable iff (!rst_n) int'(fill_part) == shadow_fill)
   else $error("dec store: fill counter %0d, expected %0d", fill_part, shadow_fill);
@@ -878,7 +1028,7 @@ module ms_tile_dec_checker (
 
   a_held_parts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      held_count == shadow_held && fill_ready == (shadow_held < PARTS))
+      held_count == shadow_held && fill_ready == (shadow_taken > 0))
   else $error("dec store: %0d full parts, expected %0d", held_count, shadow_held);
 
   a_drain_info :
@@ -892,7 +1042,39 @@ module ms_tile_dec_checker (
   assert property (@(posedge clk) disable iff (!rst_n) int'(freed) == freed_expect)
   else $error("dec store: %0d parts freed, expected %0d", freed, freed_expect);
 
+  // Owner of every part by its distance from the drain pointer: held parts
+  // first, then the parts taken and not handed over, then the free ones
+  logic [PARTS-1:0] shadow_kept;
+  logic [PARTS-1:0] shadow_filler;
+  logic [PARTS-1:0] state_owner_ok;
+
+  always_comb begin
+    for (int p = 0; p < PARTS; p++) begin
+      int distance;
+      distance = (p - shadow_drain + PARTS) % PARTS;
+      shadow_kept[p] = distance < shadow_held;
+      shadow_filler[p] = !shadow_kept[p] && distance < shadow_held + shadow_taken;
+      state_owner_ok[p] = (part_state[p] == FILLING) == shadow_filler[p] &&
+          (part_state[p] == FULL || part_state[p] == DRAINING) == shadow_kept[p] &&
+          (part_state[p] == FREE) == !(shadow_filler[p] || shadow_kept[p]);
+    end
+  end
+
+  // A part enters the filler's hands only by a take, leaves them only by its
+  // fill_done, and leaves the drainer only by drain_done
   for (genvar p = 0; p < PARTS; p++) begin : g_part
+    a_part_owner :
+    assert property (@(posedge clk) disable iff (!rst_n) state_owner_ok[p])
+    else
+      $error("dec store: part %0d in state %0d, not the owner of the reference", p, part_state[p]);
+
+    a_fill_entry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        past_state[p] != FILLING && part_state[p] == FILLING |-> $past(
+        take_cover[p]
+    ))
+    else $error("dec store: part %0d passed to the filler without a take", p);
+
     a_fill_exit :
     assert property (@(posedge clk) disable iff (!rst_n)
         past_state[p] == FILLING && part_state[p] != FILLING |->
@@ -919,12 +1101,29 @@ module ms_tile_dec_checker (
     cover property (@(posedge clk) disable iff (!rst_n) drain_fire && head_size == n);
   end
 
-  c_nine_held :
+  for (genvar k = 0; k < 3; k++) begin : g_take
+    c_take_count :
+    cover property (@(posedge clk) disable iff (!rst_n) take_fire && int'(fill_count) == 1 << k);
+  end
+
+  c_all_held :
   cover property (@(posedge clk) disable iff (!rst_n) held_count == PARTS);
+
+  c_take_ahead :
+  cover property (@(posedge clk) disable iff (!rst_n) take_fire && shadow_taken > 0);
 
   c_drain_wrap :
   cover property (@(posedge clk) disable iff (!rst_n)
       drain_valid && head_size > 1 && shadow_drain + head_size > PARTS);
+
+  c_q_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) q_read == '1);
+
+  c_r_side_by_side :
+  cover property (@(posedge clk) disable iff (!rst_n) r_read == '1);
+
+  c_read_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) read_wraps);
 
   c_kill_between_parts :
   cover property (@(posedge clk) disable iff (!rst_n) drain_fire && tile_mixed[tile_head]);
@@ -949,6 +1148,7 @@ module ms_tile_checker (
     dma_vec_fill_done,
     dma_vec_fill_info,
     dma_vec_run_done,
+    dma_vec_run_half,
     rot_vec_rd_en,
     rot_vec_rd_half,
     rot_vec_rd_row,
@@ -976,6 +1176,8 @@ module ms_tile_checker (
     sqrd_r_wr_part,
     sqrd_r_wr_addr,
     tile_dec_fill_ready,
+    sqrd_dec_fill_take,
+    sqrd_dec_fill_count,
     sqrd_dec_fill_done,
     sqrd_dec_fill_info,
     rot_q_rd_en,
@@ -998,8 +1200,9 @@ module ms_tile_checker (
     tile_chn_fill_part,
     tile_chn_drain_part,
     tile_dec_fill_part,
-    tile_q_rd_part_q,
-    tile_r_rd_part_q,
+    tile_dec_take_part,
+    tile_q_lane_part_q,
+    tile_r_lane_part_q,
     tile_q_rd_select,
     tile_r_rd_select
 );
@@ -1019,6 +1222,7 @@ module ms_tile_checker (
   input logic dma_vec_fill_done;
   input logic [MS_TINFO_W-1:0] dma_vec_fill_info;
   input logic [MS_SYMBOLS-1:0] dma_vec_run_done;
+  input logic dma_vec_run_half;
   input logic rot_vec_rd_en;
   input logic rot_vec_rd_half;
   input logic [MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
@@ -1046,12 +1250,14 @@ module ms_tile_checker (
   input logic [MS_PART_W-1:0] sqrd_r_wr_part;
   input logic [MS_RREC_ADDR_W-1:0] sqrd_r_wr_addr;
   input logic tile_dec_fill_ready;
+  input logic sqrd_dec_fill_take;
+  input logic [MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
   input logic sqrd_dec_fill_done;
   input logic [MS_TINFO_W-1:0] sqrd_dec_fill_info;
-  input logic rot_q_rd_en;
+  input logic [MS_QH_READ_PARTS-1:0] rot_q_rd_en;
   input logic [MS_PART_W-1:0] rot_q_rd_part;
   input logic [MS_QH_ADDR_W-1:0] rot_q_rd_addr;
-  input logic rot_r_rd_en;
+  input logic [MS_RREC_PARTS-1:0] rot_r_rd_en;
   input logic [MS_PART_W-1:0] rot_r_rd_part;
   input logic [MS_RREC_ADDR_W-1:0] rot_r_rd_addr;
   input logic tile_dec_drain_valid;
@@ -1068,17 +1274,18 @@ module ms_tile_checker (
   input logic [MS_PART_W-1:0] tile_chn_fill_part;
   input logic [MS_PART_W-1:0] tile_chn_drain_part;
   input logic [MS_PART_W-1:0] tile_dec_fill_part;
-  input logic [MS_PART_W-1:0] tile_q_rd_part_q;
-  input logic [MS_PART_W-1:0] tile_r_rd_part_q;
-  input logic [MS_QH_W-1:0] tile_q_rd_select;
-  input logic [MS_RREC_W-1:0] tile_r_rd_select;
+  input logic [MS_PART_W-1:0] tile_dec_take_part;
+  input logic [MS_QH_READ_PARTS*MS_DEC_PARTS-1:0] tile_q_lane_part_q;
+  input logic [MS_RREC_PARTS*MS_DEC_PARTS-1:0] tile_r_lane_part_q;
+  input logic [MS_QH_READ_W-1:0] tile_q_rd_select;
+  input logic [MS_RREC8_W-1:0] tile_r_rd_select;
 
-  localparam int BANKS = 8;
+  localparam int BANKS = MS_BANKS;
   localparam int HALF_PART = MS_PART_W;
-  localparam int VEC_ROWS = 168;
-  localparam int CHN_ROWS = 49;
-  localparam int QH_ROWS = 48;
-  localparam int RREC_ROWS = 12;
+  localparam int VEC_ROWS = MS_VEC_ROWS;
+  localparam int CHN_ROWS = MS_CHN_ROWS;
+  localparam int QH_ROWS = MS_QH_ROWS;
+  localparam int RREC_ROWS = MS_SUBCARRIERS;
 
   logic vec_row_bad;
   logic vec_read_row_bad;
@@ -1115,6 +1322,7 @@ module ms_tile_checker (
       .fill_done  (dma_vec_fill_done),
       .fill_info  (dma_vec_fill_info),
       .run_done   (dma_vec_run_done),
+      .run_half   (HALF_PART'(dma_vec_run_half)),
       .drain_valid(tile_vec_drain_valid),
       .drain_info (tile_vec_drain_info),
       .drain_done (rot_vec_drain_done),
@@ -1162,6 +1370,8 @@ module ms_tile_checker (
       .clk         (clk),
       .rst_n       (rst_n),
       .fill_ready  (tile_dec_fill_ready),
+      .fill_take   (sqrd_dec_fill_take),
+      .fill_count  (sqrd_dec_fill_count),
       .fill_done   (sqrd_dec_fill_done),
       .fill_info   (sqrd_dec_fill_info),
       .drain_valid (tile_dec_drain_valid),
@@ -1169,6 +1379,7 @@ module ms_tile_checker (
       .drain_done  (rot_dec_drain_done),
       .freed       (tile_dec_freed),
       .fill_part   (tile_dec_fill_part),
+      .take_part   (tile_dec_take_part),
       .drain_part  (tile_dec_drain_part),
       .state       (tile_dec_state),
       .q_write     (sqrd_q_wr_en),
@@ -1222,12 +1433,31 @@ module ms_tile_checker (
       rot_r_rd_en |-> int'(rot_r_rd_addr) < RREC_ROWS)
   else $error("R record read past row %0d", RREC_ROWS - 1);
 
-  // A part number past the last part selects zero, never a RAM
+  // Each lane selects at most one part, and a lane that selects none, as
+  // after a first part past the last, gives zero
+  logic lanes_one_hot;
+  logic lanes_zero;
+
+  always_comb begin
+    lanes_one_hot = 1'b1;
+    lanes_zero    = 1'b1;
+    for (int g = 0; g < MS_QH_READ_PARTS; g++) begin
+      if (!$onehot0(tile_q_lane_part_q[MS_DEC_PARTS*g+:MS_DEC_PARTS])) lanes_one_hot = 1'b0;
+      if (tile_q_lane_part_q[MS_DEC_PARTS*g+:MS_DEC_PARTS] == '0 &&
+          tile_q_rd_select[MS_QH_W*g+:MS_QH_W] != '0)
+        lanes_zero = 1'b0;
+    end
+    for (int j = 0; j < MS_RREC_PARTS; j++) begin
+      if (!$onehot0(tile_r_lane_part_q[MS_DEC_PARTS*j+:MS_DEC_PARTS])) lanes_one_hot = 1'b0;
+      if (tile_r_lane_part_q[MS_DEC_PARTS*j+:MS_DEC_PARTS] == '0 &&
+          tile_r_rd_select[MS_RREC_W*j+:MS_RREC_W] != '0)
+        lanes_zero = 1'b0;
+    end
+  end
+
   a_dec_select :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (int'(tile_q_rd_part_q) < MS_DEC_PARTS || tile_q_rd_select == '0) &&
-      (int'(tile_r_rd_part_q) < MS_DEC_PARTS || tile_r_rd_select == '0))
-  else $error("decomposition read select past the last part is not zero");
+  assert property (@(posedge clk) disable iff (!rst_n) lanes_one_hot && lanes_zero)
+  else $error("decomposition read lane selects several parts, or data without a part");
 
   a_write_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(
@@ -1257,6 +1487,7 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .dma_vec_fill_done   (dma_vec_fill_done),
     .dma_vec_fill_info   (dma_vec_fill_info),
     .dma_vec_run_done    (dma_vec_run_done),
+    .dma_vec_run_half    (dma_vec_run_half),
     .rot_vec_rd_en       (rot_vec_rd_en),
     .rot_vec_rd_half     (rot_vec_rd_half),
     .rot_vec_rd_row      (rot_vec_rd_row),
@@ -1284,6 +1515,8 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .sqrd_r_wr_part      (sqrd_r_wr_part),
     .sqrd_r_wr_addr      (sqrd_r_wr_addr),
     .tile_dec_fill_ready (tile_dec_fill_ready),
+    .sqrd_dec_fill_take  (sqrd_dec_fill_take),
+    .sqrd_dec_fill_count (sqrd_dec_fill_count),
     .sqrd_dec_fill_done  (sqrd_dec_fill_done),
     .sqrd_dec_fill_info  (sqrd_dec_fill_info),
     .rot_q_rd_en         (rot_q_rd_en),
@@ -1306,8 +1539,9 @@ bind ms_tile ms_tile_checker u_ms_tile_checker (
     .tile_chn_fill_part  (tile_chn_fill_part),
     .tile_chn_drain_part (tile_chn_drain_part),
     .tile_dec_fill_part  (tile_dec_fill_part),
-    .tile_q_rd_part_q    (tile_q_rd_part_q),
-    .tile_r_rd_part_q    (tile_r_rd_part_q),
+    .tile_dec_take_part  (tile_dec_take_part),
+    .tile_q_lane_part_q  (tile_q_lane_part_q),
+    .tile_r_lane_part_q  (tile_r_lane_part_q),
     .tile_q_rd_select    (tile_q_rd_select),
     .tile_r_rd_select    (tile_r_rd_select)
 );
