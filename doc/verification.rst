@@ -1297,31 +1297,31 @@ probe must read its descriptor, write its record and move nothing on either
 stream, with apri_tready low throughout. Every fourth probe is followed by a
 good stream job, and six jobs of both kinds then run back to back.
 
-The 16-port tests cannot pass before the 16-port data path is in and the
-port limit of the validity check is 16, so they are listed in
-dv/known_issues.txt until then. Their M = 8 forms (the same cases with M set
-to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL of the previous
-version, in a copy outside the repository: the spill and reload passes each
-launched 672 vectors at 4.000 cycles per vector with no interval above 4 and
-24,576 context bytes equal to the model's, and the stalls run took 16,327
-cycles with 4,911 cycles of a-priori stalls and 6,555 of extrinsic stalls.
-iter_validity_flags passed there with every probe refused. Each new check
-(the context image, the spill pairing, the stalls on both streams, the
-status of a probe, the PERMUTE rule of the port limit and the port count of
-the case) was run once with its expectation reversed, and each then failed.
+The 16-port tests need MS_JOB_MAX_PORTS of 16, while this version keeps the
+port limit of the validity check at 8, so they are listed in
+dv/known_issues.txt until the limit is raised. Their M = 8 forms (the same
+cases with M set to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL
+of the previous version and on this version, in copies outside the
+repository: the spill and reload passes each launched 672 vectors at 4.000
+cycles per vector with no interval above 4 and 24,576 context bytes equal to
+the model's, and the stalls run took 16,327 cycles with 4,911 cycles of
+a-priori stalls and 6,555 of extrinsic stalls on the previous version.
+iter_validity_flags passes on this version with every probe refused. Each
+new check (the context image, the spill pairing, the stalls on both streams,
+the status of a probe, the PERMUTE rule of the port limit and the port count
+of the case) was run once with its expectation reversed, and each then
+failed.
 
-The iterative tests over 16 ports were timed in their M = 8 forms on the
-RTL of the previous version, compilation included: iter_spill_rate_m16 took
-18 seconds of CPU time, iter_streams_m16 25 and iter_validity_flags 30. At 16
-ports (below) iter_streams_m16 took 31 seconds and iter_validity_flags 66.
-With the three model self-tests of section 4.5 they add about two minutes of
-CPU time to make test.
+The iterative tests over 16 ports were timed at 16 ports on this version,
+compilation included: iter_spill_rate_m16 took 31 seconds of CPU time,
+iter_streams_m16 33 and iter_validity_flags 56, and iter_permute_wide, which
+runs only in the regress targets, 53. With the three model self-tests of
+section 4.5 they add about two minutes of CPU time to make test.
 
-The 16-port tests were also run on the 16-port versions of ms_sqrd, ms_tile,
-ms_rot and ms_dma, which this version does not hold yet, with this testbench
-in a copy outside the repository and MS_JOB_MAX_PORTS set to 16. Every test
-of the iterative build that was run there passed. The figures are listed in
-the following table.
+The 16-port tests were run on this version with MS_JOB_MAX_PORTS set to 16
+in a copy outside the repository, and earlier on the 16-port units before
+they were merged. Every test of the iterative build that was run there
+passed. The figures are listed in the following table.
 
 ==========================  ===================================================
 Test                        Result at 16 ports
@@ -1329,19 +1329,19 @@ Test                        Result at 16 ports
 iter_spill_rate_m16         672 vectors in each pass, largest interval 4
                             cycles, 4.000 cycles per vector, 24,576 context
                             bytes equal to the model's, reload equal to the
-                            spill, 9,749 cycles at 200-cycle reads and the
-                            same rate at 200 to 250 cycles
+                            spill, 9,749 cycles at 200 to 250 cycles of
+                            random read latency, and the same rate at 200 to
+                            400 cycles
 iter_spill_rate_m16_long    4,032 vectors in each pass at 4.000 cycles per
                             vector, under 200-cycle and under random reads
 iter_streams_m16            15 jobs, 13 with APRIORI and 13 with STREAM_OUT
                             over 9 to 16 ports, 4,200 extrinsic beats equal
-                            to the model's, 4,997 and 6,435 cycles of stalls,
-                            16,631 cycles, 31 s of CPU time
+                            to the model's, 5,182 and 6,276 cycles of stalls,
+                            16,720 cycles
 iter_streams_m16_seed2      Passed
 iter_validity_flags         16 probes over 9 to 16 ports OK and bit-exact, 5
                             above 4 layers, 4 PERMUTE probes and 1 stream
-                            probe on ring 1 INVALID, 77,615 cycles, 66 s of
-                            CPU time
+                            probe on ring 1 INVALID, 74,498 cycles
 iter_permute_wide           6 PERMUTE jobs among 12, 13,689 and 25,395 cycles
                             of stalls, 56,056 cycles
 iter_random_1 to 3          Passed, with M drawn up to 16
