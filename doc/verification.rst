@@ -84,6 +84,9 @@ the cycle in which the last beat of each run went out, once every beat of
 the run has been asked for, and the order in which the groups got their
 first read.
 
+The model counts the read bursts that completed while an older burst was
+still in flight, and the beats that left a burst before its last beat.
+
 A beat can also be marked for EXOKAY. A read returns it with the beat's data,
 and a write burst that holds it and no injected error writes its data and gets
 EXOKAY as its response.
@@ -349,8 +352,10 @@ reset_cycles   5            Cycles of rst_n low at each reset point
 kill_tile      1            Tile T searched while the kill of permute_kill
                             lands, with tile T + 1 taken (section 2.15)
 all_ok         (off)        Every job of a run test must complete OK
+reordered      (off)        A throughput test must see reads complete out of
+                            order and bursts interleaved
 wide_tiles     (off)        A fill test must see a tile of more than 8 ports
-                            land whole (section 2.21)
+                            land whole (section 2.23)
 =============  ===========  ===================================================
 
 2 Tests
@@ -509,14 +514,14 @@ top_reverse_fill          reverse_fill        Every y run returned in reverse ru
 top_late_run_error        late_run_error      SLVERR on a late y run held while the
                                               tile's earlier symbols launch, each
                                               followed by a good job (section 2.18)
-top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.21)
+top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.23)
 top_sweep_wide_n2         run                 The same for N = 2
 top_sweep_wide_n3         run                 The same for N = 3
 top_sweep_wide_n4         run                 The same for N = 4
-top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.21)
-top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.21)
-top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.21)
-top_abort_wide            abort               Abort of 32 reads at M = 16 (2.21)
+top_throughput_wide       throughput          Rate at N = 4, M = 16, random latency (2.23)
+top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.23)
+top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.23)
+top_abort_wide            abort               Abort of 32 reads at M = 16 (2.23)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
@@ -2152,8 +2157,8 @@ top_validity        9 jobs with N of 9 to 15, 4 with N of 5 to 8, 20 with M of
                     them INVALID with two read beats and one write beat
                     alone, the 15 jobs of the "build" cases among them. 18
                     jobs with SPAN[8] to SPAN[15] set and 16 release 1.1
-                    descriptors bit-exact, 214,433 cycles (section 2.21)
-iter_validity       The same counts, 214,039 cycles
+                    descriptors bit-exact, 233,459 cycles (section 2.23)
+iter_validity       The same counts, 233,763 cycles
 top_log_clear       7 partial clears, 8 emptied, 1 emptied by 0. The newer
                     error came 4 times before the clear, once in its cycle
                     and twice after it, with 2 tries off their aim
@@ -2345,6 +2350,8 @@ dma_latency            3     dma_uplink with 300-cycle   dma_uplink, 200-cycle
                              reads in the rate episodes  reads
 iter_random_3          143   95,877 cycles               iter_random_1 and
                                                          iter_random_2
+rot_unit_2             11    As rot_unit                 rot_unit, seed 3
+rot_iterative_2        13    As rot_iterative            rot_iterative, seed 4
 top_sweep_wide_n2_2    632   104 jobs of N = 2           top_sweep_wide_n2, seed 622
 top_sweep_wide_n4_2    634   104 jobs of N = 4           top_sweep_wide_n4, seed 624
 top_throughput_wide_2  635   Two 24-RB jobs              top_throughput_wide, seed
@@ -2395,103 +2402,7 @@ self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
 
-2.21 Jobs of 9 to 16 Ports
---------------------------
-
-The tests of this section run jobs of 9 to 16 ports on the uplink build with
-the sequences of the tests at 8 ports and fewer. The case generator lays out
-y rows of 12·M words per RB and H blocks of 12·M·N words per RB for every M
-up to 16, and the model's job self-test checks that layout at 9, 13 and 16
-ports (section 4.5). The tests are listed in the following table.
-
-=======================  ======================================================
-Test                     Case
-=======================  ======================================================
-top_sweep_wide_n1 to n4  N fixed, every M from 9 to 16 and every modulation
-                         with all-ones, full (64 leaves or the most below) and
-                         random spanning vectors, 96 jobs of 1 RB, and one job
-                         of 3 RBs per M with random modulation and spans, at
-                         random SNR and channel model, shuffled on a ring
-                         that wraps
-top_throughput_wide      Two 24-RB jobs, N = 4, M = 16, 256-QAM, 64 leaves.
-                         Every read takes 200 to 250 cycles at random, bursts
-                         return in any order across IDs and interleaved beat
-                         by beat, and every ready and valid of the memory is
-                         high
-top_reverse_fill_wide    Seven jobs of 1 or 2 RBs on two rings, five of them
-                         with M from 9 to 16, one with M of 8 and one PERMUTE
-                         job, every y run returned in reverse run order
-top_late_run_error_wide  SLVERR on symbol 13 of tile 0 at N = 4, M = 16 and
-                         DECERR on symbol 11 of tile 1 at N = 2, M = 12, held
-                         while the earlier symbols launch, each followed by a
-                         good job of 16 and 10 ports
-top_abort_wide           Abort of ring 0 with 32 reads in flight, four 4-RB
-                         jobs at N = 4, M = 16 whose runs cross pages, then
-                         five jobs of 12 and 16 ports on ring 1 and the rest
-                         of ring 0
-=======================  ======================================================
-
-top_throughput_wide counts launches as top_throughput does (section 1.6). The
-interval before the last pass of every vector must be at most 4 cycles, and
-every vector of the two jobs must be launched, which gives 4.000 cycles per
-vector across the tile and job switches. top_throughput is unchanged and
-keeps its fixed latency of 200 cycles at 8 ports.
-
-A test of this section must not pass on INVALID records while the descriptor
-check refuses the jobs. The sweeps and top_reverse_fill_wide therefore take
-all_ok, so every job must complete OK. top_throughput_wide needs every
-vector launched, top_late_run_error_wide needs its READ_ERROR records, and
-top_abort_wide needs 32 reads in flight. The two fill tests take wide_tiles,
-so a tile of more than 8 ports must land whole, in reverse run order in
-top_reverse_fill_wide.
-
-cg_wide_job samples every OK record of more than 8 ports by N, M and
-modulation. cg_fill_order samples, at the end of either fill sequence,
-every grouped tile whose 14 runs all landed, by its order (reverse, or any
-other) and by whether its job has more than 8 ports, crossed. Both fill
-tests of this section run under Verilator as well, so make coverage reads
-the bins of tiles of more than 8 ports.
-
-The tests need the 16-port data path and MS_JOB_MAX_PORTS of 16. In this
-version the descriptor check accepts 8 ports, every job of more than 8
-ports completes INVALID, and each of these tests fails, so all of them are
-listed in dv/known_issues.txt. Their sequences and cases were run on the
-RTL of release 1.1 with M lowered by 8 (to no less than N) in every case,
-where every check passed. The figures of those runs are listed in the
-following table.
-
-=======================  ======================================================
-Test                     Result with M lowered by 8
-=======================  ======================================================
-top_sweep_wide_n4        65 jobs, all OK and bit-exact, 52,194 cycles, 34 s of
-                         CPU time
-top_throughput_wide      8,064 vectors at N = 4, M = 8 under 200 to 250 cycles
-                         of random latency, largest interval 4 cycles, 4.000
-                         cycles per vector, 34,424 cycles, 31 s
-top_reverse_fill_wide    10 of 10 tiles returned from symbol 13 down, 1,848
-                         launches checked against their runs, 9,125 cycles,
-                         20 s
-top_late_run_error_wide  24 and 192 vectors launched while the failing run was
-                         held, both READ_ERROR and the good jobs bit-exact,
-                         18 s
-top_abort_wide           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
-                         fetched before it, every later job bit-exact, 24 s
-=======================  ======================================================
-
-With MS_JOB_MAX_PORTS of 16 in the testbench against the RTL of release 1.1,
-whose check accepts 8 ports, top_validity failed on each job of 9 to 16
-ports ("status INVALID, model OK") and top_sweep_wide_n4 on every job.
-Every new check of the testbench and of the model's self-test was shown to
-fail with its expectation reversed, in a copy with the error limit raised:
-the PERMUTE reach of the descriptor check, the cases of top_validity (a
-job of the "any" cases valid at some limit, a job of the "build" cases that
-breaks another rule), the status that the limits give a job of the "build"
-cases, all_ok, the model's limits refused, and in the self-test the LLR
-bytes, counts, limits and PERMUTE reach of test_job_wide and
-test_descriptor_fields. The wide_tiles checks failed in the runs with M
-lowered, where no tile has more than 8 ports.
-
-2.22 Rotation of Eight Layers over Sixteen Ports
+2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
 
 rot_unit and rot_iterative also run tiles of up to 8 layers and 16 ports
@@ -2508,7 +2419,7 @@ the held tile and enable exactly the parts that the tile calls for, and a
 vector of more than 8 words must be read in two reads of its own run. The
 phases are listed in the following table.
 
-=====  =========  ===============================================  ===================
+=====  =========  ===============================================  ==========================
 Phase  Build      Tiles (N, M)                                     Checks
 =====  =========  ===============================================  ==========================
 W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
@@ -2593,6 +2504,136 @@ Each check that the 16-port and 8-layer decomposition added was seen to fail
 once on a copy of the testbench or checker with its expectation reversed.
 sqrd_long repeats the plan with every M and modulation and 300 random tiles.
 
+2.23 Jobs of 9 to 16 Ports
+--------------------------
+
+The tests of this section run jobs of 9 to 16 ports on the uplink build with
+the sequences of the tests at 8 ports and fewer. The case generator lays out
+y rows of 12·M words per RB and H blocks of 12·M·N words per RB for every M
+up to 16, and the model's job self-test checks that layout at 9, 13 and 16
+ports (section 4.5). The tests are listed in the following table.
+
+=======================  ======================================================
+Test                     Case
+=======================  ======================================================
+top_sweep_wide_n1 to n4  N fixed, every M from 9 to 16 and every modulation
+                         with all-ones, full (64 leaves or the most below) and
+                         random spanning vectors, 96 jobs of 1 RB, and one job
+                         of 3 RBs per M with random modulation and spans, at
+                         random SNR and channel model, shuffled on a ring
+                         that wraps
+top_throughput_wide      Two 24-RB jobs, N = 4, M = 16, 256-QAM, 64 leaves.
+                         Every read takes 200 to 250 cycles at random, bursts
+                         return in any order across IDs and interleaved beat
+                         by beat, and every ready and valid of the memory is
+                         high
+top_reverse_fill_wide    Seven jobs of 1 or 2 RBs on two rings, five of them
+                         with M from 9 to 16, one with M of 8 and one PERMUTE
+                         job, every y run returned in reverse run order
+top_late_run_error_wide  SLVERR on symbol 13 of tile 0 at N = 4, M = 16 and
+                         DECERR on symbol 11 of tile 1 at N = 2, M = 12, held
+                         while the earlier symbols launch, each followed by a
+                         good job of 16 and 10 ports
+top_abort_wide           Abort of ring 0 with 32 reads in flight, four 4-RB
+                         jobs at N = 4, M = 16 whose runs cross pages, then
+                         five jobs of 12 and 16 ports on ring 1 and the rest
+                         of ring 0
+=======================  ======================================================
+
+top_throughput_wide counts launches as top_throughput does (section 1.6). The
+interval before the last pass of every vector must be at most 4 cycles, and
+every vector of the two jobs must be launched, which gives 4.000 cycles per
+vector across the tile and job switches. With reordered, the memory must
+also have completed reads out of their order and switched bursts beat by
+beat, so the rate is measured under reordering and not only under latency.
+top_throughput is unchanged and keeps its fixed latency of 200 cycles at 8
+ports.
+
+A test of this section must not pass on INVALID records while the descriptor
+check refuses the jobs. The sweeps and top_reverse_fill_wide therefore take
+all_ok, so every job must complete OK. top_throughput_wide needs every
+vector launched, top_late_run_error_wide needs its READ_ERROR records, and
+top_abort_wide needs 32 reads in flight. The two fill tests take wide_tiles,
+so a tile of more than 8 ports must land whole, in reverse run order in
+top_reverse_fill_wide.
+
+cg_wide_job samples every OK record of more than 8 ports by N, M and
+modulation. cg_fill_order samples, at the end of either fill sequence,
+every grouped tile whose 14 runs all landed, by its order (reverse, or any
+other) and by whether its job has more than 8 ports, crossed. Both fill
+tests of this section run under Verilator as well, so make coverage reads
+the bins of tiles of more than 8 ports.
+
+The tests need the 16-port data path and MS_JOB_MAX_PORTS of 16. While the
+descriptor check accepts 8 ports, every job of more than 8 ports completes
+INVALID and each of these tests fails, so all of them are listed in
+dv/known_issues.txt until the limit is raised. They were run on the RTL of
+this version with MS_JOB_MAX_PORTS raised to 16, where every test passed.
+The figures of those runs are listed in the following table, with the CPU
+time of each run on a loaded 8-core machine.
+
+=======================  ======================================================
+Test                     Result at 9 to 16 ports
+=======================  ======================================================
+top_sweep_wide_n1 to n4  104 of 104 jobs OK and bit-exact in each, 82,584 to
+                         82,847 cycles, 43 to 67 s
+top_throughput_wide      8,064 vectors at N = 4, M = 16, 977 reads completed
+                         ahead of an older one and 13,218 burst switches,
+                         largest interval 4 cycles, 4.000 cycles per vector,
+                         34,710 cycles, 52 s
+top_reverse_fill_wide    10 of 10 tiles returned from symbol 13 down, 8 of
+                         them of more than 8 ports, 1,848 launches checked
+                         against their runs, 9,328 cycles, 25 s
+top_late_run_error_wide  24 and 192 vectors launched while the failing run was
+                         held, both READ_ERROR with the model's burst, the good
+                         jobs bit-exact, 739 launches checked, 10,393 cycles,
+                         22 s
+top_abort_wide           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
+                         fetched before it, every later job bit-exact, 15,047
+                         cycles, 24 s
+top_validity             11 jobs of 9 to 16 ports accepted and bit-exact, the
+                         4 jobs of N 5 to 8 refused, 248,609 cycles, 83 s
+Regress seeds            top_sweep_wide_n2_2 and n4_2 with 104 jobs each
+                         bit-exact, top_throughput_wide_2 at 4.000 cycles per
+                         vector with 1,027 reads out of order
+=======================  ======================================================
+
+The cases of top_b2b_rings, top_errors_mixed, top_read_hold,
+top_backpressure, top_corners, top_pages, top_noise_per_rb, top_stats,
+top_write_error and top_read_error, with M raised by 8 in every group that
+is not PERMUTE and stays within 16 ports, were also run once on that RTL
+with their own sequences and plusargs. Each passed, with 129 jobs of 9 to 16
+ports OK and bit-exact and 15 killed by their injected errors with the
+expected records. These cases are not part of the suite.
+
+On the same RTL before its integration, three more seeds of the sweeps,
+three of the rate test (one with 150 to 300 cycles of read latency, 1,248
+reads out of order, still 4.000 cycles per vector), two each of the reverse
+fill and the abort, and one of the late run error passed as well, and
+top_throughput, top_reverse_fill and top_late_run_error passed unchanged.
+Under Verilator,
+top_reverse_fill_wide and top_late_run_error_wide passed in 32 s and 24 s of
+CPU time and hit the bins of cg_fill_order of tiles of more than 8 ports,
+the reverse order in the first and the other in the second. With M lowered
+by 8 in every case, the sequences also passed on the RTL of release 1.1,
+where top_throughput_wide held 4.000 cycles per vector at M = 8 under the
+same random latency.
+
+With MS_JOB_MAX_PORTS of 16 in the testbench against the RTL of release 1.1,
+whose check accepts 8 ports, top_validity failed on each job of 9 to 16
+ports ("status INVALID, model OK") and top_sweep_wide_n4 on every job.
+Every new check of the testbench and of the model's self-test was shown to
+fail with its expectation reversed, in a copy with the error limit raised:
+the PERMUTE reach of the descriptor check, the cases of top_validity (a
+job of the "any" cases valid at some limit, a job of the "build" cases that
+breaks another rule), the status that the limits give a job of the "build"
+cases, all_ok, the model's limits refused, and in the self-test the LLR
+bytes, counts, limits and PERMUTE reach of test_job_wide and
+test_descriptor_fields. The wide_tiles and reordered checks failed with
+their expectations reversed at 16 ports, and also as they are in the runs
+with M lowered, where no tile has more than 8 ports, and on top_throughput,
+whose fixed latency keeps reads in order.
+
 3 Test Plan
 ===========
 
@@ -2605,9 +2646,9 @@ table.
 =============================================  ================================
 Requirement                                    Tests
 =============================================  ================================
-Sorted QR bit-exact at every N to 8 and M to  sqrd_unit, sqrd_long
-16, at 48 cycles (96 above 4 layers) and L
-within 816 cycles (1,632)
+Sorted QR bit-exact at every N to 8 and M      sqrd_unit, sqrd_long
+to 16, at 48 cycles (96 above 4 layers) and
+L within 816 cycles (1,632)
 Every LLR bit-exact over N, M, modulation and  top_sweep_n1 to top_sweep_n4
 spanning vectors up to 64 leaves
 One vector every 4 cycles at the acceptance    top_throughput
