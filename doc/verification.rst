@@ -2364,8 +2364,6 @@ iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
                              to 4 between stream jobs    iter_streams_m16
                              of 10 to 16 ports, a spill
                              and a reload at 16 ports
-rot_unit_2             11    As rot_unit                 rot_unit, seed 3
-rot_iterative_2        13    As rot_iterative            rot_iterative, seed 4
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
