@@ -483,8 +483,12 @@ static int tile_errors(const desc_t *d, int j, uint64_t *addr, int *resp)
     *addr = 0;
     *resp = 0;
     if (d->reload) {
-        note_run(d->ctx_base + 6144ull * j, 768, &bad, addr, resp);
-        note_run(d->ctx_base + 6144ull * j + 768, 5376, &bad, addr, resp);
+        int tile, yrec;
+        ms_context_layout(d->n, &tile, &yrec, NULL);
+        note_run(d->ctx_base + (uint64_t)tile * j, (uint64_t)yrec, &bad, addr,
+                 resp);
+        note_run(d->ctx_base + (uint64_t)tile * j + yrec,
+                 (uint64_t)(tile - yrec), &bad, addr, resp);
         return bad;
     }
 
@@ -568,18 +572,23 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
     static int qh[MS_SUBCARRIERS][MS_RR_LAYERS][2 * MS_MAX_LAYERS *
                                                  MS_MAX_PORTS];
     static int x[MS_MAX_LEVELS * MS_LEAVES * MS_RR_LAYERS];
-    unsigned int words[MS_RR_WORDS];
+    unsigned int words[MS_RR8_WORDS];
     int passes = d->permute ? d->n : 1;
     int nq = d->n * d->qb;
+    int rwords = ms_record_words(d->n);
+    int tile_bytes, yrec, ywords;
+    uint64_t tile_base;
     int sc, t, i, k, b, p;
+
+    ms_context_layout(d->n, &tile_bytes, &yrec, &ywords);
+    tile_base = d->ctx_base + (uint64_t)tile_bytes * j;
 
     /* Decompositions */
     for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
         if (d->reload) {
-            for (i = 0; i < MS_RR_WORDS; i++)
-                words[i] =
-                    rd32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i);
-            ms_model_unpack_rrec(words, &rrec[sc][0]);
+            for (i = 0; i < rwords; i++)
+                words[i] = rd32(tile_base + 4ull * rwords * sc + 4 * i);
+            ms_record_unpack(d->n, words, &rrec[sc][0]);
         } else {
             int h[2 * MS_MAX_LAYERS * MS_MAX_PORTS];
             uint32_t noise = rd32(d->noise_base + 4ull * j);
@@ -605,9 +614,9 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
     /* Spilled R records */
     if (d->spill)
         for (sc = 0; sc < MS_SUBCARRIERS; sc++) {
-            ms_model_pack_rrec(&rrec[sc][0], words);
-            for (i = 0; i < MS_RR_WORDS; i++)
-                wr32(d->ctx_base + 6144ull * j + 64ull * sc + 4 * i, words[i]);
+            ms_record_pack(d->n, &rrec[sc][0], words);
+            for (i = 0; i < rwords; i++)
+                wr32(tile_base + 4ull * rwords * sc + 4 * i, words[i]);
         }
 
     /* Vectors */
@@ -633,9 +642,9 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
 
         memset(yp, 0, sizeof(yp));
         if (d->reload) {
-            for (k = 0; k < MS_RR_LEVELS; k++)
-                yp[0][k] = ms_sext(rd32(d->ctx_base + 6144ull * j + 768 +
-                                        32ull * i + 4 * k), 20);
+            for (k = 0; k < ywords; k++)
+                yp[0][k] = ms_sext(rd32(tile_base + yrec + 4ull * ywords * i +
+                                        4 * k), 20);
         } else {
             int y[2 * MS_MAX_PORTS];
             memset(y, 0, sizeof(y));
@@ -650,8 +659,8 @@ static void run_tile(const desc_t *d, int j, int last, const int8_t *apri_llr,
         }
 
         if (d->spill)
-            for (k = 0; k < MS_RR_LEVELS; k++)
-                wr32(d->ctx_base + 6144ull * j + 768 + 32ull * i + 4 * k,
+            for (k = 0; k < ywords; k++)
+                wr32(tile_base + yrec + 4ull * ywords * i + 4 * k,
                      (uint32_t)yp[0][k]);
 
         memset(la, 0, sizeof(la));

@@ -428,6 +428,9 @@ module tb;
         if (status == MS_ST_OK && job.ports() > 8) begin
           wide_job_coverage.sample(job.layers(), job.ports(), job.modulation());
         end
+`ifdef MS_TB_ITERATIVE
+        sample_iter_ports(job);
+`endif
       end
     end
   end
@@ -656,6 +659,7 @@ module tb;
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
   `include "tb_torn_runs.svh"
+  `include "tb_iter_wide.svh"
 `endif
 
   initial begin
