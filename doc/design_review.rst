@@ -115,8 +115,8 @@ layers, which is not built yet, so their tests do not exist yet.
    * - 19
      - N = 4, M = 16, 256-QAM, 24 RBs and 200-cycle reads. A vector half handed over whole needs its 336 beats and the channel reads of the tile within 472 cycles, 88 to 95 % of the read channel, so random latency misses the 4-cycle rate at each tile switch.
      - High
-     - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads.
-     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 216 cycles), and dma_latency with 300-cycle reads. At the top level, top_throughput_wide (4.000 cycles per vector and no launch interval above 4 under 200 to 250 cycles of random read latency with reordering), top_reverse_fill_wide and top_late_run_error_wide, which need the descriptor check to accept 16 ports.
+     - The vector store is handed over run by run, with each of the 14 symbol runs of a half owned on its own. ms_rot launches symbol t once run t is handed over, the half is free again only when it is drained and every run handed over, and vector reads go ahead of channel reads. The read engine takes the next tile once every read of the current one is issued, so the reads of two tiles, one in each half, can be in flight, because waiting for the last run of the tile before left almost no room for a read latency above 200 cycles.
+     - top_reverse_fill, iter_reverse_fill, top_late_run_error, tile_random, tile_long, dma_iterative, rot_unit, the run ownership proof with a kill during the fill. dma_uplink and dma_iterative measure the vector fill at M = 16 with 200-cycle reads (no run late, least lead 216 cycles), and dma_latency with 300-cycle reads. At the top level, top_throughput_wide (4.000 cycles per vector and no launch interval above 4 under 200 to 250 cycles of random read latency with reordering), top_reverse_fill_wide, top_late_run_error_wide and iter_spill_rate_m16 (4.000 cycles per vector in the SPILL and RELOAD passes at M = 16).
    * - 20
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low

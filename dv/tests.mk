@@ -299,7 +299,7 @@ $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_w
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
 
-VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2
+VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2 iter_spill_rate_m16 iter_streams_m16
 VERILATOR_TESTS += iter_frames_killed iter_stream_ring
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
