@@ -2538,6 +2538,9 @@ top_abort_wide           Abort of ring 0 with 32 reads in flight, four 4-RB
                          of ring 0
 =======================  ======================================================
 
+iter_sweep_wide_n1 to n4 run the cases of top_sweep_wide_n1 to n4 on the
+iterative build, with every job required to complete OK and bit-exact.
+
 top_throughput_wide counts launches as top_throughput does (section 1.6). The
 interval before the last pass of every vector must be at most 4 cycles, and
 every vector of the two jobs must be launched, which gives 4.000 cycles per
@@ -2850,7 +2853,7 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 53 rows, 27 of them in control logic. The first draw gave
+The table holds 63 rows, 32 of them in control logic. The first draw gave
 M01 to M30, a second draw added M31 to M34, and a third draw (``draw.sh
 --iterative 10 3 2``, seed 3, at most two faults of a class per unit) added
 M35 to M44 from the iterative build, five of them in control logic, as listed
@@ -2864,6 +2867,13 @@ layers, M27 with that of ms_rot_issue.v, M50 with the side-by-side reads of
 the decomposition store, M56 and M61 when the run handover of ms_dma moved
 into ms_dma_runs.v, and M64 when ms_tile_own began to count each run pulse in
 the half that it names.
+
+A sixth draw (``draw.sh --changed 2a5cdd7 12 6 1``, seed 6, at most one fault
+of a class per unit) took the lines that the 16-port stores, the
+decomposition and rotation of 8 layers over 16 ports and the two-half vector
+fill changed, and gave M66 to M75, five of them in control logic, each run
+against the unit test of its unit (jobq_uplink, dma_uplink, dma_iterative,
+tile_random, sqrd_unit, rot_unit, pack_uplink). All ten were killed.
 
 =====  =====================  ======================  =====================
 Fault  Location               Change                  Test

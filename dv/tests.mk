@@ -247,6 +247,12 @@ $(call iter_test, iter_sweep_n2, 112, run, sweep_n2, +watchdog=1000000)
 $(call iter_test, iter_sweep_n3, 113, run, sweep_n3, +watchdog=1000000)
 $(call iter_test, iter_sweep_n4, 114, run, sweep_n4, +watchdog=1000000)
 
+# The sweeps of 9 to 16 ports on this build
+$(call iter_test, iter_sweep_wide_n1, 641, run, sweep_wide_n1, +watchdog=1000000 +all_ok)
+$(call iter_test, iter_sweep_wide_n2, 642, run, sweep_wide_n2, +watchdog=1000000 +all_ok)
+$(call iter_test, iter_sweep_wide_n3, 643, run, sweep_wide_n3, +watchdog=1000000 +all_ok)
+$(call iter_test, iter_sweep_wide_n4, 644, run, sweep_wide_n4, +watchdog=1000000 +all_ok)
+
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
 
 $(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
