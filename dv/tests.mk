@@ -142,10 +142,15 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
-VERILATOR_TESTS += axi_mem_model top_sweep_n2
-VERILATOR_TESTS += top_sweep_n4 top_apb top_stats top_cmpl_last top_permute_n1 top_permute_invalid \
-                   top_permute_kill top_permute_switch top_permute_reset top_permute_corners top_permute_mix
-VERILATOR_TESTS += top_validity top_log_clear top_reverse_fill top_late_run_error
+# The Verilator runs of CI reach every line, branch and cover property that
+# the runs of all tests reach. The longest runs that add only covergroup bins
+# (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
+# top_permute_corners, top_permute_mix, top_validity, iter_sweep_n2 and
+# iter_decoder_stalls) run under Verilator in make regress, which counts
+# every bin.
+VERILATOR_TESTS += axi_mem_model
+VERILATOR_TESTS += top_apb top_stats top_cmpl_last top_permute_invalid top_permute_kill top_permute_reset
+VERILATOR_TESTS += top_log_clear top_reverse_fill top_late_run_error
 VERILATOR_TESTS += top_reverse_fill_wide top_late_run_error_wide
 
 # ----------------------------------------------------------------------------
@@ -253,6 +258,8 @@ $(call iter_test, iter_sweep_wide_n2, 642, run, sweep_wide_n2, +watchdog=1000000
 $(call iter_test, iter_sweep_wide_n3, 643, run, sweep_wide_n3, +watchdog=1000000 +all_ok)
 $(call iter_test, iter_sweep_wide_n4, 644, run, sweep_wide_n4, +watchdog=1000000 +all_ok)
 
+REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n3
+
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
 
 $(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
@@ -305,7 +312,7 @@ $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_w
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
 
-VERILATOR_TESTS += decoder_model iter_decoder_stalls iter_sweep_n2 iter_spill_rate_m16 iter_streams_m16
+VERILATOR_TESTS += decoder_model iter_spill_rate_m16 iter_streams_m16
 VERILATOR_TESTS += iter_frames_killed iter_stream_ring
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
