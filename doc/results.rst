@@ -187,6 +187,12 @@ fakeregfile_128x64 for the R records, one beat per row, of which the uplink
 build has none: there ``make synth-unit UNIT=ms_rot`` meets the clock with
 0 ps by the layout estimate at 10,593.4 um^2 and 73,848 cells.
 
+ms_dma was synthesized again on its RTL for 16 ports with the two-half vector
+fill, in the iterative build, by ``make synth-unit UNIT=ms_dma``: +35 ps by
+the layout estimate, +48.1 ps in the unbuffered netlist, 35,591 cells. Its
+row above, and the ms_tile row, are of the RTL before 16 ports. ms_tile was
+not synthesized on its 16-port RTL.
+
 ms_sqrd was synthesized again on its RTL for 8 layers over 16 ports, with two
 lanes of CORDIC arrays of 24 and 47 lanes. Its worst paths by the layout
 estimate are CORDIC iterations, and its worst netlist path is the list read

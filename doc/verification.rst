@@ -2975,8 +2975,8 @@ the CI run of ``make mutants`` repeats it.
 ========  =====  ==============================================================
 Outcome   Rows   Faults
 ========  =====  ==============================================================
-Killed    46     Every row not listed below
-Proved    2      M34, M52
+Killed    58     Every row not listed below
+Proved    3      M34, M52, M60
 Waived    2      M10, M36
 ========  =====  ==============================================================
 
@@ -4035,7 +4035,12 @@ the same RTL gave the same figures. The CI run of this version, with the
 descriptor fields, the error log clear by count and the run-by-run vector
 store, gave 3,267 of 3,268 lines and 1,479 of 1,482 branches of the uplink
 RTL, 3,676 of 3,677 lines and 1,687 of 1,690 branches of the iterative RTL,
-and 64 of 64 cover properties. The CI run of release 1.0 gave 2,987 of
+and 64 of 64 cover properties. The CI run of the version with 16 ports and
+the decomposition side of 8 layers, on the Verilator runs of section 2.20,
+gave 3,545 of 3,546 lines and 1,668 of 1,672 branches of the uplink RTL,
+3,981 of 3,982 lines and 1,894 of 1,898 branches of the iterative RTL, and
+75 of 75 cover properties. The larger set of Verilator runs that CI made
+before gave the same figures on the same RTL. The CI run of release 1.0 gave 2,987 of
 2,988 lines and 1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396
 lines and 1,549 of 1,553 branches of the iterative RTL. The per-unit tables
 below come from an earlier run on the RTL before the release changes (named
@@ -4102,8 +4107,9 @@ ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
 ----------------
 
 Every cover property of the bound checkers and of the port checker was hit
-in the merged data of release 1.1, 54 of 54, and in the CI run of this
-version 64 of 64. Those of the layer-permutation mode are
+in the merged data of release 1.1, 54 of 54, in the CI run of the version
+with the descriptor fields 64 of 64, and in the CI run of the version with
+16 ports 75 of 75. Those of the layer-permutation mode are
 c_permute_n1 to c_permute_n4, c_nine_held, c_part_wait, c_part_wrap,
 c_normal_to_permute and c_permute_to_normal of ms_sqrd, c_tile_parts,
 c_drain_wrap, c_kill_between_parts, c_mode_switch and c_nine_held of
@@ -4136,3 +4142,16 @@ iter_random_3, which runs in make regress. The span checker's covergroups
 count every PERMUTE launch by N and modulation (16 of 16 bins in each
 build) and every root index 0 to P of each modulation that a valid leaf
 carried out of ms_span (34 of 34 bins in each build).
+
+The covergroups of jobs of 9 to 16 ports are cg_wide_job (N, M from 9 to 16
+and modulation of OK jobs), cg_fill_order (the fill order by port count),
+cg_iter_ports (SPILL, RELOAD, APRIORI and STREAM_OUT jobs above and at or
+below 8 ports) and cg_iter_validity (the descriptor check of the iterative
+flags at 9 to 16 ports). Since the longest runs that add only covergroup
+bins left the Verilator runs of CI (section 2.20), CI counts fewer bins:
+the descriptor kinds of top_validity, the crosses of N with M, of
+modulation with leaves and of PERMUTE launches with modulation, the SPILL
+and RELOAD jobs at 8 ports or fewer of cg_iter_ports and every bin of
+cg_iter_validity, which only iter_validity_flags reaches. make regress runs
+every test under Verilator and counts them all. Its merged count over every
+test has not been taken on this version.
