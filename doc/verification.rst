@@ -1302,31 +1302,29 @@ probe must read its descriptor, write its record and move nothing on either
 stream, with apri_tready low throughout. Every fourth probe is followed by a
 good stream job, and six jobs of both kinds then run back to back.
 
-The 16-port tests need MS_JOB_MAX_PORTS of 16, while this version keeps the
-port limit of the validity check at 8, so they are listed in
-dv/known_issues.txt until the limit is raised. Their M = 8 forms (the same
-cases with M set to 8, or to 3 to 7 for iter_streams_m16) passed on the RTL
-of the previous version and on this version, in copies outside the
-repository: the spill and reload passes each launched 672 vectors at 4.000
-cycles per vector with no interval above 4 and 24,576 context bytes equal to
-the model's, and the stalls run took 16,327 cycles with 4,911 cycles of
-a-priori stalls and 6,555 of extrinsic stalls on the previous version.
-iter_validity_flags passes on this version with every probe refused. Each
-new check (the context image, the spill pairing, the stalls on both streams,
-the status of a probe, the PERMUTE rule of the port limit and the port count
-of the case) was run once with its expectation reversed, and each then
-failed.
+The M = 8 forms of the 16-port tests (the same cases with M set to 8, or to
+3 to 7 for iter_streams_m16) were run on the RTL of the previous version, in
+a copy outside the repository, before the 16-port units were in: the spill
+and reload passes each launched 672 vectors at 4.000 cycles per vector with
+no interval above 4 and 24,576 context bytes equal to the model's, and the
+stalls run took 16,327 cycles with 4,911 cycles of a-priori stalls and 6,555
+of extrinsic stalls. Each new check (the context image, the spill pairing,
+the stalls on both streams, the status of a probe, the PERMUTE rule of the
+port limit and the port count of the case) was run once with its expectation
+reversed, and each then failed.
 
-The iterative tests over 16 ports were timed at 16 ports on this version,
-compilation included: iter_spill_rate_m16 took 31 seconds of CPU time,
-iter_streams_m16 33 and iter_validity_flags 56, and iter_permute_wide, which
-runs only in the regress targets, 53. With the three model self-tests of
-section 4.5 they add about two minutes of CPU time to make test.
+The iterative tests over 16 ports were timed on this version, compilation
+included: iter_spill_rate_m16 took 33 seconds of CPU time, iter_streams_m16
+37 and iter_validity_flags 71, and in the regress targets
+iter_spill_rate_m16_long 53, iter_streams_m16_seed2 38 and iter_permute_wide
+64. With the three model self-tests of section 4.5 the tests of make test
+add about two and a half minutes of CPU time.
 
-The 16-port tests were run on this version with MS_JOB_MAX_PORTS set to 16
-in a copy outside the repository, and earlier on the 16-port units before
-they were merged. Every test of the iterative build that was run there
-passed. The figures are listed in the following table.
+The 16-port tests were run on this version, whose descriptor check accepts
+16 ports, and earlier on the 16-port units before they were merged, with the
+port limit raised in a copy outside the repository. Every test of the
+iterative build that was run passed. The figures are listed in the following
+table.
 
 ==========================  ===================================================
 Test                        Result at 16 ports
@@ -1349,7 +1347,8 @@ iter_validity_flags         16 probes over 9 to 16 ports OK and bit-exact, 5
                             probe on ring 1 INVALID, 74,498 cycles
 iter_permute_wide           6 PERMUTE jobs among 12, 13,689 and 25,395 cycles
                             of stalls, 56,056 cycles
-iter_random_1 to 3          Passed, with M drawn up to 16
+iter_random_1 to 3          Passed, with M drawn up to 16 (15 and 24 records
+                            of more than 8 ports in iter_random_1 and 2)
 iter_random, seeds 901 to   Passed, 12 to 24 records of more than 8 ports
 906 and 911 to 915          each
 iter_spill_reload           Passed on its own case
