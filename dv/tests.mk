@@ -145,12 +145,13 @@ REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
 # (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
-# top_permute_corners, top_permute_mix, top_validity, iter_sweep_n2 and
+# top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
+# top_permute_kill, top_log_clear, top_cmpl_last, iter_sweep_n2 and
 # iter_decoder_stalls) run under Verilator in make regress, which counts
 # every bin.
 VERILATOR_TESTS += axi_mem_model
-VERILATOR_TESTS += top_apb top_stats top_cmpl_last top_permute_invalid top_permute_kill top_permute_reset
-VERILATOR_TESTS += top_log_clear top_reverse_fill top_late_run_error
+VERILATOR_TESTS += top_apb top_stats top_permute_reset
+VERILATOR_TESTS += top_reverse_fill top_late_run_error
 VERILATOR_TESTS += top_reverse_fill_wide top_late_run_error_wide
 
 # ----------------------------------------------------------------------------
@@ -258,7 +259,12 @@ $(call iter_test, iter_sweep_wide_n2, 642, run, sweep_wide_n2, +watchdog=1000000
 $(call iter_test, iter_sweep_wide_n3, 643, run, sweep_wide_n3, +watchdog=1000000 +all_ok)
 $(call iter_test, iter_sweep_wide_n4, 644, run, sweep_wide_n4, +watchdog=1000000 +all_ok)
 
-REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n3
+# The uplink sweeps on this build repeat the checks of top_sweep_n1 to n4 and
+# top_sweep_wide_n1 to n4 on it. In CI, iter_random_1 and iter_random_2 run
+# jobs of every N, M and modulation on this build, with and without its
+# flags, so the sweeps run in make regress
+REGRESS_TESTS += iter_sweep_n1 iter_sweep_n2 iter_sweep_n3 iter_sweep_n4
+REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n2 iter_sweep_wide_n3 iter_sweep_wide_n4
 
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
 
@@ -294,6 +300,11 @@ $(call iter_test, iter_permute_valid,   139, iter_refused, iter_permute_valid,  
 # The descriptor check with the stream flags of this build, and the vector
 # store filled run by run
 $(call iter_test, iter_validity,     611, validity,     validity,     +watchdog=2000000)
+
+# The shared validity case and the error log clear on this build repeat the
+# checks of top_validity and top_err_clear, and iter_validity_flags checks the
+# flags of this build
+REGRESS_TESTS += iter_validity iter_err_clear
 $(call iter_test, iter_reverse_fill, 613, reverse_fill, reverse_fill, +watchdog=600000)
 
 # Sixteen ports: a spill pass and a reload pass at the full rate with the
