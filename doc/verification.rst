@@ -2311,27 +2311,27 @@ Models             axi_mem_model, decoder_model
 Units              fifo_random, ram_macro, jobq_uplink, dma_iterative,
                    span_unit, rot_iterative, llr_uplink, llr_iterative,
                    llr_apri_in, sqrd_unit, tile_random, pack_uplink
-Uplink build       top_apb, top_stats, top_cmpl_last, top_permute_invalid,
-                   top_permute_kill, top_permute_reset, top_log_clear,
-                   top_reverse_fill, top_late_run_error,
-                   top_reverse_fill_wide, top_late_run_error_wide
+Uplink build       top_apb, top_stats, top_permute_reset, top_reverse_fill,
+                   top_late_run_error, top_reverse_fill_wide,
+                   top_late_run_error_wide
 Iterative build    iter_spill_rate_m16, iter_streams_m16,
                    iter_frames_killed, iter_stream_ring
 =================  ==========================================================
 
-The runs of the table reach every line, branch and cover property that the
-runs of all tests reach (section 7). The model of the whole block grew with
-the 16-port units, and its Verilator runs with it, so the longest runs that
-add only covergroup bins left the table to keep CI within its CPU budget:
-top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
-top_permute_corners, top_permute_mix, top_validity, iter_sweep_n2 and
+The runs of the table reach every line and cover property that the runs of
+all tests reach, and every branch but one of each build (section 7). The
+model of the whole block grew with the 16-port units, and every simulation
+of it with it, so to keep CI within its CPU budget the runs that add only
+covergroup bins (and that one branch, reached by top_permute_kill) left the
+table: top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
+top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
+top_permute_kill, top_log_clear, top_cmpl_last, iter_sweep_n2 and
 iter_decoder_stalls. Each still runs under the simulator in make test. Their
 bins (the descriptor kinds, the crosses of N with M and of modulation with
-leaves, the PERMUTE launch crosses, the validity bins of the iterative build)
-are counted by make regress, which runs every test under Verilator. The
-coverage that make coverage reports on the runs of the table was checked
-against the runs of the table before these nine left it: the same lines,
-branches and cover properties were hit.
+leaves, the PERMUTE launch crosses, the log clear races, the root indices,
+the validity bins of the iterative build) are counted by make regress, which
+runs every test under Verilator. The coverage of the reduced table was
+checked on the data of the runs of the full one.
 
 Each test that runs only in the regress targets repeats the checks of a
 shorter test of make test on more cycles or on another seed, with the same
@@ -2367,10 +2367,16 @@ iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
                              to 4 between stream jobs    iter_streams_m16
                              of 10 to 16 ports, a spill
                              and a reload at 16 ports
-iter_sweep_wide_n1     641   Case of top_sweep_wide_n1   top_sweep_wide_n1,
-                             on the iterative build      iter_sweep_wide_n2
-iter_sweep_wide_n3     643   Case of top_sweep_wide_n3   top_sweep_wide_n3,
-                             on the iterative build      iter_sweep_wide_n4
+iter_sweep_n1 to n4    111   Cases of top_sweep_n1 to    top_sweep_n1 to n4,
+                       to    n4 on the iterative build   iter_random_1 and
+                       114                               iter_random_2
+iter_sweep_wide_n1     641   Cases of top_sweep_wide_n1  top_sweep_wide_n1 to n4,
+to n4                  to    to n4 on the iterative      iter_random_1 and
+                       644   build                       iter_random_2
+iter_validity          611   Case of top_validity on     top_validity,
+                             the iterative build         iter_validity_flags
+iter_err_clear         132   Sequence of top_err_clear   top_err_clear
+                             on the iterative build
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
