@@ -2406,7 +2406,11 @@ Total      5,689       17,943      1,145       6,248
 =========  ==========  ==========  ==========  ==========
 
 The total CPU time fell from 299 to 104 minutes, so a machine of two cores
-needs about an hour. In the run before, make test failed on the model
+needs about an hour. With the 16-port units every top-level simulation
+costs about twice as much. One .ci/run of a clean clone of that version,
+after the moves to make regress above, took 1,617 s of wall time and
+8,884 s (148.1 minutes) of CPU time, against a budget of 150 minutes. It was
+timed as a whole, not target by target. In the run before, make test failed on the model
 self-test alone, because py3gpp was installed under the HOME of the build
 machine and the timing script did not install it as .ci/run does. The
 self-test takes about a minute of CPU time. make coverage now only reads
@@ -4042,10 +4046,11 @@ store, gave 3,267 of 3,268 lines and 1,479 of 1,482 branches of the uplink
 RTL, 3,676 of 3,677 lines and 1,687 of 1,690 branches of the iterative RTL,
 and 64 of 64 cover properties. The CI run of the version with 16 ports and
 the decomposition side of 8 layers, on the Verilator runs of section 2.20,
-gave 3,545 of 3,546 lines and 1,668 of 1,672 branches of the uplink RTL,
-3,981 of 3,982 lines and 1,894 of 1,898 branches of the iterative RTL, and
+gave 3,545 of 3,546 lines and 1,667 of 1,672 branches of the uplink RTL,
+3,981 of 3,982 lines and 1,893 of 1,898 branches of the iterative RTL, and
 75 of 75 cover properties. The larger set of Verilator runs that CI made
-before gave the same figures on the same RTL. The CI run of release 1.0 gave 2,987 of
+before gave one more branch of each build (reached by top_permute_kill) on
+the same RTL. The CI run of release 1.0 gave 2,987 of
 2,988 lines and 1,343 of 1,347 branches of the uplink RTL and 3,395 of 3,396
 lines and 1,549 of 1,553 branches of the iterative RTL. The per-unit tables
 below come from an earlier run on the RTL before the release changes (named
