@@ -524,10 +524,12 @@ tile_r_rd_data         2048   Part + j in bits 512 j + 511 to 512 j
 
 ms_rot launches at most one vector every 4 cycles for N up to 4 and every 8
 cycles for N above 4, at every M. A launch is a single-cycle
-pulse that carries the whole vector. ms_span answers with 16 leaves a cycle in
-four consecutive cycles, and ms_llr with the whole LLR vector in a single-cycle
-pulse. From launch to ms_pack the latencies are fixed (table below) and nothing
-stalls.
+pulse that carries the whole vector. ms_span searches a vector of up to four
+layers (and a marker) in split mode and answers with 16 leaves a cycle in four
+consecutive cycles, and a vector of more than four layers in joined mode with
+8 leaves a cycle in eight consecutive cycles (section 5.7). ms_llr answers
+with the whole LLR vector in a single-cycle pulse. From launch to ms_pack the
+latencies are fixed (table below) and nothing stalls.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -542,32 +544,45 @@ rot_vec_pass_last      1      Last pass of the vector (1 for a normal vector
 rot_vec_y              320    Sixteen 20-bit y' values, level l at 20 l
 rot_vec_r              2048   R record of the subcarrier, the 512-bit record
                               in bits 511:0 for N up to 4
-span_leaf_valid        1      One group of 16 leaves
-span_leaf_group        2      Group 0 to 3, slots 16 g to 16 g + 15
-span_leaf_x            640    Per leaf, per level: 5-bit odd symbol, leaf j
-                              level l at 40 j + 5 l
-span_leaf_dist         320    20-bit distance per leaf
-span_leaf_ok           16     Slot below the leaf count
+span_leaf_valid        1      One group of leaves
+span_leaf_group        3      Group, 0 to 3 (split) or 0 to 7 (joined)
+span_leaf_x            640    Per lane, per lane level: 5-bit odd symbol, lane
+                              j level l at 40 j + 5 l
+span_leaf_dist         320    20-bit distance per lane
+span_leaf_ok           16     Slot of the lane below the leaf count
 span_vec_marker        1      Side-band held with each group: tile marker
+span_vec_joined        1      Side-band: the vector was searched joined
 span_vec_info          18     Tile record
 span_vec_index         8      Vector in tile
 span_vec_pass          2      Pass, held with each group like the record
 span_vec_pass_last     1      Last pass
-span_vec_side          49     R record fields of ms_llr (table below)
+span_vec_side          65     R record fields of ms_llr (table below)
 llr_vec_valid          1      Pulse: one LLR vector or tile marker
 llr_vec_marker         1
 llr_vec_info           18
 llr_vec_index          8
-llr_vec_llr            256    LLR of position k, bit b at 8 (8 k + b)
-llr_vec_clip           32     Extrinsic value was limited by the clip level
-llr_vec_miss           32     Bit had no counter-hypothesis
-llr_vec_perm           8      Permutation from the R record
+llr_vec_llr            512    LLR of position k, bit b at 8 (8 k + b)
+llr_vec_clip           64     Extrinsic value was limited by the clip level
+llr_vec_miss           64     Bit had no counter-hypothesis
+llr_vec_perm           24     Codeword layer of position k at 3 k
 =====================  =====  ==================================================
 
-ms_span searches N up to 4 and takes levels 0 to 7 of rot_vec_y and bits
-511:0 of rot_vec_r. ms_span keeps the side band of each launch in a 16-entry queue and holds it
-on its outputs for the four groups. Of the R record only the fields that ms_llr
-reads are kept, packed into span_vec_side as listed in the following table.
+The 16 lanes of the leaf bus carry the leaves as follows. In split mode lane
+j of group g is slot 16 g + j with its levels 0 to 7 at lane levels 0 to 7.
+In joined mode lanes j and 8 + j (j from 0 to 7) of group g both belong to
+slot 8 g + j: lane j carries levels 0 to 7, lane 8 + j carries levels 8 to 15
+at lane levels 0 to 7, and both carry the leaf's distance and its ok bit. Lane
+levels at or above 2N carry symbol 0 and a lane of a marker has ok low.
+
+ms_span takes levels 0 to 7 of rot_vec_y and bits 511:0 of rot_vec_r for N up
+to 4 and all 16 levels and bits 1,279:0 for N above 4. It keeps the side band
+of each launch in a 16-entry queue and holds it on its outputs for the groups
+of the vector. Of the R record only the fields that ms_llr reads are kept,
+packed into span_vec_side as listed in the following table. PERM holds the
+codeword layer of position k in bits 3 k + 2:3 k, taken from the 2-bit fields
+of the 512-bit record (zero-extended) for N up to 4 and from the 3-bit fields
+of the 8-layer record above, with zero in the fields of positions N and
+above.
 
 =====  =====  =====  ==========================================================
 Field  LSB    Bits   Source in the R record (section 5.5)
@@ -576,7 +591,7 @@ SIG2   0      20     SIG2
 IMANT  20     11     NOISE field MS_NW_IMANT, mantissa of 1/sigma^2
 IEXP   31     5      NOISE field MS_NW_IEXP, exponent of 1/sigma^2
 EXP    36     5      EXP, block exponent s
-PERM   41     8      PERM
+PERM   41     24     PERM, 3 bits per position
 =====  =====  =====  ==========================================================
 
 ms_rot gives every launch a slot of 4 cycles, or of 8 cycles for a vector of
@@ -614,15 +629,23 @@ launch, and gets one back on each pack_credit pulse. The credit loop,
 together with a run held in ms_pack (section 3.8), must stay within 32 vector
 times (128 cycles at N up to 4).
 
-The latencies are listed in the following table. A marker occupies four group
-cycles in ms_span with span_leaf_ok low, and ms_llr also accepts a marker of
-one group. apri_vec_llr is sampled in the cycle of group 0.
+A launch of a vector of up to four layers or of a marker comes at least
+MS_SPAN_SPLIT_GAP cycles after the last launch of a vector of more than four
+layers, because the split search uses the lower half from the launch on,
+while a joined vector reaches it only after the upper half. ms_rot holds the
+launch until then (the issue too, so the reads keep their phase). The change
+from split to joined needs no wait. The latencies are listed in the following
+table. A marker occupies four group cycles in ms_span with span_leaf_ok low,
+and ms_llr also accepts a marker of one group. apri_vec_llr is sampled in the
+cycle of group 0.
 
 =============================================  ==================================
 Interval                                       Cycles
 =============================================  ==================================
-rot_vec_valid to span_leaf_valid of group 0    34
-span_leaf_valid of group 0 to llr_vec_valid    16 (19 in the iterative build)
+rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (split),
+                                               MS_SPAN_LATENCY8 (joined)
+Last group to llr_vec_valid                    13 (16 in the iterative build)
+Joined launch to the next split launch         MS_SPAN_SPLIT_GAP at least
 =============================================  ==================================
 
 3.8 Write Engine and Errors
@@ -1233,6 +1256,17 @@ the product of m_l over l < 2N. Slot q (0 to 63) has rank
 rank_l(q) = (q div W_l) mod m_l with W_l the product of m_j over l < j < 2N,
 so the first level searched is the least significant digit. Slots at or above
 the leaf count are invalid. Slot 0 is the successive-cancellation path.
+
+Modes. ms_span is built as two halves of eight real levels by eight path
+lanes. In split mode (N up to 4, PERMUTE included) each half searches the
+vector's levels on its own, the lower half slots 16 g + j and the upper half
+slots 16 g + 8 + j (j from 0 to 7) of groups 0 to 3, and both start at the
+launch. In joined mode (N above 4) the halves form one pipeline of sixteen
+levels: group g holds slots 8 g + j, the upper half searches levels 2N - 1
+down to 8 and the lower half levels 7 down to 0, and the lower layers cancel
+the symbols of every higher layer, those of the upper half included. The rank
+rule, the slicer and the distance are the same in both modes, so a split
+vector gives exactly the leaves of one search of N layers.
 
 Root cross. In every pass of a PERMUTE vector the two root levels 2N - 1 and
 2N - 2 take P + 1 candidates instead of a product of spans. Slot q has the

@@ -22,9 +22,9 @@ localparam MS_BURST_BEATS    = 16;
 localparam MS_VECTOR_CYCLES  = 4;
 localparam MS_VECTOR_CYCLES8 = 8;
 
-// Reach of the search side (ms_span, ms_llr, ms_pack and the a-priori input)
-localparam MS_SEARCH_LAYERS  = 4;
-localparam MS_SEARCH_LEVELS  = 8;
+// Layers and levels of one search half, and of one lane of the leaf bus
+localparam MS_HALF_LAYERS    = 4;
+localparam MS_HALF_LEVELS    = 8;
 
 // Layers and ports that the validity check accepts
 localparam MS_JOB_MAX_LAYERS = 4;
@@ -365,7 +365,7 @@ localparam MS_VSIDE_IMANT_LSB = MS_VSIDE_SIG2_LSB + MS_SIG2_W;
 localparam MS_VSIDE_IEXP_LSB  = MS_VSIDE_IMANT_LSB + MS_NW_IMANT_W;
 localparam MS_VSIDE_EXP_LSB   = MS_VSIDE_IEXP_LSB + MS_NW_IEXP_W;
 localparam MS_VSIDE_PERM_LSB  = MS_VSIDE_EXP_LSB + MS_EXP_W;
-localparam MS_VSIDE_PERM_W    = 2 * MS_SEARCH_LAYERS;
+localparam MS_VSIDE_PERM_W    = MS_RR8_PERM_W * MS_MAX_LAYERS;
 localparam MS_VSIDE_W         = MS_VSIDE_PERM_LSB + MS_VSIDE_PERM_W;
 
 // Output buffer
@@ -449,11 +449,11 @@ localparam MS_DMA_ERR_CODE_W   = 3;
 // ----------------------------------------------------------------------------
 // ms_pack
 // ----------------------------------------------------------------------------
-// LLRs of a vector, at most 8 bits of each of 4 layers
+// LLRs of a vector, at most 8 bits of each of 8 layers
 localparam MS_PACK_SYMBOL_BITS = 8;
-localparam MS_PACK_BITS        = MS_SEARCH_LAYERS * MS_PACK_SYMBOL_BITS;
+localparam MS_PACK_BITS        = MS_MAX_LAYERS * MS_PACK_SYMBOL_BITS;
 localparam MS_PACK_LLR_W       = MS_PACK_BITS * MS_LLR_W;
-localparam MS_PACK_BYTES_W     = 6;
+localparam MS_PACK_BYTES_W     = 7;
 localparam MS_PACK_PITCH_W     = 32;
 localparam MS_PACK_COUNT_W     = 32;
 
@@ -475,11 +475,16 @@ localparam MS_ROT_WORD_W       = 12;
 localparam MS_ROT_PORTS_W      = MS_D_M_W + 1;
 localparam MS_ROT_RECORDS      = 4;
 localparam MS_ACC_W            = 36;
-localparam MS_SPAN_GROUP_W     = 2;
+localparam MS_SPAN_GROUP_W     = 3;
 localparam MS_SPAN_SLOT_W      = 6;
 localparam MS_SPAN_RADIX_W     = 5;
 localparam MS_SPAN_RANK_W      = 4;
+// Launch to group 0 of the leaves, split (N up to 4 and markers) and joined
+// (N above 4), and the least distance from a joined launch to the next split
+// one
 localparam MS_SPAN_LATENCY     = 34;
+localparam MS_SPAN_LATENCY8    = 76;
+localparam MS_SPAN_SPLIT_GAP   = 50;
 localparam MS_SPAN_SIDE_DEPTH  = 16;
 localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
@@ -498,7 +503,7 @@ localparam MS_ROOT_W           = 5;
 // metric with room for the sentinel, and the 1/sigma^2 mantissa with its
 // leading one
 localparam MS_LLR_POS_BITS     = 8;
-localparam MS_LLR_BITS         = MS_SEARCH_LAYERS * MS_LLR_POS_BITS;
+localparam MS_LLR_BITS         = MS_MAX_LAYERS * MS_LLR_POS_BITS;
 localparam MS_LLR_CAND_W       = MS_METRIC_W + 1;
 localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 
