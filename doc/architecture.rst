@@ -633,8 +633,11 @@ A launch of a vector of up to four layers or of a marker comes at least
 MS_SPAN_SPLIT_GAP cycles after the last launch of a vector of more than four
 layers, because the split search uses the lower half from the launch on,
 while a joined vector reaches it only after the upper half. ms_rot holds the
-launch until then (the issue too, so the reads keep their phase). The change
-from split to joined needs no wait. The latencies are listed in the following
+issue of such a launch until MS_SPAN_SPLIT_GAP + MS_ROT_LATENCY8 -
+MS_ROT_LATENCY cycles after the issue of the last 8-cycle slot, so the
+reads keep their phase and, at full rate, the first split launch comes
+exactly MS_SPAN_SPLIT_GAP cycles after the joined one instead of 4. The
+change from split to joined needs no wait. The latencies are listed in the following
 table. A marker occupies four group cycles in ms_span with span_leaf_ok low,
 and ms_llr also accepts a marker of one group. apri_vec_llr is sampled in the
 cycle of group 0.

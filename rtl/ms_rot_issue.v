@@ -164,6 +164,12 @@ module ms_rot_issue (
   localparam [PHASE_W-1:0] PHASE_LAST8 = LAST_CYCLE8[PHASE_W-1:0];
   localparam [CREDIT_W-1:0] CREDIT_RESET = MS_PACK_SLOTS;
 
+  // Least distance from an 8-cycle issue to the next 4-cycle issue
+  localparam GAP_HOLD = MS_SPAN_SPLIT_GAP + MS_ROT_LATENCY8 - MS_ROT_LATENCY;
+  localparam GAP_W = $clog2(GAP_HOLD + 1);
+  localparam [GAP_W-1:0] GAP_LOAD = GAP_HOLD - 1;
+  localparam [GAP_W-1:0] GAP_ONE = 1;
+
   // --------------------------------------------------------------------------
   // State
   // --------------------------------------------------------------------------
@@ -283,6 +289,30 @@ module ms_rot_issue (
   assign unused_rot_inputs = ^{rot_drain_desc, tile_dec_drain_info};
 
   // --------------------------------------------------------------------------
+  // Split launch gap
+  // --------------------------------------------------------------------------
+  // A launch of four-cycle slots must trail the last joined launch by
+  // MS_SPAN_SPLIT_GAP, because the lower search half is still busy with it.
+  // The hold is applied at the issue so that the reads keep their phase, and
+  // the flag is registered to keep the count off the store read enables.
+  reg [GAP_W-1:0] rot_gap_q;
+  reg             rot_gap_clear_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rot_gap_q       <= {GAP_W{1'b0}};
+      rot_gap_clear_q <= 1'b1;
+    end else begin
+      if (issue_valid && issue_wide) begin
+        rot_gap_q <= GAP_LOAD;
+      end else if (rot_gap_q != {GAP_W{1'b0}}) begin
+        rot_gap_q <= rot_gap_q - 1'b1;
+      end
+      rot_gap_clear_q <= ~(issue_valid & issue_wide) & (rot_gap_q <= GAP_ONE);
+    end
+  end
+
+  // --------------------------------------------------------------------------
   // Issue
   // --------------------------------------------------------------------------
   wire rot_issue;
@@ -344,9 +374,10 @@ module ms_rot_issue (
                           (rot_last_index & rot_info[MS_TINFO_LAST]);
 
   assign rot_live_room = rot_issue_open & rot_run_full_q & (~rot_live_y | room_y) &
-                         (~rot_live_r | room_r) & (~rot_live_order | room_order);
+                         (~rot_live_r | room_r) & (~rot_live_order | room_order) &
+                         (rot_wide | rot_gap_clear_q);
   assign rot_issue_live = rot_live_room & (~rot_apri | rot_apri_word);
-  assign rot_issue_marker = rot_issue_open & (~rot_info[MS_TINFO_LAST] | room_order);
+  assign rot_issue_marker = rot_issue_open & rot_gap_clear_q & (~rot_info[MS_TINFO_LAST] | room_order);
 
   assign rot_issue = rot_next_pass ? ~rot_slot_q : rot_killed ? rot_issue_marker : rot_issue_live;
   assign rot_issue_first = rot_issue & ~rot_next_pass;

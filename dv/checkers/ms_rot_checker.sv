@@ -139,6 +139,37 @@ module ms_rot_checker (
   assert property (@(posedge clk) disable iff (!rst_n)
     wide_records <= 2 && (!wide_launch || wide_records + int'(wide_load) >= 1));
 
+  // Split launch gap: a launch of four-cycle slots, a pass or a marker
+  // included, trails the last joined launch by MS_SPAN_SPLIT_GAP or more
+  localparam int SINCE_MAX = 1 << 16;
+
+  int   since_wide;
+  logic after_wide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_wide <= SINCE_MAX;
+      after_wide <= 1'b0;
+    end else begin
+      if (wide_launch) begin
+        since_wide <= 1;
+      end else if (since_wide < SINCE_MAX) begin
+        since_wide <= since_wide + 1;
+      end
+      if (launch) begin
+        after_wide <= wide_launch;
+      end
+    end
+  end
+
+  a_split_gap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    launch && !wide_launch |-> since_wide >= MS_SPAN_SPLIT_GAP);
+
+  c_split_gap_least :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    launch && !wide_launch && after_wide && since_wide == MS_SPAN_SPLIT_GAP);
+
   a_launch_queue_pop :
   assert property (@(posedge clk) disable iff (!rst_n) launch |-> launch_present);
 

@@ -28,7 +28,7 @@ module tb_ms_rot;
 
   localparam int INFO_W = MS_TINFO_W;
   localparam int PARTS = MS_DEC_PARTS;
-  localparam int DECOMPOSITIONS = MS_SUBCARRIERS * MS_SEARCH_LAYERS;
+  localparam int DECOMPOSITIONS = MS_SUBCARRIERS * MS_HALF_LAYERS;
   localparam int VEC_ROWS = MS_VEC_ROWS;
   localparam int WIDE_PORTS[4] = '{9, 11, 13, 16};
   localparam logic [INFO_W-1:0] RELOAD = 1 << MS_TINFO_RELOAD;
@@ -450,19 +450,29 @@ module tb_ms_rot;
   int permute_tiles[5], wide_data = 0, wide_reloads = 0, wide_tiles = 0;
   int layer_vectors[9], port_vectors[17], small_exponents = 0;
   int kill_cycle[4] = '{default: 1 << 30};
+  bit last_wide = 0, this_wide;
+  int to_split = 0, to_joined = 0;
   always @(negedge clk) begin
     if (rst_n && vvalid) begin
       int ti;
       ti = expect_tile;
       launches++;
       phase_launches++;
-      if (steady && last_launch >= 0 && cycle - last_launch != tile_interval(ti)) begin
+      this_wide = !vmarker && tiles[ti].n > 4;
+      if (steady && last_launch >= 0 && cycle - last_launch != launch_interval(ti, this_wide)) begin
         gaps_bad++;
         $display("gap %0d at %0d (tile %0d index %0d pass %0d)", cycle - last_launch, cycle, ti,
                  vindex, vpass);
       end
       if (cycle - last_launch < 4) fail("launches closer than 4 cycles");
+      if (last_wide && !this_wide && cycle - last_launch < MS_SPAN_SPLIT_GAP)
+        fail($sformatf("split launch %0d cycles after a joined one", cycle - last_launch));
+      if (steady && last_launch >= 0 && last_wide != this_wide) begin
+        if (this_wide) to_joined++;
+        else to_split++;
+      end
       last_launch = cycle;
+      last_wide   = this_wide;
       checks++;
       if (vindex != expect_index)
         fail($sformatf("index %0d expected %0d (tile %0d)", vindex, expect_index, ti));
@@ -583,6 +593,14 @@ module tb_ms_rot;
 
   function automatic int tile_interval(int ti);
     return (tiles[ti].n > 4) ? MS_VECTOR_CYCLES8 : MS_VECTOR_CYCLES;
+  endfunction
+
+  // At full rate a split launch after a joined one waits for the split
+  // launch gap, and no other switch costs a cycle
+  function automatic int launch_interval(int ti, bit wide);
+    if (last_wide && !wide)
+      return (MS_SPAN_SPLIT_GAP > MS_VECTOR_CYCLES) ? MS_SPAN_SPLIT_GAP : MS_VECTOR_CYCLES;
+    return wide ? MS_VECTOR_CYCLES8 : tile_interval(ti);
   endfunction
 
   // --------------------------------------------------------------------------
@@ -972,6 +990,7 @@ module tb_ms_rot;
     apri_avail = 0;
     spill_held = 0;
     last_launch = -100;
+    last_wide = 0;
     kill = 0;
     spill_ends = 0;
     last_tiles = 0;
@@ -1357,6 +1376,9 @@ module tb_ms_rot;
         launches, data, markers, passes_seen[1], passes_seen[2], passes_seen[3], passes_seen[4]);
     $display("tb_ms_rot: %0d vectors of more than 4 layers in %0d whole tiles", wide_data,
              wide_tiles);
+    $display("tb_ms_rot: %0d switches to split and %0d to joined at full rate", to_split,
+             to_joined);
+    if (to_split == 0 || to_joined == 0) fail("no switch between split and joined at full rate");
     for (int n = 1; n <= 8; n++)
     if (layer_vectors[n] == 0) fail($sformatf("no vector of %0d layers", n));
     $display("tb_ms_rot: %0d vectors rotated with a block exponent below 2", small_exponents);
