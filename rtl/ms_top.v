@@ -89,200 +89,201 @@ module ms_top #(
   // Nets, by driving unit
   // --------------------------------------------------------------------------
   // ms_regs
-  wire [                  MS_RINGS*MS_AXI_AW-1:0] regs_ring_base;
-  wire [         MS_RINGS*MS_TOP_RING_SIZE_W-1:0] regs_ring_size;
-  wire [                  MS_RINGS*MS_AXI_AW-1:0] regs_ring_cmpl;
-  wire [          MS_RINGS*MS_TOP_RING_IDX_W-1:0] regs_ring_prod;
-  wire [                            MS_RINGS-1:0] regs_ring_enable;
-  wire [             MS_RINGS*MS_RC_WEIGHT_W-1:0] regs_ring_weight;
-  wire [                            MS_RINGS-1:0] regs_ring_abort;
-  wire [                  MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
-  wire [                            MS_SLOTS-1:0] regs_slot_valid;
-  wire [                            MS_SLOTS-1:0] regs_slot_kill;
-  wire [                  MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
-  wire [          MS_SLOTS*MS_TOP_RING_IDX_W-1:0] regs_slot_index;
-  wire [            MS_SLOTS*MS_TOP_STATUS_W-1:0] regs_slot_status;
-  wire [                  MS_SLOTS*MS_AXI_AW-1:0] regs_slot_err_addr;
-  wire [              MS_SLOTS*MS_DMA_RESP_W-1:0] regs_slot_err_resp;
+  wire [                MS_RINGS*MS_AXI_AW-1:0] regs_ring_base;
+  wire [       MS_RINGS*MS_TOP_RING_SIZE_W-1:0] regs_ring_size;
+  wire [                MS_RINGS*MS_AXI_AW-1:0] regs_ring_cmpl;
+  wire [        MS_RINGS*MS_TOP_RING_IDX_W-1:0] regs_ring_prod;
+  wire [                          MS_RINGS-1:0] regs_ring_enable;
+  wire [           MS_RINGS*MS_RC_WEIGHT_W-1:0] regs_ring_weight;
+  wire [                          MS_RINGS-1:0] regs_ring_abort;
+  wire [                MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
+  wire [                          MS_SLOTS-1:0] regs_slot_valid;
+  wire [                          MS_SLOTS-1:0] regs_slot_kill;
+  wire [                MS_SLOTS*MS_RING_W-1:0] regs_slot_ring;
+  wire [        MS_SLOTS*MS_TOP_RING_IDX_W-1:0] regs_slot_index;
+  wire [          MS_SLOTS*MS_TOP_STATUS_W-1:0] regs_slot_status;
+  wire [                MS_SLOTS*MS_AXI_AW-1:0] regs_slot_err_addr;
+  wire [            MS_SLOTS*MS_DMA_RESP_W-1:0] regs_slot_err_resp;
 
   // ms_jobq
-  wire [          MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_fetch;
-  wire [          MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_done;
-  wire [                            MS_RINGS-1:0] jobq_ring_busy;
-  wire [                            MS_RINGS-1:0] jobq_ring_aborting;
-  wire [                            MS_RINGS-1:0] jobq_ring_abort_done;
-  wire [                            MS_RINGS-1:0] jobq_ring_done_irq;
-  wire                                            jobq_start_valid;
-  wire [                            MS_TAG_W-1:0] jobq_start_slot;
-  wire [                           MS_RING_W-1:0] jobq_start_ring;
-  wire [                   MS_TOP_RING_IDX_W-1:0] jobq_start_index;
-  wire [                           MS_DESC_W-1:0] jobq_start_desc;
-  wire [                     MS_TOP_STATUS_W-1:0] jobq_start_status;
-  wire [                            MS_SLOTS-1:0] jobq_slot_kill;
-  wire [                            MS_SLOTS-1:0] jobq_slot_free;
-  wire                                            jobq_fetch_err_valid;
-  wire [                           MS_RING_W-1:0] jobq_fetch_err_ring;
-  wire [                           MS_AXI_AW-1:0] jobq_fetch_err_addr;
-  wire [                       MS_DMA_RESP_W-1:0] jobq_fetch_err_resp;
-  wire                                            jobq_cmpl_err_valid;
-  wire [                            MS_TAG_W-1:0] jobq_cmpl_err_slot;
-  wire [                           MS_AXI_AW-1:0] jobq_cmpl_err_addr;
-  wire [                       MS_DMA_RESP_W-1:0] jobq_cmpl_err_resp;
-  wire                                            jobq_fetch_valid;
-  wire [                           MS_AXI_AW-1:0] jobq_fetch_addr;
-  wire [                            MS_TAG_W-1:0] jobq_fetch_entry;
-  wire                                            jobq_tile_valid;
-  wire [                          MS_TINFO_W-1:0] jobq_tile_info;
-  wire                                            jobq_cmpl_valid;
-  wire [                           MS_AXI_AW-1:0] jobq_cmpl_addr;
-  wire [                           MS_CMPL_W-1:0] jobq_cmpl_data;
+  wire [        MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_fetch;
+  wire [        MS_RINGS*MS_TOP_RING_IDX_W-1:0] jobq_ring_done;
+  wire [                          MS_RINGS-1:0] jobq_ring_busy;
+  wire [                          MS_RINGS-1:0] jobq_ring_aborting;
+  wire [                          MS_RINGS-1:0] jobq_ring_abort_done;
+  wire [                          MS_RINGS-1:0] jobq_ring_done_irq;
+  wire                                          jobq_start_valid;
+  wire [                          MS_TAG_W-1:0] jobq_start_slot;
+  wire [                         MS_RING_W-1:0] jobq_start_ring;
+  wire [                 MS_TOP_RING_IDX_W-1:0] jobq_start_index;
+  wire [                         MS_DESC_W-1:0] jobq_start_desc;
+  wire [                   MS_TOP_STATUS_W-1:0] jobq_start_status;
+  wire [                          MS_SLOTS-1:0] jobq_slot_kill;
+  wire [                          MS_SLOTS-1:0] jobq_slot_free;
+  wire                                          jobq_fetch_err_valid;
+  wire [                         MS_RING_W-1:0] jobq_fetch_err_ring;
+  wire [                         MS_AXI_AW-1:0] jobq_fetch_err_addr;
+  wire [                     MS_DMA_RESP_W-1:0] jobq_fetch_err_resp;
+  wire                                          jobq_cmpl_err_valid;
+  wire [                          MS_TAG_W-1:0] jobq_cmpl_err_slot;
+  wire [                         MS_AXI_AW-1:0] jobq_cmpl_err_addr;
+  wire [                     MS_DMA_RESP_W-1:0] jobq_cmpl_err_resp;
+  wire                                          jobq_fetch_valid;
+  wire [                         MS_AXI_AW-1:0] jobq_fetch_addr;
+  wire [                          MS_TAG_W-1:0] jobq_fetch_entry;
+  wire                                          jobq_tile_valid;
+  wire [                        MS_TINFO_W-1:0] jobq_tile_info;
+  wire                                          jobq_cmpl_valid;
+  wire [                         MS_AXI_AW-1:0] jobq_cmpl_addr;
+  wire [                         MS_CMPL_W-1:0] jobq_cmpl_data;
 
   // ms_dma
-  wire                                            dma_fetch_ready;
-  wire                                            dma_desc_valid;
-  wire [                            MS_TAG_W-1:0] dma_desc_entry;
-  wire                                            dma_desc_beat;
-  wire [                           MS_AXI_DW-1:0] dma_desc_data;
-  wire [                       MS_DMA_RESP_W-1:0] dma_desc_resp;
-  wire                                            dma_tile_ready;
-  wire                                            dma_cmpl_ready;
-  wire                                            dma_cmpl_done;
-  wire [                       MS_DMA_RESP_W-1:0] dma_cmpl_resp;
-  wire                                            dma_end_valid;
-  wire [                            MS_TAG_W-1:0] dma_end_tag;
-  wire [                      MS_DMA_STATS_W-1:0] dma_end_stats;
-  wire [                            MS_SLOTS-1:0] dma_wr_busy;
-  wire [                            MS_SLOTS-1:0] dma_rd_busy;
-  wire [                            MS_BANKS-1:0] dma_vec_wr_en;
-  wire                                            dma_vec_wr_half;
-  wire [               MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
-  wire [                 MS_BANKS*MS_BANK_DW-1:0] dma_vec_wr_data;
-  wire [                            MS_SYM_W-1:0] dma_vec_wr_sym;
-  wire [                            MS_BANKS-1:0] dma_chn_wr_en;
-  wire                                            dma_chn_wr_half;
-  wire [               MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
-  wire [                 MS_BANKS*MS_BANK_DW-1:0] dma_chn_wr_data;
-  wire                                            dma_vec_fill_done;
-  wire [                          MS_TINFO_W-1:0] dma_vec_fill_info;
-  wire [                          MS_SYMBOLS-1:0] dma_vec_run_done;
-  wire                                            dma_vec_run_half;
-  wire                                            dma_chn_fill_done;
-  wire [                          MS_TINFO_W-1:0] dma_chn_fill_info;
-  wire                                            dma_wr_ready;
-  wire                                            dma_spill_ready;
-  wire                                            dma_err_valid;
-  wire [                   MS_DMA_ERR_CODE_W-1:0] dma_err_code;
-  wire [                            MS_TAG_W-1:0] dma_err_tag;
-  wire [                           MS_AXI_AW-1:0] dma_err_addr;
-  wire [                       MS_DMA_RESP_W-1:0] dma_err_resp;
+  wire                                          dma_fetch_ready;
+  wire                                          dma_desc_valid;
+  wire [                          MS_TAG_W-1:0] dma_desc_entry;
+  wire                                          dma_desc_beat;
+  wire [                         MS_AXI_DW-1:0] dma_desc_data;
+  wire [                     MS_DMA_RESP_W-1:0] dma_desc_resp;
+  wire                                          dma_tile_ready;
+  wire                                          dma_cmpl_ready;
+  wire                                          dma_cmpl_done;
+  wire [                     MS_DMA_RESP_W-1:0] dma_cmpl_resp;
+  wire                                          dma_end_valid;
+  wire [                          MS_TAG_W-1:0] dma_end_tag;
+  wire [                    MS_DMA_STATS_W-1:0] dma_end_stats;
+  wire [                          MS_SLOTS-1:0] dma_wr_busy;
+  wire [                          MS_SLOTS-1:0] dma_rd_busy;
+  wire [                          MS_BANKS-1:0] dma_vec_wr_en;
+  wire                                          dma_vec_wr_half;
+  wire [             MS_BANKS*MS_VEC_ROW_W-1:0] dma_vec_wr_row;
+  wire [               MS_BANKS*MS_BANK_DW-1:0] dma_vec_wr_data;
+  wire [                          MS_SYM_W-1:0] dma_vec_wr_sym;
+  wire [                          MS_BANKS-1:0] dma_chn_wr_en;
+  wire                                          dma_chn_wr_half;
+  wire [             MS_BANKS*MS_CHN_ROW_W-1:0] dma_chn_wr_row;
+  wire [               MS_BANKS*MS_BANK_DW-1:0] dma_chn_wr_data;
+  wire                                          dma_vec_fill_done;
+  wire [                        MS_TINFO_W-1:0] dma_vec_fill_info;
+  wire [                        MS_SYMBOLS-1:0] dma_vec_run_done;
+  wire                                          dma_vec_run_half;
+  wire                                          dma_chn_fill_done;
+  wire [                        MS_TINFO_W-1:0] dma_chn_fill_info;
+  wire                                          dma_wr_ready;
+  wire                                          dma_spill_ready;
+  wire                                          dma_err_valid;
+  wire [                 MS_DMA_ERR_CODE_W-1:0] dma_err_code;
+  wire [                          MS_TAG_W-1:0] dma_err_tag;
+  wire [                         MS_AXI_AW-1:0] dma_err_addr;
+  wire [                     MS_DMA_RESP_W-1:0] dma_err_resp;
 
   // ms_tile
-  wire                                            tile_vec_fill_ready;
-  wire                                            tile_vec_drain_valid;
-  wire [                          MS_TINFO_W-1:0] tile_vec_drain_info;
-  wire [                          MS_SYMBOLS-1:0] tile_vec_run_full;
-  wire [                 MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
-  wire                                            tile_chn_fill_ready;
-  wire                                            tile_chn_drain_valid;
-  wire [                          MS_TINFO_W-1:0] tile_chn_drain_info;
-  wire [                 MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
-  wire                                            tile_dec_fill_ready;
-  wire                                            tile_dec_drain_valid;
-  wire [                          MS_TINFO_W-1:0] tile_dec_drain_info;
-  wire [                           MS_PART_W-1:0] tile_dec_drain_part;
-  wire [                      MS_DEC_COUNT_W-1:0] tile_dec_freed;
-  wire [                        MS_QH_READ_W-1:0] tile_q_rd_data;
-  wire [                          MS_RREC8_W-1:0] tile_r_rd_data;
+  wire                                          tile_vec_fill_ready;
+  wire                                          tile_vec_drain_valid;
+  wire [                        MS_TINFO_W-1:0] tile_vec_drain_info;
+  wire [                        MS_SYMBOLS-1:0] tile_vec_run_full;
+  wire [               MS_BANKS*MS_BANK_DW-1:0] tile_vec_rd_data;
+  wire                                          tile_chn_fill_ready;
+  wire                                          tile_chn_drain_valid;
+  wire [                        MS_TINFO_W-1:0] tile_chn_drain_info;
+  wire [               MS_BANKS*MS_BANK_DW-1:0] tile_chn_rd_data;
+  wire                                          tile_dec_fill_ready;
+  wire                                          tile_dec_drain_valid;
+  wire [                        MS_TINFO_W-1:0] tile_dec_drain_info;
+  wire [                         MS_PART_W-1:0] tile_dec_drain_part;
+  wire [                    MS_DEC_COUNT_W-1:0] tile_dec_freed;
+  wire [                      MS_QH_READ_W-1:0] tile_q_rd_data;
+  wire [                        MS_RREC8_W-1:0] tile_r_rd_data;
 
   // ms_sqrd
-  wire                                            sqrd_chn_rd_en;
-  wire                                            sqrd_chn_rd_half;
-  wire [               MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
-  wire                                            sqrd_chn_drain_done;
-  wire                                            sqrd_q_wr_en;
-  wire [                           MS_PART_W-1:0] sqrd_q_wr_part;
-  wire [                  $clog2(MS_QH_ROWS)-1:0] sqrd_q_wr_addr;
-  wire [                             MS_QH_W-1:0] sqrd_q_wr_data;
-  wire                                            sqrd_r_wr_en;
-  wire [                           MS_PART_W-1:0] sqrd_r_wr_part;
-  wire [              $clog2(MS_SUBCARRIERS)-1:0] sqrd_r_wr_addr;
-  wire [                           MS_RREC_W-1:0] sqrd_r_wr_data;
-  wire                                            sqrd_dec_fill_take;
-  wire [                      MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
-  wire                                            sqrd_dec_fill_done;
-  wire [                          MS_TINFO_W-1:0] sqrd_dec_fill_info;
+  wire                                          sqrd_chn_rd_en;
+  wire                                          sqrd_chn_rd_half;
+  wire [             MS_BANKS*MS_CHN_ROW_W-1:0] sqrd_chn_rd_row;
+  wire                                          sqrd_chn_drain_done;
+  wire                                          sqrd_q_wr_en;
+  wire [                         MS_PART_W-1:0] sqrd_q_wr_part;
+  wire [                $clog2(MS_QH_ROWS)-1:0] sqrd_q_wr_addr;
+  wire [                           MS_QH_W-1:0] sqrd_q_wr_data;
+  wire                                          sqrd_r_wr_en;
+  wire [                         MS_PART_W-1:0] sqrd_r_wr_part;
+  wire [            $clog2(MS_SUBCARRIERS)-1:0] sqrd_r_wr_addr;
+  wire [                         MS_RREC_W-1:0] sqrd_r_wr_data;
+  wire                                          sqrd_dec_fill_take;
+  wire [                    MS_DEC_COUNT_W-1:0] sqrd_dec_fill_count;
+  wire                                          sqrd_dec_fill_done;
+  wire [                        MS_TINFO_W-1:0] sqrd_dec_fill_info;
 
   // ms_rot
-  wire                                            rot_vec_drain_done;
-  wire                                            rot_vec_rd_en;
-  wire                                            rot_vec_rd_half;
-  wire [               MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
-  wire [                            MS_SYM_W-1:0] rot_vec_rd_sym;
-  wire                                            rot_dec_drain_done;
-  wire [                    MS_QH_READ_PARTS-1:0] rot_q_rd_en;
-  wire [                           MS_PART_W-1:0] rot_q_rd_part;
-  wire [                  $clog2(MS_QH_ROWS)-1:0] rot_q_rd_addr;
-  wire [                       MS_RREC_PARTS-1:0] rot_r_rd_en;
-  wire [                           MS_PART_W-1:0] rot_r_rd_part;
-  wire [              $clog2(MS_SUBCARRIERS)-1:0] rot_r_rd_addr;
-  wire                                            rot_vec_valid;
-  wire                                            rot_vec_marker;
-  wire [                          MS_TINFO_W-1:0] rot_vec_info;
-  wire [                        MS_VEC_IDX_W-1:0] rot_vec_index;
-  wire [                           MS_PASS_W-1:0] rot_vec_pass;
-  wire                                            rot_vec_pass_last;
-  wire [               MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
-  wire [                          MS_RREC8_W-1:0] rot_vec_r;
-  wire                                            rot_spill_valid;
-  wire                                            rot_spill_end;
-  wire                                            rot_spill_first;
-  wire                                            rot_spill_last;
-  wire [                            MS_TAG_W-1:0] rot_spill_tag;
-  wire [                           MS_AXI_AW-1:0] rot_spill_addr;
-  wire [                           MS_AXI_DW-1:0] rot_spill_data;
-  wire [                           MS_AXI_SW-1:0] rot_spill_strb;
-  wire [                      MS_DMA_STATS_W-1:0] rot_spill_stats;
-  wire                                            rot_apri_next;
+  wire                                          rot_vec_drain_done;
+  wire                                          rot_vec_rd_en;
+  wire                                          rot_vec_rd_half;
+  wire [             MS_BANKS*MS_VEC_ROW_W-1:0] rot_vec_rd_row;
+  wire [                          MS_SYM_W-1:0] rot_vec_rd_sym;
+  wire                                          rot_dec_drain_done;
+  wire [                  MS_QH_READ_PARTS-1:0] rot_q_rd_en;
+  wire [                         MS_PART_W-1:0] rot_q_rd_part;
+  wire [                $clog2(MS_QH_ROWS)-1:0] rot_q_rd_addr;
+  wire [                     MS_RREC_PARTS-1:0] rot_r_rd_en;
+  wire [                         MS_PART_W-1:0] rot_r_rd_part;
+  wire [            $clog2(MS_SUBCARRIERS)-1:0] rot_r_rd_addr;
+  wire                                          rot_vec_valid;
+  wire                                          rot_vec_marker;
+  wire [                        MS_TINFO_W-1:0] rot_vec_info;
+  wire [                      MS_VEC_IDX_W-1:0] rot_vec_index;
+  wire [                         MS_PASS_W-1:0] rot_vec_pass;
+  wire                                          rot_vec_pass_last;
+  wire [             MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  wire [                        MS_RREC8_W-1:0] rot_vec_r;
+  wire                                          rot_spill_valid;
+  wire                                          rot_spill_end;
+  wire                                          rot_spill_first;
+  wire                                          rot_spill_last;
+  wire [                          MS_TAG_W-1:0] rot_spill_tag;
+  wire [                         MS_AXI_AW-1:0] rot_spill_addr;
+  wire [                         MS_AXI_DW-1:0] rot_spill_data;
+  wire [                         MS_AXI_SW-1:0] rot_spill_strb;
+  wire [                    MS_DMA_STATS_W-1:0] rot_spill_stats;
+  wire                                          rot_apri_next;
 
   // ms_span
-  wire                                            span_leaf_valid;
-  wire [                     MS_SPAN_GROUP_W-1:0] span_leaf_group;
-  wire [MS_LANES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
-  wire [                  MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
-  wire [                            MS_LANES-1:0] span_leaf_ok;
-  wire                                            span_vec_marker;
-  wire [                          MS_TINFO_W-1:0] span_vec_info;
-  wire [                        MS_VEC_IDX_W-1:0] span_vec_index;
-  wire [                           MS_PASS_W-1:0] span_vec_pass;
-  wire                                            span_vec_pass_last;
-  wire [                          MS_VSIDE_W-1:0] span_vec_side;
+  wire                                          span_leaf_valid;
+  wire [                   MS_SPAN_GROUP_W-1:0] span_leaf_group;
+  wire [MS_LANES*MS_HALF_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  wire [                MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
+  wire [                          MS_LANES-1:0] span_leaf_ok;
+  wire                                          span_vec_marker;
+  wire                                          span_vec_joined;
+  wire [                        MS_TINFO_W-1:0] span_vec_info;
+  wire [                      MS_VEC_IDX_W-1:0] span_vec_index;
+  wire [                         MS_PASS_W-1:0] span_vec_pass;
+  wire                                          span_vec_pass_last;
+  wire [                        MS_VSIDE_W-1:0] span_vec_side;
 
   // ms_llr
-  wire                                            llr_vec_valid;
-  wire                                            llr_vec_marker;
-  wire [                          MS_TINFO_W-1:0] llr_vec_info;
-  wire [                        MS_VEC_IDX_W-1:0] llr_vec_index;
-  wire [                       MS_PACK_LLR_W-1:0] llr_vec_llr;
-  wire [                        MS_PACK_BITS-1:0] llr_vec_clip;
-  wire [                        MS_PACK_BITS-1:0] llr_vec_miss;
-  wire [                     MS_VSIDE_PERM_W-1:0] llr_vec_perm;
-  wire                                            llr_frame_err_valid;
-  wire [                            MS_TAG_W-1:0] llr_frame_err_tag;
-  wire [                       MS_PACK_LLR_W-1:0] apri_vec_llr;
-  wire [                            MS_SLOTS-1:0] llr_apri_busy;
-  wire [                        MS_VEC_IDX_W-1:0] llr_apri_avail;
+  wire                                          llr_vec_valid;
+  wire                                          llr_vec_marker;
+  wire [                        MS_TINFO_W-1:0] llr_vec_info;
+  wire [                      MS_VEC_IDX_W-1:0] llr_vec_index;
+  wire [                     MS_PACK_LLR_W-1:0] llr_vec_llr;
+  wire [                      MS_PACK_BITS-1:0] llr_vec_clip;
+  wire [                      MS_PACK_BITS-1:0] llr_vec_miss;
+  wire [                   MS_VSIDE_PERM_W-1:0] llr_vec_perm;
+  wire                                          llr_frame_err_valid;
+  wire [                          MS_TAG_W-1:0] llr_frame_err_tag;
+  wire [                     MS_PACK_LLR_W-1:0] apri_vec_llr;
+  wire [                          MS_SLOTS-1:0] llr_apri_busy;
+  wire [                      MS_VEC_IDX_W-1:0] llr_apri_avail;
 
   // ms_pack
-  wire                                            pack_credit;
-  wire                                            pack_wr_valid;
-  wire                                            pack_wr_end;
-  wire                                            pack_wr_first;
-  wire                                            pack_wr_last;
-  wire [                            MS_TAG_W-1:0] pack_wr_tag;
-  wire [                           MS_AXI_AW-1:0] pack_wr_addr;
-  wire [                           MS_AXI_DW-1:0] pack_wr_data;
-  wire [                           MS_AXI_SW-1:0] pack_wr_strb;
-  wire [                      MS_DMA_STATS_W-1:0] pack_wr_stats;
+  wire                                          pack_credit;
+  wire                                          pack_wr_valid;
+  wire                                          pack_wr_end;
+  wire                                          pack_wr_first;
+  wire                                          pack_wr_last;
+  wire [                          MS_TAG_W-1:0] pack_wr_tag;
+  wire [                         MS_AXI_AW-1:0] pack_wr_addr;
+  wire [                         MS_AXI_DW-1:0] pack_wr_data;
+  wire [                         MS_AXI_SW-1:0] pack_wr_strb;
+  wire [                    MS_DMA_STATS_W-1:0] pack_wr_stats;
 
   // --------------------------------------------------------------------------
   // Registers and job slots
@@ -685,16 +686,6 @@ module ms_top #(
   // --------------------------------------------------------------------------
   // Search
   // --------------------------------------------------------------------------
-  // ms_span searches N up to 4, so it takes levels 0 to 7 of y' and the
-  // 512-bit R record
-  // slang lint_off unused-but-set-net
-  wire unused_top_rot_upper;
-  // slang lint_on unused-but-set-net
-
-  assign unused_top_rot_upper = ^{
-    rot_vec_y[MS_MAX_LEVELS*MS_YP_W-1:MS_SEARCH_LEVELS*MS_YP_W], rot_vec_r[MS_RREC8_W-1:MS_RREC_W]
-  };
-
   ms_span u_span (
       .clk               (clk),
       .rst_n             (top_rst_n),
@@ -705,14 +696,15 @@ module ms_top #(
       .rot_vec_index     (rot_vec_index),
       .rot_vec_pass      (rot_vec_pass),
       .rot_vec_pass_last (rot_vec_pass_last),
-      .rot_vec_y         (rot_vec_y[MS_SEARCH_LEVELS*MS_YP_W-1:0]),
-      .rot_vec_r         (rot_vec_r[MS_RREC_W-1:0]),
+      .rot_vec_y         (rot_vec_y),
+      .rot_vec_r         (rot_vec_r),
       .span_leaf_valid   (span_leaf_valid),
       .span_leaf_group   (span_leaf_group),
       .span_leaf_x       (span_leaf_x),
       .span_leaf_dist    (span_leaf_dist),
       .span_leaf_ok      (span_leaf_ok),
       .span_vec_marker   (span_vec_marker),
+      .span_vec_joined   (span_vec_joined),
       .span_vec_info     (span_vec_info),
       .span_vec_index    (span_vec_index),
       .span_vec_pass     (span_vec_pass),
@@ -783,6 +775,7 @@ module ms_top #(
       .span_leaf_dist    (span_leaf_dist),
       .span_leaf_ok      (span_leaf_ok),
       .span_vec_marker   (span_vec_marker),
+      .span_vec_joined   (span_vec_joined),
       .span_vec_info     (span_vec_info),
       .span_vec_index    (span_vec_index),
       .span_vec_pass     (span_vec_pass),
