@@ -14,8 +14,9 @@ module ms_jobq_check #(
 
   `include "ms_defs.vh"
 
-  localparam LEVELS = 2 * MS_JOB_MAX_LAYERS;
+  localparam LEVELS = MS_MAX_LEVELS;
   localparam PAIRS = LEVELS / 2;
+  localparam LOW_LEVELS = MS_HALF_LEVELS;
   localparam SPAN_W = 5;
   localparam PAIR_W = 2 * SPAN_W;
   localparam SAT_W = 7;
@@ -93,8 +94,7 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   // Levels at or above 2N take the value 1, so they leave the product alone.
   // A level above 16 is already invalid and its low bits only feed a product
-  // that no longer matters. Words 14 and 15 are not read, because their
-  // levels 8 to 15 belong to an N above 4, which the shape check refuses.
+  // that no longer matters. Levels 8 to 15 sit in words 14 and 15.
   wire [SPAN_W-1:0] pam = PAM_QPSK << d_mod;
   wire [LEVEL_W-1:0] levels_used = {d_n, 1'b0};
   wire [MS_D_N_W-1:0] root_pair = d_n - 1'b1;
@@ -108,7 +108,9 @@ module ms_jobq_check #(
   generate
     for (l = 0; l < LEVELS; l = l + 1) begin : g_level
       localparam [MS_D_N_W-1:0] PAIR_ID = l / 2;
-      wire [MS_D_SPAN_W-1:0] span = check_desc[MS_D_SPAN_LSB+l*MS_D_SPAN_W+:MS_D_SPAN_W];
+      localparam SPAN_POS = (l < LOW_LEVELS) ? MS_D_SPAN_LSB + l * MS_D_SPAN_W :
+                                               MS_D_SPAN_HI_LSB + (l - LOW_LEVELS) * MS_D_SPAN_W;
+      wire [MS_D_SPAN_W-1:0] span = check_desc[SPAN_POS+:MS_D_SPAN_W];
       wire used = (levels_used > l);
       wire root = (root_pair == PAIR_ID);
       assign span_bad[l] = used & ((span == 0) | (span > {{(MS_D_SPAN_W - SPAN_W) {1'b0}}, pam}));
@@ -161,23 +163,49 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   // Stage 2
   // --------------------------------------------------------------------------
-  wire [2*SAT_W-1:0] quad_low = stage1_pair_q[0+:SAT_W] * stage1_pair_q[SAT_W+:SAT_W];
-  wire [2*SAT_W-1:0] quad_high = stage1_pair_q[2*SAT_W+:SAT_W] * stage1_pair_q[3*SAT_W+:SAT_W];
-  wire [  SAT_W-1:0] quad_low_sat = (quad_low > QUAD_MAX) ? LEAF_SAT : quad_low[SAT_W-1:0];
-  wire [  SAT_W-1:0] quad_high_sat = (quad_high > QUAD_MAX) ? LEAF_SAT : quad_high[SAT_W-1:0];
+  // The four quads and the two products of eight levels share the stage.
+  // Both multiplies are of saturated 7-bit values, far below one 16 by 16
+  // multiply.
+  function [SAT_W-1:0] leaf_product;
+    input [SAT_W-1:0] a;
+    input [SAT_W-1:0] b;
+    reg [2*SAT_W-1:0] product;
+    begin
+      product      = a * b;
+      leaf_product = (product > QUAD_MAX) ? LEAF_SAT : product[SAT_W-1:0];
+    end
+  endfunction
 
-  reg                stage2_bad_q;
-  reg  [2*SAT_W-1:0] stage2_quad_q;
-  reg  [  SAT_W-1:0] stage2_limit_q;
+  wire [4*SAT_W-1:0] quad_sat;
+  wire [2*SAT_W-1:0] half_sat;
+
+  genvar q;
+  generate
+    for (q = 0; q < 4; q = q + 1) begin : g_quad
+      assign quad_sat[q*SAT_W+:SAT_W] = leaf_product(
+          stage1_pair_q[2*q*SAT_W+:SAT_W], stage1_pair_q[(2*q+1)*SAT_W+:SAT_W]
+      );
+    end
+
+    for (q = 0; q < 2; q = q + 1) begin : g_half
+      assign half_sat[q*SAT_W+:SAT_W] = leaf_product(
+          quad_sat[2*q*SAT_W+:SAT_W], quad_sat[(2*q+1)*SAT_W+:SAT_W]
+      );
+    end
+  endgenerate
+
+  reg               stage2_bad_q;
+  reg [2*SAT_W-1:0] stage2_half_q;
+  reg [  SAT_W-1:0] stage2_limit_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage2_bad_q   <= 1'b1;
-      stage2_quad_q  <= {(2 * SAT_W) {1'b0}};
+      stage2_half_q  <= {(2 * SAT_W) {1'b0}};
       stage2_limit_q <= {SAT_W{1'b0}};
     end else begin
       stage2_bad_q   <= stage1_bad_q;
-      stage2_quad_q  <= {quad_high_sat, quad_low_sat};
+      stage2_half_q  <= half_sat;
       stage2_limit_q <= stage1_limit_q;
     end
   end
@@ -185,7 +213,7 @@ module ms_jobq_check #(
   // --------------------------------------------------------------------------
   // Stage 3
   // --------------------------------------------------------------------------
-  wire [2*SAT_W-1:0] leaves = stage2_quad_q[0+:SAT_W] * stage2_quad_q[SAT_W+:SAT_W];
+  wire [2*SAT_W-1:0] leaves = stage2_half_q[0+:SAT_W] * stage2_half_q[SAT_W+:SAT_W];
 
   reg stage3_ok_q;
 

@@ -361,6 +361,13 @@ module ms_jobq_checker (
       jobq_start_valid && !start_shape_ok |-> jobq_start_status != MS_ST_OK)
   else fail("a_start_shape_invalid");
 
+  // PERMUTE keeps to one part's shape at every layer limit
+  a_start_permute_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      jobq_start_valid && jobq_start_status == MS_ST_OK && head_desc_q[MS_D_FLAG_PERMUTE] |->
+      start_n <= MS_PART_LAYERS && start_m <= MS_PART_PORTS)
+  else fail("a_start_permute_shape");
+
   a_free_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(jobq_slot_free))
   else fail("a_free_onehot");

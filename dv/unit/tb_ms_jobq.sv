@@ -424,6 +424,12 @@ module tb_ms_jobq;
   // --------------------------------------------------------------------------
   // Descriptor validity, interface specification section 5.2
   // --------------------------------------------------------------------------
+  // SPAN[0] to SPAN[7] sit in words 2 and 3, SPAN[8] to SPAN[15] in words
+  // 14 and 15
+  function automatic int span_at(int level);
+    return (level < 8) ? 64 + 8 * level : 448 + 8 * (level - 8);
+  endfunction
+
   function automatic bit spec_valid(logic [511:0] d, int ring);
     int n = int'(d[35:32]);
     int m = int'({d[D_M_HI], d[39:36]});
@@ -442,7 +448,7 @@ module tb_ms_jobq;
     if (rb_count == 0 || rb_start + rb_count > 273) return 0;
     if (clip == 0 || clip > 127) return 0;
     for (int l = 0; l < 2 * n; l++) begin
-      int span = int'(d[64+8*l+:8]);
+      int span = int'(d[span_at(l)+:8]);
       if (span == 0 || span > pam) return 0;
       leaves = leaves * span;
       if (l < 2 * n - 2) lower = lower * span;
@@ -456,7 +462,7 @@ module tb_ms_jobq;
     if (ring != 0 && (apriori || stream)) return 0;
     if (permute && (spill || reload)) return 0;
     if (permute && (n > 4 || m > 8)) return 0;
-    if (permute && (d[64+8*(2*n-1)+:8] != 1 || d[64+8*(2*n-2)+:8] != 1)) return 0;
+    if (permute && (d[span_at(2*n-1)+:8] != 1 || d[span_at(2*n-2)+:8] != 1)) return 0;
     if (permute && (pam + 1) * lower > 64) return 0;
     return 1;
   endfunction
@@ -473,9 +479,10 @@ module tb_ms_jobq;
       int most = (pam < limit / lower) ? pam : limit / lower;
       int span = $urandom_range(1, most);
       lower = lower * span;
-      d[64+8*l+:8] = 8'(span);
+      d[span_at(l)+:8] = 8'(span);
     end
-    d[64+8*(2*n-2)+:16] = 16'h0101;
+    d[span_at(2*n-2)+:8] = 8'd1;
+    d[span_at(2*n-1)+:8] = 8'd1;
     return d;
   endfunction
 
@@ -505,7 +512,7 @@ module tb_ms_jobq;
   // --------------------------------------------------------------------------
   function automatic logic [511:0] make_desc(int ring, bit want_valid, int max_rb, int fence_pct);
     logic [511:0] d;
-    int n = $urandom_range(1, 4);
+    int n = $urandom_range(1, MS_JOB_MAX_LAYERS);
     int m = $urandom_range(n, MS_JOB_MAX_PORTS);
     int modulation = $urandom_range(0, 3);
     int pam = 2 << modulation;
@@ -536,12 +543,12 @@ module tb_ms_jobq;
       int limit = (pam < 64 / leaves) ? pam : 64 / leaves;
       int span = $urandom_range(1, limit);
       leaves = leaves * span;
-      d[64+8*l+:8] = 8'(span);
+      d[span_at(l)+:8] = 8'(span);
     end
     if (modulation >= 2 && chance(20)) begin
       // exactly 64 leaves
       d[79:64] = 16'h0808;
-      for (int l = 2; l < 2 * n; l++) d[64+8*l+:8] = 8'd1;
+      for (int l = 2; l < 2 * n; l++) d[span_at(l)+:8] = 8'd1;
     end
     d[161:160] = 2'b00;
     d[193:192] = 2'b00;
@@ -550,7 +557,7 @@ module tb_ms_jobq;
     d[293:288] = 6'd0;
     d[385:384] = 2'b00;
     d[417:416] = 2'b00;
-    if (m <= 8 && chance(25)) begin
+    if (n <= 4 && m <= 8 && chance(25)) begin
       d = permute_spans(d);
       d[59:58] = 2'b00;
     end
@@ -559,7 +566,9 @@ module tb_ms_jobq;
           0, 20
       ))
         0: d[35:32] = 4'd0;
-        1: d[35:32] = chance(50) ? 4'd5 : 4'($urandom_range(5, 15));
+        1:
+        d[35:32] = chance(50) ? 4'(MS_JOB_MAX_LAYERS + 1) :
+            4'($urandom_range(MS_JOB_MAX_LAYERS + 1, 15));
         2: begin
           d[35:32] = 4'd4;
           d[39:36] = 4'($urandom_range(0, 3));
@@ -575,8 +584,10 @@ module tb_ms_jobq;
         end
         6: d[55:48] = 8'd0;
         7: d[55:48] = chance(50) ? 8'd128 : 8'($urandom_range(129, 255));
-        8: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'd0;
-        9: d[64+8*$urandom_range(0, 2*n-1)+:8] = 8'(pam + (chance(50) ? 1 : $urandom_range(2, 20)));
+        8: d[span_at($urandom_range(0, 2*n-1))+:8] = 8'd0;
+        9:
+        d[span_at($urandom_range(0, 2*n-1))+:8] =
+            8'(pam + (chance(50) ? 1 : $urandom_range(2, 20)));
         10: begin
           d[35:32] = 4'd2;
           d[39:36] = 4'd4;
@@ -595,7 +606,7 @@ module tb_ms_jobq;
         end
         18: begin
           d = permute_spans(d);
-          d[64+8*(2*n-$urandom_range(1, 2))+:8] = 8'($urandom_range(2, pam));
+          d[span_at(2*n-$urandom_range(1, 2))+:8] = 8'($urandom_range(2, pam));
         end
         19: d = permute_leaves(d, 1);
         default: begin
@@ -860,7 +871,7 @@ module tb_ms_jobq;
           check(jobq_start_desc == jobs[k].desc, $sformatf("job %0h descriptor copy", k));
           check(jobs[k].start_edge == NEVER, $sformatf("job %0h started twice", k));
           jobs[k].start_edge = cycle;
-          jobs[k].start_seq  = start_count;
+          jobs[k].start_seq = start_count;
           // an abort of the ring after the doorbell, this cycle included,
           // starts the job ABORTED
           jobs[k].start_ok   = jobs[k].valid && !regs_ring_abort[jobs[k].ring] &&
@@ -1389,7 +1400,8 @@ module tb_ms_jobq;
   function automatic logic [511:0] permute_base();
     logic [511:0] d = make_desc(0, 1, 3, 0);
     d[62:58] = 5'b00000;
-    // a PERMUTE job keeps M at 8 or below
+    // a PERMUTE job keeps N at 4 and M at 8 or below
+    if (d[35:32] > 4'd4) d[35:32] = 4'd4;
     if (d[D_M_HI] || d[39:36] > 4'd8) begin
       d[39:36]  = 4'd8;
       d[D_M_HI] = 1'b0;
@@ -1512,7 +1524,7 @@ module tb_ms_jobq;
     d[35:32]  = 4'(n);
     d[39:36]  = 4'(m);
     d[D_M_HI] = 1'b0;
-    for (int l = 0; l < 8; l++) d[64+8*l+:8] = 8'd1;
+    for (int l = 0; l < 16; l++) d[span_at(l)+:8] = 8'd1;
     return d;
   endfunction
 
@@ -1536,10 +1548,40 @@ module tb_ms_jobq;
     field_want.delete();
     field_names.delete();
 
-    // N of 8 to 15, which bits 2:0 alone would read as 0 to 7
-    for (int n = 8; n < 16; n++) begin
-      post_field_case(field_shape(n, 8), 0, $sformatf("N = %0d", n));
+    // N of 5 to 15 at M = 16, which bits 2:0 alone would read as 0 to 7 from
+    // 8 on, and N of 5 to 8 at M = N
+    for (int n = 5; n < 16; n++) begin
+      d = field_shape(n, 0);
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, (n <= MS_JOB_MAX_LAYERS), $sformatf("N = %0d, M = 16", n));
     end
+    for (int n = 5; n <= 8; n++) begin
+      post_field_case(field_shape(n, n), (n <= MS_JOB_MAX_LAYERS), $sformatf(
+                      "N = %0d, M = %0d", n, n));
+    end
+
+    // PERMUTE above 4 layers, at M = 8 and at M = 16
+    for (int n = 5; n <= 8; n++) begin
+      d = permute_spans(field_shape(n, 8));
+      post_field_case(d, 0, $sformatf("PERMUTE N = %0d, M = 8", n));
+      d[39:36]  = 4'd0;
+      d[D_M_HI] = 1'b1;
+      post_field_case(d, 0, $sformatf("PERMUTE N = %0d, M = 16", n));
+    end
+
+    // A span of 0 at level 15 of N = 8, and a product over 64 made only by
+    // the upper levels
+    d = field_shape(8, 8);
+    d[span_at(15)+:8] = 8'd0;
+    post_field_case(d, 0, "N = 8, span of 0 at level 15");
+    d = field_shape(8, 16 % 16);
+    d[D_M_HI] = 1'b1;
+    d[41:40] = 2'd3;
+    d[span_at(14)+:8] = 8'd16;
+    d[span_at(9)+:8] = 8'd4;
+    post_field_case(d, (MS_JOB_MAX_LAYERS >= 8), "N = 8, M = 16, 64 leaves in levels 9 and 14");
+    d[span_at(8)+:8] = 8'd2;
+    post_field_case(d, 0, "N = 8, M = 16, 128 leaves");
 
     // M of 16 to 31 at N = 1, and bit 10 with bits 7:4 that alone are good
     for (int m = 16; m < 32; m++) begin
