@@ -20,6 +20,7 @@ module ms_span (
     span_leaf_dist,
     span_leaf_ok,
     span_vec_marker,
+    span_vec_joined,
     span_vec_info,
     span_vec_index,
     span_vec_pass,
@@ -38,14 +39,15 @@ module ms_span (
   input wire [MS_VEC_IDX_W-1:0] rot_vec_index;
   input wire [MS_PASS_W-1:0] rot_vec_pass;
   input wire rot_vec_pass_last;
-  input wire [MS_SEARCH_LEVELS*MS_YP_W-1:0] rot_vec_y;
-  input wire [MS_RREC_W-1:0] rot_vec_r;
+  input wire [MS_MAX_LEVELS*MS_YP_W-1:0] rot_vec_y;
+  input wire [MS_RREC8_W-1:0] rot_vec_r;
   output wire span_leaf_valid;
   output wire [MS_SPAN_GROUP_W-1:0] span_leaf_group;
-  output wire [MS_LANES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  output wire [MS_LANES*MS_HALF_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
   output wire [MS_LANES*MS_DIST_W-1:0] span_leaf_dist;
   output wire [MS_LANES-1:0] span_leaf_ok;
   output wire span_vec_marker;
+  output wire span_vec_joined;
   output wire [MS_TINFO_W-1:0] span_vec_info;
   output wire [MS_VEC_IDX_W-1:0] span_vec_index;
   output wire [MS_PASS_W-1:0] span_vec_pass;
@@ -61,7 +63,7 @@ module ms_span (
   // stage offsets of ms_span_level. The levels of one layer run side by side
   // because the real form of R has no coupling inside a layer.
   localparam LANES = MS_LANES;
-  localparam LAYERS = MS_SEARCH_LAYERS;
+  localparam LAYERS = MS_HALF_LAYERS;
   localparam TOP_LAYER = LAYERS - 1;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam SLOT_W = MS_SPAN_SLOT_W;
@@ -78,6 +80,7 @@ module ms_span (
   localparam LEVEL_W = 1 + MS_D_MOD_W + MS_R_W + MS_RECIP_W + MS_LZ_W;
   localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_PASS_W + 1 + MS_VSIDE_W;
   localparam SIDE_AW = $clog2(MS_SPAN_SIDE_DEPTH);
+  localparam [GROUP_W-1:0] SPLIT_LAST = 3;
   localparam [RADIX_W-1:0] ROOT_QPSK = 3;
   localparam [RADIX_W-1:0] ROOT_QAM16 = 5;
   localparam [RADIX_W-1:0] ROOT_QAM64 = 9;
@@ -124,7 +127,8 @@ module ms_span (
 
   // The slot bus carries every descriptor field, and only N, MOD and SPAN
   // are needed here.
-  assign unused_span_desc = ^span_desc;
+  assign unused_span_desc = ^{span_desc, rot_vec_y[MS_MAX_LEVELS*MS_YP_W-1:MS_HALF_LEVELS*MS_YP_W],
+                              rot_vec_r[MS_RREC8_W-1:MS_RREC_W]};
 
   // The root cross follows the PERMUTE bit of the launch's own record, so
   // launches of jobs in either mode can follow each other. A marker of a
@@ -162,7 +166,9 @@ module ms_span (
       span_seq_group_q <= {GROUP_W{1'b0}};
       span_valid_q     <= {OUT_STAGE{1'b0}};
     end else begin
-      if (span_valid[0]) begin
+      if (span_last_group[0]) begin
+        span_seq_group_q <= {GROUP_W{1'b0}};
+      end else if (span_valid[0]) begin
         span_seq_group_q <= span_seq_group_q + 1'b1;
       end
       span_valid_q <= span_valid[OUT_STAGE-1:0];
@@ -185,7 +191,7 @@ module ms_span (
     end
 
     for (stage = 0; stage <= OUT_STAGE; stage = stage + 1) begin : g_last
-      assign span_last_group[stage] = span_valid[stage] & (&span_group[stage]);
+      assign span_last_group[stage] = span_valid[stage] & (span_group[stage] == SPLIT_LAST);
     end
   endgenerate
 
@@ -204,9 +210,9 @@ module ms_span (
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
-      localparam [SLOT_W-GROUP_W-1:0] LANE_INDEX = lane;
+      localparam [3:0] LANE_INDEX = lane;
 
-      assign span_first_quot[lane*SLOT_W+:SLOT_W] = {span_seq_group_q, LANE_INDEX};
+      assign span_first_quot[lane*SLOT_W+:SLOT_W] = {span_seq_group_q[1:0], LANE_INDEX};
     end
   endgenerate
 
@@ -636,8 +642,17 @@ module ms_span (
   assign span_side_fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] =
       rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
   assign span_side_fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = rot_vec_r[MS_RR_EXP_LSB+:MS_EXP_W];
-  assign span_side_fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] =
-      rot_vec_r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+  generate
+    for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_perm
+      if (layer < LAYERS) begin : g_used
+        assign span_side_fields[MS_VSIDE_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W] = {
+          1'b0, rot_vec_r[MS_RR_PERM_LSB+layer*2+:2]
+        };
+      end else begin : g_unused
+        assign span_side_fields[MS_VSIDE_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W] = 3'd0;
+      end
+    end
+  endgenerate
 
   assign span_side_wdata = {
     rot_vec_marker, rot_vec_info, rot_vec_index, rot_vec_pass, rot_vec_pass_last, span_side_fields
@@ -685,5 +700,7 @@ module ms_span (
           span_vec_pass,
           span_vec_pass_last,
           span_vec_side} = span_side_q;
+
+  assign span_vec_joined = 1'b0;
 
 endmodule

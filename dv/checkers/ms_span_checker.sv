@@ -34,7 +34,7 @@ module ms_span_checker #(
 
   `include "ms_defs.vh"
 
-  localparam int LAYERS = MS_SEARCH_LAYERS;
+  localparam int LAYERS = MS_HALF_LAYERS;
   localparam int RANK_BUS_W = MS_LANES * MS_SPAN_RANK_W;
 
   input logic clk;
@@ -61,7 +61,7 @@ module ms_span_checker #(
   input logic [LAYERS*RANK_BUS_W-1:0] rank_imag;
 
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
-  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
+  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = 3;
 
   logic [7:0] since_reset;
   logic       first_group;
@@ -205,7 +205,7 @@ module ms_span_checker #(
     logic [MS_D_N_W-1:0]                                     layers;
     logic [MS_D_MOD_W-1:0]                                   mod;
     logic [MS_SPAN_SLOT_W:0]                                 leaves;
-    logic [SLOTS-1:0][MS_SEARCH_LEVELS-1:0][MS_SPAN_RANK_W-1:0] rank;
+    logic [SLOTS-1:0][MS_HALF_LEVELS-1:0][MS_SPAN_RANK_W-1:0] rank;
   } launch_t;
 
   function automatic launch_t expect_launch(input logic marker, input logic permute,
@@ -215,7 +215,7 @@ module ms_span_checker #(
     int pam;
     int top;
     int leaves;
-    int span[MS_SEARCH_LEVELS];
+    int span[MS_HALF_LEVELS];
 
     expected           = '0;
     layers             = int'(desc[MS_D_N_LSB+:MS_D_N_W]);

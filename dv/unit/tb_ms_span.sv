@@ -438,10 +438,10 @@ module tb_ms_span;
   logic [           7:0] vec_index = '0;
   logic [ MS_PASS_W-1:0] vec_pass = '0;
   logic                  vec_pass_last = 1'b1;
-  logic [         159:0] vec_y = '0;
-  logic [         511:0] vec_r = '0;
+  logic [         319:0] vec_y = '0;
+  logic [        2047:0] vec_r = '0;
   wire                   leaf_valid;
-  wire  [           1:0] leaf_group;
+  wire  [           2:0] leaf_group;
   wire  [         639:0] leaf_x;
   wire  [         319:0] leaf_dist;
   wire  [          15:0] leaf_ok;
@@ -450,7 +450,8 @@ module tb_ms_span;
   wire  [           7:0] side_index;
   wire  [ MS_PASS_W-1:0] side_pass;
   wire                   side_pass_last;
-  wire  [          48:0] side_fields;
+  wire  [MS_VSIDE_W-1:0] side_fields;
+  wire                   side_joined;
 
   ms_span u_span (
       .clk               (clk),
@@ -470,6 +471,7 @@ module tb_ms_span;
       .span_leaf_dist    (leaf_dist),
       .span_leaf_ok      (leaf_ok),
       .span_vec_marker   (side_marker),
+      .span_vec_joined   (side_joined),
       .span_vec_info     (side_info),
       .span_vec_index    (side_index),
       .span_vec_pass     (side_pass),
@@ -656,7 +658,7 @@ module tb_ms_span;
     vec_index     <= c.index;
     vec_pass      <= c.pass;
     vec_pass_last <= c.pass_last;
-    vec_r         <= c.r;
+    vec_r         <= {1536'(0), c.r};
     for (int l = 0; l < 8; l++) begin
       vec_y[20*l+:20] <= 20'(yp[l]);
     end
@@ -728,7 +730,7 @@ module tb_ms_span;
       if (int'(leaf_group) != expect_group) begin
         fail($sformatf("leaf group %0d, expected %0d", leaf_group, expect_group));
       end
-      if (leaf_group == 2'd0) begin
+      if (leaf_group == 3'd0) begin
         if (search_queue.size() == 0) begin
           fail("leaf group without a launch");
         end else begin
@@ -751,7 +753,10 @@ module tb_ms_span;
     side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W]  = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
     side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W]    = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
     side[MS_VSIDE_EXP_LSB+:MS_EXP_W]         = r[MS_RR_EXP_LSB+:MS_EXP_W];
-    side[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+    side[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = '0;
+    for (int k = 0; k < 4; k++) begin
+      side[MS_VSIDE_PERM_LSB+3*k+:3] = {1'b0, r[MS_RR_PERM_LSB+2*k+:2]};
+    end
     return side;
   endfunction
 
@@ -763,7 +768,8 @@ module tb_ms_span;
     checks++;
     if (side_marker !== search_current.marker || side_info !== search_current.info ||
         side_index !== search_current.index || side_pass !== search_current.pass ||
-        side_pass_last !== search_current.pass_last || side_fields !== expect_side) begin
+        side_pass_last !== search_current.pass_last || side_fields !== expect_side ||
+        side_joined !== 1'b0) begin
       fail($sformatf("side-band of group %0d differs from its launch", g));
     end
     if (search_current.marker) begin
