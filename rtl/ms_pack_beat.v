@@ -69,6 +69,14 @@ module ms_pack_beat (
 
   localparam BEAT_BYTES = MS_AXI_SW;
   localparam BEAT_W = MS_AXI_DW;
+  localparam VECTOR_BYTES = MS_PACK_BITS;
+  // Beats that a vector can touch from any byte offset
+  localparam WINDOW_BEATS = (VECTOR_BYTES + 2 * BEAT_BYTES - 2) / BEAT_BYTES;
+  localparam WINDOW_BYTES = WINDOW_BEATS * BEAT_BYTES;
+  localparam WINDOW_W = 8 * WINDOW_BYTES;
+  localparam REST_BYTES = WINDOW_BYTES - BEAT_BYTES;
+  localparam REST_W = 8 * REST_BYTES;
+  localparam PAD_BYTES = WINDOW_BYTES - VECTOR_BYTES;
   localparam OFFSET_W = $clog2(MS_AXI_SW);
   localparam BEAT_AW = MS_AXI_AW - OFFSET_W;
   localparam COUNT_W = MS_PACK_COUNT_W;
@@ -100,9 +108,10 @@ module ms_pack_beat (
   reg  [     MS_SC_W-1:0] work_subcarrier_q;
   reg  [     BEAT_AW-1:0] work_beat_q;
   reg  [      BEAT_W-1:0] work_low_data_q;
-  reg  [      BEAT_W-1:0] work_high_data_q;
+  reg  [      REST_W-1:0] work_rest_data_q;
   reg  [  BEAT_BYTES-1:0] work_low_strb_q;
-  reg  [  BEAT_BYTES-1:0] work_high_strb_q;
+  reg  [  REST_BYTES-1:0] work_rest_strb_q;
+  reg                     work_again_q;
   reg  [     FLAGS_W-1:0] work_clipped_q;
   reg  [     FLAGS_W-1:0] work_missing_q;
 
@@ -139,17 +148,17 @@ module ms_pack_beat (
   // --------------------------------------------------------------------------
   // Placement of a new entry
   // --------------------------------------------------------------------------
-  // The vector's bytes move to their offset in a window of two beats. Bytes
-  // past the vector are zero, so merging into a beat is an OR.
+  // The vector's bytes move to their offset in a window of WINDOW_BEATS
+  // beats. Bytes past the vector are zero, so merging into a beat is an OR.
   wire [    OFFSET_W-1:0] entry_offset;
-  wire [2*BEAT_BYTES-1:0] entry_window_strb;
-  wire [    2*BEAT_W-1:0] entry_window_data;
-  wire [  BEAT_BYTES-1:0] entry_strb;
+  wire [WINDOW_BYTES-1:0] entry_window_strb;
+  wire [    WINDOW_W-1:0] entry_window_data;
+  wire [VECTOR_BYTES-1:0] entry_strb;
 
   assign entry_offset = entry_addr[OFFSET_W-1:0];
-  assign entry_strb = entry_marker ? {BEAT_BYTES{1'b0}} : ~({BEAT_BYTES{1'b1}} << entry_bytes);
-  assign entry_window_strb = {{BEAT_BYTES{1'b0}}, entry_strb} << entry_offset;
-  assign entry_window_data = {{BEAT_W{1'b0}}, entry_data} << {entry_offset, 3'b000};
+  assign entry_strb = entry_marker ? {VECTOR_BYTES{1'b0}} : ~({VECTOR_BYTES{1'b1}} << entry_bytes);
+  assign entry_window_strb = {{PAD_BYTES{1'b0}}, entry_strb} << entry_offset;
+  assign entry_window_data = {{(8 * PAD_BYTES) {1'b0}}, entry_data} << {entry_offset, 3'b000};
 
   // --------------------------------------------------------------------------
   // Decisions on the entry in work
@@ -168,6 +177,7 @@ module ms_pack_beat (
   wire                  main_beat_full;
   wire                  main_high_used;
   wire                  main_emit;
+  wire                  main_again;
   wire                  main_tail;
   wire                  end_wait;
   wire                  step_done;
@@ -188,13 +198,18 @@ module ms_pack_beat (
   // its runs are never written but its vectors are counted.
   assign main_new_run = ~run_open_q;
   assign main_drop = work_stream_q | (main_new_run ? work_kill : run_drop_q);
-  assign main_count = work_stream_q | ~main_drop;
+  assign main_count = ~work_again_q & (work_stream_q | ~main_drop);
   assign main_data = acc_valid_q ? (acc_data_q | work_low_data_q) : work_low_data_q;
   assign main_strb = acc_valid_q ? (acc_strb_q | work_low_strb_q) : work_low_strb_q;
   assign main_beat_full = work_low_strb_q[BEAT_BYTES-1];
-  assign main_high_used = |work_high_strb_q;
+  assign main_high_used = |work_rest_strb_q;
   assign main_emit = ~main_drop & main_beat_full;
-  assign main_tail = ~main_drop & work_run_end & (main_high_used | ~main_beat_full);
+  assign main_tail = ~main_drop & work_run_end & ~main_again & (main_high_used | ~main_beat_full);
+
+  // A vector of more than 32 bytes can fill two beats. The window then moves
+  // down one beat and the step repeats, so the first full beat goes out
+  // without waiting for the second.
+  assign main_again = main_emit & work_rest_strb_q[BEAT_BYTES-1];
 
   // --------------------------------------------------------------------------
   // Beat selection
@@ -245,7 +260,8 @@ module ms_pack_beat (
   assign step_done = (~out_valid | out_ready) & ~end_wait;
   assign entry_ready = (beat_state_q == ST_IDLE) |
                        (step_done & (((beat_state_q == ST_CLOSE) & work_marker_q & ~work_job_end) |
-                                     ((beat_state_q == ST_MAIN) & ~main_tail & ~work_job_end) |
+                                     ((beat_state_q == ST_MAIN) & ~main_again & ~main_tail &
+                                      ~work_job_end) |
                                      ((beat_state_q == ST_TAIL) & ~work_job_end) |
                                      (beat_state_q == ST_END)));
 
@@ -263,6 +279,7 @@ module ms_pack_beat (
       run_next_q     <= {MS_VEC_IDX_W{1'b0}};
       acc_valid_q    <= 1'b0;
       acc_beat_q     <= {BEAT_AW{1'b0}};
+      work_again_q   <= 1'b0;
       stat_vectors_q <= {COUNT_W{1'b0}};
       stat_clipped_q <= {COUNT_W{1'b0}};
       stat_missing_q <= {COUNT_W{1'b0}};
@@ -284,7 +301,7 @@ module ms_pack_beat (
 
         ST_MAIN: begin
           if (step_done) begin
-            run_open_q <= ~work_run_end | main_tail;
+            run_open_q <= ~work_run_end | main_tail | main_again;
             run_next_q <= work_index_q + 1'b1;
             if (main_new_run) begin
               run_drop_q  <= work_kill | work_stream_q;
@@ -300,11 +317,16 @@ module ms_pack_beat (
               stat_clipped_q <= stat_clipped_q + {{(COUNT_W - FLAGS_W) {1'b0}}, work_clipped_q};
               stat_missing_q <= stat_missing_q + {{(COUNT_W - FLAGS_W) {1'b0}}, work_missing_q};
             end
-            if (!main_drop) begin
+            if (main_again) begin
+              acc_valid_q <= 1'b0;
+            end else if (!main_drop) begin
               acc_valid_q <= main_beat_full ? main_high_used : 1'b1;
               acc_beat_q  <= main_beat_full ? work_beat_q + 1'b1 : work_beat_q;
             end
-            if (main_tail) begin
+            work_again_q <= main_again;
+            if (main_again) begin
+              beat_state_q <= ST_MAIN;
+            end else if (main_tail) begin
               beat_state_q <= ST_TAIL;
             end else if (work_job_end) begin
               beat_state_q <= ST_END;
@@ -350,15 +372,21 @@ module ms_pack_beat (
       work_subcarrier_q <= entry_subcarrier;
       work_beat_q       <= entry_addr[MS_AXI_AW-1:OFFSET_W];
       work_low_data_q   <= entry_window_data[BEAT_W-1:0];
-      work_high_data_q  <= entry_window_data[2*BEAT_W-1:BEAT_W];
+      work_rest_data_q  <= entry_window_data[WINDOW_W-1:BEAT_W];
       work_low_strb_q   <= entry_window_strb[BEAT_BYTES-1:0];
-      work_high_strb_q  <= entry_window_strb[2*BEAT_BYTES-1:BEAT_BYTES];
+      work_rest_strb_q  <= entry_window_strb[WINDOW_BYTES-1:BEAT_BYTES];
       work_clipped_q    <= entry_clipped;
       work_missing_q    <= entry_missing;
+    end else if (beat_state_q == ST_MAIN && step_done && main_again) begin
+      work_beat_q      <= work_beat_q + 1'b1;
+      work_low_data_q  <= work_rest_data_q[BEAT_W-1:0];
+      work_rest_data_q <= work_rest_data_q >> BEAT_W;
+      work_low_strb_q  <= work_rest_strb_q[BEAT_BYTES-1:0];
+      work_rest_strb_q <= work_rest_strb_q >> BEAT_BYTES;
     end
-    if (beat_state_q == ST_MAIN && step_done && !main_drop) begin
-      acc_data_q <= main_beat_full ? work_high_data_q : main_data;
-      acc_strb_q <= main_beat_full ? work_high_strb_q : main_strb;
+    if (beat_state_q == ST_MAIN && step_done && !main_drop && !main_again) begin
+      acc_data_q <= main_beat_full ? work_rest_data_q[BEAT_W-1:0] : main_data;
+      acc_strb_q <= main_beat_full ? work_rest_strb_q[BEAT_BYTES-1:0] : main_strb;
     end
   end
 

@@ -60,7 +60,7 @@ module ms_pack_order (
   localparam BYTES_W = MS_PACK_BYTES_W;
   localparam DATA_W = MS_PACK_LLR_W;
   localparam PITCH_W = MS_PACK_PITCH_W;
-  localparam LAYER_W = $clog2(MS_SEARCH_LAYERS);
+  localparam LAYER_W = MS_RR8_PERM_W;
   localparam BITS_W = $clog2(MS_PACK_SYMBOL_BITS + 1);
   localparam SYMBOLS_W = BYTES_W - 1;
   localparam GROUPS = BYTES / MS_PACK_SYMBOL_BITS;
@@ -98,7 +98,7 @@ module ms_pack_order (
   wire [           MS_SYM_W-1:0] in_symbol;
   wire [             BITS_W-1:0] in_bits;
   wire [              BYTES-1:0] in_flag_mask;
-  reg  [ROW_W*MS_SEARCH_LAYERS-1:0] in_rows;
+  reg  [ROW_W*MS_MAX_LAYERS-1:0] in_rows;
 
   assign in_tag            = llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W];
   assign in_desc           = regs_slot_desc[MS_DESC_W*in_tag+:MS_DESC_W];
@@ -125,12 +125,12 @@ module ms_pack_order (
 
   // Original layer n takes the position k whose perm_k is n
   generate
-    for (layer = 0; layer < MS_SEARCH_LAYERS; layer = layer + 1) begin : g_layer
+    for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_layer
       reg [ROW_W-1:0] row;
       integer position;
       always @(*) begin
         row = {ROW_W{1'b0}};
-        for (position = 0; position < MS_SEARCH_LAYERS; position = position + 1) begin
+        for (position = 0; position < MS_MAX_LAYERS; position = position + 1) begin
           if (position[MS_D_N_W-1:0] < in_layers &&
               llr_vec_perm[LAYER_W*position+:LAYER_W] == layer) begin
             row = row | llr_vec_llr[ROW_W*position+:ROW_W];
@@ -154,7 +154,7 @@ module ms_pack_order (
   reg [          MS_AXI_AW-1:0] s1_base;
   reg [            PITCH_W-1:0] s1_pitch;
   reg [           MS_SYM_W-1:0] s1_symbol;
-  reg [ROW_W*MS_SEARCH_LAYERS-1:0] s1_rows;
+  reg [ROW_W*MS_MAX_LAYERS-1:0] s1_rows;
   reg [              BYTES-1:0] s1_clip;
   reg [              BYTES-1:0] s1_miss;
 
@@ -247,11 +247,11 @@ module ms_pack_order (
   endgenerate
 
   function [MS_LLR_W-1:0] s1_byte_of;
-    input [ROW_W*MS_SEARCH_LAYERS-1:0] rows;
+    input [ROW_W*MS_MAX_LAYERS-1:0] rows;
     input integer row;
     input integer column;
     begin
-      s1_byte_of = (row < MS_SEARCH_LAYERS) ? rows[ROW_W*row+MS_LLR_W*column+:MS_LLR_W] :
+      s1_byte_of = (row < MS_MAX_LAYERS) ? rows[ROW_W*row+MS_LLR_W*column+:MS_LLR_W] :
                                            {MS_LLR_W{1'b0}};
     end
   endfunction
@@ -352,18 +352,19 @@ module ms_pack_order (
                       {{(ADDR_HIGH_W - PITCH_PART_W) {1'b0}}, s2_pitch_high};
       s3_rb_offset <= s2_rb_first * s2_bytes;
       s3_sc_offset <= s2_subcarrier * s2_bytes;
-      s3_clipped   <= sum4(s2_clip_counts);
-      s3_missing   <= sum4(s2_miss_counts);
+      s3_clipped   <= sum_groups(s2_clip_counts);
+      s3_missing   <= sum_groups(s2_miss_counts);
     end
   end
 
-  function [BYTES_W-1:0] sum4;
+  function [BYTES_W-1:0] sum_groups;
     input [GROUPS*GROUP_COUNT_W-1:0] counts;
     integer i;
     begin
-      sum4 = {BYTES_W{1'b0}};
+      sum_groups = {BYTES_W{1'b0}};
       for (i = 0; i < GROUPS; i = i + 1) begin
-        sum4 = sum4 + {{(BYTES_W - GROUP_COUNT_W) {1'b0}}, counts[GROUP_COUNT_W*i+:GROUP_COUNT_W]};
+        sum_groups = sum_groups +
+                     {{(BYTES_W - GROUP_COUNT_W) {1'b0}}, counts[GROUP_COUNT_W*i+:GROUP_COUNT_W]};
       end
     end
   endfunction

@@ -64,7 +64,9 @@ module ms_pack_checker (
   localparam int BEAT_AW = MS_AXI_AW - MS_DMA_BYTE_W;
   localparam int TILE_ID_W = MS_TINFO_TILE_LSB + MS_RB_W;
   localparam int COUNT_W = MS_PACK_COUNT_W;
-  localparam int MAX_RUN_BEATS = 13;
+  localparam int BEAT_BYTES = MS_AXI_SW;
+  // A run of 12 whole vectors that starts on the last byte of a beat
+  localparam int MAX_RUN_BEATS = (MS_SUBCARRIERS * MS_PACK_BITS + 2 * BEAT_BYTES - 2) / BEAT_BYTES;
 
   // --------------------------------------------------------------------------
   // Shadow state
@@ -258,7 +260,7 @@ module ms_pack_checker (
       wr_fire && pack_wr_end |->
       pack_wr_stats[COUNT_W+:COUNT_W] <= MS_PACK_BITS * pack_wr_stats[0+:COUNT_W] &&
       pack_wr_stats[2*COUNT_W+:COUNT_W] <= MS_PACK_BITS * pack_wr_stats[0+:COUNT_W])
-  else $error("job end counts more flags than 32 per written vector");
+  else $error("job end counts more flags than %0d per written vector", MS_PACK_BITS);
 
   // A run reaches the write engine only whole, whatever killed its job
   a_run_whole :

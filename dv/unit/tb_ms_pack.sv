@@ -13,6 +13,11 @@ module tb_ms_pack;
   localparam int VECTORS = 168;
   localparam int ERROR_LIMIT = 20;
   localparam int WATCHDOG_CYCLES = 3000000;
+  localparam int LAYERS = MS_MAX_LAYERS;
+  localparam int PERM_W = MS_RR8_PERM_W;
+  localparam int VECTOR_BYTES = MS_PACK_BITS;
+  // A run of 12 vectors of 64 bytes from the last byte of a beat
+  localparam int MAX_RUN_BEATS = (12 * VECTOR_BYTES + 31 + 31) / 32;
 
   // Tile record fields
   localparam int TINFO_KILL = 13;
@@ -183,8 +188,9 @@ module tb_ms_pack;
   int gap_max = 6;
 
   task automatic launch(input bit marker, input logic [MS_TINFO_W-1:0] info, input int index,
-                        input logic [255:0] llr, input logic [31:0] clip, input logic [31:0] miss,
-                        input logic [7:0] perm);
+                        input logic [MS_PACK_LLR_W-1:0] llr, input logic [VECTOR_BYTES-1:0] clip,
+                        input logic [VECTOR_BYTES-1:0] miss,
+                        input logic [MS_VSIDE_PERM_W-1:0] perm);
     while (credits == 0) begin
       @(negedge clk);
     end
@@ -222,7 +228,7 @@ module tb_ms_pack;
     logic [511:0] desc;
     desc = '0;
     desc[16+:9] = 9'(job.rb_count);
-    desc[32+:3] = 3'(job.layers);
+    desc[32+:4] = 4'(job.layers);
     desc[36+:4] = 4'(job.layers);
     desc[40+:2] = 2'(job.modulation);
     desc[48+:8] = 8'd64;
@@ -239,7 +245,7 @@ module tb_ms_pack;
     bit     kill_now;
 
     job_index = jobs.size();
-    gap_min = job.permute ? 4 * job.layers : 4;
+    gap_min = job.permute ? 4 * job.layers : (job.layers > 4 ? 8 : 4);
     gap_max = gap_min + 2;
     job.frames_through = stream_frames_expected + ((job.stream && !job.empty) ? job.rb_count : 0);
     jobs.push_back(job);
@@ -255,10 +261,10 @@ module tb_ms_pack;
       bit last_tile;
       last_tile = (tile == job.rb_count - 1);
       for (int v = 0; v < VECTORS; v++) begin
-        logic [255:0] llr;
-        logic [ 31:0] clip;
-        logic [ 31:0] miss;
-        logic [  7:0] perm;
+        logic [  MS_PACK_LLR_W-1:0] llr;
+        logic [   VECTOR_BYTES-1:0] clip;
+        logic [   VECTOR_BYTES-1:0] miss;
+        logic [MS_VSIDE_PERM_W-1:0] perm;
         int           symbol;
         int           subcarrier;
 
@@ -295,12 +301,16 @@ module tb_ms_pack;
           for (int n = 0; n < job.layers; n++) chosen.push_back(n);
           chosen.shuffle();
           perm = '0;
-          for (int k = 0; k < 4; k++) perm[2*k+:2] = (k < job.layers) ? 2'(chosen[k]) : 2'($urandom);
-          if (job.permute) perm = 8'b11_10_01_00;
+          for (int k = 0; k < LAYERS; k++) begin
+            perm[PERM_W*k+:PERM_W] = (k < job.layers) ? 3'(chosen[k]) : 3'($urandom);
+          end
+          if (job.permute) begin
+            for (int k = 0; k < LAYERS; k++) perm[PERM_W*k+:PERM_W] = 3'(k);
+          end
         end
-        for (int w = 0; w < 8; w++) llr[32*w+:32] = $urandom;
-        clip = $urandom;
-        miss = job.permute ? '0 : $urandom;
+        for (int w = 0; w < MS_PACK_LLR_W / 32; w++) llr[32*w+:32] = $urandom;
+        clip = {$urandom, $urandom};
+        miss = job.permute ? '0 : {$urandom, $urandom};
 
         symbol     = v / 12;
         subcarrier = v % 12;
@@ -330,7 +340,7 @@ module tb_ms_pack;
           for (int k = 0; k < job.layers; k++) begin
             for (int b = 0; b < job.bits; b++) begin
               int n;
-              n = perm[2*k+:2];
+              n = perm[PERM_W*k+:PERM_W];
               addr = job.base + symbol * job.pitch + (f * job.layers + n) * job.bits + b;
               if (!job.stream) begin
                 expect_byte[addr] = llr[8*(8*k+b)+:8];
@@ -347,7 +357,7 @@ module tb_ms_pack;
           if (job.stream) begin
             for (int n = 0; n < job.layers; n++) begin
               for (int k = 0; k < job.layers; k++) begin
-                if (perm[2*k+:2] == n) begin
+                if (perm[PERM_W*k+:PERM_W] == n) begin
                   for (int b = 0; b < job.bits; b++) stream_expect.push_back(llr[8*(8*k+b)+:8]);
                 end
               end
@@ -402,7 +412,7 @@ module tb_ms_pack;
         run_beats++;
         run_next_beat = beat + 1;
         if (pack_wr_last) in_run = 1'b0;
-        if (run_beats > 13) fail("run longer than 13 beats");
+        if (run_beats > MAX_RUN_BEATS) fail($sformatf("run longer than %0d beats", MAX_RUN_BEATS));
         for (int i = 0; i < 32; i++) begin
           if (pack_wr_strb[i]) begin
             longint addr;
@@ -547,21 +557,25 @@ module tb_ms_pack;
   // --------------------------------------------------------------------------
   task automatic random_job(input int id, input int tag, input bit allow_kill);
     job_t job;
+    int   row_bytes;
     job.id         = id;
     job.tag        = tag;
-    job.layers     = $urandom_range(4, 1);
+    job.layers     = $urandom_range(LAYERS, 1);
     job.modulation = $urandom_range(3);
     job.bits       = 2 * (job.modulation + 1);
     job.rb_count   = $urandom_range(3, 1);
     job.stream     = ITERATIVE && $urandom_range(1);
     job.empty      = allow_kill && ($urandom_range(9) == 0);
     job.killed     = allow_kill && !job.empty && ($urandom_range(3) == 0);
-    job.permute    = $urandom_range(2) == 0;
+    job.permute    = job.layers <= 4 && $urandom_range(2) == 0;
     job.kill_at    = $urandom_range(job.rb_count * VECTORS - 1);
     job.kill_cycle = -1;
     job.base       = (longint'(id + 1) << 24) + 4 * $urandom_range(2047);
-    // Pitches near a page put runs across 4 KB boundaries
+    // Pitches near a page put runs across 4 KB boundaries. A pitch below the
+    // row of the job would overlap the symbols.
+    row_bytes      = 12 * job.rb_count * job.layers * job.bits;
     job.pitch      = 4 * $urandom_range(1100, 288);
+    if (job.pitch < row_bytes) job.pitch = row_bytes + 4 * $urandom_range(3);
     while (slot_busy[tag]) @(negedge clk);
     run_job(job);
   endtask
@@ -581,7 +595,7 @@ module tb_ms_pack;
     ready_percent = 100;
     stream_ready_percent = 100;
     for (int mode = 0; mode < 2; mode++) begin
-      for (int n = 1; n <= 4; n++) begin
+      for (int n = 1; n <= (mode == 1 ? 4 : LAYERS); n++) begin
         for (int m = 0; m < 4; m++) begin
           job_t job;
           job.id = id;
@@ -602,6 +616,33 @@ module tb_ms_pack;
           run_job(job);
           id++;
         end
+      end
+    end
+
+    // Runs of 768 bytes across a 4 KB page, LLR_PITCH at its edges: equal to
+    // the row, all ones in the low half, the largest value
+    begin
+      longint edge_pitch[4];
+      edge_pitch = '{0, 64'h0000_FFFC, 64'h7FFF_FFFC, 64'hFFFF_FFFC};
+      foreach (edge_pitch[e]) begin
+        job_t job;
+        job.id = id;
+        job.tag = id % SLOTS;
+        job.layers = LAYERS;
+        job.modulation = 3;
+        job.bits = 8;
+        job.rb_count = (e == 0) ? 3 : 1;
+        job.stream = 0;
+        job.empty = 0;
+        job.killed = 0;
+        job.permute = 0;
+        job.kill_at = 0;
+        job.kill_cycle = -1;
+        job.base = (longint'(e + 1) << 37) + 4096 - 4 * $urandom_range(190, 1);
+        job.pitch = (e == 0) ? 12 * job.rb_count * VECTOR_BYTES : edge_pitch[e];
+        while (slot_busy[job.tag]) @(negedge clk);
+        run_job(job);
+        id++;
       end
     end
 
