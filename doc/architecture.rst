@@ -627,7 +627,9 @@ starts at MS_PACK_SLOTS, takes a credit when it issues the reads of a vector
 (markers included), MS_ROT_LATENCY or MS_ROT_LATENCY8 cycles before the
 launch, and gets one back on each pack_credit pulse. The credit loop,
 together with a run held in ms_pack (section 3.8), must stay within 32 vector
-times (128 cycles at N up to 4).
+times, which is 128 cycles at N up to 4 and 256 cycles above. The loop and
+its 32 entries are the same for both vector intervals, because a run is 12
+vectors at every N.
 
 A launch of a vector of up to four layers or of a marker comes at least
 MS_SPAN_SPLIT_GAP cycles after the last launch of a vector of more than four
@@ -654,6 +656,18 @@ Joined launch to the next split launch         MS_SPAN_SPLIT_GAP at least
 ms_pack hands runs to the write engine as beats. A beat carries its 32-byte
 aligned address and strobes, and the job-end flag follows the job's last beat
 as an entry of its own.
+
+ms_pack puts the LLRs of layer position k (k below N) at codeword layer
+perm_k, read from bits 3 k + 2:3 k of llr_vec_perm, and ignores the fields
+of positions N and above. A vector then holds N Q bytes in codeword order,
+byte n Q + b for bit b of layer n, up to 64 bytes at 8 layers of 256-QAM. It
+is placed after the vector before it in the same run. From any byte offset it touches
+at most three beats, and the beats that it completes leave one a cycle. A run
+of 12 vectors is at most 768 bytes, or 25 beats when it starts on the last
+byte of a beat. ms_pack sends a run as one sequence from pack_wr_first to
+pack_wr_last whatever its length, and the write queue cuts it into bursts at
+16 beats and at 4 KB pages. At one vector every 8 cycles above 4 layers the
+load stays at 8 bytes a cycle, as at 4 layers.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -693,7 +707,9 @@ as killed at its first vector and is dropped whole, counts included.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface
-specification defines (section 9.2).
+specification defines (section 9.2). The stream buffer holds one vector and
+one beat (72 bytes) and takes the next vector once its bytes fit, so a frame
+of 21 N Q beats leaves at one beat a cycle when extr_tready stays high.
 
 3.9 Spill, Reload and A-Priori Input
 ------------------------------------
