@@ -18,6 +18,7 @@ module tb_ms_pack;
   localparam int VECTOR_BYTES = MS_PACK_BITS;
   // A run of 12 vectors of 64 bytes from the last byte of a beat
   localparam int MAX_RUN_BEATS = (12 * VECTOR_BYTES + 31 + 31) / 32;
+  localparam int FOUR_LAYER_RUN_BEATS = (12 * VECTOR_BYTES / 2 + 31 + 31) / 32;
 
   // Tile record fields
   localparam int TINFO_KILL = 13;
@@ -159,6 +160,9 @@ module tb_ms_pack;
   byte              stream_expect   [$];
   int               stream_frames_expected = 0;
   int               stream_frame_beats [$];
+  int               stream_frame_layers [$];
+  int               wide_frame_stalls = 0;
+  int               long_runs = 0;
   int               stream_frames_seen = 0;
   longint           cycle = 0;
   int               credits = CREDITS;
@@ -286,6 +290,7 @@ module tb_ms_pack;
             if (v == 0) begin
               stream_frames_expected++;
               stream_frame_beats.push_back(21 * bytes_per_vector);
+              stream_frame_layers.push_back(job.layers);
             end
           end
           launch(1'b1, info_of(job.tag, tile, 1'b1, last_tile, 1'b0, job.permute), 0, '0, '0, '0,
@@ -365,6 +370,7 @@ module tb_ms_pack;
             if (v == 0) begin
               stream_frames_expected++;
               stream_frame_beats.push_back(21 * job.layers * job.bits);
+              stream_frame_layers.push_back(job.layers);
             end
           end
         end
@@ -412,6 +418,7 @@ module tb_ms_pack;
         run_beats++;
         run_next_beat = beat + 1;
         if (pack_wr_last) in_run = 1'b0;
+        if (pack_wr_last && run_beats > FOUR_LAYER_RUN_BEATS) long_runs++;
         if (run_beats > MAX_RUN_BEATS) fail($sformatf("run longer than %0d beats", MAX_RUN_BEATS));
         for (int i = 0; i < 32; i++) begin
           if (pack_wr_strb[i]) begin
@@ -520,6 +527,14 @@ module tb_ms_pack;
     extr_tready <= rst_n && ($urandom_range(99) < stream_ready_percent);
   end
 
+  // Back-pressure on frames of more than four layers
+  always @(posedge clk) begin
+    if (rst_n && extr_tvalid && !extr_tready && stream_frame_layers.size() != 0 &&
+        stream_frame_layers[0] > 4) begin
+      wide_frame_stalls++;
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && extr_tvalid && extr_tready) begin
       frame_beats++;
@@ -546,6 +561,7 @@ module tb_ms_pack;
       end
       if (stream_frame_beats.size() != 0 && frame_beats == stream_frame_beats[0]) begin
         void'(stream_frame_beats.pop_front());
+        void'(stream_frame_layers.pop_front());
         stream_frames_seen++;
         frame_beats = 0;
       end
@@ -679,8 +695,12 @@ module tb_ms_pack;
              jobs.size(), launches, beats_seen, partial_runs, dropped_runs, stream_frames_seen);
     $display("tb_ms_pack: %0d launches of PERMUTE jobs, one every 4 N to 4 N + 2 cycles",
              permute_launches);
-    $display("tb_ms_pack: %0d checks, %0d errors", checks, errors);
+    $display("tb_ms_pack: %0d runs of more than %0d beats, %0d stalls in frames of 5 to 8 layers",
+             long_runs, FOUR_LAYER_RUN_BEATS, wide_frame_stalls);
     if (permute_launches == 0) fail("no PERMUTE job was launched");
+    if (long_runs == 0) fail("no run was longer than four layers allow");
+    if (ITERATIVE && wide_frame_stalls == 0) fail("no frame of more than four layers was stalled");
+    $display("tb_ms_pack: %0d checks, %0d errors", checks, errors);
     if (errors == 0 && checks > 0) begin
       $display("TEST PASSED");
     end else begin
