@@ -1,5 +1,5 @@
 // ============================================================================
-// ms_span.v : eight-level spanning search over sixteen path lanes
+// ms_span.v : sixteen-level spanning search, split or joined
 // ============================================================================
 
 module ms_span (
@@ -55,59 +55,58 @@ module ms_span (
   output wire [MS_VSIDE_W-1:0] span_vec_side;
 
   // --------------------------------------------------------------------------
-  // Pipeline plan
+  // Widths
   // --------------------------------------------------------------------------
-  // Stage 0 is the cycle in which a group leaves the sequencer. Layer h
-  // starts at LAYER_START(h) with the symbols of the layers above it,
-  // cancels for CANCEL_DEPTH(h) stages, and its two levels then take the
-  // stage offsets of ms_span_level. The levels of one layer run side by side
-  // because the real form of R has no coupling inside a layer.
-  localparam LANES = MS_LANES;
+  // The upper half takes the upper 8 lanes. A split vector runs in both
+  // halves side by side. A joined vector runs through the upper half and
+  // then the lower one, which it enters MS_SPAN_CROSS_LAT stages after the
+  // upper half's early output, once the top layer of the lower half has
+  // cancelled the upper half's symbols.
+  localparam LANES = MS_LANES / 2;
   localparam LAYERS = MS_HALF_LAYERS;
   localparam TOP_LAYER = LAYERS - 1;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam SLOT_W = MS_SPAN_SLOT_W;
+  localparam LANE_W = SLOT_W - GROUP_W;
   localparam RADIX_W = MS_SPAN_RADIX_W;
-  localparam RANK_W = MS_SPAN_RANK_W;
   localparam PAIR_W = 2 * MS_SYM_X_W;
-  localparam LANE_PAIRS_W = LANES * PAIR_W;
+  localparam X_BUS_W = LANES * LAYERS * PAIR_W;
   localparam E_BUS_W = LANES * MS_E_W;
   localparam DIST_BUS_W = LANES * MS_DIST_W;
   localparam QUOT_BUS_W = LANES * SLOT_W;
-  localparam RANK_BUS_W = LANES * RANK_W;
-  localparam ROOT_BUS_W = LANES * MS_ROOT_W;
   localparam DIGIT_W = 1 + 2 * RADIX_W;
   localparam LEVEL_W = 1 + MS_D_MOD_W + MS_R_W + MS_RECIP_W + MS_LZ_W;
-  localparam SIDE_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_PASS_W + 1 + MS_VSIDE_W;
+  localparam OFFS = LAYERS * (LAYERS - 1) / 2;
+  localparam OFF_BUS_W = OFFS * MS_RR_OFF_W;
+  localparam CROSS_W = LAYERS * MS_RR_OFF_W;
+  localparam HALF_Y_W = MS_HALF_LEVELS * MS_YP_W;
+  localparam SIDE_W = 2 + MS_TINFO_W + MS_VEC_IDX_W + MS_PASS_W + 1 + MS_VSIDE_W;
   localparam SIDE_AW = $clog2(MS_SPAN_SIDE_DEPTH);
-  localparam [GROUP_W-1:0] SPLIT_LAST = 3;
+  localparam BRIDGE_DEPTH = 8;
+  localparam BRIDGE_W = CROSS_W + 2 * MS_YP_W;
+  localparam [GROUP_W-1:0] SPLIT_LAST = (1 << (GROUP_W - 1)) - 1;
+  localparam [GROUP_W-1:0] JOINED_LAST = (1 << GROUP_W) - 1;
+  localparam [MS_D_N_W-1:0] HALF_COUNT = MS_HALF_LAYERS;
   localparam [RADIX_W-1:0] ROOT_QPSK = 3;
   localparam [RADIX_W-1:0] ROOT_QAM16 = 5;
   localparam [RADIX_W-1:0] ROOT_QAM64 = 9;
   localparam [RADIX_W-1:0] ROOT_QAM256 = 17;
+  localparam [RADIX_W-1:0] RADIX_ONE = 1;
 
-  function integer cancel_depth;
-    input integer index;
+  // Start of row k of the off-diagonal entries, 4-layer and 8-layer order
+  function integer row4;
+    input integer k;
     begin
-      cancel_depth = (index == TOP_LAYER) ? 0 : ((index == TOP_LAYER - 1) ? 2 : 3);
+      row4 = (k * (2 * MS_HALF_LAYERS - 1 - k)) / 2;
     end
   endfunction
 
-  function integer layer_start;
-    input integer index;
-    integer above;
+  function integer row8;
+    input integer k;
     begin
-      layer_start = 0;
-      for (above = TOP_LAYER; above > index; above = above - 1) begin
-        layer_start = layer_start + cancel_depth(above) + MS_LEVEL_X_LAT;
-      end
+      row8 = (k * (2 * MS_MAX_LAYERS - 1 - k)) / 2;
     end
   endfunction
-
-  // First register of the side-band record of a vector, the symbols and
-  // distances of layer 0 and so every output
-  localparam OUT_STAGE = layer_start(0) + cancel_depth(0) + MS_LEVEL_DIST_LAT + 2;
-  localparam SIDE_READ_STAGE = OUT_STAGE - 2;
 
   // --------------------------------------------------------------------------
   // Job parameters of the launch
@@ -116,6 +115,7 @@ module ms_span (
   wire [  MS_D_N_W-1:0] span_layers;
   wire [MS_D_MOD_W-1:0] span_mod;
   wire                  span_permute;
+  wire                  span_joined;
   reg  [   RADIX_W-1:0] span_root_radix;
   // slang lint_off unused-but-set-net
   wire                  unused_span_desc;
@@ -126,14 +126,16 @@ module ms_span (
   assign span_mod = span_desc[MS_D_MOD_LSB+:MS_D_MOD_W];
 
   // The slot bus carries every descriptor field, and only N, MOD and SPAN
-  // are needed here.
-  assign unused_span_desc = ^{span_desc, rot_vec_y[MS_MAX_LEVELS*MS_YP_W-1:MS_HALF_LEVELS*MS_YP_W],
-                              rot_vec_r[MS_RREC8_W-1:MS_RREC_W]};
+  // are needed here. Bits of the record beyond its format are zero.
+  assign unused_span_desc = ^{span_desc, rot_vec_r[MS_RREC8_W-1:MS_RR8_USED_W]};
 
   // The root cross follows the PERMUTE bit of the launch's own record, so
   // launches of jobs in either mode can follow each other. A marker of a
   // PERMUTE tile searches nothing.
   assign span_permute = rot_vec_info[MS_TINFO_PERMUTE] & ~rot_vec_marker;
+
+  // A marker takes the four groups of a split vector
+  assign span_joined = (span_layers > HALF_COUNT) & ~rot_vec_marker;
 
   // Root candidates P + 1
   always @(*) begin
@@ -146,482 +148,415 @@ module ms_span (
   end
 
   // --------------------------------------------------------------------------
-  // Group sequencer and control pipeline
+  // Vector fields of the halves
   // --------------------------------------------------------------------------
-  reg  [GROUP_W-1:0] span_seq_group_q;
-  reg  [OUT_STAGE:1] span_valid_q;
-  reg  [GROUP_W-1:0] span_group_q     [1:OUT_STAGE];
-  reg  [OUT_STAGE:1] span_marker_q;
-  wire [OUT_STAGE:0] span_valid;
-  wire [GROUP_W-1:0] span_group       [0:OUT_STAGE];
-  wire [OUT_STAGE:0] span_marker;
-  wire [OUT_STAGE:0] span_last_group;
-  wire               span_seq_marker;
+  wire [   LAYERS*LEVEL_W-1:0] upper_push_level;
+  wire [   LAYERS*DIGIT_W-1:0] upper_push_digit;
+  wire [         HALF_Y_W-1:0] upper_push_y;
+  wire [        OFF_BUS_W-1:0] upper_push_off;
+  wire [   LAYERS*LEVEL_W-1:0] lower_push_level;
+  wire [   LAYERS*DIGIT_W-1:0] lower_push_digit;
+  wire [        OFF_BUS_W-1:0] lower_push_off;
+  wire [TOP_LAYER*CROSS_W-1:0] lower_push_cross;
+  wire [         BRIDGE_W-1:0] bridge_push_data;
 
-  assign span_group[0]  = span_seq_group_q;
-  assign span_marker[0] = span_seq_marker;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      span_seq_group_q <= {GROUP_W{1'b0}};
-      span_valid_q     <= {OUT_STAGE{1'b0}};
-    end else begin
-      if (span_last_group[0]) begin
-        span_seq_group_q <= {GROUP_W{1'b0}};
-      end else if (span_valid[0]) begin
-        span_seq_group_q <= span_seq_group_q + 1'b1;
-      end
-      span_valid_q <= span_valid[OUT_STAGE-1:0];
-    end
-  end
-
-  genvar stage;
-  generate
-    for (stage = 1; stage <= OUT_STAGE; stage = stage + 1) begin : g_ctrl
-      always @(posedge clk) begin
-        if (span_valid[stage-1]) begin
-          span_group_q[stage]  <= span_group[stage-1];
-          span_marker_q[stage] <= span_marker[stage-1];
-        end
-      end
-
-      assign span_valid[stage]  = span_valid_q[stage];
-      assign span_group[stage]  = span_group_q[stage];
-      assign span_marker[stage] = span_marker_q[stage];
-    end
-
-    for (stage = 0; stage <= OUT_STAGE; stage = stage + 1) begin : g_last
-      assign span_last_group[stage] = span_valid[stage] & (span_group[stage] == SPLIT_LAST);
-    end
-  endgenerate
-
-  // --------------------------------------------------------------------------
-  // Layers
-  // --------------------------------------------------------------------------
-  // Symbol pairs of layer p at the start of layer j (j < p) and at the
-  // output stage, which takes index OUT_TAP.
-  localparam OUT_TAP = LAYERS;
-
-  wire [LANE_PAIRS_W-1:0] span_pairs      [0:TOP_LAYER] [0:OUT_TAP];
-  wire [  QUOT_BUS_W-1:0] span_quot_out   [0:TOP_LAYER];
-  wire [  DIST_BUS_W-1:0] span_dist_out   [0:TOP_LAYER];
-  wire [  QUOT_BUS_W-1:0] span_first_quot;
-
-  genvar lane;
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
-      localparam [3:0] LANE_INDEX = lane;
-
-      assign span_first_quot[lane*SLOT_W+:SLOT_W] = {span_seq_group_q[1:0], LANE_INDEX};
-    end
-  endgenerate
+  assign upper_push_y = span_joined ? rot_vec_y[HALF_Y_W+:HALF_Y_W] : rot_vec_y[HALF_Y_W-1:0];
 
   genvar layer;
-  genvar upper;
-  genvar hop;
+  genvar index;
   generate
-    for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
-
-      localparam HIGHER = TOP_LAYER - layer;
+    for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_fields
       localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
       localparam [MS_D_N_W-1:0] LAYER_COUNT = layer + 1;
-      localparam START = layer_start(layer);
-      localparam DEPTH = cancel_depth(layer);
-      localparam LEVEL_START = START + DEPTH;
-      localparam OFF_W = (HIGHER > 0) ? HIGHER * MS_RR_OFF_W : 1;
-      localparam OFF_BASE = (layer * (2 * LAYERS - 1 - layer)) / 2;
-      localparam ENTRY_W = DIGIT_W + 2 * MS_YP_W + LEVEL_W + OFF_W;
-      localparam FIFO_DEPTH = (layer == TOP_LAYER) ? 2 : ((layer == TOP_LAYER - 1) ? 4 : 8);
-      localparam X_STAGE = LEVEL_START + MS_LEVEL_X_LAT;
-      localparam DIGIT_STAGE = LEVEL_START + MS_LEVEL_RANK_LAT - 2;
-      localparam QUOT_SOURCE = (layer == TOP_LAYER) ? 0 : (layer_start(
-          layer + 1
-      ) + cancel_depth(
-          layer + 1
-      ) + MS_LEVEL_RANK_LAT);
+      localparam [MS_D_N_W-1:0] UPPER_INDEX = layer + MS_HALF_LAYERS;
 
-      // ----------------------------------------------------------------------
-      // Vector fields of the layer, read at its start
-      // ----------------------------------------------------------------------
-      wire               layer_active;
-      wire               layer_root;
-      wire [RADIX_W-1:0] layer_radix_real;
-      wire [RADIX_W-1:0] layer_radix_imag;
-      wire [  OFF_W-1:0] layer_off;
-      wire [ENTRY_W-1:0] layer_push_data;
-      wire [ENTRY_W-1:0] layer_entry;
-      wire               layer_entry_valid;
-      wire [RADIX_W-1:0] layer_entry_radix_real;
-      wire [RADIX_W-1:0] layer_entry_radix_imag;
-      wire [MS_YP_W-1:0] layer_entry_y_real;
-      wire [MS_YP_W-1:0] layer_entry_y_imag;
-      wire [LEVEL_W-1:0] layer_entry_level;
-      wire [  OFF_W-1:0] layer_entry_off;
-      wire               layer_entry_root;
-      // slang lint_off unused-but-set-net
-      wire               unused_layer;
-      // slang lint_on unused-but-set-net
+      wire               upper_active;
+      wire               lower_active;
+      wire               lower_root;
+      wire [RADIX_W-1:0] upper_radix_real;
+      wire [RADIX_W-1:0] upper_radix_imag;
+      wire [RADIX_W-1:0] lower_radix_real;
+      wire [RADIX_W-1:0] lower_radix_imag;
+      wire [LEVEL_W-1:0] split_level;
+      wire [LEVEL_W-1:0] upper_level;
+      wire [LEVEL_W-1:0] lower_level;
 
-      // A marker computes nothing, so every layer of it passes through
-      assign layer_active = (LAYER_INDEX < span_layers) && !rot_vec_marker;
+      // A marker computes nothing, so every layer of it passes through. In
+      // split mode both halves search layer layer of the vector.
+      assign lower_active = (LAYER_INDEX < span_layers) && !rot_vec_marker;
+      assign upper_active = span_joined ? (UPPER_INDEX < span_layers) : lower_active;
 
       // The root layer of a PERMUTE launch takes the root index r = q mod
       // (P + 1) as the real digit and passes the quotient through the
       // imaginary one. Its SPAN bytes are not read.
-      assign layer_root = span_permute && (span_layers == LAYER_COUNT);
-      assign layer_radix_real = layer_root ? span_root_radix
-          : layer_active ? span_desc[MS_D_SPAN_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W]
-          : {{(RADIX_W - 1) {1'b0}}, 1'b1};
-      assign layer_radix_imag = (layer_active && !layer_root) ?
-          span_desc[MS_D_SPAN_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W] : {{(RADIX_W - 1) {1'b0}}, 1'b1};
+      assign lower_root = span_permute && !span_joined && (span_layers == LAYER_COUNT);
+      assign lower_radix_real = lower_root ? span_root_radix
+          : lower_active ? span_desc[MS_D_SPAN_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W] : RADIX_ONE;
+      assign lower_radix_imag = (lower_active && !lower_root) ?
+          span_desc[MS_D_SPAN_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W] : RADIX_ONE;
+      assign upper_radix_real = !span_joined ? lower_radix_real
+          : upper_active ? span_desc[MS_D_SPAN_HI_LSB+(2*layer+1)*MS_D_SPAN_W+:RADIX_W]
+          : RADIX_ONE;
+      assign upper_radix_imag = !span_joined ? lower_radix_imag
+          : upper_active ? span_desc[MS_D_SPAN_HI_LSB+(2*layer)*MS_D_SPAN_W+:RADIX_W]
+          : RADIX_ONE;
 
-      if (HIGHER > 0) begin : g_off
-        assign layer_off = rot_vec_r[MS_RR_OFF_LSB+OFF_BASE*MS_RR_OFF_W+:OFF_W];
-      end else begin : g_no_off
-        // The top layer cancels nothing, so its entry carries the marker
-        assign layer_off = rot_vec_marker;
-      end
-
-      assign layer_push_data = {
-        layer_off,
-        layer_active,
+      assign split_level = {
+        lower_active,
         span_mod,
         rot_vec_r[MS_RR_DIAG_LSB+layer*MS_R_W+:MS_R_W],
         rot_vec_r[MS_RR_RECIP_LSB+layer*MS_RECIP_W+:MS_RECIP_W],
-        rot_vec_r[MS_RR_LZ_LSB+layer*MS_LZ_W+:MS_LZ_W],
-        rot_vec_y[(2*layer+1)*MS_YP_W+:MS_YP_W],
-        rot_vec_y[(2*layer)*MS_YP_W+:MS_YP_W],
-        layer_root,
-        layer_radix_real,
-        layer_radix_imag
+        rot_vec_r[MS_RR_LZ_LSB+layer*MS_LZ_W+:MS_LZ_W]
+      };
+      assign upper_level = span_joined ? {
+        upper_active,
+        span_mod,
+        rot_vec_r[MS_RR8_DIAG_LSB+(layer+LAYERS)*MS_R_W+:MS_R_W],
+        rot_vec_r[MS_RR8_RECIP_LSB+(layer+LAYERS)*MS_RECIP_W+:MS_RECIP_W],
+        rot_vec_r[MS_RR8_LZ_LSB+(layer+LAYERS)*MS_LZ_W+:MS_LZ_W]
+      } : split_level;
+      assign lower_level = span_joined ? {
+        lower_active,
+        span_mod,
+        rot_vec_r[MS_RR8_DIAG_LSB+layer*MS_R_W+:MS_R_W],
+        rot_vec_r[MS_RR8_RECIP_LSB+layer*MS_RECIP_W+:MS_RECIP_W],
+        rot_vec_r[MS_RR8_LZ_LSB+layer*MS_LZ_W+:MS_LZ_W]
+      } : split_level;
+
+      assign upper_push_level[layer*LEVEL_W+:LEVEL_W] = upper_level;
+      assign lower_push_level[layer*LEVEL_W+:LEVEL_W] = lower_level;
+      assign upper_push_digit[layer*DIGIT_W+:DIGIT_W] = {
+        lower_root, upper_radix_real, upper_radix_imag
+      };
+      assign lower_push_digit[layer*DIGIT_W+:DIGIT_W] = {
+        lower_root, lower_radix_real, lower_radix_imag
       };
 
-      ms_span_ring #(
-          .DEPTH(FIFO_DEPTH),
-          .WIDTH(ENTRY_W)
-      ) u_fields (
-          .clk       (clk),
-          .rst_n     (rst_n),
-          .push      (rot_vec_valid),
-          .push_data (layer_push_data),
-          .pop       (span_last_group[START]),
-          .head_valid(layer_entry_valid),
-          .head_data (layer_entry)
-      );
+      // Off-diagonal entries of the row within the half, then for the lower
+      // half the entries that reach into the upper half
+      for (index = 0; index < TOP_LAYER - layer; index = index + 1) begin : g_off
+        localparam SLOT = row4(layer) + index;
 
-      assign {layer_entry_off,
-              layer_entry_level,
-              layer_entry_y_real,
-              layer_entry_y_imag,
-              layer_entry_root,
-              layer_entry_radix_real,
-              layer_entry_radix_imag} = layer_entry;
-
-      // Only the top layer starts groups, so the other heads are not watched
-      assign unused_layer = layer_entry_valid;
-
-      // ----------------------------------------------------------------------
-      // Cancellation
-      // ----------------------------------------------------------------------
-      wire [E_BUS_W-1:0] layer_e_real;
-      wire [E_BUS_W-1:0] layer_e_imag;
-      wire [LEVEL_W-1:0] layer_level;
-
-      if (HIGHER == 0) begin : g_top
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-          assign layer_e_real[lane*MS_E_W+:MS_E_W] = {
-            {(MS_E_W - MS_YP_W) {layer_entry_y_real[MS_YP_W-1]}}, layer_entry_y_real
-          };
-          assign layer_e_imag[lane*MS_E_W+:MS_E_W] = {
-            {(MS_E_W - MS_YP_W) {layer_entry_y_imag[MS_YP_W-1]}}, layer_entry_y_imag
-          };
-        end
-
-        assign span_seq_marker = layer_entry_off;
-        assign span_valid[0] = layer_entry_valid;
-        assign layer_level = layer_entry_level;
-
-      end else begin : g_cancel
-        wire [HIGHER*LANE_PAIRS_W-1:0] cancel_x;
-
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-          for (upper = 0; upper < HIGHER; upper = upper + 1) begin : g_upper
-            assign cancel_x[(lane*HIGHER+upper)*PAIR_W+:PAIR_W] =
-                span_pairs[layer+1+upper][layer][lane*PAIR_W+:PAIR_W];
-          end
-        end
-
-        ms_span_cancel #(
-            .HIGHER(HIGHER)
-        ) u_cancel (
-            .clk       (clk),
-            .rst_n     (rst_n),
-            .in_valid  (span_valid[START]),
-            .in_x      (cancel_x),
-            .in_off    (layer_entry_off),
-            .in_y_real (layer_entry_y_real),
-            .in_y_imag (layer_entry_y_imag),
-            .out_e_real(layer_e_real),
-            .out_e_imag(layer_e_imag)
-        );
-
-        ms_span_delay #(
-            .WIDTH(LEVEL_W),
-            .DEPTH(DEPTH)
-        ) u_level_fields (
-            .clk     (clk),
-            .rst_n   (rst_n),
-            .in_valid(span_valid[START]),
-            .in_data (layer_entry_level),
-            .out_data(layer_level)
-        );
+        assign upper_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
+            rot_vec_r[MS_RR8_OFF_LSB+(row8(
+            layer+LAYERS
+        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
+        assign lower_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
+            rot_vec_r[MS_RR8_OFF_LSB+(row8(
+            layer
+        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
       end
 
-      // ----------------------------------------------------------------------
-      // Ranks
-      // ----------------------------------------------------------------------
-      wire [QUOT_BUS_W-1:0] layer_quot_in;
-      wire [QUOT_BUS_W-1:0] layer_quot_mid;
-      wire [RANK_BUS_W-1:0] layer_rank_real;
-      wire [ROOT_BUS_W-1:0] layer_rank_real_early;
-      wire [RANK_BUS_W-1:0] layer_rank_real_next;
-      wire [RANK_BUS_W-1:0] layer_rank_imag;
-      wire [RANK_BUS_W-1:0] layer_rank_imag_root;
-      wire [   DIGIT_W-1:0] layer_radix;
-      wire [QUOT_BUS_W-1:0] layer_quot_source;
-
-      if (layer == TOP_LAYER) begin : g_first_quot
-        assign layer_quot_source = span_first_quot;
-      end else begin : g_chain_quot
-        assign layer_quot_source = span_quot_out[layer+1];
-      end
-
-      ms_span_delay #(
-          .WIDTH(QUOT_BUS_W),
-          .DEPTH(DIGIT_STAGE - QUOT_SOURCE)
-      ) u_quot (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_valid(span_valid[QUOT_SOURCE]),
-          .in_data (layer_quot_source),
-          .out_data(layer_quot_in)
-      );
-
-      ms_span_delay #(
-          .WIDTH(DIGIT_W),
-          .DEPTH(DIGIT_STAGE - START)
-      ) u_radix (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_valid(span_valid[START]),
-          .in_data ({layer_entry_root, layer_entry_radix_real, layer_entry_radix_imag}),
-          .out_data(layer_radix)
-      );
-
-      // The imaginary level's radix is used one stage after the real one.
-      // On a root layer the real radix is P + 1, so its upper bits give P/2.
-      reg                  layer_root_q;
-      reg [    RANK_W-1:0] layer_half_q;
-      reg [   RADIX_W-1:0] layer_radix_imag_q;
-      reg [RANK_BUS_W-1:0] layer_rank_real_q;
-
-      always @(posedge clk) begin
-        if (span_valid[DIGIT_STAGE]) begin
-          layer_root_q       <= layer_radix[2*RADIX_W];
-          layer_half_q       <= layer_radix[2*RADIX_W-1:RADIX_W+1];
-          layer_radix_imag_q <= layer_radix[RADIX_W-1:0];
-        end
-        if (span_valid[DIGIT_STAGE+1]) begin
-          layer_rank_real_q <= layer_rank_real_next;
-        end
-      end
-
-      assign layer_rank_real = layer_rank_real_q;
-
-      ms_span_digit #(
-          .REM_W(MS_ROOT_W)
-      ) u_digit_real (
-          .clk          (clk),
-          .in_valid     (span_valid[DIGIT_STAGE]),
-          .in_quot      (layer_quot_in),
-          .in_radix     (layer_radix[2*RADIX_W-1:RADIX_W]),
-          .in_force     (1'b0),
-          .in_force_rank({ROOT_BUS_W{1'b0}}),
-          .out_rank     (layer_rank_real_early),
-          .out_quot     (layer_quot_mid)
-      );
-
-      // Root cross. Index r of 1 to P/2 is a rank on the real level, and
-      // index r above P/2 the rank r - P/2 on the imaginary level. A spanned
-      // level's remainder is below 16 and passes unchanged.
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_cross
-        wire [MS_ROOT_W-1:0] lane_index;
-        wire [   RANK_W-1:0] lane_offset;
-        wire                 lane_imag_side;
-
-        assign lane_index = layer_rank_real_early[lane*MS_ROOT_W+:MS_ROOT_W];
-        assign lane_offset = lane_index[RANK_W-1:0] - layer_half_q;
-        assign lane_imag_side = lane_index > {1'b0, layer_half_q};
-
-        assign layer_rank_real_next[lane*RANK_W+:RANK_W] =
-            (layer_root_q && lane_imag_side) ? {RANK_W{1'b0}} : lane_index[RANK_W-1:0];
-        assign layer_rank_imag_root[lane*RANK_W+:RANK_W] =
-            lane_imag_side ? lane_offset : {RANK_W{1'b0}};
-      end
-
-      ms_span_digit #(
-          .REM_W(RANK_W)
-      ) u_digit_imag (
-          .clk          (clk),
-          .in_valid     (span_valid[DIGIT_STAGE+1]),
-          .in_quot      (layer_quot_mid),
-          .in_radix     (layer_radix_imag_q),
-          .in_force     (layer_root_q),
-          .in_force_rank(layer_rank_imag_root),
-          .out_rank     (layer_rank_imag),
-          .out_quot     (span_quot_out[layer])
-      );
-
-      // ----------------------------------------------------------------------
-      // Levels 2 layer + 1 and 2 layer
-      // ----------------------------------------------------------------------
-      wire [DIST_BUS_W-1:0] layer_dist_in;
-      wire [DIST_BUS_W-1:0] layer_dist_mid;
-      wire [LANES*MS_SYM_X_W-1:0] layer_x_real;
-      wire [LANES*MS_SYM_X_W-1:0] layer_x_imag;
-
-      if (layer == TOP_LAYER) begin : g_first_dist
-        assign layer_dist_in = {DIST_BUS_W{1'b0}};
-      end else begin : g_chain_dist
-        ms_span_delay #(
-            .WIDTH(DIST_BUS_W),
-            .DEPTH(DEPTH + MS_LEVEL_DIST_LAT - MS_LEVEL_X_LAT)
-        ) u_dist (
-            .clk     (clk),
-            .rst_n   (rst_n),
-            .in_valid(span_valid[START+MS_LEVEL_X_LAT]),
-            .in_data (span_dist_out[layer+1]),
-            .out_data(layer_dist_in)
-        );
-      end
-
-      ms_span_level #(
-          .ACC_DELAY(0)
-      ) u_level_real (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (span_valid[LEVEL_START]),
-          .in_active(layer_level[LEVEL_W-1]),
-          .in_mod   (layer_level[LEVEL_W-2-:MS_D_MOD_W]),
-          .in_diag  (layer_level[MS_RECIP_W+MS_LZ_W+:MS_R_W]),
-          .in_recip (layer_level[MS_LZ_W+:MS_RECIP_W]),
-          .in_lz    (layer_level[MS_LZ_W-1:0]),
-          .in_e     (layer_e_real),
-          .in_rank  (layer_rank_real),
-          .in_dist  (layer_dist_in),
-          .out_x    (layer_x_real),
-          .out_dist (layer_dist_mid)
-      );
-
-      ms_span_level #(
-          .ACC_DELAY(1)
-      ) u_level_imag (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (span_valid[LEVEL_START]),
-          .in_active(layer_level[LEVEL_W-1]),
-          .in_mod   (layer_level[LEVEL_W-2-:MS_D_MOD_W]),
-          .in_diag  (layer_level[MS_RECIP_W+MS_LZ_W+:MS_R_W]),
-          .in_recip (layer_level[MS_LZ_W+:MS_RECIP_W]),
-          .in_lz    (layer_level[MS_LZ_W-1:0]),
-          .in_e     (layer_e_imag),
-          .in_rank  (layer_rank_imag),
-          .in_dist  (layer_dist_mid),
-          .out_x    (layer_x_imag),
-          .out_dist (span_dist_out[layer])
-      );
-
-      // ----------------------------------------------------------------------
-      // Symbol pairs for the layers below and the output
-      // ----------------------------------------------------------------------
-      localparam LINE = OUT_STAGE - X_STAGE;
-
-      wire [LANE_PAIRS_W-1:0] layer_pairs;
-      wire [LINE*LANE_PAIRS_W-1:0] layer_line;
-      // slang lint_off unused-but-set-net
-      wire unused_layer_line;
-      // slang lint_on unused-but-set-net
-
-      // Only the registers at a layer start and the last one are tapped
-      assign unused_layer_line = ^layer_line;
-
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pair
-        assign layer_pairs[lane*PAIR_W+:PAIR_W] = {
-          layer_x_real[lane*MS_SYM_X_W+:MS_SYM_X_W], layer_x_imag[lane*MS_SYM_X_W+:MS_SYM_X_W]
+      if (layer < TOP_LAYER) begin : g_cross
+        assign lower_push_cross[layer*CROSS_W+:CROSS_W] = rot_vec_r[MS_RR8_OFF_LSB+(row8(
+            layer
+        )+TOP_LAYER-layer)*MS_RR_OFF_W+:CROSS_W];
+      end else begin : g_bridge
+        assign bridge_push_data = {
+          rot_vec_r[MS_RR8_OFF_LSB+row8(layer)*MS_RR_OFF_W+:CROSS_W],
+          rot_vec_y[(2*layer+1)*MS_YP_W+:MS_YP_W],
+          rot_vec_y[(2*layer)*MS_YP_W+:MS_YP_W]
         };
       end
-
-      ms_span_taps #(
-          .WIDTH(LANE_PAIRS_W),
-          .DEPTH(LINE)
-      ) u_line (
-          .clk     (clk),
-          .rst_n   (rst_n),
-          .in_valid(span_valid[X_STAGE]),
-          .in_data (layer_pairs),
-          .out_taps(layer_line)
-      );
-
-      // Layer layer - 1 starts at X_STAGE and takes the pairs directly
-      if (layer > 0) begin : g_next
-        assign span_pairs[layer][layer-1] = layer_pairs;
-      end
-
-      for (hop = 0; hop + 2 <= layer; hop = hop + 1) begin : g_tap
-        assign span_pairs[layer][hop] = layer_line[(layer_start(
-            hop
-        )-X_STAGE-1)*LANE_PAIRS_W+:LANE_PAIRS_W];
-      end
-
-      assign span_pairs[layer][OUT_TAP] = layer_line[(LINE-1)*LANE_PAIRS_W+:LANE_PAIRS_W];
-
     end
   endgenerate
+
+  // --------------------------------------------------------------------------
+  // Group sequencer
+  // --------------------------------------------------------------------------
+  reg  [GROUP_W-1:0] seq_group_q;
+  wire               seq_valid;
+  wire               seq_marker;
+  wire               seq_joined;
+  wire               seq_last;
+
+  assign seq_last = seq_valid & (seq_group_q == (seq_joined ? JOINED_LAST : SPLIT_LAST));
+
+  ms_span_ring #(
+      .DEPTH(2),
+      .WIDTH(2)
+  ) u_launches (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rot_vec_valid),
+      .push_data ({rot_vec_marker, span_joined}),
+      .pop       (seq_last),
+      .head_valid(seq_valid),
+      .head_data ({seq_marker, seq_joined})
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seq_group_q <= {GROUP_W{1'b0}};
+    end else if (seq_last) begin
+      seq_group_q <= {GROUP_W{1'b0}};
+    end else if (seq_valid) begin
+      seq_group_q <= seq_group_q + 1'b1;
+    end
+  end
+
+  // Slot of each lane: 16 g + 8 + j (split, upper), 16 g + j (split, lower)
+  // and 8 g + j (joined)
+  wire [QUOT_BUS_W-1:0] upper_quot;
+  wire [QUOT_BUS_W-1:0] lower_split_quot;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_slot
+      localparam [LANE_W-1:0] LANE_INDEX = lane;
+
+      assign upper_quot[lane*SLOT_W+:SLOT_W] = seq_joined ? {seq_group_q, LANE_INDEX}
+          : {seq_group_q[GROUP_W-2:0], 1'b1, LANE_INDEX};
+      assign lower_split_quot[lane*SLOT_W+:SLOT_W] = {seq_group_q[GROUP_W-2:0], 1'b0, LANE_INDEX};
+    end
+  endgenerate
+
+  // --------------------------------------------------------------------------
+  // Upper half
+  // --------------------------------------------------------------------------
+  wire                  upper_early_valid;
+  wire [   GROUP_W-1:0] upper_early_group;
+  wire                  upper_early_joined;
+  wire [   X_BUS_W-1:0] upper_early_x;
+  wire [QUOT_BUS_W-1:0] upper_early_quot;
+  wire                  upper_out_valid;
+  wire [   GROUP_W-1:0] upper_out_group;
+  wire                  upper_out_marker;
+  wire                  upper_out_joined;
+  wire                  upper_out_side_read;
+  wire                  upper_out_side_load;
+  wire [   X_BUS_W-1:0] upper_out_x;
+  wire [   X_BUS_W-1:0] upper_out_upper_x;
+  wire [DIST_BUS_W-1:0] upper_out_dist;
+  wire [     LANES-1:0] upper_out_ok;
+  // slang lint_off unused-but-set-net
+  wire                  unused_upper;
+  // slang lint_on unused-but-set-net
+
+  // The lower half's control pipeline stands for both halves
+  assign unused_upper = ^{
+    upper_out_valid,
+    upper_out_group,
+    upper_out_marker,
+    upper_out_joined,
+    upper_out_side_read,
+    upper_out_side_load,
+    upper_out_upper_x
+  };
+
+  ms_span_half #(
+      .JOIN (0),
+      .LANES(LANES)
+  ) u_upper (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (rot_vec_valid),
+      .push_level   (upper_push_level),
+      .push_digit   (upper_push_digit),
+      .push_y       (upper_push_y),
+      .push_off     (upper_push_off),
+      .push_cross   ({(TOP_LAYER * CROSS_W) {1'b0}}),
+      .in_valid     (seq_valid),
+      .in_group     (seq_group_q),
+      .in_marker    (seq_marker),
+      .in_joined    (seq_joined),
+      .in_quot      (upper_quot),
+      .in_upper_x   ({X_BUS_W{1'b0}}),
+      .in_top_real  ({E_BUS_W{1'b0}}),
+      .in_top_imag  ({E_BUS_W{1'b0}}),
+      .in_dist      ({DIST_BUS_W{1'b0}}),
+      .early_valid  (upper_early_valid),
+      .early_group  (upper_early_group),
+      .early_joined (upper_early_joined),
+      .early_x      (upper_early_x),
+      .early_quot   (upper_early_quot),
+      .out_valid    (upper_out_valid),
+      .out_group    (upper_out_group),
+      .out_marker   (upper_out_marker),
+      .out_joined   (upper_out_joined),
+      .out_side_read(upper_out_side_read),
+      .out_side_load(upper_out_side_load),
+      .out_x        (upper_out_x),
+      .out_upper_x  (upper_out_upper_x),
+      .out_dist     (upper_out_dist),
+      .out_ok       (upper_out_ok)
+  );
+
+  // --------------------------------------------------------------------------
+  // Bridge: top layer of the lower half against the upper half
+  // --------------------------------------------------------------------------
+  reg  [MS_SPAN_CROSS_LAT:1] bridge_valid_q;
+  wire                       bridge_in_valid;
+  wire                       bridge_last;
+  wire                       bridge_head_valid;
+  wire [       BRIDGE_W-1:0] bridge_entry;
+  wire [        CROSS_W-1:0] bridge_off;
+  wire [        MS_YP_W-1:0] bridge_y_real;
+  wire [        MS_YP_W-1:0] bridge_y_imag;
+  wire [        E_BUS_W-1:0] bridge_base_real;
+  wire [        E_BUS_W-1:0] bridge_base_imag;
+  wire [        E_BUS_W-1:0] bridge_top_real;
+  wire [        E_BUS_W-1:0] bridge_top_imag;
+  wire [        GROUP_W-1:0] bridge_group;
+  wire [     QUOT_BUS_W-1:0] bridge_quot;
+  wire [        X_BUS_W-1:0] bridge_x;
+  wire                       bridge_valid;
+  // slang lint_off unused-but-set-net
+  wire                       unused_bridge;
+  // slang lint_on unused-but-set-net
+
+  assign unused_bridge   = bridge_head_valid;
+  assign bridge_in_valid = upper_early_valid & upper_early_joined;
+  assign bridge_last     = bridge_in_valid & (upper_early_group == JOINED_LAST);
+
+  ms_span_ring #(
+      .DEPTH(BRIDGE_DEPTH),
+      .WIDTH(BRIDGE_W)
+  ) u_bridge_fields (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (rot_vec_valid & span_joined),
+      .push_data (bridge_push_data),
+      .pop       (bridge_last),
+      .head_valid(bridge_head_valid),
+      .head_data (bridge_entry)
+  );
+
+  assign {bridge_off, bridge_y_real, bridge_y_imag} = bridge_entry;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_bridge_base
+      assign bridge_base_real[lane*MS_E_W+:MS_E_W] = {
+        {(MS_E_W - MS_YP_W) {bridge_y_real[MS_YP_W-1]}}, bridge_y_real
+      };
+      assign bridge_base_imag[lane*MS_E_W+:MS_E_W] = {
+        {(MS_E_W - MS_YP_W) {bridge_y_imag[MS_YP_W-1]}}, bridge_y_imag
+      };
+    end
+  endgenerate
+
+  ms_span_cancel #(
+      .HIGHER(LAYERS),
+      .LANES (LANES)
+  ) u_bridge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in_valid    (bridge_in_valid),
+      .in_x        (upper_early_x),
+      .in_off      (bridge_off),
+      .in_base_real(bridge_base_real),
+      .in_base_imag(bridge_base_imag),
+      .out_e_real  (bridge_top_real),
+      .out_e_imag  (bridge_top_imag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bridge_valid_q <= {MS_SPAN_CROSS_LAT{1'b0}};
+    end else begin
+      bridge_valid_q <= {bridge_valid_q[MS_SPAN_CROSS_LAT-1:1], bridge_in_valid};
+    end
+  end
+
+  assign bridge_valid = bridge_valid_q[MS_SPAN_CROSS_LAT];
+
+  ms_span_delay #(
+      .WIDTH(GROUP_W + QUOT_BUS_W + X_BUS_W),
+      .DEPTH(MS_SPAN_CROSS_LAT)
+  ) u_bridge_group (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .in_valid(bridge_in_valid),
+      .in_data ({upper_early_group, upper_early_quot, upper_early_x}),
+      .out_data({bridge_group, bridge_quot, bridge_x})
+  );
+
+  // --------------------------------------------------------------------------
+  // Lower half
+  // --------------------------------------------------------------------------
+  // A split group enters with the upper half, a joined one from the bridge.
+  // They never meet because a split launch keeps MS_SPAN_SPLIT_GAP from the
+  // last joined one.
+  wire                  lower_in_valid;
+  wire                  lower_early_valid;
+  wire [   GROUP_W-1:0] lower_early_group;
+  wire                  lower_early_joined;
+  wire [   X_BUS_W-1:0] lower_early_x;
+  wire [QUOT_BUS_W-1:0] lower_early_quot;
+  wire                  lower_out_valid;
+  wire [   GROUP_W-1:0] lower_out_group;
+  wire                  lower_out_marker;
+  wire                  lower_out_joined;
+  wire                  span_side_read;
+  wire                  span_side_load;
+  wire [   X_BUS_W-1:0] lower_out_x;
+  wire [   X_BUS_W-1:0] lower_out_upper_x;
+  wire [DIST_BUS_W-1:0] lower_out_dist;
+  wire [     LANES-1:0] lower_out_ok;
+  // slang lint_off unused-but-set-net
+  wire                  unused_lower;
+  // slang lint_on unused-but-set-net
+
+  assign unused_lower = ^{
+    lower_early_valid, lower_early_group, lower_early_joined, lower_early_x, lower_early_quot
+  };
+
+  assign lower_in_valid = (seq_valid & ~seq_joined) | bridge_valid;
+
+  ms_span_half #(
+      .JOIN (1),
+      .LANES(LANES)
+  ) u_lower (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .push         (rot_vec_valid),
+      .push_level   (lower_push_level),
+      .push_digit   (lower_push_digit),
+      .push_y       (rot_vec_y[HALF_Y_W-1:0]),
+      .push_off     (lower_push_off),
+      .push_cross   (lower_push_cross),
+      .in_valid     (lower_in_valid),
+      .in_group     (bridge_valid ? bridge_group : seq_group_q),
+      .in_marker    (~bridge_valid & seq_marker),
+      .in_joined    (bridge_valid),
+      .in_quot      (bridge_valid ? bridge_quot : lower_split_quot),
+      .in_upper_x   (bridge_x),
+      .in_top_real  (bridge_top_real),
+      .in_top_imag  (bridge_top_imag),
+      .in_dist      (upper_out_dist),
+      .early_valid  (lower_early_valid),
+      .early_group  (lower_early_group),
+      .early_joined (lower_early_joined),
+      .early_x      (lower_early_x),
+      .early_quot   (lower_early_quot),
+      .out_valid    (lower_out_valid),
+      .out_group    (lower_out_group),
+      .out_marker   (lower_out_marker),
+      .out_joined   (lower_out_joined),
+      .out_side_read(span_side_read),
+      .out_side_load(span_side_load),
+      .out_x        (lower_out_x),
+      .out_upper_x  (lower_out_upper_x),
+      .out_dist     (lower_out_dist),
+      .out_ok       (lower_out_ok)
+  );
 
   // --------------------------------------------------------------------------
   // Leaf outputs
   // --------------------------------------------------------------------------
-  localparam OK_STAGE = layer_start(0) + cancel_depth(0) + MS_LEVEL_RANK_LAT;
+  // A joined leaf leaves on lane j with levels 0 to 7 and on lane 8 + j with
+  // levels 8 to 15, both with its distance and ok bit
+  // slang lint_off unused-but-set-net
+  wire unused_out_marker;
+  // slang lint_on unused-but-set-net
 
-  wire [LANES-1:0] span_ok_early;
-  wire [LANES-1:0] span_ok;
+  assign unused_out_marker = lower_out_marker;
 
-  generate
-    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_ok
-      assign span_ok_early[lane] = ~|span_quot_out[0][lane*SLOT_W+:SLOT_W] & ~span_marker[OK_STAGE];
-
-      for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_leaf_x
-        assign span_leaf_x[(lane*LAYERS+layer)*PAIR_W+:PAIR_W] =
-            span_pairs[layer][OUT_TAP][lane*PAIR_W+:PAIR_W];
-      end
-    end
-  endgenerate
-
-  ms_span_delay #(
-      .WIDTH(LANES),
-      .DEPTH(OUT_STAGE - OK_STAGE)
-  ) u_ok (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .in_valid(span_valid[OK_STAGE]),
-      .in_data (span_ok_early),
-      .out_data(span_ok)
-  );
-
-  assign span_leaf_valid = span_valid[OUT_STAGE];
-  assign span_leaf_group = span_group[OUT_STAGE];
-  assign span_leaf_dist  = span_dist_out[0];
-  assign span_leaf_ok    = span_ok;
+  assign span_leaf_valid = lower_out_valid;
+  assign span_leaf_group = lower_out_group;
+  assign span_leaf_x = {lower_out_joined ? lower_out_upper_x : upper_out_x, lower_out_x};
+  assign span_leaf_dist = {lower_out_joined ? lower_out_dist : upper_out_dist, lower_out_dist};
+  assign span_leaf_ok = {lower_out_joined ? lower_out_ok : upper_out_ok, lower_out_ok};
 
   // --------------------------------------------------------------------------
   // Side-band record
@@ -632,34 +567,48 @@ module ms_span (
   wire [    SIDE_W-1:0] span_side_rdata;
   wire [    SIDE_W-1:0] span_side_wdata;
   wire [MS_VSIDE_W-1:0] span_side_fields;
-  wire                  span_side_read;
-  wire                  span_side_load;
 
   // R record fields for ms_llr
-  assign span_side_fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = rot_vec_r[MS_RR_SIG2_LSB+:MS_SIG2_W];
-  assign span_side_fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] =
-      rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
-  assign span_side_fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] =
-      rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
-  assign span_side_fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = rot_vec_r[MS_RR_EXP_LSB+:MS_EXP_W];
+  assign span_side_fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = span_joined ?
+      rot_vec_r[MS_RR8_SIG2_LSB+:MS_SIG2_W] : rot_vec_r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+  assign span_side_fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = span_joined ?
+      rot_vec_r[MS_RR8_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W]
+      : rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+  assign span_side_fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = span_joined ?
+      rot_vec_r[MS_RR8_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W]
+      : rot_vec_r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+  assign span_side_fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = span_joined ?
+      rot_vec_r[MS_RR8_EXP_LSB+:MS_EXP_W] : rot_vec_r[MS_RR_EXP_LSB+:MS_EXP_W];
+
+  // Codeword layer of each position, zero at and above N
   generate
     for (layer = 0; layer < MS_MAX_LAYERS; layer = layer + 1) begin : g_perm
-      if (layer < LAYERS) begin : g_used
-        assign span_side_fields[MS_VSIDE_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W] = {
-          1'b0, rot_vec_r[MS_RR_PERM_LSB+layer*2+:2]
-        };
-      end else begin : g_unused
-        assign span_side_fields[MS_VSIDE_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W] = 3'd0;
+      localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
+
+      wire [MS_RR8_PERM_W-1:0] perm_split;
+
+      if (layer < LAYERS) begin : g_split
+        assign perm_split = {1'b0, rot_vec_r[MS_RR_PERM_LSB+2*layer+:2]};
+      end else begin : g_none
+        assign perm_split = {MS_RR8_PERM_W{1'b0}};
       end
+
+      assign span_side_fields[MS_VSIDE_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W] =
+          (LAYER_INDEX >= span_layers) ? {MS_RR8_PERM_W{1'b0}}
+          : span_joined ? rot_vec_r[MS_RR8_PERM_LSB+layer*MS_RR8_PERM_W+:MS_RR8_PERM_W]
+          : perm_split;
     end
   endgenerate
 
   assign span_side_wdata = {
-    rot_vec_marker, rot_vec_info, rot_vec_index, rot_vec_pass, rot_vec_pass_last, span_side_fields
+    rot_vec_marker,
+    span_joined,
+    rot_vec_info,
+    rot_vec_index,
+    rot_vec_pass,
+    rot_vec_pass_last,
+    span_side_fields
   };
-
-  assign span_side_read = span_valid[SIDE_READ_STAGE] & ~|span_group[SIDE_READ_STAGE];
-  assign span_side_load = span_valid[SIDE_READ_STAGE+1] & ~|span_group[SIDE_READ_STAGE+1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -695,12 +644,11 @@ module ms_span (
   end
 
   assign {span_vec_marker,
+          span_vec_joined,
           span_vec_info,
           span_vec_index,
           span_vec_pass,
           span_vec_pass_last,
           span_vec_side} = span_side_q;
-
-  assign span_vec_joined = 1'b0;
 
 endmodule

@@ -22,7 +22,9 @@ module ms_span_delay #(
     if (DEPTH == 1) begin : g_single
 
       // A single register needs no valid flop and so no reset
+      // slang lint_off unused-but-set-net
       wire unused_rst_n;
+      // slang lint_on unused-but-set-net
 
       assign unused_rst_n = rst_n;
       assign delay_enable = in_valid;

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module ms_span_digit #(
-    parameter REM_W = 4
+    parameter REM_W = 4,
+    parameter LANES = 8
 ) (
     clk,
     in_valid,
@@ -17,7 +18,6 @@ module ms_span_digit #(
 
   `include "ms_defs.vh"
 
-  localparam LANES = MS_LANES;
   localparam QW = MS_SPAN_SLOT_W;
 
   input wire clk;

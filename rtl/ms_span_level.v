@@ -3,7 +3,8 @@
 // ============================================================================
 
 module ms_span_level #(
-    parameter ACC_DELAY = 0
+    parameter ACC_DELAY = 0,
+    parameter LANES     = 8
 ) (
     clk,
     rst_n,
@@ -24,7 +25,6 @@ module ms_span_level #(
 
   // in_e and the vector fields are taken at stage 0, in_rank at stage
   // MS_LEVEL_RANK_LAT and in_dist at stage MS_LEVEL_DIST_LAT + ACC_DELAY.
-  localparam LANES = MS_LANES;
   localparam LAST_STAGE = MS_LEVEL_DIST_LAT + ACC_DELAY + 1;
   localparam [MS_DIST_W-1:0] DIST_MAX = {MS_DIST_W{1'b1}};
 

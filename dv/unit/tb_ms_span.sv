@@ -91,6 +91,45 @@ module tb_ms_span;
     input int mod,
     input int span[8]
   );
+  import "DPI-C" function int ms_model_qr_record(
+    input int n,
+    input int m,
+    input int mod,
+    input int h[256],
+    input int unsigned noise,
+    input int root,
+    output int unsigned rrec[64],
+    output int qh[256],
+    output int q2h[128]
+  );
+  import "DPI-C" function void ms_model_unpack_record(
+    input int n,
+    input int unsigned rrec[64],
+    output int unsigned wrec[96]
+  );
+  import "DPI-C" function void ms_model_rot_wide(
+    input int n,
+    input int m,
+    input int unsigned wrec[96],
+    input int qh[256],
+    input int y[32],
+    output int yp[16]
+  );
+  import "DPI-C" function int ms_model_search_wide(
+    input int n,
+    input int mod,
+    input int span[16],
+    input int unsigned wrec[96],
+    input int yp[16],
+    output int x[1024],
+    output int unsigned distance[64],
+    output int ok[64]
+  );
+  import "DPI-C" function int ms_model_leaves_wide(
+    input int n,
+    input int mod,
+    input int span[16]
+  );
   import "DPI-C" function int ms_model_invariant_errors();
 
   // --------------------------------------------------------------------------
@@ -218,7 +257,8 @@ module tb_ms_span;
   wire         [LANES*20-1:0] level_out_second;
 
   ms_span_level #(
-      .ACC_DELAY(0)
+      .ACC_DELAY(0),
+      .LANES    (LANES)
   ) u_level_first (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -236,7 +276,8 @@ module tb_ms_span;
   );
 
   ms_span_level #(
-      .ACC_DELAY(1)
+      .ACC_DELAY(1),
+      .LANES    (LANES)
   ) u_level_second (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -425,8 +466,9 @@ module tb_ms_span;
     logic [7:0]            index;
     logic [MS_PASS_W-1:0]  pass;
     bit                    pass_last;
-    logic [511:0]          r;
-    int                    x[512];
+    bit                    joined;
+    logic [2047:0]         r;
+    int                    x[1024];
     int unsigned           distance[64];
     int                    ok[64];
   } search_case_t;
@@ -484,14 +526,19 @@ module tb_ms_span;
   int           slot_layers         [ 4];
   int           slot_mod            [ 4];
   bit           slot_permute        [ 4];
-  int           slot_span           [ 4] [8];
+  int           slot_span           [ 4] [16];
   int           expect_group = 0;
   int           vectors_checked = 0;
   int           passes_checked = 0;
   int           markers_checked = 0;
   int           leaf_hist           [65];
   int           root_leaf_hist      [65];
-  int           root_checked        [ 5] [4];
+  int           root_checked        [ 5] [ 4];
+  int           mode_checked        [ 9] [ 4];
+  int           last_launch = -1000;
+  int           last_joined = -1000;
+  int           gap_switches = 0;
+  int           fast_switches = 0;
 
   // Random valid spanning vector: levels in random order, each radix drawn
   // from what the 64-leaf budget leaves. A PERMUTE job spans the levels
@@ -500,7 +547,7 @@ module tb_ms_span;
     int budget;
     int limit;
     bit greedy;
-    int order[8];
+    int order[16];
     int levels;
     logic [511:0] desc;
 
@@ -509,7 +556,7 @@ module tb_ms_span;
     slot_permute[slot] = permute;
     levels             = permute ? 2 * slot_layers[slot] - 2 : 2 * slot_layers[slot];
     limit              = permute ? 64 / (pam_of(mod) + 1) : 64;
-    for (int l = 0; l < 8; l++) begin
+    for (int l = 0; l < 16; l++) begin
       order[l]           = l;
       slot_span[slot][l] = $urandom_range(255);
     end
@@ -543,7 +590,8 @@ module tb_ms_span;
     desc[MS_D_MOD_LSB+:MS_D_MOD_W] = 2'(slot_mod[slot]);
     desc[MS_D_FLAG_PERMUTE]        = permute;
     for (int l = 0; l < 8; l++) begin
-      desc[MS_D_SPAN_LSB+8*l+:8] = 8'(slot_span[slot][l]);
+      desc[MS_D_SPAN_LSB+8*l+:8]    = 8'(slot_span[slot][l]);
+      desc[MS_D_SPAN_HI_LSB+8*l+:8] = 8'(slot_span[slot][8+l]);
     end
     slot_desc[512*slot+:512] = desc;
   endtask
@@ -645,8 +693,108 @@ module tb_ms_span;
     end
   endfunction
 
+  // 8-layer record and 16 levels of y' through the model's decomposition
+  // and rotation, M up to 16
+  function automatic void channel_vector_wide(input int n, input int mod,
+                                              output logic [2047:0] record, output int yp[16]);
+    int h[256];
+    int qh[256];
+    int q2h[128];
+    int y[32];
+    int unsigned rrec[64];
+    int unsigned wrec[96];
+    int m;
+    int amplitude;
+    int unsigned noise;
+    int scale[4];
+
+    scale     = '{46341, 20724, 10112, 5026};
+    m         = $urandom_range(16, n);
+    amplitude = 1 << $urandom_range(15, 6);
+    for (int i = 0; i < 256; i++) begin
+      h[i] = $signed($urandom_range(2 * amplitude)) - amplitude;
+      if (h[i] > 32767) h[i] = 32767;
+    end
+    if ($urandom_range(9) == 0) begin
+      int column;
+      column = $urandom_range(n - 1);
+      for (int row = 0; row < m; row++) begin
+        h[2*(row*n+column)]   = 0;
+        h[2*(row*n+column)+1] = 0;
+      end
+    end
+    noise = ($urandom & 32'hFFFF0000) |
+        $urandom_range((amplitude > 32767) ? 65535 : 2 * amplitude, 1);
+    for (int port = 0; port < 16; port++) begin
+      longint acc_re;
+      longint acc_im;
+      acc_re = $signed($urandom_range(2 * amplitude / 8 + 2)) - amplitude / 8 - 1;
+      acc_im = $signed($urandom_range(2 * amplitude / 8 + 2)) - amplitude / 8 - 1;
+      for (int layer = 0; layer < n; layer++) begin
+        int xr;
+        int xi;
+        longint hr;
+        longint hi;
+        xr = 2 * $signed($urandom_range(pam_of(mod) - 1)) - pam_of(mod) + 1;
+        xi = 2 * $signed($urandom_range(pam_of(mod) - 1)) - pam_of(mod) + 1;
+        hr = h[2*(port*n+layer)];
+        hi = h[2*(port*n+layer)+1];
+        acc_re += ((hr * xr - hi * xi) * scale[mod]) >>> 16;
+        acc_im += ((hr * xi + hi * xr) * scale[mod]) >>> 16;
+      end
+      if (acc_re > 32767) acc_re = 32767;
+      if (acc_re < -32768) acc_re = -32768;
+      if (acc_im > 32767) acc_im = 32767;
+      if (acc_im < -32768) acc_im = -32768;
+      y[2*port]   = (port < m) ? int'(acc_re) : 0;
+      y[2*port+1] = (port < m) ? int'(acc_im) : 0;
+    end
+    void'(ms_model_qr_record(n, m, mod, h, noise, -1, rrec, qh, q2h));
+    ms_model_unpack_record(n, rrec, wrec);
+    ms_model_rot_wide(n, m, wrec, qh, y, yp);
+    for (int w = 0; w < 64; w++) begin
+      record[32*w+:32] = rrec[w];
+    end
+  endfunction
+
+  // 8-layer record with every field drawn at random, including the layers
+  // at or above N and the bits beyond the record, which must be ignored
+  function automatic void random_vector_wide(output logic [2047:0] record, output int yp[16]);
+    record = {64{$urandom}};
+    for (int k = 0; k < 8; k++) begin
+      int r;
+      int recip;
+      int lz;
+      r = ($urandom_range(9) == 0) ? $urandom_range(15) : $urandom_range(32767);
+      recip = ms_model_recip(r, lz);
+      record[MS_RR8_DIAG_LSB+16*k+:16] = 16'(r);
+      record[MS_RR8_RECIP_LSB+16*k+:16] = 16'(recip);
+      record[MS_RR8_LZ_LSB+4*k+:4] = 4'(lz);
+    end
+    for (int l = 0; l < 16; l++) begin
+      yp[l] = signed_field($urandom, 20);
+    end
+  endfunction
+
+  // Waits for the least legal distance from the launches before: 4 cycles
+  // after any launch, 8 after a joined one for another joined one, and
+  // MS_SPAN_SPLIT_GAP after a joined one for a split one
+  task automatic wait_launch_slot(input bit joined);
+    int earliest;
+    earliest = last_launch + 4;
+    if (joined && last_joined + 8 > earliest) earliest = last_joined + 8;
+    if (!joined && last_joined + MS_SPAN_SPLIT_GAP > earliest) begin
+      earliest = last_joined + MS_SPAN_SPLIT_GAP;
+    end
+    while (cycle < earliest) @(negedge clk);
+    if (!joined && cycle == last_joined + MS_SPAN_SPLIT_GAP) gap_switches++;
+    if (joined && cycle == last_launch + 4 && last_launch != last_joined) fast_switches++;
+    last_launch = cycle;
+    if (joined) last_joined = cycle;
+  endtask
+
   // Drives one launch in the next cycle and queues its expected leaves
-  task automatic launch_pass(input search_case_t c, input int yp[8]);
+  task automatic launch_pass(input search_case_t c, input int yp[16]);
     search_case_t queued;
     queued              = c;
     queued.launch_cycle = cycle;
@@ -658,8 +806,8 @@ module tb_ms_span;
     vec_index     <= c.index;
     vec_pass      <= c.pass;
     vec_pass_last <= c.pass_last;
-    vec_r         <= {1536'(0), c.r};
-    for (int l = 0; l < 8; l++) begin
+    vec_r         <= c.r;
+    for (int l = 0; l < 16; l++) begin
       vec_y[20*l+:20] <= 20'(yp[l]);
     end
   endtask
@@ -667,12 +815,17 @@ module tb_ms_span;
   // One vector of the job in a slot, from the current negative edge. A
   // PERMUTE vector is N launches 4 cycles apart, as ms_rot sends them, each
   // with its own R record and y'. The task returns at the negative edge
-  // after the last launch, with rot_vec_valid low.
+  // after the last launch, with rot_vec_valid low. A split vector carries
+  // garbage in the levels and record bits that it must ignore.
   task automatic send_vector(input bit marker, input int slot);
     search_case_t c;
     int unsigned rrec[4][16];
     int yp[4][8];
+    int yp_wide[16];
+    logic [2047:0] record;
     int span[8];
+    int span_wide[16];
+    int x_split[512];
     int passes;
     int n;
     int mod;
@@ -681,15 +834,42 @@ module tb_ms_span;
     mod    = slot_mod[slot];
     passes = (slot_permute[slot] && !marker) ? n : 1;
     for (int l = 0; l < 8; l++) span[l] = slot_span[slot][l];
+    for (int l = 0; l < 16; l++) span_wide[l] = slot_span[slot][l];
 
     c.marker = marker;
     c.permute = slot_permute[slot];
+    c.joined = !marker && n > 4;
     c.layers = n;
     c.mod = mod;
     c.info = MS_TINFO_W'({$urandom, $urandom});
     c.info[MS_TINFO_TAG_LSB+:MS_TAG_W] = 2'(slot);
     c.info[MS_TINFO_PERMUTE] = slot_permute[slot];
     c.index = 8'($urandom_range(167));
+
+    if (c.joined) begin
+      c.pass      = '0;
+      c.pass_last = 1'b1;
+      if ($urandom_range(1)) begin
+        channel_vector_wide(n, mod, record, yp_wide);
+      end else begin
+        random_vector_wide(record, yp_wide);
+      end
+      c.r = record;
+      begin
+        int unsigned rrec_wide[64];
+        int unsigned wrec[96];
+        for (int w = 0; w < 64; w++) rrec_wide[w] = record[32*w+:32];
+        ms_model_unpack_record(n, rrec_wide, wrec);
+        leaf_hist[ms_model_leaves_wide(n, mod, span_wide)]++;
+        void'(ms_model_search_wide(n, mod, span_wide, wrec, yp_wide, c.x, c.distance, c.ok));
+      end
+      wait_launch_slot(1'b1);
+      launch_pass(c, yp_wide);
+      @(negedge clk);
+      vec_valid <= 1'b0;
+      return;
+    end
+
     if (marker) begin
       c.info[MS_TINFO_KILL] = 1'b1;
       for (int w = 0; w < 16; w++) rrec[0][w] = $urandom;
@@ -702,23 +882,34 @@ module tb_ms_span;
       end
     end
 
+    wait_launch_slot(1'b0);
     for (int pass = 0; pass < passes; pass++) begin
       c.pass      = MS_PASS_W'(pass);
       c.pass_last = (pass == passes - 1);
+      c.r         = {64{$urandom}};
       for (int w = 0; w < 16; w++) begin
         c.r[32*w+:32] = rrec[pass][w];
       end
       if (!marker && slot_permute[slot]) begin
         root_leaf_hist[ms_model_leaves_permute(n, mod, span)]++;
-        void'(ms_model_search_root(n, mod, span, rrec[pass], yp[pass], c.x, c.distance, c.ok));
+        void'(ms_model_search_root(n, mod, span, rrec[pass], yp[pass], x_split, c.distance, c.ok));
       end else if (!marker) begin
         leaf_hist[ms_model_leaves(n, mod, span)]++;
-        void'(ms_model_search(n, mod, span, rrec[pass], yp[pass], c.x, c.distance, c.ok));
+        void'(ms_model_search(n, mod, span, rrec[pass], yp[pass], x_split, c.distance, c.ok));
+      end
+      for (int slot_index = 0; slot_index < 64; slot_index++) begin
+        for (int l = 0; l < 16; l++) begin
+          c.x[16*slot_index+l] = (l < 8) ? x_split[8*slot_index+l] : 0;
+        end
+      end
+      for (int l = 0; l < 16; l++) begin
+        yp_wide[l] = (l < 8) ? yp[pass][l] : signed_field($urandom, 20);
       end
       if (pass > 0) begin
         repeat (3) @(negedge clk);
+        last_launch = cycle;
       end
-      launch_pass(c, yp[pass]);
+      launch_pass(c, yp_wide);
       @(negedge clk);
       vec_valid <= 1'b0;
     end
@@ -736,26 +927,37 @@ module tb_ms_span;
         end else begin
           search_current = search_queue.pop_front();
           checks++;
-          if (cycle - search_current.launch_cycle != MS_SPAN_LATENCY) begin
+          if (cycle - search_current.launch_cycle !=
+              (search_current.joined ? MS_SPAN_LATENCY8 : MS_SPAN_LATENCY)) begin
             fail($sformatf("latency %0d cycles", cycle - search_current.launch_cycle));
           end
         end
       end
-      expect_group = (int'(leaf_group) + 1) % 4;
+      expect_group = (int'(leaf_group) + 1) % (search_current.joined ? 8 : 4);
       check_group();
     end
   end
 
-  // Fields of the R record that the side band carries to ms_llr
-  function automatic logic [MS_VSIDE_W-1:0] side_record(input logic [511:0] r);
+  // Fields of the R record that the side band carries to ms_llr, from the
+  // 8-layer record of a joined vector, and PERM zero at and above N
+  function automatic logic [MS_VSIDE_W-1:0] side_record(input logic [2047:0] r, input bit joined,
+                                                        input int n);
     logic [MS_VSIDE_W-1:0] side;
-    side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W]       = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
-    side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W]  = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
-    side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W]    = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
-    side[MS_VSIDE_EXP_LSB+:MS_EXP_W]         = r[MS_RR_EXP_LSB+:MS_EXP_W];
+    if (joined) begin
+      side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W]      = r[MS_RR8_SIG2_LSB+:MS_SIG2_W];
+      side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = r[MS_RR8_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+      side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W]   = r[MS_RR8_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+      side[MS_VSIDE_EXP_LSB+:MS_EXP_W]        = r[MS_RR8_EXP_LSB+:MS_EXP_W];
+    end else begin
+      side[MS_VSIDE_SIG2_LSB+:MS_SIG2_W]      = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+      side[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+      side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W]   = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+      side[MS_VSIDE_EXP_LSB+:MS_EXP_W]        = r[MS_RR_EXP_LSB+:MS_EXP_W];
+    end
     side[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = '0;
-    for (int k = 0; k < 4; k++) begin
-      side[MS_VSIDE_PERM_LSB+3*k+:3] = {1'b0, r[MS_RR_PERM_LSB+2*k+:2]};
+    for (int k = 0; k < n && k < (joined ? 8 : 4); k++) begin
+      side[MS_VSIDE_PERM_LSB+3*k+:3] = joined ? r[MS_RR8_PERM_LSB+3*k+:3]
+          : {1'b0, r[MS_RR_PERM_LSB+2*k+:2]};
     end
     return side;
   endfunction
@@ -764,12 +966,12 @@ module tb_ms_span;
     int g;
     logic [MS_VSIDE_W-1:0] expect_side;
     g = int'(leaf_group);
-    expect_side = side_record(search_current.r);
+    expect_side = side_record(search_current.r, search_current.joined, search_current.layers);
     checks++;
     if (side_marker !== search_current.marker || side_info !== search_current.info ||
         side_index !== search_current.index || side_pass !== search_current.pass ||
         side_pass_last !== search_current.pass_last || side_fields !== expect_side ||
-        side_joined !== 1'b0) begin
+        side_joined !== search_current.joined) begin
       fail($sformatf("side-band of group %0d differs from its launch", g));
     end
     if (search_current.marker) begin
@@ -782,15 +984,21 @@ module tb_ms_span;
     end
     for (int lane = 0; lane < LANES; lane++) begin
       int slot;
-      slot = 16 * g + lane;
+      int first;
+      slot  = search_current.joined ? 8 * g + lane % 8 : 16 * g + lane;
+      first = (search_current.joined && lane >= 8) ? 8 : 0;
       checks++;
       if (leaf_ok[lane] !== search_current.ok[slot][0]) begin
-        fail($sformatf("slot %0d ok %b, model %0d", slot, leaf_ok[lane], search_current.ok[slot]));
+        fail(
+            $sformatf(
+            "lane %0d slot %0d ok %b, model %0d", lane, slot, leaf_ok[lane], search_current.ok[slot]
+            ));
       end
       checks++;
       if (leaf_dist[20*lane+:20] !== 20'(search_current.distance[slot])) begin
         fail($sformatf(
-             "slot %0d distance %0d, model %0d",
+             "lane %0d slot %0d distance %0d, model %0d",
+             lane,
              slot,
              leaf_dist[20*lane+:20],
              search_current.distance[slot]
@@ -798,15 +1006,16 @@ module tb_ms_span;
       end
       for (int l = 0; l < 8; l++) begin
         checks++;
-        if (signed_field(32'(leaf_x[40*lane+5*l+:5]), 5) != search_current.x[8*slot+l]) begin
+        if (signed_field(32'(leaf_x[40*lane+5*l+:5]), 5) != search_current.x[16*slot+first+l]) begin
           fail($sformatf(
-               "slot %0d level %0d x %0d, model %0d",
+               "lane %0d slot %0d level %0d x %0d, model %0d",
+               lane,
                slot,
-               l,
+               first + l,
                signed_field(
                    32'(leaf_x[40*lane+5*l+:5]), 5
                ),
-               search_current.x[8*slot+l]
+               search_current.x[16*slot+first+l]
                ));
         end
       end
@@ -815,18 +1024,22 @@ module tb_ms_span;
       passes_checked++;
       root_checked[search_current.layers][search_current.mod]++;
       if (search_current.pass_last) vectors_checked++;
-    end else if (g == 3) begin
+    end else if (g == (search_current.joined ? 7 : 3)) begin
       vectors_checked++;
+      mode_checked[search_current.layers][search_current.mod]++;
     end
   endtask
 
-  // Slot s runs N = s + 1. Phases 0 to 3 run PERMUTE in the slots of odd
-  // N and phases 4 to 7 in the slots of even N, and so on in blocks of four.
-  // The modulation turns with the phase, so every eight phases every N
-  // meets every modulation in both modes.
+  // Slot s runs N = s + 1 and N = s + 5 in turn, so that every phase
+  // mixes split and joined vectors. The modulation turns every second
+  // phase, and phases 8 to 15 run the split slots in the PERMUTE mode, so
+  // that the sixteen phases give every N every modulation, and N up to 4
+  // in both modes.
   task automatic new_jobs(input int phase);
     for (int slot = 0; slot < 4; slot++) begin
-      make_slot(slot, slot + 1, (slot + phase) % 4, (slot % 2) == ((phase / 4) % 2));
+      bit joined;
+      joined = ((slot + phase) % 2) == 1;
+      make_slot(slot, joined ? slot + 5 : slot + 1, (slot + phase / 2) % 4, !joined && phase >= 8);
     end
   endtask
 
@@ -872,6 +1085,8 @@ module tb_ms_span;
     end
     search_queue.delete();
     expect_group = 0;
+    last_launch = -1000;
+    last_joined = -1000;
     rst_n = 1'b1;
   endtask
 
@@ -921,6 +1136,25 @@ module tb_ms_span;
       drain_search();
     end
 
+    // Every N and modulation searched, and every mode change at the least
+    // legal distance
+    for (int n = 1; n <= 8; n++) begin
+      for (int mod = 0; mod < 4; mod++) begin
+        checks++;
+        if (mode_checked[n][mod] == 0) begin
+          fail($sformatf("no vector compared at N %0d, modulation %0d", n, mod));
+        end
+      end
+    end
+    checks++;
+    if (gap_switches == 0 || fast_switches == 0) begin
+      fail($sformatf(
+           "mode changes at the least distance: %0d joined to split, %0d split to joined",
+           gap_switches,
+           fast_switches
+           ));
+    end
+
     // Every N and modulation searched in the PERMUTE mode
     for (int n = 1; n <= 4; n++) begin
       for (int mod = 0; mod < 4; mod++) begin
@@ -951,6 +1185,12 @@ module tb_ms_span;
       $display("tb_ms_span: PERMUTE passes at N %0d by modulation: %0d %0d %0d %0d", n,
                root_checked[n][0], root_checked[n][1], root_checked[n][2], root_checked[n][3]);
     end
+    for (int n = 1; n <= 8; n++) begin
+      $display("tb_ms_span: vectors at N %0d by modulation: %0d %0d %0d %0d", n,
+               mode_checked[n][0], mode_checked[n][1], mode_checked[n][2], mode_checked[n][3]);
+    end
+    $display("tb_ms_span: %0d joined to split changes at %0d cycles, %0d split to joined at 4",
+             gap_switches, MS_SPAN_SPLIT_GAP, fast_switches);
     if (errors == 0 && checks > 0 && vectors_checked > 0) begin
       $display("TEST PASSED");
     end else begin

@@ -483,9 +483,11 @@ localparam MS_SPAN_RANK_W      = 4;
 // (N above 4), and the least distance from a joined launch to the next split
 // one
 localparam MS_SPAN_LATENCY     = 34;
-localparam MS_SPAN_LATENCY8    = 76;
-localparam MS_SPAN_SPLIT_GAP   = 50;
+localparam MS_SPAN_LATENCY8    = 65;
+localparam MS_SPAN_SPLIT_GAP   = 39;
 localparam MS_SPAN_SIDE_DEPTH  = 16;
+// Stages that cancel the four layers of the upper half in joined mode
+localparam MS_SPAN_CROSS_LAT   = 3;
 localparam MS_LEVEL_RANK_LAT   = 4;
 localparam MS_LEVEL_X_LAT      = 5;
 localparam MS_LEVEL_DIST_LAT   = 8;
