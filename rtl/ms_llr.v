@@ -14,6 +14,7 @@ module ms_llr #(
     span_leaf_dist,
     span_leaf_ok,
     span_vec_marker,
+    span_vec_joined,
     span_vec_info,
     span_vec_index,
     span_vec_pass,
@@ -36,11 +37,16 @@ module ms_llr #(
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LAYERS = MS_SEARCH_LAYERS;
-  localparam LAYER_W = $clog2(LAYERS);
+  localparam HALF = LEAVES / 2;
+  localparam LAYERS = MS_MAX_LAYERS;
+  localparam LAYER_W = MS_RR8_PERM_W;
+  localparam LANE_LAYERS = MS_HALF_LAYERS;
+  localparam ORDER_W = LANE_LAYERS * $clog2(LANE_LAYERS);
   localparam POS_BITS = MS_LLR_POS_BITS;
   localparam BITS = MS_LLR_BITS;
+  localparam LANE_BITS = MS_LLR_LANE_BITS;
   localparam CANDIDATES = 2 * BITS;
+  localparam LANE_CANDIDATES = 2 * LANE_BITS;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam MW = MS_LLR_CAND_W;
   localparam LLR_W = MS_LLR_W;
@@ -54,10 +60,13 @@ module ms_llr #(
   localparam REC_DEPTH = 8;
   localparam REC_AW = $clog2(REC_DEPTH);
 
-  localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
-  localparam [GROUP_W-1:0] GROUP_LAST = 2'd3;
+  localparam [GROUP_W-1:0] GROUP_FIRST = 3'd0;
+  localparam [GROUP_W-1:0] GROUP_LAST = 3'd3;
+  localparam [GROUP_W-1:0] GROUP_LAST_JOINED = 3'd7;
   localparam [MW-1:0] SENTINEL = {2'b01, {(MW - 2) {1'b0}}};
-  localparam [PERM_W-1:0] PERM_IDENTITY = 8'b11_10_01_00;
+  localparam [PERM_W-1:0] PERM_IDENTITY = 24'o76543210;
+  localparam [ORDER_W-1:0] ORDER_IDENTITY = 8'b11_10_01_00;
+  localparam [MS_D_N_W-1:0] N_MAX = LAYERS;
 
   // Record of a vector, written at its group 0 and read by the final stages
   localparam REC_MARKER = 0;
@@ -69,18 +78,18 @@ module ms_llr #(
   localparam REC_MOD_LSB = REC_N_LSB + MS_D_N_W;
   localparam REC_EXP_LSB = REC_MOD_LSB + MS_D_MOD_W;
   localparam REC_IEXP_LSB = REC_EXP_LSB + MS_EXP_W;
-  localparam REC_LA_LSB = REC_IEXP_LSB + MS_NW_IEXP_W;
-  localparam REC_W = REC_LA_LSB + ((ITERATIVE != 0) ? APRI_W : 0);
+  localparam REC_W = REC_IEXP_LSB + MS_NW_IEXP_W;
 
   input wire clk;
   input wire rst_n;
   input wire [MS_SLOTS*MS_DESC_W-1:0] regs_slot_desc;
   input wire span_leaf_valid;
   input wire [GROUP_W-1:0] span_leaf_group;
-  input wire [LEAVES*MS_SEARCH_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
+  input wire [LEAVES*MS_HALF_LEVELS*MS_SYM_X_W-1:0] span_leaf_x;
   input wire [LEAVES*MS_DIST_W-1:0] span_leaf_dist;
   input wire [LEAVES-1:0] span_leaf_ok;
   input wire span_vec_marker;
+  input wire span_vec_joined;
   input wire [MS_TINFO_W-1:0] span_vec_info;
   input wire [MS_VEC_IDX_W-1:0] span_vec_index;
   input wire [MS_PASS_W-1:0] span_vec_pass;
@@ -107,13 +116,11 @@ module ms_llr #(
   function [LAYERS-1:0] layer_mask;
     input [MS_D_N_W-1:0] n;
     begin
-      case (n)
-        4'd1:    layer_mask = 4'b0001;
-        4'd2:    layer_mask = 4'b0011;
-        4'd3:    layer_mask = 4'b0111;
-        4'd4:    layer_mask = 4'b1111;
-        default: layer_mask = 4'b0000;
-      endcase
+      if (n > N_MAX) begin
+        layer_mask = {LAYERS{1'b0}};
+      end else begin
+        layer_mask = ~({LAYERS{1'b1}} << n);
+      end
     end
   endfunction
 
@@ -133,33 +140,33 @@ module ms_llr #(
   function [BITS-1:0] bit_mask;
     input [MS_D_N_W-1:0] n;
     input [MS_D_MOD_W-1:0] mod;
-    reg [  LAYERS-1:0] layers;
-    reg [POS_BITS-1:0] symbol;
+    reg     [  LAYERS-1:0] layers;
+    reg     [POS_BITS-1:0] symbol;
+    integer                k;
     begin
-      layers = layer_mask(n);
-      symbol = symbol_mask(mod);
-      bit_mask = {
-        {POS_BITS{layers[3]}} & symbol,
-        {POS_BITS{layers[2]}} & symbol,
-        {POS_BITS{layers[1]}} & symbol,
-        {POS_BITS{layers[0]}} & symbol
-      };
+      layers   = layer_mask(n);
+      symbol   = symbol_mask(mod);
+      bit_mask = {BITS{1'b0}};
+      for (k = 0; k < LAYERS; k = k + 1) begin
+        bit_mask[POS_BITS*k+:POS_BITS] = {POS_BITS{layers[k]}} & symbol;
+      end
     end
   endfunction
 
-  // Position that holds codeword layer n, at LAYER_W n. The lowest match
-  // wins, because positions at or above N carry perm_k = 0. A layer that no
-  // position holds keeps its own index, and its bits are never used.
-  function [PERM_W-1:0] layer_order;
+  // Position that holds codeword layer n of a PERMUTE vector, at 2 n. Only
+  // positions 0 to 3 exist there. The lowest match wins, because positions
+  // at or above N carry perm_k = 0. A layer that no position holds keeps its
+  // own index, and its bits are never used.
+  function [ORDER_W-1:0] layer_order;
     input [PERM_W-1:0] perm;
     integer n;
     integer k;
     begin
-      layer_order = PERM_IDENTITY;
-      for (n = 0; n < LAYERS; n = n + 1) begin
-        for (k = LAYERS - 1; k >= 0; k = k - 1) begin
+      layer_order = ORDER_IDENTITY;
+      for (n = 0; n < LANE_LAYERS; n = n + 1) begin
+        for (k = LANE_LAYERS - 1; k >= 0; k = k - 1) begin
           if (perm[LAYER_W*k+:LAYER_W] == n[LAYER_W-1:0]) begin
-            layer_order[LAYER_W*n+:LAYER_W] = k[LAYER_W-1:0];
+            layer_order[2*n+:2] = k[1:0];
           end
         end
       end
@@ -174,6 +181,8 @@ module ms_llr #(
   wire                      llr_in_vector;
   wire                      llr_in_marker;
   wire                      llr_in_start;
+  wire                      llr_in_joined;
+  wire                      llr_in_last;
   reg                       llr_fill_active;
   reg  [       GROUP_W-1:0] llr_fill_group;
 
@@ -187,7 +196,10 @@ module ms_llr #(
 
   assign llr_in_vector = span_leaf_valid && !span_vec_marker;
   assign llr_in_marker = span_leaf_valid && span_vec_marker && (span_leaf_group == GROUP_FIRST);
-  assign llr_in_start  = llr_in_marker || (llr_in_vector && (span_leaf_group == GROUP_FIRST));
+  assign llr_in_start = llr_in_marker || (llr_in_vector && (span_leaf_group == GROUP_FIRST));
+  assign llr_in_joined = llr_in_vector && span_vec_joined;
+  assign llr_in_last   = (llr_fill_active && (llr_fill_group == GROUP_LAST))
+      || (llr_in_vector && (span_leaf_group == (span_vec_joined ? GROUP_LAST_JOINED : GROUP_LAST)));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -195,10 +207,10 @@ module ms_llr #(
       llr_fill_group  <= GROUP_FIRST;
     end else if (llr_in_marker) begin
       llr_fill_active <= 1'b1;
-      llr_fill_group  <= GROUP_FIRST + 2'd1;
+      llr_fill_group  <= GROUP_FIRST + 3'd1;
     end else if (llr_fill_active) begin
       llr_fill_active <= (llr_fill_group != GROUP_LAST);
-      llr_fill_group  <= llr_fill_group + 2'd1;
+      llr_fill_group  <= llr_fill_group + 3'd1;
     end
   end
 
@@ -225,33 +237,39 @@ module ms_llr #(
   // the minima at its group 0 instead of restarting them, and only the last
   // pass writes a record and makes an output. The bits of every pass are
   // taken in codeword layer order, so the output needs no permutation.
-  wire              llr_in_permute;
-  wire              llr_in_merge;
-  wire              llr_in_final;
-  wire              llr_rec_write;
-  wire [PERM_W-1:0] llr_in_perm;
-  wire [PERM_W-1:0] llr_in_order;
-  wire [PERM_W-1:0] llr_out_perm;
+  wire               llr_in_permute;
+  wire               llr_in_merge;
+  wire               llr_in_final;
+  wire               llr_rec_write;
+  wire [ PERM_W-1:0] llr_in_perm;
+  wire [ORDER_W-1:0] llr_in_order;
+  wire [ PERM_W-1:0] llr_out_perm;
 
   assign llr_in_permute = span_vec_info[MS_TINFO_PERMUTE];
   assign llr_in_merge   = llr_in_vector && (span_vec_pass != {MS_PASS_W{1'b0}});
   assign llr_in_final   = !llr_in_vector || span_vec_pass_last;
   assign llr_rec_write  = llr_in_start && llr_in_final;
   assign llr_in_perm    = span_vec_side[MS_VSIDE_PERM_LSB+:PERM_W];
-  assign llr_in_order   = llr_in_permute ? layer_order(llr_in_perm) : PERM_IDENTITY;
+  assign llr_in_order   = llr_in_permute ? layer_order(llr_in_perm) : ORDER_IDENTITY;
   assign llr_out_perm   = llr_in_permute ? PERM_IDENTITY : llr_in_perm;
 
   // The flags run beside the groups through the leaf and tree stages
   reg [FLAG_STAGES-1:0] llr_merge_line;
   reg [FLAG_STAGES-1:0] llr_final_line;
+  reg [FLAG_STAGES-1:0] llr_last_line;
+  reg [FLAG_STAGES-1:0] llr_joined_line;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_merge_line <= {FLAG_STAGES{1'b0}};
-      llr_final_line <= {FLAG_STAGES{1'b0}};
+      llr_merge_line  <= {FLAG_STAGES{1'b0}};
+      llr_final_line  <= {FLAG_STAGES{1'b0}};
+      llr_last_line   <= {FLAG_STAGES{1'b0}};
+      llr_joined_line <= {FLAG_STAGES{1'b0}};
     end else begin
-      llr_merge_line <= {llr_merge_line[FLAG_STAGES-2:0], llr_in_merge};
-      llr_final_line <= {llr_final_line[FLAG_STAGES-2:0], llr_in_final};
+      llr_merge_line  <= {llr_merge_line[FLAG_STAGES-2:0], llr_in_merge};
+      llr_final_line  <= {llr_final_line[FLAG_STAGES-2:0], llr_in_final};
+      llr_last_line   <= {llr_last_line[FLAG_STAGES-2:0], llr_in_last};
+      llr_joined_line <= {llr_joined_line[FLAG_STAGES-2:0], llr_in_joined};
     end
   end
 
@@ -266,7 +284,9 @@ module ms_llr #(
   //
   // The 1/sigma^2 mantissa has a queue of its own at the same addresses,
   // read a cycle ahead of the record, so that the final stages can copy it
-  // into registers before the partial products.
+  // into registers before the partial products. The a-priori words have a
+  // third one, which keeps each array at or below the size that the RAM
+  // wrapper builds from flops.
   wire [        REC_W-1:0] llr_rec_in;
   wire                     llr_rec_read;
   wire [        REC_W-1:0] llr_rec_head;
@@ -275,7 +295,7 @@ module ms_llr #(
   reg  [         REC_AW:0] llr_rec_wr_q;
   reg  [         REC_AW:0] llr_rec_rd_q;
 
-  assign llr_rec_in[REC_LA_LSB-1:0] = {
+  assign llr_rec_in = {
     span_vec_side[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W],
     span_vec_side[MS_VSIDE_EXP_LSB+:MS_EXP_W],
     llr_in_mod,
@@ -330,18 +350,18 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   // Leaf stages 1 to 4
   // --------------------------------------------------------------------------
-  wire                   llr_valid_s1;
-  wire [    GROUP_W-1:0] llr_group_s1;
-  wire                   llr_valid_s2;
-  wire [    GROUP_W-1:0] llr_group_s2;
-  wire                   llr_valid_s3;
-  wire [    GROUP_W-1:0] llr_group_s3;
-  wire                   llr_valid_s4;
-  wire [    GROUP_W-1:0] llr_group_s4;
-  wire [     LEAVES-1:0] llr_ok_s4;
-  wire [LEAVES*BITS-1:0] llr_bits_s4;
-  wire [  LEAVES*MW-1:0] llr_metric_s4;
-  wire [     LAYERS-1:0] llr_in_layers;
+  wire                        llr_valid_s1;
+  wire [         GROUP_W-1:0] llr_group_s1;
+  wire                        llr_valid_s2;
+  wire [         GROUP_W-1:0] llr_group_s2;
+  wire                        llr_valid_s3;
+  wire [         GROUP_W-1:0] llr_group_s3;
+  wire                        llr_valid_s4;
+  wire [         GROUP_W-1:0] llr_group_s4;
+  wire [          LEAVES-1:0] llr_ok_s4;
+  wire [LEAVES*LANE_BITS-1:0] llr_bits_s4;
+  wire [       LEAVES*MW-1:0] llr_metric_s4;
+  wire [          LAYERS-1:0] llr_in_layers;
 
   assign llr_in_layers = layer_mask(llr_in_n);
 
@@ -357,6 +377,7 @@ module ms_llr #(
       .llr_in_start   (llr_in_start),
       .llr_fill_active(llr_fill_active),
       .llr_fill_group (llr_fill_group),
+      .llr_in_joined  (llr_in_joined),
       .llr_in_layers  (llr_in_layers),
       .llr_in_mod     (llr_in_mod),
       .llr_in_sig2    (llr_in_sig2),
@@ -377,16 +398,18 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   // A-priori term
   // --------------------------------------------------------------------------
-  wire                   llr_tree_valid;
-  wire [    GROUP_W-1:0] llr_tree_group;
-  wire [     LEAVES-1:0] llr_tree_ok;
-  wire [LEAVES*BITS-1:0] llr_tree_bits;
-  wire [  LEAVES*MW-1:0] llr_tree_metric;
+  wire [          APRI_W-1:0] llr_head_apri;
+  wire                        llr_tree_valid;
+  wire [         GROUP_W-1:0] llr_tree_group;
+  wire [          LEAVES-1:0] llr_tree_ok;
+  wire [LEAVES*LANE_BITS-1:0] llr_tree_bits;
+  wire [       LEAVES*MW-1:0] llr_tree_metric;
 
   generate
     if (ITERATIVE != 0) begin : g_apri
       wire [APRI_W-1:0] llr_in_apri;
       wire [  BITS-1:0] llr_in_bits;
+      wire [APRI_W-1:0] llr_rec_apri;
 
       // A-priori LLRs from codeword layer order to the order of the bits,
       // which is position order except in a PERMUTE vector
@@ -401,7 +424,21 @@ module ms_llr #(
       end
 
       assign llr_in_bits = bit_mask(llr_in_n, llr_in_mod);
-      assign llr_rec_in[REC_W-1:REC_LA_LSB] = llr_in_apri;
+
+      ms_ram_1r1w #(
+          .DEPTH(REC_DEPTH),
+          .WIDTH(APRI_W)
+      ) u_rec_apri (
+          .clk  (clk),
+          .re   (llr_rec_read),
+          .raddr(llr_rec_rd_q[REC_AW-1:0]),
+          .rdata(llr_rec_apri),
+          .we   (llr_rec_write),
+          .waddr(llr_rec_wr_q[REC_AW-1:0]),
+          .wdata(llr_in_apri)
+      );
+
+      assign llr_head_apri = llr_rec_apri;
 
       ms_llr_apri u_apri (
           .clk            (clk),
@@ -417,8 +454,10 @@ module ms_llr #(
           .llr_group_s2   (llr_group_s2),
           .llr_valid_s3   (llr_valid_s3),
           .llr_group_s3   (llr_group_s3),
+          .llr_joined_s3  (llr_joined_line[2]),
           .llr_valid_s4   (llr_valid_s4),
           .llr_group_s4   (llr_group_s4),
+          .llr_joined_s5  (llr_joined_line[4]),
           .llr_ok_s4      (llr_ok_s4),
           .llr_bits_s4    (llr_bits_s4),
           .llr_metric_s4  (llr_metric_s4),
@@ -429,6 +468,7 @@ module ms_llr #(
           .llr_tree_metric(llr_tree_metric)
       );
     end else begin : g_no_apri
+      assign llr_head_apri   = {APRI_W{1'b0}};
       assign llr_tree_valid  = llr_valid_s4;
       assign llr_tree_group  = llr_group_s4;
       assign llr_tree_ok     = llr_ok_s4;
@@ -441,29 +481,58 @@ module ms_llr #(
   // Minimum trees, one per bit and hypothesis
   // --------------------------------------------------------------------------
   // Candidate c is bit c / 2 with value c % 2. A leaf that is not valid or
-  // has the other value enters as the sentinel, above every metric.
+  // has the other value enters as the sentinel, above every metric. Bits 0
+  // to 31 take the lower lanes, and the upper lanes too unless the vector is
+  // joined. Bits 32 to 63 exist only in a joined vector and take the upper
+  // lanes, whose lane bits are those of positions 4 to 7 there.
   wire    [CANDIDATES*MW-1:0] llr_min_t;
   reg     [  TREE_STAGES-1:0] llr_valid_t;
-  reg     [      GROUP_W-1:0] llr_group_t [0:TREE_STAGES-1];
+  reg     [      GROUP_W-1:0] llr_group_t     [0:TREE_STAGES-1];
+  wire                        llr_tree_joined;
   integer                     stage;
 
+  assign llr_tree_joined = llr_joined_line[LEAF_STAGES-1];
+
   generate
-    for (c = 0; c < CANDIDATES; c = c + 1) begin : g_tree
+    for (c = 0; c < LANE_CANDIDATES; c = c + 1) begin : g_tree
       wire [LEAVES*MW-1:0] candidates;
 
       for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_take
         wire take;
 
-        assign take = llr_tree_ok[leaf] && (llr_tree_bits[BITS*leaf+c/2] == (c % 2 == 1));
+        assign take = llr_tree_ok[leaf] && ((leaf < HALF) || !llr_tree_joined)
+            && (llr_tree_bits[LANE_BITS*leaf+c/2] == (c % 2 == 1));
         assign candidates[MW*leaf+:MW] = take ? llr_tree_metric[MW*leaf+:MW] : SENTINEL;
       end
 
       ms_llr_min16 #(
-          .WIDTH(MW)
+          .WIDTH (MW),
+          .INPUTS(LEAVES)
       ) u_min (
           .clk (clk),
           .din (candidates),
           .dout(llr_min_t[MW*c+:MW])
+      );
+    end
+
+    for (c = 0; c < LANE_CANDIDATES; c = c + 1) begin : g_upper_tree
+      wire [HALF*MW-1:0] candidates;
+
+      for (leaf = HALF; leaf < LEAVES; leaf = leaf + 1) begin : g_take
+        wire take;
+
+        assign take = llr_tree_ok[leaf] && llr_tree_joined
+            && (llr_tree_bits[LANE_BITS*leaf+c/2] == (c % 2 == 1));
+        assign candidates[MW*(leaf-HALF)+:MW] = take ? llr_tree_metric[MW*leaf+:MW] : SENTINEL;
+      end
+
+      ms_llr_min16 #(
+          .WIDTH (MW),
+          .INPUTS(HALF)
+      ) u_min (
+          .clk (clk),
+          .din (candidates),
+          .dout(llr_min_t[MW*(LANE_CANDIDATES+c)+:MW])
       );
     end
   endgenerate
@@ -496,7 +565,7 @@ module ms_llr #(
   assign llr_group_valid = llr_valid_t[TREE_STAGES-1];
   assign llr_group_first = llr_group_t[TREE_STAGES-1] == GROUP_FIRST;
   assign llr_group_merge = llr_merge_line[FLAG_STAGES-1];
-  assign llr_vector_end  = llr_group_valid && (llr_group_t[TREE_STAGES-1] == GROUP_LAST)
+  assign llr_vector_end  = llr_group_valid && llr_last_line[FLAG_STAGES-1]
       && llr_final_line[FLAG_STAGES-1];
   assign llr_rec_read = llr_valid_a;
   assign llr_mant_read = llr_vector_end;
@@ -529,16 +598,7 @@ module ms_llr #(
   // --------------------------------------------------------------------------
   // Final stages
   // --------------------------------------------------------------------------
-  wire [APRI_W-1:0] llr_head_apri;
-  wire [  BITS-1:0] llr_head_bits;
-
-  generate
-    if (ITERATIVE != 0) begin : g_head_apri
-      assign llr_head_apri = llr_rec_head[REC_LA_LSB+:APRI_W];
-    end else begin : g_head_no_apri
-      assign llr_head_apri = {APRI_W{1'b0}};
-    end
-  endgenerate
+  wire [BITS-1:0] llr_head_bits;
 
   assign llr_head_bits = bit_mask(
       llr_rec_head[REC_N_LSB+:MS_D_N_W], llr_rec_head[REC_MOD_LSB+:MS_D_MOD_W]

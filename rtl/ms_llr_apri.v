@@ -16,8 +16,10 @@ module ms_llr_apri (
     llr_group_s2,
     llr_valid_s3,
     llr_group_s3,
+    llr_joined_s3,
     llr_valid_s4,
     llr_group_s4,
+    llr_joined_s5,
     llr_ok_s4,
     llr_bits_s4,
     llr_metric_s4,
@@ -34,9 +36,11 @@ module ms_llr_apri (
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LEVELS = MS_SEARCH_LEVELS;
+  localparam HALF = LEAVES / 2;
+  localparam LEVELS = MS_HALF_LEVELS;
   localparam POS_BITS = MS_LLR_POS_BITS;
   localparam BITS = MS_LLR_BITS;
+  localparam LANE_BITS = MS_LLR_LANE_BITS;
   localparam AXIS_BITS = POS_BITS / 2;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam LLR_W = MS_LLR_W;
@@ -53,10 +57,10 @@ module ms_llr_apri (
   localparam TERM_SHIFT = 6;
   localparam TERM_W = MS_METRIC_W;
   localparam LEVEL_SUM_W = TERM_W + 2;
-  localparam TOTAL_W = TERM_W + 6;
-  localparam OPERANDS = LEVELS + 1;
+  localparam TOTAL_W = TERM_W + 7;
+  localparam OPERANDS = 2 * LEVELS + 1;
   localparam MW = MS_LLR_CAND_W;
-  localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
+  localparam [GROUP_W-1:0] GROUP_FIRST = {GROUP_W{1'b0}};
 
   input wire clk;
   input wire rst_n;
@@ -71,15 +75,17 @@ module ms_llr_apri (
   input wire [GROUP_W-1:0] llr_group_s2;
   input wire llr_valid_s3;
   input wire [GROUP_W-1:0] llr_group_s3;
+  input wire llr_joined_s3;
   input wire llr_valid_s4;
   input wire [GROUP_W-1:0] llr_group_s4;
+  input wire llr_joined_s5;
   input wire [LEAVES-1:0] llr_ok_s4;
-  input wire [LEAVES*BITS-1:0] llr_bits_s4;
+  input wire [LEAVES*LANE_BITS-1:0] llr_bits_s4;
   input wire [LEAVES*MW-1:0] llr_metric_s4;
   output reg llr_tree_valid;
   output reg [GROUP_W-1:0] llr_tree_group;
   output reg [LEAVES-1:0] llr_tree_ok;
-  output reg [LEAVES*BITS-1:0] llr_tree_bits;
+  output reg [LEAVES*LANE_BITS-1:0] llr_tree_bits;
   output reg [LEAVES*MW-1:0] llr_tree_metric;
 
   genvar leaf;
@@ -118,24 +124,26 @@ module ms_llr_apri (
   // so the terms are ready beside its first leaf metrics. Both products are
   // split in halves, each within a 16x16 multiply, and the halves are summed
   // in the following step.
-  reg  [     BITS*LLR_W-1:0] llr_la_v1;
-  reg  [           BITS-1:0] llr_en_v1;
-  reg  [    GAIN_PART_W-1:0] llr_gain_high_v1;
-  reg  [    GAIN_PART_W-1:0] llr_gain_low_v1;
-  reg  [     BITS*LLR_W-1:0] llr_la_v2;
-  reg  [           BITS-1:0] llr_en_v2;
-  reg  [         GAIN_W-1:0] llr_gain_v2;
-  reg  [           BITS-1:0] llr_en_v3;
-  reg  [BITS*RAW_PART_W-1:0] llr_raw_high_v3;
-  reg  [BITS*RAW_PART_W-1:0] llr_raw_low_v3;
-  reg  [    BITS*TERM_W-1:0] llr_term_v4;
-  wire [    GAIN_PART_W-1:0] llr_in_scale;
-  wire [    GAIN_PART_W-1:0] llr_in_sig2_high;
-  wire [    GAIN_PART_W-1:0] llr_in_sig2_low;
-  wire [    GAIN_PART_W-1:0] llr_gain_upper;
-  wire                       llr_first_s1;
-  wire                       llr_first_s2;
-  wire                       llr_first_s3;
+  reg  [      BITS*LLR_W-1:0] llr_la_v1;
+  reg  [            BITS-1:0] llr_en_v1;
+  reg  [     GAIN_PART_W-1:0] llr_gain_high_v1;
+  reg  [     GAIN_PART_W-1:0] llr_gain_low_v1;
+  reg  [      BITS*LLR_W-1:0] llr_la_v2;
+  reg  [            BITS-1:0] llr_en_v2;
+  reg  [          GAIN_W-1:0] llr_gain_v2;
+  reg  [            BITS-1:0] llr_en_v3;
+  reg  [ BITS*RAW_PART_W-1:0] llr_raw_high_v3;
+  reg  [ BITS*RAW_PART_W-1:0] llr_raw_low_v3;
+  reg  [LANE_BITS*TERM_W-1:0] llr_lower_term_v4;
+  reg  [LANE_BITS*TERM_W-1:0] llr_upper_term_v4;
+  wire [     BITS*TERM_W-1:0] llr_term_next;
+  wire [     GAIN_PART_W-1:0] llr_in_scale;
+  wire [     GAIN_PART_W-1:0] llr_in_sig2_high;
+  wire [     GAIN_PART_W-1:0] llr_in_sig2_low;
+  wire [     GAIN_PART_W-1:0] llr_gain_upper;
+  wire                        llr_first_s1;
+  wire                        llr_first_s2;
+  wire                        llr_first_s3;
 
   assign llr_in_scale = {{(GAIN_PART_W - INVA2_W) {1'b0}}, inverse_scale2(llr_in_mod)};
   assign llr_in_sig2_high = {
@@ -200,15 +208,25 @@ module ms_llr_apri (
       assign raw = {upper, raw_low[GAIN_LOW_W-1:0]};
       assign fits = (&raw[RAW_W-1:TERM_SHIFT+TERM_W-1]) || !(|raw[RAW_W-1:TERM_SHIFT+TERM_W-1]);
 
+      assign llr_term_next[TERM_W*b+:TERM_W] = !llr_en_v3[b] ? {TERM_W{1'b0}}
+          : fits ? raw[TERM_SHIFT+:TERM_W] : {raw[RAW_W-1], {(TERM_W - 1) {!raw[RAW_W-1]}}};
+
+    end
+
+    // The lower lanes take the terms of positions 0 to 3. The upper lanes
+    // take those of positions 4 to 7 in a joined vector and the same as the
+    // lower lanes otherwise.
+    for (b = 0; b < LANE_BITS; b = b + 1) begin : g_lane_term
+      wire [TERM_W-1:0] lower;
+      wire [TERM_W-1:0] upper;
+
+      assign lower = llr_term_next[TERM_W*b+:TERM_W];
+      assign upper = llr_term_next[TERM_W*(LANE_BITS+b)+:TERM_W];
+
       always @(posedge clk) begin
         if (llr_first_s3) begin
-          if (!llr_en_v3[b]) begin
-            llr_term_v4[TERM_W*b+:TERM_W] <= {TERM_W{1'b0}};
-          end else if (fits) begin
-            llr_term_v4[TERM_W*b+:TERM_W] <= raw[TERM_SHIFT+:TERM_W];
-          end else begin
-            llr_term_v4[TERM_W*b+:TERM_W] <= {raw[RAW_W-1], {(TERM_W - 1) {!raw[RAW_W-1]}}};
-          end
+          llr_lower_term_v4[TERM_W*b+:TERM_W] <= lower;
+          llr_upper_term_v4[TERM_W*b+:TERM_W] <= llr_joined_s3 ? upper : lower;
         end
       end
     end
@@ -222,7 +240,7 @@ module ms_llr_apri (
   reg                                 llr_valid_s5;
   reg [                  GROUP_W-1:0] llr_group_s5;
   reg [                   LEAVES-1:0] llr_ok_s5;
-  reg [              LEAVES*BITS-1:0] llr_bits_s5;
+  reg [         LEAVES*LANE_BITS-1:0] llr_bits_s5;
   reg [                LEAVES*MW-1:0] llr_metric_s5;
   reg [LEAVES*LEVELS*LEVEL_SUM_W-1:0] llr_level_sum_s5;
 
@@ -244,6 +262,14 @@ module ms_llr_apri (
 
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_level
+      wire [LANE_BITS*TERM_W-1:0] terms;
+
+      if (leaf < HALF) begin : g_lower
+        assign terms = llr_lower_term_v4;
+      end else begin : g_upper
+        assign terms = llr_upper_term_v4;
+      end
+
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         wire [AXIS_BITS*LEVEL_SUM_W-1:0] taken;
 
@@ -252,10 +278,10 @@ module ms_llr_apri (
 
           wire [TERM_W-1:0] term;
 
-          assign term = llr_term_v4[TERM_W*INDEX+:TERM_W];
+          assign term = terms[TERM_W*INDEX+:TERM_W];
           assign taken[LEVEL_SUM_W*gray+:LEVEL_SUM_W] =
-              llr_bits_s4[BITS*leaf+INDEX] ? {{(LEVEL_SUM_W - TERM_W) {term[TERM_W-1]}}, term}
-                                           : {LEVEL_SUM_W{1'b0}};
+              llr_bits_s4[LANE_BITS*leaf+INDEX] ? {{(LEVEL_SUM_W - TERM_W) {term[TERM_W-1]}}, term}
+                                                : {LEVEL_SUM_W{1'b0}};
         end
 
         always @(posedge clk) begin
@@ -270,15 +296,17 @@ module ms_llr_apri (
   // --------------------------------------------------------------------------
   // Stage 6: carry-save sum of the metric and the level sums
   // --------------------------------------------------------------------------
-  // Four levels of 3:2 compressors take the nine operands to a sum word and
-  // a carry word. No carry propagates here, so the one add of the total is
-  // left to stage 7.
-  reg                      llr_valid_s6;
-  reg [       GROUP_W-1:0] llr_group_s6;
-  reg [        LEAVES-1:0] llr_ok_s6;
-  reg [   LEAVES*BITS-1:0] llr_bits_s6;
-  reg [LEAVES*TOTAL_W-1:0] llr_sum_s6;
-  reg [LEAVES*TOTAL_W-1:0] llr_carry_s6;
+  // Six levels of 3:2 compressors take the metric, the eight level sums of
+  // the lane and the eight of its partner lane to a sum word and a carry
+  // word. The partner's sums count only in a joined vector, where both lanes
+  // of a leaf then reach the same total. No carry propagates here, so the
+  // one add of the total is left to stage 7.
+  reg                        llr_valid_s6;
+  reg [         GROUP_W-1:0] llr_group_s6;
+  reg [          LEAVES-1:0] llr_ok_s6;
+  reg [LEAVES*LANE_BITS-1:0] llr_bits_s6;
+  reg [  LEAVES*TOTAL_W-1:0] llr_sum_s6;
+  reg [  LEAVES*TOTAL_W-1:0] llr_carry_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -297,53 +325,97 @@ module ms_llr_apri (
 
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_save
+      localparam PARTNER = (leaf < HALF) ? leaf + HALF : leaf - HALF;
+
       wire [OPERANDS*TOTAL_W-1:0] operand;
-      wire [       2*TOTAL_W-1:0] first_a;
-      wire [       2*TOTAL_W-1:0] first_b;
-      wire [       2*TOTAL_W-1:0] first_c;
-      wire [       2*TOTAL_W-1:0] second_a;
-      wire [       2*TOTAL_W-1:0] second_b;
-      wire [       2*TOTAL_W-1:0] third;
-      wire [       2*TOTAL_W-1:0] fourth;
+      wire [      12*TOTAL_W-1:0] first;
+      wire [       8*TOTAL_W-1:0] second;
+      wire [       6*TOTAL_W-1:0] third;
+      wire [       4*TOTAL_W-1:0] fourth;
+      wire [       3*TOTAL_W-1:0] fifth;
+      wire [       2*TOTAL_W-1:0] sixth;
       wire [              MW-1:0] metric;
 
       assign metric = llr_metric_s5[MW*leaf+:MW];
       assign operand[0+:TOTAL_W] = {{(TOTAL_W - MW) {metric[MW-1]}}, metric};
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-        wire [LEVEL_SUM_W-1:0] sum;
+        wire [LEVEL_SUM_W-1:0] own;
+        wire [LEVEL_SUM_W-1:0] partner;
 
-        assign sum = llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*leaf+level)+:LEVEL_SUM_W];
+        assign own = llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*leaf+level)+:LEVEL_SUM_W];
+        assign partner = llr_joined_s5 ?
+            llr_level_sum_s5[LEVEL_SUM_W*(LEVELS*PARTNER+level)+:LEVEL_SUM_W]
+            : {LEVEL_SUM_W{1'b0}};
         assign operand[TOTAL_W*(level+1)+:TOTAL_W] = {
-          {(TOTAL_W - LEVEL_SUM_W) {sum[LEVEL_SUM_W-1]}}, sum
+          {(TOTAL_W - LEVEL_SUM_W) {own[LEVEL_SUM_W-1]}}, own
+        };
+        assign operand[TOTAL_W*(LEVELS+level+1)+:TOTAL_W] = {
+          {(TOTAL_W - LEVEL_SUM_W) {partner[LEVEL_SUM_W-1]}}, partner
         };
       end
 
-      assign first_a = compress(
+      // 17 to 12
+      assign first[0+:2*TOTAL_W] = compress(
           operand[0+:TOTAL_W], operand[TOTAL_W+:TOTAL_W], operand[2*TOTAL_W+:TOTAL_W]
       );
-      assign first_b = compress(
+      assign first[2*TOTAL_W+:2*TOTAL_W] = compress(
           operand[3*TOTAL_W+:TOTAL_W], operand[4*TOTAL_W+:TOTAL_W], operand[5*TOTAL_W+:TOTAL_W]
       );
-      assign first_c = compress(
+      assign first[4*TOTAL_W+:2*TOTAL_W] = compress(
           operand[6*TOTAL_W+:TOTAL_W], operand[7*TOTAL_W+:TOTAL_W], operand[8*TOTAL_W+:TOTAL_W]
       );
-      assign second_a = compress(
-          first_a[0+:TOTAL_W], first_a[TOTAL_W+:TOTAL_W], first_b[0+:TOTAL_W]
+      assign first[6*TOTAL_W+:2*TOTAL_W] = compress(
+          operand[9*TOTAL_W+:TOTAL_W], operand[10*TOTAL_W+:TOTAL_W], operand[11*TOTAL_W+:TOTAL_W]
       );
-      assign second_b = compress(
-          first_b[TOTAL_W+:TOTAL_W], first_c[0+:TOTAL_W], first_c[TOTAL_W+:TOTAL_W]
+      assign first[8*TOTAL_W+:2*TOTAL_W] = compress(
+          operand[12*TOTAL_W+:TOTAL_W], operand[13*TOTAL_W+:TOTAL_W], operand[14*TOTAL_W+:TOTAL_W]
       );
-      assign third = compress(
-          second_a[0+:TOTAL_W], second_a[TOTAL_W+:TOTAL_W], second_b[0+:TOTAL_W]
+      assign first[10*TOTAL_W+:2*TOTAL_W] = operand[15*TOTAL_W+:2*TOTAL_W];
+
+      // 12 to 8
+      assign second[0+:2*TOTAL_W] = compress(
+          first[0+:TOTAL_W], first[TOTAL_W+:TOTAL_W], first[2*TOTAL_W+:TOTAL_W]
       );
-      assign fourth = compress(
-          third[0+:TOTAL_W], third[TOTAL_W+:TOTAL_W], second_b[TOTAL_W+:TOTAL_W]
+      assign second[2*TOTAL_W+:2*TOTAL_W] = compress(
+          first[3*TOTAL_W+:TOTAL_W], first[4*TOTAL_W+:TOTAL_W], first[5*TOTAL_W+:TOTAL_W]
+      );
+      assign second[4*TOTAL_W+:2*TOTAL_W] = compress(
+          first[6*TOTAL_W+:TOTAL_W], first[7*TOTAL_W+:TOTAL_W], first[8*TOTAL_W+:TOTAL_W]
+      );
+      assign second[6*TOTAL_W+:2*TOTAL_W] = compress(
+          first[9*TOTAL_W+:TOTAL_W], first[10*TOTAL_W+:TOTAL_W], first[11*TOTAL_W+:TOTAL_W]
+      );
+
+      // 8 to 6
+      assign third[0+:2*TOTAL_W] = compress(
+          second[0+:TOTAL_W], second[TOTAL_W+:TOTAL_W], second[2*TOTAL_W+:TOTAL_W]
+      );
+      assign third[2*TOTAL_W+:2*TOTAL_W] = compress(
+          second[3*TOTAL_W+:TOTAL_W], second[4*TOTAL_W+:TOTAL_W], second[5*TOTAL_W+:TOTAL_W]
+      );
+      assign third[4*TOTAL_W+:2*TOTAL_W] = second[6*TOTAL_W+:2*TOTAL_W];
+
+      // 6 to 4
+      assign fourth[0+:2*TOTAL_W] = compress(
+          third[0+:TOTAL_W], third[TOTAL_W+:TOTAL_W], third[2*TOTAL_W+:TOTAL_W]
+      );
+      assign fourth[2*TOTAL_W+:2*TOTAL_W] = compress(
+          third[3*TOTAL_W+:TOTAL_W], third[4*TOTAL_W+:TOTAL_W], third[5*TOTAL_W+:TOTAL_W]
+      );
+
+      // 4 to 3 to 2
+      assign fifth[0+:2*TOTAL_W] = compress(
+          fourth[0+:TOTAL_W], fourth[TOTAL_W+:TOTAL_W], fourth[2*TOTAL_W+:TOTAL_W]
+      );
+      assign fifth[2*TOTAL_W+:TOTAL_W] = fourth[3*TOTAL_W+:TOTAL_W];
+      assign sixth = compress(
+          fifth[0+:TOTAL_W], fifth[TOTAL_W+:TOTAL_W], fifth[2*TOTAL_W+:TOTAL_W]
       );
 
       always @(posedge clk) begin
-        llr_sum_s6[TOTAL_W*leaf+:TOTAL_W]   <= fourth[0+:TOTAL_W];
-        llr_carry_s6[TOTAL_W*leaf+:TOTAL_W] <= fourth[TOTAL_W+:TOTAL_W];
+        llr_sum_s6[TOTAL_W*leaf+:TOTAL_W]   <= sixth[0+:TOTAL_W];
+        llr_carry_s6[TOTAL_W*leaf+:TOTAL_W] <= sixth[TOTAL_W+:TOTAL_W];
       end
     end
   endgenerate

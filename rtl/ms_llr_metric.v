@@ -14,6 +14,7 @@ module ms_llr_metric (
     llr_in_start,
     llr_fill_active,
     llr_fill_group,
+    llr_in_joined,
     llr_in_layers,
     llr_in_mod,
     llr_in_sig2,
@@ -37,12 +38,13 @@ module ms_llr_metric (
   // Sizes and formats
   // --------------------------------------------------------------------------
   localparam LEAVES = MS_LANES;
-  localparam LEVELS = MS_SEARCH_LEVELS;
-  localparam LAYERS = MS_SEARCH_LAYERS;
+  localparam HALF = LEAVES / 2;
+  localparam LEVELS = MS_HALF_LEVELS;
+  localparam LAYERS = MS_HALF_LAYERS;
   localparam LAYER_W = $clog2(LAYERS);
   localparam ORDER_W = LAYERS * LAYER_W;
   localparam POS_BITS = MS_LLR_POS_BITS;
-  localparam BITS = MS_LLR_BITS;
+  localparam BITS = MS_LLR_LANE_BITS;
   localparam GROUP_W = MS_SPAN_GROUP_W;
   localparam GRAY_W = POS_BITS / 2;
   localparam X_W = MS_SYM_X_W;
@@ -51,7 +53,7 @@ module ms_llr_metric (
   localparam DIST_W = MS_DIST_W;
   localparam SQ_W = 2 * MAG_W;
   localparam LAYER_SQ_W = SQ_W + 1;
-  localparam NX_W = 11;
+  localparam NX_W = MS_LLR_NX_W;
   localparam NX_PAD = NX_W - LAYER_SQ_W;
   localparam SIG2_LOW_W = MS_SIG2_W / 2;
   localparam SIG2_HIGH_W = MS_SIG2_W - SIG2_LOW_W;
@@ -62,7 +64,7 @@ module ms_llr_metric (
   localparam MW = MS_LLR_CAND_W;
   localparam METRIC_PAD = MW - DIST_W;
 
-  localparam [GROUP_W-1:0] GROUP_FIRST = 2'd0;
+  localparam [GROUP_W-1:0] GROUP_FIRST = {GROUP_W{1'b0}};
   localparam [X_W-1:0] GRAY_INNER = 5'd2;
   localparam [DIST_W-1:0] DIST_MAX = {DIST_W{1'b1}};
   localparam [BP_PART_W-1:0] BP_ROUND = {
@@ -82,7 +84,8 @@ module ms_llr_metric (
   input wire llr_in_start;
   input wire llr_fill_active;
   input wire [GROUP_W-1:0] llr_fill_group;
-  input wire [LAYERS-1:0] llr_in_layers;
+  input wire llr_in_joined;
+  input wire [2*LAYERS-1:0] llr_in_layers;
   input wire [MS_D_MOD_W-1:0] llr_in_mod;
   input wire [MS_SIG2_W-1:0] llr_in_sig2;
   input wire [ORDER_W-1:0] llr_in_order;
@@ -172,11 +175,22 @@ module ms_llr_metric (
   // Eight 4x4 squares and their sum form one array of 128 partial-product
   // bits, smaller than a 16x16 multiply, so the energy is taken here. The
   // layer mask arrives late through the job slot multiplexer, so it is
-  // applied to the layer sums rather than to the squares.
+  // applied to the layer sums rather than to the squares. A joined leaf adds
+  // the sum of its upper lane, which puts one more 12-bit add in this stage.
+  wire [LEAVES*NX_W-1:0] llr_lane_nx;
+
   generate
     for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_energy
       wire [LEVELS*SQ_W-1:0] square;
       wire [LAYERS*LAYER_SQ_W-1:0] energy;
+      wire [LAYERS-1:0] layers;
+
+      if (leaf < HALF) begin : g_lower
+        assign layers = llr_in_layers[LAYERS-1:0];
+      end else begin : g_upper
+        assign layers = llr_in_joined ? llr_in_layers[2*LAYERS-1:LAYERS]
+                                      : llr_in_layers[LAYERS-1:0];
+      end
 
       for (level = 0; level < LEVELS; level = level + 1) begin : g_level
         wire [  X_W-1:0] x;
@@ -188,17 +202,29 @@ module ms_llr_metric (
       end
 
       for (layer = 0; layer < LAYERS; layer = layer + 1) begin : g_layer
-        assign energy[LAYER_SQ_W*layer+:LAYER_SQ_W] = llr_in_layers[layer] ?
+        assign energy[LAYER_SQ_W*layer+:LAYER_SQ_W] = layers[layer] ?
             ({1'b0, square[SQ_W*(2*layer)+:SQ_W]} + {1'b0, square[SQ_W*(2*layer+1)+:SQ_W]})
             : {LAYER_SQ_W{1'b0}};
       end
 
+      assign llr_lane_nx[NX_W*leaf+:NX_W] = ({{NX_PAD{1'b0}}, energy[0+:LAYER_SQ_W]}
+          + {{NX_PAD{1'b0}}, energy[LAYER_SQ_W+:LAYER_SQ_W]})
+          + ({{NX_PAD{1'b0}}, energy[2*LAYER_SQ_W+:LAYER_SQ_W]}
+          + {{NX_PAD{1'b0}}, energy[3*LAYER_SQ_W+:LAYER_SQ_W]});
+    end
+
+    for (leaf = 0; leaf < LEAVES; leaf = leaf + 1) begin : g_leaf_nx
+      localparam PARTNER = (leaf < HALF) ? leaf + HALF : leaf - HALF;
+
+      wire [NX_W-1:0] own;
+      wire [NX_W-1:0] partner;
+
+      assign own     = llr_lane_nx[NX_W*leaf+:NX_W];
+      assign partner = llr_in_joined ? llr_lane_nx[NX_W*PARTNER+:NX_W] : {NX_W{1'b0}};
+
       always @(posedge clk) begin
         if (llr_in_vector) begin
-          llr_nx_s1[NX_W*leaf+:NX_W] <= ({{NX_PAD{1'b0}}, energy[0+:LAYER_SQ_W]}
-              + {{NX_PAD{1'b0}}, energy[LAYER_SQ_W+:LAYER_SQ_W]})
-              + ({{NX_PAD{1'b0}}, energy[2*LAYER_SQ_W+:LAYER_SQ_W]}
-              + {{NX_PAD{1'b0}}, energy[3*LAYER_SQ_W+:LAYER_SQ_W]});
+          llr_nx_s1[NX_W*leaf+:NX_W] <= own + partner;
         end
       end
     end

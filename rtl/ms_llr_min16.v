@@ -1,9 +1,10 @@
 // ============================================================================
-// ms_llr_min16.v : two-stage minimum of sixteen signed values
+// ms_llr_min16.v : two-stage minimum of up to sixteen signed values
 // ============================================================================
 
 module ms_llr_min16 #(
-    parameter WIDTH = 22
+    parameter WIDTH  = 22,
+    parameter INPUTS = 16
 ) (
     clk,
     din,
@@ -11,8 +12,7 @@ module ms_llr_min16 #(
 );
 
   localparam QUAD = 4;
-  localparam QUADS = 4;
-  localparam INPUTS = QUAD * QUADS;
+  localparam QUADS = INPUTS / QUAD;
 
   input wire clk;
   input wire [INPUTS*WIDTH-1:0] din;
@@ -69,10 +69,20 @@ module ms_llr_min16 #(
   // --------------------------------------------------------------------------
   // Minimum of the quads
   // --------------------------------------------------------------------------
-  reg [WIDTH-1:0] llr_min_q;
+  // With two quads the missing pair repeats quad 0, which ties and never wins
+  reg  [     WIDTH-1:0] llr_min_q;
+  wire [QUAD*WIDTH-1:0] llr_quads;
+
+  generate
+    if (QUADS == QUAD) begin : g_four
+      assign llr_quads = llr_quad_q;
+    end else begin : g_two
+      assign llr_quads = {llr_quad_q[0+:WIDTH], llr_quad_q[0+:WIDTH], llr_quad_q};
+    end
+  endgenerate
 
   always @(posedge clk) begin
-    llr_min_q <= smallest(llr_quad_q);
+    llr_min_q <= smallest(llr_quads);
   end
 
   assign dout = llr_min_q;

@@ -13,6 +13,7 @@ module ms_llr_checker #(
     span_leaf_group,
     span_leaf_ok,
     span_vec_marker,
+    span_vec_joined,
     span_vec_info,
     span_vec_index,
     span_vec_pass,
@@ -28,6 +29,7 @@ module ms_llr_checker #(
     llr_vec_perm,
     llr_in_start,
     llr_in_final,
+    llr_in_last,
     llr_rec_write,
     llr_fill_active,
     llr_rec_read,
@@ -37,16 +39,16 @@ module ms_llr_checker #(
 
   `include "ms_defs.vh"
 
-  // Group 0 at the input to the output pulse: three more groups, the leaf
-  // stages (three more with the a-priori term), two tree stages, the
-  // accumulator, five final stages and the output register
-  localparam int LATENCY = (ITERATIVE != 0) ? 19 : 16;
+  // Last group at the input to the output pulse: the leaf stages (three
+  // more with the a-priori term), two tree stages, the accumulator, five
+  // final stages and the output register
+  localparam int LATENCY = (ITERATIVE != 0) ? 16 : 13;
+  localparam int JOINED_SPACING = 8;
   localparam int REC_PTR_W = $clog2(REC_DEPTH) + 1;
   localparam int FIELDS_W = 1 + MS_TINFO_W + MS_VEC_IDX_W + MS_LLR_BITS * MS_LLR_W
       + 2 * MS_LLR_BITS + MS_VSIDE_PERM_W;
   localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_FIRST = '0;
-  localparam logic [MS_SPAN_GROUP_W-1:0] GROUP_LAST = '1;
-  localparam logic [MS_VSIDE_PERM_W-1:0] PERM_IDENTITY = 8'b11_10_01_00;
+  localparam logic [MS_VSIDE_PERM_W-1:0] PERM_IDENTITY = 24'o76543210;
   localparam int APRI_W = MS_LLR_BITS * MS_LLR_W;
 
   input logic clk;
@@ -56,6 +58,7 @@ module ms_llr_checker #(
   input logic [MS_SPAN_GROUP_W-1:0] span_leaf_group;
   input logic [MS_LANES-1:0] span_leaf_ok;
   input logic span_vec_marker;
+  input logic span_vec_joined;
   input logic [MS_TINFO_W-1:0] span_vec_info;
   input logic [MS_VEC_IDX_W-1:0] span_vec_index;
   input logic [MS_PASS_W-1:0] span_vec_pass;
@@ -71,6 +74,7 @@ module ms_llr_checker #(
   input logic [MS_VSIDE_PERM_W-1:0] llr_vec_perm;
   input logic llr_in_start;
   input logic llr_in_final;
+  input logic llr_in_last;
   input logic llr_rec_write;
   input logic llr_fill_active;
   input logic llr_rec_read;
@@ -95,7 +99,9 @@ module ms_llr_checker #(
   logic [     MS_TINFO_W-1:0] prev_info;
   logic [   MS_VEC_IDX_W-1:0] prev_index;
   logic [         APRI_W-1:0] prev_apri;
-  logic [                2:0] since_start;
+  logic                       prev_joined;
+  logic [                3:0] since_start;
+  logic                       item_end;
 
   assign vector_group = span_leaf_valid && !span_vec_marker;
   assign vector_start = llr_in_start && !span_vec_marker;
@@ -104,6 +110,7 @@ module ms_llr_checker #(
                                   MS_D_N_W];
   assign start_pass = MS_D_N_W'(span_vec_pass);
   assign rec_used = llr_rec_wr_q - llr_rec_rd_q;
+  assign item_end = llr_in_last && llr_in_final;
   assign output_fields = {
     llr_vec_marker,
     llr_vec_info,
@@ -129,8 +136,8 @@ module ms_llr_checker #(
       recent_valid <= {recent_valid[1:0], llr_vec_valid};
       last_group   <= span_leaf_group;
       recent_start <= {recent_start[1:0], llr_in_start};
-      start_line   <= {start_line[LATENCY-2:0], llr_rec_write};
-      marker_line  <= {marker_line[LATENCY-2:0], llr_rec_write && span_vec_marker};
+      start_line   <= {start_line[LATENCY-2:0], item_end};
+      marker_line  <= {marker_line[LATENCY-2:0], item_end && llr_fill_active};
     end
   end
 
@@ -143,6 +150,7 @@ module ms_llr_checker #(
       prev_info   <= '0;
       prev_index  <= '0;
       prev_apri   <= '0;
+      prev_joined <= 1'b0;
       since_start <= '0;
     end else if (llr_in_start) begin
       prev_final  <= llr_in_final;
@@ -150,7 +158,8 @@ module ms_llr_checker #(
       prev_info   <= span_vec_info;
       prev_index  <= span_vec_index;
       prev_apri   <= apri_vec_llr;
-      since_start <= 3'd1;
+      prev_joined <= span_vec_joined && !span_vec_marker;
+      since_start <= 4'd1;
     end else if (since_start != '1) begin
       since_start <= since_start + 1'b1;
     end
@@ -161,7 +170,7 @@ module ms_llr_checker #(
   // --------------------------------------------------------------------------
   a_vector_groups_follow :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vector_group && span_leaf_group != GROUP_LAST |=>
+      vector_group && !llr_in_last |=>
       vector_group && span_leaf_group == last_group + 1'b1)
   else $error("vector group %0d is not followed by the next group", last_group);
 
@@ -174,6 +183,21 @@ module ms_llr_checker #(
   a_item_spacing :
   assert property (@(posedge clk) disable iff (!rst_n) llr_in_start |-> recent_start == '0)
   else $error("two vectors or markers start within 4 cycles");
+
+  a_joined_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      llr_in_start && prev_joined |-> int'(since_start) >= JOINED_SPACING)
+  else $error("a vector or marker starts %0d cycles after a joined vector", since_start);
+
+  a_joined_by_n :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_start |-> span_vec_joined == (int'(start_n) > MS_HALF_LAYERS))
+  else $error("vector of %0d layers with joined %b", start_n, span_vec_joined);
+
+  a_joined_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vector_group && span_leaf_group != GROUP_FIRST |-> span_vec_joined == prev_joined)
+  else $error("span_vec_joined changed within a vector");
 
   a_no_vector_in_marker :
   assert property (@(posedge clk) disable iff (!rst_n) llr_fill_active |-> !vector_group)
@@ -212,7 +236,7 @@ module ms_llr_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       vector_start && span_vec_pass != '0 |->
       span_vec_pass == prev_pass + 1'b1 && span_vec_info == prev_info &&
-      span_vec_index == prev_index && since_start == 3'd4)
+      span_vec_index == prev_index && since_start == 4'd4)
   else
     $error(
         "pass %0d of vector %0d does not follow pass %0d of vector %0d 4 cycles earlier",
@@ -248,14 +272,14 @@ module ms_llr_checker #(
   // --------------------------------------------------------------------------
   // Output
   // --------------------------------------------------------------------------
-  // One output per vector, counted from the group 0 of its last pass
+  // One output per vector, counted from the last group of its last pass
   a_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) llr_rec_write |-> ##LATENCY llr_vec_valid)
-  else $error("no output %0d cycles after the last pass of a vector started", LATENCY);
+  assert property (@(posedge clk) disable iff (!rst_n) item_end |-> ##LATENCY llr_vec_valid)
+  else $error("no output %0d cycles after the last group of a vector", LATENCY);
 
   a_no_extra_output :
   assert property (@(posedge clk) disable iff (!rst_n) llr_vec_valid |-> start_line[LATENCY-1])
-  else $error("output without a last pass %0d cycles earlier", LATENCY);
+  else $error("output without a last group %0d cycles earlier", LATENCY);
 
   a_permute_identity :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -304,7 +328,7 @@ module ms_llr_checker #(
   assign output_desc = regs_slot_desc[MS_DESC_W*llr_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+:MS_DESC_W];
 
   // A merged PERMUTE vector of every N and modulation
-  for (genvar n = 1; n <= MS_SEARCH_LAYERS; n++) begin : g_cover_n
+  for (genvar n = 1; n <= MS_HALF_LAYERS; n++) begin : g_cover_n
     for (genvar m = 0; m < 4; m++) begin : g_cover_mod
       c_permute :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -313,6 +337,26 @@ module ms_llr_checker #(
           output_desc[MS_D_MOD_LSB+:MS_D_MOD_W] == MS_D_MOD_W'(m));
     end
   end
+
+  // A joined vector of every N and modulation, and a change of mode in
+  // either direction at the closest spacing
+  for (genvar n = MS_HALF_LAYERS + 1; n <= MS_MAX_LAYERS; n++) begin : g_cover_joined_n
+    for (genvar m = 0; m < 4; m++) begin : g_cover_mod
+      c_joined :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          vector_start && span_vec_joined && start_n == MS_D_N_W'(n) &&
+          regs_slot_desc[MS_DESC_W*span_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]+MS_D_MOD_LSB+:
+                         MS_D_MOD_W] == MS_D_MOD_W'(m));
+    end
+  end
+
+  c_joined_to_split :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      llr_in_start && !span_vec_joined && prev_joined && int'(since_start) == JOINED_SPACING);
+
+  c_split_to_joined :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      vector_start && span_vec_joined && !prev_joined && since_start == 4'd4);
 
   if (ITERATIVE != 0) begin : g_cover_apri
     c_permute_apriori :
@@ -333,6 +377,7 @@ bind ms_llr ms_llr_checker #(
     .span_leaf_group   (span_leaf_group),
     .span_leaf_ok      (span_leaf_ok),
     .span_vec_marker   (span_vec_marker),
+    .span_vec_joined   (span_vec_joined),
     .span_vec_info     (span_vec_info),
     .span_vec_index    (span_vec_index),
     .span_vec_pass     (span_vec_pass),
@@ -348,6 +393,7 @@ bind ms_llr ms_llr_checker #(
     .llr_vec_perm      (llr_vec_perm),
     .llr_in_start      (llr_in_start),
     .llr_in_final      (llr_in_final),
+    .llr_in_last       (llr_in_last),
     .llr_rec_write     (llr_rec_write),
     .llr_fill_active   (llr_fill_active),
     .llr_rec_read      (llr_rec_read),

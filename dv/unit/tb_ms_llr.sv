@@ -10,9 +10,19 @@ module tb_ms_llr #(
 
   localparam int LEAVES = 64;
   localparam int LEVELS = 8;
+  localparam int WIDE_LEVELS = 16;
   localparam int GROUPS = 4;
+  localparam int JOINED_GROUPS = 8;
   localparam int GROUP_LEAVES = 16;
+  localparam int LANES = 16;
+  localparam int HALF = 8;
   localparam int BITS = 32;
+  localparam int VEC_BITS = 64;
+  localparam int WREC_WORDS = 96;
+  localparam int WR_PERM = 24;
+  localparam int WR_EXP = 32;
+  localparam int WR_SIG2 = 33;
+  localparam int WR_NOISE = 34;
   localparam int SLOTS = 4;
   localparam int RREC_WORDS = 16;
   localparam int PASSES = 4;
@@ -28,9 +38,12 @@ module tb_ms_llr #(
   // --------------------------------------------------------------------------
   // A PERMUTE vector has one pass per layer. Pass p keeps its R record at
   // word 16 p, its symbols at 512 p and its distances and valid flags at
-  // 64 p, the layout the model takes. Other items use pass 0 alone.
+  // 64 p, the layout the model takes. Other items use pass 0 alone. A
+  // joined vector keeps the model's wide record in wrec and its symbols of
+  // 16 levels in wx, with its distances and valid flags at pass 0.
   class llr_item;
     bit                             marker;
+    bit                             joined;
     bit                             single_group;
     bit                             permute;
     int                             passes;
@@ -44,36 +57,55 @@ module tb_ms_llr #(
     int                             x            [PASSES*LEAVES*LEVELS];
     int unsigned                    distance     [       PASSES*LEAVES];
     int                             ok           [       PASSES*LEAVES];
-    int                             la           [                BITS];
+    int unsigned                    wrec         [          WREC_WORDS];
+    int                             wx           [  LEAVES*WIDE_LEVELS];
+    int                             la           [            VEC_BITS];
     int                             gap;
-    int                             llr          [                BITS];
-    int                             clipf        [                BITS];
-    int                             missf        [                BITS];
+    int                             llr          [            VEC_BITS];
+    int                             clipf        [            VEC_BITS];
+    int                             missf        [            VEC_BITS];
 
     function int groups();
-      return (marker && single_group) ? 1 : GROUPS;
+      if (marker) return single_group ? 1 : GROUPS;
+      return joined ? JOINED_GROUPS : GROUPS;
     endfunction
 
-    function logic [7:0] perm(input int pass);
-      return 8'(rrec[RREC_WORDS*pass+MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
+    // PERM in 3-bit fields, from the 2-bit fields of the 512-bit record or
+    // from the wide record
+    function logic [MS_VSIDE_PERM_W-1:0] perm(input int pass);
+      logic [MS_VSIDE_PERM_W-1:0] fields = '0;
+      logic [7:0] narrow = 8'(rrec[RREC_WORDS*pass+MS_RR_PERM_LSB/32] >> (MS_RR_PERM_LSB % 32));
+      for (int k = 0; k < MS_MAX_LAYERS; k++) begin
+        if (joined) fields[3*k+:3] = 3'(wrec[WR_PERM+k]);
+        else if (k < 4) fields[3*k+:3] = {1'b0, narrow[2*k+:2]};
+      end
+      return fields;
     endfunction
 
     // The permutation ms_pack receives: the identity for a PERMUTE item,
     // whose LLRs leave in codeword layer order
-    function logic [7:0] out_perm();
-      return info[MS_TINFO_PERMUTE] ? 8'b11_10_01_00 : perm(0);
+    function logic [MS_VSIDE_PERM_W-1:0] out_perm();
+      return info[MS_TINFO_PERMUTE] ? 24'o76543210 : perm(0);
     endfunction
 
     // Fields of the R record that ms_span passes on
     function logic [MS_VSIDE_W-1:0] side(input int pass);
       logic [ MS_RREC_W-1:0] r;
       logic [MS_VSIDE_W-1:0] fields;
-      for (int w = 0; w < RREC_WORDS; w++) r[32*w+:32] = rrec[RREC_WORDS*pass+w];
-      fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
-      fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
-      fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
-      fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = r[MS_RR_EXP_LSB+:MS_EXP_W];
-      fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = r[MS_RR_PERM_LSB+:MS_VSIDE_PERM_W];
+      if (joined) begin
+        fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = MS_SIG2_W'(wrec[WR_SIG2]);
+        fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] = MS_NW_IMANT_W'(wrec[WR_NOISE] >> MS_NW_IMANT_LSB);
+        fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = MS_NW_IEXP_W'(wrec[WR_NOISE] >> MS_NW_IEXP_LSB);
+        fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = MS_EXP_W'(wrec[WR_EXP]);
+      end else begin
+        for (int w = 0; w < RREC_WORDS; w++) r[32*w+:32] = rrec[RREC_WORDS*pass+w];
+        fields[MS_VSIDE_SIG2_LSB+:MS_SIG2_W] = r[MS_RR_SIG2_LSB+:MS_SIG2_W];
+        fields[MS_VSIDE_IMANT_LSB+:MS_NW_IMANT_W] =
+            r[MS_RR_NOISE_LSB+MS_NW_IMANT_LSB+:MS_NW_IMANT_W];
+        fields[MS_VSIDE_IEXP_LSB+:MS_NW_IEXP_W] = r[MS_RR_NOISE_LSB+MS_NW_IEXP_LSB+:MS_NW_IEXP_W];
+        fields[MS_VSIDE_EXP_LSB+:MS_EXP_W] = r[MS_RR_EXP_LSB+:MS_EXP_W];
+      end
+      fields[MS_VSIDE_PERM_LSB+:MS_VSIDE_PERM_W] = perm(pass);
       return fields;
     endfunction
 
@@ -83,6 +115,10 @@ module tb_ms_llr #(
       int exponent = int'(rrec[base+MS_RR_EXP_LSB/32] >> (MS_RR_EXP_LSB % 32)) & 31;
       int lsb = MS_RR_NOISE_LSB + MS_NW_IEXP_LSB;
       int iexp = int'(rrec[base+lsb/32] >> (lsb % 32)) & 31;
+      if (joined) begin
+        exponent = int'(wrec[WR_EXP]) & 31;
+        iexp = int'(wrec[WR_NOISE] >> MS_NW_IEXP_LSB) & 31;
+      end
       return iexp + 28 - 2 * exponent;
     endfunction
   endclass
@@ -95,25 +131,26 @@ module tb_ms_llr #(
 
   logic [2047:0] regs_slot_desc = '0;
   logic          span_leaf_valid = 1'b0;
-  logic [   1:0] span_leaf_group = '0;
+  logic [   2:0] span_leaf_group = '0;
   logic [ 639:0] span_leaf_x = '0;
   logic [ 319:0] span_leaf_dist = '0;
   logic [  15:0] span_leaf_ok = '0;
   logic          span_vec_marker = 1'b0;
+  logic          span_vec_joined = 1'b0;
   logic [  17:0] span_vec_info = '0;
   logic [   7:0] span_vec_index = '0;
   logic [   1:0] span_vec_pass = '0;
   logic          span_vec_pass_last = 1'b1;
-  logic [  48:0] span_vec_side = '0;
-  logic [ 255:0] apri_vec_llr = '0;
+  logic [  64:0] span_vec_side = '0;
+  logic [ 511:0] apri_vec_llr = '0;
   logic          llr_vec_valid;
   logic          llr_vec_marker;
   logic [  17:0] llr_vec_info;
   logic [   7:0] llr_vec_index;
-  logic [ 255:0] llr_vec_llr;
-  logic [  31:0] llr_vec_clip;
-  logic [  31:0] llr_vec_miss;
-  logic [   7:0] llr_vec_perm;
+  logic [ 511:0] llr_vec_llr;
+  logic [  63:0] llr_vec_clip;
+  logic [  63:0] llr_vec_miss;
+  logic [  23:0] llr_vec_perm;
 
   always #1 clk = ~clk;
 
@@ -129,6 +166,7 @@ module tb_ms_llr #(
       .span_leaf_dist    (span_leaf_dist),
       .span_leaf_ok      (span_leaf_ok),
       .span_vec_marker   (span_vec_marker),
+      .span_vec_joined   (span_vec_joined),
       .span_vec_info     (span_vec_info),
       .span_vec_index    (span_vec_index),
       .span_vec_pass     (span_vec_pass),
@@ -148,11 +186,11 @@ module tb_ms_llr #(
   // --------------------------------------------------------------------------
   // Scoreboard state
   // --------------------------------------------------------------------------
-  llr_item item_q                [    $];
-  llr_item expect_q              [    $];
-  int      slot_n                [SLOTS];
-  int      slot_mod              [SLOTS];
-  int      slot_clip             [SLOTS];
+  llr_item item_q                   [    $];
+  llr_item expect_q                 [    $];
+  int      slot_n                   [SLOTS];
+  int      slot_mod                 [SLOTS];
+  int      slot_clip                [SLOTS];
 
   int      errors = 0;
   int      checks = 0;
@@ -168,7 +206,16 @@ module tb_ms_llr #(
   int      permute_missing = 0;
   int      permute_apri = 0;
   int      permute_rescued = 0;
-  int      permute_shapes        [    4] [4];
+  int      permute_shapes           [    4] [4];
+  int      joined_seen = 0;
+  int      joined_inside = 0;
+  int      joined_clipped = 0;
+  int      joined_missing = 0;
+  int      joined_upper_missing = 0;
+  int      joined_full = 0;
+  int      joined_shapes            [    4] [4];
+  int      mode_changes = 0;
+  bit      last_joined = 1'b0;
   bit      traffic_on = 1'b0;
   bit      drive_in_reset = 1'b0;
 
@@ -401,7 +448,7 @@ module tb_ms_llr #(
 
   function automatic void fill_apriori(llr_item item, input int apri_mode);
     if (ITERATIVE != 0) begin
-      for (int b = 0; b < BITS; b++) begin
+      for (int b = 0; b < VEC_BITS; b++) begin
         case (apri_mode)
           1:       item.la[b] = 100;
           2:       item.la[b] = ($urandom_range(1) == 0) ? 127 : -128;
@@ -494,6 +541,98 @@ module tb_ms_llr #(
     return item;
   endfunction
 
+  // Wide record of a joined vector: random words, a permutation of layers 0
+  // to N - 1 on positions 0 to N - 1 and the scaling fields by shift mode as
+  // in random_rrec
+  function automatic void random_wrec(llr_item item, input int shift_mode);
+    llr_item narrow = new();
+    int      order          [$];
+    int      lsb;
+
+    random_rrec(narrow, 0, shift_mode);
+    foreach (item.wrec[w]) item.wrec[w] = $urandom;
+    for (int layer = 0; layer < item.n; layer++) order.push_back(layer);
+    order.shuffle();
+    for (int k = 0; k < MS_MAX_LAYERS; k++) item.wrec[WR_PERM+k] = (k < item.n) ? order[k] : 0;
+    item.wrec[WR_EXP] = get_field(narrow, 0, MS_RR_EXP_LSB, MS_EXP_W);
+    item.wrec[WR_SIG2] = get_field(narrow, 0, MS_RR_SIG2_LSB, MS_SIG2_W);
+    lsb = MS_RR_NOISE_LSB + MS_NW_IEXP_LSB;
+    item.wrec[WR_NOISE][MS_NW_IEXP_LSB+:MS_NW_IEXP_W] =
+        MS_NW_IEXP_W'(get_field(narrow, 0, lsb, MS_NW_IEXP_W));
+  endfunction
+
+  // Leaves of a joined vector. Kinds as in fill_pass. A shared level keeps
+  // the symbol of slot 0 on every leaf, and the upper kind shares all levels
+  // of layers 4 and above, so that positions 4 to 7 have no
+  // counter-hypothesis while positions 0 to 3 keep theirs.
+  localparam int K_UPPER = 8;
+  localparam int K_JOINED_KINDS = 9;
+
+  function automatic void fill_joined(llr_item item, input int kind);
+    int          pam = pam_of(item.mod);
+    int          count;
+    int          dist_mode = $urandom_range(4);
+    int          shared;
+    int          base = $urandom_range(1 << 18);
+    int unsigned sig2 = item.wrec[WR_SIG2];
+
+    if (kind == K_BIAS) begin
+      sig2 = DIST_MAX - $urandom_range(3);
+      item.wrec[WR_SIG2] = sig2;
+    end
+
+    case (kind)
+      K_SINGLE: count = 1;
+      K_FULL:   count = LEAVES;
+      default:  count = ($urandom_range(3) == 0) ? LEAVES : $urandom_range(LEAVES, 1);
+    endcase
+
+    case (kind)
+      K_COMMON: shared = $urandom_range(16'hFFFF, 1);
+      K_UPPER:  shared = 16'hFF00;
+      default:  shared = 0;
+    endcase
+
+    for (int q = 0; q < LEAVES; q++) begin
+      longint nx = 0;
+      longint bias;
+      item.ok[q] = (q < count) ? 1 : 0;
+      for (int l = 0; l < WIDE_LEVELS; l++) begin
+        int v;
+        if (l >= 2 * item.n) v = 0;
+        else if (shared[l] && q > 0) v = item.wx[l];
+        else v = random_odd(pam);
+        item.wx[WIDE_LEVELS*q+l] = v;
+        nx += longint'(v * v);
+      end
+      if (kind == K_TIES) begin
+        item.distance[q] = (q == 0) ? random_dist(dist_mode) : item.distance[0];
+      end else if (kind == K_FINE) begin
+        bias = (longint'(sig2) * nx + 64'sd8) >>> 4;
+        if (bias > DIST_MAX) bias = DIST_MAX;
+        bias += longint'(base) + longint'($urandom_range(15));
+        item.distance[q] = int'((bias > DIST_MAX) ? DIST_MAX : bias);
+      end else begin
+        item.distance[q] = random_dist(dist_mode);
+      end
+    end
+  endfunction
+
+  function automatic llr_item make_joined(input int tag, input int kind, input int apri_mode);
+    llr_item item = new_item(tag, 1'b0);
+    item.joined = 1'b1;
+    random_wrec(item, shift_mode_of(kind));
+    fill_joined(item, kind);
+    fill_apriori(item, apri_mode);
+    return item;
+  endfunction
+
+  // A vector of the slot's mode
+  function automatic llr_item make_any(input int tag, input int apri_mode);
+    if (slot_n[tag] > 4) return make_joined(tag, $urandom_range(K_JOINED_KINDS - 1), apri_mode);
+    return make_vector(tag, $urandom_range(K_KINDS - 1), apri_mode);
+  endfunction
+
   // --------------------------------------------------------------------------
   // Slot table
   // --------------------------------------------------------------------------
@@ -531,6 +670,9 @@ module tb_ms_llr #(
   int      bus_pass;
   int      bus_group;
   int      gap_left = 0;
+  int      cycle = 0;
+  int      last_start = 0;
+  int      last_groups = 0;
 
   task automatic drive_bus(input llr_item item, input int pass, input int group);
     int qo;
@@ -538,8 +680,9 @@ module tb_ms_llr #(
 
     if (item == null) begin
       span_leaf_valid    <= 1'b0;
-      span_leaf_group    <= 2'($urandom);
+      span_leaf_group    <= 3'($urandom);
       span_vec_marker    <= 1'($urandom);
+      span_vec_joined    <= 1'($urandom);
       span_vec_pass      <= 2'($urandom);
       span_vec_pass_last <= 1'($urandom);
       span_leaf_ok       <= 16'($urandom);
@@ -549,22 +692,36 @@ module tb_ms_llr #(
     qo = LEAVES * pass;
     xo = LEAVES * LEVELS * pass;
     span_leaf_valid    <= 1'b1;
-    span_leaf_group    <= 2'(group);
+    span_leaf_group    <= 3'(group);
     span_vec_marker    <= item.marker;
+    span_vec_joined    <= item.joined;
     span_vec_info      <= item.info;
     span_vec_index     <= item.index;
     span_vec_pass      <= 2'(pass);
     span_vec_pass_last <= pass == item.passes - 1;
     span_vec_side      <= item.side(pass);
-    for (int j = 0; j < GROUP_LEAVES; j++) begin
-      int q = GROUP_LEAVES * group + j;
-      span_leaf_ok[j] <= item.ok[qo+q][0];
-      span_leaf_dist[20*j+:20] <= 20'(item.distance[qo+q]);
-      for (int l = 0; l < LEVELS; l++) begin
-        span_leaf_x[40*j+5*l+:5] <= 5'(item.x[xo+LEVELS*q+l]);
+    if (item.joined) begin
+      // Lanes j and 8 + j carry the low and high levels of slot 8 g + j
+      for (int j = 0; j < LANES; j++) begin
+        int q = HALF * group + j % HALF;
+        int lo = (j < HALF) ? 0 : LEVELS;
+        span_leaf_ok[j] <= item.ok[q][0];
+        span_leaf_dist[20*j+:20] <= 20'(item.distance[q]);
+        for (int l = 0; l < LEVELS; l++) begin
+          span_leaf_x[40*j+5*l+:5] <= 5'(item.wx[WIDE_LEVELS*q+lo+l]);
+        end
+      end
+    end else begin
+      for (int j = 0; j < GROUP_LEAVES; j++) begin
+        int q = GROUP_LEAVES * group + j;
+        span_leaf_ok[j] <= item.ok[qo+q][0];
+        span_leaf_dist[20*j+:20] <= 20'(item.distance[qo+q]);
+        for (int l = 0; l < LEVELS; l++) begin
+          span_leaf_x[40*j+5*l+:5] <= 5'(item.x[xo+LEVELS*q+l]);
+        end
       end
     end
-    for (int b = 0; b < BITS; b++) apri_vec_llr[8*b+:8] <= 8'(item.la[b]);
+    for (int b = 0; b < VEC_BITS; b++) apri_vec_llr[8*b+:8] <= 8'(item.la[b]);
   endtask
 
   // LLRs of one pass alone, by position
@@ -574,25 +731,50 @@ module tb_ms_llr #(
     int          x       [LEAVES*LEVELS];
     int unsigned distance[       LEAVES];
     int          ok      [       LEAVES];
+    int          la      [         BITS];
     foreach (rrec[w]) rrec[w] = item.rrec[RREC_WORDS*pass+w];
     foreach (x[i]) x[i] = item.x[LEAVES*LEVELS*pass+i];
     foreach (distance[q]) distance[q] = item.distance[LEAVES*pass+q];
     foreach (ok[q]) ok[q] = item.ok[LEAVES*pass+q];
-    ms_model_llr(item.n, item.mod, item.clip, rrec, x, distance, ok, item.la, llr, clipf, missf);
+    foreach (la[b]) la[b] = item.la[b];
+    ms_model_llr(item.n, item.mod, item.clip, rrec, x, distance, ok, la, llr, clipf, missf);
   endfunction
 
+  // The model's LLRs of up to four layers, with the positions above left
+  // at zero
   function automatic void accept(llr_item item);
+    int llr  [BITS];
+    int clipf[BITS];
+    int missf[BITS];
+    int la   [BITS];
+
+    foreach (item.llr[b]) begin
+      item.llr[b]   = 0;
+      item.clipf[b] = 0;
+      item.missf[b] = 0;
+    end
     if (item.marker) begin
-      foreach (item.llr[b]) begin
-        item.llr[b]   = 0;
-        item.clipf[b] = 0;
-        item.missf[b] = 0;
-      end
-    end else if (item.permute) begin
-      ms_model_llr_permute(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok,
-                           item.la, item.llr, item.clipf, item.missf);
+      // nothing to model
+    end else if (item.joined) begin
+      int unsigned distance[LEAVES];
+      int          ok      [LEAVES];
+      foreach (distance[q]) distance[q] = item.distance[q];
+      foreach (ok[q]) ok[q] = item.ok[q];
+      ms_model_llr_wide(item.n, item.mod, item.clip, item.wrec, item.wx, distance, ok, item.la,
+                        item.llr, item.clipf, item.missf);
     end else begin
-      model_pass(item, 0, item.llr, item.clipf, item.missf);
+      if (item.permute) begin
+        foreach (la[b]) la[b] = item.la[b];
+        ms_model_llr_permute(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok,
+                             la, llr, clipf, missf);
+      end else begin
+        model_pass(item, 0, llr, clipf, missf);
+      end
+      for (int b = 0; b < BITS; b++) begin
+        item.llr[b]   = llr[b];
+        item.clipf[b] = clipf[b];
+        item.missf[b] = missf[b];
+      end
     end
     expect_q.push_back(item);
   endfunction
@@ -604,16 +786,16 @@ module tb_ms_llr #(
     int count = 0;
     foreach (lonely[b]) lonely[b] = 0;
     for (int p = 0; p < item.passes; p++) begin
-      int         llr                 [BITS];
-      int         clipf               [BITS];
-      int         missf               [BITS];
-      logic [7:0] perm = item.perm(p);
+      int                         llr                 [BITS];
+      int                         clipf               [BITS];
+      int                         missf               [BITS];
+      logic [MS_VSIDE_PERM_W-1:0] perm = item.perm(p);
       model_pass(item, p, llr, clipf, missf);
       for (int k = 0; k < item.n; k++) begin
-        for (int b = 0; b < 8; b++) if (missf[8*k+b] != 0) lonely[8*perm[2*k+:2]+b] = 1;
+        for (int b = 0; b < 8; b++) if (missf[8*k+b] != 0) lonely[8*perm[3*k+:3]+b] = 1;
       end
     end
-    foreach (lonely[b]) if (lonely[b] != 0 && item.missf[b] == 0) count++;
+    for (int b = 0; b < BITS; b++) if (lonely[b] != 0 && item.missf[b] == 0) count++;
     return count;
   endfunction
 
@@ -625,6 +807,7 @@ module tb_ms_llr #(
     next_item  = null;
     next_pass  = 0;
     next_group = 0;
+    cycle++;
 
     if (!rst_n) begin
       gap_left = 0;
@@ -634,6 +817,14 @@ module tb_ms_llr #(
         if (bus_pass == 0 && bus_group == 0) begin
           void'(item_q.pop_front());
           accept(bus_item);
+          if (!bus_item.marker) begin
+            if (bus_item.joined != last_joined && cycle - last_start == last_groups) begin
+              mode_changes++;
+            end
+            last_joined = bus_item.joined;
+            last_start  = cycle;
+            last_groups = bus_item.groups();
+          end
         end
         if (bus_group + 1 < bus_item.groups()) begin
           next_item  = bus_item;
@@ -693,7 +884,7 @@ module tb_ms_llr #(
            ));
     end
 
-    for (int b = 0; b < BITS; b++) begin
+    for (int b = 0; b < VEC_BITS; b++) begin
       logic [7:0] want = 8'(item.llr[b]);
       checks++;
       if (llr_vec_llr[8*b+:8] !== want || llr_vec_clip[b] !== item.clipf[b][0] ||
@@ -702,7 +893,8 @@ module tb_ms_llr #(
         if (mismatches <= 4) begin
           fail($sformatf(
                "%s index %0d N %0d MOD %0d clip %0d sh %0d %s %0d bit %0d: llr %0d clip %b miss %b, model %0d %0d %0d",
-               item.marker ? "marker" : (item.permute ? "PERMUTE vector" : "vector"),
+               item.marker ? "marker" : (item.permute ? "PERMUTE vector" :
+                                         (item.joined ? "joined vector" : "vector")),
                item.index,
                item.n,
                item.mod,
@@ -727,6 +919,12 @@ module tb_ms_llr #(
         else if (item.clipf[b] != 0) llr_clipped++;
         else llr_inside++;
         if (item.la[b] != 0) llr_apri++;
+        if (item.joined) begin
+          if (item.missf[b] != 0) joined_missing++;
+          else if (item.clipf[b] != 0) joined_clipped++;
+          else joined_inside++;
+          if (item.missf[b] != 0 && b >= BITS) joined_upper_missing++;
+        end
         if (item.permute) begin
           if (item.missf[b] != 0) permute_missing++;
           else if (item.clipf[b] != 0) permute_clipped++;
@@ -740,6 +938,11 @@ module tb_ms_llr #(
       markers_seen++;
     end else begin
       vectors_seen++;
+      if (item.joined) begin
+        joined_seen++;
+        joined_shapes[item.n-5][item.mod]++;
+        if (item.ok[LEAVES-1] != 0) joined_full++;
+      end
       if (item.permute) begin
         permute_seen++;
         permute_shapes[item.n-1][item.mod]++;
@@ -783,7 +986,7 @@ module tb_ms_llr #(
 
   task automatic random_slots();
     for (int s = 0; s < SLOTS; s++) begin
-      set_slot(s, $urandom_range(4, 1), $urandom_range(3), random_clip());
+      set_slot(s, $urandom_range(8, 1), $urandom_range(3), random_clip());
     end
   endtask
 
@@ -792,29 +995,62 @@ module tb_ms_llr #(
       int tag = $urandom_range(SLOTS - 1);
       int draw = $urandom_range(19);
       if (draw == 0) item_q.push_back(make_marker(tag));
-      else if (draw < 8)
+      else if (draw < 8 && slot_n[tag] <= 4)
         item_q.push_back(make_permute(tag, $urandom_range(K_PERMUTE_KINDS - 1), apri_mode));
-      else item_q.push_back(make_vector(tag, $urandom_range(K_KINDS - 1), apri_mode));
+      else item_q.push_back(make_any(tag, apri_mode));
     end
   endtask
 
   // Every N and modulation, each with the vector kinds of a bit without a
   // counter-hypothesis, a full list and extreme scales, in both modes
   task automatic sweep(input int apri_mode);
-    for (int n = 1; n <= 4; n++) begin
+    for (int n = 1; n <= MS_MAX_LAYERS; n++) begin
       wait_drained();
       for (int s = 0; s < SLOTS; s++) set_slot(s, n, s, random_clip());
       for (int rep = 0; rep < 3; rep++) begin
         for (int s = 0; s < SLOTS; s++) begin
-          for (int kind = 0; kind < K_KINDS; kind++) begin
-            item_q.push_back(make_vector(s, kind, apri_mode));
-          end
-          item_q.push_back(make_marker(s));
-          for (int kind = 0; kind < K_PERMUTE_KINDS; kind++) begin
-            item_q.push_back(make_permute(s, kind, apri_mode));
+          if (n > 4) begin
+            for (int kind = 0; kind < K_JOINED_KINDS; kind++) begin
+              item_q.push_back(make_joined(s, kind, apri_mode));
+            end
+            item_q.push_back(make_marker(s));
+          end else begin
+            for (int kind = 0; kind < K_KINDS; kind++) begin
+              item_q.push_back(make_vector(s, kind, apri_mode));
+            end
+            item_q.push_back(make_marker(s));
+            for (int kind = 0; kind < K_PERMUTE_KINDS; kind++) begin
+              item_q.push_back(make_permute(s, kind, apri_mode));
+            end
           end
         end
       end
+    end
+    wait_drained();
+  endtask
+
+  // Joined and split vectors, PERMUTE vectors and markers back to back, so
+  // that the mode changes in both directions at the closest spacing
+  task automatic mode_mix(input int apri_mode);
+    wait_drained();
+    set_slot(0, $urandom_range(8, 5), $urandom_range(3), random_clip());
+    set_slot(1, $urandom_range(4, 1), $urandom_range(3), random_clip());
+    set_slot(2, $urandom_range(8, 5), $urandom_range(3), random_clip());
+    set_slot(3, $urandom_range(4, 2), $urandom_range(3), random_clip());
+    for (int i = 0; i < 60; i++) begin
+      int tag = $urandom_range(SLOTS - 1);
+      llr_item item;
+      case ($urandom_range(
+          5
+      ))
+        0: item = make_marker(tag);
+        1:
+        item = (tag == 3) ? make_permute(tag, $urandom_range(K_PERMUTE_KINDS - 1), apri_mode) :
+            make_any(tag, apri_mode);
+        default: item = make_any(tag, apri_mode);
+      endcase
+      item.gap = (item.marker && item.single_group) ? GROUPS - 1 : 0;
+      item_q.push_back(item);
     end
     wait_drained();
   endtask
@@ -853,6 +1089,14 @@ module tb_ms_llr #(
       item_q.push_back(make_vector($urandom_range(SLOTS - 1), (i % 2 == 0) ? K_SINGLE : K_RANDOM, 1
                        ));
     end
+    wait_drained();
+    for (int s = 0; s < SLOTS; s++) set_slot(s, $urandom_range(8, 5), s, 64);
+    for (int i = 0; i < 32; i++) begin
+      item_q.push_back(make_joined(
+                       $urandom_range(SLOTS - 1), (i % 2 == 0) ? K_SINGLE : K_RANDOM, 1 + i % 2));
+    end
+    wait_drained();
+    for (int s = 0; s < SLOTS; s++) set_slot(s, $urandom_range(4, 1), s, 64);
     for (int i = 0; i < 32; i++) begin
       item_q.push_back(make_vector($urandom_range(SLOTS - 1), $urandom_range(K_KINDS - 1), 2));
       item_q.push_back(make_permute(
@@ -872,6 +1116,7 @@ module tb_ms_llr #(
     if (!$value$plusargs("items=%d", per_batch)) per_batch = 200;
     watchdog_limit = 80 * (batches + 40) * (per_batch + 100);
     foreach (permute_shapes[n, m]) permute_shapes[n][m] = 0;
+    foreach (joined_shapes[n, m]) joined_shapes[n][m] = 0;
 
     // Reset from time zero, before the first clock edge
     rst_n = 1'b0;
@@ -882,9 +1127,11 @@ module tb_ms_llr #(
     // Directed sweep, with zero a-priori values in the iterative build too
     sweep(3);
     permute_mix(3);
+    mode_mix(3);
     if (ITERATIVE != 0) begin
       sweep(0);
       permute_mix(0);
+      mode_mix(0);
       large_apriori();
     end
 
@@ -914,8 +1161,22 @@ module tb_ms_llr #(
         permute_seen, permute_inside, permute_clipped, permute_missing, permute_apri,
         permute_rescued);
 
+    $display(
+        "tb_ms_llr: %0d joined vectors, %0d of 64 leaves, LLRs inside %0d, clipped %0d, without counter-hypothesis %0d (%0d in positions 4 to 7), %0d changes of mode back to back",
+        joined_seen, joined_full, joined_inside, joined_clipped, joined_missing,
+        joined_upper_missing, mode_changes);
+
     shapes_missed = 1'b0;
     foreach (permute_shapes[n, m]) if (permute_shapes[n][m] == 0) shapes_missed = 1'b1;
+    foreach (joined_shapes[n, m]) begin
+      if (joined_shapes[n][m] == 0) begin
+        fail($sformatf("no joined vector of N %0d and modulation %0d", n + 5, m));
+      end
+    end
+    if (joined_inside == 0 || joined_clipped == 0 || joined_missing == 0 ||
+        joined_upper_missing == 0 || joined_full == 0 || mode_changes == 0) begin
+      fail("the joined stimulus missed a class of LLR, a full list or a change of mode");
+    end
     if (llr_inside == 0 || llr_clipped == 0 || llr_missing == 0 || markers_seen == 0) begin
       fail("the stimulus missed a class of LLR");
     end

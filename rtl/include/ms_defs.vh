@@ -499,11 +499,14 @@ localparam MS_PASS_W           = 2;
 localparam MS_ROOT_MAX         = 17;
 localparam MS_ROOT_W           = 5;
 
-// ms_llr: bits of one layer position at 256-QAM and of a vector, a leaf
+// ms_llr: bits of one layer position at 256-QAM, of one leaf bus lane and of
+// a vector, the symbol energy of a leaf of 2 MS_MAX_LAYERS levels, a leaf
 // metric with room for the sentinel, and the 1/sigma^2 mantissa with its
 // leading one
 localparam MS_LLR_POS_BITS     = 8;
+localparam MS_LLR_LANE_BITS    = MS_HALF_LAYERS * MS_LLR_POS_BITS;
 localparam MS_LLR_BITS         = MS_MAX_LAYERS * MS_LLR_POS_BITS;
+localparam MS_LLR_NX_W         = 12;
 localparam MS_LLR_CAND_W       = MS_METRIC_W + 1;
 localparam MS_LLR_MANT_W       = MS_NW_IMANT_W + 1;
 
