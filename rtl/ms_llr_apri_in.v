@@ -38,14 +38,15 @@ module ms_llr_apri_in (
   localparam ENTRY_BANKS = (MS_TILE_VECTORS + BANK_DEPTH - 1) / BANK_DEPTH;
   localparam BANKS = FRAMES * ENTRY_BANKS;
   localparam BANK_SEL_W = MS_VEC_IDX_W - BANK_AW;
-  localparam NQ_W = 6;
-  localparam BEAT_W = 10;
+  localparam NQ_W = 7;
+  localparam BEAT_W = 11;
   localparam OWED_W = MS_D_RB_COUNT_W;
   localparam SEQ_W = 12;
   localparam COUNT_W = MS_VEC_IDX_W;
   localparam JOB_DEPTH = MS_SLOTS;
   localparam LAUNCH_DEPTH = 16;
   localparam READ_TAP = MS_SPAN_LATENCY - 2;
+  localparam READ_TAP8 = MS_SPAN_LATENCY8 - 2;
 
   // Job queue entry
   localparam JOB_LAST_LSB = 0;
@@ -74,6 +75,7 @@ module ms_llr_apri_in (
   localparam [MS_VEC_IDX_W-1:0] LAST_VECTOR = MS_TILE_VECTORS - 1;
   localparam [SEQ_W-1:0] SEQ_ONE = 1;
   localparam [SEQ_W-1:0] SEQ_TWO = 2;
+  localparam [MS_D_N_W-1:0] N_HALF = MS_HALF_LAYERS;
 
   // --------------------------------------------------------------------------
   // Ports
@@ -178,7 +180,7 @@ module ms_llr_apri_in (
   end
 
   // N Q bytes per vector, 21 N Q beats per frame
-  assign llr_tile_pairs = {1'd0, llr_tile_n} * ({3'd0, llr_tile_mod} + 5'd1);
+  assign llr_tile_pairs = {2'd0, llr_tile_n} * ({4'd0, llr_tile_mod} + 6'd1);
   assign llr_tile_nq = {llr_tile_pairs, 1'b0};
   assign llr_tile_beats = ({llr_tile_nq, 4'd0} + {2'd0, llr_tile_nq, 2'd0})
       + {4'd0, llr_tile_nq} - 1'b1;
@@ -541,23 +543,35 @@ module ms_llr_apri_in (
   // --------------------------------------------------------------------------
   // Launch reads
   // --------------------------------------------------------------------------
-  // A launch is read READ_TAP cycles later, so its word is registered into
-  // apri_vec_llr in the cycle of its group 0. Launches are 4 cycles apart,
-  // so at most 8 wait in the queue. Every pass of a PERMUTE vector reads the
+  // A launch is read READ_TAP cycles later, or READ_TAP8 for a vector of
+  // more than four layers, so its word is registered into apri_vec_llr in
+  // the cycle of its group 0. Every pass of a PERMUTE vector reads the
   // vector's word, and only its last pass can finish the frame.
-  wire                llr_launch_owns;
-  wire                llr_launch_read;
-  wire                llr_launch_finish;
-  reg  [READ_TAP-1:0] llr_launch_line_q;
-  wire [LAUNCH_W-1:0] llr_launch_head;
-  wire                llr_launch_due;
+  //
+  // The two delay lines share one queue in launch order. That holds because
+  // a launch of up to four layers or a marker follows the last joined launch
+  // by at least MS_SPAN_SPLIT_GAP cycles, which exceeds the difference of
+  // the two search latencies, so reads stay in launch order and never fall
+  // due in one cycle.
+  wire                 llr_launch_owns;
+  wire                 llr_launch_read;
+  wire                 llr_launch_finish;
+  wire                 llr_launch_joined;
+  wire [ MS_D_N_W-1:0] llr_launch_n;
+  reg  [ READ_TAP-1:0] llr_launch_line_q;
+  reg  [READ_TAP8-1:0] llr_launch_line8_q;
+  wire [ LAUNCH_W-1:0] llr_launch_head;
+  wire                 llr_launch_due;
 
+  assign llr_launch_n = regs_slot_desc[MS_DESC_W*rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]
+      +MS_D_N_LSB+:MS_D_N_W];
+  assign llr_launch_joined = !rot_vec_marker && (llr_launch_n > N_HALF);
   assign llr_launch_owns = llr_slot_apriori[rot_vec_info[MS_TINFO_TAG_LSB+:MS_TAG_W]]
       && !rot_vec_info[MS_TINFO_EMPTY];
   assign llr_launch_read = llr_launch_owns && !rot_vec_marker;
   assign llr_launch_finish = llr_launch_owns
       && (rot_vec_marker || (rot_vec_pass_last && (rot_vec_index == LAST_VECTOR)));
-  assign llr_launch_due = llr_launch_line_q[READ_TAP-1];
+  assign llr_launch_due = llr_launch_line_q[READ_TAP-1] || llr_launch_line8_q[READ_TAP8-1];
 
   ms_fifo #(
       .DEPTH(LAUNCH_DEPTH),
@@ -579,11 +593,13 @@ module ms_llr_apri_in (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      llr_launch_line_q <= {READ_TAP{1'b0}};
-      llr_read_seq_q    <= {SEQ_W{1'b0}};
-      apri_vec_llr      <= {WORD_W{1'b0}};
+      llr_launch_line_q  <= {READ_TAP{1'b0}};
+      llr_launch_line8_q <= {READ_TAP8{1'b0}};
+      llr_read_seq_q     <= {SEQ_W{1'b0}};
+      apri_vec_llr       <= {WORD_W{1'b0}};
     end else begin
-      llr_launch_line_q <= {llr_launch_line_q[READ_TAP-2:0], rot_vec_valid};
+      llr_launch_line_q <= {llr_launch_line_q[READ_TAP-2:0], rot_vec_valid && !llr_launch_joined};
+      llr_launch_line8_q <= {llr_launch_line8_q[READ_TAP8-2:0], rot_vec_valid && llr_launch_joined};
       if (llr_launch_due && llr_launch_head[LAUNCH_FINISH]) begin
         llr_read_seq_q <= llr_read_seq_q + 1'b1;
       end

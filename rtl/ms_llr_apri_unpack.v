@@ -13,11 +13,11 @@ module ms_llr_apri_unpack (
     input  wire         beat_entry,
     input  wire [  3:0] beat_n,
     input  wire [  1:0] beat_mod,
-    input  wire [  5:0] beat_nq,
+    input  wire [  6:0] beat_nq,
     output reg          unpack_wr_valid,
     output reg          unpack_wr_entry,
     output reg  [  7:0] unpack_wr_index,
-    output wire [255:0] unpack_wr_word,
+    output wire [511:0] unpack_wr_word,
     output reg          unpack_frame_start,
     output reg          unpack_frame_end
 );
@@ -29,13 +29,13 @@ module ms_llr_apri_unpack (
   // --------------------------------------------------------------------------
   localparam BYTE_W = 8;
   localparam BEAT_BYTES = MS_STREAM_DW / BYTE_W;
-  localparam WORD_BYTES = 32;
+  localparam WORD_BYTES = MS_LLR_BITS;
   localparam WORD_W = WORD_BYTES * BYTE_W;
   localparam POS_W = 3;
-  localparam FILL_W = 5;
-  localparam NQ_W = 6;
-  localparam LAYERS = MS_SEARCH_LAYERS;
-  localparam POS_BITS = 8;
+  localparam FILL_W = 6;
+  localparam NQ_W = 7;
+  localparam LAYERS = MS_MAX_LAYERS;
+  localparam POS_BITS = MS_LLR_POS_BITS;
 
   localparam [NQ_W-1:0] BEAT_SIZE = BEAT_BYTES[NQ_W-1:0];
 
@@ -69,7 +69,7 @@ module ms_llr_apri_unpack (
   wire [      WORD_W-1:0] llr_merged;
   wire [      WORD_W-1:0] llr_asm_next;
 
-  assign llr_have         = BEAT_SIZE - {3'd0, llr_pos_q};
+  assign llr_have         = BEAT_SIZE - {{(NQ_W - POS_W) {1'b0}}, llr_pos_q};
   assign llr_need         = beat_nq - {1'b0, llr_fill_q};
   assign llr_complete     = llr_have >= llr_need;
   assign llr_rest         = llr_have - llr_need;

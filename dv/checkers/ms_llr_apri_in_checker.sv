@@ -14,7 +14,7 @@ module ms_llr_apri_in_checker (
     input logic [ 17:0] rot_vec_info,
     input logic [  7:0] rot_vec_index,
     input logic         rot_vec_pass_last,
-    input logic [255:0] apri_vec_llr,
+    input logic [511:0] apri_vec_llr,
     input logic [  7:0] llr_apri_avail,
     input logic         llr_frame_err_valid,
     input logic         llr_push,
@@ -28,8 +28,10 @@ module ms_llr_apri_in_checker (
     input logic         llr_launch_due,
     input logic         llr_drop_q,
     input logic         llr_frame_active_q,
-    input logic [  9:0] llr_frame_beat_q,
-    input logic [  9:0] llr_frame_last_q,
+    input logic [ 10:0] llr_frame_beat_q,
+    input logic [ 10:0] llr_frame_last_q,
+    input logic         llr_split_due,
+    input logic         llr_joined_due,
     input logic         llr_wr_valid,
     input logic [  7:0] llr_wr_index,
     input logic         llr_rd_en,
@@ -150,6 +152,13 @@ module ms_llr_apri_in_checker (
   assert property (@(posedge clk) disable iff (!rst_n) llr_launch_due |-> llr_launch_valid)
   else $error("a launch is due with the launch queue empty");
 
+  a_one_line_due :
+  assert property (@(posedge clk) disable iff (!rst_n) !(llr_split_due && llr_joined_due))
+  else $error("a split and a joined launch fall due in one cycle");
+
+  c_joined_due :
+  cover property (@(posedge clk) disable iff (!rst_n) llr_joined_due && llr_rd_en);
+
   // --------------------------------------------------------------------------
   // Passes of a PERMUTE vector
   // --------------------------------------------------------------------------
@@ -253,6 +262,8 @@ bind ms_llr_apri_in ms_llr_apri_in_checker u_ms_llr_apri_in_checker (
     .llr_frame_active_q   (llr_frame_active_q),
     .llr_frame_beat_q     (llr_frame_beat_q),
     .llr_frame_last_q     (llr_frame_last_q),
+    .llr_split_due        (llr_launch_line_q[MS_SPAN_LATENCY-3]),
+    .llr_joined_due       (llr_launch_line8_q[MS_SPAN_LATENCY8-3]),
     .llr_wr_valid         (llr_wr_valid),
     .llr_wr_index         (llr_wr_index),
     .llr_rd_en            (llr_rd_en),

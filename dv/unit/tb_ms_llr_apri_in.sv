@@ -11,6 +11,8 @@ module tb_ms_llr_apri_in;
   localparam longint ISSUE_TO_LAUNCH = 12;
   localparam longint LAUNCH_TO_GROUP = MS_SPAN_LATENCY;
   localparam longint LAUNCH_TO_READ = MS_SPAN_LATENCY - 2;
+  localparam longint LAUNCH_TO_GROUP8 = MS_SPAN_LATENCY8;
+  localparam longint LAUNCH_TO_READ8 = MS_SPAN_LATENCY8 - 2;
   localparam int ERROR_LIMIT = 20;
   localparam longint EPOCH_CYCLES = 600000;
 
@@ -38,7 +40,7 @@ module tb_ms_llr_apri_in;
   logic          rot_vec_pass_last = 1'b1;
   logic          rot_apri_next = 1'b0;
   logic [   7:0] llr_apri_avail;
-  logic [ 255:0] apri_vec_llr;
+  logic [ 511:0] apri_vec_llr;
   logic          llr_frame_err_valid;
   logic [   1:0] llr_frame_err_tag;
   logic [   3:0] llr_apri_busy;
@@ -86,6 +88,9 @@ module tb_ms_llr_apri_in;
   int resets_mid_frame = 0;
   int small_frames = 0;
   int first_cycle_offers = 0;
+  int joined_sent = 0;
+  int wide_frames = 0;
+  int splits_at_gap = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -143,10 +148,11 @@ module tb_ms_llr_apri_in;
   logic         [ 17:0] launch_info        [    $];
   logic         [  7:0] launch_index       [    $];
   bit                   launch_marker      [    $];
+  bit                   launch_joined      [    $];
   bit                   launch_last        [    $];
   int                   launch_frame       [    $];
   longint               expect_time        [    $];
-  logic         [255:0] expect_word        [    $];
+  logic         [511:0] expect_word        [    $];
   bit                   expect_later_pass  [    $];
   int                   expect_err         [    $];
 
@@ -158,6 +164,7 @@ module tb_ms_llr_apri_in;
   int                   cmd_q              [    $];
   int                   rot_vec;
   longint               rot_last_issue;
+  longint               rot_last_joined;
   longint               rot_gap;
   int                   src_frame;
   int                   src_beat;
@@ -218,6 +225,7 @@ module tb_ms_llr_apri_in;
     launch_info.delete();
     launch_index.delete();
     launch_marker.delete();
+    launch_joined.delete();
     launch_last.delete();
     launch_frame.delete();
     expect_time.delete();
@@ -232,6 +240,7 @@ module tb_ms_llr_apri_in;
     for (int s = 0; s < SLOTS; s++) slot_job[s] = -1;
     rot_vec = 0;
     rot_last_issue = -100;
+    rot_last_joined = -100;
     rot_gap = 4;
     src_frame = 0;
     src_beat = 0;
@@ -285,6 +294,7 @@ module tb_ms_llr_apri_in;
         end
         for (int i = 0; i < VECTORS * nq; i++) frame_data.push_back(8'($urandom));
         if (nq < 8) small_frames++;
+        if (n > 4) wide_frames++;
       end else begin
         tile_frame.push_back(-1);
       end
@@ -292,8 +302,8 @@ module tb_ms_llr_apri_in;
   endfunction
 
   // Word of vector v of frame f: layer n bit b at byte 8 n + b
-  function automatic logic [255:0] frame_word(input int f, input int v);
-    logic [255:0] word = '0;
+  function automatic logic [511:0] frame_word(input int f, input int v);
+    logic [511:0] word = '0;
     int job = frame_job[f];
     int q = bits_per_symbol(job_mod[job]);
     for (int layer = 0; layer < job_n[job]; layer++) begin
@@ -335,7 +345,7 @@ module tb_ms_llr_apri_in;
     int job = slot_job[s];
     if (job < 0) return 1'b1;
     if (job_launched[job] < job_rbs[job]) return 1'b0;
-    if (cycle < slot_since[s] + LAUNCH_TO_GROUP + ISSUE_TO_LAUNCH + 4) return 1'b0;
+    if (cycle < slot_since[s] + LAUNCH_TO_GROUP8 + ISSUE_TO_LAUNCH + 8) return 1'b0;
     return !llr_apri_busy[s];
   endfunction
 
@@ -379,25 +389,30 @@ module tb_ms_llr_apri_in;
   endfunction
 
   // ms_rot rules: vector i of a tile that owns a frame is issued only when
-  // i is below llr_apri_avail, issues are at least 4 cycles apart, launches
-  // follow 12 cycles later, and a killed tile ends with a marker. A vector
-  // of a PERMUTE tile is N launches in consecutive 4-cycle slots, the test
-  // of llr_apri_avail is made before the first, and rot_apri_next goes with
-  // the issue of the last pass of vector 167.
+  // i is below llr_apri_avail, issues are at least 4 cycles apart (8 after a
+  // vector of more than four layers), launches follow 12 cycles later, and
+  // a killed tile ends with a marker. A vector of a PERMUTE tile is N
+  // launches in consecutive 4-cycle slots, the test of llr_apri_avail is
+  // made before the first, and rot_apri_next goes with the issue of the last
+  // pass of vector 167. A marker or a vector of up to four layers comes at
+  // least MS_SPAN_SPLIT_GAP cycles after the last vector of more.
   function automatic void issue(input int tile, input bit marker, input int index);
     int job = tile_job[tile];
     bit owns = tile_frame[tile] >= 0;
     int passes = (marker || !job_permute[job]) ? 1 : job_n[job];
+    bit joined = !marker && job_n[job] > 4;
     for (int p = 0; p < passes; p++) begin
       launch_time.push_back(cycle + ISSUE_TO_LAUNCH + 4 * p);
       launch_info.push_back(tile_info(tile) | (job_killed[job] ? 18'h2000 : 18'h0000));
       launch_index.push_back(8'(index));
       launch_marker.push_back(marker);
+      launch_joined.push_back(joined);
       launch_last.push_back(p == passes - 1);
       launch_frame.push_back(
           (owns && (marker || index == VECTORS - 1) && p == passes - 1) ? tile_frame[tile] : -1);
       if (!marker) begin
-        expect_time.push_back(cycle + ISSUE_TO_LAUNCH + 4 * p + LAUNCH_TO_GROUP);
+        expect_time.push_back(
+            cycle + ISSUE_TO_LAUNCH + 4 * p + (joined ? LAUNCH_TO_GROUP8 : LAUNCH_TO_GROUP));
         expect_word.push_back(owns ? frame_word(tile_frame[tile], index) : '0);
         expect_later_pass.push_back(p > 0);
       end
@@ -407,7 +422,11 @@ module tb_ms_llr_apri_in;
       apri_next_due.push_back(cycle + 4 * (passes - 1));
     end
     rot_last_issue = cycle;
-    rot_gap = 4 * passes + longint'($urandom_range(gap_extra));
+    if (joined) begin
+      rot_last_joined = cycle;
+      joined_sent++;
+    end
+    rot_gap = (joined ? 8 : 4 * passes) + longint'($urandom_range(gap_extra));
   endfunction
 
   // rot_apri_next, after the issue of the cycle
@@ -429,8 +448,16 @@ module tb_ms_llr_apri_in;
       bit owns = tile_frame[tile] >= 0;
       bit done = 1'b0;
 
+
       if (!job_killed[job] && !job_empty[job] && $urandom_range(999) < kill_permille) begin
         job_killed[job] = 1'b1;
+      end
+      if ((job_n[job] <= 4 || job_killed[job] || job_empty[job]) &&
+          cycle < rot_last_joined + MS_SPAN_SPLIT_GAP) begin
+        return;
+      end
+      if (job_n[job] <= 4 && cycle == rot_last_joined + MS_SPAN_SPLIT_GAP) begin
+        splits_at_gap++;
       end
       if (job_killed[job] || job_empty[job]) begin
         issue(tile, 1'b1, 0);
@@ -463,13 +490,15 @@ module tb_ms_llr_apri_in;
     rot_vec_pass_last = 1'($urandom);
     if (launch_time.size() > 0 && launch_time[0] == cycle) begin
       int frame;
+      bit joined;
       rot_vec_valid     = 1'b1;
       rot_vec_marker    = launch_marker.pop_front();
+      joined            = launch_joined.pop_front();
       rot_vec_info      = launch_info.pop_front();
       rot_vec_index     = launch_index.pop_front();
       rot_vec_pass_last = launch_last.pop_front();
       frame             = launch_frame.pop_front();
-      if (frame >= 0) frame_read_done[frame] = cycle + LAUNCH_TO_READ;
+      if (frame >= 0) frame_read_done[frame] = cycle + (joined ? LAUNCH_TO_READ8 : LAUNCH_TO_READ);
       void'(launch_time.pop_front());
     end
   endfunction
@@ -477,7 +506,7 @@ module tb_ms_llr_apri_in;
   // The word of each launched pass is due in its group 0 cycle
   function automatic void step_words();
     if (expect_time.size() > 0 && expect_time[0] == cycle) begin
-      logic [255:0] want = expect_word.pop_front();
+      logic [511:0] want = expect_word.pop_front();
       bit later_pass = expect_later_pass.pop_front();
       void'(expect_time.pop_front());
       check(apri_vec_llr === want, $sformatf(
@@ -695,15 +724,16 @@ module tb_ms_llr_apri_in;
   function automatic void random_jobs(input int jobs, input int error_percent);
     for (int j = 0; j < jobs; j++) begin
       int kind = $urandom_range(99);
-      add_job($urandom_range(4, 1), $urandom_range(3), $urandom_range(3, 1), kind < 80, kind >= 95,
-              kind >= 85 && kind < 95, error_percent, $urandom_range(2) == 0);
+      int n = $urandom_range(8, 1);
+      add_job(n, $urandom_range(3), $urandom_range(3, 1), kind < 80, kind >= 95,
+              kind >= 85 && kind < 95, error_percent, n <= 4 && $urandom_range(2) == 0);
     end
   endfunction
 
   // Jobs without stalls, the vectors of the tiles after the first one
   // issued back to back
   task automatic full_rate_epoch(input string name, input int n, input int mod, input bit permute);
-    int interval = permute ? 4 * n : 4;
+    int interval = permute ? 4 * n : ((n > 4) ? 8 : 4);
     clear_epoch();
     full_rate = 1'b1;
     stall_percent = 0;
@@ -731,6 +761,7 @@ module tb_ms_llr_apri_in;
     // Full rate of 4 layers of 256-QAM, one vector every 4 cycles, and
     // PERMUTE jobs of N = 4 and N = 2 at one vector every 4 N cycles
     full_rate_epoch("full_rate", 4, 3, 1'b0);
+    full_rate_epoch("full_rate_n8", 8, 3, 1'b0);
     full_rate_epoch("permute_n4", 4, 3, 1'b1);
     full_rate_epoch("permute_n2", 2, 1, 1'b1);
 
@@ -749,6 +780,22 @@ module tb_ms_llr_apri_in;
     add_job(1, 3, 1, 1'b0, 1'b0, 1'b0, 0);
     apply_reset(2);
     run_epoch("small", 1'b0);
+
+    // Jobs of more and of up to four layers back to back, every N from 5 to
+    // 8 and every modulation among them, so that launches of up to four
+    // layers follow joined ones at the split gap
+    clear_epoch();
+    full_rate = 1'b0;
+    stall_percent = 0;
+    ready_percent = 100;
+    gap_extra = 0;
+    kill_permille = 0;
+    for (int j = 0; j < 8; j++) begin
+      add_job(5 + j % 4, j % 4, 1, 1'b1, 1'b0, 1'b0, 0);
+      add_job(1 + j % 4, (j + 1) % 4, 1, 1'b1, 1'b0, 1'b0, 0, j % 2 == 1);
+    end
+    apply_reset(2);
+    run_epoch("modes", 1'b0);
 
     // Random jobs, stalls, kills, framing errors, and a reset in a frame
     // in every other epoch
@@ -778,9 +825,13 @@ module tb_ms_llr_apri_in;
     $display(
         "tb_ms_llr_apri_in: %0d PERMUTE frames, %0d words of later passes, %0d frames started as the last pass of a PERMUTE tile was read",
         permute_frames, pass_words_checked, waits_for_last_pass);
+    $display(
+        "tb_ms_llr_apri_in: %0d frames of more than four layers, %0d joined launches, %0d launches of up to four layers at the split gap",
+        wide_frames, joined_sent, splits_at_gap);
     if (early_sent == 0 || missing_sent == 0 || resets_mid_frame == 0 || zero_checked == 0
         || markers_sent == 0 || small_frames == 0 || first_cycle_offers == 0
-        || permute_frames == 0 || pass_words_checked == 0 || waits_for_last_pass == 0) begin
+        || permute_frames == 0 || pass_words_checked == 0 || waits_for_last_pass == 0
+        || wide_frames == 0 || joined_sent == 0 || splits_at_gap == 0) begin
       fail("the stimulus missed a case");
     end
     if (errors == 0 && words_checked > 0) begin
