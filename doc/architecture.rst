@@ -574,6 +574,12 @@ slot 8 g + j: lane j carries levels 0 to 7, lane 8 + j carries levels 8 to 15
 at lane levels 0 to 7, and both carry the leaf's distance and its ok bit. Lane
 levels at or above 2N carry symbol 0 and a lane of a marker has ok low.
 
+ms_llr reads span_vec_joined with every group. A split vector ends with group
+3 and a joined vector with group 7, and its LLR vector leaves a fixed time
+after that last group in both modes, so outputs keep launch order. The
+fields of positions N and above of llr_vec_llr, llr_vec_clip and
+llr_vec_miss are zero. A marker is never joined.
+
 ms_span takes levels 0 to 7 of rot_vec_y and bits 511:0 of rot_vec_r for N up
 to 4 and all 16 levels and bits 1,279:0 for N above 4. It keeps the side band
 of each launch in a 16-entry queue and holds it on its outputs for the groups
@@ -748,9 +754,10 @@ record until the launch. The launch latency does not change, and the vector
 half of a reloaded tile is freed in phase 1 of its last slot like any other.
 
 The a-priori input (ms_llr_apri_in) is placed in ms_top beside ms_llr. It
-takes the a-priori stream and unpacks each frame into one 256-bit word per
+takes the a-priori stream and unpacks each frame into one 512-bit word per
 vector, layer n bit b at bit 8 (8 n + b), in a buffer of two frames (336
-words behind the one-read one-write RAM wrapper, written whole). Its read
+words behind the one-read one-write RAM wrapper, written whole, 172 kbit).
+Bytes of layers at or above N and of bits at or above Q are zero. Its read
 data is used only in the cycle after a read, so the wrappers of its banks
 keep no hold register. It learns the order of frames from the tile commands
 that ms_jobq hands to ms_dma.
@@ -759,28 +766,32 @@ specification, section 9.1). The first tile of such a job queues the job's
 frame format, and each owning tile adds one to the frames owed to its slot.
 The queue holds one entry per slot.
 
-A frame is taken in the buffer entry of its sequence number modulo 2, and
-it may start only when the tile two frames back has had its last launch
-read. The beats of a frame go through a two-entry queue to the unpacker,
-which completes at most one vector word per cycle. At N Q of 8 or more a beat
-is taken every cycle, so apri_tready stays high within a frame at the full
-rate of 4 beats per vector. At N Q below 8 a beat that holds more than one
-vector is kept for one cycle per vector.
+A frame is taken in the buffer entry of its sequence number modulo 2, and it
+may start only when the tile two frames back has had its last launch read. The
+beats of a frame go through a two-entry queue to the unpacker, which completes
+at most one vector word per cycle. At N Q of 8 or more a beat is taken every
+cycle, so apri_tready stays high within a frame at the full rate, which is 4
+beats per vector at N up to 4 and 8 beats per vector of 8 layers of 256-QAM.
+At N Q below 8 a beat that holds more than one vector is kept for one cycle
+per vector.
 
 ms_rot issues a vector of an owning tile only when its a-priori word is on
-chip, and a killed tile's marker needs none. The input reads the word of
-every launch of such a tile MS_SPAN_LATENCY - 2 cycles after the launch, so
-that it is on apri_vec_llr in the cycle of the launch's group 0, and it
-drives zero for every other launch. Each pass of a PERMUTE vector reads the
-vector's word again. Only a launch with rot_vec_pass_last counts as the
-vector's launch, so the final launch of a tile is the last pass of vector
-167 (or its marker) and rot_apri_next pulses only there. A frame's buffer is freed when the
-frame has been taken from the stream and the tile's last launch (vector 167
-or its marker) has been read. The frame of a tile that ms_rot ended as killed
-is still taken from the stream, and its words are never read. The vectors of
-a frame cut short by an early TLAST that were not received are never counted
-in llr_apri_avail, so ms_rot waits until the kill reaches it and ends the tile
-with a marker.
+chip, and a killed tile's marker needs none. The input reads the word of every
+launch of such a tile MS_SPAN_LATENCY - 2 cycles after the launch, or
+MS_SPAN_LATENCY8 - 2 cycles for a vector of a job with N above 4, so that it
+is on apri_vec_llr in the cycle of the launch's group 0, and it drives zero
+for every other launch. The launches wait in one queue of 16 in launch order.
+Their reads stay in that order because MS_SPAN_SPLIT_GAP must exceed
+MS_SPAN_LATENCY8 - MS_SPAN_LATENCY, which the leaf bus needs anyway. Each pass
+of a PERMUTE vector reads the vector's word again. Only a launch with
+rot_vec_pass_last counts as the vector's launch, so the final launch of a tile
+is the last pass of vector 167 (or its marker) and rot_apri_next pulses only
+there. A frame's buffer is freed when the frame has been taken from the stream
+and the tile's last launch (vector 167 or its marker) has been read. The frame
+of a tile that ms_rot ended as killed is still taken from the stream, and its
+words are never read. The vectors of a frame cut short by an early TLAST that
+were not received are never counted in llr_apri_avail, so ms_rot waits until
+the kill reaches it and ends the tile with a marker.
 
 llr_apri_busy is high for a slot while a frame owed to its job has not been
 taken whole. ms_jobq holds the job's completion record while it is high, as
@@ -808,7 +819,7 @@ llr_apri_avail         8      Vectors of the head frame on chip, 0 to 168.
                               ms_rot has not finished issuing. The count
                               reflects rot_apri_next from the second cycle
                               after it.
-apri_vec_llr           256    A-priori word of the vector in its group 0 cycle
+apri_vec_llr           512    A-priori word of the vector in its group 0 cycle
 llr_frame_err_valid    1      Pulse: framing error of the job in the next field
 llr_frame_err_tag      2
 llr_apri_busy          4      Per slot: a frame owed to the job is not yet taken
@@ -1334,6 +1345,15 @@ sat_21(metric + c), with c the sum of the contributions of the leaf.
 Minima. For every bit and each value v, min_v is the smallest metric over the
 valid leaves whose bit equals v. Slot 0 is always valid, so at least one value
 is present.
+
+Joined leaves. The rules above apply to a leaf of a joined vector as a whole.
+Its lanes j and 8 + j (section 3.7) carry positions 0 to 3 and 4 to 7 with
+one distance, so nx adds the squares of both lanes over the 2N levels, and c
+adds the contributions of every bit of positions 0 to N - 1 before the one
+saturation. Both lanes then hold the same metric. The minima of bits 0 to 31
+run over lanes 0 to 7 and those of bits 32 to 63 over lanes 8 to 15, each
+over the eight groups of the vector. In split mode the minima of bits 0 to 31
+run over all 16 lanes of four groups, as the lanes are separate leaves.
 
 For a PERMUTE vector the minima run over the valid leaves of all N passes.
 The bits of position k of a leaf of pass rho belong to codeword layer
