@@ -2343,6 +2343,8 @@ Test                   Seed  Run                         Same checks in CI
 =====================  ====  ==========================  ==========================
 fifo_long              7     40,000 cycles               fifo_random, 5,000 cycles
 tile_long              5     20,000 cycles               tile_random, 6,000 cycles
+pack_long              3     400 random jobs             pack_iterative, 40 random
+                                                         jobs
 span_long              7     1,200 vectors               span_unit, 400 vectors
 sqrd_long              7     300 random tiles, no        sqrd_unit, 16 random
                              random start state          tiles after the planned
@@ -4108,7 +4110,7 @@ ms_ram_1r1w.v       65    ``?:`` false arm of the read data select
 ms_regs.v           492   ``default`` of the ring register write decode, a
                           write to a ring offset that holds no writable
                           register
-ms_pack_beat.v      272   ``else`` of a condition that every run takes
+ms_pack_beat.v      289   ``else`` of a condition that every run takes
 ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
                           at 65,535, which no test reaches
 ==================  ====  ===================================================

@@ -233,8 +233,10 @@ REGRESS_TESTS   += tile_long
 # ----------------------------------------------------------------------------
 $(call sim_test, pack_uplink,    tb_ms_pack, dv/unit/tb_ms_pack.f, , 1, -G ITERATIVE=0 +jobs=40, ms_pack)
 $(call sim_test, pack_iterative, tb_ms_pack, dv/unit/tb_ms_pack.f, , 2, +jobs=40, ms_pack)
+$(call sim_test, pack_long,      tb_ms_pack, dv/unit/tb_ms_pack.f, , 3, +jobs=400, ms_pack)
 
 VERILATOR_TESTS += pack_uplink
+REGRESS_TESTS   += pack_long
 
 # ----------------------------------------------------------------------------
 # Top level, iterative build
