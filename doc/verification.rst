@@ -4110,7 +4110,7 @@ ms_ram_1r1w.v       65    ``?:`` false arm of the read data select
 ms_regs.v           492   ``default`` of the ring register write decode, a
                           write to a ring offset that holds no writable
                           register
-ms_pack_beat.v      289   ``else`` of a condition that every run takes
+ms_pack_beat.v      302   ``else`` of a condition that every run takes
 ms_sqrd_recip.v     247   ``?:`` true arm, the saturation of the reciprocal
                           at 65,535, which no test reaches
 ==================  ====  ===================================================

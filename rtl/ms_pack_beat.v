@@ -112,6 +112,7 @@ module ms_pack_beat (
   reg  [  BEAT_BYTES-1:0] work_low_strb_q;
   reg  [  REST_BYTES-1:0] work_rest_strb_q;
   reg                     work_again_q;
+  reg                     work_kill_q;
   reg  [     FLAGS_W-1:0] work_clipped_q;
   reg  [     FLAGS_W-1:0] work_missing_q;
 
@@ -168,7 +169,6 @@ module ms_pack_beat (
   wire                  work_job_end;
   wire                  work_run_end;
   wire                  work_continues;
-  wire                  work_kill;
   wire                  main_new_run;
   wire                  main_drop;
   wire                  main_count;
@@ -177,8 +177,11 @@ module ms_pack_beat (
   wire                  main_beat_full;
   wire                  main_high_used;
   wire                  main_emit;
+  wire                  main_two_beats;
+  wire                  main_leftover;
   wire                  main_again;
   wire                  main_tail;
+  wire                  main_done;
   wire                  end_wait;
   wire                  step_done;
 
@@ -189,27 +192,36 @@ module ms_pack_beat (
   assign work_continues = run_open_q & ~work_marker_q & (work_subcarrier_q != {MS_SC_W{1'b0}}) &
                           (work_tag == run_tag_q) & (work_tile == run_tile_q) &
                           (work_index_q == run_next_q);
-  assign work_kill = regs_slot_kill[work_tag] | work_info_q[MS_TINFO_KILL];
 
   // The kill flag is read once per run, at its first vector. The output
   // buffer releases that vector only once the run has ended, and a run that
   // ms_rot cut short belongs to a killed job, so a run goes out whole or not
   // at all. The LLRs of a stream job leave on the extrinsic stream only, so
-  // its runs are never written but its vectors are counted.
+  // its runs are never written but its vectors are counted. The flag is
+  // sampled in the close step, a cycle ahead of the first beat, because the
+  // slot flags arrive late and the drop decision drives the buffer's read.
   assign main_new_run = ~run_open_q;
-  assign main_drop = work_stream_q | (main_new_run ? work_kill : run_drop_q);
+  assign main_drop = work_stream_q | (main_new_run ? work_kill_q : run_drop_q);
   assign main_count = ~work_again_q & (work_stream_q | ~main_drop);
   assign main_data = acc_valid_q ? (acc_data_q | work_low_data_q) : work_low_data_q;
   assign main_strb = acc_valid_q ? (acc_strb_q | work_low_strb_q) : work_low_strb_q;
   assign main_beat_full = work_low_strb_q[BEAT_BYTES-1];
   assign main_high_used = |work_rest_strb_q;
   assign main_emit = ~main_drop & main_beat_full;
-  assign main_tail = ~main_drop & work_run_end & ~main_again & (main_high_used | ~main_beat_full);
 
   // A vector of more than 32 bytes can fill two beats. The window then moves
   // down one beat and the step repeats, so the first full beat goes out
   // without waiting for the second.
-  assign main_again = main_emit & work_rest_strb_q[BEAT_BYTES-1];
+  assign main_two_beats = main_beat_full & work_rest_strb_q[BEAT_BYTES-1];
+  assign main_leftover = work_run_end & ~main_two_beats & (main_high_used | ~main_beat_full);
+  assign main_again = ~main_drop & main_two_beats;
+  assign main_tail = ~main_drop & main_leftover;
+
+  // The drop decision enters the step's completion only at its last gate,
+  // because the completion loads about 1,400 entry flops and reads the output
+  // buffer.
+  assign main_done = ~work_job_end &
+                     (main_drop | ((~main_beat_full | out_ready) & ~main_two_beats & ~main_leftover));
 
   // --------------------------------------------------------------------------
   // Beat selection
@@ -260,10 +272,9 @@ module ms_pack_beat (
   assign step_done = (~out_valid | out_ready) & ~end_wait;
   assign entry_ready = (beat_state_q == ST_IDLE) |
                        (step_done & (((beat_state_q == ST_CLOSE) & work_marker_q & ~work_job_end) |
-                                     ((beat_state_q == ST_MAIN) & ~main_again & ~main_tail &
-                                      ~work_job_end) |
                                      ((beat_state_q == ST_TAIL) & ~work_job_end) |
-                                     (beat_state_q == ST_END)));
+                                     (beat_state_q == ST_END))) |
+                       ((beat_state_q == ST_MAIN) & main_done);
 
   // --------------------------------------------------------------------------
   // Entry steps
@@ -280,12 +291,14 @@ module ms_pack_beat (
       acc_valid_q    <= 1'b0;
       acc_beat_q     <= {BEAT_AW{1'b0}};
       work_again_q   <= 1'b0;
+      work_kill_q    <= 1'b0;
       stat_vectors_q <= {COUNT_W{1'b0}};
       stat_clipped_q <= {COUNT_W{1'b0}};
       stat_missing_q <= {COUNT_W{1'b0}};
     end else begin
       case (beat_state_q)
         ST_CLOSE: begin
+          work_kill_q <= regs_slot_kill[work_tag] | work_info_q[MS_TINFO_KILL];
           if (step_done) begin
             if (run_open_q && !work_continues) begin
               run_open_q  <= 1'b0;
@@ -304,7 +317,7 @@ module ms_pack_beat (
             run_open_q <= ~work_run_end | main_tail | main_again;
             run_next_q <= work_index_q + 1'b1;
             if (main_new_run) begin
-              run_drop_q  <= work_kill | work_stream_q;
+              run_drop_q  <= work_kill_q | work_stream_q;
               run_first_q <= 1'b1;
               run_tag_q   <= work_tag;
               run_tile_q  <= work_tile;
@@ -377,7 +390,9 @@ module ms_pack_beat (
       work_rest_strb_q  <= entry_window_strb[WINDOW_BYTES-1:BEAT_BYTES];
       work_clipped_q    <= entry_clipped;
       work_missing_q    <= entry_missing;
-    end else if (beat_state_q == ST_MAIN && step_done && main_again) begin
+    end else if (beat_state_q == ST_MAIN && out_ready && main_two_beats) begin
+      // A dropped entry shifts too, which is harmless and keeps the kill off
+      // this enable
       work_beat_q      <= work_beat_q + 1'b1;
       work_low_data_q  <= work_rest_data_q[BEAT_W-1:0];
       work_rest_data_q <= work_rest_data_q >> BEAT_W;

@@ -34,6 +34,7 @@ module ms_pack_buf #(
 
   wire               buf_pop;
   wire               buf_read;
+  wire [COUNT_W-1:0] buf_stored_push;
   wire [  WIDTH-1:0] buf_ram_data;
   wire               buf_ram_close;
   wire [COUNT_W-1:0] buf_closes_in;
@@ -47,6 +48,8 @@ module ms_pack_buf #(
   // An entry written in this cycle is counted from the next, so a read never
   // meets a write of its own address. The head register takes the RAM data
   // one cycle after the read.
+  // The count is added before the read select, which comes late
+  assign buf_stored_push = buf_stored_q + {{(COUNT_W - 1) {1'b0}}, push_valid};
   assign buf_pop = pop_ready & buf_offer_q;
   assign buf_read = (buf_stored_q != {COUNT_W{1'b0}}) & ~buf_pending_q &
                     (~buf_head_valid_q | buf_pop);
@@ -65,8 +68,7 @@ module ms_pack_buf #(
       if (buf_read) begin
         buf_rd_ptr_q <= buf_rd_ptr_q + 1'b1;
       end
-      buf_stored_q  <= buf_stored_q + {{(COUNT_W - 1) {1'b0}}, push_valid} -
-                       {{(COUNT_W - 1) {1'b0}}, buf_read};
+      buf_stored_q  <= buf_read ? buf_stored_push - 1'b1 : buf_stored_push;
       buf_pending_q <= buf_read;
       if (buf_pending_q) begin
         buf_head_valid_q <= 1'b1;

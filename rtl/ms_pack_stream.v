@@ -152,8 +152,21 @@ module ms_pack_stream (
   // Output register
   // --------------------------------------------------------------------------
   // The skid holds a second beat only while its output is valid, so a low
-  // extr_tvalid means that it is empty.
-  assign stream_idle = ~work_valid_q & (stream_count_q == {COUNT_W{1'b0}}) & ~extr_tvalid;
+  // extr_tvalid means that it is empty. The flag is registered to keep it off
+  // the load of the entry registers. It can still read idle in the cycle
+  // after an entry is loaded, which is harmless because the job end that
+  // waits for it comes at least a cycle after its own entry was loaded.
+  reg stream_idle_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stream_idle_q <= 1'b0;
+    end else begin
+      stream_idle_q <= ~work_valid_q & (stream_count_q == {COUNT_W{1'b0}}) & ~extr_tvalid;
+    end
+  end
+
+  assign stream_idle = stream_idle_q;
 
   ms_skid #(
       .WIDTH(MS_STREAM_DW + 1)
