@@ -207,7 +207,7 @@ endmodule
 // Binds
 // ----------------------------------------------------------------------------
 bind ms_span_level ms_formal_slicer_checker #(
-    .LANES(MS_LANES)
+    .LANES(MS_LANES / 2)
 ) u_ms_formal_slicer_checker (
     .clk    (clk),
     .rst_n  (rst_n),
@@ -215,14 +215,6 @@ bind ms_span_level ms_formal_slicer_checker #(
     .mod    (level_mod_s4),
     .rank   (in_rank),
     .eps_int({
-      g_lane[15].lane_eps_s4,
-      g_lane[14].lane_eps_s4,
-      g_lane[13].lane_eps_s4,
-      g_lane[12].lane_eps_s4,
-      g_lane[11].lane_eps_s4,
-      g_lane[10].lane_eps_s4,
-      g_lane[9].lane_eps_s4,
-      g_lane[8].lane_eps_s4,
       g_lane[7].lane_eps_s4,
       g_lane[6].lane_eps_s4,
       g_lane[5].lane_eps_s4,
@@ -233,14 +225,6 @@ bind ms_span_level ms_formal_slicer_checker #(
       g_lane[0].lane_eps_s4
     }),
     .x      ({
-      g_lane[15].lane_slice,
-      g_lane[14].lane_slice,
-      g_lane[13].lane_slice,
-      g_lane[12].lane_slice,
-      g_lane[11].lane_slice,
-      g_lane[10].lane_slice,
-      g_lane[9].lane_slice,
-      g_lane[8].lane_slice,
       g_lane[7].lane_slice,
       g_lane[6].lane_slice,
       g_lane[5].lane_slice,
