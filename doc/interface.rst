@@ -8,7 +8,7 @@ muleshoe-lsd Interface Specification
 muleshoe-lsd is a soft-output MIMO list detector for the 5G NR uplink. Software
 posts jobs as 64-byte descriptors on four rings in memory. The block reads the
 channel estimates H, the received vectors y and the noise table over a 256-bit
-AXI4 master, detects 1 to 4 layers over N to 8 receive ports with QPSK, 16-,
+AXI4 master, detects 1 to 8 layers over N to 16 receive ports with QPSK, 16-,
 64- or 256-QAM, writes 8-bit max-log LLRs back in codeword order and writes a
 32-byte completion record per job. It is configured over APB4 and has one
 interrupt. The iterative build adds a 64-bit a-priori LLR stream input, an
@@ -138,7 +138,7 @@ The global registers are listed in the following table.
 Offset   Name             Access  Reset       Description
 =======  ===============  ======  ==========  ==================================
 0x000    ID               RO      0x4D534C44  Block identifier
-0x004    BUILD            RO      see text    15:0 version 0x0103, 16 iterative
+0x004    BUILD            RO      see text    15:0 version 0x0104, 16 iterative
 0x010    IRQ_STATUS       W1C     0           Interrupt status, section 4.5
 0x014    IRQ_ENABLE       RW      0           Enable per status bit
 0x020    ERR_INFO         RO      0           Error log, section 4.6
@@ -324,12 +324,13 @@ accepts.
 A descriptor is checked when its job starts. It is INVALID if any of the
 following holds:
 
-* N is 0 or above 4, M is below N or above 16, with N from word 1 bits 3:0
+* N is 0 or above 8, M is below N or above 16, with N from word 1 bits 3:0
   and M from word 1 bit 10 and bits 7:4;
 * RB_COUNT is 0, or RB_START + RB_COUNT is above 273;
 * CLIP is 0 or above 127;
 * SPAN[l] for a level l below 2N is 0 or above the PAM size P (2, 4, 8, 16
-  for MOD 0 to 3), or the product of SPAN[l] over l below 2N is above 64;
+  for MOD 0 to 3), or the product of SPAN[l] over l below 2N is above 64,
+  with SPAN[8] to SPAN[15] from words 14 and 15;
 * Y_BASE, H_BASE, LLR_BASE, NOISE_BASE, Y_PITCH or LLR_PITCH is not a multiple
   of 4, or CTX_BASE is not a multiple of 64 while SPILL or RELOAD is set;
 * SPILL and RELOAD are both set;
@@ -347,8 +348,9 @@ than the store holds, so PERMUTE is limited to N up to 4 and M up to 8. The
 SPAN checks of the first list apply to a PERMUTE job as well, so each
 SPAN[l] below 2N is between 1 and P and their product is at most 64.
 
-SPAN bytes of levels 2N and above are ignored. An INVALID job reads nothing,
-writes no LLR and completes in its turn with status INVALID.
+SPAN bytes of levels 2N and above are ignored, so words 14 and 15 matter only
+for N above 4. An INVALID job reads nothing, writes no LLR and completes in its
+turn with status INVALID.
 
 5.3 Completion Record
 ---------------------
@@ -584,6 +586,39 @@ vector stores (392 and 1,344 words). A second PERMUTE pass over the same slot
 therefore reads H, y and the noise table again and repeats the
 decompositions, for which the decomposition unit has time at the mode's
 rate.
+
+8.5 Rates and Mode Changes
+--------------------------
+
+A normal job takes one vector every 4 cycles for N up to 4 and one every 8
+cycles for N from 5 to 8, at every M and modulation. A PERMUTE job takes one
+every 4 N cycles (section 8.4). Jobs follow each other back to back, and a
+change from one job to the next costs no cycle except in the two cases listed
+in the following table. Each cost is paid once per change, at the first tile
+of the later job, and changes no LLR and no count.
+
+=====================================  ========================================
+Change                                 Cost
+=====================================  ========================================
+A job of up to 4 layers, normal or     Its first vector enters the search 39
+PERMUTE, after a job of more than 4    cycles after the last vector of the
+layers                                 earlier job, 35 cycles later than at
+                                       full rate
+The first PERMUTE job after a long     Its first tile is admitted to the
+job of more than 4 layers              decompositions about one tile time
+                                       (1,344 cycles) later than behind a job
+                                       of up to 4 layers, so its first vector
+                                       enters the search about 130 cycles
+                                       after the last vector of the earlier
+                                       job
+=====================================  ========================================
+
+The first case arises because a vector of more than 4 layers passes both
+halves of the search one after the other, while a vector of up to 4 layers
+uses the lower half from its start. The second arises because tiles of more
+than 4 layers take all 12 parts of the decomposition store, so the 12 N
+decompositions of the PERMUTE tile cannot run ahead. A job of more than 4
+layers after one of up to 4 layers starts at full rate.
 
 9 Streams of the Iterative Build
 ================================

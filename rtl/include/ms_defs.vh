@@ -27,7 +27,7 @@ localparam MS_HALF_LAYERS    = 4;
 localparam MS_HALF_LEVELS    = 8;
 
 // Layers and ports that the validity check accepts
-localparam MS_JOB_MAX_LAYERS = 4;
+localparam MS_JOB_MAX_LAYERS = 8;
 localparam MS_JOB_MAX_PORTS  = 16;
 
 // ----------------------------------------------------------------------------
@@ -215,7 +215,7 @@ localparam MS_IRQ_ERROR      = 12;
 localparam MS_IRQ_W          = 13;
 
 localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
-localparam [15:0] MS_VERSION    = 16'h0103;
+localparam [15:0] MS_VERSION    = 16'h0104;
 
 // ----------------------------------------------------------------------------
 // ms_regs and ms_jobq
