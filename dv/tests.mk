@@ -142,6 +142,10 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
+# One job of 8 layers over 16 ports, then one of 4 over 8 behind the split
+# launch gap
+$(call top_test, top_smoke_n8,            651, run,            smoke_n8,            +watchdog=400000 +all_ok)
+
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
 # (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
