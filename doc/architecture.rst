@@ -642,10 +642,10 @@ cycle of group 0.
 =============================================  ==================================
 Interval                                       Cycles
 =============================================  ==================================
-rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (split),
-                                               MS_SPAN_LATENCY8 (joined)
+rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (34, split),
+                                               MS_SPAN_LATENCY8 (65, joined)
 Last group to llr_vec_valid                    13 (16 in the iterative build)
-Joined launch to the next split launch         MS_SPAN_SPLIT_GAP at least
+Joined launch to the next split launch         MS_SPAN_SPLIT_GAP (39) at least
 =============================================  ==================================
 
 3.8 Write Engine and Errors
@@ -1257,16 +1257,45 @@ rank_l(q) = (q div W_l) mod m_l with W_l the product of m_j over l < j < 2N,
 so the first level searched is the least significant digit. Slots at or above
 the leaf count are invalid. Slot 0 is the successive-cancellation path.
 
-Modes. ms_span is built as two halves of eight real levels by eight path
-lanes. In split mode (N up to 4, PERMUTE included) each half searches the
-vector's levels on its own, the lower half slots 16 g + j and the upper half
-slots 16 g + 8 + j (j from 0 to 7) of groups 0 to 3, and both start at the
-launch. In joined mode (N above 4) the halves form one pipeline of sixteen
-levels: group g holds slots 8 g + j, the upper half searches levels 2N - 1
-down to 8 and the lower half levels 7 down to 0, and the lower layers cancel
-the symbols of every higher layer, those of the upper half included. The rank
-rule, the slicer and the distance are the same in both modes, so a split
-vector gives exactly the leaves of one search of N layers.
+Modes. ms_span is built as two halves of four layers (eight real levels) by
+eight path lanes. In split mode (N up to 4, PERMUTE included, and every
+marker) each half searches the vector's levels on its own, the lower half
+slots 16 g + j and the upper half slots 16 g + 8 + j (j from 0 to 7) of
+groups 0 to 3, and both start at the launch. In joined mode (N above 4) the
+halves form one pipeline of sixteen levels: group g holds slots 8 g + j, the
+upper half searches levels 2N - 1 down to 8 and the lower half levels 7 down
+to 0, and the lower layers cancel the symbols of every higher layer, those of
+the upper half included. Hardware layers at or above N take radix 1 and
+symbol 0 and add nothing. The slot's quotient, its distance and its symbols
+pass from the upper half to the lower half per lane. The rank rule, the
+slicer and the distance are the same in both modes, so a split vector gives
+exactly the leaves of one search of N layers. The mode is taken at the
+launch from N of the descriptor of the launch's slot.
+
+A joined group leaves the upper half once the symbols of its last layer are
+known, and the cancellation of the upper half's four layers at the top layer
+of the lower half takes MS_SPAN_CROSS_LAT (3) more cycles. The other lower
+layers cancel the upper half's layers in the same number of cycles ahead of
+their own start, so their start times are those of split mode. A joined
+group enters the lower half 31 cycles after it enters the upper half, and the
+distance of the upper half follows it two cycles later. The timing rules at
+the launch are listed in the following table. A launch that breaks them is
+outside the interface, because the lower half would take a split group and a
+joined group in the same cycle.
+
+=============================================  ==========  ==================
+Quantity                                       Cycles      Name
+=============================================  ==========  ==================
+Launch to group 0 of the leaves, split         34          MS_SPAN_LATENCY
+Launch to group 0 of the leaves, joined        65          MS_SPAN_LATENCY8
+Any launch after any launch                    4 or more
+Joined launch after a joined launch            8 or more
+Split launch or marker after a joined launch   39 or more  MS_SPAN_SPLIT_GAP
+=============================================  ==========  ==================
+
+A joined launch can follow a split launch or a marker after 4 cycles. The
+side band of every launch waits in a queue of MS_SPAN_SIDE_DEPTH (16) entries,
+which the rules above keep from overflowing.
 
 Root cross. In every pass of a PERMUTE vector the two root levels 2N - 1 and
 2N - 2 take P + 1 candidates instead of a product of spans. Slot q has the
