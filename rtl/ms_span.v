@@ -93,21 +93,6 @@ module ms_span (
   localparam [RADIX_W-1:0] ROOT_QAM256 = 17;
   localparam [RADIX_W-1:0] RADIX_ONE = 1;
 
-  // Start of row k of the off-diagonal entries, 4-layer and 8-layer order
-  function integer row4;
-    input integer k;
-    begin
-      row4 = (k * (2 * MS_HALF_LAYERS - 1 - k)) / 2;
-    end
-  endfunction
-
-  function integer row8;
-    input integer k;
-    begin
-      row8 = (k * (2 * MS_MAX_LAYERS - 1 - k)) / 2;
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Job parameters of the launch
   // --------------------------------------------------------------------------
@@ -169,6 +154,11 @@ module ms_span (
       localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
       localparam [MS_D_N_W-1:0] LAYER_COUNT = layer + 1;
       localparam [MS_D_N_W-1:0] UPPER_INDEX = layer + MS_HALF_LAYERS;
+      // First off-diagonal entry of the row in 4-layer and 8-layer order,
+      // for this layer and its layer in the upper half
+      localparam ROW = (layer * (2 * LAYERS - 1 - layer)) / 2;
+      localparam ROW8 = (layer * (2 * MS_MAX_LAYERS - 1 - layer)) / 2;
+      localparam UPPER_ROW8 = ((layer + LAYERS) * (2 * MS_MAX_LAYERS - 1 - layer - LAYERS)) / 2;
 
       wire               upper_active;
       wire               lower_active;
@@ -235,25 +225,26 @@ module ms_span (
       // Off-diagonal entries of the row within the half, then for the lower
       // half the entries that reach into the upper half
       for (index = 0; index < TOP_LAYER - layer; index = index + 1) begin : g_off
-        localparam SLOT = row4(layer) + index;
+        localparam SLOT = ROW + index;
+        localparam UPPER_SLOT = UPPER_ROW8 + index;
+        localparam LOWER_SLOT = ROW8 + index;
 
         assign upper_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
-            rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer+LAYERS
-        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
+            rot_vec_r[MS_RR8_OFF_LSB+UPPER_SLOT*MS_RR_OFF_W+:MS_RR_OFF_W]
+            : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
         assign lower_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
-            rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer
-        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
+            rot_vec_r[MS_RR8_OFF_LSB+LOWER_SLOT*MS_RR_OFF_W+:MS_RR_OFF_W]
+            : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
       end
 
       if (layer < TOP_LAYER) begin : g_cross
-        assign lower_push_cross[layer*CROSS_W+:CROSS_W] = rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer
-        )+TOP_LAYER-layer)*MS_RR_OFF_W+:CROSS_W];
+        localparam CROSS_SLOT = ROW8 + TOP_LAYER - layer;
+
+        assign lower_push_cross[layer*CROSS_W+:CROSS_W] =
+            rot_vec_r[MS_RR8_OFF_LSB+CROSS_SLOT*MS_RR_OFF_W+:CROSS_W];
       end else begin : g_bridge
         assign bridge_push_data = {
-          rot_vec_r[MS_RR8_OFF_LSB+row8(layer)*MS_RR_OFF_W+:CROSS_W],
+          rot_vec_r[MS_RR8_OFF_LSB+ROW8*MS_RR_OFF_W+:CROSS_W],
           rot_vec_y[(2*layer+1)*MS_YP_W+:MS_YP_W],
           rot_vec_y[(2*layer)*MS_YP_W+:MS_YP_W]
         };

@@ -126,19 +126,6 @@ module ms_span_half #(
     end
   endfunction
 
-  // Field queue depths cover the vectors between launch and the stage that
-  // pops them, for a joined half behind the other half
-  function integer ring_depth;
-    input integer index;
-    begin
-      if (JOIN != 0) begin
-        ring_depth = (index >= TOP_LAYER - 1) ? 8 : 16;
-      end else begin
-        ring_depth = (index == TOP_LAYER) ? 2 : ((index == TOP_LAYER - 1) ? 4 : 8);
-      end
-    end
-  endfunction
-
   localparam OUT_STAGE = layer_start(0) + cancel_depth(0) + MS_LEVEL_DIST_LAT + 2;
   localparam EARLY_STAGE = layer_start(0) + cancel_depth(0) + MS_LEVEL_X_LAT;
   localparam DIST_STAGE = MS_LEVEL_DIST_LAT;
@@ -262,6 +249,10 @@ module ms_span_half #(
       localparam ENTRY_W = DIGIT_W + 2 * MS_YP_W + LEVEL_W + OFF_W;
       localparam X_STAGE = LEVEL_START + MS_LEVEL_X_LAT;
       localparam DIGIT_STAGE = LEVEL_START + MS_LEVEL_RANK_LAT - 2;
+      // The field queues cover the vectors between launch and the stage that
+      // pops them, for the lower half behind the upper one in joined mode
+      localparam RING_DEPTH = (JOIN != 0) ? ((layer >= TOP_LAYER - 1) ? 8 : 16)
+          : ((layer == TOP_LAYER) ? 2 : ((layer == TOP_LAYER - 1) ? 4 : 8));
       localparam QUOT_SOURCE = (layer == TOP_LAYER) ? 0 : (layer_start(
           layer + 1
       ) + cancel_depth(
@@ -303,7 +294,7 @@ module ms_span_half #(
       };
 
       ms_span_ring #(
-          .DEPTH(ring_depth(layer)),
+          .DEPTH(RING_DEPTH),
           .WIDTH(ENTRY_W)
       ) u_fields (
           .clk       (clk),
@@ -366,7 +357,7 @@ module ms_span_half #(
         assign unused_cross = cross_head_valid;
 
         ms_span_ring #(
-            .DEPTH(ring_depth(layer)),
+            .DEPTH(RING_DEPTH),
             .WIDTH(CROSS_ENTRY_W)
         ) u_cross_fields (
             .clk(clk),
