@@ -178,8 +178,8 @@ REGRESS_TESTS   += dma_latency
 # ----------------------------------------------------------------------------
 # Search
 # ----------------------------------------------------------------------------
-$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span)
+$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span ms_span_half)
+$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span ms_span_half)
 $(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot ms_rot_issue)
 $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 $(call sim_test, rot_unit_2,      tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 11, , ms_rot ms_rot_issue)
