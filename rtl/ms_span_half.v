@@ -67,7 +67,6 @@ module ms_span_half #(
   localparam DIST_BUS_W = LANES * MS_DIST_W;
   localparam QUOT_BUS_W = LANES * SLOT_W;
   localparam RANK_BUS_W = LANES * RANK_W;
-  localparam ROOT_BUS_W = LANES * MS_ROOT_W;
   localparam DIGIT_W = 1 + 2 * RADIX_W;
   localparam LEVEL_W = 1 + MS_D_MOD_W + MS_R_W + MS_RECIP_W + MS_LZ_W;
   localparam OFFS = LAYERS * (LAYERS - 1) / 2;
@@ -470,12 +469,8 @@ module ms_span_half #(
       // Ranks
       // ----------------------------------------------------------------------
       wire [QUOT_BUS_W-1:0] layer_quot_in;
-      wire [QUOT_BUS_W-1:0] layer_quot_mid;
       wire [RANK_BUS_W-1:0] layer_rank_real;
-      wire [ROOT_BUS_W-1:0] layer_rank_real_early;
-      wire [RANK_BUS_W-1:0] layer_rank_real_next;
       wire [RANK_BUS_W-1:0] layer_rank_imag;
-      wire [RANK_BUS_W-1:0] layer_rank_imag_root;
       wire [   DIGIT_W-1:0] layer_radix;
       wire [QUOT_BUS_W-1:0] layer_quot_source;
 
@@ -507,69 +502,16 @@ module ms_span_half #(
           .out_data(layer_radix)
       );
 
-      // The imaginary level's radix is used one stage after the real one.
-      // On a root layer the real radix is P + 1, so its upper bits give P/2.
-      reg                  layer_root_q;
-      reg [    RANK_W-1:0] layer_half_q;
-      reg [   RADIX_W-1:0] layer_radix_imag_q;
-      reg [RANK_BUS_W-1:0] layer_rank_real_q;
-
-      always @(posedge clk) begin
-        if (half_valid[DIGIT_STAGE]) begin
-          layer_root_q       <= layer_radix[2*RADIX_W];
-          layer_half_q       <= layer_radix[2*RADIX_W-1:RADIX_W+1];
-          layer_radix_imag_q <= layer_radix[RADIX_W-1:0];
-        end
-        if (half_valid[DIGIT_STAGE+1]) begin
-          layer_rank_real_q <= layer_rank_real_next;
-        end
-      end
-
-      assign layer_rank_real = layer_rank_real_q;
-
-      ms_span_digit #(
-          .REM_W(MS_ROOT_W),
+      ms_span_ranks #(
           .LANES(LANES)
-      ) u_digit_real (
+      ) u_ranks (
           .clk          (clk),
           .in_valid     (half_valid[DIGIT_STAGE]),
+          .in_valid_next(half_valid[DIGIT_STAGE+1]),
           .in_quot      (layer_quot_in),
-          .in_radix     (layer_radix[2*RADIX_W-1:RADIX_W]),
-          .in_force     (1'b0),
-          .in_force_rank({ROOT_BUS_W{1'b0}}),
-          .out_rank     (layer_rank_real_early),
-          .out_quot     (layer_quot_mid)
-      );
-
-      // Root cross. Index r of 1 to P/2 is a rank on the real level, and
-      // index r above P/2 the rank r - P/2 on the imaginary level. A spanned
-      // level's remainder is below 16 and passes unchanged.
-      for (lane = 0; lane < LANES; lane = lane + 1) begin : g_root
-        wire [MS_ROOT_W-1:0] lane_index;
-        wire [   RANK_W-1:0] lane_offset;
-        wire                 lane_imag_side;
-
-        assign lane_index = layer_rank_real_early[lane*MS_ROOT_W+:MS_ROOT_W];
-        assign lane_offset = lane_index[RANK_W-1:0] - layer_half_q;
-        assign lane_imag_side = lane_index > {1'b0, layer_half_q};
-
-        assign layer_rank_real_next[lane*RANK_W+:RANK_W] =
-            (layer_root_q && lane_imag_side) ? {RANK_W{1'b0}} : lane_index[RANK_W-1:0];
-        assign layer_rank_imag_root[lane*RANK_W+:RANK_W] =
-            lane_imag_side ? lane_offset : {RANK_W{1'b0}};
-      end
-
-      ms_span_digit #(
-          .REM_W(RANK_W),
-          .LANES(LANES)
-      ) u_digit_imag (
-          .clk          (clk),
-          .in_valid     (half_valid[DIGIT_STAGE+1]),
-          .in_quot      (layer_quot_mid),
-          .in_radix     (layer_radix_imag_q),
-          .in_force     (layer_root_q),
-          .in_force_rank(layer_rank_imag_root),
-          .out_rank     (layer_rank_imag),
+          .in_digit     (layer_radix),
+          .out_rank_real(layer_rank_real),
+          .out_rank_imag(layer_rank_imag),
           .out_quot     (half_quot_out[layer])
       );
 

@@ -48,6 +48,7 @@ ms_span_cancel.v
 ms_span_delay.v
 ms_span_digit.v
 ms_span_half.v
+ms_span_ranks.v
 ms_span_level.v
 ms_span_ring.v
 ms_span_slicer.v

@@ -12,6 +12,7 @@
 ../../rtl/ms_span_taps.v
 ../../rtl/ms_span_ring.v
 ../../rtl/ms_span_cancel.v
+../../rtl/ms_span_ranks.v
 ../../rtl/ms_span_half.v
 ../../rtl/ms_span.v
 ../checkers/ms_span_checker.sv
