@@ -642,8 +642,8 @@ cycle of group 0.
 =============================================  ==================================
 Interval                                       Cycles
 =============================================  ==================================
-rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (34, split),
-                                               MS_SPAN_LATENCY8 (65, joined)
+rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (35, split),
+                                               MS_SPAN_LATENCY8 (66, joined)
 Last group to llr_vec_valid                    13 (16 in the iterative build)
 Joined launch to the next split launch         MS_SPAN_SPLIT_GAP (39) at least
 =============================================  ==================================
@@ -1286,8 +1286,8 @@ joined group in the same cycle.
 =============================================  ==========  ==================
 Quantity                                       Cycles      Name
 =============================================  ==========  ==================
-Launch to group 0 of the leaves, split         34          MS_SPAN_LATENCY
-Launch to group 0 of the leaves, joined        65          MS_SPAN_LATENCY8
+Launch to group 0 of the leaves, split         35          MS_SPAN_LATENCY
+Launch to group 0 of the leaves, joined        66          MS_SPAN_LATENCY8
 Any launch after any launch                    4 or more
 Joined launch after a joined launch            8 or more
 Split launch or marker after a joined launch   39 or more  MS_SPAN_SPLIT_GAP

@@ -536,18 +536,42 @@ module ms_span (
   // Leaf outputs
   // --------------------------------------------------------------------------
   // A joined leaf leaves on lane j with levels 0 to 7 and on lane 8 + j with
-  // levels 8 to 15, both with its distance and ok bit
+  // levels 8 to 15, both with its distance and ok bit. The lanes are chosen
+  // ahead of an output register, so that every output leaves a register as
+  // in release 1.1.
+  reg                                           span_leaf_valid_q;
+  reg  [                           GROUP_W-1:0] span_leaf_group_q;
+  reg  [MS_LANES*MS_HALF_LEVELS*MS_SYM_X_W-1:0] span_leaf_x_q;
+  reg  [                MS_LANES*MS_DIST_W-1:0] span_leaf_dist_q;
+  reg  [                          MS_LANES-1:0] span_leaf_ok_q;
   // slang lint_off unused-but-set-net
-  wire unused_out_marker;
+  wire                                          unused_out_marker;
   // slang lint_on unused-but-set-net
 
   assign unused_out_marker = lower_out_marker;
 
-  assign span_leaf_valid = lower_out_valid;
-  assign span_leaf_group = lower_out_group;
-  assign span_leaf_x = {lower_out_joined ? lower_out_upper_x : upper_out_x, lower_out_x};
-  assign span_leaf_dist = {lower_out_joined ? lower_out_dist : upper_out_dist, lower_out_dist};
-  assign span_leaf_ok = {lower_out_joined ? lower_out_ok : upper_out_ok, lower_out_ok};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_leaf_valid_q <= 1'b0;
+    end else begin
+      span_leaf_valid_q <= lower_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lower_out_valid) begin
+      span_leaf_group_q <= lower_out_group;
+      span_leaf_x_q <= {lower_out_joined ? lower_out_upper_x : upper_out_x, lower_out_x};
+      span_leaf_dist_q <= {lower_out_joined ? lower_out_dist : upper_out_dist, lower_out_dist};
+      span_leaf_ok_q <= {lower_out_joined ? lower_out_ok : upper_out_ok, lower_out_ok};
+    end
+  end
+
+  assign span_leaf_valid = span_leaf_valid_q;
+  assign span_leaf_group = span_leaf_group_q;
+  assign span_leaf_x     = span_leaf_x_q;
+  assign span_leaf_dist  = span_leaf_dist_q;
+  assign span_leaf_ok    = span_leaf_ok_q;
 
   // --------------------------------------------------------------------------
   // Side-band record

@@ -691,8 +691,8 @@ module ms_span_half #(
   assign out_group     = half_group[OUT_STAGE];
   assign out_marker    = half_marker[OUT_STAGE];
   assign out_joined    = half_joined[OUT_STAGE];
-  assign out_side_read = half_first_group[OUT_STAGE-2];
-  assign out_side_load = half_first_group[OUT_STAGE-1];
+  assign out_side_read = half_first_group[OUT_STAGE-1];
+  assign out_side_load = half_first_group[OUT_STAGE];
   assign out_dist      = half_dist_out[0];
 
 endmodule

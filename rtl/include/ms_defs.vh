@@ -482,8 +482,8 @@ localparam MS_SPAN_RANK_W      = 4;
 // Launch to group 0 of the leaves, split (N up to 4 and markers) and joined
 // (N above 4), and the least distance from a joined launch to the next split
 // one
-localparam MS_SPAN_LATENCY     = 34;
-localparam MS_SPAN_LATENCY8    = 65;
+localparam MS_SPAN_LATENCY     = 35;
+localparam MS_SPAN_LATENCY8    = 66;
 localparam MS_SPAN_SPLIT_GAP   = 39;
 localparam MS_SPAN_SIDE_DEPTH  = 16;
 // Stages that cancel the four layers of the upper half in joined mode
