@@ -93,21 +93,6 @@ module ms_span (
   localparam [RADIX_W-1:0] ROOT_QAM256 = 17;
   localparam [RADIX_W-1:0] RADIX_ONE = 1;
 
-  // Start of row k of the off-diagonal entries, 4-layer and 8-layer order
-  function integer row4;
-    input integer k;
-    begin
-      row4 = (k * (2 * MS_HALF_LAYERS - 1 - k)) / 2;
-    end
-  endfunction
-
-  function integer row8;
-    input integer k;
-    begin
-      row8 = (k * (2 * MS_MAX_LAYERS - 1 - k)) / 2;
-    end
-  endfunction
-
   // --------------------------------------------------------------------------
   // Job parameters of the launch
   // --------------------------------------------------------------------------
@@ -169,6 +154,11 @@ module ms_span (
       localparam [MS_D_N_W-1:0] LAYER_INDEX = layer;
       localparam [MS_D_N_W-1:0] LAYER_COUNT = layer + 1;
       localparam [MS_D_N_W-1:0] UPPER_INDEX = layer + MS_HALF_LAYERS;
+      // First off-diagonal entry of the row in 4-layer and 8-layer order,
+      // for this layer and its layer in the upper half
+      localparam ROW = (layer * (2 * LAYERS - 1 - layer)) / 2;
+      localparam ROW8 = (layer * (2 * MS_MAX_LAYERS - 1 - layer)) / 2;
+      localparam UPPER_ROW8 = ((layer + LAYERS) * (2 * MS_MAX_LAYERS - 1 - layer - LAYERS)) / 2;
 
       wire               upper_active;
       wire               lower_active;
@@ -235,25 +225,26 @@ module ms_span (
       // Off-diagonal entries of the row within the half, then for the lower
       // half the entries that reach into the upper half
       for (index = 0; index < TOP_LAYER - layer; index = index + 1) begin : g_off
-        localparam SLOT = row4(layer) + index;
+        localparam SLOT = ROW + index;
+        localparam UPPER_SLOT = UPPER_ROW8 + index;
+        localparam LOWER_SLOT = ROW8 + index;
 
         assign upper_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
-            rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer+LAYERS
-        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
+            rot_vec_r[MS_RR8_OFF_LSB+UPPER_SLOT*MS_RR_OFF_W+:MS_RR_OFF_W]
+            : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
         assign lower_push_off[SLOT*MS_RR_OFF_W+:MS_RR_OFF_W] = span_joined ?
-            rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer
-        )+index)*MS_RR_OFF_W+:MS_RR_OFF_W] : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
+            rot_vec_r[MS_RR8_OFF_LSB+LOWER_SLOT*MS_RR_OFF_W+:MS_RR_OFF_W]
+            : rot_vec_r[MS_RR_OFF_LSB+SLOT*MS_RR_OFF_W+:MS_RR_OFF_W];
       end
 
       if (layer < TOP_LAYER) begin : g_cross
-        assign lower_push_cross[layer*CROSS_W+:CROSS_W] = rot_vec_r[MS_RR8_OFF_LSB+(row8(
-            layer
-        )+TOP_LAYER-layer)*MS_RR_OFF_W+:CROSS_W];
+        localparam CROSS_SLOT = ROW8 + TOP_LAYER - layer;
+
+        assign lower_push_cross[layer*CROSS_W+:CROSS_W] =
+            rot_vec_r[MS_RR8_OFF_LSB+CROSS_SLOT*MS_RR_OFF_W+:CROSS_W];
       end else begin : g_bridge
         assign bridge_push_data = {
-          rot_vec_r[MS_RR8_OFF_LSB+row8(layer)*MS_RR_OFF_W+:CROSS_W],
+          rot_vec_r[MS_RR8_OFF_LSB+ROW8*MS_RR_OFF_W+:CROSS_W],
           rot_vec_y[(2*layer+1)*MS_YP_W+:MS_YP_W],
           rot_vec_y[(2*layer)*MS_YP_W+:MS_YP_W]
         };
@@ -545,18 +536,42 @@ module ms_span (
   // Leaf outputs
   // --------------------------------------------------------------------------
   // A joined leaf leaves on lane j with levels 0 to 7 and on lane 8 + j with
-  // levels 8 to 15, both with its distance and ok bit
+  // levels 8 to 15, both with its distance and ok bit. The lanes are chosen
+  // ahead of an output register, so that every output leaves a register as
+  // in release 1.1.
+  reg                                           span_leaf_valid_q;
+  reg  [                           GROUP_W-1:0] span_leaf_group_q;
+  reg  [MS_LANES*MS_HALF_LEVELS*MS_SYM_X_W-1:0] span_leaf_x_q;
+  reg  [                MS_LANES*MS_DIST_W-1:0] span_leaf_dist_q;
+  reg  [                          MS_LANES-1:0] span_leaf_ok_q;
   // slang lint_off unused-but-set-net
-  wire unused_out_marker;
+  wire                                          unused_out_marker;
   // slang lint_on unused-but-set-net
 
   assign unused_out_marker = lower_out_marker;
 
-  assign span_leaf_valid = lower_out_valid;
-  assign span_leaf_group = lower_out_group;
-  assign span_leaf_x = {lower_out_joined ? lower_out_upper_x : upper_out_x, lower_out_x};
-  assign span_leaf_dist = {lower_out_joined ? lower_out_dist : upper_out_dist, lower_out_dist};
-  assign span_leaf_ok = {lower_out_joined ? lower_out_ok : upper_out_ok, lower_out_ok};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      span_leaf_valid_q <= 1'b0;
+    end else begin
+      span_leaf_valid_q <= lower_out_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lower_out_valid) begin
+      span_leaf_group_q <= lower_out_group;
+      span_leaf_x_q <= {lower_out_joined ? lower_out_upper_x : upper_out_x, lower_out_x};
+      span_leaf_dist_q <= {lower_out_joined ? lower_out_dist : upper_out_dist, lower_out_dist};
+      span_leaf_ok_q <= {lower_out_joined ? lower_out_ok : upper_out_ok, lower_out_ok};
+    end
+  end
+
+  assign span_leaf_valid = span_leaf_valid_q;
+  assign span_leaf_group = span_leaf_group_q;
+  assign span_leaf_x     = span_leaf_x_q;
+  assign span_leaf_dist  = span_leaf_dist_q;
+  assign span_leaf_ok    = span_leaf_ok_q;
 
   // --------------------------------------------------------------------------
   // Side-band record
