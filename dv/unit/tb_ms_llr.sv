@@ -740,8 +740,8 @@ module tb_ms_llr #(
     ms_model_llr(item.n, item.mod, item.clip, rrec, x, distance, ok, la, llr, clipf, missf);
   endfunction
 
-  // The model's LLRs of up to four layers, with the positions above left
-  // at zero
+  // Expected LLRs, from the model's wide function for a joined vector and
+  // from its 4-layer functions otherwise, with positions 4 to 7 left at zero
   function automatic void accept(llr_item item);
     int llr  [BITS];
     int clipf[BITS];
@@ -753,16 +753,14 @@ module tb_ms_llr #(
       item.clipf[b] = 0;
       item.missf[b] = 0;
     end
-    if (item.marker) begin
-      // nothing to model
-    end else if (item.joined) begin
+    if (item.joined) begin
       int unsigned distance[LEAVES];
       int          ok      [LEAVES];
       foreach (distance[q]) distance[q] = item.distance[q];
       foreach (ok[q]) ok[q] = item.ok[q];
       ms_model_llr_wide(item.n, item.mod, item.clip, item.wrec, item.wx, distance, ok, item.la,
                         item.llr, item.clipf, item.missf);
-    end else begin
+    end else if (!item.marker) begin
       if (item.permute) begin
         foreach (la[b]) la[b] = item.la[b];
         ms_model_llr_permute(item.n, item.mod, item.clip, item.rrec, item.x, item.distance, item.ok,
