@@ -65,8 +65,6 @@ module ms_pack_checker (
   localparam int TILE_ID_W = MS_TINFO_TILE_LSB + MS_RB_W;
   localparam int COUNT_W = MS_PACK_COUNT_W;
   localparam int BEAT_BYTES = MS_AXI_SW;
-  // A run of 12 whole vectors that starts on the last byte of a beat
-  localparam int MAX_RUN_BEATS = (MS_SUBCARRIERS * MS_PACK_BITS + 2 * BEAT_BYTES - 2) / BEAT_BYTES;
 
   // --------------------------------------------------------------------------
   // Shadow state
@@ -79,6 +77,7 @@ module ms_pack_checker (
   int                      run_bytes;
   int                      run_bytes_now;
   int                      run_bytes_whole;
+  int                      run_beats_most;
   logic                    vector_seen;
   logic [   TILE_ID_W-1:0] vector_tile;
   logic [MS_VEC_IDX_W-1:0] vector_next;
@@ -98,6 +97,8 @@ module ms_pack_checker (
     run_bytes_now = (pack_wr_first ? 0 : run_bytes) + $countones(pack_wr_strb);
     run_bytes_whole = MS_SUBCARRIERS * 2 * int'(desc[MS_D_N_LSB+:MS_D_N_W]) *
                       (int'(desc[MS_D_MOD_LSB+:MS_D_MOD_W]) + 1);
+    // Whole run from the last byte of a beat, 25 beats at 8 layers of 256-QAM
+    run_beats_most = (run_bytes_whole + 2 * BEAT_BYTES - 2) / BEAT_BYTES;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -243,8 +244,8 @@ module ms_pack_checker (
 
   a_run_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-      wr_data_beat && !pack_wr_first |-> run_beats < MAX_RUN_BEATS)
-  else $error("run longer than %0d beats", MAX_RUN_BEATS);
+      wr_data_beat && !pack_wr_first |-> run_beats < run_beats_most)
+  else $error("run of slot %0d longer than %0d beats", pack_wr_tag, run_beats_most);
 
   a_end_between_runs :
   assert property (@(posedge clk) disable iff (!rst_n) wr_fire && pack_wr_end |-> !in_run)
