@@ -657,18 +657,6 @@ ms_pack hands runs to the write engine as beats. A beat carries its 32-byte
 aligned address and strobes, and the job-end flag follows the job's last beat
 as an entry of its own.
 
-ms_pack puts the LLRs of layer position k (k below N) at codeword layer
-perm_k, read from bits 3 k + 2:3 k of llr_vec_perm, and ignores the fields
-of positions N and above. A vector then holds N Q bytes in codeword order,
-byte n Q + b for bit b of layer n, up to 64 bytes at 8 layers of 256-QAM. It
-is placed after the vector before it in the same run. From any byte offset it touches
-at most three beats, and the beats that it completes leave one a cycle. A run
-of 12 vectors is at most 768 bytes, or 25 beats when it starts on the last
-byte of a beat. ms_pack sends a run as one sequence from pack_wr_first to
-pack_wr_last whatever its length, and the write queue cuts it into bursts at
-16 beats and at 4 KB pages. At one vector every 8 cycles above 4 layers the
-load stays at 8 bytes a cycle, as at 4 layers.
-
 =====================  =====  ==================================================
 Signal                 Width  Meaning
 =====================  =====  ==================================================
@@ -688,6 +676,18 @@ dma_err_addr           40     Burst address
 dma_err_resp           2      Response
 =====================  =====  ==================================================
 
+ms_pack puts the LLRs of layer position k (k below N) at codeword layer
+perm_k, read from bits 3 k + 2:3 k of llr_vec_perm, and ignores the fields
+of positions N and above. A vector then holds N Q bytes in codeword order,
+byte n Q + b for bit b of layer n, up to 64 bytes at 8 layers of 256-QAM. It
+is placed after the vector before it in the same run. From any byte offset
+it touches at most three beats, and the beats that it completes leave one a
+cycle. A run of 12 vectors is at most 768 bytes, or 25 beats when it starts
+on the last byte of a beat. ms_pack sends a run as one sequence from
+pack_wr_first to pack_wr_last whatever its length, and the write queue cuts
+it into bursts at 16 beats and at 4 KB pages. At one vector every 8 cycles
+above 4 layers the load stays at 8 bytes a cycle, as at 4 layers.
+
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
 Each queue holds 32 beats and 8 bursts, and a burst is offered once its last
 beat is queued. The write data moves one beat a cycle with one idle cycle
@@ -703,7 +703,9 @@ while it waits for a-priori words) and then ends the tile with a marker. The
 output buffer of ms_pack therefore releases the first vector of a run only
 once the run's last vector or a marker is held. The kill flag of a slot stays
 set until the slot takes its next job, so a run cut short by a marker is seen
-as killed at its first vector and is dropped whole, counts included.
+as killed at its first vector and is dropped whole, counts included. ms_pack
+samples the flag once per run, in the cycle before it places the run's first
+vector.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface
