@@ -514,6 +514,8 @@ top_reverse_fill          reverse_fill        Every y run returned in reverse ru
 top_late_run_error        late_run_error      SLVERR on a late y run held while the
                                               tile's earlier symbols launch, each
                                               followed by a good job (section 2.18)
+top_smoke_n8              run                 One job of N = 8, M = 16, 256-QAM, then one
+                                              of N = 4, M = 8 behind the split launch gap
 top_sweep_wide_n1         run                 N = 1, M 9 to 16, every modulation (2.23)
 top_sweep_wide_n2         run                 The same for N = 2
 top_sweep_wide_n3         run                 The same for N = 3
@@ -1836,7 +1838,9 @@ expected values come from its own reference of the descriptor validity rules
 and of the error log. jobq_uplink also runs under Verilator. The phases in
 order are the registers and their access rules, an access across the reset
 release, weighted round robin, 160 random jobs on four rings with errors, the
-PERMUTE validity rules, the descriptor fields, a fetch error, completion
+PERMUTE validity rules, the descriptor fields (N of 5 to 15 at M = N and
+M = 16, PERMUTE above 4 layers at M = 8 and 16, and spans of levels 8 to 15
+in words 14 and 15), a fetch error, completion
 write errors, an abort, same-cycle races, the error log clear, an aborted
 stream job (iterative build only) and a reset in mid-traffic. Every phase
 ends by reading the error log and IRQ_STATUS and clearing the log with the
@@ -2441,8 +2445,12 @@ Phase  Build      Tiles (N, M)                                     Checks
 =====  =========  ===============================================  ==========================
 W1     Both       11 tiles of (8, 16), (4, 16), (6, 11), (3, 9),   Each launch 4 cycles after
                   (4, 8) and (5, 5) at full rate, with switches    the one before, 8 for N
-                  of interval both ways                            above 4, and whole tiles
-                                                                   of 168 intervals
+                  of interval both ways                            above 4, exactly
+                                                                   MS_SPAN_SPLIT_GAP for a
+                                                                   launch of N up to 4
+                                                                   behind one above 4, and
+                                                                   whole tiles of 168
+                                                                   intervals
 W2     Both       13 tiles of (8, 16), (2, 13), (7, 8) and (4, 7)  All 12 parts held and the
                   killed by their record, after their parts were   store wrapped, the parts
                   taken and part way through, and one EMPTY, with  of every tile freed
@@ -2466,9 +2474,14 @@ Whole tiles of more than 4 layers   9         18
 Spill beats of 8-layer tiles        \-        3,224
 Most parts held in phase W2         12        12
 Vectors with a block exponent < 2   84        252
+Switches to split at full rate      4         6
+Switches to joined at full rate     4         5
 ==================================  ========  =============
 
-In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
+Outside the steady phases every launch of up to 4 layers, a pass or a marker
+behind a launch of more than 4 layers must still trail it by at least
+MS_SPAN_SPLIT_GAP cycles, and the bound checker of ms_rot asserts the same
+on the internal launch. In phase W3 the spill buffer held at most 11 of its 16 R records and 18 of
 its 32 y' records, in the first tile of N = 4 behind a tile of N = 5, as
 measured once with an instrumented copy of the spill checker. Each new check
 of the testbench and of the bound checkers of ms_rot was shown to fail with
@@ -2741,7 +2754,8 @@ Jobs of several rings in the pipeline          top_b2b_rings, top_errors_mixed
 Weighted round robin                           jobq_uplink, top_wrr
 Descriptor fields of this release: N from      jobq_uplink, jobq_iterative
 bits 3:0, M with bit 10, words 14 and 15
-ignored at N of 4 and below
+ignored at N of 4 and below and read as
+SPAN[8] to SPAN[15] above
 ERR_CLEAR with the count read, an error in     jobq_uplink, jobq_iterative
 the clear cycle, a saturated COUNT
 Work arriving mid-round, weight change         top_wrr_change

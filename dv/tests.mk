@@ -143,8 +143,11 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
 # One job of 8 layers over 16 ports, then one of 4 over 8 behind the split
-# launch gap
+# launch gap. The sweeps and mode changes of 5 to 8 layers check the same on
+# more jobs, so it runs only in make regress.
 $(call top_test, top_smoke_n8,            651, run,            smoke_n8,            +watchdog=400000 +all_ok)
+
+REGRESS_TESTS += top_smoke_n8
 
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
