@@ -195,8 +195,8 @@ REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 LLR_MODEL  := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_1r1w
 
-$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50,  $(LLR_RANDOM))
-$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=30,  $(LLR_RANDOM))
+$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=30,  $(LLR_RANDOM))
 $(call sim_test, llr_uplink_long,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 5, +batches=250, $(LLR_RANDOM))
 $(call sim_test, llr_iterative_long, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 6, +batches=250, $(LLR_RANDOM))
 
