@@ -1984,6 +1984,400 @@ def test_job_limits():
 
 
 # =============================================================================
+# Joined search of eight layers, from the contract in Python
+# =============================================================================
+INVA2 = {0: 2, 1: 10, 2: 42, 3: 170}
+
+
+def py_slice(pam, eps, rank):
+    """Schnorr-Euchner point of each rank, by the slicer formula."""
+    c0 = np.clip(2 * (eps >> 11) + 1, -(pam - 1), pam - 1)
+    sd = np.where(eps >= 1024 * c0, 1, -1)
+    up = (pam - 1 - c0) // 2
+    down = (c0 + pam - 1) // 2
+    ns = np.where(sd > 0, up, down)
+    no = np.where(sd > 0, down, up)
+    mn = np.minimum(ns, no)
+    near = np.where(rank & 1, c0 + 2 * sd * ((rank + 1) // 2),
+                    c0 - 2 * sd * (rank // 2))
+    far = np.where(ns > no, c0 + 2 * sd * (rank - mn),
+                   c0 - 2 * sd * (rank - mn))
+    return np.where(rank <= 2 * mn, near, far)
+
+
+def py_search(n, mod, span, rec, yp):
+    """Symbols, distances and valid flags of the 64 slots of every row of yp
+    (V by 16), and the largest abs(e) on the way."""
+    pam = fr.PAM[mod]
+    r = rec["r"]
+    re = np.real(r).astype(np.int64)
+    im = np.imag(r).astype(np.int64)
+    yp = np.atleast_2d(np.asarray(yp, dtype=np.int64))
+    count = len(yp)
+    slot = np.arange(64)
+    weight = 1
+    x = np.zeros((count, 64, 16), dtype=np.int64)
+    dist = np.zeros((count, 64), dtype=np.int64)
+    e_peak = 0
+    for l in range(2 * n - 1, -1, -1):
+        k = l // 2
+        e = np.repeat(yp[:, l:l + 1], 64, axis=1)
+        for j in range(k + 1, n):
+            if l & 1:
+                e -= re[k, j] * x[..., 2 * j + 1] - im[k, j] * x[..., 2 * j]
+            else:
+                e -= im[k, j] * x[..., 2 * j + 1] + re[k, j] * x[..., 2 * j]
+        e_peak = max(e_peak, int(np.abs(e).max()))
+        e20 = np.clip(e, -(1 << 19), (1 << 19) - 1)
+        sh = 21 - rec["lz"][k]
+        eps = np.clip((e20 * rec["recip"][k] + (1 << (sh - 1))) >> sh,
+                      -32768, 32767)
+        rank = (slot // weight) % span[l]
+        weight *= span[l]
+        x[..., l] = py_slice(pam, eps, rank[None, :])
+        diff = np.clip(e - re[k, k] * x[..., l], -32768, 32767)
+        term = np.minimum((diff * diff + 512) >> 10, DIST_MAX)
+        dist = np.minimum(dist + term, DIST_MAX)
+    leaves = int(np.prod(span[:2 * n]))
+    return leaves, x, dist, slot < leaves, e_peak
+
+
+def axis_bit(pam, x, i):
+    u = np.abs(x)
+    if i == 0:
+        return (x < 0).astype(np.int64)
+    if i == 1:
+        return (u > pam // 2).astype(np.int64)
+    if i == 2:
+        return (np.abs(u - pam // 2) > pam // 4).astype(np.int64)
+    return (np.abs(np.abs(u - 8) - 4) > 2).astype(np.int64)
+
+
+def py_llr(n, mod, clip, rec, x, dist, ok, la):
+    """LLRs, clip and miss flags of every vector (x V by 64 by 16, dist V
+    by 64) in codeword order, layer n bit b at Q n + b. la holds V rows of
+    a-priori LLRs by codeword layer at 8 n + b."""
+    pam = fr.PAM[mod]
+    q = fr.BITS[mod]
+    perm = rec["perm"]
+    sig2 = rec["sig2"]
+    count = len(x)
+    bits = np.zeros((count, 64, n * q), dtype=np.int64)
+    for k in range(n):
+        for b in range(q):
+            level = 2 * k + 1 if b % 2 == 0 else 2 * k
+            bits[..., q * k + b] = axis_bit(pam, x[..., level], b // 2)
+    la = np.atleast_2d(np.asarray(la, dtype=np.int64))
+    la_pos = np.stack([la[:, 8 * perm[k] + b] for k in range(n)
+                       for b in range(q)], axis=1)
+
+    nx = (x[..., :2 * n] ** 2).sum(axis=2)
+    bias = np.minimum((sig2 * nx + 8) >> 4, DIST_MAX)
+    term = np.clip((la_pos * sig2 * INVA2[mod]) >> 6, -(1 << 20),
+                   (1 << 20) - 1)
+    metric = np.clip(dist - bias + (bits * term[:, None, :]).sum(axis=2),
+                     -(1 << 20), (1 << 20) - 1)
+
+    big = 1 << 40
+    min1 = np.where(bits == 1, metric[..., None], big)[:, ok].min(axis=1)
+    min0 = np.where(bits == 0, metric[..., None], big)[:, ok].min(axis=1)
+    have1 = min1 < big
+    have0 = min0 < big
+    both = have0 & have1
+    mi = 2048 + ((rec["noise"] >> 16) & 0x7FF)
+    sh = ((rec["noise"] >> 27) & 0x1F) + 28 - 2 * rec["exp"]
+    p = np.where(both, min1 - min0, 0) * mi
+    if sh > 0:
+        ld = np.clip((p + (1 << (sh - 1))) >> sh, -32768, 32767)
+    else:
+        # A left shift of up to 34 bits would leave int64, so saturate the
+        # sign instead
+        ld = np.clip(p * (1 << min(-sh, 16)), -32768, 32767)
+    ld = np.where(both, ld, np.where(have0, clip, -clip))
+    le = ld - la_pos
+    lim = np.clip(le, -clip, clip)
+
+    out = np.zeros((count, n * q), dtype=np.int64)
+    clipf = np.zeros((count, n * q), dtype=bool)
+    missf = np.zeros((count, n * q), dtype=bool)
+    for k in range(n):
+        at = slice(q * perm[k], q * perm[k] + q)
+        out[:, at] = lim[:, q * k:q * k + q]
+        clipf[:, at] = (lim != le)[:, q * k:q * k + q]
+        missf[:, at] = ~both[:, q * k:q * k + q]
+    return out, clipf, missf
+
+
+def joined_span(rng, n, mod, trial):
+    """Spans of 16 levels: random, in the upper levels alone, in the lower
+    levels alone, or across level 8."""
+    pam = fr.PAM[mod]
+    kind = trial % 4
+    if kind == 0:
+        return wide_span(rng, n, mod)
+    span = [1] * 16
+    if kind == 1:
+        levels = range(8, 2 * n)
+    elif kind == 2:
+        levels = range(0, 8)
+    else:
+        levels = (7, 8, 6, 9)
+    budget = 64
+    for l in levels:
+        span[l] = int(min(pam, budget, rng.integers(2, 5)))
+        budget //= span[l]
+    return span
+
+
+def test_joined_search():
+    rng = np.random.default_rng(137)
+    mm.lib.ms_model_invariant_reset()
+    vectors = replayed = 0
+    worst_e = 0
+    for trial in range(160):
+        n = 5 + trial % 4
+        m = int(rng.integers(n, 17))
+        mod = int(rng.integers(0, 4))
+        pam = fr.PAM[mod]
+        span = joined_span(rng, n, mod, trial // 4)
+        h_int, y_int, noise = random_vector(rng, n, m, mod,
+                                            rng.uniform(-5, 40))
+        if trial % 16 == 5:
+            h_int[:, int(rng.integers(0, n))] = 0
+        if trial % 16 == 9:
+            y_int = fr.to_int16((rng.standard_normal(m) + 1j *
+                                 rng.standard_normal(m)) * 30000)
+        _, wrec, qh, _ = mm.qr_wide(n, m, mod, h_int, noise)
+        rec = mm.unpack_wrec(wrec)
+        yp = mm.rot_wide(n, m, wrec, qh, y_int)
+        leaves, x, dist, ok = mm.search_wide(n, mod, span, wrec, yp)
+        want = py_search(n, mod, span, rec, yp)
+        want = (want[0], want[1][0], want[2][0], want[3], want[4])
+        worst_e = max(worst_e, want[4])
+        label = "n=%d m=%d mod=%d span %s" % (n, m, mod, span[:2 * n])
+        check(leaves == want[0] and np.array_equal(x, want[1])
+              and np.array_equal(dist, want[2]) and np.array_equal(ok, want[3]),
+              "joined search against Python (%s)" % label)
+        check(want[4] < 1 << 23, "joined e within 24 bits (%s)" % label)
+
+        # Distances recomputed from R~, level by level, never decreasing
+        rt = real_r(rec, n).astype(np.int64)
+        d = np.zeros(64, dtype=np.int64)
+        rising = True
+        for l in range(2 * n - 1, -1, -1):
+            e = yp[l] - x[:, l + 1:2 * n] @ rt[l, l + 1:]
+            diff = np.clip(e - rt[l, l] * x[:, l], -32768, 32767)
+            nd = np.minimum(d + np.minimum((diff * diff + 512) >> 10,
+                                           DIST_MAX), DIST_MAX)
+            rising &= bool(np.all(nd >= d))
+            d = nd
+        check(rising and np.array_equal(d, dist),
+              "joined leaf distances from R~ (%s)" % label)
+
+        # One leaf of each vector replayed through the level function
+        q = int(rng.integers(0, leaves))
+        weight = 1
+        d_in = 0
+        path = True
+        for l in range(2 * n - 1, -1, -1):
+            k = l // 2
+            e = yp[l] - int(x[q, l + 1:2 * n] @ rt[l, l + 1:])
+            rank = (q // weight) % span[l]
+            weight *= span[l]
+            xl, d_out = mm.level(pam, int(rec["r"][k, k].real),
+                                 rec["recip"][k], rec["lz"][k], e, rank, d_in)
+            path &= xl == x[q, l] and d_out >= d_in
+            d_in = d_out
+        check(path and d_in == dist[q], "joined slot %d through the level "
+              "function (%s)" % (q, label))
+        replayed += 1
+
+        # SC point in the list, leaves distinct, levels above 2N empty
+        sc = py_search(n, mod, [1] * 16, rec, yp)[1][0, 0]
+        check(ok[0] and np.array_equal(x[0], sc),
+              "joined slot 0 is the SC point (%s)" % label)
+        check(len({tuple(v) for v in x[ok]}) == leaves
+              and not x[:, 2 * n:].any() and ok.sum() == leaves,
+              "joined leaves distinct (%s)" % label)
+
+        # Exactly N Q LLRs, against the Python reading of the LLR steps
+        la = np.zeros(64, dtype=np.int64)
+        if trial % 2:
+            la[:] = rng.integers(-128, 128, 64)
+        clip = int(rng.integers(1, 128))
+        llr, clipf, missf = mm.llr_wide(n, mod, clip, wrec, x, dist, ok, la)
+        out = mm.pack_wide(n, mod, wrec, llr)
+        got_c = np.zeros(64, dtype=bool)
+        got_m = np.zeros(64, dtype=bool)
+        bq = fr.BITS[mod]
+        for k in range(n):
+            at = slice(bq * rec["perm"][k], bq * rec["perm"][k] + bq)
+            got_c[at] = clipf[8 * k:8 * k + bq]
+            got_m[at] = missf[8 * k:8 * k + bq]
+        w_llr, w_clip, w_miss = (v[0] for v in py_llr(
+            n, mod, clip, rec, x[None], dist[None], ok, la))
+        check(np.array_equal(out[:n * bq], w_llr) and not out[n * bq:].any()
+              and np.array_equal(got_c[:n * bq], w_clip)
+              and np.array_equal(got_m[:n * bq], w_miss)
+              and not got_c[n * bq:].any() and not got_m[n * bq:].any(),
+              "joined LLRs against Python (%s, clip %d)" % (label, clip))
+        vectors += 1
+    check(mm.invariant_errors() == 0,
+          "joined search invariants: %d" % mm.invariant_errors())
+    print("joined search: %d vectors equal to Python, %d slots replayed, "
+          "largest e %d" % (vectors, replayed, worst_e))
+
+
+def joined_expected(n, m, mod, span, clip, chans, noises, ys, rbs, apri=None):
+    """LLR bytes, clip and miss counts of a job, from the C decomposition and
+    rotation and the Python search and LLR steps. apri gives the a-priori
+    bytes of tile j, vector i at apri[j][N Q i:N Q (i + 1)]."""
+    q = fr.BITS[mod]
+    llrs = {}
+    clipped = missing = 0
+    for j in range(rbs):
+        for sc in range(12):
+            f = 12 * j + sc
+            _, wrec, qh, _ = mm.qr_wide(n, m, mod, chans[f], noises[j])
+            rec = mm.unpack_wrec(wrec)
+            la = np.zeros((14, 64), dtype=np.int64)
+            if apri is not None:
+                for t in range(14):
+                    i = 12 * t + sc
+                    for layer in range(n):
+                        at = n * q * i + q * layer
+                        la[t, 8 * layer:8 * layer + q] = apri[j][at:at + q]
+            yp = [mm.rot_wide(n, m, wrec, qh, ys[(t, f)]) for t in range(14)]
+            _, x, dist, ok, _ = py_search(n, mod, span, rec, yp)
+            out, clipf, missf = py_llr(n, mod, clip, rec, x, dist, ok, la)
+            for t in range(14):
+                llrs[(t, f)] = out[t]
+            clipped += int(clipf.sum())
+            missing += int(missf.sum())
+    return llrs, clipped, missing
+
+
+def signed_bytes(data):
+    return np.frombuffer(bytes(data), dtype=np.int8).astype(np.int64)
+
+
+def test_job_joined():
+    rng = np.random.default_rng(139)
+    mm.lib.ms_model_invariant_reset()
+    check(mm.set_job_limits(8, 16), "job limits of 8 layers and 16 ports")
+
+    # Uplink build, LLRs in memory
+    mm.set_build(False)
+    for n, m, mod, rbs, span in ((8, 16, 3, 1, [1] * 8 + [2] * 6 + [1] * 2),
+                                 (5, 7, 1, 2, [1, 2, 1, 2, 2, 1, 2, 1, 4, 1]),
+                                 (7, 9, 2, 1, [1] * 6 + [8, 8] + [1] * 6)):
+        mm.mem_reset()
+        q = fr.BITS[mod]
+        label = "%dx%d joined job" % (n, m)
+        base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs,
+                                                     snr_db=12.0)
+        row_bytes = 12 * rbs * n * q
+        llr_pitch = row_bytes + 8
+        clip = 60
+        write_words(0x2000, desc_words(
+            rb_start=7, rb_count=rbs, n=n, m=m, mod=mod, clip=clip,
+            span=span + [3] * (16 - len(span)), y=base["y"], llr=base["llr"],
+            h=base["h"], noise=base["noise"], y_pitch=y_pitch,
+            llr_pitch=llr_pitch))
+        status = mm.run_job(2, 1, 5, 0x2000, 0x3000)
+        rec = mm.job_record()
+        want, clipped, missing = joined_expected(
+            n, m, mod, span + [1] * (16 - len(span)), clip, chans, noises,
+            ys, rbs)
+        bad = 0
+        for t in range(14):
+            got = signed_bytes(mm.mem_read_bytes(base["llr"] + t * llr_pitch,
+                                                 row_bytes))
+            for f in range(12 * rbs):
+                bad += int(np.any(got[f * n * q:(f + 1) * n * q]
+                                  != want[(t, f)]))
+        check(status == 0 and rec[2] == 168 * rbs,
+              "%s status %d, %d vectors" % (label, status, rec[2]))
+        check(bad == 0, "%s LLR bytes against Python (%d vectors wrong)"
+              % (label, bad))
+        check(rec[3] == clipped and rec[4] == missing,
+              "%s CLIPPED %d MISSING %d, Python %d and %d"
+              % (label, rec[3], rec[4], clipped, missing))
+        rows = all(mm.job_wrote(base["llr"] + t * llr_pitch + i)
+                   for t in (0, 13) for i in range(row_bytes))
+        gaps = not any(mm.job_wrote(base["llr"] + t * llr_pitch - 8 + i)
+                       for t in range(1, 14) for i in range(8))
+        check(rows and gaps and not mm.job_wrote(base["llr"] - 1)
+              and not mm.job_wrote(base["llr"] + 13 * llr_pitch + row_bytes),
+              "%s writes exactly its %d LLRs per vector" % (label, n * q))
+
+    # Iterative build, a-priori and extrinsic streams of 21 N Q beats
+    mm.set_build(True)
+    for n, m, mod, rbs, span in ((8, 16, 0, 2, [2] * 6 + [1] * 10),
+                                 (6, 12, 3, 1, [1] * 10 + [4, 4, 1, 1])):
+        mm.mem_reset()
+        mm.apri_reset()
+        mm.extr_reset()
+        q = fr.BITS[mod]
+        beats = 21 * n * q
+        label = "%dx%d joined stream job" % (n, m)
+        base, chans, noises, ys, y_pitch = build_job(rng, n, m, mod, rbs,
+                                                     snr_db=8.0)
+        apri = [rng.integers(-128, 128, 8 * beats) for _ in range(rbs)]
+        for j in range(rbs):
+            for i in range(beats):
+                v = [int(b) & 0xFF for b in apri[j][8 * i:8 * i + 8]]
+                mm.apri_push(v[0] | v[1] << 8 | v[2] << 16 | v[3] << 24,
+                             v[4] | v[5] << 8 | v[6] << 16 | v[7] << 24,
+                             i == beats - 1)
+        clip = 100
+        write_words(0x2000, desc_words(
+            rb_start=0, rb_count=rbs, n=n, m=m, mod=mod, clip=clip, span=span,
+            y=base["y"], llr=base["llr"], h=base["h"], noise=base["noise"],
+            y_pitch=y_pitch, llr_pitch=12 * rbs * n * q, flags=3 << 4))
+        status = mm.run_job(0, 0, 1, 0x2000, 0x3000)
+        rec = mm.job_record()
+        out = mm.extr_pop_all()
+        want, clipped, missing = joined_expected(n, m, mod, span, clip, chans,
+                                                 noises, ys, rbs, apri)
+        check(status == 0 and rec[2] == 168 * rbs and mm.apri_left() == 0,
+              "%s status %d, %d vectors" % (label, status, rec[2]))
+        check(len(out) == rbs * beats
+              and [i for i, b in enumerate(out) if b[2]]
+              == [beats * (j + 1) - 1 for j in range(rbs)],
+              "%s %d beats, TLAST on beat %d of each frame"
+              % (label, len(out), beats - 1))
+        stream = signed_bytes(b"".join(struct.pack("<II", lo, hi)
+                                       for lo, hi, _ in out))
+        expect = np.concatenate([want[(i // 12, 12 * j + i % 12)]
+                                 for j in range(rbs) for i in range(168)])
+        check(len(stream) == len(expect) and np.array_equal(stream, expect),
+              "%s extrinsic LLRs against Python (%d of %d differ)"
+              % (label, int(np.sum(stream[:len(expect)] != expect[:len(stream)])),
+                 len(expect)))
+        check(rec[3] == clipped and rec[4] == missing,
+              "%s CLIPPED %d MISSING %d, Python %d and %d"
+              % (label, rec[3], rec[4], clipped, missing))
+        check(not any(mm.job_wrote(base["llr"] + i) for i in range(0, 64)),
+              "%s writes no LLR to memory" % label)
+
+        # A frame one beat short at this N ends the job with FRAMING_ERROR
+        mm.apri_reset()
+        mm.extr_reset()
+        for j in range(rbs):
+            size = beats - 1 if j == 0 else beats
+            for i in range(size):
+                mm.apri_push(0, 0, i == size - 1)
+        status = mm.run_job(0, 0, 1, 0x2000, 0x3000)
+        check(status == 5 and mm.job_fail_tile() == 0
+              and len(mm.extr_pop_all()) == rbs * beats,
+              "%s short frame: status %d" % (label, status))
+    mm.set_build(False)
+    check(mm.set_job_limits(4, 8), "job limits back to 4 layers and 8 ports")
+    check(mm.invariant_errors() == 0, "joined job invariants")
+
+
+# =============================================================================
 # Corner cases
 # =============================================================================
 def test_corners():
@@ -2017,7 +2411,7 @@ def main():
                  test_wide_search, test_wide_llr, test_wide_ml,
                  test_wide_mapping, test_job_wide, test_descriptor_fields,
                  test_record_format, test_context_by_n, test_job_limits,
-                 test_corners):
+                 test_joined_search, test_job_joined, test_corners):
         before = FAILS
         test()
         print("%-16s %s" % (test.__name__, "ok" if FAILS == before
