@@ -69,6 +69,15 @@ test-sim:
 check-header:
 	$(PYTHON) dv/py/check_header.py rtl/include/ms_defs.vh sw/ms_regs.h
 
+# Outside CI: the model's accuracy against exhaustive ML and the float
+# decomposition, and the 8-layer QPSK cases alone
+.PHONY: accuracy accuracy-layers8
+accuracy:
+	$(PYTHON) dv/py/accuracy.py
+
+accuracy-layers8:
+	$(PYTHON) dv/py/accuracy.py --vectors 0 --skip-recon --survey 0
+
 # Outside CI: extra seeds and long runs of the checks of make test, and
 # every test of make test under Verilator with the coverage of all of them
 regress:

@@ -22,8 +22,10 @@ CASES = [
 ]
 # Eight layers of QPSK, whose ratio is reported without a bound
 WIDE_CASES = [
-    dict(name="8x8 QPSK", n=8, m=8, mod=0, span=[1] * 10 + [2] * 6),
-    dict(name="8x16 QPSK", n=8, m=16, mod=0, span=[1] * 10 + [2] * 6),
+    dict(name="8x8 QPSK", n=8, m=8, mod=0, span=[1] * 10 + [2] * 6,
+         snr_range=(-4.0, 6.0)),
+    dict(name="8x16 QPSK", n=8, m=16, mod=0, span=[1] * 10 + [2] * 6,
+         snr_range=(-9.0, 1.0)),
 ]
 GAIN = 2048.0
 CLIP = 127
@@ -229,8 +231,11 @@ def main():
                     help="vectors per case of the mission, 0 to skip")
     ap.add_argument("--channels", type=int, default=10000)
     ap.add_argument("--seed", type=int, default=1)
-    ap.add_argument("--wide-vectors", type=int, default=4000,
+    ap.add_argument("--wide-vectors", type=int, default=20000,
                     help="vectors per 8-layer case, 0 to skip")
+    ap.add_argument("--wide-case", action="append", default=[],
+                    help="run only the 8-layer case of this name (8x8 or "
+                    "8x16), repeatable")
     ap.add_argument("--skip-ber", action="store_true")
     ap.add_argument("--skip-recon", action="store_true")
     ap.add_argument("--survey", type=int, default=5000,
@@ -280,13 +285,15 @@ def main():
 
         # Exhaustive ML of 8 layers reaches 1e-2 below 0 dB at 16 ports
         for ci, case in enumerate(WIDE_CASES if args.wide_vectors else []):
+            if args.wide_case and case["name"].split()[0] not in args.wide_case:
+                continue
             t0 = time.time()
             count = args.wide_vectors
             data = draw(case, count, args.seed + 10 + ci)
             cand = fr.candidates(case["n"], case["mod"])
             log("%s: %d vectors, %d ML candidates each"
                 % (case["name"], count, len(cand[0])))
-            snr, b_ml = find_snr(case, data, cand, lo=-20.0)
+            snr, b_ml = find_snr(case, data, cand, *case["snr_range"])
             llr_fx = np.zeros((count, case["n"] * fr.BITS[case["mod"]]))
             b_fx, st, inv, clipped = model_ber(case, data, snr, llr_out=llr_fx)
             ratio = b_fx / b_ml if b_ml > 0 else np.inf
