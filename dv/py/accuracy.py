@@ -285,7 +285,8 @@ def main():
 
         # Exhaustive ML of 8 layers reaches 1e-2 below 0 dB at 16 ports
         for ci, case in enumerate(WIDE_CASES if args.wide_vectors else []):
-            if args.wide_case and case["name"].split()[0] not in args.wide_case:
+            short = case["name"].split()[0]
+            if args.wide_case and short not in args.wide_case:
                 continue
             t0 = time.time()
             count = args.wide_vectors

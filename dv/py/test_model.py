@@ -2156,7 +2156,8 @@ def test_joined_search():
         worst_e = max(worst_e, want[4])
         label = "n=%d m=%d mod=%d span %s" % (n, m, mod, span[:2 * n])
         check(leaves == want[0] and np.array_equal(x, want[1])
-              and np.array_equal(dist, want[2]) and np.array_equal(ok, want[3]),
+              and np.array_equal(dist, want[2])
+              and np.array_equal(ok, want[3]),
               "joined search against Python (%s)" % label)
         check(want[4] < 1 << 23, "joined e within 24 bits (%s)" % label)
 
@@ -2351,9 +2352,10 @@ def test_job_joined():
                                        for lo, hi, _ in out))
         expect = np.concatenate([want[(i // 12, 12 * j + i % 12)]
                                  for j in range(rbs) for i in range(168)])
-        check(len(stream) == len(expect) and np.array_equal(stream, expect),
-              "%s extrinsic LLRs against Python (%d of %d differ)"
-              % (label, int(np.sum(stream[:len(expect)] != expect[:len(stream)])),
+        same = len(stream) == len(expect)
+        check(same and np.array_equal(stream, expect),
+              "%s extrinsic LLRs against Python (%s of %d differ)"
+              % (label, int(np.sum(stream != expect)) if same else "length",
                  len(expect)))
         check(rec[3] == clipped and rec[4] == missing,
               "%s CLIPPED %d MISSING %d, Python %d and %d"
