@@ -548,3 +548,32 @@ apri_tready, extr_tvalid and extr_tlast, are known under reset and after it.
 All but apb_pslverr, axi_wlast and extr_tlast are low under reset. The check
 was shown to fail with the stream outputs required to be X. The RTL runs
 also run in ``make test`` (gate_reset_rtl and gate_reset_iterative_rtl).
+
+4 Accuracy
+==========
+
+The accuracy of the fixed-point reference model against floating-point
+exhaustive ML and the float decomposition is measured as described in the
+verification document (section 5). The mission's two BER points and the
+reconstruction error are held to their bounds, and the 8-layer QPSK ratios
+are reported without one. The results are listed in the following table.
+
+====================================  =========  ======  ======================
+Quantity                              Result     Bound   Command
+====================================  =========  ======  ======================
+BER ratio to exhaustive ML, 4x4       1.085      1.2     make accuracy
+16-QAM, 64 leaves, ML BER 1e-2
+BER ratio to exhaustive ML, 2x2       0.995      1.2     make accuracy
+256-QAM, 64 leaves, ML BER 1e-2
+BER ratio to exhaustive ML, 8x8       1.637      None    make accuracy-layers8
+QPSK, 64 leaves, ML BER 1e-2
+BER ratio to exhaustive ML, 8x16      1.237      None    make accuracy-layers8
+QPSK, 64 leaves, ML BER 1e-2
+Worst reconstruction error of H_ext,  -57.9 dB   -45 dB  make accuracy
+4x8, condition numbers up to 1,000
+The same, 4x16                        -57.5 dB   -45 dB  make accuracy
+The same, 8x16                        -55.9 dB   -45 dB  make accuracy
+====================================  =========  ======  ======================
+
+The BER points use 20,000 i.i.d. Rayleigh vectors per case and the
+reconstruction error 10,000 channels per case.

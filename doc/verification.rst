@@ -3310,9 +3310,10 @@ difference and the distance.
 -------------
 
 dv/py/test_model.py checks the model against independent NumPy computations
-and py3gpp, and exits nonzero on any failure. It is run with
-``python3 dv/py/test_model.py`` and took 53 seconds (80 seconds of CPU time)
-on a shared 8-core machine. Its checks are listed in the following table.
+and py3gpp, and exits nonzero on any failure. It is run with ``make
+test-model`` and took 59 seconds of CPU time (95 seconds) on a shared and
+heavily loaded 8-core machine, of which test_joined_search and test_job_joined
+take about 5 seconds. Its checks are listed in the following table.
 
 =================  ============================================================
 Test               Check
@@ -3424,10 +3425,40 @@ test_job_limits    M 9, 12 and 16 at N 1 and 4 with each flag set refused at
                    8 ports and taken at 16, N 5 to 8 refused at 4 layers and
                    taken at 8, PERMUTE above 8 ports or 4 layers refused at
                    every limit, stream flags off ring 0 refused
+test_joined\_      160 vectors of 5 to 8 layers over up to 16 ports and every
+search             modulation, with spans at random, on levels 8 and above
+                   alone, below 8 alone and across level 8, zero columns and
+                   y' far beyond the edge included: every slot against a
+                   Python reading of section 5.7 with the slicer by its
+                   formula, distances recomputed from R~ never decreasing
+                   from level to level, one leaf per vector replayed through
+                   ms_model_level, slot 0 the SC point, the valid leaves
+                   distinct, and the LLRs, clip and miss flags in codeword
+                   order against a Python reading of section 5.8, exactly
+                   N Q of them
+test_job\_joined   Uplink jobs at 8 by 16 (256-QAM, 64 leaves on levels 8 to
+                   13), 5 by 7 (2 RBs) and 7 by 9 (64-QAM, 8 by 8 on levels
+                   6 and 7), with SPAN 3 above level 2N, and iterative jobs
+                   with APRIORI and STREAM_OUT at 8 by 16 (QPSK, 2 RBs) and 6
+                   by 12 (256-QAM). Every LLR byte or extrinsic LLR against
+                   the Python search and LLR steps on the model's own
+                   decomposition and rotation, CLIPPED and MISSING, N Q bytes
+                   written per vector and none between the rows, frames of
+                   21 N Q beats with TLAST on the last, and a frame one beat
+                   short ending the job with FRAMING_ERROR
 =================  ============================================================
 
 In test_wide_ml the model detected all 80 vectors as exhaustive ML did and
 agreed on all 1,280 strong signs.
+
+test_joined_search and test_job_joined hold a second model of the search and
+LLR steps, written in NumPy from sections 5.7 and 5.8 of the microarchitecture
+and sharing no code with the C model. It takes the decomposition and y' from
+the C model, which test_wide_qr and test_wide_rot check against NumPy. Every
+check of the two tests failed once with its expectation reversed, and each of
+three faults planted in a copy of the model was found: the a-priori term
+summed over four layers only, the permutation cut to 2 bits in the job, and e
+off by one on levels 8 and above.
 
 Vectors in test_search_llr whose MMSE bias reaches 2^20 - 1 are skipped
 (25 of 1,500, all at low SNR with 64- or 256-QAM), because the contract
@@ -3438,11 +3469,13 @@ saturates the bias there and the float reference does not.
 
 dv/py/accuracy.py measures the fixed-point model against floating-point
 exhaustive ML and against the float reconstruction of H_ext, in the normal
-mode and in the layer-permutation mode. It runs outside CI with
-``python3 dv/py/accuracy.py``. The BER cases of sections 5.1 and 5.4 took 9
-minutes with three threads on a shared 8-core machine, and the other
+mode and in the layer-permutation mode. It runs outside CI with ``make
+accuracy`` (``python3 dv/py/accuracy.py``), and ``make accuracy-layers8`` runs
+the 8-layer cases of section 5.5 alone. The BER cases of sections 5.1 and 5.4
+took 9 minutes with three threads on a shared 8-core machine, and the other
 sections give the command and run time of their own figures. A case is named
-by its layers and ports (N x M).
+by its layers and ports (N x M). In CI only test_wide_ml of the self-test
+(section 4.5) compares the model with exhaustive ML at 8 layers.
 
 5.1 Bit Error Rate
 ------------------
@@ -3586,26 +3619,44 @@ passes, and the model reported no invariant error.
 
 Exhaustive ML is feasible for 8 layers of QPSK (65,536 candidate vectors), so
 the run also measures 8x8 and 8x16 QPSK with 64 leaves, in the same way as
-section 5.1 but with 4,000 vectors per case. The mission states no accuracy
-figure for 8 layers, so the ratios are reported as measured and not held to
-a bound. Both cases take SPAN 1 on levels 0 to 9 and 2 on levels 10 to 15,
-which branches on the first three layers searched. The figures come from
-``python3 dv/py/accuracy.py --vectors 0 --skip-recon --survey 0``, which took
-5.5 minutes, and are listed in the following table.
+section 5.1 and on 20,000 vectors per case. The SNR of each case is bisected
+within a bracket of 10 dB around it. The mission states no accuracy figure
+for 8 layers, so the ratios are reported as measured and not held to a bound.
+Both cases take SPAN 1 on levels 0 to 9 and 2 on levels 10 to 15, which
+branches on the first three layers searched. The figures come from ``make
+accuracy-layers8``, which took 7.2 minutes of CPU time for 8x8 and 10.3
+minutes for 8x16 (11 and 15 minutes on a shared and heavily loaded 8-core
+machine, one case per process with ``--wide-case``). They are listed in the
+following table.
 
 =========  ======  =======  =======  =======  =====
 Case       Leaves  SNR      ML BER   Model    Ratio
                    (dB)              BER
 =========  ======  =======  =======  =======  =====
-8x8 QPSK   64      0.71     0.01003  0.01603  1.598
-8x16 QPSK  64      -3.70    0.01000  0.01191  1.191
+8x8 QPSK   64      0.69     0.01004  0.01644  1.637
+8x16 QPSK  64      -3.73    0.00992  0.01227  1.237
 =========  ======  =======  =======  =======  =====
 
-On a separate set of 2,000 vectors of 8x8 QPSK this spanning vector gave a
-ratio of 1.68, against 1.86 and 2.06 for two others of 64 leaves that branch
-lower and 2.09 for 16 leaves on the top four levels. The transmitted leaf was
-in the list for 3,544 and 3,493 of the 4,000 vectors, and it never saturated
-its distance or a difference.
+An earlier run of 4,000 vectors per case gave ratios of 1.598 and 1.191. On a
+separate set of 2,000 vectors of 8x8 QPSK this spanning vector gave a ratio
+of 1.68, against 1.86 and 2.06 for two others of 64 leaves that branch lower
+and 2.09 for 16 leaves on the top four levels. The counts of the transmitted
+leaf and the LLRs against the float exhaustive max-log (section 5.4) are
+listed in the following table.
+
+=========  =======  ==========  ==========  ========  ==========  ===========
+Case       In list  Distance    Difference  Largest   Mean LLR    99th pct.
+                    saturated   saturated   distance  difference  LLR
+                                                                  difference
+=========  =======  ==========  ==========  ========  ==========  ===========
+8x8 QPSK   17,715   0           0           254,945   7.26        25.7
+8x16 QPSK  17,507   0           0           232,283   9.93        26.9
+=========  =======  ==========  ==========  ========  ==========  ===========
+
+The transmitted leaf never saturated its distance or a difference, and the
+model reported no invariant error. Other slots reached the distance limit
+548 times in the 8x8 case and 23,980 times in the 8x16 case, which runs at
+the lower SNR.
 
 6 Formal Proofs
 ===============
