@@ -3444,8 +3444,9 @@ test_job\_joined   Uplink jobs at 8 by 16 (256-QAM, 64 leaves on levels 8 to
                    the Python search and LLR steps on the model's own
                    decomposition and rotation, CLIPPED and MISSING, N Q bytes
                    written per vector and none between the rows, frames of
-                   21 N Q beats with TLAST on the last, and a frame one beat
-                   short ending the job with FRAMING_ERROR
+                   21 N Q beats with TLAST on the last, and a frame with
+                   TLAST one beat early or late ending the job with
+                   FRAMING_ERROR, the late one with its extra beat dropped
 =================  ============================================================
 
 In test_wide_ml the model detected all 80 vectors as exhaustive ML did and

@@ -2374,6 +2374,19 @@ def test_job_joined():
         check(status == 5 and mm.job_fail_tile() == 0
               and len(mm.extr_pop_all()) == rbs * beats,
               "%s short frame: status %d" % (label, status))
+
+        # TLAST one beat late, so the input drops that beat
+        mm.apri_reset()
+        mm.extr_reset()
+        for j in range(rbs):
+            size = beats + 1 if j == 0 else beats
+            for i in range(size):
+                mm.apri_push(0, 0, i == size - 1)
+        status = mm.run_job(0, 0, 1, 0x2000, 0x3000)
+        check(status == 5 and mm.job_fail_tile() == 0 and mm.apri_left() == 0
+              and len(mm.extr_pop_all()) == rbs * beats,
+              "%s long frame: status %d, %d beats left"
+              % (label, status, mm.apri_left()))
     mm.set_build(False)
     check(mm.set_job_limits(4, 8), "job limits back to 4 layers and 8 ports")
     check(mm.invariant_errors() == 0, "joined job invariants")
