@@ -3311,9 +3311,9 @@ difference and the distance.
 
 dv/py/test_model.py checks the model against independent NumPy computations
 and py3gpp, and exits nonzero on any failure. It is run with ``make
-test-model`` and took 59 seconds of CPU time (95 seconds) on a shared and
-heavily loaded 8-core machine, of which test_joined_search and test_job_joined
-take about 5 seconds. Its checks are listed in the following table.
+test-model`` and took 51 seconds of CPU time (61 seconds) on a shared 8-core
+machine, of which test_joined_search and test_job_joined take about 5
+seconds. Its checks are listed in the following table.
 
 =================  ============================================================
 Test               Check
