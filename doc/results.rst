@@ -576,4 +576,7 @@ The same, 8x16                        -55.9 dB   -45 dB  make accuracy
 ====================================  =========  ======  ======================
 
 The BER points use 20,000 i.i.d. Rayleigh vectors per case and the
-reconstruction error 10,000 channels per case.
+reconstruction error 10,000 channels per case. The mission's two BER points
+were run again on this version of the model with ``python3 dv/py/accuracy.py
+--wide-vectors 0 --skip-recon --survey 0`` (15 minutes of CPU time) and gave
+the same figures, with the layer-permutation mode at 1.024 and 1.022.
