@@ -17,6 +17,7 @@ import ms_case_image as image  # noqa: E402
 import ms_case_radio as radio  # noqa: E402
 
 MAX_LEAVES = 64
+MAX_PORTS = 16
 MAX_RB = 273
 # Context tile by N (interface specification, section 6.1): tile stride,
 # R record bytes, offset of the y' records and y' record bytes
@@ -99,7 +100,7 @@ def expand_groups(groups):
         for values in itertools.product(*(settings[k] for k in keys)):
             job = dict(settings)
             job.update(zip(keys, values))
-            if job["m"] < job["n"] and not job["invalid"]:
+            if isinstance(job["m"], int) and job["m"] < job["n"] and not job["invalid"]:
                 continue
             for _ in range(job["repeat"]):
                 jobs.append(dict(job))
@@ -130,7 +131,8 @@ def spanning_vector(rng, kind, layers, mod, permute=False):
             product *= span[level]
     else:
         raise ValueError("unknown spanning vector %r" % kind)
-    # Bytes above level 2N are ignored by the block, so fill them with noise
+    # Bytes above level 2N are ignored by the block, so fill them with noise.
+    # Words 14 and 15 take noise only with span_high set to noise.
     return span + [int(rng.integers(0, 256)) for _ in range(8 - levels)]
 
 
@@ -443,15 +445,19 @@ def build(case, seed, out, truth=False):
 
         if job["mod"] == "random":
             job["mod"] = int(rng.integers(0, 4))
+        if job["m"] == "random":
+            # From N to the port limit, or to 8 in the layer-permutation mode
+            job["m"] = int(rng.integers(job["n"], (8 if job["permute"] else MAX_PORTS) + 1))
         if job["channel"] == "random":
             job["channel"] = ("iid", "exp")[int(rng.integers(0, 2))]
         if job["snr_db"] == "random":
             job["snr_db"] = float(rng.uniform(0.0, 30.0))
         job["span"] = spanning_vector(rng, job["span"], job["n"], job["mod"], job["permute"])
         if job["span_high"] == "noise":
-            # SPAN[8] to SPAN[15] lie above level 2N for every N of this
-            # release, so they must be ignored
-            job["span"] = job["span"][:8] + [int(rng.integers(1, 256)) for _ in range(8)]
+            # Bytes of levels 2N and above in words 14 and 15 must be ignored
+            low = max(8, 2 * job["n"])
+            job["span"] = job["span"][:low] + [int(rng.integers(1, 256))
+                                               for _ in range(image.SPAN_LEVELS - low)]
         elif job["span_high"] != "zero":
             raise ValueError("unknown span_high %r" % job["span_high"])
         job["clip"] = pick(rng, job["clip"], 1, 127)
