@@ -30,7 +30,7 @@ function automatic int descriptor_kind(ms_tb_job job);
   n = job.layers();
   m = job.ports();
   if (n > MS_MAX_LAYERS) return DESC_N_WIDE;
-  if (n > MS_SEARCH_LAYERS) return DESC_N_ROUND;
+  if (n > MS_HALF_LAYERS) return DESC_N_ROUND;
   if (n == 0) return DESC_OTHER;
   if (job.permute() && m > PERMUTE_MAX_PORTS) return DESC_PERMUTE_M_WIDE;
   if (m > MS_MAX_PORTS) return m % MS_MAX_PORTS < n ? DESC_M_HIGH_BELOW_N : DESC_M_WIDE;
