@@ -274,6 +274,7 @@ module tb;
   // allowed before it is 4 cycles per pass. With launch_from_tile set, the
   // count starts at the first launch of a later tile.
   bit              launch_watch = 1'b0;
+  int              launch_interval = VECTOR_INTERVAL;
   int              launch_from_tile = 0;
   longint unsigned launch_last = 0;
   longint unsigned launch_first = 0;
@@ -300,7 +301,7 @@ module tb;
           launch_passes_max = passes;
         end else begin
           if (cycle - launch_last > launch_max) launch_max = cycle - launch_last;
-          if (cycle - launch_last > VECTOR_INTERVAL * passes) begin
+          if (cycle - launch_last > launch_interval * passes) begin
             launch_over++;
             if (launch_over <= 5) begin
               $display("[%0t] launch interval of %0d cycles after vector %0d", $time,
@@ -416,6 +417,19 @@ module tb;
 
   cg_wide_job wide_job_coverage = new();
 
+  // Jobs of 5 to 8 layers that completed OK
+  covergroup cg_joined_job with function sample (int n, int m, int modulation, int leaves);
+    cp_n: coverpoint n {bins layers[] = {[5 : 8]};}
+    cp_m: coverpoint m {bins ports[] = {[5 : 16]};}
+    cp_modulation: coverpoint modulation {bins codes[] = {[0 : 3]};}
+    cp_leaves: coverpoint leaves {
+      bins one = {1}; bins few = {[2 : 15]}; bins many = {[16 : 63]}; bins full = {64};
+    }
+    x_n_modulation: cross cp_n, cp_modulation;
+  endgroup
+
+  cg_joined_job joined_job_coverage = new();
+
   always @(posedge clk) begin
     ms_tb_job job;
     int       status;
@@ -427,6 +441,9 @@ module tb;
                             job.ring, job.rb_count(), job.permute());
         if (status == MS_ST_OK && job.ports() > 8) begin
           wide_job_coverage.sample(job.layers(), job.ports(), job.modulation());
+        end
+        if (status == MS_ST_OK && job.layers() > MS_HALF_LAYERS) begin
+          joined_job_coverage.sample(job.layers(), job.ports(), job.modulation(), job.leaves());
         end
 `ifdef MS_TB_ITERATIVE
         sample_iter_ports(job);
@@ -655,6 +672,7 @@ module tb;
   `include "tb_descriptor.svh"
   `include "tb_log_clear.svh"
   `include "tb_vector_fill.svh"
+  `include "tb_layers.svh"
 `ifdef MS_TB_ITERATIVE
   `include "tb_iter_tests.svh"
   `include "tb_iter_random.svh"
@@ -760,6 +778,8 @@ module tb;
       "log_clear":          test_log_clear();
       "reverse_fill":       test_reverse_fill();
       "late_run_error":     test_late_run_error();
+      "layer_switch":       test_layer_switch();
+      "layer_validity":     test_layer_validity();
 `ifdef MS_TB_ITERATIVE
       "torn_runs":          iter_torn_runs();
       default:              iter_test(test_name);

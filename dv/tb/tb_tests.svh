@@ -50,6 +50,7 @@ task automatic test_run();
   join_none
   run_case_jobs("");
   if ($test$plusargs("all_ok")) check_all_ok();
+  if ($test$plusargs("llr_count")) check_vector_llrs();
   closing_checks(0);
 endtask
 
@@ -62,7 +63,8 @@ task automatic test_throughput();
 
   vectors = 0;
   foreach (tc.jobs[i]) vectors += longint'(tc.jobs[i].vectors());
-  launch_watch = 1'b1;
+  launch_interval = case_interval();
+  launch_watch    = 1'b1;
   test_run();
   launch_watch = 1'b0;
 
@@ -72,7 +74,8 @@ task automatic test_throughput();
   tb_check(launch_count == vectors, $sformatf(
            "%0d vectors launched, the jobs hold %0d", launch_count, vectors));
   tb_check(launch_over == 0, $sformatf(
-           "%0d launch intervals above %0d cycles", launch_over, VECTOR_INTERVAL));
+           "%0d launch intervals above %0d cycles", launch_over, launch_interval));
+  if (launch_interval != VECTOR_INTERVAL) check_joined_rate(mean);
 
   // With +reordered the memory must also have returned reads out of order
   // across IDs and interleaved beat by beat
