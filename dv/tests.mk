@@ -142,6 +142,24 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
+# Jobs of 5 to 8 layers. Each needs the descriptor check to accept 8 layers
+# and fails while it accepts fewer, because every job of 5 to 8 layers must
+# complete as if it were accepted. top_switch_n8 and top_mix_n8 report the
+# idle cycles of the search at each change of search mode.
+$(call top_test, top_sweep_n5,         805, run,            sweep_n5,         +watchdog=1000000 +all_ok +llr_count)
+$(call top_test, top_sweep_n6,         806, run,            sweep_n6,         +watchdog=1000000 +all_ok +llr_count)
+$(call top_test, top_sweep_n7,         807, run,            sweep_n7,         +watchdog=1000000 +all_ok +llr_count)
+$(call top_test, top_sweep_n8,         808, run,            sweep_n8,         +watchdog=1000000 +all_ok +llr_count)
+$(call top_test, top_throughput_n8,    809, throughput,     throughput_n8,    +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
+$(call top_test, top_switch_n8,        810, layer_switch,   switch_n8,        +watchdog=400000 +all_ok +llr_count +switch_bound $(TOP_AXI_FAST))
+$(call top_test, top_mix_n8,           811, layer_switch,   mix_n8,           +watchdog=1500000 +all_ok +llr_count)
+$(call top_test, top_read_error_n8,    812, run,            read_error_n8,    +watchdog=400000)
+$(call top_test, top_abort_n8,         813, abort,          abort_n8,         +watchdog=1000000 +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
+$(call top_test, top_backpressure_n8,  814, backpressure,   backpressure_n8,  +watchdog=600000 $(TOP_AXI_HOLD_DENSE))
+$(call top_test, top_reset_n8,         815, reset,          reset_n8,         +watchdog=400000, ms_top_uplink)
+$(call top_test, top_corners_n8,       816, run,            corners_n8,       +watchdog=600000 +all_ok)
+$(call top_test, top_validity_n8,      817, layer_validity, validity_n8,      +watchdog=2000000 +all_limits)
+
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
 # (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
