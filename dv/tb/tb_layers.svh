@@ -35,6 +35,30 @@ task automatic check_joined_rate(real mean);
 endtask
 
 // ----------------------------------------------------------------------------
+// Faults and corners of jobs that the descriptor check must accept
+// ----------------------------------------------------------------------------
+// With +none_invalid no completed job may be INVALID, so that a fault case of
+// 5 to 8 layers fails while the descriptor check refuses them
+task automatic check_none_invalid();
+  int done;
+  int invalid;
+  done    = 0;
+  invalid = 0;
+  foreach (tc.jobs[i]) begin
+    if (tc.jobs[i].state != JOB_DONE) continue;
+    done++;
+    if (status_of(tc.jobs[i]) == MS_ST_INVALID) begin
+      invalid++;
+      if (invalid <= 5) $display("  %s completed INVALID", tc.jobs[i].describe());
+    end
+  end
+  $display("none invalid: %0d jobs completed, %0d of them INVALID (limits %0d layers, %0d ports)",
+           done, invalid, MS_JOB_MAX_LAYERS, MS_JOB_MAX_PORTS);
+  tb_check(done != 0 && invalid == 0, $sformatf(
+           "%0d of %0d completed jobs INVALID, every one must be accepted", invalid, done));
+endtask
+
+// ----------------------------------------------------------------------------
 // LLRs per vector
 // ----------------------------------------------------------------------------
 // Every vector of an OK job must have exactly N log2(P^2) LLR bytes written,
@@ -86,7 +110,7 @@ endtask
 // and the idle cycles of the search (the gap less the slot of the later
 // launch) are reported. With +switch_bound the next job is ready at the
 // switch, so a split launch behind a joined one must come no later than one
-// slot after MS_SPAN_SPLIT_GAP, and with +permute_idle_max=C a PERMUTE job
+// slot after MS_SPAN_SPLIT_GAP, and with +permute_idle=C a PERMUTE job
 // behind a joined one may leave at most C idle cycles.
 task automatic test_layer_switch();
   int              first_tile[$];
@@ -108,7 +132,7 @@ task automatic test_layer_switch();
   tb_check(!tc.ring_used[1] && !tc.ring_used[2] && !tc.ring_used[3],
            "the case needs every job on ring 0");
   bounded = $test$plusargs("switch_bound");
-  if (!$value$plusargs("permute_idle_max=%d", permute_idle_max)) permute_idle_max = -1;
+  if (!$value$plusargs("permute_idle=%d", permute_idle_max)) permute_idle_max = -1;
   start = int'(sb.records);
   tiles = launch_tiles.size();
   test_run();

@@ -16,6 +16,7 @@ task automatic run_case_jobs(string role);
 endtask
 
 task automatic closing_checks(int extra_errors);
+  if ($test$plusargs("none_invalid")) check_none_invalid();
   sw.pause();
   check_rings_idle();
   check_error_log(extra_errors);
