@@ -109,8 +109,8 @@ endtask
 // job to the first launch of the next is checked against the launch rules,
 // and the idle cycles of the search (the gap less the slot of the later
 // launch) are reported. With +switch_bound the next job is ready at the
-// switch, so a split launch behind a joined one must come no later than one
-// slot after MS_SPAN_SPLIT_GAP, and with +permute_idle=C a PERMUTE job
+// switch, so a split launch behind a joined one must come exactly
+// MS_SPAN_SPLIT_GAP cycles after it, and with +permute_idle=C a PERMUTE job
 // behind a joined one may leave at most C idle cycles.
 task automatic test_layer_switch();
   int              first_tile[$];
@@ -184,9 +184,9 @@ task automatic test_layer_switch();
                "switch %s: split launch %0d cycles after the last joined one, at least %0d",
                kind, gap, MS_SPAN_SPLIT_GAP));
       if (bounded && !later.permute()) begin
-        tb_check(gap <= longint'(MS_SPAN_SPLIT_GAP + MS_VECTOR_CYCLES), $sformatf(
-                 "switch %s: split launch %0d cycles after the last joined one, at most %0d",
-                 kind, gap, MS_SPAN_SPLIT_GAP + MS_VECTOR_CYCLES));
+        tb_check(gap == longint'(MS_SPAN_SPLIT_GAP), $sformatf(
+                 "switch %s: split launch %0d cycles after the last joined one, %0d expected",
+                 kind, gap, MS_SPAN_SPLIT_GAP));
       end
       if (later.permute() && permute_idle_max >= 0) begin
         tb_check(idle <= longint'(permute_idle_max), $sformatf(
