@@ -337,7 +337,8 @@ test           run          Sequence: run, throughput, apb, reset,
                             apb_reset, exokay, permute_throughput,
                             permute_switch, permute_kill,
                             permute_mix, validity, log_clear,
-                            reverse_fill or late_run_error, and in
+                            reverse_fill, late_run_error,
+                            layer_switch or layer_validity, and in
                             the iterative build
                             those of section 2.12
 case           (none)       Case definition in dv/tests/cases, without .json
@@ -356,6 +357,15 @@ reordered      (off)        A throughput test must see reads complete out of
                             order and bursts interleaved
 wide_tiles     (off)        A fill test must see a tile of more than 8 ports
                             land whole (section 2.23)
+llr_count      (off)        Count the LLRs of every vector of every OK job
+                            (section 2.24)
+none_invalid   (off)        No completed job may be INVALID
+switch_bound   (off)        A split launch behind a joined one must come
+                            exactly at the split-launch gap
+permute_idle   (none)       Idle cycles of the search allowed at a switch
+                            from a joined job to a PERMUTE job
+all_limits     (off)        layer_validity needs every job of 5 to 8 layers
+                            accepted
 =============  ===========  ===================================================
 
 2 Tests
@@ -522,6 +532,20 @@ top_throughput_wide       throughput          Rate at N = 4, M = 16, random late
 top_reverse_fill_wide     reverse_fill        Reverse run fill at M up to 16 (2.23)
 top_late_run_error_wide   late_run_error      Late y run error at M 12 and 16 (2.23)
 top_abort_wide            abort               Abort of 32 reads at M = 16 (2.23)
+top_sweep_n5 to n8        run                 N fixed from 5 to 8, every M from N to 16,
+                                              every modulation (2.24)
+top_throughput_n8         throughput          Rate at N = 8, M = 16, random latency (2.24)
+top_switch_n8             layer_switch        Changes of search mode, idle cycles (2.24)
+top_mix_n8                layer_switch        Every N, modulation and PERMUTE shuffled
+                                              (2.24)
+top_read_error_n8         run                 Read errors at N = 6 and 8 (2.24)
+top_abort_n8              abort               Abort of 32 reads at N = 8 (2.24)
+top_backpressure_n8       backpressure        Write hold-offs at N = 5 to 8 (2.24)
+top_reset_n8              reset               Reset with jobs of 5 and 8 layers in flight
+                                              (2.24)
+top_corners_n8            run                 Corner cases at N = 6 to 8 (2.24)
+top_validity_n8           layer_validity      N 5 to 15, PERMUTE above 4 layers,
+                                              release 1.1 descriptors (2.24)
 ========================  ==================  ===============================================
 
 Every ``run``, ``cmpl_error``, ``backpressure``, ``read_hold``, ``races``,
@@ -2653,6 +2677,115 @@ test_descriptor_fields. The wide_tiles and reordered checks failed with
 their expectations reversed at 16 ports, and also as they are in the runs
 with M lowered, where no tile has more than 8 ports, and on top_throughput,
 whose fixed latency keeps reads in order.
+
+2.24 Jobs of 5 to 8 Layers, Uplink Build
+----------------------------------------
+
+The tests of this section run jobs of 5 to 8 layers, which the search takes
+in joined mode, on the uplink build. Their cases are listed in the following
+table. Every case is generated from its seed, and the model gives every
+expected LLR, record and count.
+
+=====================  ========================================================
+Test                   Case
+=====================  ========================================================
+top_sweep_n5 to n8     N fixed, every M from N to 16 and every modulation with
+                       a random spanning vector, M = N and M = 16 at every
+                       modulation with full spans (64 leaves), and two jobs
+                       with all-ones spans and noise in the span bytes above
+                       level 2N, at random M. Jobs of 1 RB at random SNR and
+                       channel model, shuffled on a ring that wraps
+top_throughput_n8      One 24-RB job, N = 8, M = 16, 256-QAM, 64 leaves, with
+                       200 to 250 cycles of read latency, reordering and
+                       interleaving as in top_throughput_wide
+top_switch_n8          On one ring: N = 8 (4 RBs), N = 4 (3 RBs), N = 8
+                       (6 RBs), then PERMUTE N = 4 (1 RB), 256-QAM, 64
+                       leaves, at a fixed read latency of 200 cycles
+top_mix_n8             Every N from 1 to 8 at every modulation with random M,
+                       PERMUTE jobs of 1 to 4 layers, and jobs of 2 and 3 RBs
+                       of 5, 8, 2 and 4 layers, 40 jobs shuffled on one ring
+top_read_error_n8      SLVERR on a y run of tile 1 of a 3-RB job at N = 8,
+                       M = 16 and DECERR on the noise read of tile 1 at N = 6,
+                       M = 9, each followed by a job of 8 layers on its ring
+top_abort_n8           Abort of ring 0 with 32 reads in flight, four 3-RB jobs
+                       at N = 8, M = 16 whose runs cross pages, then jobs of
+                       5 and 8 layers over 12 ports on ring 1
+top_backpressure_n8    The hold-offs of top_backpressure over eight jobs of 5
+                       to 8 layers on three rings, with a read error at N = 6
+top_reset_n8           Reset with jobs of 8 and 5 layers over 16 ports in
+                       flight on two rings, from a random start state, then
+                       jobs of 8 layers
+top_corners_n8         A zero column in H (layer 0 at N = 8, layer 5 at
+                       N = 6), N = M = 8 with QPSK at -5 and 40 dB, y 40 times
+                       beyond the constellation and 20 % outliers, spans that
+                       leave bits without a counter-hypothesis with CLIP of 1
+                       and 127, the modulation changing at every job of a
+                       back-to-back run, and the last RB of the carrier
+top_validity_n8        N from 9 to 15 and PERMUTE at 5, 6 and 8 layers, each
+                       refused alone, jobs of 5 to 8 layers over 13 and 16
+                       ports, 8 release 1.1 descriptors, and six jobs of both
+                       kinds back to back
+=====================  ========================================================
+
+A test of this section must not pass on INVALID records while the descriptor
+check refuses jobs of more than four layers. The sweeps, top_switch_n8,
+top_mix_n8 and top_corners_n8 take all_ok. The fault tests take
+none_invalid, so every job that completes must have been accepted, and
+top_validity_n8 takes all_limits, so every job of 5 to 8 layers must be
+accepted. top_throughput_n8 needs every vector launched.
+
+The sweeps, top_switch_n8 and top_mix_n8 take llr_count, which counts the
+LLR bytes written for every vector of every OK job and requires exactly
+2N log2 P of them (P the PAM size), as the missing and stray checks of the scoreboard also
+imply. The model checks its own invariants on every vector at every N (a
+distance never falls along a path, every leaf distance equals the one
+recomputed from R and y', and slot 0 is the successive-cancellation point),
+and the scoreboard requires that it counted no violation.
+
+In top_throughput_n8 every job has more than four layers, so the launch
+monitor allows 8 cycles before each vector, and the mean interval must be
+8.000 cycles within 0.0005. A rate case with jobs of both search modes is
+refused.
+
+The layer_switch sequence maps the launched tiles to the jobs of the case,
+in order and with their tags, and requires every tile to launch all its
+vectors. At each change between two accepted jobs it reports the cycles
+between the last launch of the first job and the first launch of the next,
+and the idle cycles of the search, which are those cycles less the slot of
+the later launch (4 cycles split, 8 joined). The checks are listed in the
+following table.
+
+==================  ===========================================================
+Change              Check
+==================  ===========================================================
+Any                 The launches are at least one slot of the later job apart
+Joined to split     The split launch comes at least MS_SPAN_SPLIT_GAP cycles
+                    after the last joined one. With switch_bound and a normal
+                    later job it comes exactly MS_SPAN_SPLIT_GAP cycles after
+                    it
+Joined to PERMUTE   With permute_idle, at most that many idle cycles
+==================  ===========================================================
+
+top_switch_n8 takes switch_bound, because its second job is ready when the
+first ends. top_mix_n8 checks only the lower bounds, because its jobs of 1 RB
+leave the decomposition unit no time to run ahead. The interface
+specification gives no figure yet for the idle cycles of a PERMUTE job
+behind a job of more than four layers, so top_switch_n8 reports them and
+takes no permute_idle.
+
+cg_joined_job samples every OK record of 5 to 8 layers by N, M, modulation
+and leaves, with N crossed with the modulation.
+
+Every new check of this section was shown to fail with its expectation
+reversed, in a copy of the testbench outside the repository with the error
+limit raised, on the RTL of release 1.1 with the jobs of up to four layers
+of scratch cases. For the checks of a change from joined to split the copy
+counted jobs of 4 layers as joined, and for the rate check it took the mean
+of top_throughput against both intervals. The checks are the mode of a rate
+case, the mean interval, the LLR count, none_invalid, the ring and the tile
+order of layer_switch, the slot, the split-launch gap (least and exact), the
+PERMUTE idle bound, the case checks of layer_validity (refused, limited and
+release 1.1 roles), the status of the jobs back to back and all_limits.
 
 3 Test Plan
 ===========
