@@ -160,6 +160,13 @@ $(call top_test, top_reset_n8,         815, reset,          reset_n8,         +w
 $(call top_test, top_corners_n8,       816, run,            corners_n8,       +watchdog=600000 +all_ok)
 $(call top_test, top_validity_n8,      817, layer_validity, validity_n8,      +watchdog=2000000 +all_limits)
 
+# The same checks on other seeds
+$(call top_test, top_sweep_n8_2,       828, run,            sweep_n8,         +watchdog=1000000 +all_ok +llr_count)
+$(call top_test, top_throughput_n8_2,  829, throughput,     throughput_n8,    +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
+$(call top_test, top_mix_n8_2,         831, layer_switch,   mix_n8,           +watchdog=1500000 +all_ok +llr_count)
+
+REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2
+
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
 # (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
