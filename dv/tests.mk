@@ -142,16 +142,22 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
+# One job of 8 layers over 16 ports, then one of 4 over 8 behind the split
+# launch gap
+$(call top_test, top_smoke_n8,            651, run,            smoke_n8,            +watchdog=400000 +all_ok)
+
 # Jobs of 5 to 8 layers. Each needs the descriptor check to accept 8 layers
 # and fails while it accepts fewer, because every job of 5 to 8 layers must
 # complete as if it were accepted. top_switch_n8 and top_mix_n8 report the
-# idle cycles of the search at each change of search mode.
+# idle cycles of the search at each change of search mode. The PERMUTE bound
+# of top_switch_n8 takes the about 130 cycles of the interface specification
+# as at most 150.
 $(call top_test, top_sweep_n5,         805, run,            sweep_n5,         +watchdog=1000000 +all_ok +llr_count)
 $(call top_test, top_sweep_n6,         806, run,            sweep_n6,         +watchdog=1000000 +all_ok +llr_count)
 $(call top_test, top_sweep_n7,         807, run,            sweep_n7,         +watchdog=1000000 +all_ok +llr_count)
 $(call top_test, top_sweep_n8,         808, run,            sweep_n8,         +watchdog=1000000 +all_ok +llr_count)
 $(call top_test, top_throughput_n8,    809, throughput,     throughput_n8,    +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
-$(call top_test, top_switch_n8,        810, layer_switch,   switch_n8,        +watchdog=400000 +all_ok +llr_count +switch_bound $(TOP_AXI_FAST))
+$(call top_test, top_switch_n8,        810, layer_switch,   switch_n8,        +watchdog=400000 +all_ok +llr_count +switch_bound +permute_gap=150 $(TOP_AXI_FAST))
 $(call top_test, top_mix_n8,           811, layer_switch,   mix_n8,           +watchdog=1500000 +all_ok +llr_count)
 $(call top_test, top_read_error_n8,    812, run,            read_error_n8,    +watchdog=400000 +none_invalid)
 $(call top_test, top_abort_n8,         813, abort,          abort_n8,         +watchdog=1000000 +none_invalid +axi_latency_min=250 +axi_latency_max=400 +axi_ar_ready=100)
