@@ -109,16 +109,17 @@ endtask
 // job to the first launch of the next is checked against the launch rules,
 // and the idle cycles of the search (the gap less the slot of the later
 // launch) are reported. With +switch_bound the next job is ready at the
-// switch, so a split launch behind a joined one must come exactly
-// MS_SPAN_SPLIT_GAP cycles after it, and with +permute_idle=C a PERMUTE job
-// behind a joined one may leave at most C idle cycles.
+// switch, so a normal split launch behind a joined one must come exactly
+// MS_SPAN_SPLIT_GAP cycles after it and a joined launch behind a split one
+// one joined slot after it. With +permute_gap=C the first PERMUTE launch
+// behind a joined one must come at most C cycles after it.
 task automatic test_layer_switch();
   int              first_tile[$];
   int              tiles;
   int              start;
   int              tile_index;
   int              wrong;
-  int              permute_idle_max;
+  int              permute_gap_max;
   bit              bounded;
   bit              valid;
   longint unsigned last;
@@ -132,7 +133,7 @@ task automatic test_layer_switch();
   tb_check(!tc.ring_used[1] && !tc.ring_used[2] && !tc.ring_used[3],
            "the case needs every job on ring 0");
   bounded = $test$plusargs("switch_bound");
-  if (!$value$plusargs("permute_idle=%d", permute_idle_max)) permute_idle_max = -1;
+  if (!$value$plusargs("permute_gap=%d", permute_gap_max)) permute_gap_max = -1;
   start = int'(sb.records);
   tiles = launch_tiles.size();
   test_run();
@@ -188,11 +189,16 @@ task automatic test_layer_switch();
                  "switch %s: split launch %0d cycles after the last joined one, %0d expected",
                  kind, gap, MS_SPAN_SPLIT_GAP));
       end
-      if (later.permute() && permute_idle_max >= 0) begin
-        tb_check(idle <= longint'(permute_idle_max), $sformatf(
-                 "switch %s: %0d idle cycles of the search, at most %0d", kind, idle,
-                 permute_idle_max));
+      if (later.permute() && permute_gap_max >= 0) begin
+        tb_check(gap <= longint'(permute_gap_max), $sformatf(
+                 "switch %s: PERMUTE launch %0d cycles after the last joined one, at most %0d",
+                 kind, gap, permute_gap_max));
       end
+    end
+    if (bounded && !joined_job(earlier) && joined_job(later)) begin
+      tb_check(gap == longint'(MS_VECTOR_CYCLES8), $sformatf(
+               "switch %s: joined launch %0d cycles after the last split one, %0d expected", kind,
+               gap, MS_VECTOR_CYCLES8));
     end
   end
 endtask
