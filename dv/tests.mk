@@ -171,7 +171,11 @@ $(call top_test, top_sweep_n8_2,       828, run,            sweep_n8,         +w
 $(call top_test, top_throughput_n8_2,  829, throughput,     throughput_n8,    +watchdog=200000 +reordered $(TOP_AXI_WIDE_RATE))
 $(call top_test, top_mix_n8_2,         831, layer_switch,   mix_n8,           +watchdog=1500000 +all_ok +llr_count)
 
-REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2
+# The mode changes behind long jobs: 8 RBs of 4 layers, then 24 of 8 layers,
+# then PERMUTE
+$(call top_test, top_switch_n8_long,   832, layer_switch,   switch_n8_long,   +watchdog=800000 +all_ok +switch_bound +permute_gap=150 $(TOP_AXI_FAST))
+
+REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2 top_switch_n8_long
 
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins

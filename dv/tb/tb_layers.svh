@@ -113,6 +113,24 @@ endtask
 // MS_SPAN_SPLIT_GAP cycles after it and a joined launch behind a split one
 // one joined slot after it. With +permute_gap=C the first PERMUTE launch
 // behind a joined one must come at most C cycles after it.
+// Decomposition parts of the first tile of a job, against the last launch of
+// the job before it
+task automatic report_first_parts(ms_tb_job job, int tag, longint unsigned last,
+                                  longint unsigned first);
+  int found;
+  found = -1;
+  foreach (part_tiles[i]) begin
+    if (info_tag(part_tiles[i].info) == tag && info_tile(part_tiles[i].info) == 0
+        && part_tiles[i].last <= first) begin
+      found = i;
+    end
+  end
+  if (found < 0) return;
+  $display("switch: tile 0 of job %0d filled %0d parts from %0d to %0d cycles after the last launch",
+           job.id, part_tiles[found].count, longint'(part_tiles[found].first) - longint'(last),
+           longint'(part_tiles[found].last) - longint'(last));
+endtask
+
 task automatic test_layer_switch();
   int              first_tile[$];
   int              tiles;
@@ -178,6 +196,7 @@ task automatic test_layer_switch();
                later.permute() ? "PERMUTE" : joined_job(later) ? "joined" : "split"};
     $display("switch: %s, %s then %s, %0d cycles between launches, %0d idle cycles", kind,
              earlier.describe(), later.describe(), gap, idle);
+    report_first_parts(later, (start + k + 1) % MS_SLOTS, last, first);
     tb_check(gap >= longint'(job_slot(later)), $sformatf(
              "switch %s: launches %0d cycles apart, a slot is %0d", kind, gap, job_slot(later)));
     if (joined_job(earlier) && !joined_job(later)) begin
