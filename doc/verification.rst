@@ -360,10 +360,10 @@ wide_tiles     (off)        A fill test must see a tile of more than 8 ports
 llr_count      (off)        Count the LLRs of every vector of every OK job
                             (section 2.24)
 none_invalid   (off)        No completed job may be INVALID
-switch_bound   (off)        A split launch behind a joined one must come
-                            exactly at the split-launch gap
-permute_idle   (none)       Idle cycles of the search allowed at a switch
-                            from a joined job to a PERMUTE job
+switch_bound   (off)        A change of search mode must cost exactly
+                            what the interface specification states
+permute_gap    (none)       Cycles allowed from the last joined launch to
+                            the first launch of a PERMUTE job behind it
 all_limits     (off)        layer_validity needs every job of 5 to 8 layers
                             accepted
 =============  ===========  ===================================================
@@ -2763,18 +2763,75 @@ Joined to split     The split launch comes at least MS_SPAN_SPLIT_GAP cycles
                     after the last joined one. With switch_bound and a normal
                     later job it comes exactly MS_SPAN_SPLIT_GAP cycles after
                     it
-Joined to PERMUTE   With permute_idle, at most that many idle cycles
+Split to joined     With switch_bound, the joined launch comes exactly 8
+                    cycles after the last split one (full rate)
+Joined to PERMUTE   With permute_gap, the first PERMUTE launch comes at most
+                    that many cycles after the last joined one
 ==================  ===========================================================
 
-top_switch_n8 takes switch_bound, because its second job is ready when the
-first ends. top_mix_n8 checks only the lower bounds, because its jobs of 1 RB
-leave the decomposition unit no time to run ahead. The interface
-specification gives no figure yet for the idle cycles of a PERMUTE job
-behind a job of more than four layers, so top_switch_n8 reports them and
-takes no permute_idle.
+The figures are those of the mode changes in the interface specification
+(section 8.5): 39 cycles from the last vector of more than four layers to
+the first of up to four, no cost from fewer layers to more, and about 130
+cycles before the first PERMUTE vector behind a long job of more than four
+layers, which top_switch_n8 takes as at most 150. top_switch_n8 takes
+switch_bound, because each later job is ready when the earlier one ends.
+top_mix_n8 checks only the lower bounds, because its jobs of 1 RB leave the
+decomposition unit no time to run ahead.
 
 cg_joined_job samples every OK record of 5 to 8 layers by N, M, modulation
 and leaves, with N crossed with the modulation.
+
+The tests were run on the RTL with MS_JOB_MAX_LAYERS of 8. The results are
+listed in the following table, with the CPU time (user and system) of each
+run on a shared 8-core machine.
+
+=====================  ========================================================
+Test                   Result
+=====================  ========================================================
+top_sweep_n5           58 of 58 jobs OK and bit-exact, 9,744 vectors and
+                       243,600 LLRs, 81,239 cycles, 73 s
+top_sweep_n6           54 of 54 jobs OK and bit-exact, 76,058 cycles, 61 s
+top_sweep_n7           50 of 50 jobs OK and bit-exact, 70,843 cycles, 80 s
+top_sweep_n8           46 of 46 jobs OK and bit-exact, 7,728 vectors and
+                       309,120 LLRs, 65,488 cycles, 53 s
+top_throughput_n8      4,032 vectors, largest interval 8 cycles, 8.000 cycles
+                       per vector, 614 reads completed ahead of an older one
+                       and 8,497 burst switches, 36,151 cycles, 55 s
+top_switch_n8          Fails. All four jobs OK and bit-exact. Joined to split
+                       39 cycles (35 idle), as specified. Split to joined 549
+                       cycles (541 idle) where full rate is specified, joined
+                       to PERMUTE 1,537 cycles (1,533 idle) where about 130
+                       are specified, 23,824 cycles, 36 s
+top_mix_n8             40 of 40 jobs OK and bit-exact, 38 changes: every
+                       joined to split change 39 cycles, split to joined 8 to
+                       1,029 cycles, joined to PERMUTE 39 to 1,742 cycles,
+                       64,482 cycles, 58 s
+top_read_error_n8      Both jobs READ_ERROR as the model, the jobs behind them
+                       bit-exact, 8,656 cycles, 26 s
+top_abort_n8           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
+                       fetched before it, every later job bit-exact, 15,018
+                       cycles, 33 s
+top_backpressure_n8    AW, W and B held off 64, 61 and 60 times (at least 13,
+                       11 and 13 per job), every job bit-exact, 267,079 cycles,
+                       91 s
+top_reset_n8           Reset with 4 reads in flight after 183 write beats, ID
+                       read in the first cycle after it, the jobs behind
+                       bit-exact, 10,392 cycles, 33 s
+top_corners_n8         29 of 29 jobs OK and bit-exact, 42,338 cycles, 55 s
+top_validity_n8        10 jobs refused alone, 5 of 5 jobs of 5 to 8 layers
+                       accepted, 8 release 1.1 descriptors and 6 jobs back to
+                       back bit-exact, 102,791 cycles, 61 s
+top_switch_n8_long     Fails as top_switch_n8 (regress). Split to joined 443
+                       cycles behind 8 RBs of 4 layers, joined to PERMUTE
+                       1,537 cycles behind 24 RBs of 8 layers, 44,500 cycles,
+                       58 s
+=====================  ========================================================
+
+The changes that top_switch_n8 and top_switch_n8_long find too slow are
+listed in dv/known_issues.txt. The decomposition parts of the first tile of
+the later job were full only 419 to 528 cycles after the last launch before a
+job of 8 layers, and one part about every 768 cycles from 784 cycles before
+to 1,520 cycles after it for the PERMUTE job. The LLRs are not affected.
 
 Every new check of this section was shown to fail with its expectation
 reversed, in a copy of the testbench outside the repository with the error
@@ -2784,7 +2841,7 @@ counted jobs of 4 layers as joined, and for the rate check it took the mean
 of top_throughput against both intervals. The checks are the mode of a rate
 case, the mean interval, the LLR count, none_invalid, the ring and the tile
 order of layer_switch, the slot, the split-launch gap (least and exact), the
-PERMUTE idle bound, the case checks of layer_validity (refused, limited and
+PERMUTE bound, the case checks of layer_validity (refused, limited and
 release 1.1 roles), the status of the jobs back to back and all_limits.
 
 3 Test Plan
