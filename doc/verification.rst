@@ -2825,6 +2825,11 @@ top_switch_n8_long     Fails as top_switch_n8 (regress). Split to joined 443
                        cycles behind 8 RBs of 4 layers, joined to PERMUTE
                        1,537 cycles behind 24 RBs of 8 layers, 44,500 cycles,
                        58 s
+Regress seeds          top_sweep_n8_2 with 46 jobs bit-exact (51 s),
+                       top_throughput_n8_2 at 8.000 cycles per vector with 593
+                       reads out of order (39 s), top_mix_n8_2 with 40 jobs
+                       bit-exact and every joined to split change 39 cycles
+                       (53 s)
 =====================  ========================================================
 
 The changes that top_switch_n8 and top_switch_n8_long find too slow are
