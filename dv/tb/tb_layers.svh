@@ -24,14 +24,18 @@ function automatic int case_interval();
   foreach (tc.jobs[i]) if (joined_job(tc.jobs[i])) joined++;
   tb_check(joined == 0 || joined == tc.jobs.size(), $sformatf(
            "a rate case needs jobs of one search mode, %0d of %0d jobs have more than %0d layers",
-           joined, tc.jobs.size(), MS_HALF_LAYERS));
+           joined,
+           tc.jobs.size(),
+           MS_HALF_LAYERS
+           ));
   return joined != 0 ? MS_VECTOR_CYCLES8 : VECTOR_INTERVAL;
 endfunction
 
 task automatic check_joined_rate(real mean);
-  tb_check(mean > real'(launch_interval) - JOINED_RATE_TOLERANCE
-           && mean < real'(launch_interval) + JOINED_RATE_TOLERANCE, $sformatf(
-           "%0.3f cycles per vector, %0d expected", mean, launch_interval));
+  tb_check(
+      mean > real'(launch_interval) - JOINED_RATE_TOLERANCE
+           && mean < real'(launch_interval) + JOINED_RATE_TOLERANCE,
+      $sformatf("%0.3f cycles per vector, %0d expected", mean, launch_interval));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -65,8 +69,8 @@ endtask
 // which the scoreboard's missing and stray checks imply and which this count
 // states per N
 task automatic check_vector_llrs();
-  longint unsigned vectors[int];
-  longint unsigned bytes  [int];
+  longint unsigned vectors       [int];
+  longint unsigned bytes         [int];
   int              short_vectors;
   int              written;
   ms_tb_job        job;
@@ -97,8 +101,8 @@ task automatic check_vector_llrs();
   foreach (vectors[n]) begin
     $display("llr count: N %0d, %0d vectors, %0d LLRs", n, vectors[n], bytes[n]);
   end
-  tb_check(short_vectors == 0, $sformatf("%0d vectors without their 2 N log2(P) LLRs",
-                                         short_vectors));
+  tb_check(short_vectors == 0, $sformatf("%0d vectors without their 2 N log2(P) LLRs", short_vectors
+           ));
 endtask
 
 // ----------------------------------------------------------------------------
@@ -120,19 +124,23 @@ task automatic report_first_parts(ms_tb_job job, int tag, longint unsigned last,
   int found;
   found = -1;
   foreach (part_tiles[i]) begin
-    if (info_tag(part_tiles[i].info) == tag && info_tile(part_tiles[i].info) == 0
-        && part_tiles[i].last <= first) begin
+    if (info_tag(
+            part_tiles[i].info
+        ) == tag && info_tile(
+            part_tiles[i].info
+        ) == 0 && part_tiles[i].last <= first) begin
       found = i;
     end
   end
   if (found < 0) return;
-  $display("switch: tile 0 of job %0d filled %0d parts from %0d to %0d cycles after the last launch",
-           job.id, part_tiles[found].count, longint'(part_tiles[found].first) - longint'(last),
-           longint'(part_tiles[found].last) - longint'(last));
+  $display(
+      "switch: tile 0 of job %0d filled %0d parts from %0d to %0d cycles after the last launch",
+      job.id, part_tiles[found].count, longint'(part_tiles[found].first) - longint'(last),
+      longint'(part_tiles[found].last) - longint'(last));
 endtask
 
 task automatic test_layer_switch();
-  int              first_tile[$];
+  int              first_tile      [$];
   int              tiles;
   int              start;
   int              tile_index;
@@ -165,35 +173,42 @@ task automatic test_layer_switch();
     for (int t = 0; t < (valid ? tc.jobs[k].rb_count() : 1); t++) begin
       if (tile_index >= launch_tiles.size()) begin
         wrong++;
-      end else if (info_tag(launch_tiles[tile_index].info) != (start + k) % MS_SLOTS
-                   || info_tile(launch_tiles[tile_index].info) != t
-                   || launch_tiles[tile_index].count
-                      != (valid ? MS_TILE_VECTORS * tc.jobs[k].passes() : 0)
-                   || launch_tiles[tile_index].markers != (valid ? 0 : 1)) begin
+      end else if (info_tag(
+              launch_tiles[tile_index].info
+          ) != (start + k) % MS_SLOTS || info_tile(
+              launch_tiles[tile_index].info
+          ) != t || launch_tiles[tile_index].count != (valid ? MS_TILE_VECTORS * tc.jobs[k].passes(
+              ) : 0) || launch_tiles[tile_index].markers != (valid ? 0 : 1)) begin
         if (wrong++ < 5) begin
-          $display("  %s tile %0d: %0d launches and %0d markers of record %h", tc.jobs[k].describe(),
-                   t, launch_tiles[tile_index].count, launch_tiles[tile_index].markers,
-                   launch_tiles[tile_index].info);
+          $display("  %s tile %0d: %0d launches and %0d markers of record %h",
+                   tc.jobs[k].describe(), t, launch_tiles[tile_index].count,
+                   launch_tiles[tile_index].markers, launch_tiles[tile_index].info);
         end
       end
       tile_index++;
     end
   end
   tb_check(wrong == 0 && tile_index == launch_tiles.size(), $sformatf(
-           "%0d tiles launched out of job order or incomplete, %0d launched, %0d expected", wrong,
-           launch_tiles.size() - tiles, tile_index - tiles));
+           "%0d tiles launched out of job order or incomplete, %0d launched, %0d expected",
+           wrong,
+           launch_tiles.size() - tiles,
+           tile_index - tiles
+           ));
   if (wrong != 0 || tile_index != launch_tiles.size()) return;
 
   for (int k = 0; k + 1 < tc.jobs.size(); k++) begin
     earlier = tc.jobs[k];
     later   = tc.jobs[k+1];
     if (earlier.spec_invalid(ITERATIVE) || later.spec_invalid(ITERATIVE)) continue;
-    last    = launch_tiles[first_tile[k+1]-1].last;
-    first   = launch_tiles[first_tile[k+1]].first;
-    gap     = longint'(first) - longint'(last);
-    idle    = gap - longint'(job_slot(later));
-    kind    = {joined_job(earlier) ? "joined" : "split", " to ",
-               later.permute() ? "PERMUTE" : joined_job(later) ? "joined" : "split"};
+    last = launch_tiles[first_tile[k+1]-1].last;
+    first = launch_tiles[first_tile[k+1]].first;
+    gap = longint'(first) - longint'(last);
+    idle = gap - longint'(job_slot(later));
+    kind = {
+      joined_job(earlier) ? "joined" : "split",
+      " to ",
+      later.permute() ? "PERMUTE" : joined_job(later) ? "joined" : "split"
+    };
     $display("switch: %s, %s then %s, %0d cycles between launches, %0d idle cycles", kind,
              earlier.describe(), later.describe(), gap, idle);
     report_first_parts(later, (start + k + 1) % MS_SLOTS, last, first);
@@ -202,22 +217,34 @@ task automatic test_layer_switch();
     if (joined_job(earlier) && !joined_job(later)) begin
       tb_check(gap >= longint'(MS_SPAN_SPLIT_GAP), $sformatf(
                "switch %s: split launch %0d cycles after the last joined one, at least %0d",
-               kind, gap, MS_SPAN_SPLIT_GAP));
+               kind,
+               gap,
+               MS_SPAN_SPLIT_GAP
+               ));
       if (bounded && !later.permute()) begin
         tb_check(gap == longint'(MS_SPAN_SPLIT_GAP), $sformatf(
                  "switch %s: split launch %0d cycles after the last joined one, %0d expected",
-                 kind, gap, MS_SPAN_SPLIT_GAP));
+                 kind,
+                 gap,
+                 MS_SPAN_SPLIT_GAP
+                 ));
       end
       if (later.permute() && permute_gap_max >= 0) begin
         tb_check(gap <= longint'(permute_gap_max), $sformatf(
                  "switch %s: PERMUTE launch %0d cycles after the last joined one, at most %0d",
-                 kind, gap, permute_gap_max));
+                 kind,
+                 gap,
+                 permute_gap_max
+                 ));
       end
     end
     if (bounded && !joined_job(earlier) && joined_job(later)) begin
       tb_check(gap == longint'(MS_VECTOR_CYCLES8), $sformatf(
-               "switch %s: joined launch %0d cycles after the last split one, %0d expected", kind,
-               gap, MS_VECTOR_CYCLES8));
+               "switch %s: joined launch %0d cycles after the last split one, %0d expected",
+               kind,
+               gap,
+               MS_VECTOR_CYCLES8
+               ));
     end
   end
 endtask
@@ -231,11 +258,11 @@ endtask
 // descriptor check stops short of MS_MAX_LAYERS. Role release_1_1 replays
 // descriptors of release 1.1 and role mixed runs back to back.
 task automatic test_layer_validity();
-  ms_tb_job refused  [$];
-  ms_tb_job limited  [$];
-  ms_tb_job good     [$];
-  ms_tb_job old      [$];
-  ms_tb_job mixed    [$];
+  ms_tb_job refused   [$];
+  ms_tb_job limited   [$];
+  ms_tb_job good      [$];
+  ms_tb_job old       [$];
+  ms_tb_job mixed     [$];
   int       next_good;
   int       accepted;
   int       expected;
@@ -245,19 +272,24 @@ task automatic test_layer_validity();
   select_jobs("good", good);
   select_jobs("release_1_1", old);
   select_jobs("mixed", mixed);
-  tb_check(refused.size() != 0 && limited.size() != 0
-           && good.size() >= refused.size() + limited.size(), $sformatf(
-           "case: %0d refused jobs, %0d limited ones and %0d good ones", refused.size(),
-           limited.size(), good.size()));
+  tb_check(
+      refused.size() != 0 && limited.size() != 0 && good.size() >= refused.size() + limited.size(),
+      $sformatf(
+      "case: %0d refused jobs, %0d limited ones and %0d good ones",
+      refused.size(),
+      limited.size(),
+      good.size()
+      ));
   foreach (refused[i]) begin
     tb_check(refused[i].spec_invalid(ITERATIVE, MS_MAX_LAYERS, MS_MAX_PORTS), $sformatf(
              "case: %s is valid at the largest limits", refused[i].describe()));
   end
   foreach (limited[i]) begin
-    tb_check(!limited[i].spec_invalid(ITERATIVE, MS_MAX_LAYERS, MS_MAX_PORTS)
-             && joined_job(limited[i]), $sformatf(
-             "case: %s is not a valid job of more than %0d layers", limited[i].describe(),
-             MS_HALF_LAYERS));
+    tb_check(
+        !limited[i].spec_invalid(ITERATIVE, MS_MAX_LAYERS, MS_MAX_PORTS) && joined_job(limited[i]),
+        $sformatf(
+        "case: %s is not a valid job of more than %0d layers", limited[i].describe(), MS_HALF_LAYERS
+        ));
   end
   foreach (old[i]) begin
     tb_check(old[i].new_fields_zero(), $sformatf(
@@ -294,9 +326,15 @@ task automatic test_layer_validity();
   foreach (mixed[i]) begin
     expected = mixed[i].spec_invalid(ITERATIVE) ? MS_ST_INVALID : MS_ST_OK;
     tb_check(status_of(mixed[i]) == expected, $sformatf(
-             "%s posted back to back: status %s, expected %s", mixed[i].describe(),
-             ms_tb_scoreboard::status_name(status_of(mixed[i])),
-             ms_tb_scoreboard::status_name(expected)));
+             "%s posted back to back: status %s, expected %s",
+             mixed[i].describe(),
+             ms_tb_scoreboard::status_name(
+                 status_of(mixed[i])
+             ),
+             ms_tb_scoreboard::status_name(
+                 expected
+             )
+             ));
   end
 
   $display("layer validity: %0d refused alone, %0d of %0d jobs of 5 to 8 layers accepted",
@@ -306,7 +344,10 @@ task automatic test_layer_validity();
   if ($test$plusargs("all_limits")) begin
     tb_check(accepted == limited.size(), $sformatf(
              "%0d of %0d jobs of 5 to 8 layers accepted, every one expected (limit %0d layers)",
-             accepted, limited.size(), MS_JOB_MAX_LAYERS));
+             accepted,
+             limited.size(),
+             MS_JOB_MAX_LAYERS
+             ));
   end
   closing_checks(0);
 endtask
