@@ -213,8 +213,8 @@ REGRESS_TESTS   += dma_latency
 # ----------------------------------------------------------------------------
 # Search
 # ----------------------------------------------------------------------------
-$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span)
+$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span ms_span_half)
+$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span ms_span_half)
 $(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot ms_rot_issue)
 $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 $(call sim_test, rot_unit_2,      tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 11, , ms_rot ms_rot_issue)
@@ -230,8 +230,10 @@ REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 LLR_MODEL  := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_1r1w
 
-$(call sim_test, llr_uplink,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50, $(LLR_RANDOM))
-$(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50, $(LLR_RANDOM))
+$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_uplink_long,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 5, +batches=250, $(LLR_RANDOM))
+$(call sim_test, llr_iterative_long, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 6, +batches=250, $(LLR_RANDOM))
 
 LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
 
@@ -239,7 +241,7 @@ $(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.
 $(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
 VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
-REGRESS_TESTS   += llr_apri_in_long
+REGRESS_TESTS   += llr_apri_in_long llr_uplink_long llr_iterative_long
 
 # ----------------------------------------------------------------------------
 # Decomposition
