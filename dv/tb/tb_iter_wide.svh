@@ -46,19 +46,103 @@ function automatic void report_iter_ports();
            iter_wide_done[ITER_FLAG_APRIORI], iter_wide_done[ITER_FLAG_STREAM]);
 endfunction
 
-// Every job of the case has at least +min_ports ports
+// Every job of the case has at least +min_ports ports and +min_layers layers
 function automatic void check_case_ports(ms_tb_job jobs[$]);
   int least;
+  int fewest_layers;
   if (!$value$plusargs("min_ports=%d", least)) least = 1;
+  if (!$value$plusargs("min_layers=%d", fewest_layers)) fewest_layers = 1;
   foreach (jobs[i]) begin
     tb_check(jobs[i].ports() >= least, $sformatf(
              "case: %s has fewer than %0d ports", jobs[i].describe(), least));
+    tb_check(jobs[i].layers() >= fewest_layers, $sformatf(
+             "case: %s has fewer than %0d layers", jobs[i].describe(), fewest_layers));
   end
 endfunction
 
 // ----------------------------------------------------------------------------
 // Spill pass and reload pass at the full rate
 // ----------------------------------------------------------------------------
+// Launches of the last pass of each vector, with the interval that N gives
+// (4 cycles up to 4 layers, 8 above). The shared launch monitor allows 4
+// cycles a pass whatever N, so the rate passes keep their own.
+localparam real LAYERS_RATE_TOLERANCE = 0.0005;
+
+bit              layers_watch = 1'b0;
+int              layers_interval = VECTOR_INTERVAL;
+longint unsigned layers_launches = 0;
+longint unsigned layers_first = 0;
+longint unsigned layers_last = 0;
+longint unsigned layers_longest = 0;
+longint unsigned layers_shortest = 0;
+longint unsigned layers_over = 0;
+
+always @(posedge clk) begin
+  longint unsigned gap;
+  if (rst_n && layers_watch && `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1
+      && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0
+      && `TB_LAUNCH_SCOPE.rot_vec_pass_last === 1'b1) begin
+    if (layers_launches == 0) begin
+      layers_first = cycle;
+    end else begin
+      gap = cycle - layers_last;
+      if (gap > layers_longest) layers_longest = gap;
+      if (layers_launches == 1 || gap < layers_shortest) layers_shortest = gap;
+      if (gap > longint'(layers_interval)) begin
+        layers_over++;
+        if (layers_over <= 5) begin
+          $display("[%0t] launch interval of %0d cycles after vector %0d, %0d allowed", $time,
+                   gap, layers_launches, layers_interval);
+        end
+      end
+    end
+    layers_last = cycle;
+    layers_launches++;
+  end
+end
+
+// One interval for the whole pass, so its jobs must all lie on one side of
+// 4 layers
+function automatic int pass_interval(ms_tb_job jobs[$]);
+  int wide;
+  wide = 0;
+  foreach (jobs[i]) if (jobs[i].layers() > 4) wide++;
+  tb_check(wide == 0 || wide == jobs.size(), $sformatf(
+           "case: %0d of the %0d jobs of a rate pass have more than 4 layers", wide,
+           jobs.size()));
+  return wide != 0 ? MS_VECTOR_CYCLES8 : MS_VECTOR_CYCLES;
+endfunction
+
+task automatic measure_layers_pass(string name, ms_tb_job jobs[$]);
+  longint unsigned vectors;
+  real             mean;
+
+  vectors = 0;
+  foreach (jobs[i]) vectors += longint'(jobs[i].vectors());
+  layers_interval = pass_interval(jobs);
+  layers_launches = 0;
+  layers_longest  = 0;
+  layers_shortest = 0;
+  layers_over     = 0;
+  layers_watch    = 1'b1;
+  post_with_frames(jobs);
+  wait_jobs(JOB_CYCLES);
+  layers_watch = 1'b0;
+
+  mean = layers_launches > 1 ? real'(layers_last - layers_first) / real'(layers_launches - 1)
+                             : 0.0;
+  $display("%s", $sformatf({"throughput %s: %0d vectors launched, intervals %0d to %0d cycles, ",
+                            "%0.3f cycles per vector, %0d expected"}, name, layers_launches,
+                           layers_shortest, layers_longest, mean, layers_interval));
+  tb_check(layers_launches == vectors, $sformatf(
+           "%s: %0d vectors launched, the jobs hold %0d", name, layers_launches, vectors));
+  tb_check(layers_over == 0, $sformatf(
+           "%s: %0d launch intervals above %0d cycles", name, layers_over, layers_interval));
+  tb_check(mean > real'(layers_interval) - LAYERS_RATE_TOLERANCE
+           && mean < real'(layers_interval) + LAYERS_RATE_TOLERANCE, $sformatf(
+           "%s: %0.3f cycles per vector, %0d expected", name, mean, layers_interval));
+endtask
+
 // Every byte of the spilled context against the model's image of the job
 function automatic void check_context_image(ms_tb_job job);
   longint unsigned base;
@@ -94,9 +178,9 @@ task automatic iter_spill_rate();
   tb_check(spills.size() != 0 && reloads.size() != 0, $sformatf(
            "case: %0d spill jobs and %0d reload jobs", spills.size(), reloads.size()));
 
-  measure_pass("spill pass", spills);
+  measure_layers_pass("spill pass", spills);
   foreach (spills[i]) check_context_image(spills[i]);
-  measure_pass("reload pass", reloads);
+  measure_layers_pass("reload pass", reloads);
 
   // A reload with the spill's search must give the spill's LLRs
   paired = 0;
