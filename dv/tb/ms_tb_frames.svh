@@ -36,6 +36,7 @@ class ms_tb_frames;
   longint unsigned  extr_compared;
   int               apri_in_frame;
   int               extr_in_frame;
+  int               extr_frame_beats[$];
   int               extr_mismatches;
   int               frames_of_job   [int];
   int               report_limit;
@@ -65,6 +66,7 @@ class ms_tb_frames;
     extr_frames     = 0;
     extr_compared   = 0;
     extr_mismatches = 0;
+    extr_frame_beats.delete();
     counts_checked  = 0;
   endfunction
 
@@ -138,7 +140,10 @@ class ms_tb_frames;
   function void take_extr(ms_tb_stream_beat beat);
     extr_seen.push_back(beat);
     extr_beats++;
-    if (beat[64]) extr_frames++;
+    if (beat[64]) begin
+      extr_frames++;
+      extr_frame_beats.push_back(extr_in_frame + 1);
+    end
     extr_in_frame = beat[64] ? 0 : extr_in_frame + 1;
     match();
   endfunction

@@ -206,6 +206,41 @@ endtask
 // ----------------------------------------------------------------------------
 // Stream jobs under decoder stalls
 // ----------------------------------------------------------------------------
+// Every extrinsic frame has 21 N Q beats, one per RB of each STREAM_OUT job
+// in posting order. The model's frames are not used, so a frame length that
+// the model and the block got wrong alike still fails.
+function automatic void check_frame_lengths(ms_tb_job jobs[$]);
+  int expected[$];
+  int lengths [int];
+  int wrong;
+  int first;
+
+  foreach (jobs[i]) begin
+    if (!jobs[i].desc[MS_D_FLAG_STREAM] || jobs[i].spec_invalid(1'b1)) continue;
+    repeat (jobs[i].rb_count()) expected.push_back(ms_tb_frames::frame_beats(jobs[i]));
+  end
+  wrong = 0;
+  first = -1;
+  foreach (expected[k]) begin
+    if (k < frames.extr_frame_beats.size() && frames.extr_frame_beats[k] == expected[k]) continue;
+    wrong++;
+    if (first < 0) first = k;
+  end
+  foreach (frames.extr_frame_beats[k]) begin
+    if (lengths.exists(frames.extr_frame_beats[k])) lengths[frames.extr_frame_beats[k]]++;
+    else lengths[frames.extr_frame_beats[k]] = 1;
+  end
+  foreach (lengths[beats]) $display("extrinsic frames of %0d beats: %0d", beats, lengths[beats]);
+
+  tb_check(frames.extr_frame_beats.size() == expected.size(), $sformatf(
+           "%0d extrinsic frames ended with TLAST, the STREAM_OUT jobs own %0d",
+           frames.extr_frame_beats.size(), expected.size()));
+  tb_check(wrong == 0, $sformatf(
+           "%0d extrinsic frames differ from 21 N Q beats, the first is frame %0d of %0d beats",
+           wrong, first,
+           first >= 0 && first < frames.extr_frame_beats.size() ? frames.extr_frame_beats[first] : 0));
+endfunction
+
 task automatic iter_stalls();
   ms_tb_job        jobs[$];
   longint unsigned apri_before;
@@ -226,6 +261,7 @@ task automatic iter_stalls();
   report_iter_ports();
   check_statuses(jobs);
   check_frame_counts(jobs);
+  check_frame_lengths(jobs);
   closing_checks(0);
 endtask
 
