@@ -32,7 +32,7 @@ class ms_tb_iter_scoreboard extends ms_tb_scoreboard;
     longint lower;
     n = job.layers();
     if (!job.permute() || n < 1 || n > MS_JOB_MAX_LAYERS) return 1'b0;
-    if (job.ports() > PERMUTE_MAX_PORTS) return 1'b1;
+    if (n > PERMUTE_MAX_LAYERS || job.ports() > PERMUTE_MAX_PORTS) return 1'b1;
     if (job.desc[MS_D_FLAG_SPILL] || job.desc[MS_D_FLAG_RELOAD]) return 1'b1;
     if (job.span(2 * n - 1) != 1 || job.span(2 * n - 2) != 1) return 1'b1;
     lower = 1;
