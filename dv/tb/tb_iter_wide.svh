@@ -343,6 +343,25 @@ task automatic wide_alone(ms_tb_job job, output int status);
   iter_validity_coverage.sample(wide_kind(job), wide_flags(job), status);
 endtask
 
+// Flags of the jobs above 4 layers that completed OK, and PERMUTE jobs above
+// 4 layers that were refused
+function automatic void count_layer_flags(ms_tb_job job, int status, ref int flags[ITER_FLAGS],
+                                          ref int permute_refused);
+  int flag_bit[ITER_FLAGS] = '{
+      MS_D_FLAG_SPILL,
+      MS_D_FLAG_RELOAD,
+      MS_D_FLAG_APRIORI,
+      MS_D_FLAG_STREAM
+  };
+  if (job.layers() <= 4 || job.layers() > MS_MAX_LAYERS) return;
+  if (job.permute()) begin
+    if (status == MS_ST_INVALID) permute_refused++;
+    return;
+  end
+  if (status != MS_ST_OK) return;
+  foreach (flag_bit[k]) if (job.desc[flag_bit[k]]) flags[k]++;
+endfunction
+
 task automatic iter_validity_flags();
   ms_tb_job probes[$];
   ms_tb_job good  [$];
@@ -351,6 +370,8 @@ task automatic iter_validity_flags();
   ms_tb_job single[$];
   int       taken [WIDE_KINDS];
   int       refused[WIDE_KINDS];
+  int       layer_flags[ITER_FLAGS];
+  int       permute_layers;
   int       status;
   int       expected;
 
@@ -360,8 +381,10 @@ task automatic iter_validity_flags();
   select_jobs("mixed", mixed);
   tb_check(probes.size() != 0 && good.size() != 0, $sformatf(
            "case: %0d probe jobs and %0d good ones", probes.size(), good.size()));
-  taken   = '{default: 0};
-  refused = '{default: 0};
+  taken          = '{default: 0};
+  refused        = '{default: 0};
+  layer_flags    = '{default: 0};
+  permute_layers = 0;
 
   // Each probe alone, every fourth followed by a good job
   foreach (probes[i]) begin
@@ -369,6 +392,7 @@ task automatic iter_validity_flags();
     posted.push_back(probes[i]);
     if (status == MS_ST_OK) taken[wide_kind(probes[i])]++;
     else refused[wide_kind(probes[i])]++;
+    count_layer_flags(probes[i], status, layer_flags, permute_layers);
     if (i % 4 == 3 && i / 4 < good.size()) begin
       single = {good[i/4]};
       posted.push_back(good[i/4]);
@@ -390,6 +414,7 @@ task automatic iter_validity_flags();
              recorded_name(mixed[i]), ms_tb_scoreboard::status_name(expected)));
     iter_validity_coverage.sample(wide_kind(mixed[i]), wide_flags(mixed[i]),
                                   recorded_status(mixed[i]));
+    count_layer_flags(mixed[i], recorded_status(mixed[i]), layer_flags, permute_layers);
   end
 
   $display("validity at %0d layers and %0d ports: ports above 8 %0d taken %0d refused",
@@ -402,6 +427,21 @@ task automatic iter_validity_flags();
            && refused[WIDE_RING] != 0, "case: a kind of probe is missing");
   tb_check(MS_JOB_MAX_LAYERS > 4 || refused[WIDE_LAYERS] != 0,
            "case: no probe above 4 layers");
+
+  // Above 4 layers every flag of this build is taken and PERMUTE is refused
+  $display("%s", $sformatf({"validity: above 4 layers OK with SPILL %0d, RELOAD %0d, ",
+                            "APRIORI %0d, STREAM_OUT %0d, PERMUTE refused %0d"},
+                           layer_flags[ITER_FLAG_SPILL], layer_flags[ITER_FLAG_RELOAD],
+                           layer_flags[ITER_FLAG_APRIORI], layer_flags[ITER_FLAG_STREAM],
+                           permute_layers));
+  tb_check(permute_layers != 0, "case: no PERMUTE job above 4 layers was refused");
+  if (MS_JOB_MAX_LAYERS > 4) begin
+    foreach (layer_flags[k]) begin
+      tb_check(layer_flags[k] != 0, $sformatf(
+               "no job above 4 layers completed OK with flag %0d (SPILL, RELOAD, APRIORI, STREAM_OUT)",
+               k));
+    end
+  end
 
   check_frame_counts(posted);
   closing_checks(0);
