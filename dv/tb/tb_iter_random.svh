@@ -103,6 +103,11 @@ localparam string RANDOM_INVALID_RULES[RANDOM_INVALID_COUNT] = '{
     "permute_leaves"
 };
 
+// Jobs above 4 layers take 8 cycles a vector, so they get fewer RBs to keep
+// the run length. With a limit of 4 layers the draw is not made at all, and
+// the seeds give the jobs they gave before.
+localparam int RANDOM_WIDE_PERCENT = 15;
+
 function automatic bit random_chance(int percent);
   return int'($urandom_range(99)) < percent;
 endfunction
@@ -132,9 +137,13 @@ function automatic random_job_t random_blank(int round, int ring, bit in_abort);
   job.round         = round;
   job.ring          = ring;
   job.layers        = $urandom_range(4, 1);
+  if (MS_JOB_MAX_LAYERS > 4 && random_chance(RANDOM_WIDE_PERCENT)) begin
+    job.layers = $urandom_range(MS_JOB_MAX_LAYERS, 5);
+  end
   job.ports         = $urandom_range(MS_JOB_MAX_PORTS, job.layers);
   job.modulation    = $urandom_range(3, 0);
   job.rb_count      = $urandom_range(3, 1);
+  if (job.layers > 4) job.rb_count = (job.rb_count + 1) / 2;
   case ($urandom_range(99) / 20)
     0, 1, 2: job.span = "random";
     3:       job.span = "full";
@@ -276,6 +285,7 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
     job.context_index = random_contexts.size();
   end else if (random_chance(30)) begin
     job.permute = 1'b1;
+    if (job.layers > PERMUTE_MAX_LAYERS) job.layers = $urandom_range(PERMUTE_MAX_LAYERS, 1);
     if (job.ports > 8) job.ports = $urandom_range(8, job.layers);
   end
 
@@ -374,10 +384,13 @@ function automatic string random_group(random_job_t job);
   if (job.reload) begin
     text = {text, $sformatf(", \"reload\": 1, \"context\": \"c%0d\"", job.context_index)};
   end
-  // M one above the port limit, which may lie above 8
+  // N and M one above their limits, which may lie above 4 and 8
   if (job.invalid == "m_big") begin
     text = {text, $sformatf(", \"invalid\": \"m_value\", \"invalid_value\": %0d",
                             MS_JOB_MAX_PORTS + 1)};
+  end else if (job.invalid == "n_big") begin
+    text = {text, $sformatf(", \"invalid\": \"n_value\", \"invalid_value\": %0d",
+                            MS_JOB_MAX_LAYERS + 1)};
   end else if (job.invalid != "") begin
     text = {text, $sformatf(", \"invalid\": \"%s\"", job.invalid)};
   end
