@@ -1537,12 +1537,14 @@ Job             Ring 0 for 40% of the jobs and each other ring for 20%, N 1
                 once the port limit is raised), every modulation, 1 to 3
                 RBs, a random,
                 full or all-ones spanning vector, random SNR and channel
-                model, FENCE on 10%
+                model, FENCE on 10%. Once MS_JOB_MAX_LAYERS is above 4, N
+                from 5 to that limit on 15% of the jobs, with 1 or 2 RBs
 Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
 SPILL           25% of the remaining jobs, each into a context of its own
 RELOAD          30% of the jobs while an intact context exists, with FENCE,
                 on the ring and in the round of its spill or later on any ring
-PERMUTE         30% of the valid jobs without SPILL or RELOAD, M redrawn
+PERMUTE         30% of the valid jobs without SPILL or RELOAD, N redrawn
+                from 1 to 4 when it is above 4, M redrawn
                 from N to 8 when it is above 8, with the root
                 levels at span 1 and random, full or all-ones spans on the
                 lower levels, up to 64 leaves with the root candidates
@@ -2373,6 +2375,10 @@ iter_sweep_n1 to n4    111   Cases of top_sweep_n1 to    top_sweep_n1 to n4,
 iter_sweep_wide_n1     641   Cases of top_sweep_wide_n1  top_sweep_wide_n1 to n4,
 to n4                  to    to n4 on the iterative      iter_random_1 and
                        644   build                       iter_random_2
+iter_spill_rate\_      183   24 RBs in each pass at      iter_spill_rate_n8, 4 RBs
+n8_long                      N = 8
+iter_streams_n8\_      184   TVALID and TREADY 30%       iter_streams_n8, 45% and
+seed2                                                    40%
 iter_validity          611   Case of top_validity on     top_validity,
                              the iterative build         iter_validity_flags
 iter_err_clear         132   Sequence of top_err_clear   top_err_clear
@@ -2651,6 +2657,75 @@ test_descriptor_fields. The wide_tiles and reordered checks failed with
 their expectations reversed at 16 ports, and also as they are in the runs
 with M lowered, where no tile has more than 8 ports, and on top_throughput,
 whose fixed latency keeps reads in order.
+
+2.24 Eight Layers on the Iterative Build
+----------------------------------------
+
+A job of 5 to 8 layers searches one vector every 8 cycles, writes a context
+of 13,824 bytes per tile (12 R records of 256 bytes, then 168 y' records of
+64 bytes at offset 3,072) and carries frames of 21 N Q beats on both streams,
+1,344 at N = 8 and 256-QAM. The tests of this section run such jobs on the
+iterative build with the sequences of section 2.23. They are listed in the
+following table.
+
+=========================  ===============  ==================================
+Test                       Sequence         Case
+=========================  ===============  ==================================
+iter_spill_rate_n8         iter_spill_rate  A 4-RB SPILL pass and a RELOAD
+                                            pass of its context with the same
+                                            search, N = 8, M = 16, 256-QAM,
+                                            64 leaves, reads of 200 to 250
+                                            cycles reordered and interleaved,
+                                            decoder never stalling
+iter_streams_n8            iter_stalls      10 shuffled jobs of N = 5 to 8
+                                            over 8 to 16 ports with APRIORI,
+                                            STREAM_OUT or both, one of them
+                                            N = 8, M = 16, 256-QAM over 2
+                                            RBs, TVALID 45% and TREADY 40%
+iter_validity_flags        iter_validity\_  The probes of section 2.12, with
+                           flags            a RELOAD of the 6-layer spill,
+                                            APRIORI and STREAM_OUT alone at
+                                            N = 5 and 8, and PERMUTE at N = 5
+                                            and 8 over 8 ports, alone and back
+                                            to back
+iter_random_1 to 3         iter_random      Jobs of 5 layers up to the layer
+                                            limit on 15% of the draws
+                                            (section 2.14)
+=========================  ===============  ==================================
+
+The rate passes count the launches of the last pass of every vector with
+their own monitor, because the shared monitor allows 4 cycles a pass
+whatever N. The interval allowed is 8 cycles when every job of the pass has
+more than 4 layers and 4 cycles when none has, and a pass that mixes the two
+is refused as a fault of the case. Every vector of the pass must be
+launched, no interval may exceed the allowed one, and the mean interval from
+the first launch to the last must equal it within 0.0005 cycles, so a pass
+at N = 8 must launch at exactly 8.000 cycles per vector. The spilled context
+is compared byte by byte with the model's image in the layout of N, and the
+reload must give the spill's LLRs. ``+min_layers`` refuses a case that holds
+a job of fewer layers, as ``+min_ports`` does for ports.
+
+iter_stalls also checks the length of every extrinsic frame without the
+model. Each STREAM_OUT job owns one frame per RB of 21 N Q beats, in the
+order in which the jobs were posted on ring 0, and the sequence compares the
+beat count of every frame closed by TLAST with that list.
+
+iter_validity_flags counts the jobs above 4 layers by their flags. PERMUTE
+above 4 layers must be refused at every layer limit. Once MS_JOB_MAX_LAYERS
+is above 4, at least one job above 4 layers must complete OK and bit-exact
+with each of SPILL, RELOAD, APRIORI and STREAM_OUT. While the limit is 4,
+every probe above 4 layers must be refused.
+
+iter_random draws N from 5 to MS_JOB_MAX_LAYERS on 15% of its jobs once
+that limit is above 4, with 1 or 2 RBs in place of 1 to 3 so that the run
+keeps its length. A PERMUTE draw above 4 layers takes a new N from 1 to 4,
+and the broken N of an INVALID job is one above the layer limit. With the
+limit at 4 none of these draws is made, so each seed draws the jobs that it
+drew before.
+
+The tests that repeat these checks in the regress targets are
+iter_spill_rate_n8_long (seed 183, 24 RBs in each pass) and
+iter_streams_n8_seed2 (seed 184, TVALID and TREADY 30%).
 
 3 Test Plan
 ===========
