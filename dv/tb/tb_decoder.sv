@@ -67,16 +67,27 @@ module tb_decoder;
     int              rbs;
     int              q;
     bit       [31:0] w             [16];
-    n          = $urandom_range(4, 1);
-    m          = $urandom_range(8, n);
+    n          = $urandom_range(MS_MAX_LAYERS, 1);
+    m          = $urandom_range(MS_MAX_PORTS, n);
     modulation = $urandom_range(3);
     rbs        = $urandom_range(2, 1);
-    q          = 2 * (modulation + 1);
-    w          = '{default: 0};
-    w[0]       = 32'(rbs) << 16;
-    w[1] = 32'(n) | (32'(m) << 4) | (32'(modulation) << 8) | (32'($urandom_range(127, 1)) << 16)
-           | (32'($urandom_range(1)) << 28) | (32'h1 << 29);
-    for (int l = 0; l < 2 * n; l++) w[2+l/4] |= 32'(l < 2 ? 2 : 1) << (8 * (l % 4));
+
+    // The first job has the longest frames, 1,344 beats
+    if (id == 0) begin
+      n          = MS_MAX_LAYERS;
+      m          = MS_MAX_PORTS;
+      modulation = 3;
+    end
+    q    = 2 * (modulation + 1);
+    w    = '{default: 0};
+    w[0] = 32'(rbs) << 16;
+    w[1] = 32'(n) | (32'(m % 16) << 4) | (32'(m / 16) << 10) | (32'(modulation) << 8)
+           | (32'($urandom_range(127, 1)) << 16) | (32'($urandom_range(1)) << 28) | (32'h1 << 29);
+
+    // SPAN[0] to SPAN[7] in words 2 and 3, SPAN[8] to SPAN[15] in words 14 and 15
+    for (int l = 0; l < 2 * n; l++) begin
+      w[(l < 8 ? 2 : 12)+l/4] |= 32'(l < 2 ? 2 : 1) << (8 * (l % 4));
+    end
     w[4]  = 32'(id);
     w[5]  = Y_BASE[31:0];
     w[6]  = LLR_BASE[31:0];
@@ -123,6 +134,8 @@ module tb_decoder;
     longint unsigned  compared;
     longint unsigned  waited;
     int               mode_count[6];
+    int               longest;
+    bit               found;
 
     if (!$value$plusargs("jobs=%d", jobs)) jobs = 20;
     if (!$value$plusargs("sink_ready=%d", sink_ready)) sink_ready = 50;
@@ -133,6 +146,10 @@ module tb_decoder;
     u_decoder.frames = frames;
     ms_model_mem_reset();
     ms_model_set_build(1);
+    if (ms_model_set_job_limits(MS_MAX_LAYERS, MS_MAX_PORTS) == 0) begin
+      tb_fail($sformatf("the model refuses jobs of %0d layers over %0d ports", MS_MAX_LAYERS,
+                        MS_MAX_PORTS));
+    end
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
@@ -198,6 +215,12 @@ module tb_decoder;
 
     frames.final_check();
     foreach (mode_count[i]) tb_check(mode_count[i] != 0, $sformatf("fault kind %0d never tried", i));
+    longest = 21 * MS_MAX_LAYERS * 8;
+    found   = 1'b0;
+    foreach (frames.extr_frame_beats[i]) if (frames.extr_frame_beats[i] == longest) found = 1'b1;
+    tb_check(found, $sformatf(
+             "no extrinsic frame of %0d beats (%0d layers of 256-QAM) was compared", longest,
+             MS_MAX_LAYERS));
     $display("decoder self-test: %0d jobs, %0d beats compared, %0d planted faults found", jobs,
              frames.extr_compared, frames.extr_mismatches);
     if (tb_errors == 0 && tb_checks > 0) $display("TEST PASSED");
