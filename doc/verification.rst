@@ -1155,10 +1155,13 @@ Test                        Sequence           Content
 ==========================  =================  =====================================
 decoder_model               (own top)          The decoder model against a stream
                                                sink and source driven from the
-                                               model, 25 jobs with planted faults
-                                               (a changed LLR, zeros where they may
-                                               and may not stand, a moved TLAST):
-                                               every fault counted once
+                                               model, 25 jobs of 1 to 8 layers
+                                               over up to 16 ports, the first of
+                                               8 layers of 256-QAM, with planted
+                                               faults (a changed LLR, zeros where
+                                               they may and may not stand, a moved
+                                               TLAST): every fault counted once
+                                               and a frame of 1,344 beats compared
 iter_sweep_n1 to n4         run                The cases of top_sweep_n1 to n4, no
                                                stream flags
 iter_spill_reload           spill_reload       Three SPILL jobs, the W data of the
