@@ -2375,6 +2375,9 @@ iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
 iter_sweep_n1 to n4    111   Cases of top_sweep_n1 to    top_sweep_n1 to n4,
                        to    n4 on the iterative build   iter_random_1 and
                        114                               iter_random_2
+iter_sweep_n5 to n8    885   Cases of top_sweep_n5 to    top_sweep_n5 to n8,
+                       to    n8 on the iterative build   iter_random_1 and
+                       888                               iter_random_2
 iter_sweep_wide_n1     641   Cases of top_sweep_wide_n1  top_sweep_wide_n1 to n4,
 to n4                  to    to n4 on the iterative      iter_random_1 and
                        644   build                       iter_random_2

@@ -264,6 +264,15 @@ $(call iter_test, iter_sweep_wide_n4, 644, run, sweep_wide_n4, +watchdog=1000000
 # jobs of every N, M and modulation on this build, with and without its
 # flags, so the sweeps run in make regress
 REGRESS_TESTS += iter_sweep_n1 iter_sweep_n2 iter_sweep_n3 iter_sweep_n4
+
+# The sweeps of 5 to 8 layers on this build. In CI, iter_random_1 and
+# iter_random_2 draw jobs of 5 to 8 layers once the layer limit allows them.
+$(call iter_test, iter_sweep_n5, 885, run, sweep_n5, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n6, 886, run, sweep_n6, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n7, 887, run, sweep_n7, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n8, 888, run, sweep_n8, +watchdog=1000000 +all_ok +llr_count)
+
+REGRESS_TESTS += iter_sweep_n5 iter_sweep_n6 iter_sweep_n7 iter_sweep_n8
 REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n2 iter_sweep_wide_n3 iter_sweep_wide_n4
 
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
