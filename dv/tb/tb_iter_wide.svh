@@ -345,8 +345,10 @@ endtask
 
 // Flags of the jobs above 4 layers that completed OK, and PERMUTE jobs above
 // 4 layers that were refused
-function automatic void count_layer_flags(ms_tb_job job, int status, ref int flags[ITER_FLAGS],
-                                          ref int permute_refused);
+int layer_flags[ITER_FLAGS];
+int permute_layers;
+
+function automatic void count_layer_flags(ms_tb_job job, int status);
   int flag_bit[ITER_FLAGS] = '{
       MS_D_FLAG_SPILL,
       MS_D_FLAG_RELOAD,
@@ -355,11 +357,11 @@ function automatic void count_layer_flags(ms_tb_job job, int status, ref int fla
   };
   if (job.layers() <= 4 || job.layers() > MS_MAX_LAYERS) return;
   if (job.permute()) begin
-    if (status == MS_ST_INVALID) permute_refused++;
+    if (status == MS_ST_INVALID) permute_layers++;
     return;
   end
   if (status != MS_ST_OK) return;
-  foreach (flag_bit[k]) if (job.desc[flag_bit[k]]) flags[k]++;
+  foreach (flag_bit[k]) if (job.desc[flag_bit[k]]) layer_flags[k]++;
 endfunction
 
 task automatic iter_validity_flags();
@@ -370,8 +372,6 @@ task automatic iter_validity_flags();
   ms_tb_job single[$];
   int       taken [WIDE_KINDS];
   int       refused[WIDE_KINDS];
-  int       layer_flags[ITER_FLAGS];
-  int       permute_layers;
   int       status;
   int       expected;
 
@@ -392,7 +392,7 @@ task automatic iter_validity_flags();
     posted.push_back(probes[i]);
     if (status == MS_ST_OK) taken[wide_kind(probes[i])]++;
     else refused[wide_kind(probes[i])]++;
-    count_layer_flags(probes[i], status, layer_flags, permute_layers);
+    count_layer_flags(probes[i], status);
     if (i % 4 == 3 && i / 4 < good.size()) begin
       single = {good[i/4]};
       posted.push_back(good[i/4]);
@@ -414,7 +414,7 @@ task automatic iter_validity_flags();
              recorded_name(mixed[i]), ms_tb_scoreboard::status_name(expected)));
     iter_validity_coverage.sample(wide_kind(mixed[i]), wide_flags(mixed[i]),
                                   recorded_status(mixed[i]));
-    count_layer_flags(mixed[i], recorded_status(mixed[i]), layer_flags, permute_layers);
+    count_layer_flags(mixed[i], recorded_status(mixed[i]));
   end
 
   $display("validity at %0d layers and %0d ports: ports above 8 %0d taken %0d refused",
