@@ -1541,13 +1541,13 @@ Job             Ring 0 for 40% of the jobs and each other ring for 20%, N 1
                 RBs, a random,
                 full or all-ones spanning vector, random SNR and channel
                 model, FENCE on 10%. Once MS_JOB_MAX_LAYERS is above 4, N
-                from 5 to that limit on 15% of the jobs, with 1 or 2 RBs
+                from 5 to that limit on 25% of the jobs, with 1 or 2 RBs
 Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
 SPILL           25% of the remaining jobs, each into a context of its own
 RELOAD          30% of the jobs while an intact context exists, with FENCE,
                 on the ring and in the round of its spill or later on any ring
-PERMUTE         30% of the valid jobs without SPILL or RELOAD, N redrawn
-                from 1 to 4 when it is above 4, M redrawn
+PERMUTE         30% of the valid jobs of up to 4 layers without SPILL or
+                RELOAD, M redrawn
                 from N to 8 when it is above 8, with the root
                 levels at span 1 and random, full or all-ones spans on the
                 lower levels, up to 64 leaves with the root candidates
@@ -2697,7 +2697,7 @@ iter_validity_flags        iter_validity\_  The probes of section 2.12, with
                                             and 8 over 8 ports, alone and back
                                             to back
 iter_random_1 to 3         iter_random      Jobs of 5 layers up to the layer
-                                            limit on 15% of the draws
+                                            limit on 25% of the draws
                                             (section 2.14)
 =========================  ===============  ==================================
 
@@ -2724,10 +2724,10 @@ is above 4, at least one job above 4 layers must complete OK and bit-exact
 with each of SPILL, RELOAD, APRIORI and STREAM_OUT. While the limit is 4,
 every probe above 4 layers must be refused.
 
-iter_random draws N from 5 to MS_JOB_MAX_LAYERS on 15% of its jobs once
+iter_random draws N from 5 to MS_JOB_MAX_LAYERS on 25% of its jobs once
 that limit is above 4, with 1 or 2 RBs in place of 1 to 3 so that the run
-keeps its length. A PERMUTE draw above 4 layers takes a new N from 1 to 4,
-and the broken N of an INVALID job is one above the layer limit. With the
+keeps its length. PERMUTE is drawn only for jobs of up to 4 layers, and the
+broken N of an INVALID job is one above the layer limit. With the
 limit at 4 none of these draws is made, so each seed draws the jobs that it
 drew before.
 

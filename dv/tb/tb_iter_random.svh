@@ -106,7 +106,7 @@ localparam string RANDOM_INVALID_RULES[RANDOM_INVALID_COUNT] = '{
 // Jobs above 4 layers take 8 cycles a vector, so they get fewer RBs to keep
 // the run length. With a limit of 4 layers the draw is not made at all, and
 // the seeds give the jobs they gave before.
-localparam int RANDOM_WIDE_PERCENT = 15;
+localparam int RANDOM_WIDE_PERCENT = 25;
 
 function automatic bit random_chance(int percent);
   return int'($urandom_range(99)) < percent;
@@ -283,9 +283,8 @@ function automatic random_job_t random_draw_job(int round, int ring, bit in_abor
   end else if (random_chance(25)) begin
     job.spill         = 1'b1;
     job.context_index = random_contexts.size();
-  end else if (random_chance(30)) begin
+  end else if (job.layers <= PERMUTE_MAX_LAYERS && random_chance(30)) begin
     job.permute = 1'b1;
-    if (job.layers > PERMUTE_MAX_LAYERS) job.layers = $urandom_range(PERMUTE_MAX_LAYERS, 1);
     if (job.ports > 8) job.ports = $urandom_range(8, job.layers);
   end
 
