@@ -2735,6 +2735,47 @@ The tests that repeat these checks in the regress targets are
 iter_spill_rate_n8_long (seed 183, 24 RBs in each pass) and
 iter_streams_n8_seed2 (seed 184, TVALID and TREADY 30%).
 
+The tests need MS_JOB_MAX_LAYERS of 8. While the descriptor check accepts 4
+layers, every job of 5 to 8 layers completes INVALID, so iter_spill_rate_n8,
+iter_streams_n8 and their regress forms fail and are listed in
+dv/known_issues.txt. They were run on the RTL of this version with the layer
+limit raised to 8 in a copy outside the repository, where every test
+passed. The figures of those runs are listed in the following table, with
+the CPU time of each run, compilation included, on a loaded 8-core machine.
+
+=========================  ===================================================
+Test                       Result at 8 layers
+=========================  ===================================================
+iter_spill_rate_n8         672 vectors in each pass, every interval 8
+                           cycles, 8.000 cycles per vector, 55,296 context
+                           bytes equal to the model's, reload equal to the
+                           spill, 16,809 cycles, 34 s
+iter_streams_n8            10 jobs OK, 7,896 extrinsic beats equal to the
+                           model's in 9 frames (4 of 1,344 beats), 6,048
+                           a-priori beats in 8 frames, 7,324 and 11,946
+                           cycles of stalls, 27,232 cycles, 51 s
+iter_validity_flags        10 probes above 4 layers OK and bit-exact (SPILL
+                           1, RELOAD 1, APRIORI 8, STREAM_OUT 8), 3 PERMUTE
+                           jobs above 4 layers refused, 122,850 cycles,
+                           100 s. At the limit of 4 layers the same probes
+                           are refused, 90,408 cycles, 77 s
+iter_random_1              31 jobs, 6 of them above 4 layers (3 OK, one
+                           ABORTED, one READ_ERROR, one WRITE_ERROR), 71,757
+                           cycles, 79 s
+iter_random_2              38 jobs, 8 of them above 4 layers (2 OK, 3
+                           READ_ERROR, one WRITE_ERROR, one ABORTED, one
+                           INVALID), 93,983 cycles, 81 s
+decoder_model              25 jobs of 1 to 8 layers, 19,908 beats compared,
+                           16 planted faults found, 3 s
+=========================  ===================================================
+
+Each new check was run once with its expectation reversed, in a copy, and
+each then failed: the launch count, the longest
+interval and the mean interval of a rate pass (at twice and at half the
+interval of N), ``+min_layers``, the extrinsic frame lengths, the PERMUTE
+refusal above 4 layers, the flags taken above 4 layers, and the frame of
+1,344 beats of the decoder self-test.
+
 3 Test Plan
 ===========
 
