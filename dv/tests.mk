@@ -336,11 +336,12 @@ REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wi
 
 # Eight layers: the spill and reload passes at 8 cycles per vector with the
 # context of the 8-layer format, and stream jobs of 5 to 8 layers with frames
-# of up to 1,344 beats under decoder stalls
+# of up to 1,344 beats under decoder stalls, with two jobs of the split search
+# among them
 $(call iter_test, iter_spill_rate_n8,      181, iter_spill_rate, iter_spill_rate_n8,      +watchdog=600000 +min_layers=8 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
-$(call iter_test, iter_streams_n8,         182, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +min_layers=5 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_streams_n8,         182, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +apri_valid=45 +extr_ready=40)
 $(call iter_test, iter_spill_rate_n8_long, 183, iter_spill_rate, iter_spill_rate_n8_long, +watchdog=1200000 +min_layers=8 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
-$(call iter_test, iter_streams_n8_seed2,   184, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +min_layers=5 +apri_valid=30 +extr_ready=30)
+$(call iter_test, iter_streams_n8_seed2,   184, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +apri_valid=30 +extr_ready=30)
 
 REGRESS_TESTS += iter_spill_rate_n8_long iter_streams_n8_seed2
 
