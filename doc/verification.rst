@@ -2685,11 +2685,14 @@ iter_spill_rate_n8         iter_spill_rate  A 4-RB SPILL pass and a RELOAD
                                             64 leaves, reads of 200 to 250
                                             cycles reordered and interleaved,
                                             decoder never stalling
-iter_streams_n8            iter_stalls      10 shuffled jobs of N = 5 to 8
-                                            over 8 to 16 ports with APRIORI,
-                                            STREAM_OUT or both, one of them
-                                            N = 8, M = 16, 256-QAM over 2
-                                            RBs, TVALID 45% and TREADY 40%
+iter_streams_n8            iter_stalls      12 shuffled jobs with APRIORI,
+                                            STREAM_OUT or both, 10 of them of
+                                            N = 5 to 8 over 8 to 16 ports
+                                            (one N = 8, M = 16, 256-QAM over 2
+                                            RBs) and two of N = 2 and 4 over
+                                            16 ports, so that the search mode
+                                            changes both ways between stream
+                                            jobs, TVALID 45% and TREADY 40%
 iter_validity_flags        iter_validity\_  The probes of section 2.12, with
                            flags            a RELOAD of the 6-layer spill,
                                             APRIORI and STREAM_OUT alone at
@@ -2750,10 +2753,16 @@ iter_spill_rate_n8         672 vectors in each pass, every interval 8
                            cycles, 8.000 cycles per vector, 55,296 context
                            bytes equal to the model's, reload equal to the
                            spill, 16,809 cycles, 34 s
-iter_streams_n8            10 jobs OK, 7,896 extrinsic beats equal to the
-                           model's in 9 frames (4 of 1,344 beats), 6,048
-                           a-priori beats in 8 frames, 7,324 and 11,946
-                           cycles of stalls, 27,232 cycles, 51 s
+iter_streams_n8            12 jobs OK, 8,904 extrinsic beats equal to the
+                           model's in 11 frames (4 of 1,344 beats), 7,056
+                           a-priori beats in 10 frames, 8,672 and 13,252
+                           cycles of stalls, 29,590 cycles, 41 s
+iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
+                           cycles, 8.000 cycles per vector, 70,570 cycles,
+                           70 s
+iter_streams_n8_seed2      Passed on the case without the two split jobs,
+                           13,931 and 18,262 cycles of stalls, 32,794
+                           cycles, 52 s
 iter_validity_flags        10 probes above 4 layers OK and bit-exact (SPILL
                            1, RELOAD 1, APRIORI 8, STREAM_OUT 8), 3 PERMUTE
                            jobs above 4 layers refused, 122,850 cycles,
