@@ -2732,7 +2732,9 @@ that limit is above 4, with 1 or 2 RBs in place of 1 to 3 so that the run
 keeps its length. PERMUTE is drawn only for jobs of up to 4 layers, and the
 broken N of an INVALID job is one above the layer limit. With the
 limit at 4 none of these draws is made, so each seed draws the jobs that it
-drew before.
+drew before. The case that iter_random_1 writes at the limit of 4 was
+compared with the one that the sequence wrote before these draws were added,
+and the two are equal.
 
 The tests that repeat these checks in the regress targets are
 iter_spill_rate_n8_long (seed 183, 24 RBs in each pass) and
@@ -2760,9 +2762,8 @@ iter_streams_n8            12 jobs OK, 8,904 extrinsic beats equal to the
 iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
                            cycles, 8.000 cycles per vector, 70,570 cycles,
                            70 s
-iter_streams_n8_seed2      Passed on the case without the two split jobs,
-                           13,931 and 18,262 cycles of stalls, 32,794
-                           cycles, 52 s
+iter_streams_n8_seed2      12 jobs OK, 16,594 and 20,370 cycles of stalls,
+                           36,144 cycles, 44 s
 iter_validity_flags        10 probes above 4 layers OK and bit-exact (SPILL
                            1, RELOAD 1, APRIORI 8, STREAM_OUT 8), 3 PERMUTE
                            jobs above 4 layers refused, 122,850 cycles,
