@@ -121,7 +121,7 @@ layers, which is not built yet, so their tests do not exist yet.
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
      - The budget states the burst. The interface specification fixes the record sizes by N and the tile stride. The spill buffer of ms_rot keeps records at the 8-layer size and holds 32 y' records, 16 R records and 16 queue entries, so that it never holds back an issue at either interval while the spill queue is ready. The spill queue of ms_dma keeps its 32 beats and 8 bursts, which pass an 8-layer spill stream at one stall per burst at most.
-     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact), dma_iterative (the 8-layer spill stream through the spill queue, reload of both record sizes at their strides). The iterative rate test at N = 8, M = 16 with SPILL and its bit-exact reload at the top level are to cover it once the chain runs 8 layers.
+     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact), dma_iterative (the 8-layer spill stream through the spill queue, reload of both record sizes at their strides). At the top level, iter_spill_rate_n8 (8.000 cycles per vector in the SPILL and RELOAD passes at N = 8, M = 16, every 13,824-byte context tile equal to the model's, reload bit-exact) and iter_spill_rate_n8_long at 24 RBs, both passed with the layer limit raised to 8.
    * - 21
      - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
      - Low
