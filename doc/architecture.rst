@@ -653,10 +653,10 @@ cycle of group 0.
 =============================================  ==================================
 Interval                                       Cycles
 =============================================  ==================================
-rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (split),
-                                               MS_SPAN_LATENCY8 (joined)
+rot_vec_valid to span_leaf_valid of group 0    MS_SPAN_LATENCY (35, split),
+                                               MS_SPAN_LATENCY8 (66, joined)
 Last group to llr_vec_valid                    13 (16 in the iterative build)
-Joined launch to the next split launch         MS_SPAN_SPLIT_GAP at least
+Joined launch to the next split launch         MS_SPAN_SPLIT_GAP (39) at least
 =============================================  ==================================
 
 3.8 Write Engine and Errors
@@ -665,18 +665,6 @@ Joined launch to the next split launch         MS_SPAN_SPLIT_GAP at least
 ms_pack hands runs to the write engine as beats. A beat carries its 32-byte
 aligned address and strobes, and the job-end flag follows the job's last beat
 as an entry of its own.
-
-ms_pack puts the LLRs of layer position k (k below N) at codeword layer
-perm_k, read from bits 3 k + 2:3 k of llr_vec_perm, and ignores the fields
-of positions N and above. A vector then holds N Q bytes in codeword order,
-byte n Q + b for bit b of layer n, up to 64 bytes at 8 layers of 256-QAM. It
-is placed after the vector before it in the same run. From any byte offset it touches
-at most three beats, and the beats that it completes leave one a cycle. A run
-of 12 vectors is at most 768 bytes, or 25 beats when it starts on the last
-byte of a beat. ms_pack sends a run as one sequence from pack_wr_first to
-pack_wr_last whatever its length, and the write queue cuts it into bursts at
-16 beats and at 4 KB pages. At one vector every 8 cycles above 4 layers the
-load stays at 8 bytes a cycle, as at 4 layers.
 
 =====================  =====  ==================================================
 Signal                 Width  Meaning
@@ -697,6 +685,18 @@ dma_err_addr           40     Burst address
 dma_err_resp           2      Response
 =====================  =====  ==================================================
 
+ms_pack puts the LLRs of layer position k (k below N) at codeword layer
+perm_k, read from bits 3 k + 2:3 k of llr_vec_perm, and ignores the fields
+of positions N and above. A vector then holds N Q bytes in codeword order,
+byte n Q + b for bit b of layer n, up to 64 bytes at 8 layers of 256-QAM. It
+is placed after the vector before it in the same run. From any byte offset
+it touches at most three beats, and the beats that it completes leave one a
+cycle. A run of 12 vectors is at most 768 bytes, or 25 beats when it starts
+on the last byte of a beat. ms_pack sends a run as one sequence from
+pack_wr_first to pack_wr_last whatever its length, and the write queue cuts
+it into bursts at 16 beats and at 4 KB pages. At one vector every 8 cycles
+above 4 layers the load stays at 8 bytes a cycle, as at 4 layers.
+
 The spill queue from ms_rot (rot_spill_*) has the same format as the LLR queue.
 Each queue holds 32 beats and 8 bursts, and a burst is offered once its last
 beat is queued. The write data moves one beat a cycle with one idle cycle
@@ -712,7 +712,9 @@ while it waits for a-priori words) and then ends the tile with a marker. The
 output buffer of ms_pack therefore releases the first vector of a run only
 once the run's last vector or a marker is held. The kill flag of a slot stays
 set until the slot takes its next job, so a run cut short by a marker is seen
-as killed at its first vector and is dropped whole, counts included.
+as killed at its first vector and is dropped whole, counts included. ms_pack
+samples the flag once per run, in the cycle before it places the run's first
+vector.
 
 ms_pack hands none of the runs of a STREAM_OUT job to the write engine. It
 counts the job's vectors as they enter the stream, as the interface
@@ -1287,16 +1289,45 @@ rank_l(q) = (q div W_l) mod m_l with W_l the product of m_j over l < j < 2N,
 so the first level searched is the least significant digit. Slots at or above
 the leaf count are invalid. Slot 0 is the successive-cancellation path.
 
-Modes. ms_span is built as two halves of eight real levels by eight path
-lanes. In split mode (N up to 4, PERMUTE included) each half searches the
-vector's levels on its own, the lower half slots 16 g + j and the upper half
-slots 16 g + 8 + j (j from 0 to 7) of groups 0 to 3, and both start at the
-launch. In joined mode (N above 4) the halves form one pipeline of sixteen
-levels: group g holds slots 8 g + j, the upper half searches levels 2N - 1
-down to 8 and the lower half levels 7 down to 0, and the lower layers cancel
-the symbols of every higher layer, those of the upper half included. The rank
-rule, the slicer and the distance are the same in both modes, so a split
-vector gives exactly the leaves of one search of N layers.
+Modes. ms_span is built as two halves of four layers (eight real levels) by
+eight path lanes. In split mode (N up to 4, PERMUTE included, and every
+marker) each half searches the vector's levels on its own, the lower half
+slots 16 g + j and the upper half slots 16 g + 8 + j (j from 0 to 7) of
+groups 0 to 3, and both start at the launch. In joined mode (N above 4) the
+halves form one pipeline of sixteen levels: group g holds slots 8 g + j, the
+upper half searches levels 2N - 1 down to 8 and the lower half levels 7 down
+to 0, and the lower layers cancel the symbols of every higher layer, those of
+the upper half included. Hardware layers at or above N take radix 1 and
+symbol 0 and add nothing. The slot's quotient, its distance and its symbols
+pass from the upper half to the lower half per lane. The rank rule, the
+slicer and the distance are the same in both modes, so a split vector gives
+exactly the leaves of one search of N layers. The mode is taken at the
+launch from N of the descriptor of the launch's slot.
+
+A joined group leaves the upper half once the symbols of its last layer are
+known, and the cancellation of the upper half's four layers at the top layer
+of the lower half takes MS_SPAN_CROSS_LAT (3) more cycles. The other lower
+layers cancel the upper half's layers in the same number of cycles ahead of
+their own start, so their start times are those of split mode. A joined
+group enters the lower half 31 cycles after it enters the upper half, and the
+distance of the upper half follows it two cycles later. The timing rules at
+the launch are listed in the following table. A launch that breaks them is
+outside the interface, because the lower half would take a split group and a
+joined group in the same cycle.
+
+=============================================  ==========  ==================
+Quantity                                       Cycles      Name
+=============================================  ==========  ==================
+Launch to group 0 of the leaves, split         35          MS_SPAN_LATENCY
+Launch to group 0 of the leaves, joined        66          MS_SPAN_LATENCY8
+Any launch after any launch                    4 or more
+Joined launch after a joined launch            8 or more
+Split launch or marker after a joined launch   39 or more  MS_SPAN_SPLIT_GAP
+=============================================  ==========  ==================
+
+A joined launch can follow a split launch or a marker after 4 cycles. The
+side band of every launch waits in a queue of MS_SPAN_SIDE_DEPTH (16) entries,
+which the rules above keep from overflowing.
 
 Root cross. In every pass of a PERMUTE vector the two root levels 2N - 1 and
 2N - 2 take P + 1 candidates instead of a product of spans. Slot q has the

@@ -142,6 +142,10 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
+# One job of 8 layers over 16 ports, then one of 4 over 8 behind the split
+# launch gap
+$(call top_test, top_smoke_n8,            651, run,            smoke_n8,            +watchdog=400000 +all_ok)
+
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
 # (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
@@ -178,8 +182,8 @@ REGRESS_TESTS   += dma_latency
 # ----------------------------------------------------------------------------
 # Search
 # ----------------------------------------------------------------------------
-$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span)
-$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span)
+$(call sim_test, span_unit, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 1, +vectors=400, ms_span ms_span_half)
+$(call sim_test, span_long, tb_ms_span, dv/unit/tb_ms_span.f, $(TOP_MODEL), 7, +vectors=1200, ms_span ms_span_half)
 $(call sim_test, rot_unit,      tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 3, , ms_rot ms_rot_issue)
 $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 4, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 $(call sim_test, rot_unit_2,      tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 11, , ms_rot ms_rot_issue)
@@ -195,8 +199,10 @@ REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 LLR_MODEL  := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_1r1w
 
-$(call sim_test, llr_uplink,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50, $(LLR_RANDOM))
-$(call sim_test, llr_iterative, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50, $(LLR_RANDOM))
+$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_uplink_long,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 5, +batches=250, $(LLR_RANDOM))
+$(call sim_test, llr_iterative_long, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 6, +batches=250, $(LLR_RANDOM))
 
 LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
 
@@ -204,7 +210,7 @@ $(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.
 $(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
 VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
-REGRESS_TESTS   += llr_apri_in_long
+REGRESS_TESTS   += llr_apri_in_long llr_uplink_long llr_iterative_long
 
 # ----------------------------------------------------------------------------
 # Decomposition

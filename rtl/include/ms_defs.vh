@@ -27,7 +27,7 @@ localparam MS_HALF_LAYERS    = 4;
 localparam MS_HALF_LEVELS    = 8;
 
 // Layers and ports that the validity check accepts
-localparam MS_JOB_MAX_LAYERS = 4;
+localparam MS_JOB_MAX_LAYERS = 8;
 localparam MS_JOB_MAX_PORTS  = 16;
 
 // ----------------------------------------------------------------------------
@@ -215,7 +215,7 @@ localparam MS_IRQ_ERROR      = 12;
 localparam MS_IRQ_W          = 13;
 
 localparam [31:0] MS_ID_VALUE   = 32'h4D534C44;
-localparam [15:0] MS_VERSION    = 16'h0103;
+localparam [15:0] MS_VERSION    = 16'h0104;
 
 // ----------------------------------------------------------------------------
 // ms_regs and ms_jobq
@@ -482,8 +482,8 @@ localparam MS_SPAN_RANK_W      = 4;
 // Launch to group 0 of the leaves, split (N up to 4 and markers) and joined
 // (N above 4), and the least distance from a joined launch to the next split
 // one
-localparam MS_SPAN_LATENCY     = 34;
-localparam MS_SPAN_LATENCY8    = 65;
+localparam MS_SPAN_LATENCY     = 35;
+localparam MS_SPAN_LATENCY8    = 66;
 localparam MS_SPAN_SPLIT_GAP   = 39;
 localparam MS_SPAN_SIDE_DEPTH  = 16;
 // Stages that cancel the four layers of the upper half in joined mode
