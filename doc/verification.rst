@@ -2740,13 +2740,11 @@ The tests that repeat these checks in the regress targets are
 iter_spill_rate_n8_long (seed 183, 24 RBs in each pass) and
 iter_streams_n8_seed2 (seed 184, TVALID and TREADY 30%).
 
-The tests need MS_JOB_MAX_LAYERS of 8. While the descriptor check accepts 4
-layers, every job of 5 to 8 layers completes INVALID, so iter_spill_rate_n8,
-iter_streams_n8 and their regress forms fail and are listed in
-dv/known_issues.txt. They were run on the RTL of this version with the layer
-limit raised to 8 in a copy outside the repository, where every test
-passed. The figures of those runs are listed in the following table, with
-the CPU time of each run, compilation included, on a loaded 8-core machine.
+The tests need MS_JOB_MAX_LAYERS of 8, which this version has. With a limit
+of 4 every job of 5 to 8 layers completes INVALID, and iter_spill_rate_n8
+then fails on its first pass with no vector launched. The runs on this
+version all passed. Their figures are listed in the following table, with the
+CPU time of each run, compilation included, on a loaded 8-core machine.
 
 =========================  ===================================================
 Test                       Result at 8 layers
@@ -2754,29 +2752,34 @@ Test                       Result at 8 layers
 iter_spill_rate_n8         672 vectors in each pass, every interval 8
                            cycles, 8.000 cycles per vector, 55,296 context
                            bytes equal to the model's, reload equal to the
-                           spill, 16,809 cycles, 34 s
+                           spill, 16,810 cycles, 41 s
 iter_streams_n8            12 jobs OK, 8,904 extrinsic beats equal to the
                            model's in 11 frames (4 of 1,344 beats), 7,056
-                           a-priori beats in 10 frames, 8,672 and 13,252
-                           cycles of stalls, 29,590 cycles, 41 s
-iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
-                           cycles, 8.000 cycles per vector, 70,570 cycles,
-                           70 s
-iter_streams_n8_seed2      12 jobs OK, 16,594 and 20,370 cycles of stalls,
-                           36,144 cycles, 44 s
+                           a-priori beats in 10 frames, 8,699 and 13,233
+                           cycles of stalls, 29,555 cycles, 42 s
 iter_validity_flags        10 probes above 4 layers OK and bit-exact (SPILL
                            1, RELOAD 1, APRIORI 8, STREAM_OUT 8), 3 PERMUTE
-                           jobs above 4 layers refused, 122,850 cycles,
-                           100 s. At the limit of 4 layers the same probes
-                           are refused, 90,408 cycles, 77 s
+                           jobs above 4 layers refused, 123,044 cycles, 83 s.
+                           With the limit at 4 the same probes are refused,
+                           90,408 cycles, 77 s
 iter_random_1              31 jobs, 6 of them above 4 layers (3 OK, one
-                           ABORTED, one READ_ERROR, one WRITE_ERROR), 71,757
-                           cycles, 79 s
+                           ABORTED, one READ_ERROR, one WRITE_ERROR), 71,416
+                           cycles, 70 s
 iter_random_2              38 jobs, 8 of them above 4 layers (2 OK, 3
                            READ_ERROR, one WRITE_ERROR, one ABORTED, one
-                           INVALID), 93,983 cycles, 81 s
+                           INVALID), 93,991 cycles, 80 s
 decoder_model              25 jobs of 1 to 8 layers, 19,908 beats compared,
                            16 planted faults found, 3 s
+iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
+                           cycles, 8.000 cycles per vector, 70,571 cycles,
+                           69 s
+iter_streams_n8_seed2      12 jobs OK, 16,569 and 20,364 cycles of stalls,
+                           36,191 cycles, 57 s
+iter_random_3 and seeds    Passed, with 22 jobs above 4 layers in
+901 to 903                 iter_random_3 (14 OK, one FRAMING_ERROR) and 6 to
+                           11 in each seed, on the RTL before the last change
+                           of the search latencies with the limit raised in
+                           a copy
 =========================  ===================================================
 
 Each new check was run once with its expectation reversed, in a copy, and
