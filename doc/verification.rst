@@ -1296,14 +1296,16 @@ the interface specification (section 5.2) with the limits MS_JOB_MAX_LAYERS
 and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench also passes to the
 model with ms_model_set_job_limits. The probes are N = 1 and 4 over M = 9
 and 16 with each stream set, SPILL and a FENCE RELOAD of its context at M =
-12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6, PERMUTE at M = 9 and
-16 and a stream job on ring 1 at M = 16. While the limits are 4 layers and 8
-ports every probe is refused. Once the port limit is 16 the probes of up to
-4 layers over 9 to 16 ports must complete OK and bit-exact, and N above 4,
-PERMUTE above 8 ports and stream flags off ring 0 stay INVALID. A refused
-probe must read its descriptor, write its record and move nothing on either
-stream, with apri_tready low throughout. Every fourth probe is followed by a
-good stream job, and six jobs of both kinds then run back to back.
+12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6 and a FENCE RELOAD of
+its context, APRIORI and STREAM_OUT alone at N = 5 and 8, PERMUTE at M = 9
+and 16, PERMUTE at N = 5 and 8 over 8 ports and a stream job on ring 1 at M =
+16. With the limits of this version (8 layers, 16 ports) the probes without
+PERMUTE on ring 0 must complete OK and bit-exact, and PERMUTE above 4 layers
+or 8 ports and stream flags off ring 0 stay INVALID. With lower limits the
+probes beyond them are refused. A refused probe must read its descriptor,
+write its record and move nothing on either stream, with apri_tready low
+throughout. Every fourth probe is followed by a good stream job, and eight
+jobs of both kinds then run back to back (section 2.24).
 
 The M = 8 forms of the 16-port tests (the same cases with M set to 8, or to
 3 to 7 for iter_streams_m16) were run on the RTL of the previous version, in
