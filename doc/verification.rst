@@ -2784,6 +2784,15 @@ iter_random_3 and seeds    Passed, with 22 jobs above 4 layers in
                            a copy
 =========================  ===================================================
 
+The cases of iter_reset, iter_reset_alone, iter_backpressure,
+iter_frames_killed, iter_tlast_early, iter_torn_abort,
+iter_reload_read_error and iter_spill_write_error, with N raised by 4 and M
+by 8 (to at most 16) in every group, were also run once on this version
+with their own sequences and plusargs. Each passed, with 42 jobs of 5 to 8
+layers OK and bit-exact and 22 killed by their injected faults, aborts and
+framing errors with the expected records and frames. These cases are not
+part of the suite.
+
 Each new check was run once with its expectation reversed, in a copy, and
 each then failed: the launch count, the longest
 interval and the mean interval of a rate pass (at twice and at half the
