@@ -164,6 +164,36 @@ function automatic void check_context_image(ms_tb_job job);
            job.describe(), differ, unwritten));
 endfunction
 
+// The y' records by their layout alone: level l of a vector is a 20-bit value
+// sign-extended in word l, and the words of levels 2N and above are zero
+function automatic void check_yrec_words(ms_tb_job job);
+  longint unsigned record;
+  bit       [31:0] word;
+  int              words;
+  int              bad;
+  int              first;
+  words = context_yrec_bytes(job.layers()) / 4;
+  bad   = 0;
+  first = -1;
+  for (int j = 0; j < job.rb_count(); j++) begin
+    for (int v = 0; v < MS_TILE_VECTORS; v++) begin
+      record = context_of(job) + longint'(context_tile_bytes(job.layers())) * j
+               + longint'(context_yrec_offset(job.layers()) + context_yrec_bytes(job.layers()) * v);
+      for (int l = 0; l < words; l++) begin
+        for (int b = 0; b < 4; b++) word[8*b+:8] = memory.data[record+4*l+b];
+        if (l < 2 * job.layers() ? word[31:19] == '0 || word[31:19] == '1 : word == '0) continue;
+        bad++;
+        if (first < 0) first = (j * MS_TILE_VECTORS + v) * words + l;
+      end
+    end
+  end
+  $display("context %s: %0d y' words of %0d per record, %0d out of their format", job.describe(),
+           words, 2 * job.layers(), bad);
+  tb_check(bad == 0, $sformatf(
+           "%s: %0d y' words are not a sign-extended level or zero above level 2N, the first is word %0d",
+           job.describe(), bad, first));
+endfunction
+
 task automatic iter_spill_rate();
   ms_tb_job spills [$];
   ms_tb_job reloads[$];
@@ -179,7 +209,10 @@ task automatic iter_spill_rate();
            "case: %0d spill jobs and %0d reload jobs", spills.size(), reloads.size()));
 
   measure_layers_pass("spill pass", spills);
-  foreach (spills[i]) check_context_image(spills[i]);
+  foreach (spills[i]) begin
+    check_context_image(spills[i]);
+    check_yrec_words(spills[i]);
+  end
   measure_layers_pass("reload pass", reloads);
 
   // A reload with the spill's search must give the spill's LLRs
@@ -340,6 +373,7 @@ task automatic wide_alone(ms_tb_job job, output int status);
                         "%0d extrinsic beats sent"}, job.describe(), frames.apri_beats - apri,
                        ready_cycles, frames.extr_beats - extr));
   end
+  if (status == MS_ST_OK && job.desc[MS_D_FLAG_SPILL]) check_yrec_words(job);
   iter_validity_coverage.sample(wide_kind(job), wide_flags(job), status);
 endtask
 
