@@ -2715,7 +2715,11 @@ launched, no interval may exceed the allowed one, and the mean interval from
 the first launch to the last must equal it within 0.0005 cycles, so a pass
 at N = 8 must launch at exactly 8.000 cycles per vector. The spilled context
 is compared byte by byte with the model's image in the layout of N, and the
-reload must give the spill's LLRs. ``+min_layers`` refuses a case that holds
+reload must give the spill's LLRs. The y' records of every spilled tile are
+also checked by their layout alone (interface specification, section 6.2).
+The word of each level below 2N must hold a sign-extended 20-bit value, and
+every word above must be zero. iter_validity_flags applies the same check
+to its SPILL probes at N = 2, 4 and 6. ``+min_layers`` refuses a case that holds
 a job of fewer layers, as ``+min_ports`` does for ports.
 
 iter_stalls also checks the length of every extrinsic frame without the
@@ -2796,7 +2800,8 @@ part of the suite.
 Each new check was run once with its expectation reversed, in a copy, and
 each then failed: the launch count, the longest
 interval and the mean interval of a rate pass (at twice and at half the
-interval of N), ``+min_layers``, the extrinsic frame lengths, the PERMUTE
+interval of N), ``+min_layers``, the y' words below and above level 2N,
+the extrinsic frame lengths, the PERMUTE
 refusal above 4 layers, the flags taken above 4 layers, and the frame of
 1,344 beats of the decoder self-test.
 
