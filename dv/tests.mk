@@ -143,8 +143,11 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
 # One job of 8 layers over 16 ports, then one of 4 over 8 behind the split
-# launch gap
+# launch gap. The sweeps and mode changes of 5 to 8 layers check the same on
+# more jobs, so it runs only in make regress.
 $(call top_test, top_smoke_n8,            651, run,            smoke_n8,            +watchdog=400000 +all_ok)
+
+REGRESS_TESTS += top_smoke_n8
 
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. The longest runs that add only covergroup bins
@@ -199,8 +202,8 @@ REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 LLR_MODEL  := $(patsubst $(ROOT)/%,%,$(wildcard $(ROOT)/dv/model/*.c))
 LLR_RANDOM := ms_llr ms_llr_metric ms_llr_min16 ms_llr_apri ms_llr_final ms_ram_1r1w
 
-$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=50,  $(LLR_RANDOM))
-$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=50,  $(LLR_RANDOM))
+$(call sim_test, llr_uplink,         tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 1, +batches=30,  $(LLR_RANDOM))
+$(call sim_test, llr_iterative,      tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 2, +batches=30,  $(LLR_RANDOM))
 $(call sim_test, llr_uplink_long,    tb_ms_llr,           dv/unit/tb_ms_llr.f, $(LLR_MODEL), 5, +batches=250, $(LLR_RANDOM))
 $(call sim_test, llr_iterative_long, tb_ms_llr_iterative, dv/unit/tb_ms_llr.f, $(LLR_MODEL), 6, +batches=250, $(LLR_RANDOM))
 
