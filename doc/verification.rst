@@ -1181,10 +1181,13 @@ Test                        Sequence           Content
 ==========================  =================  =====================================
 decoder_model               (own top)          The decoder model against a stream
                                                sink and source driven from the
-                                               model, 25 jobs with planted faults
-                                               (a changed LLR, zeros where they may
-                                               and may not stand, a moved TLAST):
-                                               every fault counted once
+                                               model, 25 jobs of 1 to 8 layers
+                                               over up to 16 ports, the first of
+                                               8 layers of 256-QAM, with planted
+                                               faults (a changed LLR, zeros where
+                                               they may and may not stand, a moved
+                                               TLAST): every fault counted once
+                                               and a frame of 1,344 beats compared
 iter_sweep_n1 to n4         run                The cases of top_sweep_n1 to n4, no
                                                stream flags
 iter_spill_reload           spill_reload       Three SPILL jobs, the W data of the
@@ -1319,14 +1322,16 @@ the interface specification (section 5.2) with the limits MS_JOB_MAX_LAYERS
 and MS_JOB_MAX_PORTS of ms_defs.vh, which the testbench also passes to the
 model with ms_model_set_job_limits. The probes are N = 1 and 4 over M = 9
 and 16 with each stream set, SPILL and a FENCE RELOAD of its context at M =
-12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6, PERMUTE at M = 9 and
-16 and a stream job on ring 1 at M = 16. While the limits are 4 layers and 8
-ports every probe is refused. Once the port limit is 16 the probes of up to
-4 layers over 9 to 16 ports must complete OK and bit-exact, and N above 4,
-PERMUTE above 8 ports and stream flags off ring 0 stay INVALID. A refused
-probe must read its descriptor, write its record and move nothing on either
-stream, with apri_tready low throughout. Every fourth probe is followed by a
-good stream job, and six jobs of both kinds then run back to back.
+12 and 16, N = 5 to 8 over 16 ports, a SPILL at N = 6 and a FENCE RELOAD of
+its context, APRIORI and STREAM_OUT alone at N = 5 and 8, PERMUTE at M = 9
+and 16, PERMUTE at N = 5 and 8 over 8 ports and a stream job on ring 1 at M =
+16. With the limits of this version (8 layers, 16 ports) the probes without
+PERMUTE on ring 0 must complete OK and bit-exact, and PERMUTE above 4 layers
+or 8 ports and stream flags off ring 0 stay INVALID. With lower limits the
+probes beyond them are refused. A refused probe must read its descriptor,
+write its record and move nothing on either stream, with apri_tready low
+throughout. Every fourth probe is followed by a good stream job, and eight
+jobs of both kinds then run back to back (section 2.24).
 
 The M = 8 forms of the 16-port tests (the same cases with M set to 8, or to
 3 to 7 for iter_streams_m16) were run on the RTL of the previous version, in
@@ -1563,12 +1568,14 @@ Job             Ring 0 for 40% of the jobs and each other ring for 20%, N 1
                 once the port limit is raised), every modulation, 1 to 3
                 RBs, a random,
                 full or all-ones spanning vector, random SNR and channel
-                model, FENCE on 10%
+                model, FENCE on 10%. Once MS_JOB_MAX_LAYERS is above 4, N
+                from 5 to that limit on 25% of the jobs, with 1 or 2 RBs
 Stream flags    APRIORI, STREAM_OUT or both on 70% of the valid jobs of ring 0
 SPILL           25% of the remaining jobs, each into a context of its own
 RELOAD          30% of the jobs while an intact context exists, with FENCE,
                 on the ring and in the round of its spill or later on any ring
-PERMUTE         30% of the valid jobs without SPILL or RELOAD, M redrawn
+PERMUTE         30% of the valid jobs of up to 4 layers without SPILL or
+                RELOAD, M redrawn
                 from N to 8 when it is above 8, with the root
                 levels at span 1 and random, full or all-ones spans on the
                 lower levels, up to 64 leaves with the root candidates
@@ -2400,9 +2407,16 @@ iter_permute_wide      176   12 jobs: PERMUTE at N = 2   iter_permute_streams,
 iter_sweep_n1 to n4    111   Cases of top_sweep_n1 to    top_sweep_n1 to n4,
                        to    n4 on the iterative build   iter_random_1 and
                        114                               iter_random_2
+iter_sweep_n5 to n8    885   Cases of top_sweep_n5 to    top_sweep_n5 to n8,
+                       to    n8 on the iterative build   iter_random_1 and
+                       888                               iter_random_2
 iter_sweep_wide_n1     641   Cases of top_sweep_wide_n1  top_sweep_wide_n1 to n4,
 to n4                  to    to n4 on the iterative      iter_random_1 and
                        644   build                       iter_random_2
+iter_spill_rate\_      183   24 RBs in each pass at      iter_spill_rate_n8, 4 RBs
+n8_long                      N = 8
+iter_streams_n8\_      184   TVALID and TREADY 30%       iter_streams_n8, 45% and
+seed2                                                    40%
 iter_validity          611   Case of top_validity on     top_validity,
                              the iterative build         iter_validity_flags
 iter_err_clear         132   Sequence of top_err_clear   top_err_clear
@@ -2864,6 +2878,143 @@ case, the mean interval, the LLR count, none_invalid, the ring and the tile
 order of layer_switch, the slot, the split-launch gap (least and exact), the
 PERMUTE bound, the case checks of layer_validity (refused, limited and
 release 1.1 roles), the status of the jobs back to back and all_limits.
+
+2.25 Eight Layers on the Iterative Build
+----------------------------------------
+
+A job of 5 to 8 layers searches one vector every 8 cycles, writes a context
+of 13,824 bytes per tile (12 R records of 256 bytes, then 168 y' records of
+64 bytes at offset 3,072) and carries frames of 21 N Q beats on both streams,
+1,344 at N = 8 and 256-QAM. The tests of this section run such jobs on the
+iterative build with the sequences of section 2.23. They are listed in the
+following table.
+
+=========================  ===============  ==================================
+Test                       Sequence         Case
+=========================  ===============  ==================================
+iter_spill_rate_n8         iter_spill_rate  A 4-RB SPILL pass and a RELOAD
+                                            pass of its context with the same
+                                            search, N = 8, M = 16, 256-QAM,
+                                            64 leaves, reads of 200 to 250
+                                            cycles reordered and interleaved,
+                                            decoder never stalling
+iter_streams_n8            iter_stalls      12 shuffled jobs with APRIORI,
+                                            STREAM_OUT or both, 10 of them of
+                                            N = 5 to 8 over 8 to 16 ports
+                                            (one N = 8, M = 16, 256-QAM over 2
+                                            RBs) and two of N = 2 and 4 over
+                                            16 ports, so that the search mode
+                                            changes both ways between stream
+                                            jobs, TVALID 45% and TREADY 40%
+iter_validity_flags        iter_validity\_  The probes of section 2.12, with
+                           flags            a RELOAD of the 6-layer spill,
+                                            APRIORI and STREAM_OUT alone at
+                                            N = 5 and 8, and PERMUTE at N = 5
+                                            and 8 over 8 ports, alone and back
+                                            to back
+iter_random_1 to 3         iter_random      Jobs of 5 layers up to the layer
+                                            limit on 25% of the draws
+                                            (section 2.14)
+=========================  ===============  ==================================
+
+The rate passes count the launches of the last pass of every vector with
+their own monitor, because the shared monitor allows 4 cycles a pass
+whatever N. The interval allowed is 8 cycles when every job of the pass has
+more than 4 layers and 4 cycles when none has, and a pass that mixes the two
+is refused as a fault of the case. Every vector of the pass must be
+launched, no interval may exceed the allowed one, and the mean interval from
+the first launch to the last must equal it within 0.0005 cycles, so a pass
+at N = 8 must launch at exactly 8.000 cycles per vector. The spilled context
+is compared byte by byte with the model's image in the layout of N, and the
+reload must give the spill's LLRs. The y' records of every spilled tile are
+also checked by their layout alone (interface specification, section 6.2).
+The word of each level below 2N must hold a sign-extended 20-bit value, and
+every word above must be zero. iter_validity_flags applies the same check
+to its SPILL probes at N = 2, 4 and 6. ``+min_layers`` refuses a case that holds
+a job of fewer layers, as ``+min_ports`` does for ports.
+
+iter_stalls also checks the length of every extrinsic frame without the
+model. Each STREAM_OUT job owns one frame per RB of 21 N Q beats, in the
+order in which the jobs were posted on ring 0, and the sequence compares the
+beat count of every frame closed by TLAST with that list.
+
+iter_validity_flags counts the jobs above 4 layers by their flags. PERMUTE
+above 4 layers must be refused at every layer limit. Once MS_JOB_MAX_LAYERS
+is above 4, at least one job above 4 layers must complete OK and bit-exact
+with each of SPILL, RELOAD, APRIORI and STREAM_OUT. While the limit is 4,
+every probe above 4 layers must be refused.
+
+iter_random draws N from 5 to MS_JOB_MAX_LAYERS on 25% of its jobs once
+that limit is above 4, with 1 or 2 RBs in place of 1 to 3 so that the run
+keeps its length. PERMUTE is drawn only for jobs of up to 4 layers, and the
+broken N of an INVALID job is one above the layer limit. With the
+limit at 4 none of these draws is made, so each seed draws the jobs that it
+drew before. The case that iter_random_1 writes at the limit of 4 was
+compared with the one that the sequence wrote before these draws were added,
+and the two are equal.
+
+The tests that repeat these checks in the regress targets are
+iter_spill_rate_n8_long (seed 183, 24 RBs in each pass) and
+iter_streams_n8_seed2 (seed 184, TVALID and TREADY 30%).
+
+The tests need MS_JOB_MAX_LAYERS of 8, which this version has. With a limit
+of 4 every job of 5 to 8 layers completes INVALID, and iter_spill_rate_n8
+then fails on its first pass with no vector launched. The runs on this
+version all passed. Their figures are listed in the following table, with the
+CPU time of each run, compilation included, on a loaded 8-core machine.
+
+=========================  ===================================================
+Test                       Result at 8 layers
+=========================  ===================================================
+iter_spill_rate_n8         672 vectors in each pass, every interval 8
+                           cycles, 8.000 cycles per vector, 55,296 context
+                           bytes equal to the model's, reload equal to the
+                           spill, 16,810 cycles, 41 s
+iter_streams_n8            12 jobs OK, 8,904 extrinsic beats equal to the
+                           model's in 11 frames (4 of 1,344 beats), 7,056
+                           a-priori beats in 10 frames, 8,699 and 13,233
+                           cycles of stalls, 29,555 cycles, 42 s
+iter_validity_flags        10 probes above 4 layers OK and bit-exact (SPILL
+                           1, RELOAD 1, APRIORI 8, STREAM_OUT 8), 3 PERMUTE
+                           jobs above 4 layers refused, 123,044 cycles, 83 s.
+                           With the limit at 4 the same probes are refused,
+                           90,408 cycles, 77 s
+iter_random_1              31 jobs, 6 of them above 4 layers (3 OK, one
+                           ABORTED, one READ_ERROR, one WRITE_ERROR), 71,416
+                           cycles, 70 s
+iter_random_2              38 jobs, 8 of them above 4 layers (2 OK, 3
+                           READ_ERROR, one WRITE_ERROR, one ABORTED, one
+                           INVALID), 93,991 cycles, 80 s
+decoder_model              25 jobs of 1 to 8 layers, 19,908 beats compared,
+                           16 planted faults found, 3 s
+iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
+                           cycles, 8.000 cycles per vector, 70,571 cycles,
+                           69 s
+iter_streams_n8_seed2      12 jobs OK, 16,569 and 20,364 cycles of stalls,
+                           36,191 cycles, 57 s
+iter_random_3 and seeds    Passed, with 22 jobs above 4 layers in
+901 to 903                 iter_random_3 (14 OK, one FRAMING_ERROR) and 6 to
+                           11 in each seed, on the RTL before the last change
+                           of the search latencies with the limit raised in
+                           a copy
+=========================  ===================================================
+
+The cases of iter_reset, iter_reset_alone, iter_backpressure,
+iter_frames_killed, iter_tlast_early, iter_torn_abort,
+iter_reload_read_error and iter_spill_write_error, with N raised by 4 and M
+by 8 (to at most 16) in every group, were also run once on this version
+with their own sequences and plusargs. Each passed, with 42 jobs of 5 to 8
+layers OK and bit-exact and 22 killed by their injected faults, aborts and
+framing errors with the expected records and frames. These cases are not
+part of the suite.
+
+Each new check was run once with its expectation reversed, in a copy, and
+each then failed: the launch count, the longest
+interval and the mean interval of a rate pass (at twice and at half the
+interval of N), ``+min_layers``, the y' words below and above level 2N,
+the extrinsic frame lengths, the PERMUTE
+refusal above 4 layers, the flags taken above 4 layers, and the frame of
+1,344 beats of the decoder self-test.
 
 3 Test Plan
 ===========

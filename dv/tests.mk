@@ -306,6 +306,15 @@ $(call iter_test, iter_sweep_wide_n4, 644, run, sweep_wide_n4, +watchdog=1000000
 # jobs of every N, M and modulation on this build, with and without its
 # flags, so the sweeps run in make regress
 REGRESS_TESTS += iter_sweep_n1 iter_sweep_n2 iter_sweep_n3 iter_sweep_n4
+
+# The sweeps of 5 to 8 layers on this build. In CI, iter_random_1 and
+# iter_random_2 draw jobs of 5 to 8 layers once the layer limit allows them.
+$(call iter_test, iter_sweep_n5, 885, run, sweep_n5, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n6, 886, run, sweep_n6, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n7, 887, run, sweep_n7, +watchdog=1000000 +all_ok +llr_count)
+$(call iter_test, iter_sweep_n8, 888, run, sweep_n8, +watchdog=1000000 +all_ok +llr_count)
+
+REGRESS_TESTS += iter_sweep_n5 iter_sweep_n6 iter_sweep_n7 iter_sweep_n8
 REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n2 iter_sweep_wide_n3 iter_sweep_wide_n4
 
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
@@ -364,6 +373,17 @@ $(call iter_test, iter_streams_m16_seed2,   174, iter_stalls,     iter_streams_m
 $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_wide,        +watchdog=2000000 +apri_valid=45 +extr_ready=40)
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
+
+# Eight layers: the spill and reload passes at 8 cycles per vector with the
+# context of the 8-layer format, and stream jobs of 5 to 8 layers with frames
+# of up to 1,344 beats under decoder stalls, with two jobs of the split search
+# among them
+$(call iter_test, iter_spill_rate_n8,      181, iter_spill_rate, iter_spill_rate_n8,      +watchdog=600000 +min_layers=8 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
+$(call iter_test, iter_streams_n8,         182, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_spill_rate_n8_long, 183, iter_spill_rate, iter_spill_rate_n8_long, +watchdog=1200000 +min_layers=8 +min_ports=16 $(TOP_AXI_WIDE_RATE) $(ITER_DECODER_FAST))
+$(call iter_test, iter_streams_n8_seed2,   184, iter_stalls,     iter_streams_n8,         +watchdog=1500000 +apri_valid=30 +extr_ready=30)
+
+REGRESS_TESTS += iter_spill_rate_n8_long iter_streams_n8_seed2
 
 VERILATOR_TESTS += decoder_model iter_spill_rate_m16 iter_streams_m16
 VERILATOR_TESTS += iter_frames_killed iter_stream_ring

@@ -46,19 +46,103 @@ function automatic void report_iter_ports();
            iter_wide_done[ITER_FLAG_APRIORI], iter_wide_done[ITER_FLAG_STREAM]);
 endfunction
 
-// Every job of the case has at least +min_ports ports
+// Every job of the case has at least +min_ports ports and +min_layers layers
 function automatic void check_case_ports(ms_tb_job jobs[$]);
   int least;
+  int fewest_layers;
   if (!$value$plusargs("min_ports=%d", least)) least = 1;
+  if (!$value$plusargs("min_layers=%d", fewest_layers)) fewest_layers = 1;
   foreach (jobs[i]) begin
     tb_check(jobs[i].ports() >= least, $sformatf(
              "case: %s has fewer than %0d ports", jobs[i].describe(), least));
+    tb_check(jobs[i].layers() >= fewest_layers, $sformatf(
+             "case: %s has fewer than %0d layers", jobs[i].describe(), fewest_layers));
   end
 endfunction
 
 // ----------------------------------------------------------------------------
 // Spill pass and reload pass at the full rate
 // ----------------------------------------------------------------------------
+// Launches of the last pass of each vector, with the interval that N gives
+// (4 cycles up to 4 layers, 8 above). The shared launch monitor allows 4
+// cycles a pass whatever N, so the rate passes keep their own.
+localparam real LAYERS_RATE_TOLERANCE = 0.0005;
+
+bit              layers_watch = 1'b0;
+int              layers_interval = VECTOR_INTERVAL;
+longint unsigned layers_launches = 0;
+longint unsigned layers_first = 0;
+longint unsigned layers_last = 0;
+longint unsigned layers_longest = 0;
+longint unsigned layers_shortest = 0;
+longint unsigned layers_over = 0;
+
+always @(posedge clk) begin
+  longint unsigned gap;
+  if (rst_n && layers_watch && `TB_LAUNCH_SCOPE.rot_vec_valid === 1'b1
+      && `TB_LAUNCH_SCOPE.rot_vec_marker === 1'b0
+      && `TB_LAUNCH_SCOPE.rot_vec_pass_last === 1'b1) begin
+    if (layers_launches == 0) begin
+      layers_first = cycle;
+    end else begin
+      gap = cycle - layers_last;
+      if (gap > layers_longest) layers_longest = gap;
+      if (layers_launches == 1 || gap < layers_shortest) layers_shortest = gap;
+      if (gap > longint'(layers_interval)) begin
+        layers_over++;
+        if (layers_over <= 5) begin
+          $display("[%0t] launch interval of %0d cycles after vector %0d, %0d allowed", $time,
+                   gap, layers_launches, layers_interval);
+        end
+      end
+    end
+    layers_last = cycle;
+    layers_launches++;
+  end
+end
+
+// One interval for the whole pass, so its jobs must all lie on one side of
+// 4 layers
+function automatic int pass_interval(ms_tb_job jobs[$]);
+  int wide;
+  wide = 0;
+  foreach (jobs[i]) if (jobs[i].layers() > 4) wide++;
+  tb_check(wide == 0 || wide == jobs.size(), $sformatf(
+           "case: %0d of the %0d jobs of a rate pass have more than 4 layers", wide,
+           jobs.size()));
+  return wide != 0 ? MS_VECTOR_CYCLES8 : MS_VECTOR_CYCLES;
+endfunction
+
+task automatic measure_layers_pass(string name, ms_tb_job jobs[$]);
+  longint unsigned vectors;
+  real             mean;
+
+  vectors = 0;
+  foreach (jobs[i]) vectors += longint'(jobs[i].vectors());
+  layers_interval = pass_interval(jobs);
+  layers_launches = 0;
+  layers_longest  = 0;
+  layers_shortest = 0;
+  layers_over     = 0;
+  layers_watch    = 1'b1;
+  post_with_frames(jobs);
+  wait_jobs(JOB_CYCLES);
+  layers_watch = 1'b0;
+
+  mean = layers_launches > 1 ? real'(layers_last - layers_first) / real'(layers_launches - 1)
+                             : 0.0;
+  $display("%s", $sformatf({"throughput %s: %0d vectors launched, intervals %0d to %0d cycles, ",
+                            "%0.3f cycles per vector, %0d expected"}, name, layers_launches,
+                           layers_shortest, layers_longest, mean, layers_interval));
+  tb_check(layers_launches == vectors, $sformatf(
+           "%s: %0d vectors launched, the jobs hold %0d", name, layers_launches, vectors));
+  tb_check(layers_over == 0, $sformatf(
+           "%s: %0d launch intervals above %0d cycles", name, layers_over, layers_interval));
+  tb_check(mean > real'(layers_interval) - LAYERS_RATE_TOLERANCE
+           && mean < real'(layers_interval) + LAYERS_RATE_TOLERANCE, $sformatf(
+           "%s: %0.3f cycles per vector, %0d expected", name, mean, layers_interval));
+endtask
+
 // Every byte of the spilled context against the model's image of the job
 function automatic void check_context_image(ms_tb_job job);
   longint unsigned base;
@@ -80,6 +164,36 @@ function automatic void check_context_image(ms_tb_job job);
            job.describe(), differ, unwritten));
 endfunction
 
+// The y' records by their layout alone: level l of a vector is a 20-bit value
+// sign-extended in word l, and the words of levels 2N and above are zero
+function automatic void check_yrec_words(ms_tb_job job);
+  longint unsigned record;
+  bit       [31:0] word;
+  int              words;
+  int              bad;
+  int              first;
+  words = context_yrec_bytes(job.layers()) / 4;
+  bad   = 0;
+  first = -1;
+  for (int j = 0; j < job.rb_count(); j++) begin
+    for (int v = 0; v < MS_TILE_VECTORS; v++) begin
+      record = context_of(job) + longint'(context_tile_bytes(job.layers())) * j
+               + longint'(context_yrec_offset(job.layers()) + context_yrec_bytes(job.layers()) * v);
+      for (int l = 0; l < words; l++) begin
+        for (int b = 0; b < 4; b++) word[8*b+:8] = memory.data[record+4*l+b];
+        if (l < 2 * job.layers() ? word[31:19] == '0 || word[31:19] == '1 : word == '0) continue;
+        bad++;
+        if (first < 0) first = (j * MS_TILE_VECTORS + v) * words + l;
+      end
+    end
+  end
+  $display("context %s: %0d y' words of %0d per record, %0d out of their format", job.describe(),
+           words, 2 * job.layers(), bad);
+  tb_check(bad == 0, $sformatf(
+           "%s: %0d y' words are not a sign-extended level or zero above level 2N, the first is word %0d",
+           job.describe(), bad, first));
+endfunction
+
 task automatic iter_spill_rate();
   ms_tb_job spills [$];
   ms_tb_job reloads[$];
@@ -94,9 +208,12 @@ task automatic iter_spill_rate();
   tb_check(spills.size() != 0 && reloads.size() != 0, $sformatf(
            "case: %0d spill jobs and %0d reload jobs", spills.size(), reloads.size()));
 
-  measure_pass("spill pass", spills);
-  foreach (spills[i]) check_context_image(spills[i]);
-  measure_pass("reload pass", reloads);
+  measure_layers_pass("spill pass", spills);
+  foreach (spills[i]) begin
+    check_context_image(spills[i]);
+    check_yrec_words(spills[i]);
+  end
+  measure_layers_pass("reload pass", reloads);
 
   // A reload with the spill's search must give the spill's LLRs
   paired = 0;
@@ -122,6 +239,41 @@ endtask
 // ----------------------------------------------------------------------------
 // Stream jobs under decoder stalls
 // ----------------------------------------------------------------------------
+// Every extrinsic frame has 21 N Q beats, one per RB of each STREAM_OUT job
+// in posting order. The model's frames are not used, so a frame length that
+// the model and the block got wrong alike still fails.
+function automatic void check_frame_lengths(ms_tb_job jobs[$]);
+  int expected[$];
+  int lengths [int];
+  int wrong;
+  int first;
+
+  foreach (jobs[i]) begin
+    if (!jobs[i].desc[MS_D_FLAG_STREAM] || jobs[i].spec_invalid(1'b1)) continue;
+    repeat (jobs[i].rb_count()) expected.push_back(ms_tb_frames::frame_beats(jobs[i]));
+  end
+  wrong = 0;
+  first = -1;
+  foreach (expected[k]) begin
+    if (k < frames.extr_frame_beats.size() && frames.extr_frame_beats[k] == expected[k]) continue;
+    wrong++;
+    if (first < 0) first = k;
+  end
+  foreach (frames.extr_frame_beats[k]) begin
+    if (lengths.exists(frames.extr_frame_beats[k])) lengths[frames.extr_frame_beats[k]]++;
+    else lengths[frames.extr_frame_beats[k]] = 1;
+  end
+  foreach (lengths[beats]) $display("extrinsic frames of %0d beats: %0d", beats, lengths[beats]);
+
+  tb_check(frames.extr_frame_beats.size() == expected.size(), $sformatf(
+           "%0d extrinsic frames ended with TLAST, the STREAM_OUT jobs own %0d",
+           frames.extr_frame_beats.size(), expected.size()));
+  tb_check(wrong == 0, $sformatf(
+           "%0d extrinsic frames differ from 21 N Q beats, the first is frame %0d of %0d beats",
+           wrong, first,
+           first >= 0 && first < frames.extr_frame_beats.size() ? frames.extr_frame_beats[first] : 0));
+endfunction
+
 task automatic iter_stalls();
   ms_tb_job        jobs[$];
   longint unsigned apri_before;
@@ -142,6 +294,7 @@ task automatic iter_stalls();
   report_iter_ports();
   check_statuses(jobs);
   check_frame_counts(jobs);
+  check_frame_lengths(jobs);
   closing_checks(0);
 endtask
 
@@ -220,8 +373,30 @@ task automatic wide_alone(ms_tb_job job, output int status);
                         "%0d extrinsic beats sent"}, job.describe(), frames.apri_beats - apri,
                        ready_cycles, frames.extr_beats - extr));
   end
+  if (status == MS_ST_OK && job.desc[MS_D_FLAG_SPILL]) check_yrec_words(job);
   iter_validity_coverage.sample(wide_kind(job), wide_flags(job), status);
 endtask
+
+// Flags of the jobs above 4 layers that completed OK, and PERMUTE jobs above
+// 4 layers that were refused
+int layer_flags[ITER_FLAGS];
+int permute_layers;
+
+function automatic void count_layer_flags(ms_tb_job job, int status);
+  int flag_bit[ITER_FLAGS] = '{
+      MS_D_FLAG_SPILL,
+      MS_D_FLAG_RELOAD,
+      MS_D_FLAG_APRIORI,
+      MS_D_FLAG_STREAM
+  };
+  if (job.layers() <= 4 || job.layers() > MS_MAX_LAYERS) return;
+  if (job.permute()) begin
+    if (status == MS_ST_INVALID) permute_layers++;
+    return;
+  end
+  if (status != MS_ST_OK) return;
+  foreach (flag_bit[k]) if (job.desc[flag_bit[k]]) layer_flags[k]++;
+endfunction
 
 task automatic iter_validity_flags();
   ms_tb_job probes[$];
@@ -240,8 +415,10 @@ task automatic iter_validity_flags();
   select_jobs("mixed", mixed);
   tb_check(probes.size() != 0 && good.size() != 0, $sformatf(
            "case: %0d probe jobs and %0d good ones", probes.size(), good.size()));
-  taken   = '{default: 0};
-  refused = '{default: 0};
+  taken          = '{default: 0};
+  refused        = '{default: 0};
+  layer_flags    = '{default: 0};
+  permute_layers = 0;
 
   // Each probe alone, every fourth followed by a good job
   foreach (probes[i]) begin
@@ -249,6 +426,7 @@ task automatic iter_validity_flags();
     posted.push_back(probes[i]);
     if (status == MS_ST_OK) taken[wide_kind(probes[i])]++;
     else refused[wide_kind(probes[i])]++;
+    count_layer_flags(probes[i], status);
     if (i % 4 == 3 && i / 4 < good.size()) begin
       single = {good[i/4]};
       posted.push_back(good[i/4]);
@@ -270,6 +448,7 @@ task automatic iter_validity_flags();
              recorded_name(mixed[i]), ms_tb_scoreboard::status_name(expected)));
     iter_validity_coverage.sample(wide_kind(mixed[i]), wide_flags(mixed[i]),
                                   recorded_status(mixed[i]));
+    count_layer_flags(mixed[i], recorded_status(mixed[i]));
   end
 
   $display("validity at %0d layers and %0d ports: ports above 8 %0d taken %0d refused",
@@ -282,6 +461,21 @@ task automatic iter_validity_flags();
            && refused[WIDE_RING] != 0, "case: a kind of probe is missing");
   tb_check(MS_JOB_MAX_LAYERS > 4 || refused[WIDE_LAYERS] != 0,
            "case: no probe above 4 layers");
+
+  // Above 4 layers every flag of this build is taken and PERMUTE is refused
+  $display("%s", $sformatf({"validity: above 4 layers OK with SPILL %0d, RELOAD %0d, ",
+                            "APRIORI %0d, STREAM_OUT %0d, PERMUTE refused %0d"},
+                           layer_flags[ITER_FLAG_SPILL], layer_flags[ITER_FLAG_RELOAD],
+                           layer_flags[ITER_FLAG_APRIORI], layer_flags[ITER_FLAG_STREAM],
+                           permute_layers));
+  tb_check(permute_layers != 0, "case: no PERMUTE job above 4 layers was refused");
+  if (MS_JOB_MAX_LAYERS > 4) begin
+    foreach (layer_flags[k]) begin
+      tb_check(layer_flags[k] != 0, $sformatf(
+               "no job above 4 layers completed OK with flag %0d (SPILL, RELOAD, APRIORI, STREAM_OUT)",
+               k));
+    end
+  end
 
   check_frame_counts(posted);
   closing_checks(0);
