@@ -74,12 +74,22 @@ printf '%-6s %s  %s\n' "$${verdict%% *}" "$(2)" "$$dir"
 endef
 
 # ----------------------------------------------------------------------------
+# CPU time
+# ----------------------------------------------------------------------------
+# Each run leaves its user and system time in cpu_time. Without
+# /usr/bin/time the runs go untimed and the summary names them, so a missing
+# time never changes a verdict.
+CPU_TIME_TOOL ?= /usr/bin/time
+CPU_TIME      := $(if $(wildcard $(CPU_TIME_TOOL)),$(CPU_TIME_TOOL) -f 'cpu %U %S' -o cpu_time)
+CPU_LARGEST   ?= 20
+
+# ----------------------------------------------------------------------------
 # Simulator runs
 # ----------------------------------------------------------------------------
 define sim_run_rules
 $(TEST_BUILD)/sim/$(1)/result: FORCE
 	@rm -rf $$(@D) && mkdir -p $$(@D)
-	@cd $$(@D) && timeout --kill-after=10 $(TEST_TIMEOUT) \
+	@cd $$(@D) && $(CPU_TIME) timeout --kill-after=10 $(TEST_TIMEOUT) \
 	  $$(call SIM_RUN,$(TEST_TOP.$(1)),$(TEST_SOURCES.$(1)),$(TEST_C.$(1)),$(TEST_SEED.$(1)),$(TEST_ARGS.$(1)),$(TEST_RANDOM.$(1))) \
 	  > sim.log 2>&1; echo $$$$? > exit_code
 	$$(call judge,$$(@D),$(1))
@@ -94,6 +104,7 @@ $(foreach test,$(TESTS),$(eval $(call sim_run_rules,$(test))))
 # whichever of make test and make coverage comes first. The lock keeps the
 # two from building the same model at once under make -j.
 VLT_RUNS    := $(abspath $(BUILD))/coverage/run
+VLT_BUILDS  := $(abspath $(BUILD))/coverage/build
 VLT_RESULTS := $(VERILATOR_TESTS:%=$(VLT_RUNS)/%/result)
 VLT_LOCK    := $(abspath $(BUILD))/coverage.lock
 
@@ -141,10 +152,44 @@ for result in $(1); do \
   esac; \
   printf '  %-10s %-10s %-32s %s\n' "$$label" "$$flow" "$$name" "$$reason"; \
 done; \
+$(call cpu_summary,$(1)) \
 echo "known issues: $$known_fail still failing, $$known_pass now passing"; \
 echo "tests: $$passed passed, $$failed failed"; \
 if [ $(words $(1)) = 0 ]; then echo "no tests are declared"; status=1; fi; \
 exit $$status
+endef
+
+# $(call cpu_summary,result-files)
+#
+# Prints the total CPU time of the runs and of the Verilator builds they
+# used, and the largest of them. A Verilator build is counted once, however
+# many runs share it. GNU time puts an exit status line ahead of the times
+# of a failed run, so only the cpu line is read.
+cpu_seconds = awk '$$1 == "cpu" { s = $$2 + $$3; found = 1 } END { if (found) printf "%.2f\n", s }'
+
+define cpu_summary
+cpu_list=$$(mktemp); builds=; untimed=; \
+for result in $(1); do \
+  dir=$$(dirname $$result); name=$$(basename $$dir); \
+  case $$result in $(VLT_RUNS)/*) flow=verilator ;; *) flow=sim ;; esac; \
+  seconds=$$($(cpu_seconds) $$dir/cpu_time 2>/dev/null); \
+  if [ -n "$$seconds" ]; then echo "$$seconds $$flow $$name" >> $$cpu_list; \
+  else untimed="$$untimed $$flow:$$name"; fi; \
+  if [ $$flow = verilator ] && [ -s $$dir/build_of ]; then builds="$$builds $$(cat $$dir/build_of)"; fi; \
+done; \
+for build in $$(echo $$builds | tr ' ' '\n' | sort -u); do \
+  seconds=$$($(cpu_seconds) $(VLT_BUILDS)/$$build/cpu_time 2>/dev/null); \
+  if [ -n "$$seconds" ]; then echo "$$seconds build $$build" >> $$cpu_list; \
+  else untimed="$$untimed build:$$build"; fi; \
+done; \
+echo; \
+echo "CPU time (user + sys), largest $(CPU_LARGEST)"; \
+sort -k1,1nr $$cpu_list | head -n $(CPU_LARGEST) | \
+  awk '{ printf "  %9.1f s  %-10s %s\n", $$1, $$2, $$3 }'; \
+awk '{ total += $$1 } END { printf "CPU time: %.1f s (%.1f min) in %d timed runs and builds\n", total, total / 60, NR }' $$cpu_list; \
+if [ -n "$$untimed" ]; then echo "no CPU time for:$$untimed"; fi; \
+rm -f $$cpu_list; \
+echo;
 endef
 
 RESULTS         := $(SUITE_TESTS:%=$(TEST_BUILD)/sim/%/result) $(VLT_RESULTS)

@@ -37,6 +37,10 @@ VLT_FLAGS      := --binary --timing --assert \
                   $(addprefix -MAKEFLAGS ,$(VLT_OPT) $(VLT_CACHE))
 VLT_RUN_FLAGS  := +verilator+rand+reset+2
 
+# User and system time of each build and run, in its cpu_time
+CPU_TIME_TOOL  ?= /usr/bin/time
+CPU_TIME       := $(if $(wildcard $(CPU_TIME_TOOL)),$(CPU_TIME_TOOL) -f 'cpu %U %S' -o cpu_time)
+
 export CCACHE_DIR ?= $(COVERAGE_BUILD)/ccache
 export OPENBLAS_NUM_THREADS ?= 1
 
@@ -138,7 +142,7 @@ $(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP) $(call first_build,$(1))
 	    $(CC) $(C_FLAGS) -I$(VLT_ROOT)/include/vltstd -c $$$$source \
 	      -o obj/$$$$(basename $$$$source .c).o || exit 1; \
 	  done; \
-	  timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
+	  $(CPU_TIME) timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
 	    -Mdir obj --top-module $(TEST_TOP.$(1)) -o simv \
 	    $(call test_params,$(1)) \
 	    $(call tool_sources,$(TEST_SOURCES.$(1))) \
@@ -158,8 +162,9 @@ $(foreach build,$(BUILDS),$(eval $(call build_rules,$(build))))
 define run_rules
 $(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/status $(INPUTS_STAMP)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@echo $(BUILD_OF.$(1)) > $$(@D)/build_of
 	@cd $$(@D) && if [ "$$$$(cat $$<)" = 0 ]; then \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
+	  $(CPU_TIME) timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
 	    +verilator+seed+$(TEST_SEED.$(1)) $(VLT_RUN_FLAGS) \
 	    +verilator+coverage+file+coverage.dat \
 	    $(call test_plusargs,$(1)) \
