@@ -59,10 +59,10 @@ top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
 
 $(call sim_test, axi_mem_model, tb_axi_mem, dv/tb/tb_axi_mem.f, $(TOP_MODEL), 3, +bursts=400)
 
-$(call top_test, top_sweep_n1,         11,  run,          sweep_n1,         +watchdog=1000000)
-$(call top_test, top_sweep_n2,         12,  run,          sweep_n2,         +watchdog=1000000)
-$(call top_test, top_sweep_n3,         13,  run,          sweep_n3,         +watchdog=1000000)
-$(call top_test, top_sweep_n4,         14,  run,          sweep_n4,         +watchdog=1000000)
+$(call top_test, top_sweep_n1,         11,  run,          sweep_n1_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n2,         12,  run,          sweep_n2_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n3,         13,  run,          sweep_n3_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n4,         14,  run,          sweep_n4_short,   +watchdog=1000000)
 $(call top_test, top_pages,            21,  run,          pages,            +watchdog=400000)
 $(call top_test, top_noise_per_rb,     22,  run,          noise_per_rb,     +watchdog=400000)
 $(call top_test, top_b2b_rings,        23,  run,          b2b_rings,        +watchdog=600000)
@@ -96,10 +96,10 @@ $(call top_test, top_exokay,           45,  exokay,       exokay,           +wat
 TOP_PERMUTE_RESET_AT := +reset_points=mid_vector:parts_filling:w_half:aw_accepted:record_b:$\
                         abort_drain:back_to_back:sync_window:short
 
-$(call top_test, top_permute_n1,           451, run,                permute_n1,           +watchdog=2000000)
-$(call top_test, top_permute_n2,           452, run,                permute_n2,           +watchdog=2000000)
-$(call top_test, top_permute_n3,           453, run,                permute_n3,           +watchdog=2000000)
-$(call top_test, top_permute_n4,           454, run,                permute_n4,           +watchdog=2000000)
+$(call top_test, top_permute_n1,           451, run,                permute_n1_short,     +watchdog=2000000)
+$(call top_test, top_permute_n2,           452, run,                permute_n2_short,     +watchdog=2000000)
+$(call top_test, top_permute_n3,           453, run,                permute_n3_short,     +watchdog=2000000)
+$(call top_test, top_permute_n4,           454, run,                permute_n4_short,     +watchdog=2000000)
 $(call top_test, top_permute_mix,          455, permute_mix,        permute_mix,          +watchdog=2000000)
 $(call top_test, top_permute_corners,      456, run,                permute_corners,      +watchdog=1000000)
 $(call top_test, top_permute_invalid,      457, run,                permute_invalid,      +watchdog=600000)
@@ -111,6 +111,20 @@ $(call top_test, top_permute_reset_points, 462, reset_points,       permute_rese
 $(call top_test, top_permute_rate_n4,      463, permute_throughput, permute_rate_n4,      +watchdog=400000 $(TOP_AXI_FAST))
 $(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate_n2,      +watchdog=300000 $(TOP_AXI_FAST))
 $(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
+
+# The full sweeps: five spanning vectors a configuration, two PERMUTE jobs
+# a configuration at N = 1 and four spanning vectors at N = 2 to 4
+$(call top_test, top_sweep_n1_long,   11,  run, sweep_n1,   +watchdog=1000000)
+$(call top_test, top_sweep_n2_long,   12,  run, sweep_n2,   +watchdog=1000000)
+$(call top_test, top_sweep_n3_long,   13,  run, sweep_n3,   +watchdog=1000000)
+$(call top_test, top_sweep_n4_long,   14,  run, sweep_n4,   +watchdog=1000000)
+$(call top_test, top_permute_n1_long, 451, run, permute_n1, +watchdog=2000000)
+$(call top_test, top_permute_n2_long, 452, run, permute_n2, +watchdog=2000000)
+$(call top_test, top_permute_n3_long, 453, run, permute_n3, +watchdog=2000000)
+$(call top_test, top_permute_n4_long, 454, run, permute_n4, +watchdog=2000000)
+
+REGRESS_TESTS += top_sweep_n1_long top_sweep_n2_long top_sweep_n3_long top_sweep_n4_long
+REGRESS_TESTS += top_permute_n1_long top_permute_n2_long top_permute_n3_long top_permute_n4_long
 
 # Descriptor fields and validity, the error log clear by count and the
 # vector store filled run by run

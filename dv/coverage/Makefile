@@ -54,10 +54,11 @@ export OPENBLAS_NUM_THREADS ?= 1
 # file, and coverage merges the same runs, so no test runs twice under
 # Verilator. VERILATOR_TESTS is chosen to reach every point that the runs of
 # all tests reach. With COVERAGE_ALL=1, which make regress sets, coverage
-# merges every test of make test instead. axi_mem_model and decoder_model
-# are left out, because they exercise the behavioral models and no RTL. The
-# top-level tests of the uplink build (top_*) and of the iterative build
-# (iter_*) each tell which points their build elaborates.
+# merges every test instead, the long runs of make regress included.
+# axi_mem_model and decoder_model are left out, because they exercise the
+# behavioral models and no RTL. The top-level tests of the uplink build
+# (top_*) and of the iterative build (iter_*) each tell which points their
+# build elaborates.
 TESTS           :=
 VERILATOR_TESTS :=
 REGRESS_TESTS   :=
@@ -81,7 +82,7 @@ COVERAGE_ALL   ?= 0
 COVERAGE_SKIP  := axi_mem_model decoder_model
 
 ifeq ($(COVERAGE_ALL),1)
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP) $(REGRESS_TESTS),$(TESTS))
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(TESTS))
 else
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(VERILATOR_TESTS))
 endif
