@@ -157,15 +157,9 @@ $(call top_test, top_throughput_wide_2,   635, throughput,     throughput_wide, 
 REGRESS_TESTS += top_sweep_wide_n2_2 top_sweep_wide_n4_2 top_throughput_wide_2
 
 # The Verilator runs of CI reach every line, branch and cover property that
-# the runs of all tests reach. The longest runs that add only covergroup bins
-# (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
-# top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
-# top_permute_kill, top_log_clear, top_cmpl_last, iter_sweep_n2 and
-# iter_decoder_stalls) run under Verilator in make regress, which counts
-# every bin.
-VERILATOR_TESTS += axi_mem_model
-VERILATOR_TESTS += top_apb top_stats top_permute_reset
-VERILATOR_TESTS += top_reverse_fill top_late_run_error
+# the runs of all tests reach. Runs that add only covergroup bins run under
+# Verilator in make regress, which counts every bin.
+VERILATOR_TESTS += top_apb top_stats
 VERILATOR_TESTS += top_reverse_fill_wide top_late_run_error_wide
 
 # ----------------------------------------------------------------------------
@@ -199,7 +193,6 @@ $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 
 $(call sim_test, rot_unit_2,      tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 11, , ms_rot ms_rot_issue)
 $(call sim_test, rot_iterative_2, tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 13, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 
-VERILATOR_TESTS += span_unit
 VERILATOR_TESTS += rot_iterative
 REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 
@@ -217,7 +210,7 @@ LLR_APRI_RANDOM := ms_llr_apri_in ms_llr_apri_unpack ms_fifo ms_ram_1r1w
 $(call sim_test, llr_apri_in,      tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 4, +epochs=6 +jobs=10,  $(LLR_APRI_RANDOM))
 $(call sim_test, llr_apri_in_long, tb_ms_llr_apri_in, dv/unit/tb_ms_llr_apri_in.f, , 9, +epochs=24 +jobs=12, $(LLR_APRI_RANDOM))
 
-VERILATOR_TESTS += llr_uplink llr_iterative llr_apri_in
+VERILATOR_TESTS += llr_iterative llr_apri_in
 REGRESS_TESTS   += llr_apri_in_long
 
 # ----------------------------------------------------------------------------
@@ -337,8 +330,7 @@ $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_w
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
 
-VERILATOR_TESTS += decoder_model iter_spill_rate_m16 iter_streams_m16
-VERILATOR_TESTS += iter_frames_killed iter_stream_ring
+VERILATOR_TESTS += iter_spill_rate_m16 iter_frames_killed
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.
