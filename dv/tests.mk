@@ -276,7 +276,7 @@ REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n2 iter_sweep_wide_n3 iter_s
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
 
 $(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
-$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls,    +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls_short, +watchdog=2000000 +apri_valid=45 +extr_ready=40)
 $(call iter_test, iter_tlast_early,       123, tlast_early,       iter_tlast_early,       +watchdog=600000)
 $(call iter_test, iter_frames_killed,     124, frames_killed,     iter_frames_killed,     +watchdog=600000)
 $(call iter_test, iter_stream_ring,       125, stream_ring,       iter_stream_ring,       +watchdog=600000)
@@ -329,6 +329,11 @@ $(call iter_test, iter_streams_m16_seed2,   174, iter_stalls,     iter_streams_m
 $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_wide,        +watchdog=2000000 +apri_valid=45 +extr_ready=40)
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
+
+# The decoder stalls over every M of each N
+$(call iter_test, iter_decoder_stalls_long, 122, iter_run, iter_decoder_stalls, +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+
+REGRESS_TESTS += iter_decoder_stalls_long
 
 VERILATOR_TESTS += iter_spill_rate_m16 iter_frames_killed
 
