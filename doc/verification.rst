@@ -369,9 +369,10 @@ Test                      Sequence            Content
 ========================  ==================  ===============================================
 axi_mem_model             (own top)           Random master against the memory model:
                                               data, reordering, interleaving, errors
-top_sweep_n1              run                 N = 1, every M, every modulation, five
-                                              spanning vectors each from all ones to
-                                              64 leaves, random SNR, a ring that wraps
+top_sweep_n1              run                 N = 1, every M, every modulation, three
+                                              spanning vectors each (all ones, 64
+                                              leaves and one random), random SNR, a
+                                              ring that wraps
 top_sweep_n2              run                 The same for N = 2
 top_sweep_n3              run                 The same for N = 3
 top_sweep_n4              run                 The same for N = 4
@@ -463,11 +464,12 @@ top_apb_reset             apb_reset           Reset inside the setup and access 
 top_exokay                exokay              EXOKAY on descriptor fetches, tile reads,
                                               LLR writes and a completion record
                                               (section 2.13)
-top_permute_n1            run                 PERMUTE, N = 1, every M and modulation, two
-                                              jobs each, random SNR, a ring that wraps
-top_permute_n2            run                 PERMUTE, N = 2, every M and modulation, four
-                                              lower spanning vectors each from all ones to
-                                              the leaf limit, random SNR
+top_permute_n1            run                 PERMUTE, N = 1, every M and modulation, one
+                                              job each, random SNR, a ring that wraps
+top_permute_n2            run                 PERMUTE, N = 2, every M and modulation,
+                                              three lower spanning vectors each (all
+                                              ones, the leaf limit and one random),
+                                              random SNR
 top_permute_n3            run                 The same for N = 3
 top_permute_n4            run                 The same for N = 4
 top_permute_mix           permute_mix         36 shuffled jobs of both modes, N, M and
@@ -1169,8 +1171,10 @@ iter_spill_reload           spill_reload       Three SPILL jobs, the W data of t
                                                the release, context image and every
                                                LLR bit-exact, and a reload with the
                                                spill's search equal to the spill
-iter_decoder_stalls         iter_run           153 shuffled jobs over every N, M
-                                               and modulation with APRIORI,
+iter_decoder_stalls         iter_run           105 shuffled jobs over every N, two
+                                               M of each N (M = N and the largest
+                                               M of the full run) and every
+                                               modulation with APRIORI,
                                                STREAM_OUT or both, spanning vectors
                                                up to 64 leaves, TVALID 45% and
                                                TREADY 40%
@@ -2307,31 +2311,37 @@ listed in the following table.
 =================  ==========================================================
 Group              Tests under Verilator
 =================  ==========================================================
-Models             axi_mem_model, decoder_model
 Units              fifo_random, ram_macro, jobq_uplink, dma_iterative,
-                   span_unit, rot_iterative, llr_uplink, llr_iterative,
-                   llr_apri_in, sqrd_unit, tile_random, pack_uplink
-Uplink build       top_apb, top_stats, top_permute_reset, top_reverse_fill,
-                   top_late_run_error, top_reverse_fill_wide,
+                   rot_iterative, llr_iterative, llr_apri_in, sqrd_unit,
+                   tile_random, pack_uplink
+Uplink build       top_apb, top_stats, top_reverse_fill_wide,
                    top_late_run_error_wide
-Iterative build    iter_spill_rate_m16, iter_streams_m16,
-                   iter_frames_killed, iter_stream_ring
+Iterative build    iter_spill_rate_m16, iter_frames_killed
 =================  ==========================================================
 
 The runs of the table reach every line and cover property that the runs of
-all tests reach, and every branch but one of each build (section 7). The
-model of the whole block grew with the 16-port units, and every simulation
-of it with it, so to keep CI within its CPU budget the runs that add only
-covergroup bins (and that one branch, reached by top_permute_kill) left the
-table: top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
+all tests reach, and every branch but one of each build (section 7). Each
+of them reaches a line, branch or cover property that no other run of the
+table reaches, except fifo_random, whose small build compiles the Verilator
+runtime for the others, and top_late_run_error_wide, which keeps the fill
+order bins of tiles of more than 8 ports in CI (section 2.23). A run that
+adds only covergroup bins leaves the table and still runs under the
+simulator in make test. The runs that left it in the release with 16 ports
+are top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
 top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
-top_permute_kill, top_log_clear, top_cmpl_last, iter_sweep_n2 and
-iter_decoder_stalls. Each still runs under the simulator in make test. Their
-bins (the descriptor kinds, the crosses of N with M and of modulation with
-leaves, the PERMUTE launch crosses, the log clear races, the root indices,
-the validity bins of the iterative build) are counted by make regress, which
-runs every test under Verilator. The coverage of the reduced table was
-checked on the data of the runs of the full one.
+top_permute_kill (the one branch of each build), top_log_clear,
+top_cmpl_last, iter_sweep_n2 and iter_decoder_stalls. The runs that left it
+for the tests of eight layers are top_permute_reset, top_reverse_fill,
+top_late_run_error, span_unit, llr_uplink, iter_streams_m16,
+iter_stream_ring, and the model tests axi_mem_model and decoder_model, which
+reach no RTL. Their bins (the descriptor kinds and statuses, the rings, the
+crosses of N with M and of modulation with leaves, the PERMUTE launch
+crosses, the log clear races, the root indices, the stream flags by port
+count, the validity bins of the iterative build) are counted by make
+regress, which runs every test under Verilator. Each reduction of the table
+was checked on the data of the runs of the full one, with ``make -C
+dv/coverage report COVERAGE_SKIP="..."``, which gave the same figures, the
+same points never reached and the same cover properties.
 
 Each test that runs only in the regress targets repeats the checks of a
 shorter test of make test on more cycles or on another seed, with the same
@@ -2377,13 +2387,25 @@ iter_validity          611   Case of top_validity on     top_validity,
                              the iterative build         iter_validity_flags
 iter_err_clear         132   Sequence of top_err_clear   top_err_clear
                              on the iterative build
+top_sweep_n1_long to   11    Cases of top_sweep_n1 to    top_sweep_n1 to n4, three
+n4_long                to    n4 with five spanning       spanning vectors a
+                       14    vectors a configuration     configuration
+top_permute_n1_long    451   Two jobs a configuration    top_permute_n1, one job a
+                                                         configuration
+top_permute_n2_long    452   Four spanning vectors a     top_permute_n2 to n4,
+to n4_long             to    configuration               three spanning vectors a
+                       454                               configuration
+iter_decoder_stalls\_  122   153 jobs, every M of the    iter_decoder_stalls, 105
+long                         sweep at each N             jobs, two M at each N
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack
 described in section 2.14. ``make regress`` runs the tests of this table
-under the simulator, and then every test of make test under Verilator, and
-measures coverage on all of those runs. ``make regress-iter`` runs
-iter_random on more seeds (section 2.14).
+under the simulator, and then every test under Verilator, those of this
+table included, and measures coverage on all of those runs. ``make regress-iter`` runs
+iter_random on more seeds (section 2.14). Each long run of the tests of
+eight layers keeps the seed and the case that its CI test had before it was
+shortened, so it repeats that run exactly.
 
 The checks of CI were timed one make target at a time on a clean clone with
 an empty HOME, on the eight-core build machine, before the changes above
@@ -2416,6 +2438,48 @@ machine and the timing script did not install it as .ci/run does. The
 self-test takes about a minute of CPU time. make coverage now only reads
 the Verilator runs that make test made, and the mutants run against the
 shortest test that kills each fault.
+
+Every simulator run, Verilator build and Verilator run writes its user and
+system time to cpu_time in its own folder, and the summary of make test and
+make regress closes with the total and the 20 largest, so every CI log
+shows where the time goes. A Verilator build shared by several runs is
+counted once. A run without the file is named in the summary, and its
+verdict does not change.
+
+Before the tests of eight layers were added, make test was timed this way
+on revision da1656e with three jobs, on the eight-core build machine while
+other work loaded it. Its runs and builds took 6,646 s of CPU time (110.8
+minutes): 3,933 s in 102 simulator runs and 2,713 s in 25 Verilator runs and
+their 16 builds. The top-level Verilator builds took 395 s (uplink) and 525 s
+(iterative), and sqrd_unit under Verilator 300 s. The shortened tests were
+run on the same revision with their new cases, one at a time while that run
+went on. Their figures are listed in the following table, with CPU time in
+seconds.
+
+===================  ===================  ===================
+Test                 Before: jobs,        After: jobs,
+                     cycles, CPU          cycles, CPU
+===================  ===================  ===================
+top_sweep_n1         160, 109,439, 67.6   96, 66,408, 56.4
+top_sweep_n2         140, 95,910, 56.9    84, 58,255, 46.8
+top_sweep_n3         120, 82,516, 63.0    72, 50,430, 65.2
+top_sweep_n4         100, 69,132, 68.4    60, 42,326, 51.9
+top_permute_n1       64, 44,939, 44.2     32, 23,489, 38.0
+top_permute_n2       112, 153,089, 100.6  84, 115,456, 73.9
+top_permute_n3       96, 196,674, 106.2   72, 148,155, 93.6
+top_permute_n4       80, 218,752, 122.7   60, 165,043, 96.5
+iter_decoder_stalls  153, 127,258, 89.9   105, 93,581, 76.3
+===================  ===================  ===================
+
+Every shortened test passed with every LLR bit-exact. The shorter runs
+take 121 s less, and the Verilator runs that left the table, with the
+builds that only they used, took 494 s (span_unit 105, llr_uplink 102,
+top_permute_reset 61, top_reverse_fill 53, top_late_run_error 52,
+iter_streams_m16 48, iter_stream_ring 43, axi_mem_model 18 and
+decoder_model 12). make test therefore needs about 615 s (10.2 minutes) of
+CPU time less. CPU time on the loaded machine varies a good deal from run
+to run (top_sweep_n3 took 63 s over 82,516 cycles and 65 s over 50,430), so
+the cycle counts are the steadier measure of the shortened runs.
 
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
@@ -3966,11 +4030,11 @@ dv/tests.mk is applied when the model is built. Everything is written below
 build/coverage, and the points never reached are listed in
 build/coverage/missed.txt.
 
-The tests of VERILATOR_TESTS together reach every line, branch, cover
-property and covergroup bin that the runs of all tests of make test reach,
-so they give the same figures as all tests. ``make regress`` runs every
-test of make test under Verilator and measures coverage on all of them
-(COVERAGE_ALL=1). A test added to the suite runs under the simulator
+The tests of VERILATOR_TESTS together reach every line, branch and cover
+property that the runs of all tests of make test reach, so they give the
+same line, branch and cover figures as all tests. ``make regress`` runs
+every test under Verilator, the long runs of make regress included, and
+measures coverage on all of them (COVERAGE_ALL=1). A test added to the suite runs under the simulator
 only. It must join VERILATOR_TESTS when it reaches a cover property or a
 point that no test there reaches, which make regress shows.
 
