@@ -28,13 +28,18 @@ VLT_ROOT       := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 # build takes about 4 at -O0. Builds share the compiled Verilator runtime
 # through ccache where it is installed.
 VLT_OPT        ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The unit model of ms_sqrd runs far longer than it builds. Its evaluation
+# code at -O1 cut its run from 236 to 25 s of CPU time and added 114 s to
+# its build.
+VLT_OPT_FAST   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VLT_FAST_BUILD ?= sqrd_unit
 VLT_CACHE      ?= $(if $(shell command -v ccache),OBJCACHE=ccache)
 VLT_FLAGS      := --binary --timing --assert \
                   --timescale $(SIM_TIMESCALE) \
                   --x-initial unique --x-assign unique \
                   --coverage-line --coverage-user \
-                  -Wno-fatal \
-                  $(addprefix -MAKEFLAGS ,$(VLT_OPT) $(VLT_CACHE))
+                  -Wno-fatal
+vlt_make_flags = $(addprefix -MAKEFLAGS ,$(if $(filter $(1),$(VLT_FAST_BUILD)),$(VLT_OPT_FAST),$(VLT_OPT)) $(VLT_CACHE))
 VLT_RUN_FLAGS  := +verilator+rand+reset+2
 
 # User and system time of each build and run, in its cpu_time
@@ -102,7 +107,7 @@ INPUTS_STAMP := $(COVERAGE_BUILD)/inputs
 INPUTS       := $(shell cd $(ROOT) && { \
                   find Makefile rtl dv tools -name __pycache__ -prune -o -type f -print | \
                     LC_ALL=C sort | xargs sha1sum; \
-                  echo '$(VLT_FLAGS) $(VLT_RUN_FLAGS) $(C_FLAGS)'; \
+                  echo '$(VLT_FLAGS) $(VLT_OPT) $(VLT_OPT_FAST) $(VLT_FAST_BUILD) $(VLT_CACHE) $(VLT_RUN_FLAGS) $(C_FLAGS)'; \
                   verilator --version; $(CC) --version; \
                 } 2>&1 | sha1sum | cut -d' ' -f1)
 
@@ -143,7 +148,7 @@ $(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP) $(call first_build,$(1))
 	    $(CC) $(C_FLAGS) -I$(VLT_ROOT)/include/vltstd -c $$$$source \
 	      -o obj/$$$$(basename $$$$source .c).o || exit 1; \
 	  done; \
-	  $(CPU_TIME) timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
+	  $(CPU_TIME) timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) $(call vlt_make_flags,$(1)) -j $(VLT_JOBS) \
 	    -Mdir obj --top-module $(TEST_TOP.$(1)) -o simv \
 	    $(call test_params,$(1)) \
 	    $(call tool_sources,$(TEST_SOURCES.$(1))) \
