@@ -2476,10 +2476,16 @@ take 121 s less, and the Verilator runs that left the table, with the
 builds that only they used, took 494 s (span_unit 105, llr_uplink 102,
 top_permute_reset 61, top_reverse_fill 53, top_late_run_error 52,
 iter_streams_m16 48, iter_stream_ring 43, axi_mem_model 18 and
-decoder_model 12). make test therefore needs about 615 s (10.2 minutes) of
-CPU time less. CPU time on the loaded machine varies a good deal from run
-to run (top_sweep_n3 took 63 s over 82,516 cycles and 65 s over 50,430), so
-the cycle counts are the steadier measure of the shortened runs.
+decoder_model 12). The evaluation code of the sqrd_unit model is compiled
+at -O1 for its Verilator run, and the other models at -O0 as before. Built
+and run both ways on the same revision once the machine was less loaded,
+the model took 173 s to build and 236 s to run at -O0, and 287 s and 25 s
+with that code at -O1, with the same coverage counts at every point. make
+test therefore needs about 710 s (11.8 minutes) of CPU time less. CPU time
+on the loaded machine varies a good deal from run to run (top_sweep_n3 took
+63 s over 82,516 cycles and 65 s over 50,430), so the cycle counts are the
+steadier measure of the shortened runs. make formal took 126 s of CPU time
+on the same revision with one proof at a time, the tile proof included.
 
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
@@ -4043,7 +4049,8 @@ every file of rtl/, dv/ and tools/, the top Makefile, the Verilator and C
 flags, and the versions of Verilator and the C compiler. A failed build or
 run is always made again. make test and make coverage in one CI run
 therefore share every Verilator run, and a second make coverage only merges
-and reports. The C++ of a model is compiled at -O0, and builds share the
+and reports. The C++ of a model is compiled at -O0, except the evaluation
+code of the sqrd_unit model at -O1 (section 2.20), and builds share the
 compiled Verilator runtime through ccache where it is installed.
 
 The target fails on a failed build or run, a run that writes no coverage
