@@ -2471,7 +2471,12 @@ top_permute_n4       80, 218,752, 122.7   60, 165,043, 96.5
 iter_decoder_stalls  153, 127,258, 89.9   105, 93,581, 76.3
 ===================  ===================  ===================
 
-Every shortened test passed with every LLR bit-exact. The shorter runs
+Every shortened test passed with every LLR bit-exact. The job covergroup
+that the testbench prints at the end of a run kept its figure in six of
+the nine tests, rose from 47.4% to 47.9% in top_sweep_n3, and fell from
+49.1% to 48.6% in top_sweep_n2 and from 68.0% to 67.0% in
+iter_decoder_stalls. Their long runs in make regress are the runs from
+before, so make regress reaches the same bins as before. The shorter runs
 take 121 s less, and the Verilator runs that left the table, with the
 builds that only they used, took 494 s (span_unit 105, llr_uplink 102,
 top_permute_reset 61, top_reverse_fill 53, top_late_run_error 52,
