@@ -2491,6 +2491,10 @@ on the loaded machine varies a good deal from run to run (top_sweep_n3 took
 63 s over 82,516 cycles and 65 s over 50,430), so the cycle counts are the
 steadier measure of the shortened runs. make formal took 126 s of CPU time
 on the same revision with one proof at a time, the tile proof included.
+make mutants took 1,088 s with two jobs: 322 s in the 58 runs of faulty
+copies, 110 s in the runs of the unchanged copies, which repeat runs of
+make test, and the rest in the three eqy proofs and the elaboration of each
+faulty copy.
 
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
