@@ -59,10 +59,10 @@ top_test = $(call sim_test,$(1),tb,$(TOP_SOURCES),$(TOP_MODEL),$(2), \
 
 $(call sim_test, axi_mem_model, tb_axi_mem, dv/tb/tb_axi_mem.f, $(TOP_MODEL), 3, +bursts=400)
 
-$(call top_test, top_sweep_n1,         11,  run,          sweep_n1,         +watchdog=1000000)
-$(call top_test, top_sweep_n2,         12,  run,          sweep_n2,         +watchdog=1000000)
-$(call top_test, top_sweep_n3,         13,  run,          sweep_n3,         +watchdog=1000000)
-$(call top_test, top_sweep_n4,         14,  run,          sweep_n4,         +watchdog=1000000)
+$(call top_test, top_sweep_n1,         11,  run,          sweep_n1_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n2,         12,  run,          sweep_n2_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n3,         13,  run,          sweep_n3_short,   +watchdog=1000000)
+$(call top_test, top_sweep_n4,         14,  run,          sweep_n4_short,   +watchdog=1000000)
 $(call top_test, top_pages,            21,  run,          pages,            +watchdog=400000)
 $(call top_test, top_noise_per_rb,     22,  run,          noise_per_rb,     +watchdog=400000)
 $(call top_test, top_b2b_rings,        23,  run,          b2b_rings,        +watchdog=600000)
@@ -96,10 +96,10 @@ $(call top_test, top_exokay,           45,  exokay,       exokay,           +wat
 TOP_PERMUTE_RESET_AT := +reset_points=mid_vector:parts_filling:w_half:aw_accepted:record_b:$\
                         abort_drain:back_to_back:sync_window:short
 
-$(call top_test, top_permute_n1,           451, run,                permute_n1,           +watchdog=2000000)
-$(call top_test, top_permute_n2,           452, run,                permute_n2,           +watchdog=2000000)
-$(call top_test, top_permute_n3,           453, run,                permute_n3,           +watchdog=2000000)
-$(call top_test, top_permute_n4,           454, run,                permute_n4,           +watchdog=2000000)
+$(call top_test, top_permute_n1,           451, run,                permute_n1_short,     +watchdog=2000000)
+$(call top_test, top_permute_n2,           452, run,                permute_n2_short,     +watchdog=2000000)
+$(call top_test, top_permute_n3,           453, run,                permute_n3_short,     +watchdog=2000000)
+$(call top_test, top_permute_n4,           454, run,                permute_n4_short,     +watchdog=2000000)
 $(call top_test, top_permute_mix,          455, permute_mix,        permute_mix,          +watchdog=2000000)
 $(call top_test, top_permute_corners,      456, run,                permute_corners,      +watchdog=1000000)
 $(call top_test, top_permute_invalid,      457, run,                permute_invalid,      +watchdog=600000)
@@ -111,6 +111,20 @@ $(call top_test, top_permute_reset_points, 462, reset_points,       permute_rese
 $(call top_test, top_permute_rate_n4,      463, permute_throughput, permute_rate_n4,      +watchdog=400000 $(TOP_AXI_FAST))
 $(call top_test, top_permute_rate_n2,      464, permute_throughput, permute_rate_n2,      +watchdog=300000 $(TOP_AXI_FAST))
 $(call top_test, top_permute_switch,       465, permute_switch,     permute_switch,       +watchdog=300000 $(TOP_AXI_FAST))
+
+# The full sweeps: five spanning vectors a configuration, two PERMUTE jobs
+# a configuration at N = 1 and four spanning vectors at N = 2 to 4
+$(call top_test, top_sweep_n1_long,   11,  run, sweep_n1,   +watchdog=1000000)
+$(call top_test, top_sweep_n2_long,   12,  run, sweep_n2,   +watchdog=1000000)
+$(call top_test, top_sweep_n3_long,   13,  run, sweep_n3,   +watchdog=1000000)
+$(call top_test, top_sweep_n4_long,   14,  run, sweep_n4,   +watchdog=1000000)
+$(call top_test, top_permute_n1_long, 451, run, permute_n1, +watchdog=2000000)
+$(call top_test, top_permute_n2_long, 452, run, permute_n2, +watchdog=2000000)
+$(call top_test, top_permute_n3_long, 453, run, permute_n3, +watchdog=2000000)
+$(call top_test, top_permute_n4_long, 454, run, permute_n4, +watchdog=2000000)
+
+REGRESS_TESTS += top_sweep_n1_long top_sweep_n2_long top_sweep_n3_long top_sweep_n4_long
+REGRESS_TESTS += top_permute_n1_long top_permute_n2_long top_permute_n3_long top_permute_n4_long
 
 # Descriptor fields and validity, the error log clear by count and the
 # vector store filled run by run
@@ -181,15 +195,9 @@ $(call top_test, top_switch_n8_long,   832, layer_switch,   switch_n8_long,   +w
 REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2 top_switch_n8_long
 
 # The Verilator runs of CI reach every line, branch and cover property that
-# the runs of all tests reach. The longest runs that add only covergroup bins
-# (top_sweep_n2, top_sweep_n4, top_permute_n1, top_permute_switch,
-# top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
-# top_permute_kill, top_log_clear, top_cmpl_last, iter_sweep_n2 and
-# iter_decoder_stalls) run under Verilator in make regress, which counts
-# every bin.
-VERILATOR_TESTS += axi_mem_model
-VERILATOR_TESTS += top_apb top_stats top_permute_reset
-VERILATOR_TESTS += top_reverse_fill top_late_run_error
+# the runs of all tests reach. Runs that add only covergroup bins run under
+# Verilator in make regress, which counts every bin.
+VERILATOR_TESTS += top_apb top_stats
 VERILATOR_TESTS += top_reverse_fill_wide top_late_run_error_wide
 
 # ----------------------------------------------------------------------------
@@ -223,8 +231,7 @@ $(call sim_test, rot_iterative, tb_ms_rot,  dv/unit/tb_ms_rot.f,  $(TOP_MODEL), 
 $(call sim_test, rot_unit_2,      tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 11, , ms_rot ms_rot_issue)
 $(call sim_test, rot_iterative_2, tb_ms_rot, dv/unit/tb_ms_rot.f, $(TOP_MODEL), 13, -G ITERATIVE=1, ms_rot ms_rot_issue ms_rot_spill)
 
-VERILATOR_TESTS += span_unit
-VERILATOR_TESTS += rot_iterative
+VERILATOR_TESTS += span_unit rot_iterative
 REGRESS_TESTS   += span_long rot_unit_2 rot_iterative_2
 
 # ----------------------------------------------------------------------------
@@ -320,7 +327,7 @@ REGRESS_TESTS += iter_sweep_wide_n1 iter_sweep_wide_n2 iter_sweep_wide_n3 iter_s
 ITER_DECODER_FAST := +apri_valid=100 +extr_ready=100
 
 $(call iter_test, iter_spill_reload,      121, spill_reload,      iter_spill_reload,      +watchdog=600000)
-$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls,    +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+$(call iter_test, iter_decoder_stalls,    122, iter_run,          iter_decoder_stalls_short, +watchdog=2000000 +apri_valid=45 +extr_ready=40)
 $(call iter_test, iter_tlast_early,       123, tlast_early,       iter_tlast_early,       +watchdog=600000)
 $(call iter_test, iter_frames_killed,     124, frames_killed,     iter_frames_killed,     +watchdog=600000)
 $(call iter_test, iter_stream_ring,       125, stream_ring,       iter_stream_ring,       +watchdog=600000)
@@ -374,6 +381,11 @@ $(call iter_test, iter_permute_wide,        176, iter_permute,    iter_permute_w
 
 REGRESS_TESTS += iter_spill_rate_m16_long iter_streams_m16_seed2 iter_permute_wide
 
+# The decoder stalls over every M of each N
+$(call iter_test, iter_decoder_stalls_long, 122, iter_run, iter_decoder_stalls, +watchdog=2000000 +apri_valid=45 +extr_ready=40)
+
+REGRESS_TESTS += iter_decoder_stalls_long
+
 # Eight layers: the spill and reload passes at 8 cycles per vector with the
 # context of the 8-layer format, and stream jobs of 5 to 8 layers with frames
 # of up to 1,344 beats under decoder stalls, with two jobs of the split search
@@ -385,8 +397,7 @@ $(call iter_test, iter_streams_n8_seed2,   184, iter_stalls,     iter_streams_n8
 
 REGRESS_TESTS += iter_spill_rate_n8_long iter_streams_n8_seed2
 
-VERILATOR_TESTS += decoder_model iter_spill_rate_m16 iter_streams_m16
-VERILATOR_TESTS += iter_frames_killed iter_stream_ring
+VERILATOR_TESTS += iter_spill_rate_m16 iter_frames_killed
 
 # Mixed random jobs, faults and stalls, drawn by the sequence from the seed.
 # make regress-iter adds one test per seed of ITER_RANDOM_SEEDS.

@@ -28,14 +28,23 @@ VLT_ROOT       := $(shell verilator --getenv VERILATOR_ROOT 2>/dev/null)
 # build takes about 4 at -O0. Builds share the compiled Verilator runtime
 # through ccache where it is installed.
 VLT_OPT        ?= OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+# The unit model of ms_sqrd runs far longer than it builds. Its evaluation
+# code at -O1 cut its run from 236 to 25 s of CPU time and added 114 s to
+# its build.
+VLT_OPT_FAST   ?= OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0
+VLT_FAST_BUILD ?= sqrd_unit
 VLT_CACHE      ?= $(if $(shell command -v ccache),OBJCACHE=ccache)
 VLT_FLAGS      := --binary --timing --assert \
                   --timescale $(SIM_TIMESCALE) \
                   --x-initial unique --x-assign unique \
                   --coverage-line --coverage-user \
-                  -Wno-fatal \
-                  $(addprefix -MAKEFLAGS ,$(VLT_OPT) $(VLT_CACHE))
+                  -Wno-fatal
+vlt_make_flags = $(addprefix -MAKEFLAGS ,$(if $(filter $(1),$(VLT_FAST_BUILD)),$(VLT_OPT_FAST),$(VLT_OPT)) $(VLT_CACHE))
 VLT_RUN_FLAGS  := +verilator+rand+reset+2
+
+# User and system time of each build and run, in its cpu_time
+CPU_TIME_TOOL  ?= /usr/bin/time
+CPU_TIME       := $(if $(wildcard $(CPU_TIME_TOOL)),$(CPU_TIME_TOOL) -f 'cpu %U %S' -o cpu_time)
 
 export CCACHE_DIR ?= $(COVERAGE_BUILD)/ccache
 export OPENBLAS_NUM_THREADS ?= 1
@@ -50,10 +59,11 @@ export OPENBLAS_NUM_THREADS ?= 1
 # file, and coverage merges the same runs, so no test runs twice under
 # Verilator. VERILATOR_TESTS is chosen to reach every point that the runs of
 # all tests reach. With COVERAGE_ALL=1, which make regress sets, coverage
-# merges every test of make test instead. axi_mem_model and decoder_model
-# are left out, because they exercise the behavioral models and no RTL. The
-# top-level tests of the uplink build (top_*) and of the iterative build
-# (iter_*) each tell which points their build elaborates.
+# merges every test instead, the long runs of make regress included.
+# axi_mem_model and decoder_model are left out, because they exercise the
+# behavioral models and no RTL. The top-level tests of the uplink build
+# (top_*) and of the iterative build (iter_*) each tell which points their
+# build elaborates.
 TESTS           :=
 VERILATOR_TESTS :=
 REGRESS_TESTS   :=
@@ -77,7 +87,7 @@ COVERAGE_ALL   ?= 0
 COVERAGE_SKIP  := axi_mem_model decoder_model
 
 ifeq ($(COVERAGE_ALL),1)
-COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP) $(REGRESS_TESTS),$(TESTS))
+COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(TESTS))
 else
 COVERAGE_TESTS := $(filter-out $(COVERAGE_SKIP),$(VERILATOR_TESTS))
 endif
@@ -97,7 +107,7 @@ INPUTS_STAMP := $(COVERAGE_BUILD)/inputs
 INPUTS       := $(shell cd $(ROOT) && { \
                   find Makefile rtl dv tools -name __pycache__ -prune -o -type f -print | \
                     LC_ALL=C sort | xargs sha1sum; \
-                  echo '$(VLT_FLAGS) $(VLT_RUN_FLAGS) $(C_FLAGS)'; \
+                  echo '$(VLT_FLAGS) $(VLT_OPT) $(VLT_OPT_FAST) $(VLT_FAST_BUILD) $(VLT_CACHE) $(VLT_RUN_FLAGS) $(C_FLAGS)'; \
                   verilator --version; $(CC) --version; \
                 } 2>&1 | sha1sum | cut -d' ' -f1)
 
@@ -138,7 +148,7 @@ $(COVERAGE_BUILD)/build/$(1)/status: $(INPUTS_STAMP) $(call first_build,$(1))
 	    $(CC) $(C_FLAGS) -I$(VLT_ROOT)/include/vltstd -c $$$$source \
 	      -o obj/$$$$(basename $$$$source .c).o || exit 1; \
 	  done; \
-	  timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) -j $(VLT_JOBS) \
+	  $(CPU_TIME) timeout --kill-after=10 $(BUILD_TIMEOUT) verilator $(VLT_FLAGS) $(call vlt_make_flags,$(1)) -j $(VLT_JOBS) \
 	    -Mdir obj --top-module $(TEST_TOP.$(1)) -o simv \
 	    $(call test_params,$(1)) \
 	    $(call tool_sources,$(TEST_SOURCES.$(1))) \
@@ -158,8 +168,9 @@ $(foreach build,$(BUILDS),$(eval $(call build_rules,$(build))))
 define run_rules
 $(COVERAGE_BUILD)/run/$(1)/result: $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/status $(INPUTS_STAMP)
 	@rm -rf $$(@D) && mkdir -p $$(@D)
+	@echo $(BUILD_OF.$(1)) > $$(@D)/build_of
 	@cd $$(@D) && if [ "$$$$(cat $$<)" = 0 ]; then \
-	  timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
+	  $(CPU_TIME) timeout --kill-after=10 $(TEST_TIMEOUT) $(COVERAGE_BUILD)/build/$(BUILD_OF.$(1))/obj/simv \
 	    +verilator+seed+$(TEST_SEED.$(1)) $(VLT_RUN_FLAGS) \
 	    +verilator+coverage+file+coverage.dat \
 	    $(call test_plusargs,$(1)) \
