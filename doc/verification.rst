@@ -1335,7 +1335,7 @@ or 8 ports and stream flags off ring 0 stay INVALID. With lower limits the
 probes beyond them are refused. A refused probe must read its descriptor,
 write its record and move nothing on either stream, with apri_tready low
 throughout. Every fourth probe is followed by a good stream job, and eight
-jobs of both kinds then run back to back (section 2.24).
+jobs of both kinds then run back to back (section 2.25).
 
 The M = 8 forms of the 16-port tests (the same cases with M set to 8, or to
 3 to 7 for iter_streams_m16) were run on the RTL of the previous version, in
