@@ -2794,6 +2794,10 @@ iter_spill_rate_n8_long    4,032 vectors in each pass, every interval 8
                            69 s
 iter_streams_n8_seed2      12 jobs OK, 16,569 and 20,364 cycles of stalls,
                            36,191 cycles, 57 s
+iter_sweep_n5 to n8        58, 54, 50 and 46 jobs OK and bit-exact, 70,473
+                           to 81,426 cycles, 55 to 64 s, with the uplink
+                           cases of 5 to 8 layers and their case generator
+                           merged in a copy
 iter_random_3 and seeds    Passed, with 22 jobs above 4 layers in
 901 to 903                 iter_random_3 (14 OK, one FRAMING_ERROR) and 6 to
                            11 in each seed, on the RTL before the last change
