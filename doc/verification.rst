@@ -3318,7 +3318,7 @@ every row with one job per core and fails on a survivor that is not waived,
 a test that fails without its fault, a time-out, a fault that does not
 build, a row whose line is gone and more than two waivers.
 
-The table holds 63 rows, 32 of them in control logic. The first draw gave
+The table holds 72 rows, 37 of them in control logic. The first draw gave
 M01 to M30, a second draw added M31 to M34, and a third draw (``draw.sh
 --iterative 10 3 2``, seed 3, at most two faults of a class per unit) added
 M35 to M44 from the iterative build, five of them in control logic, as listed
@@ -3339,6 +3339,11 @@ decomposition and rotation of 8 layers over 16 ports and the two-half vector
 fill changed, and gave M66 to M75, five of them in control logic, each run
 against the unit test of its unit (jobq_uplink, dma_uplink, dma_iterative,
 tile_random, sqrd_unit, rot_unit, pack_uplink). All ten were killed.
+
+A seventh draw (``draw.sh --changed da1656e 12 7 1``, seed 7) took the lines
+that the search of eight layers changed and gave M76 to M84, five of them in
+control logic, each run against the unit test of its unit (span_unit,
+llr_uplink, pack_uplink, rot_unit, jobq_uplink). All nine were killed.
 
 =====  =====================  ======================  =====================
 Fault  Location               Change                  Test
