@@ -139,6 +139,73 @@ task automatic report_first_parts(ms_tb_job job, int tag, longint unsigned last,
       longint'(part_tiles[found].last) - longint'(last));
 endtask
 
+// ----------------------------------------------------------------------------
+// Rate of the last job behind a change of search mode
+// ----------------------------------------------------------------------------
+// With +last_rate every job but the last is one tile, so the launch monitor,
+// started at tile 1, measures only the last job from its second tile on. The
+// last job must then launch one vector every 4 cycles, the step from its
+// first tile included, because the mode-change cost is paid once at its
+// first vector.
+function automatic bit last_rate_case();
+  ms_tb_job last;
+  int       single;
+  last   = tc.jobs[$];
+  single = 0;
+  for (int k = 0; k + 1 < tc.jobs.size(); k++) if (tc.jobs[k].rb_count() == 1) single++;
+  return !joined_job(last) && !last.permute() && last.rb_count() > 1
+      && single == tc.jobs.size() - 1;
+endfunction
+
+task automatic check_last_rate(int first_tile);
+  ms_tb_job        last;
+  longint unsigned vectors;
+  longint signed   step;
+  longint unsigned period;
+  int              slow_tiles;
+  real             mean;
+  string           periods;
+
+  last    = tc.jobs[$];
+  vectors = longint'(last.vectors()) - longint'(MS_TILE_VECTORS);
+
+  // Tile periods
+  slow_tiles = 0;
+  periods    = "";
+  for (int t = 1; t < last.rb_count(); t++) begin
+    period  = launch_tiles[first_tile+t].first - launch_tiles[first_tile+t-1].first;
+    periods = {periods, $sformatf(" %0d", period)};
+    if (period != longint'(MS_TILE_VECTORS * VECTOR_INTERVAL)) slow_tiles++;
+  end
+  step = longint'(launch_tiles[first_tile+1].first) - longint'(launch_tiles[first_tile].last);
+
+  mean = launch_count > 1 ? real'(launch_last - launch_first) / real'(launch_count - 1) : 0.0;
+  $display("last rate: %s, %0d vectors launched after the first tile", last.describe(),
+           launch_count);
+  $display("last rate: largest interval %0d cycles, %0d above %0d, %0.3f cycles per vector",
+           launch_max, launch_over, VECTOR_INTERVAL, mean);
+  $display("last rate: tile periods%s, %0d of %0d above %0d cycles", periods, slow_tiles,
+           last.rb_count() - 1, MS_TILE_VECTORS * VECTOR_INTERVAL);
+
+  tb_check(launch_first == launch_tiles[first_tile+1].first, $sformatf(
+           "launch count started at cycle %0d, tile 1 of the last job launched at %0d",
+           launch_first,
+           launch_tiles[first_tile+1].first
+           ));
+  tb_check(launch_count == vectors, $sformatf(
+           "%0d vectors launched after the first tile, the job holds %0d", launch_count, vectors));
+  tb_check(step == longint'(VECTOR_INTERVAL), $sformatf(
+           "tile 1 launched %0d cycles after the last vector of tile 0, %0d expected",
+           step,
+           VECTOR_INTERVAL
+           ));
+  tb_check(launch_over == 0, $sformatf(
+           "%0d launch intervals above %0d cycles", launch_over, VECTOR_INTERVAL));
+  tb_check(launch_count > 1
+           && launch_last - launch_first == longint'(VECTOR_INTERVAL) * (launch_count - 1),
+           $sformatf("%0.3f cycles per vector, %0d expected", mean, VECTOR_INTERVAL));
+endtask
+
 task automatic test_layer_switch();
   int              first_tile      [$];
   int              tiles;
@@ -147,6 +214,7 @@ task automatic test_layer_switch();
   int              wrong;
   int              permute_gap_max;
   bit              bounded;
+  bit              rated;
   bit              valid;
   longint unsigned last;
   longint unsigned first;
@@ -160,9 +228,18 @@ task automatic test_layer_switch();
            "the case needs every job on ring 0");
   bounded = $test$plusargs("switch_bound");
   if (!$value$plusargs("permute_gap=%d", permute_gap_max)) permute_gap_max = -1;
+  rated = $test$plusargs("last_rate");
+  if (rated) begin
+    tb_check(last_rate_case(),
+             "last_rate needs 1-RB jobs ahead of a normal multi-RB job of up to 4 layers");
+    launch_interval  = VECTOR_INTERVAL;
+    launch_from_tile = 1;
+    launch_watch     = 1'b1;
+  end
   start = int'(sb.records);
   tiles = launch_tiles.size();
   test_run();
+  launch_watch = 1'b0;
 
   // Tiles of each job in launch order
   wrong      = 0;
@@ -247,6 +324,8 @@ task automatic test_layer_switch();
                ));
     end
   end
+
+  if (rated) check_last_rate(first_tile[$]);
 endtask
 
 // ----------------------------------------------------------------------------
