@@ -194,6 +194,11 @@ $(call top_test, top_switch_n8_long,   832, layer_switch,   switch_n8_long,   +w
 
 REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2 top_switch_n8_long
 
+# A 12-RB job of 4 layers behind a 1-RB job of 8 layers must keep one vector
+# every 4 cycles from its second tile on, after the decompositions that ran
+# ahead during the joined job are used up
+$(call top_test, top_rate_after_n8,    833, layer_switch,   rate_after_n8,    +watchdog=400000 +all_ok +switch_bound +last_rate $(TOP_AXI_FAST))
+
 # The Verilator runs of CI reach every line, branch and cover property that
 # the runs of all tests reach. Runs that add only covergroup bins run under
 # Verilator in make regress, which counts every bin.
