@@ -364,6 +364,8 @@ switch_bound   (off)        A change of search mode must cost exactly
                             what the interface specification states
 permute_gap    (none)       Cycles allowed from the last joined launch to
                             the first launch of a PERMUTE job behind it
+last_rate      (off)        layer_switch needs the last job at full rate
+                            from its second tile on
 all_limits     (off)        layer_validity needs every job of 5 to 8 layers
                             accepted
 =============  ===========  ===================================================
@@ -540,6 +542,8 @@ top_sweep_n5 to n8        run                 N fixed from 5 to 8, every M from 
                                               every modulation (2.24)
 top_throughput_n8         throughput          Rate at N = 8, M = 16, random latency (2.24)
 top_switch_n8             layer_switch        Changes of search mode, idle cycles (2.24)
+top_rate_after_n8         layer_switch        Rate of a job of 4 layers behind one of 8
+                                              (2.24)
 top_mix_n8                layer_switch        Every N, modulation and PERMUTE shuffled
                                               (2.24)
 top_read_error_n8         run                 Read errors at N = 6 and 8 (2.24)
@@ -2807,6 +2811,9 @@ top_throughput_n8      One 24-RB job, N = 8, M = 16, 256-QAM, 64 leaves, with
 top_switch_n8          On one ring: N = 8 (4 RBs), N = 4 (3 RBs), N = 8
                        (6 RBs), then PERMUTE N = 4 (1 RB), 256-QAM, 64
                        leaves, at a fixed read latency of 200 cycles
+top_rate_after_n8      On one ring: N = 8, M = 16 (1 RB), then N = 4, M = 8
+                       (12 RBs), 256-QAM, 64 leaves, with the memory
+                       settings of top_throughput
 top_mix_n8             Every N from 1 to 8 at every modulation with random M,
                        PERMUTE jobs of 1 to 4 layers, and jobs of 2 and 3 RBs
                        of 5, 8, 2 and 4 layers, 40 jobs shuffled on one ring
@@ -2875,6 +2882,18 @@ Joined to PERMUTE   With permute_gap, the first PERMUTE launch comes at most
                     that many cycles after the last joined one
 ==================  ===========================================================
 
+With last_rate the layer_switch sequence also measures the launch rate of
+the last job of the case, which must be a normal job of up to four layers
+behind jobs of 1 RB. The launch monitor starts at the first launch of tile 1,
+so the earlier jobs and the first tile of the last job, which carries the
+mode-change cost, are left out. Tile 1 must launch 4 cycles after the last
+vector of tile 0, no later interval may exceed 4 cycles, and the launches
+must span exactly 4 cycles per interval (4.000 cycles per vector). The
+sequence also reports the period of every tile, which is 672 cycles at full
+rate. top_rate_after_n8 takes last_rate and switch_bound. Its 12 RBs are
+enough for the decompositions that run ahead during the job of 8 layers to
+be used up, so a slow decomposition pace shows in the launches.
+
 The figures are those of the mode changes in the interface specification
 (section 8.5): 39 cycles from the last vector of more than four layers to
 the first of up to four, no cost from fewer layers to more, and about 130
@@ -2931,6 +2950,12 @@ top_switch_n8_long     Fails as top_switch_n8 (regress). Split to joined 443
                        cycles behind 8 RBs of 4 layers, joined to PERMUTE
                        1,537 cycles behind 24 RBs of 8 layers, 44,500 cycles,
                        58 s
+top_rate_after_n8      Fails. Both jobs OK and bit-exact, joined to split 39
+                       cycles (35 idle) as specified. 1,848 vectors after the
+                       first tile at 4.265 cycles per vector, largest
+                       interval 100 cycles, 6 intervals above 4, tile periods
+                       of 672 cycles for tiles 1 to 5, then 682 and five of
+                       768, 13,631 cycles, 35 s
 Regress seeds          top_sweep_n8_2 with 46 jobs bit-exact (51 s),
                        top_throughput_n8_2 at 8.000 cycles per vector with 593
                        reads out of order (39 s), top_mix_n8_2 with 40 jobs
@@ -2946,6 +2971,15 @@ listed in dv/known_issues.txt. The decomposition parts of the first tile of
 the later job were full only 419 to 528 cycles after the last launch before a
 job of 8 layers, and one part about every 768 cycles from 784 cycles before
 to 1,520 cycles after it for the PERMUTE job. The LLRs are not affected.
+
+top_rate_after_n8 is also listed in dv/known_issues.txt. Behind the job of 8
+layers the decomposition unit admits the subcarriers of the job of 4 layers
+every 64 cycles instead of 48, so once the decompositions that ran ahead are
+used up, every tile takes 768 cycles instead of 672. A copy of the case with
+a 1-RB job of 4 layers in front instead of the job of 8 layers passed every
+check of last_rate, with 1,848 vectors at 4.000 cycles per vector, every tile
+period 672 cycles and a largest interval of 4 cycles (10,947 cycles, 30 s).
+Its check therefore needed no run with the expectation reversed.
 
 Every new check of this section was shown to fail with its expectation
 reversed, in a copy of the testbench outside the repository with the error
