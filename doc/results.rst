@@ -200,6 +200,24 @@ enable of a lane, which fans out to the 17 fakeregfile_128x64 of that list
 before buffering. The 58 macros are the two list RAMs (17 each) and the
 result buffer (24).
 
+The search units were synthesized again on their RTL of eight layers by
+``make synth-unit`` as the rows above (ms_llr with ITERATIVE = 1). The
+results are listed in the following table. ms_span grew with the cross
+cancellation of the lower half, the line that carries the symbols of the
+upper half and deeper field queues, ms_llr with the a-priori terms of 64 bits
+and the two trees of its minima, and the a-priori input with its frame
+buffer of 8-layer frames. None of them has been laid out again.
+
+=================================  =======  =======  =========  =========  ======
+Target                             Slack    Netlist  Area       Cells      Macros
+                                   (ps)     (ps)     (um^2)
+=================================  =======  =======  =========  =========  ======
+synth-unit UNIT=ms_span            +4       -313.4   91,816.8   619,902    0
+synth-unit UNIT=ms_llr             +83      -160.8   53,512.5   405,615    0
+synth-unit UNIT=ms_llr_apri_in     +45      -259.4   12,535.3   10,363     48
+synth-unit UNIT=ms_pack            +105     +132.6   6,296.0    35,439     14
+=================================  =======  =======  =========  =========  ======
+
 The worst path between two units of each build, as ``make synth`` reports
 it (section 1.2), is given in the following table. It is timed on the
 netlist before layout buffers it, like the netlist slack. In the iterative
