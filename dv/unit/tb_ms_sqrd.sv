@@ -1078,11 +1078,14 @@ module tb_ms_sqrd;
   // Plan
   // --------------------------------------------------------------------------
   // Tiles of one group run back to back with the store never full and the
-  // channels always in, so that their handovers give the interval.
-  localparam int GROUPS = 8;
+  // channels always in, so that their handovers give the interval. The
+  // first tile of a group that changes between up to 4 layers and more
+  // takes the wait of the change, so its span is not checked.
+  localparam int GROUPS = 12;
 
   int group_first[GROUPS];
   int group_last[GROUPS];
+  bit group_change[GROUPS];
   int random_count = 16;
   bit full_sweep = 1'b0;
   int sweep_ports[] = '{2, 6, 1, 6, 3, 8, 1, 7, 4, 2, 5, 1};
@@ -1094,8 +1097,9 @@ module tb_ms_sqrd;
   endfunction
 
   function automatic void add_group(input int group, input int n, input int m, input bit permute,
-                                    input int count);
-    group_first[group] = plan.size();
+                                    input int count, input bit change = 1'b0);
+    group_first[group]  = plan.size();
+    group_change[group] = change;
     for (int i = 0; i < count; i++) begin
       add(make_tile(KIND_NORMAL, CHAN_IID, n, m, (n + i) % 4, permute));
       plan[$].group = group;
@@ -1110,12 +1114,19 @@ module tb_ms_sqrd;
     chan_e chan;
     kind_e kind;
 
-    // Throughput at 16 and at 8 ports, then in the PERMUTE mode at every N
+    // A change from 8 layers to 4 from reset, then throughput at 16 and at 8
+    // ports, then in the PERMUTE mode at every N
+    add_group(8, 8, 16, 1'b0, 2);
+    add_group(9, 4, 8, 1'b0, 4, 1'b1);
     add_group(0, 4, 16, 1'b0, 5);
     add_group(1, 4, 8, 1'b0, 3);
     for (n = 1; n <= PART_LAYERS; n++) add_group(n + 1, n, PART_PORTS, 1'b1, 2);
     add_group(6, 8, 16, 1'b0, 3);
     add_group(7, 6, 11, 1'b0, 3);
+
+    // Changes between 8 layers and 4 both ways, in the PERMUTE mode too
+    add_group(10, 4, 8, 1'b1, 2, 1'b1);
+    add_group(11, 8, 8, 1'b0, 2, 1'b1);
 
     // Every N and M back to back, modulation and channel kind in turn, and
     // every other M above 8 ports or 4 layers outside the full sweep
@@ -1356,7 +1367,7 @@ module tb_ms_sqrd;
       fail($sformatf(
            "group %0d interval %0.2f, expected %0d cycles", group, interval, interval_of(first.n)));
     end
-    for (int i = group_first[group]; i <= group_last[group]; i++) begin
+    for (int i = group_first[group] + int'(group_change[group]); i <= group_last[group]; i++) begin
       checks++;
       if (plan[i].span != longint'(plan[i].decompositions() - 1) * interval_of(
               plan[i].n
