@@ -1494,6 +1494,18 @@ every 96 cycles, a lane receives one every 4 or 8 lane windows, and because
 7 has no common factor with either, every window is used exactly once. After
 a change of N a decomposition can wait a few intervals for its windows.
 
+An interval that admits no decomposition to a lane also passes the turn on,
+except for a rest interval and an interval in which a decomposition of more
+than 4 layers waits. Decompositions of up to 4 layers therefore keep each
+lane on the intervals of one parity. Two of them on one lane 7 intervals
+apart would need the same lane window (14 windows apart), and this can then
+never happen. A turn that ignored the idle intervals could leave each lane
+out of step with the interval parity after a change from more than 4 layers,
+so that every fourth interval found its lane booked and the other lane just
+used, for a lasting pace of one admission every 64 cycles. Decompositions of
+more than 4 layers keep the turn across their waits so that they stay on
+alternate lanes.
+
 Both CORDIC arrays have a latency of 19 cycles. The phase array of a lane
 takes row q of the list at cycle q of the lane window (q < M), and the
 Givens array one row pair per cycle in the tree slots of the following
@@ -1558,7 +1570,9 @@ order. A decomposition of up to 4 layers is therefore admitted only once every
 output interval reserved by a decomposition of more layers lies before its
 own. After a job of more than 4 layers the next job of up to 4 layers waits
 up to 14 intervals (about 670 cycles) for its first decomposition, once per
-change.
+change. Its decompositions can then wait up to two more intervals within the
+next 7 for lane windows still booked by the steps of the 8-layer
+decompositions, and from then on one is admitted every 48 cycles.
 
 A tile is taken when its channel half is full, and its part count is decided
 then (section 4). The parts of a normal or RELOAD tile are taken together
@@ -1586,4 +1600,6 @@ N              L         11 intervals + L    Bound on L
 
 A PERMUTE tile of N layers takes (12 N - 1)·48 + L cycles from its first
 admission to its last R record. The unit testbench measures the intervals of
-48.0 and 96.0 cycles and these latencies.
+48.0 and 96.0 cycles and these latencies, also on the tiles that follow a
+change between 8 layers and 4 in either direction, where only the first tile
+after the change may take longer.

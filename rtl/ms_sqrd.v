@@ -249,6 +249,7 @@ module ms_sqrd (
   wire                       adm_slot_ok;
   wire                       adm_admit_lane;
   wire                       adm_pick_lane;
+  wire                       adm_hold_lane;
   reg                        adm_recent_q;
   wire [  MS_SQRD_LANES-1:0] lane_free;
 
@@ -304,6 +305,7 @@ module ms_sqrd (
   assign adm_cand_eight = adm_active_q ? adm_tile_eight : adm_new_eight;
   assign adm_cand_n = adm_active_q ? adm_tile_n_q : adm_new_n;
   assign adm_pick_lane = lane_free[adm_lane_q] ? adm_lane_q : !adm_lane_q;
+  assign adm_hold_lane = adm_cand_eight && (adm_active_q || tile_chn_drain_valid);
   assign adm_lane_free = !adm_cand_normal || lane_free[adm_lane_q] ||
                          (lane_free[!adm_lane_q] && !adm_recent_q);
   assign adm_out_free = adm_cand_eight || (adm_out_q[OUT_RESV_W-1:OUT_CHECK] == {OUT_LATER_W{1'b0}});
@@ -402,6 +404,14 @@ module ms_sqrd (
       end
       if (sqrd_ofs_q == OFS_ADMIT) begin
         adm_recent_q <= adm_admit_lane;
+      end
+      // An interval that admits nothing to a lane also passes the turn on.
+      // Decompositions of up to 4 layers then keep each lane on one interval
+      // parity, and two of them 7 intervals apart, whose steps would meet,
+      // never share a lane. The rest interval and the wait of an 8-layer
+      // decomposition keep the turn, so that those stay on alternate lanes.
+      if ((sqrd_ofs_q == OFS_ADMIT) && !adm_admit_lane && !adm_rest_q && !adm_hold_lane) begin
+        adm_lane_q <= !adm_lane_q;
       end
       if (adm_admit_lane) begin
         adm_lane_q                <= !adm_pick_lane;
