@@ -1497,14 +1497,13 @@ a change of N a decomposition can wait a few intervals for its windows.
 An interval that admits no decomposition to a lane also passes the turn on,
 except for a rest interval and an interval in which a decomposition of more
 than 4 layers waits. Decompositions of up to 4 layers therefore keep each
-lane on the intervals of one parity. Two of them on one lane 7 intervals
-apart would need the same lane window (14 windows apart), and this can then
-never happen. A turn that ignored the idle intervals could leave each lane
-out of step with the interval parity after a change from more than 4 layers,
-so that every fourth interval found its lane booked and the other lane just
-used, for a lasting pace of one admission every 64 cycles. Decompositions of
-more than 4 layers keep the turn across their waits so that they stay on
-alternate lanes.
+lane on the intervals of one parity, and two of them 7 intervals apart, whose
+steps k and k + 2 would need the same lane window, are never on one lane. A
+turn that ignored the idle intervals could leave the lanes out of step with
+the interval parity after a change from more than 4 layers, so that every
+fourth interval found its lane booked and the other lane just used, for a
+lasting pace of one admission every 64 cycles. Decompositions of more than 4
+layers keep the turn across their waits so that they stay on alternate lanes.
 
 Both CORDIC arrays have a latency of 19 cycles. The phase array of a lane
 takes row q of the list at cycle q of the lane window (q < M), and the
@@ -1601,5 +1600,5 @@ N              L         11 intervals + L    Bound on L
 A PERMUTE tile of N layers takes (12 N - 1)·48 + L cycles from its first
 admission to its last R record. The unit testbench measures the intervals of
 48.0 and 96.0 cycles and these latencies, also on the tiles that follow a
-change between 8 layers and 4 in either direction, where only the first tile
-after the change may take longer.
+change between up to 4 layers and more in either direction, where only the
+first tile after the change may take longer.

@@ -1124,7 +1124,7 @@ module tb_ms_sqrd;
     add_group(6, 8, 16, 1'b0, 3);
     add_group(7, 6, 11, 1'b0, 3);
 
-    // Changes between 8 layers and 4 both ways, in the PERMUTE mode too
+    // Changes from more than 4 layers to a PERMUTE tile of 4, and back
     add_group(10, 4, 8, 1'b1, 2, 1'b1);
     add_group(11, 8, 8, 1'b0, 2, 1'b1);
 
