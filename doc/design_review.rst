@@ -10,8 +10,7 @@ working concrete cases through it. A second review of the plan added rows 11
 to 14, the review of the layer-permutation mode added rows 15 to 18, and the
 review of eight layers over sixteen ports added rows 19 to 22. The findings,
 their severity, the change made and the test or run that covers each are
-listed in the following table. Rows 20 and 21 concern the search side of eight
-layers, which is not built yet, so their tests do not exist yet.
+listed in the following table.
 
 .. list-table::
    :header-rows: 1
@@ -121,12 +120,12 @@ layers, which is not built yet, so their tests do not exist yet.
      - SPILL at N = 8, M = 16 writes about 10 bytes a cycle with the R records in a burst at the tile start, so a spill queue sized in release 1.1 beats stalls launches, and the context of a tile outgrows the release 1.1 stride.
      - Low
      - The budget states the burst. The interface specification fixes the record sizes by N and the tile stride. The spill buffer of ms_rot keeps records at the 8-layer size and holds 32 y' records, 16 R records and 16 queue entries, so that it never holds back an issue at either interval while the spill queue is ready. The spill queue of ms_dma keeps its 32 beats and 8 bursts, which pass an 8-layer spill stream at one stall per burst at most.
-     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact), dma_iterative (the 8-layer spill stream through the spill queue, reload of both record sizes at their strides). At the top level, iter_spill_rate_n8 (8.000 cycles per vector in the SPILL and RELOAD passes at N = 8, M = 16, every 13,824-byte context tile equal to the model's, reload bit-exact) and iter_spill_rate_n8_long at 24 RBs, both passed with the layer limit raised to 8.
+     - rot_iterative (SPILL tiles of N = 8, M = 16 and of N = 4, M = 16 at full rate with no interval above the tile's, spill entries of both formats at their addresses, reload of 16-word y' records bit-exact), dma_iterative (the 8-layer spill stream through the spill queue, reload of both record sizes at their strides). At the top level, iter_spill_rate_n8 (8.000 cycles per vector in the SPILL and RELOAD passes at N = 8, M = 16, every 13,824-byte context tile equal to the model's, reload bit-exact) in make test and iter_spill_rate_n8_long at 24 RBs in make regress.
    * - 21
      - A long N = 8 job followed by PERMUTE N = 4. The 4-part tiles hold all twelve parts, so the first PERMUTE tile finishes its decompositions about 130 cycles after the last N = 8 tile's search.
      - Low
-     - The budget and the interface specification are to state the gap at this switch, and the promise of the layer-permutation mode is limited to normal jobs of N <= 4 ahead of it.
-     - Not built yet. A switch test from an N = 8 job to a PERMUTE N = 4 job that reports the idle cycles is to cover it.
+     - The interface specification (section 8.5) states the cost at this switch, and the promise of the layer-permutation mode is limited to normal jobs of N <= 4 ahead of it. The estimate of about 130 cycles did not hold: the decomposition latency grew to 739 cycles, and a decomposition of up to 4 layers waits once for the output of the last 8-layer one, so the first PERMUTE launch comes 769 cycles after the last joined one behind 6 RBs of N = 8. ms_sqrd also kept a pace of 64 cycles per decomposition after 8-layer work until its lane turn was made to pass on in idle intervals.
+     - top_switch_n8 (N = 8, N = 4, N = 8, PERMUTE N = 4 back to back, bit-exact, idle cycles at every switch reported, the plan's bound of 150 cycles checked and missed, a known issue), top_switch_n8_long in make regress, top_mix_n8 (every split launch 39 cycles after a joined one), top_rate_after_n8 (a 12-RB job of N = 4 behind an N = 8 job at 4.000 cycles per vector after its first tile), sqrd_unit (48.00 and 96.00 cycles per decomposition across changes between 8 layers and 4 and into PERMUTE).
    * - 22
      - M cannot take bit 8 as its fifth bit, because MOD sits there, and a driver that set reserved bits in release 1.1 would turn N = 4 into N = 12.
      - Low

@@ -593,9 +593,9 @@ rate.
 A normal job takes one vector every 4 cycles for N up to 4 and one every 8
 cycles for N from 5 to 8, at every M and modulation. A PERMUTE job takes one
 every 4 N cycles (section 8.4). Jobs follow each other back to back, and a
-change from one job to the next costs no cycle except in the two cases listed
-in the following table. Each cost is paid once per change, at the first tile
-of the later job, and changes no LLR and no count.
+change from one job to the next costs no cycle except in the cases listed in
+the following table. Each cost is paid once per change, at the first tile of
+the later job, and changes no LLR and no count.
 
 =====================================  ========================================
 Change                                 Cost
@@ -604,21 +604,26 @@ A job of up to 4 layers, normal or     Its first vector enters the search 39
 PERMUTE, after a job of more than 4    cycles after the last vector of the
 layers                                 earlier job, 35 cycles later than at
                                        full rate
-The first PERMUTE job after a long     Its first tile is admitted to the
-job of more than 4 layers              decompositions about one tile time
-                                       (1,344 cycles) later than behind a job
-                                       of up to 4 layers, so its first vector
-                                       enters the search about 130 cycles
-                                       after the last vector of the earlier
-                                       job
+A job of more than 4 layers after a    Its first vector enters the search up
+job of up to 4 layers                  to about 20 cycles after the last
+                                       vector of the earlier job when that job
+                                       has 3 RBs or more, and later behind a
+                                       shorter one
+The first PERMUTE job after a job of   Its first vector enters the search up
+more than 4 layers                     to about 1,000 cycles after the last
+                                       vector of the earlier job (769 behind
+                                       6 RBs of 8 layers over 16 ports)
 =====================================  ========================================
 
 The first case arises because a vector of more than 4 layers passes both
 halves of the search one after the other, while a vector of up to 4 layers
-uses the lower half from its start. The second arises because tiles of more
-than 4 layers take all 12 parts of the decomposition store, so the 12 N
-decompositions of the PERMUTE tile cannot run ahead. A job of more than 4
-layers after one of up to 4 layers starts at full rate.
+uses the lower half from its start. The second arises because the first
+tile of more than 4 layers needs 12 decompositions of 96 cycles and a
+decomposition latency of 1,411 cycles, which the tiles of the earlier job
+must cover. The third arises because tiles of more than 4 layers take all 12
+parts of the decomposition store, so the 12 N decompositions of the PERMUTE
+tile cannot run ahead, and because a decomposition of up to 4 layers waits
+once for the output of the last decomposition of more than 4 layers.
 
 9 Streams of the Iterative Build
 ================================
