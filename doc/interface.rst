@@ -605,22 +605,26 @@ PERMUTE, after a job of more than 4    cycles after the last vector of the
 layers                                 earlier job, 35 cycles later than at
                                        full rate
 A job of more than 4 layers after a    Its first vector enters the search up
-job of up to 4 layers                  to about 20 cycles after the last
-                                       vector of the earlier job when that job
-                                       has 3 RBs or more, and later behind a
-                                       shorter one
+job of up to 4 layers                  to about 1,060 cycles after the last
+                                       vector of the earlier job (1,029
+                                       behind a job of 1 RB, 443 behind 8 RBs
+                                       of 4 layers over 8 ports)
 The first PERMUTE job after a job of   Its first vector enters the search up
 more than 4 layers                     to about 1,000 cycles after the last
-                                       vector of the earlier job (769 behind
-                                       6 RBs of 8 layers over 16 ports)
+                                       vector of the earlier job (974 behind
+                                       1 RB of 7 layers, 769 behind 6 RBs
+                                       and 817 behind 24 RBs of 8 layers
+                                       over 16 ports)
 =====================================  ========================================
 
 The first case arises because a vector of more than 4 layers passes both
 halves of the search one after the other, while a vector of up to 4 layers
 uses the lower half from its start. The second arises because the first
 tile of more than 4 layers needs 12 decompositions of 96 cycles and a
-decomposition latency of 1,411 cycles, which the tiles of the earlier job
-must cover. The third arises because tiles of more than 4 layers take all 12
+decomposition latency of 1,411 cycles (2,467 cycles in all), which start
+after the decompositions of the earlier job. Behind a job of one tile they
+start about one decomposition latency (739 cycles) before its search, and
+behind a long job they run ahead of its search by about two tiles. The third arises because tiles of more than 4 layers take all 12
 parts of the decomposition store, so the 12 N decompositions of the PERMUTE
 tile cannot run ahead, and because a decomposition of up to 4 layers waits
 once for the output of the last decomposition of more than 4 layers.

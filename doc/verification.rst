@@ -2923,14 +2923,14 @@ top_throughput_n8      4,032 vectors, largest interval 8 cycles, 8.000 cycles
                        per vector, 614 reads completed ahead of an older one
                        and 8,497 burst switches, 36,151 cycles, 55 s
 top_switch_n8          Fails. All four jobs OK and bit-exact. Joined to split
-                       39 cycles (35 idle), as specified. Split to joined 549
-                       cycles (541 idle) where full rate is specified, joined
-                       to PERMUTE 1,537 cycles (1,533 idle) where about 130
-                       are specified, 23,824 cycles, 36 s
-top_mix_n8             40 of 40 jobs OK and bit-exact, 38 changes: every
+                       39 cycles (35 idle), as specified. Split to joined 21
+                       cycles (13 idle) against the plan's 8, joined to
+                       PERMUTE 769 cycles (765 idle) against the plan's at
+                       most 150, 22,521 cycles, 54 s
+top_mix_n8             40 of 40 jobs OK and bit-exact, 39 changes: every
                        joined to split change 39 cycles, split to joined 8 to
-                       1,029 cycles, joined to PERMUTE 39 to 1,742 cycles,
-                       64,482 cycles, 58 s
+                       1,029 cycles, joined to PERMUTE 39 to 974 cycles,
+                       63,219 cycles, 67 s
 top_read_error_n8      Both jobs READ_ERROR as the model, the jobs behind them
                        bit-exact, 8,656 cycles, 26 s
 top_abort_n8           Abort with 32 reads in flight, 4 of 4 jobs of ring 0
@@ -2948,14 +2948,13 @@ top_validity_n8        10 jobs refused alone, 5 of 5 jobs of 5 to 8 layers
                        back bit-exact, 102,791 cycles, 61 s
 top_switch_n8_long     Fails as top_switch_n8 (regress). Split to joined 443
                        cycles behind 8 RBs of 4 layers, joined to PERMUTE
-                       1,537 cycles behind 24 RBs of 8 layers, 44,500 cycles,
+                       817 cycles behind 24 RBs of 8 layers, 43,810 cycles,
                        58 s
-top_rate_after_n8      Fails. Both jobs OK and bit-exact, joined to split 39
-                       cycles (35 idle) as specified. 1,848 vectors after the
-                       first tile at 4.265 cycles per vector, largest
-                       interval 100 cycles, 6 intervals above 4, tile periods
-                       of 672 cycles for tiles 1 to 5, then 682 and five of
-                       768, 13,631 cycles, 35 s
+top_rate_after_n8      Both jobs OK and bit-exact, joined to split 39 cycles
+                       (35 idle) as specified. 1,848 vectors after the first
+                       tile at 4.000 cycles per vector, largest interval 4
+                       cycles, every tile period 672 cycles, 13,011 cycles,
+                       45 s
 Regress seeds          top_sweep_n8_2 with 46 jobs bit-exact (51 s),
                        top_throughput_n8_2 at 8.000 cycles per vector with 593
                        reads out of order (39 s), top_mix_n8_2 with 40 jobs
@@ -2966,16 +2965,18 @@ Regress seeds          top_sweep_n8_2 with 46 jobs bit-exact (51 s),
 top_read_error_n8 also passed under Verilator, so the sequences of this
 section run in both simulators. None of these tests is in VERILATOR_TESTS.
 
-The changes that top_switch_n8 and top_switch_n8_long find too slow are
-listed in dv/known_issues.txt. The decomposition parts of the first tile of
-the later job were full only 419 to 528 cycles after the last launch before a
-job of 8 layers, and one part about every 768 cycles from 784 cycles before
-to 1,520 cycles after it for the PERMUTE job. The LLRs are not affected.
-
-top_rate_after_n8 is also listed in dv/known_issues.txt. Behind the job of 8
-layers the decomposition unit admits the subcarriers of the job of 4 layers
-every 64 cycles instead of 48, so once the decompositions that ran ahead are
-used up, every tile takes 768 cycles instead of 672. A copy of the case with
+top_switch_n8 and top_switch_n8_long check the mode-change targets of the
+architecture plan (a joined launch 8 cycles after a split one, a PERMUTE
+launch at most 150 cycles after a joined one). The design misses both, and
+the interface specification (section 8.5) states the measured costs, so the
+two tests are listed in dv/known_issues.txt. On the first runs the misses
+were larger (549 and 1,537 cycles), because behind 8-layer work the
+decomposition unit admitted decompositions of up to 4 layers every 64 cycles
+instead of 48. top_rate_after_n8 was written for that fault and failed on
+it, at 4.265 cycles per vector with tiles of 768 cycles once the
+decompositions that ran ahead were used up. With the lane turn of ms_sqrd
+passed on in idle intervals (muleshoe-lsd Microarchitecture, section 7) it
+passes. A copy of the case with
 a 1-RB job of 4 layers in front instead of the job of 8 layers passed every
 check of last_rate, with 1,848 vectors at 4.000 cycles per vector, every tile
 period 672 cycles and a largest interval of 4 cycles (10,947 cycles, 30 s).
