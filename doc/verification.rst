@@ -2351,8 +2351,8 @@ listed in the following table.
 Group              Tests under Verilator
 =================  ==========================================================
 Units              fifo_random, ram_macro, jobq_uplink, dma_iterative,
-                   rot_iterative, llr_iterative, llr_apri_in, sqrd_unit,
-                   tile_random, pack_uplink
+                   span_unit, rot_iterative, llr_uplink, llr_iterative,
+                   llr_apri_in, sqrd_unit, tile_random, pack_uplink
 Uplink build       top_apb, top_stats, top_reverse_fill_wide,
                    top_late_run_error_wide
 Iterative build    iter_spill_rate_m16, iter_frames_killed
@@ -2371,7 +2371,7 @@ top_permute_corners, top_permute_mix, top_validity, top_permute_invalid,
 top_permute_kill (the one branch of each build), top_log_clear,
 top_cmpl_last, iter_sweep_n2 and iter_decoder_stalls. The runs that left it
 for the tests of eight layers are top_permute_reset, top_reverse_fill,
-top_late_run_error, span_unit, llr_uplink, iter_streams_m16,
+top_late_run_error, iter_streams_m16,
 iter_stream_ring, and the model tests axi_mem_model and decoder_model, which
 reach no RTL. Their bins (the descriptor kinds and statuses, the rings, the
 crosses of N with M and of modulation with leaves, the PERMUTE launch
@@ -2445,6 +2445,9 @@ to n4_long             to    configuration               three spanning vectors 
                        454                               configuration
 iter_decoder_stalls\_  122   153 jobs, every M of the    iter_decoder_stalls, 105
 long                         sweep at each N             jobs, two M at each N
+top_sweep_n6,          806,  Every M from N to 16 at     top_sweep_n5, top_sweep_n8
+top_sweep_n7           807   every modulation, N = 6     and top_mix_n8 (every N
+                             and 7                       at every modulation)
 =====================  ====  ==========================  ==========================
 
 iter_random_2 stays in CI, because its seed found the fault of ms_pack

@@ -192,6 +192,9 @@ $(call top_test, top_mix_n8_2,         831, layer_switch,   mix_n8,           +w
 # then PERMUTE
 $(call top_test, top_switch_n8_long,   832, layer_switch,   switch_n8_long,   +watchdog=800000 +all_ok +switch_bound +permute_gap=150 $(TOP_AXI_FAST))
 
+# The sweeps of 6 and 7 layers repeat the checks that top_sweep_n5,
+# top_sweep_n8 and top_mix_n8 (every N at every modulation) keep in CI
+REGRESS_TESTS += top_sweep_n6 top_sweep_n7
 REGRESS_TESTS += top_sweep_n8_2 top_throughput_n8_2 top_mix_n8_2 top_switch_n8_long
 
 # A 12-RB job of 4 layers behind a 1-RB job of 8 layers must keep one vector
