@@ -2494,7 +2494,10 @@ on the same revision with one proof at a time, the tile proof included.
 make mutants took 1,088 s with two jobs: 322 s in the 58 runs of faulty
 copies, 110 s in the runs of the unchanged copies, which repeat runs of
 make test, and the rest in the three eqy proofs and the elaboration of each
-faulty copy.
+faulty copy. make lint took 86 s and the model self-test 63 s. Timed this
+way, target by target and not as one .ci/run, the checks of CI took about
+8,050 s (134 minutes) with elab and the coverage report, and the changes
+above bring them to about 7,340 s (122 minutes), against the budget of 150.
 
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
