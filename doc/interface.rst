@@ -619,15 +619,16 @@ more than 4 layers                     to about 1,000 cycles after the last
 
 The first case arises because a vector of more than 4 layers passes both
 halves of the search one after the other, while a vector of up to 4 layers
-uses the lower half from its start. The second arises because the first
-tile of more than 4 layers needs 12 decompositions of 96 cycles and a
-decomposition latency of 1,411 cycles (2,467 cycles in all), which start
-after the decompositions of the earlier job. Behind a job of one tile they
-start about one decomposition latency (739 cycles) before its search, and
-behind a long job they run ahead of its search by about two tiles. The third arises because tiles of more than 4 layers take all 12
-parts of the decomposition store, so the 12 N decompositions of the PERMUTE
-tile cannot run ahead, and because a decomposition of up to 4 layers waits
-once for the output of the last decomposition of more than 4 layers.
+uses the lower half from its start. The second arises because the first tile
+of more than 4 layers needs 12 decompositions of 96 cycles and a decomposition
+latency of 1,411 cycles (2,467 cycles in all), which start after the
+decompositions of the earlier job. Behind a job of one tile they start about
+one decomposition latency (739 cycles) before its search, and behind a long
+job they run ahead of its search by about two tiles. The third arises because
+tiles of more than 4 layers take all 12 parts of the decomposition store, so
+the 12 N decompositions of the PERMUTE tile cannot run ahead, and because a
+decomposition of up to 4 layers waits once for the output of the last
+decomposition of more than 4 layers.
 
 9 Streams of the Iterative Build
 ================================
