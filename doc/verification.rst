@@ -2550,6 +2550,21 @@ way, target by target and not as one .ci/run, the checks of CI took about
 8,050 s (134 minutes) with elab and the coverage report, and the changes
 above bring them to about 7,340 s (122 minutes), against the budget of 150.
 
+The tests of eight layers were then added, and span_unit and llr_uplink
+went back under Verilator, because each reaches lines of the search of
+eight layers that no other run of the table reaches (without llr_uplink the
+uplink build loses two lines and one branch). top_sweep_n6 and top_sweep_n7
+run in make regress. One .ci/run of a clean clone of this version with an
+empty HOME, on the eight-core build machine with nothing else running, took
+1,650 s of wall time and 9,374 s (156.2 minutes) of CPU time (8,871.6 s user
+and 502.8 s system), 6.2 minutes over the budget of 150. Its make test took
+7,573 s (126.2 minutes) by the summary, whose largest items are the two
+top-level Verilator builds (627 s iterative, 432 s uplink) and the sqrd_unit
+build (300 s), and the other targets (lint, elab, formal, mutants with 72
+rows and three eqy proofs, coverage and the model self-test) about 30
+minutes. CI therefore misses its CPU budget on this version, which the
+README lists as a known issue.
+
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
 
