@@ -105,6 +105,8 @@ The block has one clock and one reset. Asserting rst_n low clears every
 register to the reset value given in section 4, drops every job, read tag and
 buffered LLR, and returns every ring to disabled with its indices at zero. The
 release of rst_n is synchronized inside the block over two clock edges.
+apb_pready and axi_rready can first be high after the third rising edge of clk
+after rst_n rises.
 
 While the reset is asserted, and until the synchronized release, apb_pready,
 axi_awvalid, axi_wvalid, axi_bready, axi_arvalid, axi_rready, apri_tready and
@@ -127,7 +129,8 @@ apb_pready high in the cycle after the setup cycle (no wait states) once reset
 has been released. apb_pslverr is asserted, and a write has no effect, for an
 address with no register, a write to a read-only register, a write with
 apb_pstrb other than 1111, and a write to a locked ring register (section 4.3).
-Reads of write-only registers return zero without an error.
+Reads of write-only registers return zero without an error. Bits that a
+table does not list read as zero.
 
 4.2 Global Registers
 --------------------
@@ -167,7 +170,8 @@ Offset   Name             Access  Reset   Description
                                           fetch
 0x1C     DONE             RO      0       15:0 completion index
 0x20     CTRL             RW      0       0 enable, 1 abort (write 1), 11:8
-                                          weight
+                                          weight. Bit 0 reads as STATUS bit
+                                          0, bit 1 reads as zero
 0x24     STATUS           RO      0       0 enabled, 1 aborting, 2 halted,
                                           3 busy
 =======  ===============  ======  ======  ======================================
@@ -177,12 +181,13 @@ BASE + 64 (i mod 2^SIZE) and its completion record at CMPL + 32 (i mod 2^SIZE).
 The ring has work while FETCH differs from PROD. Software must keep PROD - DONE
 (mod 2^16) at or below 2^SIZE.
 
-Writing PROD is the doorbell. The new value is used from the next grant of
-the ring. Writing CTRL with bit 0 set enables the ring and clears its halted
-state. Writing 0 to bit 0 disables it: no further descriptor is fetched, and
-jobs already fetched run to completion. Writing 1 to bit 1 aborts the ring
-(section 8.2). The weight sets how many consecutive grants the ring may take in
-round robin, and 0 counts as 1. A weight change takes effect at the next grant.
+Writing PROD is the doorbell. The new value is used from the next grant of the
+ring. Writing CTRL with bit 0 set enables the ring, except while the ring is
+aborting (section 8.2), and clears its halted state. Writing 0 to bit 0
+disables it. No further descriptor is granted, and jobs already granted run to
+completion. Writing 1 to bit 1 aborts the ring (section 8.2). The weight sets
+how many consecutive grants the ring may take in round robin, and 0 counts
+as 1. A weight change takes effect at the next grant.
 
 RW/L registers are locked while the ring is enabled or busy (STATUS bit 3: a
 fetched, started or completing job of the ring exists).
@@ -216,7 +221,8 @@ Bit    Name                Event
 -------------
 
 The log holds the error that first reached it while it was empty (the logged
-error) and counts every error. ERR_INFO holds the fields in the following
+error) and counts every error that reaches it. An error response that section
+8.1 ignores does not reach it. ERR_INFO holds the fields in the following
 table.
 
 =====  ============  ==========================================================
@@ -480,34 +486,41 @@ DONE advances after the write response of its completion record, and at the
 same time DONE[r] is set in IRQ_STATUS if the descriptor has IRQ set.
 
 A read error on a job's tile, or a write error on its LLR or spill write, kills
-the job. No further read of the job is issued and no further LLR run of it is
-queued for writing, and it completes in its turn with READ_ERROR or WRITE_ERROR
-and the first error's address. An LLR run (one symbol of one RB) is written
-whole or not at all, and VECTORS, CLIPPED and MISSING count exactly the vectors
-of the runs written. The error log records it. Jobs that started after the killed
-job are not affected.
+the job. A read error of a tile takes effect when the last beat of its burst
+has returned, and the job can issue further reads until then. Once the error
+has taken effect no further read of the job is issued and no further LLR run of
+it is queued for writing, and the job completes in its turn with READ_ERROR or
+WRITE_ERROR and the address of the first error to take effect. An LLR run (one
+symbol of one RB) is written whole or not at all, and VECTORS, CLIPPED and
+MISSING count exactly the vectors of the runs written. A run whose write got an
+error response counts as written. The error log records the error. Jobs that
+started after the killed job are not affected.
 
 A descriptor fetch error (or a completion write error) cannot be reported in a
-completion. The ring halts: it is disabled, HALTED[r] and the error log are set,
-and the prefetched descriptors of that ring that are younger than the failed one
-are dropped without starting. Jobs that started earlier run to completion. FETCH
-is set back to the index of the failed descriptor, so software can repair it and
-re-enable the ring to resume there. After a completion write error, no
-descriptor is dropped, the job's slot is freed and DONE does not advance for
-that record. Jobs of the ring that were already fetched still run, and DONE
-moves past the failed record when the next record is written.
+completion. The ring halts: it is disabled, HALTED[r] and the error log are
+set, and the prefetched descriptors of that ring that are younger than the
+failed one are dropped without starting. Jobs that started earlier run to
+completion. FETCH is set back to the index of the failed descriptor, so
+software can repair it and re-enable the ring to resume there. A descriptor
+fetch error takes effect at its failing beat. An error response to the fetch of
+a descriptor that a halt has already dropped is ignored, because that
+descriptor is fetched again after the ring is enabled. After a completion write
+error, no descriptor is dropped, the job's slot is freed and DONE does not
+advance for that record. Jobs of the ring that were already fetched still run,
+and DONE moves past the failed record when the next record is written.
 
 8.2 Abort
 ---------
 
 Writing 1 to CTRL bit 1 aborts a ring and disables it, whatever the same write
-puts in bit 0. From that cycle the ring gets no grant, and a CTRL write that
-sets bit 0 leaves it disabled until the abort has finished.
-Every job of the ring that is running, waiting in the prefetch queue or still
-being fetched is killed. Each completes in its turn with ABORTED, after its
+puts in bit 0. From that cycle the ring gets no grant. A CTRL write before the
+abort has finished does not enable the ring, and software enables it again
+after ABORT_DONE. Every job of the ring that is running, waiting in the
+prefetch queue or still being fetched is killed, except a descriptor whose
+fetch fails (section 8.3). Each completes in its turn with ABORTED, after its
 outstanding reads and writes have drained and its stream frames have been
-passed (section 9.1). Then ABORT_DONE[r] is set and STATUS
-bit 1 drops. An abort of a ring with no job in flight sets ABORT_DONE[r] at once.
+passed (section 9.1). Then ABORT_DONE[r] is set and STATUS bit 1 drops. An
+abort of a ring with no job in flight sets ABORT_DONE[r] at once.
 
 8.3 Concurrent Requests
 -----------------------
@@ -534,16 +547,23 @@ FENCE job                                  Starts in its turn, holds its slot
                                            and issues its first read only after
                                            the write response of every earlier
                                            job's record has returned. Later
-                                           jobs wait behind it.
+                                           jobs wait behind it. A FENCE job
+                                           killed before its first read holds
+                                           no later job.
 Error and abort on the same job            The event that reaches the slot
                                            status first gives the status. In
                                            the same cycle the error wins. At
                                            the ports the order is free when the
-                                           abort's APB write and the failed
+                                           abort's APB write and the error
                                            response lie within 8 cycles of each
-                                           other.
-Several errors in one job                  The first gives the status and
-                                           address.
+                                           other. For a read error that is the
+                                           last beat of the failing burst
+                                           (section 8.1).
+Abort and a descriptor fetch error of      The failed descriptor is handled as
+the ring                                   in section 8.1 and writes no record,
+                                           and the abort then finishes.
+Several errors in one job                  The first to take effect gives the
+                                           status and address.
 Two rings granted in round robin           Weighted round robin in ring order
                                            0, 1, 2, 3 over enabled rings with
                                            work and a free prefetch entry.
@@ -615,6 +635,17 @@ more than 4 layers                     to about 1,000 cycles after the last
                                        1 RB of 7 layers, 769 behind 6 RBs
                                        and 817 behind 24 RBs of 8 layers
                                        over 16 ports)
+A job behind one or more INVALID jobs  Its first LLR run is written later than
+                                       behind the earlier valid job alone, by
+                                       180 to 232 cycles behind one or two
+                                       INVALID jobs and by 1,727 to 1,824
+                                       cycles behind three to five
+A job behind jobs killed by an abort    As behind the same number of INVALID
+before their first read                jobs when the abort reaches them soon
+                                       after they start. When it reaches them
+                                       later, up to 384 cycles behind one such
+                                       job and 1,584 behind two. Three cost
+                                       as three INVALID jobs
 =====================================  ========================================
 
 The first case arises because a vector of more than 4 layers passes both
@@ -629,6 +660,16 @@ tiles of more than 4 layers take all 12 parts of the decomposition store, so
 the 12 N decompositions of the PERMUTE tile cannot run ahead, and because a
 decomposition of up to 4 layers waits once for the output of the last
 decomposition of more than 4 layers.
+
+A job with no tile to run, INVALID or killed before its first read, still
+takes a job slot in its turn and holds it until its record has been written.
+On an idle block the record of an INVALID job is written about 1,100 cycles
+after its descriptor fetch. Three such jobs behind a valid job take the other
+three slots, so the next job waits for a slot until the valid job's record has
+been written. The costs of these jobs in the table above were measured with
+jobs of 4 layers over 8 ports, 256-QAM and 64 leaves, 200 cycles of read
+latency and write responses up to 40 cycles late, behind a valid job of 1 to
+12 RBs (muleshoe-lsd Verification, section 2.11).
 
 9 Streams of the Iterative Build
 ================================
@@ -652,7 +693,9 @@ exactly one frame per RB on each stream it uses, whatever happens to it:
   killed tile per RB.
 
 A tile of a job without APRIORI takes no frame, and apri_tready stays low
-while no started job owes an a-priori frame.
+while no started job owes an a-priori frame. The block never needs an
+a-priori frame before it has sent the extrinsic frame of the tile before, so
+the decoder may work in lock step.
 
 9.2 Stream Jobs and Their Counts
 --------------------------------

@@ -1090,6 +1090,60 @@ Every other top test     Its own        Random start state of ms_top_uplink
 ram_macro, sqrd_long     Their own      Random start state of their units
 =======================  =============  =======================================
 
+The costs of jobs without a tile to run, given in the interface specification
+(section 8.5), were measured once in the same way, with a sequence added to the
+top-level testbench outside the repository. Each run posts a valid job A,
+then jobs without a tile, then a valid job C. Every job has 4 layers over 8
+ports, 256-QAM and 64 leaves, and the jobs after A have 4 RBs unless the
+table says otherwise. Reads take a fixed 200 cycles, write responses come up
+to 40 cycles late and every other channel is always ready. INVALID jobs
+(CLIP = 0) follow A on its ring, or sit on ring 1 as the killed jobs do, which
+gave the same gaps. Killed jobs are valid jobs on ring 1, which has a weight
+of 3, so they are granted between A on ring 0 and C on ring 2, and ring 1 is
+aborted at a set cycle of the testbench's count from reset. A run counts only
+if no killed job read before the abort, which the sequence checks. The gap is the number of cycles
+from the AW handshake of A's last LLR run to that of C's first, taken from
+the port log. The scoreboard found no LLR mismatch in any run and reported
+only the ABORTED records, for which the sequence set no expectation. The
+gaps are listed in the following table.
+
+====================  ==========  ============  ===============================
+Jobs between A and C  RBs of A    Abort cycle   Gap in cycles
+====================  ==========  ============  ===============================
+None                  1, 4, 12                  96
+1 INVALID             1, 4, 12                  328, 316, 315
+1 INVALID             4                         316 with 1, 4, 12 or 24 RBs
+                                                in the INVALID job
+2 INVALID             1, 2, 3,                  325, 325, 324, 276, 324
+                      4, 12
+3 INVALID             1, 2, 3,                  1,872 (1,823 with 24 RBs in
+                      4, 12                     the INVALID jobs, 1,824 behind
+                                                12 RBs)
+4 INVALID             4                         1,872
+5 INVALID             4                         1,920
+1 killed              2           500, 1,100    377
+1 killed              4           300, 500      376
+1 killed              4           800 to 2,056  480 (316 with 1 RB in the
+                                                killed job)
+1 killed              8, 12       300 to 2,700  316, 315
+2 killed              1           288, 400      325, 1,680
+2 killed              2           288, 400,     325, 1,008, 1,008, 1,680,
+                                  500, 800,     1,680
+                                  1,100
+2 killed              3           288, 400,     324, 1,008, 1,008, 1,680
+                                  800, 1,100
+2 killed              4           300, 500,     431, 431, 959
+                                  800 to 2,056
+2 killed              8, 12       500 to 2,600  276, 324
+3 killed              1, 2, 3,    291 to 2,056  1,823 to 1,872
+                      4, 12
+====================  ==========  ============  ===============================
+
+On an idle block the record of one INVALID job was written 1,085 cycles after
+the AR handshake of its descriptor fetch as the first job after reset, and
+1,075 and 1,082 cycles after it when posted 5,000 cycles after a valid job
+had completed.
+
 2.12 Iterative Build
 --------------------
 
@@ -3597,6 +3651,10 @@ response.
 
 The rule that apri_tready stays low while no frame is owed is checked only
 after a reset of the block alone (iter_reset_alone).
+
+The costs of jobs without a tile to run (interface specification, section 8.5)
+were measured only by the runs outside the suite of section 2.11. No test of
+make test or make regress checks them.
 
 4 Reference Model
 =================
