@@ -1143,7 +1143,7 @@ over the M rows plus sn^2 (32-bit unsigned). A norm is at most
 (2M + 1)·4,096^2, below 2^30 at M = 16, so 32 bits hold up to 16 ports.
 
 Rows. A working row holds the N complex H-part entries and M complex Q-part
-entries. H row i starts as (16 hn_i, 16 e_i), where e_i is row i of the M by M
+entries. H row i starts as (16 hn_i, e_i), where e_i is row i of the M by M
 identity scaled to 2^18. Sigma row j starts with 16 sn in column j, zeros
 elsewhere and a zero Q part.
 
