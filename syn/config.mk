@@ -50,9 +50,7 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # ----------------------------------------------------------------------------
 # Repair
 # ----------------------------------------------------------------------------
-# Hold repair aims 25 ps past zero. The port clock has one latency for both
-# corners, which at the fast corner lies after the registers' clock, so
-# outputs driven straight from a register need that much more delay there.
+# Hold repair target, 25 ps past zero
 export HOLD_SLACK_MARGIN = 25
 
 # ----------------------------------------------------------------------------
