@@ -640,7 +640,7 @@ A job behind one or more INVALID jobs  Its first LLR run is written later than
                                        180 to 232 cycles behind one or two
                                        INVALID jobs and by 1,727 to 1,824
                                        cycles behind three to five
-A job behind jobs killed by an abort    As behind the same number of INVALID
+A job behind jobs killed by an abort   As behind the same number of INVALID
 before their first read                jobs when the abort reaches them soon
                                        after they start. When it reaches them
                                        later, up to 384 cycles behind one such

@@ -1092,20 +1092,20 @@ ram_macro, sqrd_long     Their own      Random start state of their units
 
 The costs of jobs without a tile to run, given in the interface specification
 (section 8.5), were measured once in the same way, with a sequence added to the
-top-level testbench outside the repository. Each run posts a valid job A,
-then jobs without a tile, then a valid job C. Every job has 4 layers over 8
-ports, 256-QAM and 64 leaves, and the jobs after A have 4 RBs unless the
-table says otherwise. Reads take a fixed 200 cycles, write responses come up
-to 40 cycles late and every other channel is always ready. INVALID jobs
-(CLIP = 0) follow A on its ring, or sit on ring 1 as the killed jobs do, which
-gave the same gaps. Killed jobs are valid jobs on ring 1, which has a weight
-of 3, so they are granted between A on ring 0 and C on ring 2, and ring 1 is
-aborted at a set cycle of the testbench's count from reset. A run counts only
-if no killed job read before the abort, which the sequence checks. The gap is the number of cycles
-from the AW handshake of A's last LLR run to that of C's first, taken from
-the port log. The scoreboard found no LLR mismatch in any run and reported
-only the ABORTED records, for which the sequence set no expectation. The
-gaps are listed in the following table.
+top-level testbench outside the repository. Each run posts a valid job A, then
+jobs without a tile, then a valid job C. Every job has 4 layers over 8 ports,
+256-QAM and 64 leaves, and the jobs after A have 4 RBs unless the table says
+otherwise. Reads take a fixed 200 cycles, write responses come up to 40 cycles
+late and every other channel is always ready. INVALID jobs (CLIP = 0) follow A
+on its ring, or sit on ring 1 as the killed jobs do, which gave the same gaps.
+Killed jobs are valid jobs on ring 1, which has a weight of 3, so they are
+granted between A on ring 0 and C on ring 2, and ring 1 is aborted at a set
+cycle of the testbench's count from reset. A run counts only if no killed job
+read before the abort, which the sequence checks. The gap is the number of
+cycles from the AW handshake of A's last LLR run to that of C's first, taken
+from the port log. The scoreboard found no LLR mismatch in any run and reported
+only the ABORTED records, for which the sequence set no expectation. The gaps
+are listed in the following table.
 
 ====================  ==========  ============  ===============================
 Jobs between A and C  RBs of A    Abort cycle   Gap in cycles
