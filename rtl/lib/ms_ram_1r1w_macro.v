@@ -25,18 +25,21 @@ module ms_ram_1r1w_macro #(
   // ping-ponged would need the caller to keep reads and writes apart, which
   // no user of this wrapper does. The cost of a tiling is its footprint with
   // a 2 um halo plus 200 um^2 per macro for pin access.
+  //
+  // The fakeregfile_128x64 is never chosen. Its left-edge M4 pins lie in line
+  // with its own supply straps, so the router cannot land on them without
+  // end-of-line and spacing violations, and two rows of fakeregfile_64x64
+  // take its place.
   localparam MACRO_32X46 = 0;
   localparam MACRO_64X64 = 1;
-  localparam MACRO_128X64 = 2;
-  localparam MACRO_KINDS = 3;
+  localparam MACRO_KINDS = 2;
 
   function integer macro_depth;
     input integer kind;
     begin
       case (kind)
         MACRO_32X46: macro_depth = 32;
-        MACRO_64X64: macro_depth = 64;
-        default:     macro_depth = 128;
+        default:     macro_depth = 64;
       endcase
     end
   endfunction
@@ -57,8 +60,7 @@ module ms_ram_1r1w_macro #(
     begin
       case (kind)
         MACRO_32X46: macro_cost = 410;
-        MACRO_64X64: macro_cost = 596;
-        default:     macro_cost = 665;
+        default:     macro_cost = 596;
       endcase
     end
   endfunction
@@ -145,18 +147,6 @@ module ms_ram_1r1w_macro #(
           );
         end else if (MACRO == MACRO_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
-              .rclk     (clk),
-              .wclk     (clk),
-              .ren_in   (row_read),
-              .raddr_in (ram_macro_raddr),
-              .rdata_out(macro_rdata),
-              .wen_in   (row_write),
-              .waddr_in (ram_macro_waddr),
-              .wdata_in (macro_wdata),
-              .wmask_in (macro_wmask)
-          );
-        end else if (MACRO == MACRO_128X64) begin : g_128x64
-          fakeregfile_128x64 u_macro (
               .rclk     (clk),
               .wclk     (clk),
               .ren_in   (row_read),
