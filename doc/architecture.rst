@@ -975,22 +975,24 @@ Every store RAM holds more than 4,096 bits, so in a layout build the wrapper
 tiles it with the ASAP7 macros of the following table, the cheapest tiling of
 footprint and pin access among the macros that the layout configuration
 lists. The vector RAMs need a read and a write port, which only the
-fakeregfile macros have.
+fakeregfile macros have. The wrapper never takes fakeregfile_128x64, whose
+left-edge pins the router cannot reach cleanly beside the macro's own supply
+straps.
 
 =================  =========  ======  =====  ==================================
 RAM                Words      Bits    Count  Macros per RAM
 =================  =========  ======  =====  ==================================
-Vector bank half   336        32      16     3 fakeregfile_128x64, 32 bits used
+Vector bank half   336        32      16     6 fakeregfile_64x64, 32 bits used
 Channel bank half  193        32      16     1 fakeram7_256x32
 Q^H part           48         256     12     1 fakeram7_64x256
 R record part      12         512     12     2 fakeram7_64x256 side by side
 =================  =========  ======  =====  ==================================
 
-The stores therefore hold 48 fakeregfile_128x64, 16 fakeram7_256x32 and 36
+The stores therefore hold 96 fakeregfile_64x64, 16 fakeram7_256x32 and 36
 fakeram7_64x256 macros. The R record parts use 12 of the 64 rows of their
 macros, because no listed single-port macro is shallower at 256 bits or
 more. Two rows of a vector bank could share one macro word under the write
-mask, which would save a third of the vector macros, but at an M that is not
+mask, which would save half of the vector macros, but at an M that is not
 a multiple of 4 a run boundary falls between the two rows, so the filler and
 the drainer could write and read one macro word in the same cycle. The
 macros do not define that case, so each vector row keeps a macro word of its
