@@ -56,14 +56,14 @@ export HOLD_SLACK_MARGIN = 25
 # ----------------------------------------------------------------------------
 # Per-unit settings
 # ----------------------------------------------------------------------------
-# The a-priori input holds 24 fakeregfile_64x64 macros (5,617 um^2) beside
-# about 1,550 um^2 of cells. Its core is sized from the macros, each with
-# its halo, plus twice the cell area. A die of 130 um left a clock tree
-# deep enough that the outputs missed hold at BC.
+# The a-priori input holds 48 fakeregfile_64x64 macros (11,236 um^2) beside
+# about 1,300 um^2 of cells. Its core is sized from the macros, each with
+# its halo, plus twice the cell area, and is wide enough for 12 columns of
+# macros with their halos.
 ifeq ($(MS_UNIT),ms_llr_apri_in)
   export CORE_UTILIZATION =
-  export DIE_AREA         = 0 0 120 120
-  export CORE_AREA        = 2 2 118 118
+  export DIE_AREA         = 0 0 156 156
+  export CORE_AREA        = 2 2 154 154
 endif
 
 # Ports are timed against one of the unit's own registers at each corner
