@@ -133,17 +133,17 @@ SYN_SOURCES = rtl/lib/ms_ram_1rw_macro.v rtl/lib/ms_ram_1r1w_macro.v rtl/lib/ms_
 SYN_DEFINES = MS_RAM_MACROS
 SYN_PATHS   = 10
 
-# make synth times both builds, one after the other because each needs about
-# half of the machine's memory. The high effort also builds at the default
-# one and keeps the better, which recovers the few picoseconds that a build
-# of the whole block can miss by.
+# make synth times both builds, one after the other because each needs over
+# half of the machine's memory. Both run at the default effort. The high
+# effort builds a second netlist beside the first, which took the uplink
+# build to 23 GB and the iterative build past the 24 GB of the machine.
 synth: synth-uplink synth-iterative
 
 # Each build also reports its worst path from one unit instance to another
 SYNTH_UNITS.uplink    = $(addprefix u_top.,u_regs u_jobq u_dma u_tile u_sqrd u_rot u_span u_llr u_pack)
 SYNTH_UNITS.iterative = $(SYNTH_UNITS.uplink) u_top.g_apri.u_apri_in
 
-synth-uplink synth-iterative: SYNTH_EFFORT = high
+synth-uplink synth-iterative: SYNTH_EFFORT = medium
 synth-uplink synth-iterative: SYNTH_UNITS = $(SYNTH_UNITS.$*)
 synth-uplink synth-iterative: synth-%: check-flow-home
 	$(call SYNTH_TIMED,$(TOP.$*),$(call RTL_LIST,$*),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(SYN_BUILD)/$(TOP.$*),$(SYN_PATHS))
