@@ -182,6 +182,11 @@ PNR_PARAMS.ms_span_cancel := HIGHER=3
 
 pnr: $(PNR_UNITS:%=pnr-%)
 
+# The stage databases of a unit that passes are deleted and its final layout
+# is kept, because those of all ten units take about 60 GB of disk
+PNR_RESULTS = $(PNR_BUILD)/$(1)/results/asap7/$(1)/base
+PNR_STAGES  = $(addprefix $(call PNR_RESULTS,$(1))/,[1-5]_*.odb 6_1_*.odb 6_1_merged.gds route.guide)
+
 pnr-%: SYNTH_PARAMS = $(PNR_PARAMS.$*)
 pnr-%: SYNTH_EFFORT = high
 pnr-%: check-flow-home
@@ -189,6 +194,7 @@ pnr-%: check-flow-home
 	$(call SYNTH_TIMED,$*,$(PNR_LIST),$(SYN_SOURCES),$(SYN_DEFINES),$(SYN_SDC),$(PNR_BUILD)/$*/synth,$(SYN_PATHS))
 	$(call PNR_UNIT,$*,$(abspath syn/config.mk),$(abspath $(PNR_BUILD)/$*))
 	$(call PNR_REPORT,$*,$(PNR_BUILD)/$*)
+	rm -f $(call PNR_STAGES,$*)
 
 # ----------------------------------------------------------------------------
 # Coverage
