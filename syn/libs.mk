@@ -22,8 +22,10 @@ SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # ----------------------------------------------------------------------------
 # RAM macros
 # ----------------------------------------------------------------------------
-# Every macro that ms_ram_1rw_macro and ms_ram_1r1w_macro can choose. Their
-# Liberty files are in nanoseconds, so they are read after the cells.
+# The macros that synthesis and layout read. ms_ram_1rw_macro and
+# ms_ram_1r1w_macro choose among them, but for fakeregfile_128x64, which the
+# one-read one-write wrapper never takes. Their Liberty files are in
+# nanoseconds, so they are read after the cells.
 SYN_MACROS     = fakeram7_256x32 \
                  fakeram7_128x64 \
                  fakeram7_64x256 \

@@ -112,4 +112,3 @@ endmodule
 `ASAP7_FAKERAM(fakeram7_2048x39, 2048, 39)
 `ASAP7_FAKEREGFILE(fakeregfile_32x46, 32, 46)
 `ASAP7_FAKEREGFILE(fakeregfile_64x64, 64, 64)
-`ASAP7_FAKEREGFILE(fakeregfile_128x64, 128, 64)
