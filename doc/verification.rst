@@ -2616,8 +2616,13 @@ and 502.8 s system), 6.2 minutes over the budget of 150. Its make test took
 top-level Verilator builds (627 s iterative, 432 s uplink) and the sqrd_unit
 build (300 s), and the other targets (lint, elab, formal, mutants with 72
 rows and three eqy proofs, coverage and the model self-test) about 30
-minutes. CI therefore misses its CPU budget on this version, which the
-README lists as a known issue.
+minutes. A later .ci/run of a clean clone, with the same simulated RTL and
+an empty HOME, on the same kind of machine while it was also running
+layouts, took 1,584 s of wall time and 6,992 s (116.5 minutes) of CPU time
+(6,593.4 s user and 398.8 s system), and its make test 94.1 minutes by the
+summary. The CPU time of CI therefore varies by more than the budget's
+margin from one machine to another, which the README lists as a known
+issue.
 
 2.21 Rotation of Eight Layers over Sixteen Ports
 ------------------------------------------------
