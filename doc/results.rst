@@ -328,9 +328,9 @@ units hold 2,347,756. The run took 95 minutes of wall time on 8 cores,
 beside other runs, and ms_sqrd's layout peaked at 9.6 GB of memory.
 
 Neither ``make synth`` nor ``make pnr`` was run again after the last change
-to the repository, which removed the unused simulation model of
-fakeregfile_128x64 and a comment of the macro list, and touched no file
-that synthesis or layout reads as a design source or setting.
+to the design files, which removed the unused simulation model of
+fakeregfile_128x64 and changed a comment of the macro list, and touched no
+file that synthesis or layout reads as a design source or setting.
 
 2.3 Macro Choice
 ----------------
