@@ -287,7 +287,7 @@ clean:
 # units.
 EQUIV_BUILD    = $(BUILD)/equiv
 EQUIV_UNITS   ?= ms_regs ms_jobq ms_pack ms_rot ms_dma
-ROUTED_NETLIST = $(PNR_BUILD)/$(UNIT)/results/asap7/$(UNIT)/base/6_final.v
+ROUTED_NETLIST = $(call PNR_RESULTS,$(UNIT))/6_final.v
 
 .PHONY: equiv equiv-routed equiv-units equiv-top $(BUILDS:%=equiv-top-%) check-unit
 
